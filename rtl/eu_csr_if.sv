@@ -1,0 +1,72 @@
+// Register block to units: configuration, commands, events and status.
+interface eu_csr_if;
+  import eu_pkg::*;
+
+  // CONFIGURATION
+  frame_cfg_t             frame;
+  front_cfg_t             front;
+  acq_cfg_t               acq;
+  sfd_cfg_t               sfd;
+  pcir_cfg_t              pcir;
+  fp_cfg_t                fp_pre;
+  ts_cfg_t                ts;
+  code_table_t            code;
+  sfd_pattern_t           sfd_pattern;
+
+  // COMMANDS, one-cycle pulses
+  logic                   rx_start;  // only with a legal (L, delta) pair and the CIR idle
+  logic                   tx_start;
+  logic                   abort;
+  logic                   zeroize;
+  logic                   timer_load;
+  ts_t                    timer_value;
+
+  // FRAME TIMER STATUS
+  rx_state_e              rx_state;
+  rx_evt_t                rx_evt;
+
+  // ACQUISITION STATUS
+  nco_freq_t              coarse_freq;
+  logic [CHIP_ADDR_W-1:0] early_chips;
+
+  // FRONT STATUS
+  logic [AGC_W-1:0]       agc_code;
+
+  // PREAMBLE CIR STATUS
+  logic                   cir_busy;  // from arm until the first-path job is done
+  logic                   cir_done;
+  logic                   acc_sat;
+  logic                   tap_sat;
+
+  // FIRST PATH
+  logic                   pre_fp_valid;
+  fp_result_t             pre_fp;
+
+  // TIMESTAMPS
+  ts_t                    timer;
+  logic                   rx_ts_valid;
+  ts_t                    rx_ts;
+  logic                   tx_ts_valid;
+  ts_t                    tx_ts;
+  tx_evt_t                tx_evt;
+  logic                   tx_busy;
+
+  // CLOCKING
+  logic                   pll_locked;
+
+  modport regs(
+      output frame, front, acq, sfd, pcir, fp_pre, ts, code, sfd_pattern,
+      output rx_start, tx_start, abort, zeroize, timer_load, timer_value,
+      input rx_state, rx_evt, coarse_freq, early_chips, agc_code, cir_busy, cir_done, acc_sat,
+      input tap_sat, pre_fp_valid, pre_fp, timer, rx_ts_valid, rx_ts, tx_ts_valid, tx_ts, tx_evt,
+      input tx_busy, pll_locked);
+  modport front(input frame, front, output agc_code);
+  modport acq(input frame, acq, code, output coarse_freq, early_chips);
+  modport timer(input frame, sfd, sfd_pattern, rx_start, abort, pll_locked, output rx_state, rx_evt);
+  modport pcir(input frame, pcir, fp_pre, code, output cir_busy, cir_done, acc_sat, tap_sat);
+  modport fp(output pre_fp_valid, pre_fp);
+  modport tsr(input frame, ts, tx_start, abort, timer_load, timer_value, pll_locked,
+              output timer, rx_ts_valid, rx_ts, tx_ts_valid, tx_ts, tx_evt, tx_busy);
+  modport seq(input frame, code, sfd_pattern);
+  modport sync(output pll_locked);
+endinterface

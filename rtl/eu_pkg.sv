@@ -1,0 +1,339 @@
+// Shared widths, encodings, types and register map of the baseband.
+package eu_pkg;
+
+  // TIME BASE
+  localparam int unsigned LANES = 4;  // samples per cycle
+  localparam int unsigned CHIP_LANES = 2;  // chips per cycle
+  localparam int unsigned LANE_W = 2;
+  localparam int unsigned TS_W = 40;
+  localparam int unsigned UNITS_PER_SAMPLE = 64;
+  localparam int unsigned UNITS_PER_CHIP = 128;
+  localparam int unsigned UNITS_PER_CYCLE = 256;
+  localparam int unsigned FRAC_W = 6;  // 1/64 sample, one time unit
+  localparam int unsigned CYCLE_LSB = 8;  // first counter bit that counts cycles
+
+  typedef logic [TS_W-1:0] ts_t;
+  typedef logic [LANE_W-1:0] lane_t;
+  typedef logic [FRAC_W-1:0] frac_t;
+
+  // Fixed latency from the ADC port to the frame timebase output, in cycles.
+  // The timestamp unit subtracts it when it composes the RX timestamp.
+  localparam int unsigned RX_PORT_LATENCY = 12;
+
+  // SAMPLES AND CHIPS
+  localparam int unsigned ADC_W = 6;
+  localparam int unsigned SAMPLE_W = 8;
+  localparam int signed SAMPLE_MAX = 127;
+  localparam int unsigned CHIP_SUM_W = 4;  // requantized chip sums in acquisition
+
+  typedef logic signed [ADC_W-1:0] adc_t;
+  typedef logic signed [SAMPLE_W-1:0] sample_t;
+  typedef struct packed {
+    sample_t q;
+    sample_t i;
+  } csample_t;
+
+  // A ternary element is its own value in two's complement; 2'b10 is never loaded
+  // and reads as zero.
+  typedef logic [1:0] trit_t;
+  localparam trit_t TRIT_ZERO = 2'b00;
+  localparam trit_t TRIT_POS = 2'b01;
+  localparam trit_t TRIT_NEG = 2'b11;
+
+  // FRAME FORMAT
+  localparam int unsigned CODE_LEN_MIN = 15;
+  localparam int unsigned CODE_LEN_MAX = 128;
+  localparam int unsigned CODE_LEN_W = 8;
+  localparam int unsigned CODE_IDX_W = 7;
+  localparam int unsigned DELTA_LOG2_MIN = 1;
+  localparam int unsigned DELTA_LOG2_MAX = 5;
+  localparam int unsigned DELTA_LOG2_W = 3;
+  localparam int unsigned SYM_CHIPS_MAX = 512;
+  localparam int unsigned SYM_SAMPLES_MIN = 60;
+  localparam int unsigned SYM_SAMPLES_MAX = 1024;
+  localparam int unsigned SYM_ADDR_W = 10;  // sample address within a symbol
+  localparam int unsigned SYM_LEN_W = 11;  // N up to 1,024
+  localparam int unsigned CHIP_ADDR_W = 9;  // chip address within a symbol
+  localparam int unsigned PRE_SYMS_MIN = 16;
+  localparam int unsigned PRE_SYMS_MAX = 4096;
+  localparam int unsigned PRE_SYMS_W = 13;
+  localparam int unsigned SFD_LEN_MIN = 4;
+  localparam int unsigned SFD_LEN_MAX = 64;
+  localparam int unsigned SFD_LEN_W = 7;
+  localparam int unsigned SFD_IDX_W = 6;
+  localparam int unsigned SYM_CNT_W = 14;
+
+  // The frame origin sits D0 samples after the code start of the reference
+  // path. D0 is the time acquisition has, after a symbol's last sample, to
+  // deliver its soft value, and it must stay below the shortest symbol.
+  localparam int unsigned D0_SAMPLES = 48;
+
+  typedef logic [CODE_LEN_W-1:0] code_len_t;
+  typedef logic [DELTA_LOG2_W-1:0] delta_log2_t;
+  typedef logic [SYM_ADDR_W-1:0] sym_addr_t;
+  typedef logic [SYM_LEN_W-1:0] sym_len_t;
+  typedef logic [SYM_CNT_W-1:0] sym_cnt_t;
+  typedef trit_t [CODE_LEN_MAX-1:0] code_table_t;
+  typedef trit_t [SFD_LEN_MAX-1:0] sfd_pattern_t;
+
+  // STS
+  localparam int unsigned STS_SEGS_MAX = 4;
+  localparam int unsigned STS_SEG_W = 2;
+  localparam int unsigned STS_SEG_KCHIPS_W = 8;  // segment length in 1,024-chip blocks, 1 to 128
+  localparam int unsigned STS_GAP_W = 16;  // gaps in chips
+  localparam int unsigned STS_TAPS_MAX = 256;
+  localparam int unsigned STS_TAP_W = 25;
+  localparam int unsigned AES_BLOCK_W = 128;
+
+  // CIR
+  localparam int unsigned ACC_W = 20;
+  localparam int unsigned TAP_W = 28;
+  localparam int unsigned CIR_TAPS_MAX = 1024;
+  localparam int unsigned CIR_IDX_W = 10;
+  localparam int unsigned CIR_LEN_W = 11;
+  localparam int unsigned FP_IDX_W = CIR_IDX_W + FRAC_W;  // index with 1/64 sample fraction
+  localparam int unsigned ACC_SYMS_MAX = 4128;
+  localparam int unsigned PCIR_BANKS = 8;
+  localparam int unsigned PCIR_BANK_DEPTH = 128;
+  localparam int unsigned PCIR_WORD_W = 2 * ACC_W + 2 * SAMPLE_W;
+  localparam int unsigned PCIR_LANES = 32;
+  localparam int unsigned POWER_W = 2 * TAP_W + 1;  // exact squared magnitude
+
+  typedef logic [CIR_IDX_W-1:0] cir_idx_t;
+  typedef logic [CIR_LEN_W-1:0] cir_len_t;
+  typedef logic [FP_IDX_W-1:0] fp_idx_t;
+  typedef logic [POWER_W-1:0] power_t;
+  typedef struct packed {
+    logic signed [TAP_W-1:0] q;
+    logic signed [TAP_W-1:0] i;
+  } tap_t;
+
+  // FRONT
+  localparam int unsigned NCO_W = 24;
+  localparam int unsigned AGC_W = 6;
+  localparam int unsigned DRIFT_W = 24;  // drift in 2^-24 sample per sample
+  localparam int unsigned SOFT_W = 24;  // rake soft values and amplitudes
+
+  typedef logic signed [NCO_W-1:0] nco_freq_t;
+  typedef logic signed [DRIFT_W-1:0] drift_t;
+  typedef logic signed [SOFT_W-1:0] soft_t;
+
+  // RECEIVE STATE
+  typedef enum logic [2:0] {
+    RX_IDLE,
+    RX_SEARCH,
+    RX_PREAMBLE,
+    RX_SFD,
+    RX_STS,
+    RX_CIR
+  } rx_state_e;
+
+  // CONFIGURATION
+  typedef struct packed {
+    code_len_t code_len;
+    delta_log2_t delta_log2;
+    logic [SFD_LEN_W-1:0] sfd_len;
+    logic [PRE_SYMS_W-1:0] pre_syms;
+    sym_len_t sym_samples;  // N = 2 L delta, formed at arm
+  } frame_cfg_t;
+
+  typedef struct packed {
+    logic [3:0] dc_shift;
+    logic agc_enable;
+    logic [3:0] agc_window_log2;
+    logic [7:0] agc_target;
+    logic [AGC_W-1:0] agc_init;
+    drift_t drift;
+    nco_freq_t nco_freq;
+  } front_cfg_t;
+
+  typedef struct packed {
+    logic [2:0] chip_shift;
+    logic [7:0] thresh_mult;  // u4.4
+    logic [3:0] confirm_syms;
+    logic [3:0] cfo_pairs;
+    logic [4:0] rake_before;  // chips
+    logic [4:0] rake_after;  // chips
+    logic [5:0] fp_guard;  // delay-spread guard in chips
+  } acq_cfg_t;
+
+  typedef struct packed {
+    logic [7:0] detect_frac;  // u0.8 of the ideal score
+    logic [PRE_SYMS_W-1:0] sfd_timeout;  // symbols after detection
+    logic [31:0] rx_window;  // cycles, zero keeps the window open
+  } sfd_cfg_t;
+
+  typedef struct packed {logic [7:0] settle_syms;} pcir_cfg_t;
+
+  typedef struct packed {
+    logic [7:0] thresh_mult;  // u4.4 of the noise floor
+    cir_idx_t bound;  // back-search bound in taps
+    cir_idx_t tail_start;
+    logic [3:0] tail_log2;  // tail length is 2^tail_log2 taps
+  } fp_cfg_t;
+
+  typedef struct packed {
+    ts_t tx_time;  // RMARKER chip time, bits 6:0 ignored
+    logic [15:0] tx_ant_dly;
+    logic [15:0] rx_ant_dly;
+    logic [15:0] tx_lead;  // cycles
+  } ts_cfg_t;
+
+  // FIRST-PATH JOBS AND RESULTS
+  typedef enum logic {
+    CIR_PRE,
+    CIR_STS
+  } cir_src_e;
+
+  typedef struct packed {
+    cir_src_e src;
+    cir_len_t size;
+    fp_cfg_t cfg;
+  } fp_job_t;
+
+  typedef struct packed {
+    cir_src_e src;
+    logic found;  // a crossing exists within the bound
+    fp_idx_t first_path;
+    cir_idx_t peak_idx;
+    power_t peak_power;
+    power_t fp_power;
+    power_t noise;
+  } fp_result_t;
+
+  // EVENTS
+  typedef struct packed {
+    logic detect;
+    logic sfd_detect;
+    logic rx_done;
+    logic rx_timeout;
+    logic sfd_timeout;
+    logic sample_gap;
+    logic pll_loss;
+  } rx_evt_t;
+
+  typedef struct packed {
+    logic tx_done;
+    logic tx_late;
+  } tx_evt_t;
+
+  // APB
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
+
+  typedef logic [APB_ADDR_W-1:0] apb_addr_t;
+  typedef logic [APB_DATA_W-1:0] apb_data_t;
+
+  // REGISTER MAP
+  localparam apb_addr_t REG_ID = 16'h0000;
+  localparam apb_addr_t REG_CTRL = 16'h0004;
+  localparam apb_addr_t REG_STATUS = 16'h0008;
+  localparam apb_addr_t REG_IRQ_STATUS = 16'h000C;
+  localparam apb_addr_t REG_IRQ_ENABLE = 16'h0010;
+  localparam apb_addr_t REG_STICKY = 16'h0014;
+
+  localparam apb_addr_t REG_FRAME_CFG = 16'h0100;
+  localparam apb_addr_t REG_PRE_LEN = 16'h0104;
+  localparam apb_addr_t REG_RX_WINDOW = 16'h0108;
+  localparam apb_addr_t REG_SFD_TIMEOUT = 16'h010C;
+  localparam apb_addr_t REG_FRONT_CFG = 16'h0110;
+  localparam apb_addr_t REG_DRIFT = 16'h0114;
+  localparam apb_addr_t REG_NCO_FREQ = 16'h0118;
+  localparam apb_addr_t REG_ACQ_CFG0 = 16'h0120;
+  localparam apb_addr_t REG_ACQ_CFG1 = 16'h0124;
+  localparam apb_addr_t REG_PCIR_CFG = 16'h0128;
+  localparam apb_addr_t REG_SFD_CFG = 16'h012C;
+  localparam apb_addr_t REG_FP_PRE_CFG = 16'h0130;
+  localparam apb_addr_t REG_FP_PRE_TAIL = 16'h0134;
+
+  localparam apb_addr_t REG_TX_TIME_LO = 16'h0140;
+  localparam apb_addr_t REG_TX_TIME_HI = 16'h0144;
+  localparam apb_addr_t REG_TX_ANT_DLY = 16'h0148;
+  localparam apb_addr_t REG_RX_ANT_DLY = 16'h014C;
+  localparam apb_addr_t REG_TX_LEAD = 16'h0150;
+  localparam apb_addr_t REG_TIMER_LO = 16'h0154;
+  localparam apb_addr_t REG_TIMER_HI = 16'h0158;
+
+  localparam apb_addr_t REG_RX_TS_LO = 16'h0180;
+  localparam apb_addr_t REG_RX_TS_HI = 16'h0184;
+  localparam apb_addr_t REG_TX_TS_LO = 16'h0188;
+  localparam apb_addr_t REG_TX_TS_HI = 16'h018C;
+  localparam apb_addr_t REG_PRE_FP = 16'h0190;
+  localparam apb_addr_t REG_PRE_FP_POWER = 16'h0194;
+  localparam apb_addr_t REG_PRE_PEAK_POWER = 16'h0198;
+  localparam apb_addr_t REG_PRE_NOISE = 16'h019C;
+  localparam apb_addr_t REG_ACQ_STATUS = 16'h01A0;
+  localparam apb_addr_t REG_FRONT_STATUS = 16'h01A4;
+
+  localparam apb_addr_t REG_CODE_BASE = 16'h0200;  // 8 words, 16 elements each
+  localparam int unsigned CODE_WORDS = 8;
+  localparam apb_addr_t REG_SFD_PATTERN_BASE = 16'h0220;  // 4 words
+  localparam int unsigned SFD_PATTERN_WORDS = 4;
+
+  // Reserved for the carrier loop, STS path, relay checker, round controller
+  // and result FIFO. Accesses get PSLVERR until those units are present.
+  localparam apb_addr_t REG_LOOP_BASE = 16'h0300;
+  localparam apb_addr_t REG_STS_BASE = 16'h0340;
+  localparam apb_addr_t REG_RELAY_BASE = 16'h0380;
+  localparam apb_addr_t REG_ROUND_BASE = 16'h0400;
+  localparam apb_addr_t REG_KEY_BASE = 16'h0500;
+  localparam apb_addr_t REG_FIFO_BASE = 16'h0600;
+
+  // Preamble taps, two words each (I then Q, sign-extended)
+  localparam apb_addr_t TAP_WINDOW_BASE = 16'h8000;
+  localparam apb_addr_t TAP_WINDOW_END = 16'h9FFF;
+  localparam apb_addr_t STS_TAP_WINDOW_BASE = 16'hA000;  // reserved
+
+  localparam apb_data_t BLOCK_ID = 32'h4555_0100;
+
+  // CTRL command bits, write one to trigger
+  localparam int unsigned CTRL_RX_START = 0;
+  localparam int unsigned CTRL_TX_START = 1;
+  localparam int unsigned CTRL_ABORT = 2;
+  localparam int unsigned CTRL_ZEROIZE = 3;
+  localparam int unsigned CTRL_TIMER_LOAD = 4;
+
+  // STATUS bits
+  localparam int unsigned STATUS_RX_BUSY = 0;
+  localparam int unsigned STATUS_TX_BUSY = 1;
+  localparam int unsigned STATUS_CIR_BUSY = 2;
+  localparam int unsigned STATUS_PLL_LOCKED = 3;
+  localparam int unsigned STATUS_LOCKED = 4;
+  localparam int unsigned STATUS_RX_STATE = 8;  // 3 bits, rx_state_e
+
+  // IRQ_STATUS and IRQ_ENABLE bits
+  localparam int unsigned IRQ_RX_DONE = 0;
+  localparam int unsigned IRQ_RX_TIMEOUT = 1;
+  localparam int unsigned IRQ_SFD_TIMEOUT = 2;
+  localparam int unsigned IRQ_SAMPLE_GAP = 3;
+  localparam int unsigned IRQ_PLL_LOSS = 4;
+  localparam int unsigned IRQ_TX_DONE = 5;
+  localparam int unsigned IRQ_TX_LATE = 6;
+  localparam int unsigned IRQ_ARM_ERROR = 7;
+  localparam int unsigned IRQ_CIR_DONE = 8;
+  localparam int unsigned IRQ_SATURATION = 9;
+  localparam int unsigned IRQ_DETECT = 10;
+  localparam int unsigned IRQ_SFD_DETECT = 11;
+  localparam int unsigned IRQ_BITS = 12;
+
+  // STICKY bits
+  localparam int unsigned STICKY_ACC_SAT = 0;
+  localparam int unsigned STICKY_TAP_SAT = 1;
+  localparam int unsigned STICKY_STS_SAT = 2;
+  localparam int unsigned STICKY_FIFO_OVF = 3;
+
+  // HELPERS
+  function automatic logic signed [1:0] trit_value(trit_t t);
+    return (t == TRIT_POS) ? 2'sd1 : (t == TRIT_NEG) ? -2'sd1 : 2'sd0;
+  endfunction
+
+  function automatic logic pair_legal(code_len_t code_len, delta_log2_t delta_log2);
+    logic [CODE_LEN_W+DELTA_LOG2_MAX:0] chips;
+    chips = {{DELTA_LOG2_MAX + 1{1'b0}}, code_len} << delta_log2;
+    return code_len >= CODE_LEN_W'(CODE_LEN_MIN) && code_len <= CODE_LEN_W'(CODE_LEN_MAX) &&
+        delta_log2 >= DELTA_LOG2_W'(DELTA_LOG2_MIN) && delta_log2 <= DELTA_LOG2_W'(DELTA_LOG2_MAX)
+        && chips <= (CODE_LEN_W + DELTA_LOG2_MAX + 1)'(SYM_CHIPS_MAX);
+  endfunction
+
+endpackage
