@@ -3,13 +3,13 @@ interface eu_csr_if;
   import eu_pkg::*;
 
   // CONFIGURATION
-  frame_cfg_t             frame;
-  front_cfg_t             front;
-  acq_cfg_t               acq;
-  sfd_cfg_t               sfd;
-  pcir_cfg_t              pcir;
-  fp_cfg_t                fp_pre;
-  ts_cfg_t                ts;
+  frame_cfg_t             frame_cfg;
+  front_cfg_t             front_cfg;
+  acq_cfg_t               acq_cfg;
+  sfd_cfg_t               sfd_cfg;
+  pcir_cfg_t              pcir_cfg;
+  fp_cfg_t                fp_pre_cfg;
+  ts_cfg_t                ts_cfg;
   code_table_t            code;
   sfd_pattern_t           sfd_pattern;
 
@@ -43,7 +43,7 @@ interface eu_csr_if;
   fp_result_t             pre_fp;
 
   // TIMESTAMPS
-  ts_t                    timer;
+  ts_t                    counter;  // timestamp counter now
   logic                   rx_ts_valid;
   ts_t                    rx_ts;
   logic                   tx_ts_valid;
@@ -55,18 +55,18 @@ interface eu_csr_if;
   logic                   pll_locked;
 
   modport regs(
-      output frame, front, acq, sfd, pcir, fp_pre, ts, code, sfd_pattern,
+      output frame_cfg, front_cfg, acq_cfg, sfd_cfg, pcir_cfg, fp_pre_cfg, ts_cfg, code, sfd_pattern,
       output rx_start, tx_start, abort, zeroize, timer_load, timer_value,
       input rx_state, rx_evt, coarse_freq, early_chips, agc_code, cir_busy, cir_done, acc_sat,
-      input tap_sat, pre_fp_valid, pre_fp, timer, rx_ts_valid, rx_ts, tx_ts_valid, tx_ts, tx_evt,
+      input tap_sat, pre_fp_valid, pre_fp, counter, rx_ts_valid, rx_ts, tx_ts_valid, tx_ts, tx_evt,
       input tx_busy, pll_locked);
-  modport front(input frame, front, output agc_code);
-  modport acq(input frame, acq, code, output coarse_freq, early_chips);
-  modport timer(input frame, sfd, sfd_pattern, rx_start, abort, pll_locked, output rx_state, rx_evt);
-  modport pcir(input frame, pcir, fp_pre, code, output cir_busy, cir_done, acc_sat, tap_sat);
+  modport front(input frame_cfg, front_cfg, output agc_code);
+  modport acq(input frame_cfg, acq_cfg, code, output coarse_freq, early_chips);
+  modport timer(input frame_cfg, sfd_cfg, sfd_pattern, rx_start, abort, pll_locked, output rx_state, rx_evt);
+  modport pcir(input frame_cfg, pcir_cfg, fp_pre_cfg, code, output cir_busy, cir_done, acc_sat, tap_sat);
   modport fp(output pre_fp_valid, pre_fp);
-  modport tsr(input frame, ts, tx_start, abort, timer_load, timer_value, pll_locked,
-              output timer, rx_ts_valid, rx_ts, tx_ts_valid, tx_ts, tx_evt, tx_busy);
-  modport seq(input frame, code, sfd_pattern);
+  modport tsr(input frame_cfg, ts_cfg, tx_start, abort, timer_load, timer_value, pll_locked,
+              output counter, rx_ts_valid, rx_ts, tx_ts_valid, tx_ts, tx_evt, tx_busy);
+  modport seq(input frame_cfg, code, sfd_pattern);
   modport sync(output pll_locked);
 endinterface

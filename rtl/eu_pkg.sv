@@ -16,9 +16,12 @@ package eu_pkg;
   typedef logic [LANE_W-1:0] lane_t;
   typedef logic [FRAC_W-1:0] frac_t;
 
-  // Fixed latency from the ADC port to the frame timebase output, in cycles.
-  // The timestamp unit subtracts it when it composes the RX timestamp.
-  localparam int unsigned RX_PORT_LATENCY = 12;
+  // Fixed pipeline latencies, in cycles. Each unit pads its path to exactly
+  // this figure, and the timestamp unit subtracts the sum from the RX time.
+  localparam int unsigned FRONT_LATENCY = 12;  // ADC port to stream output
+  localparam int unsigned TIMEBASE_LATENCY = 2;  // stream to frame timebase output
+  localparam int unsigned RX_PORT_LATENCY = FRONT_LATENCY + TIMEBASE_LATENCY;
+  localparam int unsigned TX_PORT_LATENCY = 2;  // start pulse to first chip at the port
 
   // SAMPLES AND CHIPS
   localparam int unsigned ADC_W = 6;

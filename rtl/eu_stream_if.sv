@@ -6,7 +6,7 @@ interface eu_stream_if;
   csample_t [LANES-1:0]   sample;
   logic     [LANES-1:0]   lane_valid;  // lane holds a new sample
   logic     [LANES-1:0]   skip;  // one grid sample was dropped just before this lane
-  frac_t                  phase;  // interpolator phase of lane 0
+  frac_t    [LANES-1:0]   phase;  // interpolator phase of each lane
 
   modport src(output valid, sample, lane_valid, skip, phase);
   modport snk(input valid, sample, lane_valid, skip, phase);

@@ -1,0 +1,34 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+BUILD ?= build
+TOP_F := rtl/eu_top.f
+VERILATOR ?= verilator
+VFLAGS_COMMON := --timescale 1ns/1ps -Wno-fatal
+
+# Unit and top-level tests register themselves in dv/*/test.mk.
+TESTS :=
+SWEEPS :=
+include $(sort $(wildcard dv/*/test.mk))
+
+.PHONY: all lint test elab sweep mutants clean
+all: lint test elab
+
+lint:
+	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -F $(TOP_F) --top-module eu_top
+	slang -F $(TOP_F) --top eu_top -Wextra --error-limit=50 -q
+
+elab:
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+test: $(TESTS)
+	@echo "all tests passed: $(TESTS)"
+
+sweep: $(SWEEPS)
+
+mutants:
+	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)
