@@ -20,7 +20,7 @@ lint:
 
 elab:
 	mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 test: $(TESTS)
 	@echo "all tests passed: $(TESTS)"

@@ -1,4 +1,3 @@
-yosys -import
 read_slang -F rtl/eu_top.f --top eu_top
 hierarchy -check -top eu_top
 proc
