@@ -3,27 +3,35 @@ interface eu_acq_if;
   import eu_pkg::*;
 
   // frame timer to acquisition
-  logic                   search;  // search for a preamble while high
+  logic search;  // search for a preamble while high
 
   // DETECTION
-  logic                   detect;
-  sym_addr_t              origin_addr;  // frame address of lane 0 of the stream cycle seen with detect
+  logic detect;
+  sym_addr_t origin_addr;  // frame address of lane 0 of the stream cycle seen with detect
 
   // SOFT VALUES
-  logic                   soft_valid;  // once per code symbol of the reference path
-  sym_cnt_t               soft_sym;
-  soft_t                  soft_re;
-  soft_t                  soft_im;
-  soft_t                  amplitude;  // running symbol amplitude
+  logic soft_valid;  // once per code symbol of the reference path
+  sym_cnt_t soft_sym;
+  soft_t soft_re;
+  soft_t soft_im;
+  soft_t amplitude;  // running symbol amplitude
 
   // EARLY FIRST PATH
-  logic                   early_valid;
+  logic early_valid;
   logic [CHIP_ADDR_W-1:0] early_chips;  // chips ahead of the reference path
 
-  modport acq(input search, output detect, origin_addr, soft_valid, soft_sym, soft_re, soft_im,
-              amplitude, early_valid, early_chips);
-  modport timer(output search, input detect, origin_addr, soft_valid, soft_sym, soft_re, soft_im,
-                amplitude, early_valid, early_chips);
-  modport snk(input detect, origin_addr, soft_valid, soft_sym, soft_re, soft_im, amplitude,
-              early_valid, early_chips);
+  modport acq(
+      input search,
+      output detect, origin_addr, soft_valid, soft_sym, soft_re, soft_im,
+              amplitude, early_valid, early_chips
+  );
+  modport timer(
+      output search,
+      input detect, origin_addr, soft_valid, soft_sym, soft_re, soft_im,
+                amplitude, early_valid, early_chips
+  );
+  modport snk(
+      input detect, origin_addr, soft_valid, soft_sym, soft_re, soft_im, amplitude,
+              early_valid, early_chips
+  );
 endinterface

@@ -21,8 +21,12 @@ interface eu_cir_if;
   logic     rd_data_valid;  // one per accepted read, in order
   tap_t     rd_data;
 
-  modport src(output job_valid, job, tap_valid, tap_idx, tap, tap_last, rd_ready, rd_data_valid,
-              rd_data, input job_ready, tap_ready, rd_valid, rd_addr);
-  modport fp(input job_valid, job, tap_valid, tap_idx, tap, tap_last, rd_ready, rd_data_valid,
-             rd_data, output job_ready, tap_ready, rd_valid, rd_addr);
+  modport src(
+      output job_valid, job, tap_valid, tap_idx, tap, tap_last, rd_ready, rd_data_valid, rd_data,
+      input job_ready, tap_ready, rd_valid, rd_addr
+  );
+  modport fp(
+      input job_valid, job, tap_valid, tap_idx, tap, tap_last, rd_ready, rd_data_valid, rd_data,
+      output job_ready, tap_ready, rd_valid, rd_addr
+  );
 endinterface

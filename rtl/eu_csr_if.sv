@@ -3,70 +3,79 @@ interface eu_csr_if;
   import eu_pkg::*;
 
   // CONFIGURATION
-  frame_cfg_t             frame_cfg;
-  front_cfg_t             front_cfg;
-  acq_cfg_t               acq_cfg;
-  sfd_cfg_t               sfd_cfg;
-  pcir_cfg_t              pcir_cfg;
-  fp_cfg_t                fp_pre_cfg;
-  ts_cfg_t                ts_cfg;
-  code_table_t            code;
-  sfd_pattern_t           sfd_pattern;
+  frame_cfg_t                     frame_cfg;
+  front_cfg_t                     front_cfg;
+  acq_cfg_t                       acq_cfg;
+  sfd_cfg_t                       sfd_cfg;
+  pcir_cfg_t                      pcir_cfg;
+  fp_cfg_t                        fp_pre_cfg;
+  ts_cfg_t                        ts_cfg;
+  code_table_t                    code;
+  sfd_pattern_t                   sfd_pattern;
 
   // COMMANDS, one-cycle pulses
-  logic                   rx_start;  // only with a legal (L, delta) pair and the CIR idle
-  logic                   tx_start;
-  logic                   abort;
-  logic                   zeroize;
-  logic                   timer_load;
-  ts_t                    timer_value;
+  logic                           rx_start;  // only with a legal (L, delta) pair and the CIR idle
+  logic                           tx_start;
+  logic                           abort;
+  logic                           zeroize;
+  logic                           timer_load;
+  ts_t                            timer_value;
 
   // FRAME TIMER STATUS
-  rx_state_e              rx_state;
-  rx_evt_t                rx_evt;
+  rx_state_e                      rx_state;
+  rx_evt_t                        rx_evt;
 
   // ACQUISITION STATUS
-  nco_freq_t              coarse_freq;
-  logic [CHIP_ADDR_W-1:0] early_chips;
+  nco_freq_t                      coarse_freq;
+  logic         [CHIP_ADDR_W-1:0] early_chips;
 
   // FRONT STATUS
-  logic [AGC_W-1:0]       agc_code;
+  logic         [      AGC_W-1:0] agc_code;
 
   // PREAMBLE CIR STATUS
-  logic                   cir_busy;  // from arm until the first-path job is done
-  logic                   cir_done;
-  logic                   acc_sat;
-  logic                   tap_sat;
+  logic                           cir_busy;  // from arm until the first-path job is done
+  logic                           cir_done;
+  logic                           acc_sat;
+  logic                           tap_sat;
 
   // FIRST PATH
-  logic                   pre_fp_valid;
-  fp_result_t             pre_fp;
+  logic                           pre_fp_valid;
+  fp_result_t                     pre_fp;
 
   // TIMESTAMPS
-  ts_t                    counter;  // timestamp counter now
-  logic                   rx_ts_valid;
-  ts_t                    rx_ts;
-  logic                   tx_ts_valid;
-  ts_t                    tx_ts;
-  tx_evt_t                tx_evt;
-  logic                   tx_busy;
+  ts_t                            counter;  // timestamp counter now
+  logic                           rx_ts_valid;
+  ts_t                            rx_ts;
+  logic                           tx_ts_valid;
+  ts_t                            tx_ts;
+  tx_evt_t                        tx_evt;
+  logic                           tx_busy;
 
   // CLOCKING
-  logic                   pll_locked;
+  logic                           pll_locked;
 
   modport regs(
       output frame_cfg, front_cfg, acq_cfg, sfd_cfg, pcir_cfg, fp_pre_cfg, ts_cfg, code, sfd_pattern,
       output rx_start, tx_start, abort, zeroize, timer_load, timer_value,
       input rx_state, rx_evt, coarse_freq, early_chips, agc_code, cir_busy, cir_done, acc_sat,
       input tap_sat, pre_fp_valid, pre_fp, counter, rx_ts_valid, rx_ts, tx_ts_valid, tx_ts, tx_evt,
-      input tx_busy, pll_locked);
+      input tx_busy, pll_locked
+  );
   modport front(input frame_cfg, front_cfg, output agc_code);
   modport acq(input frame_cfg, acq_cfg, code, output coarse_freq, early_chips);
-  modport timer(input frame_cfg, sfd_cfg, sfd_pattern, rx_start, abort, pll_locked, output rx_state, rx_evt);
-  modport pcir(input frame_cfg, pcir_cfg, fp_pre_cfg, code, output cir_busy, cir_done, acc_sat, tap_sat);
+  modport timer(
+      input frame_cfg, sfd_cfg, sfd_pattern, rx_start, abort, pll_locked,
+      output rx_state, rx_evt
+  );
+  modport pcir(
+      input frame_cfg, pcir_cfg, fp_pre_cfg, code,
+      output cir_busy, cir_done, acc_sat, tap_sat
+  );
   modport fp(output pre_fp_valid, pre_fp);
-  modport tsr(input frame_cfg, ts_cfg, tx_start, abort, timer_load, timer_value, pll_locked,
-              output counter, rx_ts_valid, rx_ts, tx_ts_valid, tx_ts, tx_evt, tx_busy);
+  modport tsr(
+      input frame_cfg, ts_cfg, tx_start, abort, timer_load, timer_value, pll_locked,
+      output counter, rx_ts_valid, rx_ts, tx_ts_valid, tx_ts, tx_evt, tx_busy
+  );
   modport seq(input frame_cfg, code, sfd_pattern);
   modport sync(output pll_locked);
 endinterface

@@ -18,8 +18,12 @@ interface eu_frame_if;
   trit_t                 dec;
   logic                  dec_last;  // last SFD symbol, committed with its pattern value
 
-  modport timer(output valid, sample, lane_valid, addr, sym_start, sym_count, detect, state,
-                dec_valid, dec_sym, dec, dec_last);
-  modport snk(input valid, sample, lane_valid, addr, sym_start, sym_count, detect, state,
-              dec_valid, dec_sym, dec, dec_last);
+  modport timer(
+      output valid, sample, lane_valid, addr, sym_start, sym_count, detect, state,
+                dec_valid, dec_sym, dec, dec_last
+  );
+  modport snk(
+      input valid, sample, lane_valid, addr, sym_start, sym_count, detect, state,
+              dec_valid, dec_sym, dec, dec_last
+  );
 endinterface

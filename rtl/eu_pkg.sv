@@ -191,7 +191,7 @@ package eu_pkg;
   typedef struct packed {
     cir_src_e src;
     cir_len_t size;
-    fp_cfg_t cfg;
+    fp_cfg_t  cfg;
   } fp_job_t;
 
   typedef struct packed {

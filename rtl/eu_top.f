@@ -9,4 +9,7 @@ eu_rx_time_if.sv
 eu_tx_if.sv
 eu_tap_rd_if.sv
 eu_csr_if.sv
+eu_sync.sv
+eu_ram_1r1w.sv
+eu_ram_sp.sv
 eu_top.sv
