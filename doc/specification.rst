@@ -1,0 +1,219 @@
+Eucryptite-UWB specification
+============================
+
+Eucryptite-UWB is the ranging baseband of a car keyless-entry anchor. It takes
+four complex 6-bit ADC samples per cycle, finds a frame, builds a 1,024-tap
+preamble CIR, timestamps the first path in units of 15.65 ps and sends frames
+as two ternary chips per cycle. One clock of 249.6 MHz runs everything, half
+the chip rate of 499.2 Mchip/s.
+
+The unit sections in ``doc/units/`` give the arithmetic of each unit exactly
+enough to build a bit-true model. What is seen at the ports and registers is
+in the interface document.
+
+Clock and time
+--------------
+
+A sample is 64 time units, a chip 128 and a cycle 256. The timestamp counter
+is 40 bits wide, advances by 256 every cycle and wraps modulo 2^40. Every
+difference of two times is taken modulo 2^40, and a signed difference is the
+40-bit result read as two's complement.
+
+At the ports, the ADC sample in lane ``k`` of the cycle in which the counter
+reads ``T`` is taken at time ``T + 64k``. The transmit chip in lane ``j`` of
+the cycle in which the counter reads ``T`` leaves at ``T + 128j``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - module
+     - job
+   * - receive front
+     - ``eu_rx_front``
+     - DC removal, AGC loop, fractional timing interpolator, derotator
+   * - acquisition
+     - ``eu_acq``
+     - preamble search, detection, coarse carrier offset, rake soft values,
+       early first-path estimate
+   * - carrier and timing loop
+     - ``eu_loop``
+     - second-order loop, clock offset, drift phase (not built yet)
+   * - preamble CIR
+     - ``eu_pcir``
+     - decision-directed accumulation, 32-lane cyclic correlation, tap RAM
+   * - SFD detector and frame timer
+     - ``eu_sfd``
+     - frame timebase, SFD detection, frame boundary, timeouts, receive
+       state
+   * - STS generator and correlator
+     - ``eu_sts_gen``, ``eu_sts_corr``
+     - AES-128 counter mode, 256-tap STS CIR (not built yet)
+   * - first-path engine
+     - ``eu_fp``
+     - noise floor, threshold, peak, back-search, interpolation
+   * - timestamp and ranging
+     - ``eu_tsr``
+     - counter, delayed TX, timestamps, ranging arithmetic
+   * - relay and integrity checker
+     - ``eu_relay``
+     - verdict word (not built yet)
+   * - transmit sequencer
+     - ``eu_tx_seq``
+     - preamble and SFD chips
+   * - round controller and registers
+     - ``eu_round``, ``eu_regs``
+     - roles and slots (not built yet), APB4 registers, interrupt
+
+Units are joined by SystemVerilog interfaces declared next to ``eu_pkg``.
+The receive datapath is a fixed-rate stream with no backpressure. Work after
+the frame (correlation, first path, ranging) runs as jobs with valid/ready
+handshakes.
+
+Encodings
+---------
+
+A ternary element (code element, SFD pattern value, transmit chip) is two
+bits holding its own value in two's complement: ``00`` is 0, ``01`` is +1 and
+``11`` is -1. The pattern ``10`` is never produced and reads as 0 wherever it
+is loaded.
+
+ADC samples are 6-bit two's complement. Lane 0 holds the earliest sample in
+``adc_i[5:0]`` and ``adc_q[5:0]``, lane 3 the latest in bits 23:18. Transmit
+chips use ``tx_chip[1:0]`` for the earlier chip and ``tx_chip[3:2]`` for the
+later one.
+
+Frame format
+------------
+
+A frame is a preamble of P symbols (16 to 4,096), an SFD of S symbols (4 to
+64) and, once the STS path is built, an STS. A preamble symbol is the loaded
+code of L elements (15 to 128), each followed by δ−1 zero chips, with δ a
+power of two from 2 to 32 and Lδ at most 512 chips. An SFD symbol is the
+preamble symbol times its pattern value. RMARKER is the first chip after the
+last SFD symbol. A symbol holds N = 2Lδ samples, from 60 to 1,024, always a
+multiple of 4.
+
+The code and SFD pattern come from the register tables. Element 0 of the
+code is sent first, and SFD pattern value 0 multiplies the first SFD symbol.
+Until the STS units are built, frames carry no STS and end at RMARKER.
+
+Receive stream
+--------------
+
+The front delivers four samples a cycle on the transmitter's sample grid.
+Each output lane ``l`` of the cycle ``t`` stands for raw ADC time
+``4(t − FRONT_LATENCY) + l + φ_l/64`` samples, where ``φ_l`` (0 to 63) is the
+interpolator phase of that lane and raw sample ``4c + k`` is ADC lane ``k`` of
+cycle ``c``. The grid spacing differs from one raw sample by the drift, so a
+raw slot holds zero, one or, rarely, two grid points. A slot with none gives
+an invalid lane. A slot with two gives its earlier point, and the lane
+carrying the next valid sample has its ``skip`` flag set, so one frame
+address is passed over. FRONT_LATENCY is fixed in the package.
+
+Frame timebase
+--------------
+
+The frame timer owns the one timebase that the receive units share. For every
+cycle it gives each lane's frame address (0 to N−1), the lane valid flags,
+the lanes that hold address 0 and the frame count. A valid lane takes the
+next address, and a skip passes over one more. The timebase output lags the
+receive stream by TIMEBASE_LATENCY cycles exactly.
+
+Acquisition sets the timebase at detection. The reference path is the
+tracked strongest path of the preamble. The frame origin, address 0, sits
+D0 = 48 samples after the code start of the reference path. Frame ``k`` holds
+addresses 0 to N−1 from its origin, and frame 0 is the frame in progress at
+detection.
+
+Code symbol ``k`` of the reference path starts at address N−D0 of frame
+``k−1`` and ends at address N−D0−1 of frame ``k``. Its soft value and its
+decision must be available when frame ``k+1`` starts, D0 samples after the
+code symbol's last sample. D0 is therefore the decision latency budget.
+
+Preamble accumulation and the CIR index
+---------------------------------------
+
+The preamble CIR delays every sample by D0 samples before it accumulates it,
+so each commit covers exactly one code symbol of the reference path and is
+weighted by that symbol's own decision. A sample keeps the frame address it
+had on arrival. Accumulator word ``a`` therefore holds the sum over
+committed code symbols of ``w_k · x_k(a)``, where ``x_k(a)`` is the sample of
+code symbol ``k`` at frame address ``a`` and ``w_k`` is its decision. The last
+SFD symbol is committed with its known pattern value.
+
+Correlation gives tap ``i`` (0 to N−1) as the sum over code elements ``m`` of
+``c_m · acc[(i + 2δm) mod N]``. A path whose code starts ``o`` samples after
+the reference path's code start lands at index ``(N − D0 + o) mod N``. The
+reference path is at N−D0, and earlier paths are at lower indices.
+
+Each new detection starts the accumulator empty, even within one RX window,
+so no part of a dropped frame's CIR remains.
+
+Timestamps
+----------
+
+Let B be the frame boundary after the last SFD symbol, that is, address 0 of
+the frame that follows it, and let T(B) be the raw ADC time of the sample at
+B in time units:
+
+``T(B) = C_B − 256·RX_PORT_LATENCY + 64·lane_B + φ_B``
+
+where ``C_B`` is the counter in the cycle that the boundary leaves the
+timebase, ``lane_B`` its lane and ``φ_B`` that lane's interpolator phase.
+The phase is the one latched with the boundary sample itself, so a phase
+wrap between RMARKER and B costs nothing.
+
+The RMARKER of a path at CIR index ``f`` (10 integer and 6 fraction bits,
+so ``f`` is also a count of time units) is ``T(B) + f − 64N``. The reference
+path's RMARKER is ``T(B) − 64·D0``. The RX timestamp is the RMARKER of the
+preamble first path minus the RX antenna delay:
+
+``RX_TS = T(B) + f − 64N − RX_ANT_DLY  (mod 2^40)``
+
+A delayed TX is programmed with its RMARKER chip time. Bits 6:0 of the
+programmed time are ignored, so the time is chip-exact. The TX timestamp is
+that time plus the TX antenna delay. The first preamble chip leaves
+``128·(P + S)·Lδ`` units before RMARKER.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - action
+   * - delayed TX programmed in the past, or inside an RX frame
+     - late flag, nothing leaves, TX done with error
+   * - no preamble within the RX window
+     - RX timeout status, window closes
+   * - SFD missed after detection
+     - SFD timeout status, frame dropped, search resumes if the window is
+       open
+   * - ``adc_valid`` low after detection
+     - frame aborted with a sample-gap error
+   * - PLL lock lost during TX or RX
+     - frame aborted, ``tx_en`` low within the synchronizer latency plus one
+       cycle
+   * - accumulator or tap saturation
+     - value saturates, sticky flag, frame continues
+   * - RX or TX start with an illegal (L, δ) pair, or RX while the CIR is
+     busy
+     - arm error status, nothing starts
+   * - APB access to an unmapped, reserved or locked address
+     - PSLVERR, no effect
+
+Reset
+-----
+
+``rst_n`` is synchronous and active low, and it resets the whole block, the
+only clock domain. Every control register, state machine, flag and counter
+takes its reset value. RAM contents and datapath registers are not reset;
+the written flags of the accumulator and the valid flags of every pipeline
+make sure no stale value is ever used. While ``rst_n`` is low, ``pready`` is
+low, so no APB transfer completes, ``tx_en`` is low and the ADC stream is
+ignored. The first cycle after reset accepts a transfer like any other.
