@@ -6,6 +6,7 @@ interface eu_cir_if;
   logic     job_valid;
   logic     job_ready;
   fp_job_t  job;
+  logic     job_done;  // result out, the source may release its taps
 
   // TAP STREAM
   logic     tap_valid;

@@ -1,13 +1,13 @@
-// Frame timer to timestamp unit: frame boundary after the SFD and receive activity.
+// Timestamp counter to the frame timer, and the frame boundary and receive activity back.
 interface eu_rx_time_if;
   import eu_pkg::*;
 
-  logic  boundary;  // frame boundary B after the last SFD symbol is in this cycle
-  lane_t boundary_lane;
-  frac_t boundary_phase;  // interpolator phase at the boundary sample
-  logic  rx_frame;  // a frame is being received, TX starts are refused
-  logic  rx_abort;  // frame dropped, no timestamp
+  ts_t  counter;  // timestamp counter in this cycle
+  logic boundary;  // frame boundary B after the last SFD symbol found
+  ts_t  boundary_time;  // T(B), raw ADC time of the boundary sample
+  logic rx_frame;  // a frame is being received, TX starts are refused
+  logic rx_abort;  // frame dropped, no timestamp
 
-  modport timer(output boundary, boundary_lane, boundary_phase, rx_frame, rx_abort);
-  modport tsr(input boundary, boundary_lane, boundary_phase, rx_frame, rx_abort);
+  modport timer(input counter, output boundary, boundary_time, rx_frame, rx_abort);
+  modport tsr(output counter, input boundary, boundary_time, rx_frame, rx_abort);
 endinterface
