@@ -24,10 +24,10 @@ interface eu_cir_if;
 
   modport src(
       output job_valid, job, tap_valid, tap_idx, tap, tap_last, rd_ready, rd_data_valid, rd_data,
-      input job_ready, tap_ready, rd_valid, rd_addr
+      input job_ready, job_done, tap_ready, rd_valid, rd_addr
   );
   modport fp(
       input job_valid, job, tap_valid, tap_idx, tap, tap_last, rd_ready, rd_data_valid, rd_data,
-      output job_ready, tap_ready, rd_valid, rd_addr
+      output job_ready, job_done, tap_ready, rd_valid, rd_addr
   );
 endinterface
