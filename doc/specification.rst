@@ -217,3 +217,30 @@ the written flags of the accumulator and the valid flags of every pipeline
 make sure no stale value is ever used. While ``rst_n`` is low, ``pready`` is
 low, so no APB transfer completes, ``tx_en`` is low and the ADC stream is
 ignored. The first cycle after reset accepts a transfer like any other.
+
+Parts not built yet
+-------------------
+
+The rules below bind the units that come later. They are fixed now because
+they settle cases that the review found in the plan.
+
+Relay verdict
+~~~~~~~~~~~~~
+
+The checker reports the aliasing reason in addition to the relay reasons,
+never in place of them. When the STS CIR shows a channel longer than the
+preamble symbol allows, the aliasing bit is set, the timestamp is marked
+unreliable, and the first-path difference, peak, early-energy and power-ratio
+checks are still evaluated and reported. A verdict with the aliasing bit set
+never counts as passed. An attacker who adds a late echo therefore cannot
+turn a relay verdict into an aliasing verdict.
+
+Remote values
+~~~~~~~~~~~~~
+
+Firmware commits the remote intervals of a slot (Ra and Da, or Rb and Db)
+with the number of the round they belong to. The ranging engine uses a
+committed set only for the record of that round and slot, and the set is
+invalidated when that record is pushed. A responder can commit values for the
+next round before it starts, and values of an earlier round can never be
+combined with a later round's own timestamps.

@@ -1,0 +1,160 @@
+Design review findings
+======================
+
+The plan was reviewed before any RTL was written, by reviewers who worked
+concrete cases through it. A second reading of the plan against the
+requirements added the cases C1 to C6. Every finding below holds for the plan
+as it was read, and the fix is part of the specification. The last column
+names the test or run that shows the fix, or says plainly that it does not
+exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - R1
+     - The frame origin sits after the tracked peak, so adding the CIR index
+       as a positive delay puts the RX timestamp one symbol late, and STS
+       pulse times counted from the frame boundary come D0 samples late.
+     - serious
+     - Reference path and frame origin defined. A path at index i has its
+       RMARKER at T(B) + (i − N)·64.
+     - not yet: loopback at every legal (L, δ) needs the transmit
+       sequencer and timestamp unit
+   * - R2
+     - Whole-sample slips leave the accumulated CIR at the mean timing
+       error while RMARKER carries the error of the moment, about 290 ps
+       RMS at 20 ppm over 56 symbols.
+     - serious
+     - Fractional timing interpolator driven by the drift phase, phase at
+       the boundary added to the RX timestamp.
+     - not yet: clock-offset sweep needs the carrier loop
+   * - R3
+     - At δ = 2 and odd L, two even/odd banks cannot take four addresses
+       that straddle the symbol wrap in one cycle.
+     - serious
+     - Eight banks interleaved by address modulo 8.
+     - see the preamble CIR testbench
+   * - R4
+     - An STS counter block advanced per event drifts apart between
+       initiator and responders.
+     - serious
+     - Counter block from round base and schedule index.
+     - not yet: STS generator and round controller not built
+   * - R5
+     - A 64-chip early first-path span wraps onto the previous symbol's
+       peak at (31, 2).
+     - serious
+     - Span min(64, Lδ − guard), back-search bound clamped below N.
+     - see the acquisition testbench
+   * - R6
+     - Accumulator contents after reset or an aborted frame leak into the
+       next CIR.
+     - serious
+     - Written flag per word, cleared in one cycle.
+     - see the preamble CIR testbench
+   * - R7
+     - Under a preamble-only advance the SFD arrives on the genuine path
+       and a soft value at the tracked offset is near zero.
+     - serious
+     - Rake soft values over a span weighted by the channel estimate.
+     - not yet: relay target run needs the relay checker
+   * - R8
+     - Tap writes into the single-port RAM after each block stretch
+       correlation to 5,248 cycles.
+     - serious
+     - 32-tap shadow register.
+     - see the preamble CIR testbench (cycle count)
+   * - R9
+     - A reflection longer than a 60-sample symbol aliases ahead of the
+       first path.
+     - serious
+     - STS CIR shows the channel length, aliasing reason.
+     - not yet: STS path and relay checker not built
+   * - R10
+     - An RMARKER on an odd chip never matches a counter stepping by 256.
+     - minor
+     - Compare bits 39:8, bit 7 selects the lane.
+     - not yet: timestamp unit not built
+   * - R11
+     - δ = 64 is never legal, and two writes can pass through an illegal
+       pair.
+     - minor
+     - δ from 2 to 32, pair checked at arm.
+     - see the register testbench
+   * - R12
+     - Accumulator and STS taps overflow by one step at the extremes.
+     - minor
+     - Samples clamped to ±127, accumulation stops at 4,128 nonzero
+       symbols.
+     - see the preamble CIR testbench
+   * - R13
+     - A responder's TX could start inside the Poll it is receiving.
+     - minor
+     - TX refused with the late flag inside an RX frame.
+     - not yet: timestamp unit not built
+   * - R14
+     - A back-search that reads the tap RAM tap by tap searches a RAM.
+     - minor
+     - Streaming first-path engine with a crossing map.
+     - see the first-path testbench
+   * - R15
+     - "tx_en dropped at once" on PLL loss contradicts the synchronizer.
+     - minor
+     - Bound of synchronizer latency plus one cycle.
+     - not yet: transmit sequencer not built
+   * - R16
+     - An initiator's record cannot wait for the phone's remote values.
+     - minor
+     - Records carry every ToF the present values allow.
+     - not yet: round controller not built
+   * - C1
+     - After an SFD timeout, search resumes without a new arm, so a second
+       detection finds the written flags set and adds onto the dropped
+       frame's sums, leaving a ghost path about 10 dB above the real one.
+     - serious
+     - Written flags, delayed-sample validity and symbol count cleared at
+       every detection.
+     - see the preamble CIR testbench
+   * - C2
+     - An attacker who advances the preamble and leaves no genuine copy
+       trains the channel estimate only at the advanced offset, so the
+       later SFD gives a noise soft value and the frame is lost without a
+       verdict.
+     - serious
+     - SFD correlation per chip offset of the span, the strongest used.
+     - still open
+   * - C3
+     - A slip between RMARKER and the frame boundary shifts the RX
+       timestamp by one sample when the phase at RMARKER is combined with
+       the time of the boundary.
+     - serious
+     - Phase latched with the boundary sample itself.
+     - not yet: needs the top-level harness
+   * - C4
+     - With the origin D0 after the code start, each accumulated frame
+       holds parts of two code symbols weighted by one decision, which
+       loses 3.7 dB at (31, 2) over an alternating SFD.
+     - serious
+     - Samples delayed by D0 ahead of the accumulator, so a commit covers
+       one code symbol and takes its own decision.
+     - see the preamble CIR testbench
+   * - C5
+     - A late echo of the genuine frame makes the checker report aliasing
+       instead of a relay, hiding a preamble advance.
+     - serious
+     - Aliasing is reported in addition to the relay reasons, and such a
+       verdict never passes.
+     - not yet: relay checker not built
+   * - C6
+     - Remote values of an earlier round combine with a later round's
+       timestamps into a plausible but wrong distance.
+     - serious
+     - Remote values committed with a round number and used only for that
+       round and slot.
+     - not yet: round controller not built
