@@ -1,0 +1,83 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run the test that must catch it."""
+import argparse
+import pathlib
+import shutil
+import subprocess
+import sys
+
+COPY_DIRS = ["rtl", "dv", "sw", "syn", "Makefile"]
+
+
+def apply(copy, row):
+    target = copy / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return True
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    root = pathlib.Path.cwd()
+    text = pathlib.Path(args.table).read_text().splitlines()
+    header = text[0].split("\t")
+    rows = [dict(zip(header, line.split("\t"))) for line in text[1:] if line.strip()]
+    if not rows:
+        print("mutants: table has no rows")
+        return 0
+
+    build = pathlib.Path(args.build).resolve()
+    failures = 0
+    for row in rows:
+        copy = build / row["id"]
+        shutil.rmtree(copy, ignore_errors=True)
+        copy.mkdir(parents=True)
+        for name in COPY_DIRS:
+            source = root / name
+            if source.is_dir():
+                shutil.copytree(source, copy / name)
+            elif source.exists():
+                shutil.copy2(source, copy / name)
+        if not apply(copy, row):
+            print(f"{row['id']} FAIL line {row['file']}:{row['line']} no longer holds the old text")
+            failures += 1
+            continue
+        make = ["make", "-C", str(copy), f"BUILD={copy}/build"]
+        build_target = row["test"].replace("test-", "build-", 1)
+        try:
+            built = subprocess.run(make + [build_target], capture_output=True, text=True,
+                                   timeout=args.timeout)
+            if built.returncode != 0:
+                (copy / "run.log").write_text(built.stdout + built.stderr)
+                print(f"{row['id']} FAIL build error, not a kill (see {copy}/run.log)")
+                failures += 1
+                continue
+            result = subprocess.run(make + [row["test"]], capture_output=True, text=True,
+                                    timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            print(f"{row['id']} FAIL wall-clock time-out, not a kill")
+            failures += 1
+            continue
+        (copy / "run.log").write_text(result.stdout + result.stderr)
+        if result.returncode == 0:
+            print(f"{row['id']} SURVIVED {row['unit']} {row['file']}:{row['line']}")
+            failures += 1
+        else:
+            print(f"{row['id']} killed by {row['test']}")
+            shutil.rmtree(copy / "build", ignore_errors=True)
+    print(f"mutants: {len(rows) - failures} of {len(rows)} killed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
