@@ -21,7 +21,7 @@ package eu_pkg;
   localparam int unsigned FRONT_LATENCY = 12;  // ADC port to stream output
   localparam int unsigned TIMEBASE_LATENCY = 2;  // stream to frame timebase output
   localparam int unsigned RX_PORT_LATENCY = FRONT_LATENCY + TIMEBASE_LATENCY;
-  localparam int unsigned TX_PORT_LATENCY = 2;  // start pulse to first chip at the port
+  localparam int unsigned TX_PORT_LATENCY = 3;  // start pulse to first chip at the port
 
   // SAMPLES AND CHIPS
   localparam int unsigned ADC_W = 6;
