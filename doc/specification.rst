@@ -76,15 +76,8 @@ handshakes.
 Encodings
 ---------
 
-A ternary element (code element, SFD pattern value, transmit chip) is two
-bits holding its own value in two's complement: ``00`` is 0, ``01`` is +1 and
-``11`` is -1. The pattern ``10`` is never produced and reads as 0 wherever it
-is loaded.
-
-ADC samples are 6-bit two's complement. Lane 0 holds the earliest sample in
-``adc_i[5:0]`` and ``adc_q[5:0]``, lane 3 the latest in bits 23:18. Transmit
-chips use ``tx_chip[1:0]`` for the earlier chip and ``tx_chip[3:2]`` for the
-later one.
+The ternary, ADC sample and transmit chip encodings are given in the interface
+document, section Encodings.
 
 Frame format
 ------------

@@ -268,6 +268,7 @@ package eu_pkg;
   localparam apb_addr_t REG_PRE_NOISE = 16'h019C;
   localparam apb_addr_t REG_ACQ_STATUS = 16'h01A0;
   localparam apb_addr_t REG_FRONT_STATUS = 16'h01A4;
+  localparam apb_addr_t REG_ACQ_EARLY = 16'h01A8;  // early first-path chips
 
   localparam apb_addr_t REG_CODE_BASE = 16'h0200;  // 8 words, 16 elements each
   localparam int unsigned CODE_WORDS = 8;

@@ -1,0 +1,942 @@
+Eucryptite-UWB interface
+========================
+
+The baseband is one synchronous block on ``clk`` (249.6 MHz) with a
+synchronous, active-low ``rst_n``. Samples come in on the ADC port, chips
+leave on the transmit port, and software sees the block through an APB4
+target with a 16-bit address and an interrupt line. The register block
+(``eu_regs``) decodes every APB transfer. It holds the configuration that the
+units read, turns CTRL writes into one-cycle command pulses, latches events
+and results, and forwards reads of the preamble tap window to the preamble
+CIR unit. The C header ``sw/eu_regs.h`` carries the addresses, field
+positions and reset values given here.
+
+Ports
+-----
+
+Every input is sampled at the rising edge of ``clk`` except ``pll_lock``. The
+counter below is the 40-bit timestamp counter described in the section Clock
+and time of the Eucryptite-UWB specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 8 70
+
+   * - port
+     - dir
+     - width
+     - timing
+   * - ``clk``
+     - in
+     - 1
+     - 249.6 MHz, the only clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous, active low, see Reset
+   * - ``adc_valid``
+     - in
+     - 1
+     - high when the four samples of the cycle are valid. Low after a
+       detection aborts the frame with a sample-gap error.
+   * - ``adc_i``, ``adc_q``
+     - in
+     - 24 each
+     - four 6-bit samples, lane ``k`` taken at ``T + 64k`` when the counter
+       reads ``T``
+   * - ``agc_code``
+     - out
+     - 6
+     - steps while searching and holds from detection to the end of the
+       frame
+   * - ``rx_en``
+     - out
+     - 1
+     - front-end receiver enable, high while an RX is armed
+   * - ``pll_lock``
+     - in
+     - 1
+     - asynchronous level, passed through a two-flop synchronizer
+   * - ``tx_en``
+     - out
+     - 1
+     - high in every cycle that carries transmit chips
+   * - ``tx_chip``
+     - out
+     - 4
+     - two ternary chips, lane ``j`` leaves at ``T + 128j`` when the counter
+       reads ``T``
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 16
+     - byte address, must be word aligned
+   * - ``pwdata``
+     - in
+     - 32
+     - write data
+   * - ``pstrb``
+     - in
+     - 4
+     - write byte strobes, zero on reads
+   * - ``pprot``
+     - in
+     - 3
+     - accepted and ignored by every register present now
+   * - ``prdata``
+     - out
+     - 32
+     - read data, valid in the cycle that ``pready`` is high, zero otherwise
+   * - ``pready``
+     - out
+     - 1
+     - combinational from the APB inputs and internal flops. High in the
+       first access cycle for registers, after the tap answer for the tap
+       window, and low in reset.
+   * - ``pslverr``
+     - out
+     - 1
+     - only with ``pready``
+   * - ``irq``
+     - out
+     - 1
+     - level, high while any enabled IRQ_STATUS bit is set. It is formed
+       from flops only.
+
+Encodings
+---------
+
+A ternary element (code element, SFD pattern value, transmit chip) is two
+bits holding its own value in two's complement: ``00`` is 0, ``01`` is +1
+and ``11`` is -1. The pattern ``10`` is never produced and reads as 0
+wherever it is loaded.
+
+ADC samples are 6-bit two's complement. Lane 0 holds the earliest sample in
+``adc_i[5:0]`` and ``adc_q[5:0]``, lane 3 the latest in bits 23:18. Transmit
+chips use ``tx_chip[1:0]`` for the earlier chip and ``tx_chip[3:2]`` for the
+later one.
+
+Times and delays in registers are in units of 15.65 ps (1/64 sample) unless
+a field gives cycles or symbols. A 40-bit time is split into a LO word (bits 31:0) and a HI word (bits 39:32 in bits 7:0).
+Signed fields are two's complement.
+
+APB transfers
+-------------
+
+Every register answers with zero wait states, so ``pready`` is high in the
+first access cycle. We drive ``pslverr`` only in that completing cycle, and
+an errored transfer has no effect and returns ``prdata`` of zero.
+
+A transfer gets PSLVERR when:
+
+- its address is unmapped or lies in a reserved range,
+- ``paddr[1:0]`` is not zero,
+- it writes a read-only register or the tap window,
+- it writes a locked register (see Lock).
+
+Only the byte lanes with ``pstrb`` set are written. This holds for CTRL
+commands and W1C clears too, so a command bit in an unstrobed lane does
+nothing. Reads of CTRL return zero without an error.
+
+``pprot`` is ignored by every register that exists now. The key registers,
+when they are added at REG_KEY_BASE, will require a secure access
+(``pprot[1]`` = 0) and will answer any other access with PSLVERR.
+
+Register map
+------------
+
+Access types are RO (read only, a write gets PSLVERR), RW, WO (reads return
+zero) and W1C (a one written to a bit clears it). Bits not listed in a field
+table read as zero and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 10 16
+
+   * - address
+     - name
+     - access
+     - reset
+   * - 0x0000
+     - ID
+     - RO
+     - 0x45550100
+   * - 0x0004
+     - CTRL
+     - WO
+     - 0x00000000
+   * - 0x0008
+     - STATUS
+     - RO
+     - live
+   * - 0x000C
+     - IRQ_STATUS
+     - W1C
+     - 0x00000000
+   * - 0x0010
+     - IRQ_ENABLE
+     - RW
+     - 0x00000000
+   * - 0x0014
+     - STICKY
+     - W1C
+     - 0x00000000
+   * - 0x0100
+     - FRAME_CFG
+     - RW
+     - 0x0008021F
+   * - 0x0104
+     - PRE_LEN
+     - RW
+     - 0x00000040
+   * - 0x0108
+     - RX_WINDOW
+     - RW
+     - 0x00000000
+   * - 0x010C
+     - SFD_TIMEOUT
+     - RW
+     - 0x00000060
+   * - 0x0110
+     - FRONT_CFG
+     - RW
+     - 0x20100618
+   * - 0x0114
+     - DRIFT
+     - RW
+     - 0x00000000
+   * - 0x0118
+     - NCO_FREQ
+     - RW
+     - 0x00000000
+   * - 0x0120
+     - ACQ_CFG0
+     - RW
+     - 0x08034004
+   * - 0x0124
+     - ACQ_CFG1
+     - RW
+     - 0x00100402
+   * - 0x0128
+     - PCIR_CFG
+     - RW
+     - 0x00000008
+   * - 0x012C
+     - SFD_CFG
+     - RW
+     - 0x00000080
+   * - 0x0130
+     - FP_PRE_CFG
+     - RW
+     - 0x00200040
+   * - 0x0134
+     - FP_PRE_TAIL
+     - RW
+     - 0x00050040
+   * - 0x0140
+     - TX_TIME_LO
+     - RW
+     - 0x00000000
+   * - 0x0144
+     - TX_TIME_HI
+     - RW
+     - 0x00000000
+   * - 0x0148
+     - TX_ANT_DLY
+     - RW
+     - 0x00000000
+   * - 0x014C
+     - RX_ANT_DLY
+     - RW
+     - 0x00000000
+   * - 0x0150
+     - TX_LEAD
+     - RW
+     - 0x00000040
+   * - 0x0154
+     - TIMER_LO
+     - RW
+     - live on read
+   * - 0x0158
+     - TIMER_HI
+     - RW
+     - 0x00000000
+   * - 0x0180
+     - RX_TS_LO
+     - RO
+     - 0x00000000
+   * - 0x0184
+     - RX_TS_HI
+     - RO
+     - 0x00000000
+   * - 0x0188
+     - TX_TS_LO
+     - RO
+     - 0x00000000
+   * - 0x018C
+     - TX_TS_HI
+     - RO
+     - 0x00000000
+   * - 0x0190
+     - PRE_FP
+     - RO
+     - 0x00000000
+   * - 0x0194
+     - PRE_FP_POWER
+     - RO
+     - 0x00000000
+   * - 0x0198
+     - PRE_PEAK_POWER
+     - RO
+     - 0x00000000
+   * - 0x019C
+     - PRE_NOISE
+     - RO
+     - 0x00000000
+   * - 0x01A0
+     - ACQ_STATUS
+     - RO
+     - live
+   * - 0x01A4
+     - FRONT_STATUS
+     - RO
+     - live
+   * - 0x01A8
+     - ACQ_EARLY
+     - RO
+     - live
+   * - 0x0200 to 0x021C
+     - CODE0 to CODE7
+     - RW
+     - 0x00000000
+   * - 0x0220 to 0x022C
+     - SFD_PATTERN0 to SFD_PATTERN3
+     - RW
+     - 0x00000000
+   * - 0x8000 to 0x9FFF
+     - preamble tap window
+     - RO
+     - RAM contents
+
+A live register shows its unit's signal in the cycle of the read. With every
+unit idle and the PLL unlocked after reset, each of them reads zero.
+
+Register fields
+---------------
+
+The meaning and units of the configuration fields are given in the unit
+sections of the specification. The tables here fix the layout and reset
+values.
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+ID reads the block identifier 0x45550100.
+
+.. list-table:: CTRL
+   :header-rows: 1
+   :widths: 8 16 76
+
+   * - bit
+     - command
+     - action of a one
+   * - 0
+     - RX_START
+     - arm the receiver
+   * - 1
+     - TX_START
+     - arm a delayed transmission at TX_TIME
+   * - 2
+     - ABORT
+     - end any active frame
+   * - 3
+     - ZEROIZE
+     - clear the key and AES state and end any active frame
+   * - 4
+     - TIMER_LOAD
+     - load the timestamp counter from TIMER_HI and TIMER_LO
+
+.. list-table:: STATUS
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - bits
+     - field
+     - value
+   * - 0
+     - RX_BUSY
+     - receive state is not idle
+   * - 1
+     - TX_BUSY
+     - a transmission is armed or running
+   * - 2
+     - CIR_BUSY
+     - preamble CIR work from arm until its first-path job is done
+   * - 3
+     - PLL_LOCKED
+     - synchronized ``pll_lock``
+   * - 4
+     - LOCKED
+     - frame configuration is locked, that is bit 0, 1 or 2 is set
+   * - 10:8
+     - RX_STATE
+     - 0 idle, 1 search, 2 preamble, 3 SFD, 4 STS, 5 CIR
+
+IRQ_STATUS and IRQ_ENABLE share one layout, and both reset to zero. A status
+bit is set by its event and cleared only by writing a one to it. An enable
+bit lets its status bit drive ``irq``.
+
+.. list-table:: IRQ_STATUS and IRQ_ENABLE
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - bit
+     - field
+     - set by
+   * - 0
+     - RX_DONE
+     - frame received
+   * - 1
+     - RX_TIMEOUT
+     - no preamble within the RX window
+   * - 2
+     - SFD_TIMEOUT
+     - SFD missed after detection
+   * - 3
+     - SAMPLE_GAP
+     - ``adc_valid`` low after detection
+   * - 4
+     - PLL_LOSS
+     - PLL lock lost during a frame
+   * - 5
+     - TX_DONE
+     - transmission finished or refused
+   * - 6
+     - TX_LATE
+     - delayed TX refused as late
+   * - 7
+     - ARM_ERROR
+     - a command refused by the register block, see Commands
+   * - 8
+     - CIR_DONE
+     - preamble CIR and first path finished
+   * - 9
+     - SATURATION
+     - accumulator or tap saturation
+   * - 10
+     - DETECT
+     - preamble detected
+   * - 11
+     - SFD_DETECT
+     - SFD detected
+
+.. list-table:: STICKY (W1C)
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - bit
+     - field
+     - set by
+   * - 0
+     - ACC_SAT
+     - preamble accumulator saturated
+   * - 1
+     - TAP_SAT
+     - preamble tap saturated
+
+Bits 2 (STS saturation) and 3 (result FIFO overflow) of STICKY are reserved
+for the STS correlator and the result FIFO and read as zero until those
+units exist.
+
+Frame configuration
+~~~~~~~~~~~~~~~~~~~
+
+Every register in this section, together with the code table and the SFD
+pattern, is locked while a frame is active.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 20 12 42
+
+   * - register
+     - bits
+     - field
+     - reset
+     - note
+   * - FRAME_CFG
+     - 7:0
+     - CODE_LEN
+     - 31
+     - L
+   * -
+     - 10:8
+     - DELTA_LOG2
+     - 2
+     - log2 of the spreading δ
+   * -
+     - 22:16
+     - SFD_LEN
+     - 8
+     - SFD symbols
+   * - PRE_LEN
+     - 12:0
+     - PRE_SYMS
+     - 64
+     - preamble symbols
+   * - RX_WINDOW
+     - 31:0
+     - RX_WINDOW
+     - 0
+     - cycles, zero keeps the window open
+   * - SFD_TIMEOUT
+     - 12:0
+     - SFD_TIMEOUT
+     - 96
+     - symbols after detection
+   * - FRONT_CFG
+     - 3:0
+     - DC_SHIFT
+     - 8
+     -
+   * -
+     - 4
+     - AGC_ENABLE
+     - 1
+     -
+   * -
+     - 11:8
+     - AGC_WINDOW_LOG2
+     - 6
+     -
+   * -
+     - 23:16
+     - AGC_TARGET
+     - 16
+     -
+   * -
+     - 29:24
+     - AGC_INIT
+     - 32
+     -
+   * - DRIFT
+     - 23:0
+     - DRIFT
+     - 0
+     - signed, 2^-24 sample per sample
+   * - NCO_FREQ
+     - 23:0
+     - NCO_FREQ
+     - 0
+     - signed
+   * - ACQ_CFG0
+     - 2:0
+     - CHIP_SHIFT
+     - 4
+     -
+   * -
+     - 15:8
+     - THRESH_MULT
+     - 0x40
+     - u4.4, 4.0
+   * -
+     - 19:16
+     - CONFIRM_SYMS
+     - 3
+     -
+   * -
+     - 27:24
+     - CFO_PAIRS
+     - 8
+     -
+   * - ACQ_CFG1
+     - 4:0
+     - RAKE_BEFORE
+     - 2
+     - chips
+   * -
+     - 12:8
+     - RAKE_AFTER
+     - 4
+     - chips
+   * -
+     - 21:16
+     - FP_GUARD
+     - 16
+     - chips
+   * - PCIR_CFG
+     - 7:0
+     - SETTLE_SYMS
+     - 8
+     -
+   * - SFD_CFG
+     - 7:0
+     - DETECT_FRAC
+     - 0x80
+     - u0.8, 0.5
+   * - FP_PRE_CFG
+     - 7:0
+     - THRESH_MULT
+     - 0x40
+     - u4.4, 4.0
+   * -
+     - 25:16
+     - BOUND
+     - 32
+     - taps
+   * - FP_PRE_TAIL
+     - 9:0
+     - TAIL_START
+     - 64
+     - tap index
+   * -
+     - 19:16
+     - TAIL_LOG2
+     - 5
+     - 32 taps
+   * - TX_TIME_LO
+     - 31:0
+     - TX_TIME[31:0]
+     - 0
+     - RMARKER chip time, bits 6:0 ignored
+   * - TX_TIME_HI
+     - 7:0
+     - TX_TIME[39:32]
+     - 0
+     -
+   * - TX_ANT_DLY
+     - 15:0
+     - TX_ANT_DLY
+     - 0
+     - time units
+   * - RX_ANT_DLY
+     - 15:0
+     - RX_ANT_DLY
+     - 0
+     - time units
+   * - TX_LEAD
+     - 15:0
+     - TX_LEAD
+     - 64
+     - cycles
+
+The symbol length N = L << (DELTA_LOG2 + 1) samples is not a register. We
+form it from FRAME_CFG in the cycle after every write, so it is valid before
+any later CTRL write can start a frame.
+
+Code table and SFD pattern
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+CODE0 to CODE7 hold the 128 code elements and SFD_PATTERN0 to SFD_PATTERN3
+the 64 pattern values. Element ``j`` sits in word ``j/16`` at bits
+``2(j%16)+1 : 2(j%16)``, so element 0 is in bits 1:0 of the first word.
+Element 0 of the code is sent first. Words are stored as written, including
+the unused encoding ``10``, which every unit reads as zero. Both tables reset
+to zero.
+
+Timer
+~~~~~
+
+Writes to TIMER_LO and TIMER_HI (bits 7:0) stage a load value. TIMER_LOAD
+in CTRL loads the counter with ``{TIMER_HI[7:0], TIMER_LO[31:8], 8'h00}``,
+because the counter steps by 256 per cycle. The staged value cannot be read
+back.
+
+A read of TIMER_LO returns bits 31:0 of the counter and, in the same cycle,
+copies bits 39:32 into a snapshot. A read of TIMER_HI returns that snapshot,
+so reading LO then HI gives one consistent 40-bit time. The snapshot resets
+to zero.
+
+Results
+~~~~~~~
+
+Results hold their last value until the next one arrives, and reset to
+zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 18 54
+
+   * - register
+     - bits
+     - field
+     - latched
+   * - RX_TS_LO, RX_TS_HI
+     - 31:0, 7:0
+     - RX timestamp
+     - when the timestamp unit reports an RX timestamp
+   * - TX_TS_LO, TX_TS_HI
+     - 31:0, 7:0
+     - TX timestamp
+     - when the timestamp unit reports a TX timestamp
+   * - PRE_FP
+     - 15:0
+     - FIRST_PATH
+     - preamble first path, CIR index with 6 fraction bits
+   * -
+     - 25:16
+     - PEAK
+     - peak tap index
+   * -
+     - 31
+     - FOUND
+     - a crossing was found within the bound
+   * - PRE_FP_POWER
+     - 31:0
+     - power >> 25
+     - first-path power
+   * - PRE_PEAK_POWER
+     - 31:0
+     - power >> 25
+     - peak power
+   * - PRE_NOISE
+     - 31:0
+     - power >> 25
+     - noise floor
+   * - ACQ_STATUS
+     - 31:0
+     - COARSE_FREQ
+     - live, the signed 24-bit coarse frequency sign-extended to 32 bits
+   * - ACQ_EARLY
+     - 8:0
+     - EARLY_CHIPS
+     - live, early first-path estimate in chips
+   * - FRONT_STATUS
+     - 5:0
+     - AGC_CODE
+     - live
+
+PRE_FP and the three power registers are latched together when the
+first-path engine reports the preamble result. A power is 57 bits wide, and
+the register gives its top 32 bits (the power shifted right by 25), so small
+powers read as zero.
+
+ACQ_EARLY sits at 0x01A8 because the 24-bit coarse frequency and the 9-bit
+early estimate do not fit one word.
+
+Preamble tap window
+~~~~~~~~~~~~~~~~~~~
+
+Tap ``t`` (0 to 1,023) of the preamble CIR is read at ``0x8000 + 8t`` for I
+and ``0x8004 + 8t`` for Q. Each word is the 28-bit tap sign-extended to 32
+bits. Every word read is one request to the preamble CIR unit. The register
+block holds the request and tap address until the unit answers, and
+``pready`` stays low meanwhile, so a tap read takes at least two wait
+states.
+
+While the correlator owns the tap RAM the unit refuses the request, and the
+read gets PSLVERR with ``prdata`` zero. Taps at index N and above are not
+checked. They return whatever the RAM holds, which after power-up is
+undefined and otherwise left from an earlier frame with a longer symbol.
+Writes to the window get PSLVERR.
+
+Commands
+--------
+
+A one written to a CTRL bit gives a one-cycle pulse to the units in the
+cycle after the write. Busy below means a frame is active, that is
+RX_BUSY, TX_BUSY or CIR_BUSY is set.
+
+- RX_START pulses only if the (L, δ) pair in FRAME_CFG is legal and nothing
+  is busy.
+- TX_START pulses only if the pair is legal and TX_BUSY is clear. An RX may
+  be running, because the timestamp unit refuses a TX whose start falls
+  inside an RX frame with the late flag.
+- ABORT always pulses. ZEROIZE always pulses and pulses ABORT with it.
+- TIMER_LOAD pulses only if nothing is busy.
+- A refused RX_START, TX_START or TIMER_LOAD sets ARM_ERROR and nothing
+  starts.
+- RX_START or TX_START in the same write as ABORT or ZEROIZE is dropped
+  without an arm error.
+
+A pair is legal when 15 ≤ L ≤ 128, 1 ≤ DELTA_LOG2 ≤ 5 and Lδ ≤ 512. We check
+it at the command and not at the FRAME_CFG write, because software that
+changes L and δ with separate byte writes passes through intermediate pairs.
+For example, going from (64, 8) to (128, 4) by writing L first passes
+through the illegal (128, 8), which is harmless as long as no start is
+written in between.
+
+Lock
+----
+
+FRAME_CFG through TX_LEAD, CODE0 to CODE7 and SFD_PATTERN0 to
+SFD_PATTERN3 are locked while a frame is active. A write to any of them then
+gets PSLVERR and changes nothing. Reads still work. IRQ_ENABLE, the W1C
+registers, CTRL and the timer staging registers are never locked. The state
+that decides the lock is the one in the access cycle of the write.
+
+Interrupts
+----------
+
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. An event that
+arrives in the same cycle as a W1C write clearing its bit leaves the bit
+set, so no event is lost. STICKY behaves the same way and has no enable.
+The SATURATION interrupt is set whenever either STICKY bit is set by an
+event.
+
+Reserved ranges
+---------------
+
+Every access to a reserved range gets PSLVERR until its unit exists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - range
+     - will hold
+   * - 0x0300 to 0x033F
+     - carrier and timing loop configuration and clock offset
+   * - 0x0340 to 0x037F
+     - STS layout, pulse spacing, window placement and counter block
+   * - 0x0380 to 0x03FF
+     - relay checker thresholds and verdict
+   * - 0x0400 to 0x04FF
+     - round controller: role, slots, offsets and remote values
+   * - 0x0500 to 0x05FF
+     - STS key, write only, secure access only, reads as zero
+   * - 0x0600 to 0x06FF
+     - result FIFO data and level
+   * - 0xA000 to 0xBFFF
+     - STS tap window, same layout as the preamble tap window
+
+Result FIFO
+-----------
+
+The result FIFO is not built yet. We fix its record format now so that
+software and the round controller agree. Records are popped one 32-bit word
+per read of REG_FIFO_BASE (0x0600), and 0x0604 will give the number of words
+held. A record is pushed only whole. A read of an empty FIFO will get
+PSLVERR.
+
+.. list-table:: Record words
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - word
+     - content
+     - format
+   * - 0
+     - header
+     - see below
+   * - 1
+     - DS-TWR ToF
+     - signed, 2^-6 time unit
+   * - 2
+     - single-sided ToF
+     - signed, 2^-6 time unit
+   * - 3
+     - clock offset
+     - signed ppm, 2^-16 ppm resolution
+   * - 4
+     - first paths
+     - preamble index in bits 15:0, STS index in bits 31:16, each with 6
+       fraction bits
+   * - 5
+     - preamble first-path power
+     - power >> 25
+   * - 6
+     - preamble noise floor
+     - power >> 25
+   * - 7
+     - relay verdict
+     - the verdict word of the relay checker
+
+.. list-table:: Header word
+   :header-rows: 1
+   :widths: 10 24 66
+
+   * - bits
+     - field
+     - meaning
+   * - 2:0
+     - SLOT
+     - responder slot
+   * - 3
+     - RESPONDER
+     - 1 when this anchor had the responder role
+   * - 4
+     - RANGING
+     - record from remote values written after the round record
+   * - 15:8
+     - ROUND
+     - round number, modulo 256
+   * - 16
+     - DS_VALID
+     - word 1 holds a ToF
+   * - 17
+     - SS_VALID
+     - word 2 holds a ToF
+   * - 18
+     - OFFSET_VALID
+     - word 3 holds a clock offset
+   * - 19
+     - PRE_FP_VALID
+     - preamble first path found
+   * - 20
+     - STS_FP_VALID
+     - STS first path found
+   * - 21
+     - VERDICT_VALID
+     - word 7 holds a verdict
+   * - 22
+     - TS_UNRELIABLE
+     - aliased preamble CIR
+   * - 23
+     - TOF_OVERFLOW
+     - a ToF did not fit its word
+   * - 31:28
+     - LENGTH
+     - record length in words, 8
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - requests
+     - outcome
+   * - APB read of the tap RAM during correlation
+     - PSLVERR with ``prdata`` zero while the correlator owns the RAM
+   * - configuration write during a frame
+     - PSLVERR, no effect
+   * - ZEROIZE during an STS
+     - zeroize wins. The key and AES state are cleared in the cycle after
+       the write, and the active frame is aborted as by ABORT. The key and
+       AES state are not built yet.
+   * - TX arm during RX
+     - allowed. The TX is refused with the late flag at its start if an RX
+       frame is in progress. An RX window that is still searching is closed
+       with RX timeout status.
+   * - FIFO pop and push in one cycle
+     - both happen, and a full FIFO with a pop accepts the push (not built
+       yet)
+   * - an event and its W1C clear in one cycle
+     - the bit stays set
+   * - RX_START and ABORT in one write
+     - ABORT wins, nothing starts and no arm error is set
+   * - TIMER_LOAD during a scheduled TX
+     - refused with ARM_ERROR while anything is busy
+   * - reset in the middle of a transfer
+     - the transfer is abandoned with no effect and never completes
+   * - two CTRL commands in one write
+     - each follows its own rule, except that ABORT and ZEROIZE drop the
+       starts
+
+Reset
+-----
+
+``rst_n`` resets the whole block at a rising edge of ``clk``. Every register
+takes the reset value in the tables above, every command pulse is low and a
+pending tap request is dropped. RAM contents are not reset. ``tx_en`` is
+low and the ADC stream is ignored.
+
+While ``rst_n`` is low ``pready`` is low, so no transfer completes and a
+transfer in progress is abandoned without effect. The master must start
+again with a setup phase. The first cycle after reset accepts a transfer
+like any other, including an access phase whose setup phase fell in the last
+reset cycle.

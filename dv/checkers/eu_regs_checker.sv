@@ -1,0 +1,211 @@
+// APB4 protocol and register invariants of eu_regs.
+module eu_regs_checker
+  import eu_pkg::*;
+#(
+    parameter int unsigned CFG_WORDS = 30
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pwrite,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic [APB_DATA_W-1:0] pwdata,
+    input logic [APB_STRB_W-1:0] pstrb,
+    input logic [APB_DATA_W-1:0] prdata,
+    input logic                  pready,
+    input logic                  pslverr,
+    input logic                  irq,
+
+    // UNIT SIDE
+    input logic                        rx_start,
+    input logic                        tx_start,
+    input logic                        abort,
+    input logic                        zeroize,
+    input logic                        timer_load,
+    input logic        [CYCLE_LSB-1:0] timer_value_low,
+    input rx_state_e                   rx_state,
+    input logic                        tx_busy,
+    input logic                        cir_busy,
+    input code_len_t                   code_len,
+    input delta_log2_t                 delta_log2,
+    input sym_len_t                    sym_samples,
+    input logic                        tap_req,
+    input cir_idx_t                    tap_addr,
+    input logic                        tap_ack,
+    input logic                        tap_err,
+
+    // INTERNAL STATE
+    input logic [CFG_WORDS-1:0][APB_DATA_W-1:0] cfg,
+    input logic [ IRQ_BITS-1:0]                 irq_status,
+    input logic [ IRQ_BITS-1:0]                 irq_enable,
+    input logic [ IRQ_BITS-1:0]                 irq_set,
+    input logic [ IRQ_BITS-1:0]                 irq_clear
+);
+
+  logic access;
+  logic tap_window;
+  logic tap_read;
+  logic reserved;
+  logic frame_cfg_addr;
+  logic frame_active;
+  localparam int unsigned WIDE_W = CODE_LEN_W + 2 ** DELTA_LOG2_W + 1;
+
+  logic [WIDE_W-1:0] expected_samples;
+
+  assign access = psel && penable;
+  assign tap_window = paddr >= TAP_WINDOW_BASE && paddr <= TAP_WINDOW_END;
+  assign tap_read = tap_window && !pwrite && paddr[1:0] == 2'b00;
+  assign reserved = (paddr >= REG_LOOP_BASE && paddr < REG_FIFO_BASE + 16'h0100) ||
+      (paddr >= STS_TAP_WINDOW_BASE && paddr <= 16'hBFFF);
+  assign frame_cfg_addr = (paddr >= REG_FRAME_CFG && paddr <= REG_TX_LEAD) ||
+      (paddr >= REG_CODE_BASE && paddr < REG_SFD_PATTERN_BASE + 16'(4 * SFD_PATTERN_WORDS));
+  assign frame_active = rx_state != RX_IDLE || tx_busy || cir_busy;
+  assign expected_samples = WIDE_W'(code_len) << ({1'b0, delta_log2} + 4'd1);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // APB MASTER
+  a_enable_needs_select :
+  assert property (penable |-> psel);
+  a_setup_then_access :
+  assert property (psel && !penable |=> psel && penable);
+  a_hold_until_ready :
+  assert property (access && !pready |=> access && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+  a_enable_drops :
+  assert property (access && pready |=> !penable);
+
+  // APB TARGET
+  a_no_ready_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !pready);
+  a_error_only_at_end :
+  assert property (pslverr |-> access && pready);
+  a_error_reads_zero :
+  assert property (pslverr |-> prdata == '0);
+  a_registers_zero_wait :
+  assert property (access && !tap_read |-> pready);
+  a_unaligned_error :
+  assert property (access && pready && paddr[1:0] != 2'b00 |-> pslverr);
+  a_tap_write_error :
+  assert property (access && pwrite && tap_window |-> pslverr);
+  a_reserved_error :
+  assert property (access && pready && reserved |-> pslverr);
+  a_ctrl_reads_zero :
+  assert property (access && !pwrite && paddr == REG_CTRL |-> !pslverr && prdata == '0);
+  a_id_reads_block :
+  assert property (access && !pwrite && paddr == REG_ID |-> !pslverr && prdata == BLOCK_ID);
+
+  // TAP READ HANDSHAKE
+  a_tap_req_held :
+  assert property (tap_req && !(tap_ack || tap_err) |=> tap_req && $stable(tap_addr));
+  a_tap_answer_needs_req :
+  assert property (tap_ack || tap_err |-> tap_req);
+  a_tap_req_drops :
+  assert property (tap_req && (tap_ack || tap_err) |=> !tap_req);
+  a_tap_req_only_for_tap_read :
+  assert property ($rose(tap_req) |-> $past(access && tap_read));
+
+  // LOCK
+  a_locked_write_error :
+  assert property (access && pwrite && frame_active && frame_cfg_addr |-> pslverr);
+  a_locked_write_no_effect :
+  assert property (access && pwrite && frame_active && frame_cfg_addr |=> $stable(cfg));
+  a_config_only_by_write :
+  assert property (!(access && pwrite) |=> $stable(cfg));
+
+  // COMMANDS
+  a_rx_start_pulse :
+  assert property (rx_start |=> !rx_start);
+  a_tx_start_pulse :
+  assert property (tx_start |=> !tx_start);
+  a_abort_pulse :
+  assert property (abort |=> !abort);
+  a_zeroize_pulse :
+  assert property (zeroize |=> !zeroize);
+  a_timer_load_pulse :
+  assert property (timer_load |=> !timer_load);
+  a_rx_start_legal :
+  assert property (rx_start |-> pair_legal(
+      code_len, delta_log2
+  ) && 32'(sym_samples) == 32'(expected_samples) && !abort);
+  a_rx_start_idle :
+  assert property (rx_start |-> $past(!frame_active));
+  a_tx_start_legal :
+  assert property (tx_start |-> pair_legal(
+      code_len, delta_log2
+  ) && 32'(sym_samples) == 32'(expected_samples) && !abort);
+  a_tx_start_free :
+  assert property (tx_start |-> $past(!tx_busy));
+  a_timer_load_idle :
+  assert property (timer_load |-> $past(!frame_active) && timer_value_low == '0);
+  a_zeroize_aborts :
+  assert property (zeroize |-> abort);
+
+  // INTERRUPTS
+  a_irq_level :
+  assert property (irq == |(irq_status & irq_enable));
+  a_event_set_wins :
+  assert property (irq_set != '0 |=> (irq_status & $past(irq_set)) == $past(irq_set));
+  a_clear_only_by_w1c :
+  assert property (1'b1 |=> ($past(irq_status) & ~irq_status & ~$past(irq_clear)) == '0);
+
+  // COVERAGE
+  c_tap_read_waits :
+  cover property (access && tap_read && !pready ##1 access && !pready ##1 pready);
+  c_locked_write :
+  cover property (access && pwrite && frame_active && frame_cfg_addr);
+  c_set_meets_clear :
+  cover property ((irq_set & irq_clear) != '0);
+
+endmodule
+
+bind eu_regs eu_regs_checker #(
+    .CFG_WORDS(CFG_WORDS)
+) u_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .psel           (psel),
+    .penable        (penable),
+    .pwrite         (pwrite),
+    .paddr          (paddr),
+    .pwdata         (pwdata),
+    .pstrb          (pstrb),
+    .prdata         (prdata),
+    .pready         (pready),
+    .pslverr        (pslverr),
+    .irq            (irq),
+    .rx_start       (csr.rx_start),
+    .tx_start       (csr.tx_start),
+    .abort          (csr.abort),
+    .zeroize        (csr.zeroize),
+    .timer_load     (csr.timer_load),
+    .timer_value_low(csr.timer_value[CYCLE_LSB-1:0]),
+    .rx_state       (csr.rx_state),
+    .tx_busy        (csr.tx_busy),
+    .cir_busy       (csr.cir_busy),
+    .code_len       (csr.frame_cfg.code_len),
+    .delta_log2     (csr.frame_cfg.delta_log2),
+    .sym_samples    (csr.frame_cfg.sym_samples),
+    .tap_req        (tap_rd.req),
+    .tap_addr       (tap_rd.addr),
+    .tap_ack        (tap_rd.ack),
+    .tap_err        (tap_rd.err),
+    .cfg            (cfg),
+    .irq_status     (irq_status),
+    .irq_enable     (irq_enable),
+    .irq_set        (irq_set),
+    .irq_clear      (irq_clear)
+);

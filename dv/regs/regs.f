@@ -1,0 +1,4 @@
+../../rtl/eu_pkg.sv
+../../rtl/eu_csr_if.sv
+../../rtl/eu_tap_rd_if.sv
+../../rtl/eu_regs.sv
