@@ -231,7 +231,7 @@ table read as zero and ignore writes.
    * - 0x0130
      - FP_PRE_CFG
      - RW
-     - 0x00200040
+     - 0x00200540
    * - 0x0134
      - FP_PRE_TAIL
      - RW
@@ -581,6 +581,11 @@ pattern, is locked while a frame is active.
      - THRESH_MULT
      - 0x40
      - u4.4, 4.0
+   * -
+     - 11:8
+     - SIDELOBE_SHIFT
+     - 5
+     - power ratio 2^n, 0 disables
    * -
      - 25:16
      - BOUND

@@ -170,6 +170,7 @@ package eu_pkg;
 
   typedef struct packed {
     logic [7:0] thresh_mult;  // u4.4 of the noise floor
+    logic [3:0] sidelobe_shift;  // a tap 2^shift below a close later tap is a sidelobe, 0 disables
     cir_idx_t bound;  // back-search bound in taps
     cir_idx_t tail_start;
     logic [3:0] tail_log2;  // tail length is 2^tail_log2 taps

@@ -51,6 +51,7 @@ module eu_regs_tb
     output logic [          31:0] rx_window,
     output logic [           7:0] settle_syms,
     output logic [           7:0] fp_thresh_mult,
+    output logic [           3:0] fp_sidelobe_shift,
     output logic [ CIR_IDX_W-1:0] fp_bound,
     output logic [ CIR_IDX_W-1:0] fp_tail_start,
     output logic [           3:0] fp_tail_log2,
@@ -157,6 +158,7 @@ module eu_regs_tb
   assign rx_window = csr.sfd_cfg.rx_window;
   assign settle_syms = csr.pcir_cfg.settle_syms;
   assign fp_thresh_mult = csr.fp_pre_cfg.thresh_mult;
+  assign fp_sidelobe_shift = csr.fp_pre_cfg.sidelobe_shift;
   assign fp_bound = csr.fp_pre_cfg.bound;
   assign fp_tail_start = csr.fp_pre_cfg.tail_start;
   assign fp_tail_log2 = csr.fp_pre_cfg.tail_log2;

@@ -1,0 +1,343 @@
+First-path engine
+=================
+
+One engine serves the preamble CIR and the STS CIR. It works on the tap
+stream that a CIR source sends, so it never searches a RAM. While the taps
+pass it forms the noise floor from a tail region, compares every tap of the
+back-search window with the threshold, keeps the peak and sets one bit per
+crossing in a map. When the stream has ended, a pipelined priority encoder
+picks the first path from the map, the engine reads a few neighbouring taps
+back by address and interpolates the path to 1/64 sample, which is one time
+unit.
+
+All comparisons use exact squared magnitudes. The only divide is done by an
+iterative divider (``eu_div_iter``), which the ranging engine can reuse.
+
+Jobs
+----
+
+Each source (``pre`` and ``sts``) offers a job of type ``fp_job_t``. The
+engine holds one job at a time. A job is accepted when ``job_valid`` and
+``job_ready`` are both high, and ``job_ready`` is only raised while the
+engine is idle. Jobs are taken in arrival order, meaning the job whose
+``job_valid`` rose first. If both rise in the same cycle, the preamble job is
+taken first. A source must hold ``job_valid`` and ``job`` steady until its
+job is accepted.
+
+The result leaves as a one-cycle pulse on ``res.valid`` with ``res.result``.
+In the same cycle ``job_done`` pulses on the interface of the source that
+sent the job. For a preamble job ``csr.pre_fp_valid`` and ``csr.pre_fp``
+carry the same pulse and result. The engine becomes idle in the cycle after
+the result, so the next job can be accepted then.
+
+Tap stream
+----------
+
+``tap_ready`` is high from the second cycle after the job is accepted until
+the tap that carries ``tap_last`` has been accepted, and low otherwise. The
+engine never holds it low inside that span, so the source may send one tap a
+cycle.
+The source may also leave gaps. A tap is accepted when ``tap_valid`` and
+``tap_ready`` are both high.
+
+We need the following of the stream:
+
+- every index from 0 to size−1 is sent exactly once, and ``tap_last`` marks
+  the final tap
+- every tap of the tail region is sent before any tap outside it
+- taps outside the tail may come in any order
+
+The preamble source sends the tail region, then the back-search window, then
+the rest. The STS source sends the tail region first and the other taps in
+any order. The result does not depend on the order within these rules, so a
+model can take the CIR as an array.
+
+The tail rule is needed because the threshold must be known when the first
+window tap reaches the comparator. The engine delays window taps by enough
+cycles for the noise sum of the last tail tap to reach the threshold. The
+preamble correlator starts its grid of 32-tap blocks at the tail start and
+streams each block in increasing position, so the other taps of its last tail
+block follow the tail, as they must.
+
+Neighbourhood reads
+-------------------
+
+After the stream, the engine issues exactly seven reads on ``rd_valid`` and
+``rd_addr``, one per accepted read (``rd_valid`` and ``rd_ready`` high). The
+source answers each accepted read with one ``rd_data_valid`` pulse carrying
+``rd_data``, in order, at any latency from zero cycles up. The engine
+accepts a new job only after the result, so no read of one job can meet a
+tap of the next job on the same interface.
+
+Arithmetic
+----------
+
+Below, integer division and shifts round toward minus infinity
+(``floor``). Every value is an exact integer unless stated.
+
+Job values
+~~~~~~~~~~
+
+From the job (size ``N``, ``bound``, ``tail_start``, ``tail_log2``,
+``thresh_mult``) the engine forms:
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - definition
+   * - ``k`` (tail length exponent)
+     - ``min(tail_log2, floor(log2 N))``
+   * - ``b`` (bound)
+     - ``min(bound, N − 1)``
+   * - ``ws`` (window start)
+     - preamble: ``max(0, N − D0 − b)`` with D0 = 48, STS: 0
+   * - tail membership of tap ``i``
+     - ``d = i − tail_start``, plus ``N`` if negative, and the tap is in
+       the tail when ``0 ≤ d < 2^k``
+   * - window membership of tap ``i``
+     - ``ws ≤ i ≤ N − 1`` and ``i`` not in the tail
+
+A ``tail_start`` of ``N`` or more is taken as 0, the same rule by which the
+preamble correlator orders its blocks. The preamble reference path sits at index
+N−D0, so the window gives it the whole bound, and earlier paths lie at lower
+indices. For the STS CIR, which is not cyclic, the window is the whole CIR
+less the tail. The tail must then be placed in a part of the STS window that
+holds no signal.
+
+A tail tap is only noise. It is never the peak and never sets a bit in the
+map, even where the tail overlaps the window.
+
+Power
+~~~~~
+
+The power of a tap with parts ``I`` and ``Q`` (28-bit two's complement) is
+``P = I² + Q²``, exact in 57 bits (``power_t``). The hardware splits each
+magnitude into two 14-bit halves and forms the square from 14×14 products,
+which gives the same integer.
+
+Noise floor and threshold
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. code-block:: text
+
+   sum   = sum of P(i) over the tail taps                (up to 67 bits)
+   noise = floor(sum / 2^k)                              (57 bits)
+   T     = min(floor(noise · thresh_mult / 16), 2^57)
+
+``thresh_mult`` is unsigned with four fraction bits, so 16 stands for 1.0.
+A tap crosses when ``P(i) ≥ T``. With ``thresh_mult = 0`` every window tap
+crosses. The clamp at 2^57 only keeps the comparator 58 bits wide. No power
+reaches it, so a threshold that large means no crossing.
+
+Peak and crossing map
+~~~~~~~~~~~~~~~~~~~~~
+
+The peak ``p`` is the window tap with the largest power. On equal powers the
+lower index wins. The map holds one bit per index and is set for every window
+tap that crosses.
+
+If the window holds no tap, the peak is reported as ``p = ws`` with a power
+of 0, and the map is empty.
+
+First-path search
+~~~~~~~~~~~~~~~~~
+
+.. code-block:: text
+
+   lo    = max(ws, p − b)
+   c     = lowest index i ≥ lo with a map bit set
+   found = (a bit is set at or above lo) and (c ≤ p)
+   f0    = found ? c : p
+
+The search never wraps, because the window ends at N−1. When the peak
+crosses, ``found`` is always 1. When it does not (a high multiple), the
+search starts from the peak itself with ``found = 0``.
+
+Walk to the path top
+~~~~~~~~~~~~~~~~~~~~
+
+The crossing is usually on the rising edge of the first path, so the engine
+walks up to that path's own top before it interpolates. It reads the seven
+taps at indices ``f0 − 1`` to ``f0 + 5``. The read address is the index
+modulo N for both sources. For the STS source a tap whose index lies outside
+0 to N−1 is taken as power 0, because that CIR is not cyclic.
+
+.. code-block:: text
+
+   m = f0
+   while m < min(f0 + 4, p) and P(m + 1) > P(m):
+       m = m + 1
+
+So ``m`` is never beyond the peak and never more than four taps after the
+crossing. ``fp_power`` is ``P(m)``.
+
+Interpolation
+~~~~~~~~~~~~~
+
+A parabola is fitted through the powers at ``m − 1``, ``m`` and ``m + 1``.
+Its vertex is biased by up to 0.08 sample for the raised-cosine chip pulse
+(roll-off 0.5) sampled at two samples per chip, so the vertex offset ``x``
+is passed through a fixed odd polynomial fitted to that pulse. The residual
+bias of the corrected offset is below 0.25 time unit over the whole range of
+offsets.
+
+.. code-block:: text
+
+   e1 = P(m) − P(m − 1)
+   e2 = P(m) − P(m + 1)
+   if e1 < 0 or e2 < 0 or e1 + e2 = 0:
+       offset = 0
+   else:
+       D = e1 + e2                       (58 bits, D ≥ |a|)
+       a = e1 − e2                       (= P(m + 1) − P(m − 1))
+       X = floor(2048 · |a| / D)         (0 to 2048, |x| in 1/4096 sample)
+       S = floor(X · X / 4096)
+       W = 1024 − S
+       V = 8996 + floor(−23675 · S / 4096)
+       Q = floor(X · W / 4096)
+       C = floor(Q · V / 4096)
+       U = floor((X + C + 32) / 64)      (0 to 32, time units)
+       offset = sign(a) · U
+
+``X`` comes from ``eu_div_iter`` (quotient of ``|a|·2^11`` by ``D``, 12
+bits). ``floor(−23675 · S / 4096)`` is an arithmetic shift of a negative
+product. The corrected offset is rounded to the nearest unit with halves
+away from zero. The fit is skipped when ``m`` is not a local maximum of
+power, which happens when the walk stopped at its limit on a rising edge or
+when the crossing tap lies below its left neighbour.
+
+First-path value
+~~~~~~~~~~~~~~~~
+
+.. code-block:: text
+
+   F = 64·m + offset
+   preamble: first_path = F + 64·N if F < 0, else F
+   STS:      first_path = max(0, F)
+
+``first_path`` has 10 integer and 6 fraction bits and lies between 0 and
+64·N − 1. ``F`` can only be negative when ``m = 0``. It stays within half a
+sample of the taps ``lo`` to ``p``.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``src``
+     - source of the job
+   * - ``found``
+     - a crossing exists from ``lo`` to ``p``
+   * - ``first_path``
+     - 10.6 index as defined above
+   * - ``peak_idx``
+     - ``p``
+   * - ``peak_power``
+     - ``P(p)``, or 0 for an empty window
+   * - ``fp_power``
+     - ``P(m)``
+   * - ``noise``
+     - ``floor(sum / 2^k)``
+
+Double-precision model
+----------------------
+
+The double model runs the same steps on a CIR with real (complex double)
+taps:
+
+- ``P(i) = |tap(i)|²`` and ``noise`` is the plain mean of the tail powers
+- the threshold is ``noise · thresh_mult / 16`` and a tap crosses when
+  ``P(i) ≥`` threshold
+- ``k``, ``b``, ``ws``, the window, the peak, ``found``, the walk and ``m``
+  follow the integer rules above
+- the offset is ``x = (P(m + 1) − P(m − 1)) / (2·(2·P(m) − P(m − 1) −
+  P(m + 1)))`` under the same local-maximum condition, else 0
+- the corrected offset in samples is ``h = |x| + |x|·(1/4 − x²)·(α + β·x²)``
+  with ``α = 8996/4096`` and ``β = −23675/4096``, and the first path is
+  ``m + sign(x)·h`` samples, wrapped or clamped at 0 as above
+
+Given the same taps, the fixed-point first path differs from the double one
+by at most 0.55 unit (0.5 from the final rounding, the rest from the
+truncations). Differences beyond that come from the taps themselves, where a
+crossing, the peak or the walk lands on another tap.
+
+Timing
+------
+
+The engine accepts one tap a cycle. The result follows the accepted
+``tap_last`` after a fixed latency, given in the table for a source whose
+read port is always ready and answers one cycle after each read. Every extra
+cycle of read latency or of ``rd_ready`` low adds to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - cycles
+   * - stream pipeline drain (input, power, threshold delay, compare)
+     - 13
+   * - map mask and priority encoder
+     - 4
+   * - seven reads and their powers
+     - 14
+   * - walk
+     - 3
+   * - fit differences
+     - 4
+   * - divider, 12 quotient bits at 2 cycles each
+     - 25
+   * - correction polynomial and first-path value
+     - 6
+   * - result register
+     - 1
+   * - total, from the cycle of the ``tap_last`` handshake to ``res.valid``
+     - 70
+
+The preamble job of a frame runs during correlation. The STS job, if it
+arrives while the preamble job runs, follows its result. With a 256-tap STS
+stream both results are out about 400 cycles after the preamble stream ends,
+which leaves most of the 1,500-cycle budget to the relay checker and the
+ranging engine.
+
+Special cases
+-------------
+
+- With ``N = 60`` the reference path sits at index 12, and a reflection
+  later than the symbol aliases to a low index. If it lies within the bound
+  and crosses, it is the first path. The engine reports it like any other,
+  and the relay checker detects the aliasing from the STS CIR.
+- A first path 20 dB below a later peak is found as long as it crosses the
+  threshold and lies within the bound. The walk stops at its own top, so the
+  later path does not pull the interpolation.
+- The raised-cosine pulse has a precursor sidelobe about 18 dB below its path,
+  1.5 chips early. The threshold is relative to the noise only, so the
+  sidelobe crosses whenever the path stands more than about
+  ``18 + 10·log10(thresh_mult/16)`` dB above the noise, and the first path is
+  then reported three samples early. This is the specified behaviour and the
+  model must reproduce it.
+- A job with ``thresh_mult`` so high that the peak does not cross gives
+  ``found = 0`` and the interpolated peak as the first path.
+- A tail that covers the whole window gives an empty window (see Peak and
+  crossing map).
+
+Checker
+-------
+
+``eu_fp_checker`` is bound to ``eu_fp`` and holds these properties:
+
+- ``job``, ``tap`` and read requests stay steady while their valid is high
+  and ready is low
+- a job carries its own source in ``src`` and a size from 1 to 1,024
+- no tap index, read address or peak index reaches ``N``
+- no tail tap follows a tap outside the tail within one stream
+- ``rd_data_valid`` never comes without an outstanding read
+- one result per accepted job, at most one job in flight, ``job_done`` only
+  with ``res.valid`` and only on the source of the job
+- jobs are accepted in arrival order
+- ``first_path`` is below ``64·N`` and lies from half a sample after the
+  peak back to half a sample before ``p − b`` (modulo ``64·N`` for the
+  preamble)

@@ -1,0 +1,279 @@
+// First-path engine shared by the preamble and STS CIRs.
+module eu_fp
+  import eu_pkg::*;
+(
+    input logic           clk,
+    input logic           rst_n,
+          eu_cir_if.fp    pre,
+          eu_cir_if.fp    sts,
+          eu_fp_res_if.fp res,
+          eu_csr_if.fp    csr
+);
+
+  typedef enum logic [2:0] {
+    FP_IDLE,
+    FP_SETUP,
+    FP_STREAM,
+    FP_SEARCH,
+    FP_RESULT
+  } fp_state_e;
+
+  fp_state_e state;
+
+  // ARBITRATION
+  logic pre_grant;
+  logic sts_grant;
+  logic job_accept;
+
+  eu_fp_arb u_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .idle     (rst_n && state == FP_IDLE),
+      .pre_valid(pre.job_valid),
+      .sts_valid(sts.job_valid),
+      .pre_grant(pre_grant),
+      .sts_grant(sts_grant)
+  );
+
+  assign pre.job_ready = pre_grant;
+  assign sts.job_ready = sts_grant;
+  assign job_accept = (pre.job_valid && pre_grant) || (sts.job_valid && sts_grant);
+
+  // JOB
+  // The source is taken from the interface that won, and the job's own src
+  // field is left to the checker.
+  cir_src_e src;
+  cir_len_t size;
+  fp_cfg_t  cfg;
+  cir_idx_t tail_start;
+
+  always_ff @(posedge clk) begin
+    if (job_accept) begin
+      src  <= sts_grant ? CIR_STS : CIR_PRE;
+      size <= sts_grant ? sts.job.size : pre.job.size;
+      cfg  <= sts_grant ? sts.job.cfg : pre.job.cfg;
+    end
+  end
+
+  // A tail start beyond the CIR is taken as 0, as the correlator orders its
+  // blocks the same way.
+  always_ff @(posedge clk) begin
+    if (state == FP_SETUP) tail_start <= CIR_LEN_W'(cfg.tail_start) >= size ? '0 : cfg.tail_start;
+  end
+
+  // JOB VALUES
+  localparam int unsigned WINDOW_W = CIR_LEN_W + 1;
+
+  logic        [         3:0] size_log2;
+  logic        [         3:0] tail_log2;
+  cir_idx_t                   bound;
+  cir_idx_t                   window_start;
+  logic signed [WINDOW_W-1:0] window_base;
+  cir_idx_t                   low_limit;
+
+  always_comb begin
+    size_log2 = '0;
+    for (int b = 0; b < CIR_LEN_W; b++) if (size[b]) size_log2 = 4'(b);
+  end
+
+  assign window_base = WINDOW_W'(size) - WINDOW_W'(D0_SAMPLES) - WINDOW_W'(bound);
+
+  always_ff @(posedge clk) begin
+    if (state == FP_SETUP) begin
+      tail_log2 <= cfg.tail_log2 > size_log2 ? size_log2 : cfg.tail_log2;
+      bound <= CIR_LEN_W'(cfg.bound) >= size ? CIR_IDX_W'(size - 1'b1) : cfg.bound;
+    end
+  end
+
+  // Bound settles at the end of setup, so the window start follows in the first
+  // stream cycle, one cycle ahead of the first tap at the classifier.
+  always_ff @(posedge clk) begin
+    if (src == CIR_STS || window_base < 0) window_start <= '0;
+    else window_start <= CIR_IDX_W'(window_base);
+  end
+
+  // TAP STREAM
+  logic     tap_valid;
+  logic     tap_accept;
+  logic     in_valid;
+  cir_idx_t in_idx;
+  tap_t     in_tap;
+  logic     in_last;
+
+  assign pre.tap_ready = state == FP_STREAM && src == CIR_PRE;
+  assign sts.tap_ready = state == FP_STREAM && src == CIR_STS;
+  assign tap_valid = src == CIR_STS ? sts.tap_valid : pre.tap_valid;
+  assign tap_accept = state == FP_STREAM && tap_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) in_valid <= 1'b0;
+    else in_valid <= tap_accept;
+  end
+
+  always_ff @(posedge clk) begin
+    in_idx  <= src == CIR_STS ? sts.tap_idx : pre.tap_idx;
+    in_tap  <= src == CIR_STS ? sts.tap : pre.tap;
+    in_last <= src == CIR_STS ? sts.tap_last : pre.tap_last;
+  end
+
+  // SCAN
+  logic                        scan_done;
+  power_t                      noise;
+  logic                        peak_valid;
+  power_t                      peak_power;
+  cir_idx_t                    peak_idx;
+  logic     [CIR_TAPS_MAX-1:0] crossings;
+
+  eu_fp_scan u_scan (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (job_accept),
+      .size        (size),
+      .tail_start  (tail_start),
+      .tail_log2   (tail_log2),
+      .window_start(window_start),
+      .thresh_mult (cfg.thresh_mult),
+      .in_valid    (in_valid),
+      .in_idx      (in_idx),
+      .in_tap      (in_tap),
+      .in_last     (in_last),
+      .done        (scan_done),
+      .noise       (noise),
+      .peak_valid  (peak_valid),
+      .peak_power  (peak_power),
+      .peak_idx    (peak_idx),
+      .crossings   (crossings)
+  );
+
+  // PEAK AND SEARCH LIMIT
+  logic                       search_start;
+  cir_idx_t                   peak;
+  logic signed [WINDOW_W-1:0] reach;
+
+  assign reach = WINDOW_W'(peak) - WINDOW_W'(bound);
+  assign low_limit = reach < $signed(WINDOW_W'(window_start)) ? window_start : CIR_IDX_W'(reach);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) search_start <= 1'b0;
+    else search_start <= scan_done;
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_done) begin
+      peak                  <= peak_valid ? peak_idx : window_start;
+      res.result.src        <= src;
+      res.result.peak_idx   <= peak_valid ? peak_idx : window_start;
+      res.result.peak_power <= peak_valid ? peak_power : '0;
+      res.result.noise      <= noise;
+    end
+  end
+
+  // PRIORITY ENCODER
+  logic     first_done;
+  logic     found;
+  cir_idx_t first;
+
+  eu_fp_prienc u_prienc (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (search_start),
+      .crossings(crossings),
+      .low_limit(low_limit),
+      .peak     (peak),
+      .done     (first_done),
+      .found    (found),
+      .first    (first)
+  );
+
+  // NEIGHBOURHOOD
+  logic     rd_valid;
+  logic     rd_ready;
+  cir_idx_t rd_addr;
+  logic     rd_data_valid;
+  tap_t     rd_data;
+  logic     top_done;
+  cir_idx_t top;
+  power_t   power_before;
+  power_t   power_top;
+  power_t   power_after;
+
+  assign pre.rd_valid = rd_valid && src == CIR_PRE;
+  assign sts.rd_valid = rd_valid && src == CIR_STS;
+  assign pre.rd_addr = rd_addr;
+  assign sts.rd_addr = rd_addr;
+  assign rd_ready = src == CIR_STS ? sts.rd_ready : pre.rd_ready;
+  assign rd_data_valid = src == CIR_STS ? sts.rd_data_valid : pre.rd_data_valid;
+  assign rd_data = src == CIR_STS ? sts.rd_data : pre.rd_data;
+
+  eu_fp_nbr u_nbr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (first_done),
+      .first        (first),
+      .peak         (peak),
+      .size         (size),
+      .cyclic       (src == CIR_PRE),
+      .rd_valid     (rd_valid),
+      .rd_ready     (rd_ready),
+      .rd_addr      (rd_addr),
+      .rd_data_valid(rd_data_valid),
+      .rd_data      (rd_data),
+      .done         (top_done),
+      .top          (top),
+      .power_before (power_before),
+      .power_top    (power_top),
+      .power_after  (power_after)
+  );
+
+  always_ff @(posedge clk) begin
+    if (first_done) res.result.found <= found;
+    if (top_done) res.result.fp_power <= power_top;
+  end
+
+  // INTERPOLATION
+  logic    interp_done;
+  fp_idx_t first_path;
+
+  eu_fp_interp u_interp (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (top_done),
+      .top         (top),
+      .power_before(power_before),
+      .power_top   (power_top),
+      .power_after (power_after),
+      .size        (size),
+      .cyclic      (src == CIR_PRE),
+      .done        (interp_done),
+      .first_path  (first_path)
+  );
+
+  assign res.result.first_path = first_path;
+
+  // CONTROL
+  logic stream_end;
+
+  assign stream_end = tap_accept && (src == CIR_STS ? sts.tap_last : pre.tap_last);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= FP_IDLE;
+    end else begin
+      case (state)
+        FP_IDLE:   if (job_accept) state <= FP_SETUP;
+        FP_SETUP:  state <= FP_STREAM;
+        FP_STREAM: if (stream_end) state <= FP_SEARCH;
+        FP_SEARCH: if (interp_done) state <= FP_RESULT;
+        default:   state <= FP_IDLE;
+      endcase
+    end
+  end
+
+  // RESULT
+  assign res.valid = state == FP_RESULT;
+  assign pre.job_done = res.valid && src == CIR_PRE;
+  assign sts.job_done = res.valid && src == CIR_STS;
+  assign csr.pre_fp_valid = pre.job_done;
+  assign csr.pre_fp = res.result;
+
+endmodule
