@@ -1,0 +1,455 @@
+// Decision-directed accumulation of the delayed preamble into the eight accumulator banks.
+module eu_pcir_acc
+  import eu_pkg::*;
+#(
+    localparam int unsigned ROW_W  = $clog2(PCIR_BANK_DEPTH),
+    localparam int unsigned BANK_W = $clog2(PCIR_BANKS),
+    localparam int unsigned WORD_W = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    eu_frame_if.snk frame,
+
+    input logic           clear,        // accepted detection, start from empty
+    input logic           enable,       // unit is accumulating
+    input sym_len_t       sym_samples,
+    input logic     [7:0] settle_syms,
+
+    output logic last_seen,
+    output logic done,
+    output logic acc_sat,
+
+    // CORRELATOR READS
+    input logic [PCIR_BANKS-1:0] corr_read_enable,
+    input logic [PCIR_BANKS-1:0][ROW_W-1:0] corr_read_row,
+    output logic [PCIR_BANKS-1:0][2*ACC_W-1:0] corr_word,        // cycle after the read, zero if unwritten
+
+    // BANK PORTS
+    output logic [PCIR_BANKS-1:0]             bank_write_enable,
+    output logic [PCIR_BANKS-1:0][ ROW_W-1:0] bank_write_row,
+    output logic [PCIR_BANKS-1:0][WORD_W-1:0] bank_write_data,
+    output logic [PCIR_BANKS-1:0]             bank_read_enable,
+    output logic [PCIR_BANKS-1:0][ ROW_W-1:0] bank_read_row,
+    input  logic [PCIR_BANKS-1:0][WORD_W-1:0] bank_read_data
+);
+
+  localparam int unsigned DELAY_CYCLES = D0_SAMPLES / LANES;
+  localparam int unsigned DRAIN_CYCLES = 20;
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
+  localparam int unsigned DEC_ENTRIES = 4;
+  localparam int unsigned TAG_W = 2;
+  localparam int unsigned COUNT_W = $clog2(ACC_SYMS_MAX + 1);
+  localparam int unsigned SUM_W = ACC_W + 1;
+  localparam logic signed [ACC_W-1:0] ACC_LIMIT = ACC_W'((1 << (ACC_W - 1)) - 1);
+
+  typedef struct packed {
+    logic [WORD_W-2*ACC_W-2*SAMPLE_W-TAG_W-1:0] spare;
+    logic [TAG_W-1:0] tag;
+    csample_t sample;
+    logic signed [ACC_W-1:0] q;
+    logic signed [ACC_W-1:0] i;
+  } word_t;
+
+  typedef struct packed {
+    logic             valid;
+    sym_addr_t        addr;
+    csample_t sample;
+    sym_cnt_t         sym;
+  } lane_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic             sweep;  // final pass, commit only
+    logic [ROW_W-1:0] row;
+    csample_t sample;
+    sym_cnt_t         sym;
+  } request_t;
+
+  typedef struct packed {
+    logic     valid;
+    sym_cnt_t sym;
+    trit_t    weight;
+  } decision_t;
+
+  typedef enum logic [2:0] {
+    PHASE_RUN,
+    PHASE_DRAIN,
+    PHASE_SWEEP,
+    PHASE_FINISH,
+    PHASE_DONE
+  } phase_e;
+
+  phase_e                                            phase_q;
+  lane_t     [DELAY_CYCLES-1:0][          LANES-1:0] delay_q;
+  sym_addr_t                                         last_addr_q;
+  decision_t [ DEC_ENTRIES-1:0]                      decision_q;
+  logic      [     COUNT_W-1:0]                      nonzero_count_q;
+  sym_cnt_t                                          last_sym_q;
+  logic      [     DRAIN_W-1:0]                      drain_q;
+  logic      [         ROW_W:0]                      sweep_row_q;
+  logic      [  PCIR_BANKS-1:0][PCIR_BANK_DEPTH-1:0] written_q;
+
+  request_t  [  PCIR_BANKS-1:0]                      pending_q;
+  request_t  [  PCIR_BANKS-1:0]                      stage1_q;
+  request_t  [  PCIR_BANKS-1:0]                      stage2_q;
+  request_t  [  PCIR_BANKS-1:0]                      stage3_q;
+  logic      [  PCIR_BANKS-1:0]                      written2_q;
+  logic      [  PCIR_BANKS-1:0]                      written3_q;
+  word_t     [  PCIR_BANKS-1:0]                      word3_q;
+  logic      [  PCIR_BANKS-1:0]                      write4_q;
+  logic      [  PCIR_BANKS-1:0]                      set_flag4_q;
+  logic      [  PCIR_BANKS-1:0][          ROW_W-1:0] row4_q;
+  word_t     [  PCIR_BANKS-1:0]                      word4_q;
+  logic      [  PCIR_BANKS-1:0]                      corr_written_q;
+
+  logic                                              accepting;
+  assign accepting = clear || (enable && (phase_q == PHASE_RUN || phase_q == PHASE_DRAIN));
+
+  // LANE SYMBOLS
+  sym_len_t lane_boundary;
+  lane_t [LANES-1:0] lane_in;
+  logic lane_in_early;  // a lane of the last symbol or earlier enters the delay line
+  sym_addr_t last_addr_next;
+
+  assign lane_boundary = sym_samples - SYM_LEN_W'(D0_SAMPLES);
+
+  always_comb begin
+    sym_addr_t previous;
+    logic      wrapped;
+    previous       = clear ? '0 : last_addr_q;
+    wrapped        = 1'b0;
+    lane_in_early  = 1'b0;
+    last_addr_next = previous;
+    for (int l = 0; l < LANES; l++) begin
+      logic lane_ok;
+      lane_ok = frame.valid && frame.lane_valid[l];
+      if (lane_ok && l > 0 && frame.addr[l] < previous) begin
+        wrapped = 1'b1;
+      end
+      if (lane_ok) begin
+        previous = frame.addr[l];
+      end
+      lane_in[l].addr = frame.addr[l];
+      lane_in[l].sample = frame.sample[l];
+      lane_in[l].sym = frame.sym_count + SYM_CNT_W'(wrapped) +
+          SYM_CNT_W'({1'b0, frame.addr[l]} >= lane_boundary);
+      lane_in[l].valid = lane_ok && accepting && !(last_seen && !clear && lane_in[l].sym > last_sym_q);
+      if (lane_in[l].valid && last_seen && lane_in[l].sym <= last_sym_q) begin
+        lane_in_early = 1'b1;
+      end
+    end
+    last_addr_next = previous;
+  end
+
+  // DELAY LINE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_addr_q <= '0;
+      for (int s = 0; s < DELAY_CYCLES; s++) begin
+        for (int l = 0; l < LANES; l++) begin
+          delay_q[s][l].valid <= 1'b0;
+        end
+      end
+    end else begin
+      last_addr_q <= last_addr_next;
+      delay_q[0]  <= lane_in;
+      for (int s = 1; s < DELAY_CYCLES; s++) begin
+        delay_q[s] <= delay_q[s-1];
+        if (clear || !enable) begin
+          for (int l = 0; l < LANES; l++) begin
+            delay_q[s][l].valid <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // DECISIONS
+  logic  decision_take;
+  trit_t decision_weight;
+
+  assign decision_take = frame.dec_valid && enable && !clear && !last_seen;
+
+  always_comb begin
+    decision_weight = frame.dec;
+    if (frame.dec == 2'b10) begin
+      decision_weight = TRIT_ZERO;
+    end
+    if (frame.dec_sym <= SYM_CNT_W'(settle_syms) || nonzero_count_q >= COUNT_W'(ACC_SYMS_MAX)) begin
+      decision_weight = TRIT_ZERO;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      decision_q      <= '0;
+      nonzero_count_q <= '0;
+      last_seen       <= 1'b0;
+      last_sym_q      <= '0;
+    end else if (decision_take) begin
+      decision_q[frame.dec_sym[1:0]] <= '{
+          valid: 1'b1,
+          sym: frame.dec_sym,
+          weight: decision_weight
+      };
+      if (decision_weight != TRIT_ZERO) begin
+        nonzero_count_q <= nonzero_count_q + 1'b1;
+      end
+      if (frame.dec_last) begin
+        last_seen  <= 1'b1;
+        last_sym_q <= frame.dec_sym;
+      end
+    end
+  end
+
+  // PHASES
+  logic [ROW_W:0] sweep_rows;
+  logic pipeline_busy;
+
+  assign sweep_rows = (ROW_W + 1)'((sym_samples + SYM_LEN_W'(7)) >> 3);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || !enable) begin
+      phase_q     <= PHASE_RUN;
+      drain_q     <= '0;
+      sweep_row_q <= '0;
+    end else begin
+      case (phase_q)
+        PHASE_RUN: begin
+          if (last_seen) begin
+            phase_q <= PHASE_DRAIN;
+            drain_q <= DRAIN_W'(DRAIN_CYCLES);
+          end
+        end
+        PHASE_DRAIN: begin
+          if (lane_in_early) begin
+            drain_q <= DRAIN_W'(DRAIN_CYCLES);
+          end else if (drain_q != '0) begin
+            drain_q <= drain_q - 1'b1;
+          end else begin
+            phase_q <= PHASE_SWEEP;
+          end
+        end
+        PHASE_SWEEP: begin
+          sweep_row_q <= sweep_row_q + 1'b1;
+          if (sweep_row_q + 1'b1 == sweep_rows) begin
+            phase_q <= PHASE_FINISH;
+          end
+        end
+        PHASE_FINISH: begin
+          if (!pipeline_busy) begin
+            phase_q <= PHASE_DONE;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done <= 1'b0;
+    end else begin
+      done <= enable && !clear && phase_q == PHASE_FINISH && !pipeline_busy;
+    end
+  end
+
+  // BANK STEERING
+  // A skip across the wrap at N mod 8 = 4 can put two lanes in one bank; the later one waits
+  // a cycle in the pending slot, and the next cycle's lanes never use that bank.
+  request_t [PCIR_BANKS-1:0] steer_request;
+  request_t [PCIR_BANKS-1:0] steer_pending;
+
+  always_comb begin
+    steer_request = '0;
+    steer_pending = '0;
+    for (int b = 0; b < PCIR_BANKS; b++) begin
+      if (pending_q[b].valid) begin
+        steer_request[b] = pending_q[b];
+      end
+    end
+    for (int l = 0; l < LANES; l++) begin
+      lane_t lane;
+      logic [BANK_W-1:0] bank;
+      request_t request;
+      lane = delay_q[DELAY_CYCLES-1][l];
+      bank = lane.addr[BANK_W-1:0];
+      request = '{
+          valid: 1'b1,
+          sweep: 1'b0,
+          row: lane.addr[SYM_ADDR_W-1:BANK_W],
+          sample : lane.sample,
+          sym: lane.sym
+      };
+      if (lane.valid) begin
+        if (!steer_request[bank].valid) begin
+          steer_request[bank] = request;
+        end else begin
+          steer_pending[bank] = request;
+        end
+      end
+    end
+    if (phase_q == PHASE_SWEEP) begin
+      for (int b = 0; b < PCIR_BANKS; b++) begin
+        steer_request[b] = '{
+            valid: ({sweep_row_q, BANK_W'(b)} < (ROW_W + BANK_W + 1)'(sym_samples)),
+            sweep: 1'b1,
+            row: sweep_row_q[ROW_W-1:0],
+            sample : '0,
+            sym: last_sym_q + 1'b1
+        };
+      end
+    end
+  end
+
+  // BANK PIPELINE
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || !enable) begin
+      for (int b = 0; b < PCIR_BANKS; b++) begin
+        pending_q[b].valid <= 1'b0;
+        stage1_q[b].valid  <= 1'b0;
+        stage2_q[b].valid  <= 1'b0;
+        stage3_q[b].valid  <= 1'b0;
+      end
+      write4_q    <= '0;
+      set_flag4_q <= '0;
+    end else begin
+      pending_q <= steer_pending;
+      stage1_q  <= steer_request;
+      stage2_q  <= stage1_q;
+      stage3_q  <= stage2_q;
+      for (int b = 0; b < PCIR_BANKS; b++) begin
+        write4_q[b]    <= stage3_q[b].valid && (!stage3_q[b].sweep || written3_q[b]);
+        set_flag4_q[b] <= stage3_q[b].valid && !stage3_q[b].sweep;
+      end
+    end
+  end
+
+  always_comb begin
+    pipeline_busy = 1'b0;
+    for (int b = 0; b < PCIR_BANKS; b++) begin
+      if (stage1_q[b].valid || stage2_q[b].valid || stage3_q[b].valid || write4_q[b]) begin
+        pipeline_busy = 1'b1;
+      end
+    end
+  end
+
+  // RAM READS AND FLAGS
+  always_comb begin
+    for (int b = 0; b < PCIR_BANKS; b++) begin
+      bank_read_enable[b] = enable ? stage1_q[b].valid : corr_read_enable[b];
+      bank_read_row[b]    = enable ? stage1_q[b].row : corr_read_row[b];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < PCIR_BANKS; b++) begin
+      written2_q[b]     <= written_q[b][stage1_q[b].row];
+      corr_written_q[b] <= written_q[b][corr_read_row[b]];
+      written3_q[b]     <= written2_q[b];
+      word3_q[b]        <= word_t'(bank_read_data[b]);
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < PCIR_BANKS; b++) begin
+      corr_word[b] = corr_written_q[b] ? bank_read_data[b][2*ACC_W-1:0] : '0;
+    end
+  end
+
+  // COMMIT
+  function automatic logic signed [SUM_W-1:0] commit_sum(logic signed [ACC_W-1:0] acc,
+                                                         sample_t sample, trit_t weight);
+    return (weight == TRIT_NEG) ? SUM_W'(acc) - SUM_W'(sample) : SUM_W'(acc) + SUM_W'(sample);
+  endfunction
+
+  function automatic logic signed [ACC_W-1:0] clamp_acc(logic signed [SUM_W-1:0] sum);
+    if (sum > SUM_W'(ACC_LIMIT)) begin
+      return ACC_LIMIT;
+    end
+    if (sum < -SUM_W'(ACC_LIMIT)) begin
+      return -ACC_LIMIT;
+    end
+    return sum[ACC_W-1:0];
+  endfunction
+
+  function automatic logic out_of_range(logic signed [SUM_W-1:0] sum);
+    return sum > SUM_W'(ACC_LIMIT) || sum < -SUM_W'(ACC_LIMIT);
+  endfunction
+
+  word_t [PCIR_BANKS-1:0] word_next;
+  logic  [PCIR_BANKS-1:0] clamp_next;
+
+  always_comb begin
+    for (int b = 0; b < PCIR_BANKS; b++) begin
+      word_t                   word;
+      sym_cnt_t                previous_sym;
+      decision_t               entry;
+      trit_t                   weight;
+      logic                    commit;
+      logic signed [SUM_W-1:0] sum_i;
+      logic signed [SUM_W-1:0] sum_q;
+      word = word3_q[b];
+      previous_sym = stage3_q[b].sym - 1'b1;
+      entry = decision_q[previous_sym[1:0]];
+      weight = (entry.valid && entry.sym == previous_sym) ? entry.weight : TRIT_ZERO;
+      commit = written3_q[b] && word.tag == previous_sym[TAG_W-1:0] && weight != TRIT_ZERO;
+      sum_i = commit_sum(word.i, word.sample.i, weight);
+      sum_q = commit_sum(word.q, word.sample.q, weight);
+
+      word_next[b] = word;
+      word_next[b].spare = '0;
+      if (!written3_q[b]) begin
+        word_next[b].i = '0;
+        word_next[b].q = '0;
+      end else if (commit) begin
+        word_next[b].i = clamp_acc(sum_i);
+        word_next[b].q = clamp_acc(sum_q);
+      end
+      if (!stage3_q[b].sweep) begin
+        word_next[b].sample = stage3_q[b].sample;
+        word_next[b].tag    = stage3_q[b].sym[TAG_W-1:0];
+      end
+      clamp_next[b] = stage3_q[b].valid && commit && (out_of_range(sum_i) || out_of_range(sum_q));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < PCIR_BANKS; b++) begin
+      row4_q[b]  <= stage3_q[b].row;
+      word4_q[b] <= word_next[b];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_sat <= 1'b0;
+    end else begin
+      acc_sat <= enable && |clamp_next;
+    end
+  end
+
+  // RAM WRITES
+  always_comb begin
+    for (int b = 0; b < PCIR_BANKS; b++) begin
+      bank_write_enable[b] = write4_q[b];
+      bank_write_row[b]    = row4_q[b];
+      bank_write_data[b]   = word4_q[b];
+    end
+  end
+
+  // WRITTEN FLAGS
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      written_q <= '0;
+    end else begin
+      for (int b = 0; b < PCIR_BANKS; b++) begin
+        if (set_flag4_q[b]) begin
+          written_q[b][row4_q[b]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule

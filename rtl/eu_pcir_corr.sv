@@ -1,0 +1,369 @@
+// Block-wise cyclic correlation of the accumulator with the code on 32 add lanes.
+module eu_pcir_corr
+  import eu_pkg::*;
+#(
+    localparam int unsigned ROW_W    = $clog2(PCIR_BANK_DEPTH),
+    localparam int unsigned BANK_W   = $clog2(PCIR_BANKS),
+    localparam int unsigned BLOCK_W  = $clog2(PCIR_LANES),
+    localparam int unsigned COUNT_W  = BLOCK_W + 1,
+    localparam int unsigned BLOCKS_W = CIR_LEN_W - BLOCK_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic              start,
+    input sym_len_t          sym_samples,
+    input code_len_t         code_len,
+    input delta_log2_t       delta_log2,
+    input code_table_t       code,
+    input cir_idx_t          tail_start,
+    input logic        [3:0] tail_log2,
+    input cir_idx_t          bound,
+    input logic              shadow_empty,
+
+    // ACCUMULATOR READS
+    output logic [PCIR_BANKS-1:0]              read_enable,
+    output logic [PCIR_BANKS-1:0][  ROW_W-1:0] read_row,
+    input  logic [PCIR_BANKS-1:0][2*ACC_W-1:0] read_word,
+
+    // FINISHED BLOCKS
+    output logic                                   block_valid,
+    output logic     [PCIR_LANES-1:0][2*TAP_W-1:0] block_taps,
+    output cir_idx_t                               block_start,
+    output logic     [   COUNT_W-1:0]              block_count,
+    output logic                                   block_final,
+
+    output logic tap_sat
+);
+
+  localparam int unsigned CHUNK_MAX = 8;
+  localparam int unsigned CHUNK_W = $clog2(CHUNK_MAX);
+  localparam int unsigned ELEMENT_W = CODE_IDX_W;
+  localparam int unsigned LANE_SUM_W = TAP_W + 1;
+  localparam logic signed [TAP_W-1:0] TAP_LIMIT = TAP_W'((1 << (TAP_W - 1)) - 1);
+  localparam int unsigned WINDOW_MARGIN = D0_SAMPLES;
+  localparam int unsigned WIDE_GAP = 32;  // words skipped between windows at delta 32
+
+  typedef struct packed {
+    logic signed [ACC_W-1:0] q;
+    logic signed [ACC_W-1:0] i;
+  } acc_pair_t;
+
+  typedef struct packed {
+    cir_idx_t           start;
+    logic [COUNT_W-1:0] count;
+    logic               final_block;
+  } block_info_t;
+
+  typedef struct packed {
+    logic                             valid;
+    logic                             element_done;
+    logic                             first;
+    logic                             last;
+    trit_t                            coef;
+    logic                             wide;
+    logic [CHUNK_MAX-1:0][BANK_W-1:0] bank;
+    block_info_t                      info;
+  } tag_t;
+
+  typedef struct packed {
+    logic        valid;
+    logic        element_done;
+    logic        first;
+    logic        last;
+    trit_t       coef;
+    block_info_t info;
+  } lane_tag_t;
+
+  // DERIVED CONFIGURATION
+  // Settles within three cycles; the inputs are held from dec_last, long before start.
+  logic                    wide_q;  // 8-word chunks
+  logic     [   CHUNK_W:0] first_chunks_q;
+  logic     [   CHUNK_W:0] element_chunks_q;
+  logic                    skip_gap_q;
+  logic     [BLOCKS_W-1:0] blocks_q;
+  logic     [ COUNT_W-1:0] short_count_q;
+  cir_idx_t                tail_start_q;
+  sym_len_t                tail_len_q;
+  logic     [BLOCKS_W-1:0] tail_blocks_q;
+  sym_len_t                window_start_q;
+  sym_len_t                window_pos_q;
+  logic     [BLOCKS_W-1:0] window_block_q;
+
+  always_ff @(posedge clk) begin
+    sym_len_t window_limit;
+    sym_len_t floor_pow2;
+    wide_q           <= delta_log2 != DELTA_LOG2_W'(DELTA_LOG2_MIN);
+    first_chunks_q   <= (delta_log2 == DELTA_LOG2_W'(DELTA_LOG2_MIN)) ? 4'd8 : 4'd4;
+    element_chunks_q <= (delta_log2 <= 3'd2) ? 4'd1 : (delta_log2 == 3'd3) ? 4'd2 : 4'd4;
+    skip_gap_q       <= delta_log2 == DELTA_LOG2_W'(DELTA_LOG2_MAX);
+    blocks_q         <= BLOCKS_W'((sym_samples + SYM_LEN_W'(PCIR_LANES - 1)) >> BLOCK_W);
+    short_count_q    <= COUNT_W'(sym_samples - SYM_LEN_W'({blocks_q - 1'b1, BLOCK_W'(0)}));
+    tail_start_q     <= (SYM_LEN_W'(tail_start) >= sym_samples) ? '0 : tail_start;
+    // Tail of 2^min(tail_log2, floor(log2 N)) taps, the first-path engine's own rule
+    floor_pow2 = '0;
+    for (int b = 0; b < SYM_LEN_W; b++) begin
+      if (sym_samples[b]) begin
+        floor_pow2 = SYM_LEN_W'(1) << b;
+      end
+    end
+    if (tail_log2 >= 4'(SYM_LEN_W) || (SYM_LEN_W'(1) << tail_log2) > sym_samples) begin
+      tail_len_q <= floor_pow2;
+    end else begin
+      tail_len_q <= SYM_LEN_W'(1) << tail_log2;
+    end
+    tail_blocks_q <= BLOCKS_W'((tail_len_q + SYM_LEN_W'(PCIR_LANES - 1)) >> BLOCK_W);
+    window_limit = sym_samples - SYM_LEN_W'(WINDOW_MARGIN);
+    window_start_q <= (window_limit > SYM_LEN_W'(bound)) ? window_limit - SYM_LEN_W'(bound) : '0;
+    window_pos_q <= (window_start_q >= SYM_LEN_W'(tail_start_q)) ?
+        window_start_q - SYM_LEN_W'(tail_start_q) :
+        window_start_q + sym_samples - SYM_LEN_W'(tail_start_q);
+    window_block_q <= (BLOCKS_W'(window_pos_q >> BLOCK_W) > tail_blocks_q) ?
+        BLOCKS_W'(window_pos_q >> BLOCK_W) : tail_blocks_q;
+  end
+
+  // LOADER
+  logic                        busy;
+  logic        [ BLOCKS_W-1:0] block_pos_q;
+  logic        [ BLOCKS_W-1:0] blocks_done_q;
+  cir_idx_t                    block_start_q;
+  cir_idx_t                    chunk_addr_q;
+  logic        [ELEMENT_W-1:0] element_q;
+  logic        [    CHUNK_W:0] chunk_q;
+  logic                        result_pending_q;
+  tag_t                        tag1_q;
+  lane_tag_t                   tag2_q;
+  logic                        block_valid_q;
+  block_info_t                 block_info_q;
+
+  logic                        first_element;
+  logic                        element_done;
+  logic                        block_done;
+  logic                        issue;
+
+  assign first_element = element_q == '0;
+  assign element_done = chunk_q == (first_element ? first_chunks_q : element_chunks_q) - 1'b1;
+  assign block_done = element_done && {1'b0, element_q} == code_len - 1'b1;
+  assign issue = busy && !(block_done && (!shadow_empty || result_pending_q));
+
+  function automatic cir_idx_t add_mod(cir_idx_t base, sym_len_t step, sym_len_t modulus);
+    sym_len_t sum;
+    sum = SYM_LEN_W'(base) + step;
+    return (sum >= modulus) ? CIR_IDX_W'(sum - modulus) : CIR_IDX_W'(sum);
+  endfunction
+
+  // Chunk addresses
+  cir_idx_t [CHUNK_MAX-1:0] chunk_word_addr;
+  logic     [CHUNK_MAX-1:0] chunk_word_valid;
+
+  always_comb begin
+    read_enable = '0;
+    read_row    = '0;
+    for (int j = 0; j < CHUNK_MAX; j++) begin
+      chunk_word_addr[j]  = add_mod(chunk_addr_q, SYM_LEN_W'(j), sym_samples);
+      chunk_word_valid[j] = issue && (wide_q || j < CHUNK_MAX / 2);
+      if (chunk_word_valid[j]) begin
+        read_enable[chunk_word_addr[j][BANK_W-1:0]] = 1'b1;
+        read_row[chunk_word_addr[j][BANK_W-1:0]]    = chunk_word_addr[j][CIR_IDX_W-1:BANK_W];
+      end
+    end
+  end
+
+  // Block order
+  logic     [BLOCKS_W-1:0] next_pos;
+  cir_idx_t                next_start;
+  sym_len_t                chunk_step;
+
+  always_comb begin
+    if (block_pos_q + 1'b1 == tail_blocks_q) begin
+      next_pos = (window_block_q < blocks_q) ? window_block_q : tail_blocks_q;
+    end else if (block_pos_q + 1'b1 == blocks_q) begin
+      next_pos = tail_blocks_q;
+    end else begin
+      next_pos = block_pos_q + 1'b1;
+    end
+    next_start = add_mod(tail_start_q, SYM_LEN_W'({next_pos, BLOCK_W'(0)}), sym_samples);
+    chunk_step = wide_q ? SYM_LEN_W'(CHUNK_MAX) : SYM_LEN_W'(CHUNK_MAX / 2);
+    if (element_done && skip_gap_q) begin
+      chunk_step = chunk_step + SYM_LEN_W'(WIDE_GAP);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy             <= 1'b0;
+      result_pending_q <= 1'b0;
+      block_pos_q      <= '0;
+      blocks_done_q    <= '0;
+      block_start_q    <= '0;
+      chunk_addr_q     <= '0;
+      element_q        <= '0;
+      chunk_q          <= '0;
+    end else if (start) begin
+      busy             <= 1'b1;
+      result_pending_q <= 1'b0;
+      block_pos_q      <= '0;
+      blocks_done_q    <= '0;
+      block_start_q    <= tail_start_q;
+      chunk_addr_q     <= tail_start_q;
+      element_q        <= '0;
+      chunk_q          <= '0;
+    end else begin
+      if (block_valid) begin
+        result_pending_q <= 1'b0;
+      end
+      if (issue) begin
+        if (block_done) begin
+          result_pending_q <= 1'b1;
+          blocks_done_q    <= blocks_done_q + 1'b1;
+          if (blocks_done_q + 1'b1 == blocks_q) begin
+            busy <= 1'b0;
+          end
+          block_pos_q   <= next_pos;
+          block_start_q <= next_start;
+          chunk_addr_q  <= next_start;
+          element_q     <= '0;
+          chunk_q       <= '0;
+        end else if (element_done) begin
+          element_q    <= element_q + 1'b1;
+          chunk_q      <= '0;
+          chunk_addr_q <= add_mod(chunk_addr_q, chunk_step, sym_samples);
+        end else begin
+          chunk_q      <= chunk_q + 1'b1;
+          chunk_addr_q <= add_mod(chunk_addr_q, chunk_step, sym_samples);
+        end
+      end
+    end
+  end
+
+  // TAG PIPELINE
+  tag_t tag0;
+
+  always_comb begin
+    tag0.valid        = issue;
+    tag0.element_done = element_done;
+    tag0.first        = first_element;
+    tag0.last         = block_done;
+    tag0.coef         = code[element_q];
+    tag0.wide         = wide_q;
+    for (int j = 0; j < CHUNK_MAX; j++) begin
+      tag0.bank[j] = chunk_word_addr[j][BANK_W-1:0];
+    end
+    tag0.info.start = block_start_q;
+    tag0.info.count = (block_pos_q + 1'b1 == blocks_q) ? short_count_q : COUNT_W'(PCIR_LANES);
+    tag0.info.final_block = blocks_done_q + 1'b1 == blocks_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag1_q.valid  <= 1'b0;
+      tag2_q.valid  <= 1'b0;
+      block_valid_q <= 1'b0;
+    end else begin
+      tag1_q <= tag0;
+      tag2_q <= '{
+          valid: tag1_q.valid,
+          element_done: tag1_q.element_done,
+          first: tag1_q.first,
+          last: tag1_q.last,
+          coef: tag1_q.coef,
+          info: tag1_q.info
+      };
+      block_valid_q <= tag2_q.valid && tag2_q.last;
+    end
+    block_info_q <= tag2_q.info;
+  end
+
+  // SLIDING REGISTER
+  acc_pair_t [PCIR_LANES-1:0] window_q;
+
+  always_ff @(posedge clk) begin
+    if (tag1_q.valid) begin
+      if (tag1_q.wide) begin
+        for (int k = 0; k < PCIR_LANES - CHUNK_MAX; k++) begin
+          window_q[k] <= window_q[k+CHUNK_MAX];
+        end
+        for (int j = 0; j < CHUNK_MAX; j++) begin
+          window_q[PCIR_LANES-CHUNK_MAX+j] <= acc_pair_t'(read_word[tag1_q.bank[j]]);
+        end
+      end else begin
+        for (int k = 0; k < PCIR_LANES - CHUNK_MAX / 2; k++) begin
+          window_q[k] <= window_q[k+CHUNK_MAX/2];
+        end
+        for (int j = 0; j < CHUNK_MAX / 2; j++) begin
+          window_q[PCIR_LANES-CHUNK_MAX/2+j] <= acc_pair_t'(read_word[tag1_q.bank[j]]);
+        end
+      end
+    end
+  end
+
+  // LANES
+  function automatic logic signed [LANE_SUM_W-1:0] lane_sum(
+      logic signed [TAP_W-1:0] base, logic signed [ACC_W-1:0] word, trit_t coef);
+    case (coef)
+      TRIT_POS: return LANE_SUM_W'(base) + LANE_SUM_W'(word);
+      TRIT_NEG: return LANE_SUM_W'(base) - LANE_SUM_W'(word);
+      default:  return LANE_SUM_W'(base);
+    endcase
+  endfunction
+
+  function automatic logic signed [TAP_W-1:0] clamp_tap(logic signed [LANE_SUM_W-1:0] sum);
+    if (sum > LANE_SUM_W'(TAP_LIMIT)) begin
+      return TAP_LIMIT;
+    end
+    if (sum < -LANE_SUM_W'(TAP_LIMIT)) begin
+      return -TAP_LIMIT;
+    end
+    return sum[TAP_W-1:0];
+  endfunction
+
+  function automatic logic out_of_range(logic signed [LANE_SUM_W-1:0] sum);
+    return sum > LANE_SUM_W'(TAP_LIMIT) || sum < -LANE_SUM_W'(TAP_LIMIT);
+  endfunction
+
+  tap_t [PCIR_LANES-1:0] lane_q;
+  tap_t [PCIR_LANES-1:0] lane_next;
+  logic [PCIR_LANES-1:0] lane_clamp;
+
+  always_comb begin
+    for (int j = 0; j < PCIR_LANES; j++) begin
+      logic signed [TAP_W-1:0] base_i;
+      logic signed [TAP_W-1:0] base_q;
+      logic signed [LANE_SUM_W-1:0] sum_i;
+      logic signed [LANE_SUM_W-1:0] sum_q;
+      base_i         = tag2_q.first ? '0 : lane_q[j].i;
+      base_q         = tag2_q.first ? '0 : lane_q[j].q;
+      sum_i          = lane_sum(base_i, window_q[j].i, tag2_q.coef);
+      sum_q          = lane_sum(base_q, window_q[j].q, tag2_q.coef);
+      lane_next[j].i = clamp_tap(sum_i);
+      lane_next[j].q = clamp_tap(sum_q);
+      lane_clamp[j]  = out_of_range(sum_i) || out_of_range(sum_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag2_q.valid && tag2_q.element_done) begin
+      lane_q <= lane_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tap_sat <= 1'b0;
+    end else begin
+      tap_sat <= tag2_q.valid && tag2_q.element_done && |lane_clamp;
+    end
+  end
+
+  // BLOCK OUTPUT
+  always_comb begin
+    block_valid = block_valid_q;
+    block_start = block_info_q.start;
+    block_count = block_info_q.count;
+    block_final = block_info_q.final_block;
+    for (int j = 0; j < PCIR_LANES; j++) begin
+      block_taps[j] = lane_q[j];
+    end
+  end
+
+endmodule
