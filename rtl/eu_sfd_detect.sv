@@ -1,0 +1,389 @@
+// SFD detection over a window of rake soft values, and the per-symbol decisions.
+module eu_sfd_detect
+  import eu_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // CONFIGURATION
+    input logic                         arm,
+    input logic         [SFD_LEN_W-1:0] sfd_len,
+    input sfd_pattern_t                 sfd_pattern,
+    input logic         [          7:0] detect_frac,
+
+    // CONTROL
+    input logic enable,  // state is RX_PREAMBLE
+    input logic clear,   // detection accepted
+    input logic drop,    // frame ends in this cycle
+
+    // SOFT VALUES
+    input logic     soft_valid,
+    input sym_cnt_t soft_sym,
+    input soft_t    soft_re,
+    input soft_t    amplitude,
+
+    // SFD FOUND
+    output logic     hit,
+    output sym_cnt_t hit_sym,
+
+    // DECISIONS
+    output logic     dec_valid,
+    output sym_cnt_t dec_sym,
+    output trit_t    dec,
+    output logic     dec_last
+);
+
+  localparam int unsigned WINDOW = SFD_LEN_MAX;
+  localparam int unsigned CHUNK = 16;
+  localparam int unsigned CHUNKS = WINDOW / CHUNK;
+  localparam int unsigned CHUNK_IDX_W = $clog2(CHUNKS);
+  localparam int unsigned PART = 4;
+  localparam int unsigned PARTS = CHUNK / PART;
+  localparam int unsigned TERM_W = SOFT_W + 1;
+  localparam int unsigned PART_W = TERM_W + 2;
+  localparam int unsigned TOTAL_W = TERM_W + 4;
+  localparam int unsigned SCORE_W = 32;
+  localparam int unsigned FRACTION_W = 8;
+  localparam int unsigned NONZERO_W = $clog2(SFD_LEN_MAX + 1);
+  localparam int unsigned WEIGHT_W = FRACTION_W + NONZERO_W;
+  localparam int unsigned AMP_W = SOFT_W - 1;
+  localparam int unsigned AMP_LO_W = 16;
+  localparam int unsigned AMP_HI_W = AMP_W - AMP_LO_W;
+  localparam int unsigned PRODUCT_W = AMP_W + WEIGHT_W;
+  localparam int unsigned THRESH_W = PRODUCT_W - FRACTION_W;
+  localparam int unsigned COUNT_W = SFD_LEN_W;
+
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [PART_W-1:0] part_t;
+  typedef logic signed [TOTAL_W-1:0] total_t;
+  typedef logic signed [SCORE_W-1:0] score_t;
+
+  // CONFIGURATION LATCH
+  logic [SFD_LEN_W-1:0] len_q;
+  logic [   WINDOW-1:0] pat_nonzero_q;
+  logic [   WINDOW-1:0] pat_negative_q;
+  logic [FRACTION_W-1:0] frac_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      len_q          <= SFD_LEN_W'(SFD_LEN_MAX);
+      pat_nonzero_q  <= '0;
+      pat_negative_q <= '0;
+      frac_q         <= '0;
+    end else if (arm) begin
+      if (sfd_len < SFD_LEN_W'(SFD_LEN_MIN)) begin
+        len_q <= SFD_LEN_W'(SFD_LEN_MIN);
+      end else if (sfd_len > SFD_LEN_W'(SFD_LEN_MAX)) begin
+        len_q <= SFD_LEN_W'(SFD_LEN_MAX);
+      end else begin
+        len_q <= sfd_len;
+      end
+      for (int j = 0; j < WINDOW; j++) begin
+        pat_nonzero_q[j]  <= (sfd_pattern[j] == TRIT_POS) || (sfd_pattern[j] == TRIT_NEG);
+        pat_negative_q[j] <= sfd_pattern[j] == TRIT_NEG;
+      end
+      frac_q <= detect_frac;
+    end
+  end
+
+  // Window entry m holds the soft value m+1 symbols before the newest, so it meets p[S-2-m].
+  logic [WINDOW-1:0] ref_nonzero;
+  logic [WINDOW-1:0] ref_negative;
+  logic [NONZERO_W-1:0] nonzero_count;
+
+  always_comb begin
+    for (int m = 0; m < WINDOW; m++) begin
+      if (m + 2 <= int'(len_q)) begin
+        ref_nonzero[m]  = pat_nonzero_q[int'(len_q)-2-m];
+        ref_negative[m] = pat_negative_q[int'(len_q)-2-m];
+      end else begin
+        ref_nonzero[m]  = 1'b0;
+        ref_negative[m] = 1'b0;
+      end
+    end
+    nonzero_count = '0;
+    for (int j = 0; j < WINDOW; j++) begin
+      if (j < int'(len_q)) begin
+        nonzero_count = nonzero_count + NONZERO_W'(pat_nonzero_q[j]);
+      end
+    end
+  end
+
+  // DERIVED CONSTANTS
+  logic [   WINDOW-1:0] ref_nonzero_q;
+  logic [   WINDOW-1:0] ref_negative_q;
+  logic                 last_nonzero_q;
+  logic                 last_negative_q;
+  logic [NONZERO_W-1:0] nonzero_q;
+  logic [ WEIGHT_W-1:0] weight_q;  // detect_frac times nonzero pattern count
+
+  always_ff @(posedge clk) begin
+    ref_nonzero_q   <= ref_nonzero;
+    ref_negative_q  <= ref_negative;
+    last_nonzero_q  <= pat_nonzero_q[SFD_IDX_W'(len_q-SFD_LEN_W'(1))];
+    last_negative_q <= pat_negative_q[SFD_IDX_W'(len_q-SFD_LEN_W'(1))];
+    nonzero_q       <= nonzero_count;
+    weight_q        <= WEIGHT_W'(frac_q) * WEIGHT_W'(nonzero_q);
+  end
+
+  // CAPTURE
+  logic                   take;
+  logic     [COUNT_W-1:0] count_q;  // soft values since detection, saturating
+  logic                   in_valid;
+  logic                   in_full;
+  soft_t                  in_soft;
+  soft_t                  in_amp;
+  sym_cnt_t               in_sym;
+
+  assign take = soft_valid && enable && !clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q  <= '0;
+      in_valid <= 1'b0;
+    end else begin
+      if (clear) begin
+        count_q <= '0;
+      end else if (take && count_q != '1) begin
+        count_q <= count_q + COUNT_W'(1);
+      end
+      in_valid <= take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      in_full <= count_q >= len_q - COUNT_W'(1);
+      in_soft <= soft_re;
+      in_amp  <= amplitude;
+      in_sym  <= soft_sym;
+    end
+  end
+
+  // SCORE
+  score_t   q_sum_q;  // older S-1 terms of the next score
+  logic     sc_valid;
+  logic     sc_full;
+  score_t   sc_score;
+  soft_t    sc_soft;
+  soft_t    sc_zone;
+  soft_t    sc_zone_neg;
+  sym_cnt_t sc_sym;
+  soft_t    zone;
+  score_t   soft_ext;
+
+  assign zone     = in_amp[SOFT_W-1] ? '0 : (in_amp >> 2);
+  assign soft_ext = score_t'(in_soft);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sc_valid <= 1'b0;
+    end else begin
+      sc_valid <= in_valid && !clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      if (!last_nonzero_q) begin
+        sc_score <= q_sum_q;
+      end else if (last_negative_q) begin
+        sc_score <= q_sum_q - soft_ext;
+      end else begin
+        sc_score <= q_sum_q + soft_ext;
+      end
+      sc_full     <= in_full;
+      sc_soft     <= in_soft;
+      sc_zone     <= zone;
+      sc_zone_neg <= -zone;
+      sc_sym      <= in_sym;
+    end
+  end
+
+  // WINDOW
+  soft_t window_q[WINDOW];
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      window_q[0] <= in_soft;
+      for (int m = 1; m < WINDOW; m++) begin
+        window_q[m] <= window_q[m-1];
+      end
+    end
+  end
+
+  // THRESHOLD
+  logic [AMP_W-1:0] amp_clamped;
+  logic [AMP_LO_W+WEIGHT_W-1:0] prod_lo_q;
+  logic [AMP_HI_W+WEIGHT_W-1:0] prod_hi_q;
+  logic [PRODUCT_W-1:0] product_q;
+  logic [THRESH_W-1:0] thresh_q;
+  logic prod_valid_q;
+  logic sum_valid_q;
+
+  assign amp_clamped = in_amp[SOFT_W-1] ? '0 : in_amp[AMP_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prod_valid_q <= 1'b0;
+      sum_valid_q  <= 1'b0;
+    end else begin
+      prod_valid_q <= in_valid;
+      sum_valid_q  <= prod_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      prod_lo_q <= (AMP_LO_W + WEIGHT_W)'(amp_clamped[AMP_LO_W-1:0]) *
+          (AMP_LO_W + WEIGHT_W)'(weight_q);
+      prod_hi_q <= (AMP_HI_W + WEIGHT_W)'(amp_clamped[AMP_W-1:AMP_LO_W]) *
+          (AMP_HI_W + WEIGHT_W)'(weight_q);
+    end
+    if (prod_valid_q) begin
+      product_q <= PRODUCT_W'(prod_lo_q) + (PRODUCT_W'(prod_hi_q) << AMP_LO_W);
+    end
+    if (sum_valid_q) begin
+      thresh_q <= product_q[PRODUCT_W-1:FRACTION_W] + THRESH_W'(|product_q[FRACTION_W-1:0]);
+    end
+  end
+
+  // DECISION
+  trit_t sign_dec;
+
+  assign hit = sc_valid && sc_full && enable && (sc_score >= score_t'({1'b0, thresh_q}));
+  assign hit_sym = sc_sym;
+
+  always_comb begin
+    if (sc_soft > sc_zone) begin
+      sign_dec = TRIT_POS;
+    end else if (sc_soft < sc_zone_neg) begin
+      sign_dec = TRIT_NEG;
+    end else begin
+      sign_dec = TRIT_ZERO;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dec_valid <= 1'b0;
+      dec_last  <= 1'b0;
+    end else begin
+      dec_valid <= sc_valid && enable && !drop;
+      dec_last  <= hit && !drop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sc_valid) begin
+      dec_sym <= sc_sym;
+      if (hit) begin
+        dec <= !last_nonzero_q ? TRIT_ZERO : last_negative_q ? TRIT_NEG : TRIT_POS;
+      end else begin
+        dec <= sign_dec;
+      end
+    end
+  end
+
+  // PARTIAL SUM PASS
+  logic                   pass_busy_q;
+  logic [CHUNK_IDX_W-1:0] pass_chunk_q;
+  logic                   read_valid;
+  logic [CHUNK_IDX_W-1:0] read_chunk;
+
+  assign read_valid = sc_valid || pass_busy_q;
+  assign read_chunk = sc_valid ? '0 : pass_chunk_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_busy_q  <= 1'b0;
+      pass_chunk_q <= '0;
+    end else if (read_valid) begin
+      pass_busy_q  <= read_chunk != CHUNK_IDX_W'(CHUNKS - 1);
+      pass_chunk_q <= read_chunk + CHUNK_IDX_W'(1);
+    end
+  end
+
+  // Terms
+  term_t terms_q[CHUNK];
+  logic terms_valid_q;
+  logic terms_first_q;
+  logic terms_last_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      terms_valid_q <= 1'b0;
+    end else begin
+      terms_valid_q <= read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid) begin
+      for (int m = 0; m < CHUNK; m++) begin
+        if (!ref_nonzero_q[int'(read_chunk)*CHUNK+m]) begin
+          terms_q[m] <= '0;
+        end else if (ref_negative_q[int'(read_chunk)*CHUNK+m]) begin
+          terms_q[m] <= -term_t'(window_q[int'(read_chunk)*CHUNK+m]);
+        end else begin
+          terms_q[m] <= term_t'(window_q[int'(read_chunk)*CHUNK+m]);
+        end
+      end
+      terms_first_q <= read_chunk == '0;
+      terms_last_q  <= read_chunk == CHUNK_IDX_W'(CHUNKS - 1);
+    end
+  end
+
+  // Tree, two levels per stage
+  part_t parts_q[PARTS];
+  logic parts_valid_q;
+  logic parts_first_q;
+  logic parts_last_q;
+  total_t total_q;
+  logic total_valid_q;
+  logic total_first_q;
+  logic total_last_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parts_valid_q <= 1'b0;
+      total_valid_q <= 1'b0;
+    end else begin
+      parts_valid_q <= terms_valid_q;
+      total_valid_q <= parts_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (terms_valid_q) begin
+      for (int p = 0; p < PARTS; p++) begin
+        parts_q[p] <= (part_t'(terms_q[PART*p]) + part_t'(terms_q[PART*p+1])) +
+            (part_t'(terms_q[PART*p+2]) + part_t'(terms_q[PART*p+3]));
+      end
+      parts_first_q <= terms_first_q;
+      parts_last_q  <= terms_last_q;
+    end
+    if (parts_valid_q) begin
+      total_q <= (total_t'(parts_q[0]) + total_t'(parts_q[1])) +
+          (total_t'(parts_q[2]) + total_t'(parts_q[3]));
+      total_first_q <= parts_first_q;
+      total_last_q <= parts_last_q;
+    end
+  end
+
+  // Accumulate
+  score_t acc_q;
+  score_t acc_next;
+
+  assign acc_next = total_first_q ? score_t'(total_q) : acc_q + score_t'(total_q);
+
+  always_ff @(posedge clk) begin
+    if (total_valid_q) begin
+      acc_q <= acc_next;
+      if (total_last_q) begin
+        q_sum_q <= acc_next;
+      end
+    end
+  end
+
+endmodule
