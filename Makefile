@@ -11,8 +11,11 @@ TESTS :=
 SWEEPS :=
 include $(sort $(wildcard dv/*/test.mk))
 
-.PHONY: all lint test elab sweep mutants clean
+.PHONY: all ci lint test elab sweep mutants synth clean
 all: lint test elab
+
+# The per-landing check that .ci/run calls
+ci: lint test elab mutants
 
 lint:
 	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -F $(TOP_F) --top-module eu_top
@@ -29,6 +32,12 @@ sweep: $(SWEEPS)
 
 mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants
+
+# Synthesis and timing on ASAP7 through the OpenROAD flow, outside the per-landing check
+synth:
+	mkdir -p $(BUILD)/synth
+	cd $(BUILD)/synth && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth synth
 
 clean:
 	rm -rf $(BUILD)

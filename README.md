@@ -1,0 +1,60 @@
+# Eucryptite-UWB
+
+Eucryptite-UWB is the ranging baseband of a car keyless-entry anchor, in
+SystemVerilog. It receives four complex 6-bit ADC samples per cycle at
+998.4 MS/s, finds a frame, builds a 1,024-tap preamble CIR, finds the first
+path to 1/64 sample and timestamps it in 40-bit units of 15.65 ps. It sends
+frames as two ternary chips per cycle with chip-exact delayed TX. One clock of
+249.6 MHz runs the whole block, and an APB4 target configures it.
+
+```
+            adc_i/q, adc_valid                           tx_chip, tx_en
+                   |                                           ^
+                   v                                           |
+            +-------------+   stream   +---------+       +-----------+
+ agc_code <-| eu_rx_front |----------->| eu_acq  |       | eu_tx_seq |
+            +-------------+      |     +---------+       +-----------+
+                   ^             |      detect |  soft         ^ start
+                   | ctrl        v             v               |
+                   |        +-------------------------+   +---------+
+                   +--------| eu_sfd  timebase, SFD,  |-->| eu_tsr  |<-- counter
+                            | frame timer, boundary   |   +---------+
+                            +-------------------------+        ^
+                                  | frame                      | first path
+                                  v                            |
+                            +-----------+   taps, job    +-----------+
+                            | eu_pcir   |--------------->|  eu_fp    |
+                            | 8 banks,  |<---------------| noise,    |
+                            | tap RAM   |  reads         | peak, fit |
+                            +-----------+                +-----------+
+   APB4, irq  <-->  eu_regs  (configuration, commands, status, tap readout)
+```
+
+## Documents
+
+- `doc/specification.rst`: the block as designed (time base, frame format,
+  receive stream, frame timebase and origin, CIR index, timestamps, errors,
+  reset), with the unit sections in `doc/units/`.
+- `doc/interface.rst`: ports, encodings, register map, result record and the
+  outcome wherever two requests meet.
+- `doc/design_review.rst`: the review findings and what covers each.
+- `sw/eu_regs.h`: the register header for software.
+
+## Building and testing
+
+The test command is `make ci`, which runs:
+
+- `make lint`: Verilator `-Wall` and slang on the shipped build
+  (`rtl/eu_top.f`), with the waivers and their reasons in
+  `rtl/lint/waivers.vlt`.
+- `make test`: the unit and top-level testbenches registered in
+  `dv/*/test.mk`, with the bound checkers of `dv/checkers/` compiled in.
+- `make elab`: Yosys reads the whole design through slang and fails on a
+  latch, a combinational loop, or an undriven or multiply driven net.
+- `make mutants`: the one-line faults of `dv/mutants/mutants.tsv`, each
+  applied to a copy of the tree and run against the test that must catch it
+  (the faults are deliberate test bugs and never part of the design).
+
+`.ci/run` installs what the machine lacks and calls `make ci`.
+
+## Status
