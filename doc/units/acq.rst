@@ -1,0 +1,448 @@
+Acquisition
+===========
+
+Acquisition (``eu_acq``) turns the receive stream into chips, correlates
+them with the loaded code, finds the preamble and places the frame origin.
+After detection it measures the coarse carrier offset, keeps a channel
+estimate over a span of chip offsets around the reference path, and gives
+one rake soft value per code symbol and a running early first-path estimate.
+
+We count cycles by the stream cycle that an input is seen in. Stream cycle
+``t`` carries lanes 0 to 3 of the receive stream, and the frame timebase shows
+the same samples in cycle ``t + 2`` (TIMEBASE_LATENCY). Every latency below is
+measured from the stream cycle that carries the chip concerned.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``eu_acq``
+     - state, configuration clamps, chip sums, delay line fill
+   * - ``eu_acq_corr``
+     - 512-chip delay line and ternary correlator
+   * - ``eu_acq_mag``
+     - magnitude approximation for both chip lanes
+   * - ``eu_acq_search``
+     - noise estimate, symbol windows, confirmation, frame origin
+   * - ``eu_acq_rake``
+     - chip offsets, rake windows, channel estimate, soft values
+   * - ``eu_acq_cfo``
+     - symbol-pair products, CORDIC and the NCO word
+   * - ``eu_acq_cordic``
+     - pipelined vectoring CORDIC
+   * - ``eu_acq_recip``
+     - generated table of 2^19/L
+   * - ``eu_acq_early``
+     - non-coherent early sums and the early first-path estimate
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - use
+   * - ``stream`` (``eu_stream_if.snk``)
+     - in
+     - ``valid``, ``sample``, ``lane_valid``
+   * - ``frame`` (``eu_frame_if.snk``)
+     - in
+     - ``addr``, ``lane_valid``, ``sym_count``, ``state``
+   * - ``acq`` (``eu_acq_if.acq``)
+     - ``search`` in, rest out
+     - detection, origin, soft values, early first path
+   * - ``front_ctrl`` (``eu_front_ctrl_if.acq``)
+     - out
+     - ``coarse_load``, ``coarse_freq``
+   * - ``csr`` (``eu_csr_if.acq``)
+     - in, status out
+     - ``frame_cfg``, ``acq_cfg``, ``code``, ``coarse_freq``, ``early_chips``
+
+Configuration
+-------------
+
+The configuration is read directly and must not change while ``search`` is
+high or a frame is tracked. The register block locks it during RX.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - use
+   * - ``frame_cfg.code_len`` (L), ``frame_cfg.delta_log2`` (δ = 2^delta_log2)
+     - legal pair, Lδ chips per symbol
+   * - ``frame_cfg.sym_samples`` (N)
+     - N = 2Lδ
+   * - ``code``
+     - elements c_0 to c_{L−1}, ``10`` reads as 0
+   * - ``acq_cfg.chip_shift`` (s)
+     - requantization shift, 0 to 7
+   * - ``acq_cfg.thresh_mult``
+     - u4.4 detection threshold on the noise estimate
+   * - ``acq_cfg.confirm_syms``
+     - symbols needed, 0 is taken as 1
+   * - ``acq_cfg.cfo_pairs``
+     - symbol pairs for the coarse offset, 0 is taken as 1
+   * - ``acq_cfg.rake_before``, ``acq_cfg.rake_after``
+     - rake span in chips, clamped as below
+   * - ``acq_cfg.fp_guard``
+     - delay-spread guard in chips, 0 is taken as 1
+
+The clamped values are
+
+- ``ra = min(rake_after, δ + 5)``
+- ``rb = min(rake_before, Lδ − ra − 14)``
+- ``E = max(0, min(64, Lδ − max(fp_guard, 1)))``
+
+The ``ra`` limit comes from the soft-value deadline (see Soft value timing).
+The 14-chip gap between the end of one rake span and the start of the next
+leaves time for the channel estimate update. E never reaches Lδ, so the early
+span stops short of the previous symbol's reference path even at (15, 2) and
+(31, 2).
+
+Operation
+---------
+
+The unit has three states, reset to idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - left on
+     - to
+   * - idle
+     - rise of ``search``
+     - search
+   * - search
+     - ``search`` low
+     - idle
+   * - search
+     - detection (``acq.detect`` asserted)
+     - track
+   * - track
+     - rise of ``search``
+     - search
+
+A rise is ``search`` high in a cycle after a cycle with ``search`` low (or
+after reset). Every rise starts the search from scratch, whatever the state.
+Tracking goes on until the next rise.
+
+Chips
+-----
+
+Every stream cycle gives two chips. Chip 0 is the sum of lanes 0 and 1,
+chip 1 the sum of lanes 2 and 3, per rail. A lane with ``lane_valid`` low
+counts as a zero sample, and so does every lane of a cycle with
+``stream.valid`` low. Such a cycle still moves the delay line and the pair
+count, so chip positions keep time with the stream across gaps in the ADC
+data. ``skip`` is not used, so a slip shifts the chip grid by one sample,
+and the rake follows the timebase addresses instead (see Chip offsets).
+
+Each rail sum ``a`` (9 bits) is requantized to 4 bits with the shift s:
+
+``q = clamp((a + r) >> s, −7, +7)``, with ``r = 2^(s−1)`` for s > 0 and 0
+for s = 0
+
+where ``>>`` is an arithmetic shift (floor). The range is symmetric so that a
+negated chip still fits.
+
+Correlator
+----------
+
+The delay line holds the last 512 chips. For the chip ``x`` that entered
+last, the correlator gives
+
+``Y(x) = Σ_{m=0}^{L−1} c_m · chip(x − (L−1−m)·δ)``
+
+per rail, so the output peaks on the chip that holds the last code element of
+a symbol, (L−1)δ chips after the code start. Both chips of a cycle get their
+own output, and ``|Y| ≤ 896`` per rail (11 bits signed). The output for a
+chip of stream cycle ``t`` is formed in cycle ``t + 5``.
+
+The outputs for the chips of the first 256 cycles after reset are forced to
+zero, because the delay line is not full yet.
+
+The magnitude approximation used everywhere is
+
+``mag(Y) = max(|Y_i|, |Y_q|) + (min(|Y_i|, |Y_q|) >> 1)``
+
+(11 bits unsigned).
+
+Search
+------
+
+At a rise, the pair count ``pc`` restarts. The stream cycle seen in the rise
+cycle has ``pc = 0``, and ``pc`` steps by one (modulo N/4) after every
+stream cycle. Chip 0 of a cycle has chip position ``2·pc`` and chip 1 has
+``2·pc + 1``, so positions run from 0 to Lδ − 1 and a symbol window is one
+run of positions from 0 to Lδ − 1. The first window starts with the first
+chip of the search.
+
+Noise estimate. The estimate ``n`` is u11.4 (15 bits, reset to 0 at every
+rise). For every stream cycle of the search, with chip magnitudes m_0 and
+m_1,
+
+``n ← n + ((8·(m_0 + m_1) − n + r) >> g)``,
+``g = min(8, floor(log2(u + 1)))``, ``r = 2^(g−1)`` for g > 0 and 0 for g = 0
+
+where ``u`` is the number of earlier updates since the rise and ``>>`` is an
+arithmetic shift on the signed 17-bit difference. The first update therefore
+loads the mean magnitude, and the averaging settles to a time constant of 256
+cycles. The step is rounded because a floored step at g = 8 would hold ``n``
+near half the mean magnitude.
+
+Window peak. Each window keeps the largest magnitude ``P`` and its chip
+position ``p``. A later chip replaces the peak only when its magnitude is
+strictly larger, so the earliest position wins a tie.
+
+Test. At the end of each window, with ``n`` as updated by every cycle of the
+window (including its last), the window passes when
+
+``256·P > thresh_mult · n``.
+
+Confirmation. A run counter ``k`` is cleared at the rise. After each window:
+
+- a window that does not pass sets k = 0
+- a passing window with k > 0 and ``p`` within one chip of the previous
+  passing window's position, modulo Lδ (difference 0, 1 or Lδ − 1), sets
+  k = k + 1
+- any other passing window sets k = 1
+
+The position of the window is remembered whenever it passes. Detection occurs
+when ``k`` reaches ``max(confirm_syms, 1)``. ``acq.detect`` is asserted for
+one cycle, ten cycles after the stream cycle that carries the window's last
+chip, and the state becomes track in the same cycle.
+
+Frame origin. The reference path is the detected peak ``p``. Its code starts
+at chip ``p − (L−1)δ ≡ p + δ`` (mod Lδ), and the frame origin is D0 = 48
+samples later. With ``pc_d`` the pair count of the stream cycle seen in the
+detection cycle,
+
+``origin_addr = (4·pc_d − 2p − 2δ − 48) mod N``
+
+which is always even. The timebase then gives the reference path's peak chip
+(the chip holding the last code element of code symbol ``k``) the address
+
+``A_ref = N − 48 − 2δ``
+
+in frame ``k``. A_ref is at least 9 for every legal pair. The noise estimate
+``n`` of the detecting window's test is kept as ``μ`` for the early first
+path.
+
+Chip offsets
+------------
+
+While tracking, each chip is placed on the frame timebase. Chip 0 of stream
+cycle ``t`` takes the address of lane 0 from the timebase in cycle ``t + 2``
+when that lane is valid, and otherwise the address of lane 1 minus one
+(mod N). Chip 1 uses lanes 2 and 3 the same way. A chip whose two lanes are
+both invalid has no address and is ignored by the rake and the early sums.
+
+With ``d = (address − A_ref) mod N`` and ``u = d >> 1`` (0 to Lδ − 1), the chip
+offset from the reference path is
+
+- ``j = u`` when ``u ≤ ra`` (on or after the reference path)
+- ``j = u − Lδ`` otherwise (ahead of the next reference path)
+
+and the early offset is ``e = Lδ − u`` for ``Lδ − E ≤ u ≤ Lδ − 1``. Normally
+``u`` steps by one per chip. A slip in the stream can repeat an offset or pass
+over one, and the rules below say what then happens.
+
+Rake windows
+------------
+
+A rake window collects the chips with ``−rb ≤ j ≤ ra`` around one reference
+chip. Tracking starts disarmed. Chips are taken in order (chip 0 before
+chip 1 of a cycle):
+
+- while disarmed, the first chip outside the span arms the rake, so the first
+  window is a whole one
+- an armed rake opens a window on a chip inside the span
+- every chip inside the span while the window is open is captured
+- the window closes on a captured chip with ``j = ra``, or on the first chip
+  outside the span (which is not captured), whichever comes first
+
+Windows are numbered w = 0, 1, 2 ... from the first one after detection.
+The soft value of a window belongs to code symbol ``k`` = ``frame.sym_count``
+of the closing chip's cycle (the closing chip always lies in frame ``k``).
+
+Channel estimate and soft value
+-------------------------------
+
+The channel estimate has one complex weight H_j per offset, 16 bits per rail
+in units of 1/16 of a correlator LSB. It is cleared at detection. Each
+captured chip with output ``y = Y`` and weight ``H = H_j`` contributes
+
+- ``floor((y_i·H_i + y_q·H_q) / 16)`` to the real sum
+- ``floor((y_q·H_i − y_i·H_q) / 16)`` to the imaginary sum
+- ``floor((H_i² + H_q²) / 256)`` to the amplitude sum
+
+and the window's outputs are the sums saturated to 24 bits signed
+(``soft_re``, ``soft_im``, ``amplitude``). A repeated offset contributes
+twice. For a preamble symbol that matches the estimate, ``soft_re`` is close
+to ``amplitude``, and ``soft_im`` is the quadrature part that the carrier
+loop uses as phase error. The weights are constant during a window.
+
+The last captured output at each offset is kept as ``y_j``. These are cleared
+at detection, so an offset passed over by a slip keeps the value of the
+previous window.
+
+Update. Windows w ≥ C + 5 update the estimate after their soft value, where
+C = ``max(cfo_pairs, 1)``. The earlier windows fall before the coarse
+correction reaches the correlator. With ``v`` the number of updates made so
+far, the decision is
+
+- ``w_s = +1`` when v = 0
+- otherwise, with ``z = amplitude >> 2``: +1 when ``soft_re > z``, −1 when
+  ``soft_re < −z``, and 0 (no update, v unchanged) in between
+
+which is the frame timer's own decision rule. An update sets, for every
+offset ``−rb ≤ j ≤ ra``,
+
+``H_j ← H_j + ((16·w_s·y_j − H_j) >> min(4, v))``
+
+and then increments ``v`` (saturating at 15). The first update loads
+``16·y_j``, and later ones average with a time constant of 16 symbols. Until
+the first update every soft value and amplitude is 0.
+
+Soft value timing
+-----------------
+
+``soft_valid`` is asserted for one cycle, eight cycles after the stream cycle
+carrying the window's closing chip, with ``soft_sym``, ``soft_re``,
+``soft_im`` and ``amplitude``. The values hold until the next window.
+
+The frame timer needs the soft value of code symbol ``k`` no later than the
+stream cycle before the one carrying the first lane of frame ``k + 1``. The
+closing chip ends at most ``2ra + 3`` samples after A_ref in the worst case
+(chip grid shifted by a slip, plus one skip), which leaves
+``D0 + 2δ − 2ra − 3`` samples. The chip's last sample can sit in lane 1,
+so the deadline holds when ``floor((D0 + 2δ − 2ra − 2)/4) ≥ 9``, that is
+``ra ≤ δ + 5``.
+
+.. list-table:: Largest ``rake_after`` by pipeline depth (cycles from correlator output to ``soft_valid``)
+   :header-rows: 1
+
+   * - δ
+     - depth 2
+     - depth 3 (built)
+     - depth 4
+   * - 2
+     - 9
+     - 7
+     - 5
+   * - 4
+     - 11
+     - 9
+     - 7
+   * - 8
+     - 15
+     - 13
+     - 11
+   * - 16
+     - 23
+     - 21
+     - 19
+   * - 32
+     - 31
+     - 31
+     - 31
+
+The estimate update becomes visible ten cycles after the closing chip's
+stream cycle, and the next window's first chip needs it six cycles after its
+own stream cycle. The 14-chip gap in the ``rb`` clamp keeps that order.
+
+Coarse carrier offset
+---------------------
+
+Let ``c_w = y_0`` as kept after window ``w`` closes. For windows 1 to C the
+unit sums
+
+``X + jY = Σ_{w=1}^{C} c_w · conj(c_{w−1})``
+
+exactly (26 bits signed per rail). After window C it runs a vectoring CORDIC
+on 30-bit signed ``(x, y)`` and a 16-bit angle ``z`` in units of 2^−16 turn:
+
+- pre-rotation: when X < 0 and Y ≥ 0, ``(x, y) = (Y, −X)`` and
+  ``z = 16384``; when X < 0 and Y < 0, ``(x, y) = (−Y, X)`` and
+  ``z = −16384``; otherwise ``(x, y) = (X, Y)`` and ``z = 0``
+- for i = 0 to 15: when ``y ≥ 0``, ``x ← x + (y >> i)``,
+  ``y ← y − (x >> i)``, ``z ← z + A_i``, otherwise ``x ← x − (y >> i)``,
+  ``y ← y + (x >> i)``, ``z ← z − A_i``, all updates using the old x and
+  y, z wrapping modulo 2^16
+- A_i = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0
+
+The angle θ = z is the phase advance per symbol. The offset in NCO units
+(2^−24 cycle per sample) is θ·2^8/N, formed with the table
+``R(L) = round(2^19 / L)`` as
+
+``f = (θ·R(L) + 2^(11+δlog2)) >> (12 + δlog2)``
+
+taken to 24 bits. The coarse word is ``F = F_base + f`` (mod 2^24), and the
+load sets ``F_base`` to F. In any other cycle in which ``frame.state`` is
+``RX_IDLE`` the base is cleared, and it is zero after reset. A resumed search
+within one RX window therefore adds its residual to the word that the front
+already uses, while a new RX starts from zero.
+
+``front_ctrl.coarse_load`` is asserted for one cycle, 28 cycles after the
+stream cycle of window C's closing chip, with ``front_ctrl.coarse_freq`` = F.
+A rise of ``search`` before that cycle cancels the load.
+``coarse_freq`` holds F until the next load, and ``csr.coarse_freq`` is the
+same register. A positive word means that the received phase advances, and
+the front derotates by the negative of its phase accumulator. At 40 ppm and
+8 GHz |θ| stays below 2.1 rad, inside ±π.
+
+The windows from C + 1 to C + 4 are left out of the channel estimate. That
+holds as long as the front applies a loaded word to the stream within
+FRONT_LATENCY + 2 cycles.
+
+Early first path
+----------------
+
+While tracking, the unit keeps non-coherent sums of magnitudes, cleared at
+detection and saturating at 2^24 − 1:
+
+- ``G_0``, the sum of ``mag(Y)`` over chips with ``u = 0``
+- ``G_e`` for e = 1 to E, the sum over chips with early offset e
+
+These sums start with the first chip after detection (armed or not). Each
+window close also adds μ to a floor ``B`` (u24.4, saturating), so B is the
+number of closed windows times μ. With B already including the current
+window, the threshold is
+
+``T = B + ((16·G_0 − B) >> 2)`` (signed)
+
+and the estimate is the largest e (earliest chip) with ``16·G_e ≥ T``, or 0
+when none passes or E = 0. T sits a quarter of the way from the noise floor
+to the reference path.
+
+``G_0`` and B are taken as they stand after the closing chip's stream cycle
+``S``. ``G_e`` is taken after stream cycle ``S + 2``, so it can already hold
+a few chips of the next symbol. ``early_valid`` is
+asserted for one cycle, eleven cycles after ``S``, with ``early_chips`` (0 to
+64). ``early_chips`` and ``csr.early_chips`` hold the latest estimate. Both
+are reset to 0.
+
+Reset
+-----
+
+``rst_n`` sets the state to idle, clears every output pulse, the run and
+rake window state, the noise estimate, the coarse word and its base, the
+early estimate and the delay line fill count. The delay line, the correlator
+pipeline and the products are not reset. Their values are not used before
+256 cycles and a detection have passed.
+
+Limits
+------
+
+- Before detection the chip grid follows the stream lanes. A slip between the
+  detecting window and the detection moves the origin by one sample.
+- When detection happens on an SFD symbol, the first estimate update can be
+  taken with the wrong sign. The SFD is then not found and the frame timer's
+  SFD timeout resumes the search.
+- There is one rake soft value per symbol. Per-offset soft values for the
+  SFD search are not provided.

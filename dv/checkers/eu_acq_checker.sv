@@ -1,0 +1,114 @@
+// Assertions on the acquisition outputs and its window invariants.
+module eu_acq_checker
+  import eu_pkg::*;
+  import eu_acq_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input acq_state_e                   state,
+    input acq_setup_t                   setup,
+    input logic                         detect,
+    input sym_addr_t                    origin_addr,
+    input logic                         soft_valid,
+    input sym_cnt_t                     soft_sym,
+    input logic                         early_valid,
+    input logic       [CHIP_ADDR_W-1:0] early_chips,
+    input logic                         coarse_load,
+    input logic                         rake_close
+);
+
+  // Cycles since the last soft value, saturating
+  logic     [3:0] soft_gap;
+  logic           soft_seen;
+  sym_cnt_t       soft_last;
+  logic           load_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || detect) begin
+      soft_gap  <= '1;
+      soft_seen <= 1'b0;
+      soft_last <= '0;
+      load_seen <= 1'b0;
+    end else begin
+      if (soft_valid) begin
+        soft_gap  <= '0;
+        soft_seen <= 1'b1;
+        soft_last <= soft_sym;
+      end else if (soft_gap != '1) begin
+        soft_gap <= soft_gap + 1'b1;
+      end
+      if (coarse_load) begin
+        load_seen <= 1'b1;
+      end
+    end
+  end
+
+  // DETECTION
+  a_detect_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) detect |=> !detect);
+
+  a_detect_from_search :
+  assert property (@(posedge clk) disable iff (!rst_n) detect |-> state == ACQ_TRACK);
+
+  a_origin_in_symbol :
+  assert property (@(posedge clk) disable iff (!rst_n) detect |-> origin_addr < setup.sym_samples);
+
+  a_origin_even :
+  assert property (@(posedge clk) disable iff (!rst_n) detect |-> !origin_addr[0]);
+
+  // SOFT VALUES
+  a_soft_tracking :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_valid |-> state == ACQ_TRACK);
+
+  a_soft_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_valid |-> soft_gap >= 4'd7);
+
+  a_soft_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      soft_valid && soft_seen |-> soft_sym == soft_last + 1'b1);
+
+  // CARRIER OFFSET
+  a_load_once :
+  assert property (@(posedge clk) disable iff (!rst_n) coarse_load |-> !load_seen);
+
+  // EARLY FIRST PATH
+  a_early_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      early_valid |-> early_chips <= CHIP_ADDR_W'(setup.early_span));
+
+  a_early_with_soft :
+  assert property (@(posedge clk) disable iff (!rst_n) early_valid |-> state == ACQ_TRACK);
+
+  // WINDOW INVARIANTS
+  a_rake_after_clamp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ACQ_TRACK |-> 6'(setup.rake_after) <= 6'(1 << setup.delta_log2) + 6'(RAKE_AFTER_SLACK));
+
+  a_rake_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ACQ_TRACK |-> 11'(setup.rake_before) + 11'(setup.rake_after) + 11'(RAKE_GAP)
+      <= 11'(setup.sym_chips));
+
+  a_early_below_symbol :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ACQ_TRACK |-> 11'(setup.early_span) < 11'(setup.sym_chips));
+
+  a_no_double_close :
+  assert property (@(posedge clk) disable iff (!rst_n) rake_close |=> !rake_close);
+
+endmodule
+
+bind eu_acq eu_acq_checker u_acq_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .state      (state),
+    .setup      (setup),
+    .detect     (acq.detect),
+    .origin_addr(acq.origin_addr),
+    .soft_valid (acq.soft_valid),
+    .soft_sym   (acq.soft_sym),
+    .early_valid(acq.early_valid),
+    .early_chips(acq.early_chips),
+    .coarse_load(front_ctrl.coarse_load),
+    .rake_close (u_rake.close)
+);

@@ -1,0 +1,326 @@
+// Preamble acquisition with frame origin, coarse carrier offset, rake soft values and early first path.
+module eu_acq
+  import eu_pkg::*;
+  import eu_acq_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+          eu_stream_if.snk     stream,
+          eu_frame_if.snk      frame,
+          eu_acq_if.acq        acq,
+          eu_front_ctrl_if.acq front_ctrl,
+          eu_csr_if.acq        csr
+);
+
+  localparam int unsigned TAG_STAGES = 7;  // stream cycle to magnitude output
+  localparam int unsigned CODE_BITS = 2 * CORR_TAPS;
+  localparam int unsigned SETUP_W = CHIP_ADDR_W + 2;
+
+  // SETUP
+  acq_setup_t                  setup;
+  trit_t       [CORR_TAPS-1:0] coef;
+  logic        [CODE_BITS-1:0] code_reversed;
+  logic        [  SETUP_W-1:0] delta;
+  logic        [  SETUP_W-1:0] sym_chips;
+  logic        [  SETUP_W-1:0] after_limit;
+  logic        [  SETUP_W-1:0] rake_after;
+  logic signed [    SETUP_W:0] before_limit;
+  logic        [  SETUP_W-1:0] rake_before;
+  logic        [  SETUP_W-1:0] guard;
+  logic signed [    SETUP_W:0] early_room;
+  logic        [  EARLY_W-1:0] early_span;
+
+  always_comb begin
+    for (int r = 0; r < CORR_TAPS; r++) begin
+      code_reversed[2*r+:2] = csr.code[CORR_TAPS-1-r];
+    end
+
+    delta       = SETUP_W'(1) << csr.frame_cfg.delta_log2;
+    sym_chips   = SETUP_W'(csr.frame_cfg.sym_samples >> 1);
+    after_limit = delta + SETUP_W'(RAKE_AFTER_SLACK);
+    rake_after  = SETUP_W'(csr.acq_cfg.rake_after);
+    if (rake_after > after_limit) begin
+      rake_after = after_limit;
+    end
+
+    before_limit = $signed({1'b0, sym_chips}) - $signed({1'b0, rake_after}) -
+        $signed((SETUP_W + 1)'(RAKE_GAP));
+    rake_before = SETUP_W'(csr.acq_cfg.rake_before);
+    if (before_limit < 0) begin
+      rake_before = '0;
+    end else if ($signed({1'b0, rake_before}) > before_limit) begin
+      rake_before = SETUP_W'(before_limit);
+    end
+
+    guard = (csr.acq_cfg.fp_guard == '0) ? SETUP_W'(1) : SETUP_W'(csr.acq_cfg.fp_guard);
+    early_room = $signed({1'b0, sym_chips}) - $signed({1'b0, guard});
+    if (early_room < 0) begin
+      early_span = '0;
+    end else if (early_room > $signed((SETUP_W + 1)'(EARLY_SLOTS))) begin
+      early_span = EARLY_W'(EARLY_SLOTS);
+    end else begin
+      early_span = EARLY_W'(early_room);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      setup <= '0;
+      coef  <= '0;
+    end else begin
+      setup.code_len <= csr.frame_cfg.code_len;
+      setup.delta_log2 <= csr.frame_cfg.delta_log2;
+      setup.sym_samples <= csr.frame_cfg.sym_samples;
+      setup.sym_chips <= (CHIP_ADDR_W + 1)'(sym_chips);
+      setup.last_pair <= PAIR_W'((csr.frame_cfg.sym_samples >> 2) - 1'b1);
+      setup.ref_addr     <= SYM_ADDR_W'(csr.frame_cfg.sym_samples - SYM_LEN_W'(D0_SAMPLES)
+                                        - SYM_LEN_W'(2 * delta));
+      setup.chip_shift <= csr.acq_cfg.chip_shift;
+      setup.thresh_mult <= csr.acq_cfg.thresh_mult;
+      setup.confirm_syms <= (csr.acq_cfg.confirm_syms == '0) ? RUN_W'(1) : csr.acq_cfg.confirm_syms;
+      setup.cfo_pairs <= (csr.acq_cfg.cfo_pairs == '0) ? CFO_PAIRS_W'(1) : csr.acq_cfg.cfo_pairs;
+      setup.rake_before <= RAKE_W'(rake_before);
+      setup.rake_after <= RAKE_W'(rake_after);
+      setup.early_span <= early_span;
+      coef <= code_reversed >> (2 * (CORR_TAPS - int'(csr.frame_cfg.code_len)));
+    end
+  end
+
+  // STATE
+  acq_state_e state;
+  logic       search_q;
+  logic       rise;
+  logic       hit;
+  sym_addr_t  origin;
+
+  assign rise = acq.search && !search_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state           <= ACQ_IDLE;
+      search_q        <= 1'b0;
+      acq.detect      <= 1'b0;
+      acq.origin_addr <= '0;
+    end else begin
+      search_q   <= acq.search;
+      acq.detect <= 1'b0;
+      if (rise) begin
+        state <= ACQ_SEARCH;
+      end else if (state == ACQ_SEARCH) begin
+        if (!acq.search) begin
+          state <= ACQ_IDLE;
+        end else if (hit) begin
+          state           <= ACQ_TRACK;
+          acq.detect      <= 1'b1;
+          acq.origin_addr <= origin;
+        end
+      end
+    end
+  end
+
+  // PAIR COUNT AND DELAY LINE FILL
+  logic [PAIR_W-1:0] pair;
+  logic [PAIR_W-1:0] pair_now;
+  logic [PAIR_W-1:0] pair_next;
+  logic [FILL_W-1:0] fill;
+  logic              primed;
+
+  assign pair_now = rise ? '0 : pair;
+  assign pair_next = (pair_now == setup.last_pair) ? '0 : pair_now + 1'b1;
+  assign primed = fill == FILL_W'(FILL_CYCLES);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pair <= '0;
+      fill <= '0;
+    end else begin
+      pair <= pair_next;
+      if (!primed) begin
+        fill <= fill + 1'b1;
+      end
+    end
+  end
+
+  // TAGS
+  chip_tag_t tag_in;
+  chip_tag_t tag_pipe[1:TAG_STAGES];
+
+  always_comb begin
+    tag_in.primed = primed;
+    tag_in.search = acq.search && (state == ACQ_SEARCH || rise);
+    tag_in.track  = state == ACQ_TRACK && !rise;
+    tag_in.pair   = pair_now;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 1; k <= TAG_STAGES; k++) begin
+        tag_pipe[k] <= '0;
+      end
+    end else begin
+      tag_pipe[1] <= tag_in;
+      for (int k = 2; k <= TAG_STAGES; k++) begin
+        tag_pipe[k] <= rise ? '0 : tag_pipe[k-1];
+      end
+    end
+  end
+
+  // CHIP SUMS
+  chip_t [CHIP_LANES-1:0] chip;
+
+  function automatic logic signed [CHIP_SUM_W-1:0] requantize(
+      logic signed [CHIP_RAIL_SUM_W-1:0] rail_sum, logic [2:0] shift);
+    logic signed [CHIP_RAIL_SUM_W-1:0] rounded;
+    rounded = rail_sum;
+    if (shift != '0) begin
+      rounded = rounded + (CHIP_RAIL_SUM_W'(1) <<< (shift - 1'b1));
+    end
+    rounded = rounded >>> shift;
+    if (rounded > $signed(CHIP_RAIL_SUM_W'(CHIP_MAX))) begin
+      return CHIP_SUM_W'(CHIP_MAX);
+    end else if (rounded < -$signed(CHIP_RAIL_SUM_W'(CHIP_MAX))) begin
+      return -CHIP_SUM_W'(CHIP_MAX);
+    end
+    return CHIP_SUM_W'(rounded);
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      logic signed [CHIP_RAIL_SUM_W-1:0] sum_i;
+      logic signed [CHIP_RAIL_SUM_W-1:0] sum_q;
+      sum_i = '0;
+      sum_q = '0;
+      for (int l = 2 * c; l < 2 * c + 2; l++) begin
+        if (stream.valid && stream.lane_valid[l]) begin
+          sum_i = sum_i + CHIP_RAIL_SUM_W'(stream.sample[l].i);
+          sum_q = sum_q + CHIP_RAIL_SUM_W'(stream.sample[l].q);
+        end
+      end
+      chip[c].i = requantize(sum_i, setup.chip_shift);
+      chip[c].q = requantize(sum_q, setup.chip_shift);
+    end
+  end
+
+  // CORRELATOR
+  corr_t [CHIP_LANES-1:0] y;
+
+  eu_acq_corr u_corr (
+      .clk       (clk),
+      .chip      (chip),
+      .coef      (coef),
+      .delta_log2(setup.delta_log2),
+      .out_enable(tag_pipe[4].primed),
+      .y         (y)
+  );
+
+  // MAGNITUDES
+  logic [CHIP_LANES-1:0][MAG_W-1:0] mag;
+
+  eu_acq_mag u_mag (
+      .clk(clk),
+      .y  (y),
+      .mag(mag)
+  );
+
+  // SEARCH
+  logic [NOISE_W-1:0] mu;
+
+  eu_acq_search u_search (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .restart     (rise),
+      .active      (state == ACQ_SEARCH && acq.search),
+      .delta_log2  (setup.delta_log2),
+      .sym_samples (setup.sym_samples),
+      .sym_chips   (setup.sym_chips),
+      .last_pair   (setup.last_pair),
+      .thresh_mult (setup.thresh_mult),
+      .confirm_syms(setup.confirm_syms),
+      .take        (tag_pipe[TAG_STAGES].search),
+      .pair        (tag_pipe[TAG_STAGES].pair),
+      .mag         (mag),
+      .pair_next   (pair_next),
+      .hit         (hit),
+      .origin      (origin),
+      .mu          (mu)
+  );
+
+  // RAKE
+  logic                                tracking;
+  logic                                cfo_close;
+  logic  [  WINDOW_W-1:0]              cfo_window;
+  corr_t                               cfo_sample;
+  logic  [CHIP_LANES-1:0]              early_hit;
+  logic  [CHIP_LANES-1:0][EARLY_W-1:0] early_offset;
+  logic  [CHIP_LANES-1:0]              ref_hit;
+
+  assign tracking = state == ACQ_TRACK;
+
+  eu_acq_rake u_rake (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (acq.detect),
+      .active      (tracking),
+      .sym_samples (setup.sym_samples),
+      .sym_chips   (setup.sym_chips),
+      .ref_addr    (setup.ref_addr),
+      .rake_before (setup.rake_before),
+      .rake_after  (setup.rake_after),
+      .early_span  (setup.early_span),
+      .cfo_pairs   (setup.cfo_pairs),
+      .frame       (frame),
+      .chip_ok     (tag_pipe[5].track),
+      .y           (y),
+      .soft_valid  (acq.soft_valid),
+      .soft_sym    (acq.soft_sym),
+      .soft_re     (acq.soft_re),
+      .soft_im     (acq.soft_im),
+      .amplitude   (acq.amplitude),
+      .cfo_close   (cfo_close),
+      .cfo_window  (cfo_window),
+      .cfo_sample  (cfo_sample),
+      .early_hit   (early_hit),
+      .early_offset(early_offset),
+      .ref_hit     (ref_hit)
+  );
+
+  // COARSE CARRIER OFFSET
+  eu_acq_cfo u_cfo (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (acq.detect),
+      .active     (tracking),
+      .code_len   (setup.code_len),
+      .delta_log2 (setup.delta_log2),
+      .cfo_pairs  (setup.cfo_pairs),
+      .base_clear (frame.state == RX_IDLE),
+      .close      (cfo_close),
+      .window     (cfo_window),
+      .sample     (cfo_sample),
+      .coarse_load(front_ctrl.coarse_load),
+      .coarse_freq(front_ctrl.coarse_freq)
+  );
+
+  assign csr.coarse_freq = front_ctrl.coarse_freq;
+
+  // EARLY FIRST PATH
+  eu_acq_early u_early (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (acq.detect),
+      .active      (tracking),
+      .early_span  (setup.early_span),
+      .mu          (mu),
+      .early_hit   (early_hit),
+      .early_offset(early_offset),
+      .ref_hit     (ref_hit),
+      .chip_ok     (tag_pipe[TAG_STAGES].track),
+      .mag         (mag),
+      .close       (acq.soft_valid),
+      .early_valid (acq.early_valid),
+      .early_chips (acq.early_chips)
+  );
+
+  assign csr.early_chips = acq.early_chips;
+
+endmodule

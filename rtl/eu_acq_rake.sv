@@ -1,0 +1,397 @@
+// Rake windows around the reference path: channel estimate, soft values and amplitude.
+module eu_acq_rake
+  import eu_pkg::*;
+  import eu_acq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic start,  // detection, clears the estimate
+    input logic active,  // state is track
+    input sym_len_t sym_samples,
+    input logic [CHIP_ADDR_W:0] sym_chips,
+    input sym_addr_t ref_addr,
+    input logic [RAKE_W-1:0] rake_before,
+    input logic [RAKE_W-1:0] rake_after,
+    input logic [EARLY_W-1:0] early_span,
+    input logic [CFO_PAIRS_W-1:0] cfo_pairs,
+    eu_frame_if.snk frame,
+    input logic chip_ok,  // tracked stream cycle at the correlator output
+    input corr_t [CHIP_LANES-1:0] y,
+
+    // SOFT VALUES
+    output logic     soft_valid,
+    output sym_cnt_t soft_sym,
+    output soft_t    soft_re,
+    output soft_t    soft_im,
+    output soft_t    amplitude,
+
+    // TO THE CARRIER OFFSET, one cycle after the correlator output
+    output logic                 cfo_close,
+    output logic  [WINDOW_W-1:0] cfo_window,
+    output corr_t                cfo_sample,
+
+    // TO THE EARLY SUMS, with the correlator output
+    output logic [CHIP_LANES-1:0]              early_hit,
+    output logic [CHIP_LANES-1:0][EARLY_W-1:0] early_offset,
+    output logic [CHIP_LANES-1:0]              ref_hit
+);
+
+  localparam int unsigned ADDR_DIFF_W = SYM_LEN_W + 1;
+  localparam int unsigned LANESUM_W = TERM_W + 1;
+  localparam int unsigned WEIGHT_DIFF_W = WEIGHT_W + 1;
+
+  typedef struct packed {
+    logic has;  // the chip has a frame address
+    logic in_span;
+    logic at_end;  // j = rake_after
+    logic [SPAN_IDX_W-1:0] slot;
+    logic early;
+    logic [EARLY_W-1:0] offset;
+    logic ref_chip;
+  } chip_class_t;
+
+  // CHIP ADDRESS AND OFFSET
+  logic        [ CHIP_LANES-1:0][CHIP_ADDR_W-1:0] half_offset;
+  logic        [ CHIP_LANES-1:0]                  has_addr;
+  sym_cnt_t                                       sym_a;
+  sym_addr_t                                      chip_addr   [CHIP_LANES];
+  logic signed [ADDR_DIFF_W-1:0]                  addr_diff   [CHIP_LANES];
+  logic        [ CHIP_LANES-1:0]                  addr_known;
+
+  always_comb begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      addr_known[c] = frame.lane_valid[2*c] || frame.lane_valid[2*c+1];
+      if (frame.lane_valid[2*c]) begin
+        chip_addr[c] = frame.addr[2*c];
+      end else if (frame.addr[2*c+1] == '0) begin
+        chip_addr[c] = SYM_ADDR_W'(sym_samples - 1'b1);
+      end else begin
+        chip_addr[c] = frame.addr[2*c+1] - 1'b1;
+      end
+      addr_diff[c] = $signed(ADDR_DIFF_W'(chip_addr[c])) - $signed(ADDR_DIFF_W'(ref_addr));
+      if (addr_diff[c] < 0) begin
+        addr_diff[c] = addr_diff[c] + $signed(ADDR_DIFF_W'(sym_samples));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      has_addr[c]    <= addr_known[c];
+      half_offset[c] <= CHIP_ADDR_W'(addr_diff[c] >>> 1);
+    end
+    sym_a <= frame.sym_count;
+  end
+
+  // CLASSIFICATION
+  chip_class_t [CHIP_LANES-1:0] class_a;
+  chip_class_t [CHIP_LANES-1:0] class_b;
+  chip_class_t [CHIP_LANES-1:0] class_c;
+  sym_cnt_t                     sym_b;
+  sym_cnt_t                     sym_c;
+
+  always_comb begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      logic [CHIP_ADDR_W:0] u;
+      logic late_side;
+      logic early_side;
+      u = (CHIP_ADDR_W + 1)'(half_offset[c]);
+      late_side = u <= (CHIP_ADDR_W + 1)'(rake_after);
+      early_side = u + (CHIP_ADDR_W + 1)'(rake_before) >= sym_chips;
+      class_a[c].has = has_addr[c];
+      class_a[c].in_span = has_addr[c] && (late_side || early_side);
+      class_a[c].at_end = u == (CHIP_ADDR_W + 1)'(rake_after);
+      class_a[c].slot = late_side ? SPAN_IDX_W'(u + (CHIP_ADDR_W + 1)'(SPAN_CENTRE))
+                              : SPAN_IDX_W'(u + (CHIP_ADDR_W + 1)'(SPAN_CENTRE) - sym_chips);
+      class_a[c].early = has_addr[c] && u != '0 && u + (CHIP_ADDR_W + 1)'(early_span) >= sym_chips;
+      class_a[c].offset = EARLY_W'(sym_chips - u);
+      class_a[c].ref_chip = has_addr[c] && u == '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    class_b <= class_a;
+    sym_b   <= sym_a;
+    class_c <= class_b;
+    sym_c   <= sym_b;
+  end
+
+  // CHANNEL ESTIMATE AND WEIGHT SELECTION
+  weight_t [SPAN_SLOTS-1:0] weight;
+  weight_t [CHIP_LANES-1:0] weight_sel;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      weight_sel[c] <= weight[class_b[c].slot];
+    end
+  end
+
+  // WINDOWS
+  logic                   armed;
+  logic                   open;
+  logic  [  WINDOW_W-1:0] window;
+  corr_t [SPAN_SLOTS-1:0] kept;  // last output captured at each offset
+  logic  [CHIP_LANES-1:0] capture;
+  logic                   close;
+  logic                   armed_next;
+  logic                   open_next;
+
+  always_comb begin
+    armed_next = armed;
+    open_next  = open;
+    capture    = '0;
+    close      = 1'b0;
+    if (chip_ok && active) begin
+      for (int c = 0; c < CHIP_LANES; c++) begin
+        if (class_c[c].has) begin
+          if (!armed_next) begin
+            armed_next = !class_c[c].in_span;
+          end else if (class_c[c].in_span) begin
+            capture[c] = 1'b1;
+            open_next  = !class_c[c].at_end;
+            close      = close || class_c[c].at_end;
+          end else if (open_next) begin
+            open_next = 1'b0;
+            close     = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      armed  <= 1'b0;
+      open   <= 1'b0;
+      window <= '0;
+      kept   <= '0;
+    end else begin
+      armed <= armed_next;
+      open  <= open_next;
+      if (close && window != '1) begin
+        window <= window + 1'b1;
+      end
+      for (int c = 0; c < CHIP_LANES; c++) begin
+        if (capture[c]) begin
+          kept[class_c[c].slot] <= y[c];
+        end
+      end
+    end
+  end
+
+  // EARLY CLASSES
+  always_comb begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      early_hit[c]    = class_c[c].early;
+      early_offset[c] = class_c[c].offset;
+      ref_hit[c]      = class_c[c].ref_chip;
+    end
+  end
+
+  // PRODUCTS
+  logic signed [      PRODUCT_W-1:0] prod_ii   [CHIP_LANES];
+  logic signed [      PRODUCT_W-1:0] prod_qq   [CHIP_LANES];
+  logic signed [      PRODUCT_W-1:0] prod_qi   [CHIP_LANES];
+  logic signed [      PRODUCT_W-1:0] prod_iq   [CHIP_LANES];
+  logic        [POWER_PRODUCT_W-1:0] power     [CHIP_LANES];
+  logic        [     CHIP_LANES-1:0] capture_d;
+  logic                              close_d;
+  logic        [       WINDOW_W-1:0] window_d;
+  sym_cnt_t                          sym_d;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      prod_ii[c] <= PRODUCT_W'(y[c].i) * PRODUCT_W'(weight_sel[c].i);
+      prod_qq[c] <= PRODUCT_W'(y[c].q) * PRODUCT_W'(weight_sel[c].q);
+      prod_qi[c] <= PRODUCT_W'(y[c].q) * PRODUCT_W'(weight_sel[c].i);
+      prod_iq[c] <= PRODUCT_W'(y[c].i) * PRODUCT_W'(weight_sel[c].q);
+      power[c] <= POWER_PRODUCT_W'(weight_sel[c].i) * POWER_PRODUCT_W'(weight_sel[c].i)
+          + POWER_PRODUCT_W'(weight_sel[c].q) * POWER_PRODUCT_W'(weight_sel[c].q);
+    end
+    window_d <= window;
+    sym_d    <= sym_c;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      capture_d <= '0;
+      close_d   <= 1'b0;
+    end else begin
+      capture_d <= capture;
+      close_d   <= close;
+    end
+  end
+
+  assign cfo_close  = close_d;
+  assign cfo_window = window_d;
+  assign cfo_sample = kept[SPAN_CENTRE];
+
+  // LANE SUMS
+  logic signed [LANESUM_W-1:0] re_sum;
+  logic signed [LANESUM_W-1:0] im_sum;
+  logic        [LANESUM_W-1:0] amp_sum;
+  logic signed [LANESUM_W-1:0] lane_re;
+  logic signed [LANESUM_W-1:0] lane_im;
+  logic        [LANESUM_W-1:0] lane_amp;
+  logic                        close_e;
+  logic        [ WINDOW_W-1:0] window_e;
+  sym_cnt_t                    sym_e;
+
+  always_comb begin
+    re_sum  = '0;
+    im_sum  = '0;
+    amp_sum = '0;
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      if (capture_d[c]) begin
+        re_sum  = re_sum + LANESUM_W'((prod_ii[c] + prod_qq[c]) >>> WEIGHT_FRAC_W);
+        im_sum  = im_sum + LANESUM_W'((prod_qi[c] - prod_iq[c]) >>> WEIGHT_FRAC_W);
+        amp_sum = amp_sum + LANESUM_W'(power[c] >> (2 * WEIGHT_FRAC_W));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_re  <= re_sum;
+    lane_im  <= im_sum;
+    lane_amp <= amp_sum;
+    window_e <= window_d;
+    sym_e    <= sym_d;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      close_e <= 1'b0;
+    end else begin
+      close_e <= close_d;
+    end
+  end
+
+  // WINDOW SUMS
+  localparam logic signed [SOFT_SUM_W-1:0] SOFT_HIGH = 2 ** (SOFT_W - 1) - 1;
+  localparam logic signed [SOFT_SUM_W-1:0] SOFT_LOW = -(2 ** (SOFT_W - 1));
+
+  function automatic soft_t saturate_soft(logic signed [SOFT_SUM_W-1:0] value);
+    if (value > SOFT_HIGH) begin
+      return soft_t'(SOFT_HIGH);
+    end else if (value < SOFT_LOW) begin
+      return soft_t'(SOFT_LOW);
+    end
+    return soft_t'(value);
+  endfunction
+
+  logic signed [SOFT_SUM_W-1:0] sum_re;
+  logic signed [SOFT_SUM_W-1:0] sum_im;
+  logic signed [SOFT_SUM_W-1:0] sum_amp;
+  logic signed [SOFT_SUM_W-1:0] total_re;
+  logic signed [SOFT_SUM_W-1:0] total_im;
+  logic signed [SOFT_SUM_W-1:0] total_amp;
+  logic        [  WINDOW_W-1:0] soft_window;
+
+  assign total_re  = sum_re + SOFT_SUM_W'(lane_re);
+  assign total_im  = sum_im + SOFT_SUM_W'(lane_im);
+  assign total_amp = sum_amp + SOFT_SUM_W'({1'b0, lane_amp});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      sum_re     <= '0;
+      sum_im     <= '0;
+      sum_amp    <= '0;
+      soft_valid <= 1'b0;
+      soft_sym   <= '0;
+      soft_re    <= '0;
+      soft_im    <= '0;
+      amplitude  <= '0;
+    end else begin
+      soft_valid <= close_e;
+      if (close_e) begin
+        sum_re    <= '0;
+        sum_im    <= '0;
+        sum_amp   <= '0;
+        soft_sym  <= sym_e;
+        soft_re   <= saturate_soft(total_re);
+        soft_im   <= saturate_soft(total_im);
+        amplitude <= saturate_soft(total_amp);
+      end else begin
+        sum_re  <= total_re;
+        sum_im  <= total_im;
+        sum_amp <= total_amp;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close_e) begin
+      soft_window <= window_e;
+    end
+  end
+
+  // DECISION
+  logic  [UPDATE_COUNT_W-1:0] updates;
+  logic                       update_go;
+  logic                       update_neg;
+  logic  [               2:0] update_gear;
+  logic                       update_on;
+  soft_t                      dead_zone;
+
+  assign update_on = soft_window >= WINDOW_W'(cfo_pairs) + WINDOW_W'(HOLD_WINDOWS);
+  assign dead_zone = amplitude >>> 2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      updates     <= '0;
+      update_go   <= 1'b0;
+      update_neg  <= 1'b0;
+      update_gear <= '0;
+    end else begin
+      update_go <= 1'b0;
+      if (soft_valid && update_on) begin
+        update_gear <= (updates >= UPDATE_COUNT_W'(WEIGHT_GEAR_MAX)) ? 3'(WEIGHT_GEAR_MAX)
+                                                                    : 3'(updates);
+        if (updates == '0 || soft_re > dead_zone) begin
+          update_go  <= 1'b1;
+          update_neg <= 1'b0;
+        end else if (soft_re < -dead_zone) begin
+          update_go  <= 1'b1;
+          update_neg <= 1'b1;
+        end
+        if ((updates == '0 || soft_re > dead_zone || soft_re < -dead_zone) && updates != '1) begin
+          updates <= updates + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ESTIMATE UPDATE
+  weight_t [SPAN_SLOTS-1:0] weight_next;
+
+  always_comb begin
+    for (int s = 0; s < SPAN_SLOTS; s++) begin
+      logic signed [WEIGHT_DIFF_W-1:0] target_i;
+      logic signed [WEIGHT_DIFF_W-1:0] target_q;
+      logic signed [WEIGHT_DIFF_W-1:0] step_i;
+      logic signed [WEIGHT_DIFF_W-1:0] step_q;
+      target_i = WEIGHT_DIFF_W'(kept[s].i) <<< WEIGHT_FRAC_W;
+      target_q = WEIGHT_DIFF_W'(kept[s].q) <<< WEIGHT_FRAC_W;
+      if (update_neg) begin
+        target_i = -target_i;
+        target_q = -target_q;
+      end
+      step_i = (target_i - WEIGHT_DIFF_W'(weight[s].i)) >>> update_gear;
+      step_q = (target_q - WEIGHT_DIFF_W'(weight[s].q)) >>> update_gear;
+      weight_next[s] = weight[s];
+      if (s + int'(rake_before) >= SPAN_CENTRE && s <= SPAN_CENTRE + int'(rake_after)) begin
+        weight_next[s].i = WEIGHT_W'(WEIGHT_DIFF_W'(weight[s].i) + step_i);
+        weight_next[s].q = WEIGHT_W'(WEIGHT_DIFF_W'(weight[s].q) + step_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      weight <= '0;
+    end else if (update_go) begin
+      weight <= weight_next;
+    end
+  end
+
+endmodule

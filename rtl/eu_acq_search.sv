@@ -1,0 +1,173 @@
+// Preamble search: noise estimate, symbol window peaks, confirmation and frame origin.
+module eu_acq_search
+  import eu_pkg::*;
+  import eu_acq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic restart,  // rise of search
+    input logic active,  // state is search
+    input delta_log2_t delta_log2,
+    input sym_len_t sym_samples,
+    input logic [CHIP_ADDR_W:0] sym_chips,
+    input logic [PAIR_W-1:0] last_pair,
+    input logic [THRESH_W-1:0] thresh_mult,
+    input logic [RUN_W-1:0] confirm_syms,
+    input logic take,  // searched stream cycle at the magnitude output
+    input logic [PAIR_W-1:0] pair,
+    input logic [CHIP_LANES-1:0][MAG_W-1:0] mag,
+    input logic [PAIR_W-1:0] pair_next,  // pair count of the next stream cycle
+    output logic hit,
+    output sym_addr_t origin,
+    output logic [NOISE_W-1:0] mu
+);
+
+  localparam int unsigned NOISE_DIFF_W = NOISE_W + 2;
+  localparam int unsigned ORIGIN_W = SYM_LEN_W + 1;
+  localparam int unsigned TEST_W = NOISE_W + THRESH_W;
+
+  function automatic logic [3:0] noise_gear(logic [NOISE_COUNT_W-1:0] count);
+    logic [NOISE_COUNT_W:0] next;
+    logic [3:0] msb;
+    next = {1'b0, count} + 1'b1;
+    msb  = '0;
+    for (int b = 0; b <= NOISE_COUNT_W; b++) begin
+      if (next[b]) msb = 4'(b);
+    end
+    return msb;
+  endfunction
+
+  // PAIR STAGE
+  logic                            update;
+  logic                            window_start;
+  logic                            window_end;
+  logic        [        MAG_W-1:0] best_mag;
+  logic        [  CHIP_ADDR_W-1:0] best_pos;
+  logic signed [ NOISE_DIFF_W-1:0] noise_diff;
+  logic        [              3:0] gear;
+
+  logic        [      NOISE_W-1:0] noise;
+  logic        [NOISE_COUNT_W-1:0] noise_count;
+  logic        [        MAG_W-1:0] peak;
+  logic        [  CHIP_ADDR_W-1:0] peak_pos;
+  logic                            window_done;
+
+  assign update       = active && take;
+  assign window_start = pair == '0;
+  assign window_end   = pair == last_pair;
+
+  always_comb begin
+    if (mag[0] >= mag[1]) begin
+      best_mag = mag[0];
+      best_pos = {pair, 1'b0};
+    end else begin
+      best_mag = mag[1];
+      best_pos = {pair, 1'b1};
+    end
+    // Round the step, because a floored step at gear 8 drags n down to about half the mean.
+    gear = noise_gear(noise_count);
+    noise_diff = $signed(NOISE_DIFF_W'({({1'b0, mag[0]} + {1'b0, mag[1]}), 3'b000})) -
+        $signed(NOISE_DIFF_W'(noise));
+    if (gear != '0) begin
+      noise_diff = noise_diff + $signed(NOISE_DIFF_W'(1) <<< (gear - 1'b1));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      noise       <= '0;
+      noise_count <= '0;
+      peak        <= '0;
+      peak_pos    <= '0;
+      window_done <= 1'b0;
+    end else begin
+      window_done <= update && window_end;
+      if (update) begin
+        noise <= NOISE_W'($signed({1'b0, noise}) + (noise_diff >>> gear));
+        if (noise_count != '1) begin
+          noise_count <= noise_count + 1'b1;
+        end
+        if (window_start || best_mag > peak) begin
+          peak     <= best_mag;
+          peak_pos <= best_pos;
+        end
+      end
+    end
+  end
+
+  // THRESHOLD TEST
+  logic                   eval;
+  logic                   pass;
+  logic [CHIP_ADDR_W-1:0] eval_pos;
+  logic [  SYM_LEN_W-1:0] origin_offset;  // 2p + 2 delta + D0 mod N
+  logic [    NOISE_W-1:0] eval_noise;
+  logic [    SYM_LEN_W:0] offset_raw;
+
+  always_comb begin
+    offset_raw = (SYM_LEN_W + 1)'({peak_pos, 1'b0}) + (SYM_LEN_W + 1)'(2 << delta_log2)
+        + (SYM_LEN_W + 1)'(D0_SAMPLES);
+    if (offset_raw >= (SYM_LEN_W + 1)'(sym_samples)) begin
+      offset_raw = offset_raw - (SYM_LEN_W + 1)'(sym_samples);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      eval <= 1'b0;
+    end else begin
+      eval <= window_done && active;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pass          <= TEST_W'({peak, 8'h00}) > TEST_W'(thresh_mult) * TEST_W'(noise);
+    eval_pos      <= peak_pos;
+    origin_offset <= SYM_LEN_W'(offset_raw);
+    eval_noise    <= noise;
+  end
+
+  // CONFIRMATION
+  logic        [      RUN_W-1:0] run;
+  logic        [CHIP_ADDR_W-1:0] last_pos;
+  logic        [      RUN_W-1:0] run_next;
+  logic                          near;
+  logic        [CHIP_ADDR_W-1:0] pos_diff;
+  logic signed [   ORIGIN_W-1:0] origin_raw;
+
+  always_comb begin
+    pos_diff = (eval_pos >= last_pos) ? eval_pos - last_pos : last_pos - eval_pos;
+    near = pos_diff <= CHIP_ADDR_W'(1) || (CHIP_ADDR_W + 1)'(pos_diff) == sym_chips - 1'b1;
+    if (!pass) begin
+      run_next = '0;
+    end else if (run != '0 && near) begin
+      run_next = (run == '1) ? run : run + 1'b1;
+    end else begin
+      run_next = RUN_W'(1);
+    end
+
+    origin_raw = ORIGIN_W'({pair_next, 2'b00}) - ORIGIN_W'(origin_offset);
+    if (origin_raw < 0) begin
+      origin_raw = origin_raw + ORIGIN_W'(sym_samples);
+    end
+  end
+
+  assign hit    = eval && active && run_next >= confirm_syms;
+  assign origin = SYM_ADDR_W'(origin_raw);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      run      <= '0;
+      last_pos <= '0;
+      mu       <= '0;
+    end else if (eval && active) begin
+      run <= run_next;
+      if (pass) begin
+        last_pos <= eval_pos;
+      end
+      if (hit) begin
+        mu <= eval_noise;
+      end
+    end
+  end
+
+endmodule
