@@ -251,7 +251,10 @@ module eu_sfd_detect
   // DECISION
   trit_t sign_dec;
 
-  assign hit = sc_valid && sc_full && enable && (sc_score >= score_t'({1'b0, thresh_q}));
+  // A zero threshold never detects. Acquisition sends zero soft values and
+  // amplitudes until its first channel estimate, and they must not match.
+  assign hit = sc_valid && sc_full && enable && (thresh_q != '0) &&
+      (sc_score >= score_t'({1'b0, thresh_q}));
   assign hit_sym = sc_sym;
 
   always_comb begin

@@ -56,7 +56,7 @@ module eu_tx_seq
     end else if (tx.abort) begin
       state <= SEQ_IDLE;
     end else begin
-      unique case (state)
+      case (state)
         SEQ_IDLE: begin
           if (tx.start) begin
             state     <= SEQ_RUN;
@@ -114,7 +114,7 @@ module eu_tx_seq
   always_comb begin
     pair_chip = TRIT_ZERO;
     if (pick_valid && pick_element) begin
-      unique case ({
+      case ({
         trit_value(element) == 2'sd0, trit_value(pick_weight) == 2'sd0
       })
         2'b00:   pair_chip = (trit_value(element) == trit_value(pick_weight)) ? TRIT_POS : TRIT_NEG;
@@ -125,27 +125,35 @@ module eu_tx_seq
   assign pair_valid = pick_valid;
 
   // PORT
+  logic                    tx_en_q;
+  logic [CHIP_LANES*2-1:0] tx_chip_q;
+
   // A start on the odd chip shifts the whole stream by one lane, so lane 0
   // carries the second chip of the previous pair, which is always zero.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tx_en      <= 1'b0;
-      tx_chip    <= '0;
+      tx_en_q    <= 1'b0;
+      tx_chip_q  <= '0;
       held_valid <= 1'b0;
     end else if (tx.abort) begin
-      tx_en      <= 1'b0;
-      tx_chip    <= '0;
+      tx_en_q    <= 1'b0;
+      tx_chip_q  <= '0;
       held_valid <= 1'b0;
     end else if (late_lane) begin
-      tx_en      <= pair_valid || held_valid;
-      tx_chip    <= {pair_chip, TRIT_ZERO};
+      tx_en_q    <= pair_valid || held_valid;
+      tx_chip_q  <= {pair_chip, TRIT_ZERO};
       held_valid <= pair_valid;
     end else begin
-      tx_en      <= pair_valid;
-      tx_chip    <= {TRIT_ZERO, pair_chip};
+      tx_en_q    <= pair_valid;
+      tx_chip_q  <= {TRIT_ZERO, pair_chip};
       held_valid <= 1'b0;
     end
   end
+
+  // Gated by the reset itself, so the pulse generator is quiet from the first
+  // cycle of a reset and not only from its first clock edge.
+  assign tx_en   = rst_n && tx_en_q;
+  assign tx_chip = rst_n ? tx_chip_q : '0;
 
   // STATUS
   logic done_pending;
@@ -160,6 +168,6 @@ module eu_tx_seq
     end
   end
 
-  assign tx.busy = (state != SEQ_IDLE) || pick_valid || tx_en || done_pending;
+  assign tx.busy = (state != SEQ_IDLE) || pick_valid || tx_en_q || done_pending;
 
 endmodule

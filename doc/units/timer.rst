@@ -250,12 +250,14 @@ The threshold uses the amplitude that came with the previous soft value,
 ``A = max(amplitude_{n−1}, 0)``, and the number ``M`` of nonzero values among
 p_0 to p_{S−1}. The SFD is found when
 
-``256 · score ≥ detect_frac · M · A``
+``256 · score ≥ detect_frac · M · A`` and ``detect_frac · M · A > 0``
 
 which is exact, with no rounding. The hardware compares ``score`` with
 ``ceil(detect_frac · M · A / 256)``, which gives the same result for integer
-scores. A ``detect_frac`` of zero or an all-zero pattern finds the SFD at the
-first nonnegative score.
+scores, and never detects while that threshold is zero. Acquisition sends
+zero soft values and a zero amplitude until its first channel estimate, and
+those windows must not match an SFD. A ``detect_frac`` of zero or an
+all-zero pattern therefore never finds an SFD.
 
 The window holds the last 64 soft values. The full sum is not formed after
 the last value arrives, which would miss the decision deadline. Instead, as

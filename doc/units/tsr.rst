@@ -25,7 +25,8 @@ then forms, over three cycles:
 - the start time, the first chip's time less ``256·TX_PORT_LATENCY`` (three
   cycles from the start pulse to the first chip at the port)
 
-In the fourth cycle after the command the late rule is applied. The start is
+In the third cycle after the command pulse the late rule is applied, with
+the counter of that cycle. The start is
 late when ``start − counter − 256·TX_LEAD``, read as a 40-bit signed value,
 is negative. A late TX sets ``TX_LATE`` and ``TX_DONE``, and nothing leaves.
 
