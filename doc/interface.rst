@@ -231,7 +231,7 @@ table read as zero and ignore writes.
    * - 0x0130
      - FP_PRE_CFG
      - RW
-     - 0x00200540
+     - 0x00200440
    * - 0x0134
      - FP_PRE_TAIL
      - RW
@@ -584,7 +584,7 @@ pattern, is locked while a frame is active.
    * -
      - 11:8
      - SIDELOBE_SHIFT
-     - 5
+     - 4
      - power ratio 2^n, 0 disables
    * -
      - 25:16

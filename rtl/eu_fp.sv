@@ -125,24 +125,26 @@ module eu_fp
   logic     [CIR_TAPS_MAX-1:0] crossings;
 
   eu_fp_scan u_scan (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clear       (job_accept),
-      .size        (size),
-      .tail_start  (tail_start),
-      .tail_log2   (tail_log2),
-      .window_start(window_start),
-      .thresh_mult (cfg.thresh_mult),
-      .in_valid    (in_valid),
-      .in_idx      (in_idx),
-      .in_tap      (in_tap),
-      .in_last     (in_last),
-      .done        (scan_done),
-      .noise       (noise),
-      .peak_valid  (peak_valid),
-      .peak_power  (peak_power),
-      .peak_idx    (peak_idx),
-      .crossings   (crossings)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (job_accept),
+      .size          (size),
+      .cyclic        (src == CIR_PRE),
+      .tail_start    (tail_start),
+      .tail_log2     (tail_log2),
+      .window_start  (window_start),
+      .thresh_mult   (cfg.thresh_mult),
+      .sidelobe_shift(cfg.sidelobe_shift),
+      .in_valid      (in_valid),
+      .in_idx        (in_idx),
+      .in_tap        (in_tap),
+      .in_last       (in_last),
+      .done          (scan_done),
+      .noise         (noise),
+      .peak_valid    (peak_valid),
+      .peak_power    (peak_power),
+      .peak_idx      (peak_idx),
+      .crossings     (crossings)
   );
 
   // PEAK AND SEARCH LIMIT

@@ -1,4 +1,4 @@
-// Tap stream scan: tail noise, threshold, window peak and crossing map.
+// Tap stream scan: tail noise, threshold, window peak, sidelobe guard and crossing map.
 module eu_fp_scan
   import eu_pkg::*;
 (
@@ -6,10 +6,12 @@ module eu_fp_scan
     input  logic                        rst_n,
     input  logic                        clear,
     input  cir_len_t                    size,
+    input  logic                        cyclic,
     input  cir_idx_t                    tail_start,
     input  logic     [             3:0] tail_log2,
     input  cir_idx_t                    window_start,
     input  logic     [             7:0] thresh_mult,
+    input  logic     [             3:0] sidelobe_shift,
     input  logic                        in_valid,
     input  cir_idx_t                    in_idx,
     input  tap_t                        in_tap,
@@ -29,6 +31,21 @@ module eu_fp_scan
   localparam int unsigned CMP_LO_W = CMP_W / 2;
   localparam int unsigned OFFSET_W = CIR_LEN_W + 1;
 
+  // A crossing is dropped when one of the next GUARD_TAPS window taps is more
+  // than 2^sidelobe_shift stronger. Four taps cover the 1.5-chip sidelobe of
+  // a path that sits between two samples.
+  localparam int unsigned GUARD_TAPS = 4;
+  localparam int unsigned RUNS = 3;  // index runs a stream may have
+  localparam int unsigned PARKED_RUNS = RUNS - 1;
+  localparam int unsigned RUN_W = $clog2(RUNS + 1);
+  localparam int unsigned FILL_W = $clog2(GUARD_TAPS + 1);
+  localparam int unsigned DRAIN_W = $clog2(GUARD_TAPS + 2);
+  localparam int unsigned DIST_W = CIR_LEN_W + 1;
+  localparam int unsigned HALF_W = POWER_W / 2;
+  localparam int unsigned SHIFT_MAX = 15;
+  localparam int unsigned WIDE_W = POWER_W + SHIFT_MAX;
+  localparam logic signed [DIST_W-1:0] GUARD_SPAN = DIST_W'(GUARD_TAPS);
+
   typedef struct packed {
     cir_idx_t idx;
     logic     tail;
@@ -41,6 +58,53 @@ module eu_fp_scan
     tag_t   tag;
     power_t power;
   } delayed_t;
+
+  typedef struct packed {
+    logic   big;    // power << shift reached 2^57
+    power_t value;
+  } scaled_t;
+
+  // A window tap that crossed and may still be dropped
+  typedef struct packed {
+    logic     cand;
+    logic     veto;
+    cir_idx_t idx;
+    scaled_t  scaled;
+  } pending_t;
+
+  // One of the first taps of a run, kept to guard taps that arrive later
+  typedef struct packed {
+    logic     window;
+    cir_idx_t idx;
+    power_t   power;
+  } head_t;
+
+  typedef struct packed {
+    logic hi_gt;
+    logic hi_eq;
+    logic lo_gt;
+  } order_t;
+
+  function automatic order_t split_compare(power_t a, power_t b);
+    order_t o;
+    o.hi_gt = a[POWER_W-1:HALF_W] > b[POWER_W-1:HALF_W];
+    o.hi_eq = a[POWER_W-1:HALF_W] == b[POWER_W-1:HALF_W];
+    o.lo_gt = a[HALF_W-1:0] > b[HALF_W-1:0];
+    return o;
+  endfunction
+
+  function automatic logic greater(order_t o);
+    return o.hi_gt | (o.hi_eq & o.lo_gt);
+  endfunction
+
+  // True when tap `later` lies 1 to GUARD_TAPS taps after tap `earlier`,
+  // counted modulo N when `wrap` is set.
+  function automatic logic follows(cir_idx_t earlier, cir_idx_t later, logic wrap,
+                                   logic signed [DIST_W-1:0] limit);
+    logic signed [DIST_W-1:0] distance;
+    distance = DIST_W'(later) - DIST_W'(earlier);
+    return (distance >= 1 && distance <= GUARD_SPAN) || (wrap && distance <= limit);
+  endfunction
 
   // CLASSIFICATION
   logic signed [OFFSET_W-1:0] tail_offset;
@@ -114,16 +178,21 @@ module eu_fp_scan
   assign delayed = delay_line[THRESH_DELAY-1];
 
   // THRESHOLD COMPARE
-  logic     [CMP_W-1:0] compared;
-  logic                 cmp_valid;
-  logic                 cmp_window;
-  logic                 cmp_last;
-  cir_idx_t             cmp_idx;
-  logic                 cmp_hi_gt;
-  logic                 cmp_hi_eq;
-  logic                 cmp_lo_ge;
+  logic     [ CMP_W-1:0] compared;
+  logic     [WIDE_W-1:0] widened;
+  logic                  cmp_valid;
+  logic                  cmp_window;
+  logic                  cmp_last;
+  cir_idx_t              cmp_idx;
+  power_t                cmp_power;
+  scaled_t               cmp_scaled;
+  logic                  cmp_hi_gt;
+  logic                  cmp_hi_eq;
+  logic                  cmp_lo_ge;
+  logic                  cmp_cross;
 
   assign compared = CMP_W'(delayed.power);
+  assign widened  = WIDE_W'(delayed.power) << sidelobe_shift;
 
   always_ff @(posedge clk) begin
     if (!rst_n) cmp_valid <= 1'b0;
@@ -131,25 +200,18 @@ module eu_fp_scan
   end
 
   always_ff @(posedge clk) begin
-    cmp_window <= delayed.tag.window;
-    cmp_last   <= delayed.tag.last;
-    cmp_idx    <= delayed.tag.idx;
-    cmp_hi_gt  <= compared[CMP_W-1:CMP_LO_W] > threshold[CMP_W-1:CMP_LO_W];
-    cmp_hi_eq  <= compared[CMP_W-1:CMP_LO_W] == threshold[CMP_W-1:CMP_LO_W];
-    cmp_lo_ge  <= compared[CMP_LO_W-1:0] >= threshold[CMP_LO_W-1:0];
+    cmp_window       <= delayed.tag.window;
+    cmp_last         <= delayed.tag.last;
+    cmp_idx          <= delayed.tag.idx;
+    cmp_power        <= delayed.power;
+    cmp_scaled.big   <= |widened[WIDE_W-1:POWER_W];
+    cmp_scaled.value <= widened[POWER_W-1:0];
+    cmp_hi_gt        <= compared[CMP_W-1:CMP_LO_W] > threshold[CMP_W-1:CMP_LO_W];
+    cmp_hi_eq        <= compared[CMP_W-1:CMP_LO_W] == threshold[CMP_W-1:CMP_LO_W];
+    cmp_lo_ge        <= compared[CMP_LO_W-1:0] >= threshold[CMP_LO_W-1:0];
   end
 
-  // CROSSING MAP
-  always_ff @(posedge clk) begin
-    if (clear) crossings <= '0;
-    else if (cmp_valid && cmp_window && (cmp_hi_gt || (cmp_hi_eq && cmp_lo_ge)))
-      crossings[cmp_idx] <= 1'b1;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) done <= 1'b0;
-    else done <= cmp_valid && cmp_last;
-  end
+  assign cmp_cross = cmp_window && (cmp_hi_gt || (cmp_hi_eq && cmp_lo_ge));
 
   // PEAK
   eu_fp_peak u_peak (
@@ -163,5 +225,229 @@ module eu_fp_scan
       .peak_power(peak_power),
       .peak_idx  (peak_idx)
   );
+
+  // GUARD JOB VALUES
+  logic                     guard_on;
+  logic signed [DIST_W-1:0] wrap_limit;
+
+  assign guard_on   = sidelobe_shift != '0;
+  assign wrap_limit = GUARD_SPAN - $signed(DIST_W'(size));
+
+  // RUN TRACKING
+  // A tap whose index does not follow the previous one starts a new run. The
+  // taps still pending at that point are parked until the stream ends, and the
+  // first taps of every run are kept for the taps that precede them by index
+  // but arrive later. The last slot of recent holds the tap being written to
+  // the map.
+  pending_t               recent       [GUARD_TAPS+1];
+  pending_t               parked       [ PARKED_RUNS] [GUARD_TAPS];
+  head_t                  heads        [        RUNS] [GUARD_TAPS];
+
+  logic     [  RUN_W-1:0] runs;
+  logic     [ FILL_W-1:0] head_fill;
+  cir_idx_t               next_idx;
+  logic     [DRAIN_W-1:0] drain;
+  logic                   run_break;
+  logic                   new_run;
+  pending_t               arrival;
+  head_t                  arrival_head;
+
+  assign run_break = cmp_valid && runs != '0 && runs != RUN_W'(RUNS) && cmp_idx != next_idx;
+  assign new_run   = cmp_valid && (runs == '0 || run_break);
+
+  always_comb begin
+    arrival.cand        = cmp_cross;
+    arrival.veto        = 1'b0;
+    arrival.idx         = cmp_idx;
+    arrival.scaled      = cmp_scaled;
+    arrival_head.window = cmp_window;
+    arrival_head.idx    = cmp_idx;
+    arrival_head.power  = cmp_power;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      runs      <= '0;
+      head_fill <= '0;
+    end else if (new_run) begin
+      runs      <= runs + 1'b1;
+      head_fill <= FILL_W'(1);
+    end else if (cmp_valid && head_fill != FILL_W'(GUARD_TAPS)) begin
+      head_fill <= head_fill + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmp_valid) next_idx <= CIR_LEN_W'(cmp_idx) == size - 1'b1 ? '0 : cmp_idx + 1'b1;
+  end
+
+  // HEAD CAPTURE
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int r = 0; r < RUNS; r++) begin
+        for (int k = 0; k < GUARD_TAPS; k++) heads[r][k].window <= 1'b0;
+      end
+    end else if (new_run) begin
+      for (int r = 0; r < RUNS; r++) if (runs == RUN_W'(r)) heads[r][0] <= arrival_head;
+    end else if (cmp_valid) begin
+      for (int r = 0; r < RUNS; r++) begin
+        for (int k = 1; k < GUARD_TAPS; k++) begin
+          if (runs == RUN_W'(r + 1) && head_fill == FILL_W'(k)) heads[r][k] <= arrival_head;
+        end
+      end
+    end
+  end
+
+  // GUARD COMPARE
+  // Every arriving window tap is compared with the pending taps before it and
+  // with the run heads after it. The 57-bit compares finish a cycle later.
+  logic   [ GUARD_TAPS-1:0] recent_ok;
+  order_t                   recent_order[ GUARD_TAPS];
+  logic   [ GUARD_TAPS-1:0] parked_ok   [PARKED_RUNS];
+  order_t                   parked_order[PARKED_RUNS] [GUARD_TAPS];
+  logic   [ GUARD_TAPS-1:0] head_ok     [       RUNS];
+  order_t                   head_order  [       RUNS] [GUARD_TAPS];
+  logic   [PARKED_RUNS-1:0] moved_into;
+
+  logic   [ GUARD_TAPS-1:0] recent_near;
+  logic   [ GUARD_TAPS-1:0] parked_near [PARKED_RUNS];
+  logic   [ GUARD_TAPS-1:0] head_near   [       RUNS];
+
+  always_comb begin
+    for (int k = 0; k < GUARD_TAPS; k++) begin
+      recent_near[k] = follows(recent[k].idx, cmp_idx, cyclic, wrap_limit);
+      for (int e = 0; e < PARKED_RUNS; e++) begin
+        parked_near[e][k] = follows(parked[e][k].idx, cmp_idx, cyclic, wrap_limit);
+      end
+      for (int r = 0; r < RUNS; r++) begin
+        head_near[r][k] = follows(cmp_idx, heads[r][k].idx, cyclic, wrap_limit);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < GUARD_TAPS; k++) begin
+      recent_ok[k] <= guard_on && cmp_valid && cmp_window && recent[k].cand &&
+          !recent[k].scaled.big && recent_near[k];
+      recent_order[k] <= split_compare(cmp_power, recent[k].scaled.value);
+    end
+    for (int e = 0; e < PARKED_RUNS; e++) begin
+      for (int k = 0; k < GUARD_TAPS; k++) begin
+        parked_ok[e][k] <= guard_on && cmp_valid && cmp_window && parked[e][k].cand &&
+            !parked[e][k].scaled.big && parked_near[e][k];
+        parked_order[e][k] <= split_compare(cmp_power, parked[e][k].scaled.value);
+      end
+    end
+    for (int r = 0; r < RUNS; r++) begin
+      for (int k = 0; k < GUARD_TAPS; k++) begin
+        head_ok[r][k] <= guard_on && cmp_valid && cmp_cross && heads[r][k].window &&
+            !cmp_scaled.big && head_near[r][k];
+        head_order[r][k] <= split_compare(heads[r][k].power, cmp_scaled.value);
+      end
+    end
+    for (int e = 0; e < PARKED_RUNS; e++) moved_into[e] <= run_break && runs == RUN_W'(e + 1);
+  end
+
+  // GUARD HITS
+  // The taps compared last cycle have moved since: the recent taps one slot on,
+  // or into a parked set if that arrival started a run.
+  logic     [GUARD_TAPS-1:0] recent_hit;
+  logic     [  GUARD_TAPS:0] slot_hit;
+  logic     [GUARD_TAPS-1:0] parked_hit  [ PARKED_RUNS];
+  logic                      arrival_hit;
+  pending_t                  recent_now  [GUARD_TAPS+1];
+  pending_t                  parked_now  [ PARKED_RUNS] [GUARD_TAPS];
+
+  always_comb begin
+    arrival_hit = 1'b0;
+    for (int r = 0; r < RUNS; r++) begin
+      for (int k = 0; k < GUARD_TAPS; k++) begin
+        arrival_hit = arrival_hit | (head_ok[r][k] && greater(head_order[r][k]));
+      end
+    end
+
+    for (int k = 0; k < GUARD_TAPS; k++) recent_hit[k] = recent_ok[k] && greater(recent_order[k]);
+
+    slot_hit[0] = arrival_hit;
+    for (int k = 0; k < GUARD_TAPS; k++) slot_hit[k+1] = recent_hit[k] && moved_into == '0;
+
+    for (int j = 0; j <= GUARD_TAPS; j++) begin
+      recent_now[j]      = recent[j];
+      recent_now[j].veto = recent[j].veto | slot_hit[j];
+    end
+
+    for (int e = 0; e < PARKED_RUNS; e++) begin
+      for (int k = 0; k < GUARD_TAPS; k++) begin
+        parked_hit[e][k] = (parked_ok[e][k] && greater(parked_order[e][k])) ||
+            (moved_into[e] && recent_hit[k]);
+        parked_now[e][k] = parked[e][k];
+        parked_now[e][k].veto = parked[e][k].veto | parked_hit[e][k];
+      end
+    end
+  end
+
+  // PENDING TAPS
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int j = 0; j <= GUARD_TAPS; j++) recent[j].cand <= 1'b0;
+      for (int e = 0; e < PARKED_RUNS; e++) begin
+        for (int k = 0; k < GUARD_TAPS; k++) parked[e][k].cand <= 1'b0;
+      end
+    end else if (cmp_valid) begin
+      recent[0] <= arrival;
+      if (run_break) begin
+        for (int j = 1; j <= GUARD_TAPS; j++) recent[j].cand <= 1'b0;
+      end else begin
+        for (int j = 1; j <= GUARD_TAPS; j++) recent[j] <= recent_now[j-1];
+      end
+      for (int e = 0; e < PARKED_RUNS; e++) begin
+        for (int k = 0; k < GUARD_TAPS; k++) begin
+          if (run_break && runs == RUN_W'(e + 1)) parked[e][k] <= recent_now[k];
+          else parked[e][k] <= parked_now[e][k];
+        end
+      end
+    end else if (drain != '0) begin
+      recent[0].cand <= 1'b0;
+      for (int j = 1; j <= GUARD_TAPS; j++) recent[j] <= recent_now[j-1];
+      for (int e = 0; e < PARKED_RUNS; e++) begin
+        parked[e][0].cand <= 1'b0;
+        for (int k = 1; k < GUARD_TAPS; k++) parked[e][k] <= parked_now[e][k-1];
+      end
+    end else begin
+      for (int j = 0; j < GUARD_TAPS; j++) recent[j] <= recent_now[j];
+      recent[GUARD_TAPS].cand <= 1'b0;
+      for (int e = 0; e < PARKED_RUNS; e++) parked[e] <= parked_now[e];
+    end
+  end
+
+  // DRAIN
+  // After the last tap the pending taps shift out through the retiring slot and
+  // the ends of the parked sets, one per cycle each.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) drain <= '0;
+    else if (cmp_valid && cmp_last) drain <= DRAIN_W'(GUARD_TAPS + 1);
+    else if (drain != '0) drain <= drain - 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) done <= 1'b0;
+    else done <= drain == DRAIN_W'(1);
+  end
+
+  // CROSSING MAP
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      crossings <= '0;
+    end else begin
+      if (recent_now[GUARD_TAPS].cand && !recent_now[GUARD_TAPS].veto)
+        crossings[recent_now[GUARD_TAPS].idx] <= 1'b1;
+      if (drain != '0) begin
+        for (int e = 0; e < PARKED_RUNS; e++) begin
+          if (parked_now[e][GUARD_TAPS-1].cand && !parked_now[e][GUARD_TAPS-1].veto)
+            crossings[parked_now[e][GUARD_TAPS-1].idx] <= 1'b1;
+        end
+      end
+    end
+  end
 
 endmodule

@@ -4,8 +4,10 @@ First-path engine
 One engine serves the preamble CIR and the STS CIR. It works on the tap
 stream that a CIR source sends, so it never searches a RAM. While the taps
 pass it forms the noise floor from a tail region, compares every tap of the
-back-search window with the threshold, keeps the peak and sets one bit per
-crossing in a map. When the stream has ended, a pipelined priority encoder
+back-search window with the threshold and keeps the peak. A crossing that
+sits just ahead of a much stronger tap is taken as a precursor sidelobe of the
+chip pulse and dropped, and every other crossing sets one bit in a map. When
+the stream has ended, a pipelined priority encoder
 picks the first path from the map, the engine reads a few neighbouring taps
 back by address and interpolates the path to 1/64 sample, which is one time
 unit.
@@ -33,10 +35,10 @@ the result, so the next job can be accepted then.
 Tap stream
 ----------
 
-``tap_ready`` is high from the second cycle after the job is accepted until
-the tap that carries ``tap_last`` has been accepted, and low otherwise. The
-engine never holds it low inside that span, so the source may send one tap a
-cycle.
+If the job is accepted in cycle c, ``tap_ready`` is high from cycle c + 2
+until the tap that carries ``tap_last`` has been accepted, and low otherwise.
+It is low in cycle c + 1. The engine never holds it low inside that span, so
+the source may send one tap a cycle.
 The source may also leave gaps. A tap is accepted when ``tap_valid`` and
 ``tap_ready`` are both high.
 
@@ -45,12 +47,22 @@ We need the following of the stream:
 - every index from 0 to size−1 is sent exactly once, and ``tap_last`` marks
   the final tap
 - every tap of the tail region is sent before any tap outside it
-- taps outside the tail may come in any order
+- while the sidelobe guard is on (``sidelobe_shift`` not 0), the stream
+  falls into at most three runs, where a run is a sequence of taps whose
+  indices step up by one, modulo N for both sources
 
-The preamble source sends the tail region, then the back-search window, then
-the rest. The STS source sends the tail region first and the other taps in
-any order. The result does not depend on the order within these rules, so a
-model can take the CIR as an array.
+The result does not depend on the order within these rules, so a model can
+take the CIR as an array. With the guard off, taps outside the tail may come
+in any order.
+
+The preamble source streams its 32-tap blocks in three runs (the tail blocks,
+the blocks from the one holding the window start to the last, then the
+blocks between), each in increasing position, so it meets both rules. Note
+that the window is not always sent in increasing index order. When the tail
+starts inside the window (for example with a bound of N − D0 or more), one
+run can end in the middle of the window and another pick it up later. The STS source must send the tail first
+and then the other taps in increasing index order, which gives at most three
+runs.
 
 The tail rule is needed because the threshold must be known when the first
 window tap reaches the comparator. The engine delays window taps by enough
@@ -58,6 +70,16 @@ cycles for the noise sum of the last tail tap to reach the threshold. The
 preamble correlator starts its grid of 32-tap blocks at the tail start and
 streams each block in increasing position, so the other taps of its last tail
 block follow the tail, as they must.
+
+The run rule serves the sidelobe guard, which judges each crossing against
+the four taps after it without a RAM. We keep every crossing pending in a
+short buffer until four more taps have passed and then write its map bit.
+When a tap does not follow the previous one by index, the pending taps are
+parked until the end of the stream, because the taps after them arrive later.
+The first four taps of every run are kept as well, because they guard taps
+that arrive later but lie before them by index. Two parked sets and three
+head sets cover three runs. At the end of the stream the pending and parked
+taps drain into the map in five cycles.
 
 Neighbourhood reads
 -------------------
@@ -92,6 +114,8 @@ From the job (size ``N``, ``bound``, ``tail_start``, ``tail_log2``,
      - ``min(bound, N − 1)``
    * - ``ws`` (window start)
      - preamble: ``max(0, N − D0 − b)`` with D0 = 48, STS: 0
+   * - ``s`` (sidelobe shift)
+     - ``sidelobe_shift``, 0 to 15, where 0 turns the guard off
    * - tail membership of tap ``i``
      - ``d = i − tail_start``, plus ``N`` if negative, and the tap is in
        the tail when ``0 ≤ d < 2^k``
@@ -130,15 +154,39 @@ A tap crosses when ``P(i) ≥ T``. With ``thresh_mult = 0`` every window tap
 crosses. The clamp at 2^57 only keeps the comparator 58 bits wide. No power
 reaches it, so a threshold that large means no crossing.
 
-Peak and crossing map
-~~~~~~~~~~~~~~~~~~~~~
+Peak
+~~~~
 
 The peak ``p`` is the window tap with the largest power. On equal powers the
-lower index wins. The map holds one bit per index and is set for every window
-tap that crosses.
+lower index wins. If the window holds no tap, the peak is reported as
+``p = ws`` with a power of 0.
 
-If the window holds no tap, the peak is reported as ``p = ws`` with a power
-of 0, and the map is empty.
+Sidelobe guard and crossing map
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The guard of a window tap ``i`` looks at the window taps among the next
+``W = 4`` indices.
+
+.. code-block:: text
+
+   G(i)    = { j : j = i + d, 1 ≤ d ≤ W, j a window tap }
+             preamble: i + d taken modulo N
+             STS:      i + d ≥ N is no tap
+   side(i) = (s ≠ 0) and P(j) > P(i) · 2^s for some j in G(i)
+   cand(i) = i is a window tap and P(i) ≥ T and not side(i)
+
+The compare is exact and strict, so a tap exactly ``2^s`` times stronger
+does not drop ``i``. The map holds one bit per index and is set for every
+``i`` with ``cand(i)``. Tail taps are never in ``G(i)``.
+
+At the end of the window the guard looks at fewer taps. For the STS CIR the
+last taps have no taps after them. For the preamble CIR the indices after
+N−1 wrap to 0, 1 and so on, which are window taps only when ``ws = 0``.
+Otherwise ``G(N − 1)`` is empty.
+
+The peak is never dropped when it crosses, because no window tap is stronger
+than ``P(p)`` and ``s ≥ 1``. With ``s = 0`` the map holds every window tap
+that crosses.
 
 First-path search
 ~~~~~~~~~~~~~~~~~
@@ -146,7 +194,7 @@ First-path search
 .. code-block:: text
 
    lo    = max(ws, p − b)
-   c     = lowest index i ≥ lo with a map bit set
+   c     = lowest index i ≥ lo with cand(i)
    found = (a bit is set at or above lo) and (c ≤ p)
    f0    = found ? c : p
 
@@ -252,6 +300,8 @@ taps:
 - ``P(i) = |tap(i)|²`` and ``noise`` is the plain mean of the tail powers
 - the threshold is ``noise · thresh_mult / 16`` and a tap crosses when
   ``P(i) ≥`` threshold
+- a crossing is dropped when ``s ≠ 0`` and a tap of ``G(i)`` has
+  ``P(j) > 2^s · P(i)``
 - ``k``, ``b``, ``ws``, the window, the peak, ``found``, the walk and ``m``
   follow the integer rules above
 - the offset is ``x = (P(m + 1) − P(m − 1)) / (2·(2·P(m) − P(m − 1) −
@@ -263,7 +313,7 @@ taps:
 Given the same taps, the fixed-point first path differs from the double one
 by at most 0.55 unit (0.5 from the final rounding, the rest from the
 truncations). Differences beyond that come from the taps themselves, where a
-crossing, the peak or the walk lands on another tap.
+crossing, a guard decision, the peak or the walk lands on another tap.
 
 Timing
 ------
@@ -280,6 +330,8 @@ cycle of read latency or of ``rd_ready`` low adds to it.
      - cycles
    * - stream pipeline drain (input, power, threshold delay, compare)
      - 13
+   * - sidelobe guard compare and drain of pending taps
+     - 5
    * - map mask and priority encoder
      - 4
    * - seven reads and their powers
@@ -295,7 +347,7 @@ cycle of read latency or of ``rd_ready`` low adds to it.
    * - result register
      - 1
    * - total, from the cycle of the ``tap_last`` handshake to ``res.valid``
-     - 70
+     - 75
 
 The preamble job of a frame runs during correlation. The STS job, if it
 arrives while the preamble job runs, follows its result. With a 256-tap STS
@@ -311,18 +363,31 @@ Special cases
   and crosses, it is the first path. The engine reports it like any other,
   and the relay checker detects the aliasing from the STS CIR.
 - A first path 20 dB below a later peak is found as long as it crosses the
-  threshold and lies within the bound. The walk stops at its own top, so the
-  later path does not pull the interpolation.
-- The raised-cosine pulse has a precursor sidelobe about 18 dB below its path,
-  1.5 chips early. The threshold is relative to the noise only, so the
-  sidelobe crosses whenever the path stands more than about
-  ``18 + 10·log10(thresh_mult/16)`` dB above the noise, and the first path is
-  then reported three samples early. This is the specified behaviour and the
-  model must reproduce it.
+  threshold, lies within the bound and is not dropped by the guard. The walk
+  stops at its own top, so the later path does not pull the interpolation.
+- The raised-cosine pulse has a precursor sidelobe 18.4 dB below its path,
+  1.5 chips (three samples) early. It crosses whenever the path stands more
+  than about ``18 + 10·log10(thresh_mult/16)`` dB above the noise. The guard
+  drops it when the path top lies within four taps after it and is more than
+  ``2^s`` times stronger. The second sidelobe, 2.5 chips early and about
+  35 dB down, is dropped the same way for ``s`` up to 7, because the rising
+  edge of the path lies within four taps of it.
+- With ``s = 4`` (the reset value) the sidelobe must stay 12.0 dB below the
+  path top to be dropped, which leaves 6.4 dB for the noise on the sidelobe
+  tap. With ``s = 5`` only 3.4 dB are left, and at a peak-to-noise of 25 to
+  30 dB a sidelobe lifted by noise can still pass. With ``s`` of 6 or more
+  the sidelobe is not dropped reliably.
+- A genuine path is not found when a window tap within four taps after it is
+  more than ``2^s`` times stronger. That tap can belong to a later path,
+  whose pulse is 4.4 dB down one sample from its top and 11.6 dB down 1.5
+  samples from it. With ``s`` of 4 or 5, a path 20 dB below a later path is
+  found when the later path lies at least 5.5 samples after it. A closer
+  path can be dropped, and the first path is then reported on the later
+  path.
 - A job with ``thresh_mult`` so high that the peak does not cross gives
   ``found = 0`` and the interpolated peak as the first path.
-- A tail that covers the whole window gives an empty window (see Peak and
-  crossing map).
+- A tail that covers the whole window gives an empty window and an empty
+  map (see Peak).
 
 Checker
 -------
@@ -334,6 +399,7 @@ Checker
 - a job carries its own source in ``src`` and a size from 1 to 1,024
 - no tap index, read address or peak index reaches ``N``
 - no tail tap follows a tap outside the tail within one stream
+- with ``sidelobe_shift`` not 0, a stream holds at most three index runs
 - ``rd_data_valid`` never comes without an outstanding read
 - one result per accepted job, at most one job in flight, ``job_done`` only
   with ``res.valid`` and only on the source of the job

@@ -24,6 +24,7 @@ module eu_fp_checker
 );
 
   localparam int unsigned AGE_W = 16;
+  localparam int unsigned RUNS_MAX = 3;  // index runs the sidelobe guard can follow
   localparam int unsigned UNITS_W = FP_IDX_W + 2;
 
   // JOB IN FLIGHT
@@ -34,6 +35,7 @@ module eu_fp_checker
   cir_idx_t       flight_bound;
   cir_idx_t       flight_tail_start;
   logic     [3:0] flight_tail_log2;
+  logic     [3:0] flight_shift;
 
   assign job_accept = job_valid & job_ready;
 
@@ -47,6 +49,7 @@ module eu_fp_checker
       flight_bound <= job_accept[1] ? job[1].cfg.bound : job[0].cfg.bound;
       flight_tail_start <= job_accept[1] ? job[1].cfg.tail_start : job[0].cfg.tail_start;
       flight_tail_log2 <= job_accept[1] ? job[1].cfg.tail_log2 : job[0].cfg.tail_log2;
+      flight_shift <= job_accept[1] ? job[1].cfg.sidelobe_shift : job[0].cfg.sidelobe_shift;
     end else if (res_valid) begin
       in_flight <= 1'b0;
     end
@@ -92,6 +95,28 @@ module eu_fp_checker
         end else begin
           beyond_tail[s] <= 1'b1;
         end
+      end
+    end
+  end
+
+  // INDEX RUNS
+  // A run is a sequence of taps whose indices step by one modulo N. With the
+  // guard on, a stream may hold at most RUNS_MAX of them.
+  logic     [1:0] runs_seen     [2];
+  cir_idx_t       run_next      [2];
+  logic     [1:0] run_violation;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (!rst_n || job_accept[s]) begin
+        runs_seen[s]     <= '0;
+        run_violation[s] <= 1'b0;
+      end else if (tap_valid[s] && tap_ready[s]) begin
+        if (runs_seen[s] == '0 || tap_idx[s] != run_next[s]) begin
+          if (runs_seen[s] == 2'(RUNS_MAX)) run_violation[s] <= flight_shift != '0;
+          else runs_seen[s] <= runs_seen[s] + 1'b1;
+        end
+        run_next[s] <= CIR_LEN_W'(tap_idx[s]) == flight_size - 1'b1 ? '0 : tap_idx[s] + 1'b1;
       end
     end
   end
@@ -160,6 +185,9 @@ module eu_fp_checker
 
     a_tail_first :
     assert property (@(posedge clk) disable iff (!rst_n) !tail_violation[s]);
+
+    a_index_runs :
+    assert property (@(posedge clk) disable iff (!rst_n) !run_violation[s]);
 
     a_read_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
