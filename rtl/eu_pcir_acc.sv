@@ -53,6 +53,7 @@ module eu_pcir_acc
 
   typedef struct packed {
     logic             valid;
+    logic             mark;   // the address before this one was passed over
     sym_addr_t        addr;
     csample_t sample;
     sym_cnt_t         sym;
@@ -83,12 +84,14 @@ module eu_pcir_acc
   phase_e                                            phase_q;
   lane_t     [DELAY_CYCLES-1:0][          LANES-1:0] delay_q;
   sym_addr_t                                         last_addr_q;
+  logic                                              last_known_q;
   decision_t [ DEC_ENTRIES-1:0]                      decision_q;
   logic      [     COUNT_W-1:0]                      nonzero_count_q;
   sym_cnt_t                                          last_sym_q;
   logic      [     DRAIN_W-1:0]                      drain_q;
   logic      [         ROW_W:0]                      sweep_row_q;
   logic      [  PCIR_BANKS-1:0][PCIR_BANK_DEPTH-1:0] written_q;
+  logic      [  PCIR_BANKS-1:0][PCIR_BANK_DEPTH-1:0] stale_q;
 
   request_t  [  PCIR_BANKS-1:0]                      pending_q;
   request_t  [  PCIR_BANKS-1:0]                      stage1_q;
@@ -96,6 +99,8 @@ module eu_pcir_acc
   request_t  [  PCIR_BANKS-1:0]                      stage3_q;
   logic      [  PCIR_BANKS-1:0]                      written2_q;
   logic      [  PCIR_BANKS-1:0]                      written3_q;
+  logic      [  PCIR_BANKS-1:0]                      stale2_q;
+  logic      [  PCIR_BANKS-1:0]                      stale3_q;
   word_t     [  PCIR_BANKS-1:0]                      word3_q;
   logic      [  PCIR_BANKS-1:0]                      write4_q;
   logic      [  PCIR_BANKS-1:0]                      set_flag4_q;
@@ -109,56 +114,78 @@ module eu_pcir_acc
   // LANE SYMBOLS
   sym_len_t lane_boundary;
   lane_t [LANES-1:0] lane_in;
-  logic lane_in_early;  // a lane of the last symbol or earlier enters the delay line
+  logic lane_in_early;  // a lane or mark of the last symbol or earlier enters the delay line
   sym_addr_t last_addr_next;
+  logic last_known_next;
 
   assign lane_boundary = sym_samples - SYM_LEN_W'(D0_SAMPLES);
 
+  function automatic sym_addr_t following(sym_addr_t addr, sym_len_t modulus);
+    return (SYM_LEN_W'(addr) + 1'b1 == modulus) ? '0 : addr + 1'b1;
+  endfunction
+
+  // A skip shows as an address gap. The lane carries a mark for the address it passed over, so
+  // that address's stored sample is made stale and never committed.
   always_comb begin
     sym_addr_t previous;
+    logic      known;
     logic      wrapped;
-    previous       = clear ? '0 : last_addr_q;
-    wrapped        = 1'b0;
-    lane_in_early  = 1'b0;
-    last_addr_next = previous;
+    logic      after_last;
+    previous      = clear ? '0 : last_addr_q;
+    known         = !clear && last_known_q;
+    wrapped       = 1'b0;
+    after_last    = last_seen && !clear;
+    lane_in_early = 1'b0;
     for (int l = 0; l < LANES; l++) begin
-      logic lane_ok;
+      logic     lane_ok;
+      logic     skip;
+      sym_cnt_t passed_sym;
       lane_ok = frame.valid && frame.lane_valid[l];
+      skip    = lane_ok && known && frame.addr[l] != following(previous, sym_samples);
       if (lane_ok && l > 0 && frame.addr[l] < previous) begin
         wrapped = 1'b1;
       end
       if (lane_ok) begin
         previous = frame.addr[l];
+        known    = 1'b1;
       end
+
       lane_in[l].addr = frame.addr[l];
       lane_in[l].sample = frame.sample[l];
       lane_in[l].sym = frame.sym_count + SYM_CNT_W'(wrapped) +
           SYM_CNT_W'({1'b0, frame.addr[l]} >= lane_boundary);
-      lane_in[l].valid = lane_ok && accepting && !(last_seen && !clear && lane_in[l].sym > last_sym_q);
-      if (lane_in[l].valid && last_seen && lane_in[l].sym <= last_sym_q) begin
+      passed_sym = lane_in[l].sym - SYM_CNT_W'({1'b0, frame.addr[l]} == lane_boundary);
+      lane_in[l].valid = lane_ok && accepting && !(after_last && lane_in[l].sym > last_sym_q);
+      lane_in[l].mark = skip && accepting && !(after_last && passed_sym > last_sym_q);
+      if (after_last && (lane_in[l].valid || lane_in[l].mark)) begin
         lane_in_early = 1'b1;
       end
     end
-    last_addr_next = previous;
+    last_addr_next  = previous;
+    last_known_next = known;
   end
 
   // DELAY LINE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_addr_q <= '0;
+      last_addr_q  <= '0;
+      last_known_q <= 1'b0;
       for (int s = 0; s < DELAY_CYCLES; s++) begin
         for (int l = 0; l < LANES; l++) begin
           delay_q[s][l].valid <= 1'b0;
+          delay_q[s][l].mark  <= 1'b0;
         end
       end
     end else begin
-      last_addr_q <= last_addr_next;
-      delay_q[0]  <= lane_in;
+      last_addr_q  <= last_addr_next;
+      last_known_q <= last_known_next;
+      delay_q[0]   <= lane_in;
       for (int s = 1; s < DELAY_CYCLES; s++) begin
         delay_q[s] <= delay_q[s-1];
         if (clear || !enable) begin
           for (int l = 0; l < LANES; l++) begin
             delay_q[s][l].valid <= 1'b0;
+            delay_q[s][l].mark  <= 1'b0;
           end
         end
       end
@@ -270,19 +297,19 @@ module eu_pcir_acc
       end
     end
     for (int l = 0; l < LANES; l++) begin
-      lane_t lane;
+      sym_addr_t addr;
       logic [BANK_W-1:0] bank;
       request_t request;
-      lane = delay_q[DELAY_CYCLES-1][l];
-      bank = lane.addr[BANK_W-1:0];
+      addr = delay_q[DELAY_CYCLES-1][l].addr;
+      bank = addr[BANK_W-1:0];
       request = '{
           valid: 1'b1,
           sweep: 1'b0,
-          row: lane.addr[SYM_ADDR_W-1:BANK_W],
-          sample : lane.sample,
-          sym: lane.sym
+          row: addr[SYM_ADDR_W-1:BANK_W],
+          sample : delay_q[DELAY_CYCLES-1][l].sample,
+          sym: delay_q[DELAY_CYCLES-1][l].sym
       };
-      if (lane.valid) begin
+      if (delay_q[DELAY_CYCLES-1][l].valid) begin
         if (!steer_request[bank].valid) begin
           steer_request[bank] = request;
         end else begin
@@ -300,6 +327,64 @@ module eu_pcir_acc
             sym: last_sym_q + 1'b1
         };
       end
+    end
+  end
+
+  // STALE MARKS
+  // A mark is applied three cycles after it leaves the delay line, with the weights, because
+  // only then is dec_last known for every slot. Marks of slots in symbol K + 1 are dropped so
+  // that the final pass still commits symbol K. The passed address was written at least ten
+  // cycles earlier and is read next at least ten cycles later.
+  typedef struct packed {
+    logic              valid;
+    logic [BANK_W-1:0] bank;
+    logic [ROW_W-1:0]  row;
+    logic [TAG_W-1:0]  tag;    // symbol of the passed slot
+  } mark_t;
+
+  localparam int unsigned MARK_STAGES = 3;
+
+  mark_t [MARK_STAGES-1:0][ LANES-1:0] mark_q;
+  logic  [      LANES-1:0]             mark_valid;
+  logic  [      LANES-1:0][BANK_W-1:0] mark_bank;
+  logic  [      LANES-1:0][ ROW_W-1:0] mark_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || !enable) begin
+      for (int s = 0; s < MARK_STAGES; s++) begin
+        for (int l = 0; l < LANES; l++) begin
+          mark_q[s][l].valid <= 1'b0;
+        end
+      end
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        sym_addr_t addr;
+        sym_addr_t passed;
+        addr   = delay_q[DELAY_CYCLES-1][l].addr;
+        passed = (addr == '0) ? SYM_ADDR_W'(sym_samples - 1'b1) : addr - 1'b1;
+        mark_q[0][l] <= '{
+            valid: delay_q[DELAY_CYCLES-1][l].mark,
+            bank: passed[BANK_W-1:0],
+            row: passed[SYM_ADDR_W-1:BANK_W],
+            tag: delay_q[DELAY_CYCLES-1][l].sym[TAG_W-1:0] - TAG_W'({1'b0, addr} == lane_boundary)
+        };
+      end
+      for (int s = 1; s < MARK_STAGES; s++) begin
+        mark_q[s] <= mark_q[s-1];
+      end
+    end
+  end
+
+  // Marks still in flight when dec_last is taken belong to symbols K - 1 to K + 1, so two tag
+  // bits tell K + 1 apart.
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      mark_t mark;
+      mark = mark_q[MARK_STAGES-1][l];
+      mark_valid[l] = enable && mark.valid &&
+          !(last_seen && mark.tag == last_sym_q[TAG_W-1:0] + 1'b1);
+      mark_bank[l] = mark.bank;
+      mark_row[l] = mark.row;
     end
   end
 
@@ -346,8 +431,10 @@ module eu_pcir_acc
   always_ff @(posedge clk) begin
     for (int b = 0; b < PCIR_BANKS; b++) begin
       written2_q[b]     <= written_q[b][stage1_q[b].row];
+      stale2_q[b]       <= stale_q[b][stage1_q[b].row];
       corr_written_q[b] <= written_q[b][corr_read_row[b]];
       written3_q[b]     <= written2_q[b];
+      stale3_q[b]       <= stale2_q[b];
       word3_q[b]        <= word_t'(bank_read_data[b]);
     end
   end
@@ -380,6 +467,7 @@ module eu_pcir_acc
 
   word_t [PCIR_BANKS-1:0] word_next;
   logic  [PCIR_BANKS-1:0] clamp_next;
+  logic  [PCIR_BANKS-1:0] eligible;  // stored sample belongs to the symbol before the request
 
   always_comb begin
     for (int b = 0; b < PCIR_BANKS; b++) begin
@@ -394,7 +482,10 @@ module eu_pcir_acc
       previous_sym = stage3_q[b].sym - 1'b1;
       entry = decision_q[previous_sym[1:0]];
       weight = (entry.valid && entry.sym == previous_sym) ? entry.weight : TRIT_ZERO;
-      commit = written3_q[b] && word.tag == previous_sym[TAG_W-1:0] && weight != TRIT_ZERO;
+      // The stale flag catches addresses passed over by a skip. The tag still matters in the final
+      // pass, where lanes of symbol K + 1 written before dec_last hold the word.
+      eligible[b] = written3_q[b] && !stale3_q[b] && word.tag == previous_sym[TAG_W-1:0];
+      commit = eligible[b] && weight != TRIT_ZERO;
       sum_i = commit_sum(word.i, word.sample.i, weight);
       sum_q = commit_sum(word.q, word.sample.q, weight);
 
@@ -439,14 +530,21 @@ module eu_pcir_acc
     end
   end
 
-  // WRITTEN FLAGS
+  // WRITTEN AND STALE FLAGS
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       written_q <= '0;
+      stale_q   <= '0;
     end else begin
       for (int b = 0; b < PCIR_BANKS; b++) begin
         if (set_flag4_q[b]) begin
           written_q[b][row4_q[b]] <= 1'b1;
+          stale_q[b][row4_q[b]]   <= 1'b0;
+        end
+      end
+      for (int l = 0; l < LANES; l++) begin
+        if (mark_valid[l]) begin
+          stale_q[mark_bank[l]][mark_row[l]] <= 1'b1;
         end
       end
     end

@@ -15,7 +15,8 @@ the first-path engine. It is built from four modules:
    * - ``eu_pcir``
      - unit state, RAM instances, job handshake and status
    * - ``eu_pcir_acc``
-     - D0 delay line, decisions, bank pipeline, written flags, final commit
+     - D0 delay line, decisions, bank pipeline, written and stale flags,
+       final commit
    * - ``eu_pcir_corr``
      - block order, chunk loader, sliding register, 32 lanes
    * - ``eu_pcir_taps``
@@ -78,16 +79,21 @@ Samples and symbols
 We take every valid lane of the timebase from the ``frame.detect`` cycle on.
 A lane carries its sample ``x``, its frame address ``a`` and its frame ``f``,
 which is ``sym_count`` plus one from the first lane of a new frame onward, as
-the frame timer section defines. The lane belongs to code symbol
+the frame timer section defines. In lanes 1 to 3 we find that lane as the
+first valid lane whose address is below that of the valid lane before it,
+which may sit in the previous cycle. A wrap at lane 0 is already counted in
+``sym_count``. The unit never uses ``sym_start``, so a frame whose address 0
+was passed over by a skip (it starts at address 1 and no lane has
+``sym_start``) is handled like any other. The lane belongs to code symbol
 
 ``k = f + 1`` when ``a ≥ N − D0``, and ``k = f`` otherwise,
 
 with D0 = 48. Code symbol 0 is cut by the detection and is never committed.
 
 Every lane passes a delay line of 12 cycles (D0 samples) in flops, which keeps
-its sample, address, valid flag and symbol number. The delay line is cleared
-at ``frame.detect`` and by reset, so lanes from before a detection never
-reach the accumulator.
+its sample, address, valid flag, symbol number and skip mark (below). The
+delay line is cleared at ``frame.detect`` and by reset, so lanes from before a
+detection never reach the accumulator.
 
 Each accumulator word (address a) holds a 2×20-bit accumulator, the last
 delayed sample written to it (2×8 bits) and the low two bits of that
@@ -126,8 +132,27 @@ S + 1 ≤ k ≤ K, is committed if and only if
 - ``x_{k+1}(a)`` exists.
 
 A stored sample whose next symbol skipped its address is never committed,
-because its symbol tag no longer matches. After accumulation, for I and Q
-separately,
+however many symbols skip that address in a row. The two-bit tag alone can't
+ensure this, because a sample of symbol k would match again when the address
+is passed over in four or more successive symbols. We therefore mark the
+skipped address itself:
+
+- The frame interface carries no skip flag, so a skip is seen as an address
+  gap. A valid lane whose address is not the one after the previous valid
+  lane (modulo N) carries a mark for the address it passed over. The first
+  valid lane after ``frame.detect`` has no previous lane and carries no mark.
+- The mark travels with the lane through the delay line and is applied three
+  cycles after it leaves, together with the weights. It sets the stale flag of
+  the passed address.
+- A lane write clears the stale flag of its word. A stored sample is
+  committed only when the word is written, not stale and tagged with the
+  previous symbol.
+- Marks of slots in a symbol above K are dropped, so the final pass still
+  commits a sample of K whose address symbol K + 1 passed over. Marks still
+  in flight when ``dec_last`` is taken belong to symbols K − 1 to K + 1, so
+  the slot's two-bit symbol is enough to tell K + 1 apart.
+
+After accumulation, for I and Q separately,
 
 ``acc(a) = Σ_k w_k · x_k(a)``
 
@@ -139,22 +164,24 @@ clamp. A word that was never written reads as 0.
 Start and end
 ~~~~~~~~~~~~~
 
-Accumulation starts at every ``frame.detect``. The written flags, the symbol
-tags' validity (through the flags), the decision buffer, the delay line and
-the nonzero-weight count are cleared in that cycle, so a second detection
-in one RX window starts from an empty accumulator.
+Accumulation starts at every ``frame.detect``. The written and stale flags,
+the symbol tags' validity (through the flags), the decision buffer, the delay
+line, the mark stages and the nonzero-weight count are cleared in that cycle,
+so a second detection in one RX window starts from an empty accumulator.
 
 Before ``dec_last``, accumulation is dropped in any cycle in which
 ``frame.state`` is ``RX_IDLE`` or ``RX_SEARCH`` (SFD timeout, abort, sample
 gap, PLL loss). The unit then returns to idle, ``cir_busy`` falls and the tap
 RAM keeps the previous CIR.
 
-After ``dec_last``, lanes of symbols above K are not written. Once the delay
-line and bank pipeline hold no lane of symbol K or earlier (20 cycles after
-the last such lane entered the delay line), a final pass reads every word, 8
-addresses a cycle, and commits the samples still tagged K with ``w_K``. Once
-``dec_last`` has been taken the CIR is always finished, whatever happens to
-the frame later.
+After ``dec_last``, lanes of symbols above K are not written. A drain of 20
+cycles then makes sure that the delay line, the mark stages and the bank
+pipeline hold nothing of symbol K or earlier. The drain starts when
+``dec_last`` is taken and starts again whenever a lane or mark of symbol K or
+earlier enters the delay line after that. A final pass then reads every word,
+8 addresses a cycle, and commits the samples still tagged K with ``w_K``.
+Once ``dec_last`` has been taken the CIR is always finished, whatever happens
+to the frame later.
 
 Decision timing
 ~~~~~~~~~~~~~~~
@@ -166,7 +193,9 @@ cycle ``t + 12`` or, after one invalid lane, ``t + 13``. The frame timer
 delivers the decision of symbol k no later than that frame start, so it is
 registered by ``t + 14``. The lane leaves the delay line in cycle ``t + 12``
 and its weight is read in ``t + 15``, one cycle to spare. A bank conflict
-(below) delays a lane by one more cycle, which only adds margin. Decisions
+(below) delays a lane by one more cycle, which only adds margin. Marks are
+applied in the same cycle as the weight would be, so a mark from the slots
+of symbol K + 1 is always seen after ``dec_last`` and dropped. Decisions
 are kept in a four-entry buffer indexed by the low bits of the symbol, so
 the weight of symbol k − 1 is still held when the decision of k + 1 arrives.
 
@@ -195,13 +224,17 @@ bank ``a mod 8`` at row ``a div 8``. A word is laid out as:
      - zero
 
 A word is read in the cycle after its lane leaves the delay line, and written
-three cycles later. The same word is read again at the earliest N samples
-later (15 cycles), so a read never meets a write of the same word.
+three cycles later. The same word is read again N addresses later, at least
+ten cycles even with a skip in every cycle, so a read never meets a write of
+the same word.
 
 A written flag per word (1,024 flops) is set by the first write after a
 detection. That write stores an accumulator of zero with the sample, because
-nothing was stored to commit. The flags are cleared by reset and at every
-``frame.detect``.
+nothing was stored to commit. A stale flag per word (1,024 flops) is set by a
+mark and cleared by every lane write to the word. A mark arrives at least ten
+cycles after the last write of its word and at least ten cycles before the
+next read, so the two never meet. Both sets of flags are cleared by reset and
+at every ``frame.detect``.
 
 Four consecutive addresses modulo N always fall in four banks. The only
 collision comes from a skip across the frame wrap when N mod 8 = 4 (δ = 2 and
@@ -295,14 +328,34 @@ the last tail block, taps before ``w0`` in block ``kw``). Every tap ``i`` in
 Cycle count
 ~~~~~~~~~~~
 
-With the job taken at once and ``tap_ready`` high, the last tap is accepted
+The counts below are differences of cycle numbers, where an input is seen in
+cycle x and a registered output changes in cycle x + 1. They hold with the job
+taken at once and ``tap_ready`` high.
 
-``B·C + 3 + n`` cycles
+The loader starts in the cycle in which ``job_valid`` rises. That cycle comes
 
-after the first loader cycle, where ``n`` is the number of taps in the last
-block of the order, as long as ``C ≥ 36``. Shorter blocks wait for the
-shadow register, and each block then takes 36 cycles instead of C. The worst
-legal pairs give:
+- ``ceil(N/8) + 29`` cycles after the cycle in which the ``dec_last``
+  decision is seen, or
+- ``ceil(N/8) + 28`` cycles after the cycle in which the last lane (or mark)
+  of symbol K is seen, if that is later than the ``dec_last`` cycle.
+
+This covers the drain of 20 cycles, the final pass of ``ceil(N/8)`` cycles
+and its last writes. The frame timer issues the decision of K after the last
+lane of K, so the first form is the one seen in use.
+
+When ``C ≥ 36``, the ``tap_last`` handshake comes
+
+``B·C + 2 + n`` cycles
+
+after the rise of ``job_valid``, where ``n`` is the number of taps in the last
+block of the order. A block with ``C < 36`` waits for the shadow register
+instead. Its last chunk issues ``max(C, n_p + 4)`` cycles after the last chunk
+of the block before it, where ``n_p`` is the number of taps of that block. In
+general the ``tap_last`` handshake therefore comes
+``C + 2 + n + Σ max(C, n_b + 4)`` cycles after the rise of ``job_valid``,
+where the sum runs over every block b of the order but the last.
+
+The worst legal pairs have N = 1,024, so every block holds 32 taps:
 
 .. list-table::
    :header-rows: 1
@@ -310,23 +363,23 @@ legal pairs give:
    * - (L, δ)
      - C
      - B
-     - cycles
+     - ``job_valid`` to ``tap_last``
+     - ``dec_last`` to ``tap_last``
    * - (128, 4)
      - 131
      - 32
-     - 4,227
+     - 4,226
+     - 4,383
    * - (64, 8)
      - 130
      - 32
-     - 4,195
+     - 4,194
+     - 4,351
    * - (32, 16)
      - 128
      - 32
-     - 4,131
-
-The first loader cycle comes ``ceil(N/8) + 29`` cycles after the
-``dec_last`` decision, when no lane of symbol K enters the delay line after
-that decision. This covers the drain, the final pass and its writes.
+     - 4,130
+     - 4,287
 
 Job and tap stream
 ------------------
@@ -392,8 +445,9 @@ can't happen in use.
 Reset
 -----
 
-Reset returns the unit to idle and clears the written flags, the delay line
-and pipeline valid flags, the decision buffer, the shadow register count,
+Reset returns the unit to idle and clears the written and stale flags, the
+delay line, mark and pipeline valid flags, the decision buffer, the shadow
+register count,
 the job and stream handshakes and every status pulse. The RAM contents and
 the datapath registers are not reset. A reset in mid-accumulation followed by
 a clean frame gives a clean CIR, because that frame's detection clears the
@@ -415,6 +469,10 @@ It checks that:
   the N-th
 - ``job_done`` comes only after ``tap_last``, and ``cir_done`` follows it
 - every ``rd_valid`` taken while ``rd_ready`` gets one ``rd_data_valid``
-- all written flags are clear after ``frame.detect``, and flags are set
-  only while accumulating
+- all written and stale flags are clear after ``frame.detect``, and written
+  flags are set only while accumulating
+- a stored sample is found eligible for commit exactly when it belongs to the
+  symbol before the request (checked against full symbol numbers kept in the
+  checker)
+- a mark never lands on a word in the cycle that the word is written
 - ``tap_rd.ack`` answers a request, with ``err`` whenever the unit is busy

@@ -26,6 +26,17 @@ module eu_pcir_checker
     input logic      [PCIR_BANKS-1:0]            flag_set,
     input logic                                  flags_clear,
 
+    // COMMIT STAGE
+    input logic     [PCIR_BANKS-1:0]             stage_valid,
+    input logic     [PCIR_BANKS-1:0]             stage_sweep,
+    input logic     [PCIR_BANKS-1:0][ ROW_W-1:0] stage_row,
+    input sym_cnt_t [PCIR_BANKS-1:0]             stage_sym,
+    input logic     [PCIR_BANKS-1:0]             stage_written,
+    input logic     [PCIR_BANKS-1:0]             stage_eligible,
+    input logic     [     LANES-1:0]             mark_valid,
+    input logic     [     LANES-1:0][BANK_W-1:0] mark_bank,
+    input logic     [     LANES-1:0][ ROW_W-1:0] mark_row,
+
     // TAP RAM
     input logic [TAP_BANKS-1:0] tap_ram_enable,
     input logic [TAP_BANKS-1:0] tap_ram_write_enable,
@@ -83,6 +94,31 @@ module eu_pcir_checker
 
   a_flags_clear_after_detect :
   assert property (detect_take |=> flags_clear);
+
+  // STORED SAMPLE SYMBOLS
+  // Full symbol numbers kept beside the banks. A stored sample may be committed exactly when it
+  // belongs to the symbol before the one now at the word, however many skips passed over it.
+  sym_cnt_t stored_sym[PCIR_BANKS][PCIR_BANK_DEPTH];
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < PCIR_BANKS; b++) begin
+      if (stage_valid[b] && !stage_sweep[b]) begin
+        stored_sym[b][stage_row[b]] <= stage_sym[b];
+      end
+    end
+  end
+
+  for (genvar b = 0; b < PCIR_BANKS; b++) begin : g_commit
+    a_eligible_is_previous_symbol :
+    assert property (stage_valid[b] && stage_written[b] |->
+                     stage_eligible[b] == (stored_sym[b][stage_row[b]] == stage_sym[b] - 1'b1));
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_mark
+    a_mark_apart_from_write :
+    assert property (mark_valid[l] |->
+                     !(flag_set[mark_bank[l]] && bank_write_row[mark_bank[l]] == mark_row[l]));
+  end
 
   // TAP RAM
   a_one_tap_ram_user :
@@ -212,7 +248,52 @@ bind eu_pcir eu_pcir_checker u_checker (
       u_acc.delay_q[11][0].addr
     }),
     .flag_set(u_acc.set_flag4_q),
-    .flags_clear(u_acc.written_q == '0),
+    .flags_clear(u_acc.written_q == '0 && u_acc.stale_q == '0),
+    .stage_valid({
+      u_acc.stage3_q[7].valid,
+      u_acc.stage3_q[6].valid,
+      u_acc.stage3_q[5].valid,
+      u_acc.stage3_q[4].valid,
+      u_acc.stage3_q[3].valid,
+      u_acc.stage3_q[2].valid,
+      u_acc.stage3_q[1].valid,
+      u_acc.stage3_q[0].valid
+    }),
+    .stage_sweep({
+      u_acc.stage3_q[7].sweep,
+      u_acc.stage3_q[6].sweep,
+      u_acc.stage3_q[5].sweep,
+      u_acc.stage3_q[4].sweep,
+      u_acc.stage3_q[3].sweep,
+      u_acc.stage3_q[2].sweep,
+      u_acc.stage3_q[1].sweep,
+      u_acc.stage3_q[0].sweep
+    }),
+    .stage_row({
+      u_acc.stage3_q[7].row,
+      u_acc.stage3_q[6].row,
+      u_acc.stage3_q[5].row,
+      u_acc.stage3_q[4].row,
+      u_acc.stage3_q[3].row,
+      u_acc.stage3_q[2].row,
+      u_acc.stage3_q[1].row,
+      u_acc.stage3_q[0].row
+    }),
+    .stage_sym({
+      u_acc.stage3_q[7].sym,
+      u_acc.stage3_q[6].sym,
+      u_acc.stage3_q[5].sym,
+      u_acc.stage3_q[4].sym,
+      u_acc.stage3_q[3].sym,
+      u_acc.stage3_q[2].sym,
+      u_acc.stage3_q[1].sym,
+      u_acc.stage3_q[0].sym
+    }),
+    .stage_written(u_acc.written3_q),
+    .stage_eligible(u_acc.eligible),
+    .mark_valid(u_acc.mark_valid),
+    .mark_bank(u_acc.mark_bank),
+    .mark_row(u_acc.mark_row),
     .tap_ram_enable(tap_ram_enable),
     .tap_ram_write_enable(tap_ram_write_enable),
     .stream_write(u_taps.take),
