@@ -35,7 +35,7 @@ module eu_tsr
     end else if (csr.timer_load) begin
       cycle_count <= csr.timer_value[TS_W-1:CYCLE_LSB];
     end else begin
-      cycle_count <= cycle_count + CYCLE_W'(1);
+      cycle_count <= cycle_count + CYCLE_W'(1'b1);
     end
   end
 
@@ -68,7 +68,7 @@ module eu_tsr
     end else if (abort) begin
       tx_state <= TX_IDLE;
     end else begin
-      unique case (tx_state)
+      case (tx_state)
         TX_IDLE:       if (csr.tx_start) tx_state <= TX_SPAN;
         TX_SPAN:       tx_state <= TX_START_TIME;
         TX_START_TIME: tx_state <= TX_CHECK;
@@ -169,5 +169,10 @@ module eu_tsr
       csr.rx_ts <= boundary_time + rx_sum;
     end
   end
+
+  // UNUSED
+  logic unused_inputs;
+
+  assign unused_inputs = ^{csr.timer_value[CYCLE_LSB-1:0], tx.busy};
 
 endmodule

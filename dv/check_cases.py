@@ -1,0 +1,65 @@
+#!/usr/bin/env python3
+"""Run test programs, read their PASS/FAIL lines and hold them against the known-issues list."""
+import argparse
+import re
+import subprocess
+import sys
+
+CASE_LINE = re.compile(r"^(PASS|FAIL)\s+([\w.\-/]+)")
+
+
+def known_failures(path, test):
+    cases = {}
+    with open(path) as handle:
+        for line in handle:
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) >= 4 and fields[0] == "test" and fields[1] == test:
+                cases[fields[2]] = fields[3]
+    return cases
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", required=True)
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--run", action="append", required=True, help="one test command")
+    args = parser.parse_args()
+
+    known = known_failures(args.list, args.test)
+    passed, failed = set(), set()
+    problems = []
+    for command in args.run:
+        result = subprocess.run(command, shell=True, text=True, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT)
+        sys.stdout.write(result.stdout)
+        seen = 0
+        for line in result.stdout.splitlines():
+            match = CASE_LINE.match(line.strip())
+            if match:
+                seen += 1
+                (passed if match.group(1) == "PASS" else failed).add(match.group(2))
+        if seen == 0:
+            problems.append(f"no PASS or FAIL line from: {command}")
+        if result.returncode != 0 and not any(CASE_LINE.match(l.strip()) and l.strip().startswith("FAIL")
+                                              for l in result.stdout.splitlines()):
+            problems.append(f"exit code {result.returncode} with no failing case from: {command}")
+
+    for case in sorted(failed - set(known)):
+        problems.append(f"FAIL {case} is not a known issue")
+    for case in sorted(set(known) - failed):
+        if case in passed:
+            problems.append(f"XPASS {case} passes but is listed as a known issue; take it off the list")
+        else:
+            problems.append(f"listed case {case} did not run")
+    for case in sorted(failed & set(known)):
+        print(f"KNOWN {case}: {known[case]}")
+
+    for problem in problems:
+        print(f"{args.test}: {problem}")
+    print(f"{args.test}: {len(passed - failed)} passed, {len(failed & set(known))} known issues, "
+          f"{len(problems)} problems")
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,50 @@
+// Port and handshake invariants of eu_tx_seq.
+module eu_tx_seq_checker
+  import eu_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    start,
+    input logic                    abort,
+    input logic                    busy,
+    input logic                    done,
+    input logic                    tx_en,
+    input logic [CHIP_LANES*2-1:0] tx_chip
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // PORT
+  a_quiet_outside_frame :
+  assert property (!tx_en |-> tx_chip == '0);
+  a_no_reserved_chip :
+  assert property (tx_chip[1:0] != 2'b10 && tx_chip[3:2] != 2'b10);
+  a_abort_silences :
+  assert property (abort |=> !tx_en);
+  a_en_only_while_busy :
+  assert property (tx_en |-> busy);
+
+  // HANDSHAKE
+  a_start_when_idle :
+  assert property (start |-> !busy);
+  a_done_single :
+  assert property (done |=> !done);
+  a_done_ends_busy :
+  assert property (done |=> !busy);
+  a_first_chip_latency :
+  assert property (start && !abort ##1 !abort [* TX_PORT_LATENCY - 1] |=> tx_en);
+
+endmodule
+
+bind eu_tx_seq eu_tx_seq_checker u_tx_seq_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .start  (tx.start),
+    .abort  (tx.abort),
+    .busy   (tx.busy),
+    .done   (tx.done),
+    .tx_en  (tx_en),
+    .tx_chip(tx_chip)
+);
