@@ -1,0 +1,878 @@
+#include <algorithm>
+#include <cstdlib>
+#include <functional>
+#include <cmath>
+#include <complex>
+#include <cstdio>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Veu_fp_tb.h"
+#include "eu_model_fp.h"
+#include "eu_model_fp_double.h"
+#include "verilated.h"
+
+using namespace eu;
+using cdouble = std::complex<double>;
+
+namespace {
+
+class Rng {
+ public:
+  explicit Rng(uint64_t seed) : engine_(seed) {}
+  uint64_t next() { return engine_(); }
+  int range(int low, int high) { return low + int(next() % uint64_t(high - low + 1)); }
+  double uniform() { return (next() >> 11) * (1.0 / 9007199254740992.0); }
+  double gauss() {
+    double u1 = std::max(uniform(), 1e-300);
+    double u2 = uniform();
+    return std::sqrt(-2 * std::log(u1)) * std::cos(2 * M_PI * u2);
+  }
+  bool chance(double p) { return uniform() < p; }
+
+ private:
+  std::mt19937_64 engine_;
+};
+
+// SYNTHETIC CIR
+// Raised-cosine chip pulse, roll-off 0.5, with t in chips.
+double raised_cosine(double t) {
+  const double beta = 0.5;
+  if (std::fabs(t) < 1e-9) return 1.0;
+  if (std::fabs(std::fabs(t) - 1.0 / (2 * beta)) < 1e-9) return M_PI / 4 * std::sin(M_PI * t) / (M_PI * t);
+  return std::sin(M_PI * t) / (M_PI * t) * std::cos(M_PI * beta * t) / (1 - 4 * beta * beta * t * t);
+}
+
+struct Path {
+  double delay;  // samples from index 0
+  cdouble gain;
+};
+
+struct Job {
+  FpJob job;
+  std::vector<cdouble> exact;  // before quantization
+  std::vector<Cplx> taps;
+  std::vector<int> order;
+  FpResult expected;
+  FpTrace trace;
+  FpDoubleResult reference;
+  double truth = -1;  // true first path in units, if known
+  std::string label;
+};
+
+std::vector<cdouble> make_cir(int size, bool cyclic, const std::vector<Path> &paths, double sigma, Rng &rng) {
+  std::vector<cdouble> cir(size);
+  for (int i = 0; i < size; i++) {
+    cdouble value = 0;
+    for (auto &p : paths) {
+      if (cyclic) {
+        for (int wrap = -3; wrap <= 3; wrap++) value += p.gain * raised_cosine((i - p.delay + wrap * size) / 2.0);
+      } else {
+        value += p.gain * raised_cosine((i - p.delay) / 2.0);
+      }
+    }
+    cir[i] = value + cdouble(sigma * rng.gauss(), sigma * rng.gauss());
+  }
+  return cir;
+}
+
+void finish_job(Job &j, Rng &rng) {
+  int size = j.job.size;
+  int64_t limit = sat_max(kTapBits);
+  j.taps.resize(size);
+  for (int i = 0; i < size; i++) {
+    j.taps[i].i = std::clamp<int64_t>(std::llround(j.exact[i].real()), -limit, limit);
+    j.taps[i].q = std::clamp<int64_t>(std::llround(j.exact[i].imag()), -limit, limit);
+  }
+  if (j.job.src == CirSource::pre) {
+    j.order = pcir_stream_order(size, j.job.cfg);
+  } else {
+    FpWindow w = fp_window(j.job);
+    std::vector<int> rest;
+    j.order.clear();
+    for (int i = 0; i < size; i++) (w.in_tail(i, j.job) ? j.order : rest).push_back(i);
+
+    // A shuffled order is only allowed while the guard is off.
+    if (j.job.cfg.sidelobe_shift == 0)
+      for (size_t n = rest.size(); n > 1; n--) std::swap(rest[n - 1], rest[rng.next() % n]);
+    j.order.insert(j.order.end(), rest.begin(), rest.end());
+  }
+  j.expected = fp_model(j.job, j.taps, &j.trace);
+  j.reference = fp_double_model(j.job, j.exact);
+}
+
+Job pre_job(int size, std::vector<Path> paths, double sigma, unsigned thresh, unsigned bound, Rng &rng,
+            unsigned shift = 4) {
+  Job j;
+  j.job.src = CirSource::pre;
+  j.job.size = size;
+  int tail_log2 = 4;
+  while ((1 << (tail_log2 + 1)) <= size / 4) tail_log2++;
+  j.job.cfg = FpConfig{thresh, bound, unsigned(size / 2 - (1 << tail_log2) / 2), unsigned(tail_log2), shift};
+  j.exact = make_cir(size, true, paths, sigma, rng);
+  finish_job(j, rng);
+  return j;
+}
+
+Job sts_job(int size, std::vector<Path> paths, double sigma, unsigned thresh, unsigned bound, Rng &rng,
+            unsigned shift = 4) {
+  Job j;
+  j.job.src = CirSource::sts;
+  j.job.size = size;
+  j.job.cfg = FpConfig{thresh, bound, 0, 5, shift};
+  j.exact = make_cir(size, false, paths, sigma, rng);
+  finish_job(j, rng);
+  return j;
+}
+
+// SOURCES AND BENCH
+struct Outcome {
+  int errors = 0;
+  std::vector<std::string> notes;
+  void fail(const std::string &text) {
+    if (errors < 12) notes.push_back(text);
+    errors++;
+  }
+};
+
+enum class Phase { idle, offer, stream, reads, wait_done };
+
+struct Source {
+  std::deque<Job> queue;
+  Job current;
+  Phase phase = Phase::idle;
+  int delay = 0;  // cycles before the next offer
+  uint64_t offer_cycle = 0;
+  size_t sent = 0;
+  bool tap_present = false;
+  std::vector<int> reads;
+  std::deque<std::pair<int, uint64_t>> answers;  // address, due cycle
+  uint64_t tap_open = 0;  // first cycle tap_ready must be high
+  bool stream_done = false;
+  uint64_t last_tap_cycle = 0;
+  bool rd_ready = false;  // decided once per cycle
+};
+
+struct Settings {
+  double tap_rate = 1.0;     // chance a tap is presented when possible
+  double rd_ready_rate = 1.0;
+  int rd_latency_max = 1;
+  int rd_latency_min = 1;
+  int offer_gap_max = 40;
+};
+
+class Bench {
+ public:
+  Bench(const Settings &s, uint64_t seed) : set_(s), rng_(seed * 977 + 5) {
+    ctx_ = std::make_unique<VerilatedContext>();
+    dut_ = std::make_unique<Veu_fp_tb>(ctx_.get());
+  }
+  ~Bench() { dut_->final(); }
+
+  Source src[2];
+  Outcome out;
+  std::vector<Job> finished;
+  std::vector<uint64_t> latency;  // tap_last to result
+  int mismatches = 0;             // results that differ from the bit-true model
+
+  void run(uint64_t limit) {
+    for (int n = 0; n < 4; n++) cycle(true);
+    uint64_t start = cycle_;
+    while (!(src[0].queue.empty() && src[1].queue.empty() && src[0].phase == Phase::idle &&
+             src[1].phase == Phase::idle && in_flight_.empty())) {
+      cycle(false);
+      if (cycle_ - start > limit) {
+        out.fail("watchdog: " + std::to_string(limit) + " cycles passed");
+        return;
+      }
+    }
+  }
+
+ private:
+  void drive(int s, bool reset, bool again = false) {
+    Source &so = src[s];
+    bool job_valid = false;
+    if (!again && !reset && so.phase == Phase::idle && !so.queue.empty()) {
+      if (so.delay > 0) {
+        so.delay--;
+      } else {
+        so.current = so.queue.front();
+        so.queue.pop_front();
+        so.phase = Phase::offer;
+        so.offer_cycle = cycle_;
+        so.sent = 0;
+        so.tap_present = false;
+        so.reads.clear();
+        so.answers.clear();
+        so.stream_done = false;
+      }
+    }
+    job_valid = so.phase == Phase::offer;
+    const FpJob &job = so.current.job;
+    bool tap_valid = false;
+    int idx = 0;
+    Cplx tap;
+    bool last = false;
+    if (so.phase == Phase::stream && so.sent < so.current.order.size()) {
+      if (!so.tap_present && !again) so.tap_present = rng_.chance(set_.tap_rate);
+      if (so.tap_present) {
+        tap_valid = true;
+        idx = so.current.order[so.sent];
+        tap = so.current.taps[idx];
+        last = so.sent + 1 == so.current.order.size();
+      }
+    }
+    if (!again) so.rd_ready = !reset && so.phase == Phase::reads && rng_.chance(set_.rd_ready_rate);
+    bool rd_ready = so.rd_ready;
+    bool data_valid = false;
+    Cplx data;
+    if (!so.answers.empty() && so.answers.front().second <= cycle_) {
+      data_valid = true;
+      data = so.current.taps[so.answers.front().first];
+    }
+    auto mask = [](int64_t v) { return uint32_t(v) & 0x0FFFFFFFu; };
+    if (s == 0) {
+      dut_->pre_job_valid = job_valid;
+      dut_->pre_job_src = job_valid ? unsigned(job.src) : 0;
+      dut_->pre_job_size = job.size;
+      dut_->pre_job_thresh_mult = job.cfg.thresh_mult;
+      dut_->pre_job_sidelobe_shift = job.cfg.sidelobe_shift;
+      dut_->pre_job_bound = job.cfg.bound;
+      dut_->pre_job_tail_start = job.cfg.tail_start;
+      dut_->pre_job_tail_log2 = job.cfg.tail_log2;
+      dut_->pre_tap_valid = tap_valid;
+      dut_->pre_tap_idx = idx;
+      dut_->pre_tap_i = mask(tap.i);
+      dut_->pre_tap_q = mask(tap.q);
+      dut_->pre_tap_last = last;
+      dut_->pre_rd_ready = rd_ready;
+      dut_->pre_rd_data_valid = data_valid;
+      dut_->pre_rd_data_i = mask(data.i);
+      dut_->pre_rd_data_q = mask(data.q);
+    } else {
+      dut_->sts_job_valid = job_valid;
+      dut_->sts_job_src = job_valid ? unsigned(job.src) : 1;
+      dut_->sts_job_size = job.size;
+      dut_->sts_job_thresh_mult = job.cfg.thresh_mult;
+      dut_->sts_job_sidelobe_shift = job.cfg.sidelobe_shift;
+      dut_->sts_job_bound = job.cfg.bound;
+      dut_->sts_job_tail_start = job.cfg.tail_start;
+      dut_->sts_job_tail_log2 = job.cfg.tail_log2;
+      dut_->sts_tap_valid = tap_valid;
+      dut_->sts_tap_idx = idx;
+      dut_->sts_tap_i = mask(tap.i);
+      dut_->sts_tap_q = mask(tap.q);
+      dut_->sts_tap_last = last;
+      dut_->sts_rd_ready = rd_ready;
+      dut_->sts_rd_data_valid = data_valid;
+      dut_->sts_rd_data_i = mask(data.i);
+      dut_->sts_rd_data_q = mask(data.q);
+    }
+  }
+
+  struct Port {
+    bool job_ready, job_done, tap_ready, rd_valid, job_valid, tap_valid, tap_last, rd_ready, data_valid;
+    int rd_addr;
+  };
+
+  Port port(int s) {
+    if (s == 0)
+      return {bool(dut_->pre_job_ready), bool(dut_->pre_job_done), bool(dut_->pre_tap_ready), bool(dut_->pre_rd_valid),
+              bool(dut_->pre_job_valid), bool(dut_->pre_tap_valid), bool(dut_->pre_tap_last), bool(dut_->pre_rd_ready),
+              bool(dut_->pre_rd_data_valid), int(dut_->pre_rd_addr)};
+    return {bool(dut_->sts_job_ready), bool(dut_->sts_job_done), bool(dut_->sts_tap_ready), bool(dut_->sts_rd_valid),
+            bool(dut_->sts_job_valid), bool(dut_->sts_tap_valid), bool(dut_->sts_tap_last), bool(dut_->sts_rd_ready),
+            bool(dut_->sts_rd_data_valid), int(dut_->sts_rd_addr)};
+  }
+
+  void cycle(bool reset) {
+    dut_->rst_n = !reset;
+    drive(0, reset);
+    drive(1, reset);
+    dut_->clk = 0;
+    dut_->eval();
+
+    // Zero-latency answers
+    for (int s = 0; s < 2; s++) {
+      Source &so = src[s];
+      Port p = port(s);
+      if (!reset && p.rd_valid && p.rd_ready && so.answers.empty() && !p.data_valid &&
+          rng_.range(set_.rd_latency_min, set_.rd_latency_max) == 0) {
+        so.answers.push_back({p.rd_addr % so.current.job.size, cycle_});
+        drive(s, reset, true);
+        dut_->eval();
+        zero_latency_[s] = true;
+      } else {
+        zero_latency_[s] = false;
+      }
+    }
+    if (!reset) observe();
+    dut_->clk = 1;
+    dut_->eval();
+    cycle_++;
+  }
+
+  void observe() {
+    // RESULT
+    bool res = dut_->res_valid;
+    FpResult seen;
+    seen.src = CirSource(dut_->res_src);
+    seen.found = dut_->res_found;
+    seen.first_path = dut_->res_first_path;
+    seen.peak_idx = dut_->res_peak_idx;
+    seen.peak_power = dut_->res_peak_power;
+    seen.fp_power = dut_->res_fp_power;
+    seen.noise = dut_->res_noise;
+
+    for (int s = 0; s < 2; s++) {
+      Source &so = src[s];
+      Port p = port(s);
+      std::string name = s == 0 ? "pre" : "sts";
+
+      // JOB
+      if (p.job_ready && !in_flight_.empty()) out.fail(name + " job_ready while a job is in flight");
+      if (so.phase == Phase::offer && p.job_ready) {
+        accepted(s);
+        so.phase = Phase::stream;
+        so.tap_open = cycle_ + 2;
+      }
+
+      // TAPS
+      bool open = so.phase == Phase::stream && !so.stream_done && cycle_ >= so.tap_open;
+      if (p.tap_ready != open)
+        out.fail(name + " tap_ready " + (p.tap_ready ? "high" : "low") + " at " + std::to_string(cycle_));
+      if (so.phase == Phase::stream && p.tap_valid && p.tap_ready) {
+        if (std::getenv("FP_TRACE") && so.sent < 1100)
+          std::printf("cycle %llu: %s tap %d\n", (unsigned long long)cycle_, name.c_str(), so.current.order[so.sent]);
+        so.sent++;
+        so.tap_present = false;
+        if (p.tap_last) {
+          so.stream_done = true;
+          so.phase = Phase::reads;
+          so.last_tap_cycle = cycle_;
+        }
+      }
+
+      // READS
+      if (p.rd_valid && so.phase != Phase::reads) out.fail(name + " rd_valid outside the read phase");
+      if (p.data_valid && !so.answers.empty() && so.answers.front().second <= cycle_) so.answers.pop_front();
+      if (so.phase == Phase::reads && p.rd_valid && p.rd_ready) {
+        so.reads.push_back(p.rd_addr);
+        if (!zero_latency_[s]) {
+          uint64_t due = cycle_ + std::max(1, rng_.range(set_.rd_latency_min, set_.rd_latency_max));
+          if (!so.answers.empty()) due = std::max(due, so.answers.back().second + 1);
+          so.answers.push_back({p.rd_addr % so.current.job.size, due});
+        }
+      }
+
+      // DONE
+      bool mine = res && !in_flight_.empty() && in_flight_.front() == s;
+      if (p.job_done != mine) out.fail(name + " job_done " + (p.job_done ? "without" : "missing with") + " its result");
+    }
+
+    bool pre_valid = dut_->csr_pre_fp_valid;
+    if (res) {
+      if (in_flight_.empty()) {
+        out.fail("result without a job");
+        return;
+      }
+      int s = in_flight_.front();
+      in_flight_.pop_front();
+      Source &so = src[s];
+      Job &j = so.current;
+      if (seen != j.expected) {
+        mismatches++;
+        char text[400];
+        std::snprintf(text, sizeof text,
+                      "%s: found %d/%d first_path %u/%u peak %u/%u peak_power %llu/%llu fp_power %llu/%llu noise %llu/%llu (seen/model)",
+                      j.label.c_str(), seen.found, j.expected.found, seen.first_path, j.expected.first_path, seen.peak_idx,
+                      j.expected.peak_idx, (unsigned long long)seen.peak_power, (unsigned long long)j.expected.peak_power,
+                      (unsigned long long)seen.fp_power, (unsigned long long)j.expected.fp_power,
+                      (unsigned long long)seen.noise, (unsigned long long)j.expected.noise);
+        out.fail(text);
+      }
+      if (seen.src != j.job.src) out.fail("result src differs from the job");
+
+      // Read addresses as a set
+      std::vector<int> want = j.trace.reads, got = so.reads;
+      std::sort(want.begin(), want.end());
+      std::sort(got.begin(), got.end());
+      if (got != want) out.fail(j.label + ": neighbourhood reads differ from f0-1 to f0+5");
+      if (!so.answers.empty()) out.fail(j.label + ": result before every read was answered");
+
+      bool pre = s == 0;
+      if (pre_valid != pre) out.fail("csr.pre_fp_valid does not follow the preamble result");
+      if (pre && pre_valid) {
+        FpResult c;
+        c.src = CirSource(dut_->csr_pre_fp_src);
+        c.found = dut_->csr_pre_fp_found;
+        c.first_path = dut_->csr_pre_fp_first_path;
+        c.peak_idx = dut_->csr_pre_fp_peak_idx;
+        c.peak_power = dut_->csr_pre_fp_peak_power;
+        c.fp_power = dut_->csr_pre_fp_fp_power;
+        c.noise = dut_->csr_pre_fp_noise;
+        if (c != seen) out.fail("csr.pre_fp differs from res.result");
+      }
+      latency.push_back(cycle_ - so.last_tap_cycle);
+      finished.push_back(j);
+      finished.back().expected = seen;  // keep what the engine said for the statistics
+      so.phase = Phase::idle;
+      so.delay = rng_.range(0, set_.offer_gap_max);
+    } else if (pre_valid) {
+      out.fail("csr.pre_fp_valid without a result");
+    }
+  }
+
+  void accepted(int s) {
+    // Arrival order: the other source must not have been waiting longer.
+    int other = 1 - s;
+    if (src[other].phase == Phase::offer) {
+      uint64_t mine = src[s].offer_cycle, theirs = src[other].offer_cycle;
+      if (theirs < mine || (theirs == mine && other == 0))
+        out.fail(std::string("job of ") + (s == 0 ? "pre" : "sts") + " taken ahead of an earlier one");
+      if (port(other).job_ready) out.fail("job_ready on both sources");
+    }
+    in_flight_.push_back(s);
+    if (std::getenv("FP_TRACE"))
+      std::printf("cycle %llu: %s job %s size %d tail %u/%u bound %u\n", (unsigned long long)cycle_, s ? "sts" : "pre",
+                  src[s].current.label.c_str(), src[s].current.job.size, src[s].current.job.cfg.tail_start,
+                  src[s].current.job.cfg.tail_log2, src[s].current.job.cfg.bound);
+  }
+
+  Settings set_;
+  Rng rng_;
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Veu_fp_tb> dut_;
+  uint64_t cycle_ = 0;
+  std::deque<int> in_flight_;
+  bool zero_latency_[2] = {false, false};
+};
+
+// CASES
+int passed = 0, failed = 0;
+
+void report(const std::string &name, const Outcome &out, const std::vector<std::string> &info = {}) {
+  bool pass = out.errors == 0;
+  std::printf("%s: %s (%d errors)\n", pass ? "PASS" : "FAIL", name.c_str(), out.errors);
+  for (auto &n : info) std::printf("    %s\n", n.c_str());
+  for (auto &n : out.notes) std::printf("    %s\n", n.c_str());
+  std::fflush(stdout);
+  (pass ? passed : failed)++;
+}
+
+double wrap_diff(double a, double b, int size, bool cyclic) {
+  double d = a - b;
+  if (cyclic) {
+    double span = 64.0 * size;
+    while (d > span / 2) d -= span;
+    while (d < -span / 2) d += span;
+  }
+  return d;
+}
+
+const int kSizes[] = {60, 124, 128, 252, 256, 508, 512, 1016, 1024};
+const double kTenPicoseconds = 10.0 / 15.65;  // in time units
+
+Job explicit_job(CirSource src, int size, const FpConfig &cfg, const std::vector<Cplx> &taps, Rng &rng) {
+  Job j;
+  j.job.src = src;
+  j.job.size = size;
+  j.job.cfg = cfg;
+  j.exact.resize(size);
+  for (int i = 0; i < size; i++) j.exact[i] = cdouble(double(taps[i].i), double(taps[i].q));
+  finish_job(j, rng);
+  return j;
+}
+
+double sigma_for(double amplitude, double peak_to_noise_db) {
+  return amplitude / std::sqrt(2.0) / std::pow(10.0, peak_to_noise_db / 20);
+}
+
+// Random single and multipath frames, checked bit-true and against the double model.
+void case_random(const std::string &name, int frames, bool multipath, const Settings &set, uint64_t seed, bool stats,
+                 double amp_log2_low = 16) {
+  Rng rng(seed);
+  Bench bench(set, seed);
+  for (int f = 0; f < frames; f++) {
+    int size = kSizes[rng.range(0, 8)];
+    double amp = std::pow(2.0, amp_log2_low + (20 - amp_log2_low) * rng.uniform());
+    double snr_db = 25 + 15 * rng.uniform();
+    double sigma = sigma_for(amp, snr_db);
+    double ref = size - kD0Samples + rng.uniform() * 2 - 1;
+    unsigned shift = unsigned(rng.range(0, 7));
+    std::vector<Path> paths{{ref, std::polar(amp, 2 * M_PI * rng.uniform())}};
+    if (multipath)
+      for (int r = rng.range(2, 3); r > 0; r--)
+        paths.push_back({ref + rng.range(3, 30) + rng.uniform(), std::polar(amp * (0.2 + 0.6 * rng.uniform()), 2 * M_PI * rng.uniform())});
+    bool sts = rng.chance(0.3);
+    Job j;
+    if (sts) {
+      int sts_size = rng.chance(0.5) ? 256 : 128;
+      double start = 40 + rng.uniform() * (sts_size - 90);
+      for (auto &p : paths) p.delay += start - ref;
+      j = sts_job(sts_size, paths, sigma, unsigned(rng.range(200, 255)), unsigned(rng.range(4, 80)), rng, shift);
+      j.truth = 64 * start;
+    } else {
+      j = pre_job(size, paths, sigma, unsigned(rng.range(200, 255)), unsigned(rng.range(8, std::min(size - 1, 200))), rng,
+                  shift);
+      j.truth = 64 * ref;
+    }
+    j.label = name + " frame " + std::to_string(f);
+    bench.src[sts ? 1 : 0].queue.push_back(j);
+  }
+  bench.run(200000ull * frames);
+
+  // FIXED POINT AGAINST DOUBLE
+  std::vector<std::string> info;
+  int close = 0, count = 0, same_crossing = 0, guarded = 0, dropped_frames = 0;
+  double sum_sq[3] = {0, 0, 0};
+  int class_count[3] = {0, 0, 0};
+  std::vector<std::string> apart;
+  for (auto &j : bench.finished) {
+    bool cyclic = j.job.src == CirSource::pre;
+    double d = wrap_diff(j.expected.first_path, j.reference.first_path, j.job.size, cyclic);
+    if (std::fabs(d) <= kTenPicoseconds) close++;
+    count++;
+    bool same = j.trace.crossing == j.reference.crossing && j.expected.found == j.reference.found &&
+                j.trace.top == j.reference.top;
+    if (same) same_crossing++;
+    if (!same || std::fabs(d) > kTenPicoseconds) {
+      char text[200];
+      std::snprintf(text, sizeof text, "%s: shift %u, f0 %d/%d, m %d/%d, first path %.2f/%.2f units (fixed/double)",
+                    j.label.c_str(), j.job.cfg.sidelobe_shift, j.trace.crossing, j.reference.crossing, j.trace.top,
+                    j.reference.top, double(j.expected.first_path), j.reference.first_path);
+      if (apart.size() < 4) apart.push_back(text);
+    }
+    if (j.job.cfg.sidelobe_shift != 0) guarded++;
+    if (j.trace.dropped_below_peak > 0) dropped_frames++;
+    int cls = j.job.cfg.sidelobe_shift == 0 ? 0 : j.job.cfg.sidelobe_shift <= 5 ? 1 : 2;
+    double t = wrap_diff(j.expected.first_path, j.truth, j.job.size, cyclic);
+    sum_sq[cls] += t * t;
+    class_count[cls]++;
+  }
+  info.push_back(std::to_string(bench.mismatches) + " results differ from the bit-true model");
+  if (count != frames) bench.out.fail("results " + std::to_string(count) + " of " + std::to_string(frames));
+  char text[240];
+  std::snprintf(text, sizeof text, "%d of %d first paths within 10 ps of the double model (%.1f%%), %d with the same f0, m and found",
+                close, count, count ? 100.0 * close / count : 0.0, same_crossing);
+  info.push_back(text);
+  std::snprintf(text, sizeof text, "%d frames with the guard on, %d with a crossing from lo to p dropped by it", guarded,
+                dropped_frames);
+  info.push_back(text);
+  const char *classes[3] = {"shift 0", "shift 1 to 5", "shift 6 to 7"};
+  for (int c = 0; c < 3; c++) {
+    if (!class_count[c]) continue;
+    std::snprintf(text, sizeof text, "RMS to the true path with %s: %.2f units over %d frames", classes[c],
+                  std::sqrt(sum_sq[c] / class_count[c]), class_count[c]);
+    info.push_back(text);
+  }
+  for (auto &a : apart) info.push_back(a);
+  if (stats && count && close < 0.98 * count) bench.out.fail("fewer than 98% of first paths within 10 ps of the double model");
+  if (stats && (guarded == 0 || guarded == count)) bench.out.fail("random shifts did not cover the guard both on and off");
+  report(name, bench.out, info);
+}
+
+// Directed channels.
+void case_directed(const std::string &name, std::vector<Job> jobs, const Settings &set, uint64_t seed,
+                   std::function<void(const Job &, Outcome &)> extra = nullptr) {
+  Bench bench(set, seed);
+  for (auto &j : jobs) bench.src[j.job.src == CirSource::pre ? 0 : 1].queue.push_back(j);
+  bench.run(100000ull * jobs.size());
+  if (bench.finished.size() != jobs.size()) bench.out.fail("results " + std::to_string(bench.finished.size()) + " of " + std::to_string(jobs.size()));
+  std::vector<std::string> info{std::to_string(bench.mismatches) + " results differ from the bit-true model"};
+  for (auto &j : bench.finished) {
+    char text[240];
+    std::snprintf(text, sizeof text, "%s: shift %u, found %d first_path %.2f samples (double %.2f), peak %u", j.label.c_str(),
+                  j.job.cfg.sidelobe_shift, j.expected.found, j.expected.first_path / 64.0, j.reference.first_path / 64.0,
+                  j.expected.peak_idx);
+    info.push_back(text);
+    if (extra) extra(j, bench.out);
+  }
+  report(name, bench.out, info);
+}
+
+// Explicit taps at the edges of the guard rule, with every window tap crossing.
+void case_guard_edges(const Settings &set) {
+  Rng rng(71);
+  const int64_t full = (int64_t(1) << 27) - 1;
+  std::vector<Job> jobs;
+  std::vector<int> want;  // expected f0 per job
+
+  auto add = [&](const std::string &label, CirSource src, int size, FpConfig cfg,
+                 std::vector<std::pair<int, Cplx>> marks, int f0) {
+    std::vector<Cplx> taps(size, Cplx{1, 0});
+    for (auto &[index, value] : marks) taps[index] = value;
+    Job j = explicit_job(src, size, cfg, taps, rng);
+    j.label = label;
+    jobs.push_back(j);
+    want.push_back(f0);
+  };
+
+  // Preamble at N = 124 with the tail at 0 to 15, the window from 36 and the peak at 76
+  FpConfig pre{0, 40, 0, 4, 4};
+  add("ratio exactly 2^s keeps the tap", CirSource::pre, 124, pre, {{76, {100000, 0}}, {36, {10, 0}}, {38, {40, 0}}}, 36);
+  add("ratio above 2^s drops the tap", CirSource::pre, 124, pre, {{76, {100000, 0}}, {36, {10, 0}}, {38, {40, 1}}}, 38);
+  FpConfig off = pre;
+  off.sidelobe_shift = 0;
+  add("guard off keeps the tap", CirSource::pre, 124, off, {{76, {100000, 0}}, {36, {10, 0}}, {38, {40, 1}}}, 36);
+  FpConfig wide = pre;
+  wide.sidelobe_shift = 15;
+  add("shift 15 on a full-scale tap", CirSource::pre, 124, wide, {{36, {full, 0}}, {37, {full, full}}}, 36);
+  add("shift 15, ratio exactly 2^15", CirSource::pre, 124, wide, {{36, {1 << 19, 0}}, {39, {1 << 26, 1 << 26}}}, 36);
+  add("shift 15, ratio above 2^15", CirSource::pre, 124, wide, {{36, {1 << 19, 0}}, {39, {1 << 26, (1 << 26) + 1}}}, 39);
+
+  // STS at N = 128 with a strong tap after four weak ones
+  FpConfig sts{0, 44, 40, 3, 4};
+  add("tail tap outside the guard", CirSource::sts, 128, sts,
+      {{80, {100000, 0}}, {36, {10, 0}}, {37, {10, 0}}, {38, {10, 0}}, {39, {10, 0}}, {40, {100, 0}}}, 36);
+  FpConfig moved = sts;
+  moved.tail_start = 100;
+  add("window tap inside the guard", CirSource::sts, 128, moved,
+      {{80, {100000, 0}}, {36, {10, 0}}, {37, {10, 0}}, {38, {10, 0}}, {39, {10, 0}}, {40, {100, 0}}}, 40);
+
+  for (size_t n = 0; n < jobs.size(); n++) jobs[n].truth = 64.0 * want[n];
+  case_directed("guard_edges", jobs, set, 71, [](const Job &j, Outcome &out) {
+    if (j.trace.crossing != int(j.truth / 64))
+      out.fail(j.label + ": model f0 " + std::to_string(j.trace.crossing) + ", expected " + std::to_string(int(j.truth / 64)));
+  });
+}
+
+// Job fields outside their natural range, as the engine limits them.
+void case_job_limits(const Settings &set) {
+  Rng rng(91);
+  std::vector<Job> jobs;
+  auto add = [&](const std::string &label, CirSource src, int size, FpConfig cfg, double delay) {
+    double amp = 1 << 18;
+    std::vector<cdouble> exact = make_cir(size, src == CirSource::pre, {{delay, std::polar(amp, 0.3)}}, sigma_for(amp, 35), rng);
+    Job j;
+    j.job.src = src;
+    j.job.size = size;
+    j.job.cfg = cfg;
+    j.exact = exact;
+    finish_job(j, rng);
+    j.label = label;
+    jobs.push_back(j);
+  };
+
+  add("bound and tail start above N", CirSource::pre, 124, FpConfig{255, 1023, 1000, 4, 4}, 76.2);
+  add("tail longer than N", CirSource::pre, 60, FpConfig{255, 40, 20, 15, 4}, 12.4);
+  add("every window tap crosses, guard off", CirSource::pre, 1024, FpConfig{0, 300, 100, 6, 0}, 976.3);
+  add("every window tap crosses, guard on", CirSource::pre, 1024, FpConfig{0, 300, 100, 6, 4}, 976.3);
+  add("tail covers the preamble CIR", CirSource::pre, 1024, FpConfig{255, 32, 0, 10, 4}, 976.0);
+  add("tail covers the STS CIR", CirSource::sts, 128, FpConfig{255, 32, 0, 7, 4}, 60.0);
+
+  case_directed("job_limits", jobs, set, 91, [](const Job &j, Outcome &out) {
+    FpWindow w = fp_window(j.job);
+    bool empty = true;
+    for (int i = 0; i < j.job.size; i++)
+      if (w.in_window(i, j.job)) empty = false;
+    if (empty && (j.expected.found || j.expected.peak_power != 0 || int(j.expected.peak_idx) != w.start))
+      out.fail(j.label + ": empty window not reported as peak at ws with power 0 and found 0");
+    if (j.job.cfg.thresh_mult == 0 && j.job.cfg.sidelobe_shift == 0 &&
+        (!j.expected.found || j.trace.crossing != j.trace.low))
+      out.fail(j.label + ": with a zero multiple the crossing is not lo");
+    if (j.job.cfg.bound >= unsigned(j.job.size) && w.start != 0) out.fail(j.label + ": window does not start at 0");
+  });
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
+  bool sweep = false;
+  for (int n = 1; n < argc; n++)
+    if (std::string(argv[n]) == "--sweep") sweep = true;
+
+  Settings easy;
+  Settings stress;
+  stress.tap_rate = 0.7;
+  stress.rd_ready_rate = 0.5;
+  stress.rd_latency_min = 0;
+  stress.rd_latency_max = 4;
+  stress.offer_gap_max = 3;
+
+  // SINGLE PATH AND MULTIPATH
+  case_random("single_path_random_delay", 150, false, easy, 11, true);
+  case_random("multipath_random", 150, true, easy, 12, true);
+  case_random("backpressure_reads_back_to_back", 120, true, stress, 13, true);
+
+  // JOB LIMITS AND SIDELOBE GUARD
+  case_job_limits(easy);
+  case_guard_edges(easy);
+  {
+    Rng rng(81);
+    std::vector<Job> jobs;
+    const double fractions[] = {0.0, 0.1, -0.1};
+    for (int n = 0; n < 6; n++) {
+      bool sts = n == 5;
+      int size = sts ? 256 : kSizes[1 + 2 * (n % 4)];
+      double amp = 1 << 20;
+      double ref = (sts ? 120 : size - kD0Samples) + fractions[n % 3];
+      std::vector<cdouble> exact = make_cir(size, !sts, {{ref, std::polar(amp, 0.7 * n)}}, sigma_for(amp, 40), rng);
+      for (unsigned shift : {4u, 0u}) {
+        Job j;
+        j.job.src = sts ? CirSource::sts : CirSource::pre;
+        j.job.size = size;
+        j.job.cfg = sts ? FpConfig{255, 32, 0, 5, shift} : FpConfig{255, 32, unsigned(size / 4), 5, shift};
+        j.exact = exact;
+        finish_job(j, rng);
+        j.truth = 64 * ref;
+        j.label = std::string(sts ? "STS" : "N=") + (sts ? "" : std::to_string(size)) + " delay " + std::to_string(ref);
+        jobs.push_back(j);
+      }
+    }
+    case_directed("sidelobe_40db_guard_on_off", jobs, easy, 81, [](const Job &j, Outcome &out) {
+      bool cyclic = j.job.src == CirSource::pre;
+      double d = wrap_diff(j.expected.first_path, j.truth, j.job.size, cyclic);
+      bool on = j.job.cfg.sidelobe_shift != 0;
+      if (on && (std::fabs(d) > 16 || !j.expected.found))
+        out.fail(j.label + ": guard on, first path " + std::to_string(d / 64) + " samples from the path");
+      // Guard off, noise can also lift the second sidelobe (2.5 chips early) over the threshold.
+      if (!on && std::fabs(d + 192) > 32 && std::fabs(d + 320) > 32)
+        out.fail(j.label + ": guard off, sidelobe not reported (" + std::to_string(d / 64) + " samples from the path)");
+    });
+  }
+
+  // WEAK FIRST PATH
+  {
+    Rng rng(21);
+    std::vector<Job> jobs;
+    for (int n = 0; n < 6; n++) {
+      int size = kSizes[rng.range(1, 8)];
+      double amp = 1 << 20;
+      double ref = size - kD0Samples + rng.uniform();
+      double first = ref - rng.range(6, 30) - rng.uniform();
+      std::vector<Path> paths{{first, std::polar(amp / 10, 1.0)}, {ref, std::polar(amp, 0.3)}};
+      Job j = pre_job(size, paths, amp * 0.00387, 255, 48, rng);
+      j.truth = 64 * first;
+      j.label = "N=" + std::to_string(size);
+      jobs.push_back(j);
+    }
+    for (int n = 0; n < 8; n++) {
+      int size = kSizes[1 + n % 8];
+      double amp = 1 << 20;
+      double ref = size - kD0Samples + n / 8.0;
+      double first = ref - 6;
+      std::vector<Path> paths{{first, std::polar(amp / 10, 0.4 * n)}, {ref, std::polar(amp, 0.3)}};
+      Job j = pre_job(size, paths, sigma_for(amp, 45), 255, 48, rng, n < 4 ? 4 : 5);
+      j.job.cfg.tail_start = unsigned(size - 32);
+      j.job.cfg.tail_log2 = 4;
+      finish_job(j, rng);
+      j.truth = 64 * first;
+      j.label = "N=" + std::to_string(size) + " 6 samples ahead";
+      jobs.push_back(j);
+    }
+    case_directed("first_path_20db_below", jobs, easy, 21, [](const Job &j, Outcome &out) {
+      double d = wrap_diff(j.expected.first_path, j.truth, j.job.size, true);
+      if (std::fabs(d) > 32 || !j.expected.found)
+        out.fail(j.label + ": weak first path missed by " + std::to_string(d / 64) + " samples");
+    });
+  }
+
+  // ALIASING AT N = 60
+  {
+    Rng rng(31);
+    std::vector<Job> jobs;
+    for (int n = 0; n < 8; n++) {
+      double amp = 1 << 20;
+      double ref = 12 + rng.uniform();
+      double late = ref + 49 + rng.uniform() * 2;  // lands at index 1 to 3 after the wrap
+      std::vector<Path> paths{{ref, std::polar(amp, 0.2)}, {late, std::polar(amp * 0.5, 1.3)}};
+      Job j = pre_job(60, paths, amp * 0.00387, 255, 40, rng, n < 4 ? 4 : 0);
+      j.job.cfg.tail_start = 28;
+      j.job.cfg.tail_log2 = 4;
+      finish_job(j, rng);
+      j.truth = 64 * (late - 60);
+      j.label = "alias " + std::to_string(n);
+      jobs.push_back(j);
+    }
+    case_directed("alias_n60", jobs, easy, 31, [](const Job &j, Outcome &out) {
+      double d = wrap_diff(j.expected.first_path, j.truth, 60, true);
+      if (j.job.cfg.sidelobe_shift != 0 && std::fabs(d) > 32) out.fail(j.label + ": aliased path not reported first");
+
+      // The aliased path stands about 39 dB above the noise, so with the guard off its
+      // precursor sidelobe crosses and may be reported instead.
+      if (j.job.cfg.sidelobe_shift == 0 && std::fabs(d) > 32 && std::fabs(d + 192) > 32)
+        out.fail(j.label + ": neither the aliased path nor its sidelobe reported first");
+    });
+  }
+
+  // NO CROSSING
+  {
+    Rng rng(41);
+    std::vector<Job> jobs;
+    for (int n = 0; n < 4; n++) {
+      int size = kSizes[rng.range(0, 8)];
+      double sigma = 1000;
+      double ref = size - kD0Samples + rng.uniform();
+      std::vector<Path> paths{{ref, std::polar(sigma * 3, 0.5)}};
+      Job j = pre_job(size, paths, sigma, 255, 30, rng);
+      j.label = "N=" + std::to_string(size);
+      jobs.push_back(j);
+    }
+    case_directed("no_crossing", jobs, easy, 41, [](const Job &j, Outcome &out) {
+      if (j.expected.found) out.fail(j.label + ": found set without a crossing");
+    });
+  }
+
+  // LATENCY WITH AN IDEAL READ PORT
+  {
+    Rng rng(51);
+    std::vector<Job> jobs;
+    const unsigned shifts[] = {4, 0, 7, 15};
+    for (int n = 0; n < 4; n++) {
+      int size = kSizes[rng.range(0, 8)];
+      double ref = size - kD0Samples + rng.uniform();
+      Job j = pre_job(size, {{ref, std::polar(1e6, 0.1)}}, 100, 64, 40, rng, shifts[n]);
+      j.label = "N=" + std::to_string(size);
+      jobs.push_back(j);
+    }
+    Job s = sts_job(256, {{100.3, std::polar(1e6, 0.4)}}, 100, 64, 40, rng);
+    s.label = "STS";
+    jobs.push_back(s);
+    Settings ideal;
+    ideal.offer_gap_max = 0;
+    Bench bench(ideal, 51);
+    for (auto &j : jobs) bench.src[j.job.src == CirSource::pre ? 0 : 1].queue.push_back(j);
+    bench.run(100000);
+    std::vector<std::string> info;
+    for (auto l : bench.latency) {
+      info.push_back("tap_last to result " + std::to_string(l) + " cycles");
+      if (l != 75) bench.out.fail("latency " + std::to_string(l) + ", expected 75");
+    }
+    if (bench.latency.size() != jobs.size()) bench.out.fail("missing results");
+    report("latency_75", bench.out, info);
+  }
+
+  // SAME-CYCLE OFFERS
+  {
+    Rng rng(61);
+    Settings tie;
+    tie.offer_gap_max = 0;
+    Bench bench(tie, 61);
+    for (int n = 0; n < 6; n++) {
+      Job p = pre_job(124, {{76.3, std::polar(1e6, 0.1)}}, 100, 64, 40, rng);
+      p.label = "pre " + std::to_string(n);
+      Job s = sts_job(128, {{60.7, std::polar(1e6, 0.4)}}, 100, 64, 40, rng);
+      s.label = "sts " + std::to_string(n);
+      bench.src[0].queue.push_back(p);
+      bench.src[1].queue.push_back(s);
+    }
+    bench.run(200000);
+    if (bench.finished.size() != 12) bench.out.fail("missing results");
+    report("both_sources_arrival_order", bench.out);
+  }
+
+  if (sweep) {
+    // Sweeps 4 to 7 and 12 to 15 reach down to path amplitudes of 2^8, where the tap rounding counts.
+    for (uint64_t s = 0; s < 16; s++)
+      case_random("sweep_" + std::to_string(s), 250, s & 1, s & 2 ? stress : easy, 1000 + s, true, s & 4 ? 8 : 16);
+  }
+
+  std::printf("fp: %d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

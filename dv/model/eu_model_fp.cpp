@@ -1,0 +1,164 @@
+#include "eu_model_fp.h"
+
+#include <algorithm>
+
+namespace eu {
+
+int64_t floor_div(int64_t num, int64_t den) {
+  int64_t q = num / den;
+  if ((num % den != 0) && ((num < 0) != (den < 0))) q--;
+  return q;
+}
+
+FpWindow fp_window(const FpJob &job) {
+  FpWindow w;
+  int size = job.size;
+  int log2_size = 0;
+  while ((2 << log2_size) <= size) log2_size++;
+  w.tail_exp = std::min<int>(job.cfg.tail_log2, log2_size);
+  w.bound = std::min<int>(job.cfg.bound, size - 1);
+  w.start = job.src == CirSource::pre ? std::max(0, size - kD0Samples - w.bound) : 0;
+  return w;
+}
+
+bool FpWindow::in_tail(int index, const FpJob &job) const {
+  int tail_start = int(job.cfg.tail_start) >= job.size ? 0 : int(job.cfg.tail_start);
+  int d = index - tail_start;
+  if (d < 0) d += job.size;
+  return d >= 0 && d < (1 << tail_exp);
+}
+
+bool FpWindow::in_window(int index, const FpJob &job) const {
+  return index >= start && index <= job.size - 1 && !in_tail(index, job);
+}
+
+std::vector<int> FpWindow::guard_taps(int index, const FpJob &job) const {
+  std::vector<int> list;
+  for (int d = 1; d <= kGuardTaps; d++) {
+    int j = index + d;
+    if (j >= job.size) {
+      if (job.src == CirSource::sts) break;
+      j -= job.size;
+    }
+    if (in_window(j, job)) list.push_back(j);
+  }
+  return list;
+}
+
+FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trace) {
+  using u128 = unsigned __int128;
+  int size = job.size;
+  FpWindow w = fp_window(job);
+  std::vector<uint64_t> p(size);
+  for (int i = 0; i < size; i++) p[i] = uint64_t(power(taps[i]));
+
+  // NOISE AND THRESHOLD
+  u128 sum = 0;
+  for (int i = 0; i < size; i++)
+    if (w.in_tail(i, job)) sum += p[i];
+  u128 noise = sum >> w.tail_exp;
+  u128 threshold = (noise * job.cfg.thresh_mult) >> 4;
+  u128 threshold_max = u128(1) << 57;
+  if (threshold > threshold_max) threshold = threshold_max;
+
+  // PEAK
+  int peak = w.start;
+  uint64_t peak_power = 0;
+  bool any = false;
+  for (int i = 0; i < size; i++) {
+    if (!w.in_window(i, job)) continue;
+    if (!any || p[i] > peak_power) {
+      peak = i;
+      peak_power = p[i];
+      any = true;
+    }
+  }
+
+  // SIDELOBE GUARD AND MAP
+  int shift = int(job.cfg.sidelobe_shift);
+  int low = std::max(w.start, peak - w.bound);
+  int crossings = 0, dropped = 0, dropped_below_peak = 0;
+  std::vector<bool> map(size, false);
+  for (int i = 0; i < size; i++) {
+    if (!w.in_window(i, job) || p[i] < threshold) continue;
+    crossings++;
+    bool side = false;
+    if (shift != 0)
+      for (int j : w.guard_taps(i, job))
+        if (u128(p[j]) > (u128(p[i]) << shift)) side = true;
+    if (side) {
+      dropped++;
+      if (i >= low && i <= peak) dropped_below_peak++;
+    }
+    map[i] = !side;
+  }
+
+  // SEARCH
+  int crossing = -1;
+  for (int i = low; i < size; i++)
+    if (map[i]) {
+      crossing = i;
+      break;
+    }
+  bool found = crossing >= 0 && crossing <= peak;
+  int f0 = found ? crossing : peak;
+
+  // WALK
+  auto power_at = [&](int index) -> int64_t {
+    if (job.src == CirSource::sts && (index < 0 || index >= size)) return 0;
+    return int64_t(p[((index % size) + size) % size]);
+  };
+
+  int m = f0;
+  while (m < std::min(f0 + 4, peak) && power_at(m + 1) > power_at(m)) m++;
+
+  // INTERPOLATION
+  int64_t e1 = power_at(m) - power_at(m - 1);
+  int64_t e2 = power_at(m) - power_at(m + 1);
+  int64_t offset = 0;
+  if (!(e1 < 0 || e2 < 0 || e1 + e2 == 0)) {
+    __int128 d = (__int128)e1 + e2;
+    __int128 a = (__int128)e1 - e2;
+    __int128 mag = a < 0 ? -a : a;
+    int64_t x = int64_t((mag * 2048) / d);
+    int64_t s = (x * x) >> 12;
+    int64_t wgt = 1024 - s;
+    int64_t v = 8996 + floor_div(-23675 * s, 4096);
+    int64_t q = floor_div(x * wgt, 4096);
+    int64_t c = floor_div(q * v, 4096);
+    int64_t u = floor_div(x + c + 32, 64);
+    offset = a < 0 ? -u : u;
+  }
+
+  int64_t f = 64 * int64_t(m) + offset;
+  if (job.src == CirSource::pre) {
+    if (f < 0) f += 64 * int64_t(size);
+  } else {
+    f = std::max<int64_t>(0, f);
+  }
+
+  FpResult r;
+  r.src = job.src;
+  r.found = found;
+  r.first_path = unsigned(f);
+  r.peak_idx = unsigned(peak);
+  r.peak_power = any ? peak_power : 0;
+  r.fp_power = uint64_t(power_at(m));
+  r.noise = uint64_t(noise);
+
+  if (trace) {
+    trace->peak = peak;
+    trace->low = low;
+    trace->crossing = f0;
+    trace->top = m;
+    trace->offset = int(offset);
+    trace->crossings = crossings;
+    trace->dropped = dropped;
+    trace->dropped_below_peak = dropped_below_peak;
+    trace->reads.clear();
+    for (int i = f0 - 1; i <= f0 + 5; i++) trace->reads.push_back(((i % size) + size) % size);
+  }
+  return r;
+}
+
+}  // namespace eu

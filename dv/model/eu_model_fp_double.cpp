@@ -1,0 +1,100 @@
+#include "eu_model_fp_double.h"
+
+#include <algorithm>
+#include <cmath>
+
+namespace eu {
+
+FpDoubleResult fp_double_model(const FpJob &job, const std::vector<std::complex<double>> &taps) {
+  int size = job.size;
+  FpWindow w = fp_window(job);
+  auto power_of = [&](int index) -> double {
+    if (job.src == CirSource::sts && (index < 0 || index >= size)) return 0.0;
+    return std::norm(taps[((index % size) + size) % size]);
+  };
+
+  // NOISE AND THRESHOLD
+  double sum = 0;
+  int count = 0;
+  for (int i = 0; i < size; i++)
+    if (w.in_tail(i, job)) {
+      sum += power_of(i);
+      count++;
+    }
+  double noise = count ? sum / count : 0.0;
+  double threshold = noise * job.cfg.thresh_mult / 16.0;
+
+  // PEAK
+  int peak = w.start;
+  double peak_power = 0;
+  bool any = false;
+  for (int i = 0; i < size; i++) {
+    if (!w.in_window(i, job)) continue;
+    double p = power_of(i);
+    if (!any || p > peak_power) {
+      peak = i;
+      peak_power = p;
+      any = true;
+    }
+  }
+
+  // CROSSINGS WITHOUT SIDELOBES
+  double ratio = std::ldexp(1.0, int(job.cfg.sidelobe_shift));
+  int dropped = 0;
+  std::vector<bool> map(size, false);
+  for (int i = 0; i < size; i++) {
+    if (!w.in_window(i, job) || power_of(i) < threshold) continue;
+    bool side = false;
+    if (job.cfg.sidelobe_shift != 0)
+      for (int j : w.guard_taps(i, job))
+        if (power_of(j) > ratio * power_of(i)) side = true;
+    if (side) dropped++;
+    map[i] = !side;
+  }
+
+  int low = std::max(w.start, peak - w.bound);
+  int crossing = -1;
+  for (int i = low; i < size; i++)
+    if (map[i]) {
+      crossing = i;
+      break;
+    }
+  bool found = crossing >= 0 && crossing <= peak;
+  int f0 = found ? crossing : peak;
+
+  // WALK
+  int m = f0;
+  while (m < std::min(f0 + 4, peak) && power_of(m + 1) > power_of(m)) m++;
+
+  // PARABOLA WITH PULSE CORRECTION
+  double left = power_of(m - 1);
+  double centre = power_of(m);
+  double right = power_of(m + 1);
+  double shift = 0;
+  if (centre - left >= 0 && centre - right >= 0 && (2 * centre - left - right) != 0) {
+    double x = (right - left) / (2 * (2 * centre - left - right));
+    double ax = std::fabs(x);
+    const double alpha = 8996.0 / 4096.0;
+    const double beta = -23675.0 / 4096.0;
+    double h = ax + ax * (0.25 - x * x) * (alpha + beta * x * x);
+    shift = x < 0 ? -h : h;
+  }
+
+  double f = 64.0 * (m + shift);
+  if (job.src == CirSource::pre) {
+    if (f < 0) f += 64.0 * size;
+  } else {
+    f = std::max(0.0, f);
+  }
+
+  FpDoubleResult r;
+  r.found = found;
+  r.first_path = f;
+  r.peak_idx = peak;
+  r.crossing = f0;
+  r.top = m;
+  r.dropped = dropped;
+  return r;
+}
+
+}  // namespace eu

@@ -1,0 +1,26 @@
+PCIR_BUILD := $(BUILD)/pcir
+PCIR_RTL := rtl/eu_pkg.sv $(wildcard rtl/eu_*_if.sv) rtl/eu_ram_1r1w.sv rtl/eu_ram_sp.sv \
+  $(wildcard rtl/eu_pcir*.sv)
+PCIR_CHECKERS := dv/checkers/eu_pcir_checker.sv
+PCIR_CPP := dv/pcir/pcir_tb.cpp dv/model/eu_model_common.cpp dv/model/eu_model_pcir.cpp
+PCIR_BIN := $(PCIR_BUILD)/Veu_pcir_tb
+
+$(PCIR_BIN): $(PCIR_RTL) $(PCIR_CHECKERS) dv/pcir/eu_pcir_tb.sv $(PCIR_CPP) $(wildcard dv/model/eu_model_*.h)
+	mkdir -p $(PCIR_BUILD)
+	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal --timescale 1ns/1ps --top-module eu_pcir_tb -Mdir $(PCIR_BUILD) -y rtl \
+	  $(PCIR_RTL) $(PCIR_CHECKERS) dv/pcir/eu_pcir_tb.sv $(abspath $(PCIR_CPP)) \
+	  -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model)" > $(PCIR_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(PCIR_BUILD)/build.log; exit 1; }
+
+.PHONY: build-pcir test-pcir sweep-pcir
+TESTS += test-pcir
+SWEEPS += sweep-pcir
+
+build-pcir: $(PCIR_BIN)
+
+test-pcir: build-pcir
+	$(PCIR_BIN)
+
+sweep-pcir: build-pcir
+	$(PCIR_BIN) --sweep
