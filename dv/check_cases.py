@@ -5,7 +5,7 @@ import re
 import subprocess
 import sys
 
-CASE_LINE = re.compile(r"^(PASS|FAIL)\s+([\w.\-/]+)")
+CASE_LINE = re.compile(r"^(PASS|FAIL):?\s+([\w.\-/]+)")
 
 
 def known_failures(path, test):
@@ -40,8 +40,9 @@ def main():
                 (passed if match.group(1) == "PASS" else failed).add(match.group(2))
         if seen == 0:
             problems.append(f"no PASS or FAIL line from: {command}")
-        if result.returncode != 0 and not any(CASE_LINE.match(l.strip()) and l.strip().startswith("FAIL")
-                                              for l in result.stdout.splitlines()):
+        failing = [l for l in result.stdout.splitlines()
+                   if CASE_LINE.match(l.strip()) and l.strip().startswith("FAIL")]
+        if result.returncode != 0 and not failing:
             problems.append(f"exit code {result.returncode} with no failing case from: {command}")
 
     for case in sorted(failed - set(known)):

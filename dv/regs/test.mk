@@ -14,6 +14,7 @@ build-regs:
 	  $(CURDIR)/dv/regs/eu_regs_harness.cpp
 
 test-regs: build-regs
-	$(REGS_RUN) +seed=1 +verilator+seed+1 +verilator+rand+reset+0
-	$(REGS_RUN) +seed=2 +verilator+seed+11 +verilator+rand+reset+2
-	$(REGS_RUN) +seed=3 +verilator+seed+23 +verilator+rand+reset+2
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-regs \
+	  --run "$(REGS_RUN) +seed=1 +verilator+seed+1 +verilator+rand+reset+0" \
+	  --run "$(REGS_RUN) +seed=2 +verilator+seed+11 +verilator+rand+reset+2" \
+	  --run "$(REGS_RUN) +seed=3 +verilator+seed+23 +verilator+rand+reset+2"
