@@ -160,7 +160,16 @@ module eu_acq
     end else begin
       tag_pipe[1] <= tag_in;
       for (int k = 2; k <= TAG_STAGES; k++) begin
-        tag_pipe[k] <= rise ? '0 : tag_pipe[k-1];
+        tag_pipe[k] <= tag_pipe[k-1];
+      end
+
+      // A rise drops the searched cycles in flight but not the tracked ones.
+      // Chips seen before the rise still close their window, and the soft
+      // value and early estimate leave after the rise at their usual latency.
+      if (rise) begin
+        for (int k = 2; k <= TAG_STAGES; k++) begin
+          tag_pipe[k].search <= 1'b0;
+        end
       end
     end
   end
@@ -237,6 +246,7 @@ module eu_acq
       .thresh_mult (setup.thresh_mult),
       .confirm_syms(setup.confirm_syms),
       .take        (tag_pipe[TAG_STAGES].search),
+      .primed      (tag_pipe[TAG_STAGES].primed),
       .pair        (tag_pipe[TAG_STAGES].pair),
       .mag         (mag),
       .pair_next   (pair_next),
@@ -260,7 +270,6 @@ module eu_acq
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (acq.detect),
-      .active      (tracking),
       .sym_samples (setup.sym_samples),
       .sym_chips   (setup.sym_chips),
       .ref_addr    (setup.ref_addr),
@@ -289,7 +298,7 @@ module eu_acq
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (acq.detect),
-      .active     (tracking),
+      .active     (tracking && !rise),
       .code_len   (setup.code_len),
       .delta_log2 (setup.delta_log2),
       .cfo_pairs  (setup.cfo_pairs),
@@ -308,7 +317,6 @@ module eu_acq
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (acq.detect),
-      .active      (tracking),
       .early_span  (setup.early_span),
       .mu          (mu),
       .early_hit   (early_hit),

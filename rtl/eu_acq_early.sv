@@ -6,7 +6,6 @@ module eu_acq_early
     input logic               clk,
     input logic               rst_n,
     input logic               start,       // detection, clears the sums
-    input logic               active,      // state is track
     input logic [EARLY_W-1:0] early_span,
     input logic [NOISE_W-1:0] mu,
 
@@ -51,7 +50,7 @@ module eu_acq_early
   logic [EARLY_SUM_W+1:0]                  ref_next;
   logic                                    take;
 
-  assign take = chip_ok && active;
+  assign take = chip_ok;
 
   always_comb begin
     ref_next = (EARLY_SUM_W + 2)'(ref_sum);
@@ -105,9 +104,9 @@ module eu_acq_early
       level_go    <= 1'b0;
       compare_go  <= 1'b0;
     end else begin
-      level_go   <= close && active;
+      level_go   <= close;
       compare_go <= level_go;
-      if (close && active) begin
+      if (close) begin
         floor_ahead <= floor_step[FLOOR_W] ? FLOOR_MAX : floor_step[FLOOR_W-1:0];
       end
     end
@@ -142,14 +141,14 @@ module eu_acq_early
     if (!rst_n || start) begin
       early_valid <= 1'b0;
     end else begin
-      early_valid <= compare_go && active;
+      early_valid <= compare_go;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       early_chips <= '0;
-    end else if (compare_go && active) begin
+    end else if (compare_go) begin
       early_chips <= CHIP_ADDR_W'(earliest);
     end
   end

@@ -6,7 +6,6 @@ module eu_acq_rake
     input logic clk,
     input logic rst_n,
     input logic start,  // detection, clears the estimate
-    input logic active,  // state is track
     input sym_len_t sym_samples,
     input logic [CHIP_ADDR_W:0] sym_chips,
     input sym_addr_t ref_addr,
@@ -141,7 +140,7 @@ module eu_acq_rake
     open_next  = open;
     capture    = '0;
     close      = 1'b0;
-    if (chip_ok && active) begin
+    if (chip_ok) begin
       for (int c = 0; c < CHIP_LANES; c++) begin
         if (class_c[c].has) begin
           if (!armed_next) begin

@@ -14,6 +14,7 @@ module eu_acq_search
     input logic [THRESH_W-1:0] thresh_mult,
     input logic [RUN_W-1:0] confirm_syms,
     input logic take,  // searched stream cycle at the magnitude output
+    input logic primed,  // its correlator outputs are not forced to zero
     input logic [PAIR_W-1:0] pair,
     input logic [CHIP_LANES-1:0][MAG_W-1:0] mag,
     input logic [PAIR_W-1:0] pair_next,  // pair count of the next stream cycle
@@ -39,6 +40,8 @@ module eu_acq_search
 
   // PAIR STAGE
   logic                            update;
+  logic                            noise_update;
+  logic                            settled_now;
   logic                            window_start;
   logic                            window_end;
   logic        [        MAG_W-1:0] best_mag;
@@ -51,8 +54,10 @@ module eu_acq_search
   logic        [        MAG_W-1:0] peak;
   logic        [  CHIP_ADDR_W-1:0] peak_pos;
   logic                            window_done;
+  logic                            settled;
 
   assign update       = active && take;
+  assign noise_update = update && primed;
   assign window_start = pair == '0;
   assign window_end   = pair == last_pair;
 
@@ -71,6 +76,9 @@ module eu_acq_search
     if (gear != '0) begin
       noise_diff = noise_diff + $signed(NOISE_DIFF_W'(1) <<< (gear - 1'b1));
     end
+
+    // The estimate has averaged at least one window of N/4 cycles, this one included.
+    settled_now = noise_count > last_pair || (noise_count == last_pair && noise_update);
   end
 
   always_ff @(posedge clk) begin
@@ -80,13 +88,21 @@ module eu_acq_search
       peak        <= '0;
       peak_pos    <= '0;
       window_done <= 1'b0;
+      settled     <= 1'b0;
     end else begin
       window_done <= update && window_end;
-      if (update) begin
+      settled     <= settled_now;
+
+      // Zero outputs of the unfilled delay line would drag the estimate down,
+      // so only primed cycles update it.
+      if (noise_update) begin
         noise <= NOISE_W'($signed({1'b0, noise}) + (noise_diff >>> gear));
         if (noise_count != '1) begin
           noise_count <= noise_count + 1'b1;
         end
+      end
+
+      if (update) begin
         if (window_start || best_mag > peak) begin
           peak     <= best_mag;
           peak_pos <= best_pos;
@@ -120,7 +136,7 @@ module eu_acq_search
   end
 
   always_ff @(posedge clk) begin
-    pass          <= TEST_W'({peak, 8'h00}) > TEST_W'(thresh_mult) * TEST_W'(noise);
+    pass          <= settled && TEST_W'({peak, 8'h00}) > TEST_W'(thresh_mult) * TEST_W'(noise);
     eval_pos      <= peak_pos;
     origin_offset <= SYM_LEN_W'(offset_raw);
     eval_noise    <= noise;

@@ -131,6 +131,14 @@ A rise is ``search`` high in a cycle after a cycle with ``search`` low (or
 after reset). Every rise starts the search from scratch, whatever the state.
 Tracking goes on until the next rise.
 
+The chips of the rise cycle and later are searched, and the chips of earlier
+cycles are tracked. A window closed by a chip from before the rise therefore
+still gives its soft value and early estimate at the usual latency, up to
+seven and ten cycles after the rise, when the state is already search. The
+frame timer takes soft values only in ``RX_PREAMBLE``, so it ignores them.
+The coarse load is the one output that a rise cancels (see Coarse carrier
+offset).
+
 Chips
 -----
 
@@ -183,8 +191,8 @@ run of positions from 0 to Lδ − 1. The first window starts with the first
 chip of the search.
 
 Noise estimate. The estimate ``n`` is u11.4 (15 bits, reset to 0 at every
-rise). For every stream cycle of the search, with chip magnitudes m_0 and
-m_1,
+rise). For every primed stream cycle of the search, with chip magnitudes m_0
+and m_1,
 
 ``n ← n + ((8·(m_0 + m_1) − n + r) >> g)``,
 ``g = min(8, floor(log2(u + 1)))``, ``r = 2^(g−1)`` for g > 0 and 0 for g = 0
@@ -195,6 +203,12 @@ loads the mean magnitude, and the averaging settles to a time constant of 256
 cycles. The step is rounded because a floored step at g = 8 would hold ``n``
 near half the mean magnitude.
 
+A primed cycle is one whose correlator outputs are not forced to zero, that
+is, every stream cycle from the 257th after reset on. The zero outputs of the
+unfilled delay line are left out of ``n`` and ``u``. Averaged in, they hold
+``n`` far below the noise for hundreds of cycles when a search starts soon
+after reset, and noise windows then pass the test and confirm.
+
 Window peak. Each window keeps the largest magnitude ``P`` and its chip
 position ``p``. A later chip replaces the peak only when its magnitude is
 strictly larger, so the earliest position wins a tie.
@@ -202,7 +216,14 @@ strictly larger, so the earliest position wins a tie.
 Test. At the end of each window, with ``n`` as updated by every cycle of the
 window (including its last), the window passes when
 
-``256·P > thresh_mult · n``.
+``256·P > thresh_mult · n`` and at least N/4 updates have been made since the
+rise, those of the window itself included.
+
+So ``n`` has averaged at least one window of cycles before any window can
+pass. A window that is not tested counts as one that does not pass. A search
+that starts with the delay line already full has made exactly N/4 updates at
+the end of its first window, so that window is tested, and a preamble that is
+already on air at the rise is detected as early as before.
 
 Confirmation. A run counter ``k`` is cleared at the rise. After each window:
 
@@ -445,4 +466,52 @@ Limits
   taken with the wrong sign. The SFD is then not found and the frame timer's
   SFD timeout resumes the search.
 - There is one rake soft value per symbol. Per-offset soft values for the
-  SFD search are not provided.
+  SFD search are not provided (see Preamble-only advance).
+
+Preamble-only advance
+---------------------
+
+An attacker sends the preamble early and leaves no genuine copy of it on air,
+for example by overpowering it. The genuine SFD then arrives some chips after
+the tracked path, 10 chips in the example we use below. Acquisition detects
+the advanced preamble, so the reference path and the whole channel estimate
+sit at the advanced offset. No preamble energy reaches offset +10.
+
+The rake misses the genuine SFD for two reasons:
+
+- the span after the reference path is at most δ + 5 chips, so at δ = 2 the
+  genuine SFD lies outside the span and never enters a window
+- where it does fall inside the span, its weight ``H_10`` was averaged over
+  preamble symbols that had no energy there, so it is close to zero and so is
+  its share of ``soft_re``
+
+The soft values of the SFD symbols are then noise, the frame timer never
+finds the SFD, and the SFD timeout drops the frame. No relay verdict is
+produced, although the attack is exactly what the verdict is meant to
+report.
+
+The fix we propose is an SFD correlation per chip offset of the rake span.
+For every offset ``j`` the unit would keep the per-symbol correlator outputs
+``y_j(k)`` and form the differential value
+``d_j(k) = Re(y_j(k)·conj(y_j(k−1)))``, which needs no channel estimate. The
+frame timer would correlate each offset's ``d_j`` with the differential
+pattern ``p_k·p_{k−1}``, take the offset with the strongest score for the SFD
+test, and use that offset's symbols for the SFD-symbol decisions. The frame
+boundary would still follow the reference path, so the preamble CIR and the
+STS window stay where they are, and the relay checker sees the genuine
+first path in the STS CIR against the advanced one in the preamble CIR.
+
+The cost is large compared with the present detector:
+
+- storage for S differential values at every offset of the span, up to
+  64 × 63 values of about 24 bits (near 97 kbit), which needs RAM macros
+  instead of flops
+- about 2 × S additions per cycle for the per-offset scores at two chips a
+  cycle, against 16 today, or a narrower span or shorter pattern for the
+  search
+- a differential test loses about 3 dB against the coherent rake, so the
+  detection fraction must be set again for the genuine frame
+
+This fix is not built. Under a preamble-only advance the SFD is found only
+when the genuine path lies inside the rake span and still carries some
+preamble energy there.

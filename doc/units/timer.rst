@@ -200,7 +200,12 @@ Soft values and decisions
 -------------------------
 
 Soft values are taken when ``acq.soft_valid`` is high and the state is
-``RX_PREAMBLE``. Every taken value gets a decision, issued three cycles later
+``RX_PREAMBLE``. Acquisition can deliver a soft value up to seven cycles after
+a rise of ``search``, from a window closed before the rise, and it keeps
+tracking after a dropped frame until the next rise. Those values come while
+the state is ``RX_SEARCH`` or ``RX_IDLE`` and are not taken.
+
+Every taken value gets a decision, issued three cycles later
 (``soft_valid`` in cycle ``a``, ``frame.dec_valid`` in cycle ``a + 3``) with
 ``dec_sym`` = ``soft_sym``. Acquisition must deliver the soft value of code
 symbol ``k`` no later than the stream cycle before the one carrying the first
@@ -258,6 +263,12 @@ scores, and never detects while that threshold is zero. Acquisition sends
 zero soft values and a zero amplitude until its first channel estimate, and
 those windows must not match an SFD. A ``detect_frac`` of zero or an
 all-zero pattern therefore never finds an SFD.
+
+The threshold scales with the amplitude, so it gives no protection after a
+detection on noise. The soft values are then noise at the amplitude's own
+level, and the score can pass the threshold anywhere in a later preamble. An
+SFD found inside a preamble therefore points at a false detection in
+acquisition rather than at the detection fraction.
 
 The window holds the last 64 soft values. The full sum is not formed after
 the last value arrives, which would miss the decision deadline. Instead, as

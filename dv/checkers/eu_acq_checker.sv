@@ -17,6 +17,22 @@ module eu_acq_checker
     input logic                         rake_close
 );
 
+  // A window closed on the last tracked chip gives its soft value up to seven
+  // cycles after the last cycle in track and its early estimate up to ten.
+  localparam int unsigned SOFT_AFTER_TRACK = 7;
+  localparam int unsigned EARLY_AFTER_TRACK = 10;
+
+  // Cycles since the state was last track, less one, saturating
+  logic [3:0] track_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == ACQ_TRACK) begin
+      track_age <= '0;
+    end else if (track_age != '1) begin
+      track_age <= track_age + 1'b1;
+    end
+  end
+
   // Cycles since the last soft value, saturating
   logic     [3:0] soft_gap;
   logic           soft_seen;
@@ -51,14 +67,15 @@ module eu_acq_checker
   assert property (@(posedge clk) disable iff (!rst_n) detect |-> state == ACQ_TRACK);
 
   a_origin_in_symbol :
-  assert property (@(posedge clk) disable iff (!rst_n) detect |-> origin_addr < setup.sym_samples);
+  assert property (@(posedge clk) disable iff (!rst_n) detect |-> SYM_LEN_W'(origin_addr) < setup.sym_samples);
 
   a_origin_even :
   assert property (@(posedge clk) disable iff (!rst_n) detect |-> !origin_addr[0]);
 
   // SOFT VALUES
   a_soft_tracking :
-  assert property (@(posedge clk) disable iff (!rst_n) soft_valid |-> state == ACQ_TRACK);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      soft_valid |-> state == ACQ_TRACK || 32'(track_age) < SOFT_AFTER_TRACK);
 
   a_soft_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) soft_valid |-> soft_gap >= 4'd7);
@@ -77,7 +94,8 @@ module eu_acq_checker
       early_valid |-> early_chips <= CHIP_ADDR_W'(setup.early_span));
 
   a_early_with_soft :
-  assert property (@(posedge clk) disable iff (!rst_n) early_valid |-> state == ACQ_TRACK);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      early_valid |-> state == ACQ_TRACK || 32'(track_age) < EARLY_AFTER_TRACK);
 
   // WINDOW INVARIANTS
   a_rake_after_clamp :
