@@ -1,4 +1,5 @@
 eu_pkg.sv
+eu_acq_pkg.sv
 eu_stream_if.sv
 eu_front_ctrl_if.sv
 eu_frame_if.sv
@@ -12,4 +13,42 @@ eu_csr_if.sv
 eu_sync.sv
 eu_ram_1r1w.sv
 eu_ram_sp.sv
+eu_regs.sv
+eu_sincos_rom.sv
+eu_front_coef_rom.sv
+eu_front_dc.sv
+eu_front_agc.sv
+eu_front_interp.sv
+eu_front_derot.sv
+eu_rx_front.sv
+eu_acq_recip.sv
+eu_acq_cordic.sv
+eu_acq_mag.sv
+eu_acq_corr.sv
+eu_acq_search.sv
+eu_acq_cfo.sv
+eu_acq_rake.sv
+eu_acq_early.sv
+eu_acq.sv
+eu_sfd_timebase.sv
+eu_sfd_detect.sv
+eu_sfd_boundary.sv
+eu_sfd_ctrl.sv
+eu_sfd.sv
+eu_pcir_acc.sv
+eu_pcir_corr.sv
+eu_pcir_taps.sv
+eu_pcir.sv
+eu_div_iter.sv
+eu_fp_power.sv
+eu_fp_arb.sv
+eu_fp_noise.sv
+eu_fp_scan.sv
+eu_fp_peak.sv
+eu_fp_prienc.sv
+eu_fp_nbr.sv
+eu_fp_interp.sv
+eu_fp.sv
+eu_tsr.sv
+eu_tx_seq.sv
 eu_top.sv

@@ -34,4 +34,149 @@ module eu_top
     output logic irq
 );
 
+  // INTERFACES
+  eu_csr_if csr ();
+  eu_tap_rd_if tap_rd ();
+  eu_stream_if stream ();
+  eu_front_ctrl_if front_ctrl ();
+  eu_frame_if frame ();
+  eu_acq_if acq ();
+  eu_cir_if pre_cir ();
+  eu_cir_if sts_cir ();
+  eu_fp_res_if fp_res ();
+  eu_rx_time_if rx_time ();
+  eu_tx_if tx ();
+
+  // CLOCKING
+  logic pll_locked;
+
+  eu_sync #(
+      .RESET_VALUE(1'b0)
+  ) u_pll_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(pll_lock),
+      .sync_out(pll_locked)
+  );
+
+  assign csr.pll_locked = pll_locked;
+
+  // REGISTERS
+  eu_regs u_regs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr),
+      .irq    (irq),
+      .csr    (csr.regs),
+      .tap_rd (tap_rd.regs)
+  );
+
+  // RECEIVE FRONT
+  eu_rx_front u_rx_front (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .adc_valid(adc_valid),
+      .adc_i    (adc_i),
+      .adc_q    (adc_q),
+      .stream   (stream.src),
+      .ctrl     (front_ctrl.front),
+      .csr      (csr.front)
+  );
+
+  assign agc_code             = csr.agc_code;
+
+  // The carrier and timing loop is not built yet, so the interpolator follows
+  // the programmed drift and no fine frequency is added.
+  assign front_ctrl.fine_freq = '0;
+  assign front_ctrl.drift     = csr.front_cfg.drift;
+
+  // ACQUISITION
+  eu_acq u_acq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .stream    (stream.snk),
+      .frame     (frame.snk),
+      .acq       (acq.acq),
+      .front_ctrl(front_ctrl.acq),
+      .csr       (csr.acq)
+  );
+
+  // SFD DETECTOR AND FRAME TIMER
+  eu_sfd u_sfd (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .stream    (stream.snk),
+      .acq       (acq.timer),
+      .frame     (frame.timer),
+      .rx_time   (rx_time.timer),
+      .front_ctrl(front_ctrl.timer),
+      .csr       (csr.timer),
+      .rx_en     (rx_en)
+  );
+
+  // PREAMBLE CIR
+  eu_pcir u_pcir (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .frame (frame.snk),
+      .csr   (csr.pcir),
+      .cir   (pre_cir.src),
+      .tap_rd(tap_rd.pcir)
+  );
+
+  // FIRST-PATH ENGINE
+  eu_fp u_fp (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .pre  (pre_cir.fp),
+      .sts  (sts_cir.fp),
+      .res  (fp_res.fp),
+      .csr  (csr.fp)
+  );
+
+  // The STS correlator is not built yet, so its CIR source offers no job.
+  assign sts_cir.job_valid     = 1'b0;
+  assign sts_cir.job           = '0;
+  assign sts_cir.tap_valid     = 1'b0;
+  assign sts_cir.tap_idx       = '0;
+  assign sts_cir.tap           = '0;
+  assign sts_cir.tap_last      = 1'b0;
+  assign sts_cir.rd_ready      = 1'b0;
+  assign sts_cir.rd_data_valid = 1'b0;
+  assign sts_cir.rd_data       = '0;
+
+  // TIMESTAMPS
+  eu_tsr u_tsr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .csr    (csr.tsr),
+      .tx     (tx.tsr),
+      .rx_time(rx_time.tsr),
+      .fp     (fp_res.snk)
+  );
+
+  // TRANSMIT SEQUENCER
+  eu_tx_seq u_tx_seq (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .tx     (tx.seq),
+      .csr    (csr.seq),
+      .tx_en  (tx_en),
+      .tx_chip(tx_chip)
+  );
+
+  // Consumed by the STS path and carrier loop, which are not built yet
+  logic unused_later;
+
+  assign unused_later = ^{csr.zeroize, acq.soft_im, acq.early_valid, frame.sym_start, pre_cir.job.src};
+
 endmodule
