@@ -1,0 +1,939 @@
+#include <verilated.h>
+
+#include <algorithm>
+#include <cmath>
+#include <cstdarg>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Veu_acq_tb.h"
+#include "acq_timebase.h"
+#include "eu_channel.h"
+#include "eu_frame.h"
+#include "eu_model_acq.h"
+#include "eu_random.h"
+#include "eu_watchdog.h"
+
+using namespace eu;
+
+namespace {
+
+constexpr int RX_IDLE = 0;
+constexpr int RX_SEARCH = 1;
+constexpr int RX_PREAMBLE = 2;
+constexpr int MAX_REPORTED = 8;
+
+struct Setup {
+  std::string name;
+  int code_len = 31;
+  int delta_log2 = 1;
+  AcqConfig acq;
+  ChannelConfig channel;
+  int pre_syms = 64;
+  int sfd_syms = 8;
+  bool frame = true;
+  double frame_start = 1360.0;  // samples, shortly after the search starts
+  int32_t drift = 0;            // 2^-24 sample per sample
+  uint64_t arm_cycle = 300;
+  uint64_t cycles = 0;          // zero runs to two symbols past the frame
+  int restart_after = -1;       // soft values after a detection before a resumed search
+  int restarts = 0;
+  bool restart_on_detect = false;  // noise runs: resume the search after every detection
+  int reset_after = -1;            // soft values after the first detection before a reset
+  double gap_probability = 0.0;    // stream.valid low while searching
+  uint64_t seed = 1;
+
+  // checks beyond the model
+  bool check_origin = true;
+  bool check_cfo = false;
+  double cfo_tolerance_rad = 0.1;  // residual phase per symbol
+  int early_limit = -1;            // largest early estimate a frame may show
+  int early_expect = -1;           // estimate the last windows should settle on, +-1
+  int expect_detections = -1;
+};
+
+struct Outcome {
+  bool pass = true;
+  std::vector<std::string> notes;
+  int detections = 0;
+  int soft_values = 0;
+  int early_values = 0;
+  int32_t coarse = 0;
+  bool coarse_seen = false;
+  int last_early = 0;
+
+  void fail(const std::string& text) {
+    if (int(notes.size()) < MAX_REPORTED) notes.push_back(text);
+    pass = false;
+  }
+};
+
+std::string format(const char* pattern, ...) __attribute__((format(printf, 1, 2)));
+std::string format(const char* pattern, ...) {
+  char buffer[512];
+  va_list args;
+  va_start(args, pattern);
+  std::vsnprintf(buffer, sizeof buffer, pattern, args);
+  va_end(args);
+  return buffer;
+}
+
+int32_t sign_extend(uint32_t value, int bits) {
+  const uint32_t sign = 1u << (bits - 1);
+  value &= (sign << 1) - 1;
+  return int32_t(value ^ sign) - int32_t(sign);
+}
+
+// DRIFTING STREAM
+// Grid points follow the interpolator phase rules of the receive front, so
+// invalid lanes and skips appear where the front would put them.
+class StreamSource {
+ public:
+  StreamSource(Channel& channel, int32_t drift) : channel_(channel), drift_(drift) {}
+
+  StreamCycle next(int64_t cycle, bool valid) {
+    StreamCycle out;
+    out.valid = valid;
+    if (!valid) return out;
+    int64_t previous = 0;
+    int64_t last_phi = 0;
+    for (int lane = 0; lane < 4; ++lane) {
+      const int64_t phi = int64_t(phase_) + int64_t(lane + 1) * drift_;
+      const int64_t whole = phi >> 24;
+      const int64_t step = whole - previous;
+      previous = whole;
+      last_phi = phi;
+      const int frac = int((phi >> 18) & 63);
+      out.lane_valid[lane] = step != 1;
+      out.skip[lane] = step == -1;
+      if (!out.lane_valid[lane]) continue;
+      out.phase[lane] = frac;
+      const double time = double(4 * cycle + lane) + frac / 64.0;
+      Complex value = channel_.sample_at(time);
+      if (rotation_ != 0) {
+        const double turns = double(rotation_) * (time - rotation_start_) / 16777216.0;
+        value *= std::polar(1.0, -2.0 * M_PI * turns);
+      }
+      out.i[lane] = std::clamp(Channel::quantize(value.real(), 8), -127, 127);
+      out.q[lane] = std::clamp(Channel::quantize(value.imag(), 8), -127, 127);
+    }
+    phase_ = uint32_t(last_phi & 0xFFFFFF);
+    return out;
+  }
+
+  // The front applies a loaded word from stream cycle start on.
+  void derotate(int32_t word, int64_t start_cycle) {
+    rotation_ = word;
+    rotation_start_ = 4.0 * double(start_cycle);
+  }
+
+ private:
+  Channel& channel_;
+  int32_t drift_;
+  uint32_t phase_ = 0;
+  int32_t rotation_ = 0;
+  double rotation_start_ = 0.0;
+};
+
+struct Outputs {
+  bool detect = false;
+  int origin_addr = 0;
+  bool soft_valid = false;
+  int soft_sym = 0;
+  int32_t soft_re = 0;
+  int32_t soft_im = 0;
+  int32_t amplitude = 0;
+  bool early_valid = false;
+  int early_chips = 0;
+  int csr_early_chips = 0;
+  bool coarse_load = false;
+  int32_t coarse_freq = 0;
+  int32_t csr_coarse_freq = 0;
+};
+
+// TESTBENCH
+class AcqBench {
+ public:
+  AcqBench(const Setup& setup, bool model_only)
+      : setup_(setup), model_only_(model_only), context_(new VerilatedContext), model_(setup.acq) {
+    context_->fatalOnError(false);
+    context_->randReset(2);
+    context_->randSeed(int(setup.seed & 0x7FFFFFFF));
+    dut_.reset(new Veu_acq_tb(context_.get(), "acq"));
+  }
+
+  ~AcqBench() { dut_->final(); }
+
+  Outcome run();
+
+ private:
+  void drive_config();
+  void tick();
+  Outputs read_outputs() const;
+  Outputs model_outputs(uint64_t cycle, const Outputs& held) const;
+  void compare(uint64_t cycle, const Outputs& out, Outcome& outcome);
+
+  Setup setup_;
+  bool model_only_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Veu_acq_tb> dut_;
+  AcqModel model_;
+};
+
+void AcqBench::drive_config() {
+  const AcqConfig& config = setup_.acq;
+  Veu_acq_tb& dut = *dut_;
+  dut.code_len = config.code_len;
+  dut.delta_log2 = config.delta_log2;
+  dut.sfd_len = setup_.sfd_syms;
+  dut.pre_syms = setup_.pre_syms;
+  dut.sym_samples = 2 * (config.code_len << config.delta_log2);
+  dut.chip_shift = config.chip_shift;
+  dut.thresh_mult = config.thresh_mult;
+  dut.confirm_syms = config.confirm_syms;
+  dut.cfo_pairs = config.cfo_pairs;
+  dut.rake_before = config.rake_before;
+  dut.rake_after = config.rake_after;
+  dut.fp_guard = config.fp_guard;
+  for (int word = 0; word < 8; ++word) dut.code[word] = 0;
+  for (int m = 0; m < config.code_len; ++m)
+    dut.code[m / 16] |= trit_bits(config.code[size_t(m)]) << (2 * (m % 16));
+}
+
+Outputs AcqBench::read_outputs() const {
+  const Veu_acq_tb& dut = *dut_;
+  Outputs out;
+  out.detect = dut.detect;
+  out.origin_addr = dut.origin_addr;
+  out.soft_valid = dut.soft_valid;
+  out.soft_sym = dut.soft_sym;
+  out.soft_re = sign_extend(dut.soft_re, 24);
+  out.soft_im = sign_extend(dut.soft_im, 24);
+  out.amplitude = sign_extend(dut.amplitude, 24);
+  out.early_valid = dut.early_valid;
+  out.early_chips = dut.early_chips;
+  out.csr_early_chips = dut.csr_early_chips;
+  out.coarse_load = dut.coarse_load;
+  out.coarse_freq = sign_extend(dut.coarse_freq, 24);
+  out.csr_coarse_freq = sign_extend(dut.csr_coarse_freq, 24);
+  return out;
+}
+
+// The model's own outputs stand in for the unit, to check the model against
+// the channel before any RTL exists.
+Outputs AcqBench::model_outputs(uint64_t cycle, const Outputs& held) const {
+  Outputs out;
+  out.early_chips = out.csr_early_chips = held.early_chips;
+  out.coarse_freq = out.csr_coarse_freq = held.coarse_freq;
+  for (const AcqEvent& event : model_.events()) {
+    if (event.cycle != cycle) continue;
+    switch (event.kind) {
+      case AcqEventKind::Detect:
+        out.detect = true;
+        out.origin_addr = event.origin_addr;
+        break;
+      case AcqEventKind::Soft:
+        out.soft_valid = true;
+        out.soft_sym = event.sym & 0x3FFF;
+        out.soft_re = event.re;
+        out.soft_im = event.im;
+        out.amplitude = event.amplitude;
+        break;
+      case AcqEventKind::Coarse:
+        out.coarse_load = true;
+        out.coarse_freq = out.csr_coarse_freq = event.freq;
+        break;
+      case AcqEventKind::Early:
+        out.early_valid = true;
+        out.early_chips = out.csr_early_chips = event.chips;
+        break;
+    }
+  }
+  return out;
+}
+
+void AcqBench::tick() {
+  dut_->clk = 1;
+  dut_->eval();
+  dut_->clk = 0;
+  dut_->eval();
+}
+
+Outcome AcqBench::run() {
+  Outcome outcome;
+  Veu_acq_tb& dut = *dut_;
+  const AcqConfig& config = setup_.acq;
+  const int n = 2 * (config.code_len << config.delta_log2);
+  const int chips_per_symbol = n / 2;
+
+  // STIMULUS
+  Channel channel(setup_.channel, setup_.seed * 7919 + 17);
+  CodeBook book(EU_CASES_DIR);
+  Trits code(config.code.begin(), config.code.end());
+  const Frame frame = build_frame(code, 1 << config.delta_log2, setup_.pre_syms, book.sfd(setup_.sfd_syms));
+  if (setup_.frame) channel.transmit(frame.chips, setup_.frame_start, frame.preamble_chips);
+  StreamSource source(channel, setup_.drift);
+  const double reference_delay = [&] {
+    double delay = 0.0;
+    double strongest = -1.0;
+    for (const auto& path : setup_.channel.paths)
+      if (std::abs(path.gain) > strongest) {
+        strongest = std::abs(path.gain);
+        delay = path.delay;
+      }
+    return delay;
+  }();
+  const double frame_end_sample = setup_.frame_start + 2.0 * double(frame.chips.size());
+  const uint64_t cycles = setup_.cycles ? setup_.cycles : uint64_t(frame_end_sample / 4.0) + uint64_t(n / 2) + 64;
+  Watchdog watchdog(cycles + 16);
+  watchdog.arm(cycles + 16, "acquisition " + setup_.name);
+
+  // RESET
+  drive_config();
+  dut.rst_n = 0;
+  dut.search = 0;
+  dut.stream_valid = 0;
+  dut.frame_valid = 0;
+  dut.frame_state = RX_IDLE;
+  for (int k = 0; k < 4; ++k) tick();
+  dut.rst_n = 1;
+
+  // TIMER EMULATION
+  Timebase timebase;
+  std::deque<TimebaseCycle> timebase_pipe;
+  for (int k = 0; k < Timebase::LATENCY; ++k) timebase_pipe.push_back(TimebaseCycle{});
+  int state = RX_IDLE;
+  int frame_state = RX_IDLE;
+  uint64_t search_low_cycle = UINT64_MAX;
+  std::deque<std::pair<uint64_t, int>> decisions;
+  int soft_since_detect = 0;
+  int restarts_left = setup_.restarts;
+  uint64_t restart_cycle = UINT64_MAX;
+  uint64_t preamble_cycle = 0;
+  uint64_t reset_cycle = UINT64_MAX;
+  bool reset_done = false;
+  Random gaps(setup_.seed * 31 + 5);
+
+  // bookkeeping for the deadline, origin and coverage checks
+  std::map<int, uint64_t> frame_start_cycle;  // frame count -> stream cycle of its first lane
+  std::map<int, uint64_t> soft_cycle;
+  uint64_t last_soft = 0;
+  bool detected = false;
+  int origin_error_checked = 0;
+  int last_frame_count = -1;
+  std::vector<int> early_history;
+
+  int32_t held_coarse = 0;
+  int held_early = 0;
+
+  for (uint64_t t = 0; t < cycles; ++t) {
+    if (!watchdog.tick()) {
+      outcome.fail("watchdog expired");
+      break;
+    }
+
+    // A reset of the unit puts the frame timer back to idle as well, and the
+    // receiver is armed again shortly after.
+    const bool in_reset = t >= reset_cycle && t < reset_cycle + 4;
+    dut.rst_n = !in_reset;
+    if (t == reset_cycle) {
+      model_.reset();
+      state = RX_IDLE;
+      detected = false;
+      decisions.clear();
+      held_coarse = 0;
+      held_early = 0;
+      last_soft = 0;
+    }
+
+    // timer state and search
+    if (t == setup_.arm_cycle || (reset_cycle != UINT64_MAX && t == reset_cycle + 12)) {
+      state = RX_SEARCH;
+      timebase.arm(n);
+    }
+    if (t == restart_cycle) {
+      state = RX_SEARCH;
+      search_low_cycle = t;
+      restart_cycle = UINT64_MAX;
+    }
+    const bool search = state == RX_SEARCH && t != search_low_cycle;
+    const bool stream_valid = !(setup_.gap_probability > 0.0 && state == RX_SEARCH &&
+                                !model_.detection_due(t) && gaps.chance(setup_.gap_probability));
+    const StreamCycle stream = source.next(int64_t(t), stream_valid);
+
+    // INPUTS
+    dut.search = search;
+    dut.stream_valid = stream.valid;
+    uint64_t packed = 0;
+    uint32_t lane_valid = 0, skip = 0, phase = 0;
+    for (int lane = 0; lane < 4; ++lane) {
+      packed |= uint64_t(uint8_t(stream.i[lane])) << (16 * lane);
+      packed |= uint64_t(uint8_t(stream.q[lane])) << (16 * lane + 8);
+      lane_valid |= uint32_t(stream.lane_valid[lane]) << lane;
+      skip |= uint32_t(stream.skip[lane]) << lane;
+      phase |= uint32_t(stream.phase[lane]) << (6 * lane);
+    }
+    dut.stream_sample = packed;
+    dut.stream_lane_valid = lane_valid;
+    dut.stream_skip = skip;
+    dut.stream_phase = phase;
+
+    const TimebaseCycle& shown = timebase_pipe.front();
+    uint64_t frame_packed = 0, frame_addr = 0;
+    uint32_t frame_lane_valid = 0, frame_sym_start = 0;
+    for (int lane = 0; lane < 4; ++lane) {
+      frame_packed |= uint64_t(uint8_t(shown.stream.i[lane])) << (16 * lane);
+      frame_packed |= uint64_t(uint8_t(shown.stream.q[lane])) << (16 * lane + 8);
+      frame_addr |= uint64_t(shown.addr[lane] & 0x3FF) << (10 * lane);
+      frame_lane_valid |= uint32_t(shown.lane_valid[lane]) << lane;
+      frame_sym_start |= uint32_t(shown.sym_start[lane]) << lane;
+    }
+    dut.frame_valid = shown.stream.valid;
+    dut.frame_sample = frame_packed;
+    dut.frame_addr = frame_addr;
+    dut.frame_lane_valid = frame_lane_valid;
+    dut.frame_sym_start = frame_sym_start;
+    dut.frame_sym_count = shown.sym_count & 0x3FFF;
+    dut.frame_detect = shown.detect;
+    dut.frame_state = frame_state;
+    dut.frame_dec_valid = 0;
+    if (!decisions.empty() && decisions.front().first == t) {
+      dut.frame_dec_valid = 1;
+      dut.frame_dec_sym = decisions.front().second & 0x3FFF;
+      dut.frame_dec = uint8_t(decisions.front().second >> 16);
+      decisions.pop_front();
+    }
+    dut.frame_dec_last = 0;
+    dut.eval();
+
+    // MODEL, FIRST HALF
+    int model_origin = 0;
+    if (!in_reset) model_.begin(t, search, frame_state == RX_IDLE, &model_origin);
+    Outputs held;
+    held.coarse_freq = held_coarse;
+    held.early_chips = held_early;
+    const Outputs out = model_only_ ? model_outputs(t, held) : read_outputs();
+    compare(t, out, outcome);
+
+    // UNIT RESULTS
+    const bool dut_detect = out.detect;
+    const int dut_origin = out.origin_addr;
+    if (dut_detect) ++outcome.detections;
+    if (out.soft_valid) {
+      ++outcome.soft_values;
+      ++soft_since_detect;
+      const int sym = out.soft_sym;
+      if (soft_cycle.count(sym) && state == RX_PREAMBLE)
+        outcome.fail(format("cycle %llu: second soft value for symbol %d", (unsigned long long)t, sym));
+      if (last_soft && t - last_soft < 8)
+        outcome.fail(format("cycle %llu: soft values %llu cycles apart", (unsigned long long)t,
+                            (unsigned long long)(t - last_soft)));
+      soft_cycle[sym] = t;
+      last_soft = t;
+      const int32_t dead = std::max(out.amplitude, 0) >> 2;
+      const int32_t re = out.soft_re;
+      const int dec = re > dead ? 1 : re < -dead ? 3 : 0;
+      if (state == RX_PREAMBLE) decisions.emplace_back(t + 3, (sym & 0x3FFF) | (dec << 16));
+      if (setup_.reset_after >= 0 && !reset_done && state == RX_PREAMBLE && soft_since_detect == setup_.reset_after) {
+        reset_cycle = t + 12;
+        reset_done = true;
+      }
+      if (setup_.restart_after >= 0 && restarts_left > 0 && state == RX_PREAMBLE &&
+          soft_since_detect == setup_.restart_after) {
+        restart_cycle = t + 12;
+        --restarts_left;
+      }
+    }
+    if (out.coarse_load) {
+      held_coarse = out.coarse_freq;
+      outcome.coarse = held_coarse;
+      outcome.coarse_seen = true;
+      source.derotate(held_coarse, int64_t(t) + 13);  // FRONT_LATENCY after the next port cycle
+    }
+    if (out.early_valid) {
+      held_early = out.early_chips;
+      outcome.last_early = held_early;
+      ++outcome.early_values;
+      early_history.push_back(held_early);
+    }
+    if (t == reset_cycle) {
+      // outputs still show the state from before the reset edge
+    } else if (out.coarse_freq != held_coarse || out.csr_coarse_freq != out.coarse_freq)
+      outcome.fail(format("cycle %llu: coarse_freq %d / csr %d does not hold %d", (unsigned long long)t,
+                          out.coarse_freq, out.csr_coarse_freq, held_coarse));
+    if (t != reset_cycle && (out.early_chips != held_early || out.csr_early_chips != out.early_chips))
+      outcome.fail(format("cycle %llu: early_chips %d / csr %d does not hold %d", (unsigned long long)t,
+                          out.early_chips, out.csr_early_chips, held_early));
+
+    // timer: accept a detection, advance the timebase
+    const bool accepted = dut_detect && search && state == RX_SEARCH;
+    if (accepted) {
+      detected = true;
+      soft_since_detect = 0;
+      preamble_cycle = t;
+      frame_start_cycle.clear();
+      soft_cycle.clear();
+      last_soft = 0;
+      last_frame_count = -1;
+    }
+    const TimebaseCycle now = timebase.step(stream, accepted, dut_origin, state);
+    timebase_pipe.push_back(now);
+    timebase_pipe.pop_front();
+
+    AcqTimebase model_timebase;
+    model_timebase.lane_valid = now.lane_valid;
+    model_timebase.addr = now.addr;
+    model_timebase.sym_count = now.sym_count;
+    AcqStream model_stream;
+    model_stream.valid = stream.valid;
+    model_stream.lane_valid = stream.lane_valid;
+    model_stream.i = stream.i;
+    model_stream.q = stream.q;
+    if (!in_reset) model_.end(model_stream, model_timebase);
+
+    if (detected && state != RX_IDLE) {
+      for (int lane = 0; lane < 4; ++lane) {
+        if (!now.lane_valid[lane]) continue;
+        const int count = now.lane_frame[lane];
+        if (count != last_frame_count) {
+          frame_start_cycle.emplace(count, t);
+          last_frame_count = count;
+        }
+      }
+    }
+
+    // Frame origin against the channel: the sample D0 after the reference
+    // path's code start must sit at address 0, within the chip grid.
+    if (setup_.check_origin && setup_.frame && detected && state == RX_PREAMBLE && setup_.drift == 0 &&
+        origin_error_checked < 4) {
+      for (int lane = 0; lane < 4; ++lane) {
+        if (!now.lane_valid[lane] || now.addr[lane] != 0) continue;
+        const double sample = double(4 * t + lane);
+        const double code_start = sample - AcqModel::D0;
+        const double relative = code_start - (setup_.frame_start + reference_delay);
+        const double error = relative - std::round(relative / n) * n;
+        const bool in_preamble = relative > 0 && relative < double(setup_.pre_syms) * n;
+        if (in_preamble) {
+          ++origin_error_checked;
+          if (std::fabs(error) > 2.0)
+            outcome.fail(format("origin: address 0 at sample %.0f is %.2f samples from the code start plus D0",
+                                sample, error));
+        }
+      }
+    }
+
+    if (state == RX_SEARCH && accepted) state = RX_PREAMBLE;
+    if (setup_.restart_on_detect && state == RX_PREAMBLE && t == preamble_cycle + 40) restart_cycle = t + 1;
+    if (setup_.frame && state == RX_PREAMBLE && double(4 * t) > frame_end_sample + n) state = RX_IDLE;
+    frame_state = state;
+    tick();
+  }
+
+  if (context_->gotError()) outcome.fail("assertion failed in the bound checker");
+
+  // leftover expected events
+  for (const auto& event : model_.events())
+    if (event.cycle < cycles)
+      outcome.fail(format("model event kind %d at cycle %llu not compared", int(event.kind),
+                          (unsigned long long)event.cycle));
+
+  // SOFT VALUE DEADLINE AND COVERAGE
+  if (!soft_cycle.empty()) {
+    const int first = soft_cycle.begin()->first;
+    const int last = soft_cycle.rbegin()->first;
+    for (int k = first; k <= last; ++k) {
+      auto soft = soft_cycle.find(k);
+      if (soft == soft_cycle.end()) {
+        outcome.fail(format("no soft value for symbol %d", k));
+        continue;
+      }
+      auto next = frame_start_cycle.find(k + 1);
+      if (next != frame_start_cycle.end() && soft->second + 1 > next->second)
+        outcome.fail(format("soft value of symbol %d in cycle %llu, frame %d starts in stream cycle %llu", k,
+                            (unsigned long long)soft->second, k + 1, (unsigned long long)next->second));
+    }
+  }
+
+  // CHECKS AGAINST THE CHANNEL
+  if (setup_.expect_detections >= 0 && outcome.detections != setup_.expect_detections)
+    outcome.fail(format("%d detections, expected %d", outcome.detections, setup_.expect_detections));
+  if (setup_.check_cfo) {
+    const double offset_hz = setup_.channel.cfo_ppm * 1e-6 * setup_.channel.carrier_hz;
+    const double truth = -offset_hz / SAMPLE_RATE_HZ * 16777216.0;
+    const double residual = 2.0 * M_PI * (outcome.coarse - truth) / 16777216.0 * n;
+    if (!outcome.coarse_seen) outcome.fail("no coarse load");
+    else if (std::fabs(residual) > setup_.cfo_tolerance_rad)
+      outcome.fail(format("coarse word %d, true %.1f, residual %.3f rad per symbol", outcome.coarse, truth, residual));
+  }
+  if (setup_.early_limit >= 0)
+    for (int estimate : early_history)
+      if (estimate > setup_.early_limit || estimate >= chips_per_symbol) {
+        outcome.fail(format("early estimate %d chips, limit %d, span %d", estimate, setup_.early_limit,
+                            model_.early_span()));
+        break;
+      }
+  if (setup_.early_expect >= 0 && std::abs(outcome.last_early - setup_.early_expect) > 1)
+    outcome.fail(format("early estimate settled at %d, expected %d", outcome.last_early, setup_.early_expect));
+  return outcome;
+}
+
+void AcqBench::compare(uint64_t cycle, const Outputs& dut, Outcome& outcome) {
+  auto& events = model_.events();
+  bool want_detect = false, want_soft = false, want_coarse = false, want_early = false;
+  for (auto it = events.begin(); it != events.end();) {
+    if (it->cycle > cycle) {
+      ++it;
+      continue;
+    }
+    const AcqEvent& event = *it;
+    const unsigned long long at = cycle;
+    if (event.cycle < cycle) {
+      outcome.fail(format("cycle %llu: event kind %d due in cycle %llu was skipped", at, int(event.kind),
+                          (unsigned long long)event.cycle));
+    } else {
+      switch (event.kind) {
+        case AcqEventKind::Detect:
+          want_detect = true;
+          if (!dut.detect)
+            outcome.fail(format("cycle %llu: detect expected (origin %d, peak chip %d), none seen", at,
+                                event.origin_addr, event.position));
+          else if (dut.origin_addr != event.origin_addr)
+            outcome.fail(format("cycle %llu: origin_addr %d, expected %d (peak chip %d)", at, dut.origin_addr,
+                                event.origin_addr, event.position));
+          break;
+        case AcqEventKind::Soft: {
+          want_soft = true;
+          const int32_t re = dut.soft_re;
+          const int32_t im = dut.soft_im;
+          const int32_t amplitude = dut.amplitude;
+          if (!dut.soft_valid)
+            outcome.fail(format("cycle %llu: soft value of window %d (symbol %d) expected, none seen", at,
+                                event.window, event.sym));
+          else if (int(dut.soft_sym) != (event.sym & 0x3FFF) || re != event.re || im != event.im ||
+                   amplitude != event.amplitude)
+            outcome.fail(format("cycle %llu: window %d soft sym %d re %d im %d amp %d, expected sym %d re %d im "
+                                "%d amp %d",
+                                at, event.window, dut.soft_sym, re, im, amplitude, event.sym, event.re, event.im,
+                                event.amplitude));
+          break;
+        }
+        case AcqEventKind::Coarse:
+          want_coarse = true;
+          if (!dut.coarse_load)
+            outcome.fail(format("cycle %llu: coarse load expected (word %d, angle %d), none seen", at, event.freq,
+                                event.theta));
+          else if (dut.coarse_freq != event.freq)
+            outcome.fail(format("cycle %llu: coarse word %d, expected %d (angle %d)", at,
+                                dut.coarse_freq, event.freq, event.theta));
+          break;
+        case AcqEventKind::Early:
+          want_early = true;
+          if (!dut.early_valid)
+            outcome.fail(format("cycle %llu: early estimate of window %d expected (%d chips), none seen", at,
+                                event.window, event.chips));
+          else if (int(dut.early_chips) != event.chips)
+            outcome.fail(format("cycle %llu: window %d early_chips %d, expected %d", at, event.window,
+                                dut.early_chips, event.chips));
+          break;
+      }
+    }
+    it = events.erase(it);
+  }
+  const unsigned long long at = cycle;
+  if (dut.detect && !want_detect)
+    outcome.fail(format("cycle %llu: detect with origin %d not expected", at, dut.origin_addr));
+  if (dut.soft_valid && !want_soft)
+    outcome.fail(format("cycle %llu: soft value for symbol %d not expected", at, dut.soft_sym));
+  if (dut.coarse_load && !want_coarse)
+    outcome.fail(format("cycle %llu: coarse load %d not expected", at, dut.coarse_freq));
+  if (dut.early_valid && !want_early)
+    outcome.fail(format("cycle %llu: early estimate %d not expected", at, dut.early_chips));
+}
+
+// CASES
+AcqConfig acq_config(const CodeBook& book, int code_len, int delta_log2) {
+  AcqConfig config;
+  config.code_len = code_len;
+  config.delta_log2 = delta_log2;
+  const Trits code = book.code(code_len);
+  config.code.assign(code.begin(), code.end());
+  config.chip_shift = 3;
+  return config;
+}
+
+// noise per rail that puts the correlator peak about 8 times above its mean
+// noise magnitude
+double noisy_sigma(int code_len, double amplitude) {
+  const double chip_amplitude = 1.6 * amplitude / 8.0;
+  const double chip_sigma = std::sqrt(double(code_len)) * chip_amplitude / 11.2;
+  return chip_sigma * 8.0 / std::sqrt(2.0);
+}
+
+std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
+  std::vector<Setup> cases;
+  Random random(seed);
+  const int pairs[6][2] = {{31, 1}, {15, 1}, {63, 2}, {127, 2}, {32, 4}, {128, 2}};
+
+  // DETECTION AND ORIGIN
+  for (const auto& pair : pairs) {
+    for (int noisy = 0; noisy < 2; ++noisy) {
+      Setup setup;
+      setup.code_len = pair[0];
+      setup.delta_log2 = pair[1];
+      setup.name = format("detect_%s_L%d_d%d", noisy ? "noisy" : "clean", pair[0], 1 << pair[1]);
+      setup.acq = acq_config(book, pair[0], pair[1]);
+      setup.channel.amplitude = 24.0;
+      setup.channel.noise_sigma = noisy ? noisy_sigma(pair[0], 24.0) : 0.3;
+      setup.channel.paths = {{random.uniform(0.0, 40.0), std::polar(1.0, random.uniform(0.0, 6.28))}};
+      setup.channel.phase = random.uniform(0.0, 6.28);
+      setup.pre_syms = 48;
+      setup.frame_start = 1360.0 + double(random.range(0, 2 * pair[0] << pair[1]));
+      setup.seed = seed * 1000 + cases.size();
+      setup.expect_detections = 1;
+      cases.push_back(setup);
+    }
+  }
+
+  // COARSE CARRIER OFFSET
+  const double offsets[4] = {-40.0, -17.5, 23.0, 40.0};
+  const int cfo_pairs[2][2] = {{127, 2}, {31, 1}};
+  for (const auto& pair : cfo_pairs)
+    for (double ppm : offsets) {
+      Setup setup;
+      setup.code_len = pair[0];
+      setup.delta_log2 = pair[1];
+      setup.name = format("cfo_%+.1fppm_L%d_d%d", ppm, pair[0], 1 << pair[1]);
+      setup.acq = acq_config(book, pair[0], pair[1]);
+      setup.channel.amplitude = 24.0;
+      setup.channel.noise_sigma = 2.0;
+      setup.channel.cfo_ppm = ppm;
+      setup.channel.carrier_hz = 8.0e9;
+      setup.channel.paths = {{random.uniform(0.0, 20.0), 1.0}};
+      setup.pre_syms = 40;
+      setup.check_cfo = true;
+      setup.seed = seed * 1000 + cases.size();
+      setup.expect_detections = 1;
+      cases.push_back(setup);
+    }
+
+  // EARLY FIRST PATH AT THE SHORTEST SYMBOLS
+  const int short_pairs[2] = {31, 15};
+  for (int length : short_pairs) {
+    for (int variant = 0; variant < 2; ++variant) {
+      Setup setup;
+      setup.code_len = length;
+      setup.delta_log2 = 1;
+      setup.acq = acq_config(book, length, 1);
+      setup.channel.amplitude = 24.0;
+      setup.channel.noise_sigma = 0.3;
+      setup.pre_syms = 48;
+      setup.seed = seed * 1000 + cases.size();
+      setup.expect_detections = 1;
+      const double base = random.uniform(4.0, 12.0);
+      if (variant == 0) {
+        // strongest path first, reflections trailing inside the guard
+        setup.name = format("early_trailing_L%d_d2", length);
+        setup.channel.paths = {{base, 1.0}, {base + 6.0, Complex(0.0, 0.5)}, {base + 14.0, -0.3}};
+        setup.early_limit = 1;
+      } else {
+        // weak first path 5 chips ahead of the strongest
+        setup.name = format("early_leading_L%d_d2", length);
+        setup.channel.paths = {{base, 0.6}, {base + 10.0, 1.0}, {base + 18.0, Complex(0.3, 0.3)}};
+        setup.early_limit = 6;
+        setup.early_expect = 5;
+        setup.check_origin = true;
+      }
+      cases.push_back(setup);
+    }
+  }
+
+  // SLIPS IN BOTH DIRECTIONS
+  for (int sign : {1, -1}) {
+    Setup setup;
+    setup.code_len = 31;
+    setup.delta_log2 = 1;
+    setup.name = format("slips_%s_L31_d2", sign > 0 ? "late" : "early");
+    setup.acq = acq_config(book, 31, 1);
+    setup.acq.rake_after = 31;  // clamped to delta + 5
+    setup.acq.rake_before = 31;
+    setup.channel.amplitude = 24.0;
+    setup.channel.noise_sigma = 0.3;
+    setup.channel.paths = {{7.3, 1.0}, {12.0, 0.4}};
+    setup.drift = sign * (1 << 15);  // a slip every 512 samples
+    setup.check_origin = false;
+    setup.pre_syms = 48;
+    setup.seed = seed * 1000 + cases.size();
+    setup.expect_detections = 1;
+    cases.push_back(setup);
+  }
+
+  // NOISE ONLY
+  const int noise_pairs[2][2] = {{31, 1}, {127, 2}};
+  for (const auto& pair : noise_pairs) {
+    Setup setup;
+    setup.code_len = pair[0];
+    setup.delta_log2 = pair[1];
+    setup.name = format("noise_only_L%d_d%d", pair[0], 1 << pair[1]);
+    setup.acq = acq_config(book, pair[0], pair[1]);
+    setup.acq.chip_shift = 4;
+    setup.channel.noise_sigma = 20.0;
+    setup.frame = false;
+    setup.check_origin = false;
+    setup.restart_on_detect = true;
+    const int symbols = 400;
+    setup.cycles = setup.arm_cycle + uint64_t(symbols) * uint64_t(pair[0] << pair[1]) / 2;
+    setup.expect_detections = 0;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+
+  // RESUMED SEARCH
+  for (int restarts = 1; restarts <= 2; ++restarts) {
+    Setup setup;
+    setup.code_len = 63;
+    setup.delta_log2 = 1;
+    setup.name = format("search_restart_%d_L63_d2", restarts);
+    setup.acq = acq_config(book, 63, 1);
+    setup.channel.amplitude = 24.0;
+    setup.channel.noise_sigma = 2.0;
+    setup.channel.cfo_ppm = 12.0;
+    setup.channel.paths = {{3.6, 1.0}};
+    setup.pre_syms = 96;
+    setup.restart_after = 20;
+    setup.restarts = restarts;
+    setup.expect_detections = 1 + restarts;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+  // PREAMBLE-ONLY ADVANCE
+  // The attacker copy sits 3 ns ahead of the genuine path, over it or in its
+  // place, and the SFD comes on the genuine path only.
+  for (const Attack attack : {Attack::Overlay, Attack::Replace}) {
+    Setup setup;
+    setup.code_len = 31;
+    setup.delta_log2 = 1;
+    setup.name = attack == Attack::Overlay ? "advance_overlay_L31_d2" : "advance_replace_L31_d2";
+    setup.acq = acq_config(book, 31, 1);
+    setup.channel.amplitude = 24.0;
+    setup.channel.noise_sigma = noisy_sigma(31, 24.0) / 2.0;
+    setup.channel.paths = {{20.0, 1.0}, {27.0, 0.4}};
+    setup.channel.attack = attack;
+    setup.channel.attack_advance = 3.0;
+    setup.channel.attack_gain = std::polar(1.5, 0.7);
+    setup.check_origin = false;
+    setup.pre_syms = 48;
+    setup.expect_detections = 1;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+
+  // RESET WHILE TRACKING
+  {
+    Setup setup;
+    setup.code_len = 63;
+    setup.delta_log2 = 1;
+    setup.name = "reset_in_track_L63_d2";
+    setup.acq = acq_config(book, 63, 1);
+    setup.channel.amplitude = 24.0;
+    setup.channel.noise_sigma = 0.3;
+    setup.channel.cfo_ppm = -8.0;
+    setup.channel.paths = {{11.2, 1.0}, {15.0, 0.3}};
+    setup.pre_syms = 96;
+    setup.reset_after = 20;
+    setup.expect_detections = 2;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+
+  // STREAM GAPS WHILE SEARCHING
+  for (const auto& pair : {std::pair<int, int>{31, 1}, std::pair<int, int>{128, 2}}) {
+    Setup setup;
+    setup.code_len = pair.first;
+    setup.delta_log2 = pair.second;
+    setup.name = format("search_gaps_L%d_d%d", pair.first, 1 << pair.second);
+    setup.acq = acq_config(book, pair.first, pair.second);
+    setup.channel.amplitude = 24.0;
+    setup.channel.noise_sigma = noisy_sigma(pair.first, 24.0);
+    setup.channel.paths = {{random.uniform(0.0, 30.0), 1.0}};
+    setup.gap_probability = 0.05;
+    setup.check_origin = false;
+    setup.pre_syms = 40;
+    setup.expect_detections = 1;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+
+  // CONFIGURATION CLAMPS
+  for (const auto& pair : {std::pair<int, int>{15, 1}, std::pair<int, int>{16, 5}, std::pair<int, int>{128, 2}}) {
+    Setup setup;
+    setup.code_len = pair.first;
+    setup.delta_log2 = pair.second;
+    setup.name = format("clamps_L%d_d%d", pair.first, 1 << pair.second);
+    setup.acq = acq_config(book, pair.first, pair.second);
+    setup.acq.confirm_syms = 0;
+    setup.acq.cfo_pairs = 0;
+    setup.acq.fp_guard = 0;
+    setup.acq.rake_after = 31;
+    setup.acq.rake_before = 31;
+    setup.acq.chip_shift = 0;
+    setup.acq.thresh_mult = pair.first >= 64 ? 0xFF : 0x80;  // a clean (15, 2) window peaks near 14 times its mean
+    setup.channel.amplitude = 4.0;
+    setup.channel.noise_sigma = 0.3;
+    setup.channel.paths = {{random.uniform(0.0, 30.0), 1.0}, {40.0, 0.5}};
+    setup.pre_syms = 32;
+    setup.check_origin = false;
+    setup.expect_detections = 1;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+  return cases;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  uint64_t seed = 1;
+  std::string only;
+  bool model_only = false;
+  for (int k = 1; k < argc; ++k) {
+    if (!std::strcmp(argv[k], "--seed") && k + 1 < argc) seed = std::strtoull(argv[++k], nullptr, 0);
+    else if (!std::strcmp(argv[k], "--case") && k + 1 < argc) only = argv[++k];
+    else if (!std::strcmp(argv[k], "--model-only")) model_only = true;
+    else if (argv[k][0] != '+') {
+      std::fprintf(stderr, "unknown argument %s\n", argv[k]);
+      return 2;
+    }
+  }
+  Verilated::commandArgs(argc, argv);
+
+  int failures = 0;
+  int ran = 0;
+  try {
+    const CodeBook book(EU_CASES_DIR);
+    for (const Setup& setup : build_cases(book, seed)) {
+      if (!only.empty() && setup.name.find(only) == std::string::npos) continue;
+      ++ran;
+      AcqBench bench(setup, model_only);
+      const Outcome outcome = bench.run();
+      std::printf("%s acq%s.%s seed=%llu detections=%d soft=%d early=%d coarse=%d\n", outcome.pass ? "PASS" : "FAIL",
+                  model_only ? ".model" : "", setup.name.c_str(), (unsigned long long)seed, outcome.detections, outcome.soft_values,
+                  outcome.last_early, outcome.coarse);
+      for (const auto& note : outcome.notes) std::printf("    %s\n", note.c_str());
+      std::fflush(stdout);
+      failures += !outcome.pass;
+    }
+  } catch (const std::exception& error) {
+    std::printf("FAIL acq: %s\n", error.what());
+    return 1;
+  }
+  if (ran == 0) {
+    std::printf("FAIL acq: no case matches %s\n", only.c_str());
+    return 1;
+  }
+  return failures ? 1 : 0;
+}

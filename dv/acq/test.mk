@@ -1,0 +1,22 @@
+ACQ_TEST_DIR := $(BUILD)/acq
+ACQ_TEST_SEEDS := 1 2
+ACQ_TEST_RTL = rtl/eu_pkg.sv $(wildcard rtl/eu_acq_pkg.sv) $(wildcard rtl/eu_*_if.sv) \
+  $(filter-out %_if.sv %_pkg.sv,$(wildcard rtl/eu_acq*.sv))
+ACQ_TEST_CPP := $(abspath dv/acq/acq_test.cpp dv/model/eu_model_acq.cpp dv/harness/eu_channel.cpp \
+  dv/harness/eu_frame.cpp)
+
+.PHONY: build-acq test-acq
+TESTS += test-acq
+
+build-acq:
+	mkdir -p $(ACQ_TEST_DIR)
+	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	  --top-module eu_acq_tb --prefix Veu_acq_tb -Mdir $(ACQ_TEST_DIR)/obj -o ../acq_test \
+	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/harness) -I$(abspath dv/model) -I$(abspath dv/acq) \
+	    -DEU_CASES_DIR=\\\"$(abspath dv/tests/cases)\\\"" \
+	  dv/acq/eu_acq_tb.vlt $(ACQ_TEST_RTL) dv/acq/eu_acq_tb.sv $(wildcard dv/checkers/eu_acq_checker.sv) $(ACQ_TEST_CPP) \
+	  > $(ACQ_TEST_DIR)/build.log 2>&1 || { tail -40 $(ACQ_TEST_DIR)/build.log; echo "FAIL acq: build"; exit 1; }
+
+test-acq: build-acq
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-acq \
+	  $(foreach seed,$(ACQ_TEST_SEEDS),--run "timeout 300 $(ACQ_TEST_DIR)/acq_test --seed $(seed)")

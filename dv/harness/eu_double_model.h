@@ -1,0 +1,35 @@
+#pragma once
+
+#include <complex>
+#include <vector>
+
+#include "eu_channel.h"
+#include "eu_frame.h"
+
+namespace eu {
+
+struct DoubleFpConfig {
+  double thresh_mult = 8.0;  // of the mean tail power
+  int bound = 64;            // back-search bound in taps
+  int tail_start = -1;       // tap index, negative puts the tail half a symbol after the reference
+  int tail_len = 64;
+};
+
+struct DoubleCir {
+  std::vector<Complex> taps;
+  int peak = 0;
+  double noise = 0.0;
+  double threshold = 0.0;
+  bool found = false;
+  int crossing = 0;
+  double first_path = 0.0;  // samples after the reference code start, with fraction
+};
+
+// Coherent accumulation over symbols starting at samples[start], then cyclic
+// correlation with the code. A path whose code starts o samples after start
+// lands at tap o.
+DoubleCir double_preamble_cir(const std::vector<Complex>& samples, size_t start, int symbols,
+                              const Trits& code, int delta, const DoubleFpConfig& config,
+                              const Channel& shape);
+
+}  // namespace eu

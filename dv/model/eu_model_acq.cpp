@@ -1,0 +1,406 @@
+#include "eu_model_acq.h"
+
+#include <algorithm>
+#include <cstdlib>
+
+namespace eu {
+
+namespace {
+
+constexpr int64_t SOFT_MAX = (int64_t(1) << 23) - 1;
+constexpr int64_t SOFT_MIN = -(int64_t(1) << 23);
+constexpr int64_t EARLY_SUM_MAX = (int64_t(1) << 24) - 1;
+constexpr int64_t FLOOR_MAX = (int64_t(1) << 28) - 1;
+constexpr int CORDIC_ANGLES[16] = {8192, 4836, 2555, 1297, 651, 326, 163, 81,
+                                   41,   20,   10,   5,    3,    1,   1,   0};
+
+int64_t saturate(int64_t value, int64_t low, int64_t high) { return std::clamp(value, low, high); }
+
+int64_t wrap_signed(int64_t value, int bits) {
+  const int64_t modulus = int64_t(1) << bits;
+  int64_t wrapped = value & (modulus - 1);
+  if (wrapped >= modulus / 2) wrapped -= modulus;
+  return wrapped;
+}
+
+int floor_log2(uint64_t value) {
+  int result = -1;
+  while (value) {
+    value >>= 1;
+    ++result;
+  }
+  return result;
+}
+
+}  // namespace
+
+AcqModel::AcqModel(const AcqConfig& config) : config_(config) {
+  const int chips = symbol_chips();
+  ra_ = std::min(config_.rake_after, delta() + 5);
+  rb_ = std::min(config_.rake_before, chips - ra_ - 14);
+  early_span_ = std::max(0, std::min(64, chips - std::max(config_.fp_guard, 1)));
+  reset();
+}
+
+void AcqModel::reset() {
+  state_ = State::Idle;
+  search_prev_ = false;
+  cycles_since_reset_ = 0;
+  history_.clear();
+  pending_detect_ = false;
+  coarse_pending_ = false;
+  early_pending_ = false;
+  f_base_ = 0;
+  noise_ = 0;
+  run_ = 0;
+  events_.clear();
+}
+
+int AcqModel::recip(int code_len) const { return ((1 << 20) + code_len) / (2 * code_len); }
+
+int AcqModel::magnitude(int yi, int yq) {
+  const int a = std::abs(yi);
+  const int b = std::abs(yq);
+  return std::max(a, b) + (std::min(a, b) >> 1);
+}
+
+int AcqModel::cordic_angle(int64_t big_x, int64_t big_y) {
+  int64_t x = big_x;
+  int64_t y = big_y;
+  int64_t z = 0;
+  if (big_x < 0 && big_y >= 0) {
+    x = big_y;
+    y = -big_x;
+    z = 16384;
+  } else if (big_x < 0 && big_y < 0) {
+    x = -big_y;
+    y = big_x;
+    z = -16384;
+  }
+  x = wrap_signed(x, 30);
+  y = wrap_signed(y, 30);
+  for (int i = 0; i < 16; ++i) {
+    const int64_t old_x = x;
+    const int64_t old_y = y;
+    if (old_y >= 0) {
+      x = old_x + (old_y >> i);
+      y = old_y - (old_x >> i);
+      z += CORDIC_ANGLES[i];
+    } else {
+      x = old_x - (old_y >> i);
+      y = old_y + (old_x >> i);
+      z -= CORDIC_ANGLES[i];
+    }
+    x = wrap_signed(x, 30);
+    y = wrap_signed(y, 30);
+    z = wrap_signed(z, 16);
+  }
+  return int(z);
+}
+
+int AcqModel::requantize(int sum) const {
+  const int s = config_.chip_shift;
+  const int rounding = s > 0 ? 1 << (s - 1) : 0;
+  return std::clamp((sum + rounding) >> s, -7, 7);
+}
+
+void AcqModel::start_search() {
+  state_ = State::Search;
+  pc_ = 0;
+  noise_ = 0;
+  noise_updates_ = 0;
+  window_peak_ = -1;
+  window_pos_ = 0;
+  run_ = 0;
+  run_pos_ = 0;
+  pending_detect_ = false;
+}
+
+bool AcqModel::begin(uint64_t cycle, bool search, bool frame_idle, int* origin_addr) {
+  cycle_ = cycle;
+
+  // SEARCH EDGES
+  const bool rise = search && !search_prev_;
+  search_prev_ = search;
+  if (rise) {
+    start_search();
+    coarse_pending_ = false;
+  } else if (!search && state_ == State::Search) {
+    state_ = State::Idle;
+    pending_detect_ = false;
+  }
+
+  // COARSE LOAD
+  if (coarse_pending_ && cycle == coarse_cycle_) {
+    coarse_pending_ = false;
+    const int32_t word = int32_t(wrap_signed(int64_t(f_base_) + coarse_f_, 24));
+    f_base_ = word;
+    AcqEvent event{AcqEventKind::Coarse};
+    event.cycle = cycle;
+    event.freq = word;
+    event.theta = coarse_theta_;
+    events_.push_back(event);
+  } else if (frame_idle) {
+    f_base_ = 0;
+  }
+
+  // DETECTION
+  if (!pending_detect_ || cycle != detect_cycle_) return false;
+  pending_detect_ = false;
+  state_ = State::Track;
+  const int n = n_samples();
+  int origin = (4 * pc_ - 2 * detect_pos_ - 2 * delta() - D0) % n;
+  if (origin < 0) origin += n;
+  *origin_addr = origin;
+  mu_ = detect_noise_;
+
+  rake_ = Rake::Disarmed;
+  window_ = 0;
+  sum_re_ = sum_im_ = sum_amp_ = 0;
+  const size_t offsets = size_t(ra_ + rb_ + 1);
+  y_i_.assign(offsets, 0);
+  y_q_.assign(offsets, 0);
+  h_i_.assign(offsets, 0);
+  h_q_.assign(offsets, 0);
+  updates_ = 0;
+  cfo_x_ = cfo_y_ = 0;
+  c_prev_i_ = c_prev_q_ = 0;
+  coarse_pending_ = false;
+  g0_ = 0;
+  ge_.assign(size_t(early_span_ + 1), 0);
+  floor_b_ = 0;
+  early_pending_ = false;
+
+  AcqEvent event{AcqEventKind::Detect};
+  event.cycle = cycle;
+  event.origin_addr = origin;
+  event.position = detect_pos_;
+  events_.push_back(event);
+  return true;
+}
+
+void AcqModel::end(const AcqStream& stream, const AcqTimebase& timebase) {
+  bool closed = false;
+
+  // CHIPS
+  // A cycle with stream.valid low still moves the delay line and the pair
+  // count, with zero samples.
+  std::array<int, 2> yi{};
+  std::array<int, 2> yq{};
+  std::array<int, 2> mags{};
+  ++cycles_since_reset_;
+  for (int c = 0; c < 2; ++c) {
+    int sum_i = 0;
+    int sum_q = 0;
+    for (int lane = 2 * c; lane < 2 * c + 2; ++lane)
+      if (stream.valid && stream.lane_valid[lane]) {
+        sum_i += stream.i[lane];
+        sum_q += stream.q[lane];
+      }
+    history_.push_back(Chip{requantize(sum_i), requantize(sum_q)});
+  }
+
+  // CORRELATOR
+  const int length = config_.code_len;
+  const int spacing = delta();
+  for (int c = 0; c < 2; ++c) {
+    const int64_t x = int64_t(history_.size()) - 2 + c;
+    if (cycles_since_reset_ > FILL_CYCLES) {
+      for (int m = 0; m < length; ++m) {
+        const int64_t index = x - int64_t(length - 1 - m) * spacing;
+        if (index < 0 || config_.code[m] == 0) continue;
+        yi[c] += config_.code[m] * history_[size_t(index)].i;
+        yq[c] += config_.code[m] * history_[size_t(index)].q;
+      }
+    }
+    mags[c] = magnitude(yi[c], yq[c]);
+  }
+
+  if (state_ == State::Search) search_cycle(mags);
+
+  if (state_ == State::Track) {
+    const int n = n_samples();
+    const int before = window_;
+    for (int c = 0; c < 2; ++c) {
+      const int first = 2 * c;
+      int address = -1;
+      if (timebase.lane_valid[first]) address = timebase.addr[first];
+      else if (timebase.lane_valid[first + 1]) address = (timebase.addr[first + 1] + n - 1) % n;
+      if (address >= 0) track_chip(c, address, yi[c], yq[c], mags[c], timebase.sym_count);
+    }
+    closed = window_ != before;
+  }
+
+  pc_ = (pc_ + 1) % (n_samples() / 4);
+
+  // EARLY FIRST PATH
+  if (early_pending_ && cycle_ == early_close_cycle_ + EARLY_SUM_DELAY) {
+    early_pending_ = false;
+    const int64_t threshold = early_b_ + ((16 * early_g0_ - early_b_) >> 2);
+    int estimate = 0;
+    for (int e = early_span_; e >= 1; --e)
+      if (16 * ge_[size_t(e)] >= threshold) {
+        estimate = e;
+        break;
+      }
+    AcqEvent event{AcqEventKind::Early};
+    event.cycle = early_close_cycle_ + EARLY_LATENCY;
+    event.chips = estimate;
+    event.window = window_ - 1;
+    events_.push_back(event);
+  }
+  if (closed) {
+    early_pending_ = true;
+    early_close_cycle_ = cycle_;
+    early_g0_ = g0_;
+    early_b_ = floor_b_;
+  }
+}
+
+void AcqModel::search_cycle(const std::array<int, 2>& mags) {
+  const int chips = symbol_chips();
+  for (int c = 0; c < 2; ++c)
+    if (mags[c] > window_peak_) {
+      window_peak_ = mags[c];
+      window_pos_ = 2 * pc_ + c;
+    }
+
+  // NOISE ESTIMATE
+  // Only primed cycles update it, so the zero outputs of the unfilled delay
+  // line never pull it down.
+  if (cycles_since_reset_ > FILL_CYCLES) {
+    const int g = std::min<int>(8, floor_log2(noise_updates_ + 1));
+    const int rounding = g > 0 ? 1 << (g - 1) : 0;
+    noise_ += (8 * (mags[0] + mags[1]) - noise_ + rounding) >> g;
+    ++noise_updates_;
+  }
+
+  if (2 * pc_ + 1 != chips - 1) return;
+
+  // WINDOW TEST AND CONFIRMATION
+  const bool tested = noise_updates_ >= uint64_t(n_samples() / 4);
+  const bool pass = tested && int64_t(256) * window_peak_ > int64_t(config_.thresh_mult) * noise_;
+  if (!pass) {
+    run_ = 0;
+  } else {
+    const int difference = ((window_pos_ - run_pos_) % chips + chips) % chips;
+    if (run_ > 0 && (difference == 0 || difference == 1 || difference == chips - 1)) ++run_;
+    else run_ = 1;
+    run_pos_ = window_pos_;
+  }
+  if (pass && run_ >= std::max(config_.confirm_syms, 1) && !pending_detect_) {
+    pending_detect_ = true;
+    detect_cycle_ = cycle_ + DETECT_LATENCY;
+    detect_pos_ = window_pos_;
+    detect_noise_ = noise_;
+  }
+  window_peak_ = -1;
+}
+
+void AcqModel::track_chip(int, int address, int yi, int yq, int mag, int sym_count) {
+  const int n = n_samples();
+  const int chips = symbol_chips();
+  const int d = ((address - a_ref()) % n + n) % n;
+  const int u = d >> 1;
+  const int j = u <= ra_ ? u : u - chips;
+
+  // early sums
+  if (u == 0) g0_ = saturate(g0_ + mag, 0, EARLY_SUM_MAX);
+  if (early_span_ > 0 && u >= chips - early_span_) {
+    const int e = chips - u;
+    ge_[size_t(e)] = saturate(ge_[size_t(e)] + mag, 0, EARLY_SUM_MAX);
+  }
+
+  // RAKE
+  const bool in_span = j >= -rb_ && j <= ra_;
+  auto capture = [&]() {
+    const size_t k = size_t(j + rb_);
+    const int64_t hi = h_i_[k];
+    const int64_t hq = h_q_[k];
+    sum_re_ += (int64_t(yi) * hi + int64_t(yq) * hq) >> 4;
+    sum_im_ += (int64_t(yq) * hi - int64_t(yi) * hq) >> 4;
+    sum_amp_ += (hi * hi + hq * hq) >> 8;
+    y_i_[k] = yi;
+    y_q_[k] = yq;
+  };
+  switch (rake_) {
+    case Rake::Disarmed:
+      if (!in_span) rake_ = Rake::Armed;
+      break;
+    case Rake::Armed:
+      if (!in_span) break;
+      rake_ = Rake::Open;
+      capture();
+      if (j == ra_) close_window(sym_count);
+      break;
+    case Rake::Open:
+      if (in_span) {
+        capture();
+        if (j == ra_) close_window(sym_count);
+      } else {
+        close_window(sym_count);
+      }
+      break;
+  }
+}
+
+void AcqModel::close_window(int sym_count) {
+  rake_ = Rake::Armed;
+  const int w = window_;
+  const int32_t re = int32_t(saturate(sum_re_, SOFT_MIN, SOFT_MAX));
+  const int32_t im = int32_t(saturate(sum_im_, SOFT_MIN, SOFT_MAX));
+  const int32_t amplitude = int32_t(saturate(sum_amp_, SOFT_MIN, SOFT_MAX));
+  sum_re_ = sum_im_ = sum_amp_ = 0;
+
+  AcqEvent soft{AcqEventKind::Soft};
+  soft.cycle = cycle_ + SOFT_LATENCY;
+  soft.window = w;
+  soft.sym = sym_count;
+  soft.re = re;
+  soft.im = im;
+  soft.amplitude = amplitude;
+  events_.push_back(soft);
+
+  // COARSE CARRIER OFFSET
+  const int pairs = std::max(config_.cfo_pairs, 1);
+  const size_t zero = size_t(rb_);
+  const int c_i = y_i_[zero];
+  const int c_q = y_q_[zero];
+  if (w >= 1 && w <= pairs) {
+    cfo_x_ += int64_t(c_i) * c_prev_i_ + int64_t(c_q) * c_prev_q_;
+    cfo_y_ += int64_t(c_q) * c_prev_i_ - int64_t(c_i) * c_prev_q_;
+  }
+  c_prev_i_ = c_i;
+  c_prev_q_ = c_q;
+  if (w == pairs) {
+    const int theta = cordic_angle(cfo_x_, cfo_y_);
+    const int shift = 12 + config_.delta_log2;
+    const int64_t f = (int64_t(theta) * recip(config_.code_len) + (int64_t(1) << (shift - 1))) >> shift;
+    coarse_theta_ = theta;
+    coarse_f_ = int(wrap_signed(f, 24));
+    coarse_pending_ = true;
+    coarse_cycle_ = cycle_ + COARSE_LATENCY;
+  }
+
+  // CHANNEL ESTIMATE UPDATE
+  if (w >= pairs + 5) {
+    int decision = 1;
+    if (updates_ > 0) {
+      const int32_t z = amplitude >> 2;
+      decision = re > z ? 1 : re < -z ? -1 : 0;
+    }
+    if (decision != 0) {
+      const int shift = std::min(4, updates_);
+      for (size_t k = 0; k < h_i_.size(); ++k) {
+        h_i_[k] = int(wrap_signed(h_i_[k] + ((16 * decision * y_i_[k] - h_i_[k]) >> shift), 16));
+        h_q_[k] = int(wrap_signed(h_q_[k] + ((16 * decision * y_q_[k] - h_q_[k]) >> shift), 16));
+      }
+      updates_ = std::min(updates_ + 1, 15);
+    }
+  }
+
+  floor_b_ = saturate(floor_b_ + mu_, 0, FLOOR_MAX);
+  ++window_;
+}
+
+}  // namespace eu

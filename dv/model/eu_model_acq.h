@@ -1,0 +1,165 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+namespace eu {
+
+struct AcqConfig {
+  int code_len = 31;
+  int delta_log2 = 1;
+  std::vector<int> code;  // c_0 to c_{L-1}, each -1, 0 or +1
+  int chip_shift = 4;
+  int thresh_mult = 0x40;  // u4.4
+  int confirm_syms = 3;
+  int cfo_pairs = 8;
+  int rake_before = 2;
+  int rake_after = 4;
+  int fp_guard = 16;
+};
+
+struct AcqStream {
+  bool valid = false;
+  std::array<bool, 4> lane_valid{};
+  std::array<int, 4> i{};
+  std::array<int, 4> q{};
+};
+
+// Timebase output that belongs to one stream cycle (seen two cycles later).
+struct AcqTimebase {
+  std::array<bool, 4> lane_valid{};
+  std::array<int, 4> addr{};
+  int sym_count = 0;
+};
+
+enum class AcqEventKind { Detect, Soft, Coarse, Early };
+
+struct AcqEvent {
+  AcqEventKind kind;
+  uint64_t cycle = 0;  // cycle in which the output pulse is expected
+  int origin_addr = 0;
+  int position = 0;  // detected peak chip
+  int window = 0;
+  int sym = 0;
+  int32_t re = 0;
+  int32_t im = 0;
+  int32_t amplitude = 0;
+  int32_t freq = 0;  // 24-bit coarse word, sign-extended
+  int theta = 0;
+  int chips = 0;
+};
+
+class AcqModel {
+ public:
+  static constexpr int D0 = 48;
+  static constexpr int FILL_CYCLES = 256;
+  static constexpr int DETECT_LATENCY = 10;
+  static constexpr int SOFT_LATENCY = 8;
+  static constexpr int COARSE_LATENCY = 28;
+  static constexpr int EARLY_LATENCY = 11;
+  static constexpr int EARLY_SUM_DELAY = 2;  // G_e is taken this many cycles after the close
+
+  explicit AcqModel(const AcqConfig& config);
+
+  void reset();
+
+  // First half of a cycle: search edges, the F_base clear and a detection due
+  // now. Returns true with the origin when acq.detect is expected this cycle.
+  bool begin(uint64_t cycle, bool search, bool frame_idle, int* origin_addr);
+
+  // Second half: the stream cycle seen now and the timebase that goes with it.
+  void end(const AcqStream& stream, const AcqTimebase& timebase);
+
+  std::deque<AcqEvent>& events() { return events_; }
+  const std::deque<AcqEvent>& events() const { return events_; }
+
+  // derived configuration
+  int delta() const { return 1 << config_.delta_log2; }
+  int symbol_chips() const { return config_.code_len << config_.delta_log2; }
+  int n_samples() const { return 2 * symbol_chips(); }
+  int ra() const { return ra_; }
+  int rb() const { return rb_; }
+  int early_span() const { return early_span_; }
+  int a_ref() const { return n_samples() - D0 - 2 * delta(); }
+  bool tracking() const { return state_ == State::Track; }
+  bool detection_due(uint64_t cycle) const { return pending_detect_ && detect_cycle_ == cycle; }
+  int recip(int code_len) const;
+
+  // CORDIC angle of (x, y) in 2^-16 turn, as the unit forms it
+  static int cordic_angle(int64_t x, int64_t y);
+  static int magnitude(int yi, int yq);
+
+ private:
+  enum class State { Idle, Search, Track };
+  enum class Rake { Disarmed, Armed, Open };
+
+  struct Chip {
+    int i;
+    int q;
+  };
+
+  void start_search();
+  void search_cycle(const std::array<int, 2>& mags);
+  void track_chip(int index, int address, int yi, int yq, int mag, int sym_count);
+  void close_window(int sym_count);
+  int requantize(int sum) const;
+
+  AcqConfig config_;
+  int ra_ = 0;
+  int rb_ = 0;
+  int early_span_ = 0;
+
+  State state_ = State::Idle;
+  bool search_prev_ = false;
+  uint64_t cycle_ = 0;
+  uint64_t cycles_since_reset_ = 0;
+  std::vector<Chip> history_;  // every chip since reset
+
+  // search
+  int pc_ = 0;
+  int noise_ = 0;  // u11.4
+  uint64_t noise_updates_ = 0;
+  int window_peak_ = -1;
+  int window_pos_ = 0;
+  int run_ = 0;
+  int run_pos_ = 0;
+  bool pending_detect_ = false;
+  uint64_t detect_cycle_ = 0;
+  int detect_pos_ = 0;
+  int detect_noise_ = 0;
+
+  // track
+  int mu_ = 0;
+  Rake rake_ = Rake::Disarmed;
+  int window_ = 0;
+  int64_t sum_re_ = 0;
+  int64_t sum_im_ = 0;
+  int64_t sum_amp_ = 0;
+  std::vector<int> y_i_, y_q_;  // last captured output per offset, index j + rb
+  std::vector<int> h_i_, h_q_;  // channel estimate per offset
+  int updates_ = 0;
+  int64_t cfo_x_ = 0;
+  int64_t cfo_y_ = 0;
+  int c_prev_i_ = 0;
+  int c_prev_q_ = 0;
+  int32_t f_base_ = 0;
+  bool coarse_pending_ = false;
+  uint64_t coarse_cycle_ = 0;
+  int coarse_f_ = 0;
+  int coarse_theta_ = 0;
+
+  // early first path
+  int64_t g0_ = 0;
+  std::vector<int64_t> ge_;
+  int64_t floor_b_ = 0;
+  bool early_pending_ = false;
+  uint64_t early_close_cycle_ = 0;
+  int64_t early_g0_ = 0;
+  int64_t early_b_ = 0;
+
+  std::deque<AcqEvent> events_;
+};
+
+}  // namespace eu
