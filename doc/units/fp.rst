@@ -384,6 +384,19 @@ Special cases
   found when the later path lies at least 5.5 samples after it. A closer
   path can be dropped, and the first path is then reported on the later
   path.
+- A code whose periodic autocorrelation ``R(k) = Σ_m c_m·c_((m+k) mod L)``
+  is not ideal leaves a copy of every path ``k`` code elements (2δk
+  samples) before and after it, with ``(R(k)/R(0))²`` of its power. The
+  copy ahead of the path crosses whenever the path stands more than
+  ``20·log10(R(0)/|R(k)|) + 10·log10(thresh_mult/16)`` dB above the noise
+  and ``2δk`` is at most the bound. The engine reports it as the first path,
+  because it can't be told apart from a genuine early path of the same
+  power. Only at δ = 2 does the copy one element early fall within the
+  guard window, where it is dropped like a pulse sidelobe. An m-sequence
+  has ``R(k) = −1`` for every ``k`` not 0, so its copies lie
+  ``20·log10(L)`` dB down (29.8 dB at L = 31, 42.1 dB at L = 127). A code
+  with copies near 20 dB down is not suited to ranging, because a genuine
+  path 20 dB below a later path looks the same.
 - A job with ``thresh_mult`` so high that the peak does not cross gives
   ``found = 0`` and the interpolated peak as the first path.
 - A tail that covers the whole window gives an empty window and an empty
