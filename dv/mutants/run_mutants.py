@@ -26,12 +26,15 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--only", default="", help="comma-separated ids, all rows when empty")
     args = parser.parse_args()
 
     root = pathlib.Path.cwd()
     text = pathlib.Path(args.table).read_text().splitlines()
     header = text[0].split("\t")
     rows = [dict(zip(header, line.split("\t"))) for line in text[1:] if line.strip()]
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only.split(",")]
     if not rows:
         print("mutants: table has no rows")
         return 0
