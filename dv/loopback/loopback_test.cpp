@@ -1,0 +1,917 @@
+#include <algorithm>
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <memory>
+#include <string>
+#include <tuple>
+#include <vector>
+
+#include "eu_frame.h"
+#include "txts_bench.h"
+
+using namespace eu;
+
+namespace {
+
+constexpr uint64_t kWatchdogCycles = 2000000;
+constexpr double kPicoPerUnit = 15.65;
+constexpr double kTargetPs = 60.0;
+constexpr int kD0 = 48;
+constexpr uint64_t kTransmitterSeed = 0x7C5;
+constexpr uint32_t kRxErrors = EU_IRQ_RX_TIMEOUT | EU_IRQ_SFD_TIMEOUT | EU_IRQ_SAMPLE_GAP | EU_IRQ_PLL_LOSS;
+constexpr uint32_t kFrontCfgFixedGain = 0x20100608;  // AGC off at code 32, other fields at reset
+constexpr unsigned kThreshMult = 0xFF;               // 15.9, the largest multiple
+constexpr unsigned kBoundTaps = 32;
+constexpr unsigned kSidelobeShiftReset = 4;
+constexpr int kGuardTaps = 4;  // taps after a crossing that the guard looks at
+
+// A single path with little noise must meet the 60 ps RMS target on its own,
+// because nothing averages it: 60 ps is 3.8 units, so 4 units is the bound.
+constexpr double kDirectedBoundUnits = 4.0;
+
+// A 16-value pattern puts the first SFD score after the first channel-estimate
+// update at window CFO_PAIRS + 5. The 8-value pattern at reset values runs as
+// its own case.
+constexpr int kLinkSfdLen = 16;
+
+// Symbols that reach the accumulator in a 64-symbol preamble, used only to
+// pick the noise for a nominal peak-to-noise. The measured figure is reported.
+constexpr double kNominalAccSyms = 64.0;
+
+// TRANSMIT SIDE
+
+struct Burst {
+  Trits chips;        // from lane 0 of the first cycle with tx_en
+  uint64_t t0 = 0;    // transmitter counter of that lane
+  uint64_t rmarker = 0;
+  size_t preamble_chips = 0;
+};
+
+const CodeBook& code_book() {
+  static const CodeBook book(EU_CASES_DIR);
+  return book;
+}
+
+TxFrameConfig link_frame(int code_len, int delta_log2, int pre_syms, int sfd_len) {
+  TxFrameConfig config;
+  const Trits code = code_book().code(code_len);
+  const Trits sfd = code_book().sfd(sfd_len);
+  config.code.assign(code.begin(), code.end());
+  config.sfd.assign(sfd.begin(), sfd.end());
+  config.delta_log2 = delta_log2;
+  config.pre_syms = pre_syms;
+  return config;
+}
+
+struct TransmitterDraw {
+  uint32_t tx_ant_dly = 0;
+  int lane = 0;
+};
+
+TransmitterDraw transmitter_draw(uint64_t seed) {
+  Random random(seed ^ kTransmitterSeed);
+  TransmitterDraw draw;
+  draw.tx_ant_dly = uint32_t(random.bits(12));
+  draw.lane = int(random.bits(1));
+  return draw;
+}
+
+// Send one frame from a separate eu_top and keep its chips as they left the port.
+bool capture_frame(uint64_t seed, TxFrameConfig config, Burst& burst, std::string& why) {
+  TsBench tx(seed ^ kTransmitterSeed, kWatchdogCycles, "transmitter");
+  tx.reset();
+  const TransmitterDraw draw = transmitter_draw(seed);
+  config.tx_ant_dly = draw.tx_ant_dly;
+  tx.write_frame(config, 0);
+  tx.read_counter();
+  const TxSchedule span = tx_schedule(config);
+  const uint64_t first = ts_wrap((tx.counter_at(tx.cycle()) & kCycleTimeMask) + kUnitsPerCycle * 300 +
+                                 kUnitsPerChip * uint64_t(draw.lane));
+  config.tx_time = ts_wrap(first + kUnitsPerChip * span.span_chips);
+  tx.write_tx_time(config.tx_time);
+  tx.write(EU_REG_IRQ_ENABLE, EU_IRQ_TX_DONE | EU_IRQ_TX_LATE);
+  tx.bench().tx().clear();
+  tx.command(EU_CTRL_TX_START);
+  if (!tx.run_until([&] { return tx.top().irq != 0; }, 300 + span.port_cycles + 1000)) {
+    why = "transmitter gave no TX_DONE";
+    return false;
+  }
+
+  const std::vector<TxCycle>& seen = tx.bench().tx();
+  const std::vector<PortCycle> expected = tx_port_cycles(config);
+  if (seen.size() != expected.size()) {
+    why = "transmitter sent " + std::to_string(seen.size()) + " cycles, model " + std::to_string(expected.size());
+    return false;
+  }
+  burst.chips.clear();
+  for (size_t n = 0; n < seen.size(); ++n) {
+    if (seen[n].cycle != seen[0].cycle + n) {
+      why = "gap in the transmitted cycles";
+      return false;
+    }
+    const int chip0 = chip_value(seen[n].chips);
+    const int chip1 = chip_value(seen[n].chips >> 2);
+    if (chip0 != expected[n].chip[0] || chip1 != expected[n].chip[1]) {
+      why = "transmitted chips differ from the model at cycle " + std::to_string(n);
+      return false;
+    }
+    burst.chips.push_back(int8_t(chip0));
+    burst.chips.push_back(int8_t(chip1));
+  }
+
+  const TxSchedule schedule = tx_schedule(config);
+  burst.t0 = tx.counter_at(seen[0].cycle);
+  burst.rmarker = schedule.rmarker;
+  burst.preamble_chips = size_t(schedule.lane) + size_t(config.pre_syms) * size_t(config.symbol_chips());
+  if (burst.t0 != schedule.first_cycle) {
+    why = "first port cycle not on the scheduled counter";
+    return false;
+  }
+  tx.run(8);
+  if (tx.read_ts(EU_REG_TX_TS_LO) != schedule.tx_ts) {
+    why = "transmitter TX_TS differs from the model";
+    return false;
+  }
+  return tx.healthy();
+}
+
+// The chips depend only on the frame and the start lane, so a burst is sent
+// once per process and reused.
+const Burst* frame_burst(uint64_t seed, const TxFrameConfig& config, std::string& why) {
+  static std::map<std::tuple<int, int, int, int, int>, Burst> cache;
+  const auto key = std::make_tuple(config.code_len(), config.delta_log2, config.pre_syms, config.sfd_len(),
+                                   transmitter_draw(seed).lane);
+  auto found = cache.find(key);
+  if (found != cache.end()) return &found->second;
+  Burst burst;
+  if (!capture_frame(seed, config, burst, why)) return nullptr;
+  return &cache.emplace(key, burst).first->second;
+}
+
+// RECEIVE SIDE
+
+struct LinkOptions {
+  double delay = 40.25;  // samples, direct path
+  std::vector<ChannelPath> echoes;  // delay relative to the direct path
+  double amplitude = 10.0;
+  double noise_sigma = 1.0;  // dithers the 6-bit ADC and gives the noise floor
+  double phase = 0.3;
+  unsigned sidelobe_shift = kSidelobeShiftReset;
+  uint32_t rx_ant_dly = 0;
+  uint32_t sfd_timeout = 96;
+  int64_t arrival_cycles = 400;  // first chip this long after RX_START
+  bool load_counter = false;
+  uint64_t counter_value = 0;
+
+  // Delay of the strongest path after the direct one, where acquisition puts
+  // the reference path
+  double reference_offset() const {
+    double offset = 0;
+    double strongest = 1.0;
+    for (const ChannelPath& echo : echoes)
+      if (std::abs(echo.gain) > strongest) {
+        strongest = std::abs(echo.gain);
+        offset = echo.delay;
+      }
+    return offset;
+  }
+};
+
+// Noise per rail that gives a nominal CIR peak-to-noise for a single path
+double noise_for_pnr(const TxFrameConfig& frame, double amplitude, double pnr_db) {
+  const double pulses = kNominalAccSyms * double(std::count_if(frame.code.begin(), frame.code.end(),
+                                                               [](int value) { return value != 0; }));
+  return amplitude * std::sqrt(pulses / (2.0 * std::pow(10.0, pnr_db / 10.0)));
+}
+
+struct RxOutcome {
+  bool done = false;
+  uint32_t irq_status = 0;
+  uint64_t rx_ts = 0;
+  uint32_t pre_fp = 0;
+  double expected = 0;  // true RX timestamp, units
+  double error = 0;
+  std::string why;
+};
+
+class Receiver {
+ public:
+  Receiver(uint64_t seed, const LinkOptions& options, const std::string& name)
+      : ts_(seed, kWatchdogCycles, name), options_(options) {
+    ChannelConfig channel;
+    channel.paths = {ChannelPath{options.delay, 1.0}};
+    for (const ChannelPath& echo : options.echoes)
+      channel.paths.push_back(ChannelPath{options.delay + echo.delay, echo.gain});
+    channel.amplitude = options.amplitude;
+    channel.noise_sigma = options.noise_sigma;
+    channel.phase = options.phase;
+    channel.cfo_ppm = 0.0;
+    channel.sco_ppm = 0.0;
+    channel_ = std::make_unique<Channel>(channel, seed * 977 + 3);
+  }
+
+  TsBench& ts() { return ts_; }
+
+  void setup(const TxFrameConfig& frame) {
+    ts_.reset();
+    sym_samples_ = frame.sym_samples();
+    ts_.write_frame(frame, 0);
+    ts_.write(EU_REG_FRONT_CFG, kFrontCfgFixedGain);
+    ts_.write(EU_REG_RX_ANT_DLY, options_.rx_ant_dly);
+    ts_.write(EU_REG_SFD_TIMEOUT, options_.sfd_timeout);
+    write_first_path();
+    ts_.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE | kRxErrors);
+    if (options_.load_counter) ts_.load_counter(options_.counter_value);
+    ts_.read_counter();
+    attach_cycle_ = ts_.cycle();
+    ts_.bench().attach(channel_.get(), int64_t(attach_cycle_));
+  }
+
+  // The tail sits half a symbol from the reference path at N - D0, where a
+  // single path leaves only noise. The threshold is the largest multiple.
+  // A 16-tap tail is used only where 32 taps would reach the path, because
+  // its noise estimate falls below half the true floor often enough to let
+  // a noise tap cross in a few hundred noisy frames.
+  void write_first_path() {
+    tail_log2_ = sym_samples_ >= 124 ? 5 : 4;
+    const int reference = sym_samples_ - kD0;
+    tail_start_ = (reference + sym_samples_ / 2 - (1 << tail_log2_) / 2) % sym_samples_;
+    ts_.write(EU_REG_FP_PRE_CFG, kThreshMult << EU_FP_PRE_CFG_THRESH_MULT_SHIFT |
+                                     options_.sidelobe_shift << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT |
+                                     kBoundTaps << EU_FP_PRE_CFG_BOUND_SHIFT);
+    ts_.write(EU_REG_FP_PRE_TAIL, uint32_t(tail_start_) << EU_FP_PRE_TAIL_START_SHIFT |
+                                      uint32_t(tail_log2_) << EU_FP_PRE_TAIL_LOG2_SHIFT);
+  }
+
+  void arm() {
+    ts_.clear_irq();
+    arm_cycle_ = ts_.command(EU_CTRL_RX_START);
+  }
+
+  // Put a captured burst on the air so that its first chip reaches the
+  // antenna the given number of cycles after the last arm. Returns the true
+  // RMARKER time of the direct path at the receiver.
+  double send(const Burst& burst, int64_t after_arm_cycles) {
+    const double start = 4.0 * double(int64_t(arm_cycle_) + after_arm_cycles - int64_t(attach_cycle_)) + 0.5;
+    channel_->transmit(burst.chips, start, burst.preamble_chips);
+    const double rmarker_offset = double(ts_wrap(burst.rmarker - burst.t0));
+    const double arrival = double(ts_.counter_at(attach_cycle_)) + 64.0 * (start + options_.delay) + rmarker_offset;
+    return rx_truth(arrival, options_.rx_ant_dly);
+  }
+
+  // Wait for CIR_DONE or an RX error event.
+  RxOutcome wait(double expected, uint64_t limit) {
+    RxOutcome outcome;
+    outcome.expected = expected;
+    const bool ended = ts_.run_until([&] { return ts_.top().irq != 0; }, limit);
+    ts_.run(4);
+    outcome.irq_status = ts_.irq_status();
+    outcome.rx_ts = ts_.read_ts(EU_REG_RX_TS_LO);
+    outcome.pre_fp = ts_.read(EU_REG_PRE_FP);
+    outcome.done = ended && (outcome.irq_status & EU_IRQ_CIR_DONE) && (outcome.irq_status & EU_IRQ_RX_DONE);
+    outcome.error = ts_error(outcome.rx_ts, expected);
+    if (!ended) outcome.why = "no event within " + std::to_string(limit) + " cycles";
+    else if (!outcome.done) outcome.why = "events 0x" + hex(outcome.irq_status);
+    return outcome;
+  }
+
+  void reattach() { ts_.bench().attach(channel_.get(), int64_t(attach_cycle_)); }
+
+  uint64_t frame_cycles(const Burst& burst) const { return burst.chips.size() / 2; }
+
+  double tap_power(int tap) {
+    const double i = double(int32_t(ts_.read(uint16_t(EU_TAP_I(tap)))));
+    const double q = double(int32_t(ts_.read(uint16_t(EU_TAP_Q(tap)))));
+    return i * i + q * q;
+  }
+
+  // Peak tap power and the mean power of the tail taps, read back after
+  // CIR_DONE
+  void peak_and_noise(uint32_t pre_fp, double& peak_power, double& noise_power) {
+    int tail_exp = tail_log2_;
+    while ((1 << tail_exp) > sym_samples_) --tail_exp;
+    double noise = 0;
+    for (int d = 0; d < (1 << tail_exp); ++d) noise += tap_power((tail_start_ + d) % sym_samples_);
+    noise_power = std::max(noise / double(1 << tail_exp), 1.0);
+    peak_power = tap_power(int((pre_fp & EU_PRE_FP_PEAK_MASK) >> EU_PRE_FP_PEAK_SHIFT));
+  }
+
+  // Powers of the taps from six before to two after the first path, for the
+  // failure report
+  void print_taps(uint32_t pre_fp) {
+    const int first = int((pre_fp & EU_PRE_FP_INDEX_MASK) >> 6);
+    std::string line;
+    for (int t = first - 6; t <= first + 2; ++t) {
+      const int tap = (t + sym_samples_) % sym_samples_;
+      char text[64];
+      std::snprintf(text, sizeof text, " %d:%.4g", tap, tap_power(tap));
+      line += text;
+    }
+    std::fprintf(stderr, "  tap powers%s\n", line.c_str());
+  }
+
+  // Strongest tap of the whole CIR against the reported peak
+  void print_strongest(uint32_t pre_fp) {
+    int strongest = 0;
+    double power = -1;
+    for (int tap = 0; tap < sym_samples_; ++tap) {
+      const double value = tap_power(tap);
+      if (value > power) {
+        power = value;
+        strongest = tap;
+      }
+    }
+    std::fprintf(stderr, "  strongest tap %d:%.4g, reported peak %u\n", strongest, power,
+                 unsigned((pre_fp & EU_PRE_FP_PEAK_MASK) >> EU_PRE_FP_PEAK_SHIFT));
+  }
+
+  static std::string hex(uint32_t value) {
+    char text[16];
+    std::snprintf(text, sizeof text, "%03x", value);
+    return text;
+  }
+
+ private:
+  TsBench ts_;
+  LinkOptions options_;
+  std::unique_ptr<Channel> channel_;
+  int sym_samples_ = 0;
+  int tail_start_ = 0;
+  int tail_log2_ = 0;
+  uint64_t attach_cycle_ = 0;
+  uint64_t arm_cycle_ = 0;
+};
+
+constexpr uint64_t kCirCycles = 12000;  // correlation and first path after B
+
+struct LinkResult {
+  bool good = false;
+  bool done = false;
+  bool composed = false;  // reference-path RMARKER within kComposeBoundUnits
+  double error = 0;
+  double pnr_db = 0;
+  double peak_power = 0;
+  double noise_power = 0;
+  uint32_t pre_fp = 0;
+};
+
+// Acquisition places the reference path on its peak chip, within one chip of
+// the true path plus one sample of chip-grid phase.
+constexpr double kComposeBoundUnits = 3 * 64;
+
+// Errors past one sample get the taps printed, in every run
+constexpr double kGrossErrorUnits = 64;
+
+// Results reported by a case in addition to its own line
+std::vector<std::pair<std::string, bool>> extra_results;
+
+// One frame, the timestamp checked against the true delay of the direct path.
+LinkResult known_delay(uint64_t seed, int code_len, int delta_log2, const LinkOptions& base, double bound,
+                       const char* name, int sfd_len = kLinkSfdLen) {
+  LinkResult result;
+  const TxFrameConfig frame = link_frame(code_len, delta_log2, 64, sfd_len);
+  std::string why;
+  const Burst* burst = frame_burst(seed, frame, why);
+  if (!burst) {
+    std::fprintf(stderr, "%s: %s\n", name, why.c_str());
+    return result;
+  }
+  LinkOptions options = base;
+  options.rx_ant_dly = uint32_t(Random(seed * 13 + 5).bits(10));
+  Receiver rx(seed, options, name);
+  rx.setup(frame);
+  rx.arm();
+  const double expected = rx.send(*burst, options.arrival_cycles);
+  const RxOutcome outcome =
+      rx.wait(expected, uint64_t(options.arrival_cycles) + rx.frame_cycles(*burst) + kCirCycles);
+  result.error = outcome.error;
+  result.done = outcome.done;
+  result.pre_fp = outcome.pre_fp;
+  bool good = outcome.done;
+
+  // The reported first path taken back out of RX_TS leaves the RMARKER of the
+  // reference path, T(B) - 64 D0, whatever first path the engine chose.
+  if (outcome.done) {
+    const uint64_t first_path = outcome.pre_fp & EU_PRE_FP_INDEX_MASK;
+    const uint64_t reference = ts_wrap(outcome.rx_ts + options.rx_ant_dly - first_path +
+                                       64 * uint64_t(frame.sym_samples()) - 64 * kD0);
+    const double reference_error =
+        ts_error(reference, expected + options.rx_ant_dly + 64.0 * options.reference_offset());
+    result.composed = std::fabs(reference_error) <= kComposeBoundUnits;
+    if (!result.composed)
+      rx.ts().fail("reference RMARKER error %+.2f units, first path 0x%04x", reference_error,
+                   unsigned(first_path));
+    rx.peak_and_noise(outcome.pre_fp, result.peak_power, result.noise_power);
+    result.pnr_db = 10.0 * std::log10(std::max(result.peak_power, 1.0) / result.noise_power);
+  }
+
+  if (!outcome.done) {
+    rx.ts().fail("%s", outcome.why.c_str());
+  } else if (std::fabs(outcome.error) > bound) {
+    good = rx.ts().fail("RX_TS 0x%010" PRIx64 ", expected %.2f, error %+.2f units (PRE_FP 0x%08x)",
+                        outcome.rx_ts, outcome.expected, outcome.error, outcome.pre_fp);
+  }
+  if (outcome.done && (std::fabs(outcome.error) > std::min(bound, kGrossErrorUnits) || result.pnr_db < 25.0)) {
+    rx.print_taps(outcome.pre_fp);
+    rx.print_strongest(outcome.pre_fp);
+  }
+  std::fprintf(stderr, "%s: L %d delta %d delay %.3f pnr %.1f dB error %+.2f units (%+.1f ps)%s\n", name,
+               code_len, 1 << delta_log2, options.delay, result.pnr_db, outcome.error,
+               outcome.error * kPicoPerUnit, outcome.done ? "" : " (no timestamp)");
+  result.good = rx.ts().healthy() && good;
+  return result;
+}
+
+// CASES
+
+struct Pair {
+  int code_len;
+  int delta_log2;
+};
+
+std::string pair_name(const Pair& pair) {
+  return std::to_string(pair.code_len) + "_" + std::to_string(1 << pair.delta_log2);
+}
+
+// CODE COPIES
+
+// A code with a periodic autocorrelation R(k) leaves a copy of the path k
+// elements ahead with (R(k)/R(0))^2 of its power. The engine reports the
+// earliest copy within the bound that crosses the threshold, unless the guard
+// drops it. Copies within a factor of two of the threshold or the guard ratio
+// may go either way, so both outcomes are accepted there.
+struct FirstPathOutlook {
+  std::vector<double> errors;  // accepted RX_TS errors, units
+  int certain_copy = 0;        // elements ahead, 0 for the path itself
+};
+
+FirstPathOutlook first_path_outlook(const TxFrameConfig& frame, double peak_power, double noise_power,
+                                    unsigned sidelobe_shift) {
+  const int code_len = frame.code_len();
+  const int element_samples = 2 * frame.delta();
+  auto correlation = [&](int k) {
+    int sum = 0;
+    for (int m = 0; m < code_len; ++m) sum += frame.code[size_t(m)] * frame.code[size_t((m + k) % code_len)];
+    return double(sum);
+  };
+  const double threshold = noise_power * kThreshMult / 16.0;
+  const double zero = correlation(0);
+
+  FirstPathOutlook outlook;
+  std::vector<int> possible;
+  for (int k = 1; element_samples * k <= int(kBoundTaps) && k < code_len; ++k) {
+    const double ratio = correlation(k) * correlation(k) / (zero * zero);
+    const double copy = ratio * peak_power;
+    bool surely_kept = true;
+    bool maybe_kept = true;
+    if (sidelobe_shift != 0 && element_samples * k <= kGuardTaps) {
+      const double guard = ratio * double(1u << sidelobe_shift);
+      surely_kept = guard > 2.0;
+      maybe_kept = guard > 0.5;
+    }
+    if (copy >= 2.0 * threshold && surely_kept) outlook.certain_copy = k;
+    else if (copy > 0.5 * threshold && maybe_kept) possible.push_back(k);
+  }
+  outlook.errors.push_back(-128.0 * frame.delta() * outlook.certain_copy);
+  for (int k : possible)
+    if (k > outlook.certain_copy) outlook.errors.push_back(-128.0 * frame.delta() * k);
+  return outlook;
+}
+
+// A copy stands 20 dB or more below the path, so its interpolation is
+// noisier. It only has to be told apart from the next copy, one element on.
+constexpr double kCopyBoundUnits = 64;
+
+bool case_known_delay(uint64_t seed, const Pair& pair) {
+  LinkOptions options;
+  Random random(seed * 31 + uint64_t(pair.code_len) * 7 + uint64_t(pair.delta_log2));
+  options.delay = random.uniform(20.0, 200.0);
+  options.phase = random.uniform(0.0, 6.28);
+  const std::string name = "known_delay_" + pair_name(pair);
+  const LinkResult result = known_delay(seed, pair.code_len, pair.delta_log2, options, 1e9, name.c_str());
+  extra_results.push_back({"compose_" + pair_name(pair), result.composed});
+  if (!result.good) return false;
+
+  const TxFrameConfig frame = link_frame(pair.code_len, pair.delta_log2, 64, kLinkSfdLen);
+  const FirstPathOutlook outlook =
+      first_path_outlook(frame, result.peak_power, result.noise_power, options.sidelobe_shift);
+  const bool expected = std::any_of(outlook.errors.begin(), outlook.errors.end(), [&](double error) {
+    return std::fabs(result.error - error) <= (error == 0.0 ? kDirectedBoundUnits : kCopyBoundUnits);
+  });
+  std::string accepted;
+  for (double error : outlook.errors) accepted += " " + std::to_string(int(error));
+  if (outlook.certain_copy != 0 || outlook.errors.size() > 1)
+    std::fprintf(stderr, "%s: code copies expected, accepted errors%s units\n", name.c_str(), accepted.c_str());
+  if (!expected)
+    std::fprintf(stderr, "%s: error %+.2f units, accepted%s\n", name.c_str(), result.error, accepted.c_str());
+  return expected;
+}
+
+// With the guard off and the path more than 30 dB above the noise at the
+// largest multiple, the first precursor sidelobe (1.5 chips early, 19 dB
+// down) crosses and is reported as the first path. The same frame with the
+// guard at its reset value must land on the path.
+bool case_sidelobe_guard_off(uint64_t seed) {
+  LinkOptions options;
+  options.delay = 100.5;  // pulse centres on the sample grid
+  options.sidelobe_shift = 0;
+  const Pair pair{127, 1};
+  const LinkResult off = known_delay(seed, pair.code_len, pair.delta_log2, options, 1e9, "sidelobe_guard_off");
+  bool good = off.good;
+  if (off.done && off.pnr_db < 33.0) {
+    std::fprintf(stderr, "sidelobe_guard_off: peak-to-noise %.1f dB is too low to show the sidelobe\n", off.pnr_db);
+    good = false;
+  }
+  if (off.done && (off.error < -256.0 || off.error > -128.0)) {
+    std::fprintf(stderr, "sidelobe_guard_off: error %+.2f units, expected the sidelobe at -192 +-64\n", off.error);
+    good = false;
+  }
+  if (off.done && !(off.pre_fp & EU_PRE_FP_FOUND_MASK)) {
+    std::fprintf(stderr, "sidelobe_guard_off: FOUND clear\n");
+    good = false;
+  }
+
+  options.sidelobe_shift = kSidelobeShiftReset;
+  const LinkResult on =
+      known_delay(seed, pair.code_len, pair.delta_log2, options, kDirectedBoundUnits, "sidelobe_guard_reset");
+  return good && on.good;
+}
+
+// A direct path 20 dB below a reflection 8 samples later. The reflection is
+// the reference path and the peak, and the direct path is the first path.
+// The reflection's pulse tail lies under the direct path's top, so the bound
+// is twice the single-path one.
+bool case_weak_first_path(uint64_t seed) {
+  LinkOptions options;
+  options.delay = 60.3;
+  options.echoes = {ChannelPath{8.0, Complex(0.0, 10.0)}};
+  options.amplitude = 1.0;
+  return known_delay(seed, 127, 1, options, 2 * kDirectedBoundUnits, "weak_first_path").good;
+}
+
+// A reflection 110 samples after the direct path at (15, 2), longer than the
+// 60-sample symbol, aliases to 10 samples ahead of the direct path in the
+// cyclic CIR. It lies within the bound and crosses, so it is reported as the
+// first path and RX_TS comes 640 units early.
+bool case_long_echo(uint64_t seed) {
+  LinkOptions options;
+  options.delay = 45.7;
+  options.echoes = {ChannelPath{110.0, Complex(0.5, 0.0)}};
+  const TxFrameConfig frame = link_frame(15, 1, 64, kLinkSfdLen);
+  const double alias = 64.0 * (std::fmod(110.0, double(frame.sym_samples())) - frame.sym_samples());
+  const LinkResult result = known_delay(seed, 15, 1, options, 1e9, "long_echo_15_2");
+  const bool aliased = std::fabs(result.error - alias) <= 2 * kDirectedBoundUnits;
+  if (result.done && !aliased)
+    std::fprintf(stderr, "long_echo_15_2: error %+.2f units, expected the alias at %+.0f\n", result.error, alias);
+  return result.good && aliased;
+}
+
+// The receiver counter wraps between the first chip and RMARKER.
+bool case_counter_wrap(uint64_t seed) {
+  LinkOptions options;
+  options.delay = 77.6;
+  options.load_counter = true;
+  TxFrameConfig frame = link_frame(31, 2, 64, kLinkSfdLen);
+  const uint64_t frame_cycles = uint64_t(64 + kLinkSfdLen) * uint64_t(frame.symbol_chips()) / 2;
+  options.counter_value = ts_wrap(kTsMask + 1 - kUnitsPerCycle * (frame_cycles / 2 + 500));
+  return known_delay(seed, 31, 2, options, kDirectedBoundUnits, "rx_counter_wrap").good;
+}
+
+// A preamble longer than the SFD timeout allows, then a good frame in the same
+// window. The first is dropped and the second carries the timestamp. The
+// second frame arrives 20 samples off the first one's symbol grid, so CIR
+// sums left from the dropped frame would show as a path 20 samples ahead.
+bool case_sfd_missed(uint64_t seed) {
+  LinkOptions options;
+  options.delay = 55.3;
+  options.sfd_timeout = 40;
+  TxFrameConfig long_frame = link_frame(31, 1, 160, kLinkSfdLen);
+  TxFrameConfig frame = link_frame(31, 1, 64, kLinkSfdLen);
+  Burst lost;
+  Burst good_burst;
+  std::string why;
+  if (!capture_frame(seed, long_frame, lost, why) || !capture_frame(seed + 1, frame, good_burst, why)) {
+    std::fprintf(stderr, "sfd_missed: %s\n", why.c_str());
+    return false;
+  }
+  lost.chips.resize(lost.preamble_chips);
+  Receiver rx(seed, options, "sfd_missed");
+  rx.setup(frame);
+  rx.arm();
+  rx.send(lost, options.arrival_cycles);
+  const int64_t second = options.arrival_cycles + int64_t(rx.frame_cycles(lost)) + 60 * 31 + 5;
+  const double expected = rx.send(good_burst, second);
+  TsBench& ts = rx.ts();
+  bool good = true;
+
+  ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_SFD_TIMEOUT);
+  if (!ts.run_until([&] { return ts.top().irq != 0; }, uint64_t(second)))
+    good = ts.fail("no SFD_TIMEOUT within the long preamble");
+  ts.run(4);
+  const uint32_t first_events = ts.irq_status();
+  if (first_events & (EU_IRQ_RX_DONE | EU_IRQ_CIR_DONE))
+    good = ts.fail("frame reported done after an SFD timeout: 0x%03x", first_events);
+  const uint32_t state = (ts.read(EU_REG_STATUS) & EU_STATUS_RX_STATE_MASK) >> EU_STATUS_RX_STATE_SHIFT;
+  if (state == 0) good = ts.fail("receiver idle after an SFD timeout in an open window");
+  if (ts.read_ts(EU_REG_RX_TS_LO) != 0) good = ts.fail("RX_TS latched for a dropped frame");
+
+  // Further timeouts on the rest of the long preamble are expected.
+  ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE | EU_IRQ_RX_TIMEOUT | EU_IRQ_SAMPLE_GAP | EU_IRQ_PLL_LOSS);
+  ts.clear_irq();
+  const RxOutcome outcome = rx.wait(expected, uint64_t(second) + rx.frame_cycles(good_burst) + kCirCycles);
+  if (!outcome.done) {
+    good = ts.fail("second frame: %s", outcome.why.c_str());
+  } else if (std::fabs(outcome.error) > kDirectedBoundUnits) {
+    good = ts.fail("second frame error %+.2f units (PRE_FP 0x%08x)", outcome.error, outcome.pre_fp);
+    rx.print_taps(outcome.pre_fp);
+  }
+  std::fprintf(stderr, "sfd_missed: second frame error %+.2f units\n", outcome.error);
+  return ts.healthy() && good;
+}
+
+enum class Upset { SampleGap, PllLoss, TxInside };
+
+// Something happens after detection. The frame is dropped with its own event,
+// or for a TX inside the frame the TX is refused and the frame completes. A
+// clean frame follows in every case.
+bool case_upset(uint64_t seed, Upset upset, const char* name) {
+  LinkOptions options;
+  options.delay = 33.9;
+  TxFrameConfig frame = link_frame(63, 2, 64, kLinkSfdLen);
+  Burst burst;
+  Burst next;
+  std::string why;
+  if (!capture_frame(seed, frame, burst, why) || !capture_frame(seed + 1, frame, next, why)) {
+    std::fprintf(stderr, "%s: %s\n", name, why.c_str());
+    return false;
+  }
+  Receiver rx(seed, options, name);
+  rx.setup(frame);
+  TsBench& ts = rx.ts();
+  bool good = true;
+
+  // TX_TIME is locked during RX, so the refused TX is placed before the arm,
+  // with its start in the middle of the preamble that will arrive.
+  if (upset == Upset::TxInside) {
+    ts.write(EU_REG_TX_ANT_DLY, 0);
+    ts.read_counter();
+    const uint64_t middle = uint64_t(options.arrival_cycles) + rx.frame_cycles(burst) / 2 + 20;
+    const uint64_t first = ts_wrap((ts.counter_at(ts.cycle()) & kCycleTimeMask) + kUnitsPerCycle * middle);
+    ts.write_tx_time(ts_wrap(first + kUnitsPerChip * tx_schedule(frame).span_chips));
+  }
+  rx.arm();
+  const double expected = rx.send(burst, options.arrival_cycles);
+
+  ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_DETECT);
+  if (!ts.run_until([&] { return ts.top().irq != 0; }, uint64_t(options.arrival_cycles) + rx.frame_cycles(burst)))
+    good = ts.fail("no detection");
+  ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE | kRxErrors);
+  ts.clear_irq();
+  ts.run(2000);
+
+  uint32_t expected_event = 0;
+  if (upset == Upset::SampleGap) {
+    ts.bench().detach();
+    ts.top().adc_valid = 0;
+    ts.run(3);
+    rx.reattach();
+    expected_event = EU_IRQ_SAMPLE_GAP;
+  } else if (upset == Upset::PllLoss) {
+    ts.top().pll_lock = 0;
+    ts.run(6);
+    ts.top().pll_lock = 1;
+    expected_event = EU_IRQ_PLL_LOSS;
+  } else {
+    ts.bench().tx().clear();
+    ts.command(EU_CTRL_TX_START);
+    expected_event = EU_IRQ_TX_DONE | EU_IRQ_TX_LATE;
+  }
+
+  if (upset == Upset::TxInside) {
+    const RxOutcome outcome =
+        rx.wait(expected, uint64_t(options.arrival_cycles) + rx.frame_cycles(burst) + kCirCycles);
+    const uint32_t events = outcome.irq_status;
+    if ((events & expected_event) != expected_event)
+      good = ts.fail("TX inside an RX frame: IRQ_STATUS 0x%03x, expected TX_LATE and TX_DONE", events);
+    if (!ts.bench().tx().empty())
+      good = ts.fail("TX inside an RX frame left the port (%zu cycles)", ts.bench().tx().size());
+    if (!(events & EU_IRQ_RX_DONE) || !(events & EU_IRQ_CIR_DONE))
+      good = ts.fail("frame not completed after the refused TX: 0x%03x", events);
+    else if (std::fabs(ts_error(ts.read_ts(EU_REG_RX_TS_LO), expected)) > kDirectedBoundUnits)
+      good = ts.fail("RX_TS error %+.2f units after the refused TX", ts_error(ts.read_ts(EU_REG_RX_TS_LO), expected));
+  } else {
+    ts.run(rx.frame_cycles(burst) + kCirCycles);
+    const uint32_t events = ts.irq_status();
+    if (!(events & expected_event)) good = ts.fail("IRQ_STATUS 0x%03x without the expected event", events);
+    if (events & (EU_IRQ_RX_DONE | EU_IRQ_CIR_DONE)) good = ts.fail("dropped frame reported done: 0x%03x", events);
+    if (ts.read_ts(EU_REG_RX_TS_LO) != 0) good = ts.fail("RX_TS latched for a dropped frame");
+    const uint32_t status = ts.read(EU_REG_STATUS);
+    if (status & (EU_STATUS_RX_BUSY | EU_STATUS_RX_STATE_MASK))
+      good = ts.fail("receiver busy after the drop: 0x%08x", status);
+  }
+
+  // Clean frame
+  ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE | kRxErrors);
+  for (int n = 0; n < 100 && (ts.read(EU_REG_STATUS) & (EU_STATUS_RX_BUSY | EU_STATUS_CIR_BUSY)); ++n) ts.run(200);
+  rx.arm();
+  const double next_expected = rx.send(next, options.arrival_cycles);
+  const RxOutcome outcome =
+      rx.wait(next_expected, uint64_t(options.arrival_cycles) + rx.frame_cycles(next) + kCirCycles);
+  if (!outcome.done) good = ts.fail("frame after the upset: %s", outcome.why.c_str());
+  else if (std::fabs(outcome.error) > kDirectedBoundUnits)
+    good = ts.fail("frame after the upset: error %+.2f units", outcome.error);
+  std::fprintf(stderr, "%s: frame after the upset error %+.2f units\n", name, outcome.error);
+  return ts.healthy() && good;
+}
+
+// RMS ERROR
+
+// Noise per rail: a fixed sigma, or zero to set it from a nominal peak-to-noise.
+struct RmsRun {
+  const char* name;
+  std::vector<Pair> pairs;
+  int frames_per_pair;
+  double noise_sigma;
+  double amplitude;
+  double nominal_pnr_db;
+};
+
+struct Tally {
+  int count = 0;
+  int below = 0;  // frames under 25 dB, left out
+  double sum = 0;
+  double square = 0;
+  double pnr_low = 1e9;
+  double pnr_high = -1e9;
+
+  void add(double error, double pnr_db) {
+    ++count;
+    sum += error;
+    square += error * error;
+    pnr_low = std::min(pnr_low, pnr_db);
+    pnr_high = std::max(pnr_high, pnr_db);
+  }
+  double mean() const { return count ? sum / count : 0.0; }
+  double rms() const { return count ? std::sqrt(square / count) : 0.0; }
+};
+
+// Frame options of frame n at a pair. The fixed-sigma draw is the one the
+// sweep has always used, so frames found there rerun the same.
+LinkOptions rms_options(uint64_t seed, const RmsRun& run, const Pair& pair, int n) {
+  Random random(seed * 1000 + uint64_t(n) * 17 + uint64_t(pair.code_len));
+  LinkOptions options;
+  options.delay = random.uniform(20.0, 300.0);
+  options.phase = random.uniform(0.0, 6.28);
+  options.amplitude = run.amplitude;
+  options.noise_sigma = run.noise_sigma;
+  if (run.noise_sigma == 0.0)
+    options.noise_sigma = noise_for_pnr(link_frame(pair.code_len, pair.delta_log2, 64, kLinkSfdLen),
+                                        run.amplitude, run.nominal_pnr_db);
+  return options;
+}
+
+// Every frame must give a timestamp, and the RMS over the frames with a
+// peak-to-noise of at least 25 dB must meet the target.
+bool case_rms(uint64_t seed, const RmsRun& run) {
+  Tally total;
+  bool good = true;
+  for (const Pair& pair : run.pairs) {
+    Tally tally;
+    for (int n = 0; n < run.frames_per_pair; ++n) {
+      const LinkOptions options = rms_options(seed, run, pair, n);
+      const LinkResult result =
+          known_delay(seed * 100 + uint64_t(n), pair.code_len, pair.delta_log2, options, 1e9, run.name);
+      if (!result.good) {
+        good = false;
+        continue;
+      }
+      if (result.pnr_db < 25.0) {
+        ++total.below;
+        continue;
+      }
+      tally.add(result.error, result.pnr_db);
+      total.add(result.error, result.pnr_db);
+    }
+    std::fprintf(stderr, "%s: (%d, %d) %d frames, sigma %.2f, pnr %.1f to %.1f dB, mean %+.2f units, RMS %.2f units\n",
+                 run.name, pair.code_len, 1 << pair.delta_log2, tally.count,
+                 rms_options(seed, run, pair, 0).noise_sigma, tally.pnr_low, tally.pnr_high, tally.mean(),
+                 tally.rms());
+  }
+  const int expected = int(run.pairs.size()) * run.frames_per_pair;
+  std::printf("%s: %d of %d frames (%d under 25 dB left out), pnr %.1f to %.1f dB, mean %+.2f units (%+.1f ps), "
+              "RMS %.2f units (%.1f ps), target %.0f ps\n",
+              run.name, total.count, expected, total.below, total.pnr_low, total.pnr_high, total.mean(),
+              total.mean() * kPicoPerUnit, total.rms(), total.rms() * kPicoPerUnit, kTargetPs);
+  return good && total.count > 0 && total.rms() * kPicoPerUnit <= kTargetPs;
+}
+
+// CASE TABLE
+
+struct Case {
+  std::string name;
+  std::function<bool(uint64_t)> run;
+};
+
+std::vector<Pair> directed_pairs() {
+  return {{15, 1},  {31, 1}, {63, 1}, {127, 1}, {128, 1}, {15, 2}, {31, 2}, {63, 2},
+          {100, 2}, {127, 2}, {128, 2}, {15, 3}, {45, 3}, {64, 3}, {15, 4}, {32, 4},
+          {15, 5},  {16, 5}};
+}
+
+std::vector<Pair> legal_pairs() {
+  std::vector<Pair> pairs;
+  for (int delta_log2 = 1; delta_log2 <= 5; ++delta_log2)
+    for (int code_len = 15; code_len <= 128; ++code_len)
+      if (pair_legal(code_len, delta_log2)) pairs.push_back({code_len, delta_log2});
+  return pairs;
+}
+
+const std::vector<Pair> kTargetPairs = {{31, 1}, {31, 2}, {63, 1}, {63, 2}, {127, 1}, {127, 2}};
+
+std::vector<Case> build_cases(bool sweep) {
+  std::vector<Case> cases;
+  const std::vector<Pair> pairs = sweep ? legal_pairs() : directed_pairs();
+  for (const Pair& pair : pairs)
+    cases.push_back({"known_delay_" + pair_name(pair), [pair](uint64_t seed) { return case_known_delay(seed, pair); }});
+
+  // Amplitude 6 keeps the noisiest runs inside the 6-bit ADC.
+  if (sweep) {
+    const RmsRun clean{"rms", kTargetPairs, 84, 1.0, 10.0, 0.0};
+    const RmsRun noisy{"rms_noisy", kTargetPairs, 84, 0.0, 6.0, 34.0};
+    cases.push_back({clean.name, [clean](uint64_t seed) { return case_rms(seed, clean); }});
+    cases.push_back({noisy.name, [noisy](uint64_t seed) { return case_rms(seed, noisy); }});
+    return cases;
+  }
+  const RmsRun noisy{"rms_short", kTargetPairs, 6, 0.0, 6.0, 34.0};
+  cases.push_back({noisy.name, [noisy](uint64_t seed) { return case_rms(seed, noisy); }});
+  cases.push_back({"sidelobe_guard_off", case_sidelobe_guard_off});
+  cases.push_back({"weak_first_path", case_weak_first_path});
+  cases.push_back({"long_echo_15_2", case_long_echo});
+
+  // Frame 72 of the sweep's clean RMS run at (31, 2)
+  cases.push_back({"early_sfd_31_2", [](uint64_t) {
+                     const RmsRun clean{"early_sfd_31_2", {{31, 1}}, 84, 1.0, 10.0, 0.0};
+                     const LinkOptions options = rms_options(1, clean, clean.pairs[0], 71);
+                     return known_delay(171, 31, 1, options, kDirectedBoundUnits, clean.name).good;
+                   }});
+  cases.push_back({"short_sfd_default_cfg", [](uint64_t seed) {
+                     LinkOptions options;
+                     return known_delay(seed, 127, 2, options, kDirectedBoundUnits, "short_sfd_default_cfg", 8).good;
+                   }});
+  cases.push_back({"rx_counter_wrap", case_counter_wrap});
+  cases.push_back({"sfd_missed", case_sfd_missed});
+  cases.push_back({"sample_gap", [](uint64_t seed) { return case_upset(seed, Upset::SampleGap, "sample_gap"); }});
+  cases.push_back({"pll_loss_rx", [](uint64_t seed) { return case_upset(seed, Upset::PllLoss, "pll_loss_rx"); }});
+  cases.push_back({"tx_inside_rx", [](uint64_t seed) { return case_upset(seed, Upset::TxInside, "tx_inside_rx"); }});
+  return cases;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  uint64_t seed = 1;
+  std::string only;
+  bool sweep = false;
+  for (int n = 1; n < argc; ++n) {
+    if (!std::strcmp(argv[n], "--seed") && n + 1 < argc) seed = std::strtoull(argv[++n], nullptr, 0);
+    else if (!std::strcmp(argv[n], "--case") && n + 1 < argc) only = argv[++n];
+    else if (!std::strcmp(argv[n], "--sweep")) sweep = true;
+    else if (argv[n][0] != '+') {
+      std::fprintf(stderr, "unknown argument %s\n", argv[n]);
+      return 2;
+    }
+  }
+  Verilated::commandArgs(argc, argv);
+
+  int failures = 0;
+  int ran = 0;
+  for (const Case& entry : build_cases(sweep)) {
+    if (!only.empty() && only != entry.name) continue;
+    ++ran;
+    bool good = false;
+    try {
+      good = entry.run(seed);
+    } catch (const std::exception& error) {
+      std::fprintf(stderr, "%s: %s\n", entry.name.c_str(), error.what());
+    }
+    std::fflush(stderr);
+    std::printf("%s loopback.%s seed=%" PRIu64 "\n", good ? "PASS" : "FAIL", entry.name.c_str(), seed);
+    failures += !good;
+    for (const auto& [name, passed] : extra_results) {
+      std::printf("%s loopback.%s seed=%" PRIu64 "\n", passed ? "PASS" : "FAIL", name.c_str(), seed);
+      failures += !passed;
+    }
+    extra_results.clear();
+    std::fflush(stdout);
+  }
+  if (ran == 0) {
+    std::printf("FAIL loopback: no case named %s\n", only.c_str());
+    return 1;
+  }
+  return failures ? 1 : 0;
+}

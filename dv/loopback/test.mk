@@ -1,0 +1,25 @@
+include dv/txts/verif_tx.mk
+
+LOOPBACK_BIN := $(VERIF_TX_DIR)/loopback_test
+
+$(LOOPBACK_BIN): $(VERIF_TX_LIB) dv/loopback/loopback_test.cpp dv/txts/txts_bench.h $(VERIF_TX_COMMON_CPP) \
+  dv/model/eu_model_tx.h $(wildcard dv/harness/*.h)
+	$(VERIF_TX_CXX) -DEU_CASES_DIR=\"$(abspath dv/tests/cases)\" -o $@ dv/loopback/loopback_test.cpp \
+	  $(VERIF_TX_COMMON_CPP) $(VERIF_TX_LINK) || { echo "FAIL loopback: build"; exit 1; }
+
+.PHONY: build-loopback test-loopback sweep-loopback
+TESTS += test-loopback
+SWEEPS += sweep-loopback
+
+build-loopback: $(LOOPBACK_BIN)
+
+test-loopback: build-loopback
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loopback \
+	  --run "timeout 300 $(LOOPBACK_BIN) --seed 1" \
+	  --run "timeout 300 $(LOOPBACK_BIN) --seed 2"
+
+# Known delay at every legal (L, delta) pair and the RMS error over 504 frames
+# at each of two noise levels
+sweep-loopback: build-loopback
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-loopback \
+	  --run "timeout 7200 $(LOOPBACK_BIN) --seed 1 --sweep"
