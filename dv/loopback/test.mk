@@ -1,11 +1,11 @@
-include dv/txts/verif_tx.mk
+include dv/harness/top_model.mk
 
-LOOPBACK_BIN := $(VERIF_TX_DIR)/loopback_test
+LOOPBACK_BIN := $(TOP_MODEL_DIR)/loopback_test
 
-$(LOOPBACK_BIN): $(VERIF_TX_LIB) dv/loopback/loopback_test.cpp dv/txts/txts_bench.h $(VERIF_TX_COMMON_CPP) \
+$(LOOPBACK_BIN): $(TOP_MODEL_LIB) dv/loopback/loopback_test.cpp dv/txts/txts_bench.h $(TOP_MODEL_COMMON_CPP) \
   dv/model/eu_model_tx.h $(wildcard dv/harness/*.h)
-	$(VERIF_TX_CXX) -DEU_CASES_DIR=\"$(abspath dv/tests/cases)\" -o $@ dv/loopback/loopback_test.cpp \
-	  $(VERIF_TX_COMMON_CPP) $(VERIF_TX_LINK) || { echo "FAIL loopback: build"; exit 1; }
+	$(TOP_MODEL_CXX) -DEU_CASES_DIR=\"$(abspath dv/tests/cases)\" -o $@ dv/loopback/loopback_test.cpp \
+	  $(TOP_MODEL_COMMON_CPP) $(TOP_MODEL_LINK) || { echo "FAIL loopback: build"; exit 1; }
 
 .PHONY: build-loopback test-loopback sweep-loopback
 TESTS += test-loopback

@@ -1,10 +1,10 @@
-include dv/txts/verif_tx.mk
+include dv/harness/top_model.mk
 
-TXTS_BIN := $(VERIF_TX_DIR)/txts_test
+TXTS_BIN := $(TOP_MODEL_DIR)/txts_test
 
-$(TXTS_BIN): $(VERIF_TX_LIB) dv/txts/txts_test.cpp dv/txts/txts_bench.h $(VERIF_TX_COMMON_CPP) \
+$(TXTS_BIN): $(TOP_MODEL_LIB) dv/txts/txts_test.cpp dv/txts/txts_bench.h $(TOP_MODEL_COMMON_CPP) \
   dv/model/eu_model_tx.h $(wildcard dv/harness/*.h)
-	$(VERIF_TX_CXX) -o $@ dv/txts/txts_test.cpp $(VERIF_TX_COMMON_CPP) $(VERIF_TX_LINK) \
+	$(TOP_MODEL_CXX) -o $@ dv/txts/txts_test.cpp $(TOP_MODEL_COMMON_CPP) $(TOP_MODEL_LINK) \
 	  || { echo "FAIL txts: build"; exit 1; }
 
 .PHONY: build-txts test-txts

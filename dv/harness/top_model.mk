@@ -1,0 +1,24 @@
+ifndef TOP_MODEL_INCLUDED
+TOP_MODEL_INCLUDED := 1
+TOP_MODEL_DIR ?= $(BUILD)/top_model
+TOP_MODEL_OBJ := $(TOP_MODEL_DIR)/obj
+TOP_MODEL_LIB := $(TOP_MODEL_OBJ)/libVeu_top.a
+TOP_MODEL_ROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
+TOP_MODEL_CHECKERS = $(foreach c,$(wildcard dv/checkers/eu_*_checker.sv),$(if $(shell grep -s -x '$(patsubst dv/checkers/%_checker.sv,%,$(c)).sv' rtl/eu_top.f),$(c)))
+TOP_MODEL_CXX := g++ -O2 -std=c++17 -DVERILATOR=1 -DVM_COVERAGE=0 -DVM_SC=0 -DVM_TIMING=0 -DVM_TRACE=0 \
+  -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 -DVM_TRACE_SAIF=0 -DVM_VPI=0 -faligned-new \
+  -I$(TOP_MODEL_OBJ) -I$(TOP_MODEL_ROOT)/include -I$(TOP_MODEL_ROOT)/include/vltstd \
+  -Idv/harness -Idv/model -Idv/txts -Isw
+TOP_MODEL_COMMON_CPP := dv/harness/eu_apb.cpp dv/harness/eu_channel.cpp dv/harness/eu_frame.cpp \
+  dv/model/eu_model_tx.cpp
+TOP_MODEL_LINK := $(TOP_MODEL_LIB) $(TOP_MODEL_OBJ)/libverilated.a -pthread -latomic
+
+# The eu_top model is built once as a library and linked into every top-level
+# test program.
+$(TOP_MODEL_LIB): rtl/eu_top.f $(wildcard rtl/*.sv) $(wildcard dv/checkers/*.sv)
+	mkdir -p $(TOP_MODEL_DIR)
+	$(VERILATOR) $(VFLAGS_COMMON) --cc --build -j 2 --assert --x-assign unique --x-initial unique \
+	  --top-module eu_top --prefix Veu_top -Mdir $(TOP_MODEL_OBJ) -CFLAGS "-O2 -std=c++17" \
+	  -F rtl/eu_top.f $(TOP_MODEL_CHECKERS) > $(TOP_MODEL_DIR)/build.log 2>&1 \
+	  || { tail -40 $(TOP_MODEL_DIR)/build.log; echo "FAIL top model: build"; exit 1; }
+endif
