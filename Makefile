@@ -33,11 +33,15 @@ sweep: $(SWEEPS)
 mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants
 
-# Synthesis and timing on ASAP7 through the OpenROAD flow, outside the per-landing check
+# Synthesis on ASAP7 through the OpenROAD flow, then setup and hold at the slow
+# corner with ideal clocks and no wires, outside the per-landing check
 synth:
 	mkdir -p $(BUILD)/synth
 	cd $(BUILD)/synth && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth synth
+	EU_ROOT=$(CURDIR) EU_NETLIST=$(CURDIR)/$(BUILD)/synth/results/asap7/eucryptite/base/1_2_yosys.v \
+	  sta -no_splash -exit syn/sta.tcl > $(BUILD)/synth/timing.txt
+	grep -E "^(tns|wns)" $(BUILD)/synth/timing.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -24,8 +24,10 @@ exist yet.
      - serious
      - Reference path and frame origin defined. A path at index i has its
        RMARKER at T(B) + (i − N)·64.
-     - not yet: loopback at every legal (L, δ) needs the transmit
-       sequencer and timestamp unit
+     - ``test-loopback`` (compose and known-delay cases) and ``test-top``
+       (loopback cases) on a few pairs, ``sweep-loopback`` and
+       ``sweep-top`` at every legal (L, δ). The STS half needs the STS
+       path.
    * - R2
      - Whole-sample slips leave the accumulated CIR at the mean timing
        error while RMARKER carries the error of the moment, about 290 ps
@@ -39,7 +41,9 @@ exist yet.
        that straddle the symbol wrap in one cycle.
      - serious
      - Eight banks interleaved by address modulo 8.
-     - see the preamble CIR testbench
+     - ``test-pcir``: ``slips_*`` at (127, 2), (31, 2) and (15, 2) at every
+       origin phase with skips and invalid lanes across the wrap, and
+       ``repeated_skips_*``
    * - R4
      - An STS counter block advanced per event drifts apart between
        initiator and responders.
@@ -51,25 +55,33 @@ exist yet.
        peak at (31, 2).
      - serious
      - Span min(64, Lδ − guard), back-search bound clamped below N.
-     - see the acquisition testbench
+     - ``test-acq``: ``early_trailing_*`` and ``early_leading_*`` at
+       (31, 2) and (15, 2). The benign-frame relay run needs the STS path
+       and relay checker.
    * - R6
      - Accumulator contents after reset or an aborted frame leak into the
        next CIR.
      - serious
      - Written flag per word, cleared in one cycle.
-     - see the preamble CIR testbench
+     - ``test-pcir``: ``reset_mid_accumulation``,
+       ``abort_mid_accumulation``, ``random_initial_state``. ``test-top``:
+       loopback with a reset in mid-accumulation. ``test-loopback``:
+       ``pll_loss_rx``.
    * - R7
      - Under a preamble-only advance the SFD arrives on the genuine path
        and a soft value at the tracked offset is near zero.
      - serious
      - Rake soft values over a span weighted by the channel estimate.
-     - not yet: relay target run needs the relay checker
+     - ``test-acq``: ``advance_overlay_*`` and ``advance_replace_*``
+       (acquisition only). The relay target run needs the relay checker.
    * - R8
      - Tap writes into the single-port RAM after each block stretch
        correlation to 5,248 cycles.
      - serious
      - 32-tap shadow register.
-     - see the preamble CIR testbench (cycle count)
+     - ``test-pcir``: ``corr_cycles_*``, at most 4,383 cycles from the last
+       SFD decision to the last tap. The round-record latency needs the
+       round controller.
    * - R9
      - A reflection longer than a 60-sample symbol aliases ahead of the
        first path.
@@ -80,34 +92,37 @@ exist yet.
      - An RMARKER on an odd chip never matches a counter stepping by 256.
      - minor
      - Compare bits 39:8, bit 7 selects the lane.
-     - not yet: timestamp unit not built
+     - ``test-txts``: ``frame_*_even``, ``frame_*_odd`` and
+       ``late_boundary``
    * - R11
      - δ = 64 is never legal, and two writes can pass through an illegal
        pair.
      - minor
      - δ from 2 to 32, pair checked at arm.
-     - see the register testbench
+     - ``test-regs``: ``arm_pairs``
    * - R12
      - Accumulator and STS taps overflow by one step at the extremes.
      - minor
      - Samples clamped to ±127, accumulation stops at 4,128 nonzero
        symbols.
-     - see the preamble CIR testbench
+     - ``test-pcir``: ``full_scale_longest_no_sat``,
+       ``full_scale_negative_no_sat``, ``forced_overflow_sat``. The STS half
+       needs the STS correlator.
    * - R13
      - A responder's TX could start inside the Poll it is receiving.
      - minor
      - TX refused with the late flag inside an RX frame.
-     - not yet: timestamp unit not built
+     - ``test-loopback``: ``tx_inside_rx``
    * - R14
      - A back-search that reads the tap RAM tap by tap searches a RAM.
      - minor
      - Streaming first-path engine with a crossing map.
-     - see the first-path testbench
+     - ``test-fp``: every case against the bit-true model
    * - R15
      - "tx_en dropped at once" on PLL loss contradicts the synchronizer.
      - minor
      - Bound of synchronizer latency plus one cycle.
-     - not yet: transmit sequencer not built
+     - ``test-txts``: ``pll_loss``
    * - R16
      - An initiator's record cannot wait for the phone's remote values.
      - minor
@@ -120,7 +135,8 @@ exist yet.
      - serious
      - Written flags, delayed-sample validity and symbol count cleared at
        every detection.
-     - see the preamble CIR testbench
+     - ``test-pcir``: ``sfd_missed_redetect_search`` and
+       ``sfd_missed_redetect_direct``. ``test-loopback``: ``sfd_missed``.
    * - C2
      - An attacker who advances the preamble and leaves no genuine copy
        trains the channel estimate only at the advanced offset, so the
@@ -128,14 +144,16 @@ exist yet.
        verdict.
      - serious
      - SFD correlation per chip offset of the span, the strongest used.
-     - still open
+     - still open, listed as a known issue. The fix is described in the
+       acquisition unit section and not built.
    * - C3
      - A slip between RMARKER and the frame boundary shifts the RX
        timestamp by one sample when the phase at RMARKER is combined with
        the time of the boundary.
      - serious
      - Phase latched with the boundary sample itself.
-     - not yet: needs the top-level harness
+     - the frame timer checker's ``a_boundary_time`` in every simulation.
+       No top-level run forces a slip between RMARKER and B yet.
    * - C4
      - With the origin D0 after the code start, each accumulated frame
        holds parts of two code symbols weighted by one decision, which
@@ -143,7 +161,8 @@ exist yet.
      - serious
      - Samples delayed by D0 ahead of the accumulator, so a commit covers
        one code symbol and takes its own decision.
-     - see the preamble CIR testbench
+     - ``test-pcir``: ``d0_decisions_*``, the peak at N − D0 within
+       0.01 dB of the coherent sum
    * - C5
      - A late echo of the genuine frame makes the checker report aliasing
        instead of a relay, hiding a preamble advance.

@@ -1,0 +1,191 @@
+Verification
+============
+
+We check the block at two levels. The hardest units (acquisition, preamble
+CIR and first-path engine) and the register block have testbenches of their
+own, each against a C++ reference model written from the unit sections of the
+specification. The whole block is driven through the ports of ``eu_top``
+only, by a C++ harness on Verilator that holds a transmitter, a channel model
+and models of the timestamps. The front, the frame timer, the timestamp unit
+and the transmit sequencer are checked there. Expected values always come
+from a model or from the channel's own truth, never from the design.
+
+Every simulation compiles in the bound checkers of ``dv/checkers/``. They
+hold the handshakes, the RAM port rules, the frame timebase invariants, the
+counter and the scheduling rules as concurrent assertions, and a failing
+assertion fails the test.
+
+Test targets
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - bench
+     - what it covers
+   * - ``test-regs``
+     - ``eu_regs`` alone
+     - reset value and access type of every register, PSLVERR cases,
+       locked writes, W1C with set winning, PSTRB, commands and arm errors
+       for every (L, δ), interrupt level, timer snapshot, tap reads with
+       wait states, an access in the first cycle after reset, reset in
+       mid-transfer, random traffic from random initial state, and the C
+       header against the documented table
+   * - ``test-acq``
+     - ``eu_acq`` alone
+     - detection and origin, coarse carrier offset over ±40 ppm at 8 GHz,
+       soft values and their deadline, early first-path span, noise alone,
+       search restart, slips, stream gaps, reset while tracking, preamble
+       advance laid over or replacing the preamble, bit and cycle exact
+       against the model
+   * - ``test-pcir``
+     - ``eu_pcir`` alone
+     - every tap against the model at every origin phase with slips across
+       the wrap, mixed decisions with the D0 delay, a second detection after
+       a missed SFD, reset and abort in mid-accumulation, full-scale and
+       forced saturation, correlation cycle counts, APB and neighbourhood
+       reads
+   * - ``test-fp``
+     - ``eu_fp`` alone
+     - every result field against the bit-true model, the first path
+       against the double model, the sidelobe guard, a weak first path,
+       aliasing at N = 60, job limits, both sources in arrival order,
+       latency
+   * - ``test-top``
+     - ``eu_top``
+     - register reset values and errors through the ports, ``pready`` low in
+       reset, the first access after reset, reset in mid-traffic, random
+       initial state, and a two-instance loopback at ten (L, δ) pairs
+   * - ``test-txts``
+     - ``eu_top``
+     - transmitted chips against the frame model on even and odd chips,
+       TX timestamp, late rule at its boundary, TX in the past, counter load
+       and wrap, PLL loss, abort, reset in mid-TX
+   * - ``test-loopback``
+     - two ``eu_top``
+     - known-delay loopback at 18 (L, δ) pairs, the composition of the RX
+       timestamp, the corner cases (weak first path, echo longer than the
+       symbol, counter wrap, SFD missed, sample gap, PLL loss, TX inside an
+       RX frame) and a short RMS run
+
+The long runs have their own targets: ``sweep-pcir``, ``sweep-fp``,
+``sweep-top`` (loopback at every legal (L, δ)) and ``sweep-loopback`` (every
+legal pair, then 504 frames at each of two noise levels). ``make sweep`` runs
+all of them.
+
+Every test program prints one ``PASS`` or ``FAIL`` line per case.
+``dv/check_cases.py`` holds these lines against the known-issues list,
+``doc/known_issues.tsv``: a failing case that is not listed fails the target,
+and so does a listed case that passes or no longer runs.
+
+Measured figures
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+     - measured
+     - run
+   * - RX timestamp RMS error, codes 31, 63 and 127 at δ 2 and 4, single
+       path
+     - 60 ps
+     - 6.1 ps over 504 frames at 32 to 49 dB peak-to-noise, 21.3 ps over
+       502 frames at 26 to 36 dB
+     - ``make sweep-loopback``
+   * - fixed-point first path against the double model
+     - within 10 ps on 98% of frames
+     - 3,999 of 4,000 frames (99.96%)
+     - ``make sweep-fp``
+
+The timestamp run has no multipath, no carrier offset and no sample-clock
+offset, so it does not yet measure target 1 as the requirements state it.
+The first-path figure compares the engine with the double model on the same
+integer taps, so it covers the engine's own arithmetic and not the whole
+receive chain.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds one-line faults, each applied to a copy of
+the tree by ``dv/mutants/run_mutants.py`` and run against the test named in
+its row. They are deliberate test bugs and never part of the design. A row
+is killed when its test fails; a build error or a wall-clock time-out counts
+as a failure of the run, not as a kill. ``dv/mutants/draw.py`` draws the
+lines with ``shuf`` and picks each fault from a fixed operator list. The
+table is committed before any of its rows is run, and later draws only add
+rows.
+
+The 30 faults are shared out as below, half in control logic. A unit's
+share is drawn when its own tests first pass, and units tested at the top
+level use ``test-top`` or ``test-txts``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - control
+     - data
+     - drawn
+   * - register block
+     - 2
+     - 1
+     - yes
+   * - acquisition
+     - 1
+     - 2
+     - yes
+   * - receive front
+     - 1
+     - 1
+     - yes
+   * - frame timer
+     - 1
+     - 2
+     - yes
+   * - preamble CIR
+     - 1
+     - 2
+     - yes
+   * - first-path engine
+     - 1
+     - 2
+     - yes
+   * - timestamp unit
+     - 2
+     - 1
+     - yes
+   * - transmit sequencer
+     - 1
+     - 1
+     - yes
+   * - carrier loop
+     - 1
+     - 1
+     - no, not built
+   * - STS generator
+     - 1
+     - 1
+     - no, not built
+   * - STS correlator
+     - 1
+     - 1
+     - no, not built
+   * - relay checker
+     - 1
+     - 0
+     - no, not built
+   * - round controller
+     - 1
+     - 0
+     - no, not built
+
+Not run yet
+-----------
+
+Coverage, formal proofs, ``make pnr`` and the gate-level reset check join
+once every unit runs at the top level. The requirement targets 2, 3 and 4
+need the carrier loop, the STS path, the relay checker and the round
+controller. They stand in the known-issues list.

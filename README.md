@@ -58,3 +58,28 @@ The test command is `make ci`, which runs:
 `.ci/run` installs what the machine lacks and calls `make ci`.
 
 ## Status
+
+Built and running at the top level: the receive front, acquisition, the frame
+timer with SFD detection, the preamble CIR, the first-path engine, the
+timestamp part of the timestamp unit, the transmit sequencer and the register
+block. A frame goes from the transmit sequencer of one instance through the
+channel model into a second instance and comes out as an RX timestamp.
+
+Not built yet: the carrier and timing loop, the STS generator and correlator,
+the relay checker, the ranging arithmetic and the round controller with its
+result FIFO. Their register ranges are reserved and answer with PSLVERR.
+
+Measured, single-path loopback only (`make sweep-loopback`): RX timestamp
+error of 6.1 ps RMS over 504 frames at 32 to 49 dB CIR peak-to-noise and
+21.3 ps RMS over 502 frames at 26 to 36 dB, for codes 31, 63 and 127 at two
+spreadings each. The requirement's run with multipath and carrier and clock
+offsets has not been made. `make sweep-fp`: the fixed-point first path is
+within 10 ps of the double model on 3,999 of 4,000 frames.
+
+`make synth` maps the design to ASAP7 with the register-file and single-port
+macros. No placement or routing has been run, and no timing figure is
+claimed.
+
+Known issues, missing features and missed or unmeasured targets are listed,
+one line and a reason each, in `doc/known_issues.tsv`. The verification plan
+and the mutant table are described in `doc/verification.rst`.
