@@ -5,4 +5,4 @@ flatten
 opt_clean
 check -assert
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr
-tee -o build/elab/stat.txt stat
+stat

@@ -16,6 +16,9 @@ module eu_rx_front_checker
     input logic                 agc_enable,
     input logic     [      3:0] agc_window_log2,
     input logic     [AGC_W-1:0] agc_init,
+    input logic     [      7:0] agc_target,
+    input logic                 window_done,
+    input logic     [     27:0] window_mean,
     input logic     [AGC_W-1:0] agc_code
 );
 
@@ -132,6 +135,37 @@ module eu_rx_front_checker
   assert property (@(posedge clk) rst_n && previous_rst_n && !previous_restart && previous_hold |->
       agc_code == previous_code);
 
+  // The step direction is checked against the window mean that the AGC
+  // formed, because that sum is not visible at the ports.
+  logic [5:0] restart_history;
+  logic       step_due;
+  logic       code_up;
+  logic       code_down;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_history <= '0;
+    end else begin
+      restart_history <= {restart_history[4:0], restart};
+    end
+  end
+
+  assign step_due = rst_n && window_done && agc_enable && !agc_freeze && !restart &&
+      restart_history == '0;
+  assign code_up = window_mean < 28'(agc_target) && agc_code != '1;
+  assign code_down = window_mean > 28'(agc_target) && agc_code != '0;
+
+  a_agc_step_up :
+  assert property (@(posedge clk) step_due && code_up |=> agc_code == $past(agc_code) + AGC_W'(1));
+
+  a_agc_step_down :
+  assert property (@(posedge clk) step_due && code_down |=> agc_code == $past(
+      agc_code
+  ) - AGC_W'(1));
+
+  a_agc_no_step :
+  assert property (@(posedge clk) step_due && !code_up && !code_down |=> $stable(agc_code));
+
   a_agc_window_spacing :
   assert property (@(posedge clk) code_step |-> code_age + AGE_W'(1) >= window_cycles);
 
@@ -152,5 +186,8 @@ bind eu_rx_front eu_rx_front_checker u_checker (
     .agc_enable     (csr.front_cfg.agc_enable),
     .agc_window_log2(csr.front_cfg.agc_window_log2),
     .agc_init       (csr.front_cfg.agc_init),
+    .agc_target     (csr.front_cfg.agc_target),
+    .window_done    (u_agc.window_done),
+    .window_mean    (u_agc.mean),
     .agc_code       (csr.agc_code)
 );

@@ -2,11 +2,15 @@
 """Apply each mutant of the table to a copy of the tree and run the test that must catch it."""
 import argparse
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
 
-COPY_DIRS = ["rtl", "dv", "sw", "syn", "Makefile"]
+COPY_DIRS = ["rtl", "dv", "sw", "syn", "doc", "Makefile"]
+
+# A kill needs a failing case or a failing assertion, not just a nonzero exit.
+KILL_SIGN = re.compile(r"^(FAIL\b|.*Assertion failed|.*watchdog)", re.MULTILINE | re.IGNORECASE)
 
 
 def apply(copy, row):
@@ -71,9 +75,13 @@ def main():
             print(f"{row['id']} FAIL wall-clock time-out, not a kill")
             failures += 1
             continue
-        (copy / "run.log").write_text(result.stdout + result.stderr)
+        log = result.stdout + result.stderr
+        (copy / "run.log").write_text(log)
         if result.returncode == 0:
             print(f"{row['id']} SURVIVED {row['unit']} {row['file']}:{row['line']}")
+            failures += 1
+        elif not KILL_SIGN.search(log):
+            print(f"{row['id']} FAIL the test stopped without a failing case (see {copy}/run.log)")
             failures += 1
         else:
             print(f"{row['id']} killed by {row['test']}")
