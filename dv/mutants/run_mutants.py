@@ -37,11 +37,22 @@ def main():
     text = pathlib.Path(args.table).read_text().splitlines()
     header = text[0].split("\t")
     rows = [dict(zip(header, line.split("\t"))) for line in text[1:] if line.strip()]
+    if any(len(line.split("\t")) != len(header) for line in text[1:] if line.strip()):
+        print("mutants: a table row has the wrong number of columns")
+        return 1
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
     if not rows:
         print("mutants: table has no rows")
         return 0
+
+    waived = [row for row in rows if row.get("waiver")]
+    if len(waived) > 2:
+        print(f"mutants: {len(waived)} rows waived, at most two are allowed")
+        return 1
+    for row in waived:
+        print(f"{row['id']} waived, {row['waiver']}")
+    rows = [row for row in rows if not row.get("waiver")]
 
     build = pathlib.Path(args.build).resolve()
     failures = 0
@@ -86,7 +97,7 @@ def main():
         else:
             print(f"{row['id']} killed by {row['test']}")
             shutil.rmtree(copy / "build", ignore_errors=True)
-    print(f"mutants: {len(rows) - failures} of {len(rows)} killed")
+    print(f"mutants: {len(rows) - failures} of {len(rows)} killed, {len(waived)} waived")
     return 1 if failures else 0
 
 
