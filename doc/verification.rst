@@ -118,10 +118,16 @@ lines with ``shuf`` and picks each fault from a fixed operator list. The
 table is committed before any of its rows is run, and later draws only add
 rows.
 
-A surviving row needs a new test or a proof that it is equivalent. At most
-two rows may instead carry a waiver with its reason in the table's last
-column, and the runner reports them. M16 is waived: it truncates power bit
-56, which is always zero because taps are 28-bit signed.
+A surviving row needs a new test or a proof that it is equivalent. A row
+whose last column starts with ``eqy`` is proved equal to the original module
+by eqy instead of being run. At most two rows may carry a waiver with its
+reason in that column, and the runner reports them. M22 casts the 8-bit code
+length to 8 bits and is proved equivalent. Two rows are waived. M16
+truncates power bit 56, which is always zero because taps are 28-bit signed,
+and eqy can't see that bound inside the interpolation module alone. M21
+changes the reset value of the sequencer's pending done, which only matters
+in the first cycle after reset, when the PLL synchronizer still reads
+unlocked and holds the sequencer in abort.
 
 The 30 faults are shared out as below, half in control logic. A unit's
 share is drawn when its own tests first pass, and units tested at the top

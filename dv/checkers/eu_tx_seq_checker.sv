@@ -27,6 +27,18 @@ module eu_tx_seq_checker
   assert property (tx_en |-> busy);
 
   // HANDSHAKE
+  logic running;  // a frame was started and has not ended
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || abort || done) begin
+      running <= 1'b0;
+    end else if (start) begin
+      running <= 1'b1;
+    end
+  end
+
+  a_done_ends_frame :
+  assert property (done |-> running);
   a_start_when_idle :
   assert property (start |-> !busy);
   a_done_single :

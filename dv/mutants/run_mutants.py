@@ -25,6 +25,27 @@ def apply(copy, row):
     return True
 
 
+def prove_equivalent(root, copy, row, timeout):
+    """Prove the mutated module equal to the original with eqy, for a row marked eqy."""
+    top = pathlib.Path(row["file"]).stem
+    shared = " ".join([str(root / "rtl/eu_pkg.sv")] +
+                      sorted(str(path) for path in (root / "rtl").glob("eu_*_if.sv")))
+    sections = []
+    for name, source in (("gold", root / row["file"]), ("gate", copy / row["file"])):
+        sections.append(f"[{name}]\nread_slang {shared} {source} -y {root / 'rtl'} --top {top} "
+                        f"--allow-toplevel-iface-ports\nprep -top {top}\nflatten\n")
+    sections.append("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
+    config = copy / "equivalence.eqy"
+    config.write_text("\n".join(sections))
+    try:
+        result = subprocess.run(["eqy", "-f", str(config), "-d", str(copy / "eqy")],
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return False
+    (copy / "eqy.log").write_text(result.stdout + result.stderr)
+    return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
@@ -40,19 +61,20 @@ def main():
     if any(len(line.split("\t")) != len(header) for line in text[1:] if line.strip()):
         print("mutants: a table row has the wrong number of columns")
         return 1
-    if args.only:
-        rows = [row for row in rows if row["id"] in args.only.split(",")]
     if not rows:
         print("mutants: table has no rows")
         return 0
 
-    waived = [row for row in rows if row.get("waiver")]
+    proved = [row for row in rows if row.get("waiver", "").startswith("eqy")]
+    waived = [row for row in rows if row.get("waiver") and row not in proved]
     if len(waived) > 2:
         print(f"mutants: {len(waived)} rows waived, at most two are allowed")
         return 1
     for row in waived:
         print(f"{row['id']} waived, {row['waiver']}")
-    rows = [row for row in rows if not row.get("waiver")]
+    rows = [row for row in rows if not row.get("waiver") or row in proved]
+    if args.only:
+        rows = [row for row in rows if row["id"] in args.only.split(",")]
 
     build = pathlib.Path(args.build).resolve()
     failures = 0
@@ -69,6 +91,13 @@ def main():
         if not apply(copy, row):
             print(f"{row['id']} FAIL line {row['file']}:{row['line']} no longer holds the old text")
             failures += 1
+            continue
+        if row in proved:
+            if prove_equivalent(root, copy, row, args.timeout):
+                print(f"{row['id']} proved equivalent by eqy")
+            else:
+                print(f"{row['id']} FAIL eqy did not prove it equivalent (see {copy}/eqy)")
+                failures += 1
             continue
         make = ["make", "-C", str(copy), f"BUILD={copy}/build"]
         build_target = row["test"].replace("test-", "build-", 1)
@@ -97,7 +126,8 @@ def main():
         else:
             print(f"{row['id']} killed by {row['test']}")
             shutil.rmtree(copy / "build", ignore_errors=True)
-    print(f"mutants: {len(rows) - failures} of {len(rows)} killed, {len(waived)} waived")
+    print(f"mutants: {len(rows) - failures} of {len(rows)} killed or proved equivalent, "
+          f"{len(waived)} waived")
     return 1 if failures else 0
 
 
