@@ -35,7 +35,11 @@ exist yet.
      - serious
      - Fractional timing interpolator driven by the drift phase, phase at
        the boundary added to the RX timestamp.
-     - not yet: clock-offset sweep needs the carrier loop
+     - ``test-loopback``: ``sco_*`` and ``sco_wrap_*`` at +20 and −40 ppm
+       at (127, 4) and (31, 16) with DRIFT programmed, and
+       ``sco_no_drift_p20_127_4``. ``sweep-loopback``: ``sco_sweep`` from
+       −40 to +40 ppm, 192 frames, one SFD miss listed as a known issue.
+       The loop that will drive the drift is not built.
    * - R3
      - At δ = 2 and odd L, two even/odd banks cannot take four addresses
        that straddle the symbol wrap in one cycle.
@@ -65,7 +69,7 @@ exist yet.
      - Written flag per word, cleared in one cycle.
      - ``test-pcir``: ``reset_mid_accumulation``,
        ``abort_mid_accumulation``, ``random_initial_state``. ``test-top``:
-       loopback with a reset in mid-accumulation. ``test-loopback``:
+       loopback with a reset in mid-accumulation and ``abort_preamble_*``. ``test-loopback``:
        ``pll_loss_rx``.
    * - R7
      - Under a preamble-only advance the SFD arrives on the genuine path
@@ -87,13 +91,14 @@ exist yet.
        first path.
      - serious
      - STS CIR shows the channel length, aliasing reason.
-     - not yet: STS path and relay checker not built
+     - ``test-loopback``: ``long_echo_15_2`` (preamble half). The STS half
+       needs the STS path and relay checker.
    * - R10
      - An RMARKER on an odd chip never matches a counter stepping by 256.
      - minor
      - Compare bits 39:8, bit 7 selects the lane.
-     - ``test-txts``: ``frame_*_even``, ``frame_*_odd`` and
-       ``late_boundary``
+     - ``test-txts``: ``frame_*_even``, ``frame_*_odd``, ``late_boundary``
+       and ``late_past``
    * - R11
      - δ = 64 is never legal, and two writes can pass through an illegal
        pair.
@@ -137,6 +142,7 @@ exist yet.
        every detection.
      - ``test-pcir``: ``sfd_missed_redetect_search`` and
        ``sfd_missed_redetect_direct``. ``test-loopback``: ``sfd_missed``.
+       ``test-top``: ``sfd_timeout_open_*``.
    * - C2
      - An attacker who advances the preamble and leaves no genuine copy
        trains the channel estimate only at the advanced offset, so the
@@ -153,7 +159,9 @@ exist yet.
      - serious
      - Phase latched with the boundary sample itself.
      - the frame timer checker's ``a_boundary_time`` in every simulation.
-       No top-level run forces a slip between RMARKER and B yet.
+       ``test-loopback``: ``sco_wrap_*`` (a wrap 23 to 25 samples before B)
+       and ``sco_wrap_scan_*`` (a wrap in every raw slot within six samples
+       of B).
    * - C4
      - With the origin D0 after the code start, each accumulated frame
        holds parts of two code symbols weighted by one decision, which

@@ -56,7 +56,12 @@ Test targets
      - ``eu_top``
      - register reset values and errors through the ports, ``pready`` low in
        reset, the first access after reset, reset in mid-traffic, random
-       initial state, and a two-instance loopback at ten (L, δ) pairs
+       initial state, a two-instance loopback at ten (L, δ) pairs, and the
+       receive error paths: the RX window timeout at several windows and with
+       no limit, the SFD timeout with the window closed, open and ending on
+       the timeout, a detection in the last window cycle, ABORT in search,
+       preamble and SFD, and RX_START refused while RX, TX or the CIR is
+       busy
    * - ``test-txts``
      - ``eu_top``
      - transmitted chips against the frame model on even and odd chips,
@@ -67,7 +72,9 @@ Test targets
      - known-delay loopback at 18 (L, δ) pairs, the composition of the RX
        timestamp, the corner cases (weak first path, echo longer than the
        symbol, counter wrap, SFD missed, sample gap, PLL loss, TX inside an
-       RX frame) and a short RMS run
+       RX frame), sample-clock offsets with DRIFT programmed and phase wraps
+       just before the frame boundary, carrier offsets at 8 GHz, and short
+       single-path and multipath RMS runs
 
 The long runs have their own targets: ``sweep-pcir``, ``sweep-fp``,
 ``sweep-top`` (loopback at every legal (L, δ)) and ``sweep-loopback`` (every
@@ -95,13 +102,20 @@ Measured figures
      - 6.1 ps over 504 frames at 32 to 49 dB peak-to-noise, 21.3 ps over
        502 frames at 26 to 36 dB
      - ``make sweep-loopback``
+   * - RX timestamp RMS error, codes 31, 63 and 127 at δ 2 and 4, direct
+       path and two or three reflections
+     - 60 ps
+     - 46.1 ps over 501 frames at 25 to 35 dB
+     - ``make sweep-loopback``
    * - fixed-point first path against the double model
      - within 10 ps on 98% of frames
      - 3,999 of 4,000 frames (99.96%)
      - ``make sweep-fp``
 
-The timestamp run has no multipath, no carrier offset and no sample-clock
-offset, so it does not yet measure target 1 as the requirements state it.
+The multipath run has no carrier or sample-clock offset, and the offsets are
+measured separately on single paths with the drift programmed, because the
+carrier and timing loop is not built. Target 1 is therefore met on the
+channel the requirements describe without its offsets.
 The first-path figure compares the engine with the double model on the same
 integer taps, so it covers the engine's own arithmetic and not the whole
 receive chain.

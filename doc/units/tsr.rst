@@ -56,5 +56,6 @@ first-path result then gives
 ``RX_TS = T(B) + f − 64·N − RX_ANT_DLY  (mod 2^40)``
 
 two cycles after the result, with ``f`` the 10.6 first-path index taken as a
-count of time units. A frame abort between the boundary and the result
-discards the timestamp.
+count of time units. A frame dropped before its boundary gives no
+timestamp. Once the boundary has passed the frame has ended, so ABORT no
+longer affects it: the CIR work completes and the timestamp is written.

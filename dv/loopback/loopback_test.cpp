@@ -167,6 +167,11 @@ struct LinkOptions {
   int64_t arrival_cycles = 400;  // first chip this long after RX_START
   bool load_counter = false;
   uint64_t counter_value = 0;
+  double cfo_ppm = 0.0;
+  double sco_ppm = 0.0;
+  int32_t drift = 0;  // DRIFT, 2^-24 sample per sample
+  bool reference_on_any_path = false;  // acquisition may track any of the paths
+  double reference_shift = 0.0;  // samples the tracked path lies before the grid at B
 
   // Delay of the strongest path after the direct one, where acquisition puts
   // the reference path
@@ -210,8 +215,8 @@ class Receiver {
     channel.amplitude = options.amplitude;
     channel.noise_sigma = options.noise_sigma;
     channel.phase = options.phase;
-    channel.cfo_ppm = 0.0;
-    channel.sco_ppm = 0.0;
+    channel.cfo_ppm = options.cfo_ppm;
+    channel.sco_ppm = options.sco_ppm;
     channel_ = std::make_unique<Channel>(channel, seed * 977 + 3);
   }
 
@@ -224,6 +229,7 @@ class Receiver {
     ts_.write(EU_REG_FRONT_CFG, kFrontCfgFixedGain);
     ts_.write(EU_REG_RX_ANT_DLY, options_.rx_ant_dly);
     ts_.write(EU_REG_SFD_TIMEOUT, options_.sfd_timeout);
+    if (options_.drift != 0) ts_.write(EU_REG_DRIFT, uint32_t(options_.drift) & EU_DRIFT_MASK);
     write_first_path();
     ts_.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE | kRxErrors);
     if (options_.load_counter) ts_.load_counter(options_.counter_value);
@@ -260,9 +266,13 @@ class Receiver {
     const double start = 4.0 * double(int64_t(arm_cycle_) + after_arm_cycles - int64_t(attach_cycle_)) + 0.5;
     channel_->transmit(burst.chips, start, burst.preamble_chips);
     const double rmarker_offset = double(ts_wrap(burst.rmarker - burst.t0));
-    const double arrival = double(ts_.counter_at(attach_cycle_)) + 64.0 * (start + options_.delay) + rmarker_offset;
+    const double transmitted = 64.0 * (start + options_.delay) + rmarker_offset;
+    const double arrival = attach_time() + transmitted / (1.0 + options_.sco_ppm * 1e-6);
     return rx_truth(arrival, options_.rx_ant_dly);
   }
+
+  double attach_time() const { return double(ts_.counter_at(attach_cycle_)); }
+  int64_t arm_offset() const { return int64_t(arm_cycle_) - int64_t(attach_cycle_); }
 
   // Wait for CIR_DONE or an RX error event.
   RxOutcome wait(double expected, uint64_t limit) {
@@ -358,6 +368,10 @@ struct LinkResult {
   double peak_power = 0;
   double noise_power = 0;
   uint32_t pre_fp = 0;
+  uint32_t events = 0;
+  int32_t coarse_freq = 0;  // ACQ_STATUS after the frame
+  double boundary_sample = 0;  // channel sample of B, taken back out of RX_TS
+  int64_t arm_offset = 0;  // arm cycle after the channel was attached
 };
 
 // Acquisition places the reference path on its peak chip, within one chip of
@@ -392,6 +406,8 @@ LinkResult known_delay(uint64_t seed, int code_len, int delta_log2, const LinkOp
   result.error = outcome.error;
   result.done = outcome.done;
   result.pre_fp = outcome.pre_fp;
+  result.events = outcome.irq_status;
+  result.arm_offset = rx.arm_offset();
   bool good = outcome.done;
 
   // The reported first path taken back out of RX_TS leaves the RMARKER of the
@@ -400,9 +416,17 @@ LinkResult known_delay(uint64_t seed, int code_len, int delta_log2, const LinkOp
     const uint64_t first_path = outcome.pre_fp & EU_PRE_FP_INDEX_MASK;
     const uint64_t reference = ts_wrap(outcome.rx_ts + options.rx_ant_dly - first_path +
                                        64 * uint64_t(frame.sym_samples()) - 64 * kD0);
-    const double reference_error =
-        ts_error(reference, expected + options.rx_ant_dly + 64.0 * options.reference_offset());
+    const double tracked = options.reference_offset() + options.reference_shift;
+    double reference_error = ts_error(reference, expected + options.rx_ant_dly + 64.0 * tracked);
+    if (options.reference_on_any_path)
+      for (const ChannelPath& echo : options.echoes) {
+        const double error = ts_error(reference, expected + options.rx_ant_dly + 64.0 * echo.delay);
+        if (std::fabs(error) < std::fabs(reference_error)) reference_error = error;
+      }
     result.composed = std::fabs(reference_error) <= kComposeBoundUnits;
+    const int64_t since_attach = ts_signed(reference - uint64_t(std::llround(rx.attach_time())));
+    result.boundary_sample = double(since_attach) / 64.0 + kD0;
+    result.coarse_freq = int32_t(rx.ts().read(EU_REG_ACQ_STATUS));
     if (!result.composed)
       rx.ts().fail("reference RMARKER error %+.2f units, first path 0x%04x", reference_error,
                    unsigned(first_path));
@@ -729,6 +753,242 @@ bool case_upset(uint64_t seed, Upset upset, const char* name) {
   return ts.healthy() && good;
 }
 
+// CLOCK AND CARRIER OFFSETS
+
+constexpr double kCarrierHz = 8.0e9;
+constexpr double kPhaseTurn = 16777216.0;  // 2^24
+constexpr int64_t kRestartCycles = 2;      // arm pulse to the first port cycle at phase 0
+constexpr int64_t kBaseArrival = 400;
+
+// The grid must step 1/(1 + s) raw samples when the receiver sample period is
+// 1 + s times the transmitter's, so a positive offset takes a negative word.
+int32_t drift_word(double sco_ppm) {
+  const double s = sco_ppm * 1e-6;
+  return int32_t(std::lround(-s / (1.0 + s) * kPhaseTurn));
+}
+
+// NCO word that cancels the channel's carrier offset
+double coarse_truth(double cfo_ppm) { return -cfo_ppm * 1e-6 * kCarrierHz / SAMPLE_RATE_HZ * kPhaseTurn; }
+
+std::string ppm_name(double ppm) {
+  return (ppm < 0 ? "m" : "p") + std::to_string(int(std::lround(std::fabs(ppm))));
+}
+
+// The cycles from channel attach to arm depend only on the register writes,
+// so a receiver set up and armed without a frame gives them.
+int64_t probe_arm_offset(uint64_t seed, const LinkOptions& options, const TxFrameConfig& frame, const char* name) {
+  Receiver rx(seed, options, name);
+  rx.setup(frame);
+  rx.arm();
+  return rx.arm_offset();
+}
+
+// Interpolator phase wraps, in channel samples
+struct WrapGrid {
+  double restart = 0;
+  double period = 0;
+
+  double nearest(double sample) const { return restart + period * std::round((sample - restart) / period); }
+};
+
+WrapGrid wrap_grid(const LinkOptions& options, int64_t arm_offset) {
+  return WrapGrid{4.0 * double(arm_offset + kRestartCycles), kPhaseTurn / std::fabs(double(options.drift))};
+}
+
+// Arrival after the arm, and a delay moved by under two samples, that put a
+// wrap the given number of samples after the direct path's RMARKER
+void place_wrap(const Burst& burst, LinkOptions& options, int64_t arm_offset, double after_rmarker,
+                int later_wraps = 0) {
+  const double scale = 1.0 + options.sco_ppm * 1e-6;
+  const double rmarker = double(ts_wrap(burst.rmarker - burst.t0)) / 64.0 + options.delay + 0.5;
+  const double target = (4.0 * double(arm_offset + kBaseArrival) + rmarker) / scale + after_rmarker;
+  const WrapGrid grid = wrap_grid(options, arm_offset);
+  const double wrap = grid.restart + grid.period * (std::ceil((target - grid.restart) / grid.period) + later_wraps);
+  const double shift = (wrap - target) * scale;
+  const int64_t cycles = std::llround(shift / 4.0);
+  options.arrival_cycles = kBaseArrival + cycles;
+  options.delay += shift - 4.0 * double(cycles);
+}
+
+// An m-sequence leaves a copy of the path every code element, 20 log10(L) dB
+// down. At (31, 16) the copy one element ahead lies within the bound and the
+// 32-tap tail holds at most one copy, so the copy crosses the largest
+// threshold multiple once the path stands about 42 dB above the floor. The
+// noise is raised there to hold the path near 36 dB.
+double offset_noise(const Pair& pair) {
+  const int element = 2 << pair.delta_log2;
+  return pair.code_len <= 31 && element <= int(kBoundTaps) && element >= 32 ? 5.0 : 1.0;
+}
+
+enum class WrapPlace { Away, BeforeBoundary };
+
+// Sample-clock offset with the matching DRIFT. A wrap placed between the
+// reference path's RMARKER (B - D0) and B moves RX_TS by one sample unless the
+// phase is taken with the boundary sample.
+bool case_sample_clock(uint64_t seed, const Pair& pair, double ppm, WrapPlace place, const std::string& name) {
+  Random random(seed * 41 + uint64_t(pair.code_len) * 3 + uint64_t(pair.delta_log2) + (ppm < 0 ? 7 : 0));
+  LinkOptions options;
+  options.delay = random.uniform(20.0, 200.0);
+  options.phase = random.uniform(0.0, 6.28);
+  options.noise_sigma = offset_noise(pair);
+  options.sco_ppm = ppm;
+  options.drift = drift_word(ppm);
+  const TxFrameConfig frame = link_frame(pair.code_len, pair.delta_log2, 64, kLinkSfdLen);
+  std::string why;
+  const Burst* burst = frame_burst(seed, frame, why);
+  if (!burst) {
+    std::fprintf(stderr, "%s: %s\n", name.c_str(), why.c_str());
+    return false;
+  }
+
+  const int64_t arm_offset = probe_arm_offset(seed, options, frame, name.c_str());
+  const double after_rmarker =
+      place == WrapPlace::BeforeBoundary ? kD0 / 2.0 : kD0 - double(frame.sym_samples()) / 2.0;
+  place_wrap(*burst, options, arm_offset, after_rmarker);
+  const LinkResult result =
+      known_delay(seed, pair.code_len, pair.delta_log2, options, kDirectedBoundUnits, name.c_str());
+  if (!result.done) return false;
+  bool good = result.good;
+  if (result.arm_offset != arm_offset) {
+    std::fprintf(stderr, "%s: armed %" PRId64 " cycles after attach, probe %" PRId64 "\n", name.c_str(),
+                 result.arm_offset, arm_offset);
+    good = false;
+  }
+
+  // The restart cycle is known to a cycle or two, so the wrap needs 8 samples
+  // of margin on each side.
+  const WrapGrid grid = wrap_grid(options, arm_offset);
+  const double before = result.boundary_sample - grid.nearest(result.boundary_sample - kD0 / 2.0);
+  const bool placed = place == WrapPlace::BeforeBoundary ? before > 8.0 && before < kD0 - 8.0
+                                                         : std::fabs(before - kD0 / 2.0) > kD0;
+  std::fprintf(stderr, "%s: DRIFT %d, nearest wrap %.1f samples before B, error %+.2f units (%+.1f ps)\n",
+               name.c_str(), options.drift, before, result.error, result.error * kPicoPerUnit);
+  if (!placed) {
+    std::fprintf(stderr, "%s: the wrap is not where the case needs it\n", name.c_str());
+    good = false;
+  }
+  return good;
+}
+
+// The wrap stepped one sample at a time across B. Somewhere in the scan a
+// borrow passes over address 0 itself, or a carry leaves B's slot empty.
+// Acquisition puts B on the chip grid, so each step is run against two
+// successive wraps, whose distance to that grid differs by an odd sample.
+bool case_wrap_scan(uint64_t seed, double ppm, const std::string& name) {
+  constexpr int kReach = 8;  // samples each side of B
+  const Pair pair{31, 2};
+  const TxFrameConfig frame = link_frame(pair.code_len, pair.delta_log2, 64, kLinkSfdLen);
+  std::string why;
+  const Burst* burst = frame_burst(seed, frame, why);
+  if (!burst) {
+    std::fprintf(stderr, "%s: %s\n", name.c_str(), why.c_str());
+    return false;
+  }
+  bool good = true;
+  std::vector<double> placed;
+  for (int run = 0; run < 2 * (2 * kReach + 1); ++run) {
+    const int step = run / 2 - kReach;
+    Random random(seed * 59 + uint64_t(run));
+    LinkOptions options;
+    options.delay = random.uniform(20.0, 200.0);
+    options.phase = random.uniform(0.0, 6.28);
+    options.sco_ppm = ppm;
+    options.drift = drift_word(ppm);
+    const int64_t arm_offset = probe_arm_offset(seed, options, frame, name.c_str());
+    place_wrap(*burst, options, arm_offset, kD0 + step, run % 2);
+    const LinkResult result =
+        known_delay(seed, pair.code_len, pair.delta_log2, options, kDirectedBoundUnits, name.c_str());
+    good = good && result.good;
+    if (!result.done) continue;
+    const WrapGrid grid = wrap_grid(options, arm_offset);
+    placed.push_back(grid.nearest(result.boundary_sample) - result.boundary_sample);
+  }
+
+  // Every raw slot within six samples of B must have held a wrap.
+  std::sort(placed.begin(), placed.end());
+  bool covered = placed.size() == size_t(4 * kReach + 2);
+  for (int slot = -6; slot <= 6; ++slot)
+    covered = covered && std::any_of(placed.begin(), placed.end(),
+                                     [slot](double place) { return int(std::floor(place)) == slot; });
+  std::fprintf(stderr, "%s: DRIFT %d, wraps from %+.1f to %+.1f samples about B%s\n", name.c_str(), drift_word(ppm),
+               placed.empty() ? 0.0 : placed.front(), placed.empty() ? 0.0 : placed.back(),
+               covered ? "" : ", not covered in one-sample steps");
+  return good && covered;
+}
+
+// Commits begin with the first nonzero soft value, from rake window
+// CFO_PAIRS + 6, and detection comes on the second to fourth preamble symbol.
+// At the reset CFO_PAIRS of 8 the first commit is transmitted symbol 15 to 19.
+constexpr int kFirstCommitEarliest = 15;
+constexpr int kFirstCommitLatest = 19;
+
+// With DRIFT at zero the grid stays on raw samples, and for a positive offset
+// the path moves N s/(1 + s) samples earlier every frame. The CIR holds the
+// mean position of the committed symbols and RMARKER the position of the
+// last, so RX_TS comes late by the distance between them.
+double smear_error(const TxFrameConfig& frame, double sco_ppm, int first_commit) {
+  const double s = sco_ppm * 1e-6;
+  const double step = frame.sym_samples() * s / (1.0 + s);
+  const int last = frame.pre_syms + frame.sfd_len() - 1;
+  double sum = 0;
+  int count = 0;
+  for (int j = first_commit; j <= last; ++j) {
+    if (j >= frame.pre_syms && frame.sfd[size_t(j - frame.pre_syms)] == 0) continue;
+    sum += j;
+    ++count;
+  }
+  return 64.0 * step * (last - sum / count);
+}
+
+bool case_no_drift(uint64_t seed) {
+  const char* name = "sco_no_drift_p20_127_4";
+  const Pair pair{127, 2};
+  const double ppm = 20.0;
+  Random random(seed * 43 + 9);
+  LinkOptions options;
+  options.delay = random.uniform(20.0, 200.0);
+  options.phase = random.uniform(0.0, 6.28);
+  options.sco_ppm = ppm;
+  const TxFrameConfig frame = link_frame(pair.code_len, pair.delta_log2, 64, kLinkSfdLen);
+
+  // Acquisition placed the reference path about three symbols into the
+  // preamble, and the grid has not followed it since.
+  const double s = ppm * 1e-6;
+  options.reference_shift = double(frame.pre_syms + frame.sfd_len() - 3) * frame.sym_samples() * s / (1.0 + s);
+
+  const LinkResult result = known_delay(seed, pair.code_len, pair.delta_log2, options, 1e9, name);
+  const double low = smear_error(frame, ppm, kFirstCommitLatest) - kDirectedBoundUnits;
+  const double high = smear_error(frame, ppm, kFirstCommitEarliest) + kDirectedBoundUnits;
+  std::fprintf(stderr, "%s: error %+.2f units (%+.1f ps), expected %+.1f to %+.1f units\n", name, result.error,
+               result.error * kPicoPerUnit, low, high);
+  return result.good && result.error >= low && result.error <= high;
+}
+
+// The coarse word from acquisition is the only carrier correction. Its
+// residual turns every tap of a symbol by the same phase, so it costs some
+// coherent gain over the committed symbols but moves no tap, and the
+// single-path bound holds.
+bool case_carrier(uint64_t seed, const Pair& pair, double cfo_ppm, double sco_ppm, const std::string& name) {
+  Random random(seed * 47 + uint64_t(pair.code_len) * 5 + uint64_t(pair.delta_log2) +
+                uint64_t(std::lround(cfo_ppm + 100.0)));
+  LinkOptions options;
+  options.delay = random.uniform(20.0, 200.0);
+  options.phase = random.uniform(0.0, 6.28);
+  options.noise_sigma = offset_noise(pair);
+  options.cfo_ppm = cfo_ppm;
+  options.sco_ppm = sco_ppm;
+  options.drift = drift_word(sco_ppm);
+  const LinkResult result =
+      known_delay(seed, pair.code_len, pair.delta_log2, options, kDirectedBoundUnits, name.c_str());
+  const bool detected = (result.events & EU_IRQ_DETECT) && (result.events & EU_IRQ_SFD_DETECT);
+  if (!detected) std::fprintf(stderr, "%s: events 0x%03x without DETECT and SFD_DETECT\n", name.c_str(), result.events);
+  const double truth = coarse_truth(cfo_ppm);
+  std::fprintf(stderr, "%s: coarse word %d, channel %.1f, residual %+.1f, error %+.2f units (%+.1f ps)\n",
+               name.c_str(), result.coarse_freq, truth, result.coarse_freq - truth, result.error,
+               result.error * kPicoPerUnit);
+  return result.good && detected;
+}
+
 // RMS ERROR
 
 // Noise per rail: a fixed sigma, or zero to set it from a nominal peak-to-noise.
@@ -739,7 +999,22 @@ struct RmsRun {
   double noise_sigma;
   double amplitude;
   double nominal_pnr_db;
+  bool multipath = false;
+  int min_frames = 1;  // measured frames the figure needs
 };
+
+// Two or three reflections 2 to 30 samples after the direct path, each 1 to
+// 20 dB below it with a random phase. Clusters of them can still outgrow the
+// direct path, so acquisition may track any path. The CIR stays clear of the
+// tail half a symbol away even at (31, 2).
+std::vector<ChannelPath> reflections(Random& random) {
+  std::vector<ChannelPath> paths(2 + random.bits(1));
+  for (ChannelPath& path : paths) {
+    path.delay = random.uniform(2.0, 30.0);
+    path.gain = std::polar(std::pow(10.0, -random.uniform(1.0, 20.0) / 20.0), random.uniform(0.0, 2.0 * M_PI));
+  }
+  return paths;
+}
 
 struct Tally {
   int count = 0;
@@ -772,6 +1047,11 @@ LinkOptions rms_options(uint64_t seed, const RmsRun& run, const Pair& pair, int 
   if (run.noise_sigma == 0.0)
     options.noise_sigma = noise_for_pnr(link_frame(pair.code_len, pair.delta_log2, 64, kLinkSfdLen),
                                         run.amplitude, run.nominal_pnr_db);
+  if (run.multipath) {
+    Random paths(seed * 7919 + uint64_t(n) * 131 + uint64_t(pair.code_len) * 7 + uint64_t(pair.delta_log2));
+    options.echoes = reflections(paths);
+    options.reference_on_any_path = true;
+  }
   return options;
 }
 
@@ -807,7 +1087,71 @@ bool case_rms(uint64_t seed, const RmsRun& run) {
               "RMS %.2f units (%.1f ps), target %.0f ps\n",
               run.name, total.count, expected, total.below, total.pnr_low, total.pnr_high, total.mean(),
               total.mean() * kPicoPerUnit, total.rms(), total.rms() * kPicoPerUnit, kTargetPs);
+  if (total.count < run.min_frames) {
+    std::fprintf(stderr, "%s: %d frames measured, the figure needs %d\n", run.name, total.count, run.min_frames);
+    good = false;
+  }
   return good && total.count > 0 && total.rms() * kPicoPerUnit <= kTargetPs;
+}
+
+// Bias and RMS over sample-clock offsets with the matching DRIFT, the phase
+// wrap at a random place in each frame
+bool case_drift_sweep(uint64_t seed) {
+  const char* name = "sco_sweep";
+  const std::vector<Pair> pairs = {{127, 2}, {31, 4}};
+  const std::vector<double> offsets = {-40, -30, -20, -10, 10, 20, 30, 40};
+  constexpr int kFrames = 12;
+  constexpr double kAmplitude = 6.0;
+  constexpr double kNominalPnrDb = 34.0;
+  bool good = true;
+  Tally total;
+  for (const Pair& pair : pairs) {
+    const TxFrameConfig frame = link_frame(pair.code_len, pair.delta_log2, 64, kLinkSfdLen);
+    for (double ppm : offsets) {
+      Tally tally;
+      for (int n = 0; n < kFrames; ++n) {
+        const uint64_t frame_seed = seed * 10000 + uint64_t(std::lround(ppm + 50.0)) * 100 + uint64_t(n);
+        Random random(frame_seed * 29 + uint64_t(pair.code_len));
+        LinkOptions options;
+        options.delay = random.uniform(20.0, 300.0);
+        options.phase = random.uniform(0.0, 6.28);
+        options.amplitude = kAmplitude;
+        options.noise_sigma = noise_for_pnr(frame, kAmplitude, kNominalPnrDb);
+        options.sco_ppm = ppm;
+        options.drift = drift_word(ppm);
+        std::string why;
+        const Burst* burst = frame_burst(frame_seed, frame, why);
+        if (!burst) {
+          std::fprintf(stderr, "%s: %s\n", name, why.c_str());
+          return false;
+        }
+        const int64_t arm_offset = probe_arm_offset(frame_seed, options, frame, name);
+        const double period = wrap_grid(options, arm_offset).period;
+        place_wrap(*burst, options, arm_offset, random.uniform(-period, 0.0));
+        const LinkResult result = known_delay(frame_seed, pair.code_len, pair.delta_log2, options, 1e9, name);
+        if (!result.good) {
+          good = false;
+          continue;
+        }
+        if (result.pnr_db < 25.0) {
+          ++total.below;
+          continue;
+        }
+        tally.add(result.error, result.pnr_db);
+        total.add(result.error, result.pnr_db);
+      }
+      std::printf("%s: (%d, %d) %+3.0f ppm, %d frames, pnr %.1f to %.1f dB, mean %+.2f units (%+.1f ps), "
+                  "RMS %.2f units (%.1f ps)\n",
+                  name, pair.code_len, 1 << pair.delta_log2, ppm, tally.count, tally.pnr_low, tally.pnr_high,
+                  tally.mean(), tally.mean() * kPicoPerUnit, tally.rms(), tally.rms() * kPicoPerUnit);
+      if (tally.count == 0 || tally.rms() * kPicoPerUnit > kTargetPs) good = false;
+    }
+  }
+  std::printf("%s: %d frames (%d under 25 dB left out), mean %+.2f units (%+.1f ps), RMS %.2f units (%.1f ps), "
+              "target %.0f ps at every offset\n",
+              name, total.count, total.below, total.mean(), total.mean() * kPicoPerUnit, total.rms(),
+              total.rms() * kPicoPerUnit, kTargetPs);
+  return good;
 }
 
 // CASE TABLE
@@ -845,10 +1189,15 @@ std::vector<Case> build_cases(bool sweep) {
     const RmsRun noisy{"rms_noisy", kTargetPairs, 84, 0.0, 6.0, 34.0};
     cases.push_back({clean.name, [clean](uint64_t seed) { return case_rms(seed, clean); }});
     cases.push_back({noisy.name, [noisy](uint64_t seed) { return case_rms(seed, noisy); }});
+    const RmsRun multipath{"rms_multipath", kTargetPairs, 84, 0.0, 6.0, 34.0, true, 500};
+    cases.push_back({multipath.name, [multipath](uint64_t seed) { return case_rms(seed, multipath); }});
+    cases.push_back({"sco_sweep", case_drift_sweep});
     return cases;
   }
   const RmsRun noisy{"rms_short", kTargetPairs, 6, 0.0, 6.0, 34.0};
   cases.push_back({noisy.name, [noisy](uint64_t seed) { return case_rms(seed, noisy); }});
+  const RmsRun multipath{"rms_multipath_short", kTargetPairs, 5, 0.0, 6.0, 34.0, true};
+  cases.push_back({multipath.name, [multipath](uint64_t seed) { return case_rms(seed, multipath); }});
   cases.push_back({"sidelobe_guard_off", case_sidelobe_guard_off});
   cases.push_back({"weak_first_path", case_weak_first_path});
   cases.push_back({"long_echo_15_2", case_long_echo});
@@ -868,6 +1217,33 @@ std::vector<Case> build_cases(bool sweep) {
   cases.push_back({"sample_gap", [](uint64_t seed) { return case_upset(seed, Upset::SampleGap, "sample_gap"); }});
   cases.push_back({"pll_loss_rx", [](uint64_t seed) { return case_upset(seed, Upset::PllLoss, "pll_loss_rx"); }});
   cases.push_back({"tx_inside_rx", [](uint64_t seed) { return case_upset(seed, Upset::TxInside, "tx_inside_rx"); }});
+
+  // Offsets at (127, 4) and (31, 16)
+  for (const Pair& pair : {Pair{127, 2}, Pair{31, 4}}) {
+    for (double ppm : {20.0, -40.0}) {
+      const std::string away = "sco_" + ppm_name(ppm) + "_" + pair_name(pair);
+      const std::string wrap = "sco_wrap_" + ppm_name(ppm) + "_" + pair_name(pair);
+      cases.push_back({away, [=](uint64_t seed) { return case_sample_clock(seed, pair, ppm, WrapPlace::Away, away); }});
+      cases.push_back(
+          {wrap, [=](uint64_t seed) { return case_sample_clock(seed, pair, ppm, WrapPlace::BeforeBoundary, wrap); }});
+    }
+  }
+  cases.push_back({"sco_no_drift_p20_127_4", case_no_drift});
+  for (double ppm : {40.0, -40.0}) {
+    const std::string name = "sco_wrap_scan_" + ppm_name(ppm) + "_31_4";
+    cases.push_back({name, [=](uint64_t seed) { return case_wrap_scan(seed, ppm, name); }});
+  }
+  for (const Pair& pair : {Pair{127, 2}, Pair{31, 4}})
+    for (double ppm : {20.0, -20.0, 40.0, -40.0}) {
+      const std::string name = "cfo_" + ppm_name(ppm) + "_" + pair_name(pair);
+      cases.push_back({name, [=](uint64_t seed) { return case_carrier(seed, pair, ppm, 0.0, name); }});
+    }
+
+  // A receiver crystal 40 ppm fast raises the carrier and shortens the sample
+  // period together.
+  cases.push_back({"clock_p40_127_4", [](uint64_t seed) {
+                     return case_carrier(seed, Pair{127, 2}, 40.0, -40.0, "clock_p40_127_4");
+                   }});
   return cases;
 }
 

@@ -18,8 +18,9 @@ test-loopback: build-loopback
 	  --run "timeout 300 $(LOOPBACK_BIN) --seed 1" \
 	  --run "timeout 300 $(LOOPBACK_BIN) --seed 2"
 
-# Known delay at every legal (L, delta) pair and the RMS error over 504 frames
-# at each of two noise levels
+# Known delay at every legal (L, delta) pair, the RMS error over 504 frames at
+# each of two noise levels and with two or three reflections, and the
+# sample-clock offset sweep
 sweep-loopback: build-loopback
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-loopback \
 	  --run "timeout 7200 $(LOOPBACK_BIN) --seed 1 --sweep"

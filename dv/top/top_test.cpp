@@ -1,10 +1,13 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <deque>
 #include <functional>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "eu_double_model.h"
@@ -280,6 +283,21 @@ int64_t counter_origin(TopBench& bench, bool& good) {
   return access_cycle - int64_t(counter / 256);
 }
 
+// The tail starts 24 taps after the reference path at N - D0, clear of the
+// back-search window, and the threshold is the largest multiple. The sidelobe
+// guard and bound keep their reset values.
+void configure_first_path(TopBench& bench, int n_samples, bool& good) {
+  const int tail_log2 = n_samples >= 124 ? 5 : 4;
+  good &= !bench.apb()
+               .write(EU_REG_FP_PRE_TAIL, EU_FIELD_SET(EU_FP_PRE_TAIL_START, (n_samples - 48 + 24) % n_samples) |
+                                              EU_FIELD_SET(EU_FP_PRE_TAIL_LOG2, tail_log2))
+               .slverr;
+  good &= !bench.apb()
+               .write(EU_REG_FP_PRE_CFG, (EU_REG_FP_PRE_CFG_RESET & ~EU_FP_PRE_CFG_THRESH_MULT_MASK) |
+                                             EU_FIELD_SET(EU_FP_PRE_CFG_THRESH_MULT, 0xFF))
+               .slverr;
+}
+
 std::string offsets_text(const std::vector<int64_t>& offsets) {
   std::string text;
   for (int64_t offset : offsets) text += (text.empty() ? "" : " ") + std::to_string(offset);
@@ -361,21 +379,10 @@ LoopbackResult run_loopback(const CodeBook& book, int code_len, int delta_log2, 
   const uint32_t rx_ant = uint32_t(random.range(0, 4000));
   const int n_samples = 2 * code_len * delta;
 
-  // The tail starts 24 taps after the reference path at N - D0, clear of the
-  // back-search window, and the threshold is the largest multiple. The
-  // sidelobe guard and bound keep their reset values.
   auto configure_rx = [&]() {
     configure_frame(rx, code_len, delta_log2, code, sfd, good);
     good &= !rx.apb().write(EU_REG_RX_ANT_DLY, rx_ant).slverr;
-    const int tail_log2 = n_samples >= 124 ? 5 : 4;
-    good &= !rx.apb()
-                 .write(EU_REG_FP_PRE_TAIL, EU_FIELD_SET(EU_FP_PRE_TAIL_START, (n_samples - 48 + 24) % n_samples) |
-                                                EU_FIELD_SET(EU_FP_PRE_TAIL_LOG2, tail_log2))
-                 .slverr;
-    good &= !rx.apb()
-                 .write(EU_REG_FP_PRE_CFG, (EU_REG_FP_PRE_CFG_RESET & ~EU_FP_PRE_CFG_THRESH_MULT_MASK) |
-                                               EU_FIELD_SET(EU_FP_PRE_CFG_THRESH_MULT, 0xFF))
-                 .slverr;
+    configure_first_path(rx, n_samples, good);
   };
   rx.reset(RESET_CYCLES);
   configure_rx();
@@ -595,6 +602,1028 @@ bool case_setup_in_reset(uint64_t seed) {
   return good && bench.healthy();
 }
 
+// RECEIVE ERROR PATHS
+
+constexpr int64_t FRONT_LATENCY = 12;     // cycles, ADC port to stream
+constexpr int64_t TIMEBASE_LATENCY = 2;   // cycles, stream to timebase output
+constexpr int64_t RX_PORT_LATENCY = FRONT_LATENCY + TIMEBASE_LATENCY;
+constexpr int64_t ORIGIN_OFFSET = 48;     // D0, samples
+constexpr int64_t NEVER = INT64_MAX;
+constexpr double NOISE_SIGMA = 3.0;       // LSB per rail at the reference gain
+constexpr uint32_t LARGE_WINDOW = 100003;
+constexpr uint64_t OPEN_STRETCH = 150000;
+constexpr int64_t ARM_LEAD = 300;         // cycles from RX_START to the first chip
+constexpr uint64_t CIR_LIMIT = 40000;
+constexpr uint32_t STATUS_MASK = EU_STATUS_RX_BUSY | EU_STATUS_TX_BUSY | EU_STATUS_CIR_BUSY | EU_STATUS_LOCKED |
+                                 EU_STATUS_RX_STATE_MASK;
+constexpr uint32_t FRAME_EVENTS = EU_IRQ_DETECT | EU_IRQ_SFD_DETECT | EU_IRQ_RX_DONE | EU_IRQ_CIR_DONE;
+
+uint32_t rx_status(int state, bool cir_busy = false) {
+  uint32_t value = cir_busy ? EU_STATUS_CIR_BUSY | EU_STATUS_LOCKED : 0;
+  if (state != EU_RX_IDLE)
+    value |= EU_STATUS_RX_BUSY | EU_STATUS_LOCKED | EU_FIELD_SET(EU_STATUS_RX_STATE, uint32_t(state));
+  return value;
+}
+
+int64_t floor_div(int64_t value, int64_t divisor) {
+  const int64_t quotient = value / divisor;
+  return quotient * divisor > value ? quotient - 1 : quotient;
+}
+
+int64_t signed40(uint64_t value) {
+  const int64_t wrapped = int64_t(value & TS_MASK);
+  return wrapped >= (int64_t(1) << 39) ? wrapped - (int64_t(1) << 40) : wrapped;
+}
+
+class Findings {
+ public:
+  explicit Findings(std::string name) : name_(std::move(name)) {}
+
+  void fail(const std::string& text) {
+    std::fprintf(stderr, "%s: %s\n", name_.c_str(), text.c_str());
+    pass_ = false;
+  }
+  void expect(bool condition, const std::string& text) {
+    if (!condition) fail(text);
+  }
+  void expect_bits(uint32_t seen, uint32_t expected, const std::string& what) {
+    expect(seen == expected, format_text("%s 0x%04x, expected 0x%04x", what.c_str(), seen, expected));
+  }
+  void note(const std::string& text) { std::fprintf(stderr, "%s: %s\n", name_.c_str(), text.c_str()); }
+  bool pass() const { return pass_; }
+
+ private:
+  std::string name_;
+  bool pass_ = true;
+};
+
+enum class Pin { RxEn, Irq };
+
+// Keeps rx_en and irq of every cycle. Transfers are driven here instead of
+// through the bench's driver to keep every cycle in the trace.
+class Probe {
+ public:
+  explicit Probe(TopBench& bench) : bench_(bench) {}
+
+  uint64_t cycle() const { return bench_.cycle(); }
+  uint64_t access() const { return access_; }
+  int errors() const { return errors_; }
+
+  void step() {
+    if (bench_.cycle() != first_ + rx_en_.size()) {
+      first_ = bench_.cycle();
+      rx_en_.clear();
+      irq_.clear();
+    }
+    bench_.eval();
+    rx_en_.push_back(bench_.top().rx_en);
+    irq_.push_back(bench_.top().irq);
+    bench_.tick();
+  }
+
+  void run_to(uint64_t cycle) {
+    while (bench_.cycle() < cycle && bench_.healthy()) step();
+  }
+
+  void run(uint64_t cycles) { run_to(bench_.cycle() + cycles); }
+
+  // first irq cycle within the limit, or -1
+  int64_t wait_irq(uint64_t cycles) {
+    const uint64_t end = bench_.cycle() + cycles;
+    while (bench_.cycle() < end && bench_.healthy()) {
+      bench_.eval();
+      if (bench_.top().irq) return int64_t(bench_.cycle());
+      step();
+    }
+    return -1;
+  }
+
+  ApbResult transfer(bool write, uint16_t address, uint32_t data) {
+    auto& top = bench_.top();
+    ApbResult result;
+    top.psel = 1;
+    top.penable = 0;
+    top.pwrite = write;
+    top.paddr = address;
+    top.pwdata = write ? data : 0;
+    top.pstrb = write ? 0xF : 0;
+    top.pprot = 0;
+    step();
+
+    top.penable = 1;
+    for (;;) {
+      bench_.eval();
+      if (top.pready) break;
+      if (++result.waits > 64) {
+        result.timeout = true;
+        break;
+      }
+      step();
+    }
+    result.data = top.prdata;
+    result.slverr = top.pslverr;
+    access_ = bench_.cycle();
+    step();
+    top.psel = 0;
+    top.penable = 0;
+    top.pwrite = 0;
+    top.pstrb = 0;
+    if (result.slverr || result.timeout) {
+      std::fprintf(stderr, "probe: %s 0x%04x %s\n", write ? "write" : "read", address,
+                   result.timeout ? "timed out" : "got PSLVERR");
+      ++errors_;
+    }
+    return result;
+  }
+
+  uint32_t read(uint16_t address) { return transfer(false, address, 0).data; }
+  void write(uint16_t address, uint32_t data) { transfer(true, address, data); }
+
+  // transfers whose access phase falls in a given cycle
+  uint32_t read_at(uint64_t access, uint16_t address) {
+    place(access);
+    return read(address);
+  }
+  void write_at(uint64_t access, uint16_t address, uint32_t data) {
+    place(access);
+    write(address, data);
+  }
+
+  bool recorded(uint64_t cycle) const { return cycle >= first_ && cycle < first_ + rx_en_.size(); }
+
+  bool level(Pin pin, uint64_t cycle) const {
+    const auto& trace = pin == Pin::RxEn ? rx_en_ : irq_;
+    return trace[size_t(cycle - first_)] != 0;
+  }
+
+  // first recorded cycle at or after from with the pin high, or -1
+  int64_t first_high(Pin pin, uint64_t from) const {
+    for (uint64_t cycle = std::max(from, first_); recorded(cycle); ++cycle)
+      if (level(pin, cycle)) return int64_t(cycle);
+    return -1;
+  }
+
+ private:
+  void place(uint64_t access) {
+    if (bench_.cycle() + 1 > access) {
+      std::fprintf(stderr, "probe: transfer for access cycle %llu asked in cycle %llu\n",
+                   (unsigned long long)access, (unsigned long long)bench_.cycle());
+      ++errors_;
+    }
+    run_to(access - 1);
+  }
+
+  TopBench& bench_;
+  uint64_t first_ = 0;
+  std::vector<uint8_t> rx_en_;
+  std::vector<uint8_t> irq_;
+  uint64_t access_ = 0;
+  int errors_ = 0;
+};
+
+// pin high in cycles rise to fall - 1 of the span
+void expect_span(Findings& findings, const Probe& probe, Pin pin, uint64_t from, uint64_t to, int64_t rise,
+                 int64_t fall, const std::string& what) {
+  const char* name = pin == Pin::RxEn ? "rx_en" : "irq";
+  for (uint64_t cycle = from; cycle < to; ++cycle) {
+    if (!probe.recorded(cycle)) {
+      findings.fail(format_text("%s: %s of cycle %llu not recorded", what.c_str(), name, (unsigned long long)cycle));
+      return;
+    }
+    const bool expected = int64_t(cycle) >= rise && int64_t(cycle) < fall;
+    if (probe.level(pin, cycle) != expected) {
+      findings.fail(format_text("%s: %s %s in cycle %llu, expected high from %lld to %lld", what.c_str(), name,
+                                expected ? "low" : "high", (unsigned long long)cycle, (long long)rise,
+                                (long long)(fall == NEVER ? NEVER : fall - 1)));
+      return;
+    }
+  }
+}
+
+bool finish(Findings& findings, const Probe& probe, const TopBench& bench) {
+  findings.expect(probe.errors() == 0, "APB error or misplaced transfer");
+  findings.expect(!bench.hung(), "watchdog expired");
+  findings.expect(!bench.assertion_failed(), "assertion failed");
+  return findings.pass();
+}
+
+// WINDOW TIMEOUT ON NOISE
+
+ChannelConfig noise_only() {
+  ChannelConfig config;
+  config.noise_sigma = NOISE_SIGMA;
+  return config;
+}
+
+struct NoiseBench {
+  NoiseBench(uint64_t seed, uint64_t watchdog)
+      : bench(seed, false, watchdog), channel(noise_only(), seed * 53 + 11), probe(bench) {
+    bench.reset(RESET_CYCLES);
+    bench.attach(&channel, int64_t(bench.cycle()));
+    probe.run(600);
+  }
+
+  TopBench bench;
+  Channel channel;
+  Probe probe;
+};
+
+enum class Watch { Irq, PollBefore, PollAt };
+
+// The start pulse comes in the cycle after the write and window cycle 1 one
+// cycle later. RX_TIMEOUT pulses in the cycle after window cycle W and is
+// readable in IRQ_STATUS one cycle after that.
+void expect_window_timeout(Findings& findings, Probe& probe, uint32_t window, Watch watch, const std::string& what) {
+  probe.write(EU_REG_IRQ_ENABLE, watch == Watch::Irq ? EU_IRQ_ALL : 0);
+  probe.write(EU_REG_RX_WINDOW, window);
+  const uint64_t from = probe.cycle();
+  probe.write(EU_REG_CTRL, EU_CTRL_RX_START);
+  const uint64_t arm = probe.access();
+  const int64_t closed = int64_t(arm) + 2 + window;
+  const int64_t seen = closed + 1;
+
+  if (window >= 8)
+    findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, rx_status(EU_RX_SEARCH),
+                         what + ": STATUS while searching");
+  if (watch == Watch::PollBefore) {
+    findings.expect_bits(probe.read_at(uint64_t(seen - 1), EU_REG_IRQ_STATUS), 0,
+                         what + ": IRQ_STATUS one cycle early");
+    findings.expect_bits(probe.read_at(uint64_t(seen + 1), EU_REG_IRQ_STATUS), EU_IRQ_RX_TIMEOUT,
+                         what + ": IRQ_STATUS one cycle late");
+  } else if (watch == Watch::PollAt) {
+    findings.expect_bits(probe.read_at(uint64_t(seen), EU_REG_IRQ_STATUS), EU_IRQ_RX_TIMEOUT,
+                         what + ": IRQ_STATUS on time");
+  }
+  probe.run_to(uint64_t(seen) + 32);
+
+  expect_span(findings, probe, Pin::RxEn, from, probe.cycle(), int64_t(arm) + 2, closed, what);
+  expect_span(findings, probe, Pin::Irq, from, probe.cycle(), watch == Watch::Irq ? seen : NEVER, NEVER, what);
+  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_RX_TIMEOUT, what + ": IRQ_STATUS after the window");
+  findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, what + ": STATUS after the window");
+  probe.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), 0, what + ": IRQ_STATUS after the clear");
+}
+
+// search that stays quiet until the abort
+void expect_open_window(Findings& findings, Probe& probe, uint32_t window, uint64_t stretch, const std::string& what) {
+  probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_ALL);
+  probe.write(EU_REG_RX_WINDOW, window);
+  const uint64_t from = probe.cycle();
+  probe.write(EU_REG_CTRL, EU_CTRL_RX_START);
+  const uint64_t arm = probe.access();
+  probe.run_to(arm + stretch);
+  findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, rx_status(EU_RX_SEARCH),
+                       what + ": STATUS at the end of the stretch");
+  probe.write(EU_REG_CTRL, EU_CTRL_ABORT);
+  const uint64_t abort = probe.access();
+  probe.run(32);
+  expect_span(findings, probe, Pin::RxEn, from, probe.cycle(), int64_t(arm) + 2, int64_t(abort) + 2, what);
+  expect_span(findings, probe, Pin::Irq, from, probe.cycle(), NEVER, NEVER, what);
+  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), 0, what + ": IRQ_STATUS");
+  findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, what + ": STATUS after the abort");
+}
+
+bool case_rx_window(uint64_t seed, uint32_t window) {
+  NoiseBench noise(seed, 4 * uint64_t(window) + 100000);
+  Findings findings(format_text("rx_window_%u", window));
+  expect_window_timeout(findings, noise.probe, window, Watch::Irq, "first start");
+  expect_window_timeout(findings, noise.probe, window, Watch::PollBefore, "second start");
+  if (window < LARGE_WINDOW) expect_window_timeout(findings, noise.probe, window, Watch::PollAt, "third start");
+  return finish(findings, noise.probe, noise.bench);
+}
+
+bool case_rx_window_zero(uint64_t seed) {
+  NoiseBench noise(seed, OPEN_STRETCH + 100000);
+  Findings findings("rx_window_zero");
+  expect_open_window(findings, noise.probe, 0, OPEN_STRETCH, "no limit");
+  expect_window_timeout(findings, noise.probe, 300, Watch::Irq, "start after the abort");
+  return finish(findings, noise.probe, noise.bench);
+}
+
+// A window compared on too few bits would close after the low bits' 50 cycles.
+bool case_rx_window_high_bits(uint64_t seed) {
+  NoiseBench noise(seed, 200000);
+  Findings findings("rx_window_high_bits");
+  const uint32_t windows[] = {0x00010032, 0x00100032, 0x01000032, 0x10000032, 0x80000032, 0xFFFFFFFF};
+  for (uint32_t window : windows)
+    expect_open_window(findings, noise.probe, window, 3000, format_text("RX_WINDOW 0x%08x", window));
+  return finish(findings, noise.probe, noise.bench);
+}
+
+bool case_abort_search(uint64_t seed) {
+  NoiseBench noise(seed, 100000);
+  Probe& probe = noise.probe;
+  Findings findings("abort_search");
+  const uint32_t window = 1000;
+  probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_ALL);
+  probe.write(EU_REG_RX_WINDOW, window);
+
+  // abort in mid-window, then past the window's end
+  uint64_t from = probe.cycle();
+  probe.write(EU_REG_CTRL, EU_CTRL_RX_START);
+  uint64_t arm = probe.access();
+  findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, rx_status(EU_RX_SEARCH), "STATUS before the abort");
+  probe.write_at(arm + 400, EU_REG_CTRL, EU_CTRL_ABORT);
+  const uint64_t abort = probe.access();
+  probe.run_to(arm + window + 200);
+  expect_span(findings, probe, Pin::RxEn, from, probe.cycle(), int64_t(arm) + 2, int64_t(abort) + 2, "mid-window");
+  expect_span(findings, probe, Pin::Irq, from, probe.cycle(), NEVER, NEVER, "mid-window");
+  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), 0, "mid-window: IRQ_STATUS");
+  findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, "mid-window: STATUS");
+
+  // abort seen in window cycle W wins
+  from = probe.cycle();
+  probe.write(EU_REG_CTRL, EU_CTRL_RX_START);
+  arm = probe.access();
+  probe.write_at(arm + window, EU_REG_CTRL, EU_CTRL_ABORT);
+  probe.run_to(arm + window + 200);
+  expect_span(findings, probe, Pin::RxEn, from, probe.cycle(), int64_t(arm) + 2, int64_t(arm) + 2 + window,
+              "abort in window cycle W");
+  expect_span(findings, probe, Pin::Irq, from, probe.cycle(), NEVER, NEVER, "abort in window cycle W");
+  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), 0, "abort in window cycle W: IRQ_STATUS");
+
+  // abort one cycle later finds the receiver idle
+  from = probe.cycle();
+  probe.write(EU_REG_CTRL, EU_CTRL_RX_START);
+  arm = probe.access();
+  probe.write_at(arm + window + 1, EU_REG_CTRL, EU_CTRL_ABORT);
+  probe.run_to(arm + window + 200);
+  expect_span(findings, probe, Pin::RxEn, from, probe.cycle(), int64_t(arm) + 2, int64_t(arm) + 2 + window,
+              "abort after window cycle W");
+  expect_span(findings, probe, Pin::Irq, from, probe.cycle(), int64_t(arm) + 3 + window, NEVER,
+              "abort after window cycle W");
+  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_RX_TIMEOUT, "abort after window cycle W: IRQ_STATUS");
+  probe.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+
+  // start and abort in one write
+  from = probe.cycle();
+  probe.write(EU_REG_CTRL, EU_CTRL_RX_START | EU_CTRL_ABORT);
+  probe.run(200);
+  expect_span(findings, probe, Pin::RxEn, from, probe.cycle(), NEVER, NEVER, "start with abort");
+  expect_span(findings, probe, Pin::Irq, from, probe.cycle(), NEVER, NEVER, "start with abort");
+  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), 0, "start with abort: IRQ_STATUS");
+  findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, "start with abort: STATUS");
+
+  expect_window_timeout(findings, probe, window, Watch::Irq, "start after the aborts");
+  return finish(findings, probe, noise.bench);
+}
+
+// The refusal takes the place of the start pulse, in the cycle after the
+// write, so ARM_ERROR is readable one or two cycles after the write.
+void expect_arm_error(Findings& findings, Probe& probe, const std::string& what) {
+  probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_ARM_ERROR);
+  probe.write(EU_REG_CTRL, EU_CTRL_RX_START);
+  const uint64_t start = probe.access();
+  const int64_t seen = probe.wait_irq(32);
+  findings.expect(seen == int64_t(start) + 1 || seen == int64_t(start) + 2,
+                  format_text("%s: ARM_ERROR seen %lld cycles after the write", what.c_str(),
+                              (long long)(seen < 0 ? -1 : seen - int64_t(start))));
+  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS) & EU_IRQ_ARM_ERROR, EU_IRQ_ARM_ERROR, what + ": IRQ_STATUS");
+  probe.write(EU_REG_IRQ_STATUS, EU_IRQ_ARM_ERROR);
+}
+
+bool case_rx_start_while_searching(uint64_t seed) {
+  NoiseBench noise(seed, 100000);
+  Probe& probe = noise.probe;
+  Findings findings("rx_start_while_searching");
+  const uint32_t window = 2000;
+  probe.write(EU_REG_RX_WINDOW, window);
+  probe.write(EU_REG_IRQ_ENABLE, 0);
+  const uint64_t from = probe.cycle();
+  probe.write(EU_REG_CTRL, EU_CTRL_RX_START);
+  const uint64_t arm = probe.access();
+  probe.run_to(arm + 700);
+  expect_arm_error(findings, probe, "second RX_START");
+  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), 0, "IRQ_STATUS after the clear");
+
+  // window not restarted
+  probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_ALL);
+  const uint64_t enabled = probe.cycle();
+  probe.run_to(arm + window + 40);
+  expect_span(findings, probe, Pin::RxEn, from, probe.cycle(), int64_t(arm) + 2, int64_t(arm) + 2 + window,
+              "search");
+  expect_span(findings, probe, Pin::Irq, enabled, probe.cycle(), int64_t(arm) + 3 + window, NEVER, "search");
+  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_RX_TIMEOUT, "IRQ_STATUS after the window");
+  return finish(findings, probe, noise.bench);
+}
+
+bool case_rx_start_while_tx_busy(uint64_t seed) {
+  NoiseBench noise(seed, 100000);
+  Probe& probe = noise.probe;
+  Findings findings("rx_start_while_tx_busy");
+
+  // a delayed TX far ahead keeps TX_BUSY set
+  const uint64_t counter = probe.read(EU_REG_TIMER_LO);
+  const uint64_t tx_time = (counter + 256 * 1000000ull) & TS_MASK;
+  probe.write(EU_REG_TX_TIME_LO, uint32_t(tx_time));
+  probe.write(EU_REG_TX_TIME_HI, uint32_t(tx_time >> 32));
+  probe.write(EU_REG_CTRL, EU_CTRL_TX_START);
+  findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, EU_STATUS_TX_BUSY | EU_STATUS_LOCKED,
+                       "STATUS with the TX armed");
+
+  const uint64_t from = probe.cycle();
+  expect_arm_error(findings, probe, "RX_START with TX armed");
+  probe.run(200);
+  expect_span(findings, probe, Pin::RxEn, from, probe.cycle(), NEVER, NEVER, "refused start");
+  findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, EU_STATUS_TX_BUSY | EU_STATUS_LOCKED,
+                       "STATUS after the refused start");
+
+  probe.write(EU_REG_CTRL, EU_CTRL_ABORT);
+  probe.run(8);
+  findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, "STATUS after the abort");
+  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), 0, "IRQ_STATUS after the abort");
+  expect_window_timeout(findings, probe, 300, Watch::Irq, "start after the abort");
+  return finish(findings, probe, noise.bench);
+}
+
+// LOOPBACK ERROR PATHS
+
+struct LinkSetup {
+  int code_len;
+  int delta_log2;
+  int sfd_timeout;  // T, symbols
+};
+
+struct Link {
+  int code_len = 0;
+  int delta_log2 = 0;
+  int sfd_timeout = 0;
+  int n_samples = 0;
+  Trits code;
+  Trits sfd;
+  Frame frame;
+};
+
+// The channel carries the model's chips once the transmitter has matched them.
+Link make_link(const CodeBook& book, const LinkSetup& setup, uint64_t seed, Findings& findings) {
+  const int code_len = setup.code_len;
+  const int delta_log2 = setup.delta_log2;
+  Link link;
+  link.code_len = code_len;
+  link.delta_log2 = delta_log2;
+  link.sfd_timeout = setup.sfd_timeout;
+  link.n_samples = 2 * code_len << delta_log2;
+  link.code = book.code(code_len);
+  link.sfd = book.sfd(LOOPBACK_SFD_SYMS);
+  link.frame = build_frame(link.code, 1 << delta_log2, LOOPBACK_PRE_SYMS, link.sfd);
+  const int64_t span = int64_t(link.frame.rmarker_chip);
+  bool good = true;
+
+  TopBench tx(seed, false, 4 * uint64_t(span) + 200000);
+  tx.reset(RESET_CYCLES);
+  configure_frame(tx, code_len, delta_log2, link.code, link.sfd, good);
+  good &= !tx.apb().write(EU_REG_IRQ_ENABLE, EU_IRQ_TX_DONE | EU_IRQ_TX_LATE).slverr;
+  const int64_t origin = counter_origin(tx, good);
+  const uint64_t rmarker = uint64_t(256 * (int64_t(tx.cycle()) - origin + 400) + 128 * span) & TS_MASK;
+  good &= !tx.apb().write(EU_REG_TX_TIME_LO, uint32_t(rmarker)).slverr;
+  good &= !tx.apb().write(EU_REG_TX_TIME_HI, uint32_t(rmarker >> 32)).slverr;
+  good &= !tx.apb().write(EU_REG_CTRL, EU_CTRL_TX_START).slverr;
+  findings.expect(run_until_irq(tx, uint64_t(span) + 2000), "no TX_DONE from the transmitter");
+  tx.run(4);
+  findings.expect_bits(read_word(tx, EU_REG_IRQ_STATUS, good), EU_IRQ_TX_DONE, "transmitter IRQ_STATUS");
+
+  const int64_t first_chip_time = int64_t(rmarker) - 128 * span;
+  Trits seen(size_t(span), 0);
+  int64_t outside = 0;
+  for (const TxCycle& cycle : tx.tx())
+    for (int lane = 0; lane < 2; ++lane) {
+      const int bits = (cycle.chips >> (2 * lane)) & 3;
+      const int value = bits == 1 ? 1 : bits == 3 ? -1 : 0;
+      const int64_t index = (256 * (int64_t(cycle.cycle) - origin) + 128 * lane - first_chip_time) / 128;
+      if (index >= 0 && index < span) seen[size_t(index)] = int8_t(value);
+      else if (value != 0) ++outside;
+    }
+  findings.expect(outside == 0 && seen == link.frame.chips, "transmitted chips differ from the frame model");
+  findings.expect(good && tx.healthy(), "transmitter APB error, hang or assertion");
+  return link;
+}
+
+struct Burst {
+  double start = 0.0;    // samples, chip 0 at the transmitter
+  double arrival = 0.0;  // samples, chip 0 on the path
+};
+
+ChannelConfig link_channel(const Link& link, double delay, double phase) {
+  ChannelConfig config;
+  config.paths = {{delay, std::polar(1.0, phase)}};
+  config.amplitude = 6.0;
+  config.noise_sigma = std::max(1.0, 7.0 * std::sqrt(link.code_len / 127.0));
+  return config;
+}
+
+// Every run of one seed sees the same delay, phase and noise. Cases that
+// place an action on a cycle found in an earlier run rely on this.
+class Receiver {
+ public:
+  Receiver(const Link& link, uint64_t seed)
+      : link_(link),
+        random_(seed * 613 + 5),
+        delay_(random_.uniform(20.0, 60.0)),
+        bench_(seed + 1, false, 2000000),
+        channel_(link_channel(link, delay_, random_.uniform(0.0, 6.28)), seed * 31 + 7),
+        probe_(bench_) {
+    bool good = true;
+    bench_.reset(RESET_CYCLES);
+    configure_frame(bench_, link.code_len, link.delta_log2, link.code, link.sfd, good);
+    configure_first_path(bench_, link.n_samples, good);
+    good &= !bench_.apb().write(EU_REG_SFD_TIMEOUT, uint32_t(link.sfd_timeout)).slverr;
+    antenna_ = uint32_t(random_.range(0, 4000));
+    good &= !bench_.apb().write(EU_REG_RX_ANT_DLY, antenna_).slverr;
+    origin_ = counter_origin(bench_, good);
+    bench_.attach(&channel_, origin_);
+    setup_good_ = good;
+  }
+
+  Probe& probe() { return probe_; }
+  const TopBench& bench() const { return bench_; }
+  bool setup_good() const { return setup_good_; }
+  int64_t symbol() const { return link_.n_samples / 4; }
+  int sfd_timeout() const { return link_.sfd_timeout; }
+
+  // chip 0 in lane 0 of the cycle
+  Burst send(int64_t cycle, bool preamble_only) {
+    Burst burst;
+    burst.start = 4.0 * double(cycle - origin_);
+    burst.arrival = burst.start + delay_;
+    Trits chips = link_.frame.chips;
+    if (preamble_only) chips.resize(link_.frame.preamble_chips);
+    channel_.transmit(chips, burst.start, link_.frame.preamble_chips);
+    return burst;
+  }
+
+  int64_t arrival_cycle(const Burst& burst) const { return origin_ + int64_t(std::floor(burst.arrival / 4.0)); }
+
+  uint64_t arm(uint32_t window) {
+    probe_.write(EU_REG_RX_WINDOW, window);
+    probe_.write(EU_REG_CTRL, EU_CTRL_RX_START);
+    return probe_.access();
+  }
+
+  // SFD_TIMEOUT is readable two cycles after frame T+1 leaves the timebase,
+  // and DETECT two cycles after the detection in stream cycle t. Frame 1
+  // starts 0 to N/4 cycles after t, depending on the origin address, which
+  // bounds the cycle to one symbol. The channel narrows it further, because
+  // the origin lies D0 samples after the path's code start, within a sample.
+  void check_sfd_timeout(Findings& findings, int64_t detect, int64_t seen, const Burst& burst) const {
+    const int64_t base = detect + sfd_timeout() * symbol() + 2;
+    findings.expect(seen >= base && seen <= base + symbol(),
+                    format_text("SFD_TIMEOUT seen %lld cycles after DETECT, expected %lld to %lld",
+                                (long long)(seen - detect), (long long)(base - detect),
+                                (long long)(base + symbol() - detect)));
+
+    const int64_t lane0 = 4 * (detect - 2 - FRONT_LATENCY - origin_);
+    int64_t low = NEVER;
+    int64_t high = -NEVER;
+    for (int64_t code_start = int64_t(std::floor(burst.arrival)) - 1;
+         code_start <= int64_t(std::ceil(burst.arrival)) + 1; ++code_start) {
+      const int64_t origin_sample = code_start + ORIGIN_OFFSET;
+      const int64_t frame1 = origin_sample + (floor_div(lane0 - origin_sample, link_.n_samples) + 1) * link_.n_samples;
+      const int64_t last = frame1 + int64_t(sfd_timeout()) * link_.n_samples;
+      const int64_t cycle = origin_ + floor_div(last, 4) + RX_PORT_LATENCY + 2;
+      low = std::min(low, cycle);
+      high = std::max(high, cycle);
+    }
+    findings.note(format_text("SFD_TIMEOUT seen %lld cycles after DETECT, frame grid %lld to %lld",
+                              (long long)(seen - detect), (long long)(low - detect), (long long)(high - detect)));
+    findings.expect(seen >= low && seen <= high, "SFD_TIMEOUT off the path's frame grid");
+  }
+
+  // RX_TS against the burst's own arrival. Returns the cycle in which the
+  // frame boundary left the timebase, from T(B) = RX_TS - f + 64 N + RX_ANT_DLY.
+  // Lane and phase add less than 256 units, so the division gives the
+  // counter of that cycle.
+  int64_t check_timestamp(Findings& findings, const Burst& burst, const std::string& what) {
+    const uint64_t low = probe_.read(EU_REG_RX_TS_LO);
+    const uint64_t stamp = ((uint64_t(probe_.read(EU_REG_RX_TS_HI)) & 0xFF) << 32) | low;
+    const uint64_t first_path = EU_FIELD_GET(probe_.read(EU_REG_PRE_FP), EU_PRE_FP_INDEX);
+    const int64_t truth = std::llround(64.0 * (burst.arrival + 2.0 * double(link_.frame.rmarker_chip))) - antenna_;
+    const int64_t error = signed40(stamp - uint64_t(truth));
+    findings.expect(std::llabs(error) <= RX_TS_TOLERANCE,
+                    format_text("%s: RX_TS error %lld units", what.c_str(), (long long)error));
+    const uint64_t boundary = (stamp - first_path + 64 * uint64_t(link_.n_samples) + antenna_) & TS_MASK;
+    return origin_ + int64_t(((boundary + 256 * RX_PORT_LATENCY) & TS_MASK) / 256);
+  }
+
+ private:
+  const Link& link_;
+  Random random_;
+  double delay_;
+  TopBench bench_;
+  Channel channel_;
+  Probe probe_;
+  int64_t origin_ = 0;
+  uint32_t antenna_ = 0;
+  bool setup_good_ = true;
+};
+
+struct Timeline {
+  uint64_t from = 0;     // first cycle of the traces
+  uint64_t arm = 0;      // access cycle of RX_START
+  int64_t detect = -1;   // first cycle with DETECT readable
+  int64_t seen = -1;     // first cycle with irq high in the second phase
+  uint32_t polled = 0;
+};
+
+// DETECT alone on irq, then the bits of a second phase
+Timeline detect_then_wait(Receiver& rx, Findings& findings, uint32_t window, uint32_t enable, uint64_t limit,
+                          int64_t poll = -1) {
+  Probe& probe = rx.probe();
+  Timeline timeline;
+  probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_DETECT);
+  timeline.from = probe.cycle();
+  timeline.arm = rx.arm(window);
+  timeline.detect = probe.wait_irq(uint64_t(ARM_LEAD + 40 * rx.symbol()));
+  if (timeline.detect < 0) {
+    findings.fail("no detection");
+    return timeline;
+  }
+  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_DETECT, "IRQ_STATUS at the detection");
+  probe.write(EU_REG_IRQ_STATUS, EU_IRQ_DETECT);
+  probe.write(EU_REG_IRQ_ENABLE, enable);
+  const uint64_t phase = probe.cycle();
+  if (poll >= 0) timeline.polled = probe.read_at(uint64_t(poll), EU_REG_IRQ_STATUS);
+  const int64_t waited = probe.wait_irq(limit);
+  timeline.seen = probe.first_high(Pin::Irq, phase);
+  if (timeline.seen < 0) timeline.seen = waited;
+  if (timeline.seen < 0) {
+    const uint32_t status = probe.read(EU_REG_IRQ_STATUS);
+    findings.fail(format_text("no irq for IRQ_ENABLE 0x%04x within %llu cycles, IRQ_STATUS 0x%04x, STATUS 0x%04x",
+                              enable, (unsigned long long)limit, status, probe.read(EU_REG_STATUS)));
+  }
+  return timeline;
+}
+
+// end of a frame under way, against its boundary
+int64_t receive_frame(Receiver& rx, Findings& findings, const Burst& burst, uint64_t from, int64_t rise,
+                      const std::string& what) {
+  Probe& probe = rx.probe();
+  probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_RX_DONE);
+  const int64_t done = probe.wait_irq(uint64_t(80 * rx.symbol() + ARM_LEAD));
+  if (done < 0) {
+    findings.fail(what + ": no RX_DONE");
+    return -1;
+  }
+  probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE);
+  if (probe.wait_irq(CIR_LIMIT) < 0) findings.fail(what + ": no CIR_DONE");
+  probe.run(8);
+  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), FRAME_EVENTS, what + ": IRQ_STATUS");
+  findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, what + ": STATUS after the frame");
+  const int64_t boundary = rx.check_timestamp(findings, burst, what);
+  findings.expect(done == boundary + 4, format_text("%s: RX_DONE seen %lld cycles after the boundary, expected 4",
+                                                    what.c_str(), (long long)(done - boundary)));
+  expect_span(findings, probe, Pin::RxEn, from, probe.cycle(), rise, done - 1, what);
+  probe.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+  return done;
+}
+
+// The first burst has no SFD and its preamble ends long before frame T+1, so
+// the timeout falls in silence. With the 16-value pattern no window of
+// preamble values followed by noise reaches half the ideal score.
+bool case_sfd_timeout_open(const CodeBook& book, const LinkSetup& setup, uint64_t seed, const std::string& name) {
+  Findings findings(name);
+  const Link link = make_link(book, setup, seed, findings);
+  Receiver rx(link, seed);
+  Probe& probe = rx.probe();
+  const int64_t arm_cycle = int64_t(probe.cycle()) + 64;
+  const Burst first = rx.send(arm_cycle + ARM_LEAD, true);
+  const Burst second = rx.send(arm_cycle + ARM_LEAD + (rx.sfd_timeout() + 32) * rx.symbol(), false);
+  probe.run_to(uint64_t(arm_cycle));
+
+  const Timeline timeline =
+      detect_then_wait(rx, findings, 0, EU_IRQ_SFD_TIMEOUT, uint64_t((rx.sfd_timeout() + 4) * rx.symbol()));
+  if (timeline.seen < 0) return finish(findings, probe, rx.bench());
+  rx.check_sfd_timeout(findings, timeline.detect, timeline.seen, first);
+  probe.run(8);
+  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_SFD_TIMEOUT, "IRQ_STATUS after the SFD timeout");
+  findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, rx_status(EU_RX_SEARCH),
+                       "STATUS after the SFD timeout");
+  findings.expect(timeline.seen < rx.arrival_cycle(second), "SFD timeout after the second burst arrived");
+  probe.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+
+  // second burst, no new start
+  receive_frame(rx, findings, second, timeline.from, int64_t(timeline.arm) + 2, "second burst");
+  findings.expect(rx.setup_good(), "APB error during set-up");
+  return finish(findings, probe, rx.bench());
+}
+
+// window closing between detection and timeout
+bool case_sfd_timeout_closed(const CodeBook& book, const LinkSetup& setup, uint64_t seed, const std::string& name) {
+  Findings findings(name);
+  const Link link = make_link(book, setup, seed, findings);
+  Receiver rx(link, seed);
+  Probe& probe = rx.probe();
+  const int64_t arm_cycle = int64_t(probe.cycle()) + 64;
+  const Burst first = rx.send(arm_cycle + ARM_LEAD, true);
+  const Burst second = rx.send(arm_cycle + ARM_LEAD + (rx.sfd_timeout() + 32) * rx.symbol(), false);
+  probe.run_to(uint64_t(arm_cycle));
+
+  const uint32_t window = uint32_t(ARM_LEAD + 40 * rx.symbol());
+  const Timeline timeline =
+      detect_then_wait(rx, findings, window, EU_IRQ_SFD_TIMEOUT, uint64_t((rx.sfd_timeout() + 4) * rx.symbol()));
+  if (timeline.seen < 0) return finish(findings, probe, rx.bench());
+  const int64_t last_window_cycle = int64_t(timeline.arm) + 1 + window;
+  findings.expect(timeline.detect - 2 <= last_window_cycle && timeline.seen - 2 > last_window_cycle,
+                  "the window does not end between the detection and the SFD timeout");
+  rx.check_sfd_timeout(findings, timeline.detect, timeline.seen, first);
+  probe.run(200);
+  expect_span(findings, probe, Pin::RxEn, timeline.from, probe.cycle(), int64_t(timeline.arm) + 2,
+              timeline.seen - 1, "closed window");
+  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_SFD_TIMEOUT, "IRQ_STATUS after the SFD timeout");
+  findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, "STATUS after the SFD timeout");
+  probe.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+
+  probe.run_to(uint64_t(rx.arrival_cycle(second) - ARM_LEAD));
+  probe.write(EU_REG_IRQ_ENABLE, 0);
+  const uint64_t from = probe.cycle();
+  const uint64_t arm = rx.arm(0);
+  receive_frame(rx, findings, second, from, int64_t(arm) + 2, "second burst");
+  findings.expect(rx.setup_good(), "APB error during set-up");
+  return finish(findings, probe, rx.bench());
+}
+
+// A first run with no window finds the cycle f in which frame T+1 starts. A
+// window that ends in f leaves the receiver idle with SFD_TIMEOUT alone. One
+// that ends in f + 1 gives one cycle of search and then RX_TIMEOUT.
+bool case_sfd_timeout_window_edge(const CodeBook& book, const LinkSetup& setup, uint64_t seed,
+                                  const std::string& name) {
+  Findings findings(name);
+  const Link link = make_link(book, setup, seed, findings);
+  bool good = true;
+  auto run = [&](uint32_t window, uint32_t enable, int64_t poll, Timeline& timeline, auto&& after) {
+    Receiver rx(link, seed);
+    const int64_t arm_cycle = int64_t(rx.probe().cycle()) + 64;
+    const Burst first = rx.send(arm_cycle + ARM_LEAD, true);
+    rx.probe().run_to(uint64_t(arm_cycle));
+    timeline = detect_then_wait(rx, findings, window, enable, uint64_t((rx.sfd_timeout() + 4) * rx.symbol()), poll);
+    if (timeline.seen >= 0) after(rx, first);
+    good &= rx.setup_good() && finish(findings, rx.probe(), rx.bench());
+  };
+
+  Timeline reference;
+  run(0, EU_IRQ_SFD_TIMEOUT, -1, reference, [&](Receiver& rx, const Burst& first) {
+    rx.check_sfd_timeout(findings, reference.detect, reference.seen, first);
+  });
+  if (reference.seen < 0) return false;
+  const int64_t frame_cycle = reference.seen - 2;  // f
+  const uint32_t window_at_f = uint32_t(frame_cycle - int64_t(reference.arm) - 1);
+  auto same_run = [&](const Timeline& timeline, const char* what) {
+    findings.expect(timeline.arm == reference.arm && timeline.detect == reference.detect,
+                    format_text("%s: the run differs from the first before the window ends", what));
+  };
+
+  Timeline at_f;
+  run(window_at_f, EU_IRQ_SFD_TIMEOUT, -1, at_f, [&](Receiver& rx, const Burst&) {
+    Probe& probe = rx.probe();
+    probe.run(400);
+    expect_span(findings, probe, Pin::RxEn, at_f.from, probe.cycle(), int64_t(at_f.arm) + 2, frame_cycle + 1,
+                "window ends in f");
+    findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_SFD_TIMEOUT, "window ends in f: IRQ_STATUS");
+    findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, "window ends in f: STATUS");
+  });
+  same_run(at_f, "window ends in f");
+  findings.expect(at_f.seen == reference.seen, "window ends in f: SFD_TIMEOUT moved");
+
+  Timeline after_f;
+  run(window_at_f + 1, EU_IRQ_RX_TIMEOUT, reference.seen, after_f, [&](Receiver& rx, const Burst&) {
+    Probe& probe = rx.probe();
+    probe.run(400);
+    findings.expect_bits(after_f.polled, EU_IRQ_SFD_TIMEOUT, "window ends after f: IRQ_STATUS at the SFD timeout");
+    findings.expect(after_f.seen == reference.seen + 1,
+                    format_text("window ends after f: RX_TIMEOUT seen %lld cycles after SFD_TIMEOUT, expected 1",
+                                (long long)(after_f.seen - reference.seen)));
+    expect_span(findings, probe, Pin::RxEn, after_f.from, probe.cycle(), int64_t(after_f.arm) + 2, frame_cycle + 2,
+                "window ends after f");
+    findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_SFD_TIMEOUT | EU_IRQ_RX_TIMEOUT,
+                         "window ends after f: IRQ_STATUS");
+    findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, "window ends after f: STATUS");
+  });
+  same_run(after_f, "window ends after f");
+  return good && findings.pass();
+}
+
+// The window ends on the detection. A first run with no window finds the
+// stream cycle t of the detection, where DETECT is seen in t + 2. A window
+// that ends in t still takes it and the frame is received. One that ends in
+// t - 1 closes with RX_TIMEOUT, and the detection is not taken.
+bool case_detect_window_edge(const CodeBook& book, const LinkSetup& setup, uint64_t seed, const std::string& name) {
+  Findings findings(name);
+  const Link link = make_link(book, setup, seed, findings);
+  bool good = true;
+  auto run = [&](uint32_t window, auto&& body) {
+    Receiver rx(link, seed);
+    Probe& probe = rx.probe();
+    const int64_t arm_cycle = int64_t(probe.cycle()) + 64;
+    const Burst burst = rx.send(arm_cycle + ARM_LEAD, false);
+    probe.run_to(uint64_t(arm_cycle));
+    probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_DETECT | EU_IRQ_RX_TIMEOUT);
+    const uint64_t from = probe.cycle();
+    const uint64_t arm = rx.arm(window);
+    const int64_t seen = probe.wait_irq(uint64_t(ARM_LEAD + 40 * rx.symbol()));
+    if (seen < 0) findings.fail(format_text("RX_WINDOW %u: no DETECT or RX_TIMEOUT", window));
+    else body(rx, burst, from, arm, seen);
+    good &= rx.setup_good() && finish(findings, probe, rx.bench());
+  };
+
+  int64_t detect = -1;
+  uint64_t reference_arm = 0;
+  run(0, [&](Receiver& rx, const Burst&, uint64_t, uint64_t arm, int64_t seen) {
+    reference_arm = arm;
+    detect = seen;
+    findings.expect_bits(rx.probe().read(EU_REG_IRQ_STATUS), EU_IRQ_DETECT, "no window: IRQ_STATUS");
+  });
+  if (detect < 0) return false;
+  const uint32_t window_at_t = uint32_t(detect - 2 - int64_t(reference_arm) - 1);
+
+  run(window_at_t, [&](Receiver& rx, const Burst& burst, uint64_t from, uint64_t arm, int64_t seen) {
+    findings.expect(arm == reference_arm && seen == detect, "window ends in t: DETECT moved or missing");
+    findings.expect_bits(rx.probe().read(EU_REG_IRQ_STATUS), EU_IRQ_DETECT, "window ends in t: IRQ_STATUS");
+    receive_frame(rx, findings, burst, from, int64_t(arm) + 2, "window ends in t");
+  });
+
+  run(window_at_t - 1, [&](Receiver& rx, const Burst& burst, uint64_t from, uint64_t arm, int64_t seen) {
+    Probe& probe = rx.probe();
+    findings.expect(arm == reference_arm, "window ends in t - 1: the run differs from the first");
+    findings.expect(seen == detect - 1,
+                    format_text("window ends in t - 1: first event %lld cycles before the reference DETECT, expected 1",
+                                (long long)(detect - seen)));
+    findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_RX_TIMEOUT, "window ends in t - 1: IRQ_STATUS");
+    probe.run_to(uint64_t(rx.arrival_cycle(burst) + 60 * rx.symbol()));
+    findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_RX_TIMEOUT,
+                         "window ends in t - 1: IRQ_STATUS after the frame");
+    findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, "window ends in t - 1: STATUS");
+    expect_span(findings, probe, Pin::RxEn, from, probe.cycle(), int64_t(arm) + 2, detect - 2, "window ends in t - 1");
+  });
+  return good && findings.pass();
+}
+
+// ABORT a few symbols into the preamble
+bool case_abort_preamble(const CodeBook& book, const LinkSetup& setup, uint64_t seed, const std::string& name) {
+  Findings findings(name);
+  const Link link = make_link(book, setup, seed, findings);
+  Receiver rx(link, seed);
+  Probe& probe = rx.probe();
+  const int64_t symbol = rx.symbol();
+  const int64_t arm_cycle = int64_t(probe.cycle()) + 64;
+  const Burst first = rx.send(arm_cycle + ARM_LEAD, false);
+  const Burst second = rx.send(arm_cycle + ARM_LEAD + 80 * symbol, false);
+  probe.run_to(uint64_t(arm_cycle));
+
+  probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_DETECT);
+  uint64_t from = probe.cycle();
+  uint64_t arm = rx.arm(0);
+  const int64_t detect = probe.wait_irq(uint64_t(ARM_LEAD + 40 * symbol));
+  if (detect < 0) {
+    findings.fail("no detection");
+    return finish(findings, probe, rx.bench());
+  }
+  probe.write(EU_REG_IRQ_STATUS, EU_IRQ_DETECT);
+  probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_ALL);
+  const uint64_t enabled = probe.cycle();
+  findings.expect_bits(probe.read_at(uint64_t(detect + 2 * symbol), EU_REG_STATUS) & STATUS_MASK,
+                       rx_status(EU_RX_PREAMBLE, true), "STATUS in the preamble");
+  probe.write_at(uint64_t(detect + 4 * symbol), EU_REG_CTRL, EU_CTRL_ABORT);
+  const uint64_t abort = probe.access();
+  probe.run_to(uint64_t(rx.arrival_cycle(first) + 60 * symbol));
+  expect_span(findings, probe, Pin::RxEn, from, probe.cycle(), int64_t(arm) + 2, int64_t(abort) + 2, "aborted frame");
+  expect_span(findings, probe, Pin::Irq, enabled, probe.cycle(), NEVER, NEVER, "aborted frame");
+  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), 0, "IRQ_STATUS after the abort");
+  findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, "STATUS after the abort");
+  findings.expect_bits(probe.read(EU_REG_RX_TS_LO) | probe.read(EU_REG_RX_TS_HI) | probe.read(EU_REG_PRE_FP), 0,
+                       "RX_TS and PRE_FP after the abort");
+
+  probe.run_to(uint64_t(rx.arrival_cycle(second) - ARM_LEAD));
+  probe.write(EU_REG_IRQ_ENABLE, 0);
+  from = probe.cycle();
+  arm = rx.arm(0);
+  receive_frame(rx, findings, second, from, int64_t(arm) + 2, "second burst");
+  findings.expect(rx.setup_good(), "APB error during set-up");
+  return finish(findings, probe, rx.bench());
+}
+
+// A first run finds the SFD_DETECT and RX_DONE cycles. In the second the
+// abort is seen in cycle f + 2, where the T(B) sum finishes, and wins. The
+// preamble CIR is past its last decision and still finishes. In the third
+// the abort comes one cycle later to an idle timer, and RX_DONE stands. RX_TS
+// is not checked there, because the documents do not say whether ABORT
+// reaches the timestamp unit after the boundary.
+bool case_abort_sfd(const CodeBook& book, const LinkSetup& setup, uint64_t seed, const std::string& name) {
+  Findings findings(name);
+  const Link link = make_link(book, setup, seed, findings);
+  bool good = true;
+  auto run = [&](auto&& body) {
+    Receiver rx(link, seed);
+    const int64_t arm_cycle = int64_t(rx.probe().cycle()) + 64;
+    const Burst burst = rx.send(arm_cycle + ARM_LEAD, false);
+    rx.probe().run_to(uint64_t(arm_cycle));
+    rx.probe().write(EU_REG_IRQ_ENABLE, 0);
+    const uint64_t from = rx.probe().cycle();
+    const uint64_t arm = rx.arm(0);
+    body(rx, burst, from, arm);
+    good &= rx.setup_good() && finish(findings, rx.probe(), rx.bench());
+  };
+
+  int64_t sfd_seen = -1;
+  int64_t done = -1;
+  uint64_t reference_arm = 0;
+  run([&](Receiver& rx, const Burst& burst, uint64_t from, uint64_t arm) {
+    reference_arm = arm;
+    rx.probe().write(EU_REG_IRQ_ENABLE, EU_IRQ_SFD_DETECT);
+    sfd_seen = rx.probe().wait_irq(uint64_t(ARM_LEAD + 80 * rx.symbol()));
+    if (sfd_seen >= 0) done = receive_frame(rx, findings, burst, from, int64_t(arm) + 2, "reference run");
+  });
+  if (sfd_seen < 0 || done < 0) return false;
+  findings.note(format_text("SFD_DETECT seen %lld cycles before RX_DONE", (long long)(done - sfd_seen)));
+
+  run([&](Receiver& rx, const Burst&, uint64_t from, uint64_t arm) {
+    Probe& probe = rx.probe();
+    findings.expect(arm == reference_arm, "abort at f + 2: the run differs from the first");
+
+    // state around the hit in cycle h
+    const int64_t hit = sfd_seen - 2;
+    findings.expect_bits(probe.read_at(uint64_t(hit - 1), EU_REG_STATUS) & STATUS_MASK,
+                         rx_status(EU_RX_PREAMBLE, true), "STATUS before the SFD hit");
+    if (done - 4 >= hit + 2)
+      findings.expect_bits(probe.read_at(uint64_t(hit + 1), EU_REG_STATUS) & STATUS_MASK,
+                           rx_status(EU_RX_SFD, true), "STATUS after the SFD hit");
+    probe.write_at(uint64_t(done - 3), EU_REG_CTRL, EU_CTRL_ABORT);
+    probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE);
+    if (probe.wait_irq(CIR_LIMIT) < 0) findings.fail("abort at f + 2: no CIR_DONE");
+    probe.run(64);
+    findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_DETECT | EU_IRQ_SFD_DETECT | EU_IRQ_CIR_DONE,
+                         "abort at f + 2: IRQ_STATUS");
+    findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, "abort at f + 2: STATUS");
+    findings.expect_bits(probe.read(EU_REG_RX_TS_LO) | probe.read(EU_REG_RX_TS_HI), 0, "abort at f + 2: RX_TS");
+    expect_span(findings, probe, Pin::RxEn, from, probe.cycle(), int64_t(arm) + 2, done - 1, "abort at f + 2");
+  });
+
+  run([&](Receiver& rx, const Burst&, uint64_t from, uint64_t arm) {
+    Probe& probe = rx.probe();
+    findings.expect(arm == reference_arm, "abort at f + 3: the run differs from the first");
+    probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_RX_DONE);
+    const uint64_t enabled = probe.cycle();
+    probe.write_at(uint64_t(done - 2), EU_REG_CTRL, EU_CTRL_ABORT);
+    probe.run(16);
+    expect_span(findings, probe, Pin::Irq, enabled, probe.cycle(), done, NEVER, "abort at f + 3");
+    expect_span(findings, probe, Pin::RxEn, from, probe.cycle(), int64_t(arm) + 2, done - 1, "abort at f + 3");
+    probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE);
+    if (probe.wait_irq(CIR_LIMIT) < 0) findings.fail("abort at f + 3: no CIR_DONE");
+    probe.run(8);
+    findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), FRAME_EVENTS, "abort at f + 3: IRQ_STATUS");
+    const uint64_t stamp = probe.read(EU_REG_RX_TS_LO) | (uint64_t(probe.read(EU_REG_RX_TS_HI)) << 32);
+    findings.note(format_text("abort at f + 3: RX_TS %s", stamp ? "written" : "not written"));
+  });
+  return good && findings.pass();
+}
+
+// RX_START in the preamble and with the CIR busy
+bool case_rx_start_busy_frame(const CodeBook& book, const LinkSetup& setup, uint64_t seed, const std::string& name) {
+  Findings findings(name);
+  const Link link = make_link(book, setup, seed, findings);
+  Receiver rx(link, seed);
+  Probe& probe = rx.probe();
+  const int64_t symbol = rx.symbol();
+  const int64_t arm_cycle = int64_t(probe.cycle()) + 64;
+  const Burst burst = rx.send(arm_cycle + ARM_LEAD, false);
+  probe.run_to(uint64_t(arm_cycle));
+
+  probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_DETECT);
+  const uint64_t from = probe.cycle();
+  const uint64_t arm = rx.arm(0);
+  const int64_t detect = probe.wait_irq(uint64_t(ARM_LEAD + 40 * symbol));
+  if (detect < 0) {
+    findings.fail("no detection");
+    return finish(findings, probe, rx.bench());
+  }
+  findings.expect_bits(probe.read_at(uint64_t(detect + 2 * symbol), EU_REG_STATUS) & STATUS_MASK,
+                       rx_status(EU_RX_PREAMBLE, true), "STATUS in the preamble");
+  expect_arm_error(findings, probe, "RX_START in the preamble");
+
+  probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_RX_DONE);
+  const int64_t done = probe.wait_irq(uint64_t(80 * symbol));
+  if (done < 0) {
+    findings.fail("no RX_DONE");
+    return finish(findings, probe, rx.bench());
+  }
+  findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, rx_status(EU_RX_IDLE, true),
+                       "STATUS after RX_DONE");
+  const uint64_t refused = probe.cycle();
+  expect_arm_error(findings, probe, "RX_START with the CIR busy");
+  probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE);
+  if (probe.wait_irq(CIR_LIMIT) < 0) findings.fail("no CIR_DONE");
+  expect_span(findings, probe, Pin::RxEn, refused, probe.cycle(), NEVER, NEVER, "refused start");
+  expect_span(findings, probe, Pin::RxEn, from, refused, int64_t(arm) + 2, done - 1, "frame");
+  probe.run(8);
+  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), FRAME_EVENTS, "IRQ_STATUS after the frame");
+  const int64_t boundary = rx.check_timestamp(findings, burst, "frame");
+  findings.expect(done == boundary + 4, format_text("RX_DONE seen %lld cycles after the boundary, expected 4",
+                                                    (long long)(done - boundary)));
+  probe.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+
+  expect_window_timeout(findings, probe, 300, Watch::Irq, "start after CIR_DONE");
+  findings.expect(rx.setup_good(), "APB error during set-up");
+  return finish(findings, probe, rx.bench());
+}
+
 struct Case {
   const char* name;
   std::function<bool(uint64_t)> run;
@@ -618,6 +1647,7 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
 
   const CodeBook book(EU_CASES_DIR);
+  std::deque<std::string> names;
   std::vector<Case> cases = {
       {"reset_values", case_reset_values},
       {"pready_in_reset", case_pready_in_reset},
@@ -673,6 +1703,42 @@ int main(int argc, char** argv) {
                        return result.pass;
                      }});
   }
+
+  // RECEIVE ERROR PATHS
+  const uint32_t windows[] = {1, 50, 300, 1000, LARGE_WINDOW};
+  for (uint32_t window : windows)
+    cases.push_back({names.emplace_back(format_text("rx_window_%u", window)).c_str(),
+                     [window](uint64_t case_seed) { return case_rx_window(case_seed, window); }});
+  cases.push_back({"rx_window_zero", case_rx_window_zero});
+  cases.push_back({"rx_window_high_bits", case_rx_window_high_bits});
+  cases.push_back({"abort_search", case_abort_search});
+  cases.push_back({"rx_start_while_searching", case_rx_start_while_searching});
+  cases.push_back({"rx_start_while_tx_busy", case_rx_start_while_tx_busy});
+
+  // T at its reset value and written. A frame's SFD ends 48 symbols after
+  // its first chip, so T stays above that.
+  using LinkCase = bool (*)(const CodeBook&, const LinkSetup&, uint64_t, const std::string&);
+  const int reset_timeout = int(EU_REG_SFD_TIMEOUT_RESET);
+  const std::vector<LinkSetup> timeout_setups = {{31, 1, reset_timeout}, {127, 2, 60}, {15, 1, 72}};
+  const std::vector<LinkSetup> frame_setups = {{31, 1, reset_timeout}, {127, 2, reset_timeout}};
+  const std::vector<std::tuple<const char*, LinkCase, const std::vector<LinkSetup>*>> error_paths = {
+      {"sfd_timeout_open", case_sfd_timeout_open, &timeout_setups},
+      {"sfd_timeout_closed", case_sfd_timeout_closed, &timeout_setups},
+      {"sfd_timeout_window_edge", case_sfd_timeout_window_edge, &timeout_setups},
+      {"detect_window_edge", case_detect_window_edge, &frame_setups},
+      {"abort_preamble", case_abort_preamble, &frame_setups},
+      {"abort_sfd", case_abort_sfd, &frame_setups},
+      {"rx_start_busy_frame", case_rx_start_busy_frame, &frame_setups},
+  };
+  for (const auto& [prefix, run, setups] : error_paths)
+    for (const LinkSetup& setup : *setups) {
+      std::string text = format_text("%s_L%d_d%d", prefix, setup.code_len, 1 << setup.delta_log2);
+      if (setup.sfd_timeout != reset_timeout) text += format_text("_T%d", setup.sfd_timeout);
+      const std::string& name = names.emplace_back(text);
+      cases.push_back({name.c_str(), [&book, &name, run = run, setup](uint64_t case_seed) {
+                         return run(book, setup, case_seed, name);
+                       }});
+    }
 
   int failures = 0;
   int ran = 0;

@@ -69,11 +69,13 @@ Not built yet: the carrier and timing loop, the STS generator and correlator,
 the relay checker, the ranging arithmetic and the round controller with its
 result FIFO. Their register ranges are reserved and answer with PSLVERR.
 
-Measured, single-path loopback only (`make sweep-loopback`): RX timestamp
-error of 6.1 ps RMS over 504 frames at 32 to 49 dB CIR peak-to-noise and
-21.3 ps RMS over 502 frames at 26 to 36 dB, for codes 31, 63 and 127 at two
-spreadings each. The requirement's run with multipath and carrier and clock
-offsets has not been made. `make sweep-fp`: the fixed-point first path is
+Measured with `make sweep-loopback`, for codes 31, 63 and 127 at two
+spreadings each: RX timestamp error of 46.1 ps RMS over 501 frames with a
+direct path and two or three reflections at 25 to 35 dB CIR peak-to-noise,
+against the 60 ps target. On a single path it is 6.1 ps RMS over 504 frames
+at 32 to 49 dB and 21.3 ps over 502 frames at 26 to 36 dB. Carrier and
+sample-clock offsets are measured on single paths only, with the drift
+programmed, because the carrier and timing loop is not built. `make sweep-fp`: the fixed-point first path is
 within 10 ps of the double model on 3,999 of 4,000 frames.
 
 `make synth` maps the design to ASAP7 with the register-file and single-port
