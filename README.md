@@ -79,8 +79,10 @@ programmed, because the carrier and timing loop is not built. `make sweep-fp`: t
 within 10 ps of the double model on 3,999 of 4,000 frames.
 
 `make synth` maps the design to ASAP7 with the register-file and single-port
-macros. No placement or routing has been run, and no timing figure is
-claimed.
+macros and times the netlist at the slow corner with ideal clocks and no
+wires: 368,346 cells and 53,796 um2, and a worst setup slack of +1.46 ns at
+249.6 MHz, on a port-to-port path from the APB address to the read data.
+This is a figure before placement. No placement or routing has been run.
 
 Known issues, missing features and missed or unmeasured targets are listed,
 one line and a reason each, in `doc/known_issues.tsv`. The verification plan
