@@ -55,7 +55,9 @@ The test command is `make ci`, which runs:
   applied to a copy of the tree and run against the test that must catch it
   (the faults are deliberate test bugs and never part of the design).
 
-`.ci/run` installs what the machine lacks and calls `make ci`.
+`.ci/run` checks that the tools it needs are on the machine and calls `make ci`.
+Verilator, slang, Yosys, eqy and bitwuzla come with the machine image, so
+nothing is installed.
 
 ## Status
 
