@@ -55,6 +55,10 @@ The test command is `make ci`, which runs:
   applied to a copy of the tree and run against the test that must catch it
   (the faults are deliberate test bugs and never part of the design).
 
+Outside the per-landing check, `make sweep` runs the long sweeps (every legal
+(L, δ) in loopback, the 500-frame RMS runs and the unit sweeps), and
+`make synth` synthesizes the design for ASAP7 and times the netlist.
+
 `.ci/run` checks that the tools it needs are on the machine and calls `make ci`.
 Verilator, slang, Yosys, eqy and bitwuzla come with the machine image, so
 nothing is installed.
