@@ -13,6 +13,11 @@ interface eu_csr_if;
   code_table_t                    code;
   sfd_pattern_t                   sfd_pattern;
 
+  // STS CONFIGURATION, from the STS range
+  sts_cfg_t                       sts_cfg;
+  aes_block_t                     sts_ctr;  // counter block of the next frame
+  fp_cfg_t                        fp_sts_cfg;
+
   // COMMANDS, one-cycle pulses
   logic                           rx_start;  // only with a legal (L, delta) pair and the CIR idle
   logic                           tx_start;
@@ -51,6 +56,16 @@ interface eu_csr_if;
   tx_evt_t                        tx_evt;
   logic                           tx_busy;
 
+  // STS PATH STATUS
+  logic                           key_valid;  // all four key words written since reset or zeroize
+  logic                           sts_busy;  // from the STS start until the taps are released
+  logic                           sts_sat;  // one pulse per saturating frame
+  logic                           relay_busy;
+  logic                           relay_done;
+
+  // CARRIER AND TIMING LOOP STATUS
+  logic                           loop_sat;  // one pulse per saturation
+
   // CLOCKING
   logic                           pll_locked;
 
@@ -59,12 +74,18 @@ interface eu_csr_if;
       output rx_start, tx_start, abort, zeroize, timer_load, timer_value,
       input rx_state, rx_evt, coarse_freq, early_chips, agc_code, cir_busy, cir_done, acc_sat,
       input tap_sat, pre_fp_valid, pre_fp, counter, rx_ts_valid, rx_ts, tx_ts_valid, tx_ts, tx_evt,
-      input tx_busy, pll_locked
+      input tx_busy, pll_locked, sts_cfg, key_valid, sts_busy, sts_sat, relay_busy, relay_done,
+      input loop_sat
   );
+  modport sts_regs(output sts_cfg, sts_ctr, fp_sts_cfg);
+  modport gen(input sts_ctr, zeroize, output key_valid);
+  modport sts_corr(input frame_cfg, sts_cfg, fp_sts_cfg, abort, output sts_busy, sts_sat);
+  modport relay(input frame_cfg, sts_cfg, ts_cfg, code, output relay_busy, relay_done);
+  modport loop(input frame_cfg, abort, output loop_sat);
   modport front(input frame_cfg, front_cfg, output agc_code);
   modport acq(input frame_cfg, acq_cfg, code, output coarse_freq, early_chips);
   modport timer(
-      input frame_cfg, sfd_cfg, sfd_pattern, rx_start, abort, pll_locked,
+      input frame_cfg, sfd_cfg, sfd_pattern, sts_cfg, rx_start, abort, pll_locked,
       output rx_state, rx_evt
   );
   modport pcir(
@@ -76,6 +97,6 @@ interface eu_csr_if;
       input frame_cfg, ts_cfg, tx_start, abort, timer_load, timer_value, pll_locked,
       output counter, rx_ts_valid, rx_ts, tx_ts_valid, tx_ts, tx_evt, tx_busy
   );
-  modport seq(input frame_cfg, code, sfd_pattern);
+  modport seq(input frame_cfg, code, sfd_pattern, sts_cfg);
   modport sync(output pll_locked);
 endinterface

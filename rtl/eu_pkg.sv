@@ -81,12 +81,41 @@ package eu_pkg;
 
   // STS
   localparam int unsigned STS_SEGS_MAX = 4;
-  localparam int unsigned STS_SEG_W = 2;
+  localparam int unsigned STS_SEGS_W = 3;  // 0 is a frame with no STS, 1 to 4 segments
   localparam int unsigned STS_SEG_KCHIPS_W = 8;  // segment length in 1,024-chip blocks, 1 to 128
+  localparam int unsigned STS_SEG_KCHIPS_MAX = 128;
   localparam int unsigned STS_GAP_W = 16;  // gaps in chips
+  localparam int unsigned STS_GAP_ALIGN = 3;  // gaps are multiples of 8 chips, bits 2:0 ignored
+  localparam int unsigned STS_GAP0_MIN = 256;  // chips from RMARKER to the first segment
+  localparam int unsigned STS_MARGIN_W = 8;  // window margin in samples
+  localparam int unsigned STS_PULSES_W = 18;  // up to 131,072 pulses in a frame
+  localparam int unsigned STS_BLOCKS_W = 11;  // up to 1,024 keystream blocks in a frame
+  localparam int unsigned STS_POS_W = 22;  // samples from the reference RMARKER to the frame end
   localparam int unsigned STS_TAPS_MAX = 256;
+  localparam int unsigned STS_TAP_IDX_W = 8;
   localparam int unsigned STS_TAP_W = 25;
+  localparam int unsigned STS_LANES = 64;  // complex accumulate lanes
   localparam int unsigned AES_BLOCK_W = 128;
+  localparam int unsigned AES_KEY_W = 128;
+  localparam int unsigned KEY_WORDS = AES_KEY_W / 32;
+  localparam int unsigned STS_CTR_WORDS = AES_BLOCK_W / 32;
+
+  typedef logic [AES_BLOCK_W-1:0] aes_block_t;
+  typedef logic [AES_KEY_W-1:0] aes_key_t;
+
+  typedef struct packed {
+    logic [STS_SEGS_W-1:0] segs;  // 0 no STS, 1 to 4 segments
+    logic spacing8;  // pulse every 8 chips, else every 4
+    logic [STS_SEG_KCHIPS_W-1:0] seg_kchips;  // 1 to 128
+    logic [STS_GAP_W-1:0] gap0;  // RMARKER to the first segment, chips
+    logic [STS_GAP_W-1:0] gap;  // between segments, chips
+    logic [STS_MARGIN_W-1:0] margin;  // window start ahead of the early first path, samples
+  } sts_cfg_t;
+
+  typedef struct packed {
+    logic signed [STS_TAP_W-1:0] q;
+    logic signed [STS_TAP_W-1:0] i;
+  } sts_tap_t;
 
   // CIR
   localparam int unsigned ACC_W = 20;
@@ -117,7 +146,11 @@ package eu_pkg;
   localparam int unsigned DRIFT_W = 24;  // drift in 2^-24 sample per sample
   localparam int unsigned SOFT_W = 24;  // rake soft values and amplitudes
 
+  localparam int unsigned CLOCK_OFFSET_W = 32;  // clock offset, signed, 2^-16 ppm
+
   typedef logic signed [NCO_W-1:0] nco_freq_t;
+  // Remote oscillator rate relative to ours, positive when the remote runs fast
+  typedef logic signed [CLOCK_OFFSET_W-1:0] clock_offset_t;
   typedef logic signed [DRIFT_W-1:0] drift_t;
   typedef logic signed [SOFT_W-1:0] soft_t;
 
@@ -205,6 +238,22 @@ package eu_pkg;
     power_t noise;
   } fp_result_t;
 
+  // RELAY VERDICT
+  localparam int unsigned RELAY_CHECKS = 4;
+  localparam int unsigned CHECK_FP_DIFF = 0;  // preamble first path ahead of the STS first path
+  localparam int unsigned CHECK_PEAK = 1;  // STS peak below what its pulse count predicts
+  localparam int unsigned CHECK_EARLY = 2;  // energy ahead of the STS first path
+  localparam int unsigned CHECK_POWER = 3;  // preamble-to-STS power ratio outside its band
+
+  typedef struct packed {
+    logic pass;  // every check evaluated, none failed, not aliased
+    logic aliased;  // channel longer than the preamble symbol allows
+    logic low_gain;  // some check could not be evaluated for lack of STS gain
+    logic no_sts_fp;  // the STS first-path job found no path
+    logic [RELAY_CHECKS-1:0] failed;
+    logic [RELAY_CHECKS-1:0] evaluated;
+  } relay_verdict_t;
+
   // EVENTS
   typedef struct packed {
     logic detect;
@@ -276,19 +325,53 @@ package eu_pkg;
   localparam apb_addr_t REG_SFD_PATTERN_BASE = 16'h0220;  // 4 words
   localparam int unsigned SFD_PATTERN_WORDS = 4;
 
-  // Reserved for the carrier loop, STS path, relay checker, round controller
-  // and result FIFO. Accesses get PSLVERR until those units are present.
-  localparam apb_addr_t REG_LOOP_BASE = 16'h0300;
-  localparam apb_addr_t REG_STS_BASE = 16'h0340;
-  localparam apb_addr_t REG_RELAY_BASE = 16'h0380;
-  localparam apb_addr_t REG_ROUND_BASE = 16'h0400;
-  localparam apb_addr_t REG_KEY_BASE = 16'h0500;
-  localparam apb_addr_t REG_FIFO_BASE = 16'h0600;
+  // Unit ranges, each decoded by its own unit through eu_reg_bus_if. A range
+  // whose unit is absent answers every access with PSLVERR.
+  localparam int unsigned REG_RANGE_W = 8;  // byte offset within a range
+  localparam apb_addr_t REG_LOOP_BASE = 16'h0300;  // 0x0300 to 0x033F
+  localparam apb_addr_t REG_STS_BASE = 16'h0340;  // 0x0340 to 0x037F
+  localparam apb_addr_t REG_RELAY_BASE = 16'h0380;  // 0x0380 to 0x03FF
+  localparam apb_addr_t REG_ROUND_BASE = 16'h0400;  // 0x0400 to 0x04FF
+  localparam apb_addr_t REG_KEY_BASE = 16'h0500;  // 0x0500 to 0x05FF
+  localparam apb_addr_t REG_FIFO_BASE = 16'h0600;  // 0x0600 to 0x06FF
+
+  // Carrier and timing loop range
+  localparam apb_addr_t REG_CLOCK_OFFSET = 16'h0320;  // RO, clock_offset_t
+  localparam apb_addr_t REG_LOOP_FREQ = 16'h0324;  // RO, integrator in NCO units
+  localparam apb_addr_t REG_LOOP_STATUS = 16'h0328;  // RO
+
+  // STS range, locked while a frame is active
+  localparam apb_addr_t REG_STS_CFG = 16'h0340;
+  localparam apb_addr_t REG_STS_GAP = 16'h0344;
+  localparam apb_addr_t REG_FP_STS_CFG = 16'h0348;  // layout of FP_PRE_CFG
+  localparam apb_addr_t REG_FP_STS_TAIL = 16'h034C;  // layout of FP_PRE_TAIL
+  localparam apb_addr_t REG_STS_CTR_BASE = 16'h0350;  // 4 words, bits 31:0 first
+  localparam int unsigned STS_CFG_SEGS_LSB = 0;
+  localparam int unsigned STS_CFG_SPACING8_LSB = 4;
+  localparam int unsigned STS_CFG_KCHIPS_LSB = 8;
+  localparam int unsigned STS_CFG_MARGIN_LSB = 16;
+  localparam int unsigned STS_GAP_GAP0_LSB = 0;
+  localparam int unsigned STS_GAP_GAP_LSB = 16;
+
+  // Relay range, results read only
+  localparam apb_addr_t REG_RELAY_VERDICT = 16'h03C0;  // relay_verdict_t
+  localparam apb_addr_t REG_RELAY_PRE_FP = 16'h03C4;  // signed units from the reference RMARKER
+  localparam apb_addr_t REG_RELAY_STS_FP = 16'h03C8;  // signed units from the reference RMARKER
+  localparam apb_addr_t REG_STS_FP = 16'h03CC;  // layout of PRE_FP
+  localparam apb_addr_t REG_STS_FP_POWER = 16'h03D0;
+  localparam apb_addr_t REG_STS_PEAK_POWER = 16'h03D4;
+  localparam apb_addr_t REG_STS_NOISE = 16'h03D8;
+  localparam apb_addr_t REG_STS_TS_LO = 16'h03DC;
+  localparam apb_addr_t REG_STS_TS_HI = 16'h03E0;
+
+  // Key range, write only with a secure access, reads as zero
+  localparam apb_addr_t REG_KEY0 = 16'h0500;  // 4 words, bits 31:0 first
 
   // Preamble taps, two words each (I then Q, sign-extended)
   localparam apb_addr_t TAP_WINDOW_BASE = 16'h8000;
   localparam apb_addr_t TAP_WINDOW_END = 16'h9FFF;
-  localparam apb_addr_t STS_TAP_WINDOW_BASE = 16'hA000;  // reserved
+  localparam apb_addr_t STS_TAP_WINDOW_BASE = 16'hA000;  // STS taps, same layout
+  localparam apb_addr_t STS_TAP_WINDOW_END = 16'hA7FF;
 
   localparam apb_data_t BLOCK_ID = 32'h4555_0100;
 
@@ -305,6 +388,7 @@ package eu_pkg;
   localparam int unsigned STATUS_CIR_BUSY = 2;
   localparam int unsigned STATUS_PLL_LOCKED = 3;
   localparam int unsigned STATUS_LOCKED = 4;
+  localparam int unsigned STATUS_KEY_VALID = 5;
   localparam int unsigned STATUS_RX_STATE = 8;  // 3 bits, rx_state_e
 
   // IRQ_STATUS and IRQ_ENABLE bits
@@ -320,13 +404,15 @@ package eu_pkg;
   localparam int unsigned IRQ_SATURATION = 9;
   localparam int unsigned IRQ_DETECT = 10;
   localparam int unsigned IRQ_SFD_DETECT = 11;
-  localparam int unsigned IRQ_BITS = 12;
+  localparam int unsigned IRQ_RELAY_DONE = 12;
+  localparam int unsigned IRQ_BITS = 13;
 
   // STICKY bits
   localparam int unsigned STICKY_ACC_SAT = 0;
   localparam int unsigned STICKY_TAP_SAT = 1;
   localparam int unsigned STICKY_STS_SAT = 2;
   localparam int unsigned STICKY_FIFO_OVF = 3;
+  localparam int unsigned STICKY_LOOP_SAT = 4;
 
   // HELPERS
   function automatic logic signed [1:0] trit_value(trit_t t);
@@ -339,6 +425,13 @@ package eu_pkg;
     return code_len >= CODE_LEN_W'(CODE_LEN_MIN) && code_len <= CODE_LEN_W'(CODE_LEN_MAX) &&
         delta_log2 >= DELTA_LOG2_W'(DELTA_LOG2_MIN) && delta_log2 <= DELTA_LOG2_W'(DELTA_LOG2_MAX)
         && chips <= (CODE_LEN_W + DELTA_LOG2_MAX + 1)'(SYM_CHIPS_MAX);
+  endfunction
+
+  function automatic logic sts_legal(logic [STS_SEGS_W-1:0] segs,
+                                     logic [STS_SEG_KCHIPS_W-1:0] seg_kchips,
+                                     logic [STS_GAP_W-1:0] gap0);
+    return segs == '0 || (segs <= STS_SEGS_W'(STS_SEGS_MAX) && seg_kchips != '0 &&
+        seg_kchips <= STS_SEG_KCHIPS_W'(STS_SEG_KCHIPS_MAX) && gap0 >= STS_GAP_W'(STS_GAP0_MIN));
   endfunction
 
 endpackage

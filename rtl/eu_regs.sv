@@ -19,8 +19,13 @@ module eu_regs
 
     output logic irq,
 
-    eu_csr_if.regs    csr,
-    eu_tap_rd_if.regs tap_rd
+    eu_csr_if.regs     csr,
+    eu_tap_rd_if.regs  tap_rd,
+    eu_sts_rd_if.user  sts_rd,
+    eu_reg_bus_if.regs loop_bus,
+    eu_reg_bus_if.regs sts_bus,
+    eu_reg_bus_if.regs relay_bus,
+    eu_reg_bus_if.regs key_bus
 );
 
   // FIELD POSITIONS
@@ -52,10 +57,16 @@ module eu_regs
   localparam int unsigned POWER_SHIFT = POWER_W - APB_DATA_W;  // top 32 bits of a power
 
   localparam int unsigned CTRL_BITS = CTRL_TIMER_LOAD + 1;
-  localparam int unsigned STICKY_BITS = STICKY_TAP_SAT + 1;
+  localparam int unsigned STICKY_BITS = STICKY_LOOP_SAT + 1;
   localparam int unsigned TS_HI_W = TS_W - APB_DATA_W;
   localparam int unsigned TAP_HALF_LSB = 2;  // I word, then Q word
   localparam int unsigned TAP_IDX_LSB = 3;
+
+  // UNIT RANGES
+  localparam int unsigned LOOP_RANGE_LSB = 6;
+  localparam int unsigned STS_RANGE_LSB = 6;
+  localparam int unsigned RELAY_RANGE_LSB = 7;
+  localparam int unsigned KEY_RANGE_LSB = 8;
 
   // CONFIGURATION WORDS
   typedef enum int unsigned {
@@ -206,7 +217,12 @@ module eu_regs
     SEL_ACQ_STATUS,
     SEL_ACQ_EARLY,
     SEL_FRONT_STATUS,
-    SEL_TAP
+    SEL_TAP,
+    SEL_STS_TAP,
+    SEL_LOOP,
+    SEL_STS,
+    SEL_RELAY,
+    SEL_KEY
   } reg_sel_e;
 
   typedef enum logic [1:0] {
@@ -221,13 +237,16 @@ module eu_regs
   logic                      read_only;
   logic                      frame_active;
   logic                      access_error;
+  logic                      window_sel;  // a tap window, answered after a read
+  logic                      range_sel;  // a unit range, answered by its unit
   logic                      reg_write;
   logic                      reg_read;
   apb_data_t                 byte_mask;
   apb_data_t                 write_bits;  // pwdata limited to strobed lanes
 
   assign access = rst_n && psel && penable;
-  assign frame_active = csr.rx_state != RX_IDLE || csr.tx_busy || csr.cir_busy;
+  assign frame_active = csr.rx_state != RX_IDLE || csr.tx_busy || csr.cir_busy || csr.sts_busy ||
+      csr.relay_busy;
 
   always_comb begin
     for (int unsigned k = 0; k < CFG_WORDS; k++) begin
@@ -259,9 +278,24 @@ module eu_regs
       default: begin
         if (|cfg_hit) begin
           sel = SEL_CFG;
-        end else if (paddr >= TAP_WINDOW_BASE && paddr <= TAP_WINDOW_END && paddr[1:0] == 2'b00)
-        begin
+        end else if (paddr[1:0] != 2'b00) begin
+          sel = SEL_NONE;
+        end else if (paddr >= TAP_WINDOW_BASE && paddr <= TAP_WINDOW_END) begin
           sel = SEL_TAP;
+        end else if (paddr >= STS_TAP_WINDOW_BASE && paddr <= STS_TAP_WINDOW_END) begin
+          sel = SEL_STS_TAP;
+        end else if (paddr[APB_ADDR_W-1:LOOP_RANGE_LSB] == REG_LOOP_BASE[APB_ADDR_W-1:LOOP_RANGE_LSB])
+        begin
+          sel = SEL_LOOP;
+        end else if (paddr[APB_ADDR_W-1:STS_RANGE_LSB] == REG_STS_BASE[APB_ADDR_W-1:STS_RANGE_LSB])
+        begin
+          sel = SEL_STS;
+        end else if (paddr[APB_ADDR_W-1:RELAY_RANGE_LSB] ==
+                     REG_RELAY_BASE[APB_ADDR_W-1:RELAY_RANGE_LSB]) begin
+          sel = SEL_RELAY;
+        end else if (paddr[APB_ADDR_W-1:KEY_RANGE_LSB] == REG_KEY_BASE[APB_ADDR_W-1:KEY_RANGE_LSB])
+        begin
+          sel = SEL_KEY;
         end else begin
           sel = SEL_NONE;
         end
@@ -271,18 +305,22 @@ module eu_regs
 
   always_comb begin
     case (sel)
-      SEL_CTRL, SEL_IRQ_STATUS, SEL_IRQ_ENABLE, SEL_STICKY, SEL_CFG, SEL_TIMER_LO, SEL_TIMER_HI:
+      SEL_CTRL, SEL_IRQ_STATUS, SEL_IRQ_ENABLE, SEL_STICKY, SEL_CFG, SEL_TIMER_LO, SEL_TIMER_HI,
+          SEL_LOOP, SEL_STS, SEL_RELAY, SEL_KEY:
       read_only = 1'b0;
       default: read_only = 1'b1;
     endcase
   end
 
+  assign window_sel = sel == SEL_TAP || sel == SEL_STS_TAP;
+  assign range_sel = sel == SEL_LOOP || sel == SEL_STS || sel == SEL_RELAY || sel == SEL_KEY;
+
   // Every mapped address is word aligned, so the exact compares above also
   // reject paddr[1:0] != 0.
   assign access_error = sel == SEL_NONE || (pwrite && read_only) ||
       (pwrite && sel == SEL_CFG && frame_active);
-  assign reg_write = access && pwrite && !access_error;
-  assign reg_read = access && !pwrite && !access_error && sel != SEL_TAP;
+  assign reg_write = access && pwrite && !access_error && !range_sel;
+  assign reg_read = access && !pwrite && !access_error && !window_sel && !range_sel;
 
   always_comb begin
     for (int unsigned b = 0; b < APB_STRB_W; b++) begin
@@ -378,6 +416,7 @@ module eu_regs
   logic                 ctrl_write;
   logic                 abort_request;
   logic                 pair_ok;
+  logic                 sts_ok;
   logic                 rx_allowed;
   logic                 tx_allowed;
   logic                 arm_error;
@@ -386,8 +425,9 @@ module eu_regs
   assign command = ctrl_write ? write_bits[CTRL_BITS-1:0] : '0;
   assign abort_request = command[CTRL_ABORT] || command[CTRL_ZEROIZE];
   assign pair_ok = pair_legal(frame_cfg.code_len, frame_cfg.delta_log2);
-  assign rx_allowed = pair_ok && !frame_active;
-  assign tx_allowed = pair_ok && !csr.tx_busy;
+  assign sts_ok = sts_legal(csr.sts_cfg.segs, csr.sts_cfg.seg_kchips, csr.sts_cfg.gap0) && (csr.sts_cfg.segs == '0 || csr.key_valid);
+  assign rx_allowed = pair_ok && sts_ok && !frame_active;
+  assign tx_allowed = pair_ok && sts_ok && !csr.tx_busy;
 
   // A start that shares its write with ABORT or ZEROIZE is dropped without an
   // arm error, because the abort is what the write asked for.
@@ -458,13 +498,16 @@ module eu_regs
     irq_set[IRQ_TX_LATE] = csr.tx_evt.tx_late;
     irq_set[IRQ_ARM_ERROR] = arm_error;
     irq_set[IRQ_CIR_DONE] = csr.cir_done;
-    irq_set[IRQ_SATURATION] = csr.acc_sat || csr.tap_sat;
+    irq_set[IRQ_SATURATION] = csr.acc_sat || csr.tap_sat || csr.sts_sat || csr.loop_sat;
     irq_set[IRQ_DETECT] = csr.rx_evt.detect;
     irq_set[IRQ_SFD_DETECT] = csr.rx_evt.sfd_detect;
+    irq_set[IRQ_RELAY_DONE] = csr.relay_done;
 
     sticky_set = '0;
     sticky_set[STICKY_ACC_SAT] = csr.acc_sat;
     sticky_set[STICKY_TAP_SAT] = csr.tap_sat;
+    sticky_set[STICKY_STS_SAT] = csr.sts_sat;
+    sticky_set[STICKY_LOOP_SAT] = csr.loop_sat;
   end
 
   assign irq_clear = (reg_write && sel == SEL_IRQ_STATUS) ? write_bits[IRQ_BITS-1:0] : '0;
@@ -523,21 +566,28 @@ module eu_regs
   end
 
   // TAP READOUT
+  // One sequence serves both windows, so at most one tap read is in flight.
   tap_state_e tap_state;
+  logic       tap_sts;  // the read goes to the STS taps
   logic       tap_q_half;
   apb_data_t  tap_word;
   logic       tap_error;
   logic       tap_start;
   logic       tap_answer;
+  logic       tap_answer_err;
 
-  assign tap_start  = access && !pwrite && sel == SEL_TAP && tap_state == TAP_IDLE;
-  assign tap_answer = tap_rd.ack || tap_rd.err;
+  assign tap_start = access && !pwrite && window_sel && tap_state == TAP_IDLE;
+  assign tap_answer = tap_sts ? (sts_rd.ack || sts_rd.err) : (tap_rd.ack || tap_rd.err);
+  assign tap_answer_err = tap_sts ? sts_rd.err : tap_rd.err;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tap_state <= TAP_IDLE;
       tap_rd.req <= 1'b0;
       tap_rd.addr <= '0;
+      sts_rd.req <= 1'b0;
+      sts_rd.addr <= '0;
+      tap_sts <= 1'b0;
       tap_q_half <= 1'b0;
       tap_word <= '0;
       tap_error <= 1'b0;
@@ -546,8 +596,11 @@ module eu_regs
         TAP_IDLE: begin
           if (tap_start) begin
             tap_state   <= TAP_WAIT;
-            tap_rd.req  <= 1'b1;
+            tap_rd.req  <= sel == SEL_TAP;
             tap_rd.addr <= paddr[TAP_IDX_LSB+:CIR_IDX_W];
+            sts_rd.req  <= sel == SEL_STS_TAP;
+            sts_rd.addr <= paddr[TAP_IDX_LSB+:STS_TAP_IDX_W];
+            tap_sts     <= sel == SEL_STS_TAP;
             tap_q_half  <= paddr[TAP_HALF_LSB];
           end
         end
@@ -555,13 +608,14 @@ module eu_regs
           if (tap_answer) begin
             tap_state  <= TAP_DONE;
             tap_rd.req <= 1'b0;
-            tap_error  <= tap_rd.err;
-            if (tap_rd.err) begin
+            sts_rd.req <= 1'b0;
+            tap_error  <= tap_answer_err;
+            if (tap_answer_err) begin
               tap_word <= '0;
-            end else if (tap_q_half) begin
-              tap_word <= APB_DATA_W'(tap_rd.data.q);
+            end else if (tap_sts) begin
+              tap_word <= tap_q_half ? APB_DATA_W'(sts_rd.data.q) : APB_DATA_W'(sts_rd.data.i);
             end else begin
-              tap_word <= APB_DATA_W'(tap_rd.data.i);
+              tap_word <= tap_q_half ? APB_DATA_W'(tap_rd.data.q) : APB_DATA_W'(tap_rd.data.i);
             end
           end
         end
@@ -569,6 +623,78 @@ module eu_regs
         default:  tap_state <= TAP_IDLE;
       endcase
     end
+  end
+
+  // UNIT RANGES
+  // The access phase goes to the unit whose range holds the address, and the
+  // unit answers in its own time with its own error.
+  logic      range_ready;
+  logic      range_err;
+  apb_data_t range_rdata;
+
+  always_comb begin
+    loop_bus.sel  = access && sel == SEL_LOOP;
+    sts_bus.sel   = access && sel == SEL_STS;
+    relay_bus.sel = access && sel == SEL_RELAY;
+    key_bus.sel   = access && sel == SEL_KEY;
+  end
+
+  assign loop_bus.write = pwrite;
+  assign loop_bus.offset = paddr[REG_RANGE_W-1:0] - REG_LOOP_BASE[REG_RANGE_W-1:0];
+  assign loop_bus.wdata = pwdata;
+  assign loop_bus.strb = pstrb;
+  assign loop_bus.secure = !pprot[1];
+  assign loop_bus.locked = frame_active;
+
+  assign sts_bus.write = pwrite;
+  assign sts_bus.offset = paddr[REG_RANGE_W-1:0] - REG_STS_BASE[REG_RANGE_W-1:0];
+  assign sts_bus.wdata = pwdata;
+  assign sts_bus.strb = pstrb;
+  assign sts_bus.secure = !pprot[1];
+  assign sts_bus.locked = frame_active;
+
+  assign relay_bus.write = pwrite;
+  assign relay_bus.offset = paddr[REG_RANGE_W-1:0] - REG_RELAY_BASE[REG_RANGE_W-1:0];
+  assign relay_bus.wdata = pwdata;
+  assign relay_bus.strb = pstrb;
+  assign relay_bus.secure = !pprot[1];
+  assign relay_bus.locked = frame_active;
+
+  assign key_bus.write = pwrite;
+  assign key_bus.offset = paddr[REG_RANGE_W-1:0] - REG_KEY_BASE[REG_RANGE_W-1:0];
+  assign key_bus.wdata = pwdata;
+  assign key_bus.strb = pstrb;
+  assign key_bus.secure = !pprot[1];
+  assign key_bus.locked = frame_active;
+
+  always_comb begin
+    case (sel)
+      SEL_LOOP: begin
+        range_ready = loop_bus.ready;
+        range_err   = loop_bus.err;
+        range_rdata = loop_bus.rdata;
+      end
+      SEL_STS: begin
+        range_ready = sts_bus.ready;
+        range_err   = sts_bus.err;
+        range_rdata = sts_bus.rdata;
+      end
+      SEL_RELAY: begin
+        range_ready = relay_bus.ready;
+        range_err   = relay_bus.err;
+        range_rdata = relay_bus.rdata;
+      end
+      SEL_KEY: begin
+        range_ready = key_bus.ready;
+        range_err   = key_bus.err;
+        range_rdata = key_bus.rdata;
+      end
+      default: begin
+        range_ready = 1'b0;
+        range_err   = 1'b0;
+        range_rdata = '0;
+      end
+    endcase
   end
 
   // READ DATA
@@ -582,6 +708,7 @@ module eu_regs
     status_word[STATUS_CIR_BUSY] = csr.cir_busy;
     status_word[STATUS_PLL_LOCKED] = csr.pll_locked;
     status_word[STATUS_LOCKED] = frame_active;
+    status_word[STATUS_KEY_VALID] = csr.key_valid;
     status_word[STATUS_RX_STATE+:3] = csr.rx_state;
   end
 
@@ -611,22 +738,28 @@ module eu_regs
       SEL_ACQ_STATUS: read_word = APB_DATA_W'(csr.coarse_freq);
       SEL_ACQ_EARLY: read_word = APB_DATA_W'(csr.early_chips);
       SEL_FRONT_STATUS: read_word = APB_DATA_W'(csr.agc_code);
-      SEL_TAP: read_word = tap_word;
+      SEL_TAP, SEL_STS_TAP: read_word = tap_word;
+      SEL_LOOP, SEL_STS, SEL_RELAY, SEL_KEY: read_word = range_rdata;
       default: read_word = '0;
     endcase
   end
 
   // APB RESPONSE
   always_comb begin
-    pready  = access && (pwrite || sel != SEL_TAP || tap_state == TAP_DONE);
-    pslverr = pready && (access_error || (sel == SEL_TAP && tap_error));
+    if (range_sel) begin
+      pready = access && range_ready;
+    end else begin
+      pready = access && (pwrite || !window_sel || tap_state == TAP_DONE);
+    end
+    pslverr = pready && (access_error || (window_sel && tap_error) || (range_sel && range_err));
     prdata  = (pready && !pwrite && !pslverr) ? read_word : '0;
   end
 
   // UNUSED
   logic unused_inputs;
 
-  assign unused_inputs = ^{pprot, csr.pre_fp.src, csr.pre_fp.fp_power[POWER_SHIFT-1:0],
+  assign unused_inputs = ^{pprot[2], pprot[0], csr.sts_cfg.spacing8, csr.sts_cfg.gap,
+      csr.sts_cfg.margin, csr.pre_fp.src, csr.pre_fp.fp_power[POWER_SHIFT-1:0],
       csr.pre_fp.peak_power[POWER_SHIFT-1:0], csr.pre_fp.noise[POWER_SHIFT-1:0], unused_timer_lo};
 
 endmodule

@@ -10,4 +10,5 @@ interface eu_rx_time_if;
 
   modport timer(input counter, output boundary, boundary_time, rx_frame, rx_abort);
   modport tsr(output counter, input boundary, boundary_time, rx_frame, rx_abort);
+  modport snk(input counter, boundary, boundary_time, rx_frame, rx_abort);
 endinterface

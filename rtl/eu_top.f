@@ -9,6 +9,11 @@ eu_fp_res_if.sv
 eu_rx_time_if.sv
 eu_tx_if.sv
 eu_tap_rd_if.sv
+eu_reg_bus_if.sv
+eu_sts_if.sv
+eu_sts_ref_if.sv
+eu_sts_rd_if.sv
+eu_relay_if.sv
 eu_csr_if.sv
 eu_sync.sv
 eu_ram_1r1w.sv

@@ -46,6 +46,11 @@ module eu_top
   eu_fp_res_if fp_res ();
   eu_rx_time_if rx_time ();
   eu_tx_if tx ();
+  eu_sts_rd_if sts_rd ();
+  eu_reg_bus_if loop_bus ();
+  eu_reg_bus_if sts_bus ();
+  eu_reg_bus_if relay_bus ();
+  eu_reg_bus_if key_bus ();
 
   // CLOCKING
   logic pll_locked;
@@ -76,8 +81,13 @@ module eu_top
       .pready (pready),
       .pslverr(pslverr),
       .irq    (irq),
-      .csr    (csr.regs),
-      .tap_rd (tap_rd.regs)
+      .csr      (csr.regs),
+      .tap_rd   (tap_rd.regs),
+      .sts_rd   (sts_rd.user),
+      .loop_bus (loop_bus.regs),
+      .sts_bus  (sts_bus.regs),
+      .relay_bus(relay_bus.regs),
+      .key_bus  (key_bus.regs)
   );
 
   // RECEIVE FRONT
@@ -174,9 +184,42 @@ module eu_top
       .tx_chip(tx_chip)
   );
 
+  // The STS path, the relay checker and the carrier loop are not built yet,
+  // so their ranges answer with PSLVERR and a frame carries no STS.
+  assign loop_bus.ready    = 1'b1;
+  assign loop_bus.err      = 1'b1;
+  assign loop_bus.rdata    = '0;
+  assign sts_bus.ready     = 1'b1;
+  assign sts_bus.err       = 1'b1;
+  assign sts_bus.rdata     = '0;
+  assign relay_bus.ready   = 1'b1;
+  assign relay_bus.err     = 1'b1;
+  assign relay_bus.rdata   = '0;
+  assign key_bus.ready     = 1'b1;
+  assign key_bus.err       = 1'b1;
+  assign key_bus.rdata     = '0;
+  assign sts_rd.ack        = 1'b0;
+  assign sts_rd.err        = 1'b1;
+  assign sts_rd.data       = '0;
+  assign csr.sts_cfg       = '0;
+  assign csr.sts_ctr       = '0;
+  assign csr.fp_sts_cfg    = '0;
+  assign csr.key_valid     = 1'b0;
+  assign csr.sts_busy      = 1'b0;
+  assign csr.sts_sat       = 1'b0;
+  assign csr.relay_busy    = 1'b0;
+  assign csr.relay_done    = 1'b0;
+  assign csr.loop_sat      = 1'b0;
+
   // Consumed by the STS path and carrier loop, which are not built yet
   logic unused_later;
 
-  assign unused_later = ^{csr.zeroize, acq.soft_im, acq.early_valid, frame.sym_start, pre_cir.job.src};
+  assign unused_later = ^{csr.zeroize, acq.soft_im, acq.early_valid, frame.sym_start, pre_cir.job.src,
+      loop_bus.write, loop_bus.offset, loop_bus.wdata, loop_bus.strb, loop_bus.secure,
+      loop_bus.locked, loop_bus.sel, sts_bus.write, sts_bus.offset, sts_bus.wdata, sts_bus.strb,
+      sts_bus.secure, sts_bus.locked, sts_bus.sel, relay_bus.write, relay_bus.offset,
+      relay_bus.wdata, relay_bus.strb, relay_bus.secure, relay_bus.locked, relay_bus.sel,
+      key_bus.write, key_bus.offset, key_bus.wdata, key_bus.strb, key_bus.secure, key_bus.locked,
+      key_bus.sel, sts_rd.req, sts_rd.addr, csr.sts_ctr, csr.fp_sts_cfg};
 
 endmodule

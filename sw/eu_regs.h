@@ -69,14 +69,74 @@
 #define EU_TAP_I(tap) (EU_TAP_WINDOW_BASE + 8u * (uint32_t)(tap))
 #define EU_TAP_Q(tap) (EU_TAP_I(tap) + 4u)
 
-/* RESERVED RANGES */
+/* UNIT RANGES */
 #define EU_REG_LOOP_BASE 0x0300u
 #define EU_REG_STS_BASE 0x0340u
 #define EU_REG_RELAY_BASE 0x0380u
 #define EU_REG_ROUND_BASE 0x0400u
 #define EU_REG_KEY_BASE 0x0500u
 #define EU_REG_FIFO_BASE 0x0600u
+
+/* CARRIER AND TIMING LOOP RESULTS */
+#define EU_REG_CLOCK_OFFSET 0x0320u
+#define EU_REG_LOOP_FREQ 0x0324u
+#define EU_REG_LOOP_STATUS 0x0328u
+
+/* STS CONFIGURATION */
+#define EU_REG_STS_CFG 0x0340u
+#define EU_REG_STS_GAP 0x0344u
+#define EU_REG_FP_STS_CFG 0x0348u
+#define EU_REG_FP_STS_TAIL 0x034Cu
+#define EU_REG_STS_CTR_BASE 0x0350u
+#define EU_STS_CTR_WORDS 4u
+#define EU_REG_STS_CTR(word) (EU_REG_STS_CTR_BASE + 4u * (uint32_t)(word))
+#define EU_STS_CFG_SEGS_SHIFT 0u
+#define EU_STS_CFG_SEGS_MASK 0x00000007u
+#define EU_STS_CFG_SPACING8 (1u << 4)
+#define EU_STS_CFG_KCHIPS_SHIFT 8u
+#define EU_STS_CFG_KCHIPS_MASK 0x0000FF00u
+#define EU_STS_CFG_MARGIN_SHIFT 16u
+#define EU_STS_CFG_MARGIN_MASK 0x00FF0000u
+#define EU_STS_GAP_GAP0_SHIFT 0u
+#define EU_STS_GAP_GAP0_MASK 0x0000FFF8u
+#define EU_STS_GAP_GAP_SHIFT 16u
+#define EU_STS_GAP_GAP_MASK 0xFFF80000u
+#define EU_STS_GAP0_MIN 256u
+#define EU_STS_SEGS_MAX 4u
+#define EU_STS_SEG_KCHIPS_MAX 128u
+
+/* RELAY RESULTS */
+#define EU_REG_RELAY_VERDICT 0x03C0u
+#define EU_REG_RELAY_PRE_FP 0x03C4u
+#define EU_REG_RELAY_STS_FP 0x03C8u
+#define EU_REG_STS_FP 0x03CCu
+#define EU_REG_STS_FP_POWER 0x03D0u
+#define EU_REG_STS_PEAK_POWER 0x03D4u
+#define EU_REG_STS_NOISE 0x03D8u
+#define EU_REG_STS_TS_LO 0x03DCu
+#define EU_REG_STS_TS_HI 0x03E0u
+#define EU_VERDICT_EVALUATED_SHIFT 0u
+#define EU_VERDICT_EVALUATED_MASK 0x0000000Fu
+#define EU_VERDICT_FAILED_SHIFT 4u
+#define EU_VERDICT_FAILED_MASK 0x000000F0u
+#define EU_VERDICT_NO_STS_FP (1u << 8)
+#define EU_VERDICT_LOW_GAIN (1u << 9)
+#define EU_VERDICT_ALIASED (1u << 10)
+#define EU_VERDICT_PASS (1u << 11)
+#define EU_CHECK_FP_DIFF (1u << 0)
+#define EU_CHECK_PEAK (1u << 1)
+#define EU_CHECK_EARLY (1u << 2)
+#define EU_CHECK_POWER (1u << 3)
+
+/* STS KEY, write only with a secure access */
+#define EU_REG_KEY(word) (EU_REG_KEY_BASE + 4u * (uint32_t)(word))
+#define EU_KEY_WORDS 4u
+
+/* STS TAP WINDOW */
 #define EU_STS_TAP_WINDOW_BASE 0xA000u
+#define EU_STS_TAP_WINDOW_END 0xA7FFu
+#define EU_STS_TAP_I(tap) (EU_STS_TAP_WINDOW_BASE + 8u * (uint32_t)(tap))
+#define EU_STS_TAP_Q(tap) (EU_STS_TAP_I(tap) + 4u)
 
 /* RESET VALUES */
 #define EU_REG_IRQ_STATUS_RESET 0x00000000u
@@ -117,6 +177,7 @@
 #define EU_STATUS_CIR_BUSY (1u << 2)
 #define EU_STATUS_PLL_LOCKED (1u << 3)
 #define EU_STATUS_LOCKED (1u << 4)
+#define EU_STATUS_KEY_VALID (1u << 5)
 #define EU_STATUS_RX_STATE_SHIFT 8u
 #define EU_STATUS_RX_STATE_MASK 0x00000700u
 
@@ -142,12 +203,16 @@ enum eu_rx_state {
 #define EU_IRQ_SATURATION (1u << 9)
 #define EU_IRQ_DETECT (1u << 10)
 #define EU_IRQ_SFD_DETECT (1u << 11)
-#define EU_IRQ_ALL 0x00000FFFu
+#define EU_IRQ_RELAY_DONE (1u << 12)
+#define EU_IRQ_ALL 0x00001FFFu
 
 /* STICKY */
 #define EU_STICKY_ACC_SAT (1u << 0)
 #define EU_STICKY_TAP_SAT (1u << 1)
-#define EU_STICKY_ALL 0x00000003u
+#define EU_STICKY_STS_SAT (1u << 2)
+#define EU_STICKY_FIFO_OVF (1u << 3)
+#define EU_STICKY_LOOP_SAT (1u << 4)
+#define EU_STICKY_ALL 0x0000001Fu
 
 /* FRAME_CFG */
 #define EU_FRAME_CFG_CODE_LEN_SHIFT 0u

@@ -32,9 +32,9 @@ const std::vector<RegSpec> kRegs = {
     {"ID", 0x0000, Access::RO, 0x45550100, 0},
     {"CTRL", 0x0004, Access::WO, 0, 0x0000001F},
     {"STATUS", 0x0008, Access::RO, 0, 0},
-    {"IRQ_STATUS", 0x000C, Access::W1C, 0, 0x00000FFF},
-    {"IRQ_ENABLE", 0x0010, Access::RW, 0, 0x00000FFF},
-    {"STICKY", 0x0014, Access::W1C, 0, 0x00000003},
+    {"IRQ_STATUS", 0x000C, Access::W1C, 0, 0x00001FFF},
+    {"IRQ_ENABLE", 0x0010, Access::RW, 0, 0x00001FFF},
+    {"STICKY", 0x0014, Access::W1C, 0, 0x0000001F},
     {"FRAME_CFG", 0x0100, Access::RW, 0x0008021F, 0x007F07FF},
     {"PRE_LEN", 0x0104, Access::RW, 0x00000040, 0x00001FFF},
     {"RX_WINDOW", 0x0108, Access::RW, 0, 0xFFFFFFFF},
@@ -885,7 +885,7 @@ void case_pstrb() {
   write_ok(EU_REG_FRAME_CFG, 0x0008021F);
 
   write_ok(EU_REG_IRQ_ENABLE, 0xFFFFFFFF, 0x2);
-  EXPECT_EQ(read_ok(EU_REG_IRQ_ENABLE), 0xF00, "IRQ_ENABLE lane 1");
+  EXPECT_EQ(read_ok(EU_REG_IRQ_ENABLE), EU_IRQ_ALL & 0xFF00u, "IRQ_ENABLE lane 1");
   write_ok(EU_REG_IRQ_ENABLE, 0);
 
   // Commands sit in lane 0

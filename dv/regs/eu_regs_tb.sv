@@ -109,6 +109,11 @@ module eu_regs_tb
 
   eu_csr_if csr ();
   eu_tap_rd_if tap_rd ();
+  eu_sts_rd_if sts_rd ();
+  eu_reg_bus_if loop_bus ();
+  eu_reg_bus_if sts_bus ();
+  eu_reg_bus_if relay_bus ();
+  eu_reg_bus_if key_bus ();
 
   eu_regs u_regs (
       .clk    (clk),
@@ -124,8 +129,13 @@ module eu_regs_tb
       .pready (pready),
       .pslverr(pslverr),
       .irq    (irq),
-      .csr    (csr.regs),
-      .tap_rd (tap_rd.regs)
+      .csr      (csr.regs),
+      .tap_rd   (tap_rd.regs),
+      .sts_rd   (sts_rd.user),
+      .loop_bus (loop_bus.regs),
+      .sts_bus  (sts_bus.regs),
+      .relay_bus(relay_bus.regs),
+      .key_bus  (key_bus.regs)
   );
 
   // CONFIGURATION OUT
@@ -202,6 +212,31 @@ module eu_regs_tb
   assign csr.rx_ts = rx_ts;
   assign csr.tx_ts_valid = tx_ts_valid;
   assign csr.tx_ts = tx_ts;
+
+  // Unit ranges and the STS taps are tested at the top level with their
+  // units, so here they answer as absent units do.
+  assign loop_bus.ready = 1'b1;
+  assign loop_bus.err = 1'b1;
+  assign loop_bus.rdata = '0;
+  assign sts_bus.ready = 1'b1;
+  assign sts_bus.err = 1'b1;
+  assign sts_bus.rdata = '0;
+  assign relay_bus.ready = 1'b1;
+  assign relay_bus.err = 1'b1;
+  assign relay_bus.rdata = '0;
+  assign key_bus.ready = 1'b1;
+  assign key_bus.err = 1'b1;
+  assign key_bus.rdata = '0;
+  assign sts_rd.ack = 1'b0;
+  assign sts_rd.err = 1'b1;
+  assign sts_rd.data = '0;
+  assign csr.sts_cfg = '0;
+  assign csr.key_valid = 1'b0;
+  assign csr.sts_busy = 1'b0;
+  assign csr.sts_sat = 1'b0;
+  assign csr.relay_busy = 1'b0;
+  assign csr.relay_done = 1'b0;
+  assign csr.loop_sat = 1'b0;
 
   // TAP READ
   assign tap_req = tap_rd.req;

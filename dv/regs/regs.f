@@ -1,4 +1,6 @@
 ../../rtl/eu_pkg.sv
 ../../rtl/eu_csr_if.sv
 ../../rtl/eu_tap_rd_if.sv
+../../rtl/eu_sts_rd_if.sv
+../../rtl/eu_reg_bus_if.sv
 ../../rtl/eu_regs.sv

@@ -1,0 +1,17 @@
+// Frame facts for the relay checker beside the two first-path results.
+interface eu_relay_if;
+  import eu_pkg::*;
+
+  // preamble CIR, valid from its first-path job to the next detection
+  logic [$clog2(ACC_SYMS_MAX+1)-1:0] acc_syms;  // nonzero symbols accumulated
+
+  // STS correlator, valid with sts_done until the next frame
+  logic                              sts_done;  // one pulse, the STS job follows
+  logic [          STS_POS_W-1:0]    lead;  // samples from the window start to the reference path
+  logic [       STS_PULSES_W-1:0]    pulses;  // pulses correlated
+  logic                              sts_sat;
+
+  modport pcir(output acc_syms);
+  modport corr(output sts_done, lead, pulses, sts_sat);
+  modport relay(input acc_syms, sts_done, lead, pulses, sts_sat);
+endinterface
