@@ -141,9 +141,9 @@ Only the byte lanes with ``pstrb`` set are written. This holds for CTRL
 commands and W1C clears too, so a command bit in an unstrobed lane does
 nothing. Reads of CTRL return zero without an error.
 
-``pprot`` is ignored by every register that exists now. The key registers,
-when they are added at REG_KEY_BASE, will require a secure access
-(``pprot[1]`` = 0) and will answer any other access with PSLVERR.
+``pprot`` is ignored by every register except the key registers, which
+require a secure access (``pprot[1]`` = 0) and answer any other access with
+PSLVERR.
 
 Register map
 ------------
@@ -380,7 +380,11 @@ ID reads the block identifier 0x45550100.
      - synchronized ``pll_lock``
    * - 4
      - LOCKED
-     - frame configuration is locked, that is bit 0, 1 or 2 is set
+     - frame configuration is locked, that is bit 0, 1 or 2 is set or
+       STS or relay work of the last frame is unfinished
+   * - 5
+     - KEY_VALID
+     - all four key words written since the last reset or ZEROIZE
    * - 10:8
      - RX_STATE
      - 0 idle, 1 search, 2 preamble, 3 SFD, 4 STS, 5 CIR
@@ -432,6 +436,9 @@ bit lets its status bit drive ``irq``.
    * - 11
      - SFD_DETECT
      - SFD detected
+   * - 12
+     - RELAY_DONE
+     - relay verdict of a frame with an STS written
 
 .. list-table:: STICKY (W1C)
    :header-rows: 1
@@ -446,10 +453,16 @@ bit lets its status bit drive ``irq``.
    * - 1
      - TAP_SAT
      - preamble tap saturated
-
-Bits 2 (STS saturation) and 3 (result FIFO overflow) of STICKY are reserved
-for the STS correlator and the result FIFO and read as zero until those
-units exist.
+   * - 2
+     - STS_SAT
+     - STS tap saturated
+   * - 3
+     - FIFO_OVF
+     - result record dropped on a full FIFO (reads zero until the result
+       FIFO exists)
+   * - 4
+     - LOOP_SAT
+     - carrier loop integrator or phase accumulator saturated
 
 Frame configuration
 ~~~~~~~~~~~~~~~~~~~
@@ -781,31 +794,179 @@ set, so no event is lost. STICKY behaves the same way and has no enable.
 The SATURATION interrupt is set whenever either STICKY bit is set by an
 event.
 
-Reserved ranges
----------------
+Unit ranges
+-----------
 
-Every access to a reserved range gets PSLVERR until its unit exists.
+The ranges below are decoded by their units. An access to an address in a
+range that its unit does not define gets PSLVERR. The round controller and
+result FIFO ranges are reserved, and every access to them gets PSLVERR until
+those units exist.
 
 .. list-table::
    :header-rows: 1
    :widths: 22 78
 
    * - range
-     - will hold
+     - holds
    * - 0x0300 to 0x033F
      - carrier and timing loop configuration and clock offset
    * - 0x0340 to 0x037F
-     - STS layout, pulse spacing, window placement and counter block
+     - STS layout, window margin, STS first-path configuration and counter
+       block
    * - 0x0380 to 0x03FF
-     - relay checker thresholds and verdict
+     - relay checker thresholds, verdict and STS results
    * - 0x0400 to 0x04FF
-     - round controller: role, slots, offsets and remote values
+     - reserved for the round controller
    * - 0x0500 to 0x05FF
-     - STS key, write only, secure access only, reads as zero
+     - STS key, write only, secure access only
    * - 0x0600 to 0x06FF
-     - result FIFO data and level
-   * - 0xA000 to 0xBFFF
+     - reserved for the result FIFO
+   * - 0xA000 to 0xA7FF
      - STS tap window, same layout as the preamble tap window
+   * - 0xA800 to 0xBFFF
+     - reserved
+
+STS registers
+~~~~~~~~~~~~~
+
+The meaning of the fields is given in the specification, section Scrambled
+timestamp sequence. Every register here is RW and locked while a frame is
+active.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 12 56
+
+   * - address
+     - name
+     - reset
+     - fields
+   * - 0x0340
+     - STS_CFG
+     - 0x00400100
+     - SEGS in 2:0, SPACING8 in 4, SEG_KCHIPS in 15:8, MARGIN in 23:16
+   * - 0x0344
+     - STS_GAP
+     - 0x00000100
+     - GAP0 in 15:3 (bits 2:0 read as zero), GAP in 31:19 (bits 18:16 read
+       as zero)
+   * - 0x0348
+     - FP_STS_CFG
+     - 0x00200440
+     - layout of FP_PRE_CFG, for the STS first-path job
+   * - 0x034C
+     - FP_STS_TAIL
+     - 0x00050000
+     - layout of FP_PRE_TAIL, for the STS first-path job
+   * - 0x0350 to 0x035C
+     - STS_CTR0 to STS_CTR3
+     - 0x00000000
+     - counter block, STS_CTR0 holds bits 31:0
+
+Key registers
+~~~~~~~~~~~~~
+
+KEY0 to KEY3 sit at 0x0500 to 0x050C, KEY0 holding bits 31:0 of the key.
+They are WO, locked while a frame is active, and need a secure access
+(``pprot[1]`` = 0). A secure read returns zero without an error. Any other
+address in the range gets PSLVERR.
+
+Loop results
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 12 56
+
+   * - address
+     - name
+     - access
+     - value
+   * - 0x0320
+     - CLOCK_OFFSET
+     - RO
+     - clock offset of the last frame, signed, 2^-16 ppm, positive when the
+       remote oscillator runs fast against ours
+   * - 0x0324
+     - LOOP_FREQ
+     - RO
+     - loop integrator at the end of the last frame, NCO units,
+       sign-extended
+   * - 0x0328
+     - LOOP_STATUS
+     - RO
+     - loop state and saturation, see the carrier loop section
+
+Relay results
+~~~~~~~~~~~~~
+
+The results of the last frame with an STS are written together when the
+verdict is ready, and RELAY_DONE is set in the same cycle. Times are
+signed counts of time units from the reference path's RMARKER, as defined
+in the specification, section STS window and first path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - address
+     - name
+     - value
+   * - 0x03C0
+     - RELAY_VERDICT
+     - verdict word, see below
+   * - 0x03C4
+     - RELAY_PRE_FP
+     - preamble first path, signed time units
+   * - 0x03C8
+     - RELAY_STS_FP
+     - STS first path, signed time units
+   * - 0x03CC
+     - STS_FP
+     - layout of PRE_FP, for the STS CIR
+   * - 0x03D0
+     - STS_FP_POWER
+     - power >> 25
+   * - 0x03D4
+     - STS_PEAK_POWER
+     - power >> 25
+   * - 0x03D8
+     - STS_NOISE
+     - power >> 25
+   * - 0x03DC
+     - STS_TS_LO
+     - STS timestamp, bits 31:0
+   * - 0x03E0
+     - STS_TS_HI
+     - STS timestamp, bits 39:32
+
+.. list-table:: Verdict word
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - bits
+     - field
+     - meaning
+   * - 3:0
+     - EVALUATED
+     - one bit per check that was evaluated: 0 first-path difference,
+       1 STS peak, 2 early energy, 3 power ratio
+   * - 7:4
+     - FAILED
+     - one bit per evaluated check that failed, same order
+   * - 8
+     - NO_STS_FP
+     - the STS first-path job found no path
+   * - 9
+     - LOW_GAIN
+     - a check was not evaluated because the STS gain was too low
+   * - 10
+     - ALIASED
+     - the STS CIR shows a channel longer than the preamble symbol allows,
+       so the RX timestamp is unreliable
+   * - 11
+     - PASS
+     - every check evaluated, none failed and ALIASED clear
 
 Result FIFO
 -----------
@@ -911,8 +1072,7 @@ Where requests meet
      - PSLVERR, no effect
    * - ZEROIZE during an STS
      - zeroize wins. The key and AES state are cleared in the cycle after
-       the write, and the active frame is aborted as by ABORT. The key and
-       AES state are not built yet.
+       the write, and the active frame is aborted as by ABORT.
    * - TX arm during RX
      - allowed. The TX is refused with the late flag at its start if an RX
        frame is in progress. An RX window that is still searching is closed

@@ -83,7 +83,7 @@ Frame format
 ------------
 
 A frame is a preamble of P symbols (16 to 4,096), an SFD of S symbols (4 to
-64) and, once the STS path is built, an STS. A preamble symbol is the loaded
+64) and an STS of zero to four segments. A preamble symbol is the loaded
 code of L elements (15 to 128), each followed by δ−1 zero chips, with δ a
 power of two from 2 to 32 and Lδ at most 512 chips. An SFD symbol is the
 preamble symbol times its pattern value. RMARKER is the first chip after the
@@ -92,7 +92,8 @@ multiple of 4.
 
 The code and SFD pattern come from the register tables. Element 0 of the
 code is sent first, and SFD pattern value 0 multiplies the first SFD symbol.
-Until the STS units are built, frames carry no STS and end at RMARKER.
+A frame with an STS continues after RMARKER as given in Scrambled timestamp
+sequence, and a frame with none ends at RMARKER.
 
 Receive stream
 --------------
@@ -171,6 +172,87 @@ A delayed TX is programmed with its RMARKER chip time. Bits 6:0 of the
 programmed time are ignored, so the time is chip-exact. The TX timestamp is
 that time plus the TX antenna delay. The first preamble chip leaves
 ``128·(P + S)·Lδ`` units before RMARKER.
+
+Scrambled timestamp sequence
+----------------------------
+
+A frame may carry an STS after RMARKER. STS_CFG.SEGS gives the number of
+segments, 0 for a frame with no STS and 1 to 4 otherwise. The layout, in
+chips counted from RMARKER, is:
+
+- a gap of GAP0 chips (at least 256)
+- segment 0 of ``K·1024`` chips, K = STS_CFG.SEG_KCHIPS from 1 to 128
+- a gap of GAP chips, then segment 1, and so on up to the last segment
+
+GAP0 and GAP are multiples of 8 chips, because their bits 2:0 are ignored.
+The frame ends with the last chip of the last segment. In a segment, chip
+``j·s`` is a pulse for every ``j`` from 0 to ``K·1024/s − 1``, with the pulse
+spacing ``s`` of 4 chips, or 8 when STS_CFG.SPACING8 is set. All other
+chips of the segment and of the gaps are zero. A frame therefore holds
+``M = SEGS·K·1024/s`` pulses, numbered from 0 in the order they are sent,
+and ``M/128`` keystream blocks.
+
+Pulse polarity
+~~~~~~~~~~~~~~
+
+The polarities come from AES-128 in counter mode. Let ``C`` be the 128-bit
+counter block of the frame (STS_CTR3 holds bits 127:96 and STS_CTR0 bits
+31:0) and ``K`` the 128-bit key (KEY3 bits 127:96, KEY0 bits 31:0). Both
+enter AES as 16 bytes with byte 0 taken from bits 127:120, as in FIPS-197.
+Block ``b`` of the keystream is ``AES_K((C + b) mod 2^128)``, read as 16
+bytes in the same order. Pulse ``n`` takes bit ``7 − (n mod 8)`` of byte
+``(n mod 128)/8`` of block ``n/128``. A one sends a positive pulse (ternary
++1) and a zero a negative pulse (−1).
+
+Outside a round, firmware writes the counter block for each frame, and the
+block is not advanced by the hardware. Transmitter and receiver of one frame
+must hold the same key and counter block.
+
+Key
+~~~
+
+The key registers are write only and are never readable. A read with a
+secure access returns zero, and any access that is not secure
+(``pprot[1]`` set) gets PSLVERR. The key is valid once each of the four
+words has been written since the last reset or ZEROIZE. ZEROIZE and reset
+clear the key, the AES state and every buffered keystream bit, and ZEROIZE
+also ends the active frame as ABORT does. RX_START and TX_START with SEGS
+not zero are refused with ARM_ERROR while the key is not valid, and STATUS
+bit KEY_VALID shows the key state.
+
+An STS layout with SEGS above 4, SEG_KCHIPS of 0 or above 128, or GAP0 below
+256 is illegal, and a start with it is refused with ARM_ERROR.
+
+STS window and first path
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The receiver counts STS time in the frame timebase from the reference
+path's RMARKER, D0 samples before the boundary B, so it follows every slip.
+Pulse ``n`` of the reference path arrives at sample ``p_n = 2·c_n`` from
+there, with ``c_n`` the pulse's chip offset from RMARKER in the layout
+above.
+
+The STS window holds W taps, 256 at spacing 8 and 128 at spacing 4. Its
+lead is ``w = 2·E + MARGIN`` samples, with E the early first-path estimate
+of acquisition in chips and MARGIN from STS_CFG. STS tap ``t`` (0 to W−1)
+is
+
+``sts[t] = Σ_n pol_n · x(p_n − w + t)``
+
+over every pulse of the frame, with ``x`` the derotated receive stream at
+that timebase position and ``pol_n`` the pulse's polarity. The reference
+path sits at tap ``w`` and earlier paths at lower taps. The taps are 2×25
+bits and saturate with the STS_SAT sticky flag.
+
+An STS first path at tap index ``g`` (8 integer and 6 fraction bits, so
+also a count of time units) has its RMARKER at
+
+``T(B) − 64·D0 + g − 64·w``
+
+and the relay checker compares it with the preamble first path's RMARKER
+``T(B) + f − 64N`` on the same scale. Both are reported relative to the
+reference RMARKER ``T(B) − 64·D0``, as signed counts of time units. The STS
+timestamp is the STS first path's RMARKER minus the RX antenna delay.
 
 Errors
 ------
