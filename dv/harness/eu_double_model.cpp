@@ -108,4 +108,31 @@ DoubleCir double_preamble_cir(const std::vector<Complex>& samples, size_t start,
   return cir;
 }
 
+std::vector<Complex> double_receive_cir(const std::vector<Complex>& samples, const DoubleAccumulation& accumulation,
+                                        const Trits& code, int delta) {
+  constexpr int kD0 = 48;
+  const int n_samples = accumulation.sym_samples;
+  const int64_t boundary = std::llround(accumulation.boundary);
+
+  // ACCUMULATION
+  std::vector<Complex> acc(size_t(n_samples), 0.0);
+  for (size_t b = 0; b < accumulation.weights.size(); ++b) {
+    const double weight = accumulation.weights[b];
+    if (weight == 0.0) continue;
+    for (int a = 0; a < n_samples; ++a) {
+      const int64_t index = boundary - int64_t(b + 1) * n_samples + a - (a >= n_samples - kD0 ? n_samples : 0);
+      if (index < 0 || index >= int64_t(samples.size())) throw std::runtime_error("double model: sample out of range");
+      const double turns = accumulation.frequency * double(index);
+      acc[size_t(a)] += weight * samples[size_t(index)] * std::polar(1.0, -2.0 * M_PI * (turns - std::floor(turns)));
+    }
+  }
+
+  // CYCLIC CORRELATION
+  std::vector<Complex> taps(size_t(n_samples), 0.0);
+  for (int i = 0; i < n_samples; ++i)
+    for (size_t m = 0; m < code.size(); ++m)
+      if (code[m] != 0) taps[size_t(i)] += double(code[m]) * acc[size_t((i + 2 * delta * int(m)) % n_samples)];
+  return taps;
+}
+
 }  // namespace eu

@@ -32,4 +32,24 @@ DoubleCir double_preamble_cir(const std::vector<Complex>& samples, size_t start,
                               const Trits& code, int delta, const DoubleFpConfig& config,
                               const Channel& shape);
 
+// RECEIVE CHAIN
+
+// Code symbol K - b ends b symbols before the reference RMARKER, D0 samples
+// ahead of the boundary B, and weight[b] is its decision. Samples keep the
+// frame address they had on arrival, so a symbol spans the end of one frame
+// and the start of the next.
+struct DoubleAccumulation {
+  double boundary = 0.0;  // channel sample index of B
+  int sym_samples = 0;
+  std::vector<double> weights;
+  double frequency = 0.0;  // derotation, turns per sample
+
+};
+
+// Preamble CIR of the receive stream in double precision: the derotator of
+// the receive front, the accumulator words of the preamble CIR section, then
+// the cyclic correlation, with taps indexed like the tap RAM.
+std::vector<Complex> double_receive_cir(const std::vector<Complex>& samples, const DoubleAccumulation& accumulation,
+                                        const Trits& code, int delta);
+
 }  // namespace eu
