@@ -167,6 +167,7 @@ struct LinkSetup {
   unsigned settle_syms = kSettleSyms;
   LinkFpConfig fp;
   int64_t arrival_cycles = 400;  // first chip this long after the arm
+  bool record = true;            // keep the ADC samples for the double model
   std::vector<std::pair<uint16_t, uint32_t>> writes;  // further registers, in order
 };
 
@@ -225,7 +226,7 @@ class LinkReceiver {
     ts_.read_counter();
     attach_cycle_ = ts_.cycle();
     recorded_.clear();
-    channel_->record(&recorded_);
+    channel_->record(setup_.record ? &recorded_ : nullptr);
     ts_.bench().attach(channel_.get(), int64_t(attach_cycle_));
     ts_.clear_irq();
     arm_cycle_ = ts_.command(EU_CTRL_RX_START);
@@ -288,6 +289,17 @@ class LinkReceiver {
     const double i = double(int32_t(ts_.read(uint16_t(EU_TAP_I(index)))));
     const double q = double(int32_t(ts_.read(uint16_t(EU_TAP_Q(index)))));
     return Complex(i, q);
+  }
+
+  // Peak tap power and the mean power over the programmed tail
+  void peak_and_noise(uint32_t pre_fp, double& peak_power, double& noise_power) {
+    const int size = frame_.sym_samples();
+    int tail_log2 = int(setup_.fp.tail_log2);
+    while ((1 << tail_log2) > size) --tail_log2;
+    double noise = 0;
+    for (int d = 0; d < (1 << tail_log2); ++d) noise += std::norm(tap(int((setup_.fp.tail_start + d) % size)));
+    noise_power = std::max(noise / double(1 << tail_log2), 1.0);
+    peak_power = std::norm(tap(int((pre_fp & EU_PRE_FP_PEAK_MASK) >> EU_PRE_FP_PEAK_SHIFT)));
   }
 
   std::vector<Complex> taps() {

@@ -24,3 +24,32 @@ test-chain: build-chain
 sweep-chain: build-chain
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-chain \
 	  --run "timeout 3600 $(CHAIN_BIN) --seed 1 --sweep"
+
+OFFSET_BIN := $(TOP_MODEL_DIR)/offset_test
+OFFSET_CPP := dv/chain/offset_test.cpp
+
+$(OFFSET_BIN): $(TOP_MODEL_LIB) $(OFFSET_CPP) $(TOP_MODEL_COMMON_CPP) $(wildcard dv/chain/*.h) \
+  $(wildcard dv/harness/*.h)
+	$(TOP_MODEL_CXX) -DEU_CASES_DIR=\"$(abspath dv/tests/cases)\" -o $@ $(OFFSET_CPP) \
+	  $(TOP_MODEL_COMMON_CPP) $(TOP_MODEL_LINK) || { echo "FAIL offset: build"; exit 1; }
+
+.PHONY: build-offset test-offset sweep-offset sweep-target1-offset
+TESTS += test-offset
+SWEEPS += sweep-offset sweep-target1-offset
+
+build-offset: $(OFFSET_BIN)
+
+test-offset: build-offset
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-offset \
+	  --run "timeout 300 $(OFFSET_BIN) --seed 1"
+
+# Clock offset over the grid of offsets and carriers and 64 random draws, and
+# 4,096-symbol preambles at 40 ppm either way
+sweep-offset: build-offset
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-offset \
+	  --run "timeout 3600 $(OFFSET_BIN) --seed 1 --sweep"
+
+# Target 1 over 504 frames with an oscillator error drawn for every frame
+sweep-target1-offset: build-offset
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-target1-offset \
+	  --run "timeout 3600 $(OFFSET_BIN) --seed 1 --target1"
