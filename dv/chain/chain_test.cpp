@@ -34,17 +34,10 @@ int code_weight(const TxFrameConfig& frame) {
 // PROCESSING GAIN
 
 // A single path centred on the sample grid at 0 dB single-pulse SNR. The
-// front scales a sample by 4 (one output LSB is 1/4 ADC LSB), accumulation
-// adds w_k x_k(a) over the committed symbols and the correlation adds
-// c_m acc(i + 2 delta m). A path of peak amplitude A therefore gives a peak
-// tap of 4 A times the pulses accumulated (nonzero weights times code
-// weight), turned by the residual of the coarse word, while white noise of
-// variance s^2 per sample adds 16 s^2 per pulse to every tap. The CIR peak-to-noise is the single-pulse SNR times the
-// pulses, so the measured gain must be within 1 dB of 10 log10(pulses). The
-// m-sequence sidelobes of the path form a floor of their own up to
+// m-sequence sidelobes of the path form a floor of their own, up to
 // 20 log10(L + 1) below the peak, so the clean channel is put through the
 // same accumulation and correlation and subtracted tap by tap before the
-// noise is measured.
+// noise floor is measured.
 bool case_gain(uint64_t seed, const Pair& pair, int frames, const std::string& name) {
   constexpr double kAmplitude = 8.0;
   constexpr int kPeakGuard = 24;  // samples each side of the peak left out of the floor
@@ -54,6 +47,7 @@ bool case_gain(uint64_t seed, const Pair& pair, int frames, const std::string& n
   double noise_sum = 0;
   double expected_sum = 0;
   double scale_worst = 0;
+  int measured = 0;
   bool good = true;
 
   for (int n = 0; n < frames; ++n) {
@@ -120,6 +114,7 @@ bool case_gain(uint64_t seed, const Pair& pair, int frames, const std::string& n
     const double pulses = double(timing.nonzero_symbols) * code_weight(frame);
     const double scale_db = 10.0 * std::log10(peak_power / (16.0 * std::norm(floor_cir[size_t(peak)])));
     if (std::fabs(scale_db) > std::fabs(scale_worst)) scale_worst = scale_db;
+    ++measured;
     peak_sum += peak_power;
     noise_sum += noise;
     expected_sum += pulse_snr * pulses;
@@ -131,13 +126,21 @@ bool case_gain(uint64_t seed, const Pair& pair, int frames, const std::string& n
                  scale_db, timing.coarse_word);
     good = rx.ts().healthy() && good;
   }
-  if (noise_sum <= 0 || peak_sum <= 0) return false;
+  if (measured == 0 || noise_sum <= 0 || peak_sum <= 0) return false;
 
-  const double gain_error_db = 10.0 * std::log10((peak_sum / noise_sum) / (expected_sum / frames) * 1.0);
+  // The front scales a sample by 4 (one output LSB is 1/4 ADC LSB), the
+  // accumulator adds w_k x_k(a) and the correlation adds c_m acc(i + 2 delta m).
+  // A path of amplitude A on the grid therefore gives a peak tap of 4 A times
+  // the pulses accumulated (nonzero weights times code weight), turned by the
+  // residual of the coarse word, and white noise of variance s^2 per sample
+  // gives 16 s^2 per pulse on every tap. The peak-to-noise must be the
+  // single-pulse SNR times the pulses within 1 dB, and the peak must be the
+  // clean CIR's within 1 dB.
+  const double gain_error_db = 10.0 * std::log10((peak_sum / noise_sum) / (expected_sum / measured));
   std::printf("%s: %d frames, CIR peak-to-noise against single-pulse SNR times pulses %+.2f dB, "
               "worst peak against the clean CIR %+.2f dB, bound %.0f dB\n",
-              name.c_str(), frames, gain_error_db, scale_worst, kGainBoundDb);
-  return good && std::fabs(gain_error_db) <= kGainBoundDb && std::fabs(scale_worst) <= kGainBoundDb;
+              name.c_str(), measured, gain_error_db, scale_worst, kGainBoundDb);
+  return good && measured == frames && std::fabs(gain_error_db) <= kGainBoundDb && std::fabs(scale_worst) <= kGainBoundDb;
 }
 
 // FIRST PATH AGAINST THE DOUBLE MODEL
@@ -215,14 +218,14 @@ bool case_chain(uint64_t seed, const ChainRun& run) {
       while (gap > span / 2) gap -= span;
       while (gap <= -span / 2) gap += span;
       const double model_ts = double(outcome.boundary) + model.first_path - span - setup.rx_ant_dly;
-      const double model_err = ts_error(uint64_t(std::llround(model_ts)) & kTsMask, outcome.expected) +
+      const double model_ts_error = ts_error(uint64_t(std::llround(model_ts)) & kTsMask, outcome.expected) +
                                (model_ts - std::round(model_ts));
 
       if (pnr_db < kTargetPnrDb) {
         ++below;
       } else {
         block_error.add(outcome.error);
-        model_error.add(model_err);
+        model_error.add(model_ts_error);
       }
       difference.add(gap);
       const bool agrees = std::fabs(gap) <= kTenPicoUnits;
