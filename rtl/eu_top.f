@@ -55,5 +55,11 @@ eu_fp_nbr.sv
 eu_fp_interp.sv
 eu_fp.sv
 eu_tsr.sv
+eu_sts_aes_sbox.sv
+eu_sts_aes_key.sv
+eu_sts_aes_round.sv
+eu_sts_aes.sv
+eu_sts_gen.sv
+eu_sts_regs.sv
 eu_tx_seq.sv
 eu_top.sv

@@ -51,6 +51,8 @@ module eu_top
   eu_reg_bus_if sts_bus ();
   eu_reg_bus_if relay_bus ();
   eu_reg_bus_if key_bus ();
+  eu_sts_if sts_tx ();
+  eu_sts_if sts_rx ();
 
   // CLOCKING
   logic pll_locked;
@@ -180,31 +182,45 @@ module eu_top
       .rst_n  (rst_n),
       .tx     (tx.seq),
       .csr    (csr.seq),
+      .sts    (sts_tx.user),
       .tx_en  (tx_en),
       .tx_chip(tx_chip)
   );
 
-  // The STS path, the relay checker and the carrier loop are not built yet,
-  // so their ranges answer with PSLVERR and a frame carries no STS.
+  // STS GENERATOR AND REGISTERS
+  eu_sts_gen u_sts_gen (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .csr    (csr.gen),
+      .key_bus(key_bus.unit),
+      .tx     (sts_tx.gen),
+      .rx     (sts_rx.gen)
+  );
+
+  eu_sts_regs u_sts_regs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .bus  (sts_bus.unit),
+      .csr  (csr.sts_regs)
+  );
+
+  // The STS correlator is not built yet, so the receive side of the
+  // generator is never started.
+  assign sts_rx.start      = 1'b0;
+  assign sts_rx.stop       = 1'b0;
+  assign sts_rx.ready      = 1'b0;
+
+  // The relay checker and the carrier loop are not built yet, so their
+  // ranges answer with PSLVERR.
   assign loop_bus.ready    = 1'b1;
   assign loop_bus.err      = 1'b1;
   assign loop_bus.rdata    = '0;
-  assign sts_bus.ready     = 1'b1;
-  assign sts_bus.err       = 1'b1;
-  assign sts_bus.rdata     = '0;
   assign relay_bus.ready   = 1'b1;
   assign relay_bus.err     = 1'b1;
   assign relay_bus.rdata   = '0;
-  assign key_bus.ready     = 1'b1;
-  assign key_bus.err       = 1'b1;
-  assign key_bus.rdata     = '0;
   assign sts_rd.ack        = 1'b0;
   assign sts_rd.err        = 1'b1;
   assign sts_rd.data       = '0;
-  assign csr.sts_cfg       = '0;
-  assign csr.sts_ctr       = '0;
-  assign csr.fp_sts_cfg    = '0;
-  assign csr.key_valid     = 1'b0;
   assign csr.sts_busy      = 1'b0;
   assign csr.sts_sat       = 1'b0;
   assign csr.relay_busy    = 1'b0;
@@ -214,12 +230,10 @@ module eu_top
   // Consumed by the STS path and carrier loop, which are not built yet
   logic unused_later;
 
-  assign unused_later = ^{csr.zeroize, acq.soft_im, acq.early_valid, frame.sym_start, pre_cir.job.src,
+  assign unused_later = ^{acq.soft_im, acq.early_valid, frame.sym_start, pre_cir.job.src,
       loop_bus.write, loop_bus.offset, loop_bus.wdata, loop_bus.strb, loop_bus.secure,
-      loop_bus.locked, loop_bus.sel, sts_bus.write, sts_bus.offset, sts_bus.wdata, sts_bus.strb,
-      sts_bus.secure, sts_bus.locked, sts_bus.sel, relay_bus.write, relay_bus.offset,
+      loop_bus.locked, loop_bus.sel, sts_bus.secure, relay_bus.write, relay_bus.offset,
       relay_bus.wdata, relay_bus.strb, relay_bus.secure, relay_bus.locked, relay_bus.sel,
-      key_bus.write, key_bus.offset, key_bus.wdata, key_bus.strb, key_bus.secure, key_bus.locked,
-      key_bus.sel, sts_rd.req, sts_rd.addr, csr.sts_ctr, csr.fp_sts_cfg};
+      sts_rd.req, sts_rd.addr, csr.fp_sts_cfg, sts_rx.valid, sts_rx.pol};
 
 endmodule

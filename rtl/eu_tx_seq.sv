@@ -1,20 +1,25 @@
-// Transmit sequencer: preamble and SFD chips from the code table and SFD pattern, two chips a cycle.
+// Transmit sequencer: preamble, SFD and STS chips, two chips a cycle.
 module eu_tx_seq
   import eu_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-           eu_tx_if.seq                     tx,
-           eu_csr_if.seq                    csr,
-    output logic                            tx_en,
-    output logic         [CHIP_LANES*2-1:0] tx_chip
+    input  logic                             clk,
+    input  logic                             rst_n,
+           eu_tx_if.seq                      tx,
+           eu_csr_if.seq                     csr,
+           eu_sts_if.user                    sts,
+    output logic                             tx_en,
+    output logic          [CHIP_LANES*2-1:0] tx_chip
 );
 
   localparam int unsigned FRAME_SYMS_W = PRE_SYMS_W + 1;
 
-  typedef enum logic [1:0] {
+  localparam int unsigned PART_W = STS_SEG_KCHIPS_W + 8;  // pairs in a segment or gap
+
+  typedef enum logic [2:0] {
     SEQ_IDLE,
     SEQ_RUN,
+    SEQ_GAP,
+    SEQ_SEG,
     SEQ_FLUSH
   } seq_state_e;
 
@@ -47,12 +52,39 @@ module eu_tx_seq
   assign symbol_end = (next_pos >> delta_log2) >= (CHIP_ADDR_W + 1)'(code_len);
   assign frame_end  = symbol_end && (symbol == frame_syms - FRAME_SYMS_W'(1));
 
+  // STS LAYOUT
+  // Every gap and segment holds a whole number of pairs, so a pulse always
+  // falls on the first chip of a pair.
+  logic [STS_SEGS_W-1:0] segs_left;
+  logic [    PART_W-1:0] part_pos;  // pair within the gap or segment
+  logic [    PART_W-1:0] gap_last;  // last pair of the current gap
+  logic [    PART_W-1:0] gap0_pairs;
+  logic [    PART_W-1:0] gap_pairs;
+  logic [    PART_W-1:0] seg_last;
+  logic [           1:0] pulse_mask;
+  logic                  in_sts;
+  logic                  gap_end;
+  logic                  seg_end;
+  logic                  pulse_pair;
+
+  assign gap0_pairs = PART_W'({csr.sts_cfg.gap0[STS_GAP_W-1:STS_GAP_ALIGN], 2'b00});
+  assign gap_pairs  = PART_W'({csr.sts_cfg.gap[STS_GAP_W-1:STS_GAP_ALIGN], 2'b00});
+  assign seg_last   = PART_W'({csr.sts_cfg.seg_kchips, 9'h000} - 1);
+  assign pulse_mask = csr.sts_cfg.spacing8 ? 2'b11 : 2'b01;
+  assign in_sts     = state == SEQ_GAP || state == SEQ_SEG;
+  assign gap_end    = state == SEQ_GAP && part_pos == gap_last;
+  assign seg_end    = state == SEQ_SEG && part_pos == seg_last;
+  assign pulse_pair = state == SEQ_SEG && (part_pos[1:0] & pulse_mask) == 2'b00;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state     <= SEQ_IDLE;
       chip_pos  <= '0;
       symbol    <= '0;
       late_lane <= 1'b0;
+      segs_left <= '0;
+      part_pos  <= '0;
+      gap_last  <= '0;
     end else if (tx.abort) begin
       state <= SEQ_IDLE;
     end else begin
@@ -66,13 +98,38 @@ module eu_tx_seq
           end
         end
         SEQ_RUN: begin
-          if (frame_end) begin
+          if (frame_end && csr.sts_cfg.segs == '0) begin
             state <= SEQ_FLUSH;
+          end else if (frame_end) begin
+            state     <= (gap0_pairs == '0) ? SEQ_SEG : SEQ_GAP;
+            segs_left <= csr.sts_cfg.segs;
+            part_pos  <= '0;
+            gap_last  <= gap0_pairs - PART_W'(1);
           end else if (symbol_end) begin
             chip_pos <= '0;
             symbol   <= symbol + FRAME_SYMS_W'(1);
           end else begin
             chip_pos <= next_pos[CHIP_ADDR_W-1:0];
+          end
+        end
+        SEQ_GAP: begin
+          if (gap_end) begin
+            state    <= SEQ_SEG;
+            part_pos <= '0;
+          end else begin
+            part_pos <= part_pos + PART_W'(1);
+          end
+        end
+        SEQ_SEG: begin
+          if (seg_end && segs_left == STS_SEGS_W'(1)) begin
+            state <= SEQ_FLUSH;
+          end else if (seg_end) begin
+            state     <= (gap_pairs == '0) ? SEQ_SEG : SEQ_GAP;
+            segs_left <= segs_left - STS_SEGS_W'(1);
+            part_pos  <= '0;
+            gap_last  <= gap_pairs - PART_W'(1);
+          end else begin
+            part_pos <= part_pos + PART_W'(1);
           end
         end
         SEQ_FLUSH: state <= SEQ_IDLE;
@@ -88,12 +145,15 @@ module eu_tx_seq
   logic                   pick_element;
   logic  [CODE_IDX_W-1:0] pick_index;
   trit_t                  pick_weight;
+  logic                   pick_sts;
+  logic                   pick_pulse;
+  logic                   pick_pol;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pick_valid <= 1'b0;
     end else begin
-      pick_valid <= (state == SEQ_RUN) && !tx.abort;
+      pick_valid <= (state == SEQ_RUN || in_sts) && !tx.abort;
     end
   end
 
@@ -101,7 +161,25 @@ module eu_tx_seq
     pick_element <= (chip_pos & delta_mask) == '0;
     pick_index   <= CODE_IDX_W'(chip_pos >> delta_log2);
     pick_weight  <= (symbol < pre_syms) ? TRIT_POS : csr.sfd_pattern[SFD_IDX_W'(symbol-pre_syms)];
+    pick_sts     <= in_sts;
+    pick_pulse   <= pulse_pair;
+    pick_pol     <= sts.pol;
   end
+
+  // STS GENERATOR
+  // The generator is started on the first chip of GAP0, which is at least
+  // 128 cycles ahead of the first pulse and far beyond its first-bit latency.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sts.start <= 1'b0;
+      sts.stop  <= 1'b0;
+    end else begin
+      sts.start <= state == SEQ_RUN && frame_end && csr.sts_cfg.segs != '0 && !tx.abort;
+      sts.stop  <= in_sts && (tx.abort || (seg_end && segs_left == STS_SEGS_W'(1)));
+    end
+  end
+
+  assign sts.ready = pulse_pair && !tx.abort;
 
   // CHIP
   trit_t element;
@@ -113,7 +191,9 @@ module eu_tx_seq
 
   always_comb begin
     pair_chip = TRIT_ZERO;
-    if (pick_valid && pick_element) begin
+    if (pick_valid && pick_sts) begin
+      if (pick_pulse) pair_chip = pick_pol ? TRIT_POS : TRIT_NEG;
+    end else if (pick_valid && pick_element) begin
       case ({
         trit_value(element) == 2'sd0, trit_value(pick_weight) == 2'sd0
       })
