@@ -48,6 +48,27 @@ std::vector<int> tx_chip_sequence(const TxFrameConfig& config) {
   for (int k = 0; k < config.pre_syms; ++k) chips.insert(chips.end(), symbol.begin(), symbol.end());
   for (int value : config.sfd)
     for (int chip : symbol) chips.push_back(chip * value);
+  const std::vector<int> sts = sts_chip_sequence(config.sts, config.sts_pulses);
+  chips.insert(chips.end(), sts.begin(), sts.end());
+  return chips;
+}
+
+bool sts_legal(const StsLayout& layout) {
+  return layout.segs == 0 || (layout.segs >= 0 && layout.segs <= 4 && layout.seg_kchips >= 1 &&
+                              layout.seg_kchips <= 128 && layout.gap0 >= 256);
+}
+
+std::vector<int> sts_chip_sequence(const StsLayout& layout, const std::vector<int>& pulses) {
+  std::vector<int> chips(static_cast<size_t>(layout.chips()), 0);
+  size_t pulse = 0;
+  size_t position = size_t(layout.gap0_chips());
+  for (int segment = 0; segment < layout.segs; ++segment) {
+    for (int chip = 0; chip < layout.seg_chips(); chip += layout.spacing()) {
+      chips[position + size_t(chip)] = pulse < pulses.size() ? pulses[pulse] : 0;
+      ++pulse;
+    }
+    position += size_t(layout.seg_chips() + layout.gap_chips());
+  }
   return chips;
 }
 
@@ -55,11 +76,12 @@ TxSchedule tx_schedule(const TxFrameConfig& config) {
   TxSchedule schedule;
   schedule.rmarker = config.tx_time & kChipTimeMask;
   schedule.span_chips = uint64_t(config.pre_syms + config.sfd_len()) * uint64_t(config.symbol_chips());
+  schedule.sts_chips = uint64_t(config.sts.chips());
   schedule.first_chip = ts_wrap(schedule.rmarker - kUnitsPerChip * schedule.span_chips);
   schedule.start = ts_wrap(schedule.first_chip - kUnitsPerCycle * kTxPortLatency);
   schedule.lane = int((schedule.first_chip >> 7) & 1);
   schedule.first_cycle = schedule.first_chip & kCycleTimeMask;
-  schedule.port_cycles = (uint64_t(schedule.lane) + schedule.span_chips + 1) / 2;
+  schedule.port_cycles = (uint64_t(schedule.lane) + schedule.span_chips + schedule.sts_chips + 1) / 2;
   schedule.tx_ts = ts_wrap(schedule.rmarker + config.tx_ant_dly);
   return schedule;
 }

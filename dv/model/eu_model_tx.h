@@ -1,7 +1,10 @@
 #pragma once
 
+#include <openssl/evp.h>
+
 #include <array>
 #include <cstdint>
+#include <stdexcept>
 #include <vector>
 
 namespace eu {
@@ -32,6 +35,78 @@ inline int64_t ts_signed(uint64_t value) {
 std::vector<int> decode_trits(const std::vector<uint32_t>& words, int count);
 std::vector<uint32_t> encode_trits(const std::vector<int>& values, int words);
 
+// STS LAYOUT
+// Gaps keep bits 15:3 only, as the registers do.
+struct StsLayout {
+  int segs = 0;  // 0 is a frame without STS
+  bool spacing8 = false;
+  int seg_kchips = 1;
+  int gap0 = 256;
+  int gap = 0;
+
+  int spacing() const { return spacing8 ? 8 : 4; }
+  int gap0_chips() const { return gap0 & 0xFFF8; }
+  int gap_chips() const { return gap & 0xFFF8; }
+  int seg_chips() const { return seg_kchips * 1024; }
+  int pulses() const { return segs * seg_chips() / spacing(); }
+  int blocks() const { return pulses() / 128; }
+  int64_t chips() const {
+    return segs == 0 ? 0 : int64_t(gap0_chips()) + int64_t(segs) * seg_chips() + int64_t(segs - 1) * gap_chips();
+  }
+};
+
+bool sts_legal(const StsLayout& layout);
+
+// Chips from RMARKER to the last chip of the last segment, with pulse n
+// taking polarity pulses[n] (+1 or -1).
+std::vector<int> sts_chip_sequence(const StsLayout& layout, const std::vector<int>& pulses);
+
+// AES-128 REFERENCE (OpenSSL)
+// Byte 0 is bits 127:120 of the register value, as in FIPS-197.
+using AesBlock = std::array<uint8_t, 16>;
+
+inline AesBlock aes128_encrypt(const AesBlock& key, const AesBlock& plain) {
+  AesBlock cipher{};
+  int length = 0;
+  EVP_CIPHER_CTX* context = EVP_CIPHER_CTX_new();
+  const bool good = context && EVP_EncryptInit_ex(context, EVP_aes_128_ecb(), nullptr, key.data(), nullptr) == 1 &&
+                    EVP_CIPHER_CTX_set_padding(context, 0) == 1 &&
+                    EVP_EncryptUpdate(context, cipher.data(), &length, plain.data(), 16) == 1 && length == 16;
+  EVP_CIPHER_CTX_free(context);
+  if (!good) throw std::runtime_error("OpenSSL AES-128 failed");
+  return cipher;
+}
+
+// (block + step) mod 2^128
+inline AesBlock aes_block_add(AesBlock block, uint64_t step) {
+  unsigned carry = 0;
+  for (int byte = 15; byte >= 0; --byte) {
+    const unsigned sum = block[size_t(byte)] + unsigned(step & 0xFF) + carry;
+    block[size_t(byte)] = uint8_t(sum);
+    carry = sum >> 8;
+    step >>= 8;
+  }
+  return block;
+}
+
+// Register word w holds bits 32w+31:32w.
+inline uint32_t aes_block_word(const AesBlock& block, int word) {
+  const size_t top = size_t(12 - 4 * word);
+  return uint32_t(block[top]) << 24 | uint32_t(block[top + 1]) << 16 | uint32_t(block[top + 2]) << 8 |
+         block[top + 3];
+}
+
+// Pulse n takes bit 7 - n % 8 of byte (n % 128) / 8 of AES_K(C + n / 128).
+inline std::vector<int> sts_polarities(const AesBlock& key, const AesBlock& counter, size_t pulses) {
+  std::vector<int> values(pulses);
+  AesBlock stream{};
+  for (size_t n = 0; n < pulses; ++n) {
+    if (n % 128 == 0) stream = aes128_encrypt(key, aes_block_add(counter, n / 128));
+    values[n] = (stream[(n % 128) / 8] >> (7 - n % 8)) & 1 ? 1 : -1;
+  }
+  return values;
+}
+
 // FRAME
 struct TxFrameConfig {
   std::vector<int> code;  // c_0 .. c_{L-1}, values -1, 0, +1
@@ -41,6 +116,8 @@ struct TxFrameConfig {
   uint64_t tx_time = 0;  // TX_TIME as written, bits 6:0 ignored
   uint32_t tx_ant_dly = 0;
   uint32_t tx_lead = 64;  // cycles
+  StsLayout sts;
+  std::vector<int> sts_pulses;  // polarity of every STS pulse in order
 
   int code_len() const { return int(code.size()); }
   int delta() const { return 1 << delta_log2; }
@@ -51,12 +128,13 @@ struct TxFrameConfig {
 
 bool pair_legal(int code_len, int delta_log2);
 
-// Preamble then SFD, element 0 and pattern value 0 first.
+// Preamble, SFD and STS, element 0 and pattern value 0 first.
 std::vector<int> tx_chip_sequence(const TxFrameConfig& config);
 
 struct TxSchedule {
   uint64_t rmarker = 0;      // chip-exact RMARKER time
   uint64_t span_chips = 0;   // (P + S) L delta
+  uint64_t sts_chips = 0;    // RMARKER to the end of the last segment
   uint64_t first_chip = 0;   // time of the first preamble chip
   uint64_t start = 0;        // start pulse time
   int lane = 0;              // chip lane of the first chip
