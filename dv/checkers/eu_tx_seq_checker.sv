@@ -9,7 +9,13 @@ module eu_tx_seq_checker
     input logic                    busy,
     input logic                    done,
     input logic                    tx_en,
-    input logic [CHIP_LANES*2-1:0] tx_chip
+    input logic [CHIP_LANES*2-1:0] tx_chip,
+
+    // STS GENERATOR
+    input logic sts_start,
+    input logic sts_stop,
+    input logic sts_ready,
+    input logic sts_valid
 );
 
   default clocking cb @(posedge clk);
@@ -48,15 +54,43 @@ module eu_tx_seq_checker
   a_first_chip_latency :
   assert property (start && !abort ##1 !abort [* TX_PORT_LATENCY - 1] |=> tx_en);
 
+  // STS GENERATOR
+  logic sts_running;  // started and not yet stopped
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || sts_stop) begin
+      sts_running <= 1'b0;
+    end else if (sts_start) begin
+      sts_running <= 1'b1;
+    end
+  end
+
+  a_sts_bit_ready :
+  assert property (sts_ready |-> sts_valid);
+  a_sts_ready_in_frame :
+  assert property (sts_ready |-> sts_running && busy && !abort);
+  a_sts_start_in_frame :
+  assert property (sts_start |-> running && !sts_running);
+  a_sts_start_not_stop :
+  assert property (!(sts_start && sts_stop));
+  a_sts_stopped_by_done :
+  assert property (done |-> !sts_running && !sts_start);
+  a_sts_abort_stops :
+  assert property (abort && (sts_running && !sts_stop || sts_start) |=> sts_stop);
+
 endmodule
 
 bind eu_tx_seq eu_tx_seq_checker u_tx_seq_checker (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .start  (tx.start),
-    .abort  (tx.abort),
-    .busy   (tx.busy),
-    .done   (tx.done),
-    .tx_en  (tx_en),
-    .tx_chip(tx_chip)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .start    (tx.start),
+    .abort    (tx.abort),
+    .busy     (tx.busy),
+    .done     (tx.done),
+    .tx_en    (tx_en),
+    .tx_chip  (tx_chip),
+    .sts_start(sts.start),
+    .sts_stop (sts.stop),
+    .sts_ready(sts.ready),
+    .sts_valid(sts.valid)
 );

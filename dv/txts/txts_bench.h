@@ -127,6 +127,23 @@ class TsBench {
     write_table(EU_REG_SFD_PATTERN_BASE, EU_SFD_PATTERN_WORDS, config.sfd, zero_bits);
     write(EU_REG_TX_ANT_DLY, config.tx_ant_dly);
     write(EU_REG_TX_LEAD, config.tx_lead);
+    write_sts(config.sts);
+  }
+
+  // STS
+  void write_sts(const StsLayout& layout, uint32_t margin = 0x40) {
+    write(EU_REG_STS_CFG, uint32_t(layout.segs) << EU_STS_CFG_SEGS_SHIFT |
+                              (layout.spacing8 ? EU_STS_CFG_SPACING8 : 0u) |
+                              uint32_t(layout.seg_kchips) << EU_STS_CFG_KCHIPS_SHIFT |
+                              margin << EU_STS_CFG_MARGIN_SHIFT);
+    write(EU_REG_STS_GAP, uint32_t(layout.gap0) << EU_STS_GAP_GAP0_SHIFT |
+                              uint32_t(layout.gap) << EU_STS_GAP_GAP_SHIFT);
+  }
+  void write_counter(const AesBlock& counter) {
+    for (int w = 0; w < int(EU_STS_CTR_WORDS); ++w) write(uint16_t(EU_REG_STS_CTR(w)), aes_block_word(counter, w));
+  }
+  void write_key(const AesBlock& key, int words = 4) {
+    for (int w = 0; w < words; ++w) write(uint16_t(EU_REG_KEY(w)), aes_block_word(key, w));
   }
 
   // Unused elements stay zero. A zero element inside the table is written

@@ -464,6 +464,238 @@ bool case_reset_mid_tx(uint64_t seed) {
   return ts.healthy() && good;
 }
 
+// STS
+
+AesBlock random_block(Random& random) {
+  AesBlock block{};
+  for (auto& byte : block) byte = uint8_t(random.bits(8));
+  return block;
+}
+
+// Key and counter block into the registers, and the pulse polarities from
+// OpenSSL into the frame.
+void arm_sts(TsBench& ts, TxFrameConfig& config, const AesBlock& key, bool write_key = true) {
+  const AesBlock counter = random_block(ts.random());
+  if (write_key) ts.write_key(key);
+  ts.write_counter(counter);
+  config.sts_pulses = sts_polarities(key, counter, size_t(config.sts.pulses()));
+}
+
+struct StsCase {
+  int code_len;
+  int delta_log2;
+  StsLayout layout;
+  int lane;
+};
+
+bool case_sts_frame(uint64_t seed, const StsCase& sts) {
+  TsBench ts(seed, kWatchdogCycles, "sts_frame");
+  ts.reset();
+  TxFrameConfig config = random_frame(ts.random(), sts.code_len, sts.delta_log2, 16, 8);
+  config.sts = sts.layout;
+  arm_sts(ts, config, random_block(ts.random()));
+  bool good = clean_tx(ts, config, sts.lane);
+  return ts.healthy() && good;
+}
+
+// STS frames with new counter blocks, then a frame without STS, then a
+// frame with a new key.
+bool case_sts_back_to_back(uint64_t seed) {
+  TsBench ts(seed, kWatchdogCycles, "sts_back_to_back");
+  ts.reset();
+  bool good = true;
+  const AesBlock key = random_block(ts.random());
+  ts.write_key(key);
+  for (int n = 0; n < 4 && good; ++n) {
+    TxFrameConfig config = random_frame(ts.random(), 31, 1, 16, 8);
+    if (n != 2) {
+      config.sts.segs = int(ts.random().range(1, 2));
+      config.sts.spacing8 = ts.random().bits(1);
+      config.sts.gap0 = 256 + 8 * int(ts.random().range(0, 8));
+      config.sts.gap = 8 * int(ts.random().range(0, 8));
+    }
+    arm_sts(ts, config, n == 3 ? random_block(ts.random()) : key, n == 3);
+    good &= clean_tx(ts, config, int(ts.random().bits(1)), 100 + ts.random().range(0, 64));
+  }
+  return ts.healthy() && good;
+}
+
+// ABORT in the middle of a segment and ZEROIZE in GAP0: chips up to the
+// abort, no TX_DONE, and the next frame sends the right STS.
+bool case_sts_abort(uint64_t seed) {
+  TsBench ts(seed, kWatchdogCycles, "sts_abort");
+  ts.reset();
+  bool good = true;
+  const uint64_t old_ts = ts.read_ts(EU_REG_TX_TS_LO);
+  AesBlock key = random_block(ts.random());
+  for (int variant = 0; variant < 2; ++variant) {
+    TxFrameConfig config = random_frame(ts.random(), 31, 1, 16, 8);
+    config.sts.segs = 2;
+    config.sts.gap0 = 512;
+    config.sts.gap = 64;
+    arm_sts(ts, config, key);
+    ts.write_frame(config, 0);
+    place_frame(ts, config, 300, variant);
+    ts.write_tx_time(config.tx_time);
+    ts.write(EU_REG_IRQ_ENABLE, kTxIrqs);
+    ts.clear_irq();
+    ts.bench().tx().clear();
+    ts.command(EU_CTRL_TX_START);
+    const TxSchedule schedule = tx_schedule(config);
+    const int64_t first_cycle = ts.cycle_of(schedule.first_cycle);
+    const int64_t rmarker_cycle = first_cycle + int64_t(schedule.span_chips / 2);
+    const int64_t target = variant == 0 ? rmarker_cycle + 256 + 700 : rmarker_cycle + 40;
+    ts.run(uint64_t(target) - ts.cycle());
+    const uint64_t pulse = ts.command(variant == 0 ? EU_CTRL_ABORT : EU_CTRL_ZEROIZE);
+    ts.run(schedule.port_cycles);
+    good &= check_chips(ts, config, size_t(pulse + 1 - uint64_t(first_cycle)));
+    if (ts.top().irq) good = ts.fail("event after %s in the STS", variant ? "ZEROIZE" : "ABORT");
+    if (ts.read_ts(EU_REG_TX_TS_LO) != old_ts) good = ts.fail("TX_TS latched after an STS abort");
+    if (ts.read(EU_REG_STATUS) & EU_STATUS_TX_BUSY) good = ts.fail("TX_BUSY after an STS abort");
+    const bool key_valid = ts.read(EU_REG_STATUS) & EU_STATUS_KEY_VALID;
+    if (key_valid != (variant == 0)) good = ts.fail("KEY_VALID %d after variant %d", key_valid, variant);
+  }
+  key = random_block(ts.random());
+  TxFrameConfig next = random_frame(ts.random(), 31, 1, 16, 8);
+  next.sts.segs = 1;
+  arm_sts(ts, next, key);
+  if (!clean_tx(ts, next, 1)) good = ts.fail("STS frame after ZEROIZE failed");
+  return ts.healthy() && good;
+}
+
+// A start that eu_regs refuses: ARM_ERROR, no chip and no TX event.
+bool refused_start(TsBench& ts, const TxFrameConfig& config, const char* what) {
+  bool good = true;
+  ts.write_frame(config, 0);
+  TxFrameConfig placed = config;
+  place_frame(ts, placed, 300, 0);
+  ts.write_tx_time(placed.tx_time);
+  ts.write(EU_REG_IRQ_ENABLE, kTxIrqs | EU_IRQ_ARM_ERROR);
+  ts.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+  ts.bench().tx().clear();
+  ts.command(EU_CTRL_TX_START);
+  ts.run(300 + tx_schedule(placed).port_cycles);
+  const uint32_t status = ts.irq_status();
+  if (!(status & EU_IRQ_ARM_ERROR)) good = ts.fail("%s: no ARM_ERROR", what);
+  if (status & kTxIrqs) good = ts.fail("%s: TX event 0x%03x", what, status);
+  if (!ts.bench().tx().empty()) good = ts.fail("%s: %zu cycles left the port", what, ts.bench().tx().size());
+  if (ts.read(EU_REG_STATUS) & EU_STATUS_TX_BUSY) good = ts.fail("%s: TX_BUSY set", what);
+  ts.clear_irq();
+  return good;
+}
+
+bool case_sts_arm_error(uint64_t seed) {
+  TsBench ts(seed, kWatchdogCycles, "sts_arm_error");
+  ts.reset();
+  bool good = true;
+  const AesBlock key = random_block(ts.random());
+  TxFrameConfig config = random_frame(ts.random(), 31, 1, 16, 8);
+  config.sts.segs = 1;
+  good &= refused_start(ts, config, "no key");
+  ts.write_key(key, 3);
+  good &= refused_start(ts, config, "three key words");
+  ts.write_key(key);
+  if (!(ts.read(EU_REG_STATUS) & EU_STATUS_KEY_VALID)) good = ts.fail("KEY_VALID clear after four words");
+
+  const StsLayout base = config.sts;
+  struct Illegal {
+    const char* what;
+    int segs, kchips, gap0;
+  };
+  const Illegal illegal[] = {{"SEGS 5", 5, 1, 256}, {"SEGS 7", 7, 1, 256}, {"SEG_KCHIPS 0", 1, 0, 256},
+                             {"SEG_KCHIPS 129", 1, 129, 256}, {"GAP0 248", 1, 1, 248}, {"GAP0 0", 2, 1, 7}};
+  for (const Illegal& entry : illegal) {
+    TxFrameConfig bad = config;
+    bad.sts.segs = entry.segs;
+    bad.sts.seg_kchips = entry.kchips;
+    bad.sts.gap0 = entry.gap0;
+    good &= refused_start(ts, bad, entry.what);
+  }
+
+  config.sts = base;
+  arm_sts(ts, config, key, false);
+  if (!clean_tx(ts, config, 0)) good = ts.fail("legal STS frame after the refusals failed");
+  ts.command(EU_CTRL_ZEROIZE);
+  if (ts.read(EU_REG_STATUS) & EU_STATUS_KEY_VALID) good = ts.fail("KEY_VALID set after ZEROIZE");
+  good &= refused_start(ts, config, "after ZEROIZE");
+  return ts.healthy() && good;
+}
+
+// STS and key ranges over APB: reset values, writable bits, strobes, lock,
+// unmapped offsets and the key reads.
+bool case_sts_registers(uint64_t seed) {
+  TsBench ts(seed, kWatchdogCycles, "sts_registers");
+  ts.reset();
+  bool good = true;
+  ApbDriver& apb = ts.apb();
+  struct Reg {
+    uint16_t address;
+    uint32_t reset;
+    uint32_t writable;
+  };
+  const Reg regs[] = {
+      {EU_REG_STS_CFG, 0x00400100u, 0x00FFFF17u}, {EU_REG_STS_GAP, 0x00000100u, 0xFFF8FFF8u},
+      {EU_REG_FP_STS_CFG, 0x00200440u, 0x03FF0FFFu}, {EU_REG_FP_STS_TAIL, 0x00050000u, 0x000F03FFu},
+      {EU_REG_STS_CTR(0), 0, ~0u}, {EU_REG_STS_CTR(1), 0, ~0u}, {EU_REG_STS_CTR(2), 0, ~0u},
+      {EU_REG_STS_CTR(3), 0, ~0u},
+  };
+  for (const Reg& reg : regs) good &= apb.expect_read(reg.address, reg.reset, ~0u, "reset value");
+  for (const Reg& reg : regs) {
+    uint32_t value = reg.reset;
+    for (int trial = 0; trial < 4; ++trial) {
+      const uint32_t data = ts.random().bits(32);
+      const uint8_t strobe = trial == 0 ? 0xF : uint8_t(ts.random().bits(4));
+      for (int b = 0; b < 4; ++b) {
+        const uint32_t lane = (0xFFu << 8 * b) & reg.writable;
+        if (strobe >> b & 1) value = (value & ~lane) | (data & lane);
+      }
+      good &= apb.expect_write(reg.address, data, false, "STS register write", strobe);
+      good &= apb.expect_read(reg.address, value, ~0u, "STS register readback");
+    }
+  }
+  for (unsigned offset = 0x20; offset < 0x40; offset += 4) {
+    good &= apb.expect_write(uint16_t(EU_REG_STS_BASE + offset), 0, true, "unmapped STS offset");
+    const ApbResult result = apb.read(uint16_t(EU_REG_STS_BASE + offset));
+    if (!result.slverr) good = ts.fail("read of unmapped STS offset 0x%02x accepted", offset);
+  }
+
+  // Key range
+  const AesBlock key = random_block(ts.random());
+  for (int w = 0; w < 4; ++w) {
+    const uint16_t address = uint16_t(EU_REG_KEY(w));
+    good &= apb.expect_write(address, aes_block_word(key, w), true, "non-secure key write", 0xF, 2);
+    const ApbResult nonsecure = apb.read(address, 2);
+    if (!nonsecure.slverr || nonsecure.data) good = ts.fail("non-secure key read answered");
+    good &= apb.expect_write(address, aes_block_word(key, w), false, "secure key write");
+    const ApbResult secure = apb.read(address);
+    if (secure.slverr || secure.data) good = ts.fail("secure key read returned 0x%08x", secure.data);
+  }
+  for (unsigned offset = 0x10; offset < 0x100; offset += 0x34) {
+    good &= apb.expect_write(uint16_t(EU_REG_KEY_BASE + offset), 0, true, "unmapped key offset");
+  }
+  if (!(ts.read(EU_REG_STATUS) & EU_STATUS_KEY_VALID)) good = ts.fail("KEY_VALID clear after four words");
+
+  // Locked while a frame is scheduled
+  TxFrameConfig config = random_frame(ts.random(), 31, 1, 16, 8);
+  config.sts.segs = 1;
+  arm_sts(ts, config, key, false);
+  ts.write_frame(config, 0);
+  place_frame(ts, config, 2000, 0);
+  ts.write_tx_time(config.tx_time);
+  const uint32_t counter_word = ts.read(EU_REG_STS_CTR(1));
+  ts.command(EU_CTRL_TX_START);
+  ts.run(10);
+  good &= apb.expect_write(EU_REG_STS_CFG, 0, true, "STS_CFG write while locked");
+  good &= apb.expect_write(EU_REG_STS_CTR(1), 0, true, "STS_CTR1 write while locked");
+  good &= apb.expect_write(uint16_t(EU_REG_KEY(2)), 0, true, "key write while locked");
+  const ApbResult locked_read = apb.read(uint16_t(EU_REG_KEY(2)));
+  if (locked_read.slverr || locked_read.data) good = ts.fail("secure key read while locked");
+  good &= apb.expect_read(EU_REG_STS_CTR(1), counter_word, ~0u, "STS_CTR1 after a locked write");
+  ts.command(EU_CTRL_ABORT);
+  ts.run(10);
+  return ts.healthy() && good;
+}
+
 struct Case {
   std::string name;
   std::function<bool(uint64_t)> run;
@@ -490,6 +722,32 @@ std::vector<Case> build_cases() {
   cases.push_back({"pll_loss", case_pll_loss});
   cases.push_back({"abort", case_abort});
   cases.push_back({"reset_mid_tx", case_reset_mid_tx});
+
+  auto layout = [](int segs, bool spacing8, int kchips, int gap0, int gap) {
+    StsLayout value;
+    value.segs = segs;
+    value.spacing8 = spacing8;
+    value.seg_kchips = kchips;
+    value.gap0 = gap0;
+    value.gap = gap;
+    return value;
+  };
+  const std::pair<std::string, StsCase> sts_cases[] = {
+      {"sts_1seg_s4_even", {31, 1, layout(1, false, 1, 256, 0), 0}},
+      {"sts_1seg_s8_odd", {31, 1, layout(1, true, 2, 263, 0), 1}},
+      {"sts_4seg_s4_odd", {64, 3, layout(4, false, 1, 512, 64), 1}},
+      {"sts_4seg_s8_even", {127, 2, layout(4, true, 1, 256, 0), 0}},
+      {"sts_gap_layout_even", {15, 1, layout(3, false, 2, 1000, 2053), 0}},
+      {"sts_gap_layout_odd", {15, 1, layout(2, true, 3, 65535, 65535), 1}},
+  };
+  for (const auto& entry : sts_cases) {
+    const StsCase sts = entry.second;
+    cases.push_back({entry.first, [sts](uint64_t seed) { return case_sts_frame(seed, sts); }});
+  }
+  cases.push_back({"sts_back_to_back", case_sts_back_to_back});
+  cases.push_back({"sts_abort", case_sts_abort});
+  cases.push_back({"sts_arm_error", case_sts_arm_error});
+  cases.push_back({"sts_registers", case_sts_registers});
   return cases;
 }
 
