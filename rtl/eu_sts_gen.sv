@@ -52,8 +52,8 @@ module eu_sts_gen
   assign csr.key_valid = &key_written;
 
   // FRAME OWNER
-  // Both users starting together cannot happen on a half-duplex radio, and
-  // the receiver is served then because a missed RX frame is not retried.
+  // A start from either user takes the datapath, and the receiver wins when
+  // both start in the same cycle.
   logic active;
   logic owner_rx;
   logic start_any;
