@@ -89,6 +89,8 @@ module eu_sts_gen
   assign restart  = start_any || stop_owner;
   assign aes_load = active && !restart && !aes_busy && !(cur_full && next_full);
 
+  // The 128-bit increment is an AND prefix of seven levels, which is
+  // shorter than a 32-bit add, so it is not split.
   always_ff @(posedge clk) begin
     if (!rst_n || csr.zeroize) begin
       counter <= '0;
