@@ -60,19 +60,21 @@ Outside the per-landing check, `make sweep` runs the long sweeps (every legal
 `make synth` synthesizes the design for ASAP7 and times the netlist.
 
 `.ci/run` checks that the tools it needs are on the machine and calls `make ci`.
-Verilator, slang, Yosys, eqy and bitwuzla come with the machine image, so
-nothing is installed.
+Verilator, slang, Yosys, eqy and bitwuzla come with the machine image. The
+OpenSSL development package (`libssl-dev`), whose AES the STS tests use as
+the reference, is installed by `.ci/run` when it is missing.
 
 ## Status
 
 Built and running at the top level: the receive front, acquisition, the frame
 timer with SFD detection, the preamble CIR, the first-path engine, the
-timestamp part of the timestamp unit, the transmit sequencer and the register
-block. A frame goes from the transmit sequencer of one instance through the
+timestamp part of the timestamp unit, the transmit sequencer with the STS,
+the STS generator with the key and STS registers, and the register block.
+A frame goes from the transmit sequencer of one instance through the
 channel model into a second instance and comes out as an RX timestamp.
 
-Not built yet: the carrier and timing loop, the STS generator and correlator,
-the relay checker, the ranging arithmetic and the round controller with its
+Not built yet: the carrier and timing loop, the STS correlator, the relay
+checker, the ranging arithmetic and the round controller with its
 result FIFO. Their register ranges are reserved and answer with PSLVERR.
 
 Measured with `make sweep-loopback`, for codes 31, 63 and 127 at two
