@@ -53,7 +53,7 @@ exist yet.
        initiator and responders.
      - serious
      - Counter block from round base and schedule index.
-     - not yet: STS generator and round controller not built
+     - not yet: round controller not built
    * - R5
      - A 64-chip early first-path span wraps onto the previous symbol's
        peak at (31, 2).

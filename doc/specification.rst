@@ -51,7 +51,7 @@ Units
        state
    * - STS generator and correlator
      - ``eu_sts_gen``, ``eu_sts_corr``
-     - AES-128 counter mode, 256-tap STS CIR (not built yet)
+     - AES-128 counter mode, 256-tap STS CIR (correlator not built yet)
    * - first-path engine
      - ``eu_fp``
      - noise floor, threshold, peak, back-search, interpolation
