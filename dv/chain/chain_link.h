@@ -158,6 +158,38 @@ inline void apply_oscillator(ChannelConfig& channel, double ppm, double carrier_
   channel.sco_ppm = ppm;
 }
 
+// CARRIER AND TIMING LOOP
+
+constexpr uint16_t kRegLoopCfg = 0x0300;
+constexpr uint16_t kRegLoopGain0 = 0x0304;  // sets 1 and 2 follow at 4-byte steps
+constexpr uint16_t kRegLoopRecip = 0x0318;
+constexpr uint16_t kRegLoopStatus = 0x0328;
+constexpr uint32_t kLoopEnable = 1u << 0;
+constexpr uint32_t kLoopDriftTrack = 1u << 1;
+constexpr uint32_t kLoopValid = 1u << 0;
+constexpr int kGainSymSamples = 508;  // symbol length the reset gains suit
+
+struct LoopGain {
+  unsigned kp;
+  unsigned ki;
+};
+const LoopGain kResetGains[3] = {{1, 12}, {2, 14}, {4, 18}};
+
+// Loop on with drift tracking, KI lowered by log2(508/N) rounded, and the
+// carrier reciprocal R = 2^21 998.4e6 1e6 / (256 f_c) in u11.21
+inline std::vector<std::pair<uint16_t, uint32_t>> loop_writes(int sym_samples, double carrier_hz) {
+  std::vector<std::pair<uint16_t, uint32_t>> writes;
+  writes.push_back({kRegLoopCfg, kLoopEnable | kLoopDriftTrack});
+  const int lower = int(std::lround(std::log2(double(kGainSymSamples) / sym_samples)));
+  for (int set = 0; set < 3; ++set) {
+    const unsigned ki = unsigned(std::max(0, int(kResetGains[set].ki) - lower));
+    writes.push_back({uint16_t(kRegLoopGain0 + 4 * set), kResetGains[set].kp | ki << 8});
+  }
+  const double recip = std::ldexp(SAMPLE_RATE_HZ * 1e6 / (256.0 * carrier_hz), 21);
+  writes.push_back({kRegLoopRecip, uint32_t(std::llround(recip))});
+  return writes;
+}
+
 // RECEIVER
 
 struct LinkSetup {

@@ -33,8 +33,8 @@ int code_weight(const TxFrameConfig& frame) {
 
 // PROCESSING GAIN
 
-// A single path centred on the sample grid at 0 dB single-pulse SNR. The
-// m-sequence sidelobes of the path form a floor of their own, up to
+// A single path centred on the sample grid at 0 dB single-pulse SNR, with
+// the carrier loop tracking as in operation. The m-sequence sidelobes of the path form a floor of their own, up to
 // 20 log10(L + 1) below the peak, so the clean channel is put through the
 // same accumulation and correlation and subtracted tap by tap before the
 // noise floor is measured.
@@ -47,6 +47,7 @@ bool case_gain(uint64_t seed, const Pair& pair, int frames, const std::string& n
   double noise_sum = 0;
   double expected_sum = 0;
   double scale_worst = 0;
+  double gain_worst = 0;
   int measured = 0;
   bool good = true;
 
@@ -59,6 +60,7 @@ bool case_gain(uint64_t seed, const Pair& pair, int frames, const std::string& n
     setup.channel.phase = random.uniform(0.0, 2.0 * M_PI);
     setup.fp = link_fp_config(size);
     setup.rx_ant_dly = uint32_t(random.bits(10));
+    setup.writes = loop_writes(size, setup.channel.carrier_hz);
     std::string why;
     const Burst* burst = cached_burst(frame, int(random.bits(1)), why);
     if (!burst) {
@@ -76,19 +78,21 @@ bool case_gain(uint64_t seed, const Pair& pair, int frames, const std::string& n
     const std::vector<Complex> cir = rx.taps();
 
     // Clean channel through the same accumulation, for the sidelobe floor
-    // and the peak
+    // and the peak. There is no carrier offset, so the loop must leave no
+    // turn over the symbols.
     std::vector<Complex> clean(rx.recorded().size());
     for (size_t k = 0; k < clean.size(); ++k) clean[k] = rx.channel().clean(double(k));
     const Trits code(frame.code.begin(), frame.code.end());
-    const std::vector<Complex> floor_cir =
-        double_receive_cir(clean, timing.accumulation, code, frame.delta());
+    DoubleAccumulation still = timing.accumulation;
+    still.frequency = 0.0;
+    const std::vector<Complex> floor_cir = double_receive_cir(clean, still, code, frame.delta());
 
     int peak = 0;
     for (int i = 1; i < size; ++i)
       if (std::norm(cir[size_t(i)]) > std::norm(cir[size_t(peak)])) peak = i;
 
-    // The phase of the NCO at the coarse load is not known, so the clean CIR
-    // is turned onto the block's own around the peak before it is removed.
+    // The carrier phase left by the loop is not known, so the clean CIR is
+    // turned onto the block's own around the peak before it is removed.
     Complex turn = 0.0;
     for (int d = -2; d <= 2; ++d) {
       const size_t i = size_t((peak + d + size) % size);
@@ -113,17 +117,19 @@ bool case_gain(uint64_t seed, const Pair& pair, int frames, const std::string& n
     const double pulse_snr = kAmplitude * kAmplitude / variance;
     const double pulses = double(timing.nonzero_symbols) * code_weight(frame);
     const double scale_db = 10.0 * std::log10(peak_power / (16.0 * std::norm(floor_cir[size_t(peak)])));
+    const double frame_error_db = 10.0 * std::log10((peak_power / noise) / (pulse_snr * pulses));
     if (std::fabs(scale_db) > std::fabs(scale_worst)) scale_worst = scale_db;
+    if (std::fabs(frame_error_db) > std::fabs(gain_worst)) gain_worst = frame_error_db;
     ++measured;
     peak_sum += peak_power;
     noise_sum += noise;
     expected_sum += pulse_snr * pulses;
     std::fprintf(stderr,
-                 "%s: frame %d, %d symbols accumulated, %.0f pulses (%.1f dB), peak %.1f dB over the noise, "
-                 "sidelobe floor %.1f dB under it, peak %+.2f dB against the clean CIR, coarse word %d\n",
+                 "%s: frame %d, %d symbols accumulated, %.0f pulses (%.1f dB), peak %.1f dB over the noise (%+.2f dB), "
+                 "sidelobe floor %.1f dB under it, peak %+.2f dB against the clean CIR\n",
                  name.c_str(), n, timing.nonzero_symbols, pulses, 10.0 * std::log10(pulses),
-                 10.0 * std::log10(peak_power / noise), 10.0 * std::log10(noise / std::max(sidelobe_power, 1e-9)),
-                 scale_db, timing.coarse_word);
+                 10.0 * std::log10(peak_power / noise), frame_error_db,
+                 10.0 * std::log10(noise / std::max(sidelobe_power, 1e-9)), scale_db);
     good = rx.ts().healthy() && good;
   }
   if (measured == 0 || noise_sum <= 0 || peak_sum <= 0) return false;
@@ -131,16 +137,18 @@ bool case_gain(uint64_t seed, const Pair& pair, int frames, const std::string& n
   // The front scales a sample by 4 (one output LSB is 1/4 ADC LSB), the
   // accumulator adds w_k x_k(a) and the correlation adds c_m acc(i + 2 delta m).
   // A path of amplitude A on the grid therefore gives a peak tap of 4 A times
-  // the pulses accumulated (nonzero weights times code weight), turned by the
-  // residual of the coarse word, and white noise of variance s^2 per sample
-  // gives 16 s^2 per pulse on every tap. The peak-to-noise must be the
-  // single-pulse SNR times the pulses within 1 dB, and the peak must be the
-  // clean CIR's within 1 dB.
+  // the pulses accumulated (nonzero weights times code weight), and white
+  // noise of variance s^2 per sample gives 16 s^2 per pulse on every tap. The
+  // peak-to-noise over all frames must be the single-pulse SNR times the
+  // pulses within 1 dB. One frame's floor holds too few taps to bound its
+  // own gain that closely, so per frame only the peak is held to the clean
+  // CIR's within 1 dB, which a turn left over the symbols would break.
   const double gain_error_db = 10.0 * std::log10((peak_sum / noise_sum) / (expected_sum / measured));
-  std::printf("%s: %d frames, CIR peak-to-noise against single-pulse SNR times pulses %+.2f dB, "
-              "worst peak against the clean CIR %+.2f dB, bound %.0f dB\n",
-              name.c_str(), measured, gain_error_db, scale_worst, kGainBoundDb);
-  return good && measured == frames && std::fabs(gain_error_db) <= kGainBoundDb && std::fabs(scale_worst) <= kGainBoundDb;
+  std::printf("%s: %d frames, CIR peak-to-noise against single-pulse SNR times pulses %+.2f dB over all, "
+              "worst frame %+.2f dB, worst peak against the clean CIR %+.2f dB, bound %.0f dB\n",
+              name.c_str(), measured, gain_error_db, gain_worst, scale_worst, kGainBoundDb);
+  return good && measured == frames && std::fabs(gain_error_db) <= kGainBoundDb &&
+         std::fabs(scale_worst) <= kGainBoundDb;
 }
 
 // FIRST PATH AGAINST THE DOUBLE MODEL
@@ -262,7 +270,7 @@ struct Case {
 
 std::vector<Case> build_cases(bool sweep) {
   std::vector<Case> cases;
-  const int gain_frames = sweep ? 8 : 2;
+  const int gain_frames = sweep ? 24 : 6;
   for (const Pair& pair : kTargetPairs) {
     const std::string name = "gain_" + pair_name(pair);
     cases.push_back({name, [=](uint64_t seed) { return case_gain(seed, pair, gain_frames, name); }});

@@ -21,7 +21,6 @@ struct FrameTiming {
   int nonzero_symbols = 0;
   double detect_address = 0;  // samples into frame 0
   bool near_edge = false;
-  int32_t coarse_word = 0;
 };
 
 // Frame k + 1 starts at B - (K - k) N, and frame 0 holds the detection. Code
@@ -51,9 +50,9 @@ inline FrameTiming frame_timing(LinkReceiver& rx, const LinkOutcome& outcome, co
   timing.accumulation.sym_samples = size;
 
   // Acquisition is not modelled, so the derotation uses the coarse word it
-  // reports. The phase at the load is common to every accumulated sample.
+  // reports. It holds for the frame only while the loop is disabled. The
+  // phase at the load is common to every accumulated sample.
   const int32_t coarse = int32_t(rx.ts().read(EU_REG_ACQ_STATUS) << 8) >> 8;
-  timing.coarse_word = coarse;
   timing.accumulation.frequency = double(coarse) / 16777216.0;
   return timing;
 }
