@@ -8,7 +8,8 @@ module eu_pcir
     eu_frame_if.snk   frame,
     eu_csr_if.pcir    csr,
     eu_cir_if.src     cir,
-    eu_tap_rd_if.pcir tap_rd
+    eu_tap_rd_if.pcir tap_rd,
+    eu_relay_if.pcir  relay
 );
 
   localparam int unsigned ROW_W = $clog2(PCIR_BANK_DEPTH);
@@ -150,6 +151,7 @@ module eu_pcir
       .last_seen        (last_seen),
       .done             (acc_done),
       .acc_sat          (csr.acc_sat),
+      .nonzero_syms     (relay.acc_syms),
       .corr_read_enable (corr_read_enable),
       .corr_read_row    (corr_read_row),
       .corr_word        (corr_word),

@@ -19,6 +19,7 @@ module eu_pcir_acc
     output logic last_seen,
     output logic done,
     output logic acc_sat,
+    output logic [$clog2(ACC_SYMS_MAX+1)-1:0] nonzero_syms,  // held after dec_last until clear
 
     // CORRELATOR READS
     input logic [PCIR_BANKS-1:0] corr_read_enable,
@@ -549,5 +550,7 @@ module eu_pcir_acc
       end
     end
   end
+
+  assign nonzero_syms = nonzero_count_q;
 
 endmodule

@@ -54,6 +54,10 @@ eu_fp_prienc.sv
 eu_fp_nbr.sv
 eu_fp_interp.sv
 eu_fp.sv
+eu_relay_pkg.sv
+eu_relay_calc.sv
+eu_relay_scan.sv
+eu_relay.sv
 eu_tsr.sv
 eu_tx_seq.sv
 eu_top.sv

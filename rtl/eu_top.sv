@@ -51,6 +51,8 @@ module eu_top
   eu_reg_bus_if sts_bus ();
   eu_reg_bus_if relay_bus ();
   eu_reg_bus_if key_bus ();
+  eu_relay_if relay_facts ();
+  eu_sts_rd_if relay_rd ();
 
   // CLOCKING
   logic pll_locked;
@@ -140,7 +142,8 @@ module eu_top
       .frame (frame.snk),
       .csr   (csr.pcir),
       .cir   (pre_cir.src),
-      .tap_rd(tap_rd.pcir)
+      .tap_rd(tap_rd.pcir),
+      .relay (relay_facts.pcir)
   );
 
   // FIRST-PATH ENGINE
@@ -174,6 +177,28 @@ module eu_top
       .fp     (fp_res.snk)
   );
 
+  // RELAY CHECKER
+  eu_relay u_relay (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .fp     (fp_res.snk),
+      .rx_time(rx_time.snk),
+      .facts  (relay_facts.relay),
+      .rd     (relay_rd.user),
+      .bus    (relay_bus.unit),
+      .csr    (csr.relay)
+  );
+
+  // The STS correlator is not built yet, so no frame reports an STS and its
+  // taps answer the relay reads with err.
+  assign relay_facts.sts_done = 1'b0;
+  assign relay_facts.lead     = '0;
+  assign relay_facts.pulses   = '0;
+  assign relay_facts.sts_sat  = 1'b0;
+  assign relay_rd.ack         = 1'b0;
+  assign relay_rd.err         = 1'b1;
+  assign relay_rd.data        = '0;
+
   // TRANSMIT SEQUENCER
   eu_tx_seq u_tx_seq (
       .clk    (clk),
@@ -184,17 +209,14 @@ module eu_top
       .tx_chip(tx_chip)
   );
 
-  // The STS path, the relay checker and the carrier loop are not built yet,
-  // so their ranges answer with PSLVERR and a frame carries no STS.
+  // The STS path and the carrier loop are not built yet, so their ranges
+  // answer with PSLVERR and a frame carries no STS.
   assign loop_bus.ready    = 1'b1;
   assign loop_bus.err      = 1'b1;
   assign loop_bus.rdata    = '0;
   assign sts_bus.ready     = 1'b1;
   assign sts_bus.err       = 1'b1;
   assign sts_bus.rdata     = '0;
-  assign relay_bus.ready   = 1'b1;
-  assign relay_bus.err     = 1'b1;
-  assign relay_bus.rdata   = '0;
   assign key_bus.ready     = 1'b1;
   assign key_bus.err       = 1'b1;
   assign key_bus.rdata     = '0;
@@ -207,8 +229,6 @@ module eu_top
   assign csr.key_valid     = 1'b0;
   assign csr.sts_busy      = 1'b0;
   assign csr.sts_sat       = 1'b0;
-  assign csr.relay_busy    = 1'b0;
-  assign csr.relay_done    = 1'b0;
   assign csr.loop_sat      = 1'b0;
 
   // Consumed by the STS path and carrier loop, which are not built yet
@@ -217,9 +237,8 @@ module eu_top
   assign unused_later = ^{csr.zeroize, acq.soft_im, acq.early_valid, frame.sym_start, pre_cir.job.src,
       loop_bus.write, loop_bus.offset, loop_bus.wdata, loop_bus.strb, loop_bus.secure,
       loop_bus.locked, loop_bus.sel, sts_bus.write, sts_bus.offset, sts_bus.wdata, sts_bus.strb,
-      sts_bus.secure, sts_bus.locked, sts_bus.sel, relay_bus.write, relay_bus.offset,
-      relay_bus.wdata, relay_bus.strb, relay_bus.secure, relay_bus.locked, relay_bus.sel,
-      key_bus.write, key_bus.offset, key_bus.wdata, key_bus.strb, key_bus.secure, key_bus.locked,
-      key_bus.sel, sts_rd.req, sts_rd.addr, csr.sts_ctr, csr.fp_sts_cfg};
+      sts_bus.secure, sts_bus.locked, sts_bus.sel, key_bus.write, key_bus.offset, key_bus.wdata, key_bus.strb, key_bus.secure, key_bus.locked,
+      key_bus.sel, sts_rd.req, sts_rd.addr, csr.sts_ctr, csr.fp_sts_cfg, relay_rd.req,
+      relay_rd.addr};
 
 endmodule

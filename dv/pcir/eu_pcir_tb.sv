@@ -153,13 +153,16 @@ module eu_pcir_tb
   assign tap_rd_data_i = tap_rd.data.i;
   assign tap_rd_data_q = tap_rd.data.q;
 
+  eu_relay_if relay ();
+
   eu_pcir dut (
       .clk   (clk),
       .rst_n (rst_n),
       .frame (frame.snk),
       .csr   (csr.pcir),
       .cir   (cir.src),
-      .tap_rd(tap_rd.pcir)
+      .tap_rd(tap_rd.pcir),
+      .relay (relay.pcir)
   );
 
 endmodule

@@ -1,0 +1,384 @@
+// Relay and integrity checker on the preamble and STS first paths.
+module eu_relay
+  import eu_pkg::*;
+  import eu_relay_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+          eu_fp_res_if.snk   fp,
+          eu_rx_time_if.snk  rx_time,
+          eu_relay_if.relay  facts,
+          eu_sts_rd_if.user  rd,
+          eu_reg_bus_if.unit bus,
+          eu_csr_if.relay    csr
+);
+
+  localparam int unsigned REL_W = 32;  // signed time units from the reference RMARKER
+  localparam int unsigned ACC_SYMS_W = $clog2(ACC_SYMS_MAX + 1);
+  localparam int unsigned WEIGHT_W = CODE_IDX_W + 1;
+  localparam int unsigned CODE_STEP = 4;  // code elements counted per cycle
+  localparam int unsigned CODE_CHUNKS = CODE_LEN_MAX / CODE_STEP;
+  localparam int unsigned IDX_W = STS_TAP_IDX_W + 1;
+  localparam int unsigned LIMIT_W = SYM_LEN_W + 2;
+  localparam logic signed [REL_W-1:0] REF_OFFSET = UNITS_PER_SAMPLE * D0_SAMPLES;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_WAIT,    // for the STS result
+    ST_PREP,
+    ST_CALC,
+    ST_SCAN,
+    ST_ENERGY,
+    ST_VERDICT
+  } state_e;
+
+  state_e state;
+  logic   abort;
+  logic   aborting;  // an abort waits here for the read in flight
+
+  assign abort = rx_time.rx_abort;
+
+  // THRESHOLD REGISTERS
+  relay_cfg_t                           cfg;
+  apb_data_t                            byte_mask;
+  logic                                 cfg_hit;
+  logic                                 result_hit;
+  logic       [$clog2(RELAY_WORDS)-1:0] word;
+  apb_data_t                            cfg_word;
+  apb_data_t                            merged;
+  apb_data_t                            result_word;
+  logic                                 cfg_write;
+
+  assign word = bus.offset[2+:$clog2(RELAY_WORDS)];
+  assign cfg_hit = bus.offset[1:0] == 2'b00 && bus.offset <= REG_RANGE_W'(OFS_ALIAS);
+  assign result_hit = bus.offset[1:0] == 2'b00 && bus.offset >= REG_RANGE_W'(OFS_RESULTS)
+      && bus.offset < REG_RANGE_W'(OFS_RESULTS + 4 * RESULT_WORDS);
+
+  always_comb begin
+    for (int unsigned b = 0; b < APB_STRB_W; b++) begin
+      byte_mask[8*b+:8] = {8{bus.strb[b]}};
+    end
+  end
+
+  always_comb begin
+    case (word)
+      5'(OFS_FP_DIFF / 4): cfg_word = {16'd0, cfg.fp_diff};
+      5'(OFS_PEAK / 4):    cfg_word = {24'd0, cfg.peak_frac};
+      5'(OFS_EARLY / 4):   cfg_word = {cfg.early_mult, cfg.early_guard, cfg.early_len};
+      5'(OFS_POWER / 4):   cfg_word = {16'd0, cfg.power_hi, cfg.power_lo};
+      5'(OFS_GAIN / 4):    cfg_word = {16'd0, cfg.min_pnr};
+      5'(OFS_ALIAS / 4):   cfg_word = {16'd0, cfg.alias_guard, cfg.alias_mult};
+      default:             cfg_word = '0;
+    endcase
+  end
+
+  assign merged    = (cfg_word & ~byte_mask) | (bus.wdata & byte_mask);
+  assign cfg_write = bus.sel && bus.write && cfg_hit && !bus.locked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg <= RELAY_CFG_RESET;
+    end else if (cfg_write) begin
+      case (word)
+        5'(OFS_FP_DIFF / 4): cfg.fp_diff <= merged[15:0];
+        5'(OFS_PEAK / 4):    cfg.peak_frac <= merged[7:0];
+        5'(OFS_EARLY / 4): begin
+          cfg.early_len   <= merged[7:0];
+          cfg.early_guard <= merged[15:8];
+          cfg.early_mult  <= merged[31:16];
+        end
+        5'(OFS_POWER / 4): begin
+          cfg.power_lo <= merged[7:0];
+          cfg.power_hi <= merged[15:8];
+        end
+        5'(OFS_GAIN / 4):    cfg.min_pnr <= merged[15:0];
+        5'(OFS_ALIAS / 4): begin
+          cfg.alias_mult  <= merged[7:0];
+          cfg.alias_guard <= merged[15:8];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Every access completes at once. Results are read only, and thresholds
+  // are refused while the lock is on.
+  assign bus.ready = 1'b1;
+  assign bus.err   = bus.sel && !((cfg_hit && !(bus.write && bus.locked))
+      || (result_hit && !bus.write));
+  assign bus.rdata = !bus.sel ? '0 : cfg_hit ? cfg_word : result_hit ? result_word : '0;
+
+  // FRAME FACTS
+  logic                          pre_valid;
+  fp_result_t                    pre;
+  fp_result_t                    sts;
+  ts_t                           boundary_time;
+  logic       [   STS_POS_W-1:0] lead;
+  logic       [STS_PULSES_W-1:0] pulses;
+  logic       [  ACC_SYMS_W-1:0] acc_syms;
+  sym_len_t                      sym_samples;
+  logic                          wide_window;
+  logic                          done_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pre_valid <= 1'b0;
+    end else if (fp.valid && fp.result.src == CIR_PRE) begin
+      pre_valid <= 1'b1;
+    end else if (done_now) begin
+      pre_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fp.valid && fp.result.src == CIR_PRE) begin
+      pre <= fp.result;
+    end
+    if (state == ST_WAIT && fp.valid && fp.result.src == CIR_STS) begin
+      sts <= fp.result;
+    end
+    if (rx_time.boundary) begin
+      boundary_time <= rx_time.boundary_time;
+    end
+    if (state == ST_IDLE && facts.sts_done) begin
+      lead        <= facts.lead;
+      pulses      <= facts.pulses;
+      acc_syms    <= facts.acc_syms;
+      sym_samples <= csr.frame_cfg.sym_samples;
+      wide_window <= csr.sts_cfg.spacing8;
+    end
+  end
+
+  // CODE WEIGHT
+  logic [$clog2(CODE_CHUNKS)-1:0] chunk;
+  logic                           counting;
+  logic [           WEIGHT_W-1:0] weight;
+  logic [                    2:0] chunk_count;
+
+  always_comb begin
+    chunk_count = '0;
+    for (int unsigned k = 0; k < CODE_STEP; k++) begin
+      if ((CODE_LEN_W'(chunk) * CODE_LEN_W'(CODE_STEP) + CODE_LEN_W'(k)) < csr.frame_cfg.code_len
+          && (csr.code[chunk*CODE_STEP+k] == TRIT_POS || csr.code[chunk*CODE_STEP+k] == TRIT_NEG)) begin
+        chunk_count = chunk_count + 3'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      counting <= 1'b0;
+      chunk    <= '0;
+      weight   <= '0;
+    end else if (state == ST_IDLE && facts.sts_done) begin
+      counting <= 1'b1;
+      chunk    <= '0;
+      weight   <= '0;
+    end else if (counting) begin
+      weight <= weight + WEIGHT_W'(chunk_count);
+      chunk  <= chunk + 1'b1;
+      if (chunk == '1) begin
+        counting <= 1'b0;
+      end
+    end
+  end
+
+  // TIMES ON THE REFERENCE SCALE
+  logic signed [REL_W-1:0] pre_rel;
+  logic signed [REL_W-1:0] sts_rel;
+  logic signed [  REL_W:0] fp_gap;
+  ts_t                     ts_base;
+  ts_t                     sts_ts;
+
+  always_ff @(posedge clk) begin
+    if (state == ST_PREP) begin
+      pre_rel <= pre_valid ? REL_W'(pre.first_path) - REL_W'({sym_samples, FRAC_W'(0)}) + REF_OFFSET
+          : '0;
+      sts_rel <= REL_W'(sts.first_path) - REL_W'({lead, FRAC_W'(0)});
+      ts_base <= boundary_time - ts_t'(REF_OFFSET) - ts_t'(csr.ts_cfg.rx_ant_dly);
+    end
+    if (state == ST_CALC) begin
+      fp_gap <= (REL_W + 1)'(sts_rel) - (REL_W + 1)'(pre_rel);
+      sts_ts <= ts_base + ts_t'(sts_rel);
+    end
+  end
+
+  // PASS LIMITS
+  // Early region [region_lo, region_hi) ends a guard ahead of the STS first
+  // path tap, and aliasing crossings count past alias_limit.
+  logic        [  IDX_W-1:0] first_tap;
+  logic signed [    IDX_W:0] region_end;
+  logic signed [    IDX_W:0] region_start;
+  logic        [  IDX_W-1:0] region_hi;
+  logic        [  IDX_W-1:0] region_lo;
+  logic        [  IDX_W-1:0] region_taps;
+  logic        [LIMIT_W-1:0] alias_limit;
+  logic        [  IDX_W-1:0] window_last;
+  logic                      alias_on;
+
+  assign first_tap   = IDX_W'(sts.first_path[FP_IDX_W-1:FRAC_W]);
+  assign window_last = wide_window ? IDX_W'(STS_TAPS_MAX - 1) : IDX_W'(STS_TAPS_MAX / 2 - 1);
+
+  always_ff @(posedge clk) begin
+    if (state == ST_PREP) begin
+      region_end <= (IDX_W + 1)'(first_tap) - (IDX_W + 1)'(cfg.early_guard);
+      alias_limit <= LIMIT_W'(first_tap) + ((sym_samples > SYM_LEN_W'(cfg.alias_guard))
+          ? LIMIT_W'(sym_samples - SYM_LEN_W'(cfg.alias_guard)) : '0);
+    end
+  end
+
+  assign region_hi    = region_end[IDX_W] ? '0 : IDX_W'(region_end);
+  assign region_start = (IDX_W + 1)'(region_hi) - (IDX_W + 1)'(cfg.early_len);
+  assign region_lo    = region_start[IDX_W] ? '0 : IDX_W'(region_start);
+  assign region_taps  = region_hi - region_lo;
+  assign alias_on     = alias_limit < LIMIT_W'(window_last);
+
+  // CALCULATIONS AND PASS
+  scaled_t [STEPS-1:0] slot;
+  logic                calc_busy;
+  logic                scan_busy;
+  logic    [RAW_W-1:0] energy;
+  logic                alias_hit;
+  logic                read_err;
+  logic                scan_start;
+
+  assign scan_start = state == ST_CALC && !calc_busy && sts.found && !abort;
+
+  eu_relay_calc u_calc (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (state == ST_PREP && !counting),
+      .finish     (state == ST_SCAN && !scan_busy && !aborting && !abort),
+      .clear      (abort),
+      .acc_syms   (acc_syms),
+      .weight     (weight),
+      .pulses     (pulses),
+      .pre_peak   (pre_valid ? pre.peak_power : '0),
+      .pre_fp     (pre_valid ? pre.fp_power : '0),
+      .sts_peak   (sts.peak_power),
+      .sts_fp     (sts.fp_power),
+      .noise      (sts.noise),
+      .cfg        (cfg),
+      .region_taps(region_taps),
+      .energy     (energy),
+      .slot       (slot),
+      .busy       (calc_busy)
+  );
+
+  eu_relay_scan u_scan (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (scan_start),
+      .stop        (abort || aborting),
+      .region_lo   (region_lo),
+      .region_hi   (region_hi),
+      .alias_lo    (IDX_W'(alias_limit) + 1'b1),
+      .alias_on    (alias_on),
+      .window_last (window_last),
+      .alias_thresh(slot[SLOT_T_ALIAS]),
+      .rd          (rd),
+      .energy      (energy),
+      .alias_hit   (alias_hit),
+      .read_err    (read_err),
+      .busy        (scan_busy)
+  );
+
+  // SEQUENCE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state    <= ST_IDLE;
+      aborting <= 1'b0;
+    end else if ((abort && state != ST_IDLE) || aborting) begin
+      aborting <= scan_busy;
+      state    <= scan_busy ? ST_SCAN : ST_IDLE;
+    end else begin
+      case (state)
+        ST_IDLE:    if (facts.sts_done) state <= ST_WAIT;
+        ST_WAIT:    if (fp.valid && fp.result.src == CIR_STS) state <= ST_PREP;
+        ST_PREP:    if (!counting) state <= ST_CALC;
+        ST_CALC:    if (!calc_busy) state <= sts.found ? ST_SCAN : ST_ENERGY;
+        ST_SCAN:    if (!scan_busy && !calc_busy) state <= ST_ENERGY;
+        ST_ENERGY:  if (!calc_busy) state <= ST_VERDICT;
+        ST_VERDICT: state <= ST_IDLE;
+        default:    state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // VERDICT
+  relay_verdict_t verdict;
+  logic           pre_found;
+  logic           sts_ok;
+  logic           scale_ok;
+  logic           low_gain;
+  scaled_t        a_fp_16;
+
+  assign pre_found = pre_valid && pre.found;
+  assign low_gain  = sts.found && scaled_less(slot[SLOT_PEAK], slot[SLOT_T_GAIN]);
+  assign sts_ok    = sts.found && !low_gain;
+  assign scale_ok  = acc_syms != '0 && weight != '0 && pulses != '0;
+  assign a_fp_16   = scale_shift(slot[SLOT_A_FP], EXP_W'(4));
+
+  always_comb begin
+    verdict = '0;
+    verdict.no_sts_fp = !sts.found;
+    verdict.low_gain = low_gain;
+    verdict.aliased = sts.found && !read_err && alias_hit;
+
+    verdict.evaluated[CHECK_FP_DIFF] = sts_ok && pre_found;
+    verdict.evaluated[CHECK_PEAK] = sts_ok && pre_found && scale_ok;
+    verdict.evaluated[CHECK_EARLY] = sts_ok && region_taps != '0 && !read_err;
+    verdict.evaluated[CHECK_POWER] = sts_ok && pre_found && scale_ok;
+
+    verdict.failed[CHECK_FP_DIFF] = fp_gap > (REL_W + 1)'(cfg.fp_diff);
+    verdict.failed[CHECK_PEAK] =
+        scaled_less(scale_shift(slot[SLOT_B_PEAK], EXP_W'(8)), slot[SLOT_R_PEAK]);
+    verdict.failed[CHECK_EARLY] =
+        scaled_less(slot[SLOT_E_LIMIT], scale_shift(slot[SLOT_ENERGY], EXP_W'(4)));
+    verdict.failed[CHECK_POWER] = scaled_less(a_fp_16, slot[SLOT_R_LO]) ||
+        scaled_less(slot[SLOT_R_HI], a_fp_16);
+    verdict.failed = verdict.failed & verdict.evaluated;
+
+    verdict.pass = (&verdict.evaluated) && !(|verdict.failed) && !verdict.aliased;
+  end
+
+  // RESULTS
+  apb_data_t [RESULT_WORDS-1:0] results;
+
+  assign done_now = state == ST_VERDICT;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      results        <= '0;
+      csr.relay_done <= 1'b0;
+    end else begin
+      csr.relay_done <= done_now;
+      if (done_now) begin
+        results[0] <= APB_DATA_W'(verdict);
+        results[1] <= pre_rel;
+        results[2] <= sts_rel;
+        results[3] <= {sts.found, 5'd0, sts.peak_idx, sts.first_path};
+        results[4] <= sts.fp_power[POWER_W-1-:APB_DATA_W];
+        results[5] <= sts.peak_power[POWER_W-1-:APB_DATA_W];
+        results[6] <= sts.noise[POWER_W-1-:APB_DATA_W];
+        results[7] <= sts_ts[APB_DATA_W-1:0];
+        results[8] <= APB_DATA_W'(sts_ts[TS_W-1:APB_DATA_W]);
+      end
+    end
+  end
+
+  logic [3:0] result_idx;
+
+  assign result_idx     = 4'(word - 5'(OFS_RESULTS / 4));
+  assign result_word    = (result_idx < 4'(RESULT_WORDS)) ? results[result_idx] : '0;
+  assign csr.relay_busy = state != ST_IDLE;
+
+  // Only the spacing bit of the STS layout sets the window
+  logic unused_cfg;
+
+  assign unused_cfg = ^{csr.sts_cfg, facts.sts_sat, rx_time.counter, rx_time.rx_frame,
+      csr.ts_cfg.tx_time, csr.ts_cfg.tx_ant_dly, csr.ts_cfg.tx_lead, bus.secure,
+      csr.frame_cfg.delta_log2, csr.frame_cfg.sfd_len, csr.frame_cfg.pre_syms, pre.noise,
+      pre.peak_idx, pre.src, sts.src};
+
+endmodule

@@ -1,0 +1,192 @@
+// Shared scaled multiplier that forms the products of the relay comparisons.
+module eu_relay_calc
+  import eu_pkg::*;
+  import eu_relay_pkg::*;
+(
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    start,        // steps up to the energy limit
+    input  logic                                    finish,       // the energy step
+    input  logic                                    clear,
+    input  logic       [$clog2(ACC_SYMS_MAX+1)-1:0] acc_syms,
+    input  logic       [              CODE_IDX_W:0] weight,
+    input  logic       [          STS_PULSES_W-1:0] pulses,
+    input  power_t                                  pre_peak,
+    input  power_t                                  pre_fp,
+    input  power_t                                  sts_peak,
+    input  power_t                                  sts_fp,
+    input  power_t                                  noise,
+    input  relay_cfg_t                              cfg,
+    input  logic       [           STS_TAP_IDX_W:0] region_taps,
+    input  logic       [                 RAW_W-1:0] energy,
+    output scaled_t    [                 STEPS-1:0] slot,
+    output logic                                    busy
+);
+
+  typedef enum logic [1:0] {
+    PHASE_OPERANDS,
+    PHASE_PRODUCT,
+    PHASE_ROUND
+  } phase_e;
+
+  localparam logic [RAW_W-1:0] ONE = RAW_W'(1);
+
+  logic                running;
+  logic   [STEP_W-1:0] step;
+  phase_e              phase;
+  logic   [STEP_W-1:0] last_step;
+
+  // SEQUENCE
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      running   <= 1'b0;
+      step      <= '0;
+      phase     <= PHASE_OPERANDS;
+      last_step <= '0;
+    end else if (!running) begin
+      if (start || finish) begin
+        running   <= 1'b1;
+        step      <= start ? STEP_W'(SLOT_Q) : STEP_W'(SLOT_ENERGY);
+        last_step <= start ? STEP_W'(SLOT_E_LIMIT) : STEP_W'(SLOT_ENERGY);
+        phase     <= PHASE_OPERANDS;
+      end
+    end else begin
+      case (phase)
+        PHASE_OPERANDS: phase <= PHASE_PRODUCT;
+        PHASE_PRODUCT:  phase <= PHASE_ROUND;
+        default: begin
+          phase <= PHASE_OPERANDS;
+          if (step == last_step) begin
+            running <= 1'b0;
+          end else begin
+            step <= step + STEP_W'(1);
+          end
+        end
+      endcase
+    end
+  end
+
+  assign busy = running;
+
+  // OPERANDS
+  logic    [ RAW_W-1:0] a_raw;
+  logic    [ RAW_W-1:0] b_raw;
+  logic                 a_from_slot;
+  logic                 b_from_slot;
+  logic    [STEP_W-1:0] a_slot;
+  logic    [STEP_W-1:0] b_slot;
+  scaled_t              a_next;
+  scaled_t              b_next;
+
+  always_comb begin
+    a_raw       = '0;
+    b_raw       = ONE;
+    a_from_slot = 1'b0;
+    b_from_slot = 1'b0;
+    a_slot      = '0;
+    b_slot      = '0;
+    case (int'(step))
+      SLOT_Q: begin
+        a_raw = RAW_W'(acc_syms);
+        b_raw = RAW_W'(weight);
+      end
+      SLOT_M2: begin
+        a_raw = RAW_W'(pulses);
+        b_raw = RAW_W'(pulses);
+      end
+      SLOT_Q2: begin
+        a_from_slot = 1'b1;
+        a_slot      = STEP_W'(SLOT_Q);
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_Q);
+      end
+      SLOT_A_PEAK: begin
+        a_raw       = RAW_W'(pre_peak);
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_M2);
+      end
+      SLOT_B_PEAK: begin
+        a_raw       = RAW_W'(sts_peak);
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_Q2);
+      end
+      SLOT_A_FP: begin
+        a_raw       = RAW_W'(pre_fp);
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_M2);
+      end
+      SLOT_B_FP: begin
+        a_raw       = RAW_W'(sts_fp);
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_Q2);
+      end
+      SLOT_R_PEAK: begin
+        a_raw       = RAW_W'(cfg.peak_frac);
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_A_PEAK);
+      end
+      SLOT_R_LO: begin
+        a_raw       = RAW_W'(cfg.power_lo);
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_B_FP);
+      end
+      SLOT_R_HI: begin
+        a_raw       = RAW_W'(cfg.power_hi);
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_B_FP);
+      end
+      SLOT_PEAK: a_raw = RAW_W'(sts_peak);
+      SLOT_T_GAIN: begin
+        a_raw = RAW_W'(cfg.min_pnr);
+        b_raw = RAW_W'(noise);
+      end
+      SLOT_T_ALIAS: begin
+        a_raw = RAW_W'(cfg.alias_mult);
+        b_raw = RAW_W'(noise);
+      end
+      SLOT_E_NOISE: begin
+        a_raw = RAW_W'(cfg.early_mult);
+        b_raw = RAW_W'(noise);
+      end
+      SLOT_E_LIMIT: begin
+        a_from_slot = 1'b1;
+        a_slot      = STEP_W'(SLOT_E_NOISE);
+        b_raw       = RAW_W'(region_taps);
+      end
+      default:   a_raw = energy;
+    endcase
+    a_next = a_from_slot ? slot[a_slot] : scale_raw(a_raw);
+    b_next = b_from_slot ? slot[b_slot] : scale_raw(b_raw);
+  end
+
+  // MULTIPLY AND ROUND
+  scaled_t                    a_q;
+  scaled_t                    b_q;
+  logic        [2*MANT_W-1:0] product;
+  logic signed [   EXP_W-1:0] exp_sum;
+
+  always_ff @(posedge clk) begin
+    if (running && phase == PHASE_OPERANDS) begin
+      a_q <= a_next;
+      b_q <= b_next;
+    end
+    if (running && phase == PHASE_PRODUCT) begin
+      product <= a_q.m * b_q.m;
+      exp_sum <= a_q.e + b_q.e;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      slot <= '0;
+    end else if (running && phase == PHASE_ROUND) begin
+      slot[step] <= scale_product(product, exp_sum);
+    end
+  end
+
+  // The remaining thresholds are compared outside
+  logic unused_cfg;
+
+  assign unused_cfg = ^{cfg.fp_diff, cfg.early_len, cfg.early_guard, cfg.alias_guard};
+
+endmodule

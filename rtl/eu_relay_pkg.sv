@@ -1,0 +1,118 @@
+// Operand scaling and step order of the relay checker.
+package eu_relay_pkg;
+  import eu_pkg::*;
+
+  // SCALED VALUES
+  // A value is m * 2^e with m normalized to [2^15, 2^16), or zero when m is 0.
+  localparam int unsigned MANT_W = 16;
+  localparam int unsigned EXP_W = 10;
+  localparam int unsigned RAW_W = 64;
+
+  typedef struct packed {
+    logic [MANT_W-1:0]       m;
+    logic signed [EXP_W-1:0] e;
+  } scaled_t;
+
+  localparam scaled_t SCALED_ZERO = '{m: '0, e: '0};
+
+  function automatic scaled_t scale_raw(logic [RAW_W-1:0] x);
+    scaled_t       r;
+    logic    [5:0] top;
+    top = '0;
+    for (int unsigned b = 0; b < RAW_W; b++) begin
+      if (x[b]) top = 6'(b);
+    end
+    if (top >= 6'd15) begin
+      r.m = MANT_W'(x >> (top - 6'd15));
+    end else begin
+      r.m = MANT_W'(x << (6'd15 - top));
+    end
+    r.e = EXP_W'($signed({1'b0, top})) - EXP_W'(15);
+    return (x == '0) ? SCALED_ZERO : r;
+  endfunction
+
+  function automatic scaled_t scale_product(logic [2*MANT_W-1:0] p, logic signed [EXP_W-1:0] e);
+    scaled_t r;
+    if (p[2*MANT_W-1]) begin
+      r.m = p[2*MANT_W-1:MANT_W];
+      r.e = e + EXP_W'(MANT_W);
+    end else begin
+      r.m = p[2*MANT_W-2:MANT_W-1];
+      r.e = e + EXP_W'(MANT_W - 1);
+    end
+    return (p == '0) ? SCALED_ZERO : r;
+  endfunction
+
+  function automatic scaled_t scale_shift(scaled_t a, logic signed [EXP_W-1:0] k);
+    scaled_t r;
+    r   = a;
+    r.e = a.e + k;
+    return (a.m == '0) ? SCALED_ZERO : r;
+  endfunction
+
+  function automatic logic scaled_less(scaled_t a, scaled_t b);
+    if (b.m == '0) return 1'b0;
+    if (a.m == '0) return 1'b1;
+    if (a.e != b.e) return a.e < b.e;
+    return a.m < b.m;
+  endfunction
+
+  // STEPS
+  // Each step multiplies two operands and keeps the result in its own slot.
+  localparam int unsigned STEPS = 16;
+  localparam int unsigned STEP_W = 4;
+  localparam int unsigned SLOT_Q = 0;  // acc_syms * weight
+  localparam int unsigned SLOT_M2 = 1;  // pulses^2
+  localparam int unsigned SLOT_Q2 = 2;
+  localparam int unsigned SLOT_A_PEAK = 3;  // preamble peak * pulses^2
+  localparam int unsigned SLOT_B_PEAK = 4;  // STS peak * Q^2
+  localparam int unsigned SLOT_A_FP = 5;
+  localparam int unsigned SLOT_B_FP = 6;
+  localparam int unsigned SLOT_R_PEAK = 7;
+  localparam int unsigned SLOT_R_LO = 8;
+  localparam int unsigned SLOT_R_HI = 9;
+  localparam int unsigned SLOT_PEAK = 10;
+  localparam int unsigned SLOT_T_GAIN = 11;
+  localparam int unsigned SLOT_T_ALIAS = 12;
+  localparam int unsigned SLOT_E_NOISE = 13;
+  localparam int unsigned SLOT_E_LIMIT = 14;
+  localparam int unsigned SLOT_ENERGY = 15;  // after the tap pass
+
+  // THRESHOLD REGISTERS, offsets in the relay range
+  localparam int unsigned RELAY_WORDS = 32;
+  localparam int unsigned OFS_FP_DIFF = 'h00;
+  localparam int unsigned OFS_PEAK = 'h04;
+  localparam int unsigned OFS_EARLY = 'h08;
+  localparam int unsigned OFS_POWER = 'h0C;
+  localparam int unsigned OFS_GAIN = 'h10;
+  localparam int unsigned OFS_ALIAS = 'h14;
+  localparam int unsigned OFS_RESULTS = 'h40;
+  localparam int unsigned RESULT_WORDS = 9;
+
+  typedef struct packed {
+    logic [15:0] fp_diff;  // time units
+    logic [7:0] peak_frac;  // u0.8
+    logic [7:0] early_len;  // taps
+    logic [7:0] early_guard;  // taps
+    logic [15:0] early_mult;  // u12.4 per tap
+    logic [7:0] power_lo;  // u4.4
+    logic [7:0] power_hi;  // u4.4
+    logic [15:0] min_pnr;
+    logic [7:0] alias_mult;  // u4.4
+    logic [7:0] alias_guard;  // samples
+  } relay_cfg_t;
+
+  localparam relay_cfg_t RELAY_CFG_RESET = '{
+      fp_diff: 16'd128,
+      peak_frac: 8'd64,
+      early_len: 8'd16,
+      early_guard: 8'd8,
+      early_mult: 16'd64,
+      power_lo: 8'd4,
+      power_hi: 8'd64,
+      min_pnr: 16'd100,
+      alias_mult: 8'd128,
+      alias_guard: 8'd16
+  };
+
+endpackage
