@@ -330,7 +330,7 @@ module eu_relay
     verdict.evaluated[CHECK_EARLY] = sts_ok && region_taps != '0 && !read_err;
     verdict.evaluated[CHECK_POWER] = sts_ok && pre_found && scale_ok;
 
-    verdict.failed[CHECK_FP_DIFF] = fp_gap > (REL_W + 1)'(cfg.fp_diff);
+    verdict.failed[CHECK_FP_DIFF] = fp_gap > $signed((REL_W + 1)'(cfg.fp_diff));
     verdict.failed[CHECK_PEAK] =
         scaled_less(scale_shift(slot[SLOT_B_PEAK], EXP_W'(8)), slot[SLOT_R_PEAK]);
     verdict.failed[CHECK_EARLY] =
