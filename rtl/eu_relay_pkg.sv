@@ -111,7 +111,7 @@ package eu_relay_pkg;
       power_lo: 8'd4,
       power_hi: 8'd64,
       min_pnr: 16'd100,
-      alias_mult: 8'd128,
+      alias_mult: 8'd255,
       alias_guard: 8'd16
   };
 

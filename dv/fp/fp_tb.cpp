@@ -678,6 +678,41 @@ void case_job_limits(const Settings &set) {
   });
 }
 
+// STS results that the relay checker depends on: no path in a noise-only CIR,
+// and paths at both ends of the non-cyclic window.
+void case_sts_edges(const Settings &set) {
+  Rng rng(95);
+  std::vector<Job> jobs;
+  auto add = [&](const std::string &label, int size, FpConfig cfg, std::vector<Path> paths) {
+    Job j;
+    j.job.src = CirSource::sts;
+    j.job.size = size;
+    j.job.cfg = cfg;
+    j.exact = make_cir(size, false, paths, paths.empty() ? 100 : sigma_for(1e6, 35), rng);
+    finish_job(j, rng);
+    j.label = label;
+    jobs.push_back(j);
+  };
+  double amp = 1e6;
+  add("noise only, 256 taps", 256, FpConfig{255, 80, 0, 5, 4}, {});
+  add("noise only, 128 taps", 128, FpConfig{255, 80, 96, 5, 4}, {});
+  add("path at tap 0", 256, FpConfig{255, 40, 200, 5, 4}, {{0.2, std::polar(amp, 0.3)}});
+  add("path just before tap 0", 256, FpConfig{255, 40, 200, 5, 4}, {{-0.3, std::polar(amp, 1.1)}});
+  add("path at the last tap of 256", 256, FpConfig{255, 40, 0, 5, 4}, {{255.2, std::polar(amp, 0.7)}});
+  add("path at the last tap of 128", 128, FpConfig{255, 40, 0, 5, 4}, {{127.4, std::polar(amp, 2.0)}});
+
+  case_directed("sts_relay_edges", jobs, set, 95, [](const Job &j, Outcome &out) {
+    const std::string &l = j.label;
+    if (l.rfind("noise only", 0) == 0 && j.expected.found)
+      out.fail(l + ": model finds a path in noise");
+    if (l.rfind("path", 0) == 0 && !j.expected.found) out.fail(l + ": model finds no path");
+    if ((l == "path at tap 0" || l == "path just before tap 0") && j.expected.first_path > 64)
+      out.fail(l + ": first path " + std::to_string(j.expected.first_path) + " units, expected below one sample");
+    if (l.rfind("path at the last tap", 0) == 0 && j.expected.first_path < unsigned(64 * (j.job.size - 2)))
+      out.fail(l + ": first path " + std::to_string(j.expected.first_path) + " units, expected in the last taps");
+  });
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -703,6 +738,7 @@ int main(int argc, char **argv) {
   // JOB LIMITS AND SIDELOBE GUARD
   case_job_limits(easy);
   case_guard_edges(easy);
+  case_sts_edges(easy);
   {
     Rng rng(81);
     std::vector<Job> jobs;

@@ -32,7 +32,7 @@ struct RelayConfig {
   unsigned power_lo = 4;      // u4.4
   unsigned power_hi = 64;     // u4.4
   unsigned min_pnr = 100;
-  unsigned alias_mult = 128;  // u4.4
+  unsigned alias_mult = 255;  // u4.4
   unsigned alias_guard = 16;  // samples
 };
 

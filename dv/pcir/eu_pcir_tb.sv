@@ -70,7 +70,10 @@ module eu_pcir_tb
     output logic                    tap_rd_ack,
     output logic                    tap_rd_err,
     output logic signed [TAP_W-1:0] tap_rd_data_i,
-    output logic signed [TAP_W-1:0] tap_rd_data_q
+    output logic signed [TAP_W-1:0] tap_rd_data_q,
+
+    // RELAY FACTS
+    output logic [$clog2(ACC_SYMS_MAX+1)-1:0] relay_acc_syms
 );
 
   eu_frame_if frame ();
@@ -154,6 +157,8 @@ module eu_pcir_tb
   assign tap_rd_data_q = tap_rd.data.q;
 
   eu_relay_if relay ();
+
+  assign relay_acc_syms = relay.acc_syms;
 
   eu_pcir dut (
       .clk   (clk),

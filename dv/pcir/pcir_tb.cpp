@@ -593,6 +593,8 @@ class Bench {
       reads_left_--;
     }
     if (job_phase_ == JobPhase::reads && dut_->job_done) {
+      if (int64_t(dut_->relay_acc_syms) != model.nonzero_weights)
+        out.fail("acc_syms " + std::to_string(dut_->relay_acc_syms) + ", model " + std::to_string(model.nonzero_weights));
       done_cycle_ = int64_t(cycle_);
       job_phase_ = JobPhase::none;
       completed_ = model;
