@@ -184,22 +184,27 @@ module eu_relay
   end
 
   // TIMES ON THE REFERENCE SCALE
+  // One add per stage. The values of ST_CALC settle in its second cycle, and
+  // the state lasts for the whole product sequence.
+  logic signed [REL_W-1:0] pre_base;
   logic signed [REL_W-1:0] pre_rel;
   logic signed [REL_W-1:0] sts_rel;
   logic signed [  REL_W:0] fp_gap;
+  ts_t                     delay_offset;
   ts_t                     ts_base;
   ts_t                     sts_ts;
 
   always_ff @(posedge clk) begin
     if (state == ST_PREP) begin
-      pre_rel <= pre_valid ? REL_W'(pre.first_path) - REL_W'({sym_samples, FRAC_W'(0)}) + REF_OFFSET
-          : '0;
-      sts_rel <= REL_W'(sts.first_path) - REL_W'({lead, FRAC_W'(0)});
-      ts_base <= boundary_time - ts_t'(REF_OFFSET) - ts_t'(csr.ts_cfg.rx_ant_dly);
+      pre_base     <= REF_OFFSET - REL_W'({sym_samples, FRAC_W'(0)});
+      sts_rel      <= REL_W'(sts.first_path) - REL_W'({lead, FRAC_W'(0)});
+      delay_offset <= ts_t'(REF_OFFSET) + ts_t'(csr.ts_cfg.rx_ant_dly);
     end
     if (state == ST_CALC) begin
-      fp_gap <= (REL_W + 1)'(sts_rel) - (REL_W + 1)'(pre_rel);
-      sts_ts <= ts_base + ts_t'(sts_rel);
+      pre_rel <= pre_valid ? REL_W'(pre.first_path) + pre_base : '0;
+      ts_base <= boundary_time - delay_offset;
+      fp_gap  <= (REL_W + 1)'(sts_rel) - (REL_W + 1)'(pre_rel);
+      sts_ts  <= ts_base + ts_t'(sts_rel);
     end
   end
 

@@ -153,29 +153,35 @@ module eu_relay_scan
   // The carry of the low word is added to the high word one cycle later, and
   // the high word keeps adding it after the last tap, so the sum settles
   // before busy falls.
-  logic [ENERGY_LO_W-1:0] energy_lo;
-  logic [ENERGY_HI_W-1:0] energy_hi;
-  logic                   carry;
-  logic [  ENERGY_LO_W:0] lo_sum;
-  logic [TAP_POWER_W-1:0] region_power;
+  logic    [ENERGY_LO_W-1:0] energy_lo;
+  logic    [ENERGY_HI_W-1:0] energy_hi;
+  logic                      carry;
+  logic    [  ENERGY_LO_W:0] lo_sum;
+  logic    [TAP_POWER_W-1:0] region_power;
+  logic                      scaled_valid;
+  scaled_t                   scaled_power;
 
   assign region_power = (power_valid && power_region) ? power : '0;
   assign lo_sum = {1'b0, energy_lo} + (ENERGY_LO_W + 1)'(region_power[ENERGY_LO_W-1:0]);
 
   always_ff @(posedge clk) begin
+    scaled_power <= scale_shift(scale_raw(RAW_W'(power)), EXP_W'(4));
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      energy_lo <= '0;
-      energy_hi <= '0;
-      carry     <= 1'b0;
-      alias_hit <= 1'b0;
+      energy_lo    <= '0;
+      energy_hi    <= '0;
+      carry        <= 1'b0;
+      alias_hit    <= 1'b0;
+      scaled_valid <= 1'b0;
     end else begin
       energy_lo <= lo_sum[ENERGY_LO_W-1:0];
       carry <= lo_sum[ENERGY_LO_W];
-      energy_hi <= energy_hi + ENERGY_HI_W'(region_power[TAP_POWER_W-1:ENERGY_LO_W])
+      energy_hi    <= energy_hi + ENERGY_HI_W'(region_power[TAP_POWER_W-1:ENERGY_LO_W])
           + ENERGY_HI_W'(carry);
-      if (power_valid && !power_region && !scaled_less(
-              scale_shift(scale_raw(RAW_W'(power)), EXP_W'(4)), alias_thresh
-          )) begin
+      scaled_valid <= power_valid && !power_region;
+      if (scaled_valid && !scaled_less(scaled_power, alias_thresh)) begin
         alias_hit <= 1'b1;
       end
     end
@@ -183,6 +189,6 @@ module eu_relay_scan
 
   assign energy = {energy_hi, energy_lo};
   assign busy = issuing || tap_valid || mag_valid || part_valid || sum_valid || join_valid
-      || power_valid || carry;
+      || power_valid || scaled_valid || carry;
 
 endmodule
