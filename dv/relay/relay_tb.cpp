@@ -630,6 +630,16 @@ int main(int argc, char **argv) {
     case_verdict("fail_early", s, fails(1u << kCheckEarly));
   }
   {
+    // Noise and region taps above 2^32, so the energy carries into its high word
+    Shape s = benign;
+    s.amplitude = 40;
+    s.pulses = 65536;
+    s.snr_db = 28;
+    case_verdict("all_pass_high_power", s, kAll | kVerdictPass);
+    s.extra = {{-9, 30}, {-11, 30}, {-13, 30}};
+    case_verdict("fail_early_high_power", s, fails(1u << kCheckEarly));
+  }
+  {
     Shape s = benign;
     s.pre_fp_scale = 1.0 / 8;
     case_verdict("fail_power_low", s, fails(1u << kCheckPower));
