@@ -51,7 +51,14 @@ Test targets
      - every result field against the bit-true model, the first path
        against the double model, the sidelobe guard, a weak first path,
        aliasing at N = 60, job limits, both sources in arrival order,
-       latency
+       latency, STS noise alone and STS paths at both ends of the window
+   * - ``test-relay``
+     - ``eu_relay`` alone
+     - every result word against the model, each check failing alone, all
+       passing, LOW_GAIN, NO_STS_FP, no preamble result, refused tap reads,
+       aliasing with and without relay reasons (C5), register access rules,
+       the longest tap pass, reset and abort in mid-job, random frames with
+       random read latency
    * - ``test-top``
      - ``eu_top``
      - register reset values and errors through the ports, ``pready`` low in
@@ -76,7 +83,7 @@ Test targets
        just before the frame boundary, carrier offsets at 8 GHz, and short
        single-path and multipath RMS runs
 
-The long runs have their own targets: ``sweep-pcir``, ``sweep-fp``,
+The long runs have their own targets: ``sweep-pcir``, ``sweep-fp``, ``sweep-relay``,
 ``sweep-top`` (loopback at every legal (L, δ)) and ``sweep-loopback`` (every
 legal pair, then 504 frames at each of two noise levels). ``make sweep`` runs
 all of them.
@@ -200,8 +207,8 @@ level use ``test-top`` or ``test-txts``.
      - no, not built
    * - relay checker
      - 1
-     - 0
-     - no, not built
+     - 1
+     - yes
    * - round controller
      - 1
      - 0

@@ -72,8 +72,11 @@ block. A frame goes from the transmit sequencer of one instance through the
 channel model into a second instance and comes out as an RX timestamp.
 
 Not built yet: the carrier and timing loop, the STS generator and correlator,
-the relay checker, the ranging arithmetic and the round controller with its
-result FIFO. Their register ranges are reserved and answer with PSLVERR.
+the ranging arithmetic and the round controller with its result FIFO. Their
+register ranges are reserved and answer with PSLVERR. The relay checker is
+built and answers in its range, and `make test-relay` runs it on synthetic
+first-path results and STS taps, but no frame reaches it at the top level
+until the STS correlator exists.
 
 Measured with `make sweep-loopback`, for codes 31, 63 and 127 at two
 spreadings each: RX timestamp error of 46.1 ps RMS over 501 frames with a
