@@ -101,8 +101,8 @@ mantissa:
               or a.e = b.e and a.m < b.m)
 
 Each ⊗ truncates, so a scaled product lies at most about 2^−14 below the
-exact one per factor. Only the order below makes results repeatable, and a
-model must follow it:
+exact one per factor. Because of the truncation the grouping matters, and
+the values are formed exactly as follows:
 
 .. code-block:: text
 
@@ -149,9 +149,9 @@ With ``t_fp = floor(g / 64)`` the STS first-path tap:
 
 The pass reads the taps from ``region_lo`` to ``region_hi − 1`` and then
 those from ``alias_limit + 1`` to the last tap of the window, in increasing
-order, one read at a time. No other tap is read, and with N of 256 or more
-the second part is empty. Each tap's power ``P = I² + Q²`` is exact. The
-energy ``E`` is the exact sum over the region. A tap after ``alias_limit``
+order, one read at a time. No other tap is read, and with N of 512 or more
+the second part is always empty. Each tap's power ``P = I² + Q²`` is
+exact. The energy ``E`` is the exact sum over the region. A tap after ``alias_limit``
 crosses when ``not (S(P)·2^4 < T_alias)``. A read answered with ``err``
 ends the pass. The pass is skipped when the STS job found no path.
 
@@ -316,8 +316,9 @@ separation:
   the same channel and are interpolated to well under a sample at the
   peak-to-noise that MIN_PNR allows, so a benign gap stays far below this.
   An advance smaller than two samples is not flagged.
-- PEAK_FRAC of 64 (−6 dB) and a power band of 0.25 to 4 (±6 dB). The per-pulse
-  ratio of a benign frame is 1 up to noise and wrong preamble decisions,
+- PEAK_FRAC of 64 (−6 dB) and a power band of 0.25 to 4 (±6 dB). The
+  per-pulse ratio of a benign frame is 1 up to noise and wrong preamble
+  decisions,
   while an attacker who can't predict the STS polarities leaves the STS
   peak far below the preamble's prediction.
 - EARLY_LEN of 16, EARLY_GUARD of 8 and EARLY_MULT of 4.0. The guard keeps
@@ -328,12 +329,12 @@ separation:
 - MIN_PNR of 100 (20 dB), below which the STS first path itself is not
   reliable enough to judge a relay.
 - ALIAS_MULT of 255 (15.9, 12 dB) and ALIAS_GUARD of 16. A noise tap
-  crosses with a probability of about e^−16 (10^−7), so the at most 195 taps
-  of a pass at N = 60 give a false ALIASED in about 2·10^−5 of the frames. At
-  8.0 the figure would be 6 %. A 110 ns reflection at (15, 2) (review case
-  R9) lies 110 samples after the first path, beyond the limit of 44, and is
-  flagged when it stands 12 dB above the noise and falls inside the STS
-  window.
+  crosses with a probability of about e^−16 (10^−7), so the at most 211
+  taps that a pass reads past the limit at N = 60 give a false ALIASED in
+  about 2·10^−5 of the frames. At 8.0 the figure would be 7 %. A 110 ns
+  reflection at (15, 2) (review case R9) lies 110 samples after the first
+  path, beyond the limit of 44, and is flagged when it stands 12 dB above
+  the noise and falls inside the STS window.
 
 Timing
 ------
@@ -348,12 +349,20 @@ measured:
 
    * - case
      - cycles from the STS result to ``relay_done``
-   * - N = 1,024, 16-tap region, answer latency 1 to 4 cycles
-     - 119 to 148
-   * - longest pass (195 reads), answer in the cycle after the request
-     - 450
-   * - random frames, answer latency 1 to 5 cycles
-     - up to 952
+   * - N = 1,024, 16-tap region, answer 1 to 4 cycles after the request
+     - 136 to 148
+   * - STS job without a path, no pass
+     - 75
+   * - longest pass (195 reads), answer 1 cycle after the request
+     - 451
+   * - random frames, answer 1 to 5 cycles after the request
+     - up to 953 (``make sweep-relay``: up to 1,082 over 3,000 frames)
+
+The first row includes frames whose STS result came 5 cycles after
+``sts_done``, which wait for the code weight. The pass dominates at small
+N. The budget of 1,500 cycles after the frame for both first paths, the
+relay checker and ranging therefore holds at N = 60 only when the STS
+correlator answers a read in the cycle after the request.
 
 Reset and abort
 ---------------
