@@ -151,9 +151,10 @@ The pass reads the taps from ``region_lo`` to ``region_hi − 1`` and then
 those from ``alias_limit + 1`` to the last tap of the window, in increasing
 order, one read at a time. No other tap is read, and with N of 512 or more
 the second part is always empty. Each tap's power ``P = I² + Q²`` is
-exact. The energy ``E`` is the exact sum over the region. A tap after ``alias_limit``
-crosses when ``not (S(P)·2^4 < T_alias)``. A read answered with ``err``
-ends the pass. The pass is skipped when the STS job found no path.
+exact. The energy ``E`` is the exact sum over the region. A tap after
+``alias_limit`` crosses when ``not (S(P)·2^4 < T_alias)``. A read answered
+with ``err`` ends the pass. The pass is skipped when the STS job found no
+path.
 
 Checks
 ------
