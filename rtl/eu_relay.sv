@@ -156,10 +156,12 @@ module eu_relay
   logic [                    2:0] chunk_count;
 
   always_comb begin
+    trit_t element;
     chunk_count = '0;
     for (int unsigned k = 0; k < CODE_STEP; k++) begin
+      element = csr.code[chunk*CODE_STEP+k];
       if ((CODE_LEN_W'(chunk) * CODE_LEN_W'(CODE_STEP) + CODE_LEN_W'(k)) < csr.frame_cfg.code_len
-          && (csr.code[chunk*CODE_STEP+k] == TRIT_POS || csr.code[chunk*CODE_STEP+k] == TRIT_NEG)) begin
+          && (element == TRIT_POS || element == TRIT_NEG)) begin
         chunk_count = chunk_count + 3'd1;
       end
     end

@@ -371,7 +371,9 @@ Reset and abort
 Reset clears the job, the thresholds (to their reset values), the results
 and the preamble result. ``rx_abort`` while ``relay_busy`` is high drops
 the job without results or ``relay_done``. A read in flight is still
-completed, so ``relay_busy`` falls once its answer has come.
+completed, so ``relay_busy`` falls once its answer has come. The STS result
+must follow every ``sts_done``, because until it comes ``relay_busy`` holds
+the register lock, and only ``rx_abort`` or reset end the wait.
 
 Checker
 -------
