@@ -1,8 +1,8 @@
 #include <algorithm>
+#include <array>
 #include <cmath>
-#include <complex>
 #include <cstdio>
-#include <cstdlib>
+#include <functional>
 #include <memory>
 #include <random>
 #include <string>
