@@ -56,7 +56,9 @@ Test targets
      - ``eu_relay`` alone
      - every result word against the model, each check failing alone, all
        passing, LOW_GAIN, NO_STS_FP, no preamble result, refused tap reads,
-       aliasing with and without relay reasons (C5), register access rules,
+       aliasing with and without relay reasons (C5), benign frames with the
+       128-tap window (R5), a 110 ns reflection at (15, 2) (R9), register
+       access rules,
        the longest tap pass, reset and abort in mid-job, random frames with
        random read latency
    * - ``test-top``

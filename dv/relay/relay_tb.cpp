@@ -676,6 +676,28 @@ int main(int argc, char **argv) {
     case_verdict("aliased_with_three_reasons_c5", s,
                  fails(1u << kCheckFpDiff | 1u << kCheckPeak | 1u << kCheckEarly) | kVerdictAliased);
   }
+  {
+    // Review case R5: benign frames with the 128-tap window at (31, 2) and (15, 2)
+    Shape s = benign;
+    s.spacing8 = false;
+    s.code_len = 31;
+    s.sym_samples = 124;
+    s.lead = 30;
+    case_verdict("benign_31_2_window_128_r5", s, kAll | kVerdictPass);
+    s.code_len = 15;
+    s.sym_samples = 60;
+    case_verdict("benign_15_2_window_128_r5", s, kAll | kVerdictPass);
+
+    // Review case R9: a reflection 110 samples late, 20 dB down, at (15, 2). The
+    // preamble CIR folds it 10 samples ahead of the direct path, where it becomes
+    // the preamble first path. The verdict must carry ALIASED with the relay reasons.
+    s.lead = 10;
+    s.extra = {{110, std::pow(10.0, 1.5)}};
+    s.pre_shift = -640;
+    s.pre_fp_scale = 0.01;
+    case_verdict("reflection_110ns_15_2_r9", s,
+                 fails(1u << kCheckFpDiff | 1u << kCheckPower) | kVerdictAliased);
+  }
   case_registers();
   case_abort();
   case_reset();
