@@ -171,10 +171,19 @@ bool case_offset_sweep(uint64_t seed, int random_frames, const std::string& name
     draws.push_back(draw);
   }
   Tally tally;
+  std::map<std::string, Tally> by_pair;
   int within = 0;
   int failed = 0;
-  for (size_t n = 0; n < draws.size(); ++n)
-    failed += !check_offset(run_frame(seed * 1000 + n, draws[n], name), draws[n], name, &tally, &within);
+  for (size_t n = 0; n < draws.size(); ++n) {
+    Tally single;
+    failed += !check_offset(run_frame(seed * 1000 + n, draws[n], name), draws[n], name, &single, &within);
+    if (single.count == 0) continue;
+    tally.add(single.sum);
+    by_pair[pair_name(draws[n].pair)].add(single.sum);
+  }
+  for (const auto& [pair, errors] : by_pair)
+    std::printf("%s: (%s) %d frames, worst error %+.4f ppm, RMS %.4f ppm\n", name.c_str(), pair.c_str(), errors.count,
+                errors.worst, errors.rms());
   std::printf("%s: %zu frames, %d within 0.2 ppm, %d measured, worst error %+.4f ppm, RMS %.4f ppm, "
               "mean %+.4f ppm\n",
               name.c_str(), draws.size(), within, tally.count, tally.worst, tally.rms(), tally.mean());
