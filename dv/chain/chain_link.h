@@ -169,25 +169,26 @@ constexpr uint32_t kLoopDriftTrack = 1u << 1;
 constexpr uint32_t kLoopValid = 1u << 0;
 constexpr int kGainSymSamples = 508;  // symbol length the reset gains suit
 
-struct LoopGain {
-  unsigned kp;
-  unsigned ki;
+struct LoopSetup {
+  bool enable = false;
+  bool drift_track = false;
+  double carrier_hz = 8.0e9;
 };
-const LoopGain kResetGains[3] = {{1, 12}, {2, 14}, {4, 18}};
 
-// Loop on with drift tracking, KI lowered by log2(508/N) rounded, and the
-// carrier reciprocal R = 2^21 998.4e6 1e6 / (256 f_c) in u11.21
-inline std::vector<std::pair<uint16_t, uint32_t>> loop_writes(int sym_samples, double carrier_hz) {
-  std::vector<std::pair<uint16_t, uint32_t>> writes;
-  writes.push_back({kRegLoopCfg, kLoopEnable | kLoopDriftTrack});
+// The reset gains suit N = 508. For another N each set's KI is lowered by
+// log2(508/N) rounded, and the carrier reciprocal is
+// R = 2^21 998.4e6 1e6 / (256 f_c) in u11.21.
+inline void program_loop(TsBench& ts, const LoopSetup& loop, int sym_samples) {
   const int lower = int(std::lround(std::log2(double(kGainSymSamples) / sym_samples)));
   for (int set = 0; set < 3; ++set) {
-    const unsigned ki = unsigned(std::max(0, int(kResetGains[set].ki) - lower));
-    writes.push_back({uint16_t(kRegLoopGain0 + 4 * set), kResetGains[set].kp | ki << 8});
+    const uint16_t address = uint16_t(kRegLoopGain0 + 4 * set);
+    const uint32_t gain = ts.read(address);
+    const int ki = std::max(0, int((gain >> 8) & 0x3F) - lower);
+    ts.write(address, (gain & ~0x3F00u) | uint32_t(ki) << 8);
   }
-  const double recip = std::ldexp(SAMPLE_RATE_HZ * 1e6 / (256.0 * carrier_hz), 21);
-  writes.push_back({kRegLoopRecip, uint32_t(std::llround(recip))});
-  return writes;
+  const double recip = std::ldexp(SAMPLE_RATE_HZ * 1e6 / (256.0 * loop.carrier_hz), 21);
+  ts.write(kRegLoopRecip, uint32_t(std::llround(recip)));
+  ts.write(kRegLoopCfg, (loop.enable ? kLoopEnable : 0u) | (loop.drift_track ? kLoopDriftTrack : 0u));
 }
 
 // RECEIVER
@@ -201,6 +202,7 @@ struct LinkSetup {
   int64_t arrival_cycles = 400;  // first chip this long after the arm
   bool record = true;            // keep the ADC samples for the double model
   std::vector<std::pair<uint16_t, uint32_t>> writes;  // further registers, in order
+  LoopSetup loop;  // programmed only when enabled
 };
 
 struct LinkOutcome {
@@ -254,6 +256,7 @@ class LinkReceiver {
     ts_.write(EU_REG_FP_PRE_TAIL, setup_.fp.tail_start << EU_FP_PRE_TAIL_START_SHIFT |
                                       setup_.fp.tail_log2 << EU_FP_PRE_TAIL_LOG2_SHIFT);
     for (const auto& [address, value] : setup_.writes) ts_.write(address, value);
+    if (setup_.loop.enable) program_loop(ts_, setup_.loop, frame.sym_samples());
     ts_.write(EU_REG_IRQ_ENABLE, EU_IRQ_DETECT | kLinkRxErrors);
     ts_.read_counter();
     attach_cycle_ = ts_.cycle();

@@ -60,7 +60,7 @@ bool case_gain(uint64_t seed, const Pair& pair, int frames, const std::string& n
     setup.channel.phase = random.uniform(0.0, 2.0 * M_PI);
     setup.fp = link_fp_config(size);
     setup.rx_ant_dly = uint32_t(random.bits(10));
-    setup.writes = loop_writes(size, setup.channel.carrier_hz);
+    setup.loop = LoopSetup{true, true, setup.channel.carrier_hz};
     std::string why;
     const Burst* burst = cached_burst(frame, int(random.bits(1)), why);
     if (!burst) {

@@ -85,7 +85,7 @@ LinkSetup link_setup(uint64_t seed, const Draw& draw, const TxFrameConfig& frame
   setup.rx_ant_dly = uint32_t(random.bits(10));
   setup.sfd_timeout = uint32_t(draw.pre_syms + 32);
   setup.record = false;
-  setup.writes = loop_writes(frame.sym_samples(), draw.carrier_hz);
+  setup.loop = LoopSetup{true, true, draw.carrier_hz};
   return setup;
 }
 
