@@ -154,6 +154,10 @@ package eu_pkg;
   typedef logic signed [DRIFT_W-1:0] drift_t;
   typedef logic signed [SOFT_W-1:0] soft_t;
 
+  // RANGING
+  localparam int unsigned TOF_W = 32;  // ToF words, signed, 2^-6 time unit
+  typedef logic signed [TOF_W-1:0] tof_t;
+
   // RECEIVE STATE
   typedef enum logic [2:0] {
     RX_IDLE,
