@@ -2,13 +2,13 @@
 module eu_tsr_mul
   import eu_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    in_valid,
-    input  ts_t                     in_a,
-    input  ts_t                     in_b,
-    output logic                    out_valid,
-    output logic [2*TS_W-1:0]       out_product
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              in_valid,
+    input  ts_t               in_a,
+    input  ts_t               in_b,
+    output logic              out_valid,
+    output logic [2*TS_W-1:0] out_product
 );
 
   localparam int unsigned STAGES = 5;
@@ -48,10 +48,10 @@ module eu_tsr_mul
 
   // COLUMN SUMS
   // Column k collects the products of weight 2^(16k).
-  logic [  PART_W-1:0] column0;
-  logic [    PART_W:0] column1;
-  logic [  PART_W+1:0] column2;
-  logic [    PART_W:0] column3;
+  logic [ PART_W-1:0] column0;
+  logic [   PART_W:0] column1;
+  logic [ PART_W+1:0] column2;
+  logic [   PART_W:0] column3;
   logic [2*TOP_W-1:0] column4;
 
   always_ff @(posedge clk) begin
@@ -75,9 +75,9 @@ module eu_tsr_mul
   end
 
   // CARRY INTO THE MIDDLE
-  logic [    PART_W-1:0] low_word;
-  logic [    PART_W+2:0] mid_carried;
-  logic [    HIGH_W-1:0] high_held;
+  logic [PART_W-1:0] low_word;
+  logic [PART_W+2:0] mid_carried;
+  logic [HIGH_W-1:0] high_held;
 
   always_ff @(posedge clk) begin
     low_word    <= low_row[PART_W-1:0];

@@ -2,8 +2,8 @@
 module eu_tsr_range
   import eu_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
+    input logic             clk,
+    input logic             rst_n,
           eu_range_if.range rng
 );
 
@@ -130,16 +130,17 @@ module eu_tsr_range
   );
 
   // WORKING VALUES
-  logic [  TS_W:0] pair_sum;  // Ra + Rb
-  logic [DEN_W-1:0] ds_den;
-  ts_t               delta_mag;  // |R - D|
-  logic              delta_neg;
-  logic [PRODUCT_W-1:0] product[2];
-  logic              product_count;
-  logic              issue_second;
-  logic [NUM_W-1:0]  num_mag;
-  logic              num_neg;
-  logic              too_wide;  // quotient would not fit QUO_W bits
+  logic [       TS_W:0] pair_sum;  // Ra + Rb
+  logic [    DEN_W-1:0] ds_den;
+  ts_t                  delta_mag;  // |R - D|
+  logic                 delta_neg;
+  logic                 product_count;
+  logic                 issue_second;
+  logic [    NUM_W-1:0] num_mag;
+  logic                 num_neg;
+  logic                 too_wide;  // quotient would not fit QUO_W bits
+  logic [PRODUCT_W-1:0] first_product;
+  logic [PRODUCT_W-1:0] second_product;
 
   // OPERAND SELECTION
   always_comb begin
@@ -166,8 +167,8 @@ module eu_tsr_range
       end
       S_NUMERATOR: begin
         alu_subtract = !pass_ss || delta_neg != offset_neg;
-        alu_a = pass_ss ? product[0] << OFFSET_SHIFT : product[0];
-        alu_b = product[1];
+        alu_a = pass_ss ? first_product << OFFSET_SHIFT : first_product;
+        alu_b = second_product;
       end
       S_CHECK: begin
         alu_subtract = 1'b1;
@@ -276,7 +277,10 @@ module eu_tsr_range
       delta_mag <= alu_result[TS_W-1:0];
       delta_neg <= alu_negative;
     end
-    if (state == S_PRODUCTS && mul_out_valid) product[product_count] <= mul_product;
+    if (state == S_PRODUCTS && mul_out_valid) begin
+      if (product_count) second_product <= mul_product;
+      else first_product <= mul_product;
+    end
     if (state == S_NUMERATOR && alu_done) begin
       num_mag <= alu_result[NUM_W-1:0];
       num_neg <= pass_ss ? delta_neg ^ alu_negative : alu_negative;

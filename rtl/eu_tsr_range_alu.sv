@@ -12,7 +12,7 @@ module eu_tsr_range_alu #(
     output logic                 busy,
     output logic                 done,
     output logic [  OPERAND_W:0] result,
-    output logic                 negative  // a < b, with subtract
+    output logic                 negative   // a < b, with subtract
 );
 
   localparam int unsigned RESULT_W = OPERAND_W + 1;
@@ -32,12 +32,12 @@ module eu_tsr_range_alu #(
   logic                   backward_borrow;
 
   // SLICE ARITHMETIC
-  logic [SLICE_W-1:0] a_slice;
-  logic [SLICE_W-1:0] b_slice;
-  logic [  SLICE_W:0] sum_slice;
-  logic [  SLICE_W:0] forward_slice;
-  logic [  SLICE_W:0] backward_slice;
-  logic               last_slice;
+  logic [    SLICE_W-1:0] a_slice;
+  logic [    SLICE_W-1:0] b_slice;
+  logic [      SLICE_W:0] sum_slice;
+  logic [      SLICE_W:0] forward_slice;
+  logic [      SLICE_W:0] backward_slice;
+  logic                   last_slice;
 
   assign a_slice = a_pad[slice*SLICE_W+:SLICE_W];
   assign b_slice = b_pad[slice*SLICE_W+:SLICE_W];

@@ -1,0 +1,14 @@
+[options]
+mode prove
+depth 60
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang eu_div_iter.sv eu_div_iter_formal.sv --top eu_div_iter_formal -G NUM_W=16 -G DEN_W=8 -G QUO_W=8 -G SLICE_W=4
+prep -top eu_div_iter_formal
+
+[files]
+rtl/eu_div_iter.sv
+dv/formal/eu_div_iter_formal.sv

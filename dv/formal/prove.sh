@@ -1,0 +1,18 @@
+#!/usr/bin/env bash
+# Run each named SymbiYosys task and print one PASS or FAIL line per proof.
+set -u
+build=$1
+shift
+status=0
+for task in "$@"; do
+  mkdir -p "$build"
+  if timeout 1800 sby -f -d "$build/$task" "dv/formal/$task.sby" > "$build/$task.log" 2>&1 &&
+      grep -q "DONE (PASS, rc=0)" "$build/$task.log"; then
+    echo "PASS formal.$task ($(grep -o 'successful proof by [a-z-]*' "$build/$task.log"))"
+  else
+    grep -E "summary|DONE" "$build/$task.log" | tail -5
+    echo "FAIL formal.$task"
+    status=1
+  fi
+done
+exit $status
