@@ -264,8 +264,8 @@ width and edge values, with random clock offsets and modes.
    * - ``range.numerator``
      - the largest and the most negative numerator, overflowing results
    * - ``range.denominator``
-     - zero, one and the largest DS-TWR denominator, and the divider range
-       check near its limit
+     - a zero and small DS-TWR denominator, and the divider range check
+       near its limit
    * - ``range.negative``
      - negative ToF from both formulas
    * - ``range.offset``
@@ -282,14 +282,20 @@ and a responder whose clock runs fast by the stated offset. The model must
 come within two time units of the true ToF on such rounds, which checks the
 sign of the offset correction.
 
-``make formal-range`` proves the divider against long division that settles
-one bit every slice period beside it, comparing the quotient and remainder
-after every bit:
+``make formal-range`` proves ``eu_div_iter`` against long division that
+settles one bit every slice period beside it. After every bit the quotient
+and remainder must equal the reference, and ``busy`` and ``done`` must
+follow it cycle for cycle. The only assumption is the divider's own
+precondition at a start (``num >> QUO_W`` below ``den``). Every proof is
+complete (k-induction with SymbiYosys and bitwuzla) for every input and
+start time:
 
-- 16-bit numerator, 8-bit denominator, 8-bit quotient and 4-bit slices,
-  proved for every input and start time by k-induction
-- 8/4/4 with 2-bit slices, proved the same way, adding the product
-  identity ``q·d + r = n`` with ``r < d``, which checks the reference
-  itself
-- the engine's own 87/42/33 with 32-bit slices, see the result of that run
-  below
+- the engine's own widths, an 87-bit numerator, 42-bit denominator, 33-bit
+  quotient and 32-bit slices, at depth 72
+- 16/8/8 with 4-bit slices, at depth 60
+- 8/4/4 with 2-bit slices, at depth 40, adding the product identity
+  ``q·d + r = n`` with ``r < d``, which checks the reference itself
+
+The proof does not cover the sequencer, the multiplier or the rounding,
+which rest on the bench. It takes about three and a half minutes, so it runs
+with ``make sweep`` and not in ``make test``.

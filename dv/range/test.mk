@@ -32,3 +32,6 @@ lint-range:
 	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt $(RANGE_RTL) dv/range/eu_tsr_range_tb.sv \
 	  --top-module eu_tsr_range_tb
 	slang $(RANGE_RTL) dv/range/eu_tsr_range_tb.sv --top eu_tsr_range_tb -Wextra -q
+	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt rtl/eu_pkg.sv rtl/eu_result_fifo.sv \
+	  --top-module eu_result_fifo
+	slang rtl/eu_pkg.sv rtl/eu_result_fifo.sv --top eu_result_fifo -Wextra -q
