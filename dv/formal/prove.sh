@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Run each named SymbiYosys task and print one PASS or FAIL line per proof.
 set -u
 build=$1
 shift

@@ -22,7 +22,7 @@ constexpr uint64_t kMask40 = (uint64_t(1) << 40) - 1;
 constexpr int32_t kPpm = 65536;  // one ppm in clock_offset_t
 constexpr uint64_t kWatchdogCycles = 2000;
 
-// Accept to response, from the latency table of the timestamp unit section
+// Accept to the first cycle of the response
 constexpr uint64_t kLatencyBoth = 193;
 constexpr uint64_t kLatencyDs = 102;
 constexpr uint64_t kLatencySs = 92;
@@ -103,7 +103,8 @@ void random_mode(Random& random, RangeRequest& request) {
 Vector random_vector(Random& random) {
   Vector vector;
   RangeRequest& request = vector.request;
-  switch (random.range(0, 3)) {
+  const int kind = int(random.range(0, 3));
+  switch (kind) {
     case 0:
       vector = physical_round(random, "range.random", random.uniform(-60.0, 60.0), random.chance(0.3));
       break;
@@ -129,8 +130,10 @@ Vector random_vector(Random& random) {
       break;
   }
   vector.name = "range.random";
-  vector.true_tof = -1.0;
-  if (!random.chance(0.3) || vector.request.clock_offset == 0) request.clock_offset = random_offset(random);
+  if (kind != 0 || random.chance(0.5)) {
+    request.clock_offset = random_offset(random);
+    vector.true_tof = -1.0;
+  }
   random_mode(random, request);
   return vector;
 }
