@@ -9,6 +9,7 @@ VFLAGS_COMMON := --timescale 1ns/1ps -Wno-fatal
 # Unit and top-level tests register themselves in dv/*/test.mk.
 TESTS :=
 SWEEPS :=
+LINTS :=
 include $(sort $(wildcard dv/*/test.mk))
 
 .PHONY: all ci lint test elab sweep mutants synth clean
@@ -17,7 +18,8 @@ all: lint test elab
 # The per-landing check that .ci/run calls
 ci: lint test elab mutants
 
-lint:
+# Units that are built but not yet instantiated add their own lint runs to LINTS.
+lint: $(LINTS)
 	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt -F $(TOP_F) --top-module eu_top
 	slang -F $(TOP_F) --top eu_top -Wextra --error-limit=50 -q
 

@@ -28,6 +28,8 @@ sweep-range: build-range
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-range \
 	  --run "timeout 1800 $(RANGE_BIN) --seed 2 --vectors 1000000"
 
+LINTS += lint-range
+
 lint-range:
 	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt $(RANGE_RTL) dv/range/eu_tsr_range_tb.sv \
 	  --top-module eu_tsr_range_tb
