@@ -256,6 +256,10 @@ bool case_target1(uint64_t seed, int frames_per_pair, int min_frames, const std:
         ++below;
         continue;
       }
+      if (std::fabs(result.ts_error) > double(kUnitsPerSample))
+        std::fprintf(stderr, "%s: (%s) frame %d, %+.3f ppm at %.2f GHz, RX_TS error %+.2f units, pnr %.1f dB\n",
+                     name.c_str(), pair_name(pair).c_str(), n, draw.ppm, draw.carrier_hz / 1e9, result.ts_error,
+                     result.pnr_db);
       tally.add(result.ts_error);
       total.add(result.ts_error);
     }
