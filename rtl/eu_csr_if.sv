@@ -81,7 +81,7 @@ interface eu_csr_if;
   modport gen(input sts_ctr, zeroize, output key_valid);
   modport sts_corr(input frame_cfg, sts_cfg, fp_sts_cfg, abort, output sts_busy, sts_sat);
   modport relay(input frame_cfg, sts_cfg, ts_cfg, code, output relay_busy, relay_done);
-  modport loop(input frame_cfg, abort, output loop_sat);
+  modport loop(input frame_cfg, front_cfg, abort, output loop_sat);
   modport front(input frame_cfg, front_cfg, output agc_code);
   modport acq(input frame_cfg, acq_cfg, code, output coarse_freq, early_chips);
   modport timer(

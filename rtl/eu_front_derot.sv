@@ -8,12 +8,12 @@ module eu_front_derot
     input  logic                  clk,
     input  logic                  rst_n,
     input  nco_freq_t             nco_freq,
-    input  nco_freq_t             coarse_freq,
     input  nco_freq_t             fine_freq,
+    input  nco_freq_t             phase_step,
     input  logic                  valid_s3,
     input  logic                  restart_s3,
-    input  logic signed [V_W-1:0] v_s7       [RAILS][LANES],
-    output sample_t               z_s10      [RAILS][LANES]
+    input  logic signed [V_W-1:0] v_s7      [RAILS][LANES],
+    output sample_t               z_s10     [RAILS][LANES]
 );
 
   localparam int unsigned ADDR_W = 9;
@@ -33,15 +33,19 @@ module eu_front_derot
   typedef logic signed [ROT_W-1:0] acc_t;
 
   // FREQUENCY WORD
-  phase_t base_s1;
-  phase_t fine_s1;
+  phase_t freq_s1;
   phase_t freq_s2;
-  phase_t lane_step_s3[LANES];
+  phase_t lane_step_s3  [LANES];
+  phase_t phase_step_s1;
+  phase_t phase_step_s2;
+  phase_t phase_step_s3;
 
   always_ff @(posedge clk) begin
-    base_s1 <= nco_freq + coarse_freq;
-    fine_s1 <= fine_freq;
-    freq_s2 <= base_s1 + fine_s1;
+    freq_s1 <= nco_freq + fine_freq;
+    freq_s2 <= freq_s1;
+    phase_step_s1 <= phase_step;
+    phase_step_s2 <= phase_step_s1;
+    phase_step_s3 <= phase_step_s2;
     lane_step_s3[0] <= '0;
     lane_step_s3[1] <= freq_s2;
     lane_step_s3[2] <= freq_s2 << 1;
@@ -50,15 +54,19 @@ module eu_front_derot
 
   // NCO PHASE
   // The accumulator carries a half-step offset so that truncating to the
-  // table address rounds the true phase.
+  // table address rounds the true phase. A loop phase step is taken even in
+  // an invalid port cycle, so no correction is lost in a gap.
   phase_t              nco_phase;
+  phase_t              advance;
   logic   [ADDR_W-1:0] addr_s4   [LANES];
+
+  assign advance = valid_s3 ? lane_step_s3[1] << 2 : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart_s3) begin
       nco_phase <= ROUND_OFFSET;
-    end else if (valid_s3) begin
-      nco_phase <= nco_phase + (lane_step_s3[1] << 2);
+    end else begin
+      nco_phase <= nco_phase + advance + phase_step_s3;
     end
   end
 

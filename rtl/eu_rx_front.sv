@@ -43,17 +43,6 @@ module eu_rx_front
     end
   end
 
-  // COARSE WORD
-  nco_freq_t coarse_word;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctrl.restart) begin
-      coarse_word <= '0;
-    end else if (ctrl.coarse_load) begin
-      coarse_word <= ctrl.coarse_freq;
-    end
-  end
-
   // DC REMOVAL
   logic signed [Y_W-1:0] y_s3[RAILS][LANES];
 
@@ -106,15 +95,15 @@ module eu_rx_front
   sample_t z_s10[RAILS][LANES];
 
   eu_front_derot u_derot (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .nco_freq   (csr.front_cfg.nco_freq),
-      .coarse_freq(coarse_word),
-      .fine_freq  (ctrl.fine_freq),
-      .valid_s3   (stage_valid[3]),
-      .restart_s3 (stage_restart[3]),
-      .v_s7       (v_s7),
-      .z_s10      (z_s10)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .nco_freq  (csr.front_cfg.nco_freq),
+      .fine_freq (ctrl.fine_freq),
+      .phase_step(ctrl.phase_step),
+      .valid_s3  (stage_valid[3]),
+      .restart_s3(stage_restart[3]),
+      .v_s7      (v_s7),
+      .z_s10     (z_s10)
   );
 
   // LATENCY PADDING

@@ -40,6 +40,10 @@ eu_sfd_detect.sv
 eu_sfd_boundary.sv
 eu_sfd_ctrl.sv
 eu_sfd.sv
+eu_loop_cordic.sv
+eu_loop_scale.sv
+eu_loop_regs.sv
+eu_loop.sv
 eu_pcir_acc.sv
 eu_pcir_corr.sv
 eu_pcir_taps.sv

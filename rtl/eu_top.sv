@@ -51,6 +51,7 @@ module eu_top
   eu_reg_bus_if sts_bus ();
   eu_reg_bus_if relay_bus ();
   eu_reg_bus_if key_bus ();
+  eu_sts_ref_if sts_ref ();
 
   // CLOCKING
   logic pll_locked;
@@ -102,12 +103,7 @@ module eu_top
       .csr      (csr.front)
   );
 
-  assign agc_code             = csr.agc_code;
-
-  // The carrier and timing loop is not built yet, so the interpolator follows
-  // the programmed drift and no fine frequency is added.
-  assign front_ctrl.fine_freq = '0;
-  assign front_ctrl.drift     = csr.front_cfg.drift;
+  assign agc_code = csr.agc_code;
 
   // ACQUISITION
   eu_acq u_acq (
@@ -132,6 +128,24 @@ module eu_top
       .csr       (csr.timer),
       .rx_en     (rx_en)
   );
+
+  // CARRIER AND TIMING LOOP
+  eu_loop u_loop (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .acq       (acq.snk),
+      .frame     (frame.snk),
+      .sts_ref   (sts_ref.loop),
+      .front_ctrl(front_ctrl.loop),
+      .bus       (loop_bus.unit),
+      .csr       (csr.loop)
+  );
+
+  // The STS correlator is not built yet, so the loop sees no STS segment.
+  assign sts_ref.active = 1'b0;
+  assign sts_ref.valid  = 1'b0;
+  assign sts_ref.re     = '0;
+  assign sts_ref.im     = '0;
 
   // PREAMBLE CIR
   eu_pcir u_pcir (
@@ -184,11 +198,8 @@ module eu_top
       .tx_chip(tx_chip)
   );
 
-  // The STS path, the relay checker and the carrier loop are not built yet,
-  // so their ranges answer with PSLVERR and a frame carries no STS.
-  assign loop_bus.ready    = 1'b1;
-  assign loop_bus.err      = 1'b1;
-  assign loop_bus.rdata    = '0;
+  // The STS path and the relay checker are not built yet, so their ranges
+  // answer with PSLVERR and a frame carries no STS.
   assign sts_bus.ready     = 1'b1;
   assign sts_bus.err       = 1'b1;
   assign sts_bus.rdata     = '0;
@@ -209,14 +220,12 @@ module eu_top
   assign csr.sts_sat       = 1'b0;
   assign csr.relay_busy    = 1'b0;
   assign csr.relay_done    = 1'b0;
-  assign csr.loop_sat      = 1'b0;
 
-  // Consumed by the STS path and carrier loop, which are not built yet
+  // Consumed by the STS path, which is not built yet
   logic unused_later;
 
-  assign unused_later = ^{csr.zeroize, acq.soft_im, acq.early_valid, frame.sym_start, pre_cir.job.src,
-      loop_bus.write, loop_bus.offset, loop_bus.wdata, loop_bus.strb, loop_bus.secure,
-      loop_bus.locked, loop_bus.sel, sts_bus.write, sts_bus.offset, sts_bus.wdata, sts_bus.strb,
+  assign unused_later = ^{csr.zeroize, acq.early_valid, frame.sym_start, pre_cir.job.src,
+      sts_bus.write, sts_bus.offset, sts_bus.wdata, sts_bus.strb,
       sts_bus.secure, sts_bus.locked, sts_bus.sel, relay_bus.write, relay_bus.offset,
       relay_bus.wdata, relay_bus.strb, relay_bus.secure, relay_bus.locked, relay_bus.sel,
       key_bus.write, key_bus.offset, key_bus.wdata, key_bus.strb, key_bus.secure, key_bus.locked,

@@ -1,0 +1,787 @@
+#include <cmath>
+#include <complex>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Veu_loop_tb.h"
+#include "eu_model_loop.h"
+#include "verilated.h"
+
+using namespace eu;
+
+namespace {
+
+// REGISTERS
+constexpr int kLoopCfg = 0x00;
+constexpr int kLoopGain0 = 0x04;
+constexpr int kLoopGainSts = 0x10;
+constexpr int kLoopStep = 0x14;
+constexpr int kLoopRecip = 0x18;
+constexpr int kClockOffset = 0x20;
+constexpr int kLoopFreq = 0x24;
+constexpr int kLoopStatus = 0x28;
+
+constexpr int kRxIdle = 0;
+constexpr int kRxPreamble = 2;
+constexpr int kRxSfd = 3;
+constexpr int kRxSts = 4;
+
+constexpr double kSampleHz = 998.4e6;
+constexpr double kTurn = 16777216.0;  // 2^24
+constexpr uint64_t kWatchdogCycles = 4000000;
+double g_noise = 0.05;
+
+int64_t sext(uint64_t value, int bits) {
+  const uint64_t sign = uint64_t(1) << (bits - 1);
+  const uint64_t mask = (bits == 64) ? ~uint64_t(0) : (uint64_t(1) << bits) - 1;
+  return int64_t(((value & mask) ^ sign)) - int64_t(sign);
+}
+
+uint32_t recip_for(double carrier_hz) {
+  return uint32_t(std::llround(kSampleHz * 1e6 / (256.0 * carrier_hz) * 2097152.0));
+}
+
+// NCO word of a carrier offset, the sign the coarse load uses: a fast remote
+// oscillator makes the received phase advance.
+double nco_units(double ppm, double carrier_hz) { return ppm * 1e-6 * carrier_hz / kSampleHz * kTurn; }
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed, const std::string& name) : name_(name), model_(LoopConfig{}), rng_(seed) {
+    ctx_ = std::make_unique<VerilatedContext>();
+    ctx_->randReset(2);
+    ctx_->randSeed(int(seed & 0x7FFFFFFF));
+    dut_ = std::make_unique<Veu_loop_tb>(ctx_.get());
+    reset();
+  }
+  ~Bench() { dut_->final(); }
+
+  LoopInputs in;
+  LoopModel& model() { return model_; }
+  Veu_loop_tb& dut() { return *dut_; }
+  std::mt19937_64& rng() { return rng_; }
+  uint64_t cycle() const { return cycle_; }
+  bool good() const { return errors_ == 0 && !expired_; }
+
+  void fail(const std::string& what) {
+    if (errors_++ < 8) std::fprintf(stderr, "%s: cycle %llu: %s\n", name_.c_str(), (unsigned long long)cycle_, what.c_str());
+  }
+
+  void reset() {
+    dut_->rst_n = 0;
+    for (int n = 0; n < 3; ++n) clock_raw();
+    dut_->rst_n = 1;
+    LoopConfig config;
+    config.drift = model_.config().drift;
+    model_ = LoopModel(config);
+    drift_reg_ = config.drift;
+  }
+
+  void set_drift_reg(int32_t drift) {
+    drift_reg_ = drift;
+    model_.config().drift = drift;
+  }
+
+  // One cycle with the inputs in `in`, compared with the model before the edge
+  void tick() {
+    drive();
+    dut_->clk = 0;
+    dut_->eval();
+    compare();
+    const bool dropped = dut_->dropped;
+    dut_->clk = 1;
+    dut_->eval();
+    model_.step(in);
+    if (dropped != model_.sample_dropped()) fail("dropped sample flag differs from the model");
+    if (dropped) ++drops_;
+    if (dut_->loop_sat) ++sat_pulses_;
+    ++cycle_;
+    if (cycle_ > kWatchdogCycles && !expired_) {
+      expired_ = true;
+      std::fprintf(stderr, "%s: watchdog passed %llu cycles\n", name_.c_str(), (unsigned long long)kWatchdogCycles);
+    }
+    in.restart = in.coarse_load = in.detect = in.dec_valid = in.sts_valid = false;
+    bus_sel_ = false;
+  }
+
+  void run(int cycles) {
+    for (int n = 0; n < cycles; ++n) tick();
+  }
+
+  // Register access in one cycle, the answer taken in the completing cycle
+  bool access(bool write, int offset, uint32_t wdata, uint32_t* rdata, uint8_t strb = 0xF, bool locked = false) {
+    bus_sel_ = true;
+    bus_write_ = write;
+    bus_offset_ = offset;
+    bus_wdata_ = wdata;
+    bus_strb_ = strb;
+    bus_locked_ = locked;
+    drive();
+    dut_->clk = 0;
+    dut_->eval();
+    const bool err = dut_->bus_err;
+    if (!dut_->bus_ready) fail("bus not ready in the access cycle");
+    if (rdata) *rdata = dut_->bus_rdata;
+    tick();
+    if (write && !err) apply_write(offset, wdata, strb);
+    return err;
+  }
+
+  bool write(int offset, uint32_t value) { return access(true, offset, value, nullptr); }
+  uint32_t read(int offset) {
+    uint32_t value = 0;
+    if (access(false, offset, 0, &value)) fail("read error at offset " + std::to_string(offset));
+    return value;
+  }
+
+  void configure(const LoopConfig& c) {
+    write(kLoopCfg, uint32_t(c.enable) | uint32_t(c.drift_track) << 1 | uint32_t(c.sts_enable) << 2);
+    for (int set = 0; set < 4; ++set) write(kLoopGain0 + 4 * set, uint32_t(c.kp[set]) | uint32_t(c.ki[set]) << 8);
+    write(kLoopStep, uint32_t(c.step1) | uint32_t(c.step2) << 16);
+    write(kLoopRecip, c.recip);
+  }
+
+  // Acquisition events
+  void restart() {
+    in.restart = true;
+    tick();
+  }
+  void detect() {
+    in.detect = true;
+    in.state = kRxPreamble;
+    tick();
+  }
+  void coarse(int32_t word) {
+    in.coarse_load = true;
+    in.coarse_freq = word;
+    tick();
+  }
+
+  // A decision with its soft value, then the rest of the symbol
+  void symbol(int sym, int32_t re, int32_t im, int dec, int cycles) {
+    in.soft_re = re;
+    in.soft_im = im;
+    in.dec_valid = true;
+    in.dec_sym = sym;
+    in.dec = dec;
+    tick();
+    run(cycles - 1);
+  }
+
+  void end_frame() {
+    in.state = kRxSfd;
+    tick();
+    in.state = kRxIdle;
+    run(LoopModel::kDrainCycles + 4);
+  }
+
+  int drops() const { return drops_; }
+  int sat_pulses() const { return sat_pulses_; }
+
+ private:
+  void clock_raw() {
+    drive();
+    dut_->clk = 0;
+    dut_->eval();
+    dut_->clk = 1;
+    dut_->eval();
+  }
+
+  void drive() {
+    dut_->restart = in.restart;
+    dut_->coarse_load = in.coarse_load;
+    dut_->coarse_freq = uint32_t(in.coarse_freq) & 0xFFFFFF;
+    dut_->soft_re = uint32_t(in.soft_re) & 0xFFFFFF;
+    dut_->soft_im = uint32_t(in.soft_im) & 0xFFFFFF;
+    dut_->detect = in.detect;
+    dut_->state = in.state;
+    dut_->dec_valid = in.dec_valid;
+    dut_->dec_sym = in.dec_sym & 0x3FFF;
+    dut_->dec = in.dec < 0 ? 3 : in.dec > 0 ? 1 : 0;
+    dut_->sts_active = in.sts_active;
+    dut_->sts_valid = in.sts_valid;
+    dut_->sts_re = uint32_t(in.sts_re) & 0xFFFFFF;
+    dut_->sts_im = uint32_t(in.sts_im) & 0xFFFFFF;
+    dut_->bus_sel = bus_sel_;
+    dut_->bus_write = bus_write_;
+    dut_->bus_offset = bus_offset_;
+    dut_->bus_wdata = bus_wdata_;
+    dut_->bus_strb = bus_strb_;
+    dut_->bus_locked = bus_locked_;
+    dut_->drift_reg = uint32_t(drift_reg_) & 0xFFFFFF;
+  }
+
+  void compare() {
+    const int64_t fine = sext(dut_->fine_freq, 24);
+    const int64_t step = sext(dut_->phase_step, 24);
+    const int64_t drift = sext(dut_->drift, 24);
+    const int64_t integrator = sext(dut_->integrator, 40);
+    const int64_t offset = sext(dut_->clock_offset, 32);
+    char text[256];
+    auto check = [&](const char* what, int64_t got, int64_t want) {
+      if (got == want) return;
+      std::snprintf(text, sizeof text, "%s is %lld, the model gives %lld", what, (long long)got, (long long)want);
+      fail(text);
+    };
+    check("fine_freq", fine, model_.fine_freq());
+    check("phase_step", step, model_.phase_step());
+    check("drift", drift, model_.drift());
+    check("integrator", integrator, model_.integrator());
+    check("clock offset", offset, model_.clock_offset());
+    if (offset != model_.clock_offset() && std::getenv("LOOP_DEBUG")) std::fprintf(stderr, "  integrator %lld recip %08x\n", (long long)integrator, model_.config().recip);
+    check("loop_sat", dut_->loop_sat, model_.loop_sat());
+    check("status", dut_->status, model_.status());
+    if (bus_sel_ && !bus_write_ && bus_offset_ == kClockOffset) check("CLOCK_OFFSET", sext(dut_->bus_rdata, 32), model_.offset_result());
+    if (bus_sel_ && !bus_write_ && bus_offset_ == kLoopFreq) check("LOOP_FREQ", sext(dut_->bus_rdata, 32), model_.freq_result());
+  }
+
+  void apply_write(int offset, uint32_t value, uint8_t strb) {
+    uint32_t mask = 0;
+    for (int b = 0; b < 4; ++b)
+      if (strb >> b & 1) mask |= 0xFFu << (8 * b);
+    LoopConfig& c = model_.config();
+    uint32_t old = 0;
+    if (offset == kLoopCfg) old = uint32_t(c.enable) | uint32_t(c.drift_track) << 1 | uint32_t(c.sts_enable) << 2;
+    else if (offset >= kLoopGain0 && offset <= kLoopGainSts) {
+      const int set = (offset - kLoopGain0) / 4;
+      old = uint32_t(c.kp[set]) | uint32_t(c.ki[set]) << 8;
+    } else if (offset == kLoopStep) old = uint32_t(c.step1) | uint32_t(c.step2) << 16;
+    else if (offset == kLoopRecip) old = c.recip;
+    const uint32_t word = (old & ~mask) | (value & mask);
+    if (offset == kLoopCfg) {
+      c.enable = word & 1;
+      c.drift_track = word >> 1 & 1;
+      c.sts_enable = word >> 2 & 1;
+    } else if (offset >= kLoopGain0 && offset <= kLoopGainSts) {
+      const int set = (offset - kLoopGain0) / 4;
+      c.kp[set] = int(word & 0x3F);
+      c.ki[set] = int(word >> 8 & 0x3F);
+    } else if (offset == kLoopStep) {
+      c.step1 = int(word & 0x3FFF);
+      c.step2 = int(word >> 16 & 0x3FFF);
+    } else if (offset == kLoopRecip) {
+      c.recip = word;
+    }
+  }
+
+  std::string name_;
+  LoopModel model_;
+  std::mt19937_64 rng_;
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Veu_loop_tb> dut_;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+  bool expired_ = false;
+  int drops_ = 0;
+  int sat_pulses_ = 0;
+  int32_t drift_reg_ = 0;
+  bool bus_sel_ = false;
+  bool bus_write_ = false;
+  int bus_offset_ = 0;
+  uint32_t bus_wdata_ = 0;
+  uint8_t bus_strb_ = 0xF;
+  bool bus_locked_ = false;
+};
+
+bool report(const std::string& name, bool pass) {
+  std::printf("%s %s\n", pass ? "PASS" : "FAIL", name.c_str());
+  return pass;
+}
+
+// CLOSED LOOP
+// The plant turns the soft value by the residual carrier phase. The
+// derotator runs four raw samples a cycle and takes the phase steps.
+struct Plant {
+  double freq = 0;  // true offset, NCO units
+  double phase = 0;  // turns
+  double amplitude = 1 << 20;
+  double noise = 0;  // per rail, in units of the amplitude
+
+  void advance(const Bench& bench, Veu_loop_tb& dut) {
+    (void)bench;
+    phase += 4.0 * (freq - double(sext(dut.fine_freq, 24))) / kTurn;
+    phase -= double(sext(dut.phase_step, 24)) / kTurn;
+    phase -= std::floor(phase + 0.5);
+  }
+};
+
+struct ClosedRun {
+  std::vector<double> phase;  // residual phase at each symbol, turns
+  std::vector<int64_t> fine;  // fine_freq after each symbol
+};
+
+ClosedRun run_closed(Bench& bench, Plant& plant, int first_sym, int symbols, int cycles_per_symbol,
+                     std::normal_distribution<double>* gauss) {
+  ClosedRun run;
+  for (int sym = first_sym; sym < first_sym + symbols; ++sym) {
+    std::complex<double> value = std::polar(plant.amplitude, 2 * M_PI * plant.phase);
+    if (gauss && plant.noise > 0)
+      value += plant.amplitude * plant.noise * std::complex<double>((*gauss)(bench.rng()), (*gauss)(bench.rng()));
+    run.phase.push_back(plant.phase);
+    bench.in.soft_re = int32_t(std::lround(std::clamp(value.real(), -8388607.0, 8388607.0)));
+    bench.in.soft_im = int32_t(std::lround(std::clamp(value.imag(), -8388607.0, 8388607.0)));
+    bench.in.dec_valid = true;
+    bench.in.dec_sym = sym;
+    bench.in.dec = 1;
+    for (int n = 0; n < cycles_per_symbol; ++n) {
+      plant.advance(bench, bench.dut());
+      bench.tick();
+    }
+    run.fine.push_back(sext(bench.dut().fine_freq, 24));
+  }
+  return run;
+}
+
+LoopConfig tracking_config() {
+  LoopConfig c;
+  c.enable = true;
+  c.drift_track = true;
+  c.sts_enable = true;
+  return c;
+}
+
+// CASES
+
+bool case_registers(uint64_t seed) {
+  Bench b(seed, "registers");
+  const uint32_t resets[] = {0x00000000u, 0x00000C01u, 0x00000E02u, 0x00001204u, 0x00000E03u, 0x00280018u, 0x3D090000u};
+  const uint32_t masks[] = {0x7u, 0x3F3Fu, 0x3F3Fu, 0x3F3Fu, 0x3F3Fu, 0x3FFF3FFFu, 0xFFFFFFFFu};
+  bool good = true;
+  for (int k = 0; k < 7; ++k)
+    if (b.read(4 * k) != resets[k]) {
+      std::fprintf(stderr, "registers: offset 0x%02X resets to 0x%08X\n", 4 * k, b.read(4 * k));
+      good = false;
+    }
+  for (int k = 0; k < 7; ++k) {
+    if (b.write(4 * k, 0xFFFFFFFFu)) good = false;
+    if (b.read(4 * k) != masks[k]) good = false;
+  }
+  // A locked write is refused and changes nothing.
+  if (!b.access(true, kLoopRecip, 0x12345678u, nullptr, 0xF, true)) good = false;
+  if (b.read(kLoopRecip) != 0xFFFFFFFFu) good = false;
+  // Byte lanes
+  if (b.access(true, kLoopRecip, 0x00AA0000u, nullptr, 0x4)) good = false;
+  if (b.read(kLoopRecip) != 0xFFAAFFFFu) good = false;
+  // Results are read only, the rest of the range is unmapped.
+  for (int offset : {kClockOffset, kLoopFreq, kLoopStatus})
+    if (!b.write(offset, 0)) good = false;
+  uint32_t value = 0;
+  for (int offset : {0x1C, 0x2C, 0x30, 0x3C, 0x02})
+    if (!b.access(false, offset, 0, &value) || value != 0) good = false;
+  if (b.access(false, kLoopStatus, 0, &value, 0xF, true)) good = false;
+  return report("registers", good && b.good());
+}
+
+// A phase step with no frequency error, every stage
+bool case_step_response(uint64_t seed) {
+  Bench b(seed, "step_response");
+  LoopConfig c = tracking_config();
+  b.configure(c);
+  b.restart();
+  b.detect();
+  const double word = 1234.0;
+  b.coarse(int32_t(word));
+  Plant plant;
+  plant.freq = word;
+  plant.phase = 0.15;
+  const ClosedRun run = run_closed(b, plant, 8, 80, 127, nullptr);
+  bool good = true;
+  // The proportional step takes 2^-KP of the error at once.
+  const double first = run.phase[1];
+  // The integrator turns the phase on over the rest of the symbol.
+  const double expected =
+      0.15 * (1.0 - std::ldexp(1.0, -c.kp[0])) - 0.15 * std::ldexp(1.0, -c.ki[0]) * 4.0 * (127 - LoopModel::kUpdateCycles);
+  if (std::fabs(first - expected) > 0.003) {
+    std::fprintf(stderr, "step_response: phase %.4f after the first step, %.4f expected\n", first, expected);
+    good = false;
+  }
+  if (std::fabs(run.phase.back()) > 0.002) {
+    std::fprintf(stderr, "step_response: residual phase %.4f turn after 80 symbols\n", run.phase.back());
+    good = false;
+  }
+  b.end_frame();
+  return report("step_response", good && b.good());
+}
+
+// A frequency error left after the coarse load is a phase ramp, which the
+// integrator removes.
+bool case_ramp_response(uint64_t seed, double error_units, int cycles_per_symbol, const std::string& name) {
+  Bench b(seed, name);
+  LoopConfig c = tracking_config();
+  // The reset gains suit 508-sample symbols. KI follows the symbol length.
+  const int scale = int(std::lround(std::log2(508.0 / (4.0 * cycles_per_symbol))));
+  for (int set = 0; set < 3; ++set) c.ki[size_t(set)] -= scale;
+  b.configure(c);
+  b.restart();
+  b.detect();
+  const double truth = 3000.0;
+  b.coarse(int32_t(truth - error_units));
+  Plant plant;
+  plant.freq = truth;
+  const ClosedRun run = run_closed(b, plant, 8, 150, cycles_per_symbol, nullptr);
+  bool good = true;
+  const double final_error = double(run.fine.back()) - truth;
+  if (std::fabs(final_error) > 1.0) {
+    std::fprintf(stderr, "%s: integrator %lld for a true %.0f\n", name.c_str(), (long long)run.fine.back(), truth);
+    good = false;
+  }
+  if (std::fabs(run.phase.back()) > 0.002) good = false;
+  std::printf("%s: error %+.0f units, after 150 symbols integrator off by %+.2f units, phase %+.4f turn\n",
+              name.c_str(), error_units, final_error, run.phase.back());
+  b.end_frame();
+  return report(name, good && b.good());
+}
+
+// The gain stage changes on the symbol counts, seen in the proportional step.
+bool case_gain_steps(uint64_t seed) {
+  Bench b(seed, "gain_steps");
+  LoopConfig c = tracking_config();
+  c.step1 = 20;
+  c.step2 = 23;
+  c.kp = {1, 3, 5, 2};
+  c.ki = {30, 30, 30, 30};
+  b.configure(c);
+  b.restart();
+  b.detect();
+  b.coarse(0);
+  bool good = true;
+  const int angle = 0x400;  // 1/64 turn
+  const int32_t re = int32_t(std::lround(1e6 * std::cos(2 * M_PI * angle / 65536.0)));
+  const int32_t im = int32_t(std::lround(1e6 * std::sin(2 * M_PI * angle / 65536.0)));
+  for (int sym = 17; sym <= 26; ++sym) {
+    b.in.soft_re = re;
+    b.in.soft_im = im;
+    b.in.dec_valid = true;
+    b.in.dec_sym = sym;
+    b.in.dec = 1;
+    b.tick();
+    int64_t step = 0;
+    for (int n = 1; n < 40; ++n) {
+      if (b.dut().phase_step != 0) step = sext(b.dut().phase_step, 24);
+      b.tick();
+    }
+    const int stage = sym < c.step1 ? 0 : sym < c.step2 ? 1 : 2;
+    const int measured = loop_cordic(re, im);
+    const int64_t want = loop_round_shift(int64_t(measured) * 256, c.kp[size_t(stage)]);
+    if (step != want) {
+      std::fprintf(stderr, "gain_steps: symbol %d gave a step of %lld, stage %d expects %lld\n", sym, (long long)step,
+                   stage, (long long)want);
+      good = false;
+    }
+    if (((b.read(kLoopStatus) >> 4) & 3) != uint32_t(stage)) good = false;
+  }
+  b.end_frame();
+  return report("gain_steps", good && b.good());
+}
+
+// STS blocks are taken only inside segments, and the first one sets the
+// channel phase.
+bool case_sts_hold(uint64_t seed) {
+  Bench b(seed, "sts_hold");
+  LoopConfig c = tracking_config();
+  b.configure(c);
+  b.restart();
+  b.detect();
+  b.coarse(500);
+  b.run(50);
+  b.in.state = kRxSts;
+  bool good = true;
+  const double channel = 0.3;
+  double phase = 0;
+  int64_t before = 0;
+  for (int segment = 0; segment < 3; ++segment) {
+    b.in.sts_active = true;
+    for (int block = 0; block < 40; ++block) {
+      const double turn = channel + phase + 0.002 * ((block % 5) - 2);
+      b.in.sts_re = int32_t(std::lround(3e5 * std::cos(2 * M_PI * turn)));
+      b.in.sts_im = int32_t(std::lround(3e5 * std::sin(2 * M_PI * turn)));
+      b.in.sts_valid = true;
+      b.run(32);
+    }
+    if (!(b.read(kLoopStatus) & 4)) good = false;
+    // Gap: blocks offered with active low are ignored and the integrator holds.
+    b.in.sts_active = false;
+    before = int64_t(sext(b.dut().integrator, 40));
+    for (int block = 0; block < 30; ++block) {
+      b.in.sts_re = 1000;
+      b.in.sts_im = 900000;
+      b.in.sts_valid = true;
+      b.run(32);
+      if (int64_t(sext(b.dut().integrator, 40)) != before || b.dut().phase_step != 0) good = false;
+    }
+    phase += 0.01;
+  }
+  b.in.sts_active = false;
+  b.end_frame();
+  if (!(b.read(kLoopStatus) & 1)) good = false;
+  return report("sts_hold", good && b.good());
+}
+
+// No phase sample, no change, and no update before the coarse load or
+// after a detection.
+bool case_hold_no_sample(uint64_t seed) {
+  Bench b(seed, "hold_no_sample");
+  LoopConfig c = tracking_config();
+  b.configure(c);
+  b.restart();
+  b.detect();
+  bool good = true;
+  b.symbol(3, 1000, 500000, 1, 40);  // before the load
+  if (b.dut().integrator != 0) good = false;
+  b.coarse(-700);
+  b.run(200);
+  if (sext(b.dut().fine_freq, 24) != -700) good = false;
+  b.symbol(4, 1000, 0, 0, 40);  // zero decision, skipped
+  if (sext(b.dut().integrator, 40) != -700 * 65536) good = false;
+  // A detection in flight drops the sample.
+  b.in.soft_re = 1000;
+  b.in.soft_im = 500000;
+  b.in.dec_valid = true;
+  b.in.dec = 1;
+  b.tick();
+  b.run(5);
+  b.detect();
+  b.run(40);
+  if (sext(b.dut().integrator, 40) != -700 * 65536) good = false;
+  b.end_frame();
+  return report("hold_no_sample", good && b.good());
+}
+
+// The integrator and the clock offset clamp, each with the flag.
+bool case_saturation(uint64_t seed) {
+  Bench b(seed, "saturation");
+  LoopConfig c = tracking_config();
+  c.ki = {0, 0, 0, 0};
+  c.kp = {24, 24, 24, 24};
+  b.configure(c);
+  b.restart();
+  b.detect();
+  b.coarse(0x7FF000);
+  bool good = true;
+  for (int sym = 0; sym < 6; ++sym) b.symbol(sym, 1000, 900000, 1, 20);
+  if (sext(b.dut().integrator, 40) != LoopModel::kIntMax) good = false;
+  if (!(b.read(kLoopStatus) & 8)) good = false;
+  const int integrator_pulses = b.sat_pulses();
+  if (integrator_pulses < 1) good = false;
+  std::printf("saturation: integrator %lld, %d pulses\n", (long long)sext(b.dut().integrator, 40), integrator_pulses);
+  // Clock offset clamp: the largest reciprocal with a large word
+  b.restart();
+  b.write(kLoopRecip, 0xFFFFFFFFu);
+  b.detect();
+  b.coarse(-0x200000);
+  b.run(20);
+  std::printf("saturation: clock offset %lld, %d pulses\n", (long long)sext(b.dut().clock_offset, 32), b.sat_pulses());
+  if (sext(b.dut().clock_offset, 32) != INT32_MIN) good = false;
+  if (b.sat_pulses() != integrator_pulses + 1) good = false;
+  b.end_frame();
+  if (sext(b.read(kClockOffset), 32) != INT32_MIN) good = false;
+  std::printf("saturation: %d flag pulses\n", b.sat_pulses());
+  return report("saturation", good && b.good());
+}
+
+// Clock offset and drift against the carrier, with doubles
+bool case_offset_scaling(uint64_t seed) {
+  Bench b(seed, "offset_scaling");
+  LoopConfig c = tracking_config();
+  c.enable = false;
+  b.configure(c);
+  bool good = true;
+  double worst = 0;
+  const double carriers[] = {3.4944e9, 3.9936e9, 4.4928e9, 6.4896e9, 7.4880e9, 7.9872e9, 8.0e9};
+  for (double carrier : carriers) {
+    b.write(kLoopRecip, recip_for(carrier));
+    for (double ppm : {40.0, -40.0, 12.5, -3.3, 0.5, -0.05}) {
+      b.restart();
+      b.detect();
+      const double units = nco_units(ppm, carrier);
+      b.coarse(int32_t(std::lround(units)));
+      b.run(30);
+      b.end_frame();
+      const double offset = double(sext(b.read(kClockOffset), 32)) / 65536.0;
+      const double word = double(sext(b.read(kLoopFreq), 32));
+      const double expected = word * kSampleHz / carrier / kTurn * 1e6;
+      const double from_truth = std::fabs(offset - ppm);
+      worst = std::max(worst, from_truth);
+      // The word is rounded to one NCO unit, under 0.02 ppm at 3.5 GHz.
+      if (std::fabs(offset - expected) > 2e-4 || from_truth > 0.02) {
+        std::fprintf(stderr, "offset_scaling: %.4f GHz %+.2f ppm reads %+.5f ppm, the word gives %+.5f\n", carrier / 1e9,
+                     ppm, offset, expected);
+        good = false;
+      }
+      const double s = ppm * 1e-6;  // the receiver's sample period against the remote's
+      const double drift_truth = -s / (1.0 + s) * kTurn;
+      const double drift = double(sext(b.dut().drift, 24));
+      if (std::fabs(drift - drift_truth) > 1.0 + std::fabs(offset - ppm) * 17.0) {
+        std::fprintf(stderr, "offset_scaling: drift %.0f for %+.2f ppm, %.2f expected\n", drift, ppm, drift_truth);
+        good = false;
+      }
+    }
+  }
+  std::printf("offset_scaling: largest error against the true offset %.4f ppm over 7 carriers\n", worst);
+  return report("offset_scaling", good && b.good());
+}
+
+// The DRIFT register holds until the load, and without DRIFT_TRACK always.
+bool case_drift_source(uint64_t seed) {
+  Bench b(seed, "drift_source");
+  LoopConfig c = tracking_config();
+  b.configure(c);
+  b.set_drift_reg(-333);
+  b.restart();
+  bool good = sext(b.dut().drift, 24) == -333;
+  b.detect();
+  b.run(20);
+  good = good && sext(b.dut().drift, 24) == -333;
+  b.coarse(int32_t(std::lround(nco_units(20.0, 7.9872e9))));
+  b.run(20);
+  good = good && std::abs(sext(b.dut().drift, 24) + 336) <= 1;
+  b.write(kLoopCfg, 1);
+  b.run(2);
+  good = good && sext(b.dut().drift, 24) == -333;
+  b.end_frame();
+  return report("drift_source", good && b.good());
+}
+
+// Target 2 at unit level: a 64-symbol preamble after a coarse load with some
+// error, noisy soft values, the clock offset read at frame end.
+bool case_target_offset(uint64_t seed) {
+  Bench b(seed, "target_offset");
+  std::normal_distribution<double> gauss(0.0, 1.0);
+  LoopConfig c = tracking_config();
+  if (const char* g = std::getenv("LOOP_GAINS")) {
+    std::sscanf(g, "%d,%d,%d,%d,%d,%d,%d,%d,%lf", &c.kp[0], &c.ki[0], &c.kp[1], &c.ki[1], &c.kp[2], &c.ki[2], &c.step1, &c.step2, &g_noise);
+  }
+  b.configure(c);
+  bool good = true;
+  double worst = 0;
+  int frames = 0;
+  for (double carrier : {3.9936e9, 7.9872e9}) {
+    b.write(kLoopRecip, recip_for(carrier));
+    for (double ppm : {40.0, -40.0, 25.0, -10.0, 1.0, -0.3}) {
+      for (double coarse_ppm : {0.8, -0.8}) {
+        b.restart();
+        b.detect();
+        const double truth = nco_units(ppm, carrier);
+        b.coarse(int32_t(std::lround(truth + nco_units(coarse_ppm, carrier))));
+        Plant plant;
+        plant.freq = truth;
+        plant.phase = std::uniform_real_distribution<double>(-0.4, 0.4)(b.rng());
+        plant.noise = g_noise;
+        // Soft values start at symbol 13 and run to the end of a 64-symbol
+        // preamble with an 8-symbol SFD, at (127, 4).
+        run_closed(b, plant, 13, 59, 127, &gauss);
+        b.end_frame();
+        const double offset = double(sext(b.read(kClockOffset), 32)) / 65536.0;
+        worst = std::max(worst, std::fabs(offset - ppm));
+        ++frames;
+        if (std::fabs(offset - ppm) > 0.2) {
+          std::fprintf(stderr, "target_offset: %.4f GHz %+.1f ppm with %+.1f ppm left reads %+.3f ppm\n", carrier / 1e9, ppm,
+                       coarse_ppm, offset);
+          good = false;
+        }
+      }
+    }
+  }
+  std::printf("target_offset: %d frames, largest clock-offset error %.3f ppm (target 0.2 ppm)\n", frames, worst);
+  return report("target_offset", good && b.good());
+}
+
+// Random stimulus against the model, bit for bit
+bool case_random(uint64_t seed, int frames) {
+  const std::string name = "random_" + std::to_string(seed);
+  Bench b(seed, name);
+  std::mt19937_64& rng = b.rng();
+  auto pick = [&](int low, int high) { return int(std::uniform_int_distribution<int>(low, high)(rng)); };
+  auto chance = [&](double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; };
+  int updates = 0;
+  for (int frame = 0; frame < frames; ++frame) {
+    LoopConfig c;
+    c.enable = chance(0.9);
+    c.drift_track = chance(0.7);
+    c.sts_enable = chance(0.7);
+    for (int set = 0; set < 4; ++set) {
+      c.kp[size_t(set)] = chance(0.1) ? pick(0, 63) : pick(0, 8);
+      c.ki[size_t(set)] = chance(0.1) ? pick(0, 63) : pick(8, 24);
+    }
+    c.step1 = pick(0, 40);
+    c.step2 = pick(c.step1, 80);
+    c.recip = chance(0.1) ? uint32_t(rng()) : recip_for(std::uniform_real_distribution<double>(3.4e9, 8.1e9)(rng));
+    b.configure(c);
+    b.set_drift_reg(pick(-3000, 3000));
+    b.restart();
+    b.run(pick(0, 30));
+    b.detect();
+    if (chance(0.9)) b.coarse(chance(0.1) ? int32_t(rng() & 0xFFFFFF) - 0x800000 : pick(-6000, 6000));
+    const int period = pick(13, 260);
+    const int symbols = pick(5, 90);
+    for (int sym = 0; sym < symbols; ++sym) {
+      if (chance(0.02)) b.detect();
+      if (chance(0.02)) b.coarse(pick(-6000, 6000));
+      const int dec = chance(0.15) ? 0 : chance(0.3) ? -1 : 1;
+      const double amplitude = chance(0.05) ? 8388607.0 : std::uniform_real_distribution<double>(0.0, 5e6)(rng);
+      const double turn = std::uniform_real_distribution<double>(-0.5, 0.5)(rng);
+      b.in.state = sym + 1 == symbols ? kRxSfd : kRxPreamble;
+      b.symbol(sym, int32_t(std::clamp(amplitude * std::cos(2 * M_PI * turn), -8388608.0, 8388607.0)),
+               int32_t(std::clamp(amplitude * std::sin(2 * M_PI * turn), -8388608.0, 8388607.0)), dec,
+               chance(0.05) ? pick(1, 14) : period);
+      ++updates;
+    }
+    if (chance(0.6)) {
+      b.in.state = kRxSts;
+      for (int segment = 0; segment < pick(1, 4); ++segment) {
+        b.in.sts_active = true;
+        for (int block = 0; block < pick(1, 30); ++block) {
+          const double turn = std::uniform_real_distribution<double>(-0.5, 0.5)(rng);
+          b.in.sts_re = int32_t(std::lround(4e5 * std::cos(2 * M_PI * turn)));
+          b.in.sts_im = int32_t(std::lround(4e5 * std::sin(2 * M_PI * turn)));
+          b.in.sts_valid = true;
+          b.run(chance(0.05) ? pick(1, 14) : pick(14, 64));
+        }
+        b.in.sts_active = false;
+        for (int block = 0; block < pick(0, 5); ++block) {
+          b.in.sts_valid = true;
+          b.run(32);
+        }
+      }
+    }
+    if (chance(0.2)) b.restart();
+    b.end_frame();
+    b.read(kClockOffset);
+    b.read(kLoopFreq);
+    b.read(kLoopStatus);
+  }
+  std::printf("%s: %d frames, %d symbols, %d samples dropped while the detector was busy\n", name.c_str(), frames,
+              updates, b.drops());
+  return report(name, b.good());
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  for (int n = 1; n < argc; ++n)
+    if (!std::strcmp(argv[n], "--seed") && n + 1 < argc) seed = std::strtoull(argv[++n], nullptr, 0);
+
+  case_registers(seed);
+  case_step_response(seed);
+  case_ramp_response(seed, 40.0, 127, "ramp_response_127");
+  case_ramp_response(seed, -25.0, 15, "ramp_response_15");
+  case_gain_steps(seed);
+  case_sts_hold(seed);
+  case_hold_no_sample(seed);
+  case_saturation(seed);
+  case_offset_scaling(seed);
+  case_drift_source(seed);
+  case_target_offset(seed);
+  case_random(seed * 100 + 1, 40);
+  case_random(seed * 100 + 2, 40);
+  return 0;
+}

@@ -1,0 +1,22 @@
+LOOP_BUILD := $(BUILD)/loop
+LOOP_RTL := rtl/eu_pkg.sv $(wildcard rtl/eu_*_if.sv) $(wildcard rtl/eu_loop*.sv)
+LOOP_CHECKERS := $(wildcard dv/checkers/eu_loop_checker.sv)
+LOOP_CPP := dv/loop/loop_test.cpp dv/model/eu_model_loop.cpp
+LOOP_BIN := $(LOOP_BUILD)/Veu_loop_tb
+
+$(LOOP_BIN): $(LOOP_RTL) $(LOOP_CHECKERS) dv/loop/eu_loop_tb.sv $(LOOP_CPP) dv/model/eu_model_loop.h
+	mkdir -p $(LOOP_BUILD)
+	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	  --top-module eu_loop_tb -Mdir $(LOOP_BUILD) $(LOOP_RTL) $(LOOP_CHECKERS) dv/loop/eu_loop_tb.sv \
+	  $(abspath $(LOOP_CPP)) -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model)" > $(LOOP_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(LOOP_BUILD)/build.log; echo "FAIL loop: build"; exit 1; }
+
+.PHONY: build-loop test-loop
+TESTS += test-loop
+
+build-loop: $(LOOP_BIN)
+
+test-loop: build-loop
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loop \
+	  --run "timeout 300 $(LOOP_BIN) --seed 1" \
+	  --run "timeout 300 $(LOOP_BIN) --seed 2"

@@ -1,0 +1,229 @@
+#include "eu_model_loop.h"
+
+#include <algorithm>
+
+namespace eu {
+
+namespace {
+
+constexpr int kAtan[12] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5};
+constexpr int kGainSts = 3;
+constexpr uint32_t kDriftScale = 34360;
+
+int wrap16(int value) { return int(int16_t(uint16_t(unsigned(value) & 0xFFFFu))); }
+
+int64_t sign_extend(int64_t value, int bits) {
+  const uint64_t mask = (uint64_t(1) << bits) - 1;
+  const uint64_t sign = uint64_t(1) << (bits - 1);
+  const uint64_t raw = uint64_t(value) & mask;
+  return int64_t((raw ^ sign)) - int64_t(sign);
+}
+
+}  // namespace
+
+int loop_cordic(int32_t x_in, int32_t y_in) {
+  int64_t x = x_in;
+  int64_t y = y_in;
+  int z = 0;
+  if (x < 0 && y >= 0) {
+    x = y_in;
+    y = -int64_t(x_in);
+    z = 16384;
+  } else if (x < 0) {
+    x = -int64_t(y_in);
+    y = x_in;
+    z = -16384;
+  }
+  for (int i = 0; i < 12; ++i) {
+    const int64_t dx = y >> i;
+    const int64_t dy = x >> i;
+    if (y >= 0) {
+      x += dx;
+      y -= dy;
+      z += kAtan[i];
+    } else {
+      x -= dx;
+      y += dy;
+      z -= kAtan[i];
+    }
+  }
+  return wrap16(z);
+}
+
+int64_t loop_round_shift(int64_t value, int shift) {
+  if (shift == 0) return value;
+  return (value + (int64_t(1) << (shift - 1))) >> shift;
+}
+
+int32_t loop_clock_offset(int64_t integrator, uint32_t recip, bool* clamped) {
+  const __int128 freq = integrator >> 8;
+  const __int128 product = freq * __int128(recip) + (__int128(1) << 28);
+  const __int128 offset = product >> 29;
+  const bool high = offset > INT32_MAX;
+  const bool low = offset < INT32_MIN;
+  if (clamped) *clamped = high || low;
+  if (high) return INT32_MAX;
+  if (low) return INT32_MIN;
+  return int32_t(offset);
+}
+
+int32_t loop_drift(int32_t clock_offset) {
+  const int64_t sum = int64_t(clock_offset) * int64_t(kDriftScale) + (int64_t(1) << 26);
+  return int32_t(sign_extend(-(sum >> 27), 24));
+}
+
+void LoopModel::reset() {
+  integrator_ = 0;
+  tracking_ = false;
+  drift_live_ = false;
+  phase_held_ = false;
+  held_phase_ = 0;
+  busy_ = 0;
+  phase_step_ = 0;
+  loop_sat_ = false;
+  frame_sat_ = false;
+  offset_clamped_prev_ = false;
+  history_.assign(kOffsetCycles + kDriftCycles, Product{0, config_.recip});
+  was_receiving_ = false;
+  drain_ = 0;
+  result_valid_ = false;
+  offset_result_ = 0;
+  freq_result_ = 0;
+  updates_ = 0;
+  last_set_ = 0;
+  dropped_ = false;
+  samples_.clear();
+}
+
+int32_t LoopModel::fine_freq() const { return int32_t(integrator_ >> 16); }
+
+int32_t LoopModel::offset_at(int cycles_ago, bool* clamped) const {
+  const Product& p = history_[history_.size() - size_t(cycles_ago)];
+  return loop_clock_offset(p.integrator, p.recip, clamped);
+}
+
+int32_t LoopModel::clock_offset() const { return offset_at(kOffsetCycles, nullptr); }
+
+int32_t LoopModel::drift() const {
+  if (!drift_live_ || !config_.drift_track) return config_.drift;
+  return loop_drift(offset_at(kOffsetCycles + kDriftCycles, nullptr));
+}
+
+uint32_t LoopModel::status() const {
+  return uint32_t(result_valid_) | uint32_t(tracking_) << 1 | uint32_t(phase_held_) << 2 |
+         uint32_t(frame_sat_) << 3 | uint32_t(last_set_) << 4 | uint32_t(updates_) << 16;
+}
+
+void LoopModel::step(const LoopInputs& in) {
+  const bool kill = in.restart || in.detect;
+
+  // PHASE SAMPLE
+  const bool take_pre = tracking_ && config_.enable && in.dec_valid && in.dec != 0;
+  const bool take_sts = tracking_ && config_.enable && config_.sts_enable && in.sts_active && in.sts_valid;
+  const bool take = (take_pre || take_sts) && busy_ == 0 && !kill;
+  dropped_ = (take_pre || take_sts) && busy_ != 0 && !kill;
+
+  // SAMPLES IN FLIGHT
+  bool update = false;
+  bool capture = false;
+  int capture_angle = 0;
+  Sample done;
+  for (Sample& s : samples_) {
+    if (s.age == kCordicCycles && s.capture) {
+      capture = true;
+      capture_angle = s.angle;
+    } else if (s.age == kCordicCycles) {
+      s.error = s.sts ? wrap16(s.angle - held_phase_) : wrap16(s.angle + (s.negate ? 32768 : 0));
+    } else if (s.age == kCordicCycles + 1) {
+      const int ki = std::min(config_.ki[size_t(s.set)], 40);
+      const int kp = std::min(config_.kp[size_t(s.set)], 24);
+      s.int_step = loop_round_shift(int64_t(s.error) * (int64_t(1) << 24), ki);
+      s.prop_step = int32_t(loop_round_shift(int64_t(s.error) * 256, kp));
+    } else if (s.age == kCordicCycles + 2) {
+      update = !in.coarse_load;
+      done = s;
+    }
+  }
+  if (kill) {
+    samples_.clear();
+    capture = false;
+    update = false;
+  }
+  samples_.erase(std::remove_if(samples_.begin(), samples_.end(),
+                                [](const Sample& s) { return s.age >= kCordicCycles + 2 || (s.capture && s.age >= kCordicCycles); }),
+                 samples_.end());
+  for (Sample& s : samples_) ++s.age;
+  if (take) {
+    Sample s;
+    s.age = 1;
+    s.sts = !take_pre;
+    s.negate = take_pre && in.dec < 0;
+    s.capture = !take_pre && !phase_held_;
+    s.set = take_pre ? (in.dec_sym < config_.step1 ? 0 : in.dec_sym < config_.step2 ? 1 : 2) : kGainSts;
+    s.angle = take_pre ? loop_cordic(in.soft_re, in.soft_im) : loop_cordic(in.sts_re, in.sts_im);
+    samples_.push_back(s);
+  }
+  busy_ = take ? kCordicCycles - 1 : std::max(busy_ - 1, 0);
+
+  // INTEGRATOR
+  const int64_t sum = integrator_ + done.int_step;
+  const bool int_sat = update && (sum > kIntMax || sum < kIntMin);
+  bool clamped_now = false;
+  const int32_t offset_now = offset_at(kOffsetCycles, &clamped_now);
+  const int32_t freq_now = fine_freq();
+
+  int64_t next = integrator_;
+  if (in.restart) next = 0;
+  else if (in.coarse_load) next = int64_t(sign_extend(in.coarse_freq, 24)) * 65536;
+  else if (update) next = std::clamp(sum, kIntMin, kIntMax);
+
+  phase_step_ = update ? done.prop_step : 0;
+  loop_sat_ = int_sat || (clamped_now && !offset_clamped_prev_);
+  offset_clamped_prev_ = clamped_now;
+  if (in.restart) frame_sat_ = false;
+  else if (int_sat || clamped_now) frame_sat_ = true;
+
+  // TRACKING STATE
+  if (in.restart) {
+    tracking_ = false;
+    drift_live_ = false;
+  } else if (in.coarse_load) {
+    tracking_ = true;
+    drift_live_ = true;
+  } else if (in.detect) {
+    tracking_ = false;
+  }
+  if (kill) phase_held_ = false;
+  else if (capture) {
+    phase_held_ = true;
+    held_phase_ = capture_angle;
+  }
+
+  // FRAME RESULT
+  const bool receiving = in.state == kRxSfd || in.state == kRxSts;
+  if (!in.restart && drain_ == 1) {
+    result_valid_ = true;
+    offset_result_ = offset_now;
+    freq_result_ = freq_now;
+  }
+  if (in.restart) drain_ = 0;
+  else if (was_receiving_ && !receiving) drain_ = kDrainCycles;
+  else if (drain_ > 0) --drain_;
+  was_receiving_ = receiving;
+
+  if (in.detect || in.restart) {
+    updates_ = 0;
+    last_set_ = 0;
+  } else if (update) {
+    updates_ = std::min(updates_ + 1, 0xFFFF);
+    last_set_ = done.set;
+  }
+
+  // The clock offset follows the integrator by kOffsetCycles and the drift
+  // word by another kDriftCycles.
+  history_.push_back(Product{integrator_, config_.recip});
+  history_.pop_front();
+  integrator_ = next;
+}
+
+}  // namespace eu

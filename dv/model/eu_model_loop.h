@@ -1,0 +1,127 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+namespace eu {
+
+struct LoopConfig {
+  bool enable = false;
+  bool drift_track = false;
+  bool sts_enable = false;
+  std::array<int, 4> kp = {1, 2, 4, 3};  // stages 0 to 2, then the STS
+  std::array<int, 4> ki = {12, 14, 18, 14};
+  int step1 = 24;
+  int step2 = 40;
+  uint32_t recip = 0x3D090000u;  // u11.21
+  int32_t drift = 0;  // DRIFT register
+};
+
+// Inputs of one cycle, as the loop sees them before the clock edge
+struct LoopInputs {
+  bool restart = false;
+  bool coarse_load = false;
+  int32_t coarse_freq = 0;
+  bool detect = false;
+  int state = 0;  // rx_state_e
+  bool dec_valid = false;
+  int dec_sym = 0;
+  int dec = 0;  // -1, 0 or +1
+  int32_t soft_re = 0;
+  int32_t soft_im = 0;
+  bool sts_active = false;
+  bool sts_valid = false;
+  int32_t sts_re = 0;
+  int32_t sts_im = 0;
+};
+
+// Vectoring CORDIC of the phase detector, angle in 2^-16 turn
+int loop_cordic(int32_t x, int32_t y);
+
+// Rounding shift of the gain stage
+int64_t loop_round_shift(int64_t value, int shift);
+
+// Clock offset in 2^-16 ppm from the integrator (2^-16 NCO unit) and the
+// carrier reciprocal, with the clamp flag
+int32_t loop_clock_offset(int64_t integrator, uint32_t recip, bool* clamped);
+
+// Drift word in 2^-24 sample per sample from the clock offset
+int32_t loop_drift(int32_t clock_offset);
+
+class LoopModel {
+ public:
+  static constexpr int kRxSfd = 3;
+  static constexpr int kRxSts = 4;
+  static constexpr int kCordicCycles = 13;  // sample to angle
+  static constexpr int kUpdateCycles = 16;  // sample to new integrator
+  static constexpr int kOffsetCycles = 5;  // integrator to clock offset
+  static constexpr int kDriftCycles = 4;  // clock offset to drift word
+  static constexpr int kDrainCycles = 32;
+  static constexpr int64_t kIntMax = (int64_t(1) << 39) - 1;
+  static constexpr int64_t kIntMin = -(int64_t(1) << 39);
+
+  explicit LoopModel(const LoopConfig& config) : config_(config) { reset(); }
+
+  void reset();
+  LoopConfig& config() { return config_; }
+
+  // Outputs of the current cycle
+  int32_t fine_freq() const;
+  int32_t phase_step() const { return phase_step_; }
+  int32_t drift() const;
+  int32_t clock_offset() const;
+  bool loop_sat() const { return loop_sat_; }
+  int64_t integrator() const { return integrator_; }
+  int32_t offset_result() const { return offset_result_; }
+  int32_t freq_result() const { return freq_result_; }
+  uint32_t status() const;
+  bool sample_dropped() const { return dropped_; }
+
+  // Advance over one clock edge with the inputs of the cycle before it
+  void step(const LoopInputs& in);
+
+ private:
+  struct Sample {
+    int age = 0;  // cycles since the sample was taken
+    bool sts = false;
+    bool negate = false;
+    bool capture = false;
+    int set = 0;
+    int angle = 0;
+    int error = 0;
+    int64_t int_step = 0;
+    int32_t prop_step = 0;
+  };
+
+  LoopConfig config_;
+  int64_t integrator_ = 0;
+  bool tracking_ = false;
+  bool drift_live_ = false;
+  bool phase_held_ = false;
+  int held_phase_ = 0;
+  int busy_ = 0;  // cycles the CORDIC stays busy
+  std::vector<Sample> samples_;
+  int32_t phase_step_ = 0;
+  bool loop_sat_ = false;
+  bool frame_sat_ = false;
+  bool offset_clamped_prev_ = false;
+  struct Product {
+    int64_t integrator = 0;
+    uint32_t recip = 0;
+  };
+  // Multiplier inputs of the cycles before this one, the last at the back
+  std::deque<Product> history_;
+  int32_t offset_at(int cycles_ago, bool* clamped) const;
+  bool was_receiving_ = false;
+  int drain_ = 0;
+  bool result_valid_ = false;
+  int32_t offset_result_ = 0;
+  int32_t freq_result_ = 0;
+  int updates_ = 0;
+  int last_set_ = 0;
+  bool dropped_ = false;
+};
+
+}  // namespace eu

@@ -1,0 +1,355 @@
+// Carrier and timing loop: phase detector, PI filter, clock offset and drift word.
+module eu_loop
+  import eu_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+          eu_acq_if.snk         acq,
+          eu_frame_if.snk       frame,
+          eu_sts_ref_if.loop    sts_ref,
+          eu_front_ctrl_if.loop front_ctrl,
+          eu_reg_bus_if.unit    bus,
+          eu_csr_if.loop        csr
+);
+
+  localparam int unsigned GAIN_SETS = 4;
+  localparam int unsigned SHIFT_W = 6;
+  localparam int unsigned ANGLE_W = 16;
+  localparam int unsigned INT_W = NCO_W + 16;  // integrator, 2^-16 NCO unit
+  localparam int unsigned INT_FRAC_W = INT_W - NCO_W;
+  localparam int unsigned INT_STEP_SHIFT = INT_W - ANGLE_W;  // 2^-16 turn to 2^-40 turn
+  localparam int unsigned PROP_STEP_SHIFT = NCO_W - ANGLE_W;  // 2^-16 turn to 2^-24 turn
+  localparam int unsigned INT_SHIFT_MAX = INT_W;
+  localparam int unsigned PROP_SHIFT_MAX = NCO_W;
+  localparam int unsigned DRAIN_CYCLES = 32;
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
+  localparam int unsigned UPDATES_W = 16;
+  localparam int unsigned GAIN_STS = 3;
+  localparam logic [ANGLE_W-1:0] HALF_TURN = ANGLE_W'(1) << (ANGLE_W - 1);
+
+  typedef logic signed [INT_W-1:0] integrator_t;
+  typedef logic [$clog2(GAIN_SETS)-1:0] gain_set_t;
+
+  // REGISTERS
+  logic                        enable;
+  logic                        drift_track;
+  logic                        sts_enable;
+  logic          [SHIFT_W-1:0] kp_shift      [GAIN_SETS];
+  logic          [SHIFT_W-1:0] ki_shift      [GAIN_SETS];
+  sym_cnt_t                    step1;
+  sym_cnt_t                    step2;
+  logic          [       31:0] recip;
+  clock_offset_t               offset_result;
+  nco_freq_t                   freq_result;
+  apb_data_t                   status;
+
+  eu_loop_regs u_regs (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .bus         (bus),
+      .enable      (enable),
+      .drift_track (drift_track),
+      .sts_enable  (sts_enable),
+      .kp_shift    (kp_shift),
+      .ki_shift    (ki_shift),
+      .step1       (step1),
+      .step2       (step2),
+      .recip       (recip),
+      .clock_offset(offset_result),
+      .loop_freq   (freq_result),
+      .status      (status)
+  );
+
+  // TRACKING STATE
+  // The loop runs from the coarse load to the next detection or restart. The
+  // drift word stays with the loop until the next restart.
+  logic tracking;
+  logic drift_live;
+  logic phase_held;  // channel phase of the STS reference tap
+  logic kill;
+
+  assign kill = front_ctrl.restart || frame.detect;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || front_ctrl.restart) begin
+      tracking   <= 1'b0;
+      drift_live <= 1'b0;
+    end else if (front_ctrl.coarse_load) begin
+      tracking   <= 1'b1;
+      drift_live <= 1'b1;
+    end else if (frame.detect) begin
+      tracking <= 1'b0;
+    end
+  end
+
+  // PHASE SAMPLES
+  logic                      cordic_busy;
+  logic                      cordic_done;
+  logic signed [ANGLE_W-1:0] cordic_angle;
+  logic                      take_pre;
+  logic                      take_sts;
+  logic                      take;
+  gain_set_t                 pre_set;
+
+  assign take_pre = tracking && enable && frame.dec_valid && trit_value(frame.dec) != 2'sd0;
+  assign take_sts = tracking && enable && sts_enable && sts_ref.active && sts_ref.valid;
+  assign take = (take_pre || take_sts) && !cordic_busy && !kill;
+
+  always_comb begin
+    if (frame.dec_sym < step1) pre_set = gain_set_t'(0);
+    else if (frame.dec_sym < step2) pre_set = gain_set_t'(1);
+    else pre_set = gain_set_t'(2);
+  end
+
+  // Acquisition holds the soft value until its next window, which is at
+  // least 8 cycles after the decision, so it is read with the decision.
+  eu_loop_cordic u_cordic (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(take),
+      .x_in (take_pre ? acq.soft_re : sts_ref.re),
+      .y_in (take_pre ? acq.soft_im : sts_ref.im),
+      .busy (cordic_busy),
+      .done (cordic_done),
+      .angle(cordic_angle)
+  );
+
+  // SAMPLE CONTEXT
+  logic      pending;
+  logic      pending_sts;
+  logic      pending_negate;
+  logic      pending_capture;
+  gain_set_t pending_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= 1'b0;
+    end else if (kill) begin
+      pending <= 1'b0;
+    end else if (take) begin
+      pending <= 1'b1;
+    end else if (cordic_done) begin
+      pending <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      pending_sts     <= !take_pre;
+      pending_negate  <= take_pre && frame.dec == TRIT_NEG;
+      pending_capture <= !take_pre && !phase_held;
+      pending_set     <= take_pre ? pre_set : gain_set_t'(GAIN_STS);
+    end
+  end
+
+  // PHASE ERROR
+  logic                      capture;
+  logic                      error_valid;
+  logic signed [ANGLE_W-1:0] phase_error;
+  logic signed [ANGLE_W-1:0] held_phase;
+  gain_set_t                 error_set;
+
+  assign capture = pending && cordic_done && !kill && pending_capture;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      phase_held <= 1'b0;
+    end else if (capture) begin
+      phase_held <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture) held_phase <= cordic_angle;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      error_valid <= 1'b0;
+    end else begin
+      error_valid <= pending && cordic_done && !pending_capture;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [ANGLE_W-1:0] offset;
+    offset = pending_sts ? held_phase : pending_negate ? HALF_TURN : '0;
+    if (pending && cordic_done) begin
+      phase_error <= pending_sts ? cordic_angle - offset : cordic_angle + offset;
+      error_set   <= pending_set;
+    end
+  end
+
+  // GAINS
+  // Shifts round half up. Shifts past the width of the step give zero.
+  logic                      step_valid;
+  integrator_t               int_step;
+  nco_freq_t                 prop_step;
+  gain_set_t                 step_set;
+  logic        [SHIFT_W-1:0] ki;
+  logic        [SHIFT_W-1:0] kp;
+  logic signed [    INT_W:0] int_scaled;
+  logic signed [    NCO_W:0] prop_scaled;
+
+  assign ki = ki_shift[error_set] > SHIFT_W'(INT_SHIFT_MAX) ? SHIFT_W'(INT_SHIFT_MAX) :
+      ki_shift[error_set];
+  assign kp = kp_shift[error_set] > SHIFT_W'(PROP_SHIFT_MAX) ? SHIFT_W'(PROP_SHIFT_MAX) :
+      kp_shift[error_set];
+
+  always_comb begin
+    int_scaled  = (INT_W + 1)'(phase_error) <<< INT_STEP_SHIFT;
+    prop_scaled = (NCO_W + 1)'(phase_error) <<< PROP_STEP_SHIFT;
+    if (ki != '0) int_scaled = (int_scaled + signed'((INT_W + 1)'(1) << (ki - 1'b1))) >>> ki;
+    if (kp != '0) prop_scaled = (prop_scaled + signed'((NCO_W + 1)'(1) << (kp - 1'b1))) >>> kp;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      step_valid <= 1'b0;
+    end else begin
+      step_valid <= error_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (error_valid) begin
+      int_step  <= integrator_t'(int_scaled);
+      prop_step <= nco_freq_t'(prop_scaled);
+      step_set  <= error_set;
+    end
+  end
+
+  // INTEGRATOR
+  localparam integrator_t INT_MAX = {1'b0, {(INT_W - 1) {1'b1}}};
+  localparam integrator_t INT_MIN = {1'b1, {(INT_W - 1) {1'b0}}};
+
+  integrator_t           integrator;
+  logic signed [INT_W:0] int_sum;
+  logic                  int_sat;
+  logic                  update;
+
+  assign update  = step_valid && !kill && !front_ctrl.coarse_load;
+  assign int_sum = (INT_W + 1)'(integrator) + (INT_W + 1)'(int_step);
+  assign int_sat = int_sum > (INT_W + 1)'(INT_MAX) || int_sum < (INT_W + 1)'(INT_MIN);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || front_ctrl.restart) begin
+      integrator <= '0;
+    end else if (front_ctrl.coarse_load) begin
+      integrator <= integrator_t'(front_ctrl.coarse_freq) <<< INT_FRAC_W;
+    end else if (update) begin
+      if (int_sum > (INT_W + 1)'(INT_MAX)) integrator <= INT_MAX;
+      else if (int_sum < (INT_W + 1)'(INT_MIN)) integrator <= INT_MIN;
+      else integrator <= integrator_t'(int_sum);
+    end
+  end
+
+  // FRONT CONTROL
+  nco_freq_t phase_step;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_step <= '0;
+    end else begin
+      phase_step <= update ? prop_step : '0;
+    end
+  end
+
+  // CLOCK OFFSET AND DRIFT
+  clock_offset_t clock_offset;
+  logic          offset_sat;
+  logic          offset_sat_seen;
+  drift_t        loop_drift;
+
+  eu_loop_scale u_scale (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .freq        (integrator[INT_W-1-:32]),
+      .recip       (recip),
+      .clock_offset(clock_offset),
+      .offset_sat  (offset_sat),
+      .drift       (loop_drift)
+  );
+
+  assign front_ctrl.fine_freq  = nco_freq_t'(integrator >>> INT_FRAC_W);
+  assign front_ctrl.phase_step = phase_step;
+  assign front_ctrl.drift      = drift_live && drift_track ? loop_drift : csr.front_cfg.drift;
+
+  // SATURATION
+  logic frame_sat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offset_sat_seen <= 1'b0;
+      csr.loop_sat    <= 1'b0;
+    end else begin
+      offset_sat_seen <= offset_sat;
+      csr.loop_sat    <= (update && int_sat) || (offset_sat && !offset_sat_seen);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || front_ctrl.restart) begin
+      frame_sat <= 1'b0;
+    end else if ((update && int_sat) || offset_sat) begin
+      frame_sat <= 1'b1;
+    end
+  end
+
+  // FRAME RESULT
+  // The last symbols of a frame are still in the phase detector when the
+  // frame ends, so the result is taken after the pipeline has drained.
+  logic                      receiving;
+  logic                      was_receiving;
+  logic      [  DRAIN_W-1:0] drain;
+  logic                      result_valid;
+  logic      [UPDATES_W-1:0] updates;
+  gain_set_t                 last_set;
+
+  assign receiving = frame.state == RX_SFD || frame.state == RX_STS;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      was_receiving <= 1'b0;
+      drain         <= '0;
+      result_valid  <= 1'b0;
+      offset_result <= '0;
+      freq_result   <= '0;
+    end else begin
+      was_receiving <= receiving;
+      if (front_ctrl.restart) begin
+        drain <= '0;
+      end else if (was_receiving && !receiving) begin
+        drain <= DRAIN_W'(DRAIN_CYCLES);
+      end else if (drain != '0) begin
+        drain <= drain - DRAIN_W'(1);
+      end
+      if (!front_ctrl.restart && drain == DRAIN_W'(1)) begin
+        result_valid  <= 1'b1;
+        offset_result <= clock_offset;
+        freq_result   <= front_ctrl.fine_freq;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame.detect || front_ctrl.restart) begin
+      updates  <= '0;
+      last_set <= '0;
+    end else if (update) begin
+      if (updates != '1) updates <= updates + UPDATES_W'(1);
+      last_set <= step_set;
+    end
+  end
+
+  always_comb begin
+    status        = '0;
+    status[0]     = result_valid;
+    status[1]     = tracking;
+    status[2]     = phase_held;
+    status[3]     = frame_sat;
+    status[5:4]   = last_set;
+    status[31:16] = updates;
+  end
+
+endmodule

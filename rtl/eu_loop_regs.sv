@@ -1,0 +1,126 @@
+// Configuration and result registers of the carrier and timing loop.
+module eu_loop_regs
+  import eu_pkg::*;
+#(
+    localparam int unsigned GAIN_SETS = 4,  // three preamble stages and the STS
+    localparam int unsigned SHIFT_W   = 6
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+           eu_reg_bus_if.unit               bus,
+    output logic                            enable,
+    output logic                            drift_track,
+    output logic                            sts_enable,
+    output logic              [SHIFT_W-1:0] kp_shift    [GAIN_SETS],
+    output logic              [SHIFT_W-1:0] ki_shift    [GAIN_SETS],
+    output sym_cnt_t                        step1,
+    output sym_cnt_t                        step2,
+    output logic              [       31:0] recip,
+    input  clock_offset_t                   clock_offset,
+    input  nco_freq_t                       loop_freq,
+    input  apb_data_t                       status
+);
+
+  typedef enum logic [2:0] {
+    LOOP_CFG,
+    LOOP_GAIN0,
+    LOOP_GAIN1,
+    LOOP_GAIN2,
+    LOOP_GAIN_STS,
+    LOOP_STEP,
+    LOOP_RECIP,
+    LOOP_WORDS
+  } word_e;
+
+  localparam int unsigned WORDS = int'(LOOP_WORDS);
+  localparam int unsigned WORD_LSB = 2;
+  localparam int unsigned CFG_ENABLE = 0;
+  localparam int unsigned CFG_DRIFT_TRACK = 1;
+  localparam int unsigned CFG_STS_ENABLE = 2;
+  localparam int unsigned GAIN_KP_LSB = 0;
+  localparam int unsigned GAIN_KI_LSB = 8;
+  localparam int unsigned STEP2_LSB = 16;
+  localparam logic [REG_RANGE_W-1:0] OFFSET_CLOCK_OFFSET = REG_CLOCK_OFFSET[REG_RANGE_W-1:0];
+  localparam logic [REG_RANGE_W-1:0] OFFSET_LOOP_FREQ = REG_LOOP_FREQ[REG_RANGE_W-1:0];
+  localparam logic [REG_RANGE_W-1:0] OFFSET_LOOP_STATUS = REG_LOOP_STATUS[REG_RANGE_W-1:0];
+
+  localparam apb_data_t GAIN_MASK = 32'h0000_3F3F;
+  localparam apb_data_t MASK[WORDS] = '{
+      32'h0000_0007,
+      GAIN_MASK,
+      GAIN_MASK,
+      GAIN_MASK,
+      GAIN_MASK,
+      32'h3FFF_3FFF,
+      32'hFFFF_FFFF
+  };
+  localparam apb_data_t RESET[WORDS] = '{
+      32'h0000_0000,
+      32'h0000_0C01,  // KP 1, KI 12
+      32'h0000_0E02,  // KP 2, KI 14
+      32'h0000_1204,  // KP 4, KI 18
+      32'h0000_0E03,  // KP 3, KI 14
+      32'h0028_0018,  // 24 and 40 symbols
+      32'h3D09_0000  // 488.28125, the 7,987.2 MHz carrier
+  };
+
+  // DECODE
+  logic      config_hit;
+  word_e     word;
+  logic      result_hit;
+  apb_data_t result;
+  apb_data_t byte_mask;
+
+  assign word = word_e'(bus.offset[WORD_LSB+:3]);
+  assign config_hit = bus.offset[1:0] == 2'b00 && bus.offset[REG_RANGE_W-1:WORD_LSB+3] == '0 &&
+      word != LOOP_WORDS;
+
+  always_comb begin
+    result_hit = 1'b1;
+    case (bus.offset)
+      OFFSET_CLOCK_OFFSET: result = apb_data_t'(clock_offset);
+      OFFSET_LOOP_FREQ: result = apb_data_t'(loop_freq);
+      OFFSET_LOOP_STATUS: result = status;
+      default: begin
+        result_hit = 1'b0;
+        result     = '0;
+      end
+    endcase
+  end
+
+  always_comb begin
+    for (int b = 0; b < APB_STRB_W; b++) byte_mask[8*b+:8] = {8{bus.strb[b]}};
+  end
+
+  // RESPONSE
+  logic      write_ok;
+  apb_data_t words    [WORDS];
+
+  assign bus.ready = 1'b1;
+  assign bus.err = bus.sel && (bus.write ? !config_hit || bus.locked : !config_hit && !result_hit);
+  assign bus.rdata = !bus.sel || bus.write || bus.err ? '0 : config_hit ? words[word] : result;
+  assign write_ok = bus.sel && bus.write && config_hit && !bus.locked;
+
+  // CONFIGURATION WORDS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < WORDS; k++) words[k] <= RESET[k];
+    end else if (write_ok) begin
+      words[word] <= ((words[word] & ~byte_mask) | (bus.wdata & byte_mask)) & MASK[word];
+    end
+  end
+
+  // FIELDS
+  assign enable      = words[LOOP_CFG][CFG_ENABLE];
+  assign drift_track = words[LOOP_CFG][CFG_DRIFT_TRACK];
+  assign sts_enable  = words[LOOP_CFG][CFG_STS_ENABLE];
+  assign step1       = words[LOOP_STEP][SYM_CNT_W-1:0];
+  assign step2       = words[LOOP_STEP][STEP2_LSB+:SYM_CNT_W];
+  assign recip       = words[LOOP_RECIP];
+
+  for (genvar set = 0; set < GAIN_SETS; set++) begin : g_gain
+    assign kp_shift[set] = words[int'(LOOP_GAIN0)+set][GAIN_KP_LSB+:SHIFT_W];
+    assign ki_shift[set] = words[int'(LOOP_GAIN0)+set][GAIN_KI_LSB+:SHIFT_W];
+  end
+
+endmodule
