@@ -17,7 +17,8 @@ module eu_loop_cordic
 
   localparam int unsigned STEPS = 12;
   localparam int unsigned STEP_W = $clog2(STEPS);
-  localparam int unsigned WORK_W = IN_W + 2;  // gain of 1.65 after the pre-rotation
+  localparam int unsigned GUARD_W = 6;  // keeps the shifted terms of small inputs
+  localparam int unsigned WORK_W = IN_W + 2 + GUARD_W;  // gain of 1.65 after the pre-rotation
   localparam logic signed [ANGLE_W-1:0] QUARTER_TURN = ANGLE_W'(16384);
   localparam logic signed [ANGLE_W-1:0] ATAN[STEPS] = '{
       16'sd8192,
@@ -62,8 +63,8 @@ module eu_loop_cordic
   work_t x_wide;
   work_t y_wide;
 
-  assign x_wide = WORK_W'(x_in);
-  assign y_wide = WORK_W'(y_in);
+  assign x_wide = WORK_W'(x_in) <<< GUARD_W;
+  assign y_wide = WORK_W'(y_in) <<< GUARD_W;
 
   always_ff @(posedge clk) begin
     if (start && !busy) begin

@@ -481,6 +481,50 @@ bool case_gain_steps(uint64_t seed) {
   return report("gain_steps", good && b.good());
 }
 
+// Phase detector angle against atan2, read through the proportional step
+// with KP = 0 and no frequency change
+bool case_detector_accuracy(uint64_t seed) {
+  Bench b(seed, "detector_accuracy");
+  LoopConfig c = tracking_config();
+  c.kp = {0, 0, 0, 0};
+  c.ki = {40, 40, 40, 40};
+  b.configure(c);
+  b.restart();
+  b.detect();
+  b.coarse(0);
+  std::uniform_real_distribution<double> turn(-0.5, 0.5);
+  double worst = 0;
+  double worst_small = 0;
+  bool good = true;
+  for (int n = 0; n < 3000; ++n) {
+    const double magnitude = std::ldexp(1.0, 6 + int(b.rng()() % 17)) * (1.0 + 0.4 * turn(b.rng()));
+    const double angle = turn(b.rng());
+    const int32_t re = int32_t(std::lround(magnitude * std::cos(2 * M_PI * angle)));
+    const int32_t im = int32_t(std::lround(magnitude * std::sin(2 * M_PI * angle)));
+    const int dec = (n & 1) ? 1 : -1;
+    b.in.soft_re = re;
+    b.in.soft_im = im;
+    b.in.dec_valid = true;
+    b.in.dec_sym = 5;
+    b.in.dec = dec;
+    b.tick();
+    int64_t step = 0;
+    for (int k = 1; k < 20; ++k) {
+      if (b.dut().phase_step != 0) step = sext(b.dut().phase_step, 24);
+      b.tick();
+    }
+    double truth = std::atan2(double(im), double(re)) / (2 * M_PI) + (dec < 0 ? 0.5 : 0.0);
+    double error = double(step) / 256.0 - truth * 65536.0;
+    error -= 65536.0 * std::round(error / 65536.0);
+    const bool large = std::max(std::abs(re), std::abs(im)) >= 1024;
+    (large ? worst : worst_small) = std::max(large ? worst : worst_small, std::fabs(error));
+  }
+  if (worst > 8.0 || worst_small > 11.0) good = false;
+  std::printf("detector_accuracy: 3000 angles, largest error %.2f LSB from 2^10 up, %.2f LSB below (2^-16 turn)\n",
+              worst, worst_small);
+  return report("detector_accuracy", good && b.good());
+}
+
 // STS blocks are taken only inside segments, and the first one sets the
 // channel phase.
 bool case_sts_hold(uint64_t seed) {
@@ -775,6 +819,7 @@ int main(int argc, char** argv) {
   case_ramp_response(seed, 40.0, 127, "ramp_response_127");
   case_ramp_response(seed, -25.0, 15, "ramp_response_15");
   case_gain_steps(seed);
+  case_detector_accuracy(seed);
   case_sts_hold(seed);
   case_hold_no_sample(seed);
   case_saturation(seed);

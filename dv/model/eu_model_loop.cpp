@@ -22,16 +22,18 @@ int64_t sign_extend(int64_t value, int bits) {
 }  // namespace
 
 int loop_cordic(int32_t x_in, int32_t y_in) {
-  int64_t x = x_in;
-  int64_t y = y_in;
+  const int64_t x0 = int64_t(x_in) * 64;
+  const int64_t y0 = int64_t(y_in) * 64;
+  int64_t x = x0;
+  int64_t y = y0;
   int z = 0;
-  if (x < 0 && y >= 0) {
-    x = y_in;
-    y = -int64_t(x_in);
+  if (x0 < 0 && y0 >= 0) {
+    x = y0;
+    y = -x0;
     z = 16384;
-  } else if (x < 0) {
-    x = -int64_t(y_in);
-    y = x_in;
+  } else if (x0 < 0) {
+    x = -y0;
+    y = x0;
     z = -16384;
   }
   for (int i = 0; i < 12; ++i) {

@@ -1,0 +1,507 @@
+Carrier and timing loop
+=======================
+
+The carrier and timing loop (``eu_loop``) is a second-order loop that tracks
+the carrier phase of a received frame after acquisition. Its phase detector
+measures one angle per code symbol from the rake soft value, and during the
+STS one angle per block of pulses from the STS correlator's reference tap.
+A proportional-integral filter turns the angle into a phase step and a
+frequency word for the derotator of the receive front. The integrator is the
+carrier offset in NCO units. Multiplied by the programmed carrier reciprocal
+it gives the clock offset in ppm, with the sign and scale fixed by the
+hardware, and the clock offset in turn gives the drift word that moves the
+interpolator onto the transmitter's sample grid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``eu_loop``
+     - tracking state, phase samples, phase error, gains, integrator,
+       frame result
+   * - ``eu_loop_cordic``
+     - iterative vectoring CORDIC, one step a cycle
+   * - ``eu_loop_scale``
+     - clock offset and drift word, in 16-bit product blocks
+   * - ``eu_loop_regs``
+     - configuration and result registers
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - use
+   * - ``acq`` (``eu_acq_if.snk``)
+     - in
+     - ``soft_re``, ``soft_im``
+   * - ``frame`` (``eu_frame_if.snk``)
+     - in
+     - ``detect``, ``state``, ``dec_valid``, ``dec_sym``, ``dec``
+   * - ``sts_ref`` (``eu_sts_ref_if.loop``)
+     - in
+     - ``active``, ``valid``, ``re``, ``im``
+   * - ``front_ctrl`` (``eu_front_ctrl_if.loop``)
+     - ``restart``, ``coarse_load``, ``coarse_freq`` in, rest out
+     - ``fine_freq``, ``phase_step``, ``drift``
+   * - ``bus`` (``eu_reg_bus_if.unit``)
+     - in, response out
+     - registers 0x0300 to 0x033F
+   * - ``csr`` (``eu_csr_if.loop``)
+     - ``front_cfg`` in, ``loop_sat`` out
+     - DRIFT register, saturation pulse
+
+Tracking
+--------
+
+The loop tracks from the coarse load of acquisition to the next detection or
+restart. In the cycle of ``front_ctrl.coarse_load`` the integrator is loaded
+with the coarse word, and tracking starts in the next cycle. A
+``frame.detect`` stops tracking until the next coarse load. A restart clears
+the integrator and stops tracking. Both drop every phase sample in flight
+and the held STS channel phase. Restart has priority over the load, and the
+load over an update in the same cycle, which is dropped.
+
+Acquisition gives no soft value before its first channel estimate, which
+comes after the coarse load, so no soft value is lost by waiting for it.
+
+Phase samples
+-------------
+
+A phase sample is taken in a cycle in which the loop is tracking, LOOP_CFG
+ENABLE is set, the CORDIC is idle, and one of these holds:
+
+- ``frame.dec_valid`` with a nonzero decision (preamble and SFD symbol).
+  The angle is that of (``soft_re``, ``soft_im``), plus half a turn for a
+  decision of −1.
+- ``sts_ref.active`` and ``sts_ref.valid`` with LOOP_CFG STS_ENABLE set (STS
+  block). The angle is that of (``re``, ``im``) minus the held channel phase.
+
+A decision is used for every symbol because the frame timer cannot tell a
+preamble symbol from an SFD symbol until the SFD is found. A preamble symbol
+then gets its known sign +1 unless its soft value is inverted or faded.
+Symbols with a zero decision (SFD zeros, faded symbols) carry no phase and
+are skipped. The frame timer gives the decision three cycles after the soft
+value, and acquisition holds the soft value until its next window, so the
+soft value is read in the decision cycle. The preamble wins if both kinds
+come in one cycle.
+
+The first STS block taken after a detection is not a phase sample. Its angle
+is held as the channel phase of the reference path, and every later block is
+measured against it. STS blocks offered while ``sts_ref.active`` is low
+(the gaps) are ignored, so the loop holds there.
+
+A sample offered while the CORDIC is busy is dropped. The CORDIC is free
+again 13 cycles after it took a sample. Symbols are at least 14 cycles apart
+and STS blocks at least 32, so this happens only when the STS and preamble
+paths are both fed at once, which the frame timer never does.
+
+Phase detector
+--------------
+
+The CORDIC works on 32-bit signed values with six guard bits and gives a
+16-bit angle in 2^-16 turn. With ``X = 64·x`` and ``Y = 64·y``:
+
+- pre-rotation: when X < 0 and Y ≥ 0, ``(x, y) = (Y, −X)`` and
+  ``z = 16384``; when X < 0 and Y < 0, ``(x, y) = (−Y, X)`` and
+  ``z = −16384``; otherwise ``(x, y) = (X, Y)`` and ``z = 0``
+- for i = 0 to 11: when ``y ≥ 0``, ``x ← x + (y >> i)``,
+  ``y ← y − (x >> i)``, ``z ← z + A_i``, otherwise ``x ← x − (y >> i)``,
+  ``y ← y + (x >> i)``, ``z ← z − A_i``, all updates using the old x and y,
+  ``>>`` arithmetic, z wrapping modulo 2^16
+- A_i = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5
+
+The pre-rotation happens in the cycle the sample is taken and the twelve
+steps in the twelve cycles after it. Measured against atan2 with
+``make test-loop`` (case detector_accuracy, 3,000 angles per seed), the
+angle is within 8 LSB (0.05°) when the larger of ``|x|`` and ``|y|`` is at
+least 2^10, and within 11 LSB from 2^6. The guard bits keep small soft
+values from losing their angle to the shifts.
+
+The phase error ``e`` is the angle with the decision's half turn or the
+held channel phase applied, taken modulo 2^16 as a signed 16-bit value.
+
+Loop filter
+-----------
+
+Every phase sample belongs to a gain set g. A symbol with ``dec_sym`` below
+LOOP_STEP STEP1 uses set 0, one below STEP2 set 1, and later symbols set 2.
+``dec_sym`` counts code symbols from the detection. STS blocks use set 3.
+From the set's shifts KP and KI, with ``r(v, k) = v`` for k = 0 and
+``r(v, k) = floor((v + 2^(k−1)) / 2^k)`` otherwise:
+
+``p = r(256·e, min(KP, 24))`` (24 bits, 2^-24 turn)
+
+``q = r(2^24·e, min(KI, 40))`` (40 bits, 2^-40 turn per sample)
+
+``I ← clamp(I + q, −2^39, 2^39 − 1)``
+
+The integrator ``I`` is 40 bits signed in 2^-16 NCO unit. The rounding
+shift keeps a small error from being biased toward minus infinity, and a
+shift at its limit gives zero for every error, so the largest shifts turn a
+path off. The coarse load sets ``I = 2^16·coarse_freq``.
+
+``front_ctrl.fine_freq`` is ``floor(I / 2^16)``. The derotator adds it to
+NCO_FREQ as its frequency word. ``front_ctrl.phase_step`` is ``p`` for one
+cycle with each update and zero otherwise, and the derotator adds it to its
+phase once. The proportional path is a phase correction, so its gain does
+not depend on the symbol length. The integral path acts once per sample
+(2^-KI turn per sample per turn of error), so KI has to follow the symbol
+length N.
+
+The reset gains suit N = 508, that is (127, 4), with a damping near 0.7:
+
+.. list-table::
+   :header-rows: 1
+
+   * - set
+     - KP
+     - KI
+     - used
+   * - 0
+     - 1
+     - 12
+     - symbols 0 to 23
+   * - 1
+     - 2
+     - 14
+     - symbols 24 to 39
+   * - 2
+     - 4
+     - 18
+     - symbol 40 on
+   * - 3
+     - 3
+     - 14
+     - STS blocks
+
+For another N we lower KI by ``log2(508/N)``, rounded. A positive error
+means that the received phase ran ahead, and both paths turn the derotator
+further, so the loop closes with the front's sign.
+
+Clock offset
+------------
+
+The clock offset follows the integrator continuously:
+
+``C = clamp(floor((floor(I / 2^8)·R + 2^28) / 2^29), −2^31, 2^31 − 1)``
+
+with R the carrier reciprocal of LOOP_RECIP, unsigned u11.21. ``C`` is
+``clock_offset_t`` in 2^-16 ppm, positive when the remote oscillator runs
+fast against ours. R must be
+
+``R = round(2^21 · 998.4·10^6 · 10^6 / (256·f_c))``
+
+for the carrier ``f_c`` in Hz, 3,900/f_c in GHz before scaling. A fast
+remote raises the received carrier, the coarse word and the integrator are
+then positive, and so is C. No reader applies a sign or a carrier factor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - carrier (MHz)
+     - R
+     - LOOP_RECIP
+   * - 3,494.4
+     - 1,116.07143
+     - 0x8B824925
+   * - 3,993.6
+     - 976.5625
+     - 0x7A120000
+   * - 6,489.6
+     - 600.96154
+     - 0x4B1EC4EC
+   * - 7,987.2
+     - 488.28125
+     - 0x3D090000
+   * - 8,000
+     - 487.5
+     - 0x3CF00000
+
+The 2^-21 step of R is below 10^-9 of the value, and one NCO unit is 0.0074
+ppm at 8 GHz and 0.017 ppm at 3.5 GHz, so the arithmetic stays far inside
+the 0.2 ppm target. The product is formed from four 16×16 blocks
+(``I`` is split at bit 16 of ``floor(I/2^8)``, R at bit 16) over four
+cycles, and the clamp is registered in the fifth. A clamp sets the
+LOOP_SAT sticky flag once when it begins.
+
+Drift word
+----------
+
+A fast remote clock packs its samples closer, so the grid step is
+``1/(1 + ε)`` raw samples with ``ε = C·2^-16·10^-6``, and the drift word is
+``−ε·2^24`` to first order:
+
+``d = −floor((34,360·C + 2^26) / 2^27)``
+
+where 34,360 is ``2^8·10^-6·2^27`` rounded. The constant's relative error
+of 8·10^-6 and the first-order term together stay below 0.04 drift units at
+40 ppm. Because C is clamped at 32 bits, ``|d|`` is at most 549,760, far
+inside 24 bits, so this step cannot saturate. ``d`` is formed from two 16×16 blocks
+in four cycles after C.
+
+``front_ctrl.drift`` is ``d`` when LOOP_CFG DRIFT_TRACK is set and a coarse
+word has been loaded since the last restart, and the DRIFT register
+otherwise. DRIFT is therefore the initial drift from the arm to the coarse
+load. With DRIFT_TRACK clear it stays the whole drift, as before the loop
+existed. The front integrates the drift word once per raw sample into its
+interpolator phase, which sets the slips, so a 4,096-symbol preamble at
+40 ppm (about 83 samples of drift) and a 524,288-chip STS are followed
+sample by sample as long as the loop tracks.
+
+Timing
+------
+
+All cycles count from the cycle ``a`` in which a phase sample is taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - ``a``
+     - sample taken, pre-rotation, gain set chosen
+   * - ``a + 1`` to ``a + 12``
+     - CORDIC steps 0 to 11, the CORDIC is busy
+   * - ``a + 13``
+     - angle ready, phase error formed, channel phase held for a first STS
+       block, a new sample can be taken
+   * - ``a + 14``
+     - shifts read, ``p`` and ``q`` formed
+   * - ``a + 15``
+     - integrator update
+   * - ``a + 16``
+     - new ``fine_freq`` and ``phase_step`` at the front
+   * - ``a + 21``
+     - new clock offset
+   * - ``a + 25``
+     - new drift word
+
+A ``coarse_load`` in cycle ``c`` gives ``fine_freq`` its new value in cycle
+``c + 1``, which the front applies from port cycle ``c + 1``, as it did with
+its own coarse register. A restart in cycle ``t`` gives zero from
+``t + 1``. A detection or restart in any cycle from ``a + 1`` to ``a + 15``
+drops the sample, and so does a coarse load in cycle ``a + 15``.
+
+Frame result
+------------
+
+When ``frame.state`` leaves ``RX_SFD`` or ``RX_STS`` (in cycle ``e``, the
+first cycle in another state), the loop waits until the phase samples of the
+last symbols have landed. In cycle ``e + 32`` it copies the clock offset to
+CLOCK_OFFSET and ``fine_freq`` to LOOP_FREQ and sets LOOP_STATUS VALID. The
+values hold until the next frame's result. A restart in cycles ``e`` to
+``e + 32`` cancels the copy. A restart cannot come that early after a frame
+whose SFD was found, because RX_START is refused while the CIR is busy.
+
+Registers
+---------
+
+Every configuration register is RW and locked while ``bus.locked`` is high,
+when a write gets PSLVERR. The results are RO. Any other address in the
+range gets PSLVERR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 12 56
+
+   * - address
+     - name
+     - access
+     - reset
+   * - 0x0300
+     - LOOP_CFG
+     - RW
+     - 0x00000000
+   * - 0x0304
+     - LOOP_GAIN0
+     - RW
+     - 0x00000C01
+   * - 0x0308
+     - LOOP_GAIN1
+     - RW
+     - 0x00000E02
+   * - 0x030C
+     - LOOP_GAIN2
+     - RW
+     - 0x00001204
+   * - 0x0310
+     - LOOP_GAIN_STS
+     - RW
+     - 0x00000E03
+   * - 0x0314
+     - LOOP_STEP
+     - RW
+     - 0x00280018
+   * - 0x0318
+     - LOOP_RECIP
+     - RW
+     - 0x3D090000
+   * - 0x0320
+     - CLOCK_OFFSET
+     - RO
+     - 0x00000000
+   * - 0x0324
+     - LOOP_FREQ
+     - RO
+     - 0x00000000
+   * - 0x0328
+     - LOOP_STATUS
+     - RO
+     - live
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 20 12 42
+
+   * - register
+     - bits
+     - field
+     - reset
+     - meaning
+   * - LOOP_CFG
+     - 0
+     - ENABLE
+     - 0
+     - phase samples update the loop, otherwise the integrator keeps the
+       coarse word
+   * -
+     - 1
+     - DRIFT_TRACK
+     - 0
+     - the drift word follows the clock offset after the coarse load
+   * -
+     - 2
+     - STS_ENABLE
+     - 0
+     - STS blocks are phase samples
+   * - LOOP_GAIN0 to LOOP_GAIN2, LOOP_GAIN_STS
+     - 5:0
+     - KP
+     - see above
+     - proportional shift, 24 and above give zero
+   * -
+     - 13:8
+     - KI
+     - see above
+     - integral shift, 40 and above give zero
+   * - LOOP_STEP
+     - 13:0
+     - STEP1
+     - 24
+     - first symbol of gain set 1
+   * -
+     - 29:16
+     - STEP2
+     - 40
+     - first symbol of gain set 2
+   * - LOOP_RECIP
+     - 31:0
+     - RECIP
+     - 488.28125
+     - carrier reciprocal R, u11.21
+   * - CLOCK_OFFSET
+     - 31:0
+     - CLOCK_OFFSET
+     - 0
+     - clock offset of the last frame, signed, 2^-16 ppm, positive when
+       the remote oscillator runs fast against ours
+   * - LOOP_FREQ
+     - 31:0
+     - LOOP_FREQ
+     - 0
+     - ``fine_freq`` of the last frame, NCO units, sign-extended
+   * - LOOP_STATUS
+     - 0
+     - VALID
+     - 0
+     - CLOCK_OFFSET and LOOP_FREQ hold a frame's result
+   * -
+     - 1
+     - TRACKING
+     - 0
+     - the loop is tracking
+   * -
+     - 2
+     - STS_PHASE
+     - 0
+     - the STS channel phase is held
+   * -
+     - 3
+     - SAT
+     - 0
+     - the integrator or the clock offset saturated since the last restart
+   * -
+     - 5:4
+     - SET
+     - 0
+     - gain set of the last update
+   * -
+     - 31:16
+     - UPDATES
+     - 0
+     - updates since the last detection or restart, saturating
+
+Saturation
+----------
+
+Every clamp sets the STICKY bit LOOP_SAT through ``csr.loop_sat``, which
+pulses once per saturating integrator update and once at the start of a
+clock-offset clamp. The interpolator phase and the NCO phase wrap by design
+and are not accumulators of the loop. The drift word is bounded as given
+above.
+
+Reset
+-----
+
+``rst_n`` clears the integrator, the tracking state, the held channel phase,
+the phase-sample pipeline, the clock-offset and drift pipelines, the frame
+result and the registers to their reset values. The CORDIC datapath and the
+phase error registers are not reset, and their valid flags keep them from
+being used.
+
+Limits
+------
+
+- A resumed search within one RX window loads acquisition's own coarse word
+  (its base plus the new residual), so the refinement that the loop made
+  during the dropped frame is lost.
+- The rake soft value is measured against a channel estimate that averages
+  over 16 symbols, so part of a phase step comes back in the next soft
+  values while the estimate follows. The gains above were chosen with an
+  ideal phase reference at unit level.
+- The clock offset is read from the integrator at the end of the frame, not
+  averaged, so its noise follows the bandwidth of the last gain set.
+
+Verification
+------------
+
+``make test-loop`` builds the unit with its checker and compares every
+output and the integrator with the model ``dv/model/eu_model_loop`` in every
+cycle, on two seeds. Its cases cover the registers, step and ramp
+responses in a closed loop at N = 508 and N = 60, the gain-step instants,
+the hold in STS gaps and without samples, integrator and clock-offset
+saturation, the clock offset and drift at seven carriers from 3.5 to 8 GHz
+against double arithmetic, the source of the drift word, and random
+stimulus. The case target_offset runs 24 frames per seed with a 64-symbol
+preamble at (127, 4), true offsets up to 40 ppm, a coarse word 0.8 ppm off
+and soft values at 23 dB signal to noise. It gave a largest clock-offset
+error of 0.165 ppm (seed 1) and 0.144 ppm (seed 2) against the 0.2 ppm
+target. The figure is a unit-level one with an ideal phase reference.
+
+The bound checker ``eu_loop_checker`` asserts:
+
+- a coarse load sets the integrator to the coarse word and a restart clears
+  it
+- the integrator changes only with a restart, a coarse load or an update
+- no STS block is taken while ``sts_ref.active`` is low, and the integrator
+  holds in a gap with no sample in flight
+- a saturating update or the start of a clock-offset clamp pulses
+  ``loop_sat``, and ``loop_sat`` never pulses without one of them
+- a saturating update leaves the integrator at a bound
+- a phase step comes only with an update
+- the drift word stays within ±2^20

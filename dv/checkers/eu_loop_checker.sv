@@ -1,0 +1,110 @@
+// Integrator, saturation and hold invariants of the carrier and timing loop.
+module eu_loop_checker
+  import eu_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     restart,
+    input logic                     coarse_load,
+    input nco_freq_t                coarse_freq,
+    input rx_state_e                state,
+    input logic                     sts_active,
+    input logic                     take_sts,
+    input logic                     busy,
+    input logic                     pending,
+    input logic                     error_valid,
+    input logic                     step_valid,
+    input logic                     update,
+    input logic                     int_sat,
+    input logic signed [NCO_W+15:0] integrator,
+    input logic                     offset_sat,
+    input drift_t                   loop_drift,
+    input nco_freq_t                phase_step,
+    input logic                     loop_sat
+);
+
+  localparam int unsigned INT_W = NCO_W + 16;
+  localparam logic signed [INT_W-1:0] INT_MAX = {1'b0, {(INT_W - 1) {1'b1}}};
+  localparam logic signed [INT_W-1:0] INT_MIN = {1'b1, {(INT_W - 1) {1'b0}}};
+  localparam drift_t DRIFT_BOUND = drift_t'(1 << 20);
+
+  logic in_flight;
+
+  assign in_flight = busy || pending || error_valid || step_valid;
+
+  // LOAD AND CLEAR
+  a_load_at_detection :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      coarse_load && !restart |=> integrator == INT_W'($past(
+      coarse_freq
+  )) <<< 16);
+
+  a_restart_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) restart |=> integrator == '0);
+
+  // HOLD
+  a_change_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !restart && !coarse_load && !update |=> $stable(
+      integrator
+  ));
+
+  a_no_block_in_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) !sts_active |-> !take_sts);
+
+  a_hold_in_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == RX_STS && !sts_active && !in_flight && !restart && !coarse_load |=> $stable(
+      integrator
+  ));
+
+  a_step_with_update :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_step != '0 |-> $past(update));
+
+  // SATURATION
+  a_integrator_sat_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) update && int_sat |=> loop_sat);
+
+  a_integrator_clamped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update && int_sat && !restart && !coarse_load |=> integrator == INT_MAX || integrator == INT_MIN);
+
+  a_offset_sat_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(offset_sat) |=> loop_sat);
+
+  a_flag_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_sat |-> $past(
+      update && int_sat
+  ) || $past(
+      $rose(offset_sat)
+  ));
+
+  // The clock offset is clamped at 32 bits, which keeps the drift word far
+  // inside its range.
+  a_drift_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      loop_drift <= DRIFT_BOUND && loop_drift >= -DRIFT_BOUND);
+
+endmodule
+
+bind eu_loop eu_loop_checker u_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .restart    (front_ctrl.restart),
+    .coarse_load(front_ctrl.coarse_load),
+    .coarse_freq(front_ctrl.coarse_freq),
+    .state      (frame.state),
+    .sts_active (sts_ref.active),
+    .take_sts   (take_sts),
+    .busy       (cordic_busy),
+    .pending    (pending),
+    .error_valid(error_valid),
+    .step_valid (step_valid),
+    .update     (update),
+    .int_sat    (int_sat),
+    .integrator (integrator),
+    .offset_sat (offset_sat),
+    .loop_drift (loop_drift),
+    .phase_step (phase_step),
+    .loop_sat   (csr.loop_sat)
+);
