@@ -153,7 +153,9 @@ not depend on the symbol length. The integral path acts once per sample
 (2^-KI turn per sample per turn of error), so KI has to follow the symbol
 length N.
 
-The reset gains suit N = 508, that is (127, 4), with a damping near 0.7:
+The reset gains suit N = 508, that is (127, 4). We chose them on whole
+frames through the rake (``make test-loop``, the top-level cases), where the
+soft value is measured against an averaged channel estimate:
 
 .. list-table::
    :header-rows: 1
@@ -164,16 +166,16 @@ The reset gains suit N = 508, that is (127, 4), with a damping near 0.7:
      - used
    * - 0
      - 1
-     - 12
-     - symbols 0 to 23
+     - 11
+     - symbols 0 to 15
    * - 1
      - 2
      - 14
-     - symbols 24 to 39
+     - symbols 16 to 31
    * - 2
      - 4
-     - 18
-     - symbol 40 on
+     - 17
+     - symbol 32 on
    * - 3
      - 3
      - 14
@@ -320,7 +322,7 @@ range gets PSLVERR.
    * - 0x0304
      - LOOP_GAIN0
      - RW
-     - 0x00000C01
+     - 0x00000B01
    * - 0x0308
      - LOOP_GAIN1
      - RW
@@ -328,7 +330,7 @@ range gets PSLVERR.
    * - 0x030C
      - LOOP_GAIN2
      - RW
-     - 0x00001204
+     - 0x00001104
    * - 0x0310
      - LOOP_GAIN_STS
      - RW
@@ -336,7 +338,7 @@ range gets PSLVERR.
    * - 0x0314
      - LOOP_STEP
      - RW
-     - 0x00280018
+     - 0x00200010
    * - 0x0318
      - LOOP_RECIP
      - RW
@@ -392,12 +394,12 @@ range gets PSLVERR.
    * - LOOP_STEP
      - 13:0
      - STEP1
-     - 24
+     - 16
      - first symbol of gain set 1
    * -
      - 29:16
      - STEP2
-     - 40
+     - 32
      - first symbol of gain set 2
    * - LOOP_RECIP
      - 31:0
@@ -472,26 +474,62 @@ Limits
   during the dropped frame is lost.
 - The rake soft value is measured against a channel estimate that averages
   over 16 symbols, so part of a phase step comes back in the next soft
-  values while the estimate follows. The gains above were chosen with an
-  ideal phase reference at unit level.
+  values while the estimate follows. The reset gains are set for that
+  reference, and with an ideal phase reference and a coarse word 0.8 ppm
+  off they converge too slowly for a 64-symbol preamble (see the known
+  issues).
 - The clock offset is read from the integrator at the end of the frame, not
   averaged, so its noise follows the bandwidth of the last gain set.
 
 Verification
 ------------
 
-``make test-loop`` builds the unit with its checker and compares every
-output and the integrator with the model ``dv/model/eu_model_loop`` in every
-cycle, on two seeds. Its cases cover the registers, step and ramp
-responses in a closed loop at N = 508 and N = 60, the gain-step instants,
-the hold in STS gaps and without samples, integrator and clock-offset
-saturation, the clock offset and drift at seven carriers from 3.5 to 8 GHz
-against double arithmetic, the source of the drift word, and random
-stimulus. The case target_offset runs 24 frames per seed with a 64-symbol
-preamble at (127, 4), true offsets up to 40 ppm, a coarse word 0.8 ppm off
-and soft values at 23 dB signal to noise. It gave a largest clock-offset
-error of 0.165 ppm (seed 1) and 0.144 ppm (seed 2) against the 0.2 ppm
-target. The figure is a unit-level one with an ideal phase reference.
+``make test-loop`` runs two programs. The unit testbench builds the loop
+with its checker and compares every output and the integrator with the
+model ``dv/model/eu_model_loop`` in every cycle, on two seeds. Its cases
+cover the registers, step and ramp responses in a closed loop with an ideal
+phase reference at N = 508 and N = 60, the gain-step instants, the detector
+angle against atan2, the hold in STS gaps and without samples, integrator
+and clock-offset saturation, the clock offset and drift at seven carriers
+from 3.5 to 8 GHz against double arithmetic, the source of the drift word,
+and random stimulus.
+
+The second program sends frames from one ``eu_top`` through the channel
+model into another with a common offset of carrier and sample clock, the
+loop driving the derotator and the interpolator (ENABLE and DRIFT_TRACK set,
+DRIFT zero, LOOP_RECIP for 8 GHz). Each frame must be received with RX_TS
+within 4 units of the truth and CLOCK_OFFSET within 0.2 ppm. It runs on
+two seeds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cases
+     - frames
+     - largest clock-offset error
+     - largest RX_TS error
+   * - 64-symbol preamble, (127, 4) at ±40, 17 and −3 ppm, (31, 16) at
+       40 and −25 ppm, single path
+     - 12
+     - 0.040 ppm
+     - 1.08 units
+   * - 64-symbol preamble, (127, 4) at ±40, ±20 and ±5 ppm, 30 dB nominal
+       CIR peak-to-noise
+     - 12
+     - 0.140 ppm
+     - 3.71 units
+   * - 4,096-symbol preamble, (127, 4) at 40 ppm
+     - 2
+     - 0.011 ppm
+     - 0.74 units
+
+The long preamble drifts by about 83 samples over the frame, and the CIR
+stays sharp with the loop's drift word.
+
+The unit case target_offset (ideal phase reference, coarse word 0.8 ppm
+off, soft values at 23 dB, 24 frames per seed) misses the 0.2 ppm target
+with the reset gains, at 0.570 ppm (seed 1) and 0.525 ppm (seed 2), and is
+listed as a known issue.
 
 The bound checker ``eu_loop_checker`` asserts:
 

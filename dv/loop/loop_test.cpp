@@ -36,7 +36,7 @@ constexpr int kRxSts = 4;
 constexpr double kSampleHz = 998.4e6;
 constexpr double kTurn = 16777216.0;  // 2^24
 constexpr uint64_t kWatchdogCycles = 4000000;
-double g_noise = 0.05;
+constexpr double kSoftNoise = 0.05;  // per rail against the amplitude, 23 dB
 
 int64_t sext(uint64_t value, int bits) {
   const uint64_t sign = uint64_t(1) << (bits - 1);
@@ -235,7 +235,7 @@ class Bench {
     check("drift", drift, model_.drift());
     check("integrator", integrator, model_.integrator());
     check("clock offset", offset, model_.clock_offset());
-    if (offset != model_.clock_offset() && std::getenv("LOOP_DEBUG")) std::fprintf(stderr, "  integrator %lld recip %08x\n", (long long)integrator, model_.config().recip);
+
     check("loop_sat", dut_->loop_sat, model_.loop_sat());
     check("status", dut_->status, model_.status());
     if (bus_sel_ && !bus_write_ && bus_offset_ == kClockOffset) check("CLOCK_OFFSET", sext(dut_->bus_rdata, 32), model_.offset_result());
@@ -351,7 +351,7 @@ LoopConfig tracking_config() {
 
 bool case_registers(uint64_t seed) {
   Bench b(seed, "registers");
-  const uint32_t resets[] = {0x00000000u, 0x00000C01u, 0x00000E02u, 0x00001204u, 0x00000E03u, 0x00280018u, 0x3D090000u};
+  const uint32_t resets[] = {0x00000000u, 0x00000B01u, 0x00000E02u, 0x00001104u, 0x00000E03u, 0x00200010u, 0x3D090000u};
   const uint32_t masks[] = {0x7u, 0x3F3Fu, 0x3F3Fu, 0x3F3Fu, 0x3F3Fu, 0x3FFF3FFFu, 0xFFFFFFFFu};
   bool good = true;
   for (int k = 0; k < 7; ++k)
@@ -699,9 +699,7 @@ bool case_target_offset(uint64_t seed) {
   Bench b(seed, "target_offset");
   std::normal_distribution<double> gauss(0.0, 1.0);
   LoopConfig c = tracking_config();
-  if (const char* g = std::getenv("LOOP_GAINS")) {
-    std::sscanf(g, "%d,%d,%d,%d,%d,%d,%d,%d,%lf", &c.kp[0], &c.ki[0], &c.kp[1], &c.ki[1], &c.kp[2], &c.ki[2], &c.step1, &c.step2, &g_noise);
-  }
+
   b.configure(c);
   bool good = true;
   double worst = 0;
@@ -717,7 +715,7 @@ bool case_target_offset(uint64_t seed) {
         Plant plant;
         plant.freq = truth;
         plant.phase = std::uniform_real_distribution<double>(-0.4, 0.4)(b.rng());
-        plant.noise = g_noise;
+        plant.noise = kSoftNoise;
         // Soft values start at symbol 13 and run to the end of a 64-symbol
         // preamble with an 8-symbol SFD, at (127, 4).
         run_closed(b, plant, 13, 59, 127, &gauss);

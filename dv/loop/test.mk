@@ -1,3 +1,5 @@
+include dv/harness/top_model.mk
+
 LOOP_BUILD := $(BUILD)/loop
 LOOP_RTL := rtl/eu_pkg.sv $(wildcard rtl/eu_*_if.sv) $(wildcard rtl/eu_loop*.sv)
 LOOP_CHECKERS := $(wildcard dv/checkers/eu_loop_checker.sv)
@@ -11,12 +13,23 @@ $(LOOP_BIN): $(LOOP_RTL) $(LOOP_CHECKERS) dv/loop/eu_loop_tb.sv $(LOOP_CPP) dv/m
 	  $(abspath $(LOOP_CPP)) -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model)" > $(LOOP_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(LOOP_BUILD)/build.log; echo "FAIL loop: build"; exit 1; }
 
+# Frames through the channel into a whole eu_top with the loop driving the
+# derotator and the interpolator
+LOOP_TOP_BIN := $(TOP_MODEL_DIR)/loop_top_test
+
+$(LOOP_TOP_BIN): $(TOP_MODEL_LIB) dv/loop/loop_top_test.cpp dv/txts/txts_bench.h $(TOP_MODEL_COMMON_CPP) \
+  $(wildcard dv/harness/*.h)
+	$(TOP_MODEL_CXX) -DEU_CASES_DIR=\"$(abspath dv/tests/cases)\" -o $@ dv/loop/loop_top_test.cpp \
+	  $(TOP_MODEL_COMMON_CPP) $(TOP_MODEL_LINK) || { echo "FAIL loop top: build"; exit 1; }
+
 .PHONY: build-loop test-loop
 TESTS += test-loop
 
-build-loop: $(LOOP_BIN)
+build-loop: $(LOOP_BIN) $(LOOP_TOP_BIN)
 
 test-loop: build-loop
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loop \
 	  --run "timeout 300 $(LOOP_BIN) --seed 1" \
-	  --run "timeout 300 $(LOOP_BIN) --seed 2"
+	  --run "timeout 300 $(LOOP_BIN) --seed 2" \
+	  --run "timeout 600 $(LOOP_TOP_BIN) --seed 1" \
+	  --run "timeout 600 $(LOOP_TOP_BIN) --seed 2"
