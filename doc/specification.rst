@@ -41,7 +41,7 @@ Units
        early first-path estimate
    * - carrier and timing loop
      - ``eu_loop``
-     - second-order loop, clock offset, drift phase (not built yet)
+     - second-order loop, clock offset, drift phase
    * - preamble CIR
      - ``eu_pcir``
      - decision-directed accumulation, 32-lane cyclic correlation, tap RAM

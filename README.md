@@ -65,13 +65,14 @@ nothing is installed.
 
 ## Status
 
-Built and running at the top level: the receive front, acquisition, the frame
+Built and running at the top level: the receive front, acquisition, the carrier
+and timing loop, the frame
 timer with SFD detection, the preamble CIR, the first-path engine, the
 timestamp part of the timestamp unit, the transmit sequencer and the register
 block. A frame goes from the transmit sequencer of one instance through the
 channel model into a second instance and comes out as an RX timestamp.
 
-Not built yet: the carrier and timing loop, the STS generator and correlator,
+Not built yet: the STS generator and correlator,
 the relay checker, the ranging arithmetic and the round controller with its
 result FIFO. Their register ranges are reserved and answer with PSLVERR.
 
@@ -81,7 +82,7 @@ direct path and two or three reflections at 25 to 35 dB CIR peak-to-noise,
 against the 60 ps target. On a single path it is 6.1 ps RMS over 504 frames
 at 32 to 49 dB and 21.3 ps over 502 frames at 26 to 36 dB. Carrier and
 sample-clock offsets are measured on single paths only, with the drift
-programmed, because the carrier and timing loop is not built. `make sweep-fp`: the fixed-point first path is
+programmed and the loop's drift tracking off. `make sweep-fp`: the fixed-point first path is
 within 10 ps of the double model on 3,999 of 4,000 frames.
 
 `make synth` maps the design to ASAP7 with the register-file and single-port
