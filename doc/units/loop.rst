@@ -226,9 +226,10 @@ then positive, and so is C. No reader applies a sign or a carrier factor.
 
 The 2^-21 step of R is below 10^-9 of the value, and one NCO unit is 0.0074
 ppm at 8 GHz and 0.017 ppm at 3.5 GHz, so the arithmetic stays far inside
-the 0.2 ppm target. The product is formed from four 16×16 blocks
-(``I`` is split at bit 16 of ``floor(I/2^8)``, R at bit 16) over four
-cycles, and the clamp is registered in the fifth. A clamp sets the
+the 0.2 ppm target. The product is formed from four 16×16 blocks over four
+cycles, and the clamp is registered in the fifth. ``floor(I/2^8)`` and R
+are each split at bit 16, and the upper half of ``floor(I/2^8)`` keeps its
+sign, so its two blocks are 17×17 signed multiplies. A clamp sets the
 LOOP_SAT sticky flag once when it begins.
 
 Drift word
@@ -243,8 +244,8 @@ A fast remote clock packs its samples closer, so the grid step is
 where 34,360 is ``2^8·10^-6·2^27`` rounded. The constant's relative error
 of 8·10^-6 and the first-order term together stay below 0.04 drift units at
 40 ppm. Because C is clamped at 32 bits, ``|d|`` is at most 549,760, far
-inside 24 bits, so this step cannot saturate. ``d`` is formed from two 16×16 blocks
-in four cycles after C.
+inside 24 bits, so this step cannot saturate. ``d`` is formed from two
+16×16 blocks (the upper one signed) in four cycles after C.
 
 ``front_ctrl.drift`` is ``d`` when LOOP_CFG DRIFT_TRACK is set and a coarse
 word has been loaded since the last restart, and the DRIFT register
