@@ -55,6 +55,7 @@ module eu_top
   eu_sts_if sts_rx ();
   eu_relay_if relay_facts ();
   eu_sts_rd_if relay_rd ();
+  eu_sts_ref_if sts_ref ();
 
   // CLOCKING
   logic pll_locked;
@@ -106,12 +107,7 @@ module eu_top
       .csr      (csr.front)
   );
 
-  assign agc_code             = csr.agc_code;
-
-  // The carrier and timing loop is not built yet, so the interpolator follows
-  // the programmed drift and no fine frequency is added.
-  assign front_ctrl.fine_freq = '0;
-  assign front_ctrl.drift     = csr.front_cfg.drift;
+  assign agc_code = csr.agc_code;
 
   // ACQUISITION
   eu_acq u_acq (
@@ -136,6 +132,24 @@ module eu_top
       .csr       (csr.timer),
       .rx_en     (rx_en)
   );
+
+  // CARRIER AND TIMING LOOP
+  eu_loop u_loop (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .acq       (acq.snk),
+      .frame     (frame.snk),
+      .sts_ref   (sts_ref.loop),
+      .front_ctrl(front_ctrl.loop),
+      .bus       (loop_bus.unit),
+      .csr       (csr.loop)
+  );
+
+  // The STS correlator is not built yet, so the loop sees no STS segment.
+  assign sts_ref.active = 1'b0;
+  assign sts_ref.valid  = 1'b0;
+  assign sts_ref.re     = '0;
+  assign sts_ref.im     = '0;
 
   // PREAMBLE CIR
   eu_pcir u_pcir (
@@ -234,24 +248,17 @@ module eu_top
   assign sts_rx.start      = 1'b0;
   assign sts_rx.stop       = 1'b0;
   assign sts_rx.ready      = 1'b0;
-
-  // The carrier loop is not built yet, so its range answers with PSLVERR.
-  assign loop_bus.ready    = 1'b1;
-  assign loop_bus.err      = 1'b1;
-  assign loop_bus.rdata    = '0;
   assign sts_rd.ack        = 1'b0;
   assign sts_rd.err        = 1'b1;
   assign sts_rd.data       = '0;
   assign csr.sts_busy      = 1'b0;
   assign csr.sts_sat       = 1'b0;
-  assign csr.loop_sat      = 1'b0;
 
-  // Consumed by the STS path and carrier loop, which are not built yet
+  // Consumed by the STS path, which is not built yet
   logic unused_later;
 
-  assign unused_later = ^{acq.soft_im, acq.early_valid, frame.sym_start, pre_cir.job.src,
-      loop_bus.write, loop_bus.offset, loop_bus.wdata, loop_bus.strb, loop_bus.secure,
-      loop_bus.locked, loop_bus.sel, sts_bus.secure, sts_rd.req, sts_rd.addr, csr.fp_sts_cfg,
-      sts_rx.valid, sts_rx.pol, relay_rd.req, relay_rd.addr};
+  assign unused_later = ^{acq.early_valid, frame.sym_start, pre_cir.job.src, sts_bus.secure,
+      sts_rd.req, sts_rd.addr, csr.fp_sts_cfg, sts_rx.valid, sts_rx.pol, relay_rd.req,
+      relay_rd.addr};
 
 endmodule
