@@ -24,13 +24,13 @@ constexpr int kD0 = 48;
 constexpr double kTargetPpm = 0.2;
 
 // Loop registers
-constexpr uint16_t kLoopCfg = 0x0300;
-constexpr uint16_t kLoopGain0 = 0x0304;
-constexpr uint16_t kLoopRecip = 0x0318;
-constexpr uint16_t kClockOffset = 0x0320;
-constexpr uint16_t kLoopStatus = 0x0328;
-constexpr uint32_t kEnable = 1;
-constexpr uint32_t kDriftTrack = 2;
+constexpr uint16_t kLoopCfg = EU_REG_LOOP_CFG;
+constexpr uint16_t kLoopGain0 = EU_REG_LOOP_GAIN0;
+constexpr uint16_t kLoopRecip = EU_REG_LOOP_RECIP;
+constexpr uint16_t kClockOffset = EU_REG_CLOCK_OFFSET;
+constexpr uint16_t kLoopStatus = EU_REG_LOOP_STATUS;
+constexpr uint32_t kEnable = EU_LOOP_CFG_ENABLE;
+constexpr uint32_t kDriftTrack = EU_LOOP_CFG_DRIFT_TRACK;
 
 // A single path with little noise, so the CIR alone must hold the timestamp.
 constexpr double kBoundUnits = 4.0;
