@@ -160,13 +160,6 @@ inline void apply_oscillator(ChannelConfig& channel, double ppm, double carrier_
 
 // CARRIER AND TIMING LOOP
 
-constexpr uint16_t kRegLoopCfg = 0x0300;
-constexpr uint16_t kRegLoopGain0 = 0x0304;  // sets 1 and 2 follow at 4-byte steps
-constexpr uint16_t kRegLoopRecip = 0x0318;
-constexpr uint16_t kRegLoopStatus = 0x0328;
-constexpr uint32_t kLoopEnable = 1u << 0;
-constexpr uint32_t kLoopDriftTrack = 1u << 1;
-constexpr uint32_t kLoopValid = 1u << 0;
 constexpr int kGainSymSamples = 508;  // symbol length the reset gains suit
 
 struct LoopSetup {
@@ -181,14 +174,14 @@ struct LoopSetup {
 inline void program_loop(TsBench& ts, const LoopSetup& loop, int sym_samples) {
   const int lower = int(std::lround(std::log2(double(kGainSymSamples) / sym_samples)));
   for (int set = 0; set < 3; ++set) {
-    const uint16_t address = uint16_t(kRegLoopGain0 + 4 * set);
+    const uint16_t address = uint16_t(EU_REG_LOOP_GAIN0 + 4 * set);
     const uint32_t gain = ts.read(address);
-    const int ki = std::max(0, int((gain >> 8) & 0x3F) - lower);
-    ts.write(address, (gain & ~0x3F00u) | uint32_t(ki) << 8);
+    const int ki = std::max(0, int((gain & EU_LOOP_GAIN_KI_MASK) >> EU_LOOP_GAIN_KI_SHIFT) - lower);
+    ts.write(address, (gain & ~EU_LOOP_GAIN_KI_MASK) | uint32_t(ki) << EU_LOOP_GAIN_KI_SHIFT);
   }
-  const double recip = std::ldexp(SAMPLE_RATE_HZ * 1e6 / (256.0 * loop.carrier_hz), 21);
-  ts.write(kRegLoopRecip, uint32_t(std::llround(recip)));
-  ts.write(kRegLoopCfg, (loop.enable ? kLoopEnable : 0u) | (loop.drift_track ? kLoopDriftTrack : 0u));
+  const double recip = std::ldexp(SAMPLE_RATE_HZ * 1e6 / (256.0 * loop.carrier_hz), EU_LOOP_RECIP_FRAC_BITS);
+  ts.write(EU_REG_LOOP_RECIP, uint32_t(std::llround(recip)));
+  ts.write(EU_REG_LOOP_CFG, (loop.enable ? EU_LOOP_CFG_ENABLE : 0u) | (loop.drift_track ? EU_LOOP_CFG_DRIFT_TRACK : 0u));
 }
 
 // RECEIVER

@@ -14,7 +14,7 @@ using namespace eu;
 namespace {
 
 constexpr double kOffsetBoundPpm = 0.2;
-constexpr double kOffsetUnit = 65536.0;  // CLOCK_OFFSET LSB per ppm
+constexpr double kOffsetUnit = double(1u << EU_CLOCK_OFFSET_FRAC_BITS);  // CLOCK_OFFSET LSB per ppm
 constexpr double kTargetPs = 60.0;
 constexpr double kTargetPnrDb = 25.0;
 constexpr double kAmplitude = 6.0;
@@ -122,12 +122,12 @@ OffsetResult run_frame(uint64_t seed, const Draw& draw, const std::string& name)
   rx.peak_and_noise(outcome.pre_fp, result.peak_power, noise);
   result.pnr_db = 10.0 * std::log10(std::max(result.peak_power, 1.0) / noise);
 
-  const ApbResult status = rx.ts().apb().read(kRegLoopStatus);
+  const ApbResult status = rx.ts().apb().read(EU_REG_LOOP_STATUS);
   const ApbResult offset = rx.ts().apb().read(EU_REG_CLOCK_OFFSET);
-  result.read = !offset.slverr && !offset.timeout && !status.slverr && (status.data & kLoopValid);
+  result.read = !offset.slverr && !offset.timeout && !status.slverr && (status.data & EU_LOOP_STATUS_VALID);
   result.offset_ppm = double(int32_t(offset.data)) / kOffsetUnit;
   if (offset.slverr || status.slverr) result.why = "CLOCK_OFFSET or LOOP_STATUS read gave PSLVERR";
-  else if (!(status.data & kLoopValid)) result.why = "LOOP_STATUS VALID clear after the frame";
+  else if (!(status.data & EU_LOOP_STATUS_VALID)) result.why = "LOOP_STATUS VALID clear after the frame";
   if (!rx.ts().healthy()) {
     result.done = false;
     result.why = "bench errors";
