@@ -55,7 +55,7 @@ int code_weight(const TxFrameConfig& frame) {
   return int(std::count_if(frame.code.begin(), frame.code.end(), [](int value) { return value != 0; }));
 }
 
-// LOOP SETUP
+// FRAMES
 
 // Nothing but the oscillator error differs between runs of one seed, so a
 // frame with and without an offset sees the same paths and noise.
@@ -91,7 +91,7 @@ LinkSetup link_setup(uint64_t seed, const Draw& draw, const TxFrameConfig& frame
 
 struct OffsetResult {
   bool done = false;
-  bool read = false;  // CLOCK_OFFSET answered without PSLVERR
+  bool read = false;  // CLOCK_OFFSET read with LOOP_STATUS VALID set
   double offset_ppm = 0;
   double ts_error = 0;  // units
   double pnr_db = 0;
