@@ -10,6 +10,7 @@ module eu_sfd
            eu_rx_time_if.timer    rx_time,
            eu_front_ctrl_if.timer front_ctrl,
            eu_csr_if.timer        csr,
+           eu_sts_time_if.timer   sts_time,
     output logic                  rx_en
 );
 
@@ -28,6 +29,9 @@ module eu_sfd
   logic      start_gap;
   sym_cnt_t  start_count;
   rx_state_e state;
+  logic      sts_enable;
+  logic      sts_end;
+  logic      sts_begin;
 
   // TIMEBASE
   eu_sfd_timebase u_timebase (
@@ -112,11 +116,14 @@ module eu_sfd
       .finishing   (finishing),
       .start_valid (start_valid),
       .start_count (start_count),
+      .sts_enable  (sts_enable),
+      .sts_end     (sts_end),
       .arm         (arm),
       .set         (set),
       .enable      (enable),
       .drop        (drop),
       .clear       (clear),
+      .sts_begin   (sts_begin),
       .state       (state),
       .frame_state (frame.state),
       .events      (csr.rx_evt),
@@ -126,6 +133,26 @@ module eu_sfd
       .rx_frame    (rx_time.rx_frame),
       .rx_abort    (rx_time.rx_abort),
       .rx_en       (rx_en)
+  );
+
+  // STS TIMING
+  eu_sfd_sts u_sts (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .arm          (arm),
+      .sts_cfg      (csr.sts_cfg),
+      .set          (set),
+      .begin_sts    (sts_begin),
+      .halt         (drop && state == RX_STS),
+      .sts_enable   (sts_enable),
+      .sts_end      (sts_end),
+      .early_valid  (acq.early_valid),
+      .early_chips  (acq.early_chips),
+      .in_valid     (stream.valid),
+      .in_lane_valid(stream.lane_valid),
+      .in_skip      (stream.skip),
+      .out_addr     (frame.addr),
+      .sts_time     (sts_time)
   );
 
   assign csr.rx_state = state;

@@ -19,6 +19,8 @@ module eu_sfd_ctrl
     input logic     finishing,
     input logic     start_valid,
     input sym_cnt_t start_count,
+    input logic     sts_enable,
+    input logic     sts_end,
 
     // UNIT CONTROL
     output logic arm,
@@ -26,6 +28,7 @@ module eu_sfd_ctrl
     output logic enable,
     output logic drop,
     output logic clear,
+    output logic sts_begin,
 
     // OUTPUTS
     output rx_state_e state,
@@ -55,6 +58,7 @@ module eu_sfd_ctrl
   logic                     gap_now;
   logic                     error_now;
   logic                     finish_now;
+  logic                     sts_done_now;
   logic                     hit_now;
   logic                     sfd_timeout_now;
   logic                     window_timeout_now;
@@ -62,7 +66,7 @@ module eu_sfd_ctrl
   rx_state_e                state_next;
 
   assign idle = state == RX_IDLE;
-  assign in_frame = (state == RX_PREAMBLE) || (state == RX_SFD);
+  assign in_frame = (state == RX_PREAMBLE) || (state == RX_SFD) || (state == RX_STS);
   assign arm = idle && rx_start && !abort && pll_locked;
   assign start_refused = idle && rx_start && !abort && !pll_locked;
   assign abort_now = !idle && abort;
@@ -70,6 +74,8 @@ module eu_sfd_ctrl
   assign gap_now = in_frame && !abort && pll_locked && !stream_valid;
   assign error_now = abort_now || pll_now || gap_now;
   assign finish_now = (state == RX_SFD) && finishing && !error_now;
+  assign sts_begin = finish_now && sts_enable;
+  assign sts_done_now = (state == RX_STS) && sts_end && !error_now;
   assign hit_now = (state == RX_PREAMBLE) && hit && !error_now;
   assign sfd_timeout_now    = (state == RX_PREAMBLE) && !error_now && !hit && start_valid &&
       (start_count == timeout_frame_q);
@@ -109,6 +115,11 @@ module eu_sfd_ctrl
         end
         RX_SFD: begin
           if (finish_now) begin
+            state_next = sts_enable ? RX_STS : RX_IDLE;
+          end
+        end
+        RX_STS: begin
+          if (sts_done_now) begin
             state_next = RX_IDLE;
           end
         end
@@ -134,15 +145,15 @@ module eu_sfd_ctrl
       frame_state        <= state;
       events.detect      <= set;
       events.sfd_detect  <= hit_now;
-      events.rx_done     <= finish_now;
+      events.rx_done     <= (finish_now && !sts_enable) || sts_done_now;
       events.rx_timeout  <= window_timeout_now;
       events.sfd_timeout <= sfd_timeout_now;
       events.sample_gap  <= gap_now;
       events.pll_loss    <= pll_now || start_refused;
       search             <= (state_next == RX_SEARCH) && !sfd_timeout_now;
       restart            <= arm;
-      agc_freeze         <= (state_next == RX_PREAMBLE) || (state_next == RX_SFD);
-      rx_frame           <= (state_next == RX_PREAMBLE) || (state_next == RX_SFD);
+      agc_freeze         <= state_next inside {RX_PREAMBLE, RX_SFD, RX_STS};
+      rx_frame           <= state_next inside {RX_PREAMBLE, RX_SFD, RX_STS};
       rx_abort           <= drop;
       rx_en              <= state_next != RX_IDLE;
     end

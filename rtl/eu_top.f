@@ -14,6 +14,7 @@ eu_sts_if.sv
 eu_sts_ref_if.sv
 eu_sts_rd_if.sv
 eu_relay_if.sv
+eu_sts_time_if.sv
 eu_csr_if.sv
 eu_sync.sv
 eu_ram_1r1w.sv
@@ -39,6 +40,7 @@ eu_sfd_timebase.sv
 eu_sfd_detect.sv
 eu_sfd_boundary.sv
 eu_sfd_ctrl.sv
+eu_sfd_sts.sv
 eu_sfd.sv
 eu_pcir_acc.sv
 eu_pcir_corr.sv
@@ -54,6 +56,13 @@ eu_fp_prienc.sv
 eu_fp_nbr.sv
 eu_fp_interp.sv
 eu_fp.sv
+eu_sts_corr_align.sv
+eu_sts_corr_fifo.sv
+eu_sts_corr_seq.sv
+eu_sts_corr_acc.sv
+eu_sts_corr_ref.sv
+eu_sts_corr_rd.sv
+eu_sts_corr.sv
 eu_tsr.sv
 eu_tx_seq.sv
 eu_top.sv

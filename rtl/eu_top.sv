@@ -47,6 +47,11 @@ module eu_top
   eu_rx_time_if rx_time ();
   eu_tx_if tx ();
   eu_sts_rd_if sts_rd ();
+  eu_sts_rd_if relay_rd ();
+  eu_sts_ref_if sts_ref ();
+  eu_relay_if relay_facts ();
+  eu_sts_if sts_rx ();
+  eu_sts_time_if sts_time ();
   eu_reg_bus_if loop_bus ();
   eu_reg_bus_if sts_bus ();
   eu_reg_bus_if relay_bus ();
@@ -130,6 +135,7 @@ module eu_top
       .rx_time   (rx_time.timer),
       .front_ctrl(front_ctrl.timer),
       .csr       (csr.timer),
+      .sts_time  (sts_time.timer),
       .rx_en     (rx_en)
   );
 
@@ -153,16 +159,30 @@ module eu_top
       .csr  (csr.fp)
   );
 
-  // The STS correlator is not built yet, so its CIR source offers no job.
-  assign sts_cir.job_valid     = 1'b0;
-  assign sts_cir.job           = '0;
-  assign sts_cir.tap_valid     = 1'b0;
-  assign sts_cir.tap_idx       = '0;
-  assign sts_cir.tap           = '0;
-  assign sts_cir.tap_last      = 1'b0;
-  assign sts_cir.rd_ready      = 1'b0;
-  assign sts_cir.rd_data_valid = 1'b0;
-  assign sts_cir.rd_data       = '0;
+  // STS CORRELATOR
+  eu_sts_corr u_sts_corr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .frame   (frame.snk),
+      .sts_time(sts_time.corr),
+      .sts     (sts_rx.user),
+      .cir     (sts_cir.src),
+      .apb_rd  (sts_rd.corr),
+      .relay_rd(relay_rd.corr),
+      .sts_ref (sts_ref.corr),
+      .relay   (relay_facts.corr),
+      .csr     (csr.sts_corr)
+  );
+
+  // The STS generator is not joined to the receive side yet, so no polarity
+  // arrives and a frame with an STS does not finish its correlation.
+  assign sts_rx.valid         = 1'b0;
+  assign sts_rx.pol           = 1'b0;
+
+  // The relay checker and the preamble CIR's symbol count are not built yet.
+  assign relay_rd.req         = 1'b0;
+  assign relay_rd.addr        = '0;
+  assign relay_facts.acc_syms = '0;
 
   // TIMESTAMPS
   eu_tsr u_tsr (
@@ -198,15 +218,10 @@ module eu_top
   assign key_bus.ready     = 1'b1;
   assign key_bus.err       = 1'b1;
   assign key_bus.rdata     = '0;
-  assign sts_rd.ack        = 1'b0;
-  assign sts_rd.err        = 1'b1;
-  assign sts_rd.data       = '0;
   assign csr.sts_cfg       = '0;
   assign csr.sts_ctr       = '0;
   assign csr.fp_sts_cfg    = '0;
   assign csr.key_valid     = 1'b0;
-  assign csr.sts_busy      = 1'b0;
-  assign csr.sts_sat       = 1'b0;
   assign csr.relay_busy    = 1'b0;
   assign csr.relay_done    = 1'b0;
   assign csr.loop_sat      = 1'b0;
@@ -214,12 +229,15 @@ module eu_top
   // Consumed by the STS path and carrier loop, which are not built yet
   logic unused_later;
 
-  assign unused_later = ^{csr.zeroize, acq.soft_im, acq.early_valid, frame.sym_start, pre_cir.job.src,
+  assign unused_later = ^{csr.zeroize, acq.soft_im, frame.sym_start, pre_cir.job.src,
       loop_bus.write, loop_bus.offset, loop_bus.wdata, loop_bus.strb, loop_bus.secure,
       loop_bus.locked, loop_bus.sel, sts_bus.write, sts_bus.offset, sts_bus.wdata, sts_bus.strb,
       sts_bus.secure, sts_bus.locked, sts_bus.sel, relay_bus.write, relay_bus.offset,
       relay_bus.wdata, relay_bus.strb, relay_bus.secure, relay_bus.locked, relay_bus.sel,
       key_bus.write, key_bus.offset, key_bus.wdata, key_bus.strb, key_bus.secure, key_bus.locked,
-      key_bus.sel, sts_rd.req, sts_rd.addr, csr.sts_ctr, csr.fp_sts_cfg};
+      key_bus.sel, csr.sts_ctr, sts_rx.start, sts_rx.stop, sts_rx.ready, relay_rd.ack,
+      relay_rd.err, relay_rd.data, sts_ref.active, sts_ref.valid, sts_ref.re, sts_ref.im,
+      relay_facts.acc_syms, relay_facts.sts_done, relay_facts.lead, relay_facts.pulses,
+      relay_facts.sts_sat};
 
 endmodule
