@@ -35,8 +35,11 @@ module eu_sts_corr
   logic        sat;
   logic        sat_seen_q;
   logic        quad_valid;
+  logic        clear;
+  logic        spacing8_q;  // layout of the taps held
 
   assign start = sts_time.start;
+  assign clear = state_q == CORR_IDLE && start;
   assign abort = state_q == CORR_RUN && (sts_time.stop || csr.abort);
   assign acc_done = state_q == CORR_RUN && !abort && flushed && !quad_valid && fifo_empty &&
       seq_idle;
@@ -78,6 +81,16 @@ module eu_sts_corr
     end
   end
 
+  // The timer may take a new layout at the next arm, while the taps of this
+  // STS are still read with the old one.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spacing8_q <= 1'b0;
+    end else if (clear) begin
+      spacing8_q <= sts_time.cfg.spacing8;
+    end
+  end
+
   // GENERATOR
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -102,9 +115,7 @@ module eu_sts_corr
   csample_t [LANES-1:0] pair;
   logic                 pop;
   csample_t [LANES-1:0] pop_quad;
-  logic                 clear;
 
-  assign clear = state_q == CORR_IDLE && start;
 
   eu_sts_corr_align u_align (
       .clk       (clk),
@@ -176,7 +187,7 @@ module eu_sts_corr
   eu_sts_corr_acc u_acc (
       .clk          (clk),
       .rst_n        (rst_n),
-      .spacing8     (sts_time.cfg.spacing8),
+      .spacing8     (spacing8_q),
       .acc_valid    (acc_valid),
       .acc_first    (acc_first),
       .acc_phase    (acc_phase),
@@ -195,7 +206,7 @@ module eu_sts_corr
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear),
-      .spacing8  (sts_time.cfg.spacing8),
+      .spacing8  (spacing8_q),
       .lead      (sts_time.lead),
       .acc_valid (acc_valid),
       .acc_phase (acc_phase),
@@ -210,7 +221,7 @@ module eu_sts_corr
       .clk           (clk),
       .rst_n         (rst_n),
       .owned         (state_q == CORR_RUN),
-      .spacing8      (sts_time.cfg.spacing8),
+      .spacing8      (spacing8_q),
       .stream_start  (state_q == CORR_JOB && cir.job_ready),
       .tail_start    (csr.fp_sts_cfg.tail_start),
       .tail_log2     (csr.fp_sts_cfg.tail_log2),
@@ -234,10 +245,9 @@ module eu_sts_corr
 
   // JOB
   assign cir.job_valid = state_q == CORR_JOB;
-  assign cir.job.src = CIR_STS;
-  assign cir.job.size  = sts_time.cfg.spacing8 ? cir_len_t'(STS_TAPS_MAX) :
-      cir_len_t'(STS_TAPS_MAX / 2);
-  assign cir.job.cfg = csr.fp_sts_cfg;
+  assign cir.job.src   = CIR_STS;
+  assign cir.job.size  = spacing8_q ? cir_len_t'(STS_TAPS_MAX) : cir_len_t'(STS_TAPS_MAX / 2);
+  assign cir.job.cfg   = csr.fp_sts_cfg;
 
   // STATUS AND RELAY FACTS
   always_ff @(posedge clk) begin

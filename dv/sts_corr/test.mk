@@ -1,0 +1,30 @@
+STS_CORR_BUILD := $(BUILD)/sts_corr
+STS_CORR_RTL := rtl/eu_pkg.sv $(wildcard rtl/eu_*_if.sv) rtl/eu_ram_1r1w.sv rtl/eu_sfd_sts.sv \
+  $(filter-out %_if.sv,$(wildcard rtl/eu_sts_corr*.sv))
+STS_CORR_CHECKERS := dv/checkers/eu_sts_corr_checker.sv
+STS_CORR_CPP := dv/sts_corr/sts_corr_tb.cpp dv/model/eu_model_common.cpp dv/model/eu_model_sts.cpp
+STS_CORR_BIN := $(STS_CORR_BUILD)/Veu_sts_corr_tb
+
+$(STS_CORR_BIN): $(STS_CORR_RTL) $(STS_CORR_CHECKERS) dv/sts_corr/eu_sts_corr_tb.sv $(STS_CORR_CPP) \
+  $(wildcard dv/model/eu_model_*.h)
+	mkdir -p $(STS_CORR_BUILD)
+	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal --timescale 1ns/1ps --public-flat-rw --top-module eu_sts_corr_tb \
+	  -Mdir $(STS_CORR_BUILD) -y rtl $(STS_CORR_RTL) $(STS_CORR_CHECKERS) \
+	  dv/sts_corr/eu_sts_corr_tb.sv $(abspath $(STS_CORR_CPP)) \
+	  -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model) -I$(abspath dv/harness)" \
+	  > $(STS_CORR_BUILD)/build.log 2>&1 || { tail -40 $(STS_CORR_BUILD)/build.log; exit 1; }
+
+.PHONY: build-sts-corr test-sts-corr sweep-sts-corr
+TESTS += test-sts-corr
+SWEEPS += sweep-sts-corr
+
+build-sts-corr: $(STS_CORR_BIN)
+
+test-sts-corr: build-sts-corr
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-sts-corr \
+	  --run "timeout 600 $(STS_CORR_BIN)"
+
+sweep-sts-corr: build-sts-corr
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-sts-corr \
+	  --run "timeout 3600 $(STS_CORR_BIN) --sweep"
