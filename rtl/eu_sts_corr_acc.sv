@@ -40,14 +40,14 @@ module eu_sts_corr_acc
   endfunction
 
   // TAPS, row k and residue 4*phase + lane
-  sts_tap_t                    taps         [ROWS][PHASES][LANES];
+  sts_tap_t [        ROWS-1:0][PHASES-1:0][LANES-1:0] taps;
 
   // LANE SELECT
-  logic                        read_q;
-  logic     [             1:0] read_phase_q;
-  logic     [      LANE_W-1:0] read_lane_q;
-  logic     [$clog2(ROWS)-1:0] read_row_q;
-  logic     [      PHASES-1:0] phase_sel;
+  logic                                               read_q;
+  logic     [             1:0]                        read_phase_q;
+  logic     [      LANE_W-1:0]                        read_lane_q;
+  logic     [$clog2(ROWS)-1:0]                        read_row_q;
+  logic     [      PHASES-1:0]                        phase_sel;
 
   always_comb begin
     phase_sel = '0;
@@ -58,7 +58,7 @@ module eu_sts_corr_acc
     end
   end
 
-  sts_tap_t lane_tap[ROWS][LANES];
+  sts_tap_t [ROWS-1:0][LANES-1:0] lane_tap;
 
   always_comb begin
     for (int k = 0; k < ROWS; k++) begin
@@ -72,8 +72,8 @@ module eu_sts_corr_acc
   end
 
   // ACCUMULATE
-  sts_tap_t                  lane_next[ROWS][LANES];
-  logic     [ROWS*LANES-1:0] lane_sat;
+  sts_tap_t [      ROWS-1:0][LANES-1:0] lane_next;
+  logic     [ROWS*LANES-1:0]            lane_sat;
 
   always_comb begin
     for (int k = 0; k < ROWS; k++) begin

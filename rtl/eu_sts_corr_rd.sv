@@ -136,9 +136,9 @@ module eu_sts_corr_rd
   end
 
   // READ PIPELINE, two cycles
-  owner_e owner[2];
-  idx_t issued_idx[2];
-  logic issued_last[2];
+  owner_e [1:0] owner;
+  idx_t [1:0] issued_idx;
+  logic [1:0] issued_last;
   logic answer_relay;
   logic answer_apb;
 

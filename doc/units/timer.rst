@@ -4,8 +4,9 @@ SFD detector and frame timer
 The frame timer (``eu_sfd``) runs the receive state machine, owns the frame
 timebase that the receive units share, detects the SFD from the rake soft
 values of acquisition, issues the per-symbol decisions for the preamble CIR
-and measures the frame boundary time T(B) for the timestamp unit. It is built
-from four modules:
+and measures the frame boundary time T(B) for the timestamp unit. In a frame
+with an STS it counts the window positions of the STS correlator and ends the
+frame after the last one. It is built from five modules:
 
 .. list-table::
    :header-rows: 1
@@ -21,6 +22,8 @@ from four modules:
      - frame-start latch and the T(B) sum
    * - ``eu_sfd_ctrl``
      - receive state, RX window, SFD timeout, error handling, events
+   * - ``eu_sfd_sts``
+     - STS positions from the reference RMARKER, window lead, frame end
 
 Cycle numbers below count the cycle in which an input is seen as ``x``.
 Registered outputs change in cycle ``x+1``.
@@ -53,6 +56,9 @@ Ports
      - in, status out
      - configuration, ``rx_start``, ``abort``, ``pll_locked``,
        ``rx_state``, ``rx_evt``
+   * - ``sts_time`` (``eu_sts_time_if.timer``)
+     - out
+     - STS start, layout, window lead and window positions per lane
    * - ``rx_en``
      - out
      - receiver enable for the front end
@@ -80,6 +86,8 @@ accepted ``rx_start``. The register block locks them during RX anyway.
      - last code symbol that may end the SFD
    * - ``sfd_cfg.rx_window`` (W)
      - RX window in cycles, zero for no limit
+   * - ``sts_cfg``
+     - STS layout and window margin, SEGS = 0 for a frame without an STS
 
 Receive state machine
 ---------------------
@@ -93,14 +101,12 @@ Normal operation goes through these states:
   are issued and the SFD is searched for.
 - ``RX_SFD``. The SFD was found. The timer waits for the boundary B and
   emits T(B).
+- ``RX_STS``. Only with SEGS above 0. The timer counts STS window positions
+  from the reference RMARKER until the last window position has passed.
 
-``RX_STS`` and ``RX_CIR`` are never entered. The STS correlator and generator
-are not built yet, so the frame ends at B. When they come, ``RX_SFD`` will be
-followed by ``RX_STS``, in which the timer counts the STS gap and segments
-from B and gives the correlator its pulse times and the generator its start.
-``rx_done`` then moves to the end of the last segment. The preamble CIR
-reports its own busy flag after the frame, so the timer does not use
-``RX_CIR``.
+A frame without an STS ends at B. ``RX_CIR`` is never entered, because the
+preamble CIR and the STS correlator report their own busy flags after the
+frame.
 
 The transitions, with their trigger seen in cycle ``x`` and the new state
 taking effect in cycle ``x+1``:
@@ -137,9 +143,17 @@ taking effect in cycle ``x+1``:
      - ``RX_SEARCH`` or ``RX_IDLE``
      - ``sfd_timeout`` event, ``rx_abort``
    * - ``RX_SFD``
-     - T(B) sum finishing
+     - T(B) sum finishing, SEGS = 0
      - ``RX_IDLE``
      - ``rx_done`` event, ``rx_time.boundary``, ``rx_en`` low
+   * - ``RX_SFD``
+     - T(B) sum finishing, SEGS > 0
+     - ``RX_STS``
+     - ``rx_time.boundary``, no event
+   * - ``RX_STS``
+     - ``sts_time.last``
+     - ``RX_IDLE``
+     - ``rx_done`` event, ``rx_en`` low
 
 The window cycles are numbered from 1, starting in the cycle after the
 accepted ``rx_start``. A detection is accepted in window cycles 1 to W.
@@ -147,7 +161,8 @@ Acquisition's ``search`` is a registered output, so a detection reported in
 the very cycle that ends the search is still taken.
 
 ``rx_en`` is high in every state except ``RX_IDLE``. ``agc_freeze`` and
-``rx_time.rx_frame`` are high in ``RX_PREAMBLE`` and ``RX_SFD``.
+``rx_time.rx_frame`` are high in ``RX_PREAMBLE``, ``RX_SFD`` and ``RX_STS``,
+so a TX start is refused until an STS has ended.
 ``csr.rx_state`` is the state register. ``frame.state`` is the state delayed
 by one cycle, so it matches the timebase output: the first output cycle of a
 new detection (``frame.detect``) already shows ``RX_PREAMBLE``.
@@ -342,17 +357,78 @@ Errors and abort
      - any but ``RX_IDLE``
      - ``pll_loss`` event, ``RX_IDLE``, ``rx_abort`` if a frame was detected
    * - ``stream.valid`` low
-     - ``RX_PREAMBLE``, ``RX_SFD``
+     - ``RX_PREAMBLE``, ``RX_SFD``, ``RX_STS``
      - ``sample_gap`` event, ``rx_abort``, ``RX_IDLE``
 
 ``stream.valid`` low during ``RX_SEARCH`` is no error. Acquisition handles
 it. Every case that ends the frame also cancels a pending boundary, and no
-decision is issued in cycle x.
+decision is issued in cycle x. In ``RX_STS`` it also pulses ``sts_time.stop``
+in cycle x+1, and the correlator drops the STS. ZEROIZE reaches the timer as
+``csr.abort``.
 
 When several conditions meet in one cycle the first in this list wins:
-abort, PLL loss, sample gap, end of frame at B, SFD hit, SFD timeout,
-detection, RX window timeout. ``abort`` in the same cycle as ``rx_start``
+abort, PLL loss, sample gap, end of frame at B or after the STS, SFD hit,
+SFD timeout, detection, RX window timeout. ``abort`` in the same cycle as ``rx_start``
 leaves the receiver idle.
+
+STS timing
+----------
+
+The STS is counted in timebase positions from the reference RMARKER, which
+is D0 = 48 samples before B. Every valid lane is one position, and a lane
+with ``skip`` is one more, because the passed-over address is a position
+that carries no sample. The count therefore follows every slip, exactly as
+the frame addresses do.
+
+Cycle ``g`` below is the cycle in which the T(B) sum finishes, two cycles
+after B left the timebase (cycle ``f`` of the boundary section). In a frame
+with SEGS above 0:
+
+- In cycle ``g`` the timer takes the position count from the timebase
+  address. The lanes up to the last valid lane of cycle ``g`` hold positions
+  ``48 + addr``, which is exact because the address does not wrap within 15
+  cycles of B. From cycle ``g + 1`` each lane adds its own steps.
+- In cycle ``g`` the window lead is latched. It is
+  ``w = min(2·E + MARGIN, W − 1)`` samples, with W = 256 at spacing 8 and
+  128 at spacing 4, and E the last ``acq.early_chips`` delivered with
+  ``acq.early_valid`` before cycle ``g`` and after the last detection (0
+  when none came). The clamp keeps the reference path at a tap of the
+  window.
+- In cycle ``g + 1`` the first and last window positions are formed:
+  ``a = 2·GAP0 − w`` and ``e = 2·c_last − w + W − 1``, where ``c_last`` is the
+  chip offset of the last pulse.
+- ``sts_time.start`` pulses in cycle ``g + 2`` with ``cfg`` (the layout
+  latched at ``rx_start``) and ``lead`` = w. Both hold until the next start.
+
+For every timebase cycle ``x`` from ``g + 2`` on, ``sts_time`` carries in
+cycle ``x + 1``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - high for
+   * - ``lane_valid[l]``
+     - a valid lane whose position ``q`` lies in ``a`` to ``e``
+   * - ``skip[l]``
+     - a lane with ``skip`` whose passed-over position ``q − 1`` lies in
+       ``a`` to ``e``
+   * - ``last``
+     - a valid lane with ``q ≥ e`` in cycle ``x``, once per frame
+
+Positions before ``a`` and after ``e`` are not given. ``sts_time`` lags the
+frame timebase by one cycle, so the correlator delays ``frame.sample`` by one
+register to match. ``last`` moves the state to ``RX_IDLE`` with the
+``rx_done`` event one cycle later, in cycle ``x + 2``.
+
+The first window position comes well after the timer is live. GAP0 is at
+least 256 chips and ``w`` at most 255, so ``a ≥ 257``. The lanes before
+cycle ``g + 2`` reach at most position 49 + 3·2 + 3·8 = 79 even with a skip on
+every lane, which leaves at least 178 positions (about 44 cycles).
+
+An abort, PLL loss or sample gap in ``RX_STS`` ends the frame like any other
+frame state and pulses ``sts_time.stop`` one cycle later, and no ``last``
+follows. An error in cycle ``g + 1`` suppresses ``sts_time.start`` instead.
 
 Events
 ------

@@ -45,7 +45,15 @@ module eu_sfd_checker
     input logic      abort,
     input rx_state_e rx_state,
     input rx_evt_t   rx_evt,
-    input logic      rx_en
+    input logic      rx_en,
+
+    // STS TIMING
+    input logic             sts_enable,
+    input logic             sts_start,
+    input logic             sts_stop,
+    input logic             sts_last,
+    input logic [LANES-1:0] sts_lane_valid,
+    input logic [LANES-1:0] sts_skip
 );
 
   localparam int signed PORT_UNITS = int'(UNITS_PER_CYCLE * RX_PORT_LATENCY);
@@ -219,7 +227,7 @@ module eu_sfd_checker
   // STATE MACHINE
   a_legal_state :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rx_state inside {RX_IDLE, RX_SEARCH, RX_PREAMBLE, RX_SFD})
+      rx_state inside {RX_IDLE, RX_SEARCH, RX_PREAMBLE, RX_SFD, RX_STS})
   else $error("illegal receive state");
 
   a_from_idle :
@@ -270,13 +278,48 @@ module eu_sfd_checker
   a_sfd_exit :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rx_state
-  ) == RX_SFD |-> rx_state inside {RX_SFD, RX_IDLE})
-  else $error("SFD state left to a state other than IDLE");
+  ) == RX_SFD |-> rx_state inside {RX_SFD, RX_IDLE, RX_STS})
+  else $error("SFD state left to a state other than IDLE or STS");
+
+  a_to_sts :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_state == RX_STS && $past(
+      rx_state
+  ) != RX_STS |-> $past(
+      rx_state
+  ) == RX_SFD && boundary && !rx_evt.rx_done && sts_enable)
+  else $error("STS state entered other than at the boundary of a frame with an STS");
+
+  a_sts_exit :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rx_state
+  ) == RX_STS |-> rx_state inside {RX_STS, RX_IDLE})
+  else $error("STS state left to a state other than IDLE");
+
+  a_sts_done :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rx_state
+  ) == RX_STS && rx_evt.rx_done |-> $past(
+      sts_last
+  ) && rx_state == RX_IDLE)
+  else $error("STS frame done before its last window position");
+
+  a_sts_positions :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|{sts_lane_valid, sts_skip, sts_last, sts_start}) |-> $past(
+      rx_state
+  ) == RX_STS)
+  else $error("STS window positions outside the STS state");
+
+  a_sts_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) sts_stop |-> $past(
+      rx_state
+  ) == RX_STS && rx_state == RX_IDLE && !rx_evt.rx_done)
+  else $error("STS stop without an early frame end");
 
   a_outputs :
   assert property (@(posedge clk) disable iff (!rst_n)
       rx_en == (rx_state != RX_IDLE) &&
-      agc_freeze == (rx_state inside {RX_PREAMBLE, RX_SFD}) && rx_frame == agc_freeze &&
+      agc_freeze == (rx_state inside {RX_PREAMBLE, RX_SFD, RX_STS}) && rx_frame == agc_freeze &&
       (!acq_search || rx_state == RX_SEARCH) && frame_state == $past(
       rx_state
   ))
@@ -297,7 +340,7 @@ module eu_sfd_checker
   a_abort_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) rx_abort |-> $past(
       rx_state
-  ) inside {RX_PREAMBLE, RX_SFD} && !rx_frame)
+  ) inside {RX_PREAMBLE, RX_SFD, RX_STS} && !rx_frame)
   else $error("rx_abort without a detected frame");
 
   // BOUNDARY ONCE PER FRAME
@@ -342,7 +385,7 @@ module eu_sfd_checker
 
   a_boundary_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      boundary |-> !boundary_seen_q && rx_evt.rx_done && $past(
+      boundary |-> !boundary_seen_q && (rx_evt.rx_done != (rx_state == RX_STS)) && $past(
       rx_state
   ) == RX_SFD)
   else $error("boundary not once per frame or outside the SFD state");
@@ -440,5 +483,11 @@ bind eu_sfd eu_sfd_checker u_sfd_checker (
     .abort            (csr.abort),
     .rx_state         (csr.rx_state),
     .rx_evt           (csr.rx_evt),
-    .rx_en            (rx_en)
+    .rx_en            (rx_en),
+    .sts_enable       (u_sts.sts_enable),
+    .sts_start        (sts_time.start),
+    .sts_stop         (sts_time.stop),
+    .sts_last         (sts_time.last),
+    .sts_lane_valid   (sts_time.lane_valid),
+    .sts_skip         (sts_time.skip)
 );

@@ -501,12 +501,15 @@ bool Bench::run_frame(const Frame &frame) {
       const int period = frame.layout.spacing8 ? 16 : 8;
       const int residue = lead_ % period;
       const int row = lead_ / period;
-      uint64_t &tap = root->eu_sts_corr_tb__DOT__u_corr__DOT__u_acc__DOT__taps[row][residue / 4]
-                                                                              [residue % 4];
-      const uint64_t mask = (uint64_t(1) << kStsTapBits) - 1;
-      const uint64_t high = uint64_t(kTapMax - 1000) & mask;
-      const uint64_t low = uint64_t(-(kTapMax - 1000)) & mask;
-      tap = (low << kStsTapBits) | high;
+      auto &taps = root->eu_sts_corr_tb__DOT__u_corr__DOT__u_acc__DOT__taps;
+      const int base = ((row * 4 + residue / 4) * kLanes + residue % 4) * 2 * kStsTapBits;
+      const int64_t high = kTapMax - 1000;
+      for (int bit = 0; bit < 2 * kStsTapBits; ++bit) {
+        const int64_t part = bit < kStsTapBits ? high : -high;
+        const bool one = (uint64_t(part) >> (bit % kStsTapBits)) & 1;
+        const int at = base + bit;
+        taps[at / 32] = (taps[at / 32] & ~(1u << (at % 32))) | (uint32_t(one) << (at % 32));
+      }
       forced_ = true;
       forced_tap_ = lead_;
     }
@@ -548,6 +551,7 @@ void Bench::check_frame(const Frame &frame) {
     return;
   }
   if (gen_starts_ != 1 || gen_stops_ != 1) fail("generator start and stop", gen_starts_);
+  if (frame.force_sat && !forced_) fail("tap never preloaded");
   if (pops_ != pulses) fail("polarity pops", int64_t(pops_));
   if (sts_end_ != 1) fail("frame ends", sts_end_);
   if (sts_done_ != 1 || jobs_ != 1) fail("STS jobs", jobs_);

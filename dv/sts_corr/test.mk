@@ -28,3 +28,12 @@ test-sts-corr: build-sts-corr
 sweep-sts-corr: build-sts-corr
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-sts-corr \
 	  --run "timeout 3600 $(STS_CORR_BIN) --sweep"
+
+# Cell count of the STS correlator with the STS timing of the frame timer, mapped
+# to ASAP7 the way make synth maps the whole design, outside the per-landing check
+.PHONY: synth-sts-corr
+synth-sts-corr:
+	mkdir -p $(BUILD)/synth_sts_corr
+	cd $(BUILD)/synth_sts_corr && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/dv/sts_corr/synth_config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth_sts_corr synth
+	grep -A3 "Number of cells" $(BUILD)/synth_sts_corr/reports/asap7/sts_corr/base/synth_stat.txt | head -4

@@ -506,7 +506,7 @@ bool case_apb_errors(uint64_t seed) {
   good &= apb.expect_write(EU_TAP_I(3), 0x1234, true, "tap window");
   const uint16_t erroring[] = {0x0002, 0x0101, 0x0030, 0x00FC, 0x0700, 0x7FFC,
                                EU_REG_LOOP_BASE, EU_REG_STS_BASE, EU_REG_RELAY_BASE, EU_REG_ROUND_BASE,
-                               EU_REG_KEY_BASE, EU_REG_FIFO_BASE, EU_STS_TAP_WINDOW_BASE, 0xBFFC};
+                               EU_REG_KEY_BASE, EU_REG_FIFO_BASE, 0xBFFC};
   for (uint16_t address : erroring) {
     const ApbResult read = apb.read(address);
     if (!read.slverr || read.data != 0) {
@@ -514,6 +514,11 @@ bool case_apb_errors(uint64_t seed) {
       good = false;
     }
     good &= apb.expect_write(address, 0xFFFFFFFF, true, "erroring address");
+  }
+  good &= apb.expect_write(EU_STS_TAP_WINDOW_BASE, 0xFFFFFFFF, true, "STS tap window");
+  if (apb.read(EU_STS_TAP_WINDOW_BASE).slverr) {
+    std::fprintf(stderr, "read 0x%04x: PSLVERR with no STS running\n", EU_STS_TAP_WINDOW_BASE);
+    good = false;
   }
   good &= apb.expect_write(EU_REG_KEY_BASE, 0x1, true, "key range, secure", 0xF, 0);
   good &= apb.expect_write(EU_REG_KEY_BASE, 0x1, true, "key range, non-secure", 0xF, 2);

@@ -1,0 +1,253 @@
+STS correlator
+==============
+
+The STS correlator (``eu_sts_corr``) correlates every pulse of the STS with
+the receive stream over a window of W taps placed ahead of the reference
+path. Window positions come from the frame timer, polarities from the STS
+generator. After the last window position the taps stream into the
+first-path engine as the STS job, and they stay readable over APB and by the
+relay checker until the next STS starts. The unit is built from seven
+modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``eu_sts_corr``
+     - unit state, generator handshake, job, status and relay facts
+   * - ``eu_sts_corr_align``
+     - realigner from timebase lanes to quads of consecutive positions
+   * - ``eu_sts_corr_fifo``
+     - sample FIFO in two register-file banks
+   * - ``eu_sts_corr_seq``
+     - quad sequencer, pulse slots, polarity pops and polarity window
+   * - ``eu_sts_corr_acc``
+     - tap flops, 64 complex accumulate lanes, tap read select
+   * - ``eu_sts_corr_ref``
+     - reference-tap sums for the carrier loop
+   * - ``eu_sts_corr_rd``
+     - tap stream order, read arbitration and answers
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - use
+   * - ``frame`` (``eu_frame_if.snk``)
+     - in
+     - ``sample``, delayed one cycle to match ``sts_time``
+   * - ``sts_time`` (``eu_sts_time_if.corr``)
+     - in
+     - STS start and stop, layout, lead, window positions per lane, last
+   * - ``sts`` (``eu_sts_if.user``)
+     - start, stop and ready out
+     - pulse polarities
+   * - ``cir`` (``eu_cir_if.src``)
+     - out, ``job_ready``, ``tap_ready``, reads and ``job_done`` in
+     - STS job, tap stream and neighbourhood reads
+   * - ``apb_rd``, ``relay_rd`` (``eu_sts_rd_if.corr``)
+     - ``req`` and ``addr`` in
+     - tap reads by index
+   * - ``sts_ref`` (``eu_sts_ref_if.corr``)
+     - out
+     - reference-tap sums over blocks of 16 pulses
+   * - ``relay`` (``eu_relay_if.corr``)
+     - out
+     - ``sts_done``, ``lead``, ``pulses``, ``sts_sat``
+   * - ``csr`` (``eu_csr_if.sts_corr``)
+     - in, status out
+     - ``fp_sts_cfg``, ``abort``, ``sts_busy``, ``sts_sat``
+
+Tap layout
+----------
+
+A sample at window offset ``d`` (position minus the first window position
+``a``) belongs to tap ``t = d − P·j`` of pulse slot ``j``, with ``P = 2s``
+samples per pulse period (8 at spacing 4, 16 at spacing 8) and
+``0 ≤ t < W = 16·P``. Gaps are multiples of 8 chips, so every pulse of every
+segment sits on the same grid of slots, and a gap is a run of empty slots.
+Each sample therefore meets exactly 16 slots, one per row.
+
+We store tap ``t`` in row ``k = t / P`` and residue ``r = t mod P``, and the
+residue as ``r = 4·phase + lane``. Quad ``h`` holds window offsets ``4h`` to
+``4h + 3`` in lanes 0 to 3, its phase is ``h mod (P/4)`` and its period is
+``m = h / (P/4)``. Row ``k`` of quad ``h`` adds its lane sample to the tap of
+its own phase when slot ``m − k`` holds a pulse:
+
+``tap[k][4·phase + l] += pol(m − k) · x(4h + l)``
+
+So the 64 lanes (16 rows by 4 sample lanes) each read one of at most four
+taps (two at spacing 4), and every tap has exactly one writer. A lane adds a
+sign-inverted 8-bit sample to a 25-bit part, which is one adder level, and
+saturates each part to −2^24 .. 2^24 − 1. In the first period the lanes add
+to zero instead of the old tap, which clears every tap without a clear
+network. Residues 8 to 15 are unused at spacing 4.
+
+Realigner and FIFO
+------------------
+
+The realigner appends, for each lane in order, a zero sample for ``skip``
+and the lane sample for ``lane_valid``, to the up to three positions left
+from the cycle before. Every full group of four leaves as a quad, at most two
+a cycle. After ``last`` the remainder leaves as one zero-padded quad, which
+adds nothing because its slots lie past every window.
+
+The accumulator takes one quad a cycle. A cycle with a skip carries five
+positions, so the accumulator falls behind the stream, and a cycle with an
+invalid lane lets it catch up. At +40 ppm the longest STS (4 segments of
+131,072 chips with 65,528-chip gaps) spans about 1,441,900 window positions
+and brings 58 extra positions (15 quads). The generator can also hold the
+sequencer (see below). The FIFO is two banks of the 128×64 register-file
+macro, one bank for even and one for odd quads, so two quads can be written
+in one cycle. It holds 256 quads, far more than the 15 needed, because the
+macro comes only in that shape. After ``last`` the FIFO drains at one quad a
+cycle before the job is offered.
+
+Sequencer
+---------
+
+The sequencer pops one quad a cycle while the FIFO is not empty. The first
+quad of each period enters the slot of that period into a 16-entry polarity
+window (row ``k`` holds slot ``m − k``). A pulse slot needs a polarity, so
+the sequencer pops one from the generator (``sts.ready``) in the same cycle
+and waits while ``sts.valid`` is low. The slots follow the layout: ``SEGS``
+runs of ``K·1024/s`` pulse slots separated by ``GAP/s`` empty slots, and
+empty slots after the last segment.
+
+A quad reaches the lanes two cycles after its pop (RAM read and a register).
+The polarity window shifts in the cycle between, so the lanes always see the
+window of their own period.
+
+The generator is started one cycle after ``sts_time.start``. The first window
+position comes at least 178 positions after the timer is live (see the frame
+timer section), so the generator has about 44 cycles before the sequencer
+waits for its first polarity. A slower first block only delays the
+sequencer, and the FIFO absorbs up to 256 quads of delay.
+
+Reference-tap sums
+------------------
+
+The reference path sits at tap ``w``, in row ``w / P``, phase
+``(w mod P) / 4`` and lane ``w mod 4``. Each update of that tap with a pulse
+(``pol_n · x(p_n)``) is also added to a block sum. After 16 pulses
+``sts_ref.valid`` pulses with the sum in ``re`` (I) and ``im`` (Q), and the sum
+starts again. ``sts_ref.active`` is the pulse flag of the reference row, so it
+is high while the reference tap sees segment pulses and low in gaps. A block
+sum is at most 16·128, so it can't overflow ``soft_t``.
+
+End, job and tap stream
+-----------------------
+
+Accumulation ends when the realigner has flushed, the FIFO is empty and the
+last quad has left the lanes. In the next cycle ``sts.stop`` pulses, the job
+is offered with ``src = CIR_STS``, ``size = W`` and ``cfg = fp_sts_cfg``, and
+``relay.sts_done`` pulses together with ``lead = w``, ``pulses`` (the pulses
+accumulated) and ``sts_sat``. These hold until the next STS ends.
+
+The stream sends the tail first and then every other tap in increasing
+index. With ``ts`` the tail start (0 when it is W or more) and
+``L = 2^min(tail_log2, log2 W)``, the tail is ``ts`` to ``ts + L − 1``
+modulo W. A tail that wraps leaves one run after it, and one that does not
+leaves ``0`` to ``ts − 1`` and ``ts + L`` to ``W − 1``, so the stream never has
+more than three runs. Taps are sign-extended from 25 to 28 bits.
+
+The engine keeps ``tap_ready`` high from two cycles after the job is
+accepted until the last tap, so the stream issues one read a cycle while
+``tap_ready`` is high and presents the tap two cycles later.
+
+Reads
+-----
+
+One read select serves the stream, the engine's neighbourhood reads, the
+relay and APB. A read of tap ``t`` sets the phase select of every lane to
+``(t mod P) / 4`` and picks lane ``(row, t mod 4)`` from the 64 lane
+outputs, so the lane multiplexers double as the read multiplexer. The data
+is out two cycles after the read is taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - priority
+     - reader
+     - answer
+   * - 1
+     - tap stream
+     - ``tap_valid`` two cycles later
+   * - 2
+     - neighbourhood read (``rd_ready`` low only while the stream reads)
+     - ``rd_data_valid`` two cycles later, in order
+   * - 3
+     - relay (``relay_rd``)
+     - ``ack`` with ``data`` two cycles later
+   * - 4
+     - APB (``apb_rd``)
+     - ``ack`` with ``data`` two cycles later
+
+While the correlator owns the taps, from the cycle after ``sts_time.start``
+to the end of accumulation, a relay or APB read is answered with ``err``
+and zero data one cycle later. A request is answered once, and a new one is
+taken only after the answer.
+
+Status
+------
+
+``csr.sts_busy`` is high from the cycle after ``sts_time.start`` until the
+cycle after the STS job's ``job_done``. ``csr.sts_sat`` pulses at the first
+saturation of a frame, and ``relay.sts_sat`` reports it for the frame.
+
+Abort
+-----
+
+``sts_time.stop`` (abort, ZEROIZE, PLL loss or sample gap in ``RX_STS``) or
+``csr.abort`` during accumulation drops the STS at once: ``sts.stop`` pulses,
+``sts_busy`` falls and no job is offered. The taps are partly cleared and
+are readable until the next STS starts. Once accumulation has ended, an abort
+no longer affects the job, which runs to ``job_done``.
+
+Area
+----
+
+The unit with the STS timing of the frame timer maps to ASAP7 as
+CELLS_PLACEHOLDER (``make synth-sts-corr``, before placement). The taps take
+12,800 flops, and every tap flop has a hold multiplexer because the
+library has no enable flop.
+
+Checker
+-------
+
+``eu_sts_corr_checker`` is bound to ``eu_sts_corr`` and holds these
+properties:
+
+- the FIFO never drops a quad, and a quad is popped only when one is held
+- a polarity is taken only while valid and while the taps are owned, and
+  the pulses taken in a frame equal ``SEGS·K·1024/s`` when accumulation ends
+- the generator starts only while idle and stops once per STS
+- the job is held until accepted, has source ``CIR_STS`` and size W, and
+  ``sts_done`` comes with it
+- a tap is offered only while ``tap_ready`` is high, its index is below W,
+  ``tap_last`` marks the W-th tap, no tail tap follows another tap and the
+  stream has at most three runs
+- neighbourhood data never comes without an outstanding read
+- relay and APB answers come only with a request, once, never both, ``err``
+  only while owned and ``ack`` only for a read taken while not owned
+- ``sts_busy`` covers the owned span and falls only after ``job_done`` or an
+  abort, and ``sts_sat`` pulses only while owned
+
+Verification
+------------
+
+``make test-sts-corr`` runs the correlator with the STS timing of the frame
+timer (``eu_sfd_sts``), a polarity source and an engine model in C++, and
+compares every streamed tap, neighbourhood read, relay and APB read and
+reference sum with the independent model in ``dv/model/eu_model_sts``. It
+covers both spacings, lead 0, leads clamped at W − 1, slips both ways, gaps
+of zero, four segments, abort and sample-gap ends followed by clean frames,
+back-to-back frames, a full-scale pulse signal, a tap preloaded near its
+limit to force saturation, a slow generator and heavy read contention.
+``make sweep-sts-corr`` adds 40 random layouts and the longest STS at full
+scale and +40 ppm at both spacings.

@@ -1,0 +1,16 @@
+export PLATFORM = asap7
+export DESIGN_NAME = eu_sts_corr_tb
+export DESIGN_NICKNAME = sts_corr
+export EU_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+export VERILOG_FILES = $(addprefix $(EU_ROOT)/rtl/,eu_pkg.sv eu_cir_if.sv eu_csr_if.sv eu_frame_if.sv eu_relay_if.sv eu_sts_if.sv eu_sts_rd_if.sv eu_sts_ref_if.sv eu_sts_time_if.sv eu_ram_1r1w.sv eu_sfd_sts.sv eu_sts_corr_align.sv eu_sts_corr_fifo.sv eu_sts_corr_seq.sv eu_sts_corr_acc.sv eu_sts_corr_ref.sv eu_sts_corr_rd.sv eu_sts_corr.sv) $(EU_ROOT)/dv/sts_corr/eu_sts_corr_tb.sv
+export VERILOG_DEFINES = -DEU_ASAP7_MACROS
+export SDC_FILE = $(EU_ROOT)/syn/eu_top.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x64.lef $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
