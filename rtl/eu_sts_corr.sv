@@ -205,7 +205,7 @@ module eu_sts_corr
   eu_sts_corr_ref u_ref (
       .clk       (clk),
       .rst_n     (rst_n),
-      .clear     (clear),
+      .clear     (clear || abort || acc_done),
       .spacing8  (spacing8_q),
       .lead      (sts_time.lead),
       .acc_valid (acc_valid),

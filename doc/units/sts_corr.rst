@@ -136,9 +136,15 @@ The reference path sits at tap ``w``, in row ``w / P``, phase
 ``(w mod P) / 4`` and lane ``w mod 4``. Each update of that tap with a pulse
 (``pol_n · x(p_n)``) is also added to a block sum. After 16 pulses
 ``sts_ref.valid`` pulses with the sum in ``re`` (I) and ``im`` (Q), and the sum
-starts again. ``sts_ref.active`` is the pulse flag of the reference row, so it
-is high while the reference tap sees segment pulses and low in gaps. A block
-sum is at most 16·128, so it can't overflow ``soft_t``.
+starts again. A block sum is at most 16·128, so it can't overflow
+``soft_t``.
+
+``sts_ref.active`` is taken at every quad of the reference phase from the
+pulse flag of the reference row. It rises with the first pulse of a segment
+at the reference tap, 15 periods before the segment's first block sum, and
+falls one period after the segment's last block sum, or when accumulation
+ends if that comes first. Between segments with GAP = 0 it stays high. A
+period is P/4 cycles while the sequencer does not wait.
 
 End, job and tap stream
 -----------------------

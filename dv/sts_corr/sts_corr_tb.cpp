@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdint>
 #include <cstdlib>
 #include <cstdio>
@@ -152,8 +153,12 @@ class Bench {
 
   // RESULTS
   std::vector<Cplx> ref_sums_;
+  std::vector<int64_t> ref_cycles_;
+  std::vector<int64_t> active_edges_;  // rise, fall, rise, ...
+  bool active_prev_ = false;
   int sat_pulses_ = 0;
   int sts_done_ = 0;
+  int64_t done_cycle_ = 0;
   int sts_end_ = 0;
   bool busy_prev_ = false;
 };
@@ -373,10 +378,14 @@ void Bench::observe() {
     if (!top_->ref_active) fail("reference sum outside a segment");
     ref_sums_.push_back(Cplx{sign_extend(uint32_t(top_->ref_re), 24),
                              sign_extend(uint32_t(top_->ref_im), 24)});
+    ref_cycles_.push_back(now_);
   }
+  if (bool(top_->ref_active) != active_prev_) active_edges_.push_back(now_);
+  active_prev_ = top_->ref_active;
   if (top_->sts_sat) ++sat_pulses_;
   if (top_->relay_sts_done) {
     ++sts_done_;
+    done_cycle_ = now_;
     if (!top_->job_valid) fail("sts_done without the job");
     prepare_model();
   }
@@ -433,6 +442,8 @@ bool Bench::run_frame(const Frame &frame) {
   stream_tap_.clear();
   stream_last_seen_ = false;
   ref_sums_.clear();
+  ref_cycles_.clear();
+  active_edges_.clear();
   sat_pulses_ = 0;
   sts_done_ = 0;
   sts_end_ = 0;
@@ -580,6 +591,25 @@ void Bench::check_frame(const Frame &frame) {
 
   // Reference sums
   if (ref_sums_ != model_.ref_sums) fail("reference sums", int64_t(ref_sums_.size()));
+
+  // Without slips or generator waits a period is P/4 cycles: active rises 15 periods before
+  // the first block sum of a segment and falls one period after the last one.
+  const bool steady = case_.skip_rate == 0 && case_.invalid_rate == 0 && case_.gen_bubble == 0;
+  if (steady && ref_cycles_.size() == model_.ref_sums.size()) {
+    const int64_t quads = sts_spacing(frame.layout) / 2;
+    const size_t blocks = size_t(frame.layout.seg_kchips) * 1024 / sts_spacing(frame.layout) / 16;
+    const bool gaps = (frame.layout.gap & ~7) != 0;
+    std::vector<int64_t> expected;
+    for (int seg = 0; seg < frame.layout.segs; ++seg) {
+      if (seg == 0 || gaps) expected.push_back(ref_cycles_[seg * blocks] - 15 * quads);
+      if (seg == frame.layout.segs - 1) {
+        expected.push_back(std::min(ref_cycles_.back() + quads, done_cycle_));
+      } else if (gaps) {
+        expected.push_back(ref_cycles_[(seg + 1) * blocks - 1] + quads);
+      }
+    }
+    if (active_edges_ != expected) fail("active edges", int64_t(active_edges_.size()));
+  }
 }
 
 bool Bench::run() {
