@@ -99,7 +99,7 @@ module eu_sfd_sts
   pos_t                 pos_q;  // position of the next timebase address
   logic [SYM_LEN_W-1:0] next_addr_q;
   logic [SYM_LEN_W-1:0] next_addr;
-  pos_t                 lane_pos                                        [LANES];
+  pos_t [    LANES-1:0] lane_pos;
   logic [   STEP_W-1:0] steps;
 
   always_comb begin

@@ -1,4 +1,4 @@
-// STS correlator: 256 complex taps over every pulse of the frame, then the STS first-path job.
+// STS correlator with its first-path job and tap reads.
 module eu_sts_corr
   import eu_pkg::*;
 (

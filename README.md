@@ -71,9 +71,13 @@ timestamp part of the timestamp unit, the transmit sequencer and the register
 block. A frame goes from the transmit sequencer of one instance through the
 channel model into a second instance and comes out as an RX timestamp.
 
-Not built yet: the carrier and timing loop, the STS generator and correlator,
-the relay checker, the ranging arithmetic and the round controller with its
-result FIFO. Their register ranges are reserved and answer with PSLVERR.
+The STS correlator and the STS timing of the frame timer are built and run in
+their unit testbench. At the top level no polarity reaches the correlator
+yet, so no frame carries an STS there.
+
+Not built yet: the carrier and timing loop, the STS generator, the relay
+checker, the ranging arithmetic and the round controller with its result
+FIFO. Their register ranges are reserved and answer with PSLVERR.
 
 Measured with `make sweep-loopback`, for codes 31, 63 and 127 at two
 spreadings each: RX timestamp error of 46.1 ps RMS over 501 frames with a
