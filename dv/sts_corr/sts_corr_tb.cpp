@@ -104,6 +104,7 @@ class Bench {
   std::vector<Cplx> signal_;  // pulse signal by position
   int64_t last_position_ = 0;
   int64_t expected_end_ = -1;
+  int64_t final_position_ = 0;
 
   // FRAME
   const Frame *frame_ = nullptr;
@@ -156,6 +157,7 @@ class Bench {
   std::vector<int64_t> ref_cycles_;
   std::vector<int64_t> active_edges_;  // rise, fall, rise, ...
   bool active_prev_ = false;
+  int fifo_peak_ = 0;
   int sat_pulses_ = 0;
   int sts_done_ = 0;
   int64_t done_cycle_ = 0;
@@ -381,6 +383,7 @@ void Bench::observe() {
     ref_cycles_.push_back(now_);
   }
   if (bool(top_->ref_active) != active_prev_) active_edges_.push_back(now_);
+  fifo_peak_ = std::max(fifo_peak_, int(top_->rootp->eu_sts_corr_tb__DOT__u_corr__DOT__u_fifo__DOT__count_q));
   active_prev_ = top_->ref_active;
   if (top_->sts_sat) ++sat_pulses_;
   if (top_->relay_sts_done) {
@@ -411,8 +414,7 @@ void Bench::cycle() {
 
   // Expected frame end: the cycle after a timebase lane reaches the last window position
   if (in_sts_ && expected_end_ < 0 && frame_ && boundary_address_ >= 0 && now_ >= sts_start_cycle_) {
-    const int64_t final_position = sts_last_position(frame_->layout, lead_);
-    if (last_position_ >= final_position && frame_->abort == Abort::kNone) expected_end_ = now_ + 1;
+    if (last_position_ >= final_position_ && frame_->abort == Abort::kNone) expected_end_ = now_ + 1;
   }
 
   top_->clk = 1;
@@ -435,6 +437,7 @@ bool Bench::run_frame(const Frame &frame) {
   pols_.assign(chips.size(), 1);
   for (int &pol : pols_) pol = rng_.chance(0.5) ? 1 : -1;
   lead_ = sts_lead(frame.layout, frame.early);
+  final_position_ = sts_last_position(frame.layout, lead_);
   samples_.clear();
   last_position_ = 0;
   expected_end_ = -1;
@@ -622,6 +625,8 @@ bool Bench::run() {
   // A last round of reads on the final taps
   for (int n = 0; n < 200 && errors_ == 0; ++n) cycle();
   top_->final();
+  std::printf("  %s: %lld cycles, FIFO peak %d quads\n", case_.name.c_str(), (long long)now_,
+              fifo_peak_);
   return errors_ == 0;
 }
 
@@ -697,6 +702,12 @@ std::vector<Case> short_cases() {
     c.seed = 14;
   }
   {
+    // Review case R12: the longest STS at full scale and +40 ppm must not saturate.
+    Frame frame = frame_of(false, 4, 128, 65528, 65528, 64, 255);
+    frame.signal = Signal::kPulses;
+    add("sts_corr.longest_full_scale4", {frame}, 40e-6, 0.0, 16);
+  }
+  {
     Case &c = cases.emplace_back();
     c.name = "sts_corr.read_contention";
     c.frames = {frame_of(true, 1, 1, 256, 0, 30, 0), frame_of(true, 1, 1, 256, 0, 31, 0)};
@@ -734,16 +745,17 @@ std::vector<Case> sweep_cases() {
     cases.push_back(c);
   }
 
-  // The longest STS at full scale and +40 ppm must not saturate.
-  for (bool spacing8 : {false, true}) {
+  // The longest STS at spacing 8 and full scale, at +40 ppm and at -40 ppm
+  for (bool fast : {true, false}) {
     Case c;
-    c.name = std::string("sts_corr.longest_full_scale") + (spacing8 ? "8" : "4");
-    Frame frame = frame_of(spacing8, 4, 128, 65528, 65528, 64, 255);
+    c.name = std::string("sts_corr.longest_full_scale8_") + (fast ? "fast" : "slow");
+    Frame frame = frame_of(true, 4, 128, 65528, 65528, 64, 255);
     frame.signal = Signal::kPulses;
     c.frames = {frame};
-    c.skip_rate = 40e-6;
+    c.skip_rate = fast ? 40e-6 : 0.0;
+    c.invalid_rate = fast ? 0.0 : 40e-6;
     c.read_rate = 0.001;
-    c.seed = spacing8 ? 21 : 22;
+    c.seed = fast ? 21 : 22;
     cases.push_back(c);
   }
   return cases;
