@@ -25,18 +25,19 @@ module eu_sts_corr
   } corr_state_e;
 
   // CONTROL
-  corr_state_e state_q;
-  logic        start;
-  logic        abort;
-  logic        acc_done;
-  logic        seq_idle;
-  logic        fifo_empty;
-  logic        flushed;
-  logic        sat;
-  logic        sat_seen_q;
-  logic        quad_valid;
-  logic        clear;
-  logic        spacing8_q;  // layout of the taps held
+  corr_state_e       state_q;
+  logic              start;
+  logic              abort;
+  logic              acc_done;
+  logic              seq_idle;
+  logic              fifo_empty;
+  logic              flushed;
+  logic              sat;
+  logic              sat_seen_q;
+  logic              quad_valid;
+  logic              clear;
+  logic              spacing8_q;  // layout of the taps held
+  logic        [1:0] ring_phase;
 
   assign start = sts_time.start;
   assign clear = state_q == CORR_IDLE && start;
@@ -165,6 +166,7 @@ module eu_sts_corr
       .fifo_empty(fifo_empty || state_q != CORR_RUN),
       .fifo_quad (pop_quad),
       .pop       (pop),
+      .ring_phase(ring_phase),
       .pol_valid (sts.valid),
       .pol       (sts.pol),
       .pol_ready (sts.ready),
@@ -179,26 +181,23 @@ module eu_sts_corr
   );
 
   // TAPS
-  logic                         rd_valid;
-  logic     [STS_TAP_IDX_W-1:0] rd_tap;
-  logic                         rd_data_valid;
-  sts_tap_t                     rd_data;
+
+  logic     [      3:0] head_row;
+  sts_tap_t [LANES-1:0] head_taps;
 
   eu_sts_corr_acc u_acc (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .spacing8     (spacing8_q),
-      .acc_valid    (acc_valid),
-      .acc_first    (acc_first),
-      .acc_phase    (acc_phase),
-      .acc_sample   (acc_sample),
-      .row_valid    (row_valid),
-      .row_pol      (row_pol),
-      .sat          (sat),
-      .rd_valid     (rd_valid),
-      .rd_tap       (rd_tap),
-      .rd_data_valid(rd_data_valid),
-      .rd_data      (rd_data)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .spacing8  (spacing8_q),
+      .acc_valid (acc_valid),
+      .acc_first (acc_first),
+      .acc_sample(acc_sample),
+      .row_valid (row_valid),
+      .row_pol   (row_pol),
+      .ring_phase(ring_phase),
+      .sat       (sat),
+      .head_row  (head_row),
+      .head_taps (head_taps)
   );
 
   // REFERENCE-TAP SUMS
@@ -222,6 +221,7 @@ module eu_sts_corr
       .rst_n         (rst_n),
       .owned         (state_q == CORR_RUN),
       .spacing8      (spacing8_q),
+      .ring_phase    (ring_phase),
       .stream_start  (state_q == CORR_JOB && cir.job_ready),
       .tail_start    (csr.fp_sts_cfg.tail_start),
       .tail_log2     (csr.fp_sts_cfg.tail_log2),
@@ -237,10 +237,8 @@ module eu_sts_corr
       .nbr_data      (cir.rd_data),
       .apb_rd        (apb_rd),
       .relay_rd      (relay_rd),
-      .rd_valid      (rd_valid),
-      .rd_tap        (rd_tap),
-      .rd_data_valid (rd_data_valid),
-      .rd_data       (rd_data)
+      .head_row      (head_row),
+      .head_taps     (head_taps)
   );
 
   // JOB

@@ -2,10 +2,11 @@
 module eu_sts_corr_rd
   import eu_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic owned,    // accumulation runs, readers get err
-    input logic spacing8,
+    input logic       clk,
+    input logic       rst_n,
+    input logic       owned,      // accumulation runs, readers get err
+    input logic       spacing8,
+    input logic [1:0] ring_phase,
 
     // TAP STREAM
     input  logic           stream_start,
@@ -28,11 +29,9 @@ module eu_sts_corr_rd
     eu_sts_rd_if.corr apb_rd,
     eu_sts_rd_if.corr relay_rd,
 
-    // SHARED TAP READ
-    output logic                         rd_valid,
-    output logic     [STS_TAP_IDX_W-1:0] rd_tap,
-    input  logic                         rd_data_valid,
-    input  sts_tap_t                     rd_data
+    // RING HEADS
+    output logic     [      3:0] head_row,
+    input  sts_tap_t [LANES-1:0] head_taps
 );
 
   localparam int unsigned IDX_W = STS_TAP_IDX_W + 1;  // counts up to W
@@ -73,8 +72,6 @@ module eu_sts_corr_rd
   logic stream_issue;
   idx_t index_next;
 
-  assign stream_issue = streaming_q && tap_ready;
-
   always_comb begin
     idx_t step;
 
@@ -104,56 +101,118 @@ module eu_sts_corr_rd
     end
   end
 
+  // READ ENGINE, one request at a time
+  logic                       pending_q;
+  owner_e                     owner_q;
+  logic   [STS_TAP_IDX_W-1:0] tap_q;
+  idx_t                       request_index_q;
+  logic                       last_q;
+  logic   [              3:0] row;
+  logic   [              1:0] phase;
+  lane_t                      lane;
+  logic                       hit;
+  logic                       outside;  // index at or past W, answered with zero
+  logic                       capture;
+  logic                       done;
+  logic                       accept;
+
+  // Tap t sits in row t / P, phase (t mod P) / 4 and lane t mod 4.
+  assign row      = spacing8 ? tap_q[7:4] : tap_q[6:3];
+  assign phase    = spacing8 ? tap_q[3:2] : {1'b0, tap_q[2]};
+  assign lane     = tap_q[1:0];
+  assign head_row = row;
+
+  // GROUP OF FOUR TAPS
+  logic                 group_valid_q;
+  logic     [      3:0] group_row_q;
+  logic     [      1:0] group_phase_q;
+  sts_tap_t [LANES-1:0] group_q;
+
+  assign hit    = group_valid_q && group_row_q == row && group_phase_q == phase;
+  assign outside = idx_t'(tap_q) >= taps;
+  assign capture = pending_q && !outside && !hit && ring_phase == phase;
+  assign done   = pending_q && (outside || hit || ring_phase == phase);
+  assign accept = !pending_q || done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_valid_q <= 1'b0;
+    end else if (owned) begin
+      group_valid_q <= 1'b0;
+    end else if (capture) begin
+      group_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      group_row_q   <= row;
+      group_phase_q <= phase;
+      group_q       <= head_taps;
+    end
+  end
+
   // ARBITRATION
-  logic relay_wait_q;  // relay read issued, answer pending
+  logic relay_wait_q;  // relay read taken, answer pending
   logic apb_wait_q;
+  logic nbr_take;
   logic relay_take;
   logic apb_take;
   logic relay_refuse;
   logic apb_refuse;
 
-  assign nbr_ready = !stream_issue;
-  assign relay_take = relay_rd.req && !relay_wait_q && !owned && !stream_issue && !nbr_valid;
-  assign apb_take     = apb_rd.req && !apb_wait_q && !owned && !stream_issue && !nbr_valid &&
-      !relay_take;
+  assign stream_issue = streaming_q && tap_ready && accept;
+  assign nbr_ready = accept && !stream_issue;
+  assign nbr_take = nbr_valid && nbr_ready;
+  assign relay_take   = relay_rd.req && !relay_wait_q && !owned && accept && !stream_issue &&
+      !nbr_valid;
+  assign apb_take     = apb_rd.req && !apb_wait_q && !owned && accept && !stream_issue &&
+      !nbr_valid && !relay_take;
   assign relay_refuse = relay_rd.req && !relay_wait_q && owned;
   assign apb_refuse = apb_rd.req && !apb_wait_q && owned;
 
-  always_comb begin
-    rd_valid = 1'b1;
-    rd_tap   = STS_TAP_IDX_W'(index_q);
-    if (stream_issue) begin
-      rd_tap = STS_TAP_IDX_W'(index_q);
-    end else if (nbr_valid) begin
-      rd_tap = nbr_addr;
-    end else if (relay_take) begin
-      rd_tap = relay_rd.addr;
-    end else if (apb_take) begin
-      rd_tap = apb_rd.addr;
-    end else begin
-      rd_valid = 1'b0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+    end else if (accept) begin
+      pending_q <= stream_issue || nbr_take || relay_take || apb_take;
     end
   end
 
-  // READ PIPELINE, two cycles
-  owner_e [1:0] owner;
-  idx_t [1:0] issued_idx;
-  logic [1:0] issued_last;
-  logic answer_relay;
-  logic answer_apb;
-
   always_ff @(posedge clk) begin
-    owner[0] <= stream_issue ? OWNER_STREAM : nbr_valid ? OWNER_NBR :
-        relay_take ? OWNER_RELAY : OWNER_APB;
-    issued_idx[0] <= index_q;
-    issued_last[0] <= sent_q + idx_t'(1) == taps;
-    owner[1] <= owner[0];
-    issued_idx[1] <= issued_idx[0];
-    issued_last[1] <= issued_last[0];
+    if (accept) begin
+      owner_q   <= stream_issue ? OWNER_STREAM : nbr_take ? OWNER_NBR :
+          relay_take ? OWNER_RELAY : OWNER_APB;
+      tap_q     <= stream_issue ? STS_TAP_IDX_W'(index_q) : nbr_take ? nbr_addr :
+          relay_take ? relay_rd.addr : apb_rd.addr;
+      request_index_q <= index_q;
+      last_q <= sent_q + idx_t'(1) == taps;
+    end
   end
 
-  assign answer_relay = rd_data_valid && owner[1] == OWNER_RELAY;
-  assign answer_apb   = rd_data_valid && owner[1] == OWNER_APB;
+  // ANSWERS, one cycle after the request is served
+  logic     answer_q;
+  owner_e   answer_owner_q;
+  idx_t     answer_index_q;
+  logic     answer_last_q;
+  sts_tap_t answer_data_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_q <= 1'b0;
+    end else begin
+      answer_q <= done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done) begin
+      answer_owner_q <= owner_q;
+      answer_index_q <= request_index_q;
+      answer_last_q  <= last_q;
+      answer_data_q  <= outside ? '0 : hit ? group_q[lane] : head_taps[lane];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -181,16 +240,15 @@ module eu_sts_corr_rd
     return '{q: TAP_W'(value.q), i: TAP_W'(value.i)};
   endfunction
 
-  // ANSWERS
-  assign tap_valid      = rd_data_valid && owner[1] == OWNER_STREAM;
-  assign tap_idx        = cir_idx_t'(issued_idx[1]);
-  assign tap_last       = issued_last[1];
-  assign tap            = widen(rd_data);
-  assign nbr_data_valid = rd_data_valid && owner[1] == OWNER_NBR;
-  assign nbr_data       = widen(rd_data);
-  assign relay_rd.ack   = answer_relay;
-  assign relay_rd.data  = answer_relay ? rd_data : '0;
-  assign apb_rd.ack     = answer_apb;
-  assign apb_rd.data    = answer_apb ? rd_data : '0;
+  assign tap_valid      = answer_q && answer_owner_q == OWNER_STREAM;
+  assign tap_idx        = cir_idx_t'(answer_index_q);
+  assign tap_last       = answer_last_q;
+  assign tap            = widen(answer_data_q);
+  assign nbr_data_valid = answer_q && answer_owner_q == OWNER_NBR;
+  assign nbr_data       = widen(answer_data_q);
+  assign relay_rd.ack   = answer_q && answer_owner_q == OWNER_RELAY;
+  assign relay_rd.data  = relay_rd.ack ? answer_data_q : '0;
+  assign apb_rd.ack     = answer_q && answer_owner_q == OWNER_APB;
+  assign apb_rd.data    = apb_rd.ack ? answer_data_q : '0;
 
 endmodule

@@ -15,6 +15,9 @@ module eu_sts_corr_seq
     input  csample_t [LANES-1:0] fifo_quad,
     output logic                 pop,
 
+    // RING HEADS
+    input logic [1:0] ring_phase,
+
     // POLARITIES
     input  logic pol_valid,
     input  logic pol,
@@ -51,21 +54,40 @@ module eu_sts_corr_seq
   assign seg_slots = spacing8 ? slot_cnt_t'({seg_kchips, 7'd0}) : slot_cnt_t'({seg_kchips, 8'd0});
   assign gap_slots = spacing8 ? slot_cnt_t'(gap_blocks) : slot_cnt_t'({gap_blocks, 1'b0});
 
+  // POLARITY BUFFER STATE
+  localparam int unsigned HOLD = 4;
+  localparam int unsigned HOLD_W = $clog2(HOLD + 1);
+
+  logic      [        HOLD-1:0] hold_q;  // oldest polarity in bit 0
+  logic      [      HOLD_W-1:0] held_q;
+  logic      [STS_PULSES_W-1:0] fetched_q;
+  logic      [STS_PULSES_W-1:0] frame_pulses;
+  logic                         take;
+  logic                         use_pol;
+  logic                         next_pol;
+
   // QUAD COUNT
-  logic      [           1:0] phase_q;
-  logic                       first_q;
-  slot_e                      mode_q;
-  slot_cnt_t                  slots_left_q;
-  logic      [STS_SEGS_W-1:0] segs_left_q;
-  logic                       enter;
-  logic                       pulse;
-  logic      [           1:0] last_phase;
+  logic      [             1:0] phase_q;
+  logic                         first_q;
+  slot_e                        mode_q;
+  slot_cnt_t                    slots_left_q;
+  logic      [  STS_SEGS_W-1:0] segs_left_q;
+  logic                         enter;
+  logic                         pulse;
+  logic      [             1:0] last_phase;
 
   assign last_phase = spacing8 ? 2'd3 : 2'd1;
+
+  // A quad reaches the lanes two cycles after its pop, and its phase must then
+  // be at the ring heads.
+  logic [1:0] head_phase;
+  logic       aligned;
+
+  assign head_phase = spacing8 ? ring_phase + 2'd2 : {1'b0, ring_phase[0]};
+  assign aligned    = phase_q == head_phase;
   assign enter      = phase_q == '0;
   assign pulse      = enter && mode_q == SLOT_SEG;
-  assign pop        = !fifo_empty && (!pulse || pol_valid);
-  assign pol_ready  = pop && pulse;
+  assign pop        = !fifo_empty && aligned && (!pulse || held_q != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -111,6 +133,41 @@ module eu_sts_corr_seq
     end
   end
 
+  // POLARITY BUFFER
+  // Polarities are fetched ahead of their slots, so a short gap in the
+  // generator output does not cost the sequencer a ring turn.
+  assign frame_pulses = STS_PULSES_W'(segs) * (spacing8 ? STS_PULSES_W'({seg_kchips, 7'd0}) :
+      STS_PULSES_W'({seg_kchips, 8'd0}));
+  assign pol_ready = pol_valid && held_q != HOLD_W'(HOLD) && fetched_q != frame_pulses;
+  assign take = pol_ready;
+  assign use_pol = pop && pulse;
+  assign next_pol = hold_q[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q    <= '0;
+      fetched_q <= '0;
+    end else if (clear) begin
+      held_q    <= '0;
+      fetched_q <= '0;
+    end else begin
+      held_q <= held_q + HOLD_W'(take) - HOLD_W'(use_pol);
+      if (take) begin
+        fetched_q <= fetched_q + STS_PULSES_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [HOLD-1:0] shifted;
+
+    shifted = use_pol ? (hold_q >> 1) : hold_q;
+    if (take) begin
+      shifted[$clog2(HOLD)'(held_q-HOLD_W'(use_pol))] = pol;
+    end
+    hold_q <= shifted;
+  end
+
   // PIPELINE, pop then RAM read then accumulate
   logic       s1_valid;
   logic       s1_first;
@@ -135,7 +192,7 @@ module eu_sts_corr_seq
       s1_phase <= phase_q;
       s1_enter <= enter;
       s1_pulse <= pulse;
-      s1_pol   <= pol;
+      s1_pol   <= next_pol;
     end
     if (s1_valid) begin
       acc_first  <= s1_first;

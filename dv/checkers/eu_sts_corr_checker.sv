@@ -41,6 +41,7 @@ module eu_sts_corr_checker
 
     // TAP READS
     input logic [1:0] read_req,
+    input logic [1:0] read_take,
     input logic [1:0] read_ack,
     input logic [1:0] read_err,
 
@@ -190,8 +191,23 @@ module eu_sts_corr_checker
     a_err_while_owned :
     assert property (@(posedge clk) disable iff (!rst_n) read_err[r] |-> $past(owned));
 
-    a_ack_when_free :
-    assert property (@(posedge clk) disable iff (!rst_n) read_ack[r] |-> !$past(owned, 2));
+    logic taken_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        taken_q <= 1'b0;
+      end else if (read_take[r]) begin
+        taken_q <= 1'b1;
+      end else if (read_ack[r]) begin
+        taken_q <= 1'b0;
+      end
+    end
+
+    a_ack_after_take :
+    assert property (@(posedge clk) disable iff (!rst_n) read_ack[r] |-> taken_q);
+
+    a_take_when_free :
+    assert property (@(posedge clk) disable iff (!rst_n) read_take[r] |-> !owned);
   end
 
   // BUSY
@@ -245,6 +261,7 @@ bind eu_sts_corr eu_sts_corr_checker u_eu_sts_corr_checker (
     .rd_ready     (cir.rd_ready),
     .rd_data_valid(cir.rd_data_valid),
     .read_req     ({relay_rd.req, apb_rd.req}),
+    .read_take    ({u_rd.relay_take, u_rd.apb_take}),
     .read_ack     ({relay_rd.ack, apb_rd.ack}),
     .read_err     ({relay_rd.err, apb_rd.err}),
     .sts_busy     (csr.sts_busy),
