@@ -167,6 +167,7 @@ module eu_sts_corr
       .fifo_quad (pop_quad),
       .pop       (pop),
       .ring_phase(ring_phase),
+      .run       (state_q == CORR_RUN),
       .pol_valid (sts.valid),
       .pol       (sts.pol),
       .pol_ready (sts.ready),

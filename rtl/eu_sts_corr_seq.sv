@@ -19,8 +19,9 @@ module eu_sts_corr_seq
     input logic [1:0] ring_phase,
 
     // POLARITIES
-    input  logic pol_valid,
-    input  logic pol,
+    input logic run,  // the correlator owns the taps
+    input logic pol_valid,
+    input logic pol,
     output logic pol_ready,
 
     // ACCUMULATE
@@ -138,7 +139,7 @@ module eu_sts_corr_seq
   // generator output does not cost the sequencer a ring turn.
   assign frame_pulses = STS_PULSES_W'(segs) * (spacing8 ? STS_PULSES_W'({seg_kchips, 7'd0}) :
       STS_PULSES_W'({seg_kchips, 8'd0}));
-  assign pol_ready = pol_valid && held_q != HOLD_W'(HOLD) && fetched_q != frame_pulses;
+  assign pol_ready = run && pol_valid && held_q != HOLD_W'(HOLD) && fetched_q != frame_pulses;
   assign take = pol_ready;
   assign use_pol = pop && pulse;
   assign next_pol = hold_q[0];

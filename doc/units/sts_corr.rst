@@ -23,11 +23,11 @@ modules:
    * - ``eu_sts_corr_seq``
      - quad sequencer, pulse slots, polarity pops and polarity window
    * - ``eu_sts_corr_acc``
-     - tap flops, 64 complex accumulate lanes, tap read select
+     - tap rings, 64 complex accumulate lanes, ring heads of one row
    * - ``eu_sts_corr_ref``
      - reference-tap sums for the carrier loop
    * - ``eu_sts_corr_rd``
-     - tap stream order, read arbitration and answers
+     - tap stream order, read arbitration, group register and answers
 
 Ports
 -----
@@ -81,12 +81,22 @@ its own phase when slot ``m − k`` holds a pulse:
 
 ``tap[k][4·phase + l] += pol(m − k) · x(4h + l)``
 
-So the 64 lanes (16 rows by 4 sample lanes) each read one of at most four
-taps (two at spacing 4), and every tap has exactly one writer. A lane adds a
-sign-inverted 8-bit sample to a 25-bit part, which is one adder level, and
-saturates each part to −2^24 .. 2^24 − 1. In the first period the lanes add
-to zero instead of the old tap, which clears every tap without a clear
-network. Residues 8 to 15 are unused at spacing 4.
+The taps of one row and sample lane form a ring of P/4 flops (four at
+spacing 8, two at spacing 4), which turns by one position in every cycle. The
+ring phase counts the turns modulo P/4, and ring position ``j`` holds the tap
+of phase ``ring phase + j``. A quad is accumulated only in a cycle in which
+its phase is at the ring heads. The lane adds its sample to the head and
+writes the sum into the ring's last position, so each tap has exactly one
+writer, no tap flop needs a hold multiplexer, and a lane without a quad adds
+zero. A lane adds a sign-inverted 8-bit sample to a 25-bit part, which is
+one adder level, and saturates each part to −2^24 .. 2^24 − 1. In the first
+period the lanes add to zero instead of the head, which clears every tap
+without a clear network. At spacing 4 the second ring position takes the
+lane sum and the last two positions are unused.
+
+The rings also turn while the taps are only held, so the tap flops toggle
+after the STS until the next one starts. A clock gate on the tap array would
+stop that, and the block has no clock-gate wrapper yet.
 
 Realigner and FIFO
 ------------------
@@ -101,21 +111,28 @@ The accumulator takes one quad a cycle. A cycle with a skip carries five
 positions, so the accumulator falls behind the stream, and a cycle with an
 invalid lane lets it catch up. At +40 ppm the longest STS (4 segments of
 131,072 chips with 65,528-chip gaps) spans about 1,441,900 window positions
-and brings 58 extra positions (15 quads). The generator can also hold the
-sequencer (see below). The FIFO is two banks of the 128×64 register-file
-macro, one bank for even and one for odd quads, so two quads can be written
-in one cycle. It holds 256 quads, far more than the 15 needed, because the
-macro comes only in that shape. After ``last`` the FIFO drains at one quad a
+and brings 58 extra positions (15 quads). The sequencer also loses up to
+P/4 − 1 cycles after each pause to find its ring phase, and the generator can
+hold it (see below). ``make test-sts-corr`` measured a peak of 19 quads on
+that STS. The FIFO is two banks of the 128×64 register-file macro, one bank
+for even and one for odd quads, so two quads can be written in one cycle. It
+holds 256 quads, far more than needed, because the macro comes only in that
+shape. After ``last`` the FIFO drains at one quad a
 cycle before the job is offered.
 
 Sequencer
 ---------
 
-The sequencer pops one quad a cycle while the FIFO is not empty. The first
+The sequencer pops one quad a cycle while the FIFO is not empty and the
+quad's phase will be at the ring heads when it reaches the lanes. After a
+pause the next quad can wait up to P/4 − 1 cycles for its phase. The first
 quad of each period enters the slot of that period into a 16-entry polarity
-window (row ``k`` holds slot ``m − k``). A pulse slot needs a polarity, so
-the sequencer pops one from the generator (``sts.ready``) in the same cycle
-and waits while ``sts.valid`` is low. The slots follow the layout: ``SEGS``
+window (row ``k`` holds slot ``m − k``). A pulse slot takes the oldest
+polarity from a four-entry buffer and waits while the buffer is empty. The
+buffer takes a polarity from the generator (``sts.ready``) whenever
+``sts.valid`` is high, it has room and fewer than ``M = SEGS·K·1024/s``
+polarities have been taken in the frame, so the generator is popped exactly
+once per pulse. The slots follow the layout: ``SEGS``
 runs of ``K·1024/s`` pulse slots separated by ``GAP/s`` empty slots, and
 empty slots after the last segment.
 
@@ -127,7 +144,9 @@ The generator is started one cycle after ``sts_time.start``. The first window
 position comes at least 178 positions after the timer is live (see the frame
 timer section), so the generator has about 44 cycles before the sequencer
 waits for its first polarity. A slower first block only delays the
-sequencer, and the FIFO absorbs up to 256 quads of delay.
+sequencer, and the FIFO absorbs up to 256 quads of delay. After its first
+block the generator must deliver at least one polarity per pulse period
+(P/4 cycles) on average.
 
 Reference-tap sums
 ------------------
@@ -162,18 +181,18 @@ modulo W. A tail that wraps leaves one run after it, and one that does not
 leaves ``0`` to ``ts − 1`` and ``ts + L`` to ``W − 1``, so the stream never has
 more than three runs. Taps are sign-extended from 25 to 28 bits.
 
-The engine keeps ``tap_ready`` high from two cycles after the job is
-accepted until the last tap, so the stream issues one read a cycle while
-``tap_ready`` is high and presents the tap two cycles later.
-
 Reads
 -----
 
-One read select serves the stream, the engine's neighbourhood reads, the
-relay and APB. A read of tap ``t`` sets the phase select of every lane to
-``(t mod P) / 4`` and picks lane ``(row, t mod 4)`` from the 64 lane
-outputs, so the lane multiplexers double as the read multiplexer. The data
-is out two cycles after the read is taken.
+One read engine serves the stream, the engine's neighbourhood reads, the
+relay and APB, one request at a time. Tap ``t`` sits in row ``t / P``, phase
+``(t mod P) / 4`` and sample lane ``t mod 4``. The engine keeps the four taps
+of one row and phase in a group register. A request that hits the group is
+served at once. Otherwise it waits until its phase is at the ring heads and
+then loads the four heads of its row into the group register, which takes
+up to P/4 − 1 cycles. The answer leaves one cycle after the request is
+served. An index of W or more is answered with zero. The group register is
+emptied while the correlator owns the taps.
 
 .. list-table::
    :header-rows: 1
@@ -182,17 +201,24 @@ is out two cycles after the read is taken.
      - reader
      - answer
    * - 1
-     - tap stream
-     - ``tap_valid`` two cycles later
+     - tap stream, a request while ``tap_ready`` is high
+     - ``tap_valid``
    * - 2
-     - neighbourhood read (``rd_ready`` low only while the stream reads)
-     - ``rd_data_valid`` two cycles later, in order
+     - neighbourhood read (``rd_ready`` high while the engine is free and the
+       stream does not ask)
+     - ``rd_data_valid``, in order
    * - 3
      - relay (``relay_rd``)
-     - ``ack`` with ``data`` two cycles later
+     - ``ack`` with ``data``
    * - 4
      - APB (``apb_rd``)
-     - ``ack`` with ``data`` two cycles later
+     - ``ack`` with ``data``
+
+A stream in increasing index loads a new group every four taps and waits
+one cycle for it, so W taps take about 5W/4 cycles (320 at spacing 8, 160 at
+spacing 4). The engine keeps ``tap_ready`` high from two cycles after the
+job is accepted until the last tap, and the stream leaves a gap where it
+waits.
 
 While the correlator owns the taps, from the cycle after ``sts_time.start``
 to the end of accumulation, a relay or APB read is answered with ``err``
@@ -210,7 +236,7 @@ Abort
 -----
 
 ``sts_time.stop`` (abort, ZEROIZE, PLL loss or sample gap in ``RX_STS``) or
-``csr.abort`` during accumulation drops the STS at once: ``sts.stop`` pulses,
+``csr.abort`` during accumulation drops the STS at once. ``sts.stop`` pulses,
 ``sts_busy`` falls and no job is offered. The taps are partly cleared and
 are readable until the next STS starts. Once accumulation has ended, an abort
 no longer affects the job, which runs to ``job_done``.
@@ -220,8 +246,8 @@ Area
 
 The unit with the STS timing of the frame timer maps to ASAP7 as
 CELLS_PLACEHOLDER (``make synth-sts-corr``, before placement). The taps take
-12,800 flops, and every tap flop has a hold multiplexer because the
-library has no enable flop.
+12,800 flops. A first version held every tap flop with a multiplexer and
+read each tap through a 4:1 choice per lane, and it mapped to 90,027 cells.
 
 Checker
 -------
@@ -240,7 +266,8 @@ properties:
   stream has at most three runs
 - neighbourhood data never comes without an outstanding read
 - relay and APB answers come only with a request, once, never both, ``err``
-  only while owned and ``ack`` only for a read taken while not owned
+  only while owned, a read is taken only while not owned and ``ack`` only
+  follows a taken read
 - ``sts_busy`` covers the owned span and falls only after ``job_done`` or an
   abort, and ``sts_sat`` pulses only while owned
 
@@ -254,6 +281,7 @@ reference sum with the independent model in ``dv/model/eu_model_sts``. It
 covers both spacings, lead 0, leads clamped at W − 1, slips both ways, gaps
 of zero, four segments, abort and sample-gap ends followed by clean frames,
 back-to-back frames, a full-scale pulse signal, a tap preloaded near its
-limit to force saturation, a slow generator and heavy read contention.
-``make sweep-sts-corr`` adds 40 random layouts and the longest STS at full
-scale and +40 ppm at both spacings.
+limit to force saturation, a slow generator, heavy read contention and the
+longest STS at spacing 4, full scale and +40 ppm without saturation (review
+case R12). ``make sweep-sts-corr`` adds 40 random layouts and the longest STS
+at spacing 8 and full scale at +40 ppm and at −40 ppm.

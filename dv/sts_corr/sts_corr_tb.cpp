@@ -158,6 +158,7 @@ class Bench {
   std::vector<int64_t> active_edges_;  // rise, fall, rise, ...
   bool active_prev_ = false;
   int fifo_peak_ = 0;
+  int64_t stream_cycles_ = 0;
   int sat_pulses_ = 0;
   int sts_done_ = 0;
   int64_t done_cycle_ = 0;
@@ -321,6 +322,7 @@ void Bench::observe() {
     stream_tap_.push_back(Cplx{sign_extend(uint32_t(top_->tap_i), kTapBits),
                                sign_extend(uint32_t(top_->tap_q), kTapBits)});
     if (top_->tap_last) {
+      stream_cycles_ = now_ - fp_accepted_;
       stream_last_seen_ = true;
       fp_ = Fp::kReads;
       fp_done_at_ = now_ + 5;
@@ -439,6 +441,8 @@ bool Bench::run_frame(const Frame &frame) {
   for (int &pol : pols_) pol = rng_.chance(0.5) ? 1 : -1;
   lead_ = sts_lead(frame.layout, frame.early);
   final_position_ = sts_last_position(frame.layout, lead_);
+  // An abort must fall inside the STS, which lasts about a quarter cycle per position.
+  const int64_t abort_after = std::min<int64_t>(frame.abort_after, final_position_ / 8);
   samples_.clear();
   last_position_ = 0;
   expected_end_ = -1;
@@ -503,7 +507,7 @@ bool Bench::run_frame(const Frame &frame) {
   // Run to the end of the job
   bool aborted = false;
   while (errors_ == 0 && !watchdog_.expired()) {
-    if (frame.abort != Abort::kNone && !aborted && now_ >= sts_start_cycle_ + frame.abort_after) {
+    if (frame.abort != Abort::kNone && !aborted && now_ >= sts_start_cycle_ + abort_after) {
       halt_now_ = true;
       aborted = true;
       cycle();
@@ -629,8 +633,8 @@ bool Bench::run() {
   // A last round of reads on the final taps
   for (int n = 0; n < 200 && errors_ == 0; ++n) cycle();
   top_->final();
-  std::printf("  %s: %lld cycles, FIFO peak %d quads\n", case_.name.c_str(), (long long)now_,
-              fifo_peak_);
+  std::printf("  %s: %lld cycles, FIFO peak %d quads, last tap stream %lld cycles\n",
+              case_.name.c_str(), (long long)now_, fifo_peak_, (long long)stream_cycles_);
   return errors_ == 0;
 }
 
@@ -743,7 +747,7 @@ std::vector<Case> sweep_cases() {
     c.skip_rate = rng.chance(0.5) ? rng.uniform(0, 0.004) : 0.0;
     c.invalid_rate = rng.chance(0.5) ? rng.uniform(0, 0.004) : 0.0;
     c.gen_latency = int(rng.range(1, 60));
-    c.gen_bubble = rng.chance(0.3) ? rng.uniform(0, 0.6) : 0.0;
+    c.gen_bubble = rng.chance(0.3) ? rng.uniform(0, 0.3) : 0.0;
     c.read_rate = rng.uniform(0, 0.2);
     c.seed = rng.next();
     cases.push_back(c);
