@@ -30,6 +30,21 @@ module eu_sts_corr_acc
   localparam part_t PART_MAX = part_t'({1'b0, {(STS_TAP_W - 1) {1'b1}}});
   localparam part_t PART_MIN = part_t'({1'b1, {(STS_TAP_W - 1) {1'b0}}});
 
+  // The lane adders are written as ripple carries. As plain additions they
+  // would be mapped to parallel-prefix adders, which cost about three times
+  // the cells, and a 26-bit ripple fits the cycle.
+  function automatic sum_t ripple_add(sum_t a, sum_t b, logic carry_in);
+    sum_t sum;
+    logic carry;
+
+    carry = carry_in;
+    for (int n = 0; n < SUM_W; n++) begin
+      sum[n] = a[n] ^ b[n] ^ carry;
+      carry  = (a[n] & b[n]) | (carry & (a[n] ^ b[n]));
+    end
+    return sum;
+  endfunction
+
   function automatic part_t saturate(sum_t sum);
     if (sum[SUM_W-1] != sum[SUM_W-2]) begin
       return sum[SUM_W-1] ? PART_MIN : PART_MAX;
@@ -56,21 +71,22 @@ module eu_sts_corr_acc
   always_comb begin
     for (int k = 0; k < ROWS; k++) begin
       for (int l = 0; l < LANES; l++) begin
-        sum_t add_i;
-        sum_t add_q;
-        sum_t sum_i;
-        sum_t sum_q;
+        sum_t     add_i;
+        sum_t     add_q;
+        sum_t     sum_i;
+        sum_t     sum_q;
         sts_tap_t head;
+        logic     add;
+        logic     negate;
 
-        head  = (acc_valid && acc_first) ? '0 : taps[k][0][l];
-        add_i = '0;
-        add_q = '0;
-        if (acc_valid && row_valid[k]) begin
-          add_i = row_pol[k] ? sum_t'(acc_sample[l].i) : -sum_t'(acc_sample[l].i);
-          add_q = row_pol[k] ? sum_t'(acc_sample[l].q) : -sum_t'(acc_sample[l].q);
-        end
-        sum_i = sum_t'(head.i) + add_i;
-        sum_q = sum_t'(head.q) + add_q;
+        // A negative pulse adds the inverted sample plus one.
+        head = (acc_valid && acc_first) ? '0 : taps[k][0][l];
+        add = acc_valid && row_valid[k];
+        negate = add && !row_pol[k];
+        add_i = add ? sum_t'(acc_sample[l].i) ^ {SUM_W{negate}} : '0;
+        add_q = add ? sum_t'(acc_sample[l].q) ^ {SUM_W{negate}} : '0;
+        sum_i = ripple_add(sum_t'(head.i), add_i, negate);
+        sum_q = ripple_add(sum_t'(head.q), add_q, negate);
         lane_next[k][l] = '{q: saturate(sum_q), i: saturate(sum_i)};
         lane_sat[k*LANES+l] = (sum_i[SUM_W-1] != sum_i[SUM_W-2]) ||
             (sum_q[SUM_W-1] != sum_q[SUM_W-2]);

@@ -36,4 +36,4 @@ synth-sts-corr:
 	mkdir -p $(BUILD)/synth_sts_corr
 	cd $(BUILD)/synth_sts_corr && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/dv/sts_corr/synth_config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth_sts_corr synth
-	grep -A3 "Number of cells" $(BUILD)/synth_sts_corr/reports/asap7/sts_corr/base/synth_stat.txt | head -4
+	grep -m1 -E "cells$$" $(BUILD)/synth_sts_corr/reports/asap7/sts_corr/base/synth_stat.txt
