@@ -117,7 +117,6 @@ module eu_sts_corr
   logic                 pop;
   csample_t [LANES-1:0] pop_quad;
 
-
   eu_sts_corr_align u_align (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -275,7 +274,7 @@ module eu_sts_corr
     if (acc_done) begin
       relay.lead    <= STS_POS_W'(sts_time.lead);
       relay.pulses  <= pulses;
-      relay.sts_sat <= sat_seen_q;
+      relay.sts_sat <= sat_seen_q || sat;
     end
   end
 

@@ -244,10 +244,15 @@ no longer affects the job, which runs to ``job_done``.
 Area
 ----
 
-The unit with the STS timing of the frame timer maps to ASAP7 as
-CELLS_PLACEHOLDER (``make synth-sts-corr``, before placement). The taps take
-12,800 flops. A first version held every tap flop with a multiplexer and
-read each tap through a 4:1 choice per lane, and it mapped to 90,027 cells.
+The unit with the STS timing of the frame timer maps to 71,102 cells on
+ASAP7 before placement (``make synth-sts-corr``), above the 60,000-cell
+budget. Of these, 13,959 are flops (12,800 in the taps) and 5,255 are
+buffers. Most of the rest are the 128 lane adders with their saturation,
+which the delay-driven mapping of the flow builds as parallel-prefix logic
+even where a ripple carry would meet the cycle. The two register-file macros
+of the FIFO count as two cells. A first version held every tap flop with a
+multiplexer, read each tap through a 4:1 choice per lane and used plain
+additions, and it mapped to 90,027 cells.
 
 Checker
 -------
