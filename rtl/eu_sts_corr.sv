@@ -92,6 +92,26 @@ module eu_sts_corr
     end
   end
 
+  // TAP CLEAR
+  // The lanes write zero for one full ring turn after the start, well before
+  // the first window position arrives.
+  localparam int unsigned CLEAR_CYCLES = 4;
+
+  logic [$clog2(CLEAR_CYCLES+1)-1:0] clear_left_q;
+  logic                              clearing;
+
+  assign clearing = clear_left_q != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_left_q <= '0;
+    end else if (clear) begin
+      clear_left_q <= ($clog2(CLEAR_CYCLES + 1))'(CLEAR_CYCLES);
+    end else if (clearing) begin
+      clear_left_q <= clear_left_q - 1'b1;
+    end
+  end
+
   // GENERATOR
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -147,7 +167,6 @@ module eu_sts_corr
 
   // SEQUENCER
   logic                           acc_valid;
-  logic                           acc_first;
   logic     [                1:0] acc_phase;
   csample_t [          LANES-1:0] acc_sample;
   logic     [STS_LANES/LANES-1:0] row_valid;
@@ -162,7 +181,7 @@ module eu_sts_corr
       .segs      (sts_time.cfg.segs),
       .seg_kchips(sts_time.cfg.seg_kchips),
       .gap_blocks(sts_time.cfg.gap[STS_GAP_W-1:STS_GAP_ALIGN]),
-      .fifo_empty(fifo_empty || state_q != CORR_RUN),
+      .fifo_empty(fifo_empty || state_q != CORR_RUN || clearing),
       .fifo_quad (pop_quad),
       .pop       (pop),
       .ring_phase(ring_phase),
@@ -171,7 +190,6 @@ module eu_sts_corr
       .pol       (sts.pol),
       .pol_ready (sts.ready),
       .acc_valid (acc_valid),
-      .acc_first (acc_first),
       .acc_phase (acc_phase),
       .acc_sample(acc_sample),
       .row_valid (row_valid),
@@ -189,8 +207,8 @@ module eu_sts_corr
       .clk       (clk),
       .rst_n     (rst_n),
       .spacing8  (spacing8_q),
+      .clearing  (clearing),
       .acc_valid (acc_valid),
-      .acc_first (acc_first),
       .acc_sample(acc_sample),
       .row_valid (row_valid),
       .row_pol   (row_pol),

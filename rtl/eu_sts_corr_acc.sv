@@ -7,8 +7,8 @@ module eu_sts_corr_acc
     input logic spacing8,
 
     // ACCUMULATE, at the ring head
+    input  logic                           clearing,    // lanes write zero, one ring turn clears
     input  logic                           acc_valid,
-    input  logic                           acc_first,   // first period, taps start from zero
     input  csample_t [          LANES-1:0] acc_sample,
     input  logic     [STS_LANES/LANES-1:0] row_valid,   // row k sees a pulse this period
     input  logic     [STS_LANES/LANES-1:0] row_pol,
@@ -33,11 +33,11 @@ module eu_sts_corr_acc
   // The lane adders are written as ripple carries. As plain additions they
   // would be mapped to parallel-prefix adders, which cost about three times
   // the cells, and a 26-bit ripple fits the cycle.
-  function automatic sum_t ripple_add(sum_t a, sum_t b, logic carry_in);
+  function automatic sum_t ripple_add(sum_t a, sum_t b);
     sum_t sum;
     logic carry;
 
-    carry = carry_in;
+    carry = 1'b0;
     for (int n = 0; n < SUM_W; n++) begin
       sum[n] = a[n] ^ b[n] ^ carry;
       carry  = (a[n] & b[n]) | (carry & (a[n] ^ b[n]));
@@ -62,32 +62,43 @@ module eu_sts_corr_acc
   end
 
   // TAPS, ring position j of row k and lane l holds residue 4*(ring_phase + j) + l
-  sts_tap_t [      ROWS-1:0][PHASES-1:0][LANES-1:0] taps;
+  sts_tap_t [ROWS-1:0][PHASES-1:0][LANES-1:0] taps;
 
   // ACCUMULATE
-  sts_tap_t [      ROWS-1:0][ LANES-1:0]            lane_next;
-  logic     [ROWS*LANES-1:0]                        lane_sat;
+  typedef logic signed [SAMPLE_W:0] addend_t;
+
+  addend_t [LANES-1:0] plus_i;
+  addend_t [LANES-1:0] plus_q;
+  addend_t [LANES-1:0] minus_i;
+  addend_t [LANES-1:0] minus_q;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      plus_i[l]  = addend_t'(acc_sample[l].i);
+      plus_q[l]  = addend_t'(acc_sample[l].q);
+      minus_i[l] = -addend_t'(acc_sample[l].i);
+      minus_q[l] = -addend_t'(acc_sample[l].q);
+    end
+  end
+
+  sts_tap_t [      ROWS-1:0][LANES-1:0] lane_next;
+  logic     [ROWS*LANES-1:0]            lane_sat;
 
   always_comb begin
     for (int k = 0; k < ROWS; k++) begin
       for (int l = 0; l < LANES; l++) begin
-        sum_t     add_i;
-        sum_t     add_q;
-        sum_t     sum_i;
-        sum_t     sum_q;
-        sts_tap_t head;
-        logic     add;
-        logic     negate;
+        addend_t add_i;
+        addend_t add_q;
+        sum_t    sum_i;
+        sum_t    sum_q;
+        logic    add;
 
-        // A negative pulse adds the inverted sample plus one.
-        head = (acc_valid && acc_first) ? '0 : taps[k][0][l];
         add = acc_valid && row_valid[k];
-        negate = add && !row_pol[k];
-        add_i = add ? sum_t'(acc_sample[l].i) ^ {SUM_W{negate}} : '0;
-        add_q = add ? sum_t'(acc_sample[l].q) ^ {SUM_W{negate}} : '0;
-        sum_i = ripple_add(sum_t'(head.i), add_i, negate);
-        sum_q = ripple_add(sum_t'(head.q), add_q, negate);
-        lane_next[k][l] = '{q: saturate(sum_q), i: saturate(sum_i)};
+        add_i = !add ? '0 : row_pol[k] ? plus_i[l] : minus_i[l];
+        add_q = !add ? '0 : row_pol[k] ? plus_q[l] : minus_q[l];
+        sum_i = ripple_add(sum_t'(taps[k][0][l].i), sum_t'(add_i));
+        sum_q = ripple_add(sum_t'(taps[k][0][l].q), sum_t'(add_q));
+        lane_next[k][l] = clearing ? '0 : '{q: saturate(sum_q), i: saturate(sum_i)};
         lane_sat[k*LANES+l] = (sum_i[SUM_W-1] != sum_i[SUM_W-2]) ||
             (sum_q[SUM_W-1] != sum_q[SUM_W-2]);
       end
@@ -111,7 +122,7 @@ module eu_sts_corr_acc
     if (!rst_n) begin
       sat <= 1'b0;
     end else begin
-      sat <= acc_valid && (|lane_sat);
+      sat <= acc_valid && !clearing && (|lane_sat);
     end
   end
 

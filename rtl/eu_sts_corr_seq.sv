@@ -26,7 +26,6 @@ module eu_sts_corr_seq
 
     // ACCUMULATE
     output logic                           acc_valid,
-    output logic                           acc_first,
     output logic     [                1:0] acc_phase,
     output csample_t [          LANES-1:0] acc_sample,
     output logic     [STS_LANES/LANES-1:0] row_valid,
@@ -69,7 +68,6 @@ module eu_sts_corr_seq
 
   // QUAD COUNT
   logic      [             1:0] phase_q;
-  logic                         first_q;
   slot_e                        mode_q;
   slot_cnt_t                    slots_left_q;
   logic      [  STS_SEGS_W-1:0] segs_left_q;
@@ -93,23 +91,18 @@ module eu_sts_corr_seq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phase_q      <= '0;
-      first_q      <= 1'b0;
       mode_q       <= SLOT_END;
       slots_left_q <= '0;
       segs_left_q  <= '0;
       pulses       <= '0;
     end else if (clear) begin
       phase_q      <= '0;
-      first_q      <= 1'b1;
       mode_q       <= SLOT_SEG;
       slots_left_q <= seg_slots;
       segs_left_q  <= segs;
       pulses       <= '0;
     end else if (pop) begin
       phase_q <= (phase_q == last_phase) ? '0 : phase_q + 2'd1;
-      if (phase_q == last_phase) begin
-        first_q <= 1'b0;
-      end
       if (pulse) begin
         pulses <= pulses + STS_PULSES_W'(1);
       end
@@ -171,7 +164,6 @@ module eu_sts_corr_seq
 
   // PIPELINE, pop then RAM read then accumulate
   logic       s1_valid;
-  logic       s1_first;
   logic [1:0] s1_phase;
   logic       s1_enter;
   logic       s1_pulse;
@@ -189,14 +181,12 @@ module eu_sts_corr_seq
 
   always_ff @(posedge clk) begin
     if (pop) begin
-      s1_first <= first_q;
       s1_phase <= phase_q;
       s1_enter <= enter;
       s1_pulse <= pulse;
       s1_pol   <= next_pol;
     end
     if (s1_valid) begin
-      acc_first  <= s1_first;
       acc_phase  <= s1_phase;
       acc_sample <= fifo_quad;
     end
