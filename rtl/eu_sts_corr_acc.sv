@@ -30,9 +30,8 @@ module eu_sts_corr_acc
   localparam part_t PART_MAX = part_t'({1'b0, {(STS_TAP_W - 1) {1'b1}}});
   localparam part_t PART_MIN = part_t'({1'b1, {(STS_TAP_W - 1) {1'b0}}});
 
-  // The lane adders are written as ripple carries. As plain additions they
-  // would be mapped to parallel-prefix adders, which cost about three times
-  // the cells, and a 26-bit ripple fits the cycle.
+  // The lane adders are written as ripple carries, because plain additions
+  // are mapped to parallel-prefix adders with more cells.
   function automatic sum_t ripple_add(sum_t a, sum_t b);
     sum_t sum;
     logic carry;
@@ -45,11 +44,13 @@ module eu_sts_corr_acc
     return sum;
   endfunction
 
-  function automatic part_t saturate(sum_t sum);
-    if (sum[SUM_W-1] != sum[SUM_W-2]) begin
-      return sum[SUM_W-1] ? PART_MIN : PART_MAX;
-    end
-    return part_t'(sum);
+  // The clear goes through the multiplexer of the saturation rather than a
+  // gate of its own on every tap bit.
+  function automatic part_t saturate(sum_t sum, logic zero);
+    part_t fill;
+
+    fill = zero ? '0 : sum[SUM_W-1] ? PART_MIN : PART_MAX;
+    return (zero || sum[SUM_W-1] != sum[SUM_W-2]) ? fill : part_t'(sum);
   endfunction
 
   // RING PHASE
@@ -98,7 +99,7 @@ module eu_sts_corr_acc
         add_q = !add ? '0 : row_pol[k] ? plus_q[l] : minus_q[l];
         sum_i = ripple_add(sum_t'(taps[k][0][l].i), sum_t'(add_i));
         sum_q = ripple_add(sum_t'(taps[k][0][l].q), sum_t'(add_q));
-        lane_next[k][l] = clearing ? '0 : '{q: saturate(sum_q), i: saturate(sum_i)};
+        lane_next[k][l] = '{q: saturate(sum_q, clearing), i: saturate(sum_i, clearing)};
         lane_sat[k*LANES+l] = (sum_i[SUM_W-1] != sum_i[SUM_W-2]) ||
             (sum_q[SUM_W-1] != sum_q[SUM_W-2]);
       end

@@ -88,11 +88,14 @@ of phase ``ring phase + j``. A quad is accumulated only in a cycle in which
 its phase is at the ring heads. The lane adds its sample to the head and
 writes the sum into the ring's last position, so each tap has exactly one
 writer, no tap flop needs a hold multiplexer, and a lane without a quad adds
-zero. A lane adds a sign-inverted 8-bit sample to a 25-bit part, which is
-one adder level, and saturates each part to −2^24 .. 2^24 − 1. In the first
-period the lanes add to zero instead of the head, which clears every tap
-without a clear network. At spacing 4 the second ring position takes the
-lane sum and the last two positions are unused.
+zero. Each part adds the sample or its negation (formed once per sample
+lane) to 25 bits, which is one adder level, and saturates to
+−2^24 .. 2^24 − 1. We write the adders as ripple carries because the flow
+maps plain additions to parallel-prefix adders with more cells. The timing
+of the lanes has not been analysed. For four
+cycles after the start the lanes write zero, which is one full turn of every
+ring and clears the taps without a clear network. At spacing 4 the second
+ring position takes the lane sum and the last two positions are unused.
 
 The rings also turn while the taps are only held, so the tap flops toggle
 after the STS until the next one starts. A clock gate on the tap array would
