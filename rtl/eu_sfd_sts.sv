@@ -95,19 +95,19 @@ module eu_sfd_sts
     end
   end
 
-  // LANE POSITIONS
-  pos_t                 pos_q;  // position of the next timebase address
-  logic [SYM_LEN_W-1:0] next_addr_q;
-  logic [SYM_LEN_W-1:0] next_addr;
-  pos_t [    LANES-1:0] lane_pos;
-  logic [   STEP_W-1:0] steps;
+  // LANE OFFSETS from the position of the next timebase address
+  pos_t                             pos_q;
+  logic [SYM_LEN_W-1:0]             next_addr_q;
+  logic [SYM_LEN_W-1:0]             next_addr;
+  logic [    LANES-1:0][STEP_W-1:0] offset;
+  logic [   STEP_W-1:0]             steps;
 
   always_comb begin
     next_addr = next_addr_q;
     steps     = '0;
     for (int l = 0; l < LANES; l++) begin
       steps = steps + STEP_W'(lane_valid[l]) + STEP_W'(lane_skip[l]);
-      lane_pos[l] = pos_q + POS_W'(steps) - POS_W'(1);
+      offset[l] = steps - STEP_W'(1);
       if (lane_valid[l]) begin
         next_addr = SYM_LEN_W'(out_addr[l]) + SYM_LEN_W'(1);
       end
@@ -115,27 +115,31 @@ module eu_sfd_sts
   end
 
   // The timebase address counts positions from B until its first wrap, which
-  // is at least 15 cycles after B, so the count is taken from it at the start.
+  // is at least 15 cycles after B, so the start position is taken from it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       next_addr_q <= '0;
-      pos_q       <= '0;
     end else begin
       next_addr_q <= next_addr;
-      pos_q       <= begin_sts ? POS_W'(D0_SAMPLES) + POS_W'(next_addr) : pos_q + POS_W'(steps);
     end
   end
 
-  // WINDOW SPAN
-  logic [LEAD_W-1:0] lead_full;
-  logic [LEAD_W-1:0] lead_max;
-  logic [STS_TAP_IDX_W-1:0] lead_q;
-  pos_t first_q;  // first window position
-  pos_t after_first_q;
-  pos_t final_q;  // last window position
-  pos_t after_final_q;
-  logic setup_q;
-  logic live_q;
+  always_ff @(posedge clk) begin
+    if (begin_sts) begin
+      pos_q <= POS_W'(D0_SAMPLES) + POS_W'(next_addr);
+    end
+  end
+
+  // WINDOW SPAN, as distances from the next address to its first and last positions
+  typedef logic signed [POS_W:0] distance_t;
+
+  logic      [       LEAD_W-1:0] lead_full;
+  logic      [       LEAD_W-1:0] lead_max;
+  logic      [STS_TAP_IDX_W-1:0] lead_q;
+  distance_t                     to_first_q;
+  distance_t                     to_final_q;
+  logic                          setup_q;
+  logic                          live_q;
 
   assign lead_full = {early_q, 1'b0} + LEAD_W'(cfg_q.margin);
   assign lead_max  = cfg_q.spacing8 ? LEAD_W'(STS_TAPS_MAX - 1) : LEAD_W'(STS_TAPS_MAX / 2 - 1);
@@ -145,26 +149,41 @@ module eu_sfd_sts
       lead_q <= STS_TAP_IDX_W'((lead_full > lead_max) ? lead_max : lead_full);
     end
     if (setup_q) begin
-      first_q <= POS_W'({gap0, 1'b0}) - POS_W'(lead_q);
-      after_first_q <= POS_W'({gap0, 1'b0}) - POS_W'(lead_q) + POS_W'(1);
-      final_q       <= {end_chips_q, 1'b0} - POS_W'(lead_q) +
-          (cfg_q.spacing8 ? POS_W'(STS_TAPS_MAX - 17) : POS_W'(STS_TAPS_MAX / 2 - 9));
-      after_final_q <= {end_chips_q, 1'b0} - POS_W'(lead_q) +
-          (cfg_q.spacing8 ? POS_W'(STS_TAPS_MAX - 16) : POS_W'(STS_TAPS_MAX / 2 - 8));
+      to_first_q <= distance_t'({gap0, 1'b0}) - distance_t'(lead_q) - distance_t'(pos_q) -
+          distance_t'(steps);
+      to_final_q <= distance_t'({end_chips_q, 1'b0}) - distance_t'(lead_q) -
+          distance_t'(pos_q) - distance_t'(steps) +
+          (cfg_q.spacing8 ? distance_t'(STS_TAPS_MAX - 17) : distance_t'(STS_TAPS_MAX / 2 - 9));
+    end else begin
+      to_first_q <= to_first_q - distance_t'(steps);
+      to_final_q <= to_final_q - distance_t'(steps);
     end
   end
+
+  // Offset compares against a distance that may be far off or already passed
+  function automatic logic reached(logic [STEP_W-1:0] lane_offset, distance_t distance);
+    return distance[POS_W] ||
+        (distance[POS_W-1:STEP_W] == '0 && distance[STEP_W-1:0] <= lane_offset);
+  endfunction
+
+  function automatic logic not_past(logic [STEP_W-1:0] lane_offset, distance_t distance);
+    return !distance[POS_W] &&
+        (distance[POS_W-1:STEP_W] != '0 || distance[STEP_W-1:0] >= lane_offset);
+  endfunction
 
   logic [LANES-1:0] in_span;
   logic [LANES-1:0] skip_in_span;
   logic             passed;
 
+  // A lane with skip has an offset of at least 1, and its passed-over position is one less.
   always_comb begin
     passed = 1'b0;
     for (int l = 0; l < LANES; l++) begin
-      in_span[l] = lane_valid[l] && lane_pos[l] >= first_q && lane_pos[l] <= final_q;
-      skip_in_span[l] = lane_skip[l] && lane_pos[l] >= after_first_q &&
-          lane_pos[l] <= after_final_q;
-      passed = passed || (lane_valid[l] && lane_pos[l] >= final_q);
+      in_span[l] = lane_valid[l] && reached(offset[l], to_first_q) &&
+          not_past(offset[l], to_final_q);
+      skip_in_span[l] = lane_skip[l] && reached(offset[l] - STEP_W'(1), to_first_q) &&
+          not_past(offset[l] - STEP_W'(1), to_final_q);
+      passed = passed || (lane_valid[l] && reached(offset[l], to_final_q));
     end
   end
 
