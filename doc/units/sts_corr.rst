@@ -247,15 +247,19 @@ no longer affects the job, which runs to ``job_done``.
 Area
 ----
 
-The unit with the STS timing of the frame timer maps to 71,102 cells on
-ASAP7 before placement (``make synth-sts-corr``), above the 60,000-cell
-budget. Of these, 13,959 are flops (12,800 in the taps) and 5,255 are
-buffers. Most of the rest are the 128 lane adders with their saturation,
-which the delay-driven mapping of the flow builds as parallel-prefix logic
-even where a ripple carry would meet the cycle. The two register-file macros
-of the FIFO count as two cells. A first version held every tap flop with a
-multiplexer, read each tap through a 4:1 choice per lane and used plain
-additions, and it mapped to 90,027 cells.
+The unit with the STS timing of the frame timer maps to 59,926 cells on
+ASAP7 before placement (``make synth-sts-corr``), against the budget of
+60,000. Of these, 13,915 are flops (12,800 in the taps), 4,308 are buffers
+and two are the register-file macros of the FIFO. Most of the rest are the
+128 lane adders with their saturation. The margin is only 74 cells, so any
+addition to the lanes or the tap read needs a saving elsewhere.
+
+Earlier versions show where the cells go. Holding every tap flop with a
+multiplexer and reading each tap through a 4:1 choice per lane gave 90,027
+cells. Rings with plain additions gave 76,864, ripple-carry lanes 71,102,
+an addend chosen from a shared negation with the clear as a gate on each
+tap bit 65,112, and the clear folded into the saturation multiplexer with
+the span kept as two distances gives the figure above.
 
 Checker
 -------
