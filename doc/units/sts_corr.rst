@@ -92,9 +92,9 @@ zero. Each part adds the sample or its negation (formed once per sample
 lane) to 25 bits, which is one adder level, and saturates to
 −2^24 .. 2^24 − 1. We write the adders as ripple carries because the flow
 maps plain additions to parallel-prefix adders with more cells. The timing
-of the lanes has not been analysed. For four
-cycles after the start the lanes write zero, which is one full turn of every
-ring and clears the taps without a clear network. At spacing 4 the second
+of the lanes has not been analysed. For four cycles after the start the
+lanes write zero through the saturation multiplexer, which is one full turn
+of every ring and clears the taps without a clear network. At spacing 4 the second
 ring position takes the lane sum and the last two positions are unused.
 
 The rings also turn while the taps are only held, so the tap flops toggle
@@ -113,15 +113,15 @@ adds nothing because its slots lie past every window.
 The accumulator takes one quad a cycle. A cycle with a skip carries five
 positions, so the accumulator falls behind the stream, and a cycle with an
 invalid lane lets it catch up. At +40 ppm the longest STS (4 segments of
-131,072 chips with 65,528-chip gaps) spans about 1,441,900 window positions
+131,072 chips with 65,528-chip gaps) spans about 1.44 million window positions
 and brings 58 extra positions (15 quads). The sequencer also loses up to
 P/4 − 1 cycles after each pause to find its ring phase, and the generator can
 hold it (see below). ``make test-sts-corr`` measured a peak of 19 quads on
 that STS. The FIFO is two banks of the 128×64 register-file macro, one bank
 for even and one for odd quads, so two quads can be written in one cycle. It
 holds 256 quads, far more than needed, because the macro comes only in that
-shape. After ``last`` the FIFO drains at one quad a
-cycle before the job is offered.
+shape. After ``last`` the FIFO drains at one quad a cycle before the job is
+offered.
 
 Sequencer
 ---------
@@ -254,12 +254,9 @@ and two are the register-file macros of the FIFO. Most of the rest are the
 128 lane adders with their saturation. The margin is only 74 cells, so any
 addition to the lanes or the tap read needs a saving elsewhere.
 
-Earlier versions show where the cells go. Holding every tap flop with a
-multiplexer and reading each tap through a 4:1 choice per lane gave 90,027
-cells. Rings with plain additions gave 76,864, ripple-carry lanes 71,102,
-an addend chosen from a shared negation with the clear as a gate on each
-tap bit 65,112, and the clear folded into the saturation multiplexer with
-the span kept as two distances gives the figure above.
+A version that held every tap flop with a multiplexer, read each tap
+through a 4:1 choice per lane and used plain additions mapped to 90,027
+cells in the same flow.
 
 Checker
 -------
