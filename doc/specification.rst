@@ -41,7 +41,7 @@ Units
        early first-path estimate
    * - carrier and timing loop
      - ``eu_loop``
-     - second-order loop, clock offset, drift phase (not built yet)
+     - second-order loop, clock offset, drift phase
    * - preamble CIR
      - ``eu_pcir``
      - decision-directed accumulation, 32-lane cyclic correlation, tap RAM
@@ -51,7 +51,7 @@ Units
        state
    * - STS generator and correlator
      - ``eu_sts_gen``, ``eu_sts_corr``
-     - AES-128 counter mode, 256-tap STS CIR (not built yet)
+     - AES-128 counter mode, 256-tap STS CIR
    * - first-path engine
      - ``eu_fp``
      - noise floor, threshold, peak, back-search, interpolation

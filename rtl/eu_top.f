@@ -42,6 +42,10 @@ eu_sfd_boundary.sv
 eu_sfd_ctrl.sv
 eu_sfd_sts.sv
 eu_sfd.sv
+eu_loop_cordic.sv
+eu_loop_scale.sv
+eu_loop_regs.sv
+eu_loop.sv
 eu_pcir_acc.sv
 eu_pcir_corr.sv
 eu_pcir_taps.sv
@@ -63,6 +67,16 @@ eu_sts_corr_acc.sv
 eu_sts_corr_ref.sv
 eu_sts_corr_rd.sv
 eu_sts_corr.sv
+eu_relay_pkg.sv
+eu_relay_calc.sv
+eu_relay_scan.sv
+eu_relay.sv
 eu_tsr.sv
+eu_sts_aes_sbox.sv
+eu_sts_aes_key.sv
+eu_sts_aes_round.sv
+eu_sts_aes.sv
+eu_sts_gen.sv
+eu_sts_regs.sv
 eu_tx_seq.sv
 eu_top.sv

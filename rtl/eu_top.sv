@@ -47,15 +47,16 @@ module eu_top
   eu_rx_time_if rx_time ();
   eu_tx_if tx ();
   eu_sts_rd_if sts_rd ();
-  eu_sts_rd_if relay_rd ();
-  eu_sts_ref_if sts_ref ();
-  eu_relay_if relay_facts ();
-  eu_sts_if sts_rx ();
-  eu_sts_time_if sts_time ();
   eu_reg_bus_if loop_bus ();
   eu_reg_bus_if sts_bus ();
   eu_reg_bus_if relay_bus ();
   eu_reg_bus_if key_bus ();
+  eu_sts_if sts_tx ();
+  eu_sts_if sts_rx ();
+  eu_relay_if relay_facts ();
+  eu_sts_rd_if relay_rd ();
+  eu_sts_ref_if sts_ref ();
+  eu_sts_time_if sts_time ();
 
   // CLOCKING
   logic pll_locked;
@@ -107,12 +108,7 @@ module eu_top
       .csr      (csr.front)
   );
 
-  assign agc_code             = csr.agc_code;
-
-  // The carrier and timing loop is not built yet, so the interpolator follows
-  // the programmed drift and no fine frequency is added.
-  assign front_ctrl.fine_freq = '0;
-  assign front_ctrl.drift     = csr.front_cfg.drift;
+  assign agc_code = csr.agc_code;
 
   // ACQUISITION
   eu_acq u_acq (
@@ -139,6 +135,18 @@ module eu_top
       .rx_en     (rx_en)
   );
 
+  // CARRIER AND TIMING LOOP
+  eu_loop u_loop (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .acq       (acq.snk),
+      .frame     (frame.snk),
+      .sts_ref   (sts_ref.loop),
+      .front_ctrl(front_ctrl.loop),
+      .bus       (loop_bus.unit),
+      .csr       (csr.loop)
+  );
+
   // PREAMBLE CIR
   eu_pcir u_pcir (
       .clk   (clk),
@@ -146,7 +154,8 @@ module eu_top
       .frame (frame.snk),
       .csr   (csr.pcir),
       .cir   (pre_cir.src),
-      .tap_rd(tap_rd.pcir)
+      .tap_rd(tap_rd.pcir),
+      .relay (relay_facts.pcir)
   );
 
   // FIRST-PATH ENGINE
@@ -174,16 +183,6 @@ module eu_top
       .csr     (csr.sts_corr)
   );
 
-  // The STS generator is not joined to the receive side yet, so no polarity
-  // arrives and a frame with an STS does not finish its correlation.
-  assign sts_rx.valid         = 1'b0;
-  assign sts_rx.pol           = 1'b0;
-
-  // The relay checker and the preamble CIR's symbol count are not built yet.
-  assign relay_rd.req         = 1'b0;
-  assign relay_rd.addr        = '0;
-  assign relay_facts.acc_syms = '0;
-
   // TIMESTAMPS
   eu_tsr u_tsr (
       .clk    (clk),
@@ -194,50 +193,49 @@ module eu_top
       .fp     (fp_res.snk)
   );
 
+  // RELAY CHECKER
+  eu_relay u_relay (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .fp     (fp_res.snk),
+      .rx_time(rx_time.snk),
+      .facts  (relay_facts.relay),
+      .rd     (relay_rd.user),
+      .bus    (relay_bus.unit),
+      .csr    (csr.relay)
+  );
+
   // TRANSMIT SEQUENCER
   eu_tx_seq u_tx_seq (
       .clk    (clk),
       .rst_n  (rst_n),
       .tx     (tx.seq),
       .csr    (csr.seq),
+      .sts    (sts_tx.user),
       .tx_en  (tx_en),
       .tx_chip(tx_chip)
   );
 
-  // The STS path, the relay checker and the carrier loop are not built yet,
-  // so their ranges answer with PSLVERR and a frame carries no STS.
-  assign loop_bus.ready    = 1'b1;
-  assign loop_bus.err      = 1'b1;
-  assign loop_bus.rdata    = '0;
-  assign sts_bus.ready     = 1'b1;
-  assign sts_bus.err       = 1'b1;
-  assign sts_bus.rdata     = '0;
-  assign relay_bus.ready   = 1'b1;
-  assign relay_bus.err     = 1'b1;
-  assign relay_bus.rdata   = '0;
-  assign key_bus.ready     = 1'b1;
-  assign key_bus.err       = 1'b1;
-  assign key_bus.rdata     = '0;
-  assign csr.sts_cfg       = '0;
-  assign csr.sts_ctr       = '0;
-  assign csr.fp_sts_cfg    = '0;
-  assign csr.key_valid     = 1'b0;
-  assign csr.relay_busy    = 1'b0;
-  assign csr.relay_done    = 1'b0;
-  assign csr.loop_sat      = 1'b0;
+  // STS GENERATOR AND REGISTERS
+  eu_sts_gen u_sts_gen (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .csr    (csr.gen),
+      .key_bus(key_bus.unit),
+      .tx     (sts_tx.gen),
+      .rx     (sts_rx.gen)
+  );
 
-  // Consumed by the STS path and carrier loop, which are not built yet
+  eu_sts_regs u_sts_regs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .bus  (sts_bus.unit),
+      .csr  (csr.sts_regs)
+  );
+
+  // Not consumed by any unit
   logic unused_later;
 
-  assign unused_later = ^{csr.zeroize, acq.soft_im, frame.sym_start, pre_cir.job.src,
-      loop_bus.write, loop_bus.offset, loop_bus.wdata, loop_bus.strb, loop_bus.secure,
-      loop_bus.locked, loop_bus.sel, sts_bus.write, sts_bus.offset, sts_bus.wdata, sts_bus.strb,
-      sts_bus.secure, sts_bus.locked, sts_bus.sel, relay_bus.write, relay_bus.offset,
-      relay_bus.wdata, relay_bus.strb, relay_bus.secure, relay_bus.locked, relay_bus.sel,
-      key_bus.write, key_bus.offset, key_bus.wdata, key_bus.strb, key_bus.secure, key_bus.locked,
-      key_bus.sel, csr.sts_ctr, sts_rx.start, sts_rx.stop, sts_rx.ready, relay_rd.ack,
-      relay_rd.err, relay_rd.data, sts_ref.active, sts_ref.valid, sts_ref.re, sts_ref.im,
-      relay_facts.acc_syms, relay_facts.sts_done, relay_facts.lead, relay_facts.pulses,
-      relay_facts.sts_sat};
+  assign unused_later = ^{frame.sym_start, pre_cir.job.src, sts_bus.secure};
 
 endmodule
