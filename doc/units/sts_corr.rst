@@ -135,9 +135,9 @@ polarity from a four-entry buffer and waits while the buffer is empty. The
 buffer takes a polarity from the generator (``sts.ready``) whenever
 ``sts.valid`` is high, it has room and fewer than ``M = SEGS·K·1024/s``
 polarities have been taken in the frame, so the generator is popped exactly
-once per pulse. The slots follow the layout: ``SEGS``
-runs of ``K·1024/s`` pulse slots separated by ``GAP/s`` empty slots, and
-empty slots after the last segment.
+once per pulse. The slots follow the layout, with ``SEGS`` runs of
+``K·1024/s`` pulse slots separated by ``GAP/s`` empty slots and empty slots
+after the last segment.
 
 A quad reaches the lanes two cycles after its pop (RAM read and a register).
 The polarity window shifts in the cycle between, so the lanes always see the

@@ -394,8 +394,8 @@ with SEGS above 0:
   ``acq.early_valid`` before cycle ``g`` and after the last detection (0
   when none came). The clamp keeps the reference path at a tap of the
   window.
-- In cycle ``g + 1`` the first and last window positions are formed:
-  ``a = 2·GAP0 − w`` and ``e = 2·c_last − w + W − 1``, where ``c_last`` is the
+- In cycle ``g + 1`` the first window position ``a = 2·GAP0 − w`` and the
+  last one ``e = 2·c_last − w + W − 1`` are formed, where ``c_last`` is the
   chip offset of the last pulse.
 - ``sts_time.start`` pulses in cycle ``g + 2`` with ``cfg`` (the layout
   latched at ``rx_start``) and ``lead`` = w. Both hold until the next start.
