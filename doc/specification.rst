@@ -233,8 +233,9 @@ there, with ``c_n`` the pulse's chip offset from RMARKER in the layout
 above.
 
 The STS window holds W taps, 256 at spacing 8 and 128 at spacing 4. Its
-lead is ``w = 2·E + MARGIN`` samples, with E the early first-path estimate
-of acquisition in chips and MARGIN from STS_CFG. STS tap ``t`` (0 to W−1)
+lead is ``w = min(2·E + MARGIN, W − 1)`` samples, with E the early
+first-path estimate of acquisition in chips and MARGIN from STS_CFG. The
+limit keeps the reference path inside the window. STS tap ``t`` (0 to W−1)
 is
 
 ``sts[t] = Σ_n pol_n · x(p_n − w + t)``
