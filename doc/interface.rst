@@ -871,8 +871,12 @@ They are WO, locked while a frame is active, and need a secure access
 (``pprot[1]`` = 0). A secure read returns zero without an error. Any other
 address in the range gets PSLVERR.
 
-Loop results
-~~~~~~~~~~~~
+Loop registers
+~~~~~~~~~~~~~~
+
+The configuration registers are RW and locked while a frame is active, and
+the results are RO. The arithmetic behind each field is given in the
+specification's carrier and timing loop section.
 
 .. list-table::
    :header-rows: 1
@@ -881,21 +885,227 @@ Loop results
    * - address
      - name
      - access
-     - value
+     - reset
+   * - 0x0300
+     - LOOP_CFG
+     - RW
+     - 0x00000000
+   * - 0x0304
+     - LOOP_GAIN0
+     - RW
+     - 0x00000B01
+   * - 0x0308
+     - LOOP_GAIN1
+     - RW
+     - 0x00000E02
+   * - 0x030C
+     - LOOP_GAIN2
+     - RW
+     - 0x00001104
+   * - 0x0310
+     - LOOP_GAIN_STS
+     - RW
+     - 0x00000E03
+   * - 0x0314
+     - LOOP_STEP
+     - RW
+     - 0x00200010
+   * - 0x0318
+     - LOOP_RECIP
+     - RW
+     - 0x3D090000
    * - 0x0320
      - CLOCK_OFFSET
      - RO
-     - clock offset of the last frame, signed, 2^-16 ppm, positive when the
-       remote oscillator runs fast against ours
+     - 0x00000000
    * - 0x0324
      - LOOP_FREQ
      - RO
-     - loop integrator at the end of the last frame, NCO units,
-       sign-extended
+     - 0x00000000
    * - 0x0328
      - LOOP_STATUS
      - RO
-     - loop state and saturation, see the carrier loop section
+     - live
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 20 12 42
+
+   * - register
+     - bits
+     - field
+     - reset
+     - meaning
+   * - LOOP_CFG
+     - 0
+     - ENABLE
+     - 0
+     - phase samples update the loop, otherwise the integrator keeps the
+       coarse word
+   * -
+     - 1
+     - DRIFT_TRACK
+     - 0
+     - the drift word follows the clock offset after the coarse load
+   * -
+     - 2
+     - STS_ENABLE
+     - 0
+     - STS blocks are phase samples
+   * - LOOP_GAIN0 to LOOP_GAIN2, LOOP_GAIN_STS
+     - 5:0
+     - KP
+     - see above
+     - proportional shift, 24 and above give zero
+   * -
+     - 13:8
+     - KI
+     - see above
+     - integral shift, 40 and above give zero
+   * - LOOP_STEP
+     - 13:0
+     - STEP1
+     - 16
+     - first symbol of gain set 1
+   * -
+     - 29:16
+     - STEP2
+     - 32
+     - first symbol of gain set 2
+   * - LOOP_RECIP
+     - 31:0
+     - RECIP
+     - 488.28125
+     - carrier reciprocal R, u11.21
+   * - CLOCK_OFFSET
+     - 31:0
+     - CLOCK_OFFSET
+     - 0
+     - clock offset of the last frame, signed, 2^-16 ppm, positive when
+       the remote oscillator runs fast against ours
+   * - LOOP_FREQ
+     - 31:0
+     - LOOP_FREQ
+     - 0
+     - ``fine_freq`` of the last frame, NCO units, sign-extended
+   * - LOOP_STATUS
+     - 0
+     - VALID
+     - 0
+     - CLOCK_OFFSET and LOOP_FREQ hold a frame's result
+   * -
+     - 1
+     - TRACKING
+     - 0
+     - the loop is tracking
+   * -
+     - 2
+     - STS_PHASE
+     - 0
+     - the STS channel phase is held
+   * -
+     - 3
+     - SAT
+     - 0
+     - the integrator or the clock offset saturated since the last restart
+   * -
+     - 5:4
+     - SET
+     - 0
+     - gain set of the last update
+   * -
+     - 31:16
+     - UPDATES
+     - 0
+     - updates since the last detection or restart, saturating
+
+Relay thresholds
+~~~~~~~~~~~~~~~~
+
+The thresholds are RW and locked while a frame is active. Their use is given
+in the specification's relay and integrity checker section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 10 16
+
+   * - address
+     - name
+     - access
+     - reset
+   * - 0x0380
+     - RELAY_FP_DIFF
+     - RW
+     - 0x00000080
+   * - 0x0384
+     - RELAY_PEAK
+     - RW
+     - 0x00000040
+   * - 0x0388
+     - RELAY_EARLY
+     - RW
+     - 0x00400810
+   * - 0x038C
+     - RELAY_POWER
+     - RW
+     - 0x00004004
+   * - 0x0390
+     - RELAY_GAIN
+     - RW
+     - 0x00000064
+   * - 0x0394
+     - RELAY_ALIAS
+     - RW
+     - 0x000010FF
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 16 56
+
+   * - register
+     - bits
+     - field
+     - meaning
+   * - RELAY_FP_DIFF
+     - 15:0
+     - FP_DIFF
+     - time units the STS first path may lie after the preamble first path
+   * - RELAY_PEAK
+     - 7:0
+     - PEAK_FRAC
+     - fraction of the predicted STS peak power, 1/256 steps
+   * - RELAY_EARLY
+     - 7:0
+     - EARLY_LEN
+     - taps in the early region
+   * -
+     - 15:8
+     - EARLY_GUARD
+     - taps between the region end and the STS first-path tap
+   * -
+     - 31:16
+     - EARLY_MULT
+     - limit of the mean region power over the noise floor, 1/16 steps
+   * - RELAY_POWER
+     - 7:0
+     - POWER_LO
+     - lowest preamble-to-STS power ratio per pulse, 1/16 steps
+   * -
+     - 15:8
+     - POWER_HI
+     - highest ratio, 1/16 steps
+   * - RELAY_GAIN
+     - 15:0
+     - MIN_PNR
+     - lowest STS peak-to-noise power ratio for the checks
+   * - RELAY_ALIAS
+     - 7:0
+     - ALIAS_MULT
+     - aliasing crossing over the noise floor, 1/16 steps
+   * -
+     - 15:8
+     - ALIAS_GUARD
+     - samples taken off N for the aliasing limit
 
 Relay results
 ~~~~~~~~~~~~~
