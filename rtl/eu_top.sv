@@ -56,6 +56,7 @@ module eu_top
   eu_relay_if relay_facts ();
   eu_sts_rd_if relay_rd ();
   eu_sts_ref_if sts_ref ();
+  eu_sts_time_if sts_time ();
 
   // CLOCKING
   logic pll_locked;
@@ -130,6 +131,7 @@ module eu_top
       .rx_time   (rx_time.timer),
       .front_ctrl(front_ctrl.timer),
       .csr       (csr.timer),
+      .sts_time  (sts_time.timer),
       .rx_en     (rx_en)
   );
 
@@ -144,12 +146,6 @@ module eu_top
       .bus       (loop_bus.unit),
       .csr       (csr.loop)
   );
-
-  // The STS correlator is not built yet, so the loop sees no STS segment.
-  assign sts_ref.active = 1'b0;
-  assign sts_ref.valid  = 1'b0;
-  assign sts_ref.re     = '0;
-  assign sts_ref.im     = '0;
 
   // PREAMBLE CIR
   eu_pcir u_pcir (
@@ -172,16 +168,20 @@ module eu_top
       .csr  (csr.fp)
   );
 
-  // The STS correlator is not built yet, so its CIR source offers no job.
-  assign sts_cir.job_valid     = 1'b0;
-  assign sts_cir.job           = '0;
-  assign sts_cir.tap_valid     = 1'b0;
-  assign sts_cir.tap_idx       = '0;
-  assign sts_cir.tap           = '0;
-  assign sts_cir.tap_last      = 1'b0;
-  assign sts_cir.rd_ready      = 1'b0;
-  assign sts_cir.rd_data_valid = 1'b0;
-  assign sts_cir.rd_data       = '0;
+  // STS CORRELATOR
+  eu_sts_corr u_sts_corr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .frame   (frame.snk),
+      .sts_time(sts_time.corr),
+      .sts     (sts_rx.user),
+      .cir     (sts_cir.src),
+      .apb_rd  (sts_rd.corr),
+      .relay_rd(relay_rd.corr),
+      .sts_ref (sts_ref.corr),
+      .relay   (relay_facts.corr),
+      .csr     (csr.sts_corr)
+  );
 
   // TIMESTAMPS
   eu_tsr u_tsr (
@@ -204,16 +204,6 @@ module eu_top
       .bus    (relay_bus.unit),
       .csr    (csr.relay)
   );
-
-  // The STS correlator is not built yet, so no frame reports an STS and its
-  // taps answer the relay reads with err.
-  assign relay_facts.sts_done = 1'b0;
-  assign relay_facts.lead     = '0;
-  assign relay_facts.pulses   = '0;
-  assign relay_facts.sts_sat  = 1'b0;
-  assign relay_rd.ack         = 1'b0;
-  assign relay_rd.err         = 1'b1;
-  assign relay_rd.data        = '0;
 
   // TRANSMIT SEQUENCER
   eu_tx_seq u_tx_seq (
@@ -243,22 +233,9 @@ module eu_top
       .csr  (csr.sts_regs)
   );
 
-  // The STS correlator is not built yet, so the receive side of the
-  // generator is never started.
-  assign sts_rx.start      = 1'b0;
-  assign sts_rx.stop       = 1'b0;
-  assign sts_rx.ready      = 1'b0;
-  assign sts_rd.ack        = 1'b0;
-  assign sts_rd.err        = 1'b1;
-  assign sts_rd.data       = '0;
-  assign csr.sts_busy      = 1'b0;
-  assign csr.sts_sat       = 1'b0;
-
-  // Consumed by the STS path, which is not built yet
+  // Not consumed by any unit
   logic unused_later;
 
-  assign unused_later = ^{acq.early_valid, frame.sym_start, pre_cir.job.src, sts_bus.secure,
-      sts_rd.req, sts_rd.addr, csr.fp_sts_cfg, sts_rx.valid, sts_rx.pol, relay_rd.req,
-      relay_rd.addr};
+  assign unused_later = ^{frame.sym_start, pre_cir.job.src, sts_bus.secure};
 
 endmodule
