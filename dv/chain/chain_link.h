@@ -194,7 +194,6 @@ struct LinkSetup {
   LinkFpConfig fp;
   int64_t arrival_cycles = 400;  // first chip this long after the arm
   bool record = true;            // keep the ADC samples for the double model
-  std::vector<std::pair<uint16_t, uint32_t>> writes;  // further registers, in order
   LoopSetup loop;  // programmed only when enabled
 };
 
@@ -232,7 +231,6 @@ class LinkReceiver {
   TsBench& ts() { return ts_; }
   Channel& channel() { return *channel_; }
   const std::vector<Complex>& recorded() const { return recorded_; }
-  uint64_t attach_cycle() const { return attach_cycle_; }
   double attach_time() const { return double(ts_.counter_at(attach_cycle_)); }
 
   void start(const TxFrameConfig& frame) {
@@ -248,7 +246,6 @@ class LinkReceiver {
                                      setup_.fp.bound << EU_FP_PRE_CFG_BOUND_SHIFT);
     ts_.write(EU_REG_FP_PRE_TAIL, setup_.fp.tail_start << EU_FP_PRE_TAIL_START_SHIFT |
                                       setup_.fp.tail_log2 << EU_FP_PRE_TAIL_LOG2_SHIFT);
-    for (const auto& [address, value] : setup_.writes) ts_.write(address, value);
     if (setup_.loop.enable) program_loop(ts_, setup_.loop, frame.sym_samples());
     ts_.write(EU_REG_IRQ_ENABLE, EU_IRQ_DETECT | kLinkRxErrors);
     ts_.read_counter();

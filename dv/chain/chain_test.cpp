@@ -158,8 +158,9 @@ struct ChainRun {
   int frames_per_pair;
 };
 
-// Target-1 channel: a direct path and two or three reflections, amplitude 6,
-// noise for a nominal 34 dB peak-to-noise over 64 symbols
+// The target-1 channel with a direct path and two or three reflections at
+// amplitude 6, and noise for a nominal 34 dB peak-to-noise over 64 symbols.
+// The loop stays disabled, so the derotation is the coarse word throughout.
 bool case_chain(uint64_t seed, const ChainRun& run) {
   constexpr double kAmplitude = 6.0;
   constexpr double kNominalPnrDb = 34.0;

@@ -19,7 +19,6 @@ struct FrameTiming {
   DoubleAccumulation accumulation;
   int last_symbol = 0;  // K, the code symbol of the last SFD symbol
   int nonzero_symbols = 0;
-  double detect_address = 0;  // samples into frame 0
   bool near_edge = false;
 };
 
@@ -36,13 +35,15 @@ inline FrameTiming frame_timing(LinkReceiver& rx, const LinkOutcome& outcome, co
                               (kDetectToIrqCycles + kFrontLatency) * double(kUnitsPerCycle);
   const int frames_to_boundary = int(std::ceil(since_detect / frame_units));
   timing.last_symbol = frames_to_boundary - 1;
-  timing.detect_address = (frames_to_boundary * frame_units - since_detect) / double(kUnitsPerSample);
-  timing.near_edge = timing.detect_address < 2.0 || timing.detect_address > size - 2.0;
+  const double detect_address = (frames_to_boundary * frame_units - since_detect) / double(kUnitsPerSample);
+  timing.near_edge = detect_address < 2.0 || detect_address > size - 2.0;
 
   const int sent = frame.pre_syms + frame.sfd_len();
   for (int k = timing.last_symbol; k > int(settle_syms); --k) {
     const int symbol = sent - 1 - (timing.last_symbol - k);
-    const double weight = symbol < 0 ? 0.0 : symbol < frame.pre_syms ? 1.0 : double(frame.sfd[size_t(symbol - frame.pre_syms)]);
+    double weight = 1.0;
+    if (symbol < 0) weight = 0.0;
+    else if (symbol >= frame.pre_syms) weight = double(frame.sfd[size_t(symbol - frame.pre_syms)]);
     timing.accumulation.weights.push_back(weight);
     timing.nonzero_symbols += weight != 0.0;
   }
