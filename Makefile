@@ -32,8 +32,12 @@ test: $(TESTS)
 
 sweep: $(SWEEPS)
 
+# Half the cores, because a top-level mutant build takes two of them
+MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
+
 mutants:
-	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants
+	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
+	  --jobs $(MUTANT_JOBS)
 
 # Synthesis on ASAP7 through the OpenROAD flow, then setup and hold at the slow
 # corner with ideal clocks and no wires, outside the per-landing check

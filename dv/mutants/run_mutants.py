@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Apply each mutant of the table to a copy of the tree and run the test that must catch it."""
 import argparse
+import concurrent.futures
 import pathlib
 import re
 import shutil
@@ -46,12 +47,52 @@ def prove_equivalent(root, copy, row, timeout):
     return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
 
+def run_row(root, build, row, proved, timeout):
+    """Run one mutant and return whether it was killed or proved, with its report line."""
+    copy = build / row["id"]
+    shutil.rmtree(copy, ignore_errors=True)
+    copy.mkdir(parents=True)
+    for name in COPY_DIRS:
+        source = root / name
+        if source.is_dir():
+            shutil.copytree(source, copy / name)
+        elif source.exists():
+            shutil.copy2(source, copy / name)
+    if not apply(copy, row):
+        return False, f"{row['id']} FAIL line {row['file']}:{row['line']} no longer holds the old text"
+    if proved:
+        if prove_equivalent(root, copy, row, timeout):
+            return True, f"{row['id']} proved equivalent by eqy"
+        return False, f"{row['id']} FAIL eqy did not prove it equivalent (see {copy}/eqy)"
+    make = ["make", "-C", str(copy), f"BUILD={copy}/build"]
+    build_target = row["test"].replace("test-", "build-", 1)
+    try:
+        built = subprocess.run(make + [build_target], capture_output=True, text=True,
+                               timeout=timeout)
+        if built.returncode != 0:
+            (copy / "run.log").write_text(built.stdout + built.stderr)
+            return False, f"{row['id']} FAIL build error, not a kill (see {copy}/run.log)"
+        result = subprocess.run(make + [row["test"]], capture_output=True, text=True,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return False, f"{row['id']} FAIL wall-clock time-out, not a kill"
+    log = result.stdout + result.stderr
+    (copy / "run.log").write_text(log)
+    if result.returncode == 0:
+        return False, f"{row['id']} SURVIVED {row['unit']} {row['file']}:{row['line']}"
+    if not KILL_SIGN.search(log):
+        return False, f"{row['id']} FAIL the test stopped without a failing case (see {copy}/run.log)"
+    shutil.rmtree(copy / "build", ignore_errors=True)
+    return True, f"{row['id']} killed by {row['test']}"
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
     parser.add_argument("--build", required=True)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default="", help="comma-separated ids, all rows when empty")
+    parser.add_argument("--jobs", type=int, default=1, help="mutants run at once")
     args = parser.parse_args()
 
     root = pathlib.Path.cwd()
@@ -77,55 +118,12 @@ def main():
         rows = [row for row in rows if row["id"] in args.only.split(",")]
 
     build = pathlib.Path(args.build).resolve()
-    failures = 0
-    for row in rows:
-        copy = build / row["id"]
-        shutil.rmtree(copy, ignore_errors=True)
-        copy.mkdir(parents=True)
-        for name in COPY_DIRS:
-            source = root / name
-            if source.is_dir():
-                shutil.copytree(source, copy / name)
-            elif source.exists():
-                shutil.copy2(source, copy / name)
-        if not apply(copy, row):
-            print(f"{row['id']} FAIL line {row['file']}:{row['line']} no longer holds the old text")
-            failures += 1
-            continue
-        if row in proved:
-            if prove_equivalent(root, copy, row, args.timeout):
-                print(f"{row['id']} proved equivalent by eqy")
-            else:
-                print(f"{row['id']} FAIL eqy did not prove it equivalent (see {copy}/eqy)")
-                failures += 1
-            continue
-        make = ["make", "-C", str(copy), f"BUILD={copy}/build"]
-        build_target = row["test"].replace("test-", "build-", 1)
-        try:
-            built = subprocess.run(make + [build_target], capture_output=True, text=True,
-                                   timeout=args.timeout)
-            if built.returncode != 0:
-                (copy / "run.log").write_text(built.stdout + built.stderr)
-                print(f"{row['id']} FAIL build error, not a kill (see {copy}/run.log)")
-                failures += 1
-                continue
-            result = subprocess.run(make + [row["test"]], capture_output=True, text=True,
-                                    timeout=args.timeout)
-        except subprocess.TimeoutExpired:
-            print(f"{row['id']} FAIL wall-clock time-out, not a kill")
-            failures += 1
-            continue
-        log = result.stdout + result.stderr
-        (copy / "run.log").write_text(log)
-        if result.returncode == 0:
-            print(f"{row['id']} SURVIVED {row['unit']} {row['file']}:{row['line']}")
-            failures += 1
-        elif not KILL_SIGN.search(log):
-            print(f"{row['id']} FAIL the test stopped without a failing case (see {copy}/run.log)")
-            failures += 1
-        else:
-            print(f"{row['id']} killed by {row['test']}")
-            shutil.rmtree(copy / "build", ignore_errors=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        outcomes = pool.map(lambda row: run_row(root, build, row, row in proved, args.timeout), rows)
+        failures = 0
+        for killed, message in outcomes:
+            print(message, flush=True)
+            failures += 0 if killed else 1
     print(f"mutants: {len(rows) - failures} of {len(rows)} killed or proved equivalent, "
           f"{len(waived)} waived")
     return 1 if failures else 0
