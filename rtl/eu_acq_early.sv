@@ -23,8 +23,17 @@ module eu_acq_early
     output logic [CHIP_ADDR_W-1:0] early_chips
 );
 
+  localparam int unsigned SLOT_W = $clog2(EARLY_SLOTS);
+  localparam int unsigned GROUP_SLOTS = 16;  // slots compared per cycle
+  localparam int unsigned GROUPS = EARLY_SLOTS / GROUP_SLOTS;
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam int unsigned RAISED_W = EARLY_SUM_W + 2;
   localparam logic [EARLY_SUM_W-1:0] SUM_MAX = '1;
   localparam logic [FLOOR_W-1:0] FLOOR_MAX = '1;
+
+  function automatic logic [EARLY_SUM_W-1:0] saturate_sum(logic [RAISED_W-1:0] value);
+    return (value > RAISED_W'(SUM_MAX)) ? SUM_MAX : EARLY_SUM_W'(value);
+  endfunction
 
   // ALIGN CLASSES WITH MAGNITUDES
   logic [CHIP_LANES-1:0]              early_a;
@@ -43,41 +52,59 @@ module eu_acq_early
     ref_b    <= ref_a;
   end
 
-  // SUMS
-  logic [EARLY_SLOTS-1:0][EARLY_SUM_W-1:0] early_sum;  // slot e - 1
-  logic [EARLY_SUM_W-1:0]                  ref_sum;
-  logic [EARLY_SLOTS-1:0][EARLY_SUM_W+1:0] early_next;
-  logic [EARLY_SUM_W+1:0]                  ref_next;
-  logic                                    take;
-
-  assign take = chip_ok;
+  // REFERENCE SUM
+  logic [EARLY_SUM_W-1:0] ref_sum;
+  logic [   RAISED_W-1:0] ref_next;
 
   always_comb begin
-    ref_next = (EARLY_SUM_W + 2)'(ref_sum);
+    ref_next = RAISED_W'(ref_sum);
     for (int c = 0; c < CHIP_LANES; c++) begin
-      if (take && ref_b[c]) begin
-        ref_next = ref_next + (EARLY_SUM_W + 2)'(mag[c]);
-      end
-    end
-    for (int s = 0; s < EARLY_SLOTS; s++) begin
-      early_next[s] = (EARLY_SUM_W + 2)'(early_sum[s]);
-      for (int c = 0; c < CHIP_LANES; c++) begin
-        if (take && early_b[c] && offset_b[c] == EARLY_W'(s + 1)) begin
-          early_next[s] = early_next[s] + (EARLY_SUM_W + 2)'(mag[c]);
-        end
+      if (chip_ok && ref_b[c]) begin
+        ref_next = ref_next + RAISED_W'(mag[c]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      early_sum <= '0;
-      ref_sum   <= '0;
+      ref_sum <= '0;
     end else begin
-      ref_sum <= (ref_next > (EARLY_SUM_W + 2)'(SUM_MAX)) ? SUM_MAX : EARLY_SUM_W'(ref_next);
-      for (int s = 0; s < EARLY_SLOTS; s++) begin
-        early_sum[s] <= (early_next[s] > (EARLY_SUM_W + 2)'(SUM_MAX)) ? SUM_MAX
-                                                                       : EARLY_SUM_W'(early_next[s]);
+      ref_sum <= saturate_sum(ref_next);
+    end
+  end
+
+  // SLOT UPDATE LANES
+  // Both chips can land on one slot after a slip, so lane 0 then adds both
+  // magnitudes and lane 1 stays idle.
+  logic [EARLY_SLOTS-1:0][EARLY_SUM_W-1:0] early_sum;  // slot e - 1
+  logic [ CHIP_LANES-1:0][     SLOT_W-1:0] slot;
+  logic [ CHIP_LANES-1:0]                  write;
+  logic [ CHIP_LANES-1:0][EARLY_SUM_W-1:0] slot_old;
+  logic [ CHIP_LANES-1:0][EARLY_SUM_W-1:0] slot_new;
+  logic                                    same_slot;
+
+  always_comb begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      slot[c]     = SLOT_W'(offset_b[c] - 1'b1);
+      write[c]    = chip_ok && early_b[c];
+      slot_old[c] = early_sum[slot[c]];
+    end
+    same_slot = write[0] && write[1] && slot[0] == slot[1];
+
+    slot_new[0] = saturate_sum(
+        RAISED_W'(slot_old[0]) + RAISED_W'(mag[0]) + (same_slot ? RAISED_W'(mag[1]) : '0));
+    slot_new[1] = saturate_sum(RAISED_W'(slot_old[1]) + RAISED_W'(mag[1]));
+    write[1] = write[1] && !same_slot;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      early_sum <= '0;
+    end else begin
+      for (int c = 0; c < CHIP_LANES; c++) begin
+        if (write[c]) begin
+          early_sum[slot[c]] <= slot_new[c];
+        end
       end
     end
   end
@@ -89,7 +116,6 @@ module eu_acq_early
   logic                      level_go;
   logic signed [LEVEL_W-1:0] level_gap;
   logic        [FLOOR_W-1:0] level_floor;
-  logic                      compare_go;
   logic signed [LEVEL_W-1:0] level;
 
   assign floor_step = (FLOOR_W + 1)'(floor_ahead) + (FLOOR_W + 1)'(mu);
@@ -98,14 +124,11 @@ module eu_acq_early
     if (!rst_n) begin
       floor_ahead <= '0;
       level_go    <= 1'b0;
-      compare_go  <= 1'b0;
     end else if (start) begin
       floor_ahead <= FLOOR_W'(mu);
       level_go    <= 1'b0;
-      compare_go  <= 1'b0;
     end else begin
-      level_go   <= close;
-      compare_go <= level_go;
+      level_go <= close;
       if (close) begin
         floor_ahead <= floor_step[FLOOR_W] ? FLOOR_MAX : floor_step[FLOOR_W-1:0];
       end
@@ -123,17 +146,82 @@ module eu_acq_early
     end
   end
 
-  // EARLIEST CROSSING
-  logic [EARLY_SLOTS-1:0] passes;
-  logic [EARLY_W-1:0] earliest;
+  // SCAN CONTROL
+  logic               scanning;
+  logic [GROUP_W-1:0] group;
+  logic               last_group;
+
+  assign last_group = scanning && group == GROUP_W'(GROUPS - 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      scanning <= 1'b0;
+      group    <= '0;
+    end else if (level_go) begin
+      scanning <= 1'b1;
+      group    <= '0;
+    end else if (scanning) begin
+      scanning <= !last_group;
+      group    <= group + 1'b1;
+    end
+  end
+
+  // SLOTS WRITTEN DURING THE SCAN
+  // The scan must see the sums as they stood when it started. A lane that
+  // writes a slot not yet scanned compares the old sum on the way and keeps
+  // the result for the scan.
+  logic [EARLY_SLOTS-1:0] held;
+  logic [EARLY_SLOTS-1:0] held_pass;
+  logic [ CHIP_LANES-1:0] old_pass;
 
   always_comb begin
-    earliest = '0;
-    for (int s = 0; s < EARLY_SLOTS; s++) begin
-      passes[s] = EARLY_W'(s + 1) <= early_span && $signed(LEVEL_W'({early_sum[s], 4'h0})) >= level;
-      if (passes[s]) begin
-        earliest = EARLY_W'(s + 1);
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      old_pass[c] = $signed(LEVEL_W'({slot_old[c], 4'h0})) >= level;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || level_go) begin
+      held      <= '0;
+      held_pass <= '0;
+    end else if (scanning) begin
+      for (int c = 0; c < CHIP_LANES; c++) begin
+        if (write[c] && !held[slot[c]]) begin
+          held[slot[c]]      <= 1'b1;
+          held_pass[slot[c]] <= old_pass[c];
+        end
       end
+    end
+  end
+
+  // GROUP COMPARE
+  logic [GROUP_SLOTS-1:0] passes;
+  logic                   group_hit;
+  logic [    EARLY_W-1:0] group_best;
+  logic [    EARLY_W-1:0] best;
+
+  always_comb begin
+    group_hit  = 1'b0;
+    group_best = '0;
+    for (int k = 0; k < GROUP_SLOTS; k++) begin
+      logic [SLOT_W-1:0] s;
+      logic sum_pass;
+      s = {group, (SLOT_W - GROUP_W)'(k)};
+      sum_pass = $signed(LEVEL_W'({early_sum[s], 4'h0})) >= level;
+      passes[k] = EARLY_W'(s) < early_span && (held[s] ? held_pass[s] : sum_pass);
+      if (passes[k]) begin
+        group_hit  = 1'b1;
+        group_best = EARLY_W'(s) + 1'b1;
+      end
+    end
+  end
+
+  // EARLIEST CROSSING
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || level_go) begin
+      best <= '0;
+    end else if (scanning && group_hit) begin
+      best <= group_best;
     end
   end
 
@@ -141,15 +229,15 @@ module eu_acq_early
     if (!rst_n || start) begin
       early_valid <= 1'b0;
     end else begin
-      early_valid <= compare_go;
+      early_valid <= last_group;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       early_chips <= '0;
-    end else if (compare_go) begin
-      early_chips <= CHIP_ADDR_W'(earliest);
+    end else if (last_group) begin
+      early_chips <= CHIP_ADDR_W'(group_hit ? group_best : best);
     end
   end
 

@@ -18,9 +18,9 @@ module eu_acq_checker
 );
 
   // A window closed on the last tracked chip gives its soft value up to seven
-  // cycles after the last cycle in track and its early estimate up to ten.
+  // cycles after the last cycle in track and its early estimate up to thirteen.
   localparam int unsigned SOFT_AFTER_TRACK = 7;
-  localparam int unsigned EARLY_AFTER_TRACK = 10;
+  localparam int unsigned EARLY_AFTER_TRACK = 13;
 
   // Cycles since the state was last track, less one, saturating
   logic [3:0] track_age;

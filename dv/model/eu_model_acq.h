@@ -58,7 +58,7 @@ class AcqModel {
   static constexpr int DETECT_LATENCY = 10;
   static constexpr int SOFT_LATENCY = 8;
   static constexpr int COARSE_LATENCY = 28;
-  static constexpr int EARLY_LATENCY = 11;
+  static constexpr int EARLY_LATENCY = 14;
   static constexpr int EARLY_SUM_DELAY = 2;  // G_e is taken this many cycles after the close
 
   explicit AcqModel(const AcqConfig& config);
