@@ -38,6 +38,9 @@ module eu_acq_rake
   localparam int unsigned ADDR_DIFF_W = SYM_LEN_W + 1;
   localparam int unsigned LANESUM_W = TERM_W + 1;
   localparam int unsigned WEIGHT_DIFF_W = WEIGHT_W + 1;
+  localparam int unsigned UPDATE_LANES = 4;  // offsets updated per cycle
+  localparam int unsigned LANE_IDX_W = $clog2(UPDATE_LANES);
+  localparam int unsigned ROW_W = SPAN_IDX_W - LANE_IDX_W;
 
   typedef struct packed {
     logic has;  // the chip has a frame address
@@ -330,66 +333,123 @@ module eu_acq_rake
   logic                       update_neg;
   logic  [               2:0] update_gear;
   logic                       update_on;
+  logic                       sweep_start;
   soft_t                      dead_zone;
 
-  assign update_on = soft_window >= WINDOW_W'(cfo_pairs) + WINDOW_W'(HOLD_WINDOWS);
-  assign dead_zone = amplitude >>> 2;
+  assign update_on   = soft_window >= WINDOW_W'(cfo_pairs) + WINDOW_W'(HOLD_WINDOWS);
+  assign sweep_start = soft_valid && update_on;
+  assign dead_zone   = amplitude >>> 2;
 
+  // The decision holds for the whole sweep and changes only at the next soft value.
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       updates     <= '0;
       update_go   <= 1'b0;
       update_neg  <= 1'b0;
       update_gear <= '0;
-    end else begin
+    end else if (sweep_start) begin
       update_go <= 1'b0;
-      if (soft_valid && update_on) begin
-        update_gear <= (updates >= UPDATE_COUNT_W'(WEIGHT_GEAR_MAX)) ? 3'(WEIGHT_GEAR_MAX)
-                                                                    : 3'(updates);
-        if (updates == '0 || soft_re > dead_zone) begin
-          update_go  <= 1'b1;
-          update_neg <= 1'b0;
-        end else if (soft_re < -dead_zone) begin
-          update_go  <= 1'b1;
-          update_neg <= 1'b1;
-        end
-        if ((updates == '0 || soft_re > dead_zone || soft_re < -dead_zone) && updates != '1) begin
-          updates <= updates + 1'b1;
-        end
+      update_gear <= (updates >= UPDATE_COUNT_W'(WEIGHT_GEAR_MAX)) ? 3'(WEIGHT_GEAR_MAX)
+                                                                  : 3'(updates);
+      if (updates == '0 || soft_re > dead_zone) begin
+        update_go  <= 1'b1;
+        update_neg <= 1'b0;
+      end else if (soft_re < -dead_zone) begin
+        update_go  <= 1'b1;
+        update_neg <= 1'b1;
+      end
+      if ((updates == '0 || soft_re > dead_zone || soft_re < -dead_zone) && updates != '1) begin
+        updates <= updates + 1'b1;
       end
     end
   end
 
-  // ESTIMATE UPDATE
-  weight_t [SPAN_SLOTS-1:0] weight_next;
+  // UPDATE SWEEP
+  // Rows of UPDATE_LANES offsets go through the lanes in offset order from -rb,
+  // one row a cycle, so the next window always finds its weights updated.
+  logic                reading;
+  logic [   ROW_W-1:0] next_row;
+  logic [   ROW_W-1:0] first_row;
+  logic [   ROW_W-1:0] last_row;
+  logic [   ROW_W-1:0] row;
+  logic                row_go;
+  logic [SPAN_IDX_W:0] span_low;
+  logic [SPAN_IDX_W:0] span_high;
+
+  assign span_low  = (SPAN_IDX_W + 1)'(SPAN_CENTRE) - (SPAN_IDX_W + 1)'(rake_before);
+  assign span_high = (SPAN_IDX_W + 1)'(SPAN_CENTRE) + (SPAN_IDX_W + 1)'(rake_after);
+  assign first_row = span_low[SPAN_IDX_W-1:LANE_IDX_W];
+  assign last_row  = span_high[SPAN_IDX_W-1:LANE_IDX_W];
+  assign row_go    = sweep_start || reading;
+  assign row       = sweep_start ? first_row : next_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      reading  <= 1'b0;
+      next_row <= '0;
+    end else if (row_go) begin
+      reading  <= row != last_row;
+      next_row <= row + 1'b1;
+    end
+  end
+
+  // LANE READ
+  weight_t [UPDATE_LANES-1:0] lane_weight;
+  corr_t   [UPDATE_LANES-1:0] lane_kept;
+  logic    [       ROW_W-1:0] write_row;
+  logic                       write_go;
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < UPDATE_LANES; b++) begin
+      lane_weight[b] <= weight[{row, LANE_IDX_W'(b)}];
+      lane_kept[b]   <= kept[{row, LANE_IDX_W'(b)}];
+    end
+    write_row <= row;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      write_go <= 1'b0;
+    end else begin
+      write_go <= row_go;
+    end
+  end
+
+  // LANE UPDATE
+  weight_t [UPDATE_LANES-1:0] lane_next;
+  logic    [UPDATE_LANES-1:0] lane_write;
 
   always_comb begin
-    for (int s = 0; s < SPAN_SLOTS; s++) begin
+    for (int b = 0; b < UPDATE_LANES; b++) begin
+      logic [SPAN_IDX_W:0] s;
       logic signed [WEIGHT_DIFF_W-1:0] target_i;
       logic signed [WEIGHT_DIFF_W-1:0] target_q;
       logic signed [WEIGHT_DIFF_W-1:0] step_i;
       logic signed [WEIGHT_DIFF_W-1:0] step_q;
-      target_i = WEIGHT_DIFF_W'(kept[s].i) <<< WEIGHT_FRAC_W;
-      target_q = WEIGHT_DIFF_W'(kept[s].q) <<< WEIGHT_FRAC_W;
+      s = {1'b0, write_row, LANE_IDX_W'(b)};
+      target_i = WEIGHT_DIFF_W'(lane_kept[b].i) <<< WEIGHT_FRAC_W;
+      target_q = WEIGHT_DIFF_W'(lane_kept[b].q) <<< WEIGHT_FRAC_W;
       if (update_neg) begin
         target_i = -target_i;
         target_q = -target_q;
       end
-      step_i = (target_i - WEIGHT_DIFF_W'(weight[s].i)) >>> update_gear;
-      step_q = (target_q - WEIGHT_DIFF_W'(weight[s].q)) >>> update_gear;
-      weight_next[s] = weight[s];
-      if (s + int'(rake_before) >= SPAN_CENTRE && s <= SPAN_CENTRE + int'(rake_after)) begin
-        weight_next[s].i = WEIGHT_W'(WEIGHT_DIFF_W'(weight[s].i) + step_i);
-        weight_next[s].q = WEIGHT_W'(WEIGHT_DIFF_W'(weight[s].q) + step_q);
-      end
+      step_i = (target_i - WEIGHT_DIFF_W'(lane_weight[b].i)) >>> update_gear;
+      step_q = (target_q - WEIGHT_DIFF_W'(lane_weight[b].q)) >>> update_gear;
+      lane_next[b].i = WEIGHT_W'(WEIGHT_DIFF_W'(lane_weight[b].i) + step_i);
+      lane_next[b].q = WEIGHT_W'(WEIGHT_DIFF_W'(lane_weight[b].q) + step_q);
+      lane_write[b] = write_go && update_go && s >= span_low && s <= span_high;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       weight <= '0;
-    end else if (update_go) begin
-      weight <= weight_next;
+    end else begin
+      for (int b = 0; b < UPDATE_LANES; b++) begin
+        if (lane_write[b]) begin
+          weight[{write_row, LANE_IDX_W'(b)}] <= lane_next[b];
+        end
+      end
     end
   end
 
