@@ -1,4 +1,4 @@
-// Pipelined vectoring CORDIC giving the angle of (x, y) in 2^-16 turn.
+// Iterative vectoring CORDIC giving the angle of (x, y) in 2^-16 turn, one step a cycle.
 module eu_acq_cordic
   import eu_acq_pkg::*;
 (
@@ -11,6 +11,7 @@ module eu_acq_cordic
     output logic signed [ ANGLE_W-1:0] angle
 );
 
+  localparam int unsigned STEP_W = $clog2(CORDIC_STEPS);
   localparam logic signed [ANGLE_W-1:0] QUARTER_TURN = ANGLE_W'(16384);
   localparam logic signed [ANGLE_W-1:0] ATAN[CORDIC_STEPS] = '{
       16'sd8192,
@@ -31,52 +32,62 @@ module eu_acq_cordic
       16'sd0
   };
 
-  logic signed [  CORDIC_W-1:0] x     [CORDIC_STEPS+1];
-  logic signed [  CORDIC_W-1:0] y     [CORDIC_STEPS+1];
-  logic signed [   ANGLE_W-1:0] z     [CORDIC_STEPS+1];
-  logic        [CORDIC_STEPS:0] valid;
+  logic signed [CORDIC_W-1:0] x;
+  logic signed [CORDIC_W-1:0] y;
+  logic signed [ ANGLE_W-1:0] z;
+  logic        [  STEP_W-1:0] step;
+  logic                       busy;
+  logic                       last_step;
 
-  // PRE-ROTATION INTO THE RIGHT HALF PLANE
+  assign last_step = busy && step == STEP_W'(CORDIC_STEPS - 1);
+
+  // CONTROL
   always_ff @(posedge clk) begin
-    if (x_in < 0 && y_in >= 0) begin
-      x[0] <= y_in;
-      y[0] <= -x_in;
-      z[0] <= QUARTER_TURN;
-    end else if (x_in < 0) begin
-      x[0] <= -y_in;
-      y[0] <= x_in;
-      z[0] <= -QUARTER_TURN;
+    if (!rst_n) begin
+      busy      <= 1'b0;
+      step      <= '0;
+      out_valid <= 1'b0;
     end else begin
-      x[0] <= x_in;
-      y[0] <= y_in;
-      z[0] <= '0;
-    end
-  end
-
-  // MICRO-ROTATIONS
-  for (genvar i = 0; i < CORDIC_STEPS; i++) begin : g_step
-    always_ff @(posedge clk) begin
-      if (y[i] >= 0) begin
-        x[i+1] <= x[i] + (y[i] >>> i);
-        y[i+1] <= y[i] - (x[i] >>> i);
-        z[i+1] <= z[i] + ATAN[i];
-      end else begin
-        x[i+1] <= x[i] - (y[i] >>> i);
-        y[i+1] <= y[i] + (x[i] >>> i);
-        z[i+1] <= z[i] - ATAN[i];
+      out_valid <= last_step && !in_valid;
+      if (in_valid) begin
+        busy <= 1'b1;
+        step <= '0;
+      end else if (busy) begin
+        busy <= !last_step;
+        step <= step + 1'b1;
       end
     end
   end
 
+  // PRE-ROTATION AND MICRO-ROTATIONS
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid <= '0;
-    end else begin
-      valid <= {valid[CORDIC_STEPS-1:0], in_valid};
+    if (in_valid) begin
+      if (x_in < 0 && y_in >= 0) begin
+        x <= y_in;
+        y <= -x_in;
+        z <= QUARTER_TURN;
+      end else if (x_in < 0) begin
+        x <= -y_in;
+        y <= x_in;
+        z <= -QUARTER_TURN;
+      end else begin
+        x <= x_in;
+        y <= y_in;
+        z <= '0;
+      end
+    end else if (busy) begin
+      if (y >= 0) begin
+        x <= x + (y >>> step);
+        y <= y - (x >>> step);
+        z <= z + ATAN[step];
+      end else begin
+        x <= x - (y >>> step);
+        y <= y + (x >>> step);
+        z <= z - ATAN[step];
+      end
     end
   end
 
-  assign out_valid = valid[CORDIC_STEPS];
-  assign angle     = z[CORDIC_STEPS];
+  assign angle = z;
 
 endmodule
