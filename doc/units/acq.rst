@@ -30,7 +30,7 @@ measured from the stream cycle that carries the chip concerned.
    * - ``eu_acq_cfo``
      - symbol-pair products, CORDIC and the NCO word
    * - ``eu_acq_cordic``
-     - pipelined vectoring CORDIC
+     - iterative vectoring CORDIC, one step a cycle
    * - ``eu_acq_recip``
      - generated table of 2^19/L
    * - ``eu_acq_early``
@@ -134,7 +134,7 @@ Tracking goes on until the next rise.
 The chips of the rise cycle and later are searched, and the chips of earlier
 cycles are tracked. A window closed by a chip from before the rise therefore
 still gives its soft value and early estimate at the usual latency, up to
-seven and ten cycles after the rise, when the state is already search. The
+seven and thirteen cycles after the rise, when the state is already search. The
 frame timer takes soft values only in ``RX_PREAMBLE``, so it ignores them.
 The coarse load is the one output that a rise cancels (see Coarse carrier
 offset).
@@ -373,9 +373,25 @@ so the deadline holds when ``floor((D0 + 2δ − 2ra − 2)/4) ≥ 9``, that is
      - 31
      - 31
 
-The estimate update becomes visible ten cycles after the closing chip's
-stream cycle, and the next window's first chip needs it six cycles after its
-own stream cycle. The 14-chip gap in the ``rb`` clamp keeps that order.
+The estimate is updated by four shared lanes, one row of four offsets a
+cycle, in offset order. Slot ``j + 32`` holds offset j and a row holds slots
+``4r`` to ``4r + 3``. The sweep reads the row that holds −rb in the cycle of
+``soft_valid`` and writes it one cycle later, then goes on one row a cycle
+up to the row that holds ra. Offsets outside the span are not written. With
+S the stream cycle of the closing chip, the new weight at offset j is
+visible from cycle
+
+``S + 10 + floor((j + 32)/4) − floor((32 − rb)/4)``
+
+and the rake reads the weight of a chip four cycles after the chip's stream
+cycle. The first chip of the next window comes at least 14 chips (7 cycles)
+after the closing chip because of the gap in the ``rb`` clamp, and the
+following offsets come two a cycle, so every weight is written at least one
+cycle before the next window reads it. The sweep reads the kept outputs
+``y_j`` well before the next window overwrites them for the same reason.
+A full span of 63 offsets takes 16 cycles. It needs Lδ ≥ 77 chips, which
+is 38 cycles or more, so the sweep always ends inside the symbol. The
+decision and the soft value latency are unchanged by the sweep.
 
 Coarse carrier offset
 ---------------------
@@ -444,9 +460,24 @@ to the reference path.
 ``G_0`` and B are taken as they stand after the closing chip's stream cycle
 ``S``. ``G_e`` is taken after stream cycle ``S + 2``, so it can already hold
 a few chips of the next symbol. ``early_valid`` is
-asserted for one cycle, eleven cycles after ``S``, with ``early_chips`` (0 to
-64). ``early_chips`` and ``csr.early_chips`` hold the latest estimate. Both
-are reset to 0.
+asserted for one cycle, fourteen cycles after ``S``, with ``early_chips`` (0
+to 64). ``early_chips`` and ``csr.early_chips`` hold the latest estimate.
+Both are reset to 0.
+
+The sums sit in one store with two shared adders, one per chip lane. When
+both chips of a cycle land on the same offset (after a slip), the first
+adder takes both magnitudes. The comparison with T runs over four cycles,
+16 offsets a cycle from e = 1 upwards, starting ten cycles after ``S``.
+Chips of the next symbol keep adding to the store during those cycles. An
+adder that writes an offset not yet compared therefore compares the old sum
+with T on the way and keeps the result for the comparison, so the estimate
+still uses ``G_e`` as it stood after stream cycle ``S + 2``.
+
+The early estimate is not part of the symbol decision. At fourteen cycles
+it meets the deadline of the soft value (see Soft value timing) only when
+``ra ≤ δ − 7``. It is read as a held value that is used only after the SFD,
+so it needs no deadline within the symbol. Windows close at least 14 cycles
+apart, and every comparison ends long before the next one starts.
 
 Reset
 -----
