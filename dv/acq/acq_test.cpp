@@ -752,6 +752,32 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
     }
   }
 
+  // EARLY PATH ON OFFSETS WRITTEN DURING THE COMPARISON
+  // The next symbol adds to offsets near 21 chips (L = 15) and 51 chips
+  // (L = 31) while the sums are still compared, so the early path sits there
+  // and its strength steps across the level.
+  const int scan_pairs[2][2] = {{15, 42}, {31, 102}};
+  for (const auto& pair : scan_pairs) {
+    for (int step = 0; step < 8; ++step) {
+      Setup setup;
+      setup.code_len = pair[0];
+      setup.delta_log2 = 1;
+      setup.acq = acq_config(book, pair[0], 1);
+      setup.acq.fp_guard = 1;
+      setup.channel.amplitude = 24.0;
+      setup.channel.noise_sigma = 0.3;
+      setup.pre_syms = 48;
+      setup.seed = seed * 1000 + cases.size();
+      setup.expect_detections = 1;
+      const double base = random.uniform(4.0, 12.0);
+      const double strength = 0.30 + 0.04 * step;
+      setup.name = format("early_scan_%.2f_L%d_d2", strength, pair[0]);
+      setup.channel.paths = {{base, strength}, {base + pair[1], 1.0}};
+      setup.check_origin = false;
+      cases.push_back(setup);
+    }
+  }
+
   // SLIPS IN BOTH DIRECTIONS
   for (int sign : {1, -1}) {
     Setup setup;
