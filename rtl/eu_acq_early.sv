@@ -40,7 +40,7 @@ module eu_acq_early
   logic [CHIP_LANES-1:0][EARLY_W-1:0] offset_a;
   logic [CHIP_LANES-1:0]              ref_a;
   logic [CHIP_LANES-1:0]              early_b;
-  logic [CHIP_LANES-1:0][EARLY_W-1:0] offset_b;
+  logic [CHIP_LANES-1:0][ SLOT_W-1:0] slot;  // e - 1
   logic [CHIP_LANES-1:0]              ref_b;
 
   always_ff @(posedge clk) begin
@@ -48,8 +48,10 @@ module eu_acq_early
     offset_a <= early_offset;
     ref_a    <= ref_hit;
     early_b  <= early_a;
-    offset_b <= offset_a;
     ref_b    <= ref_a;
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      slot[c] <= SLOT_W'(offset_a[c] - 1'b1);
+    end
   end
 
   // REFERENCE SUM
@@ -77,24 +79,22 @@ module eu_acq_early
   // Both chips can land on one slot after a slip, so lane 0 then adds both
   // magnitudes and lane 1 stays idle.
   logic [EARLY_SLOTS-1:0][EARLY_SUM_W-1:0] early_sum;  // slot e - 1
-  logic [ CHIP_LANES-1:0][     SLOT_W-1:0] slot;
   logic [ CHIP_LANES-1:0]                  write;
   logic [ CHIP_LANES-1:0][EARLY_SUM_W-1:0] slot_old;
   logic [ CHIP_LANES-1:0][EARLY_SUM_W-1:0] slot_new;
   logic                                    same_slot;
 
   always_comb begin
+    same_slot = chip_ok && early_b[0] && early_b[1] && slot[0] == slot[1];
+    write[0]  = chip_ok && early_b[0];
+    write[1]  = chip_ok && early_b[1] && !same_slot;
     for (int c = 0; c < CHIP_LANES; c++) begin
-      slot[c]     = SLOT_W'(offset_b[c] - 1'b1);
-      write[c]    = chip_ok && early_b[c];
       slot_old[c] = early_sum[slot[c]];
     end
-    same_slot = write[0] && write[1] && slot[0] == slot[1];
 
     slot_new[0] = saturate_sum(
         RAISED_W'(slot_old[0]) + RAISED_W'(mag[0]) + (same_slot ? RAISED_W'(mag[1]) : '0));
     slot_new[1] = saturate_sum(RAISED_W'(slot_old[1]) + RAISED_W'(mag[1]));
-    write[1] = write[1] && !same_slot;
   end
 
   always_ff @(posedge clk) begin
