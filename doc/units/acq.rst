@@ -389,9 +389,11 @@ after the closing chip because of the gap in the ``rb`` clamp, and the
 following offsets come two a cycle, so every weight is written at least one
 cycle before the next window reads it. The sweep reads the kept outputs
 ``y_j`` well before the next window overwrites them for the same reason.
-A full span of 63 offsets takes 16 cycles. It needs Lδ ≥ 77 chips, which
-is 38 cycles or more, so the sweep always ends inside the symbol. The
-decision and the soft value latency are unchanged by the sweep.
+A span of n offsets takes at most ``floor(n/4) + 2`` cycles, and the clamp
+keeps n at ``Lδ − 13`` or less, so the sweep ends well inside the symbol of
+``Lδ/2`` cycles (6 of 15 cycles at (15, 2), 16 of 38 cycles for a full span
+of 63 offsets). The decision and the soft value latency are unchanged by the
+sweep.
 
 Coarse carrier offset
 ---------------------
