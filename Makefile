@@ -34,7 +34,8 @@ mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants
 
 # Synthesis on ASAP7 through the OpenROAD flow, then setup and hold at the slow
-# corner with ideal clocks and no wires, outside the per-landing check
+# corner with ideal clocks and no wires and the cells of every unit, outside
+# the per-landing check
 synth:
 	mkdir -p $(BUILD)/synth
 	cd $(BUILD)/synth && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
@@ -42,6 +43,8 @@ synth:
 	EU_ROOT=$(CURDIR) EU_NETLIST=$(CURDIR)/$(BUILD)/synth/results/asap7/eucryptite/base/1_2_yosys.v \
 	  sta -no_splash -exit syn/sta.tcl > $(BUILD)/synth/timing.txt
 	grep -E "^(tns|wns)" $(BUILD)/synth/timing.txt
+	python3 syn/unit_report.py $(BUILD)/synth/reports/asap7/eucryptite/base/synth_stat.txt \
+	  | tee $(BUILD)/synth/units.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -8,6 +8,7 @@ export VERILOG_DEFINES = -DEU_ASAP7_MACROS
 export SDC_FILE = $(EU_ROOT)/syn/eu_top.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x64.lef $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
