@@ -14,7 +14,10 @@ module eu_acq_checker
     input logic                         early_valid,
     input logic       [CHIP_ADDR_W-1:0] early_chips,
     input logic                         coarse_load,
-    input logic                         rake_close
+    input logic                         rake_close,
+    input logic                         sweep_busy,
+    input logic                         scan_start,
+    input logic                         scan_busy
 );
 
   // A window closed on the last tracked chip gives its soft value up to seven
@@ -114,6 +117,13 @@ module eu_acq_checker
   a_no_double_close :
   assert property (@(posedge clk) disable iff (!rst_n) rake_close |=> !rake_close);
 
+  // SHARED LANES
+  a_sweep_done :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_valid |-> !sweep_busy);
+
+  a_scan_done :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_start |-> !scan_busy);
+
 endmodule
 
 bind eu_acq eu_acq_checker u_acq_checker (
@@ -128,5 +138,8 @@ bind eu_acq eu_acq_checker u_acq_checker (
     .early_valid(acq.early_valid),
     .early_chips(acq.early_chips),
     .coarse_load(front_ctrl.coarse_load),
-    .rake_close (u_rake.close)
+    .rake_close (u_rake.close),
+    .sweep_busy (u_rake.reading),
+    .scan_start (u_early.level_go),
+    .scan_busy  (u_early.scanning)
 );
