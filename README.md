@@ -85,10 +85,28 @@ programmed, because the carrier and timing loop is not built. `make sweep-fp`: t
 within 10 ps of the double model on 3,999 of 4,000 frames.
 
 `make synth` maps the design to ASAP7 with the register-file and single-port
-macros and times the netlist at the slow corner with ideal clocks and no
-wires: 368,346 cells and 53,796 um2, and a worst setup slack of +1.46 ns at
-249.6 MHz, on a port-to-port path from the APB address to the read data.
-This is a figure before placement. No placement or routing has been run.
+macros, keeping the unit hierarchy, and times the netlist at the slow corner
+with ideal clocks and no wires: 394,732 cells and 56,079 um2, and a worst
+setup slack of +1.73 ns at 249.6 MHz, on a port-to-port path from the APB
+address to the read data. It then counts the cells of every unit against the
+budget of 60,000 cells and fails when a unit is over it:
+
+| unit | cells | flops | area (um2) |
+|---|---:|---:|---:|
+| eu_acq | 121,144 | 12,518 | 15,833 |
+| eu_fp | 59,987 | 6,859 | 8,131 |
+| eu_pcir | 123,758 | 11,696 | 20,202 |
+| eu_regs | 6,315 | 1,041 | 870 |
+| eu_rx_front | 54,596 | 2,995 | 6,954 |
+| eu_sfd | 21,905 | 3,153 | 3,074 |
+| eu_tsr | 3,154 | 306 | 410 |
+| eu_tx_seq | 1,443 | 45 | 146 |
+| eu_top, own cells | 2,430 | 871 | 458 |
+
+The flow flattens the unit tops that only wire their parts together
+(eu_rx_front, eu_sfd and eu_pcir), so their few glue cells count with the
+top. eu_acq and eu_pcir are over the budget. These are figures before
+placement. No placement or routing has been run.
 
 Known issues, missing features and missed or unmeasured targets are listed,
 one line and a reason each, in `doc/known_issues.tsv`. The verification plan
