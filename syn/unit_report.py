@@ -23,7 +23,7 @@ def parse(path):
                 if name == "design hierarchy":
                     name = None
                     continue
-                modules[name] = {"cells": 0, "area": 0.0, "flops": 0, "subs": {}}
+                modules[name] = {"cells": 0, "area": 0.0, "flops": 0}
                 continue
             if name is None:
                 continue
@@ -38,16 +38,10 @@ def parse(path):
             if len(fields) >= 3 and fields[-1] == "cells" and fields[0].isdigit():
                 modules[name]["cells"] = int(fields[0])
                 section = "cells"
-            elif len(fields) >= 3 and fields[-1] == "submodules" and fields[0].isdigit():
-                section = "subs"
-            elif fields and fields[0].isdigit() and " ".join(fields[2:]) in GENERIC:
+            elif fields and fields[0].isdigit() and " ".join(fields[2:]) in GENERIC | {"submodules"}:
                 section = None
-            elif section and len(fields) >= 2 and fields[0].isdigit():
-                count, cell = int(fields[0]), fields[-1]
-                if section == "subs":
-                    modules[name]["subs"][cell] = modules[name]["subs"].get(cell, 0) + count
-                elif FLOP.match(cell):
-                    modules[name]["flops"] += count
+            elif section and len(fields) >= 3 and fields[0].isdigit() and FLOP.match(fields[-1]):
+                modules[name]["flops"] += int(fields[0])
     return modules
 
 
@@ -72,8 +66,8 @@ def main():
     args = parser.parse_args()
 
     modules = parse(args.stat)
-    if args.top not in modules:
-        sys.exit(f"unit_report: top {args.top} not found in {args.stat}")
+    if args.top not in modules or not any(module["cells"] for module in modules.values()):
+        sys.exit(f"unit_report: no cell counts for {args.top} in {args.stat}")
 
     # Unit tops that only wire their parts together are flattened into the
     # top by the flow, so their few glue cells count with the top's own.
