@@ -14,6 +14,7 @@ eu_sts_if.sv
 eu_sts_ref_if.sv
 eu_sts_rd_if.sv
 eu_relay_if.sv
+eu_sts_time_if.sv
 eu_csr_if.sv
 eu_sync.sv
 eu_ram_1r1w.sv
@@ -39,7 +40,12 @@ eu_sfd_timebase.sv
 eu_sfd_detect.sv
 eu_sfd_boundary.sv
 eu_sfd_ctrl.sv
+eu_sfd_sts.sv
 eu_sfd.sv
+eu_loop_cordic.sv
+eu_loop_scale.sv
+eu_loop_regs.sv
+eu_loop.sv
 eu_pcir_acc.sv
 eu_pcir_corr.sv
 eu_pcir_taps.sv
@@ -54,6 +60,23 @@ eu_fp_prienc.sv
 eu_fp_nbr.sv
 eu_fp_interp.sv
 eu_fp.sv
+eu_sts_corr_align.sv
+eu_sts_corr_fifo.sv
+eu_sts_corr_seq.sv
+eu_sts_corr_acc.sv
+eu_sts_corr_ref.sv
+eu_sts_corr_rd.sv
+eu_sts_corr.sv
+eu_relay_pkg.sv
+eu_relay_calc.sv
+eu_relay_scan.sv
+eu_relay.sv
 eu_tsr.sv
+eu_sts_aes_sbox.sv
+eu_sts_aes_key.sv
+eu_sts_aes_round.sv
+eu_sts_aes.sv
+eu_sts_gen.sv
+eu_sts_regs.sv
 eu_tx_seq.sv
 eu_top.sv

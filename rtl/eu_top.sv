@@ -51,6 +51,12 @@ module eu_top
   eu_reg_bus_if sts_bus ();
   eu_reg_bus_if relay_bus ();
   eu_reg_bus_if key_bus ();
+  eu_sts_if sts_tx ();
+  eu_sts_if sts_rx ();
+  eu_relay_if relay_facts ();
+  eu_sts_rd_if relay_rd ();
+  eu_sts_ref_if sts_ref ();
+  eu_sts_time_if sts_time ();
 
   // CLOCKING
   logic pll_locked;
@@ -102,12 +108,7 @@ module eu_top
       .csr      (csr.front)
   );
 
-  assign agc_code             = csr.agc_code;
-
-  // The carrier and timing loop is not built yet, so the interpolator follows
-  // the programmed drift and no fine frequency is added.
-  assign front_ctrl.fine_freq = '0;
-  assign front_ctrl.drift     = csr.front_cfg.drift;
+  assign agc_code = csr.agc_code;
 
   // ACQUISITION
   eu_acq u_acq (
@@ -130,7 +131,20 @@ module eu_top
       .rx_time   (rx_time.timer),
       .front_ctrl(front_ctrl.timer),
       .csr       (csr.timer),
+      .sts_time  (sts_time.timer),
       .rx_en     (rx_en)
+  );
+
+  // CARRIER AND TIMING LOOP
+  eu_loop u_loop (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .acq       (acq.snk),
+      .frame     (frame.snk),
+      .sts_ref   (sts_ref.loop),
+      .front_ctrl(front_ctrl.loop),
+      .bus       (loop_bus.unit),
+      .csr       (csr.loop)
   );
 
   // PREAMBLE CIR
@@ -140,7 +154,8 @@ module eu_top
       .frame (frame.snk),
       .csr   (csr.pcir),
       .cir   (pre_cir.src),
-      .tap_rd(tap_rd.pcir)
+      .tap_rd(tap_rd.pcir),
+      .relay (relay_facts.pcir)
   );
 
   // FIRST-PATH ENGINE
@@ -153,16 +168,20 @@ module eu_top
       .csr  (csr.fp)
   );
 
-  // The STS correlator is not built yet, so its CIR source offers no job.
-  assign sts_cir.job_valid     = 1'b0;
-  assign sts_cir.job           = '0;
-  assign sts_cir.tap_valid     = 1'b0;
-  assign sts_cir.tap_idx       = '0;
-  assign sts_cir.tap           = '0;
-  assign sts_cir.tap_last      = 1'b0;
-  assign sts_cir.rd_ready      = 1'b0;
-  assign sts_cir.rd_data_valid = 1'b0;
-  assign sts_cir.rd_data       = '0;
+  // STS CORRELATOR
+  eu_sts_corr u_sts_corr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .frame   (frame.snk),
+      .sts_time(sts_time.corr),
+      .sts     (sts_rx.user),
+      .cir     (sts_cir.src),
+      .apb_rd  (sts_rd.corr),
+      .relay_rd(relay_rd.corr),
+      .sts_ref (sts_ref.corr),
+      .relay   (relay_facts.corr),
+      .csr     (csr.sts_corr)
+  );
 
   // TIMESTAMPS
   eu_tsr u_tsr (
@@ -174,52 +193,49 @@ module eu_top
       .fp     (fp_res.snk)
   );
 
+  // RELAY CHECKER
+  eu_relay u_relay (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .fp     (fp_res.snk),
+      .rx_time(rx_time.snk),
+      .facts  (relay_facts.relay),
+      .rd     (relay_rd.user),
+      .bus    (relay_bus.unit),
+      .csr    (csr.relay)
+  );
+
   // TRANSMIT SEQUENCER
   eu_tx_seq u_tx_seq (
       .clk    (clk),
       .rst_n  (rst_n),
       .tx     (tx.seq),
       .csr    (csr.seq),
+      .sts    (sts_tx.user),
       .tx_en  (tx_en),
       .tx_chip(tx_chip)
   );
 
-  // The STS path, the relay checker and the carrier loop are not built yet,
-  // so their ranges answer with PSLVERR and a frame carries no STS.
-  assign loop_bus.ready    = 1'b1;
-  assign loop_bus.err      = 1'b1;
-  assign loop_bus.rdata    = '0;
-  assign sts_bus.ready     = 1'b1;
-  assign sts_bus.err       = 1'b1;
-  assign sts_bus.rdata     = '0;
-  assign relay_bus.ready   = 1'b1;
-  assign relay_bus.err     = 1'b1;
-  assign relay_bus.rdata   = '0;
-  assign key_bus.ready     = 1'b1;
-  assign key_bus.err       = 1'b1;
-  assign key_bus.rdata     = '0;
-  assign sts_rd.ack        = 1'b0;
-  assign sts_rd.err        = 1'b1;
-  assign sts_rd.data       = '0;
-  assign csr.sts_cfg       = '0;
-  assign csr.sts_ctr       = '0;
-  assign csr.fp_sts_cfg    = '0;
-  assign csr.key_valid     = 1'b0;
-  assign csr.sts_busy      = 1'b0;
-  assign csr.sts_sat       = 1'b0;
-  assign csr.relay_busy    = 1'b0;
-  assign csr.relay_done    = 1'b0;
-  assign csr.loop_sat      = 1'b0;
+  // STS GENERATOR AND REGISTERS
+  eu_sts_gen u_sts_gen (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .csr    (csr.gen),
+      .key_bus(key_bus.unit),
+      .tx     (sts_tx.gen),
+      .rx     (sts_rx.gen)
+  );
 
-  // Consumed by the STS path and carrier loop, which are not built yet
+  eu_sts_regs u_sts_regs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .bus  (sts_bus.unit),
+      .csr  (csr.sts_regs)
+  );
+
+  // Not consumed by any unit
   logic unused_later;
 
-  assign unused_later = ^{csr.zeroize, acq.soft_im, acq.early_valid, frame.sym_start, pre_cir.job.src,
-      loop_bus.write, loop_bus.offset, loop_bus.wdata, loop_bus.strb, loop_bus.secure,
-      loop_bus.locked, loop_bus.sel, sts_bus.write, sts_bus.offset, sts_bus.wdata, sts_bus.strb,
-      sts_bus.secure, sts_bus.locked, sts_bus.sel, relay_bus.write, relay_bus.offset,
-      relay_bus.wdata, relay_bus.strb, relay_bus.secure, relay_bus.locked, relay_bus.sel,
-      key_bus.write, key_bus.offset, key_bus.wdata, key_bus.strb, key_bus.secure, key_bus.locked,
-      key_bus.sel, sts_rd.req, sts_rd.addr, csr.sts_ctr, csr.fp_sts_cfg};
+  assign unused_later = ^{frame.sym_start, pre_cir.job.src, sts_bus.secure};
 
 endmodule

@@ -1,0 +1,296 @@
+STS correlator
+==============
+
+The STS correlator (``eu_sts_corr``) correlates every pulse of the STS with
+the receive stream over a window of W taps placed ahead of the reference
+path. Window positions come from the frame timer, polarities from the STS
+generator. After the last window position the taps stream into the
+first-path engine as the STS job, and they stay readable over APB and by the
+relay checker until the next STS starts. The unit is built from seven
+modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``eu_sts_corr``
+     - unit state, generator handshake, job, status and relay facts
+   * - ``eu_sts_corr_align``
+     - realigner from timebase lanes to quads of consecutive positions
+   * - ``eu_sts_corr_fifo``
+     - sample FIFO in two register-file banks
+   * - ``eu_sts_corr_seq``
+     - quad sequencer, pulse slots, polarity pops and polarity window
+   * - ``eu_sts_corr_acc``
+     - tap rings, 64 complex accumulate lanes, ring heads of one row
+   * - ``eu_sts_corr_ref``
+     - reference-tap sums for the carrier loop
+   * - ``eu_sts_corr_rd``
+     - tap stream order, read arbitration, group register and answers
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - use
+   * - ``frame`` (``eu_frame_if.snk``)
+     - in
+     - ``sample``, delayed one cycle to match ``sts_time``
+   * - ``sts_time`` (``eu_sts_time_if.corr``)
+     - in
+     - STS start and stop, layout, lead, window positions per lane, last
+   * - ``sts`` (``eu_sts_if.user``)
+     - start, stop and ready out
+     - pulse polarities
+   * - ``cir`` (``eu_cir_if.src``)
+     - out, ``job_ready``, ``tap_ready``, reads and ``job_done`` in
+     - STS job, tap stream and neighbourhood reads
+   * - ``apb_rd``, ``relay_rd`` (``eu_sts_rd_if.corr``)
+     - ``req`` and ``addr`` in
+     - tap reads by index
+   * - ``sts_ref`` (``eu_sts_ref_if.corr``)
+     - out
+     - reference-tap sums over blocks of 16 pulses
+   * - ``relay`` (``eu_relay_if.corr``)
+     - out
+     - ``sts_done``, ``lead``, ``pulses``, ``sts_sat``
+   * - ``csr`` (``eu_csr_if.sts_corr``)
+     - in, status out
+     - ``fp_sts_cfg``, ``abort``, ``sts_busy``, ``sts_sat``
+
+Tap layout
+----------
+
+A sample at window offset ``d`` (position minus the first window position
+``a``) belongs to tap ``t = d − P·j`` of pulse slot ``j``, with ``P = 2s``
+samples per pulse period (8 at spacing 4, 16 at spacing 8) and
+``0 ≤ t < W = 16·P``. Gaps are multiples of 8 chips, so every pulse of every
+segment sits on the same grid of slots, and a gap is a run of empty slots.
+Each sample therefore meets exactly 16 slots, one per row.
+
+We store tap ``t`` in row ``k = t / P`` and residue ``r = t mod P``, and the
+residue as ``r = 4·phase + lane``. Quad ``h`` holds window offsets ``4h`` to
+``4h + 3`` in lanes 0 to 3, its phase is ``h mod (P/4)`` and its period is
+``m = h / (P/4)``. Row ``k`` of quad ``h`` adds its lane sample to the tap of
+its own phase when slot ``m − k`` holds a pulse:
+
+``tap[k][4·phase + l] += pol(m − k) · x(4h + l)``
+
+The taps of one row and sample lane form a ring of P/4 flops (four at
+spacing 8, two at spacing 4), which turns by one position in every cycle. The
+ring phase counts the turns modulo P/4, and ring position ``j`` holds the tap
+of phase ``ring phase + j``. A quad is accumulated only in a cycle in which
+its phase is at the ring heads. The lane adds its sample to the head and
+writes the sum into the ring's last position, so each tap has exactly one
+writer, no tap flop needs a hold multiplexer, and a lane without a quad adds
+zero. Each part adds the sample or its negation (formed once per sample
+lane) to 25 bits, which is one adder level, and saturates to
+−2^24 .. 2^24 − 1. We write the adders as ripple carries because the flow
+maps plain additions to parallel-prefix adders with more cells. The timing
+of the lanes has not been analysed. For four cycles after the start the
+lanes write zero through the saturation multiplexer, which is one full turn
+of every ring and clears the taps without a clear network. At spacing 4 the second
+ring position takes the lane sum and the last two positions are unused.
+
+The rings also turn while the taps are only held, so the tap flops toggle
+after the STS until the next one starts. A clock gate on the tap array would
+stop that, and the block has no clock-gate wrapper yet.
+
+Realigner and FIFO
+------------------
+
+The realigner appends, for each lane in order, a zero sample for ``skip``
+and the lane sample for ``lane_valid``, to the up to three positions left
+from the cycle before. Every full group of four leaves as a quad, at most two
+a cycle. After ``last`` the remainder leaves as one zero-padded quad, which
+adds nothing because its slots lie past every window.
+
+The accumulator takes one quad a cycle. A cycle with a skip carries five
+positions, so the accumulator falls behind the stream, and a cycle with an
+invalid lane lets it catch up. At +40 ppm the longest STS (4 segments of
+131,072 chips with 65,528-chip gaps) spans about 1.44 million window positions
+and brings 58 extra positions (15 quads). The sequencer also loses up to
+P/4 − 1 cycles after each pause to find its ring phase, and the generator can
+hold it (see below). ``make test-sts-corr`` measured a peak of 19 quads on
+that STS. The FIFO is two banks of the 128×64 register-file macro, one bank
+for even and one for odd quads, so two quads can be written in one cycle. It
+holds 256 quads, far more than needed, because the macro comes only in that
+shape. After ``last`` the FIFO drains at one quad a cycle before the job is
+offered.
+
+Sequencer
+---------
+
+The sequencer pops one quad a cycle while the FIFO is not empty and the
+quad's phase will be at the ring heads when it reaches the lanes. After a
+pause the next quad can wait up to P/4 − 1 cycles for its phase. The first
+quad of each period enters the slot of that period into a 16-entry polarity
+window (row ``k`` holds slot ``m − k``). A pulse slot takes the oldest
+polarity from a four-entry buffer and waits while the buffer is empty. The
+buffer takes a polarity from the generator (``sts.ready``) whenever
+``sts.valid`` is high, it has room and fewer than ``M = SEGS·K·1024/s``
+polarities have been taken in the frame, so the generator is popped exactly
+once per pulse. The slots follow the layout, with ``SEGS`` runs of
+``K·1024/s`` pulse slots separated by ``GAP/s`` empty slots and empty slots
+after the last segment.
+
+A quad reaches the lanes two cycles after its pop (RAM read and a register).
+The polarity window shifts in the cycle between, so the lanes always see the
+window of their own period.
+
+The generator is started one cycle after ``sts_time.start``. The first window
+position comes at least 178 positions after the timer is live (see the frame
+timer section), so the generator has about 44 cycles before the sequencer
+waits for its first polarity. A slower first block only delays the
+sequencer, and the FIFO absorbs up to 256 quads of delay. After its first
+block the generator must deliver at least one polarity per pulse period
+(P/4 cycles) on average.
+
+Reference-tap sums
+------------------
+
+The reference path sits at tap ``w``, in row ``w / P``, phase
+``(w mod P) / 4`` and lane ``w mod 4``. Each update of that tap with a pulse
+(``pol_n · x(p_n)``) is also added to a block sum. After 16 pulses
+``sts_ref.valid`` pulses with the sum in ``re`` (I) and ``im`` (Q), and the sum
+starts again. A block sum is at most 16·128, so it can't overflow
+``soft_t``.
+
+``sts_ref.active`` is taken at every quad of the reference phase from the
+pulse flag of the reference row. It rises with the first pulse of a segment
+at the reference tap, 15 periods before the segment's first block sum, and
+falls one period after the segment's last block sum, or when accumulation
+ends if that comes first. Between segments with GAP = 0 it stays high. A
+period is P/4 cycles while the sequencer does not wait.
+
+End, job and tap stream
+-----------------------
+
+Accumulation ends when the realigner has flushed, the FIFO is empty and the
+last quad has left the lanes. In the next cycle ``sts.stop`` pulses, the job
+is offered with ``src = CIR_STS``, ``size = W`` and ``cfg = fp_sts_cfg``, and
+``relay.sts_done`` pulses together with ``lead = w``, ``pulses`` (the pulses
+accumulated) and ``sts_sat``. These hold until the next STS ends.
+
+The stream sends the tail first and then every other tap in increasing
+index. With ``ts`` the tail start (0 when it is W or more) and
+``L = 2^min(tail_log2, log2 W)``, the tail is ``ts`` to ``ts + L − 1``
+modulo W. A tail that wraps leaves one run after it, and one that does not
+leaves ``0`` to ``ts − 1`` and ``ts + L`` to ``W − 1``, so the stream never has
+more than three runs. Taps are sign-extended from 25 to 28 bits.
+
+Reads
+-----
+
+One read engine serves the stream, the engine's neighbourhood reads, the
+relay and APB, one request at a time. Tap ``t`` sits in row ``t / P``, phase
+``(t mod P) / 4`` and sample lane ``t mod 4``. The engine keeps the four taps
+of one row and phase in a group register. A request that hits the group is
+served at once. Otherwise it waits until its phase is at the ring heads and
+then loads the four heads of its row into the group register, which takes
+up to P/4 − 1 cycles. The answer leaves one cycle after the request is
+served. An index of W or more is answered with zero. The group register is
+emptied while the correlator owns the taps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - priority
+     - reader
+     - answer
+   * - 1
+     - tap stream, a request while ``tap_ready`` is high
+     - ``tap_valid``
+   * - 2
+     - neighbourhood read (``rd_ready`` high while the engine is free and the
+       stream does not ask)
+     - ``rd_data_valid``, in order
+   * - 3
+     - relay (``relay_rd``)
+     - ``ack`` with ``data``
+   * - 4
+     - APB (``apb_rd``)
+     - ``ack`` with ``data``
+
+A stream in increasing index loads a new group every four taps and waits
+one cycle for it, so W taps take about 5W/4 cycles (320 at spacing 8, 160 at
+spacing 4). The engine keeps ``tap_ready`` high from two cycles after the
+job is accepted until the last tap, and the stream leaves a gap where it
+waits.
+
+While the correlator owns the taps, from the cycle after ``sts_time.start``
+to the end of accumulation, a relay or APB read is answered with ``err``
+and zero data one cycle later. A request is answered once, and a new one is
+taken only after the answer.
+
+Status
+------
+
+``csr.sts_busy`` is high from the cycle after ``sts_time.start`` until the
+cycle after the STS job's ``job_done``. ``csr.sts_sat`` pulses at the first
+saturation of a frame, and ``relay.sts_sat`` reports it for the frame.
+
+Abort
+-----
+
+``sts_time.stop`` (abort, ZEROIZE, PLL loss or sample gap in ``RX_STS``) or
+``csr.abort`` during accumulation drops the STS at once. ``sts.stop`` pulses,
+``sts_busy`` falls and no job is offered. The taps are partly cleared and
+are readable until the next STS starts. Once accumulation has ended, an abort
+no longer affects the job, which runs to ``job_done``.
+
+Area
+----
+
+The unit with the STS timing of the frame timer maps to 59,926 cells on
+ASAP7 before placement (``make synth-sts-corr``), against the budget of
+60,000. Of these, 13,915 are flops (12,800 in the taps), 4,308 are buffers
+and two are the register-file macros of the FIFO. Most of the rest are the
+128 lane adders with their saturation. The margin is only 74 cells, so any
+addition to the lanes or the tap read needs a saving elsewhere.
+
+A version that held every tap flop with a multiplexer, read each tap
+through a 4:1 choice per lane and used plain additions mapped to 90,027
+cells in the same flow.
+
+Checker
+-------
+
+``eu_sts_corr_checker`` is bound to ``eu_sts_corr`` and holds these
+properties:
+
+- the FIFO never drops a quad, and a quad is popped only when one is held
+- a polarity is taken only while valid and while the taps are owned, and
+  the pulses taken in a frame equal ``SEGS·K·1024/s`` when accumulation ends
+- the generator starts only while idle and stops once per STS
+- the job is held until accepted, has source ``CIR_STS`` and size W, and
+  ``sts_done`` comes with it
+- a tap is offered only while ``tap_ready`` is high, its index is below W,
+  ``tap_last`` marks the W-th tap, no tail tap follows another tap and the
+  stream has at most three runs
+- neighbourhood data never comes without an outstanding read
+- relay and APB answers come only with a request, once, never both, ``err``
+  only while owned, a read is taken only while not owned and ``ack`` only
+  follows a taken read
+- ``sts_busy`` covers the owned span and falls only after ``job_done`` or an
+  abort, and ``sts_sat`` pulses only while owned
+
+Verification
+------------
+
+``make test-sts-corr`` runs the correlator with the STS timing of the frame
+timer (``eu_sfd_sts``), a polarity source and an engine model in C++, and
+compares every streamed tap, neighbourhood read, relay and APB read and
+reference sum with the independent model in ``dv/model/eu_model_sts``. It
+covers both spacings, lead 0, leads clamped at W − 1, slips both ways, gaps
+of zero, four segments, abort and sample-gap ends followed by clean frames,
+back-to-back frames, a full-scale pulse signal, a tap preloaded near its
+limit to force saturation, a slow generator, heavy read contention and the
+longest STS at spacing 4, full scale and +40 ppm without saturation (review
+case R12). ``make sweep-sts-corr`` adds 40 random layouts and the longest STS
+at spacing 8 and full scale at +40 ppm and at −40 ppm.

@@ -60,20 +60,28 @@ Outside the per-landing check, `make sweep` runs the long sweeps (every legal
 `make synth` synthesizes the design for ASAP7 and times the netlist.
 
 `.ci/run` checks that the tools it needs are on the machine and calls `make ci`.
-Verilator, slang, Yosys, eqy and bitwuzla come with the machine image, so
-nothing is installed.
+Verilator, slang, Yosys, eqy and bitwuzla come with the machine image. The
+OpenSSL development package (`libssl-dev`), whose AES the STS tests use as
+the reference, is installed by `.ci/run` when it is missing.
 
 ## Status
 
-Built and running at the top level: the receive front, acquisition, the frame
+Built and running at the top level: the receive front, acquisition, the carrier
+and timing loop, the frame
 timer with SFD detection, the preamble CIR, the first-path engine, the
-timestamp part of the timestamp unit, the transmit sequencer and the register
-block. A frame goes from the transmit sequencer of one instance through the
+timestamp part of the timestamp unit, the transmit sequencer with the STS,
+the STS generator with the key and STS registers, and the register block.
+A frame goes from the transmit sequencer of one instance through the
 channel model into a second instance and comes out as an RX timestamp.
 
-Not built yet: the carrier and timing loop, the STS generator and correlator,
-the relay checker, the ranging arithmetic and the round controller with its
-result FIFO. Their register ranges are reserved and answer with PSLVERR.
+The STS correlator and the STS timing of the frame timer are built, joined to
+the STS generator, the first-path engine, the relay checker and the loop, and
+run in their own testbench (`make test-sts-corr`). No top-level test receives a
+frame with an STS yet, so no received frame reaches the relay checker.
+
+Not built yet: the ranging arithmetic and the round controller with its
+result FIFO. The relay checker is built and answers in its range, and
+`make test-relay` runs it on synthetic first-path results and STS taps.
 
 Measured with `make sweep-loopback`, for codes 31, 63 and 127 at two
 spreadings each: RX timestamp error of 46.1 ps RMS over 501 frames with a
@@ -81,7 +89,7 @@ direct path and two or three reflections at 25 to 35 dB CIR peak-to-noise,
 against the 60 ps target. On a single path it is 6.1 ps RMS over 504 frames
 at 32 to 49 dB and 21.3 ps over 502 frames at 26 to 36 dB. Carrier and
 sample-clock offsets are measured on single paths only, with the drift
-programmed, because the carrier and timing loop is not built. `make sweep-fp`: the fixed-point first path is
+programmed and the loop's drift tracking off. `make sweep-fp`: the fixed-point first path is
 within 10 ps of the double model on 3,999 of 4,000 frames.
 
 `make synth` maps the design to ASAP7 with the register-file and single-port
