@@ -45,17 +45,14 @@ def parse(path):
     return modules
 
 
-def unit_of(name, top):
-    """Unit top of a module from the instance path that the flow appends to its name."""
+def instance_of(name, top):
+    """Top-level instance that holds a module, from the path that the flow appends to its name."""
     if "$" not in name:
         return None
     path = name.split("$", 1)[1].split(".")
     if len(path) < 2 or path[0] != top:
         sys.exit(f"unit_report: module {name} is not below {top}")
-    instance = path[1]
-    if not instance.startswith("u_"):
-        sys.exit(f"unit_report: instance {instance} does not name a unit")
-    return "eu_" + instance[2:]
+    return path[1]
 
 
 def main():
@@ -69,12 +66,22 @@ def main():
     if args.top not in modules or not any(module["cells"] for module in modules.values()):
         sys.exit(f"unit_report: no cell counts for {args.top} in {args.stat}")
 
-    # Unit tops that only wire their parts together are flattened into the
-    # top by the flow, so their few glue cells count with the top's own.
+    # UNIT NAMES
+    unit_names = {}
+    for name in modules:
+        instance = instance_of(name, args.top)
+        if instance and name.endswith(f"${args.top}.{instance}"):
+            unit_names[instance] = name.split("$", 1)[0]
+    # A unit top that only wires its parts together is flattened by the flow,
+    # so its name comes from the instance and its glue counts with the top.
     units = {}
     for name, module in modules.items():
-        unit = unit_of(name, args.top) if name != args.top else None
-        key = unit or f"{args.top} (own cells)"
+        instance = instance_of(name, args.top) if name != args.top else None
+        if instance and instance not in unit_names:
+            if not instance.startswith("u_"):
+                sys.exit(f"unit_report: instance {instance} does not name a unit")
+            unit_names[instance] = "eu_" + instance[2:]
+        key = unit_names[instance] if instance else f"{args.top} (own cells)"
         row = units.setdefault(key, [0, 0, 0.0])
         row[0] += module["cells"]
         row[1] += module["flops"]
