@@ -94,27 +94,33 @@ within 10 ps of the double model on 3,999 of 4,000 frames.
 
 `make synth` maps the design to ASAP7 with the register-file and single-port
 macros, keeping the unit hierarchy, and times the netlist at the slow corner
-with ideal clocks and no wires: 394,732 cells and 56,079 um2, and a worst
-setup slack of +1.73 ns at 249.6 MHz, on a port-to-port path from the APB
+with ideal clocks and no wires: 509,092 cells and 73,065 um2, and a worst
+setup slack of +1.58 ns at 249.6 MHz, on a port-to-port path from the APB
 address to the read data. It then counts the cells of every unit against the
 budget of 60,000 cells and fails when a unit is over it:
 
 | unit | cells | flops | area (um2) |
 |---|---:|---:|---:|
-| eu_acq | 121,144 | 12,518 | 15,833 |
-| eu_fp | 59,987 | 6,859 | 8,131 |
-| eu_pcir | 123,758 | 11,696 | 20,202 |
-| eu_regs | 6,315 | 1,041 | 870 |
-| eu_rx_front | 54,596 | 2,995 | 6,954 |
-| eu_sfd | 21,905 | 3,153 | 3,074 |
-| eu_tsr | 3,154 | 306 | 410 |
-| eu_tx_seq | 1,443 | 45 | 146 |
-| eu_top, own cells | 2,430 | 871 | 458 |
+| eu_acq | 120,837 | 12,518 | 15,790 |
+| eu_fp | 59,343 | 6,859 | 8,074 |
+| eu_loop | 15,257 | 1,060 | 1,919 |
+| eu_pcir | 120,169 | 11,696 | 19,860 |
+| eu_regs | 6,365 | 1,041 | 871 |
+| eu_relay | 20,224 | 2,081 | 2,611 |
+| eu_rx_front | 55,109 | 3,046 | 7,013 |
+| eu_sfd | 24,418 | 3,367 | 3,376 |
+| eu_sts_corr | 61,308 | 13,707 | 10,314 |
+| eu_sts_gen | 17,288 | 787 | 1,991 |
+| eu_tsr | 3,157 | 306 | 412 |
+| eu_tx_seq | 1,863 | 85 | 198 |
+| eu_top, own cells | 3,754 | 1,103 | 637 |
 
-The flow flattens the unit tops that only wire their parts together
-(eu_rx_front, eu_sfd and eu_pcir), so their few glue cells count with the
-top. eu_acq and eu_pcir are over the budget. These are figures before
-placement. No placement or routing has been run.
+The flow flattens four unit tops into the top (eu_rx_front, eu_sfd, eu_pcir
+and eu_sts_regs). The parts of the first three keep their hierarchy and count
+with their unit, while their glue and the whole of eu_sts_regs count with the
+top.
+eu_acq, eu_pcir and eu_sts_corr are over the budget. These are figures
+before placement. No placement or routing has been run.
 
 Known issues, missing features and missed or unmeasured targets are listed,
 one line and a reason each, in `doc/known_issues.tsv`. The verification plan
