@@ -26,6 +26,8 @@ module eu_loop
   localparam int unsigned UPDATES_W = 16;
   localparam int unsigned GAIN_STS = 3;
   localparam logic [ANGLE_W-1:0] HALF_TURN = ANGLE_W'(1) << (ANGLE_W - 1);
+  localparam clock_offset_t OFFSET_MAX = {1'b0, {(CLOCK_OFFSET_W - 1) {1'b1}}};
+  localparam clock_offset_t OFFSET_MIN = {1'b1, {(CLOCK_OFFSET_W - 1) {1'b0}}};
 
   typedef logic signed [INT_W-1:0] integrator_t;
   typedef logic [$clog2(GAIN_SETS)-1:0] gain_set_t;
@@ -296,6 +298,80 @@ module eu_loop
     end
   end
 
+  // OFFSET SMOOTHING
+  // The integrator is still settling and jitters at the end of a short
+  // preamble, so the frame result is a double exponential smoothing of the
+  // clock offset over the updates of gain sets 2 and 3. The level 2*S1 - S2
+  // carries no lag for a steady drift.
+  localparam int unsigned SMOOTH_SHIFT = 4;
+  localparam int unsigned SMOOTH_FRAC_W = 8;
+  localparam int unsigned SMOOTH_W = CLOCK_OFFSET_W + SMOOTH_FRAC_W + 2;
+  localparam int unsigned OFFSET_DELAY = 6;  // update to new clock offset
+
+  typedef logic signed [SMOOTH_W-1:0] smooth_t;
+
+  localparam smooth_t LEVEL_MAX = smooth_t'(OFFSET_MAX) <<< SMOOTH_FRAC_W;
+  localparam smooth_t LEVEL_MIN = smooth_t'(OFFSET_MIN) <<< SMOOTH_FRAC_W;
+
+  logic          [OFFSET_DELAY-1:0] trend_delay;
+  logic                             smooth_first;
+  logic                             smooth_step;
+  logic                             smooth_seed;
+  logic                             level_step;
+  logic                             trend_valid;
+  smooth_t                          offset_scaled;
+  smooth_t                          smooth1;
+  smooth_t                          smooth2;
+  smooth_t                          level;
+  clock_offset_t                    offset_trend;
+
+  assign offset_scaled = smooth_t'(clock_offset) <<< SMOOTH_FRAC_W;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || front_ctrl.restart || front_ctrl.coarse_load) begin
+      trend_delay  <= '0;
+      smooth_first <= 1'b1;
+      smooth_step  <= 1'b0;
+      smooth_seed  <= 1'b0;
+      level_step   <= 1'b0;
+      trend_valid  <= 1'b0;
+    end else begin
+      trend_delay <= {trend_delay[OFFSET_DELAY-2:0], update && step_set >= gain_set_t'(2)};
+      smooth_step <= trend_delay[OFFSET_DELAY-1];
+      smooth_seed <= trend_delay[OFFSET_DELAY-1] && smooth_first;
+      level_step  <= smooth_step;
+      if (trend_delay[OFFSET_DELAY-1]) smooth_first <= 1'b0;
+      if (level_step) trend_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      smooth1 <= '0;
+      smooth2 <= '0;
+      level   <= '0;
+    end else begin
+      if (trend_delay[OFFSET_DELAY-1]) begin
+        smooth1 <= smooth_first ? offset_scaled :
+            smooth1 + ((offset_scaled - smooth1) >>> SMOOTH_SHIFT);
+      end
+      if (smooth_step) begin
+        smooth2 <= smooth_seed ? smooth1 : smooth2 + ((smooth1 - smooth2) >>> SMOOTH_SHIFT);
+      end
+      if (level_step) begin
+        level <= (smooth1 <<< 1) - smooth2 + (smooth_t'(1) <<< (SMOOTH_FRAC_W - 1));
+      end
+    end
+  end
+
+  // The level can overshoot the clock-offset range by the trend, so it is
+  // clamped once more.
+  always_comb begin
+    if (level > LEVEL_MAX) offset_trend = OFFSET_MAX;
+    else if (level < LEVEL_MIN) offset_trend = OFFSET_MIN;
+    else offset_trend = clock_offset_t'(level >>> SMOOTH_FRAC_W);
+  end
+
   // FRAME RESULT
   // The last symbols of a frame are still in the phase detector when the
   // frame ends, so the result is taken after the pipeline has drained.
@@ -326,7 +402,7 @@ module eu_loop
       end
       if (!front_ctrl.restart && drain == DRAIN_W'(1)) begin
         result_valid  <= 1'b1;
-        offset_result <= clock_offset;
+        offset_result <= trend_valid ? offset_trend : clock_offset;
         freq_result   <= front_ctrl.fine_freq;
       end
     end

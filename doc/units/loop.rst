@@ -19,7 +19,7 @@ interpolator onto the transmitter's sample grid.
      - job
    * - ``eu_loop``
      - tracking state, phase samples, phase error, gains, integrator,
-       frame result
+       clock-offset smoothing, frame result
    * - ``eu_loop_cordic``
      - iterative vectoring CORDIC, one step a cycle
    * - ``eu_loop_scale``
@@ -281,6 +281,12 @@ All cycles count from the cycle ``a`` in which a phase sample is taken.
      - new ``fine_freq`` and ``phase_step`` at the front
    * - ``a + 21``
      - new clock offset
+   * - ``a + 22``
+     - first smoothing step (S1) for a sample of set 2 or 3
+   * - ``a + 23``
+     - second smoothing step (S2)
+   * - ``a + 24``
+     - new level L
    * - ``a + 25``
      - new drift word
 
@@ -295,11 +301,34 @@ Frame result
 
 When ``frame.state`` leaves ``RX_SFD`` or ``RX_STS`` (in cycle ``e``, the
 first cycle in another state), the loop waits until the phase samples of the
-last symbols have landed. In cycle ``e + 32`` it copies the clock offset to
-CLOCK_OFFSET and ``fine_freq`` to LOOP_FREQ and sets LOOP_STATUS VALID. The
-values hold until the next frame's result. A restart in cycles ``e`` to
-``e + 32`` cancels the copy. A restart cannot come that early after a frame
-whose SFD was found, because RX_START is refused while the CIR is busy.
+last symbols have landed. In cycle ``e + 32`` it copies the frame's clock
+offset to CLOCK_OFFSET and ``fine_freq`` to LOOP_FREQ and sets LOOP_STATUS
+VALID. The values hold until the next frame's result. A restart in cycles
+``e`` to ``e + 32`` cancels the copy. A restart cannot come that early after
+a frame whose SFD was found, because RX_START is refused while the CIR is
+busy.
+
+At short symbols the integrator is often still settling at the end of a
+64-symbol preamble, and it moves by a few tenths of a ppm from one symbol to
+the next. We therefore report a double exponential smoothing of the clock
+offset over the updates of gain sets 2 and 3 instead of the last value. Its
+level follows a steady ramp without lag, where a plain average would lag the
+settling integrator and do worse.
+
+S1, S2 and the level L are signed values in 2^-24 ppm. For every update of
+set 2 or 3, with ``C`` the clock offset that follows it (cycle ``a + 21``):
+
+- for the first such update since the coarse load ``S1 = 2^8·C`` and then
+  ``S2 = S1``
+- for every later one ``S1 ← S1 + floor((2^8·C − S1) / 2^4)`` and then
+  ``S2 ← S2 + floor((S1 − S2) / 2^4)`` with the new S1
+- ``L = 2·S1 − S2 + 2^7``
+
+The frame's clock offset is ``clamp(floor(L / 2^8), −2^31, 2^31 − 1)``. If
+no update of set 2 or 3 came since the coarse load (loop disabled, or a frame
+that ends before STEP2), it is ``C`` itself. The smoothing ends in cycle
+``a + 24``, so the copy at ``e + 32`` includes every sample taken up to
+``e + 8``. The smoothing does not feed the drift word or the front.
 
 Registers
 ---------
@@ -411,8 +440,8 @@ range gets PSLVERR.
      - 31:0
      - CLOCK_OFFSET
      - 0
-     - clock offset of the last frame, signed, 2^-16 ppm, positive when
-       the remote oscillator runs fast against ours
+     - smoothed clock offset of the last frame, signed, 2^-16 ppm,
+       positive when the remote oscillator runs fast against ours
    * - LOOP_FREQ
      - 31:0
      - LOOP_FREQ
@@ -454,7 +483,9 @@ Saturation
 
 Every clamp sets the STICKY bit LOOP_SAT through ``csr.loop_sat``, which
 pulses once per saturating integrator update and once at the start of a
-clock-offset clamp. The interpolator phase and the NCO phase wrap by design
+clock-offset clamp. The clamp of the frame's smoothed clock offset is not
+reported, because the level can only pass the range when C is within one
+trend step of its own clamp. The interpolator phase and the NCO phase wrap by design
 and are not accumulators of the loop. The drift word is bounded as given
 above.
 
@@ -462,8 +493,9 @@ Reset
 -----
 
 ``rst_n`` clears the integrator, the tracking state, the held channel phase,
-the phase-sample pipeline, the clock-offset and drift pipelines, the frame
-result and the registers to their reset values. The CORDIC datapath and the
+the phase-sample pipeline, the clock-offset and drift pipelines, the
+smoothing, the frame result and the registers to their reset values. A
+restart or a coarse load also restarts the smoothing. The CORDIC datapath and the
 phase error registers are not reset, and their valid flags keep them from
 being used.
 
@@ -479,8 +511,15 @@ Limits
   reference, and with an ideal phase reference and a coarse word 0.8 ppm
   off they converge too slowly for a 64-symbol preamble (see the known
   issues).
-- The clock offset is read from the integrator at the end of the frame, not
-  averaged, so its noise follows the bandwidth of the last gain set.
+- At short symbols the clock offset is limited by the phase noise of the
+  symbols. On the target-1 channel of ``make sweep-offset`` the phase error
+  is about 5.5° RMS per symbol and the loop makes about 61 updates in a
+  64-symbol preamble. Even a least-squares fit over all symbol phases then
+  has an RMS error of about 0.17 ppm at (31, 2), where N is 124, averaged
+  over the sweep's carriers, and 0.08 to 0.09 ppm at (31, 4) and (63, 2).
+  Target 2 cannot be met on every frame at (31, 2) with a 64-symbol
+  preamble, and the smoothed result is still about 1.8 times that bound (see
+  the known issues).
 
 Verification
 ------------

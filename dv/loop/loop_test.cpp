@@ -735,6 +735,57 @@ bool case_target_offset(uint64_t seed) {
   return report("target_offset", good && b.good());
 }
 
+// The frame result against double smoothing in double arithmetic over the
+// clock offsets that follow the updates of gain set 2, and the raw clock
+// offset when no update of set 2 came
+bool case_offset_trend(uint64_t seed) {
+  Bench b(seed, "offset_trend");
+  std::normal_distribution<double> gauss(0.0, 1.0);
+  LoopConfig c = tracking_config();
+  b.configure(c);
+  bool good = true;
+  double worst = 0;
+  for (double ppm : {35.0, -12.0, 0.4}) {
+    for (int step2 : {32, 200}) {
+      c.step2 = step2;
+      b.configure(c);
+      b.restart();
+      b.detect();
+      const double truth = nco_units(ppm, 7.9872e9);
+      b.coarse(int32_t(std::lround(truth + nco_units(0.6, 7.9872e9))));
+      Plant plant;
+      plant.freq = truth;
+      plant.noise = kSoftNoise;
+      double smooth1 = 0;
+      double smooth2 = 0;
+      int averaged = 0;
+      for (int sym = 13; sym < 72; ++sym) {
+        run_closed(b, plant, sym, 1, 127, &gauss);
+        if (sym < step2) continue;
+        const double offset = double(sext(b.dut().clock_offset, 32));
+        if (averaged++ == 0) {
+          smooth1 = smooth2 = offset;
+        } else {
+          smooth1 += (offset - smooth1) / 16.0;
+          smooth2 += (smooth1 - smooth2) / 16.0;
+        }
+      }
+      const double raw = double(sext(b.dut().clock_offset, 32));
+      b.end_frame();
+      const double result = double(sext(b.read(kClockOffset), 32));
+      const double expected = averaged ? 2.0 * smooth1 - smooth2 : raw;
+      worst = std::max(worst, std::fabs(result - expected));
+      if (std::fabs(result - expected) > 2.0) {
+        std::fprintf(stderr, "offset_trend: %+.1f ppm, STEP2 %d, CLOCK_OFFSET %.0f against %.1f\n", ppm, step2, result,
+                     expected);
+        good = false;
+      }
+    }
+  }
+  std::printf("offset_trend: 6 frames, largest difference %.2f LSB\n", worst);
+  return report("offset_trend", good && b.good());
+}
+
 // Random stimulus against the model, bit for bit
 bool case_random(uint64_t seed, int frames) {
   const std::string name = "random_" + std::to_string(seed);
@@ -824,6 +875,7 @@ int main(int argc, char** argv) {
   case_offset_scaling(seed);
   case_drift_source(seed);
   case_target_offset(seed);
+  case_offset_trend(seed);
   case_random(seed * 100 + 1, 40);
   case_random(seed * 100 + 2, 40);
   return 0;

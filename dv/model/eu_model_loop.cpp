@@ -86,6 +86,15 @@ void LoopModel::reset() {
   frame_sat_ = false;
   offset_clamped_prev_ = false;
   history_.assign(kOffsetCycles + kDriftCycles, Product{0, config_.recip});
+  trend_delay_ = 0;
+  smooth_first_ = true;
+  smooth_step_ = false;
+  smooth_seed_ = false;
+  level_step_ = false;
+  trend_valid_ = false;
+  smooth1_ = 0;
+  smooth2_ = 0;
+  level_ = 0;
   was_receiving_ = false;
   drain_ = 0;
   result_valid_ = false;
@@ -201,11 +210,42 @@ void LoopModel::step(const LoopInputs& in) {
     held_phase_ = capture_angle;
   }
 
+  // OFFSET SMOOTHING
+  constexpr int kOffsetDelay = kOffsetCycles + 1;  // update to new clock offset
+  const int64_t level_max = int64_t(INT32_MAX) * (int64_t(1) << kSmoothFrac);
+  const int64_t level_min = int64_t(INT32_MIN) * (int64_t(1) << kSmoothFrac);
+  const int32_t offset_trend = level_ > level_max   ? INT32_MAX
+                               : level_ < level_min ? INT32_MIN
+                                                    : int32_t(level_ >> kSmoothFrac);
+  const bool fresh = (trend_delay_ >> (kOffsetDelay - 1)) & 1u;
+  const int64_t scaled = int64_t(offset_now) * (int64_t(1) << kSmoothFrac);
+  const int64_t smooth1 = smooth1_;
+  const int64_t smooth2 = smooth2_;
+  if (level_step_) level_ = 2 * smooth1 - smooth2 + (int64_t(1) << (kSmoothFrac - 1));
+  if (smooth_step_) smooth2_ = smooth_seed_ ? smooth1 : smooth2 + ((smooth1 - smooth2) >> kSmoothShift);
+  if (fresh) smooth1_ = smooth_first_ ? scaled : smooth1 + ((scaled - smooth1) >> kSmoothShift);
+  const bool trend_valid = trend_valid_;
+  if (in.restart || in.coarse_load) {
+    trend_delay_ = 0;
+    smooth_first_ = true;
+    smooth_step_ = false;
+    smooth_seed_ = false;
+    level_step_ = false;
+    trend_valid_ = false;
+  } else {
+    if (level_step_) trend_valid_ = true;
+    level_step_ = smooth_step_;
+    smooth_seed_ = fresh && smooth_first_;
+    smooth_step_ = fresh;
+    if (fresh) smooth_first_ = false;
+    trend_delay_ = ((trend_delay_ << 1) | unsigned(update && done.set >= 2)) & ((1u << kOffsetDelay) - 1);
+  }
+
   // FRAME RESULT
   const bool receiving = in.state == kRxSfd || in.state == kRxSts;
   if (!in.restart && drain_ == 1) {
     result_valid_ = true;
-    offset_result_ = offset_now;
+    offset_result_ = trend_valid ? offset_trend : offset_now;
     freq_result_ = freq_now;
   }
   if (in.restart) drain_ = 0;

@@ -59,6 +59,8 @@ class LoopModel {
   static constexpr int kOffsetCycles = 5;  // integrator to clock offset
   static constexpr int kDriftCycles = 4;  // clock offset to drift word
   static constexpr int kDrainCycles = 32;
+  static constexpr int kSmoothShift = 4;
+  static constexpr int kSmoothFrac = 8;
   static constexpr int64_t kIntMax = (int64_t(1) << 39) - 1;
   static constexpr int64_t kIntMin = -(int64_t(1) << 39);
 
@@ -114,6 +116,16 @@ class LoopModel {
   // Multiplier inputs of the cycles before this one, the last at the back
   std::deque<Product> history_;
   int32_t offset_at(int cycles_ago, bool* clamped) const;
+  // Double exponential smoothing of the clock offset for the frame result
+  unsigned trend_delay_ = 0;  // bit n: an update of set 2 or 3, n + 1 cycles ago
+  bool smooth_first_ = true;
+  bool smooth_step_ = false;
+  bool smooth_seed_ = false;
+  bool level_step_ = false;
+  bool trend_valid_ = false;
+  int64_t smooth1_ = 0;
+  int64_t smooth2_ = 0;
+  int64_t level_ = 0;
   bool was_receiving_ = false;
   int drain_ = 0;
   bool result_valid_ = false;
