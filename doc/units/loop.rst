@@ -532,7 +532,9 @@ phase reference at N = 508 and N = 60, the gain-step instants, the detector
 angle against atan2, the hold in STS gaps and without samples, integrator
 and clock-offset saturation, the clock offset and drift at seven carriers
 from 3.5 to 8 GHz against double arithmetic, the source of the drift word,
-and random stimulus.
+the smoothed frame result against the same smoothing in double arithmetic
+over the clock offsets after each update (within 2 LSB), and random
+stimulus.
 
 The second program sends frames from one ``eu_top`` through the channel
 model into another with a common offset of carrier and sample clock, the
@@ -551,16 +553,16 @@ two seeds:
    * - 64-symbol preamble, (127, 4) at ±40, 17 and −3 ppm, (31, 16) at
        40 and −25 ppm, single path
      - 12
-     - 0.040 ppm
+     - 0.039 ppm
      - 1.08 units
    * - 64-symbol preamble, (127, 4) at ±40, ±20 and ±5 ppm, 30 dB nominal
        CIR peak-to-noise
      - 12
-     - 0.140 ppm
+     - 0.143 ppm
      - 3.71 units
    * - 4,096-symbol preamble, (127, 4) at 40 ppm
      - 2
-     - 0.011 ppm
+     - 0.009 ppm
      - 0.74 units
 
 The long preamble drifts by about 83 samples over the frame, and the CIR
@@ -568,8 +570,9 @@ stays sharp with the loop's drift word.
 
 The unit case target_offset (ideal phase reference, coarse word 0.8 ppm
 off, soft values at 23 dB, 24 frames per seed) misses the 0.2 ppm target
-with the reset gains, at 0.570 ppm (seed 1) and 0.525 ppm (seed 2), and is
-listed as a known issue.
+with the reset gains, at 0.790 ppm (seed 1) and 0.718 ppm (seed 2), and is
+listed as a known issue. With this plant the integrator still rings at the
+end of the frame, and the smoothing extrapolates the ring.
 
 The bound checker ``eu_loop_checker`` asserts:
 
