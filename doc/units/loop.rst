@@ -153,7 +153,7 @@ not depend on the symbol length. The integral path acts once per sample
 (2^-KI turn per sample per turn of error), so KI has to follow the symbol
 length N.
 
-The reset gains suit N = 508, that is (127, 4). We chose them on whole
+The reset gains suit N = 508, that is (127, 2). We chose them on whole
 frames through the rake (``make test-loop``, the top-level cases), where the
 soft value is measured against an averaged channel estimate:
 
@@ -568,6 +568,50 @@ two seeds:
 The long preamble drifts by about 83 samples over the frame, and the CIR
 stays sharp with the loop's drift word.
 
+``make sweep-offset`` receives 100 frames of the target-1 channel with
+64-symbol preambles, carriers from 3.5 to 8 GHz and offsets up to ±40 ppm,
+with KI lowered for N as given above. 89 frames are within 0.2 ppm, with an
+RMS error of 0.164 ppm:
+
+.. list-table::
+   :header-rows: 1
+
+   * - pair
+     - N
+     - frames
+     - worst error
+     - RMS error
+   * - (31, 2)
+     - 124
+     - 17
+     - −0.819 ppm
+     - 0.302 ppm
+   * - (31, 4)
+     - 248
+     - 17
+     - 0.471 ppm
+     - 0.187 ppm
+   * - (63, 2)
+     - 252
+     - 17
+     - 0.354 ppm
+     - 0.145 ppm
+   * - (63, 4)
+     - 504
+     - 17
+     - 0.172 ppm
+     - 0.072 ppm
+   * - (127, 2)
+     - 508
+     - 16
+     - 0.106 ppm
+     - 0.048 ppm
+   * - (127, 4)
+     - 1,016
+     - 16
+     - −0.148 ppm
+     - 0.051 ppm
+
 The unit case target_offset (ideal phase reference, coarse word 0.8 ppm
 off, soft values at 23 dB, 24 frames per seed) misses the 0.2 ppm target
 with the reset gains, at 0.790 ppm (seed 1) and 0.718 ppm (seed 2), and is
@@ -586,3 +630,5 @@ The bound checker ``eu_loop_checker`` asserts:
 - a saturating update leaves the integrator at a bound
 - a phase step comes only with an update
 - the drift word stays within ±2^20
+- a restart or a coarse load restarts the smoothing of the frame result,
+  and the smoothed value becomes valid only after a level step

@@ -20,7 +20,9 @@ module eu_loop_checker
     input logic                     offset_sat,
     input drift_t                   loop_drift,
     input nco_freq_t                phase_step,
-    input logic                     loop_sat
+    input logic                     loop_sat,
+    input logic                     level_step,
+    input logic                     trend_valid
 );
 
   localparam int unsigned INT_W = NCO_W + 16;
@@ -85,6 +87,13 @@ module eu_loop_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       loop_drift <= DRIFT_BOUND && loop_drift >= -DRIFT_BOUND);
 
+  // SMOOTHING
+  a_smoothing_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n) restart || coarse_load |=> !trend_valid);
+
+  a_trend_after_level :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(trend_valid) |-> $past(level_step));
+
 endmodule
 
 bind eu_loop eu_loop_checker u_checker (
@@ -106,5 +115,7 @@ bind eu_loop eu_loop_checker u_checker (
     .offset_sat (offset_sat),
     .loop_drift (loop_drift),
     .phase_step (phase_step),
-    .loop_sat   (csr.loop_sat)
+    .loop_sat   (csr.loop_sat),
+    .level_step (level_step),
+    .trend_valid(trend_valid)
 );
