@@ -38,7 +38,11 @@ double Channel::pulse(double chips) const {
 }
 
 void Channel::transmit(const Trits& chips, double start, size_t preamble_chips) {
-  bursts_.push_back(Burst{chips, start, preamble_chips});
+  bursts_.push_back(Burst{chips, start, preamble_chips, false, 1.0});
+}
+
+void Channel::inject(const Trits& chips, double start, Complex gain) {
+  bursts_.push_back(Burst{chips, start, 0, true, gain});
 }
 
 void Channel::clear() { bursts_.clear(); }
@@ -71,6 +75,10 @@ Complex Channel::clean(double k) const {
   Complex sum = 0.0;
   for (const auto& burst : bursts_) {
     const size_t total = burst.chips.size();
+    if (burst.single) {
+      sum += burst.gain * shaped(burst, t - first_path_delay(), 0, total);
+      continue;
+    }
     const size_t genuine_first = config_.attack == Attack::Replace ? burst.preamble_chips : 0;
     for (const auto& path : config_.paths) sum += path.gain * shaped(burst, t - path.delay, genuine_first, total);
     if (config_.attack != Attack::None) {

@@ -48,6 +48,9 @@ class Channel {
 
   // Chip 0 is centred at transmitter time start (samples), chips 2 samples apart.
   void transmit(const Trits& chips, double start, size_t preamble_chips);
+  // Attacker burst on a single path at the earliest genuine delay, with no
+  // multipath and no preamble copy
+  void inject(const Trits& chips, double start, Complex gain);
   void clear();
 
   // Receiver sample k before the front-end gain, with noise. Noise is drawn in
@@ -78,6 +81,8 @@ class Channel {
     Trits chips;
     double start;
     size_t preamble_chips;
+    bool single = false;
+    Complex gain = 1.0;
   };
 
   Complex shaped(const Burst& burst, double t, size_t first, size_t last) const;

@@ -10,8 +10,8 @@ TOP_MODEL_CXX := g++ -O2 -std=c++17 -DVERILATOR=1 -DVM_COVERAGE=0 -DVM_SC=0 -DVM
   -I$(TOP_MODEL_OBJ) -I$(TOP_MODEL_ROOT)/include -I$(TOP_MODEL_ROOT)/include/vltstd \
   -Idv/harness -Idv/model -Idv/txts -Isw
 TOP_MODEL_COMMON_CPP := dv/harness/eu_apb.cpp dv/harness/eu_channel.cpp dv/harness/eu_frame.cpp \
-  dv/model/eu_model_tx.cpp
-TOP_MODEL_LINK := $(TOP_MODEL_LIB) $(TOP_MODEL_OBJ)/libverilated.a -pthread -latomic
+  dv/harness/eu_sts_frame.cpp dv/model/eu_model_tx.cpp
+TOP_MODEL_LINK := $(TOP_MODEL_LIB) $(TOP_MODEL_OBJ)/libverilated.a -pthread -latomic -lcrypto
 
 # The eu_top model is built once as a library and linked into every top-level
 # test program.
