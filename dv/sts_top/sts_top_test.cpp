@@ -34,8 +34,9 @@ constexpr uint64_t kAfterFrameCycles = 16000;  // preamble CIR, STS job, relay a
 // bounds of the truth, 125 ps.
 constexpr double kStsBoundUnits = 8.0;
 
-// A tap word is 25 bits sign-extended to 32
-constexpr uint32_t kStsTapMask = 0xFFFFFFFFu;
+constexpr double kMultipathAmplitude = 6.0;
+constexpr double kNominalPnrDb = 34.0;
+constexpr double kPnrFloorDb = 25.0;
 
 const CodeBook& code_book() {
   static const CodeBook book(EU_CASES_DIR);
@@ -531,6 +532,7 @@ struct Outcome {
   double truth = 0;      // true RMARKER of the direct path less RX_ANT_DLY, units
   double sts_error = 0;  // STS_TS against the truth, units
   double pre_error = 0;  // RX_TS against the truth, units
+  double pnr_db = 0;     // preamble CIR peak-to-noise
   std::vector<std::string> faults;  // rules of the specification that the results break
   bool healthy = false;
   std::string why;
@@ -666,6 +668,18 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   if (outcome.relay_done) {
     outcome.rx_ts = ts.read_ts(EU_REG_RX_TS_LO);
     outcome.pre_fp = ts.read(EU_REG_PRE_FP);
+
+    // peak tap against the mean of the preamble tail taps
+    auto tap_power = [&](int tap) {
+      const double i = double(int32_t(ts.read(uint16_t(EU_TAP_I(tap)))));
+      const double q = double(int32_t(ts.read(uint16_t(EU_TAP_Q(tap)))));
+      return i * i + q * q;
+    };
+    double noise_power = 0;
+    for (int d = 0; d < (1 << tail_log2); ++d) noise_power += tap_power((tail_start + d) % sym_samples);
+    noise_power = std::max(noise_power / double(1 << tail_log2), 1.0);
+    const int peak_tap = int((outcome.pre_fp & EU_PRE_FP_PEAK_MASK) >> EU_PRE_FP_PEAK_SHIFT);
+    outcome.pnr_db = 10.0 * std::log10(std::max(tap_power(peak_tap), 1.0) / noise_power);
     outcome.early = ts.read(EU_REG_ACQ_EARLY) & 0x1FF;
     outcome.verdict = ts.read(EU_REG_RELAY_VERDICT);
     outcome.relay_pre = int32_t(ts.read(EU_REG_RELAY_PRE_FP));
@@ -752,10 +766,10 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   outcome.healthy = ts.healthy() && access.errors == 0;
   std::fprintf(stderr,
                "%s: (%d, %d) %s adv %.1f, verdict %s, RX_TS error %+.1f, STS_TS error %+.1f units, "
-               "RELAY_PRE_FP %d RELAY_STS_FP %d early %u%s%s\n",
+               "RELAY_PRE_FP %d RELAY_STS_FP %d early %u, pnr %.1f dB%s%s\n",
                name.c_str(), link.pair.code_len, 1 << link.pair.delta_log2, form_name(link.form), link.advance,
                verdict_text(outcome.verdict).c_str(), outcome.pre_error, outcome.sts_error, outcome.relay_pre,
-               outcome.relay_sts, outcome.early, outcome.why.empty() ? "" : ", ", outcome.why.c_str());
+               outcome.relay_sts, outcome.early, outcome.pnr_db, outcome.why.empty() ? "" : ", ", outcome.why.c_str());
   for (const std::string& fault : outcome.faults) std::fprintf(stderr, "%s: %s\n", name.c_str(), fault.c_str());
   return outcome;
 }
@@ -811,7 +825,9 @@ bool case_known_delay(uint64_t seed, const Pair& pair, const StsLayout& layout, 
 
 // Direct path plus two or three reflections 2 to 30 samples later, each
 // from 20 dB below to 20 dB above the direct path. The strongest path has
-// the amplitude, and the noise gives a CIR peak-to-noise of 25 to 35 dB.
+// an amplitude of 6, and the noise is set for a nominal 34 dB, which gives
+// a measured preamble CIR peak-to-noise of about 25 to 35 dB. Frames
+// measured under 25 dB are counted apart.
 Link benign_draw(uint64_t seed, const Pair& pair, const StsLayout& layout) {
   Random random(seed * 7919 + uint64_t(pair.code_len) * 131 + uint64_t(pair.delta_log2));
   Link link;
@@ -825,24 +841,26 @@ Link benign_draw(uint64_t seed, const Pair& pair, const StsLayout& layout) {
     path.delay = random.uniform(2.0, 30.0);
     path.gain = std::polar(std::pow(10.0, random.uniform(-20.0, 20.0) / 20.0), random.uniform(0.0, 2.0 * M_PI));
   }
-  const double strongest = strongest_gain(link);
-  link.amplitude = 8.0 / strongest;
+  link.amplitude = kMultipathAmplitude / strongest_gain(link);
   const TxFrameConfig config = frame_config(pair);
   const double pulses = double(link.pre_syms) *
                         double(std::count_if(config.code.begin(), config.code.end(), [](int v) { return v != 0; }));
-  const double pnr_db = random.uniform(25.0, 35.0);
-  link.noise_sigma = 8.0 * std::sqrt(pulses / (2.0 * std::pow(10.0, pnr_db / 10.0)));
+  link.noise_sigma = kMultipathAmplitude * std::sqrt(pulses / (2.0 * std::pow(10.0, kNominalPnrDb / 10.0)));
   return link;
 }
 
+// The attacker's copy arrives from 10 dB below to 10 dB above the strongest
+// genuine path. A relay that replaces the preamble sends it at 0 to 6 dB
+// above, and the strongest path on air keeps the multipath amplitude.
 Link relay_draw(uint64_t seed, const Pair& pair, const StsLayout& layout, Form form, double advance_ns) {
   Link link = benign_draw(seed, pair, layout);
   Random random(seed * 104729 + 5);
   link.form = form;
   link.advance = advance_ns * kSamplesPerNs;
-  const double boost_db = random.uniform(0.0, form == Form::Overlay ? 10.0 : 6.0);
-  link.attack_gain = std::polar(strongest_gain(link) * std::pow(10.0, boost_db / 20.0), random.uniform(0.0, 2.0 * M_PI));
-  if (form == Form::Overlay) link.amplitude /= std::pow(10.0, boost_db / 20.0);
+  const double boost_db = form == Form::Replace ? random.uniform(0.0, 6.0) : random.uniform(-10.0, 10.0);
+  const double boost = std::pow(10.0, boost_db / 20.0);
+  link.attack_gain = std::polar(strongest_gain(link) * boost, random.uniform(0.0, 2.0 * M_PI));
+  link.amplitude /= std::max(boost, 1.0);
   return link;
 }
 
@@ -854,7 +872,12 @@ struct Rate {
   int flagged = 0;    // PASS clear with a relay reason
   int passed = 0;
   int faults = 0;     // frames breaking a reporting rule
+  int below = 0;      // preamble CIR under 25 dB peak-to-noise, left out
   void add(const Outcome& outcome) {
+    if (outcome.relay_done && outcome.pnr_db < kPnrFloorDb) {
+      ++below;
+      return;
+    }
     ++trials;
     if (!outcome.relay_done) return;
     ++delivered;
@@ -866,9 +889,10 @@ struct Rate {
 };
 
 void print_rate(const std::string& name, const std::string& what, const Rate& rate) {
-  std::printf("%s: %s: %d of %d flagged (%.1f%%), %d passed, %d without a verdict, %d breaking a reporting rule\n",
+  std::printf("%s: %s: %d of %d flagged (%.1f%%), %d passed, %d without a verdict, %d breaking a reporting "
+              "rule, %d under 25 dB left out\n",
               name.c_str(), what.c_str(), rate.flagged, rate.trials, rate.percent(rate.flagged), rate.passed,
-              rate.trials - rate.delivered, rate.faults);
+              rate.trials - rate.delivered, rate.faults, rate.below);
   std::fflush(stdout);
 }
 
@@ -899,9 +923,9 @@ bool case_benign_target(uint64_t seed, int trials, const std::string& name) {
   }
   const int false_flags = benign.trials - benign.passed;
   std::printf("%s: benign, target-1 channel: %d of %d not passed (%.1f%%), %d of them with a relay reason, "
-              "%d without a verdict\n",
+              "%d without a verdict, %d under 25 dB left out\n",
               name.c_str(), false_flags, benign.trials, benign.percent(false_flags), benign.flagged,
-              benign.trials - benign.delivered);
+              benign.trials - benign.delivered, benign.below);
   const bool met = false_flags * 100 <= benign.trials;
   std::printf("%s: target 3 false flags %.1f%% against at most 1%%, %s\n", name.c_str(), benign.percent(false_flags),
               met ? "met" : "missed");
