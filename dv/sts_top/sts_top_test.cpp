@@ -655,6 +655,21 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
     return outcome;
   }
 
+  // A frame with no STS ends at CIR_DONE and never sets RELAY_DONE.
+  if (link.layout.segs == 0) {
+    ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE | kRxErrors);
+    const bool done = ts.run_until([&] { return ts.top().irq != 0; }, limit);
+    ts.run(kAfterFrameCycles);
+    outcome.events = ts.irq_status();
+    outcome.rx_done = outcome.events & EU_IRQ_RX_DONE;
+    if (!done || !(outcome.events & EU_IRQ_CIR_DONE)) outcome.why = "no CIR_DONE";
+    if (outcome.events & EU_IRQ_RELAY_DONE) outcome.faults.push_back("RELAY_DONE for a frame with no STS");
+    outcome.rx_ts = ts.read_ts(EU_REG_RX_TS_LO);
+    outcome.pre_error = ts_error(outcome.rx_ts, outcome.truth);
+    outcome.healthy = ts.healthy() && access.errors == 0;
+    return outcome;
+  }
+
   const bool ended = ts.run_until([&] { return ts.top().irq != 0; }, limit);
   ts.run(4);
   outcome.events = ts.irq_status();
@@ -1015,6 +1030,15 @@ bool case_benign_short(uint64_t seed, const Pair& pair, const std::string& name)
   return expect_frame(run_link(seed, link, name), Verdict::Pass, name);
 }
 
+bool case_no_sts_frame(uint64_t seed) {
+  StsLayout layout = medium_layout();
+  layout.segs = 0;
+  const Outcome outcome = run_link(seed, single_path(seed, {63, 1}, layout), "no_sts_frame");
+  for (const std::string& fault : outcome.faults) std::fprintf(stderr, "no_sts_frame: %s\n", fault.c_str());
+  if (!outcome.why.empty()) std::fprintf(stderr, "no_sts_frame: %s\n", outcome.why.c_str());
+  return outcome.why.empty() && outcome.faults.empty() && outcome.healthy;
+}
+
 bool case_wrong_key(uint64_t seed) {
   Link link = single_path(seed, {63, 1}, medium_layout());
   link.wrong_key = true;
@@ -1078,6 +1102,8 @@ std::vector<LayoutCase> layout_sweep() {
   for (int margin : {0, 16, 47, 48, 100})
     for (bool spacing8 : {false, true}) add(1, spacing8, 4, 256, 0, margin);
   add(1, true, 4, 256, 0, 180);
+  add(1, false, 4, 256, 0, 200);
+  add(1, true, 4, 256, 0, 255);
   add(4, false, 128, 256, 65528, 64);  // the longest legal STS
   return cases;
 }
@@ -1126,6 +1152,15 @@ std::vector<Case> build_cases(bool sweep) {
   cases.push_back({"tx_sts_chips", [](uint64_t seed) {
                      return case_tx_sts_chips(seed, {63, 1}, medium_layout(), "tx_sts_chips");
                    }});
+  cases.push_back({"tx_sts_chips_spacing8", [](uint64_t seed) {
+                     StsLayout layout;
+                     layout.segs = 3;
+                     layout.spacing8 = true;
+                     layout.seg_kchips = 2;
+                     layout.gap0 = 264;
+                     layout.gap = 72;
+                     return case_tx_sts_chips(seed, {31, 2}, layout, "tx_sts_chips_spacing8");
+                   }});
   cases.push_back({"tx_zeroize", case_tx_zeroize});
   cases.push_back({"rx_zeroize", case_rx_zeroize});
   cases.push_back({"known_delay_medium", [](uint64_t seed) {
@@ -1134,6 +1169,7 @@ std::vector<Case> build_cases(bool sweep) {
   cases.push_back({"known_delay_spacing8", [](uint64_t seed) {
                      return case_known_delay(seed, {127, 1}, relay_layout(), true, "known_delay_spacing8");
                    }});
+  cases.push_back({"no_sts_frame", case_no_sts_frame});
   cases.push_back({"wrong_key", case_wrong_key});
   cases.push_back({"no_sts_on_air", case_no_sts});
   cases.push_back({"benign_multipath", [](uint64_t seed) {
