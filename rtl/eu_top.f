@@ -54,6 +54,16 @@ eu_fp_prienc.sv
 eu_fp_nbr.sv
 eu_fp_interp.sv
 eu_fp.sv
+eu_relay_pkg.sv
+eu_relay_calc.sv
+eu_relay_scan.sv
+eu_relay.sv
 eu_tsr.sv
+eu_sts_aes_sbox.sv
+eu_sts_aes_key.sv
+eu_sts_aes_round.sv
+eu_sts_aes.sv
+eu_sts_gen.sv
+eu_sts_regs.sv
 eu_tx_seq.sv
 eu_top.sv
