@@ -7,29 +7,29 @@
 
 namespace eu {
 
-bool StsLayout::legal() const {
+bool StsFormat::legal() const {
   if (segs == 0) return true;
   return segs >= 0 && segs <= 4 && seg_kchips >= 1 && seg_kchips <= 128 && gap0_chips() >= 256;
 }
 
-uint64_t StsLayout::pulse_chip(size_t n) const {
+uint64_t StsFormat::pulse_chip(size_t n) const {
   const size_t per_segment = segment_chips() / size_t(spacing());
   const uint64_t segment = n / per_segment;
   const uint64_t within = n % per_segment;
   return gap0_chips() + segment * (segment_chips() + gap_chips()) + within * uint64_t(spacing());
 }
 
-uint64_t StsLayout::span_chips() const {
+uint64_t StsFormat::span_chips() const {
   if (segs == 0) return 0;
   return gap0_chips() + uint64_t(segs) * segment_chips() + uint64_t(segs - 1) * gap_chips();
 }
 
-uint32_t StsLayout::cfg_word() const {
+uint32_t StsFormat::cfg_word() const {
   return uint32_t(segs & 7) | (spacing8 ? 1u << 4 : 0u) | uint32_t(seg_kchips & 0xFF) << 8 |
          uint32_t(margin & 0xFF) << 16;
 }
 
-uint32_t StsLayout::gap_word() const { return gap0_chips() | gap_chips() << 16; }
+uint32_t StsFormat::gap_word() const { return gap0_chips() | gap_chips() << 16; }
 
 namespace {
 
@@ -81,13 +81,13 @@ std::vector<int8_t> sts_polarities(const StsSecret& secret, size_t pulses) {
   return polarities;
 }
 
-Trits sts_chips(const StsLayout& layout, const std::vector<int8_t>& polarities) {
+Trits sts_chips(const StsFormat& layout, const std::vector<int8_t>& polarities) {
   Trits chips(size_t(layout.span_chips()), 0);
   for (size_t n = 0; n < layout.pulses(); ++n) chips[size_t(layout.pulse_chip(n))] = polarities.at(n);
   return chips;
 }
 
-Frame build_sts_frame(const Trits& code, int delta, int pre_syms, const Trits& sfd, const StsLayout& layout,
+Frame build_sts_frame(const Trits& code, int delta, int pre_syms, const Trits& sfd, const StsFormat& layout,
                       const StsSecret& secret) {
   Frame frame = build_frame(code, delta, pre_syms, sfd);
   const Trits sts = sts_chips(layout, sts_polarities(secret, layout.pulses()));

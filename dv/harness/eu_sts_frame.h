@@ -10,7 +10,7 @@
 namespace eu {
 
 // STS layout as held in STS_CFG and STS_GAP
-struct StsLayout {
+struct StsFormat {
   int segs = 0;
   bool spacing8 = false;
   int seg_kchips = 1;
@@ -49,10 +49,10 @@ std::vector<uint8_t> sts_keystream(const StsSecret& secret, size_t blocks);
 std::vector<int8_t> sts_polarities(const StsSecret& secret, size_t pulses);
 
 // STS chips from RMARKER, gaps included
-Trits sts_chips(const StsLayout& layout, const std::vector<int8_t>& polarities);
+Trits sts_chips(const StsFormat& layout, const std::vector<int8_t>& polarities);
 
 // Preamble, SFD and STS of one frame
-Frame build_sts_frame(const Trits& code, int delta, int pre_syms, const Trits& sfd, const StsLayout& layout,
+Frame build_sts_frame(const Trits& code, int delta, int pre_syms, const Trits& sfd, const StsFormat& layout,
                       const StsSecret& secret);
 
 }  // namespace eu

@@ -30,7 +30,7 @@ uint64_t sts_timestamp(uint64_t reference, int32_t relay_sts, uint32_t rx_ant_dl
 }
 
 std::vector<std::complex<double>> sts_correlation(const std::function<std::complex<double>(double)>& sample,
-                                                  const StsLayout& layout, const std::vector<int8_t>& polarities,
+                                                  const StsFormat& layout, const std::vector<int8_t>& polarities,
                                                   int lead) {
   const size_t taps = layout.window_taps();
   std::vector<std::complex<double>> cir(taps);

@@ -33,7 +33,7 @@ uint64_t sts_timestamp(uint64_t reference, int32_t relay_sts, uint32_t rx_ant_dl
 // where sample(p) gives the receive stream p samples after the reference
 // RMARKER.
 std::vector<std::complex<double>> sts_correlation(const std::function<std::complex<double>(double)>& sample,
-                                                  const StsLayout& layout, const std::vector<int8_t>& polarities,
+                                                  const StsFormat& layout, const std::vector<int8_t>& polarities,
                                                   int lead);
 
 // VERDICT

@@ -72,8 +72,8 @@ StsSecret draw_secret(Random& random) {
   return secret;
 }
 
-StsLayout medium_layout() {
-  StsLayout layout;
+StsFormat medium_layout() {
+  StsFormat layout;
   layout.segs = 2;
   layout.seg_kchips = 4;
   layout.gap0 = 512;
@@ -82,8 +82,8 @@ StsLayout medium_layout() {
 }
 
 // One segment of 16 kchips at spacing 8, the layout of the relay runs
-StsLayout relay_layout() {
-  StsLayout layout;
+StsFormat relay_layout() {
+  StsFormat layout;
   layout.segs = 1;
   layout.spacing8 = true;
   layout.seg_kchips = 16;
@@ -91,9 +91,19 @@ StsLayout relay_layout() {
   return layout;
 }
 
-// Relay thresholds as the relay checker's section suggests them, written
-// before every frame. An empty table keeps the reset values.
-const std::vector<std::pair<uint16_t, uint32_t>> kRelaySettings = {};
+// RELAY THRESHOLDS
+constexpr uint16_t kRelayFpDiff = 0x0380;
+constexpr uint16_t kRelayPeak = 0x0384;
+constexpr uint16_t kRelayEarly = 0x0388;
+constexpr uint16_t kRelayPower = 0x038C;
+constexpr uint16_t kRelayGain = 0x0390;
+constexpr uint16_t kRelayAlias = 0x0394;
+
+// The suggested settings of the relay checker, which are also its reset
+// values, written before every frame
+const std::vector<std::pair<uint16_t, uint32_t>> kRelaySettings = {
+    {kRelayFpDiff, 0x00000080}, {kRelayPeak, 0x00000040}, {kRelayEarly, 0x00400810},
+    {kRelayPower, 0x00004004},  {kRelayGain, 0x00000064}, {kRelayAlias, 0x000010FF}};
 
 // REGISTER ACCESS
 
@@ -133,7 +143,7 @@ void write_key(Access& access, const StsSecret& secret) {
   for (unsigned word = 0; word < EU_KEY_WORDS; ++word) access.write(uint16_t(EU_REG_KEY(word)), secret.key[word]);
 }
 
-void write_sts(Access& access, const StsLayout& layout, const StsSecret& secret) {
+void write_sts(Access& access, const StsFormat& layout, const StsSecret& secret) {
   access.write(EU_REG_STS_CFG, layout.cfg_word());
   access.write(EU_REG_STS_GAP, layout.gap_word());
   for (unsigned word = 0; word < EU_STS_CTR_WORDS; ++word)
@@ -292,6 +302,24 @@ bool case_sts_registers(uint64_t seed) {
     access.expect(address, 0x5A5A5A5Au & mask);
   }
 
+  // relay thresholds
+  const std::vector<std::pair<uint16_t, uint32_t>> relay_masks = {
+      {kRelayFpDiff, 0x0000FFFF}, {kRelayPeak, 0x000000FF}, {kRelayEarly, 0xFFFFFFFF},
+      {kRelayPower, 0x0000FFFF},  {kRelayGain, 0x0000FFFF}, {kRelayAlias, 0x0000FFFF}};
+  for (size_t n = 0; n < relay_masks.size(); ++n) {
+    const auto& [address, mask] = relay_masks[n];
+    access.expect(address, kRelaySettings[n].second);
+    access.write(address, 0xFFFFFFFFu);
+    access.expect(address, mask);
+    access.write(address, 0xA5A5A5A5u);
+    access.expect(address, 0xA5A5A5A5u & mask);
+  }
+  for (uint16_t address = 0x0398; address < EU_REG_RELAY_VERDICT; address += 4) {
+    access.refused_read(address);
+    access.refused_write(address, 1);
+  }
+  for (uint16_t address = EU_REG_STS_TS_HI + 4; address <= 0x03FC; address += 4) access.refused_read(address);
+
   // results are read only, and undefined addresses of the STS range refuse
   for (uint16_t address = EU_REG_RELAY_VERDICT; address <= EU_REG_STS_TS_HI; address += 4)
     access.refused_write(address, 1);
@@ -321,7 +349,9 @@ bool case_sts_lock(uint64_t seed) {
       {EU_REG_FP_STS_CFG, 0x00200440},
       {EU_REG_FP_STS_TAIL, 0x00050000},
       {EU_REG_STS_CTR(0), 0},
-      {EU_REG_STS_CTR(2), 0}};
+      {EU_REG_STS_CTR(2), 0},
+      {kRelayFpDiff, 0x00000080},
+      {kRelayAlias, 0x000010FF}};
   for (const auto& [address, value] : registers) {
     access.refused_write(address, 0x01FF3F12);
     access.expect(address, value);
@@ -383,7 +413,7 @@ struct TxRun {
 
 // Sends one STS frame from a single instance. With zeroize_after set, ZEROIZE
 // is written that many cycles after the first chip.
-TxRun transmit(uint64_t seed, const Pair& pair, const StsLayout& layout, const StsSecret& secret,
+TxRun transmit(uint64_t seed, const Pair& pair, const StsFormat& layout, const StsSecret& secret,
                int64_t zeroize_after, const char* name) {
   TxRun run;
   TsBench ts(seed, kWatchdogCycles, name);
@@ -439,7 +469,7 @@ TxRun transmit(uint64_t seed, const Pair& pair, const StsLayout& layout, const S
 }
 
 // Every chip the model puts on air must leave at its time, and nothing else.
-bool case_tx_sts_chips(uint64_t seed, const Pair& pair, const StsLayout& layout, const std::string& name) {
+bool case_tx_sts_chips(uint64_t seed, const Pair& pair, const StsFormat& layout, const std::string& name) {
   Random random(seed * 59 + uint64_t(pair.code_len));
   const StsSecret secret = draw_secret(random);
   const TxRun run = transmit(seed, pair, layout, secret, -1, name.c_str());
@@ -477,7 +507,7 @@ bool case_tx_sts_chips(uint64_t seed, const Pair& pair, const StsLayout& layout,
 bool case_tx_zeroize(uint64_t seed) {
   Random random(seed * 61 + 9);
   const StsSecret secret = draw_secret(random);
-  const StsLayout layout = medium_layout();
+  const StsFormat layout = medium_layout();
   const Frame frame = build_frame(code_book().code(63), 2, 16, code_book().sfd(kSfdLen));
   const int64_t into_sts = int64_t(frame.rmarker_chip + layout.gap0_chips() + 2048) / 2;
   return transmit(seed, {63, 1}, layout, secret, into_sts, "tx_zeroize").good;
@@ -499,7 +529,7 @@ const char* form_name(Form form) {
 struct Link {
   Pair pair{63, 1};
   int pre_syms = kPreSyms;
-  StsLayout layout = medium_layout();
+  StsFormat layout = medium_layout();
   double delay = 40.25;             // samples, direct path
   std::vector<ChannelPath> echoes;  // delays after the direct path
   double amplitude = 8.0;
@@ -546,7 +576,7 @@ double strongest_gain(const Link& link) {
 
 // Early-detect, late-commit pulses: every STS pulse sent early with a random
 // polarity
-Trits injection_chips(const Frame& frame, const StsLayout& layout, Random& random) {
+Trits injection_chips(const Frame& frame, const StsFormat& layout, Random& random) {
   Trits chips(frame.chips.size(), 0);
   for (size_t n = 0; n < layout.pulses(); ++n)
     chips[frame.rmarker_chip + size_t(layout.pulse_chip(n))] = random.bits(1) ? 1 : -1;
@@ -819,7 +849,7 @@ bool expect_benign(const Outcome& outcome, const std::string& name) {
   return good;
 }
 
-Link single_path(uint64_t seed, const Pair& pair, const StsLayout& layout) {
+Link single_path(uint64_t seed, const Pair& pair, const StsFormat& layout) {
   Random random(seed * 31 + uint64_t(pair.code_len) * 7 + uint64_t(pair.delta_log2));
   Link link;
   link.pair = pair;
@@ -830,7 +860,7 @@ Link single_path(uint64_t seed, const Pair& pair, const StsLayout& layout) {
   return link;
 }
 
-bool case_known_delay(uint64_t seed, const Pair& pair, const StsLayout& layout, bool taps, const std::string& name) {
+bool case_known_delay(uint64_t seed, const Pair& pair, const StsFormat& layout, bool taps, const std::string& name) {
   Link link = single_path(seed, pair, layout);
   link.read_taps = taps;
   return expect_benign(run_link(seed, link, name), name);
@@ -843,7 +873,7 @@ bool case_known_delay(uint64_t seed, const Pair& pair, const StsLayout& layout, 
 // an amplitude of 6, and the noise is set for a nominal 34 dB, which gives
 // a measured preamble CIR peak-to-noise of about 25 to 35 dB. Frames
 // measured under 25 dB are counted apart.
-Link benign_draw(uint64_t seed, const Pair& pair, const StsLayout& layout) {
+Link benign_draw(uint64_t seed, const Pair& pair, const StsFormat& layout) {
   Random random(seed * 7919 + uint64_t(pair.code_len) * 131 + uint64_t(pair.delta_log2));
   Link link;
   link.pair = pair;
@@ -867,7 +897,7 @@ Link benign_draw(uint64_t seed, const Pair& pair, const StsLayout& layout) {
 // The attacker's copy arrives from 10 dB below to 10 dB above the strongest
 // genuine path. A relay that replaces the preamble sends it at 0 to 6 dB
 // above, and the strongest path on air keeps the multipath amplitude.
-Link relay_draw(uint64_t seed, const Pair& pair, const StsLayout& layout, Form form, double advance_ns) {
+Link relay_draw(uint64_t seed, const Pair& pair, const StsFormat& layout, Form form, double advance_ns) {
   Link link = benign_draw(seed, pair, layout);
   Random random(seed * 104729 + 5);
   link.form = form;
@@ -981,7 +1011,7 @@ bool case_relay_table(uint64_t seed, int trials, const std::vector<double>& adva
 // R5: benign frames at (31, 2) and (15, 2) with spacing 4, where the window
 // holds 128 taps
 bool case_r5(uint64_t seed, int trials, const std::string& name) {
-  StsLayout layout = medium_layout();
+  StsFormat layout = medium_layout();
   bool good = true;
   for (const Pair& pair : {Pair{31, 1}, Pair{15, 1}}) {
     Rate rate;
@@ -1001,21 +1031,31 @@ bool case_r5(uint64_t seed, int trials, const std::string& name) {
 }
 
 // R9: a 110 ns reflection at (15, 2) is longer than the 60-sample symbol.
+// The 256-tap window at spacing 8 holds it, the 128-tap one does not at the
+// reset margin.
 bool case_r9(uint64_t seed) {
-  Link link = single_path(seed, {15, 1}, medium_layout());
+  Link link = single_path(seed, {15, 1}, relay_layout());
   link.echoes = {ChannelPath{110.0 * kSamplesPerNs, Complex(0.5, 0.0)}};
   return expect_frame(run_link(seed, link, "r9_long_echo_15_2"), Verdict::Aliased, "r9_long_echo_15_2");
 }
 
 // C5: a relay with a late echo keeps its relay reason beside ALIASED.
 bool case_c5(uint64_t seed) {
-  Link link = relay_draw(seed, {15, 1}, medium_layout(), Form::Overlay, 20.0);
-  link.echoes.push_back(ChannelPath{110.0 * kSamplesPerNs, Complex(0.0, 0.6)});
+  Link link = single_path(seed, {15, 1}, relay_layout());
+  link.form = Form::Overlay;
+  link.advance = 20.0 * kSamplesPerNs;
+  link.attack_gain = Complex(0.0, 0.5);
+  link.echoes.push_back(ChannelPath{110.0 * kSamplesPerNs, Complex(0.6, 0.0)});
   return expect_frame(run_link(seed, link, "c5_relay_late_echo"), Verdict::RelayAliased, "c5_relay_late_echo");
 }
 
+// One relay on a single path. The overlay copy arrives 6 dB below the
+// genuine path, the replacing preamble 3 dB above it.
 bool case_relay_short(uint64_t seed, Form form, double advance_ns, const Pair& pair, const std::string& name) {
-  const Link link = relay_draw(seed, pair, relay_layout(), form, advance_ns);
+  Link link = single_path(seed, pair, relay_layout());
+  link.form = form;
+  link.advance = advance_ns * kSamplesPerNs;
+  link.attack_gain = std::polar(form == Form::Replace ? 1.41 : 0.5, 1.0);
   const Outcome outcome = run_link(seed, link, name);
   if (form == Form::Inject) {
     // reported, not held to a target
@@ -1031,7 +1071,7 @@ bool case_benign_short(uint64_t seed, const Pair& pair, const std::string& name)
 }
 
 bool case_no_sts_frame(uint64_t seed) {
-  StsLayout layout = medium_layout();
+  StsFormat layout = medium_layout();
   layout.segs = 0;
   const Outcome outcome = run_link(seed, single_path(seed, {63, 1}, layout), "no_sts_frame");
   for (const std::string& fault : outcome.faults) std::fprintf(stderr, "no_sts_frame: %s\n", fault.c_str());
@@ -1062,7 +1102,7 @@ bool case_rx_zeroize(uint64_t seed) {
 
 // R12: the longest STS at full-scale input must not saturate a tap.
 bool case_r12(uint64_t seed) {
-  StsLayout layout;
+  StsFormat layout;
   layout.segs = 4;
   layout.seg_kchips = 128;
   layout.gap0 = 256;
@@ -1076,13 +1116,13 @@ bool case_r12(uint64_t seed) {
 // Layouts and margins over their register ranges, one benign frame each
 struct LayoutCase {
   std::string name;
-  StsLayout layout;
+  StsFormat layout;
 };
 
 std::vector<LayoutCase> layout_sweep() {
   std::vector<LayoutCase> cases;
   auto add = [&](int segs, bool spacing8, int kchips, uint32_t gap0, uint32_t gap, int margin) {
-    StsLayout layout;
+    StsFormat layout;
     layout.segs = segs;
     layout.spacing8 = spacing8;
     layout.seg_kchips = kchips;
@@ -1153,7 +1193,7 @@ std::vector<Case> build_cases(bool sweep) {
                      return case_tx_sts_chips(seed, {63, 1}, medium_layout(), "tx_sts_chips");
                    }});
   cases.push_back({"tx_sts_chips_spacing8", [](uint64_t seed) {
-                     StsLayout layout;
+                     StsFormat layout;
                      layout.segs = 3;
                      layout.spacing8 = true;
                      layout.seg_kchips = 2;

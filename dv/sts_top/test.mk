@@ -8,9 +8,9 @@ $(STS_TOP_BIN): $(TOP_MODEL_LIB) $(STS_TOP_CPP) dv/txts/txts_bench.h dv/model/eu
 	$(TOP_MODEL_CXX) -DEU_CASES_DIR=\"$(abspath dv/tests/cases)\" -o $@ $(STS_TOP_CPP) $(TOP_MODEL_LINK) \
 	  || { echo "FAIL sts_top: build"; exit 1; }
 
-.PHONY: build-sts-top test-sts-top sweep-relay
+.PHONY: build-sts-top test-sts-top sweep-sts-top
 TESTS += test-sts-top
-SWEEPS += sweep-relay
+SWEEPS += sweep-sts-top
 
 build-sts-top: $(STS_TOP_BIN)
 
@@ -21,6 +21,6 @@ test-sts-top: build-sts-top
 # Requirement target 3 over 500 relay and 500 benign frames, flag rates over
 # advances, attacker forms and target pairs, review cases R5, R9, C5 and R12,
 # and the STS layouts and margins over their register ranges
-sweep-relay: build-sts-top
-	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-relay \
+sweep-sts-top: build-sts-top
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-sts-top \
 	  --run "timeout 14400 $(STS_TOP_BIN) --seed 1 --sweep"
