@@ -92,15 +92,16 @@ StsFormat relay_layout() {
 }
 
 // RELAY THRESHOLDS
-constexpr uint16_t kRelayFpDiff = 0x0380;
-constexpr uint16_t kRelayPeak = 0x0384;
-constexpr uint16_t kRelayEarly = 0x0388;
-constexpr uint16_t kRelayPower = 0x038C;
-constexpr uint16_t kRelayGain = 0x0390;
-constexpr uint16_t kRelayAlias = 0x0394;
+constexpr uint16_t kRelayFpDiff = EU_REG_RELAY_FP_DIFF;
+constexpr uint16_t kRelayPeak = EU_REG_RELAY_PEAK;
+constexpr uint16_t kRelayEarly = EU_REG_RELAY_EARLY;
+constexpr uint16_t kRelayPower = EU_REG_RELAY_POWER;
+constexpr uint16_t kRelayGain = EU_REG_RELAY_GAIN;
+constexpr uint16_t kRelayAlias = EU_REG_RELAY_ALIAS;
 
-// The suggested settings of the relay checker, which are also its reset
-// values, written before every frame
+// The suggested settings of the relay checker, written before every frame.
+// They are written as numbers rather than from the header's reset values, so
+// that a changed reset value shows up in the register case.
 const std::vector<std::pair<uint16_t, uint32_t>> kRelaySettings = {
     {kRelayFpDiff, 0x00000080}, {kRelayPeak, 0x00000040}, {kRelayEarly, 0x00400810},
     {kRelayPower, 0x00004004},  {kRelayGain, 0x00000064}, {kRelayAlias, 0x000010FF}};
