@@ -74,11 +74,14 @@ the STS generator with the key and STS registers, and the register block.
 A frame goes from the transmit sequencer of one instance through the
 channel model into a second instance and comes out as an RX timestamp.
 
-Not built yet: the STS correlator, the ranging arithmetic and the round
-controller with its result FIFO. The relay checker is built and answers in
-its range, and `make test-relay` runs it on synthetic first-path results and
-STS taps, but no frame reaches it at the top level until the STS correlator
-exists.
+The STS correlator and the STS timing of the frame timer are built, joined to
+the STS generator, the first-path engine, the relay checker and the loop, and
+run in their own testbench (`make test-sts-corr`). No top-level test receives a
+frame with an STS yet, so no received frame reaches the relay checker.
+
+Not built yet: the ranging arithmetic and the round controller with its
+result FIFO. The relay checker is built and answers in its range, and
+`make test-relay` runs it on synthetic first-path results and STS taps.
 
 Measured with `make sweep-loopback`, for codes 31, 63 and 127 at two
 spreadings each: RX timestamp error of 46.1 ps RMS over 501 frames with a
