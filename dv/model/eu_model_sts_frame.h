@@ -13,8 +13,10 @@ namespace eu {
 constexpr int kStsD0 = 48;  // samples from the reference RMARKER to B
 
 // STS WINDOW
-// Lead w = 2E + MARGIN samples, with the reference path at tap w
-inline int sts_window_lead(int early_chips, int margin) { return 2 * early_chips + margin; }
+// Lead w = min(2E + MARGIN, W - 1) samples, with the reference path at tap w
+inline int sts_window_lead(int early_chips, int margin, int taps) {
+  return 2 * early_chips + margin < taps - 1 ? 2 * early_chips + margin : taps - 1;
+}
 
 // RELAY_PRE_FP from the preamble first path f (10.6): f - 64N + 64 D0
 int32_t relay_pre_fp(uint32_t first_path, int sym_samples);

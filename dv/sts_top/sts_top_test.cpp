@@ -34,6 +34,11 @@ constexpr uint64_t kAfterFrameCycles = 16000;  // preamble CIR, STS job, relay a
 // bounds of the truth, 125 ps.
 constexpr double kStsBoundUnits = 8.0;
 
+// The carrier loop tracks through the STS, with its reciprocal set for the
+// channel model's 8 GHz carrier.
+constexpr uint32_t kLoopCfg = EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK | EU_LOOP_CFG_STS_ENABLE;
+constexpr uint32_t kLoopRecip8GHz = 0x3CF00000;  // 487.5, u11.21
+
 constexpr double kMultipathAmplitude = 6.0;
 constexpr double kNominalPnrDb = 34.0;
 constexpr double kPnrFloorDb = 25.0;
@@ -81,12 +86,14 @@ StsFormat medium_layout() {
   return layout;
 }
 
-// One segment of 16 kchips at spacing 8, the layout of the relay runs
+// One segment of 64 kchips at spacing 8, the layout of the relay runs. Its
+// 8,192 pulses give the STS at least the gain of a 64-symbol preamble at
+// every target code.
 StsFormat relay_layout() {
   StsFormat layout;
   layout.segs = 1;
   layout.spacing8 = true;
-  layout.seg_kchips = 16;
+  layout.seg_kchips = 64;
   layout.gap0 = 256;
   return layout;
 }
@@ -564,6 +571,7 @@ struct Outcome {
   double sts_error = 0;  // STS_TS against the truth, units
   double pre_error = 0;  // RX_TS against the truth, units
   double pnr_db = 0;     // preamble CIR peak-to-noise
+  int lead = -1;         // window lead taken from the results
   std::vector<std::string> faults;  // rules of the specification that the results break
   bool healthy = false;
   std::string why;
@@ -634,6 +642,8 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   ts.write(EU_REG_FP_STS_CFG, kThreshMult << EU_FP_PRE_CFG_THRESH_MULT_SHIFT | 4u << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT |
                                   kBoundTaps << EU_FP_PRE_CFG_BOUND_SHIFT);
   ts.write(EU_REG_FP_STS_TAIL, uint32_t(sts_tail) << EU_FP_PRE_TAIL_START_SHIFT | 5u << EU_FP_PRE_TAIL_LOG2_SHIFT);
+  ts.write(EU_REG_LOOP_CFG, kLoopCfg);
+  ts.write(EU_REG_LOOP_RECIP, kLoopRecip8GHz);
   ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_RELAY_DONE | kRxErrors);
   ts.read_counter();
   const uint64_t attach_cycle = ts.cycle();
@@ -744,11 +754,19 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
     const bool sts_found = outcome.sts_fp & EU_PRE_FP_FOUND_MASK;
     if (bool(outcome.verdict & EU_VERDICT_NO_STS_FP) == sts_found)
       outcome.faults.push_back("NO_STS_FP does not follow STS_FP FOUND");
+    // ACQ_EARLY after the frame need not be the estimate that placed the
+    // window, so the lead is taken back out of STS_FP and RELAY_STS_FP and
+    // checked against the range that 2E + MARGIN allows.
     if (sts_found) {
-      const int lead = sts_window_lead(int(outcome.early), link.layout.margin);
-      if (outcome.relay_sts != relay_sts_fp(outcome.sts_fp, lead))
-        outcome.faults.push_back("RELAY_STS_FP " + std::to_string(outcome.relay_sts) + ", STS_FP with lead " +
-                                 std::to_string(lead) + " gives " + std::to_string(relay_sts_fp(outcome.sts_fp, lead)));
+      const int32_t difference = int32_t(outcome.sts_fp & 0xFFFF) - outcome.relay_sts;
+      outcome.lead = difference / 64;
+      const int margin = link.layout.margin;
+      const bool clamped = outcome.lead == taps - 1;
+      const bool in_range = outcome.lead >= std::min(margin, taps - 1) && outcome.lead <= taps - 1 &&
+                            outcome.lead <= margin + 128 && (clamped || (outcome.lead - margin) % 2 == 0);
+      if (difference % 64 != 0 || !in_range)
+        outcome.faults.push_back("RELAY_STS_FP " + std::to_string(outcome.relay_sts) + " and STS_FP give lead " +
+                                 std::to_string(double(difference) / 64.0) + ", outside 2E + MARGIN");
       if (outcome.sts_ts != sts_timestamp(outcome.reference, outcome.relay_sts, link.rx_ant_dly))
         outcome.faults.push_back("STS_TS is not the reference RMARKER plus RELAY_STS_FP less RX_ANT_DLY");
     }
@@ -774,7 +792,7 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
       const double fraction = k - double(index);
       return quantized(index) * (1.0 - fraction) + quantized(index + 1) * fraction;
     };
-    const int lead = sts_window_lead(int(outcome.early), link.layout.margin);
+    const int lead = outcome.lead >= 0 ? outcome.lead : sts_window_lead(int(outcome.early), link.layout.margin, taps);
     const std::vector<Complex> model = sts_correlation(sample, link.layout, sts_polarities(secret, link.layout.pulses()), lead);
     std::vector<double> model_power(model.size());
     for (size_t t = 0; t < model.size(); ++t) model_power[t] = std::norm(model[t]);
@@ -812,10 +830,10 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   outcome.healthy = ts.healthy() && access.errors == 0;
   std::fprintf(stderr,
                "%s: (%d, %d) %s adv %.1f, verdict %s, RX_TS error %+.1f, STS_TS error %+.1f units, "
-               "RELAY_PRE_FP %d RELAY_STS_FP %d early %u, pnr %.1f dB%s%s\n",
+               "RELAY_PRE_FP %d RELAY_STS_FP %d lead %d early %u, pnr %.1f dB%s%s\n",
                name.c_str(), link.pair.code_len, 1 << link.pair.delta_log2, form_name(link.form), link.advance,
                verdict_text(outcome.verdict).c_str(), outcome.pre_error, outcome.sts_error, outcome.relay_pre,
-               outcome.relay_sts, outcome.early, outcome.pnr_db, outcome.why.empty() ? "" : ", ", outcome.why.c_str());
+               outcome.relay_sts, outcome.lead, outcome.early, outcome.pnr_db, outcome.why.empty() ? "" : ", ", outcome.why.c_str());
   for (const std::string& fault : outcome.faults) std::fprintf(stderr, "%s: %s\n", name.c_str(), fault.c_str());
   return outcome;
 }
@@ -836,13 +854,13 @@ bool expect_frame(const Outcome& outcome, Verdict expected, const std::string& n
 }
 
 // A benign single path: PASS, both first paths on the truth
-bool expect_benign(const Outcome& outcome, const std::string& name) {
+bool expect_benign(const Outcome& outcome, const std::string& name, double bound = kStsBoundUnits) {
   bool good = expect_frame(outcome, Verdict::Pass, name);
-  if (outcome.relay_done && std::fabs(outcome.sts_error) > kStsBoundUnits) {
-    std::fprintf(stderr, "%s: STS_TS error %+.2f units, bound %.0f\n", name.c_str(), outcome.sts_error, kStsBoundUnits);
+  if (outcome.relay_done && std::fabs(outcome.sts_error) > bound) {
+    std::fprintf(stderr, "%s: STS_TS error %+.2f units, bound %.0f\n", name.c_str(), outcome.sts_error, bound);
     good = false;
   }
-  if (outcome.relay_done && std::abs(outcome.relay_sts - outcome.relay_pre) > 2 * kStsBoundUnits) {
+  if (outcome.relay_done && std::abs(outcome.relay_sts - outcome.relay_pre) > 2 * bound) {
     std::fprintf(stderr, "%s: STS first path %+d units from the preamble's\n", name.c_str(),
                  outcome.relay_sts - outcome.relay_pre);
     good = false;
@@ -1149,14 +1167,14 @@ std::vector<LayoutCase> layout_sweep() {
   return cases;
 }
 
-// A margin that puts the reference path within 16 taps of the window end
-// leaves no STS path to find, so the frame must not pass.
+// A margin past the window end leaves the reference path on the last tap,
+// where the interpolation lacks the taps after the path, so the bound on
+// the STS first path is one sample there.
 bool case_layout(uint64_t seed, const LayoutCase& entry) {
   Link link = single_path(seed, {63, 1}, entry.layout);
   link.read_taps = true;
   const Outcome outcome = run_link(seed, link, entry.name);
-  if (entry.layout.margin + 16 >= int(entry.layout.window_taps()))
-    return expect_frame(outcome, Verdict::NotPass, entry.name);
+  if (entry.layout.margin + 16 >= int(entry.layout.window_taps())) return expect_benign(outcome, entry.name, 64.0);
   return expect_benign(outcome, entry.name);
 }
 
