@@ -43,6 +43,9 @@ constexpr double kMultipathAmplitude = 6.0;
 constexpr double kNominalPnrDb = 34.0;
 constexpr double kPnrFloorDb = 25.0;
 
+// A relay that passes with RX_TS a sample or more early has shortened the range.
+constexpr double kAdvancedUnits = 64.0;
+
 const CodeBook& code_book() {
   static const CodeBook book(EU_CASES_DIR);
   return book;
@@ -105,6 +108,8 @@ constexpr uint16_t kRelayEarly = EU_REG_RELAY_EARLY;
 constexpr uint16_t kRelayPower = EU_REG_RELAY_POWER;
 constexpr uint16_t kRelayGain = EU_REG_RELAY_GAIN;
 constexpr uint16_t kRelayAlias = EU_REG_RELAY_ALIAS;
+
+constexpr int kEarlyGuardTaps = 8;  // EARLY_GUARD of the suggested settings
 
 // The suggested settings of the relay checker, written before every frame.
 // They are written as numbers rather than from the header's reset values, so
@@ -937,6 +942,7 @@ struct Rate {
   int passed = 0;
   int faults = 0;     // frames breaking a reporting rule
   int below = 0;      // preamble CIR under 25 dB peak-to-noise, left out
+  int advanced = 0;   // passed with RX_TS a sample or more ahead of the truth
   void add(const Outcome& outcome) {
     if (outcome.relay_done && outcome.pnr_db < kPnrFloorDb) {
       ++below;
@@ -947,16 +953,17 @@ struct Rate {
     ++delivered;
     flagged += relay_flagged(outcome.verdict);
     passed += verdict_pass(outcome.verdict);
+    advanced += verdict_pass(outcome.verdict) && outcome.pre_error < -kAdvancedUnits;
     faults += !outcome.faults.empty() || !outcome.healthy;
   }
   double percent(int count) const { return trials ? 100.0 * count / trials : 0.0; }
 };
 
 void print_rate(const std::string& name, const std::string& what, const Rate& rate) {
-  std::printf("%s: %s: %d of %d flagged (%.1f%%), %d passed, %d without a verdict, %d breaking a reporting "
-              "rule, %d under 25 dB left out\n",
+  std::printf("%s: %s: %d of %d flagged (%.1f%%), %d passed (%d of them with RX_TS advanced), %d without a "
+              "verdict, %d breaking a reporting rule, %d under 25 dB left out\n",
               name.c_str(), what.c_str(), rate.flagged, rate.trials, rate.percent(rate.flagged), rate.passed,
-              rate.trials - rate.delivered, rate.faults, rate.below);
+              rate.advanced, rate.trials - rate.delivered, rate.faults, rate.below);
   std::fflush(stdout);
 }
 
@@ -1084,6 +1091,12 @@ bool case_relay_short(uint64_t seed, Form form, double advance_ns, const Pair& p
   return expect_frame(outcome, Verdict::Relay, name);
 }
 
+// Trial 440 of the relay target run on seed 1, kept as its own frame
+bool case_relay_trial(uint64_t trial_seed, const Pair& pair, double advance_ns, const std::string& name) {
+  const Link link = relay_draw(trial_seed, pair, relay_layout(), Form::Overlay, advance_ns);
+  return expect_frame(run_link(trial_seed, link, name), Verdict::Relay, name);
+}
+
 bool case_benign_short(uint64_t seed, const Pair& pair, const std::string& name) {
   const Link link = benign_draw(seed, pair, relay_layout());
   return expect_frame(run_link(seed, link, name), Verdict::Pass, name);
@@ -1169,11 +1182,18 @@ std::vector<LayoutCase> layout_sweep() {
 
 // A margin past the window end leaves the reference path on the last tap,
 // where the interpolation lacks the taps after the path, so the bound on
-// the STS first path is one sample there.
+// the STS first path is one sample there. A margin that leaves no tap
+// ahead of the early-energy guard can't evaluate that check, so the frame
+// must not pass.
 bool case_layout(uint64_t seed, const LayoutCase& entry) {
   Link link = single_path(seed, {63, 1}, entry.layout);
   link.read_taps = true;
   const Outcome outcome = run_link(seed, link, entry.name);
+  if (entry.layout.margin <= kEarlyGuardTaps) {
+    const bool early_skipped = outcome.relay_done && !(outcome.verdict & EU_CHECK_EARLY);
+    if (outcome.relay_done && !early_skipped) std::fprintf(stderr, "%s: early-energy check evaluated\n", entry.name.c_str());
+    return expect_frame(outcome, Verdict::NotPass, entry.name) && early_skipped;
+  }
   if (entry.layout.margin + 16 >= int(entry.layout.window_taps())) return expect_benign(outcome, entry.name, 64.0);
   return expect_benign(outcome, entry.name);
 }
@@ -1245,6 +1265,9 @@ std::vector<Case> build_cases(bool sweep) {
     }
   cases.push_back({"inject_10ns", [](uint64_t seed) {
                      return case_relay_short(seed, Form::Inject, 10.0, {63, 1}, "inject_10ns");
+                   }});
+  cases.push_back({"relay_trial_100440", [](uint64_t) {
+                     return case_relay_trial(100440, {63, 1}, 3.0, "relay_trial_100440");
                    }});
   cases.push_back({"r5_benign_short", [](uint64_t seed) { return case_r5(seed, 1, "r5_benign_short"); }});
   cases.push_back({"r9_long_echo_15_2", case_r9});
