@@ -987,11 +987,24 @@ bool case_relay_target(uint64_t seed, int trials, const std::string& name) {
 
 bool case_benign_target(uint64_t seed, int trials, const std::string& name) {
   Rate benign;
+  int measured = 0;
+  double sts_square = 0;
+  double pre_square = 0;
   for (int n = 0; n < trials; ++n) {
     const Pair& pair = kTargetPairs[size_t(n) % kTargetPairs.size()];
     const Link link = benign_draw(seed * 200000 + uint64_t(n), pair, relay_layout());
-    benign.add(run_link(seed * 200000 + uint64_t(n), link, name));
+    const Outcome outcome = run_link(seed * 200000 + uint64_t(n), link, name);
+    benign.add(outcome);
+    if (outcome.relay_done && outcome.pnr_db >= kPnrFloorDb && (outcome.sts_fp & EU_PRE_FP_FOUND_MASK)) {
+      ++measured;
+      sts_square += outcome.sts_error * outcome.sts_error;
+      pre_square += outcome.pre_error * outcome.pre_error;
+    }
   }
+  const double sts_rms = measured ? std::sqrt(sts_square / measured) : 0.0;
+  const double pre_rms = measured ? std::sqrt(pre_square / measured) : 0.0;
+  std::printf("%s: STS_TS against the direct path over %d frames: RMS %.2f units (%.1f ps), RX_TS %.2f units (%.1f ps)\n",
+              name.c_str(), measured, sts_rms, sts_rms * kPicoPerUnit, pre_rms, pre_rms * kPicoPerUnit);
   const int false_flags = benign.trials - benign.passed;
   std::printf("%s: benign, target-1 channel: %d of %d not passed (%.1f%%), %d of them with a relay reason, "
               "%d without a verdict, %d under 25 dB left out\n",
