@@ -2,32 +2,39 @@
 
 Eucryptite-UWB is the ranging baseband of a car keyless-entry anchor, in
 SystemVerilog. It receives four complex 6-bit ADC samples per cycle at
-998.4 MS/s, finds a frame, builds a 1,024-tap preamble CIR, finds the first
-path to 1/64 sample and timestamps it in 40-bit units of 15.65 ps. It sends
-frames as two ternary chips per cycle with chip-exact delayed TX. One clock of
-249.6 MHz runs the whole block, and an APB4 target configures it.
+998.4 MS/s, finds a frame, tracks its carrier and sample clock, builds a
+1,024-tap preamble CIR and a 256-tap STS CIR, finds both first paths to 1/64
+sample and timestamps them in 40-bit units of 15.65 ps. A relay checker
+compares the two first paths and returns a verdict word. It sends frames with
+an AES-128 STS as two ternary chips per cycle with chip-exact delayed TX. One
+clock of 249.6 MHz runs the whole block, and an APB4 target configures it.
 
 ```
-            adc_i/q, adc_valid                           tx_chip, tx_en
-                   |                                           ^
-                   v                                           |
-            +-------------+   stream   +---------+       +-----------+
- agc_code <-| eu_rx_front |----------->| eu_acq  |       | eu_tx_seq |
-            +-------------+      |     +---------+       +-----------+
-                   ^             |      detect |  soft         ^ start
-                   | ctrl        v             v               |
-                   |        +-------------------------+   +---------+
-                   +--------| eu_sfd  timebase, SFD,  |-->| eu_tsr  |<-- counter
-                            | frame timer, boundary   |   +---------+
-                            +-------------------------+        ^
-                                  | frame                      | first path
-                                  v                            |
-                            +-----------+   taps, job    +-----------+
-                            | eu_pcir   |--------------->|  eu_fp    |
-                            | 8 banks,  |<---------------| noise,    |
-                            | tap RAM   |  reads         | peak, fit |
-                            +-----------+                +-----------+
-   APB4, irq  <-->  eu_regs  (configuration, commands, status, tap readout)
+  adc_i/q, adc_valid                                          tx_chip, tx_en
+         |                                                          ^
+         v                                                          |
+  +-------------+  stream   +---------+   soft    +---------+  +-----------+
+  | eu_rx_front |---------->| eu_acq  |---------->| eu_loop |  | eu_tx_seq |
+  | DC, AGC,    |           | detect, |           | carrier,|  +-----------+
+  | interp,     |<----------| early   |           | offset, |        ^ polarity
+  | derotator   |  freq, drift, coarse word       | drift   |  +------------+
+  +-------------+<--------------------------------|         |  | eu_sts_gen |
+         |                  |                     +---------+  | AES-128    |
+         | stream           | detect, soft             ^       +------------+
+         v                  v                          | STS ref     | polarity
+  +--------------------------------+  STS time   +-------------+     |
+  | eu_sfd  timebase, SFD, frame   |------------>| eu_sts_corr |<----+
+  | and STS timer, T(B)            |             | 256 taps    |
+  +--------------------------------+             +-------------+
+         | frame          | T(B)                        | STS taps
+         v                v                             v
+  +-----------+    +-----------+     results     +-----------+   +---------+
+  | eu_pcir   |--->|  eu_fp    |---------------->| eu_relay  |   | eu_tsr  |
+  | 1,024     |    | first     |---------------->| verdict   |   | counter,|
+  | taps      |    | paths     |                 +-----------+   | RX, TX  |
+  +-----------+    +-----------+                                 +---------+
+  APB4, irq <--> eu_regs (configuration, commands, status, tap windows, and
+                          the unit ranges of the loop, STS, relay and key)
 ```
 
 ## Documents
@@ -45,19 +52,22 @@ frames as two ternary chips per cycle with chip-exact delayed TX. One clock of
 The test command is `make ci`, which runs:
 
 - `make lint`: Verilator `-Wall` and slang on the shipped build
-  (`rtl/eu_top.f`), with the waivers and their reasons in
-  `rtl/lint/waivers.vlt`.
+  (`rtl/eu_top.f`) and on the units that are built but not instantiated yet,
+  with the waivers and their reasons in `rtl/lint/waivers.vlt`.
 - `make test`: the unit and top-level testbenches registered in
   `dv/*/test.mk`, with the bound checkers of `dv/checkers/` compiled in.
 - `make elab`: Yosys reads the whole design through slang and fails on a
   latch, a combinational loop, or an undriven or multiply driven net.
 - `make mutants`: the one-line faults of `dv/mutants/mutants.tsv`, each
-  applied to a copy of the tree and run against the test that must catch it
-  (the faults are deliberate test bugs and never part of the design).
+  applied to a copy of the tree and run against the test that must catch it,
+  half the cores at a time (the faults are deliberate test bugs and never
+  part of the design).
 
 Outside the per-landing check, `make sweep` runs the long sweeps (every legal
-(L, δ) in loopback, the 500-frame RMS runs and the unit sweeps), and
-`make synth` synthesizes the design for ASAP7 and times the netlist.
+(L, δ) in loopback, the 500-frame runs of targets 1 and 3, the clock-offset
+sweep of target 2, the receive-chain checks and the unit sweeps),
+`make formal-range` proves the ranging divider, and `make synth`
+synthesizes the design for ASAP7, times the netlist and counts every unit.
 
 `.ci/run` checks that the tools it needs are on the machine and calls `make ci`.
 Verilator, slang, Yosys, eqy and bitwuzla come with the machine image. The
@@ -66,31 +76,45 @@ the reference, is installed by `.ci/run` when it is missing.
 
 ## Status
 
-Built and running at the top level: the receive front, acquisition, the carrier
-and timing loop, the frame
-timer with SFD detection, the preamble CIR, the first-path engine, the
+Built and running at the top level: the receive front, acquisition, the
+carrier and timing loop, the frame timer with SFD detection and STS timing,
+the preamble CIR, the STS generator with the key and STS registers, the STS
+correlator, the first-path engine for both CIRs, the relay checker, the
 timestamp part of the timestamp unit, the transmit sequencer with the STS,
-the STS generator with the key and STS registers, and the register block.
-A frame goes from the transmit sequencer of one instance through the
-channel model into a second instance and comes out as an RX timestamp.
+and the register block. A frame with an STS goes from the transmit sequencer
+of one instance through the channel model into a second instance and comes
+out as an RX timestamp, a clock offset, an STS timestamp and a relay verdict.
 
-The STS correlator and the STS timing of the frame timer are built, joined to
-the STS generator, the first-path engine, the relay checker and the loop, and
-run in their own testbench (`make test-sts-corr`). No top-level test receives a
-frame with an STS yet, so no received frame reaches the relay checker.
+Built and tested as units but not yet instantiated, because the round
+controller that drives them is not built: the ranging arithmetic
+(`eu_tsr_range`, DS-TWR and compensated single-sided ToF) and the result FIFO
+(`eu_result_fifo`). Not built: the round controller, so the round and FIFO
+register ranges answer with PSLVERR.
 
-Not built yet: the ranging arithmetic and the round controller with its
-result FIFO. The relay checker is built and answers in its range, and
-`make test-relay` runs it on synthetic first-path results and STS taps.
+## Measured results
 
-Measured with `make sweep-loopback`, for codes 31, 63 and 127 at two
-spreadings each: RX timestamp error of 46.1 ps RMS over 501 frames with a
-direct path and two or three reflections at 25 to 35 dB CIR peak-to-noise,
-against the 60 ps target. On a single path it is 6.1 ps RMS over 504 frames
-at 32 to 49 dB and 21.3 ps over 502 frames at 26 to 36 dB. Carrier and
-sample-clock offsets are measured on single paths only, with the drift
-programmed and the loop's drift tracking off. `make sweep-fp`: the fixed-point first path is
-within 10 ps of the double model on 3,999 of 4,000 frames.
+| figure | result | target | make target |
+|---|---|---|---|
+| RX timestamp RMS, two or three reflections, codes 31, 63, 127 at two spreadings | 46.1 ps over 501 frames | 60 ps (target 1), met | `sweep-loopback` |
+| the same with a carrier and clock offset up to 40 ppm per frame, loop tracking | 55.9 ps over 504 frames | 60 ps (target 1), met | `sweep-target1-offset` |
+| clock offset, 64-symbol preamble, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 89 of 100 within 0.2 ppm, RMS 0.164 ppm, worst 0.819 ppm at (31, 2) | 0.2 ppm (target 2), missed at short symbols | `sweep-offset` |
+| clock offset at N of 504 samples or more | worst 0.172 ppm | 0.2 ppm | `sweep-offset` |
+| relay flags, preamble copy 3 to 50 ns early | 130 of 489 flagged (26.6%) | 99% (target 3), missed | `sweep-sts-top` |
+| false flags on benign target-1 frames | 22 of 500 not passed (4.4%) | 1% (target 3), missed | `sweep-sts-top` |
+| round record latency | not measured, no round controller | 6,000 cycles (target 4) | none |
+| first path against the double model, whole receive chain | 503 of 504 within 10 ps | 98% | `sweep-chain` |
+| CIR processing gain against 10log10 of the pulses | within 0.10 dB on all six pairs | 1 dB | `sweep-chain` |
+| 4,096-symbol preamble at 40 ppm, RX timestamp error | at most 2.54 units | | `sweep-offset` |
+| STS timestamp against the direct path, benign target-1 frames | 782 ps RMS over 499 frames | | `sweep-sts-top` |
+| ranging arithmetic against the bit-exact model | 1,000,000 random requests, no mismatch | bit for bit | `sweep-range` |
+| divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
+
+Target 3 is missed for three reasons, each listed in the known issues: the
+STS first path can land on an autocorrelation sidelobe of the random pulse
+polarities, the SFD is lost when the advanced copy is the strongest path
+(review case C2), and in benign frames with the direct path far below a
+reflection the preamble first path can miss the direct path that the STS
+finds.
 
 `make synth` maps the design to ASAP7 with the register-file and single-port
 macros, keeping the unit hierarchy, and times the netlist at the slow corner
