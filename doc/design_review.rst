@@ -26,8 +26,10 @@ exist yet.
        RMARKER at T(B) + (i − N)·64.
      - ``test-loopback`` (compose and known-delay cases) and ``test-top``
        (loopback cases) on a few pairs, ``sweep-loopback`` and
-       ``sweep-top`` at every legal (L, δ). The STS half needs the STS
-       path.
+       ``sweep-top`` at every legal (L, δ). STS half: ``test-sts-top``
+       ``known_delay_*`` and ``sweep-sts-top`` layout cases check the STS
+       timestamp against the channel's delay. They fail where the STS first
+       path lands on a polarity sidelobe, a listed known issue.
    * - R2
      - Whole-sample slips leave the accumulated CIR at the mean timing
        error while RMARKER carries the error of the moment, about 290 ps
@@ -39,7 +41,9 @@ exist yet.
        at (127, 4) and (31, 16) with DRIFT programmed, and
        ``sco_no_drift_p20_127_4``. ``sweep-loopback``: ``sco_sweep`` from
        −40 to +40 ppm, 192 frames, one SFD miss listed as a known issue.
-       The loop that will drive the drift is not built.
+       With the loop driving the drift: ``sweep-offset`` over −40 to +40 ppm
+       on six pairs and 4,096-symbol preambles at ±40 ppm, and
+       ``sweep-target1-offset`` (55.9 ps RMS over 504 frames).
    * - R3
      - At δ = 2 and odd L, two even/odd banks cannot take four addresses
        that straddle the symbol wrap in one cycle.
@@ -60,8 +64,11 @@ exist yet.
      - serious
      - Span min(64, Lδ − guard), back-search bound clamped below N.
      - ``test-acq``: ``early_trailing_*`` and ``early_leading_*`` at
-       (31, 2) and (15, 2). The benign-frame relay run needs the STS path
-       and relay checker.
+       (31, 2) and (15, 2). ``test-relay``: R5 cases on the 128-tap window.
+       ``sweep-sts-top``: ``r5_benign`` counts false flags at (31, 2) and
+       (15, 2) with STS spacing 4: 12 of 99 and 25 of 43 frames not passed,
+       listed as a known issue (the STS sidelobe and strong-reflection
+       weaknesses, not the span).
    * - R6
      - Accumulator contents after reset or an aborted frame leak into the
        next CIR.
@@ -77,7 +84,9 @@ exist yet.
      - serious
      - Rake soft values over a span weighted by the channel estimate.
      - ``test-acq``: ``advance_overlay_*`` and ``advance_replace_*``
-       (acquisition only). The relay target run needs the relay checker.
+       (acquisition only). ``sweep-sts-top``: ``relay_target`` counts SFD
+       detections and flags over 489 overlay relays: 248 lose the SFD when
+       the copy is the strongest path, listed with C2.
    * - R8
      - Tap writes into the single-port RAM after each block stretch
        correlation to 5,248 cycles.
@@ -91,8 +100,11 @@ exist yet.
        first path.
      - serious
      - STS CIR shows the channel length, aliasing reason.
-     - ``test-loopback``: ``long_echo_15_2`` (preamble half). The STS half
-       needs the STS path and relay checker.
+     - ``test-loopback``: ``long_echo_15_2`` (preamble half).
+       ``test-sts-top`` and ``sweep-sts-top``: ``r9_long_echo_15_2``
+       (ALIASED set, verdict not passed, at STS spacing 8 because the echo
+       lies outside the 128-tap window at spacing 4). ``test-relay``: R9
+       cases on synthetic taps.
    * - R10
      - An RMARKER on an odd chip never matches a counter stepping by 256.
      - minor
@@ -111,8 +123,10 @@ exist yet.
      - Samples clamped to ±127, accumulation stops at 4,128 nonzero
        symbols.
      - ``test-pcir``: ``full_scale_longest_no_sat``,
-       ``full_scale_negative_no_sat``, ``forced_overflow_sat``. The STS half
-       needs the STS correlator.
+       ``full_scale_negative_no_sat``, ``forced_overflow_sat``.
+       ``test-sts-corr``: the longest STS at full scale and +40 ppm without
+       saturation and a forced saturation. ``sweep-sts-top``:
+       ``r12_full_scale``.
    * - R13
      - A responder's TX could start inside the Poll it is receiving.
      - minor
@@ -177,7 +191,10 @@ exist yet.
      - serious
      - Aliasing is reported in addition to the relay reasons, and such a
        verdict never passes.
-     - not yet: relay checker not built
+     - ``test-relay``: C5 cases on synthetic taps. ``test-sts-top``:
+       ``c5_relay_late_echo`` (a 20 ns relay with a late echo keeps its
+       relay reason beside ALIASED). The relay checker's bound checker
+       asserts that ALIASED never comes with PASS.
    * - C6
      - Remote values of an earlier round combine with a later round's
        timestamps into a plausible but wrong distance.
