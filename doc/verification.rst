@@ -2,8 +2,9 @@ Verification
 ============
 
 We check the block at two levels. The hardest units (acquisition, preamble
-CIR and first-path engine) and the register block have testbenches of their
-own, each against a C++ reference model written from the unit sections of the
+CIR, first-path engine, STS generator, STS correlator, ranging arithmetic),
+the relay checker, the carrier loop, the result FIFO and the register block
+have testbenches of their own, each against a C++ reference model written from the unit sections of the
 specification. The whole block is driven through the ports of ``eu_top``
 only, by a C++ harness on Verilator that holds a transmitter, a channel model
 and models of the timestamps. The front, the frame timer, the timestamp unit
@@ -61,6 +62,34 @@ Test targets
        access rules,
        the longest tap pass, reset and abort in mid-job, random frames with
        random read latency
+   * - ``test-sts-gen``
+     - ``eu_sts_gen`` alone
+     - keystream and polarity bits against OpenSSL's AES-128 over random
+       keys and counter blocks (with the 2^32 and 2^128 wraps), random
+       back-pressure, back-to-back frames, stop and ZEROIZE in mid-block with
+       every state bit checked through the hierarchy, reset, key-range access
+       rules and KEY_VALID
+   * - ``test-sts-corr``
+     - ``eu_sfd_sts`` and ``eu_sts_corr``
+     - every tap and reference sum against the model for spacing 4 and 8,
+       window placements early, late and at the limits, slips both ways,
+       several segments with gaps, the longest STS at full scale and
+       +40 ppm, forced saturation, abort, back-to-back frames, and tap
+       reads from the engine, the relay checker and APB in contention
+   * - ``test-loop``
+     - ``eu_loop`` alone, then ``eu_top``
+     - bit for bit against the loop model every cycle (steps, ramps, gain
+       steps, hold in gaps, saturation, clock-offset scaling at seven
+       carriers, the smoothed report), then whole frames with the loop
+       driving frequency and drift
+   * - ``test-range``
+     - ``eu_tsr_range`` alone
+     - DS-TWR and single-sided ToF against the bit-exact model on directed
+       edges and 100,000 random requests with random back-pressure
+   * - ``test-result-fifo``
+     - ``eu_result_fifo`` alone
+     - whole records, a full FIFO dropping a record, push and pop together,
+       empty pops
    * - ``test-top``
      - ``eu_top``
      - register reset values and errors through the ports, ``pready`` low in
@@ -84,11 +113,30 @@ Test targets
        RX frame), sample-clock offsets with DRIFT programmed and phase wraps
        just before the frame boundary, carrier offsets at 8 GHz, and short
        single-path and multipath RMS runs
+   * - ``test-sts-top``
+     - two ``eu_top``
+     - key access and zeroize, STS registers and lock, TX STS chips against
+       the frame model, STS frames through the channel with the STS first
+       path and timestamp against truth and the taps against a double
+       correlation, frames with no STS or a wrong key, short relay runs in
+       each attacker form, and review cases R5, R9 and C5
+   * - ``test-chain``
+     - two ``eu_top``
+     - CIR processing gain and the first path against the double model
+       over the whole receive chain
+   * - ``test-offset``
+     - two ``eu_top``
+     - clock offset from one oscillator error at several carriers, a
+       4,096-symbol preamble at 40 ppm, and a short target-1 run with offsets
 
-The long runs have their own targets: ``sweep-pcir``, ``sweep-fp``, ``sweep-relay``,
-``sweep-top`` (loopback at every legal (L, δ)) and ``sweep-loopback`` (every
-legal pair, then 504 frames at each of two noise levels). ``make sweep`` runs
-all of them.
+The long runs have their own targets: ``sweep-pcir``, ``sweep-fp``,
+``sweep-relay``, ``sweep-sts-gen``, ``sweep-sts-corr``, ``sweep-range``
+(a million requests), ``sweep-top`` (loopback at every legal (L, δ)),
+``sweep-loopback`` (every legal pair, then 504 frames at each of two noise
+levels), ``sweep-chain``, ``sweep-offset``, ``sweep-target1-offset`` and
+``sweep-sts-top`` (requirement target 3 and the STS layouts). ``make sweep``
+runs all of them. ``make formal-range`` proves the ranging divider against
+long division with SymbiYosys.
 
 Every test program prints one ``PASS`` or ``FAIL`` line per case.
 ``dv/check_cases.py`` holds these lines against the known-issues list,
@@ -98,36 +146,11 @@ and so does a listed case that passes or no longer runs.
 Measured figures
 ----------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - figure
-     - target
-     - measured
-     - run
-   * - RX timestamp RMS error, codes 31, 63 and 127 at δ 2 and 4, single
-       path
-     - 60 ps
-     - 6.1 ps over 504 frames at 32 to 49 dB peak-to-noise, 21.3 ps over
-       502 frames at 26 to 36 dB
-     - ``make sweep-loopback``
-   * - RX timestamp RMS error, codes 31, 63 and 127 at δ 2 and 4, direct
-       path and two or three reflections
-     - 60 ps
-     - 46.1 ps over 501 frames at 25 to 35 dB
-     - ``make sweep-loopback``
-   * - fixed-point first path against the double model
-     - within 10 ps on 98% of frames
-     - 3,999 of 4,000 frames (99.96%)
-     - ``make sweep-fp``
-
-The multipath run has no carrier or sample-clock offset, and the offsets are
-measured separately on single paths with the drift programmed, because the
-carrier and timing loop is not built. Target 1 is therefore met on the
-channel the requirements describe without its offsets.
-The first-path figure compares the engine with the double model on the same
-integer taps, so it covers the engine's own arithmetic and not the whole
-receive chain.
+The figures against the requirements are tabulated in the README with the
+make target that measured each. Beyond those, ``make sweep-loopback`` gives
+6.1 ps RMS over 504 single-path frames at 32 to 49 dB and 21.3 ps over 502
+frames at 26 to 36 dB, and ``make sweep-fp`` puts the engine within 10 ps of
+the double model on 3,999 of 4,000 frames on the same integer taps.
 
 Mutants
 -------
@@ -154,7 +177,8 @@ unlocked and holds the sequencer in abort.
 
 The 30 faults are shared out as below, half in control logic. A unit's
 share is drawn when its own tests first pass, and units tested at the top
-level use ``test-top`` or ``test-txts``.
+level use ``test-top`` or ``test-txts``. Four more rows were drawn for
+acquisition when its update lanes were rebuilt, so the table holds 34.
 
 .. list-table::
    :header-rows: 1
@@ -197,16 +221,20 @@ level use ``test-top`` or ``test-txts``.
      - yes
    * - carrier loop
      - 1
-     - 1
-     - no, not built
+     - 0
+     - yes
    * - STS generator
      - 1
      - 1
-     - no, not built
+     - yes
    * - STS correlator
      - 1
      - 1
-     - no, not built
+     - yes
+   * - ranging arithmetic
+     - 0
+     - 1
+     - yes
    * - relay checker
      - 1
      - 1
@@ -219,7 +247,7 @@ level use ``test-top`` or ``test-txts``.
 Not run yet
 -----------
 
-Coverage, formal proofs, ``make pnr`` and the gate-level reset check join
-once every unit runs at the top level. The requirement targets 2, 3 and 4
-need the carrier loop, the STS path, the relay checker and the round
-controller. They stand in the known-issues list.
+Coverage, formal proofs beyond the divider, ``make pnr`` and the gate-level
+reset check join once every unit runs at the top level. Requirement target 4
+needs the round controller. Targets 2 and 3 are missed and stand in the
+known-issues list with their figures.
