@@ -60,10 +60,10 @@ Units
      - counter, delayed TX, timestamps, ranging arithmetic
    * - relay and integrity checker
      - ``eu_relay``
-     - verdict word (not built yet)
+     - four checks, aliasing, verdict word
    * - transmit sequencer
      - ``eu_tx_seq``
-     - preamble and SFD chips
+     - preamble, SFD and STS chips
    * - round controller and registers
      - ``eu_round``, ``eu_regs``
      - roles and slots (not built yet), APB4 registers, interrupt
@@ -294,14 +294,8 @@ make sure no stale value is ever used. While ``rst_n`` is low, ``pready`` is
 low, so no APB transfer completes, ``tx_en`` is low and the ADC stream is
 ignored. The first cycle after reset accepts a transfer like any other.
 
-Parts not built yet
--------------------
-
-The rules below bind the units that come later. They are fixed now because
-they settle cases that the review found in the plan.
-
 Relay verdict
-~~~~~~~~~~~~~
+-------------
 
 The checker reports the aliasing reason in addition to the relay reasons,
 never in place of them. When the STS CIR shows a channel longer than the
@@ -312,9 +306,10 @@ never counts as passed. An attacker who adds a late echo therefore cannot
 turn a relay verdict into an aliasing verdict.
 
 Remote values
-~~~~~~~~~~~~~
+-------------
 
-Firmware commits the remote intervals of a slot (Ra and Da, or Rb and Db)
+The round controller is not built yet. This rule binds it, because it
+settles a case that the review found in the plan. Firmware commits the remote intervals of a slot (Ra and Da, or Rb and Db)
 with the number of the round they belong to. The ranging engine uses a
 committed set only for the record of that round and slot, and the set is
 invalidated when that record is pushed. A responder can commit values for the
