@@ -425,7 +425,9 @@ module eu_regs
   assign command = ctrl_write ? write_bits[CTRL_BITS-1:0] : '0;
   assign abort_request = command[CTRL_ABORT] || command[CTRL_ZEROIZE];
   assign pair_ok = pair_legal(frame_cfg.code_len, frame_cfg.delta_log2);
-  assign sts_ok = sts_legal(csr.sts_cfg.segs, csr.sts_cfg.seg_kchips, csr.sts_cfg.gap0) && (csr.sts_cfg.segs == '0 || csr.key_valid);
+  assign sts_ok = sts_legal(
+      csr.sts_cfg.segs, csr.sts_cfg.seg_kchips, csr.sts_cfg.gap0
+  ) && (csr.sts_cfg.segs == '0 || csr.key_valid);
   assign rx_allowed = pair_ok && sts_ok && !frame_active;
   assign tx_allowed = pair_ok && sts_ok && !csr.tx_busy;
 

@@ -7,8 +7,8 @@ interface eu_relay_if;
 
   // STS correlator, valid with sts_done until the next frame
   logic                              sts_done;  // one pulse, the STS job follows
-  logic [          STS_POS_W-1:0]    lead;  // samples from the window start to the reference path
-  logic [       STS_PULSES_W-1:0]    pulses;  // pulses correlated
+  logic [             STS_POS_W-1:0] lead;  // samples from the window start to the reference path
+  logic [          STS_PULSES_W-1:0] pulses;  // pulses correlated
   logic                              sts_sat;
 
   modport pcir(output acc_syms);
