@@ -93,8 +93,8 @@ module eu_sts_corr
   end
 
   // TAP CLEAR
-  // The lanes write zero for one full ring turn after the start, well before
-  // the first window position arrives.
+  // The rings write zero for one full turn after the start, well before the
+  // first window position arrives.
   localparam int unsigned CLEAR_CYCLES = 4;
 
   logic [$clog2(CLEAR_CYCLES+1)-1:0] clear_left_q;

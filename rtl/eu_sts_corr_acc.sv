@@ -7,7 +7,7 @@ module eu_sts_corr_acc
     input logic spacing8,
 
     // ACCUMULATE, at the ring head
-    input  logic                           clearing,    // lanes write zero, one ring turn clears
+    input  logic                           clearing,    // one ring turn writes zero
     input  logic                           acc_valid,
     input  csample_t [          LANES-1:0] acc_sample,
     input  logic     [STS_LANES/LANES-1:0] row_valid,   // row k sees a pulse this period
@@ -22,35 +22,59 @@ module eu_sts_corr_acc
 
   localparam int unsigned ROWS = STS_LANES / LANES;  // 16 pulses overlap a sample
   localparam int unsigned PHASES = 4;  // quads per pulse period at spacing 8
-  localparam int unsigned SUM_W = STS_TAP_W + 1;
+  localparam int unsigned ADDEND_W = SAMPLE_W + 1;
 
   typedef logic signed [STS_TAP_W-1:0] part_t;
-  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic [ADDEND_W-1:0] addend_t;
 
-  localparam part_t PART_MAX = part_t'({1'b0, {(STS_TAP_W - 1) {1'b1}}});
-  localparam part_t PART_MIN = part_t'({1'b1, {(STS_TAP_W - 1) {1'b0}}});
+  // Only the low bits see the sample. The high bits step up or down by one
+  // with the low carry, and their runs of ones and zeros come from the tap
+  // alone, so they settle before the carry arrives. A step that would
+  // overflow is dropped, which leaves the high bits equal to those of the
+  // limit, and only the low bits are forced.
+  function automatic part_t lane_add(part_t tap, addend_t addend, logic carry_in,
+                                     output logic overflow);
+    part_t sum;
+    logic  carry;
+    logic  step_up;
+    logic  step_down;
+    logic  ones;
+    logic  zeros;
+    logic  over;
+    logic  under;
 
-  // The lane adders are written as ripple carries, because plain additions
-  // are mapped to parallel-prefix adders with more cells.
-  function automatic sum_t ripple_add(sum_t a, sum_t b);
-    sum_t sum;
-    logic carry;
-
-    carry = 1'b0;
-    for (int n = 0; n < SUM_W; n++) begin
-      sum[n] = a[n] ^ b[n] ^ carry;
-      carry  = (a[n] & b[n]) | (carry & (a[n] ^ b[n]));
+    carry = carry_in;
+    for (int n = 0; n < ADDEND_W; n++) begin
+      sum[n] = tap[n] ^ addend[n] ^ carry;
+      carry  = (tap[n] & addend[n]) | (carry & (tap[n] ^ addend[n]));
     end
+
+    ones  = 1'b1;
+    zeros = 1'b1;
+    for (int n = ADDEND_W; n < STS_TAP_W - 1; n++) begin
+      ones  = ones && tap[n];
+      zeros = zeros && !tap[n];
+    end
+    step_up   = carry && !addend[ADDEND_W-1];
+    step_down = !carry && addend[ADDEND_W-1];
+    over      = step_up && ones && !tap[STS_TAP_W-1];
+    under     = step_down && zeros && tap[STS_TAP_W-1];
+    step_up   = step_up && !over;
+    step_down = step_down && !under;
+
+    ones      = 1'b1;
+    zeros     = 1'b1;
+    for (int n = ADDEND_W; n < STS_TAP_W; n++) begin
+      sum[n] = tap[n] ^ ((step_up && ones) || (step_down && zeros));
+      ones   = ones && tap[n];
+      zeros  = zeros && !tap[n];
+    end
+    for (int n = 0; n < ADDEND_W; n++) begin
+      sum[n] = (sum[n] || over) && !under;
+    end
+
+    overflow = over || under;
     return sum;
-  endfunction
-
-  // The clear goes through the multiplexer of the saturation rather than a
-  // gate of its own on every tap bit.
-  function automatic part_t saturate(sum_t sum, logic zero);
-    part_t fill;
-
-    fill = zero ? '0 : sum[SUM_W-1] ? PART_MIN : PART_MAX;
-    return (zero || sum[SUM_W-1] != sum[SUM_W-2]) ? fill : part_t'(sum);
   endfunction
 
   // RING PHASE
@@ -65,54 +89,63 @@ module eu_sts_corr_acc
   // TAPS, ring position j of row k and lane l holds residue 4*(ring_phase + j) + l
   sts_tap_t [ROWS-1:0][PHASES-1:0][LANES-1:0] taps;
 
-  // ACCUMULATE
-  typedef logic signed [SAMPLE_W:0] addend_t;
-
-  addend_t [LANES-1:0] plus_i;
-  addend_t [LANES-1:0] plus_q;
-  addend_t [LANES-1:0] minus_i;
-  addend_t [LANES-1:0] minus_q;
-
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      plus_i[l]  = addend_t'(acc_sample[l].i);
-      plus_q[l]  = addend_t'(acc_sample[l].q);
-      minus_i[l] = -addend_t'(acc_sample[l].i);
-      minus_q[l] = -addend_t'(acc_sample[l].q);
-    end
-  end
-
-  sts_tap_t [      ROWS-1:0][LANES-1:0] lane_next;
-  logic     [ROWS*LANES-1:0]            lane_sat;
+  // ROW CONTROL
+  // A negated sample is added as its complement with a carry in.
+  logic [ROWS-1:0] row_plus;
+  logic [ROWS-1:0] row_negate;
 
   always_comb begin
     for (int k = 0; k < ROWS; k++) begin
-      for (int l = 0; l < LANES; l++) begin
-        addend_t add_i;
-        addend_t add_q;
-        sum_t    sum_i;
-        sum_t    sum_q;
-        logic    add;
-
-        add = acc_valid && row_valid[k];
-        add_i = !add ? '0 : row_pol[k] ? plus_i[l] : minus_i[l];
-        add_q = !add ? '0 : row_pol[k] ? plus_q[l] : minus_q[l];
-        sum_i = ripple_add(sum_t'(taps[k][0][l].i), sum_t'(add_i));
-        sum_q = ripple_add(sum_t'(taps[k][0][l].q), sum_t'(add_q));
-        lane_next[k][l] = '{q: saturate(sum_q, clearing), i: saturate(sum_i, clearing)};
-        lane_sat[k*LANES+l] = (sum_i[SUM_W-1] != sum_i[SUM_W-2]) ||
-            (sum_q[SUM_W-1] != sum_q[SUM_W-2]);
-      end
+      row_plus[k]   = acc_valid && row_valid[k] && row_pol[k];
+      row_negate[k] = acc_valid && row_valid[k] && !row_pol[k];
     end
   end
 
+  function automatic addend_t operand(sample_t x, logic plus, logic negate);
+    return (ADDEND_W'(x) & {ADDEND_W{plus}}) | (~ADDEND_W'(x) & {ADDEND_W{negate}});
+  endfunction
+
+  // LANE SUMS
+  sts_tap_t [      ROWS-1:0][LANES-1:0] lane_next;
+  logic     [ROWS*LANES-1:0]            lane_sat;
+
+  for (genvar k = 0; k < ROWS; k++) begin : g_row
+    for (genvar l = 0; l < LANES; l++) begin : g_lane
+      addend_t addend_i;
+      addend_t addend_q;
+      logic    over_i;
+      logic    over_q;
+
+      assign addend_i = operand(acc_sample[l].i, row_plus[k], row_negate[k]);
+      assign addend_q = operand(acc_sample[l].q, row_plus[k], row_negate[k]);
+
+      always_comb begin
+        lane_next[k][l].i = lane_add(taps[k][0][l].i, addend_i, row_negate[k], over_i);
+        lane_next[k][l].q = lane_add(taps[k][0][l].q, addend_q, row_negate[k], over_q);
+      end
+
+      assign lane_sat[k*LANES+l] = over_i || over_q;
+    end
+  end
+
+  // RING SHIFT
   // The rings turn in every cycle, so no tap flop needs a hold multiplexer.
-  // A lane without a quad adds zero and the tap only moves on.
+  // A lane without a quad adds zero and the tap only moves on. The second
+  // position takes the lane sum at spacing 4 and passes the ring on at
+  // spacing 8. Every tap passes the second position once a turn, so the
+  // clear is applied there alone.
+  logic take_ring;
+  logic take_lane;
+
+  assign take_ring = spacing8 && !clearing;
+  assign take_lane = !spacing8 && !clearing;
+
   always_ff @(posedge clk) begin
     for (int k = 0; k < ROWS; k++) begin
       for (int l = 0; l < LANES; l++) begin
         taps[k][0][l] <= taps[k][1][l];
-        taps[k][1][l] <= spacing8 ? taps[k][2][l] : lane_next[k][l];
+        taps[k][1][l] <= (taps[k][2][l] & {2 * STS_TAP_W{take_ring}}) |
+            (lane_next[k][l] & {2 * STS_TAP_W{take_lane}});
         taps[k][2][l] <= taps[k][3][l];
         taps[k][3][l] <= lane_next[k][l];
       end
