@@ -88,14 +88,26 @@ of phase ``ring phase + j``. A quad is accumulated only in a cycle in which
 its phase is at the ring heads. The lane adds its sample to the head and
 writes the sum into the ring's last position, so each tap has exactly one
 writer, no tap flop needs a hold multiplexer, and a lane without a quad adds
-zero. Each part adds the sample or its negation (formed once per sample
-lane) to 25 bits, which is one adder level, and saturates to
-−2^24 .. 2^24 − 1. We write the adders as ripple carries because the flow
-maps plain additions to parallel-prefix adders with more cells. The timing
-of the lanes has not been analysed. For four cycles after the start the
-lanes write zero through the saturation multiplexer, which is one full turn
-of every ring and clears the taps without a clear network. At spacing 4 the second
-ring position takes the lane sum and the last two positions are unused.
+zero. Each part adds the sample or its complement with a carry in, and
+saturates to −2^24 .. 2^24 − 1. Only the low nine bits form a ripple adder
+with the sample. The upper 16 bits step up or down by one with its carry,
+and they flip along the run of ones or zeros above bit 8, which depends on
+the tap alone. We write the adders this way because the flow maps plain
+additions to parallel-prefix adders with more cells. The timing of the
+lanes has not been analysed.
+
+Saturation needs no multiplexer on the upper bits. A step that would carry
+past the sign bit is dropped, which leaves the upper bits equal to those of
+the limit, and only the low nine bits are forced to ones (upward) or zeros
+(downward). The overflow of either part sets ``sat``.
+
+At spacing 4 the second ring position takes the lane sum and the last two
+positions are unused. At spacing 8 it passes the ring on. Every tap passes
+the second position once per turn, so the clear is applied there alone. For
+four cycles after the start the second position writes zero, which is one
+full turn of every ring and clears the taps without a clear network. The
+lanes add nothing in these cycles because no quad is popped while the rings
+clear.
 
 The rings also turn while the taps are only held, so the tap flops toggle
 after the STS until the next one starts. A clock gate on the tap array would
@@ -247,12 +259,19 @@ no longer affects the job, which runs to ``job_done``.
 Area
 ----
 
-The unit with the STS timing of the frame timer maps to 59,926 cells on
+The unit with the STS timing of the frame timer maps to 59,273 cells on
 ASAP7 before placement (``make synth-sts-corr``), against the budget of
-60,000. Of these, 13,915 are flops (12,800 in the taps), 4,308 are buffers
+60,000. Of these, 13,915 are flops (12,800 in the taps), 3,844 are buffers
 and two are the register-file macros of the FIFO. Most of the rest are the
-128 lane adders with their saturation. The margin is only 74 cells, so any
-addition to the lanes or the tap read needs a saving elsewhere.
+128 lane adders and the spacing choice at the second ring position. The
+margin is 727 cells, so any addition to the lanes or the tap read needs a
+saving elsewhere. The count moves by a few hundred cells between runs of
+the flow on similar logic.
+
+After the lane adders, the spacing choice at the second ring position is
+the largest block of logic, with one AND-OR per tap bit and its buffer
+tree. It could only be removed by splitting each spacing-4 tap into two
+partial sums, which would change the saturation behaviour, so we keep it.
 
 A version that held every tap flop with a multiplexer, read each tap
 through a 4:1 choice per lane and used plain additions mapped to 90,027
