@@ -90,9 +90,9 @@ writes the sum into the ring's last position, so each tap has exactly one
 writer, no tap flop needs a hold multiplexer, and a lane without a quad adds
 zero. Each part adds the sample or its complement with a carry in, and
 saturates to −2^24 .. 2^24 − 1. Only the low nine bits form a ripple adder
-with the sample. The upper 16 bits step up or down by one with the carry out of bit 8,
-and they flip along the run of ones or zeros above bit 8, which depends on
-the tap alone. We write the adders this way because the flow maps plain
+with the sample. The upper 16 bits step up or down by one with the carry
+out of bit 8, and they flip along the run of ones or zeros above bit 8,
+which depends on the tap alone. We write the adders this way because the flow maps plain
 additions to parallel-prefix adders with more cells. The timing of the
 lanes has not been analysed.
 
