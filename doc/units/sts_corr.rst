@@ -259,14 +259,15 @@ no longer affects the job, which runs to ``job_done``.
 Area
 ----
 
-The unit with the STS timing of the frame timer maps to 59,273 cells on
+The unit with the STS timing of the frame timer maps to 59,700 cells on
 ASAP7 before placement (``make synth-sts-corr``), against the budget of
-60,000. Of these, 13,915 are flops (12,800 in the taps), 3,844 are buffers
+60,000. Of these, 13,915 are flops (12,800 in the taps), 3,900 are buffers
 and two are the register-file macros of the FIFO. Most of the rest are the
 128 lane adders and the spacing choice at the second ring position. The
-margin is 727 cells, so any addition to the lanes or the tap read needs a
-saving elsewhere. The count moves by a few hundred cells between runs of
-the flow on similar logic.
+margin is 300 cells, so any addition to the lanes or the tap read needs a
+saving elsewhere. The count moves by a few hundred cells with the way the
+same logic is written. The same lanes with each operand formed inside the
+adder function mapped to 59,273 cells.
 
 After the lane adders, the spacing choice at the second ring position is
 the largest block of logic, with one AND-OR per tap bit and its buffer
