@@ -149,8 +149,10 @@ module eu_acq_rake
           if (!armed_next) begin
             armed_next = !class_c[c].in_span;
           end else if (class_c[c].in_span) begin
+            // Disarm on ra, so that a slip repeating ra cannot open a one-chip window.
             capture[c] = 1'b1;
             open_next  = !class_c[c].at_end;
+            armed_next = !class_c[c].at_end;
             close      = close || class_c[c].at_end;
           end else if (open_next) begin
             open_next = 1'b0;

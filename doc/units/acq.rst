@@ -287,6 +287,10 @@ chip 1 of a cycle):
 - the window closes on a captured chip with ``j = ra``, or on the first chip
   outside the span (which is not captured), whichever comes first
 
+A window that closes on ``j = ra`` also disarms the rake. A slip can repeat
+offset ra in the next chip, and that chip would otherwise open and close a
+second window of one chip in the same symbol, one cycle after the first.
+
 Windows are numbered w = 0, 1, 2 ... from the first one after detection.
 The soft value of a window belongs to code symbol ``k`` = ``frame.sym_count``
 of the closing chip's cycle (the closing chip always lies in frame ``k``).

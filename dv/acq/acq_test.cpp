@@ -798,6 +798,29 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
     cases.push_back(setup);
   }
 
+  // SLIP ON THE LAST RAKE OFFSET
+  // The frame start puts a lane-3 slip on the chip at ra, so the next chip
+  // repeats ra at the start of the following cycle.
+  {
+    Setup setup;
+    setup.code_len = 31;
+    setup.delta_log2 = 1;
+    setup.name = "slip_on_rake_end_L31_d2";
+    setup.acq = acq_config(book, 31, 1);
+    setup.acq.rake_after = 31;
+    setup.acq.rake_before = 31;
+    setup.channel.amplitude = 24.0;
+    setup.channel.noise_sigma = 0.3;
+    setup.channel.paths = {{7.3, 1.0}, {12.0, 0.4}};
+    setup.drift = 1 << 15;
+    setup.frame_start = 1376.0;
+    setup.check_origin = false;
+    setup.pre_syms = 48;
+    setup.seed = seed * 1000 + cases.size();
+    setup.expect_detections = 1;
+    cases.push_back(setup);
+  }
+
   // NOISE ONLY
   const int noise_pairs[2][2] = {{31, 1}, {127, 2}};
   for (const auto& pair : noise_pairs) {

@@ -331,12 +331,18 @@ void AcqModel::track_chip(int, int address, int yi, int yq, int mag, int sym_cou
       if (!in_span) break;
       rake_ = Rake::Open;
       capture();
-      if (j == ra_) close_window(sym_count);
+      if (j == ra_) {
+        close_window(sym_count);
+        rake_ = Rake::Disarmed;
+      }
       break;
     case Rake::Open:
       if (in_span) {
         capture();
-        if (j == ra_) close_window(sym_count);
+        if (j == ra_) {
+          close_window(sym_count);
+          rake_ = Rake::Disarmed;
+        }
       } else {
         close_window(sym_count);
       }
