@@ -165,7 +165,9 @@ exist yet.
      - serious
      - SFD correlation per chip offset of the span, the strongest used.
      - still open, listed as a known issue. The fix is described in the
-       acquisition unit section and not built.
+       acquisition unit section and not built. ``test-sts-top``:
+       ``relay_replace_3ns`` and ``relay_replace_20ns`` show the loss (listed
+       as known issues), and ``sweep-sts-top`` counts it over 120 frames.
    * - C3
      - A slip between RMARKER and the frame boundary shifts the RX
        timestamp by one sample when the phase at RMARKER is combined with

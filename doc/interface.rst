@@ -1181,7 +1181,9 @@ in the specification, section STS window and first path.
 Result FIFO
 -----------
 
-The result FIFO is not built yet. We fix its record format now so that
+The result FIFO is built as a unit (``eu_result_fifo``) but is not yet
+connected, because the round controller that fills it is not built, so its
+range still answers with PSLVERR. We fix its record format now so that
 software and the round controller agree. Records are popped one 32-bit word
 per read of REG_FIFO_BASE (0x0600), and 0x0604 will give the number of words
 held. A record is pushed only whole. A read of an empty FIFO will get
@@ -1288,8 +1290,8 @@ Where requests meet
        frame is in progress. An RX window that is still searching is closed
        with RX timeout status.
    * - FIFO pop and push in one cycle
-     - both happen, and a full FIFO with a pop accepts the push (not built
-       yet)
+     - both happen, and a full FIFO with a pop accepts the push (in the
+       FIFO unit, not yet connected)
    * - an event and its W1C clear in one cycle
      - the bit stays set
    * - RX_START and ABORT in one write
