@@ -233,9 +233,10 @@ module eu_top
       .csr  (csr.sts_regs)
   );
 
-  // Not consumed by any unit
-  logic unused_later;
+  // UNUSED
+  // The STS range ignores pprot, and the job source is implied by the interface.
+  logic unused_signals;
 
-  assign unused_later = ^{frame.sym_start, pre_cir.job.src, sts_bus.secure};
+  assign unused_signals = ^{frame.sym_start, pre_cir.job.src, sts_bus.secure};
 
 endmodule
