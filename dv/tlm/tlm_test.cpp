@@ -1,0 +1,784 @@
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "tlm_bench.h"
+
+using namespace eu;
+
+namespace {
+
+constexpr int kResetCycles = 4;
+constexpr uint64_t kTimeMask = (uint64_t(1) << 40) - 1;
+constexpr uint32_t kCommandBits = 0x1F;
+
+// ADDRESSES
+std::vector<uint16_t> mapped_addresses() {
+  std::vector<uint16_t> list = {
+      EU_REG_ID,         EU_REG_CTRL,          EU_REG_STATUS,         EU_REG_IRQ_STATUS,    EU_REG_IRQ_ENABLE,
+      EU_REG_STICKY,     EU_REG_FRAME_CFG,     EU_REG_PRE_LEN,        EU_REG_RX_WINDOW,     EU_REG_SFD_TIMEOUT,
+      EU_REG_FRONT_CFG,  EU_REG_DRIFT,         EU_REG_NCO_FREQ,       EU_REG_ACQ_CFG0,      EU_REG_ACQ_CFG1,
+      EU_REG_PCIR_CFG,   EU_REG_SFD_CFG,       EU_REG_FP_PRE_CFG,     EU_REG_FP_PRE_TAIL,   EU_REG_TX_TIME_LO,
+      EU_REG_TX_TIME_HI, EU_REG_TX_ANT_DLY,    EU_REG_RX_ANT_DLY,     EU_REG_TX_LEAD,       EU_REG_TIMER_LO,
+      EU_REG_TIMER_HI,   EU_REG_RX_TS_LO,      EU_REG_RX_TS_HI,       EU_REG_TX_TS_LO,      EU_REG_TX_TS_HI,
+      EU_REG_PRE_FP,     EU_REG_PRE_FP_POWER,  EU_REG_PRE_PEAK_POWER, EU_REG_PRE_NOISE,     EU_REG_ACQ_STATUS,
+      EU_REG_FRONT_STATUS, EU_REG_ACQ_EARLY,   EU_REG_LOOP_CFG,       EU_REG_LOOP_GAIN0,    EU_REG_LOOP_GAIN1,
+      EU_REG_LOOP_GAIN2, EU_REG_LOOP_GAIN_STS, EU_REG_LOOP_STEP,      EU_REG_LOOP_RECIP,    EU_REG_CLOCK_OFFSET,
+      EU_REG_LOOP_FREQ,  EU_REG_LOOP_STATUS,   EU_REG_STS_CFG,        EU_REG_STS_GAP,       EU_REG_FP_STS_CFG,
+      EU_REG_FP_STS_TAIL, EU_REG_RELAY_FP_DIFF, EU_REG_RELAY_PEAK,    EU_REG_RELAY_EARLY,   EU_REG_RELAY_POWER,
+      EU_REG_RELAY_GAIN, EU_REG_RELAY_ALIAS,   EU_REG_RELAY_VERDICT,  EU_REG_RELAY_PRE_FP,  EU_REG_RELAY_STS_FP,
+      EU_REG_STS_FP,     EU_REG_STS_FP_POWER,  EU_REG_STS_PEAK_POWER, EU_REG_STS_NOISE,     EU_REG_STS_TS_LO,
+      EU_REG_STS_TS_HI};
+  for (unsigned w = 0; w < EU_CODE_WORDS; ++w) list.push_back(uint16_t(EU_REG_CODE(w)));
+  for (unsigned w = 0; w < EU_SFD_PATTERN_WORDS; ++w) list.push_back(uint16_t(EU_REG_SFD_PATTERN(w)));
+  for (unsigned w = 0; w < EU_STS_CTR_WORDS; ++w) list.push_back(uint16_t(EU_REG_STS_CTR(w)));
+  return list;
+}
+
+const std::vector<uint16_t>& lockable_addresses() {
+  static const std::vector<uint16_t> list = [] {
+    std::vector<uint16_t> out;
+    for (uint16_t a = EU_REG_FRAME_CFG; a <= EU_REG_TX_LEAD; a = uint16_t(a + 4))
+      if (a != 0x011C && a != 0x0138 && a != 0x013C) out.push_back(a);
+    for (uint16_t a = EU_REG_CODE_BASE; a <= EU_REG_SFD_PATTERN(3); a = uint16_t(a + 4)) out.push_back(a);
+    for (uint16_t a = EU_REG_LOOP_CFG; a <= EU_REG_LOOP_RECIP; a = uint16_t(a + 4)) out.push_back(a);
+    for (uint16_t a = EU_REG_STS_CFG; a <= EU_REG_STS_CTR(3); a = uint16_t(a + 4)) out.push_back(a);
+    for (uint16_t a = EU_REG_RELAY_FP_DIFF; a <= EU_REG_RELAY_ALIAS; a = uint16_t(a + 4)) out.push_back(a);
+    for (unsigned w = 0; w < EU_KEY_WORDS; ++w) out.push_back(uint16_t(EU_REG_KEY(w)));
+    return out;
+  }();
+  return list;
+}
+
+uint16_t random_address(Random& random) {
+  static const std::vector<uint16_t> mapped = mapped_addresses();
+  const double pick = random.uniform();
+  if (pick < 0.55) return mapped[size_t(random.range(0, int64_t(mapped.size()) - 1))];
+  if (pick < 0.63) return uint16_t(EU_REG_KEY_BASE + 4 * random.range(0, random.chance(0.7) ? 3 : 63));
+  if (pick < 0.73) return uint16_t(0x0300 + 4 * random.range(0, 0xFF));  // unit ranges and the round range
+  if (pick < 0.77) return uint16_t(0x0600 + 4 * random.range(0, 0x3F));
+  if (pick < 0.84) return uint16_t(4 * random.range(0, 0x1FFF));
+  if (pick < 0.89) return uint16_t(random.bits(16) | (random.range(1, 3)));
+  if (pick < 0.93) return uint16_t(0x8000 + 4 * random.range(0, 0xBFF));  // both tap windows
+  return uint16_t(0xA800 + 4 * random.range(0, 0x15FF));
+}
+
+// Values that keep a frame short and inside the specification's ranges
+uint32_t frame_cfg_value(Random& random) {
+  static const int pairs[][2] = {{15, 1}, {16, 1}, {24, 1}, {31, 1}, {15, 2}, {31, 2}, {63, 1}, {32, 3}, {16, 5}};
+  uint32_t length = 0;
+  uint32_t delta_log2 = 0;
+  if (random.chance(0.8)) {
+    const auto& pair = pairs[random.range(0, 8)];
+    length = uint32_t(pair[0]);
+    delta_log2 = uint32_t(pair[1]);
+  } else {
+    length = random.bits(8);
+    delta_log2 = random.bits(3);
+  }
+  return length | delta_log2 << 8 | uint32_t(random.range(4, 10)) << 16 | (random.bits(8) & 0xF8u) << 8;
+}
+
+uint32_t random_value(Random& random, uint16_t address) {
+  switch (address) {
+    case EU_REG_FRAME_CFG:
+      return frame_cfg_value(random);
+    case EU_REG_PRE_LEN:
+      return uint32_t(random.range(16, 28)) | (random.bits(16) & 0xE000u) << 16;
+    case EU_REG_RX_WINDOW:
+      return random.chance(0.2) ? 0u : uint32_t(random.range(1, 1500));
+    case EU_REG_TX_LEAD:
+      return uint32_t(random.range(0, 90));
+    case EU_REG_STS_CFG:
+      return uint32_t(random.chance(0.6) ? 0 : random.range(0, 7)) | (random.bits(1) << 4) |
+             uint32_t(random.range(0, 2)) << 8 | random.bits(8) << 16 | random.bits(8) << 24;
+    case EU_REG_STS_GAP:
+      return uint32_t(random.range(0, 600)) | uint32_t(random.range(0, 300)) << 16;
+    case EU_REG_CTRL:
+      return random.bits(32) & ~uint32_t(EU_CTRL_RX_START | EU_CTRL_TX_START);
+    case EU_REG_FRONT_CFG:
+      // AGC_WINDOW_LOG2 keeps its reset value here, because a change between
+      // AGC steps is its own case (front_window_change).
+      return (random.bits(32) & ~EU_FRONT_CFG_AGC_WINDOW_LOG2_MASK) | 6u << EU_FRONT_CFG_AGC_WINDOW_LOG2_SHIFT;
+    default:
+      return random.bits(32);
+  }
+}
+
+uint8_t random_strobe(Random& random) { return random.chance(0.7) ? 0xF : uint8_t(random.bits(4)); }
+
+// STIMULUS
+struct Mix {
+  double read = 0.35;
+  double write = 0.25;
+  double tx = 0.0;
+  double rx = 0.0;
+  double abort = 0.0;
+  double ctrl = 0.04;
+  double key = 0.03;
+  double timer = 0.03;
+  double reset = 0.02;
+  double irq = 0.06;
+  double idle = 0.05;
+  bool tx_in_rx = false;
+};
+
+class Traffic {
+ public:
+  Traffic(Lockstep& bench, const Mix& mix) : bench_(bench), random_(bench.random()), mix_(mix) {}
+
+  void run(uint64_t cycles) {
+    const uint64_t end = bench_.cycle() + cycles;
+    while (bench_.cycle() < end && bench_.errors() < 24) one();
+  }
+
+  void one() {
+    double pick = random_.uniform() * total();
+    if ((pick -= mix_.read) < 0) return random_read();
+    if ((pick -= mix_.write) < 0) return random_write();
+    if ((pick -= mix_.tx) < 0) return transmit();
+    if ((pick -= mix_.rx) < 0) return receive();
+    if ((pick -= mix_.abort) < 0) return abort();
+    if ((pick -= mix_.ctrl) < 0) return control();
+    if ((pick -= mix_.key) < 0) return key();
+    if ((pick -= mix_.timer) < 0) return timer();
+    if ((pick -= mix_.reset) < 0) return reset();
+    if ((pick -= mix_.irq) < 0) return interrupts();
+    return wait();
+  }
+
+  // READS AND WRITES
+  void random_read() {
+    const uint16_t address = random_address(random_);
+    bench_.transfer(TlmTransfer{false, address, 0, 0, uint8_t(random_.bits(3))}, gap());
+  }
+
+  void random_write() {
+    const uint16_t address = random_address(random_);
+    const TlmTransfer transfer{true, address, random_value(random_, address), random_strobe(random_),
+                               uint8_t(random_.bits(3))};
+    bench_.settle(3);
+    bench_.transfer(transfer, 0);
+  }
+
+  // FRAMES
+  void short_frame() {
+    bench_.write(EU_REG_FRAME_CFG, frame_cfg_value(random_), random_strobe(random_));
+    bench_.write(EU_REG_PRE_LEN, uint32_t(random_.range(16, 24)));
+    if (random_.chance(0.3)) {
+      for (unsigned w = 0; w < EU_CODE_WORDS; ++w) bench_.write(uint16_t(EU_REG_CODE(w)), random_.bits(32));
+      for (unsigned w = 0; w < EU_SFD_PATTERN_WORDS; ++w)
+        bench_.write(uint16_t(EU_REG_SFD_PATTERN(w)), random_.bits(32));
+    }
+    if (random_.chance(0.3)) {
+      const bool sts = random_.chance(0.6);
+      const uint32_t segs = sts ? uint32_t(random_.range(1, 2)) : 0u;
+      bench_.write(EU_REG_STS_CFG, segs | random_.bits(1) << 4 | 1u << 8 | random_.bits(8) << 16);
+      bench_.write(EU_REG_STS_GAP, uint32_t(random_.range(256, 400)) | uint32_t(random_.range(0, 80)) << 16);
+      for (unsigned w = 0; w < EU_STS_CTR_WORDS; ++w) bench_.write(uint16_t(EU_REG_STS_CTR(w)), random_.bits(32));
+    }
+  }
+
+  enum class When { future, boundary, late, past, never, wrap };
+
+  // The TX_TIME writes and TX_START go out back to back, so the late check
+  // falls exactly nine cycles after the first of them.
+  void schedule(When when) {
+    TlmModel& model = bench_.model();
+    bench_.settle(4);
+    if (when == When::wrap) {
+      if (model.tx_active() || model.rx_active()) return;
+      const uint64_t value = (kTimeMask + 1 - 256 * uint64_t(random_.range(40, 600))) & kTimeMask;
+      bench_.write(EU_REG_TIMER_LO, uint32_t(value));
+      bench_.write(EU_REG_TIMER_HI, uint32_t(value >> 32));
+      bench_.write(EU_REG_CTRL, EU_CTRL_TIMER_LOAD);
+      when = When::future;
+    }
+    if (random_.chance(0.5)) short_frame();
+    bench_.write(EU_REG_TX_LEAD, uint32_t(random_.range(random_.chance(0.1) ? 0 : 1, 80)));
+    bench_.write(EU_REG_TX_ANT_DLY, random_.bits(16));
+    bench_.settle(12);
+
+    const uint64_t check_counter = model.counter() + 9 * 256;
+    const int64_t lead = int64_t(model.reg(EU_REG_TX_LEAD) & 0xFFFF);
+    int64_t offset = 0;
+    switch (when) {
+      case When::future:
+      case When::wrap:
+        offset = 128 * random_.range(0, 1600);
+        break;
+      case When::boundary:
+        offset = 128 * random_.range(-2, 2);
+        break;
+      case When::late:
+        offset = -128 * random_.range(1, 1 << 20);
+        break;
+      case When::past:
+        offset = -random_.range(int64_t(1) << 30, (int64_t(1) << 39) - (int64_t(1) << 24));
+        break;
+      case When::never:
+        offset = random_.range(int64_t(1) << 36, int64_t(1) << 38);
+        break;
+    }
+    const uint64_t start = (check_counter + uint64_t(256 * lead + offset)) & kTimeMask;
+    const uint64_t rmarker = (start + 768 + 128 * model.span_chips()) & kTimeMask;
+    const uint64_t time = rmarker | random_.bits(7);
+    const uint64_t first = bench_.cycle();
+    bench_.write(EU_REG_TX_TIME_LO, uint32_t(time));
+    bench_.write(EU_REG_TX_TIME_HI, uint32_t(time >> 32) & 0xFF);
+    bench_.write(EU_REG_CTRL, EU_CTRL_TX_START | (random_.chance(0.1) ? EU_CTRL_TIMER_LOAD : 0u));
+    if (bench_.cycle() != first + 6) bench_.fail("TX_START took %llu cycles", (unsigned long long)(bench_.cycle() - first));
+  }
+
+  void transmit() {
+    const double pick = random_.uniform();
+    if (bench_.model().rx_active() && !mix_.tx_in_rx) return;
+    if (pick < 0.45) return schedule(When::future);
+    if (pick < 0.65) return schedule(When::boundary);
+    if (pick < 0.78) return schedule(When::late);
+    if (pick < 0.86) return schedule(When::past);
+    if (pick < 0.90) return schedule(When::never);
+    return schedule(When::wrap);
+  }
+
+  void receive() {
+    if (bench_.model().tx_active() && random_.chance(0.7)) return;
+    bench_.settle(4);
+    bench_.write(EU_REG_RX_WINDOW, random_.chance(0.15) ? 0u : uint32_t(random_.range(1, 1500)));
+    bench_.settle(4);
+    bench_.write(EU_REG_CTRL, EU_CTRL_RX_START | (random_.chance(0.1) ? EU_CTRL_TIMER_LOAD : 0u));
+    if (mix_.tx_in_rx && random_.chance(0.5)) transmit();
+  }
+
+  void abort() {
+    bench_.settle(4);
+    uint32_t bits = random_.chance(0.7) ? EU_CTRL_ABORT : EU_CTRL_ZEROIZE;
+    if (random_.chance(0.3)) bits |= random_.bits(5) & (mix_.tx > 0 ? kCommandBits : ~uint32_t(EU_CTRL_TX_START));
+    bench_.write(EU_REG_CTRL, bits, random_.chance(0.9) ? 0xF : uint8_t(random_.bits(4)));
+  }
+
+  void control() {
+    bench_.settle(4);
+    uint32_t bits = random_.bits(5);
+    if (mix_.tx == 0) bits &= ~uint32_t(EU_CTRL_TX_START);
+    if (mix_.rx == 0) bits &= ~uint32_t(EU_CTRL_RX_START);
+    // a start on its own only with an illegal pair or a missing key, so
+    // the refusal paths are exercised without a frame
+    bench_.write(EU_REG_CTRL, bits, random_strobe(random_));
+  }
+
+  void key() {
+    bench_.settle(4);
+    const int words = random_.chance(0.7) ? 4 : int(random_.range(1, 3));
+    for (int w = 0; w < words; ++w) {
+      const uint8_t prot = random_.chance(0.85) ? uint8_t(random_.bits(3) & ~2u) : uint8_t(random_.bits(3) | 2u);
+      bench_.transfer(TlmTransfer{random_.chance(0.85), uint16_t(EU_REG_KEY(w)), random_.bits(32),
+                                  random_strobe(random_), prot},
+                      gap());
+    }
+  }
+
+  void timer() {
+    const double pick = random_.uniform();
+    if (pick < 0.4) {
+      bench_.read(EU_REG_TIMER_LO);
+      bench_.transfer(TlmTransfer{false, EU_REG_TIMER_HI, 0, 0, 0}, gap());
+    } else if (pick < 0.7) {
+      bench_.write(EU_REG_TIMER_LO, random_.bits(32), random_strobe(random_));
+      bench_.write(EU_REG_TIMER_HI, random_.bits(32), random_strobe(random_));
+    } else {
+      bench_.settle(4);
+      bench_.write(EU_REG_CTRL, EU_CTRL_TIMER_LOAD);
+      bench_.read(EU_REG_TIMER_LO);
+      bench_.read(EU_REG_TIMER_HI);
+    }
+  }
+
+  void reset() {
+    // A reset of a single cycle is its own case (reset_one_cycle_in_search).
+    const int phase = int(random_.range(0, 1));
+    const int hold = int(random_.range(2, 4));
+    const uint16_t address = random_address(random_);
+    const TlmTransfer lost{random_.chance(0.5), address, random_value(random_, address), 0xF, 0};
+    const uint16_t next_address = random_.chance(0.5) ? uint16_t(EU_REG_IRQ_ENABLE) : random_address(random_);
+    const TlmTransfer next{random_.chance(0.5), next_address, random_value(random_, next_address),
+                           random_strobe(random_), uint8_t(random_.bits(3))};
+    const ApbSeen seen = bench_.reset_during(lost, phase, hold, random_.chance(0.7) ? &next : nullptr);
+    (void)seen;
+    if (random_.chance(0.5)) bench_.read(EU_REG_STATUS);
+  }
+
+  void interrupts() {
+    const double pick = random_.uniform();
+    if (pick < 0.3)
+      bench_.write(EU_REG_IRQ_ENABLE, random_.bits(32), random_strobe(random_));
+    else if (pick < 0.6)
+      bench_.write(EU_REG_IRQ_STATUS, random_.chance(0.5) ? 0xFFFFFFFFu : random_.bits(32), random_strobe(random_));
+    else if (pick < 0.8)
+      bench_.read(EU_REG_IRQ_STATUS);
+    else
+      bench_.read(EU_REG_STATUS);
+  }
+
+  void wait() {
+    if (bench_.model().tx_active() && random_.chance(0.5)) {
+      for (int n = 0; n < 40000 && bench_.model().tx_active(); n += 64) bench_.idle(64);
+      return;
+    }
+    bench_.idle(uint64_t(random_.range(1, 40)));
+  }
+
+ private:
+  double total() const {
+    return mix_.read + mix_.write + mix_.tx + mix_.rx + mix_.abort + mix_.ctrl + mix_.key + mix_.timer + mix_.reset +
+           mix_.irq + mix_.idle;
+  }
+  int gap() { return random_.chance(0.6) ? 0 : int(random_.range(1, 4)); }
+
+  Lockstep& bench_;
+  Random& random_;
+  Mix mix_;
+};
+
+// RANDOM CASES
+
+bool random_case(uint64_t seed, const char* name, const Mix& mix, uint64_t cycles, bool random_init = false) {
+  Lockstep bench(seed, random_init, name);
+  bench.reset(kResetCycles);
+  Traffic traffic(bench, mix);
+  traffic.run(cycles);
+  return bench.healthy();
+}
+
+bool case_random_registers(uint64_t seed) {
+  Mix mix;
+  mix.read = 0.45;
+  mix.write = 0.3;
+  return random_case(seed, "random_registers", mix, 60000);
+}
+
+bool case_random_transmit(uint64_t seed) {
+  Mix mix;
+  mix.tx = 0.12;
+  mix.abort = 0.03;
+  return random_case(seed, "random_transmit", mix, 250000);
+}
+
+bool case_random_receive(uint64_t seed) {
+  Mix mix;
+  mix.rx = 0.1;
+  mix.abort = 0.04;
+  return random_case(seed, "random_receive", mix, 120000);
+}
+
+bool case_random_mixed(uint64_t seed) {
+  Mix mix;
+  mix.tx = 0.08;
+  mix.rx = 0.08;
+  mix.abort = 0.04;
+  mix.tx_in_rx = true;
+  return random_case(seed, "random_mixed", mix, 200000);
+}
+
+bool case_random_initial_state(uint64_t seed) {
+  bool good = true;
+  for (uint64_t run = 0; run < 3; ++run) {
+    Mix mix;
+    mix.tx = 0.08;
+    mix.rx = 0.06;
+    mix.abort = 0.03;
+    good &= random_case(seed * 131 + run, "random_initial_state", mix, 20000, true);
+  }
+  return good;
+}
+
+// DIRECTED CASES
+
+struct Frame {
+  uint64_t first;  // cycle of the first chip
+  uint64_t last;
+};
+
+// Arm a TX whose first chip leaves lead_cycles after the late check.
+Frame arm_future(Lockstep& bench, int64_t lead_cycles, int lane, uint32_t extra = 0) {
+  TlmModel& model = bench.model();
+  bench.settle(12);
+  const uint64_t check_counter = model.counter() + 9 * 256;
+  const uint64_t lead = model.reg(EU_REG_TX_LEAD) & 0xFFFF;
+  const uint64_t start = (check_counter + 256 * lead + 256 * uint64_t(lead_cycles) + 128 * uint64_t(lane)) & kTimeMask;
+  const uint64_t rmarker = (start + 768 + 128 * model.span_chips()) & kTimeMask;
+  bench.write(EU_REG_TX_TIME_LO, uint32_t(rmarker) | 0x55);
+  bench.write(EU_REG_TX_TIME_HI, uint32_t(rmarker >> 32) & 0xFF);
+  bench.write(EU_REG_CTRL, EU_CTRL_TX_START | extra);
+  bench.idle(4);
+  return Frame{model.tx_first_cycle(), model.tx_last_cycle()};
+}
+
+void write_frame(Lockstep& bench, uint32_t frame_cfg, uint32_t pre_syms, uint64_t seed) {
+  Random random(seed);
+  bench.write(EU_REG_FRAME_CFG, frame_cfg);
+  bench.write(EU_REG_PRE_LEN, pre_syms);
+  for (unsigned w = 0; w < EU_CODE_WORDS; ++w) bench.write(uint16_t(EU_REG_CODE(w)), random.bits(32));
+  for (unsigned w = 0; w < EU_SFD_PATTERN_WORDS; ++w) bench.write(uint16_t(EU_REG_SFD_PATTERN(w)), random.bits(32));
+}
+
+uint32_t read_value(Lockstep& bench, uint16_t address) { return bench.read(address).data; }
+
+// Where requests meet: a configuration write during a frame
+bool case_meet_config_write_in_frame(uint64_t seed) {
+  Lockstep bench(seed, false, "meet_config_write_in_frame");
+  bench.reset(kResetCycles);
+  Random& random = bench.random();
+  write_frame(bench, 0x0004011F, 16, seed);
+  for (int round = 0; round < 2; ++round) {
+    if (round == 0)
+      arm_future(bench, 3000, 0);
+    else {
+      bench.write(EU_REG_RX_WINDOW, 0);
+      bench.write(EU_REG_CTRL, EU_CTRL_RX_START);
+    }
+    bench.idle(2);
+    for (uint16_t address : lockable_addresses()) {
+      const ApbSeen seen = bench.write(address, random.bits(32), 0xF, 0);
+      if (!seen.slverr) bench.fail("write 0x%04x in a frame accepted", address);
+      bench.read(address);
+    }
+    bench.write(EU_REG_IRQ_ENABLE, EU_IRQ_ALL);
+    bench.write(EU_REG_TIMER_LO, 0x12345678);
+    bench.write(EU_REG_CTRL, EU_CTRL_ABORT);
+    bench.idle(8);
+  }
+  return bench.healthy();
+}
+
+// Where requests meet: ZEROIZE during an STS
+bool case_meet_zeroize_in_sts(uint64_t seed) {
+  Lockstep bench(seed, false, "meet_zeroize_in_sts");
+  bench.reset(kResetCycles);
+  Random& random = bench.random();
+  write_frame(bench, 0x0004011F, 16, seed);
+  for (unsigned w = 0; w < EU_KEY_WORDS; ++w) bench.write(uint16_t(EU_REG_KEY(w)), random.bits(32));
+  bench.write(EU_REG_STS_CFG, 0x00400101);
+  bench.write(EU_REG_STS_GAP, 0x00000100);
+  bench.write(EU_REG_IRQ_ENABLE, EU_IRQ_ALL);
+  const Frame frame = arm_future(bench, 200, 1);
+  const uint64_t sts = frame.first + bench.model().span_chips() / 2 + 128 + 40;
+  while (bench.cycle() + 1 < sts) bench.idle(1);
+  if (!bench.top().tx_en) bench.fail("no STS on the port before ZEROIZE");
+  bench.write(EU_REG_CTRL, EU_CTRL_ZEROIZE);
+  bench.idle(1);
+  if (bench.top().tx_en) bench.fail("tx_en still high two cycles after ZEROIZE");
+  const uint32_t status = read_value(bench, EU_REG_STATUS);
+  if (status & (EU_STATUS_KEY_VALID | EU_STATUS_TX_BUSY)) bench.fail("STATUS 0x%08x after ZEROIZE", status);
+  bench.idle(3000);
+  const uint32_t irq = read_value(bench, EU_REG_IRQ_STATUS);
+  if (irq & EU_IRQ_TX_DONE) bench.fail("TX_DONE after a zeroized STS");
+  bench.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+  bench.settle(4);
+  bench.write(EU_REG_CTRL, EU_CTRL_TX_START);
+  bench.idle(6);
+  if (!(read_value(bench, EU_REG_IRQ_STATUS) & EU_IRQ_ARM_ERROR)) bench.fail("TX_START with an STS and no key accepted");
+  return bench.healthy();
+}
+
+// Where requests meet: a TX armed during RX. TX_TIME is locked once the
+// receiver is armed, so it is written first. The search still open when the
+// TX starts is closed with RX timeout status, and the TX leaves.
+bool case_meet_tx_arm_in_rx(uint64_t seed) {
+  Lockstep bench(seed, false, "meet_tx_arm_in_rx");
+  bench.reset(kResetCycles);
+  write_frame(bench, 0x0004011F, 16, seed);
+  bench.write(EU_REG_IRQ_ENABLE, EU_IRQ_ALL);
+  bench.write(EU_REG_RX_WINDOW, 0);
+  TlmModel& model = bench.model();
+  const uint64_t rmarker = (model.counter() + 256 * 500 + 128 * model.span_chips()) & kTimeMask;
+  bench.write(EU_REG_TX_TIME_LO, uint32_t(rmarker));
+  bench.write(EU_REG_TX_TIME_HI, uint32_t(rmarker >> 32) & 0xFF);
+  bench.write(EU_REG_CTRL, EU_CTRL_RX_START);
+  bench.idle(20);
+  bench.write(EU_REG_CTRL, EU_CTRL_TX_START);
+  bench.idle(4);
+  const uint64_t last = model.tx_last_cycle();
+  if (model.tx_late() || !last) bench.fail("TX not scheduled");
+  while (bench.cycle() < last + 20) bench.idle(1);
+  const uint32_t status = read_value(bench, EU_REG_STATUS);
+  const uint32_t irq = read_value(bench, EU_REG_IRQ_STATUS);
+  if (status & EU_STATUS_RX_BUSY) bench.fail("receiver still armed after the TX, STATUS 0x%08x", status);
+  if (!(irq & EU_IRQ_RX_TIMEOUT)) bench.fail("no RX_TIMEOUT after the TX, IRQ_STATUS 0x%08x", irq);
+  if (!(irq & EU_IRQ_TX_DONE)) bench.fail("no TX_DONE, IRQ_STATUS 0x%08x", irq);
+  return bench.healthy();
+}
+
+// Where requests meet: FIFO pop and push. The FIFO range is reserved in the
+// block today, so every access to it gets PSLVERR.
+bool case_meet_fifo_range(uint64_t seed) {
+  Lockstep bench(seed, false, "meet_fifo_range");
+  bench.reset(kResetCycles);
+  for (uint16_t address = EU_REG_FIFO_BASE; address < 0x0700; address = uint16_t(address + 4)) {
+    if (!bench.read(address).slverr) bench.fail("read 0x%04x accepted", address);
+    if (!bench.write(address, 0xFFFFFFFF).slverr) bench.fail("write 0x%04x accepted", address);
+  }
+  for (uint16_t address = EU_REG_ROUND_BASE; address < 0x0500; address = uint16_t(address + 4))
+    if (!bench.read(address).slverr) bench.fail("read 0x%04x accepted", address);
+  return bench.healthy();
+}
+
+// Where requests meet: an event and its W1C clear in one cycle. The RX
+// timeout sets RX_TIMEOUT at the same cycle in every run after reset, which
+// the first run finds from irq, so the clear can be placed around it.
+bool case_meet_event_and_clear(uint64_t seed) {
+  constexpr uint32_t kWindow = 60;
+  int64_t visible = -1;  // cycles from the RX_START access to irq high
+  bool good = true;
+  for (int offset = -3; offset <= 2; ++offset) {
+    Lockstep bench(seed, false, "meet_event_and_clear");
+    bench.reset(kResetCycles);
+    bench.write(EU_REG_IRQ_ENABLE, EU_IRQ_RX_TIMEOUT);
+    bench.write(EU_REG_RX_WINDOW, kWindow);
+    const ApbSeen arm = bench.write(EU_REG_CTRL, EU_CTRL_RX_START);
+    if (offset == -3) {
+      while (!bench.top().irq && bench.cycle() < arm.cycle + 200) bench.idle(1);
+      visible = int64_t(bench.cycle() - arm.cycle);
+      if (!bench.top().irq) bench.fail("no RX timeout");
+      good &= bench.healthy();
+      continue;
+    }
+    // The clear's access lands offset cycles after the cycle of the event pulse.
+    const uint64_t access = arm.cycle + uint64_t(visible - 1 + offset);
+    while (bench.cycle() + 1 < access) bench.idle(1);
+    const ApbSeen clear = bench.write(EU_REG_IRQ_STATUS, EU_IRQ_RX_TIMEOUT);
+    if (clear.cycle != access) bench.fail("clear landed in cycle %llu", (unsigned long long)clear.cycle);
+    bench.idle(4);
+    const bool set = bench.read(EU_REG_IRQ_STATUS).data & EU_IRQ_RX_TIMEOUT;
+    const bool expected = offset <= 0;
+    if (set != expected)
+      bench.fail("clear %d cycles after the event: RX_TIMEOUT %d, expected %d", offset, int(set), int(expected));
+    good &= bench.healthy();
+  }
+  return good;
+}
+
+// Where requests meet: RX_START, TX_START and ABORT or ZEROIZE in one write
+bool case_meet_start_with_abort(uint64_t seed) {
+  Lockstep bench(seed, false, "meet_start_with_abort");
+  bench.reset(kResetCycles);
+  write_frame(bench, 0x0004011F, 16, seed);
+  const uint32_t writes[] = {EU_CTRL_RX_START | EU_CTRL_ABORT, EU_CTRL_RX_START | EU_CTRL_ZEROIZE,
+                             EU_CTRL_TX_START | EU_CTRL_ABORT, EU_CTRL_TX_START | EU_CTRL_RX_START | EU_CTRL_ZEROIZE};
+  for (uint32_t bits : writes) {
+    bench.settle(4);
+    bench.write(EU_REG_CTRL, bits);
+    bench.idle(2);
+    const uint32_t status = read_value(bench, EU_REG_STATUS);
+    if (status & (EU_STATUS_RX_BUSY | EU_STATUS_TX_BUSY)) bench.fail("CTRL 0x%x started a frame", bits);
+    bench.idle(6);
+    const uint32_t irq = read_value(bench, EU_REG_IRQ_STATUS);
+    if (irq & EU_IRQ_ARM_ERROR) bench.fail("CTRL 0x%x set ARM_ERROR", bits);
+    bench.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+  }
+  return bench.healthy();
+}
+
+// Where requests meet: TIMER_LOAD during a scheduled TX
+bool case_meet_timer_load_in_tx(uint64_t seed) {
+  Lockstep bench(seed, false, "meet_timer_load_in_tx");
+  bench.reset(kResetCycles);
+  write_frame(bench, 0x0004011F, 16, seed);
+  bench.write(EU_REG_TIMER_LO, 0xABCDEF00);
+  bench.write(EU_REG_TIMER_HI, 0x7F);
+  const Frame frame = arm_future(bench, 400, 1);
+  bench.write(EU_REG_CTRL, EU_CTRL_TIMER_LOAD);
+  bench.idle(6);
+  if (!(read_value(bench, EU_REG_IRQ_STATUS) & EU_IRQ_ARM_ERROR)) bench.fail("no ARM_ERROR");
+  bench.read(EU_REG_TIMER_LO);
+  bench.read(EU_REG_TIMER_HI);
+  while (bench.cycle() < frame.last + 10) bench.idle(1);
+  if (!(read_value(bench, EU_REG_IRQ_STATUS) & EU_IRQ_TX_DONE)) bench.fail("no TX_DONE");
+  bench.read(EU_REG_TX_TS_LO);
+  bench.read(EU_REG_TX_TS_HI);
+  return bench.healthy();
+}
+
+// Where requests meet: reset in the middle of a transfer, then an access in
+// the first cycle after reset
+bool case_meet_reset_in_transfer(uint64_t seed) {
+  Lockstep bench(seed, false, "meet_reset_in_transfer");
+  bench.reset(kResetCycles);
+  for (int phase = 0; phase < 2; ++phase)
+    for (int hold = 1; hold <= 3; ++hold)
+      for (int chained = 0; chained < 3; ++chained) {
+        bench.write(EU_REG_IRQ_ENABLE, 0x0AAA);
+        const TlmTransfer lost{true, EU_REG_FRAME_CFG, 0x00050240, 0xF, 0};
+        const TlmTransfer next_read{false, EU_REG_FRAME_CFG, 0, 0, 0};
+        const TlmTransfer next_write{true, EU_REG_IRQ_ENABLE, 0x1555, 0xF, 0};
+        const TlmTransfer* next = chained == 0 ? nullptr : chained == 1 ? &next_read : &next_write;
+        const ApbSeen seen = bench.reset_during(lost, phase, hold, next);
+        if (next && !seen.done) bench.fail("no answer in the first cycle after reset");
+        if (next && seen.waits) bench.fail("%d wait states in the first cycle after reset", seen.waits);
+        bench.read(EU_REG_FRAME_CFG);
+        bench.read(EU_REG_IRQ_ENABLE);
+      }
+  return bench.healthy();
+}
+
+// Where requests meet: two commands in one write
+bool case_meet_two_commands(uint64_t seed) {
+  Lockstep bench(seed, false, "meet_two_commands");
+  bench.reset(kResetCycles);
+  write_frame(bench, 0x0004011F, 16, seed);
+  bench.write(EU_REG_IRQ_ENABLE, EU_IRQ_ALL);
+  bench.write(EU_REG_RX_WINDOW, 500);
+
+  // RX and TX together, each legal
+  arm_future(bench, 100, 0, EU_CTRL_RX_START);
+  bench.read(EU_REG_STATUS);
+  for (int n = 0; n < 40 && bench.model().tx_active(); ++n) bench.idle(64);
+  bench.idle(600);
+  bench.read(EU_REG_IRQ_STATUS);
+  bench.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+
+  // TIMER_LOAD with TX_START: the late check sees the loaded counter
+  bench.write(EU_REG_TIMER_LO, 0x00001000);
+  bench.write(EU_REG_TIMER_HI, 0x00);
+  bench.settle(8);
+  bench.write(EU_REG_TX_TIME_LO, 0x00080000);
+  bench.write(EU_REG_TX_TIME_HI, 0x00);
+  bench.write(EU_REG_CTRL, EU_CTRL_TX_START | EU_CTRL_TIMER_LOAD);
+  bench.read(EU_REG_TIMER_LO);
+  for (int n = 0; n < 40 && bench.model().tx_active(); ++n) bench.idle(64);
+  bench.idle(8);
+  bench.read(EU_REG_IRQ_STATUS);
+  bench.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+
+  // an illegal pair with TIMER_LOAD: the start is refused and the load done
+  bench.write(EU_REG_FRAME_CFG, 0x00040680);
+  bench.write(EU_REG_TIMER_HI, 0x12);
+  bench.write(EU_REG_CTRL, EU_CTRL_RX_START | EU_CTRL_TIMER_LOAD);
+  bench.idle(6);
+  bench.read(EU_REG_IRQ_STATUS);
+  bench.read(EU_REG_TIMER_LO);
+  bench.read(EU_REG_TIMER_HI);
+  bench.read(EU_REG_STATUS);
+  return bench.healthy();
+}
+
+// Delayed TX at the late boundary, on both chip lanes, and across the
+// counter wrap
+bool case_tx_boundary(uint64_t seed) {
+  Lockstep bench(seed, false, "tx_boundary");
+  bench.reset(kResetCycles);
+  write_frame(bench, 0x0004011F, 16, seed);
+  bench.write(EU_REG_IRQ_ENABLE, EU_IRQ_TX_DONE | EU_IRQ_TX_LATE);
+  for (int wrap = 0; wrap < 2; ++wrap)
+    for (int64_t chips = -3; chips <= 3; ++chips) {
+      if (wrap) {
+        const uint64_t value = (kTimeMask + 1 - 256 * 60) & kTimeMask;
+        bench.write(EU_REG_TIMER_LO, uint32_t(value));
+        bench.write(EU_REG_TIMER_HI, uint32_t(value >> 32));
+        bench.write(EU_REG_CTRL, EU_CTRL_TIMER_LOAD);
+      }
+      bench.write(EU_REG_TX_LEAD, uint32_t(1 + (chips + 3) * 7));
+      TlmModel& model = bench.model();
+      bench.settle(12);
+      const uint64_t check_counter = model.counter() + 9 * 256;
+      const uint64_t lead = model.reg(EU_REG_TX_LEAD) & 0xFFFF;
+      const uint64_t start = (check_counter + 256 * lead + uint64_t(128 * chips)) & kTimeMask;
+      const uint64_t rmarker = (start + 768 + 128 * model.span_chips()) & kTimeMask;
+      bench.write(EU_REG_TX_TIME_LO, uint32_t(rmarker) | uint32_t(chips & 0x7F));
+      bench.write(EU_REG_TX_TIME_HI, uint32_t(rmarker >> 32) & 0xFF);
+      bench.write(EU_REG_CTRL, EU_CTRL_TX_START);
+      for (int n = 0; n < 40 && bench.model().tx_active(); ++n) bench.idle(64);
+      bench.idle(8);
+      const uint32_t irq = read_value(bench, EU_REG_IRQ_STATUS);
+      const bool late = irq & EU_IRQ_TX_LATE;
+      if (late != (chips < 0)) bench.fail("start %lld chips from the boundary: late %d", (long long)chips, int(late));
+      bench.read(EU_REG_TX_TS_LO);
+      bench.read(EU_REG_TX_TS_HI);
+      bench.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+    }
+  return bench.healthy();
+}
+
+// Every register after reset, with the first access in the first cycle
+bool case_reset_values(uint64_t seed) {
+  Lockstep bench(seed, false, "reset_values");
+  bench.reset(kResetCycles);
+  for (uint16_t address : mapped_addresses()) bench.read(address);
+  for (unsigned w = 0; w < EU_KEY_WORDS; ++w) bench.read(uint16_t(EU_REG_KEY(w)));
+  bench.reset(kResetCycles);
+  const TlmTransfer lost{false, EU_REG_ID, 0, 0, 0};
+  const TlmTransfer first{false, EU_REG_STATUS, 0, 0, 0};
+  bench.reset_during(lost, 0, 2, &first);
+  bench.read(EU_REG_STATUS);
+  bench.read(EU_REG_STATUS);
+  return bench.healthy();
+}
+
+struct Case {
+  std::string name;
+  std::function<bool(uint64_t)> run;
+};
+
+std::vector<Case> build_cases() {
+  return {
+      {"reset_values", case_reset_values},
+      {"random_registers", case_random_registers},
+      {"random_transmit", case_random_transmit},
+      {"random_receive", case_random_receive},
+      {"random_mixed", case_random_mixed},
+      {"random_initial_state", case_random_initial_state},
+      {"tx_boundary", case_tx_boundary},
+      {"meet_config_write_in_frame", case_meet_config_write_in_frame},
+      {"meet_zeroize_in_sts", case_meet_zeroize_in_sts},
+      {"meet_tx_arm_in_rx", case_meet_tx_arm_in_rx},
+      {"meet_fifo_range", case_meet_fifo_range},
+      {"meet_event_and_clear", case_meet_event_and_clear},
+      {"meet_start_with_abort", case_meet_start_with_abort},
+      {"meet_timer_load_in_tx", case_meet_timer_load_in_tx},
+      {"meet_reset_in_transfer", case_meet_reset_in_transfer},
+      {"meet_two_commands", case_meet_two_commands},
+  };
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  uint64_t seed = 1;
+  std::string only;
+  for (int n = 1; n < argc; ++n) {
+    if (!std::strcmp(argv[n], "--seed") && n + 1 < argc)
+      seed = std::strtoull(argv[++n], nullptr, 0);
+    else if (!std::strcmp(argv[n], "--case") && n + 1 < argc)
+      only = argv[++n];
+    else if (argv[n][0] != '+') {
+      std::fprintf(stderr, "unknown argument %s\n", argv[n]);
+      return 2;
+    }
+  }
+  Verilated::commandArgs(argc, argv);
+
+  int failures = 0;
+  int ran = 0;
+  for (const Case& entry : build_cases()) {
+    if (!only.empty() && only != entry.name) continue;
+    ++ran;
+    bool good = false;
+    try {
+      good = entry.run(seed);
+    } catch (const std::exception& error) {
+      std::fprintf(stderr, "%s: %s\n", entry.name.c_str(), error.what());
+    }
+    std::printf("%s tlm.%s seed=%" PRIu64 "\n", good ? "PASS" : "FAIL", entry.name.c_str(), seed);
+    std::fflush(stdout);
+    failures += !good;
+  }
+  if (ran == 0) {
+    std::printf("FAIL tlm: no case named %s\n", only.c_str());
+    return 1;
+  }
+  return failures ? 1 : 0;
+}
