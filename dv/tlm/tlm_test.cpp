@@ -6,6 +6,8 @@
 #include <string>
 #include <vector>
 
+#include "eu_channel.h"
+#include "eu_frame.h"
 #include "tlm_bench.h"
 
 using namespace eu;
@@ -398,13 +400,13 @@ bool case_random_initial_state(uint64_t seed) {
 
 // DIRECTED CASES
 
-struct Frame {
+struct TxWindow {
   uint64_t first;  // cycle of the first chip
   uint64_t last;
 };
 
 // Arm a TX whose first chip leaves lead_cycles after the late check.
-Frame arm_future(Lockstep& bench, int64_t lead_cycles, int lane, uint32_t extra = 0) {
+TxWindow arm_future(Lockstep& bench, int64_t lead_cycles, int lane, uint32_t extra = 0) {
   TlmModel& model = bench.model();
   bench.settle(12);
   const uint64_t check_counter = model.counter() + 9 * 256;
@@ -415,7 +417,7 @@ Frame arm_future(Lockstep& bench, int64_t lead_cycles, int lane, uint32_t extra 
   bench.write(EU_REG_TX_TIME_HI, uint32_t(rmarker >> 32) & 0xFF);
   bench.write(EU_REG_CTRL, EU_CTRL_TX_START | extra);
   bench.idle(4);
-  return Frame{model.tx_first_cycle(), model.tx_last_cycle()};
+  return TxWindow{model.tx_first_cycle(), model.tx_last_cycle()};
 }
 
 void write_frame(Lockstep& bench, uint32_t frame_cfg, uint32_t pre_syms, uint64_t seed) {
@@ -465,7 +467,7 @@ bool case_meet_zeroize_in_sts(uint64_t seed) {
   bench.write(EU_REG_STS_CFG, 0x00400101);
   bench.write(EU_REG_STS_GAP, 0x00000100);
   bench.write(EU_REG_IRQ_ENABLE, EU_IRQ_ALL);
-  const Frame frame = arm_future(bench, 200, 1);
+  const TxWindow frame = arm_future(bench, 200, 1);
   const uint64_t sts = frame.first + bench.model().span_chips() / 2 + 128 + 40;
   while (bench.cycle() + 1 < sts) bench.idle(1);
   if (!bench.top().tx_en) bench.fail("no STS on the port before ZEROIZE");
@@ -590,7 +592,7 @@ bool case_meet_timer_load_in_tx(uint64_t seed) {
   write_frame(bench, 0x0004011F, 16, seed);
   bench.write(EU_REG_TIMER_LO, 0xABCDEF00);
   bench.write(EU_REG_TIMER_HI, 0x7F);
-  const Frame frame = arm_future(bench, 400, 1);
+  const TxWindow frame = arm_future(bench, 400, 1);
   bench.write(EU_REG_CTRL, EU_CTRL_TIMER_LOAD);
   bench.idle(6);
   if (!(read_value(bench, EU_REG_IRQ_STATUS) & EU_IRQ_ARM_ERROR)) bench.fail("no ARM_ERROR");
@@ -718,6 +720,128 @@ bool case_reset_values(uint64_t seed) {
   return bench.healthy();
 }
 
+// The AGC window and the other front fields change between AGC steps while
+// the receiver is idle, where FRONT_CFG is not locked. Every FRONT_STATUS read
+// is held against agc_code, and no bound checker may fire.
+bool case_front_window_change(uint64_t seed) {
+  Lockstep bench(seed, false, "front_window_change");
+  bench.reset(kResetCycles);
+  Random& random = bench.random();
+  for (int round = 0; round < 400 && bench.errors() == 0; ++round) {
+    bench.write(EU_REG_FRONT_CFG, random.bits(32));
+    bench.idle(uint64_t(random.range(1, 100)));
+    bench.read(EU_REG_FRONT_STATUS);
+  }
+  return bench.healthy();
+}
+
+// Reset for a single cycle while the receiver searches. The ports and
+// registers are held against the model, and no bound checker may fire.
+bool case_reset_one_cycle_in_search(uint64_t seed) {
+  Lockstep bench(seed, false, "reset_one_cycle_in_search");
+  bench.reset(kResetCycles);
+  for (int hold = 1; hold <= 3; ++hold) {
+    bench.write(EU_REG_RX_WINDOW, 0);
+    bench.write(EU_REG_CTRL, EU_CTRL_RX_START);
+    bench.idle(20);
+    bench.reset(hold);
+    bench.idle(30);
+    bench.read(EU_REG_STATUS);
+  }
+  return bench.healthy();
+}
+
+// Where requests meet: APB reads of the preamble tap RAM during correlation.
+// A frame is received from the channel model, so the model of the block is
+// not used. Taps are read back to back from arm to past CIR_DONE. A read may
+// get PSLVERR only before CIR_DONE, then with prdata zero, and at least one
+// read must get it. Every other read returns a sign-extended 28-bit word.
+bool case_meet_tap_read_correlation(uint64_t seed) {
+  constexpr int kCodeLen = 31;
+  constexpr int kDeltaLog2 = 2;
+  constexpr int kPreSyms = 32;
+  const CodeBook book(EU_CASES_DIR);
+  const Trits code = book.code(kCodeLen);
+  const Trits sfd = book.sfd(8);
+  const eu::Frame frame = build_frame(code, 1 << kDeltaLog2, kPreSyms, sfd);
+  const int taps = 2 * kCodeLen << kDeltaLog2;
+
+  TopBench bench(seed, false, 2000000);
+  bench.reset(kResetCycles);
+  ApbDriver& apb = bench.apb();
+  bool good = true;
+  auto write = [&](uint16_t address, uint32_t data) { good &= !apb.write(address, data).slverr; };
+  write(EU_REG_FRAME_CFG, uint32_t(kCodeLen) | kDeltaLog2 << 8 | uint32_t(sfd.size()) << 16);
+  write(EU_REG_PRE_LEN, kPreSyms);
+  for (unsigned w = 0; w < EU_CODE_WORDS; ++w) {
+    uint32_t word = 0;
+    for (unsigned k = 0; k < 16; ++k)
+      if (16 * w + k < code.size()) word |= trit_bits(code[16 * w + k]) << (2 * k);
+    write(uint16_t(EU_REG_CODE(w)), word);
+  }
+  for (unsigned w = 0; w < EU_SFD_PATTERN_WORDS; ++w) {
+    uint32_t word = 0;
+    for (unsigned k = 0; k < 16; ++k)
+      if (16 * w + k < sfd.size()) word |= trit_bits(sfd[16 * w + k]) << (2 * k);
+    write(uint16_t(EU_REG_SFD_PATTERN(w)), word);
+  }
+  write(EU_REG_FP_PRE_TAIL, uint32_t((taps - 48 + 24) % taps) | 5u << 16);
+  write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE);
+
+  ChannelConfig config;
+  config.paths = {{30.0, Complex(1.0, 0.0)}};
+  config.amplitude = 6.0;
+  config.noise_sigma = 1.0;
+  Channel channel(config, seed * 31 + 7);
+  channel.transmit(frame.chips, 4.0 * 300, frame.preamble_chips);
+  bench.attach(&channel, int64_t(bench.cycle()));
+  write(EU_REG_CTRL, EU_CTRL_RX_START);
+
+  Random random(seed);
+  int refused = 0;
+  int after_done = 0;
+  int reads = 0;
+  const uint64_t limit = bench.cycle() + uint64_t(frame.chips.size()) + 20000;
+  while (bench.cycle() < limit && good && bench.healthy()) {
+    const bool done = bench.top().irq;
+    const uint16_t address = uint16_t(EU_TAP_WINDOW_BASE + 8 * random.range(0, taps - 1) + 4 * random.bits(1));
+    const ApbResult result = apb.read(address);
+    const uint32_t status = apb.read(EU_REG_STATUS).data;
+    ++reads;
+    if (result.timeout) good = false;
+    if (result.slverr) {
+      ++refused;
+      if (result.data) {
+        std::fprintf(stderr, "meet_tap_read_correlation: prdata 0x%08x with PSLVERR\n", result.data);
+        good = false;
+      }
+      if (done) {
+        std::fprintf(stderr, "meet_tap_read_correlation: PSLVERR after CIR_DONE\n");
+        good = false;
+      }
+    } else if (((result.data >> 27) + 1) & 0x1E) {
+      std::fprintf(stderr, "meet_tap_read_correlation: 0x%08x is not a 28-bit tap\n", result.data);
+      good = false;
+    }
+    if (result.waits < 2) {
+      std::fprintf(stderr, "meet_tap_read_correlation: %d wait states\n", result.waits);
+      good = false;
+    }
+    if (done && !(status & EU_STATUS_CIR_BUSY) && ++after_done > 50) break;
+  }
+  std::fprintf(stderr, "meet_tap_read_correlation: %d reads, %d refused, %d after CIR_DONE, cycle %llu\n", reads,
+               refused, after_done, (unsigned long long)bench.cycle());
+  if (!after_done) {
+    std::fprintf(stderr, "meet_tap_read_correlation: no CIR_DONE\n");
+    good = false;
+  }
+  if (!refused) {
+    std::fprintf(stderr, "meet_tap_read_correlation: no tap read refused in %d reads\n", reads);
+    good = false;
+  }
+  return good && bench.healthy();
+}
+
 struct Case {
   std::string name;
   std::function<bool(uint64_t)> run;
@@ -741,6 +865,9 @@ std::vector<Case> build_cases() {
       {"meet_timer_load_in_tx", case_meet_timer_load_in_tx},
       {"meet_reset_in_transfer", case_meet_reset_in_transfer},
       {"meet_two_commands", case_meet_two_commands},
+      {"meet_tap_read_correlation", case_meet_tap_read_correlation},
+      {"front_window_change", case_front_window_change},
+      {"reset_one_cycle_in_search", case_reset_one_cycle_in_search},
   };
 }
 
