@@ -627,13 +627,15 @@ bool case_meet_reset_in_transfer(uint64_t seed) {
   return bench.healthy();
 }
 
-// Where requests meet: two commands in one write
-bool case_meet_two_commands(uint64_t seed) {
-  Lockstep bench(seed, false, "meet_two_commands");
+// Where requests meet: two commands in one write. RX_START and TX_START go
+// together, then TIMER_LOAD with TX_START, where the late check sees the
+// loaded counter, then TIMER_LOAD with a refused start.
+bool two_commands(uint64_t seed, const char* name, uint32_t rx_window) {
+  Lockstep bench(seed, false, name);
   bench.reset(kResetCycles);
   write_frame(bench, 0x0004011F, 16, seed);
   bench.write(EU_REG_IRQ_ENABLE, EU_IRQ_ALL);
-  bench.write(EU_REG_RX_WINDOW, 500);
+  bench.write(EU_REG_RX_WINDOW, rx_window);
 
   // RX and TX together, each legal
   arm_future(bench, 100, 0, EU_CTRL_RX_START);
@@ -666,6 +668,15 @@ bool case_meet_two_commands(uint64_t seed) {
   bench.read(EU_REG_TIMER_HI);
   bench.read(EU_REG_STATUS);
   return bench.healthy();
+}
+
+
+// The RX window closes before the TX starts.
+bool case_meet_two_commands(uint64_t seed) { return two_commands(seed, "meet_two_commands", 50); }
+
+// The TX starts while the RX window still searches.
+bool case_meet_two_commands_in_search(uint64_t seed) {
+  return two_commands(seed, "meet_two_commands_in_search", 500);
 }
 
 // Delayed TX at the late boundary, on both chip lanes, and across the
@@ -720,16 +731,30 @@ bool case_reset_values(uint64_t seed) {
   return bench.healthy();
 }
 
-// The AGC window and the other front fields change between AGC steps while
-// the receiver is idle, where FRONT_CFG is not locked. Every FRONT_STATUS read
-// is held against agc_code, and no bound checker may fire.
+// AGC_WINDOW_LOG2 changes from 6 to 11 while the receiver is idle, where
+// FRONT_CFG is not locked, with the write landing a few cycles before or in
+// the cycle of an AGC step. FRONT_STATUS is held against agc_code, and no
+// bound checker may fire.
 bool case_front_window_change(uint64_t seed) {
   Lockstep bench(seed, false, "front_window_change");
   bench.reset(kResetCycles);
-  Random& random = bench.random();
-  for (int round = 0; round < 400 && bench.errors() == 0; ++round) {
-    bench.write(EU_REG_FRONT_CFG, random.bits(32));
-    bench.idle(uint64_t(random.range(1, 100)));
+  const uint32_t base = EU_REG_FRONT_CFG_RESET & ~EU_FRONT_CFG_AGC_WINDOW_LOG2_MASK;
+  for (int offset = -4; offset <= 0; ++offset) {
+    bench.write(EU_REG_FRONT_CFG, base | 6u << EU_FRONT_CFG_AGC_WINDOW_LOG2_SHIFT);
+
+    // find a step, and the next one 64 cycles later
+    uint8_t code = bench.top().agc_code;
+    uint64_t step = 0;
+    for (int n = 0; n < 400 && !step; ++n) {
+      bench.idle(1);
+      if (bench.top().agc_code != code) step = bench.cycle();
+      code = bench.top().agc_code;
+    }
+    if (!step) return bench.fail("no AGC step");
+    const uint64_t access = uint64_t(int64_t(step) + 64 + offset);
+    while (bench.cycle() + 1 < access) bench.idle(1);
+    bench.write(EU_REG_FRONT_CFG, base | 11u << EU_FRONT_CFG_AGC_WINDOW_LOG2_SHIFT);
+    bench.idle(100);
     bench.read(EU_REG_FRONT_STATUS);
   }
   return bench.healthy();
@@ -865,6 +890,7 @@ std::vector<Case> build_cases() {
       {"meet_timer_load_in_tx", case_meet_timer_load_in_tx},
       {"meet_reset_in_transfer", case_meet_reset_in_transfer},
       {"meet_two_commands", case_meet_two_commands},
+      {"meet_two_commands_in_search", case_meet_two_commands_in_search},
       {"meet_tap_read_correlation", case_meet_tap_read_correlation},
       {"front_window_change", case_front_window_change},
       {"reset_one_cycle_in_search", case_reset_one_cycle_in_search},
