@@ -357,6 +357,7 @@ bool TlmModel::settled(int ahead) const {
   for (const Window& window : windows_)
     if (overlaps(window.first, window.last)) return false;
   if (irq_x_) return false;
+  if (!pll_sync_[0] || !pll_sync_[1]) return false;
   if (pending_command_ || pulse_now_) return false;
   return true;
 }
@@ -374,6 +375,8 @@ TlmPorts TlmModel::ports() const {
   if ((tx_.phase == TxPhase::sending || tx_.phase == TxPhase::ending) && now_ >= tx_.first_cycle &&
       now_ <= tx_.last_cycle) {
     ports.tx_en = true;
+    // After a lock loss the port may drop one cycle ahead of the model.
+    if (!pll_sync_[0] || !pll_sync_[1]) ports.tx_known = false;
     for (int lane = 0; lane < 2; ++lane) {
       const int64_t chip = 2 * int64_t(now_ - tx_.first_cycle) + lane - tx_.lane;
       if (chip >= 0 && chip < int64_t(tx_.chips.size()))
@@ -606,25 +609,31 @@ void TlmModel::command(uint32_t bits) {
   pending_command_ = pulse;
 }
 
-void TlmModel::abort_frames() {
-  const uint64_t pulse = now_;
-  const uint32_t cancel = EU_IRQ_RX_TIMEOUT | EU_IRQ_TX_DONE | EU_IRQ_TX_LATE;
+// Events of the ended frame that would show two or more cycles after the
+// pulse are dropped, and those that may already be on their way stay open.
+void TlmModel::cancel_events(uint32_t mask, uint64_t pulse) {
   std::vector<Window> open;
   for (Window window : windows_) {
-    if (window.mask & cancel) {
+    if (window.mask & mask) {
       if (window.first >= pulse + 2) continue;
       if (window.last >= pulse + 1) window.maybe = true;
     }
     open.push_back(window);
   }
   windows_.swap(open);
+}
 
-  // A TX_TS still on its way may or may not be written.
+void TlmModel::end_tx(uint64_t pulse) {
+  cancel_events(EU_IRQ_TX_DONE | EU_IRQ_TX_LATE, pulse);
   if (tx_ts_last_) {
     if (tx_ts_first_ < pulse + 2) tx_ts_known_ = false;
     tx_ts_last_ = 0;
   }
   if (tx_.phase != TxPhase::idle) tx_ = Tx{};
+}
+
+void TlmModel::end_rx(uint64_t pulse) {
+  cancel_events(EU_IRQ_RX_TIMEOUT, pulse);
   if (rx_.searching) {
     rx_.searching = false;
     rx_.cir_clear = pulse + 1 + kCirClear;
@@ -710,6 +719,7 @@ void TlmModel::late_check() {
   tx_.phase = TxPhase::waiting;
   raise(EU_IRQ_TX_DONE, tx_.end_first, tx_.end_last);
   tx_ts_next_ = (tx_.rmarker + (reg(EU_REG_TX_ANT_DLY) & 0xFFFF)) & kTimeMask;
+  tx_ts_next_certain_ = true;
   tx_ts_first_ = tx_.end_first;
   tx_ts_last_ = tx_.end_last;
 }
@@ -730,7 +740,11 @@ void TlmModel::step(bool rst_n, bool pll_lock) {
   const uint32_t pulse = pulse_now_;
   pulse_now_ = 0;
   bool loading = false;
-  if (pulse & (EU_CTRL_ABORT | EU_CTRL_ZEROIZE)) abort_frames();
+  const bool abort = pulse & (EU_CTRL_ABORT | EU_CTRL_ZEROIZE);
+  if (abort) {
+    end_tx(now_);
+    end_rx(now_);
+  }
   if (pulse & EU_CTRL_ZEROIZE) {
     key_ = {};
     key_written_ = {};
@@ -747,6 +761,25 @@ void TlmModel::step(bool rst_n, bool pll_lock) {
     }
   }
   if (pulse & EU_CTRL_TX_START) arm_tx();
+
+  // PLL LOSS
+  // The synchronized lock ends any frame, after ABORT in priority. The TX end
+  // gives no TX event, and whether it gives PLL_LOSS is left open.
+  if (!pll_sync_[1] && !abort) {
+    if (rx_.searching) {
+      end_rx(now_);
+      raise(EU_IRQ_PLL_LOSS, now_ + 2, now_ + kPllLossLast);
+    }
+    if (tx_.phase != TxPhase::idle && tx_.phase != TxPhase::ending) {
+      end_tx(now_);
+      raise(EU_IRQ_PLL_LOSS, now_ + 1, now_ + kPllLossLast, true);
+    } else if (tx_.phase == TxPhase::ending) {
+      // The last chip has left, and the done event may or may not survive.
+      for (Window& window : windows_)
+        if (window.mask & (EU_IRQ_TX_DONE | EU_IRQ_TX_LATE)) window.maybe = true;
+      if (tx_ts_last_) tx_ts_next_certain_ = false;
+    }
+  }
 
   // TRANSMIT
   if (tx_.phase == TxPhase::checking && now_ == tx_.pulse + 3) late_check();
@@ -790,7 +823,7 @@ void TlmModel::step(bool rst_n, bool pll_lock) {
   }
   if (tx_ts_last_ && now_ > tx_ts_last_) {
     tx_ts_ = tx_ts_next_;
-    tx_ts_known_ = true;
+    tx_ts_known_ = tx_ts_next_certain_;
     tx_ts_last_ = 0;
   }
   if (rx_.searching && now_ > rx_.end_last) {

@@ -141,7 +141,9 @@ class TlmModel {
   void command(uint32_t bits);
   void arm_tx();
   void late_check();
-  void abort_frames();
+  void cancel_events(uint32_t mask, uint64_t pulse);
+  void end_tx(uint64_t pulse);
+  void end_rx(uint64_t pulse);
   bool sts_ready() const;
   std::vector<int8_t> frame_chips() const;
 
@@ -162,6 +164,7 @@ class TlmModel {
   uint64_t tx_ts_first_ = 0;  // TX_TS unknown in first to last
   uint64_t tx_ts_last_ = 0;
   uint64_t tx_ts_next_ = 0;
+  bool tx_ts_next_certain_ = true;
 
   uint32_t irq_one_ = 0;
   uint32_t irq_x_ = 0;  // bits that stay unknown until their next clear

@@ -126,6 +126,7 @@ struct Mix {
   double reset = 0.02;
   double irq = 0.06;
   double idle = 0.05;
+  double pll = 0.0;
   bool tx_in_rx = false;
 };
 
@@ -150,6 +151,7 @@ class Traffic {
     if ((pick -= mix_.timer) < 0) return timer();
     if ((pick -= mix_.reset) < 0) return reset();
     if ((pick -= mix_.irq) < 0) return interrupts();
+    if ((pick -= mix_.pll) < 0) return pll_drop();
     return wait();
   }
 
@@ -326,6 +328,12 @@ class Traffic {
       bench_.read(EU_REG_STATUS);
   }
 
+  void pll_drop() {
+    bench_.set_pll(false);
+    bench_.idle(uint64_t(random_.range(1, 6)));
+    bench_.set_pll(true);
+  }
+
   void wait() {
     if (bench_.model().tx_active() && random_.chance(0.5)) {
       for (int n = 0; n < 40000 && bench_.model().tx_active(); n += 64) bench_.idle(64);
@@ -337,7 +345,7 @@ class Traffic {
  private:
   double total() const {
     return mix_.read + mix_.write + mix_.tx + mix_.rx + mix_.abort + mix_.ctrl + mix_.key + mix_.timer + mix_.reset +
-           mix_.irq + mix_.idle;
+           mix_.irq + mix_.idle + mix_.pll;
   }
   int gap() { return random_.chance(0.6) ? 0 : int(random_.range(1, 4)); }
 
@@ -384,6 +392,15 @@ bool case_random_mixed(uint64_t seed) {
   mix.abort = 0.04;
   mix.tx_in_rx = true;
   return random_case(seed, "random_mixed", mix, 200000);
+}
+
+bool case_random_pll(uint64_t seed) {
+  Mix mix;
+  mix.tx = 0.08;
+  mix.rx = 0.08;
+  mix.abort = 0.02;
+  mix.pll = 0.03;
+  return random_case(seed, "random_pll", mix, 150000);
 }
 
 bool case_random_initial_state(uint64_t seed) {
@@ -716,6 +733,58 @@ bool case_tx_boundary(uint64_t seed) {
   return bench.healthy();
 }
 
+// Lock loss in a search, in a running TX, in a scheduled TX, and at RX_START
+bool case_pll_loss(uint64_t seed) {
+  Lockstep bench(seed, false, "pll_loss");
+  bench.reset(kResetCycles);
+  write_frame(bench, 0x0004011F, 16, seed);
+  bench.write(EU_REG_IRQ_ENABLE, EU_IRQ_ALL);
+  for (int hold = 1; hold <= 3; ++hold) {
+    // search
+    bench.write(EU_REG_RX_WINDOW, 0);
+    bench.settle(4);
+    bench.write(EU_REG_CTRL, EU_CTRL_RX_START);
+    bench.idle(30);
+    bench.set_pll(false);
+    bench.idle(uint64_t(hold));
+    bench.set_pll(true);
+    bench.idle(8);
+    if (!(read_value(bench, EU_REG_IRQ_STATUS) & EU_IRQ_PLL_LOSS)) bench.fail("no PLL_LOSS from a search");
+    bench.read(EU_REG_STATUS);
+    bench.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+
+    // running and scheduled TX
+    for (int running = 0; running < 2; ++running) {
+      const TxWindow frame = arm_future(bench, 100, hold & 1);
+      if (running)
+        while (bench.cycle() < frame.first + 40) bench.idle(1);
+      bench.set_pll(false);
+      bench.idle(uint64_t(hold));
+      bench.set_pll(true);
+      bench.idle(4);
+      if (bench.top().tx_en) bench.fail("tx_en high after a lock loss");
+      while (bench.cycle() < frame.last + 20) bench.idle(1);
+      if (read_value(bench, EU_REG_IRQ_STATUS) & EU_IRQ_TX_DONE) bench.fail("TX_DONE after a lock loss");
+      bench.read(EU_REG_STATUS);
+      bench.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+    }
+
+    // RX_START while the synchronized lock is low
+    bench.settle(4);
+    bench.set_pll(false);
+    bench.idle(3);
+    bench.write(EU_REG_CTRL, EU_CTRL_RX_START);
+    bench.idle(4);
+    bench.set_pll(true);
+    bench.idle(4);
+    const uint32_t status = read_value(bench, EU_REG_STATUS);
+    if (status & EU_STATUS_RX_BUSY) bench.fail("RX_START armed without lock");
+    if (!(read_value(bench, EU_REG_IRQ_STATUS) & EU_IRQ_PLL_LOSS)) bench.fail("no PLL_LOSS from RX_START");
+    bench.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+  }
+  return bench.healthy();
+}
+
 // Every register after reset, with the first access in the first cycle
 bool case_reset_values(uint64_t seed) {
   Lockstep bench(seed, false, "reset_values");
@@ -879,8 +948,10 @@ std::vector<Case> build_cases() {
       {"random_transmit", case_random_transmit},
       {"random_receive", case_random_receive},
       {"random_mixed", case_random_mixed},
+      {"random_pll", case_random_pll},
       {"random_initial_state", case_random_initial_state},
       {"tx_boundary", case_tx_boundary},
+      {"pll_loss", case_pll_loss},
       {"meet_config_write_in_frame", case_meet_config_write_in_frame},
       {"meet_zeroize_in_sts", case_meet_zeroize_in_sts},
       {"meet_tx_arm_in_rx", case_meet_tx_arm_in_rx},
