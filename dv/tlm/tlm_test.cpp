@@ -845,60 +845,92 @@ bool case_reset_one_cycle_in_search(uint64_t seed) {
   return bench.healthy();
 }
 
+// A receiver on the channel model, for the cases that need a frame in the
+// air. The model of the block is not used with it.
+class Receiver {
+ public:
+  static constexpr int kCodeLen = 31;
+  static constexpr int kDeltaLog2 = 2;
+
+  Receiver(uint64_t seed, int pre_syms)
+      : bench_(seed, false, 2000000), channel_(channel_config(), seed * 31 + 7) {
+    const CodeBook book(EU_CASES_DIR);
+    const Trits code = book.code(kCodeLen);
+    const Trits sfd = book.sfd(8);
+    frame_ = build_frame(code, 1 << kDeltaLog2, pre_syms, sfd);
+    bench_.reset(kResetCycles);
+    write(EU_REG_FRAME_CFG, uint32_t(kCodeLen) | kDeltaLog2 << 8 | uint32_t(sfd.size()) << 16);
+    write(EU_REG_PRE_LEN, uint32_t(pre_syms));
+    write_trits(EU_REG_CODE_BASE, EU_CODE_WORDS, code);
+    write_trits(EU_REG_SFD_PATTERN_BASE, EU_SFD_PATTERN_WORDS, sfd);
+    write(EU_REG_FP_PRE_TAIL, uint32_t((taps() - 48 + 24) % taps()) | 5u << 16);
+  }
+
+  TopBench& bench() { return bench_; }
+  ApbDriver& apb() { return bench_.apb(); }
+  const eu::Frame& frame() const { return frame_; }
+  int taps() const { return 2 * kCodeLen << kDeltaLog2; }
+  bool good() const { return good_; }
+
+  void write(uint16_t address, uint32_t data) {
+    if (apb().write(address, data).slverr) {
+      std::fprintf(stderr, "write 0x%04x refused\n", address);
+      good_ = false;
+    }
+  }
+
+  // The first chip reaches the antenna delay_cycles from now.
+  void send(int64_t delay_cycles) {
+    channel_.transmit(frame_.chips, 4.0 * double(delay_cycles), frame_.preamble_chips);
+    bench_.attach(&channel_, int64_t(bench_.cycle()));
+  }
+
+ private:
+  static ChannelConfig channel_config() {
+    ChannelConfig config;
+    config.paths = {{30.0, Complex(1.0, 0.0)}};
+    config.amplitude = 6.0;
+    config.noise_sigma = 1.0;
+    return config;
+  }
+
+  void write_trits(uint16_t base, unsigned words, const Trits& trits) {
+    for (unsigned w = 0; w < words; ++w) {
+      uint32_t word = 0;
+      for (unsigned k = 0; k < 16; ++k)
+        if (16 * w + k < trits.size()) word |= trit_bits(trits[16 * w + k]) << (2 * k);
+      write(uint16_t(base + 4 * w), word);
+    }
+  }
+
+  TopBench bench_;
+  Channel channel_;
+  eu::Frame frame_;
+  bool good_ = true;
+};
+
 // Where requests meet: APB reads of the preamble tap RAM during correlation.
-// A frame is received from the channel model, so the model of the block is
-// not used. Taps are read back to back from arm to past CIR_DONE. A read may
-// get PSLVERR only before CIR_DONE, then with prdata zero, and at least one
-// read must get it. Every other read returns a sign-extended 28-bit word.
+// Taps are read back to back from arm to past CIR_DONE. A read may get
+// PSLVERR only before CIR_DONE, then with prdata zero, and at least one read
+// must get it. Every other read returns a sign-extended 28-bit word.
 bool case_meet_tap_read_correlation(uint64_t seed) {
-  constexpr int kCodeLen = 31;
-  constexpr int kDeltaLog2 = 2;
-  constexpr int kPreSyms = 32;
-  const CodeBook book(EU_CASES_DIR);
-  const Trits code = book.code(kCodeLen);
-  const Trits sfd = book.sfd(8);
-  const eu::Frame frame = build_frame(code, 1 << kDeltaLog2, kPreSyms, sfd);
-  const int taps = 2 * kCodeLen << kDeltaLog2;
-
-  TopBench bench(seed, false, 2000000);
-  bench.reset(kResetCycles);
-  ApbDriver& apb = bench.apb();
+  Receiver receiver(seed, 32);
+  TopBench& bench = receiver.bench();
+  ApbDriver& apb = receiver.apb();
   bool good = true;
-  auto write = [&](uint16_t address, uint32_t data) { good &= !apb.write(address, data).slverr; };
-  write(EU_REG_FRAME_CFG, uint32_t(kCodeLen) | kDeltaLog2 << 8 | uint32_t(sfd.size()) << 16);
-  write(EU_REG_PRE_LEN, kPreSyms);
-  for (unsigned w = 0; w < EU_CODE_WORDS; ++w) {
-    uint32_t word = 0;
-    for (unsigned k = 0; k < 16; ++k)
-      if (16 * w + k < code.size()) word |= trit_bits(code[16 * w + k]) << (2 * k);
-    write(uint16_t(EU_REG_CODE(w)), word);
-  }
-  for (unsigned w = 0; w < EU_SFD_PATTERN_WORDS; ++w) {
-    uint32_t word = 0;
-    for (unsigned k = 0; k < 16; ++k)
-      if (16 * w + k < sfd.size()) word |= trit_bits(sfd[16 * w + k]) << (2 * k);
-    write(uint16_t(EU_REG_SFD_PATTERN(w)), word);
-  }
-  write(EU_REG_FP_PRE_TAIL, uint32_t((taps - 48 + 24) % taps) | 5u << 16);
-  write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE);
-
-  ChannelConfig config;
-  config.paths = {{30.0, Complex(1.0, 0.0)}};
-  config.amplitude = 6.0;
-  config.noise_sigma = 1.0;
-  Channel channel(config, seed * 31 + 7);
-  channel.transmit(frame.chips, 4.0 * 300, frame.preamble_chips);
-  bench.attach(&channel, int64_t(bench.cycle()));
-  write(EU_REG_CTRL, EU_CTRL_RX_START);
+  receiver.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE);
+  receiver.send(300);
+  receiver.write(EU_REG_CTRL, EU_CTRL_RX_START);
 
   Random random(seed);
   int refused = 0;
   int after_done = 0;
   int reads = 0;
-  const uint64_t limit = bench.cycle() + uint64_t(frame.chips.size()) + 20000;
+  const uint64_t limit = bench.cycle() + uint64_t(receiver.frame().chips.size()) + 20000;
   while (bench.cycle() < limit && good && bench.healthy()) {
     const bool done = bench.top().irq;
-    const uint16_t address = uint16_t(EU_TAP_WINDOW_BASE + 8 * random.range(0, taps - 1) + 4 * random.bits(1));
+    const uint16_t address =
+        uint16_t(EU_TAP_WINDOW_BASE + 8 * random.range(0, receiver.taps() - 1) + 4 * random.bits(1));
     const ApbResult result = apb.read(address);
     const uint32_t status = apb.read(EU_REG_STATUS).data;
     ++reads;
@@ -933,7 +965,64 @@ bool case_meet_tap_read_correlation(uint64_t seed) {
     std::fprintf(stderr, "meet_tap_read_correlation: no tap read refused in %d reads\n", reads);
     good = false;
   }
-  return good && bench.healthy();
+  return good && receiver.good() && bench.healthy();
+}
+
+// Where requests meet: a TX armed during RX whose start falls inside a
+// received frame is refused with TX_LATE and TX_DONE, nothing leaves, and the
+// frame completes with RX_DONE.
+bool case_meet_tx_in_rx_frame(uint64_t seed) {
+  constexpr int kPreSyms = 64;
+  Receiver receiver(seed, kPreSyms);
+  TopBench& bench = receiver.bench();
+  ApbDriver& apb = receiver.apb();
+  bool good = true;
+
+  // counter of the current cycle, from a TIMER_LO read
+  const uint32_t low = apb.read(EU_REG_TIMER_LO).data;
+  const uint64_t read_cycle = bench.cycle() - 1;
+  const uint32_t high = apb.read(EU_REG_TIMER_HI).data;
+  const uint64_t counter = ((uint64_t(high & 0xFF) << 32 | low) + 256 * (bench.cycle() - read_cycle)) & kTimeMask;
+
+  // The TX starts about 40 symbols into the preamble, well after detection.
+  const uint64_t symbol_cycles = uint64_t(receiver.frame().symbol_chips / 2);
+  const uint64_t start_cycles = 300 + 40 * symbol_cycles;
+  const uint64_t rmarker = (counter + 256 * start_cycles + 128 * receiver.frame().rmarker_chip) & kTimeMask;
+  receiver.write(EU_REG_TX_TIME_LO, uint32_t(rmarker));
+  receiver.write(EU_REG_TX_TIME_HI, uint32_t(rmarker >> 32) & 0xFF);
+  receiver.write(EU_REG_IRQ_ENABLE, EU_IRQ_RX_DONE);
+  receiver.send(300 - 6);
+  receiver.write(EU_REG_CTRL, EU_CTRL_RX_START);
+  receiver.write(EU_REG_CTRL, EU_CTRL_TX_START);
+  bench.tx().clear();
+
+  const uint64_t limit = bench.cycle() + uint64_t(receiver.frame().chips.size()) + 20000;
+  while (bench.cycle() < limit && !bench.top().irq && bench.healthy()) bench.tick();
+  bench.run(20);
+  const uint32_t irq = apb.read(EU_REG_IRQ_STATUS).data;
+  const uint32_t status = apb.read(EU_REG_STATUS).data;
+  std::fprintf(stderr, "meet_tx_in_rx_frame: IRQ_STATUS 0x%04x STATUS 0x%04x\n", irq, status);
+  if (!(irq & EU_IRQ_DETECT)) {
+    std::fprintf(stderr, "meet_tx_in_rx_frame: no detection\n");
+    good = false;
+  }
+  if ((irq & (EU_IRQ_TX_LATE | EU_IRQ_TX_DONE)) != (EU_IRQ_TX_LATE | EU_IRQ_TX_DONE)) {
+    std::fprintf(stderr, "meet_tx_in_rx_frame: TX inside the frame not refused as late\n");
+    good = false;
+  }
+  if (!(irq & EU_IRQ_RX_DONE)) {
+    std::fprintf(stderr, "meet_tx_in_rx_frame: no RX_DONE\n");
+    good = false;
+  }
+  if (!bench.tx().empty()) {
+    std::fprintf(stderr, "meet_tx_in_rx_frame: tx_en high in %zu cycles\n", bench.tx().size());
+    good = false;
+  }
+  if (status & EU_STATUS_TX_BUSY) {
+    std::fprintf(stderr, "meet_tx_in_rx_frame: TX_BUSY after the refusal\n");
+    good = false;
+  }
+  return good && receiver.good() && bench.healthy();
 }
 
 struct Case {
@@ -963,6 +1052,7 @@ std::vector<Case> build_cases() {
       {"meet_two_commands", case_meet_two_commands},
       {"meet_two_commands_in_search", case_meet_two_commands_in_search},
       {"meet_tap_read_correlation", case_meet_tap_read_correlation},
+      {"meet_tx_in_rx_frame", case_meet_tx_in_rx_frame},
       {"front_window_change", case_front_window_change},
       {"reset_one_cycle_in_search", case_reset_one_cycle_in_search},
   };
