@@ -10,7 +10,8 @@ namespace {
 
 constexpr uint64_t kTimeMask = (uint64_t(1) << 40) - 1;
 constexpr uint64_t kNever = UINT64_MAX;
-constexpr uint32_t kIrqMask = 0x1FFFu;
+constexpr uint32_t kRoundIrqBits = 0;  // ROUND_DONE and RECORD, see the round section below
+constexpr uint32_t kIrqMask = 0x1FFFu | kRoundIrqBits;
 constexpr uint32_t kStickyMask = 0x1Fu;
 constexpr int kTapMaxWaits = 64;
 
@@ -24,7 +25,7 @@ constexpr uint64_t kDoneLast = 4;
 constexpr uint64_t kCloseLast = 4;        // RX search closed by a TX start
 constexpr uint64_t kCloseEventLast = 6;
 constexpr uint64_t kCirClear = 4;         // CIR_BUSY after the receiver goes idle
-constexpr uint64_t kPllLossLast = 3;      // after the refused arm pulse
+constexpr uint64_t kPllLossLast = 3;      // after the trigger
 
 int64_t signed40(uint64_t value) {
   value &= kTimeMask;
@@ -159,8 +160,8 @@ bool in_range(uint16_t address, uint16_t first, uint16_t last) { return address 
 
 // ROUND CONTROLLER AND RESULT FIFO
 // Both ranges are reserved today and answer every access with PSLVERR. Their
-// registers, FIFO pops and ROUND_DONE and RECORD interrupts are added here
-// once the units are part of the block.
+// registers and FIFO pops are decoded here, and kRoundIrqBits takes ROUND_DONE
+// and RECORD, once the units are part of the block.
 bool round_or_fifo_range(uint16_t address) {
   return in_range(address, EU_REG_ROUND_BASE, 0x04FF) || in_range(address, EU_REG_FIFO_BASE, 0x06FF);
 }
@@ -356,7 +357,6 @@ bool TlmModel::settled(int ahead) const {
     return false;
   for (const Window& window : windows_)
     if (overlaps(window.first, window.last)) return false;
-  if (irq_x_) return false;
   if (!pll_sync_[0] || !pll_sync_[1]) return false;
   if (pending_command_ || pulse_now_) return false;
   return true;
@@ -699,6 +699,7 @@ void TlmModel::late_check() {
   const uint64_t lead = reg(EU_REG_TX_LEAD) & 0xFFFF;
   const int64_t margin = signed40(tx_.start - counter_ - 256 * lead);
   if (margin < 0) {
+    ++stats_.tx_late;
     tx_.late = true;
     tx_.phase = TxPhase::ending;
     tx_.first_cycle = tx_.last_cycle = 0;
@@ -717,6 +718,10 @@ void TlmModel::late_check() {
   tx_.end_first = tx_.last_cycle + kDoneFirst;
   tx_.end_last = tx_.last_cycle + kDoneLast;
   tx_.phase = TxPhase::waiting;
+  ++stats_.tx_sent;
+  if (reg(EU_REG_STS_CFG) & 7) ++stats_.tx_sts;
+  if ((tx_.start & kTimeMask) < counter_ || tx_.rmarker < tx_.start) ++stats_.tx_wrap;
+  if (tx_.lane) ++stats_.tx_odd;
   raise(EU_IRQ_TX_DONE, tx_.end_first, tx_.end_last);
   tx_ts_next_ = (tx_.rmarker + (reg(EU_REG_TX_ANT_DLY) & 0xFFFF)) & kTimeMask;
   tx_ts_next_certain_ = true;
@@ -728,6 +733,7 @@ void TlmModel::late_check() {
 
 void TlmModel::step(bool rst_n, bool pll_lock) {
   if (!rst_n) {
+    if (!in_reset_) ++stats_.resets;
     reset_registers();
     reset_seen_ = true;
     in_reset_ = true;
@@ -742,6 +748,7 @@ void TlmModel::step(bool rst_n, bool pll_lock) {
   bool loading = false;
   const bool abort = pulse & (EU_CTRL_ABORT | EU_CTRL_ZEROIZE);
   if (abort) {
+    if (tx_.phase != TxPhase::idle || rx_.searching) ++stats_.frames_aborted;
     end_tx(now_);
     end_rx(now_);
   }
@@ -754,6 +761,7 @@ void TlmModel::step(bool rst_n, bool pll_lock) {
     if (pll_sync_[1]) {
       rx_ = Rx{};
       rx_.searching = true;
+      ++stats_.rx_armed;
       const uint64_t window = reg(EU_REG_RX_WINDOW);
       rx_.timeout_cycle = window ? now_ + window : kNever;
     } else {
@@ -766,6 +774,7 @@ void TlmModel::step(bool rst_n, bool pll_lock) {
   // The synchronized lock ends any frame, after ABORT in priority. The TX end
   // gives no TX event, and whether it gives PLL_LOSS is left open.
   if (!pll_sync_[1] && !abort) {
+    if (tx_.phase != TxPhase::idle || rx_.searching) ++stats_.pll_losses;
     if (rx_.searching) {
       end_rx(now_);
       raise(EU_IRQ_PLL_LOSS, now_ + 2, now_ + kPllLossLast);
@@ -800,6 +809,7 @@ void TlmModel::step(bool rst_n, bool pll_lock) {
     rx_.end_first = now_ + 1;
     rx_.end_last = now_;
     rx_.timeout_cycle = kNever;
+    ++stats_.rx_timeout;
     raise(EU_IRQ_RX_TIMEOUT, now_ + 2, now_ + 3);
   }
 

@@ -49,6 +49,20 @@ struct TlmPorts {
   bool rx_known = true;
 };
 
+// Frame events the model has predicted, to show what a run reached
+struct TlmStats {
+  uint64_t tx_sent = 0;
+  uint64_t tx_late = 0;
+  uint64_t tx_sts = 0;
+  uint64_t tx_odd = 0;   // first chip in lane 1
+  uint64_t tx_wrap = 0;  // frame across the counter wrap
+  uint64_t rx_armed = 0;
+  uint64_t rx_timeout = 0;
+  uint64_t frames_aborted = 0;
+  uint64_t pll_losses = 0;
+  uint64_t resets = 0;
+};
+
 // Transaction-level model of eu_top on an idle receive channel, stepped once
 // per clock. Events whose cycle the interface leaves open are given a window,
 // and the bits they touch read as unknown inside it.
@@ -85,6 +99,7 @@ class TlmModel {
   uint32_t reg(uint16_t address) const;
   uint32_t irq_known_ones() const { return irq_one_ & ~irq_unknown_now(); }
   int chip_count() const { return int(tx_.chips.size()); }
+  const TlmStats& stats() const { return stats_; }
 
   // frame figures from the register values
   static bool pair_legal(uint32_t frame_cfg);
@@ -175,6 +190,7 @@ class TlmModel {
   uint32_t pulse_now_ = 0;
   Tx tx_;
   Rx rx_;
+  TlmStats stats_;
 };
 
 }  // namespace eu

@@ -39,6 +39,7 @@ class Lockstep {
   Random& random() { return random_; }
   uint64_t cycle() const { return model_.cycle(); }
   int errors() const { return errors_; }
+  uint64_t transfers() const { return transfers_; }
   bool healthy() {
     if (bench_.hung()) fail("watchdog expired");
     return errors_ == 0 && !bench_.hung() && !bench_.assertion_failed();
@@ -239,6 +240,7 @@ class Lockstep {
       return;
     }
     seen_.done = true;
+    ++transfers_;
     seen_.data = top().prdata;
     seen_.slverr = top().pslverr;
     seen_.cycle = model_.cycle();
@@ -294,6 +296,7 @@ class Lockstep {
   Random random_;
   std::string name_;
   int errors_ = 0;
+  uint64_t transfers_ = 0;
   int tx_errors_ = 0;
   int irq_errors_ = 0;
   int rx_errors_ = 0;

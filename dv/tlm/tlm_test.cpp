@@ -123,7 +123,7 @@ struct Mix {
   double ctrl = 0.04;
   double key = 0.03;
   double timer = 0.03;
-  double reset = 0.02;
+  double reset = 0.006;
   double irq = 0.06;
   double idle = 0.05;
   double pll = 0.0;
@@ -178,9 +178,11 @@ class Traffic {
       for (unsigned w = 0; w < EU_SFD_PATTERN_WORDS; ++w)
         bench_.write(uint16_t(EU_REG_SFD_PATTERN(w)), random_.bits(32));
     }
-    if (random_.chance(0.3)) {
-      const bool sts = random_.chance(0.6);
+    if (random_.chance(0.35)) {
+      const bool sts = random_.chance(0.7);
       const uint32_t segs = sts ? uint32_t(random_.range(1, 2)) : 0u;
+      if (sts && !bench_.model().key_valid())
+        for (unsigned w = 0; w < EU_KEY_WORDS; ++w) bench_.write(uint16_t(EU_REG_KEY(w)), random_.bits(32));
       bench_.write(EU_REG_STS_CFG, segs | random_.bits(1) << 4 | 1u << 8 | random_.bits(8) << 16);
       bench_.write(EU_REG_STS_GAP, uint32_t(random_.range(256, 400)) | uint32_t(random_.range(0, 80)) << 16);
       for (unsigned w = 0; w < EU_STS_CTR_WORDS; ++w) bench_.write(uint16_t(EU_REG_STS_CTR(w)), random_.bits(32));
@@ -240,6 +242,7 @@ class Traffic {
 
   void transmit() {
     const double pick = random_.uniform();
+    bench_.settle(4);
     if (bench_.model().rx_active() && !mix_.tx_in_rx) return;
     if (pick < 0.45) return schedule(When::future);
     if (pick < 0.65) return schedule(When::boundary);
@@ -252,7 +255,9 @@ class Traffic {
   void receive() {
     if (bench_.model().tx_active() && random_.chance(0.7)) return;
     bench_.settle(4);
-    bench_.write(EU_REG_RX_WINDOW, random_.chance(0.15) ? 0u : uint32_t(random_.range(1, 1500)));
+    const double pick = random_.uniform();
+    const uint32_t window = pick < 0.15 ? 0u : pick < 0.75 ? uint32_t(random_.range(1, 300)) : uint32_t(random_.range(300, 3000));
+    bench_.write(EU_REG_RX_WINDOW, window);
     bench_.settle(4);
     bench_.write(EU_REG_CTRL, EU_CTRL_RX_START | (random_.chance(0.1) ? EU_CTRL_TIMER_LOAD : 0u));
     if (mix_.tx_in_rx && random_.chance(0.5)) transmit();
@@ -270,6 +275,7 @@ class Traffic {
     uint32_t bits = random_.bits(5);
     if (mix_.tx == 0) bits &= ~uint32_t(EU_CTRL_TX_START);
     if (mix_.rx == 0) bits &= ~uint32_t(EU_CTRL_RX_START);
+    if (!mix_.tx_in_rx && (bench_.model().rx_active() || (bits & EU_CTRL_RX_START))) bits &= ~uint32_t(EU_CTRL_TX_START);
     // a start on its own only with an illegal pair or a missing key, so
     // the refusal paths are exercised without a frame
     bench_.write(EU_REG_CTRL, bits, random_strobe(random_));
@@ -334,9 +340,12 @@ class Traffic {
     bench_.set_pll(true);
   }
 
+  // Wait for a frame that ends within reach, or a few cycles.
   void wait() {
-    if (bench_.model().tx_active() && random_.chance(0.5)) {
-      for (int n = 0; n < 40000 && bench_.model().tx_active(); n += 64) bench_.idle(64);
+    const TlmModel& model = bench_.model();
+    const uint64_t last = model.tx_last_cycle();
+    if (model.tx_active() && last > bench_.cycle() && last < bench_.cycle() + 30000 && random_.chance(0.7)) {
+      bench_.idle(last + 8 - bench_.cycle());
       return;
     }
     bench_.idle(uint64_t(random_.range(1, 40)));
@@ -361,6 +370,16 @@ bool random_case(uint64_t seed, const char* name, const Mix& mix, uint64_t cycle
   bench.reset(kResetCycles);
   Traffic traffic(bench, mix);
   traffic.run(cycles);
+  const TlmStats& stats = bench.model().stats();
+  std::fprintf(stderr,
+               "%s: %llu cycles, %llu transfers, TX %llu sent (%llu STS, %llu odd, %llu across the wrap) %llu late, "
+               "RX %llu armed %llu timed out, %llu aborted, %llu lock losses, %llu resets\n",
+               name, (unsigned long long)bench.cycle(), (unsigned long long)bench.transfers(),
+               (unsigned long long)stats.tx_sent, (unsigned long long)stats.tx_sts, (unsigned long long)stats.tx_odd,
+               (unsigned long long)stats.tx_wrap, (unsigned long long)stats.tx_late,
+               (unsigned long long)stats.rx_armed, (unsigned long long)stats.rx_timeout,
+               (unsigned long long)stats.frames_aborted, (unsigned long long)stats.pll_losses,
+               (unsigned long long)stats.resets);
   return bench.healthy();
 }
 
@@ -375,14 +394,14 @@ bool case_random_transmit(uint64_t seed) {
   Mix mix;
   mix.tx = 0.12;
   mix.abort = 0.03;
-  return random_case(seed, "random_transmit", mix, 250000);
+  return random_case(seed, "random_transmit", mix, 300000);
 }
 
 bool case_random_receive(uint64_t seed) {
   Mix mix;
   mix.rx = 0.1;
   mix.abort = 0.04;
-  return random_case(seed, "random_receive", mix, 120000);
+  return random_case(seed, "random_receive", mix, 150000);
 }
 
 bool case_random_mixed(uint64_t seed) {
@@ -391,7 +410,7 @@ bool case_random_mixed(uint64_t seed) {
   mix.rx = 0.08;
   mix.abort = 0.04;
   mix.tx_in_rx = true;
-  return random_case(seed, "random_mixed", mix, 200000);
+  return random_case(seed, "random_mixed", mix, 250000);
 }
 
 bool case_random_pll(uint64_t seed) {
@@ -400,7 +419,7 @@ bool case_random_pll(uint64_t seed) {
   mix.rx = 0.08;
   mix.abort = 0.02;
   mix.pll = 0.03;
-  return random_case(seed, "random_pll", mix, 150000);
+  return random_case(seed, "random_pll", mix, 200000);
 }
 
 bool case_random_initial_state(uint64_t seed) {
@@ -410,7 +429,7 @@ bool case_random_initial_state(uint64_t seed) {
     mix.tx = 0.08;
     mix.rx = 0.06;
     mix.abort = 0.03;
-    good &= random_case(seed * 131 + run, "random_initial_state", mix, 20000, true);
+    good &= random_case(seed * 131 + run, "random_initial_state", mix, 30000, true);
   }
   return good;
 }
