@@ -804,6 +804,26 @@ bool case_pll_loss(uint64_t seed) {
   return bench.healthy();
 }
 
+// Lock lost while the chips of a TX are on the air. The timestamp unit ends
+// such a TX with no TX event, while the interface sets PLL_LOSS for a lock
+// lost during a frame. The model leaves PLL_LOSS open, and this case expects
+// it set, because no other event tells software that the TX was cut short.
+bool case_pll_loss_in_tx(uint64_t seed) {
+  Lockstep bench(seed, false, "pll_loss_in_tx");
+  bench.reset(kResetCycles);
+  write_frame(bench, 0x0004011F, 16, seed);
+  bench.write(EU_REG_IRQ_ENABLE, EU_IRQ_ALL);
+  const TxWindow frame = arm_future(bench, 100, 0);
+  while (bench.cycle() < frame.first + 40) bench.idle(1);
+  bench.set_pll(false);
+  bench.idle(2);
+  bench.set_pll(true);
+  while (bench.cycle() < frame.last + 20) bench.idle(1);
+  const uint32_t irq = read_value(bench, EU_REG_IRQ_STATUS);
+  if (!(irq & EU_IRQ_PLL_LOSS)) bench.fail("TX cut short by a lock loss, IRQ_STATUS 0x%04x without PLL_LOSS", irq);
+  return bench.healthy();
+}
+
 // Every register after reset, with the first access in the first cycle
 bool case_reset_values(uint64_t seed) {
   Lockstep bench(seed, false, "reset_values");
@@ -1060,6 +1080,7 @@ std::vector<Case> build_cases() {
       {"random_initial_state", case_random_initial_state},
       {"tx_boundary", case_tx_boundary},
       {"pll_loss", case_pll_loss},
+      {"pll_loss_in_tx", case_pll_loss_in_tx},
       {"meet_config_write_in_frame", case_meet_config_write_in_frame},
       {"meet_zeroize_in_sts", case_meet_zeroize_in_sts},
       {"meet_tx_arm_in_rx", case_meet_tx_arm_in_rx},
