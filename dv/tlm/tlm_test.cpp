@@ -715,22 +715,25 @@ bool case_meet_two_commands_in_search(uint64_t seed) {
   return two_commands(seed, "meet_two_commands_in_search", 500);
 }
 
-// Delayed TX at the late boundary, on both chip lanes, and across the
-// counter wrap
-bool case_tx_boundary(uint64_t seed) {
-  Lockstep bench(seed, false, "tx_boundary");
+// Delayed TX at the late boundary, on both chip lanes, across the counter
+// wrap, and with TX_LEAD at zero, where an on-time start matches in the cycle
+// of the late check itself
+bool tx_boundary(uint64_t seed, const char* name, const std::vector<int>& passes) {
+  Lockstep bench(seed, false, name);
   bench.reset(kResetCycles);
   write_frame(bench, 0x0004011F, 16, seed);
   bench.write(EU_REG_IRQ_ENABLE, EU_IRQ_TX_DONE | EU_IRQ_TX_LATE);
-  for (int wrap = 0; wrap < 2; ++wrap)
+  for (int pass : passes)
     for (int64_t chips = -3; chips <= 3; ++chips) {
+      const bool wrap = pass == 1;
+      const bool lead_zero = pass == 2;
       if (wrap) {
         const uint64_t value = (kTimeMask + 1 - 256 * 60) & kTimeMask;
         bench.write(EU_REG_TIMER_LO, uint32_t(value));
         bench.write(EU_REG_TIMER_HI, uint32_t(value >> 32));
         bench.write(EU_REG_CTRL, EU_CTRL_TIMER_LOAD);
       }
-      bench.write(EU_REG_TX_LEAD, uint32_t(1 + (chips + 3) * 7));
+      bench.write(EU_REG_TX_LEAD, lead_zero ? 0u : uint32_t(1 + (chips + 3) * 7));
       TlmModel& model = bench.model();
       bench.settle(12);
       const uint64_t check_counter = model.counter() + 9 * 256;
@@ -823,6 +826,10 @@ bool case_pll_loss_in_tx(uint64_t seed) {
   if (!(irq & EU_IRQ_PLL_LOSS)) bench.fail("TX cut short by a lock loss, IRQ_STATUS 0x%04x without PLL_LOSS", irq);
   return bench.healthy();
 }
+
+bool case_tx_boundary(uint64_t seed) { return tx_boundary(seed, "tx_boundary", {0, 1}); }
+
+bool case_tx_lead_zero(uint64_t seed) { return tx_boundary(seed, "tx_lead_zero", {2}); }
 
 // Every register after reset, with the first access in the first cycle
 bool case_reset_values(uint64_t seed) {
@@ -1079,6 +1086,7 @@ std::vector<Case> build_cases() {
       {"random_pll", case_random_pll},
       {"random_initial_state", case_random_initial_state},
       {"tx_boundary", case_tx_boundary},
+      {"tx_lead_zero", case_tx_lead_zero},
       {"pll_loss", case_pll_loss},
       {"pll_loss_in_tx", case_pll_loss_in_tx},
       {"meet_config_write_in_frame", case_meet_config_write_in_frame},
