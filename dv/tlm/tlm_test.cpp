@@ -205,7 +205,8 @@ class Traffic {
       when = When::future;
     }
     if (random_.chance(0.5)) short_frame();
-    bench_.write(EU_REG_TX_LEAD, uint32_t(random_.range(random_.chance(0.1) ? 0 : 1, 80)));
+    // TX_LEAD at zero has its own case (tx_lead_zero).
+    bench_.write(EU_REG_TX_LEAD, uint32_t(random_.range(1, 80)));
     bench_.write(EU_REG_TX_ANT_DLY, random_.bits(16));
     bench_.settle(12);
 
