@@ -331,7 +331,8 @@ TlmWord TlmModel::status() const {
   const bool locked_is_known = locked_known(locked);
   word.value = (rx ? EU_STATUS_RX_BUSY : 0u) | (tx ? EU_STATUS_TX_BUSY : 0u) |
                (pll_sync_[1] ? EU_STATUS_PLL_LOCKED : 0u) | (locked ? EU_STATUS_LOCKED : 0u) |
-               (key_valid() ? EU_STATUS_KEY_VALID : 0u) | (rx ? uint32_t(EU_RX_SEARCH) << EU_STATUS_RX_STATE_SHIFT : 0u);
+               (key_valid() ? EU_STATUS_KEY_VALID : 0u) |
+               (rx ? uint32_t(EU_RX_SEARCH) << EU_STATUS_RX_STATE_SHIFT : 0u);
   word.known = 0xFFFFFFFFu;
   if (!rx_known) word.known &= ~(EU_STATUS_RX_BUSY | EU_STATUS_RX_STATE_MASK);
   if (!tx_known) word.known &= ~EU_STATUS_TX_BUSY;

@@ -75,7 +75,6 @@ class TlmModel {
   void step(bool rst_n, bool pll_lock);
   uint64_t cycle() const { return now_; }
   uint64_t counter() const { return counter_; }
-  bool in_reset() const { return in_reset_; }
 
   // PORTS AND APB
   TlmPorts ports() const;
@@ -92,13 +91,10 @@ class TlmModel {
   bool tx_active() const { return tx_.phase != TxPhase::idle; }
   bool rx_active() const { return rx_.searching; }
   bool key_valid() const;
-  uint64_t tx_timestamp() const { return tx_ts_; }
   uint64_t tx_first_cycle() const { return tx_.first_cycle; }
   uint64_t tx_last_cycle() const { return tx_.last_cycle; }
   bool tx_late() const { return tx_.late; }
   uint32_t reg(uint16_t address) const;
-  uint32_t irq_known_ones() const { return irq_one_ & ~irq_unknown_now(); }
-  int chip_count() const { return int(tx_.chips.size()); }
   const TlmStats& stats() const { return stats_; }
 
   // frame figures from the register values

@@ -238,7 +238,8 @@ class Traffic {
     bench_.write(EU_REG_TX_TIME_LO, uint32_t(time));
     bench_.write(EU_REG_TX_TIME_HI, uint32_t(time >> 32) & 0xFF);
     bench_.write(EU_REG_CTRL, EU_CTRL_TX_START | (random_.chance(0.1) ? EU_CTRL_TIMER_LOAD : 0u));
-    if (bench_.cycle() != first + 6) bench_.fail("TX_START took %llu cycles", (unsigned long long)(bench_.cycle() - first));
+    if (bench_.cycle() != first + 6)
+      bench_.fail("TX_START took %llu cycles", (unsigned long long)(bench_.cycle() - first));
   }
 
   void transmit() {
@@ -257,7 +258,8 @@ class Traffic {
     if (bench_.model().tx_active() && random_.chance(0.7)) return;
     bench_.settle(4);
     const double pick = random_.uniform();
-    const uint32_t window = pick < 0.15 ? 0u : pick < 0.75 ? uint32_t(random_.range(1, 300)) : uint32_t(random_.range(300, 3000));
+    const uint32_t window =
+        pick < 0.15 ? 0u : pick < 0.75 ? uint32_t(random_.range(1, 300)) : uint32_t(random_.range(300, 3000));
     bench_.write(EU_REG_RX_WINDOW, window);
     bench_.settle(4);
     bench_.write(EU_REG_CTRL, EU_CTRL_RX_START | (random_.chance(0.1) ? EU_CTRL_TIMER_LOAD : 0u));
@@ -276,9 +278,8 @@ class Traffic {
     uint32_t bits = random_.bits(5);
     if (mix_.tx == 0) bits &= ~uint32_t(EU_CTRL_TX_START);
     if (mix_.rx == 0) bits &= ~uint32_t(EU_CTRL_RX_START);
-    if (!mix_.tx_in_rx && (bench_.model().rx_active() || (bits & EU_CTRL_RX_START))) bits &= ~uint32_t(EU_CTRL_TX_START);
-    // a start on its own only with an illegal pair or a missing key, so
-    // the refusal paths are exercised without a frame
+    if (!mix_.tx_in_rx && (bench_.model().rx_active() || (bits & EU_CTRL_RX_START)))
+      bits &= ~uint32_t(EU_CTRL_TX_START);
     bench_.write(EU_REG_CTRL, bits, random_strobe(random_));
   }
 
@@ -318,8 +319,7 @@ class Traffic {
     const uint16_t next_address = random_.chance(0.5) ? uint16_t(EU_REG_IRQ_ENABLE) : random_address(random_);
     const TlmTransfer next{random_.chance(0.5), next_address, random_value(random_, next_address),
                            random_strobe(random_), uint8_t(random_.bits(3))};
-    const ApbSeen seen = bench_.reset_during(lost, phase, hold, random_.chance(0.7) ? &next : nullptr);
-    (void)seen;
+    bench_.reset_during(lost, phase, hold, random_.chance(0.7) ? &next : nullptr);
     if (random_.chance(0.5)) bench_.read(EU_REG_STATUS);
   }
 
@@ -520,7 +520,8 @@ bool case_meet_zeroize_in_sts(uint64_t seed) {
   bench.settle(4);
   bench.write(EU_REG_CTRL, EU_CTRL_TX_START);
   bench.idle(6);
-  if (!(read_value(bench, EU_REG_IRQ_STATUS) & EU_IRQ_ARM_ERROR)) bench.fail("TX_START with an STS and no key accepted");
+  if (!(read_value(bench, EU_REG_IRQ_STATUS) & EU_IRQ_ARM_ERROR))
+    bench.fail("TX_START with an STS and no key accepted");
   return bench.healthy();
 }
 
