@@ -1,4 +1,5 @@
 #include <cinttypes>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -911,7 +912,9 @@ class Receiver {
     write(EU_REG_PRE_LEN, uint32_t(pre_syms));
     write_trits(EU_REG_CODE_BASE, EU_CODE_WORDS, code);
     write_trits(EU_REG_SFD_PATTERN_BASE, EU_SFD_PATTERN_WORDS, sfd);
+    // tail clear of the back-search window, and the largest threshold
     write(EU_REG_FP_PRE_TAIL, uint32_t((taps() - 48 + 24) % taps()) | 5u << 16);
+    write(EU_REG_FP_PRE_CFG, (EU_REG_FP_PRE_CFG_RESET & ~EU_FP_PRE_CFG_THRESH_MULT_MASK) | 0xFFu);
   }
 
   TopBench& bench() { return bench_; }
@@ -967,6 +970,8 @@ bool case_meet_tap_read_correlation(uint64_t seed) {
   ApbDriver& apb = receiver.apb();
   bool good = true;
   receiver.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE);
+  const uint32_t low = apb.read(EU_REG_TIMER_LO).data;
+  const uint32_t counter = low + 256;  // the cycle after the read, where the channel starts
   receiver.send(300);
   receiver.write(EU_REG_CTRL, EU_CTRL_RX_START);
 
@@ -1011,6 +1016,29 @@ bool case_meet_tap_read_correlation(uint64_t seed) {
   }
   if (!refused) {
     std::fprintf(stderr, "meet_tap_read_correlation: no tap read refused in %d reads\n", reads);
+    good = false;
+  }
+
+  // RESULT CLASSES
+  // The CIR figures are not predicted. The first path must be found inside
+  // the symbol, the peak power must reach the first-path power and the
+  // noise, and RX_TS must lie within a sample of the path's RMARKER.
+  const uint32_t pre_fp = apb.read(EU_REG_PRE_FP).data;
+  const uint32_t fp_power = apb.read(EU_REG_PRE_FP_POWER).data;
+  const uint32_t peak_power = apb.read(EU_REG_PRE_PEAK_POWER).data;
+  const uint32_t noise = apb.read(EU_REG_PRE_NOISE).data;
+  const uint32_t rx_ts = apb.read(EU_REG_RX_TS_LO).data;
+  const uint32_t samples = uint32_t(receiver.taps());
+  const bool found = pre_fp >> 31;
+  const uint32_t first_path = pre_fp & 0xFFFF;
+  const uint32_t peak = pre_fp >> 16 & 0x3FF;
+  const double truth = double(counter) + 64.0 * (4.0 * 300 + 30.0 + 2.0 * double(receiver.frame().rmarker_chip));
+  const double error = double(int32_t(rx_ts - uint32_t(int64_t(truth))));
+  std::fprintf(stderr, "meet_tap_read_correlation: PRE_FP 0x%08x powers %u %u %u, RX_TS error %.0f units\n", pre_fp,
+               fp_power, peak_power, noise, error);
+  if (!found || first_path >= 64 * samples || peak >= samples || peak_power < fp_power || peak_power <= noise ||
+      std::abs(error) > 64) {
+    std::fprintf(stderr, "meet_tap_read_correlation: results out of class\n");
     good = false;
   }
   return good && receiver.good() && bench.healthy();
