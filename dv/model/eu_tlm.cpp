@@ -190,6 +190,7 @@ void TlmModel::reset_registers() {
   tx_ts_known_ = true;
   tx_ts_first_ = tx_ts_last_ = 0;
   tx_ts_next_ = 0;
+  tx_ts_next_certain_ = true;
   irq_one_ = 0;
   irq_x_ = 0;
   windows_.clear();
@@ -338,8 +339,9 @@ TlmWord TlmModel::status() const {
   if (!tx_known) word.known &= ~EU_STATUS_TX_BUSY;
   if (!locked_is_known) word.known &= ~EU_STATUS_LOCKED;
 
-  // CIR_BUSY is set from the arm, and on an idle channel no first-path job
-  // ever clears it, so it is left open while the receiver is armed.
+  // CIR_BUSY runs from the arm to the end of the first-path job. On an idle
+  // channel no job runs, so the bit is left open while the receiver is armed
+  // and must be clear a few cycles after.
   if (rx_.searching || now_ < rx_.cir_clear) word.known &= ~EU_STATUS_CIR_BUSY;
   return word;
 }
@@ -581,9 +583,12 @@ void TlmModel::complete(const TlmTransfer& transfer, bool slverr_seen) {
 void TlmModel::command(uint32_t bits) {
   const bool abort = bits & (EU_CTRL_ABORT | EU_CTRL_ZEROIZE);
   bool busy = false;
-  busy_known(busy);
+  const bool busy_is_known = busy_known(busy);
   bool tx_busy = false;
-  tx_busy_known(tx_busy);
+  const bool tx_busy_is_known = tx_busy_known(tx_busy);
+  if ((!busy_is_known && (bits & (EU_CTRL_RX_START | EU_CTRL_TIMER_LOAD))) ||
+      (!tx_busy_is_known && (bits & EU_CTRL_TX_START)))
+    undecided_ = true;
   const bool legal = pair_legal(reg(EU_REG_FRAME_CFG));
   bool arm_error = false;
   uint32_t pulse = bits & (EU_CTRL_ABORT | EU_CTRL_ZEROIZE);

@@ -87,6 +87,14 @@ class TlmModel {
   // now to now + ahead, so a command or a locked write has one outcome.
   bool settled(int ahead) const;
 
+  // A command was decided on busy state the model keeps open, so the model
+  // may follow another branch than the block. Reading clears it.
+  bool take_undecided() {
+    const bool value = undecided_;
+    undecided_ = false;
+    return value;
+  }
+
   // FRAME VIEW FOR THE STIMULUS
   bool tx_active() const { return tx_.phase != TxPhase::idle; }
   bool rx_active() const { return rx_.searching; }
@@ -187,6 +195,7 @@ class TlmModel {
   Tx tx_;
   Rx rx_;
   TlmStats stats_;
+  bool undecided_ = false;
 };
 
 }  // namespace eu
