@@ -128,6 +128,12 @@ Test targets
      - two ``eu_top``
      - clock offset from one oscillator error at several carriers, a
        4,096-symbol preamble at 40 ppm, and a short target-1 run with offsets
+   * - ``test-tlm``
+     - ``eu_top`` in lockstep with the transaction-level model
+     - every register, lock and command rule, interrupts, timer, key and
+       zeroize, delayed TX with its chips and timestamp, RX windows on an
+       idle channel, resets in mid-traffic and from random state, and one
+       case per row of "Where requests meet"
 
 The long runs have their own targets: ``sweep-pcir``, ``sweep-fp``,
 ``sweep-relay``, ``sweep-sts-gen``, ``sweep-sts-corr``, ``sweep-range``
