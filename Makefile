@@ -12,7 +12,7 @@ SWEEPS :=
 LINTS :=
 include $(sort $(wildcard dv/*/test.mk))
 
-.PHONY: all ci lint test elab sweep mutants synth clean
+.PHONY: all ci lint test elab sweep mutants synth pnr gls-reset clean
 all: lint test elab
 
 # The per-landing check that .ci/run calls
@@ -51,6 +51,42 @@ synth:
 	grep -E "^(tns|wns)" $(BUILD)/synth/timing.txt
 	python3 syn/unit_report.py $(BUILD)/synth/reports/asap7/eucryptite/base/synth_stat.txt \
 	  | tee $(BUILD)/synth/units.txt
+
+# Layout of one unit through the OpenROAD flow to detailed route and the final
+# reports, then the routing, DRC and slack checks, outside the per-landing check
+PNR_HOME = $(CURDIR)/$(BUILD)/pnr/$(UNIT)
+
+pnr:
+	test -n "$(UNIT)" || { echo "make pnr needs UNIT=<unit top module>"; exit 1; }
+	mkdir -p $(PNR_HOME)
+	cd $(PNR_HOME) && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk \
+	  UNIT=$(UNIT) WORK_HOME=$(PNR_HOME) NUM_CORES=2 finish
+	python3 syn/pnr_check.py --unit $(UNIT) $(PNR_HOME) | tee $(PNR_HOME)/check.txt
+
+# Reset of the unit netlist in Icarus from X with the ASAP7 cell models, after
+# synthesis (GLS_STAGE=synth) or after route (GLS_STAGE=route, needs make pnr)
+GLS_STAGE ?= synth
+GLS_NETLIST_synth = 1_2_yosys.v
+GLS_NETLIST_route = 6_final.v
+GLS_NETLIST = $(PNR_HOME)/results/asap7/$(UNIT)/base/$(GLS_NETLIST_$(GLS_STAGE))
+GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
+GLS_HOME = $(PNR_HOME)/gls_$(GLS_STAGE)
+
+gls-reset:
+	test -n "$(UNIT)" || { echo "make gls-reset needs UNIT=<unit top module>"; exit 1; }
+	test -n "$(GLS_NETLIST_$(GLS_STAGE))" || { echo "GLS_STAGE is synth or route"; exit 1; }
+	test -n "$(GLS_CELLS)" || { echo "no ASAP7 cell models under $(FLOW_HOME)"; exit 1; }
+	mkdir -p $(GLS_HOME)
+	if [ "$(GLS_STAGE)" = synth ]; then cd $(PNR_HOME) && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk UNIT=$(UNIT) WORK_HOME=$(PNR_HOME) synth; fi
+	test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST), run make pnr UNIT=$(UNIT)"; exit 1; }
+	python3 syn/gls_reset.py $(GLS_NETLIST) --top $(UNIT) --case gls_reset.$(UNIT).$(GLS_STAGE) \
+	  > $(GLS_HOME)/gls_reset_tb.v
+	iverilog -g2012 -s gls_reset_tb -o $(GLS_HOME)/gls_reset.vvp $(GLS_HOME)/gls_reset_tb.v \
+	  $(GLS_NETLIST) $(addprefix -l ,$(GLS_CELLS)) > $(GLS_HOME)/build.log 2>&1 \
+	  || { tail -20 $(GLS_HOME)/build.log; exit 1; }
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test gls-reset \
+	  --run "timeout 600 vvp -n $(GLS_HOME)/gls_reset.vvp"
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,85 @@
+#!/usr/bin/env python3
+"""Routing, router DRC and corner slack of one unit layout, from the reports of the flow."""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+
+def fail(message):
+    sys.exit(f"pnr_check: {message}")
+
+
+def read(path):
+    if not path.is_file():
+        fail(f"missing report {path}")
+    return path.read_text()
+
+
+def unit_figures(text, path):
+    figures = {}
+    for line in text.splitlines():
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] in ("setup", "hold") and len(fields) == 3 and fields[1] in CORNERS:
+            figures[(fields[0], fields[1])] = float(fields[2])
+        elif fields[0] in ("nets", "unrouted") and len(fields) == 2:
+            figures[fields[0]] = int(fields[1])
+        else:
+            fail(f"unparsed line in {path}: {line}")
+    wanted = [(check, corner) for check in ("setup", "hold") for corner in CORNERS]
+    missing = [key for key in wanted + ["nets", "unrouted"] if key not in figures]
+    if missing:
+        fail(f"{path} has no {missing}")
+    return figures
+
+
+def router_violations(log_text, log_path, drc_path):
+    counts = re.findall(r"Number of violations = (\d+)", log_text)
+    if not counts:
+        fail(f"no violation count from the detailed router in {log_path}")
+    violations = int(counts[-1])
+
+    # The router writes its marker list only when something is left.
+    if drc_path.is_file():
+        markers = len(re.findall(r"^violation type:", drc_path.read_text(), re.MULTILINE))
+        if markers != violations:
+            fail(f"{drc_path} lists {markers} violations, the router log {violations}")
+    return violations
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("work", type=Path, help="WORK_HOME of the flow run")
+    parser.add_argument("--unit", required=True)
+    args = parser.parse_args()
+
+    reports = args.work / "reports" / "asap7" / args.unit / "base"
+    logs = args.work / "logs" / "asap7" / args.unit / "base"
+    check_path = reports / "6_unit_check.rpt"
+    log_path = logs / "5_2_route.log"
+
+    figures = unit_figures(read(check_path), check_path)
+    violations = router_violations(read(log_path), log_path, reports / "5_route_drc.rpt")
+
+    results = [
+        ("routed nets", f"{figures['nets'] - figures['unrouted']} of {figures['nets']}",
+         figures["unrouted"] == 0 and figures["nets"] > 0),
+        ("router DRC violations", str(violations), violations == 0),
+    ]
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            slack = figures[(check, corner)]
+            results.append((f"{check} slack {corner} (ps)", f"{slack:.1f}", slack >= 0))
+
+    for name, value, passed in results:
+        print(f"{'PASS' if passed else 'FAIL'} {args.unit} {name}: {value}")
+    return 0 if all(passed for _, _, passed in results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1 @@
+unset_path_exceptions -from [get_ports rst_n]
