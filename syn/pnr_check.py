@@ -46,7 +46,7 @@ def router_violations(log_text, log_path, drc_path):
 
     # The router writes its marker list only when something is left.
     if drc_path.is_file():
-        markers = len(re.findall(r"^violation type:", drc_path.read_text(), re.MULTILINE))
+        markers = len(re.findall(r"^\s*violation type:", drc_path.read_text(), re.MULTILINE))
         if markers != violations:
             fail(f"{drc_path} lists {markers} violations, the router log {violations}")
     return violations

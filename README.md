@@ -144,7 +144,43 @@ and eu_sts_regs). The parts of the first three keep their hierarchy and count
 with their unit, while their glue and the whole of eu_sts_regs count with the
 top.
 eu_acq, eu_pcir and eu_sts_corr are over the budget. These are figures
-before placement. No placement or routing has been run.
+before placement.
+
+We lay the block out unit by unit, because at about 500,000 cells a routed
+run of the whole design does not fit on one machine. `make pnr UNIT=<unit
+top>` takes the unit with its interface ports as the top through the stock
+OpenROAD flow to detailed route and the final reports. Every unit uses the
+same config (`syn/pnr.mk`, which adds the unit settings to `syn/config.mk`)
+and the same SDC (`syn/unit.sdc`). The SDC puts a 4.0 ns clock on clk and
+gives every other port its own minimum and maximum delay, with 40% of the
+cycle on each side of a unit boundary. rst_n is left out of the timing repair
+before placement, where its net is still unbuffered, and is timed from
+placement on. `syn/pnr_check.py` then fails unless every net is routed, the
+detailed router ends with no violation, and setup and hold slack are
+non-negative at the slow (WC) and fast (BC) corners after extraction.
+
+`make gls-reset UNIT=<unit top>` runs the synthesized netlist of the unit in
+Icarus with the ASAP7 cell models of the flow (`GLS_STAGE=route` runs the
+routed netlist instead). The flops start at X, reset is held for four cycles
+with the inputs at zero and the PLL locked, and the check fails if a control
+output is X in any of the 32 cycles after reset. Control outputs are told
+apart by the last word of the port name (valid, ready, start, done, busy,
+abort, evt, err, req and a few more), and every other output is data that a
+control output qualifies.
+
+| unit | cells after synthesis | routed nets | router DRC violations | setup slack WC / BC | hold slack WC / BC | make target |
+|---|---:|---:|---:|---:|---:|---|
+| eu_tsr | 3,110 | 3,837 of 3,837 | 0 | +628 / +720 ps | +7.8 / +9.3 ps | `pnr UNIT=eu_tsr` |
+
+| unit | netlist | control outputs | data outputs X after reset | result | make target |
+|---|---|---:|---:|---|---|
+| eu_tsr | synthesized | 6 | 2 of 5 | pass | `gls-reset UNIT=eu_tsr` |
+| eu_tsr | routed | 6 | 2 of 5 | pass | `gls-reset UNIT=eu_tsr GLS_STAGE=route` |
+
+The worst setup path of eu_tsr runs straight through the unit, from
+csr.abort to tx.start. No other unit has been laid out, the units are not
+assembled into a layout of the block, and the synthesized netlist of the
+block has not been run through a top-level test.
 
 Known issues, missing features and missed or unmeasured targets are listed,
 one line and a reason each, in `doc/known_issues.tsv`. The verification plan
