@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Write the gate-level reset testbench of one unit netlist for Icarus."""
 
 import argparse
 import re
@@ -9,10 +8,10 @@ PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?(\\\
 RESET_CYCLES = 4
 CHECK_CYCLES = 32
 
-# Handshakes, events and status flags, by the last word of the port name.
-# Other outputs are data that a valid or start qualifies (tx.start_lane).
-CONTROL_WORDS = {"valid", "ready", "start", "stop", "done", "busy", "abort", "evt", "err", "req",
-                 "ack", "sat", "irq", "en", "enable"}
+# Every output must be known after reset except data that a valid or start
+# output qualifies, named here by the last word of the port name (csr.rx_ts,
+# tx.start_lane). Datapath registers are not reset, so these may hold X.
+QUALIFIED_WORDS = {"ts", "lane"}
 
 # Inputs stay at zero except a locked PLL, because an unlocked PLL aborts and
 # clears some of the state that the reset must clear by itself.
@@ -38,7 +37,7 @@ def ports_of(path, top):
 
 
 def is_control(name):
-    return name.lstrip("\\").split(".")[-1].split("_")[-1] in CONTROL_WORDS
+    return name.lstrip("\\").split(".")[-1].split("_")[-1] not in QUALIFIED_WORDS
 
 
 def connection(name):
@@ -89,8 +88,8 @@ def testbench(top, case, ports):
     lines.append("    end")
     control_ports = sum(1 for port in outputs if is_control(port[1]))
     data_ports = len(outputs) - control_ports
-    lines.append(f"    $display(\"{control_ports} control outputs checked, %0d of {data_ports} data outputs "
-                 "hold X after reset\", data_x);")
+    lines.append(f"    $display(\"{control_ports} outputs checked, %0d of {data_ports} qualified data "
+                 "outputs hold X after reset\", data_x);")
     lines.append(f"    if (errors == 0) $display(\"PASS {case}\");")
     lines.append(f"    else $display(\"FAIL {case}\");")
     lines.append("    $finish;")
@@ -111,7 +110,7 @@ def main():
     if not {"clk", "rst_n"} <= names or not any(port[0] == "output" for port in ports):
         sys.exit(f"gls_reset: no clk, rst_n or outputs for {args.top} in {args.netlist}")
     if not any(port[0] == "output" and is_control(port[1]) for port in ports):
-        sys.exit(f"gls_reset: {args.top} has no control output to check")
+        sys.exit(f"gls_reset: {args.top} has no output to check")
     sys.stdout.write(testbench(args.top, args.case, ports))
     return 0
 

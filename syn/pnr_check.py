@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Routing, router DRC and corner slack of one unit layout, from the reports of the flow."""
 
 import argparse
 import re

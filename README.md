@@ -162,20 +162,20 @@ non-negative at the slow (WC) and fast (BC) corners after extraction.
 `make gls-reset UNIT=<unit top>` runs the synthesized netlist of the unit in
 Icarus with the ASAP7 cell models of the flow (`GLS_STAGE=route` runs the
 routed netlist instead). The flops start at X, reset is held for four cycles
-with the inputs at zero and the PLL locked, and the check fails if a control
-output is X in any of the 32 cycles after reset. Control outputs are told
-apart by the last word of the port name (valid, ready, start, done, busy,
-abort, evt, err, req and a few more), and every other output is data that a
-control output qualifies.
+with the inputs at zero and the PLL locked, and the check fails if an output
+is X in any of the 32 cycles after reset. Only data that a valid or start
+output qualifies may hold X, because datapath registers are not reset. These
+are named in `syn/gls_reset.py` by the last word of the port (timestamps and
+tx.start_lane).
 
 | unit | cells after synthesis | routed nets | router DRC violations | setup slack WC / BC | hold slack WC / BC | make target |
 |---|---:|---:|---:|---:|---:|---|
 | eu_tsr | 3,110 | 3,837 of 3,837 | 0 | +628 / +720 ps | +7.8 / +9.3 ps | `pnr UNIT=eu_tsr` |
 
-| unit | netlist | control outputs | data outputs X after reset | result | make target |
+| unit | netlist | outputs checked | qualified data X after reset | result | make target |
 |---|---|---:|---:|---|---|
-| eu_tsr | synthesized | 6 | 2 of 5 | pass | `gls-reset UNIT=eu_tsr` |
-| eu_tsr | routed | 6 | 2 of 5 | pass | `gls-reset UNIT=eu_tsr GLS_STAGE=route` |
+| eu_tsr | synthesized | 8 | 2 of 3 | pass | `gls-reset UNIT=eu_tsr` |
+| eu_tsr | routed | 8 | 2 of 3 | pass | `gls-reset UNIT=eu_tsr GLS_STAGE=route` |
 
 The worst setup path of eu_tsr runs straight through the unit, from
 csr.abort to tx.start. No other unit has been laid out, the units are not
