@@ -171,16 +171,23 @@ tx.start_lane).
 | unit | cells after synthesis | routed nets | router DRC violations | setup slack WC / BC | hold slack WC / BC | make target |
 |---|---:|---:|---:|---:|---:|---|
 | eu_tsr | 3,110 | 3,837 of 3,837 | 0 | +628 / +720 ps | +7.8 / +9.3 ps | `pnr UNIT=eu_tsr` |
+| eu_loop | 16,657 | 16,799 of 16,799 | 0 | +174 / +509 ps | +53.5 / +27.8 ps | `pnr UNIT=eu_loop` |
 
 | unit | netlist | outputs checked | qualified data X after reset | result | make target |
 |---|---|---:|---:|---|---|
 | eu_tsr | synthesized | 8 | 2 of 3 | pass | `gls-reset UNIT=eu_tsr` |
 | eu_tsr | routed | 8 | 2 of 3 | pass | `gls-reset UNIT=eu_tsr GLS_STAGE=route` |
+| eu_loop | synthesized | 7 | none | pass | `gls-reset UNIT=eu_loop` |
+| eu_loop | routed | 7 | none | pass | `gls-reset UNIT=eu_loop GLS_STAGE=route` |
+| eu_relay | synthesized | 7 | none | pass | `gls-reset UNIT=eu_relay` |
+| eu_sts_gen | synthesized | 8 | none | pass | `gls-reset UNIT=eu_sts_gen` |
 
-The worst setup path of eu_tsr runs straight through the unit, from
-csr.abort to tx.start. No other unit has been laid out, the units are not
-assembled into a layout of the block, and the synthesized netlist of the
-block has not been run through a top-level test.
+In both units the worst setup path runs straight through the unit, from
+csr.abort to tx.start in eu_tsr and from the register offset to the read data
+in eu_loop, within the fifth of the cycle that the SDC leaves it. No other
+unit has been laid out, the units are not assembled into a layout of the
+block, and the synthesized netlist of the block has not been run through a
+top-level test.
 
 Known issues, missing features and missed or unmeasured targets are listed,
 one line and a reason each, in `doc/known_issues.tsv`. The verification plan
