@@ -11,7 +11,8 @@ set in_max [expr {$clk_period * 0.4}]
 set in_min 35
 
 # rst_n comes straight from the block pin, where a fifth of the cycle is
-# spent, and then crosses the die on the buffered reset tree.
+# spent, and then crosses the die on the buffered reset tree, which gets
+# another 600 ps. It arrives no earlier than the 20 ps minimum of the pin.
 set reset_max [expr {$clk_period * 0.35}]
 set reset_min 20
 
