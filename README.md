@@ -184,10 +184,11 @@ tx.start_lane).
 
 In both units the worst setup path runs straight through the unit, from
 csr.abort to tx.start in eu_tsr and from the register offset to the read data
-in eu_loop, within the fifth of the cycle that the SDC leaves it. No other
-unit has been laid out, the units are not assembled into a layout of the
-block, and the synthesized netlist of the block has not been run through a
-top-level test.
+in eu_loop, within the fifth of the cycle that the SDC leaves it. A run of
+eu_relay was stopped in global route, after 35 minutes on the shared machine,
+and gives no routed result. No other unit has been laid out, the units are
+not assembled into a layout of the block, and the synthesized netlist of the
+block has not been run through a top-level test.
 
 Known issues, missing features and missed or unmeasured targets are listed,
 one line and a reason each, in `doc/known_issues.tsv`. The verification plan
