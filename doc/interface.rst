@@ -380,8 +380,9 @@ ID reads the block identifier 0x45550100.
      - synchronized ``pll_lock``
    * - 4
      - LOCKED
-     - frame configuration is locked, that is bit 0, 1 or 2 is set or
-       STS or relay work of the last frame is unfinished
+     - frame configuration is locked, that is bit 0, 1 or 2 is set,
+       STS or relay work of the last frame is unfinished, or a round is
+       active
    * - 5
      - KEY_VALID
      - all four key words written since the last reset or ZEROIZE
@@ -439,6 +440,12 @@ bit lets its status bit drive ``irq``.
    * - 12
      - RELAY_DONE
      - relay verdict of a frame with an STS written
+   * - 13
+     - ROUND_DONE
+     - a round ended or was aborted
+   * - 14
+     - RECORD
+     - a record was pushed into the result FIFO
 
 .. list-table:: STICKY (W1C)
    :header-rows: 1
@@ -458,8 +465,7 @@ bit lets its status bit drive ``irq``.
      - STS tap saturated
    * - 3
      - FIFO_OVF
-     - result record dropped on a full FIFO (reads zero until the result
-       FIFO exists)
+     - a result record found no room in the FIFO and was dropped
    * - 4
      - LOOP_SAT
      - carrier loop integrator or phase accumulator saturated
@@ -764,6 +770,8 @@ RX_BUSY, TX_BUSY or CIR_BUSY is set.
   inside an RX frame with the late flag.
 - ABORT always pulses. ZEROIZE always pulses and pulses ABORT with it.
 - TIMER_LOAD pulses only if nothing is busy.
+- While a round is active, RX_START, TX_START and TIMER_LOAD are refused.
+  ABORT and ZEROIZE also end the round.
 - A refused RX_START, TX_START or TIMER_LOAD sets ARM_ERROR and nothing
   starts.
 - RX_START or TX_START in the same write as ABORT or ZEROIZE is dropped
@@ -785,6 +793,11 @@ gets PSLVERR and changes nothing. Reads still work. IRQ_ENABLE, the W1C
 registers, CTRL and the timer staging registers are never locked. The state
 that decides the lock is the one in the access cycle of the write.
 
+While a round is active, every register that a frame locks stays locked,
+also between the frames of the round, and so do the round registers
+ROUND_CFG to RX_LEAD. ROUND_CFG is also locked while a frame is active. The
+remote-value registers, REMOTE_COMMIT and ROUND_CMD are never locked.
+
 Interrupts
 ----------
 
@@ -798,9 +811,7 @@ Unit ranges
 -----------
 
 The ranges below are decoded by their units. An access to an address in a
-range that its unit does not define gets PSLVERR. The round controller and
-result FIFO ranges are reserved, and every access to them gets PSLVERR until
-those units exist.
+range that its unit does not define gets PSLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -816,11 +827,11 @@ those units exist.
    * - 0x0380 to 0x03FF
      - relay checker thresholds, verdict and STS results
    * - 0x0400 to 0x04FF
-     - reserved for the round controller
+     - round controller configuration, commands, status and remote values
    * - 0x0500 to 0x05FF
      - STS key, write only, secure access only
    * - 0x0600 to 0x06FF
-     - reserved for the result FIFO
+     - result FIFO data and level
    * - 0xA000 to 0xA7FF
      - STS tap window, same layout as the preamble tap window
    * - 0xA800 to 0xBFFF
@@ -1019,6 +1030,126 @@ specification's carrier and timing loop section.
      - 0
      - updates since the last detection or restart, saturating
 
+Round registers
+~~~~~~~~~~~~~~~
+
+The round controller runs the schedule given in the specification, section
+Rounds. Times are in time units, and a 40-bit time uses the LO/HI layout of
+TX_TIME. Any other address in the range gets PSLVERR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 14 12 42
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0400
+     - ROUND_CFG
+     - RW, locked in a round or frame
+     - 0
+     - SLOTS in 2:0 (M − 1), RESPONDER in 4, OWN_SLOT in 10:8
+   * - 0x0404
+     - ROUND_CMD
+     - WO
+     - 
+     - START in 0, ABORT in 1
+   * - 0x0408
+     - ROUND_STATUS
+     - RO
+     - 0
+     - ACTIVE in 0, INDEX in 7:4, ROUND in 15:8, END in 18:16, MISSED in
+       31:24
+   * - 0x040C
+     - ROUND_NUM
+     - RW, locked in a round
+     - 0
+     - ROUND in 7:0, the number of the next round
+   * - 0x0410, 0x0414
+     - ROUND_TIME_LO, ROUND_TIME_HI
+     - RW, locked in a round
+     - 0
+     - RMARKER time of the Poll, bits 6:0 ignored
+   * - 0x0418
+     - RESP_OFFSET
+     - RW, locked in a round
+     - 0
+     - 31:0, bits 6:0 ignored where it sets a TX time
+   * - 0x041C
+     - SLOT_SPACING
+     - RW, locked in a round
+     - 0
+     - 31:0
+   * - 0x0420
+     - FINAL_OFFSET
+     - RW, locked in a round
+     - 0
+     - 31:0
+   * - 0x0424
+     - RX_LEAD
+     - RW, locked in a round
+     - 0
+     - 31:0
+   * - 0x0440, 0x0444
+     - REMOTE_R_LO, REMOTE_R_HI
+     - RW
+     - 0
+     - staged remote round interval
+   * - 0x0448, 0x044C
+     - REMOTE_D_LO, REMOTE_D_HI
+     - RW
+     - 0
+     - staged remote reply interval
+   * - 0x0450
+     - REMOTE_COMMIT
+     - WO
+     - 
+     - SLOT in 2:0, ROUND in 15:8, R_VALID in 16, D_VALID in 17
+   * - 0x0454
+     - REMOTE_STATUS
+     - RO
+     - 0
+     - slot bitmap of valid remote sets in 7:0
+
+ROUND_CMD.START starts a round with the number in ROUND_NUM. It is refused
+with ARM_ERROR, and nothing starts, when a round or frame is active, when the
+(L, δ) pair is illegal, when RX_WINDOW is zero, or when the STS layout is
+illegal or needs a key that is not valid. ABORT ends the active round and
+wins over START in the same write. Both bits do nothing in a byte lane
+whose strobe is clear.
+
+.. list-table:: ROUND_STATUS
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - bits
+     - field
+     - value
+   * - 0
+     - ACTIVE
+     - a round is running, from START until its records are queued for
+       ranging and the STS counter block has moved on
+   * - 7:4
+     - INDEX
+     - schedule index in progress, 0 for the Poll to M + 1 for the Final
+   * - 15:8
+     - ROUND
+     - number of the active round, or of the last one
+   * - 18:16
+     - END
+     - 0 no round yet, 1 done, 2 ROUND_CMD abort, 3 CTRL ABORT or ZEROIZE,
+       4 PLL lock lost, 5 Poll TX late, 6 no Poll received
+   * - 31:24
+     - MISSED
+     - one bit per slot whose frame was missed in the last round
+
+A write to REMOTE_COMMIT copies REMOTE_R and REMOTE_D into the remote set of
+SLOT and tags it with ROUND. R_VALID and D_VALID say which of the two values
+the set holds. A commit with both clear invalidates the set. The staged
+registers keep their values and read back as written.
+
 Relay thresholds
 ~~~~~~~~~~~~~~~~
 
@@ -1181,12 +1312,30 @@ in the specification, section STS window and first path.
 Result FIFO
 -----------
 
-The result FIFO is built as a unit (``eu_result_fifo``) but is not yet
-connected, because the round controller that fills it is not built, so its
-range still answers with PSLVERR. We fix its record format now so that
-software and the round controller agree. Records are popped one 32-bit word
-per read of REG_FIFO_BASE (0x0600), and 0x0604 will give the number of words
-held. A record is pushed only whole. A read of an empty FIFO will get
+The result FIFO holds 16 records of eight 32-bit words. The round
+controller pushes a record only whole, and software pops it one word per
+read of FIFO_DATA, header first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 10 62
+
+   * - address
+     - name
+     - access
+     - value
+   * - 0x0600
+     - FIFO_DATA
+     - RO
+     - pops and returns the head word
+   * - 0x0604
+     - FIFO_LEVEL
+     - RO
+     - words held in 8:0
+
+A read of FIFO_DATA while the FIFO is empty gets PSLVERR with ``prdata``
+zero and pops nothing. A record that finds fewer than eight free words is
+dropped and sets STICKY.FIFO_OVF. Any other address in the range gets
 PSLVERR.
 
 .. list-table:: Record words
@@ -1207,7 +1356,7 @@ PSLVERR.
      - signed, 2^-6 time unit
    * - 3
      - clock offset
-     - signed ppm, 2^-16 ppm resolution
+     - signed ppm, 2^-16 ppm resolution, the CLOCK_OFFSET layout
    * - 4
      - first paths
      - preamble index in bits 15:0, STS index in bits 31:16, each with 6
@@ -1221,6 +1370,10 @@ PSLVERR.
    * - 7
      - relay verdict
      - the verdict word of the relay checker
+
+Words 3 to 7 hold the figures of the slot's RX frame, which is Response j on
+the initiator and the Final on the responder. A field without a value is
+zero and its VALID bit is clear.
 
 .. list-table:: Header word
    :header-rows: 1
@@ -1238,6 +1391,9 @@ PSLVERR.
    * - 4
      - RANGING
      - record from remote values written after the round record
+   * - 5
+     - MISSED
+     - the slot's frame was not received, or its Response TX was refused
    * - 15:8
      - ROUND
      - round number, modulo 256
@@ -1265,6 +1421,9 @@ PSLVERR.
    * - 23
      - TOF_OVERFLOW
      - a ToF did not fit its word
+   * - 24
+     - DS_ZERO
+     - the DS-TWR denominator was zero, so DS_VALID is clear
    * - 31:28
      - LENGTH
      - record length in words, 8
@@ -1290,8 +1449,17 @@ Where requests meet
        frame is in progress. An RX window that is still searching is closed
        with RX timeout status.
    * - FIFO pop and push in one cycle
-     - both happen, and a full FIFO with a pop accepts the push (in the
-       FIFO unit, not yet connected)
+     - both happen, and a FIFO with exactly eight free words after the pop
+       accepts the push
+   * - round START while a frame is active
+     - refused with ARM_ERROR, nothing starts
+   * - ROUND_CMD ABORT and START in one write
+     - ABORT wins. An active round ends with END 2, an idle one stays idle,
+       and no arm error is set
+   * - REMOTE_COMMIT of a slot in the cycle its record is pushed
+     - the push takes the set that was valid before the write and
+       invalidates it, then the commit writes the new set, which stays
+       valid
    * - an event and its W1C clear in one cycle
      - the bit stays set
    * - RX_START and ABORT in one write

@@ -66,7 +66,8 @@ Units
      - preamble, SFD and STS chips
    * - round controller and registers
      - ``eu_round``, ``eu_regs``
-     - roles and slots (not built yet), APB4 registers, interrupt
+     - round schedule, remote values, result FIFO, APB4 registers,
+       interrupt
 
 Units are joined by SystemVerilog interfaces declared next to ``eu_pkg``.
 The receive datapath is a fixed-rate stream with no backpressure. Work after
@@ -305,13 +306,119 @@ checks are still evaluated and reported. A verdict with the aliasing bit set
 never counts as passed. An attacker who adds a late echo therefore cannot
 turn a relay verdict into an aliasing verdict.
 
-Remote values
--------------
+Rounds
+------
 
-The round controller is not built yet. This rule binds it, because it
-settles a case that the review found in the plan. Firmware commits the remote intervals of a slot (Ra and Da, or Rb and Db)
-with the number of the round they belong to. The ranging engine uses a
-committed set only for the record of that round and slot, and the set is
-invalidated when that record is pushed. A responder can commit values for the
-next round before it starts, and values of an earlier round can never be
-combined with a later round's own timestamps.
+A round is one DS-TWR exchange between an initiator and M responders, M
+from 1 to 8. The round controller (``eu_round``) runs its frames through the
+same delayed TX and windowed RX as firmware would, forms the intervals from
+the round's own timestamps, asks the ranging engine for the ToF and pushes
+one record per slot into the result FIFO. Every sum of times below is taken
+modulo 2^40 and every comparison is a signed difference modulo 2^40.
+
+Schedule
+~~~~~~~~
+
+The frames of a round carry a schedule index: the Poll is 0, the Response of
+slot j (0 to M−1) is 1 + j and the Final is M + 1.
+
+On the initiator:
+
+- the Poll is sent with its RMARKER at ROUND_TIME, chip exact like TX_TIME
+- for each slot j an RX window expects the Response at
+  ``E_j = ROUND_TIME + RESP_OFFSET + j·SLOT_SPACING``
+- the Final is sent with its RMARKER at ROUND_TIME + FINAL_OFFSET.
+
+On the responder, whose slot is OWN_SLOT:
+
+- the Poll window opens at START
+- with P the RX timestamp of the Poll, the Response is sent with its
+  RMARKER at ``P + RESP_OFFSET + OWN_SLOT·SLOT_SPACING`` (bits 6:0 ignored)
+- the Final window expects the Final at P + FINAL_OFFSET.
+
+A round RX window other than the Poll window opens when the counter reaches
+the expected RMARKER minus RX_LEAD. Every window stays open RX_WINDOW cycles
+and takes one frame, however many detections it sees. We refuse a START
+with RX_WINDOW zero.
+
+A slot whose frame is missed is marked MISSED in its record and the round
+goes on. A frame is missed on an RX timeout, an SFD timeout that closes the
+window, a sample gap, a Response TX refused as late, or an RX that cannot
+start because the CIR, STS or relay work of the previous frame is unfinished
+or because its open time has already passed when the controller reaches it.
+A Poll TX refused as late, or no Poll within the responder's window, ends the
+round as failed with no records. A Final TX refused as late leaves every
+slot without DS-TWR.
+
+The round ends after the Final. On the initiator this is the TX done of the
+Final. On the responder it is the end of the Final's CIR, first-path, STS
+and relay work, or the Final missed. The controller then waits for the work
+of the last RX frame, forms the ToF of each slot in turn and pushes the
+records, the initiator M records in slot order and the responder one record
+for OWN_SLOT.
+
+The last record must be pushed no later than 6,000 cycles after the end of
+the round's last frame (requirement target 4). The end of a frame is the end
+of its last STS segment, or of its SFD without an STS.
+
+Abort
+~~~~~
+
+ROUND_CMD.ABORT, CTRL ABORT or ZEROIZE and the loss of PLL lock end the round
+at once with their END code. The active frame is aborted as by CTRL ABORT and
+no record is pushed.
+
+STS counter block
+~~~~~~~~~~~~~~~~~
+
+During a round the frame at schedule index i uses the counter block
+``STS_CTR + B·i``, where B is the number of AES blocks per frame, the
+frame's STS pulse count over 128 (``SEGS·SEG_KCHIPS·1024/s/128``, zero
+without an STS). At every round end or abort the counter block moves past the
+whole schedule, ``STS_CTR += B·(M + 2)`` modulo 2^128, and ROUND_NUM
+increments modulo 256. Both ends of a round must start from the same counter
+block and key.
+
+Intervals
+~~~~~~~~~
+
+The local intervals of slot j are differences of the round's own TX and RX
+timestamps, antenna delays included:
+
+- initiator: ``Ra_j = RX(Response j) − TX(Poll)`` and
+  ``Da_j = TX(Final) − RX(Response j)``
+- responder: ``Db = TX(Response) − RX(Poll)`` and
+  ``Rb = RX(Final) − TX(Response)``.
+
+Firmware commits the remote intervals of a slot with the number of the round
+they belong to. On the initiator REMOTE_R is Rb_j and REMOTE_D is Db_j of
+responder j. On the responder REMOTE_R is Ra and REMOTE_D is Da of the
+initiator, committed for OWN_SLOT.
+
+The ranging engine of the timestamp and ranging section gives two ToF values:
+
+- DS-TWR, ``(Ra·Rb − Da·Db)/(Ra + Rb + Da + Db)``, when both local and both
+  remote intervals are present
+- single-sided, with R the local round interval and D the remote reply
+  interval (initiator ``R = Ra_j``, ``D = Db_j``, responder ``R = Rb``,
+  ``D = Da``), when both are present and the slot's RX frame gave a clock
+  offset. The slot's RX frame is Response j on the initiator and the Final
+  on the responder.
+
+Remote values
+~~~~~~~~~~~~~
+
+A committed remote set is used only for the record of its own round number
+and slot, and it is invalidated when that record is pushed. A later commit
+for the same slot replaces the set. Round numbers compare for equality only.
+A responder can therefore commit values for the next round before it starts,
+and values of an earlier round are never combined with a later round's own
+timestamps.
+
+Remote values often arrive after the round, because Rb needs the Final. We
+hold the local intervals and frame figures of every slot until the next
+START. A commit whose round and slot match the last round that ended with
+END 1, for a slot whose local intervals are held and whose round record has
+been pushed, starts a ranging computation. It pushes a record with RANGING
+set and every ToF that the values now allow, no later than 2,000 cycles after
+the commit.
