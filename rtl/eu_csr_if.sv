@@ -69,6 +69,11 @@ interface eu_csr_if;
   // CLOCKING
   logic                           pll_locked;
 
+  // FRAME FIGURES FOR THE ROUND CONTROLLER
+  logic                           clock_offset_valid;  // one pulse per frame result
+  apb_data_t                      clock_offset;  // clock_offset_t
+  logic         [  VERDICT_W-1:0] relay_verdict;  // relay_verdict_t, valid with relay_done
+
   modport regs(
       output frame_cfg, front_cfg, acq_cfg, sfd_cfg, pcir_cfg, fp_pre_cfg, ts_cfg, code, sfd_pattern,
       output rx_start, tx_start, abort, zeroize, timer_load, timer_value,
@@ -80,8 +85,19 @@ interface eu_csr_if;
   modport sts_regs(output sts_cfg, sts_ctr, fp_sts_cfg);
   modport gen(input sts_ctr, zeroize, output key_valid);
   modport sts_corr(input frame_cfg, sts_cfg, fp_sts_cfg, abort, output sts_busy, sts_sat);
-  modport relay(input frame_cfg, sts_cfg, ts_cfg, code, output relay_busy, relay_done);
-  modport loop(input frame_cfg, front_cfg, abort, output loop_sat);
+  modport relay(
+      input frame_cfg, sts_cfg, ts_cfg, code,
+      output relay_busy, relay_done, relay_verdict
+  );
+  modport loop(
+      input frame_cfg, front_cfg, abort,
+      output loop_sat, clock_offset_valid, clock_offset
+  );
+  modport round(
+      input sts_cfg, abort, rx_state, rx_evt, cir_busy, sts_busy, relay_busy, relay_done,
+      input relay_verdict, clock_offset_valid, clock_offset, counter, rx_ts_valid, rx_ts,
+      input tx_ts_valid, tx_ts, tx_evt, tx_busy, pll_locked
+  );
   modport front(input frame_cfg, front_cfg, output agc_code);
   modport acq(input frame_cfg, acq_cfg, code, output coarse_freq, early_chips);
   modport timer(

@@ -418,6 +418,16 @@ module eu_loop
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      csr.clock_offset_valid <= 1'b0;
+    end else begin
+      csr.clock_offset_valid <= !front_ctrl.restart && drain == DRAIN_W'(1);
+    end
+  end
+
+  assign csr.clock_offset = apb_data_t'(offset_result);
+
   always_comb begin
     status        = '0;
     status[0]     = result_valid;

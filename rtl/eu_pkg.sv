@@ -158,6 +158,34 @@ package eu_pkg;
   localparam int unsigned TOF_W = 32;  // ToF words, signed, 2^-6 time unit
   typedef logic signed [TOF_W-1:0] tof_t;
 
+  // ROUNDS
+  localparam int unsigned ROUND_SLOTS_MAX = 8;
+  localparam int unsigned ROUND_SLOT_W = 3;
+  localparam int unsigned ROUND_NUM_W = 8;
+  localparam int unsigned ROUND_INDEX_W = 4;  // Poll 0, slots 1 to M, Final M + 1
+  localparam int unsigned STS_BLOCK_STEP_W = STS_BLOCKS_W;  // B, AES blocks per frame
+  localparam int unsigned STS_BLOCK_OFFSET_W = STS_BLOCK_STEP_W + ROUND_INDEX_W;  // B i
+
+  typedef logic [ROUND_SLOT_W-1:0] slot_t;
+  typedef logic [ROUND_NUM_W-1:0] round_num_t;
+  typedef logic [ROUND_INDEX_W-1:0] round_index_t;
+
+  typedef enum logic [2:0] {
+    END_NONE,
+    END_DONE,
+    END_CMD_ABORT,
+    END_CTRL_ABORT,
+    END_PLL_LOSS,
+    END_POLL_LATE,
+    END_NO_POLL
+  } round_end_e;
+
+  typedef struct packed {
+    slot_t slots;  // M - 1
+    logic responder;
+    slot_t own_slot;
+  } round_cfg_t;
+
   // RECEIVE STATE
   typedef enum logic [2:0] {
     RX_IDLE,
@@ -258,6 +286,8 @@ package eu_pkg;
     logic [RELAY_CHECKS-1:0] evaluated;
   } relay_verdict_t;
 
+  localparam int unsigned VERDICT_W = $bits(relay_verdict_t);
+
   // EVENTS
   typedef struct packed {
     logic detect;
@@ -281,6 +311,30 @@ package eu_pkg;
 
   typedef logic [APB_ADDR_W-1:0] apb_addr_t;
   typedef logic [APB_DATA_W-1:0] apb_data_t;
+
+  // RESULT RECORDS
+  localparam int unsigned RECORD_LENGTH = 8;
+  localparam int unsigned FIFO_RECORDS = 16;
+  localparam int unsigned FIFO_LEVEL_W = 8;  // words held, up to 128
+
+  typedef apb_data_t [RECORD_LENGTH-1:0] record_t;
+
+  // Header bits
+  localparam int unsigned HDR_SLOT_LSB = 0;
+  localparam int unsigned HDR_RESPONDER = 3;
+  localparam int unsigned HDR_RANGING = 4;
+  localparam int unsigned HDR_MISSED = 5;
+  localparam int unsigned HDR_ROUND_LSB = 8;
+  localparam int unsigned HDR_DS_VALID = 16;
+  localparam int unsigned HDR_SS_VALID = 17;
+  localparam int unsigned HDR_OFFSET_VALID = 18;
+  localparam int unsigned HDR_PRE_FP_VALID = 19;
+  localparam int unsigned HDR_STS_FP_VALID = 20;
+  localparam int unsigned HDR_VERDICT_VALID = 21;
+  localparam int unsigned HDR_TS_UNRELIABLE = 22;
+  localparam int unsigned HDR_TOF_OVERFLOW = 23;
+  localparam int unsigned HDR_DS_ZERO = 24;
+  localparam int unsigned HDR_LENGTH_LSB = 28;
 
   // REGISTER MAP
   localparam apb_addr_t REG_ID = 16'h0000;
@@ -368,6 +422,42 @@ package eu_pkg;
   localparam apb_addr_t REG_STS_TS_LO = 16'h03DC;
   localparam apb_addr_t REG_STS_TS_HI = 16'h03E0;
 
+  // Round range
+  localparam apb_addr_t REG_ROUND_CFG = 16'h0400;
+  localparam apb_addr_t REG_ROUND_CMD = 16'h0404;
+  localparam apb_addr_t REG_ROUND_STATUS = 16'h0408;
+  localparam apb_addr_t REG_ROUND_NUM = 16'h040C;
+  localparam apb_addr_t REG_ROUND_TIME_LO = 16'h0410;
+  localparam apb_addr_t REG_ROUND_TIME_HI = 16'h0414;
+  localparam apb_addr_t REG_RESP_OFFSET = 16'h0418;
+  localparam apb_addr_t REG_SLOT_SPACING = 16'h041C;
+  localparam apb_addr_t REG_FINAL_OFFSET = 16'h0420;
+  localparam apb_addr_t REG_RX_LEAD = 16'h0424;
+  localparam apb_addr_t REG_REMOTE_R_LO = 16'h0440;
+  localparam apb_addr_t REG_REMOTE_R_HI = 16'h0444;
+  localparam apb_addr_t REG_REMOTE_D_LO = 16'h0448;
+  localparam apb_addr_t REG_REMOTE_D_HI = 16'h044C;
+  localparam apb_addr_t REG_REMOTE_COMMIT = 16'h0450;
+  localparam apb_addr_t REG_REMOTE_STATUS = 16'h0454;
+  localparam int unsigned ROUND_CFG_SLOTS_LSB = 0;
+  localparam int unsigned ROUND_CFG_RESPONDER_LSB = 4;
+  localparam int unsigned ROUND_CFG_OWN_SLOT_LSB = 8;
+  localparam int unsigned ROUND_CMD_START = 0;
+  localparam int unsigned ROUND_CMD_ABORT = 1;
+  localparam int unsigned ROUND_STATUS_ACTIVE = 0;
+  localparam int unsigned ROUND_STATUS_INDEX_LSB = 4;
+  localparam int unsigned ROUND_STATUS_ROUND_LSB = 8;
+  localparam int unsigned ROUND_STATUS_END_LSB = 16;
+  localparam int unsigned ROUND_STATUS_MISSED_LSB = 24;
+  localparam int unsigned COMMIT_SLOT_LSB = 0;
+  localparam int unsigned COMMIT_ROUND_LSB = 8;
+  localparam int unsigned COMMIT_R_VALID = 16;
+  localparam int unsigned COMMIT_D_VALID = 17;
+
+  // Result FIFO range
+  localparam apb_addr_t REG_FIFO_DATA = 16'h0600;  // RO, pops one word
+  localparam apb_addr_t REG_FIFO_LEVEL = 16'h0604;  // RO, words held
+
   // Key range, write only with a secure access, reads as zero
   localparam apb_addr_t REG_KEY0 = 16'h0500;  // 4 words, bits 31:0 first
 
@@ -409,7 +499,9 @@ package eu_pkg;
   localparam int unsigned IRQ_DETECT = 10;
   localparam int unsigned IRQ_SFD_DETECT = 11;
   localparam int unsigned IRQ_RELAY_DONE = 12;
-  localparam int unsigned IRQ_BITS = 13;
+  localparam int unsigned IRQ_ROUND_DONE = 13;
+  localparam int unsigned IRQ_RECORD = 14;
+  localparam int unsigned IRQ_BITS = 15;
 
   // STICKY bits
   localparam int unsigned STICKY_ACC_SAT = 0;

@@ -25,7 +25,10 @@ module eu_regs
     eu_reg_bus_if.regs loop_bus,
     eu_reg_bus_if.regs sts_bus,
     eu_reg_bus_if.regs relay_bus,
-    eu_reg_bus_if.regs key_bus
+    eu_reg_bus_if.regs key_bus,
+    eu_reg_bus_if.regs round_bus,
+    eu_reg_bus_if.regs fifo_bus,
+    eu_round_if.regs   round
 );
 
   // FIELD POSITIONS
@@ -67,6 +70,8 @@ module eu_regs
   localparam int unsigned STS_RANGE_LSB = 6;
   localparam int unsigned RELAY_RANGE_LSB = 7;
   localparam int unsigned KEY_RANGE_LSB = 8;
+  localparam int unsigned ROUND_RANGE_LSB = 8;
+  localparam int unsigned FIFO_RANGE_LSB = 8;
 
   // CONFIGURATION WORDS
   typedef enum int unsigned {
@@ -222,7 +227,9 @@ module eu_regs
     SEL_LOOP,
     SEL_STS,
     SEL_RELAY,
-    SEL_KEY
+    SEL_KEY,
+    SEL_ROUND,
+    SEL_FIFO
   } reg_sel_e;
 
   typedef enum logic [1:0] {
@@ -236,6 +243,7 @@ module eu_regs
   reg_sel_e                  sel;
   logic                      read_only;
   logic                      frame_active;
+  logic                      config_locked;  // a frame or a round is active
   logic                      access_error;
   logic                      window_sel;  // a tap window, answered after a read
   logic                      range_sel;  // a unit range, answered by its unit
@@ -247,6 +255,7 @@ module eu_regs
   assign access = rst_n && psel && penable;
   assign frame_active = csr.rx_state != RX_IDLE || csr.tx_busy || csr.cir_busy || csr.sts_busy ||
       csr.relay_busy;
+  assign config_locked = frame_active || round.active;
 
   always_comb begin
     for (int unsigned k = 0; k < CFG_WORDS; k++) begin
@@ -296,6 +305,12 @@ module eu_regs
         end else if (paddr[APB_ADDR_W-1:KEY_RANGE_LSB] == REG_KEY_BASE[APB_ADDR_W-1:KEY_RANGE_LSB])
         begin
           sel = SEL_KEY;
+        end else if (paddr[APB_ADDR_W-1:ROUND_RANGE_LSB] ==
+                     REG_ROUND_BASE[APB_ADDR_W-1:ROUND_RANGE_LSB]) begin
+          sel = SEL_ROUND;
+        end else if (paddr[APB_ADDR_W-1:FIFO_RANGE_LSB] == REG_FIFO_BASE[APB_ADDR_W-1:FIFO_RANGE_LSB])
+        begin
+          sel = SEL_FIFO;
         end else begin
           sel = SEL_NONE;
         end
@@ -306,19 +321,20 @@ module eu_regs
   always_comb begin
     case (sel)
       SEL_CTRL, SEL_IRQ_STATUS, SEL_IRQ_ENABLE, SEL_STICKY, SEL_CFG, SEL_TIMER_LO, SEL_TIMER_HI,
-          SEL_LOOP, SEL_STS, SEL_RELAY, SEL_KEY:
+          SEL_LOOP, SEL_STS, SEL_RELAY, SEL_KEY, SEL_ROUND, SEL_FIFO:
       read_only = 1'b0;
       default: read_only = 1'b1;
     endcase
   end
 
   assign window_sel = sel == SEL_TAP || sel == SEL_STS_TAP;
-  assign range_sel = sel == SEL_LOOP || sel == SEL_STS || sel == SEL_RELAY || sel == SEL_KEY;
+  assign range_sel = sel == SEL_LOOP || sel == SEL_STS || sel == SEL_RELAY || sel == SEL_KEY ||
+      sel == SEL_ROUND || sel == SEL_FIFO;
 
   // Every mapped address is word aligned, so the exact compares above also
   // reject paddr[1:0] != 0.
   assign access_error = sel == SEL_NONE || (pwrite && read_only) ||
-      (pwrite && sel == SEL_CFG && frame_active);
+      (pwrite && sel == SEL_CFG && config_locked);
   assign reg_write = access && pwrite && !access_error && !range_sel;
   assign reg_read = access && !pwrite && !access_error && !window_sel && !range_sel;
 
@@ -400,7 +416,8 @@ module eu_regs
     csr.fp_pre_cfg.tail_start = cfg[CFG_FP_PRE_TAIL][FP_TAIL_START_LSB+:CIR_IDX_W];
     csr.fp_pre_cfg.tail_log2 = cfg[CFG_FP_PRE_TAIL][FP_TAIL_LOG2_LSB+:4];
 
-    csr.ts_cfg.tx_time = {cfg[CFG_TX_TIME_HI][TS_HI_W-1:0], cfg[CFG_TX_TIME_LO]};
+    csr.ts_cfg.tx_time = round.active ? round.tx_time :
+        {cfg[CFG_TX_TIME_HI][TS_HI_W-1:0], cfg[CFG_TX_TIME_LO]};
     csr.ts_cfg.tx_ant_dly = cfg[CFG_TX_ANT_DLY][15:0];
     csr.ts_cfg.rx_ant_dly = cfg[CFG_RX_ANT_DLY][15:0];
     csr.ts_cfg.tx_lead = cfg[CFG_TX_LEAD][15:0];
@@ -428,14 +445,15 @@ module eu_regs
   assign sts_ok = sts_legal(
       csr.sts_cfg.segs, csr.sts_cfg.seg_kchips, csr.sts_cfg.gap0
   ) && (csr.sts_cfg.segs == '0 || csr.key_valid);
-  assign rx_allowed = pair_ok && sts_ok && !frame_active;
-  assign tx_allowed = pair_ok && sts_ok && !csr.tx_busy;
+  assign rx_allowed = pair_ok && sts_ok && !frame_active && !round.active;
+  assign tx_allowed = pair_ok && sts_ok && !csr.tx_busy && !round.active;
+  assign round.start_ok = pair_ok && sts_ok && !frame_active && csr.sfd_cfg.rx_window != '0;
 
   // A start that shares its write with ABORT or ZEROIZE is dropped without an
   // arm error, because the abort is what the write asked for.
   assign arm_error = (command[CTRL_RX_START] && !abort_request && !rx_allowed) ||
       (command[CTRL_TX_START] && !abort_request && !tx_allowed) ||
-      (command[CTRL_TIMER_LOAD] && frame_active);
+      (command[CTRL_TIMER_LOAD] && config_locked);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -445,11 +463,11 @@ module eu_regs
       csr.zeroize <= 1'b0;
       csr.timer_load <= 1'b0;
     end else begin
-      csr.rx_start <= command[CTRL_RX_START] && !abort_request && rx_allowed;
-      csr.tx_start <= command[CTRL_TX_START] && !abort_request && tx_allowed;
-      csr.abort <= abort_request;
+      csr.rx_start <= (command[CTRL_RX_START] && !abort_request && rx_allowed) || round.rx_start;
+      csr.tx_start <= (command[CTRL_TX_START] && !abort_request && tx_allowed) || round.tx_start;
+      csr.abort <= abort_request || round.frame_abort;
       csr.zeroize <= command[CTRL_ZEROIZE];
-      csr.timer_load <= command[CTRL_TIMER_LOAD] && !frame_active;
+      csr.timer_load <= command[CTRL_TIMER_LOAD] && !config_locked;
     end
   end
 
@@ -498,17 +516,20 @@ module eu_regs
     irq_set[IRQ_PLL_LOSS] = csr.rx_evt.pll_loss;
     irq_set[IRQ_TX_DONE] = csr.tx_evt.tx_done;
     irq_set[IRQ_TX_LATE] = csr.tx_evt.tx_late;
-    irq_set[IRQ_ARM_ERROR] = arm_error;
+    irq_set[IRQ_ARM_ERROR] = arm_error || round.arm_error;
     irq_set[IRQ_CIR_DONE] = csr.cir_done;
     irq_set[IRQ_SATURATION] = csr.acc_sat || csr.tap_sat || csr.sts_sat || csr.loop_sat;
     irq_set[IRQ_DETECT] = csr.rx_evt.detect;
     irq_set[IRQ_SFD_DETECT] = csr.rx_evt.sfd_detect;
     irq_set[IRQ_RELAY_DONE] = csr.relay_done;
+    irq_set[IRQ_ROUND_DONE] = round.round_done;
+    irq_set[IRQ_RECORD] = round.record;
 
     sticky_set = '0;
     sticky_set[STICKY_ACC_SAT] = csr.acc_sat;
     sticky_set[STICKY_TAP_SAT] = csr.tap_sat;
     sticky_set[STICKY_STS_SAT] = csr.sts_sat;
+    sticky_set[STICKY_FIFO_OVF] = round.fifo_ovf;
     sticky_set[STICKY_LOOP_SAT] = csr.loop_sat;
   end
 
@@ -639,6 +660,8 @@ module eu_regs
     sts_bus.sel   = access && sel == SEL_STS;
     relay_bus.sel = access && sel == SEL_RELAY;
     key_bus.sel   = access && sel == SEL_KEY;
+    round_bus.sel = access && sel == SEL_ROUND;
+    fifo_bus.sel  = access && sel == SEL_FIFO;
   end
 
   assign loop_bus.write = pwrite;
@@ -646,28 +669,43 @@ module eu_regs
   assign loop_bus.wdata = pwdata;
   assign loop_bus.strb = pstrb;
   assign loop_bus.secure = !pprot[1];
-  assign loop_bus.locked = frame_active;
+  assign loop_bus.locked = config_locked;
 
   assign sts_bus.write = pwrite;
   assign sts_bus.offset = paddr[REG_RANGE_W-1:0] - REG_STS_BASE[REG_RANGE_W-1:0];
   assign sts_bus.wdata = pwdata;
   assign sts_bus.strb = pstrb;
   assign sts_bus.secure = !pprot[1];
-  assign sts_bus.locked = frame_active;
+  assign sts_bus.locked = config_locked;
 
   assign relay_bus.write = pwrite;
   assign relay_bus.offset = paddr[REG_RANGE_W-1:0] - REG_RELAY_BASE[REG_RANGE_W-1:0];
   assign relay_bus.wdata = pwdata;
   assign relay_bus.strb = pstrb;
   assign relay_bus.secure = !pprot[1];
-  assign relay_bus.locked = frame_active;
+  assign relay_bus.locked = config_locked;
 
   assign key_bus.write = pwrite;
   assign key_bus.offset = paddr[REG_RANGE_W-1:0] - REG_KEY_BASE[REG_RANGE_W-1:0];
   assign key_bus.wdata = pwdata;
   assign key_bus.strb = pstrb;
   assign key_bus.secure = !pprot[1];
-  assign key_bus.locked = frame_active;
+  assign key_bus.locked = config_locked;
+
+  // The round range adds its own round lock to this one.
+  assign round_bus.write = pwrite;
+  assign round_bus.offset = paddr[REG_RANGE_W-1:0] - REG_ROUND_BASE[REG_RANGE_W-1:0];
+  assign round_bus.wdata = pwdata;
+  assign round_bus.strb = pstrb;
+  assign round_bus.secure = !pprot[1];
+  assign round_bus.locked = frame_active;
+
+  assign fifo_bus.write = pwrite;
+  assign fifo_bus.offset = paddr[REG_RANGE_W-1:0] - REG_FIFO_BASE[REG_RANGE_W-1:0];
+  assign fifo_bus.wdata = pwdata;
+  assign fifo_bus.strb = pstrb;
+  assign fifo_bus.secure = !pprot[1];
+  assign fifo_bus.locked = frame_active;
 
   always_comb begin
     case (sel)
@@ -691,6 +729,16 @@ module eu_regs
         range_err   = key_bus.err;
         range_rdata = key_bus.rdata;
       end
+      SEL_ROUND: begin
+        range_ready = round_bus.ready;
+        range_err   = round_bus.err;
+        range_rdata = round_bus.rdata;
+      end
+      SEL_FIFO: begin
+        range_ready = fifo_bus.ready;
+        range_err   = fifo_bus.err;
+        range_rdata = fifo_bus.rdata;
+      end
       default: begin
         range_ready = 1'b0;
         range_err   = 1'b0;
@@ -709,7 +757,7 @@ module eu_regs
     status_word[STATUS_TX_BUSY] = csr.tx_busy;
     status_word[STATUS_CIR_BUSY] = csr.cir_busy;
     status_word[STATUS_PLL_LOCKED] = csr.pll_locked;
-    status_word[STATUS_LOCKED] = frame_active;
+    status_word[STATUS_LOCKED] = config_locked;
     status_word[STATUS_KEY_VALID] = csr.key_valid;
     status_word[STATUS_RX_STATE+:3] = csr.rx_state;
   end
@@ -741,7 +789,7 @@ module eu_regs
       SEL_ACQ_EARLY: read_word = APB_DATA_W'(csr.early_chips);
       SEL_FRONT_STATUS: read_word = APB_DATA_W'(csr.agc_code);
       SEL_TAP, SEL_STS_TAP: read_word = tap_word;
-      SEL_LOOP, SEL_STS, SEL_RELAY, SEL_KEY: read_word = range_rdata;
+      SEL_LOOP, SEL_STS, SEL_RELAY, SEL_KEY, SEL_ROUND, SEL_FIFO: read_word = range_rdata;
       default: read_word = '0;
     endcase
   end

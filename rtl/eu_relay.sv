@@ -374,6 +374,8 @@ module eu_relay
     end
   end
 
+  assign csr.relay_verdict = results[0][VERDICT_W-1:0];
+
   logic [3:0] result_idx;
 
   assign result_idx     = 4'(word - 5'(OFS_RESULTS / 4));

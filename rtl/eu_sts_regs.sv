@@ -5,6 +5,7 @@ module eu_sts_regs
     input logic              clk,
     input logic              rst_n,
           eu_reg_bus_if.unit bus,
+          eu_round_if.sts    round,
           eu_csr_if.sts_regs csr
 );
 
@@ -14,6 +15,7 @@ module eu_sts_regs
   localparam int unsigned WORD_FP_TAIL = 3;
   localparam int unsigned WORD_CTR0 = 4;
   localparam int unsigned WORD_CTR3 = 7;
+  localparam int unsigned CTR_HIGH_W = AES_BLOCK_W - APB_DATA_W;
 
   localparam int unsigned WORDS = 8;
   localparam int unsigned WORD_IDX_W = 3;
@@ -69,9 +71,37 @@ module eu_sts_regs
 
   apb_data_t words[WORDS];
 
+  // COUNTER BLOCK OF THE FRAME
+  // During a round the frame at schedule index i takes STS_CTR + B i. The
+  // low word and its carry are registered, and the carry then ripples
+  // through an incrementer, so the sum lags the index by one more cycle.
+  logic [APB_DATA_W:0] low_sum;
+  logic [CTR_HIGH_W-1:0] ctr_high;
+  aes_block_t frame_ctr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      low_sum <= '0;
+    end else begin
+      low_sum <= {1'b0, words[WORD_CTR0]} + (APB_DATA_W + 1)'(round.block_offset);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned w = 1; w < STS_CTR_WORDS; w++) begin
+      ctr_high[32*(w-1)+:32] = words[WORD_CTR0+w];
+    end
+  end
+
+  assign frame_ctr = {ctr_high + CTR_HIGH_W'(low_sum[APB_DATA_W]), low_sum[APB_DATA_W-1:0]};
+
+  // The advance lands while the round still locks the range, so it never
+  // meets a write.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned w = 0; w < WORDS; w++) words[w] <= reset_value[w];
+    end else if (round.advance) begin
+      for (int unsigned w = 0; w < STS_CTR_WORDS; w++) words[WORD_CTR0+w] <= frame_ctr[32*w+:32];
     end else if (write) begin
       words[word_idx] <= (words[word_idx] & ~(byte_mask & writable[word_idx])) |
           (bus.wdata & byte_mask & writable[word_idx]);
@@ -96,10 +126,9 @@ module eu_sts_regs
     csr.fp_sts_cfg.bound = words[WORD_FP_CFG][FP_BOUND_LSB+:CIR_IDX_W];
     csr.fp_sts_cfg.tail_start = words[WORD_FP_TAIL][FP_TAIL_START_LSB+:CIR_IDX_W];
     csr.fp_sts_cfg.tail_log2 = words[WORD_FP_TAIL][FP_TAIL_LOG2_LSB+:4];
-
-    for (int unsigned w = 0; w < STS_CTR_WORDS; w++) begin
-      csr.sts_ctr[32*w+:32] = words[WORD_CTR0+w];
-    end
   end
+
+  // Outside a round the offset is zero and the sum is the register.
+  assign csr.sts_ctr = frame_ctr;
 
 endmodule

@@ -16,6 +16,9 @@ eu_sts_rd_if.sv
 eu_relay_if.sv
 eu_sts_time_if.sv
 eu_csr_if.sv
+eu_range_if.sv
+eu_round_if.sv
+eu_fifo_if.sv
 eu_sync.sv
 eu_ram_1r1w.sv
 eu_ram_sp.sv
@@ -72,11 +75,18 @@ eu_relay_calc.sv
 eu_relay_scan.sv
 eu_relay.sv
 eu_tsr.sv
+eu_tsr_mul.sv
+eu_tsr_range_alu.sv
+eu_tsr_range.sv
 eu_sts_aes_sbox.sv
 eu_sts_aes_key.sv
 eu_sts_aes_round.sv
 eu_sts_aes.sv
 eu_sts_gen.sv
 eu_sts_regs.sv
+eu_result_fifo.sv
+eu_round_sched.sv
+eu_round_record.sv
+eu_round.sv
 eu_tx_seq.sv
 eu_top.sv

@@ -57,6 +57,11 @@ module eu_top
   eu_sts_rd_if relay_rd ();
   eu_sts_ref_if sts_ref ();
   eu_sts_time_if sts_time ();
+  eu_reg_bus_if round_bus ();
+  eu_reg_bus_if fifo_bus ();
+  eu_round_if round ();
+  eu_range_if range ();
+  eu_fifo_if fifo ();
 
   // CLOCKING
   logic pll_locked;
@@ -93,7 +98,10 @@ module eu_top
       .loop_bus (loop_bus.regs),
       .sts_bus  (sts_bus.regs),
       .relay_bus(relay_bus.regs),
-      .key_bus  (key_bus.regs)
+      .key_bus  (key_bus.regs),
+      .round_bus(round_bus.regs),
+      .fifo_bus (fifo_bus.regs),
+      .round    (round.regs)
   );
 
   // RECEIVE FRONT
@@ -230,7 +238,43 @@ module eu_top
       .clk  (clk),
       .rst_n(rst_n),
       .bus  (sts_bus.unit),
+      .round(round.sts),
       .csr  (csr.sts_regs)
+  );
+
+  // ROUND CONTROLLER
+  eu_round u_round (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .bus     (round_bus.unit),
+      .fifo_bus(fifo_bus.unit),
+      .round   (round.round),
+      .csr     (csr.round),
+      .fp      (fp_res.snk),
+      .rng     (range.user),
+      .fifo    (fifo.user)
+  );
+
+  // RANGING
+  eu_tsr_range u_tsr_range (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .rng  (range.range)
+  );
+
+  // RESULT FIFO
+  eu_result_fifo #(
+      .RECORDS(FIFO_RECORDS)
+  ) u_result_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .push    (fifo.push),
+      .record  (fifo.record),
+      .pop     (fifo.pop),
+      .pop_data(fifo.pop_data),
+      .empty   (fifo.empty),
+      .level   (fifo.level),
+      .overflow(fifo.overflow)
   );
 
   // UNUSED

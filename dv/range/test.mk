@@ -14,7 +14,7 @@ $(RANGE_BIN): $(RANGE_RTL) $(RANGE_CHECKERS) dv/range/eu_tsr_range_tb.sv $(RANGE
 	  -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model) -I$(abspath dv/harness)" \
 	  > $(RANGE_BUILD)/build.log 2>&1 || { tail -40 $(RANGE_BUILD)/build.log; exit 1; }
 
-.PHONY: build-range test-range sweep-range lint-range
+.PHONY: build-range test-range sweep-range
 TESTS += test-range
 SWEEPS += sweep-range
 
@@ -27,13 +27,3 @@ test-range: build-range
 sweep-range: build-range
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-range \
 	  --run "timeout 1800 $(RANGE_BIN) --seed 2 --vectors 1000000"
-
-LINTS += lint-range
-
-lint-range:
-	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt $(RANGE_RTL) dv/range/eu_tsr_range_tb.sv \
-	  --top-module eu_tsr_range_tb
-	slang $(RANGE_RTL) dv/range/eu_tsr_range_tb.sv --top eu_tsr_range_tb -Wextra -q
-	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt rtl/eu_pkg.sv rtl/eu_result_fifo.sv \
-	  --top-module eu_result_fifo
-	slang rtl/eu_pkg.sv rtl/eu_result_fifo.sv --top eu_result_fifo -Wextra -q

@@ -114,6 +114,9 @@ module eu_regs_tb
   eu_reg_bus_if sts_bus ();
   eu_reg_bus_if relay_bus ();
   eu_reg_bus_if key_bus ();
+  eu_reg_bus_if round_bus ();
+  eu_reg_bus_if fifo_bus ();
+  eu_round_if round ();
 
   eu_regs u_regs (
       .clk    (clk),
@@ -135,7 +138,10 @@ module eu_regs_tb
       .loop_bus (loop_bus.regs),
       .sts_bus  (sts_bus.regs),
       .relay_bus(relay_bus.regs),
-      .key_bus  (key_bus.regs)
+      .key_bus  (key_bus.regs),
+      .round_bus(round_bus.regs),
+      .fifo_bus (fifo_bus.regs),
+      .round    (round.regs)
   );
 
   // CONFIGURATION OUT
@@ -227,6 +233,21 @@ module eu_regs_tb
   assign key_bus.ready = 1'b1;
   assign key_bus.err = 1'b1;
   assign key_bus.rdata = '0;
+  assign round_bus.ready = 1'b1;
+  assign round_bus.err = 1'b1;
+  assign round_bus.rdata = '0;
+  assign fifo_bus.ready = 1'b1;
+  assign fifo_bus.err = 1'b1;
+  assign fifo_bus.rdata = '0;
+  assign round.active = 1'b0;
+  assign round.rx_start = 1'b0;
+  assign round.tx_start = 1'b0;
+  assign round.tx_time = '0;
+  assign round.frame_abort = 1'b0;
+  assign round.arm_error = 1'b0;
+  assign round.round_done = 1'b0;
+  assign round.record = 1'b0;
+  assign round.fifo_ovf = 1'b0;
   assign sts_rd.ack = 1'b0;
   assign sts_rd.err = 1'b1;
   assign sts_rd.data = '0;

@@ -3,4 +3,5 @@
 ../../rtl/eu_tap_rd_if.sv
 ../../rtl/eu_sts_rd_if.sv
 ../../rtl/eu_reg_bus_if.sv
+../../rtl/eu_round_if.sv
 ../../rtl/eu_regs.sv

@@ -1,0 +1,175 @@
+// Handshake, record and schedule properties of the round controller.
+module eu_round_checker
+  import eu_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // SCHEDULE
+    input logic                                  active,
+    input round_cfg_t                            cfg,
+    input round_index_t                          index,
+    input round_num_t                            round_num,
+    input logic                                  rx_start,
+    input logic                                  tx_start,
+    input logic                                  advance,
+    input logic                                  round_done,
+    input logic         [STS_BLOCK_OFFSET_W-1:0] block_offset,
+    input logic                                  records_busy,
+
+    // FRAME UNITS
+    input rx_state_e rx_state,
+    input logic      cir_busy,
+    input logic      sts_busy,
+    input logic      relay_busy,
+    input logic      tx_busy,
+
+    // RANGING
+    input logic          req_valid,
+    input logic          req_ready,
+    input logic          req_ds,
+    input logic          req_ss,
+    input ts_t           ra,
+    input ts_t           rb,
+    input ts_t           da,
+    input ts_t           db,
+    input ts_t           r,
+    input ts_t           d,
+    input clock_offset_t clock_offset,
+    input logic          resp_valid,
+    input logic          resp_ready,
+
+    // RESULT FIFO
+    input logic      push,
+    input apb_data_t header,
+    input logic      pop,
+    input logic      empty
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // One request in flight at a time
+  logic in_flight;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= 1'b0;
+    end else if (req_valid && req_ready) begin
+      in_flight <= 1'b1;
+    end else if (resp_valid && resp_ready) begin
+      in_flight <= 1'b0;
+    end
+  end
+
+  // RANGING HANDSHAKES
+  a_req_stable :
+  assert property (req_valid && !req_ready |=> req_valid && $stable(
+      {req_ds, req_ss, ra, rb, da, db, r, d, clock_offset}
+  ));
+
+  a_req_kind :
+  assert property (req_valid |-> req_ds || req_ss);
+
+  a_req_single :
+  assert property (req_valid |-> !in_flight);
+
+  a_resp_awaited :
+  assert property (resp_valid |-> resp_ready && in_flight);
+
+  // RECORDS
+  a_push_whole :
+  assert property (push |-> !in_flight && !req_valid);
+
+  a_push_length :
+  assert property (push |-> header[HDR_LENGTH_LSB+:4] == 4'(RECORD_LENGTH));
+
+  a_push_spaced :
+  assert property (push |=> !push);
+
+  a_push_in_sequence :
+  assert property (push |-> records_busy);
+
+  a_push_slot :
+  assert property (push && !header[HDR_RANGING] |-> (header[HDR_RESPONDER] ?
+      header[HDR_SLOT_LSB+:ROUND_SLOT_W] == cfg.own_slot :
+      header[HDR_SLOT_LSB+:ROUND_SLOT_W] <= cfg.slots));
+
+  a_pop_held :
+  assert property (pop |-> !empty);
+
+  // SCHEDULE
+  a_starts_in_round :
+  assert property (rx_start || tx_start |-> active);
+
+  a_one_start :
+  assert property (!(rx_start && tx_start));
+
+  a_rx_start_idle :
+  assert property (rx_start |-> rx_state == RX_IDLE && !cir_busy && !sts_busy && !relay_busy &&
+      !tx_busy);
+
+  a_tx_start_free :
+  assert property (tx_start |-> !tx_busy);
+
+  a_index_bound :
+  assert property (active |-> index <= round_index_t'(cfg.slots) + round_index_t'(2));
+
+  a_advance_then_done :
+  assert property (advance |-> active ##1 round_done);
+
+  a_done_pulse :
+  assert property (round_done |=> !round_done && !active);
+
+  a_round_num_step :
+  assert property (round_done |=> round_num == $past(round_num) + ROUND_NUM_W'(1));
+
+  a_offset_idle :
+  assert property (!active |=> block_offset == '0);
+
+  a_no_records_in_round :
+  assert property (!active && !records_busy |-> !push);
+
+  cover property (push && header[HDR_DS_VALID]);
+  cover property (push && header[HDR_RANGING]);
+  cover property (push && header[HDR_MISSED]);
+
+endmodule
+
+bind eu_round eu_round_checker u_eu_round_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .active      (active),
+    .cfg         (run_cfg),
+    .index       (index),
+    .round_num   (round_num),
+    .rx_start    (round.rx_start),
+    .tx_start    (round.tx_start),
+    .advance     (round.advance),
+    .round_done  (round.round_done),
+    .block_offset(round.block_offset),
+    .records_busy(records_busy),
+    .rx_state    (csr.rx_state),
+    .cir_busy    (csr.cir_busy),
+    .sts_busy    (csr.sts_busy),
+    .relay_busy  (csr.relay_busy),
+    .tx_busy     (csr.tx_busy),
+    .req_valid   (rng.req_valid),
+    .req_ready   (rng.req_ready),
+    .req_ds      (rng.req_ds),
+    .req_ss      (rng.req_ss),
+    .ra          (rng.ra),
+    .rb          (rng.rb),
+    .da          (rng.da),
+    .db          (rng.db),
+    .r           (rng.r),
+    .d           (rng.d),
+    .clock_offset(rng.clock_offset),
+    .resp_valid  (rng.resp_valid),
+    .resp_ready  (rng.resp_ready),
+    .push        (fifo.push),
+    .header      (fifo.record[0]),
+    .pop         (fifo.pop),
+    .empty       (fifo.empty)
+);
