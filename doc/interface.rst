@@ -1114,9 +1114,10 @@ TX_TIME. Any other address in the range gets PSLVERR.
      - slot bitmap of valid remote sets in 7:0
 
 ROUND_CMD.START starts a round with the number in ROUND_NUM. It is refused
-with ARM_ERROR, and nothing starts, when a round or frame is active, when the
-(L, δ) pair is illegal, when RX_WINDOW is zero, or when the STS layout is
-illegal or needs a key that is not valid. ABORT ends the active round and
+with ARM_ERROR, and nothing starts, when a round or frame is active, when a
+ranging record is still being formed, when the (L, δ) pair is illegal, when
+RX_WINDOW is zero, or when the STS layout is illegal or needs a key that is
+not valid. ABORT ends the active round and
 wins over START in the same write. Both bits do nothing in a byte lane
 whose strobe is clear.
 
@@ -1129,8 +1130,8 @@ whose strobe is clear.
      - value
    * - 0
      - ACTIVE
-     - a round is running, from START until its records are queued for
-       ranging and the STS counter block has moved on
+     - a round is running, from START until its records are pushed and
+       the STS counter block has moved on
    * - 7:4
      - INDEX
      - schedule index in progress, 0 for the Poll to M + 1 for the Final
@@ -1459,7 +1460,7 @@ Where requests meet
    * - REMOTE_COMMIT of a slot in the cycle its record is pushed
      - the push takes the set that was valid before the write and
        invalidates it, then the commit writes the new set, which stays
-       valid
+       valid and starts no ranging record
    * - an event and its W1C clear in one cycle
      - the bit stays set
    * - RX_START and ABORT in one write

@@ -131,6 +131,24 @@ module eu_round_sched
   assign rx_lost = state == S_RX_RUN && !csr.rx_evt.rx_done && (csr.rx_evt.rx_timeout ||
       csr.rx_evt.sample_gap || csr.rx_evt.pll_loss || (rx_seen && csr.rx_state == RX_IDLE));
 
+  // RX TIMESTAMP
+  // With an STS the timestamp can come before RX done, so it is held from
+  // its pulse until the next RX start.
+  ts_t  rx_ts;
+  logic rx_ts_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rx_ts    <= '0;
+      rx_ts_ok <= 1'b0;
+    end else if (rx_start) begin
+      rx_ts_ok <= 1'b0;
+    end else if (csr.rx_ts_valid) begin
+      rx_ts    <= csr.rx_ts;
+      rx_ts_ok <= 1'b1;
+    end
+  end
+
   // STATE MACHINE
   logic                    start_now;
   logic                    tx_sent;
@@ -217,7 +235,7 @@ module eu_round_sched
         S_RX_RUN: rx_seen <= rx_seen || csr.rx_state != RX_IDLE;
 
         S_POLL_TS: begin
-          if (csr.rx_ts_valid) begin
+          if (rx_ts_ok) begin
             steps <= cfg.own_slot;
             state <= S_STEP;
           end else if (!work_busy) begin
@@ -335,7 +353,7 @@ module eu_round_sched
         add_b = (index == last_slot_index) ? ts_t'(final_offset) : ts_t'(slot_spacing);
       end
       S_POLL_TS: begin
-        add_a = csr.rx_ts;
+        add_a = rx_ts;
         add_b = ts_t'(resp_offset);
       end
       default: ;
@@ -368,9 +386,9 @@ module eu_round_sched
         S_RX_PLAN: open_time <= add_sum;
         S_RX_CHECK, S_RX_OPEN, S_RX_RUN: if (rx_over && !cfg.responder) plan_time <= add_sum;
         S_POLL_TS: begin
-          if (csr.rx_ts_valid) begin
-            poll_time <= csr.rx_ts;
-            base_time <= csr.rx_ts;
+          if (rx_ts_ok) begin
+            poll_time <= rx_ts;
+            base_time <= rx_ts;
             plan_time <= add_sum;
           end
         end

@@ -505,7 +505,7 @@ bool case_apb_errors(uint64_t seed) {
   good &= apb.expect_write(EU_REG_ACQ_STATUS, 0x1234, true, "ACQ_STATUS");
   good &= apb.expect_write(EU_TAP_I(3), 0x1234, true, "tap window");
   const uint16_t erroring[] = {0x0002, 0x0101, 0x0030, 0x00FC, 0x0700, 0x7FFC,
-                               EU_REG_LOOP_BASE + 0x1C, EU_REG_STS_BASE + 0x20, EU_REG_RELAY_BASE + 0x18, EU_REG_ROUND_BASE,
+                               EU_REG_LOOP_BASE + 0x1C, EU_REG_STS_BASE + 0x20, EU_REG_RELAY_BASE + 0x18, EU_REG_ROUND_BASE + 0x28,
                                EU_REG_KEY_BASE + 0x10, EU_REG_FIFO_BASE, 0xBFFC};
   for (uint16_t address : erroring) {
     const ApbResult read = apb.read(address);

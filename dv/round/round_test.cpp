@@ -1,0 +1,421 @@
+#include <cmath>
+#include <cstdarg>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+#include <vector>
+
+#include "eu_frame.h"
+#include "eu_regs.h"
+#include "eu_top_bench.h"
+
+using namespace eu;
+
+namespace {
+
+constexpr uint64_t TS_MASK = (uint64_t(1) << 40) - 1;
+constexpr int RESET_CYCLES = 8;
+constexpr int CODE_LEN = 31;
+constexpr int DELTA_LOG2 = 2;
+constexpr int PRE_SYMS = 32;
+constexpr int SFD_SYMS = 8;
+constexpr uint64_t WATCHDOG_CYCLES = 400000;
+
+// Schedule in cycles. The Response leaves after the Poll's CIR work, and
+// the Final window opens after the Response has left.
+constexpr int64_t ROUND_LEAD = 5000;
+constexpr int64_t RESP_OFFSET = 5000;
+constexpr int64_t FINAL_OFFSET = 10000;
+constexpr int64_t RX_LEAD = 3000;
+constexpr uint32_t RX_WINDOW = 1500;
+
+constexpr int64_t TOF_TOLERANCE = 8;  // time units
+constexpr int64_t RECORD_LATENCY = 6000;  // cycles, requirement target 4
+
+std::string format_text(const char* pattern, ...) __attribute__((format(printf, 1, 2)));
+std::string format_text(const char* pattern, ...) {
+  char buffer[512];
+  va_list args;
+  va_start(args, pattern);
+  std::vsnprintf(buffer, sizeof buffer, pattern, args);
+  va_end(args);
+  return buffer;
+}
+
+// TWO INSTANCES
+// Both benches tick in lockstep, so one cycle number serves both. Each
+// instance hears the other through its own channel.
+class RoundPair {
+ public:
+  RoundPair(uint64_t seed, const ChannelConfig& config)
+      : initiator_(seed, false, WATCHDOG_CYCLES),
+        responder_(seed + 1, false, WATCHDOG_CYCLES),
+        to_responder_(config, seed * 31 + 7),
+        to_initiator_(config, seed * 31 + 11) {}
+
+  TopBench& initiator() { return initiator_; }
+  TopBench& responder() { return responder_; }
+  Channel& to_responder() { return to_responder_; }
+  Channel& to_initiator() { return to_initiator_; }
+
+  void tick() {
+    initiator_.tick();
+    responder_.tick();
+  }
+
+  // Brings the lagging bench up to the other after transfers on one side.
+  void align() {
+    while (initiator_.cycle() < responder_.cycle()) initiator_.tick();
+    while (responder_.cycle() < initiator_.cycle()) responder_.tick();
+  }
+
+  bool healthy() const { return initiator_.healthy() && responder_.healthy(); }
+
+  // One APB transfer on a bench with the other ticking alongside
+  uint32_t transfer(TopBench& bench, bool write, uint16_t address, uint32_t value, bool& good) {
+    Veu_top& top = bench.top();
+    top.psel = 1;
+    top.penable = 0;
+    top.pwrite = write;
+    top.paddr = address;
+    top.pwdata = write ? value : 0;
+    top.pstrb = write ? 0xF : 0;
+    tick();
+    top.penable = 1;
+    uint32_t data = 0;
+    for (int wait = 0; wait < 64; ++wait) {
+      top.eval();
+      if (top.pready) {
+        data = top.prdata;
+        if (top.pslverr) good = false;
+        break;
+      }
+      tick();
+    }
+    tick();
+    top.psel = 0;
+    top.penable = 0;
+    top.pwrite = 0;
+    top.eval();
+    return data;
+  }
+
+  uint32_t read(TopBench& bench, uint16_t address, bool& good) {
+    return transfer(bench, false, address, 0, good);
+  }
+
+  void write(TopBench& bench, uint16_t address, uint32_t value, bool& good) {
+    transfer(bench, true, address, value, good);
+  }
+
+ private:
+  TopBench initiator_;
+  TopBench responder_;
+  Channel to_responder_;
+  Channel to_initiator_;
+};
+
+uint32_t read_word(TopBench& bench, uint16_t address, bool& good) {
+  const ApbResult result = bench.apb().read(address);
+  if (result.slverr || result.timeout) good = false;
+  return result.data;
+}
+
+void write_word(TopBench& bench, uint16_t address, uint32_t value, bool& good) {
+  const ApbResult result = bench.apb().write(address, value);
+  if (result.slverr || result.timeout) good = false;
+}
+
+void write_table(TopBench& bench, uint16_t base, int words, const Trits& trits, bool& good) {
+  for (int word = 0; word < words; ++word) {
+    uint32_t value = 0;
+    for (int k = 0; k < 16; ++k) {
+      const size_t element = size_t(16 * word + k);
+      if (element < trits.size()) value |= trit_bits(trits[element]) << (2 * k);
+    }
+    write_word(bench, uint16_t(base + 4 * word), value, good);
+  }
+}
+
+void configure(TopBench& bench, const Trits& code, const Trits& sfd, bool responder, bool& good) {
+  const int n_samples = 2 * CODE_LEN << DELTA_LOG2;
+  write_word(bench, EU_REG_FRAME_CFG,
+             EU_FIELD_SET(EU_FRAME_CFG_CODE_LEN, CODE_LEN) | EU_FIELD_SET(EU_FRAME_CFG_DELTA_LOG2, DELTA_LOG2) |
+                 EU_FIELD_SET(EU_FRAME_CFG_SFD_LEN, sfd.size()),
+             good);
+  write_word(bench, EU_REG_PRE_LEN, PRE_SYMS, good);
+  write_table(bench, EU_REG_CODE_BASE, EU_CODE_WORDS, code, good);
+  write_table(bench, EU_REG_SFD_PATTERN_BASE, EU_SFD_PATTERN_WORDS, sfd, good);
+  write_word(bench, EU_REG_FP_PRE_TAIL,
+             EU_FIELD_SET(EU_FP_PRE_TAIL_START, (n_samples - 48 + 24) % n_samples) |
+                 EU_FIELD_SET(EU_FP_PRE_TAIL_LOG2, 5),
+             good);
+  write_word(bench, EU_REG_FP_PRE_CFG,
+             (EU_REG_FP_PRE_CFG_RESET & ~EU_FP_PRE_CFG_THRESH_MULT_MASK) | EU_FIELD_SET(EU_FP_PRE_CFG_THRESH_MULT, 0xFF),
+             good);
+  write_word(bench, EU_REG_RX_WINDOW, RX_WINDOW, good);
+  write_word(bench, EU_REG_ROUND_CFG, responder ? EU_ROUND_CFG_RESPONDER : 0, good);
+  write_word(bench, EU_REG_RESP_OFFSET, uint32_t(256 * RESP_OFFSET), good);
+  write_word(bench, EU_REG_SLOT_SPACING, 0, good);
+  write_word(bench, EU_REG_FINAL_OFFSET, uint32_t(256 * FINAL_OFFSET), good);
+  write_word(bench, EU_REG_RX_LEAD, uint32_t(256 * RX_LEAD), good);
+  write_word(bench, EU_REG_IRQ_ENABLE, responder ? EU_IRQ_CIR_DONE : EU_IRQ_RECORD, good);
+}
+
+int64_t counter_origin(TopBench& bench, bool& good) {
+  const uint32_t counter = read_word(bench, EU_REG_TIMER_LO, good);
+  return int64_t(bench.cycle()) - 1 - int64_t(counter / 256);
+}
+
+struct Record {
+  uint32_t words[EU_RECORD_WORDS] = {};
+};
+
+std::vector<Record> pop_records(TopBench& bench, bool& good) {
+  std::vector<Record> records;
+  const uint32_t level = read_word(bench, EU_REG_FIFO_LEVEL, good) & EU_FIFO_LEVEL_MASK;
+  if (level % EU_RECORD_WORDS) good = false;
+  for (uint32_t n = 0; n < level / EU_RECORD_WORDS; ++n) {
+    Record record;
+    for (uint32_t w = 0; w < EU_RECORD_WORDS; ++w) record.words[w] = read_word(bench, EU_REG_FIFO_DATA, good);
+    records.push_back(record);
+  }
+  return records;
+}
+
+std::string record_text(const Record& record) {
+  std::string text;
+  for (uint32_t w = 0; w < EU_RECORD_WORDS; ++w) text += format_text("%s%08x", w ? " " : "", record.words[w]);
+  return text;
+}
+
+// ONE SLOT
+// One initiator and one responder at slot 0 run a round over a single-path
+// channel with no clock offset. The round records carry no ToF, because no
+// remote values are committed before the round. Each end then commits the
+// other end's intervals, and the ranging records must give the channel delay.
+bool case_one_slot(const CodeBook& book, uint64_t seed) {
+  Random random(seed * 977 + 5);
+  const Trits code = book.code(CODE_LEN);
+  const Trits sfd = book.sfd(SFD_SYMS);
+  const Frame frame = build_frame(code, 1 << DELTA_LOG2, PRE_SYMS, sfd);
+  const int64_t span = 128 * int64_t(frame.rmarker_chip);  // first chip to RMARKER, time units
+  bool good = true;
+  std::string note;
+  auto fail = [&](const std::string& text) {
+    if (note.empty()) note = text;
+    good = false;
+  };
+
+  ChannelConfig config;
+  const double delay = random.uniform(20.0, 60.0);  // samples
+  config.paths = {{delay, std::polar(1.0, random.uniform(0.0, 6.28))}};
+  config.amplitude = 6.0;
+  config.noise_sigma = 1.0;
+  RoundPair pair(seed, config);
+  TopBench& a = pair.initiator();
+  TopBench& b = pair.responder();
+
+  a.reset(RESET_CYCLES);
+  b.reset(RESET_CYCLES);
+  configure(a, code, sfd, false, good);
+  configure(b, code, sfd, true, good);
+  pair.align();
+  const int64_t origin_a = counter_origin(a, good);
+  const int64_t origin_b = counter_origin(b, good);
+  pair.align();
+  b.attach(&pair.to_responder(), origin_b);
+  a.attach(&pair.to_initiator(), origin_a);
+  const int64_t a_to_b = 256 * (origin_a - origin_b);  // initiator time to responder time
+
+  // The Poll and the Final leave at programmed times, so both go into the
+  // channel now.
+  const uint64_t round_time = uint64_t(256 * (int64_t(a.cycle()) - origin_a + ROUND_LEAD) + span) & TS_MASK;
+  const uint64_t poll_rmarker = round_time & ~uint64_t(0x7F);
+  const uint64_t final_rmarker = (round_time + uint64_t(256 * FINAL_OFFSET)) & TS_MASK & ~uint64_t(0x7F);
+  write_word(a, EU_REG_ROUND_TIME_LO, uint32_t(round_time), good);
+  write_word(a, EU_REG_ROUND_TIME_HI, uint32_t(round_time >> 32), good);
+  pair.align();
+  pair.to_responder().transmit(frame.chips, double(int64_t(poll_rmarker) - span + a_to_b) / 64.0,
+                               frame.preamble_chips);
+  pair.to_responder().transmit(frame.chips, double(int64_t(final_rmarker) - span + a_to_b) / 64.0,
+                               frame.preamble_chips);
+
+  // The responder window opens some 300 cycles before the Poll arrives.
+  const int64_t poll_arrival = origin_a + (int64_t(poll_rmarker) - span) / 256 + int64_t(delay / 4);
+  write_word(a, EU_REG_ROUND_CMD, EU_ROUND_CMD_START, good);
+  pair.align();
+  while (int64_t(b.cycle()) < poll_arrival - 300) pair.tick();
+  write_word(b, EU_REG_ROUND_CMD, EU_ROUND_CMD_START, good);
+  pair.align();
+  const bool started = (read_word(a, EU_REG_ROUND_STATUS, good) & EU_ROUND_STATUS_ACTIVE) &&
+                       (read_word(b, EU_REG_ROUND_STATUS, good) & EU_ROUND_STATUS_ACTIVE);
+  pair.align();
+  if (!started) fail("a round did not start");
+
+  // Lockstep run. The Response goes into the channel once the responder's
+  // first chips show which chip lane it starts in.
+  const uint64_t limit = a.cycle() + uint64_t(FINAL_OFFSET + RESP_OFFSET + 20000);
+  bool response_sent = false;
+  bool poll_read = false;
+  uint64_t poll_ts = 0;
+  int64_t record_cycle_a = -1;
+  int64_t record_cycle_b = -1;
+  while (a.cycle() < limit && pair.healthy() && (record_cycle_a < 0 || record_cycle_b < 0)) {
+    pair.tick();
+    if (!response_sent && b.tx().size() >= 16) {
+      const int64_t first_cycle = int64_t(b.tx().front().cycle);
+      int64_t first_chip = -1;
+      for (int lane = 0; lane < 2 && first_chip < 0; ++lane) {
+        bool match = true;
+        for (const TxCycle& cycle : b.tx()) {
+          for (int j = 0; j < 2; ++j) {
+            const int64_t index = 2 * (int64_t(cycle.cycle) - first_cycle) + j - lane;
+            const int bits = (cycle.chips >> (2 * j)) & 3;
+            const int value = bits == 1 ? 1 : bits == 3 ? -1 : 0;
+            const int expected = index >= 0 && index < int64_t(frame.chips.size()) ? frame.chips[size_t(index)] : 0;
+            if (value != expected) match = false;
+          }
+        }
+        if (match) first_chip = 256 * (first_cycle - origin_b) + 128 * lane;
+      }
+      if (first_chip < 0) fail("Response chips do not match the frame");
+      else
+        pair.to_initiator().transmit(frame.chips, double(first_chip - a_to_b) / 64.0, frame.preamble_chips);
+      response_sent = true;
+    }
+    // The responder's first CIR_DONE belongs to the Poll, and its RX_TS is
+    // the Poll's until the Final arrives.
+    if (!poll_read && b.top().irq) {
+      poll_ts = uint64_t(pair.read(b, EU_REG_RX_TS_LO, good)) |
+                uint64_t(pair.read(b, EU_REG_RX_TS_HI, good) & 0xFF) << 32;
+      pair.write(b, EU_REG_IRQ_ENABLE, EU_IRQ_RECORD, good);
+      poll_read = true;
+    } else if (poll_read && record_cycle_b < 0 && b.top().irq) {
+      record_cycle_b = int64_t(b.cycle());
+    }
+    if (record_cycle_a < 0 && a.top().irq) record_cycle_a = int64_t(a.cycle());
+  }
+  if (!pair.healthy()) fail("an instance hung or asserted");
+  if (!poll_read) fail("no Poll timestamp on the responder");
+  if (record_cycle_a < 0 || record_cycle_b < 0) fail("no round record");
+  while (pair.healthy() && ((read_word(a, EU_REG_ROUND_STATUS, good) & EU_ROUND_STATUS_ACTIVE) ||
+                            (read_word(b, EU_REG_ROUND_STATUS, good) & EU_ROUND_STATUS_ACTIVE)) &&
+         a.cycle() < limit + 20000) {
+    pair.align();
+    pair.tick();
+  }
+  pair.align();
+
+  // Record latency from the end of the last frame, the Final's SFD
+  const int64_t final_end_a = origin_a + int64_t(final_rmarker) / 256;
+  const int64_t final_end_b = origin_b + (int64_t(final_rmarker) + a_to_b) / 256 + int64_t(delay / 4);
+  std::fprintf(stderr, "one_slot: record %lld cycles after the Final on the initiator, %lld on the responder\n",
+               (long long)(record_cycle_a - final_end_a), (long long)(record_cycle_b - final_end_b));
+  if (record_cycle_a - final_end_a > RECORD_LATENCY || record_cycle_b - final_end_b > RECORD_LATENCY)
+    fail("a record came later than 6,000 cycles after the Final");
+
+  // Round status and records
+  const uint32_t status_a = read_word(a, EU_REG_ROUND_STATUS, good);
+  const uint32_t status_b = read_word(b, EU_REG_ROUND_STATUS, good);
+  if (EU_FIELD_GET(status_a, EU_ROUND_STATUS_END) != EU_ROUND_END_DONE ||
+      EU_FIELD_GET(status_b, EU_ROUND_STATUS_END) != EU_ROUND_END_DONE || (status_a | status_b) & 0xFF000000u)
+    fail(format_text("ROUND_STATUS 0x%08x and 0x%08x", status_a, status_b));
+  if (read_word(a, EU_REG_ROUND_NUM, good) != 1 || read_word(b, EU_REG_ROUND_NUM, good) != 1)
+    fail("ROUND_NUM did not step");
+  const std::vector<Record> round_a = pop_records(a, good);
+  const std::vector<Record> round_b = pop_records(b, good);
+  pair.align();
+  const uint32_t must = EU_RECORD_OFFSET_VALID | EU_RECORD_PRE_FP_VALID | (8u << EU_RECORD_LENGTH_SHIFT);
+  for (const auto* records : {&round_a, &round_b}) {
+    if (records->size() != 1) {
+      fail(format_text("%zu round records", records->size()));
+      continue;
+    }
+    const uint32_t header = records->front().words[0];
+    const uint32_t role = records == &round_b ? EU_RECORD_RESPONDER_MASK : 0;
+    if ((header & (must | EU_RECORD_RESPONDER_MASK | EU_RECORD_MISSED | EU_RECORD_RANGING_MASK |
+                   EU_RECORD_SLOT_MASK | EU_RECORD_ROUND_MASK | EU_RECORD_DS_VALID)) != (must | role))
+      fail(format_text("round record header 0x%08x", header));
+    std::fprintf(stderr, "one_slot: round record %s\n", record_text(records->front()).c_str());
+  }
+
+  // Intervals from the timestamps that each end reports
+  const uint64_t resp_rx = read_word(a, EU_REG_RX_TS_LO, good) | uint64_t(read_word(a, EU_REG_RX_TS_HI, good)) << 32;
+  const uint64_t final_tx = read_word(a, EU_REG_TX_TS_LO, good) | uint64_t(read_word(a, EU_REG_TX_TS_HI, good)) << 32;
+  const uint64_t resp_tx = read_word(b, EU_REG_TX_TS_LO, good) | uint64_t(read_word(b, EU_REG_TX_TS_HI, good)) << 32;
+  const uint64_t final_rx = read_word(b, EU_REG_RX_TS_LO, good) | uint64_t(read_word(b, EU_REG_RX_TS_HI, good)) << 32;
+  pair.align();
+  if (final_tx != final_rmarker) fail("Final TX timestamp off its programmed time");
+  const uint64_t ra = (resp_rx - poll_rmarker) & TS_MASK;
+  const uint64_t da = (final_tx - resp_rx) & TS_MASK;
+  const uint64_t rb = (final_rx - resp_tx) & TS_MASK;
+  const uint64_t db = (resp_tx - poll_ts) & TS_MASK;
+
+  write_word(a, EU_REG_REMOTE_R_LO, uint32_t(rb), good);
+  write_word(a, EU_REG_REMOTE_R_HI, uint32_t(rb >> 32), good);
+  write_word(a, EU_REG_REMOTE_D_LO, uint32_t(db), good);
+  write_word(a, EU_REG_REMOTE_D_HI, uint32_t(db >> 32), good);
+  write_word(a, EU_REG_REMOTE_COMMIT, EU_REMOTE_COMMIT_R_VALID | EU_REMOTE_COMMIT_D_VALID, good);
+  write_word(b, EU_REG_REMOTE_R_LO, uint32_t(ra), good);
+  write_word(b, EU_REG_REMOTE_R_HI, uint32_t(ra >> 32), good);
+  write_word(b, EU_REG_REMOTE_D_LO, uint32_t(da), good);
+  write_word(b, EU_REG_REMOTE_D_HI, uint32_t(da >> 32), good);
+  write_word(b, EU_REG_REMOTE_COMMIT, EU_REMOTE_COMMIT_R_VALID | EU_REMOTE_COMMIT_D_VALID, good);
+  pair.align();
+  for (int n = 0; n < 2000; ++n) pair.tick();
+
+  // Ranging records
+  const double truth = delay * 64.0;
+  for (TopBench* bench : {&a, &b}) {
+    const std::vector<Record> records = pop_records(*bench, good);
+    pair.align();
+    if (records.size() != 1) {
+      fail(format_text("%zu ranging records", records.size()));
+      continue;
+    }
+    const Record& record = records.front();
+    std::fprintf(stderr, "one_slot: ranging record %s\n", record_text(record).c_str());
+    const uint32_t header = record.words[0];
+    if (!(header & EU_RECORD_RANGING_MASK) || !(header & EU_RECORD_DS_VALID) || !(header & EU_RECORD_SS_VALID)) {
+      fail(format_text("ranging record header 0x%08x", header));
+      continue;
+    }
+    const double ds = double(int32_t(record.words[EU_RECORD_DS_TOF])) / 64.0;
+    const double ss = double(int32_t(record.words[EU_RECORD_SS_TOF])) / 64.0;
+    std::fprintf(stderr, "one_slot: %s DS-TWR %.2f units, single-sided %.2f, channel %.2f\n",
+                 bench == &a ? "initiator" : "responder", ds, ss, truth);
+    if (std::fabs(ds - truth) > TOF_TOLERANCE) fail(format_text("DS-TWR ToF %.2f units, channel %.2f", ds, truth));
+    if (read_word(*bench, EU_REG_REMOTE_STATUS, good) != 0) fail("remote set still valid after its record");
+  }
+  pair.align();
+  if (!pair.healthy()) fail("an instance hung or asserted");
+  if (!note.empty()) std::fprintf(stderr, "one_slot: %s\n", note.c_str());
+  return good;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  uint64_t seed = 1;
+  for (int n = 1; n < argc; ++n) {
+    if (!std::strcmp(argv[n], "--seed") && n + 1 < argc) seed = std::strtoull(argv[++n], nullptr, 0);
+    else if (argv[n][0] != '+') {
+      std::fprintf(stderr, "unknown argument %s\n", argv[n]);
+      return 2;
+    }
+  }
+  Verilated::commandArgs(argc, argv);
+  const CodeBook book(EU_CASES_DIR);
+
+  bool good = false;
+  try {
+    good = case_one_slot(book, seed);
+  } catch (const std::exception& error) {
+    std::fprintf(stderr, "one_slot: %s\n", error.what());
+  }
+  std::fflush(stderr);
+  std::printf("%s round.one_slot seed=%llu\n", good ? "PASS" : "FAIL", static_cast<unsigned long long>(seed));
+  return good ? 0 : 1;
+}

@@ -1,0 +1,18 @@
+include dv/harness/top_model.mk
+
+ROUND_TEST_BIN := $(TOP_MODEL_DIR)/round_test
+ROUND_TEST_CPP := dv/round/round_test.cpp $(TOP_MODEL_COMMON_CPP)
+
+$(ROUND_TEST_BIN): $(TOP_MODEL_LIB) $(ROUND_TEST_CPP) $(wildcard dv/harness/*.h) sw/eu_regs.h
+	$(TOP_MODEL_CXX) -DEU_CASES_DIR=\"$(abspath dv/tests/cases)\" -o $@ $(ROUND_TEST_CPP) $(TOP_MODEL_LINK) \
+	  || { echo "FAIL round: build"; exit 1; }
+
+.PHONY: build-round test-round
+TESTS += test-round
+
+build-round: $(ROUND_TEST_BIN)
+
+# One initiator and one responder through the channel, one slot
+test-round: build-round
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-round \
+	  --run "timeout 600 $(ROUND_TEST_BIN) --seed 1"
