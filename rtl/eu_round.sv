@@ -235,7 +235,6 @@ module eu_round
       .fifo          (fifo),
       .cfg           (run_cfg),
       .round_id      (round_id),
-      .active        (active),
       .missed        (missed),
       .poll_time     (poll_time),
       .send_time     (send_time),

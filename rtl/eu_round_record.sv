@@ -12,7 +12,6 @@ module eu_round_record
     // ROUND
     input  round_cfg_t                       cfg,
     input  round_num_t                       round_id,
-    input  logic                             active,
     input  logic       [ROUND_SLOTS_MAX-1:0] missed,
     input  ts_t                              poll_time,
     input  ts_t                              send_time,
@@ -252,13 +251,14 @@ module eu_round_record
 
       // A late commit for a pushed slot of the finished round asks for a
       // ranging record.
-      if (commit && !active && pushed[commit_slot] && has_local[commit_slot] &&
+      if (commit && pushed[commit_slot] && has_local[commit_slot] &&
           commit_round == round_id && (commit_r_valid || commit_d_valid)) begin
         pending[commit_slot] <= 1'b1;
       end
 
       if (records_abort) begin
         todo     <= '0;
+        pending  <= '0;
         pushed   <= '0;
         dropping <= rec_state != R_IDLE;
       end

@@ -60,11 +60,8 @@ module eu_regs_checker
   assign tap_window = (paddr >= TAP_WINDOW_BASE && paddr <= TAP_WINDOW_END) ||
       (paddr >= STS_TAP_WINDOW_BASE && paddr <= STS_TAP_WINDOW_END);
   assign tap_read = (tap_window && !pwrite && paddr[1:0] == 2'b00) ||
-      (paddr >= REG_LOOP_BASE && paddr < REG_ROUND_BASE) ||
-      (paddr >= REG_KEY_BASE && paddr < REG_FIFO_BASE);
-  assign reserved = (paddr >= REG_ROUND_BASE && paddr < REG_KEY_BASE) ||
-      (paddr >= REG_FIFO_BASE && paddr < REG_FIFO_BASE + 16'h0100) ||
-      (paddr > STS_TAP_WINDOW_END && paddr <= 16'hBFFF);
+      (paddr >= REG_LOOP_BASE && paddr < REG_FIFO_BASE + 16'h0100);
+  assign reserved = paddr > STS_TAP_WINDOW_END && paddr <= 16'hBFFF;
   assign frame_cfg_addr = (paddr >= REG_FRAME_CFG && paddr <= REG_TX_LEAD) ||
       (paddr >= REG_CODE_BASE && paddr < REG_SFD_PATTERN_BASE + 16'(4 * SFD_PATTERN_WORDS));
   assign frame_active = rx_state != RX_IDLE || tx_busy || cir_busy;
