@@ -395,6 +395,63 @@ bool case_one_slot(const CodeBook& book, uint64_t seed) {
   return good;
 }
 
+// MISSED SLOT
+// An initiator alone runs a round whose Response never comes. The slot's
+// record must be marked MISSED and carry no ToF and no figures, and the
+// round still ends as done. RESP_OFFSET is written in two halves to check
+// the byte strobes of the round registers.
+bool case_missed_slot(const CodeBook& book, uint64_t seed) {
+  const Trits code = book.code(CODE_LEN);
+  const Trits sfd = book.sfd(SFD_SYMS);
+  const Frame frame = build_frame(code, 1 << DELTA_LOG2, PRE_SYMS, sfd);
+  const int64_t span = 128 * int64_t(frame.rmarker_chip);
+  bool good = true;
+  std::string note;
+  auto fail = [&](const std::string& text) {
+    if (note.empty()) note = text;
+    good = false;
+  };
+
+  TopBench a(seed, false, WATCHDOG_CYCLES);
+  a.reset(RESET_CYCLES);
+  configure(a, code, sfd, false, good);
+  const uint32_t resp_offset = uint32_t(256 * RESP_OFFSET);
+  write_word(a, EU_REG_RESP_OFFSET, 0, good);
+  good &= !a.apb().write(EU_REG_RESP_OFFSET, resp_offset, 0x3).slverr;
+  good &= !a.apb().write(EU_REG_RESP_OFFSET, resp_offset, 0xC).slverr;
+  const uint32_t read_back = read_word(a, EU_REG_RESP_OFFSET, good);
+  if (read_back != resp_offset) fail(format_text("RESP_OFFSET 0x%08x after two half writes", read_back));
+
+  const int64_t origin = counter_origin(a, good);
+  const uint64_t round_time = uint64_t(256 * (int64_t(a.cycle()) - origin + ROUND_LEAD) + span) & TS_MASK;
+  write_word(a, EU_REG_ROUND_TIME_LO, uint32_t(round_time), good);
+  write_word(a, EU_REG_ROUND_TIME_HI, uint32_t(round_time >> 32), good);
+  write_word(a, EU_REG_IRQ_ENABLE, EU_IRQ_ROUND_DONE, good);
+  write_word(a, EU_REG_ROUND_CMD, EU_ROUND_CMD_START, good);
+  const uint64_t limit = a.cycle() + uint64_t(ROUND_LEAD + FINAL_OFFSET + 20000);
+  while (a.cycle() < limit && a.healthy() && !a.top().irq) a.tick();
+  if (!a.top().irq) fail("no ROUND_DONE");
+
+  const uint32_t status = read_word(a, EU_REG_ROUND_STATUS, good);
+  if (EU_FIELD_GET(status, EU_ROUND_STATUS_END) != EU_ROUND_END_DONE ||
+      EU_FIELD_GET(status, EU_ROUND_STATUS_MISSED) != 1 || (status & EU_ROUND_STATUS_ACTIVE))
+    fail(format_text("ROUND_STATUS 0x%08x", status));
+  const std::vector<Record> records = pop_records(a, good);
+  if (records.size() != 1) {
+    fail(format_text("%zu records", records.size()));
+  } else {
+    const Record& record = records.front();
+    std::fprintf(stderr, "missed_slot: record %s\n", record_text(record).c_str());
+    const uint32_t expected = EU_RECORD_MISSED | (8u << EU_RECORD_LENGTH_SHIFT);
+    if (record.words[0] != expected) fail(format_text("header 0x%08x", record.words[0]));
+    for (uint32_t w = 1; w < EU_RECORD_WORDS; ++w)
+      if (record.words[w] != 0) fail(format_text("record word %u is 0x%08x", w, record.words[w]));
+  }
+  if (!a.healthy()) fail("the instance hung or asserted");
+  if (!note.empty()) std::fprintf(stderr, "missed_slot: %s\n", note.c_str());
+  return good;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -409,13 +466,23 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   const CodeBook book(EU_CASES_DIR);
 
-  bool good = false;
-  try {
-    good = case_one_slot(book, seed);
-  } catch (const std::exception& error) {
-    std::fprintf(stderr, "one_slot: %s\n", error.what());
+  struct Case {
+    const char* name;
+    bool (*run)(const CodeBook&, uint64_t);
+  };
+  const Case cases[] = {{"one_slot", case_one_slot}, {"missed_slot", case_missed_slot}};
+  int failures = 0;
+  for (const Case& entry : cases) {
+    bool good = false;
+    try {
+      good = entry.run(book, seed);
+    } catch (const std::exception& error) {
+      std::fprintf(stderr, "%s: %s\n", entry.name, error.what());
+    }
+    std::fflush(stderr);
+    std::printf("%s round.%s seed=%llu\n", good ? "PASS" : "FAIL", entry.name, static_cast<unsigned long long>(seed));
+    std::fflush(stdout);
+    failures += !good;
   }
-  std::fflush(stderr);
-  std::printf("%s round.one_slot seed=%llu\n", good ? "PASS" : "FAIL", static_cast<unsigned long long>(seed));
-  return good ? 0 : 1;
+  return failures ? 1 : 0;
 }
