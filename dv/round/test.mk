@@ -12,7 +12,8 @@ TESTS += test-round
 
 build-round: $(ROUND_TEST_BIN)
 
-# One initiator and one responder through the channel, one slot
+# One initiator and one responder through the channel, one slot, and a
+# round whose Response is missed
 test-round: build-round
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-round \
-	  --run "timeout 600 $(ROUND_TEST_BIN) --seed 1"
+	  $(foreach seed,1 2,--run "timeout 300 $(ROUND_TEST_BIN) --seed $(seed)")

@@ -85,11 +85,10 @@ and the register block. A frame with an STS goes from the transmit sequencer
 of one instance through the channel model into a second instance and comes
 out as an RX timestamp, a clock offset, an STS timestamp and a relay verdict.
 
-Built and tested as units but not yet instantiated, because the round
-controller that drives them is not built: the ranging arithmetic
-(`eu_tsr_range`, DS-TWR and compensated single-sided ToF) and the result FIFO
-(`eu_result_fifo`). Not built: the round controller, so the round and FIFO
-register ranges answer with PSLVERR.
+The round controller (`eu_round`) runs initiator and responder rounds of up
+to eight slots through the same frame units, asks the ranging arithmetic
+(`eu_tsr_range`, DS-TWR and compensated single-sided ToF) for each slot and
+pushes the records into the result FIFO (`eu_result_fifo`).
 
 ## Measured results
 
@@ -101,7 +100,7 @@ register ranges answer with PSLVERR.
 | clock offset at N of 504 samples or more | worst 0.172 ppm | 0.2 ppm | `sweep-offset` |
 | relay flags, preamble copy 3 to 50 ns early | 130 of 489 flagged (26.6%) | 99% (target 3), missed | `sweep-sts-top` |
 | false flags on benign target-1 frames | 22 of 500 not passed (4.4%) | 1% (target 3), missed | `sweep-sts-top` |
-| round record latency | not measured, no round controller | 6,000 cycles (target 4) | none |
+| round record latency, (31, 4) without an STS | 11 cycles (initiator), 486 (responder) | 6,000 cycles (target 4), worst case not measured | `test-round` |
 | first path against the double model, whole receive chain | 503 of 504 within 10 ps | 98% | `sweep-chain` |
 | CIR processing gain against 10log10 of the pulses | within 0.10 dB on all six pairs | 1 dB | `sweep-chain` |
 | 4,096-symbol preamble at 40 ppm, RX timestamp error | at most 2.54 units | | `sweep-offset` |
