@@ -1,4 +1,4 @@
-// Round controller with its registers, remote values and the result FIFO range.
+// Round controller and its two register ranges.
 module eu_round
   import eu_pkg::*;
 (

@@ -1,4 +1,4 @@
-// Slot figures, remote sets, ranging requests and whole-record pushes of the round controller.
+// Record path of the round controller.
 module eu_round_record
   import eu_pkg::*;
 (

@@ -1,4 +1,4 @@
-// Round schedule for both roles: frame starts, windows, timestamps, abort and the counter advance.
+// Schedule state machine of a round, for both roles.
 module eu_round_sched
   import eu_pkg::*;
 (
