@@ -226,7 +226,17 @@ with the frame units idle, TX only with the TX idle) and the close (advance
 followed by ROUND_DONE, ROUND_NUM stepping by one, block offset zero outside
 a round).
 
-``make test-round`` runs one initiator and one responder at slot 0 through
-the channel model, checks that each pushes one round record within 6,000
-cycles of the Final, commits the other end's intervals and checks that the
-ranging records give the channel delay within 8 time units.
+``make test-round`` has four cases at (31, 4) without an STS:
+
+- ``one_slot`` runs one initiator and one responder through the channel
+  model, checks that each pushes its round record within 6,000 cycles of the
+  Final, commits the other end's intervals and checks that the ranging
+  records give the channel delay within 8 time units.
+- ``third_of_three`` does the same with M = 3 and the responder at
+  OWN_SLOT 2, so the initiator must mark slots 0 and 1 missed.
+- ``missed_slot`` runs an initiator alone and checks the MISSED record, with
+  RESP_OFFSET written in two halves.
+- ``abort_counter`` aborts a round of two slots with a one-segment STS and
+  checks the lock, the refused CTRL start and second START, END 2, the
+  ROUND_NUM wrap, an empty FIFO and STS_CTR moved on by 8 across a word
+  carry.

@@ -26,7 +26,8 @@ constexpr uint64_t WATCHDOG_CYCLES = 400000;
 // the Final window opens after the Response has left.
 constexpr int64_t ROUND_LEAD = 5000;
 constexpr int64_t RESP_OFFSET = 5000;
-constexpr int64_t FINAL_OFFSET = 10000;
+constexpr int64_t SLOT_SPACING = 5000;
+constexpr int64_t FINAL_OFFSET = 10000;  // one slot, and 5,000 more for each further slot
 constexpr int64_t RX_LEAD = 3000;
 constexpr uint32_t RX_WINDOW = 1500;
 
@@ -138,7 +139,10 @@ void write_table(TopBench& bench, uint16_t base, int words, const Trits& trits, 
   }
 }
 
-void configure(TopBench& bench, const Trits& code, const Trits& sfd, bool responder, bool& good) {
+int64_t final_offset(int slots) { return FINAL_OFFSET + SLOT_SPACING * (slots - 1); }
+
+void configure(TopBench& bench, const Trits& code, const Trits& sfd, bool responder, int slots, int own_slot,
+               bool& good) {
   const int n_samples = 2 * CODE_LEN << DELTA_LOG2;
   write_word(bench, EU_REG_FRAME_CFG,
              EU_FIELD_SET(EU_FRAME_CFG_CODE_LEN, CODE_LEN) | EU_FIELD_SET(EU_FRAME_CFG_DELTA_LOG2, DELTA_LOG2) |
@@ -155,10 +159,13 @@ void configure(TopBench& bench, const Trits& code, const Trits& sfd, bool respon
              (EU_REG_FP_PRE_CFG_RESET & ~EU_FP_PRE_CFG_THRESH_MULT_MASK) | EU_FIELD_SET(EU_FP_PRE_CFG_THRESH_MULT, 0xFF),
              good);
   write_word(bench, EU_REG_RX_WINDOW, RX_WINDOW, good);
-  write_word(bench, EU_REG_ROUND_CFG, responder ? EU_ROUND_CFG_RESPONDER : 0, good);
+  write_word(bench, EU_REG_ROUND_CFG,
+             (responder ? EU_ROUND_CFG_RESPONDER : 0) | EU_FIELD_SET(EU_ROUND_CFG_SLOTS, slots - 1) |
+                 EU_FIELD_SET(EU_ROUND_CFG_OWN_SLOT, own_slot),
+             good);
   write_word(bench, EU_REG_RESP_OFFSET, uint32_t(256 * RESP_OFFSET), good);
-  write_word(bench, EU_REG_SLOT_SPACING, 0, good);
-  write_word(bench, EU_REG_FINAL_OFFSET, uint32_t(256 * FINAL_OFFSET), good);
+  write_word(bench, EU_REG_SLOT_SPACING, uint32_t(256 * SLOT_SPACING), good);
+  write_word(bench, EU_REG_FINAL_OFFSET, uint32_t(256 * final_offset(slots)), good);
   write_word(bench, EU_REG_RX_LEAD, uint32_t(256 * RX_LEAD), good);
   write_word(bench, EU_REG_IRQ_ENABLE, responder ? EU_IRQ_CIR_DONE : EU_IRQ_RECORD, good);
 }
@@ -190,12 +197,14 @@ std::string record_text(const Record& record) {
   return text;
 }
 
-// ONE SLOT
-// One initiator and one responder at slot 0 run a round over a single-path
-// channel with no clock offset. The round records carry no ToF, because no
-// remote values are committed before the round. Each end then commits the
-// other end's intervals, and the ranging records must give the channel delay.
-bool case_one_slot(const CodeBook& book, uint64_t seed) {
+// TWO INSTANCES
+// One initiator and one responder at OWN_SLOT run a round of M slots over a
+// single-path channel with no clock offset. The other slots have no
+// responder, so the initiator marks them missed. The round records carry no
+// ToF, because no remote values are committed before the round. Each end then
+// commits the other end's intervals, and the ranging records must give the
+// channel delay.
+bool run_pair(const CodeBook& book, uint64_t seed, int slots, int own_slot, const char* name) {
   Random random(seed * 977 + 5);
   const Trits code = book.code(CODE_LEN);
   const Trits sfd = book.sfd(SFD_SYMS);
@@ -219,8 +228,8 @@ bool case_one_slot(const CodeBook& book, uint64_t seed) {
 
   a.reset(RESET_CYCLES);
   b.reset(RESET_CYCLES);
-  configure(a, code, sfd, false, good);
-  configure(b, code, sfd, true, good);
+  configure(a, code, sfd, false, slots, 0, good);
+  configure(b, code, sfd, true, slots, own_slot, good);
   pair.align();
   const int64_t origin_a = counter_origin(a, good);
   const int64_t origin_b = counter_origin(b, good);
@@ -233,7 +242,7 @@ bool case_one_slot(const CodeBook& book, uint64_t seed) {
   // channel now.
   const uint64_t round_time = uint64_t(256 * (int64_t(a.cycle()) - origin_a + ROUND_LEAD) + span) & TS_MASK;
   const uint64_t poll_rmarker = round_time & ~uint64_t(0x7F);
-  const uint64_t final_rmarker = (round_time + uint64_t(256 * FINAL_OFFSET)) & TS_MASK & ~uint64_t(0x7F);
+  const uint64_t final_rmarker = (round_time + uint64_t(256 * final_offset(slots))) & TS_MASK & ~uint64_t(0x7F);
   write_word(a, EU_REG_ROUND_TIME_LO, uint32_t(round_time), good);
   write_word(a, EU_REG_ROUND_TIME_HI, uint32_t(round_time >> 32), good);
   pair.align();
@@ -256,7 +265,7 @@ bool case_one_slot(const CodeBook& book, uint64_t seed) {
 
   // Lockstep run. The Response goes into the channel once the responder's
   // first chips show which chip lane it starts in.
-  const uint64_t limit = a.cycle() + uint64_t(FINAL_OFFSET + RESP_OFFSET + 20000);
+  const uint64_t limit = a.cycle() + uint64_t(final_offset(slots) + RESP_OFFSET + 20000);
   bool response_sent = false;
   bool poll_read = false;
   uint64_t poll_ts = 0;
@@ -311,7 +320,7 @@ bool case_one_slot(const CodeBook& book, uint64_t seed) {
   // Record latency from the end of the last frame, the Final's SFD
   const int64_t final_end_a = origin_a + int64_t(final_rmarker) / 256;
   const int64_t final_end_b = origin_b + (int64_t(final_rmarker) + a_to_b) / 256 + int64_t(delay / 4);
-  std::fprintf(stderr, "one_slot: record %lld cycles after the Final on the initiator, %lld on the responder\n",
+  std::fprintf(stderr, "%s: record %lld cycles after the Final on the initiator, %lld on the responder\n", name,
                (long long)(record_cycle_a - final_end_a), (long long)(record_cycle_b - final_end_b));
   if (record_cycle_a - final_end_a > RECORD_LATENCY || record_cycle_b - final_end_b > RECORD_LATENCY)
     fail("a record came later than 6,000 cycles after the Final");
@@ -319,8 +328,10 @@ bool case_one_slot(const CodeBook& book, uint64_t seed) {
   // Round status and records
   const uint32_t status_a = read_word(a, EU_REG_ROUND_STATUS, good);
   const uint32_t status_b = read_word(b, EU_REG_ROUND_STATUS, good);
+  const uint32_t missed_a = ((1u << slots) - 1) & ~(1u << own_slot);
   if (EU_FIELD_GET(status_a, EU_ROUND_STATUS_END) != EU_ROUND_END_DONE ||
-      EU_FIELD_GET(status_b, EU_ROUND_STATUS_END) != EU_ROUND_END_DONE || (status_a | status_b) & 0xFF000000u)
+      EU_FIELD_GET(status_b, EU_ROUND_STATUS_END) != EU_ROUND_END_DONE ||
+      EU_FIELD_GET(status_a, EU_ROUND_STATUS_MISSED) != missed_a || (status_b & EU_ROUND_STATUS_MISSED_MASK))
     fail(format_text("ROUND_STATUS 0x%08x and 0x%08x", status_a, status_b));
   if (read_word(a, EU_REG_ROUND_NUM, good) != 1 || read_word(b, EU_REG_ROUND_NUM, good) != 1)
     fail("ROUND_NUM did not step");
@@ -328,17 +339,22 @@ bool case_one_slot(const CodeBook& book, uint64_t seed) {
   const std::vector<Record> round_b = pop_records(b, good);
   pair.align();
   const uint32_t must = EU_RECORD_OFFSET_VALID | EU_RECORD_PRE_FP_VALID | (8u << EU_RECORD_LENGTH_SHIFT);
-  for (const auto* records : {&round_a, &round_b}) {
-    if (records->size() != 1) {
-      fail(format_text("%zu round records", records->size()));
-      continue;
+  const uint32_t checked = must | EU_RECORD_RESPONDER_MASK | EU_RECORD_MISSED | EU_RECORD_RANGING_MASK |
+                           EU_RECORD_SLOT_MASK | EU_RECORD_ROUND_MASK | EU_RECORD_DS_VALID;
+  if (round_a.size() != size_t(slots) || round_b.size() != 1) {
+    fail(format_text("%zu and %zu round records", round_a.size(), round_b.size()));
+  } else {
+    for (int slot = 0; slot < slots; ++slot) {
+      const uint32_t header = round_a[size_t(slot)].words[0];
+      const uint32_t expected = slot == own_slot ? must | uint32_t(slot)
+                                                 : EU_RECORD_MISSED | (8u << EU_RECORD_LENGTH_SHIFT) | uint32_t(slot);
+      if ((header & checked) != expected) fail(format_text("initiator slot %d header 0x%08x", slot, header));
+      std::fprintf(stderr, "%s: round record %s\n", name, record_text(round_a[size_t(slot)]).c_str());
     }
-    const uint32_t header = records->front().words[0];
-    const uint32_t role = records == &round_b ? EU_RECORD_RESPONDER_MASK : 0;
-    if ((header & (must | EU_RECORD_RESPONDER_MASK | EU_RECORD_MISSED | EU_RECORD_RANGING_MASK |
-                   EU_RECORD_SLOT_MASK | EU_RECORD_ROUND_MASK | EU_RECORD_DS_VALID)) != (must | role))
-      fail(format_text("round record header 0x%08x", header));
-    std::fprintf(stderr, "one_slot: round record %s\n", record_text(records->front()).c_str());
+    const uint32_t header = round_b.front().words[0];
+    if ((header & checked) != (must | EU_RECORD_RESPONDER_MASK | uint32_t(own_slot)))
+      fail(format_text("responder header 0x%08x", header));
+    std::fprintf(stderr, "%s: round record %s\n", name, record_text(round_b.front()).c_str());
   }
 
   // Intervals from the timestamps that each end reports
@@ -357,12 +373,14 @@ bool case_one_slot(const CodeBook& book, uint64_t seed) {
   write_word(a, EU_REG_REMOTE_R_HI, uint32_t(rb >> 32), good);
   write_word(a, EU_REG_REMOTE_D_LO, uint32_t(db), good);
   write_word(a, EU_REG_REMOTE_D_HI, uint32_t(db >> 32), good);
-  write_word(a, EU_REG_REMOTE_COMMIT, EU_REMOTE_COMMIT_R_VALID | EU_REMOTE_COMMIT_D_VALID, good);
+  write_word(a, EU_REG_REMOTE_COMMIT,
+             EU_REMOTE_COMMIT_R_VALID | EU_REMOTE_COMMIT_D_VALID | EU_FIELD_SET(EU_REMOTE_COMMIT_SLOT, own_slot), good);
   write_word(b, EU_REG_REMOTE_R_LO, uint32_t(ra), good);
   write_word(b, EU_REG_REMOTE_R_HI, uint32_t(ra >> 32), good);
   write_word(b, EU_REG_REMOTE_D_LO, uint32_t(da), good);
   write_word(b, EU_REG_REMOTE_D_HI, uint32_t(da >> 32), good);
-  write_word(b, EU_REG_REMOTE_COMMIT, EU_REMOTE_COMMIT_R_VALID | EU_REMOTE_COMMIT_D_VALID, good);
+  write_word(b, EU_REG_REMOTE_COMMIT,
+             EU_REMOTE_COMMIT_R_VALID | EU_REMOTE_COMMIT_D_VALID | EU_FIELD_SET(EU_REMOTE_COMMIT_SLOT, own_slot), good);
   pair.align();
   for (int n = 0; n < 2000; ++n) pair.tick();
 
@@ -376,23 +394,30 @@ bool case_one_slot(const CodeBook& book, uint64_t seed) {
       continue;
     }
     const Record& record = records.front();
-    std::fprintf(stderr, "one_slot: ranging record %s\n", record_text(record).c_str());
+    std::fprintf(stderr, "%s: ranging record %s\n", name, record_text(record).c_str());
     const uint32_t header = record.words[0];
-    if (!(header & EU_RECORD_RANGING_MASK) || !(header & EU_RECORD_DS_VALID) || !(header & EU_RECORD_SS_VALID)) {
+    if (!(header & EU_RECORD_RANGING_MASK) || !(header & EU_RECORD_DS_VALID) || !(header & EU_RECORD_SS_VALID) ||
+        EU_FIELD_GET(header, EU_RECORD_SLOT) != uint32_t(own_slot)) {
       fail(format_text("ranging record header 0x%08x", header));
       continue;
     }
     const double ds = double(int32_t(record.words[EU_RECORD_DS_TOF])) / 64.0;
     const double ss = double(int32_t(record.words[EU_RECORD_SS_TOF])) / 64.0;
-    std::fprintf(stderr, "one_slot: %s DS-TWR %.2f units, single-sided %.2f, channel %.2f\n",
+    std::fprintf(stderr, "%s: %s DS-TWR %.2f units, single-sided %.2f, channel %.2f\n", name,
                  bench == &a ? "initiator" : "responder", ds, ss, truth);
     if (std::fabs(ds - truth) > TOF_TOLERANCE) fail(format_text("DS-TWR ToF %.2f units, channel %.2f", ds, truth));
     if (read_word(*bench, EU_REG_REMOTE_STATUS, good) != 0) fail("remote set still valid after its record");
   }
   pair.align();
   if (!pair.healthy()) fail("an instance hung or asserted");
-  if (!note.empty()) std::fprintf(stderr, "one_slot: %s\n", note.c_str());
+  if (!note.empty()) std::fprintf(stderr, "%s: %s\n", name, note.c_str());
   return good;
+}
+
+bool case_one_slot(const CodeBook& book, uint64_t seed) { return run_pair(book, seed, 1, 0, "one_slot"); }
+
+bool case_third_of_three(const CodeBook& book, uint64_t seed) {
+  return run_pair(book, seed, 3, 2, "third_of_three");
 }
 
 // MISSED SLOT
@@ -414,7 +439,7 @@ bool case_missed_slot(const CodeBook& book, uint64_t seed) {
 
   TopBench a(seed, false, WATCHDOG_CYCLES);
   a.reset(RESET_CYCLES);
-  configure(a, code, sfd, false, good);
+  configure(a, code, sfd, false, 1, 0, good);
   const uint32_t resp_offset = uint32_t(256 * RESP_OFFSET);
   write_word(a, EU_REG_RESP_OFFSET, 0, good);
   good &= !a.apb().write(EU_REG_RESP_OFFSET, resp_offset, 0x3).slverr;
@@ -452,6 +477,75 @@ bool case_missed_slot(const CodeBook& book, uint64_t seed) {
   return good;
 }
 
+// ABORT AND COUNTER BLOCK
+// A round of two slots with a one-segment STS of 1,024 chips at spacing 4
+// (B = 2 blocks) is aborted by ROUND_CMD before its Poll. STS_CTR must move
+// on by B (M + 2) = 8 with the carry into the second word, ROUND_NUM must
+// step, no record may be pushed, and while the round runs the CTRL starts are
+// refused and the frame configuration is locked.
+bool case_abort_counter(const CodeBook& book, uint64_t seed) {
+  const Trits code = book.code(CODE_LEN);
+  const Trits sfd = book.sfd(SFD_SYMS);
+  bool good = true;
+  std::string note;
+  auto fail = [&](const std::string& text) {
+    if (note.empty()) note = text;
+    good = false;
+  };
+
+  TopBench a(seed, false, WATCHDOG_CYCLES);
+  a.reset(RESET_CYCLES);
+  configure(a, code, sfd, false, 2, 0, good);
+  for (uint32_t word = 0; word < 4; ++word) write_word(a, uint16_t(EU_REG_KEY(word)), 0x01020304u * (word + 1), good);
+  write_word(a, EU_REG_STS_CFG,
+             EU_FIELD_SET(EU_STS_CFG_SEGS, 1) | EU_FIELD_SET(EU_STS_CFG_KCHIPS, 1) |
+                 EU_FIELD_SET(EU_STS_CFG_MARGIN, 0x40),
+             good);
+  const uint32_t counter[4] = {0xFFFFFFFCu, 0x00000001u, 0x89ABCDEFu, 0x01234567u};
+  for (uint32_t word = 0; word < 4; ++word) write_word(a, uint16_t(EU_REG_STS_CTR(word)), counter[word], good);
+  write_word(a, EU_REG_ROUND_NUM, 0xFF, good);
+
+  const int64_t origin = counter_origin(a, good);
+  const uint64_t round_time = uint64_t(256 * (int64_t(a.cycle()) - origin + 50000)) & TS_MASK;
+  write_word(a, EU_REG_ROUND_TIME_LO, uint32_t(round_time), good);
+  write_word(a, EU_REG_ROUND_TIME_HI, uint32_t(round_time >> 32), good);
+  write_word(a, EU_REG_IRQ_STATUS, EU_IRQ_ALL, good);
+  write_word(a, EU_REG_ROUND_CMD, EU_ROUND_CMD_START, good);
+  a.run(100);
+
+  // lock and refusals inside the round
+  const uint32_t status = read_word(a, EU_REG_STATUS, good);
+  if (!(status & EU_STATUS_LOCKED)) fail(format_text("STATUS 0x%08x in a round", status));
+  if (!a.apb().write(EU_REG_FRAME_CFG, 0).slverr) fail("FRAME_CFG written in a round");
+  if (!a.apb().write(EU_REG_ROUND_TIME_LO, 0).slverr) fail("ROUND_TIME_LO written in a round");
+  if (!a.apb().write(EU_REG_STS_CTR(0), 0).slverr) fail("STS_CTR0 written in a round");
+  write_word(a, EU_REG_CTRL, EU_CTRL_RX_START, good);
+  if (!(read_word(a, EU_REG_IRQ_STATUS, good) & EU_IRQ_ARM_ERROR)) fail("RX_START in a round set no ARM_ERROR");
+  write_word(a, EU_REG_IRQ_STATUS, EU_IRQ_ALL, good);
+  write_word(a, EU_REG_ROUND_CMD, EU_ROUND_CMD_START, good);
+  if (!(read_word(a, EU_REG_IRQ_STATUS, good) & EU_IRQ_ARM_ERROR)) fail("a second START set no ARM_ERROR");
+
+  write_word(a, EU_REG_ROUND_CMD, EU_ROUND_CMD_ABORT | EU_ROUND_CMD_START, good);
+  a.run(20);
+  const uint32_t round_status = read_word(a, EU_REG_ROUND_STATUS, good);
+  if ((round_status & EU_ROUND_STATUS_ACTIVE) ||
+      EU_FIELD_GET(round_status, EU_ROUND_STATUS_END) != EU_ROUND_END_CMD_ABORT ||
+      EU_FIELD_GET(round_status, EU_ROUND_STATUS_ROUND) != 0xFF)
+    fail(format_text("ROUND_STATUS 0x%08x after the abort", round_status));
+  if (read_word(a, EU_REG_ROUND_NUM, good) != 0) fail("ROUND_NUM did not wrap to 0");
+  if (!(read_word(a, EU_REG_IRQ_STATUS, good) & EU_IRQ_ROUND_DONE)) fail("no ROUND_DONE after the abort");
+  if (read_word(a, EU_REG_FIFO_LEVEL, good) != 0) fail("a record after the abort");
+  const uint32_t expected[4] = {0x00000004u, 0x00000002u, 0x89ABCDEFu, 0x01234567u};
+  for (uint32_t word = 0; word < 4; ++word) {
+    const uint32_t value = read_word(a, uint16_t(EU_REG_STS_CTR(word)), good);
+    if (value != expected[word]) fail(format_text("STS_CTR%u 0x%08x, expected 0x%08x", word, value, expected[word]));
+  }
+  if (a.apb().read(EU_REG_FIFO_DATA).slverr == false) fail("FIFO_DATA read while empty gave no PSLVERR");
+  if (!a.healthy()) fail("the instance hung or asserted");
+  if (!note.empty()) std::fprintf(stderr, "abort_counter: %s\n", note.c_str());
+  return good;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -470,7 +564,10 @@ int main(int argc, char** argv) {
     const char* name;
     bool (*run)(const CodeBook&, uint64_t);
   };
-  const Case cases[] = {{"one_slot", case_one_slot}, {"missed_slot", case_missed_slot}};
+  const Case cases[] = {{"one_slot", case_one_slot},
+                        {"third_of_three", case_third_of_three},
+                        {"missed_slot", case_missed_slot},
+                        {"abort_counter", case_abort_counter}};
   int failures = 0;
   for (const Case& entry : cases) {
     bool good = false;
