@@ -226,7 +226,7 @@ with the frame units idle, TX only with the TX idle) and the close (advance
 followed by ROUND_DONE, ROUND_NUM stepping by one, block offset zero outside
 a round).
 
-``make test-round`` has four cases at (31, 4) without an STS:
+``make test-round`` has five cases at (31, 4) without an STS:
 
 - ``one_slot`` runs one initiator and one responder through the channel
   model, checks that each pushes its round record within 6,000 cycles of the
@@ -240,3 +240,6 @@ a round).
   checks the lock, the refused CTRL start and second START, END 2, the
   ROUND_NUM wrap, an empty FIFO and STS_CTR moved on by 8 across a word
   carry.
+- ``end_codes`` ends rounds by a late Poll, CTRL ABORT, ZEROIZE, PLL loss and
+  a responder window without a Poll, and checks each END code, ROUND_DONE,
+  the empty FIFO and one ROUND_NUM step per round.

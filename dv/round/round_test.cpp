@@ -546,6 +546,64 @@ bool case_abort_counter(const CodeBook& book, uint64_t seed) {
   return good;
 }
 
+// END CODES
+// Rounds on one instance that end without records: a Poll TX refused as
+// late, CTRL ABORT, ZEROIZE, PLL lock loss, and a responder that hears no
+// Poll. Each must give its END code, ROUND_DONE and an empty FIFO.
+bool case_end_codes(const CodeBook& book, uint64_t seed) {
+  const Trits code = book.code(CODE_LEN);
+  const Trits sfd = book.sfd(SFD_SYMS);
+  bool good = true;
+  std::string note;
+  auto fail = [&](const std::string& text) {
+    if (note.empty()) note = text;
+    good = false;
+  };
+
+  TopBench a(seed, false, WATCHDOG_CYCLES);
+  a.reset(RESET_CYCLES);
+  configure(a, code, sfd, false, 1, 0, good);
+  const int64_t origin = counter_origin(a, good);
+
+  struct Ending {
+    const char* what;
+    uint32_t end;
+  };
+  const Ending endings[] = {{"late Poll", EU_ROUND_END_POLL_LATE}, {"CTRL ABORT", EU_ROUND_END_CTRL_ABORT},
+                            {"ZEROIZE", EU_ROUND_END_CTRL_ABORT},  {"PLL loss", EU_ROUND_END_PLL_LOSS},
+                            {"no Poll", EU_ROUND_END_NO_POLL}};
+  for (const Ending& ending : endings) {
+    const bool late = ending.end == EU_ROUND_END_POLL_LATE;
+    const bool responder = ending.end == EU_ROUND_END_NO_POLL;
+    if (responder) write_word(a, EU_REG_ROUND_CFG, EU_ROUND_CFG_RESPONDER, good);
+    const int64_t lead = late ? 10 : 50000;
+    const uint64_t round_time = uint64_t(256 * (int64_t(a.cycle()) - origin + lead)) & TS_MASK;
+    write_word(a, EU_REG_ROUND_TIME_LO, uint32_t(round_time), good);
+    write_word(a, EU_REG_ROUND_TIME_HI, uint32_t(round_time >> 32), good);
+    write_word(a, EU_REG_IRQ_STATUS, EU_IRQ_ALL, good);
+    write_word(a, EU_REG_ROUND_CMD, EU_ROUND_CMD_START, good);
+    a.run(50);
+    if (ending.end == EU_ROUND_END_CTRL_ABORT) {
+      write_word(a, EU_REG_CTRL, std::string(ending.what) == "ZEROIZE" ? EU_CTRL_ZEROIZE : EU_CTRL_ABORT, good);
+    } else if (ending.end == EU_ROUND_END_PLL_LOSS) {
+      a.top().pll_lock = 0;
+      a.run(10);
+      a.top().pll_lock = 1;
+    }
+    for (int n = 0; n < 4000 && (read_word(a, EU_REG_ROUND_STATUS, good) & EU_ROUND_STATUS_ACTIVE); ++n) a.run(10);
+    a.run(10);
+    const uint32_t status = read_word(a, EU_REG_ROUND_STATUS, good);
+    if ((status & EU_ROUND_STATUS_ACTIVE) || EU_FIELD_GET(status, EU_ROUND_STATUS_END) != ending.end)
+      fail(format_text("%s: ROUND_STATUS 0x%08x", ending.what, status));
+    if (!(read_word(a, EU_REG_IRQ_STATUS, good) & EU_IRQ_ROUND_DONE)) fail(format_text("%s: no ROUND_DONE", ending.what));
+    if (read_word(a, EU_REG_FIFO_LEVEL, good) != 0) fail(format_text("%s: a record was pushed", ending.what));
+  }
+  if (read_word(a, EU_REG_ROUND_NUM, good) != 5) fail("ROUND_NUM did not step once per round");
+  if (!a.healthy()) fail("the instance hung or asserted");
+  if (!note.empty()) std::fprintf(stderr, "end_codes: %s\n", note.c_str());
+  return good;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -567,7 +625,8 @@ int main(int argc, char** argv) {
   const Case cases[] = {{"one_slot", case_one_slot},
                         {"third_of_three", case_third_of_three},
                         {"missed_slot", case_missed_slot},
-                        {"abort_counter", case_abort_counter}};
+                        {"abort_counter", case_abort_counter},
+                        {"end_codes", case_end_codes}};
   int failures = 0;
   for (const Case& entry : cases) {
     bool good = false;
