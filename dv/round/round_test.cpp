@@ -1,3 +1,4 @@
+#include <array>
 #include <cmath>
 #include <cstdarg>
 #include <cstdio>
@@ -7,6 +8,7 @@
 #include <vector>
 
 #include "eu_frame.h"
+#include "eu_sts_frame.h"
 #include "eu_regs.h"
 #include "eu_top_bench.h"
 
@@ -604,6 +606,97 @@ bool case_end_codes(const CodeBook& book, uint64_t seed) {
   return good;
 }
 
+// STS COUNTER BLOCK IN A ROUND
+// An initiator alone runs one slot with a one-segment STS of 1,024 chips at
+// spacing 4, so B = 2. The Poll at schedule index 0 must carry the STS of
+// STS_CTR and the Final at index 2 that of STS_CTR + 4, both checked chip by
+// chip at the port. At the end STS_CTR must read STS_CTR + 6.
+std::array<uint32_t, 4> counter_plus(const std::array<uint32_t, 4>& counter, uint32_t step) {
+  std::array<uint32_t, 4> sum = counter;
+  uint64_t carry = step;
+  for (uint32_t& word : sum) {
+    const uint64_t total = uint64_t(word) + carry;
+    word = uint32_t(total);
+    carry = total >> 32;
+  }
+  return sum;
+}
+
+bool case_sts_counter(const CodeBook& book, uint64_t seed) {
+  Random random(seed * 131 + 3);
+  const Trits code = book.code(CODE_LEN);
+  const Trits sfd = book.sfd(SFD_SYMS);
+  StsFormat layout;
+  layout.segs = 1;
+  layout.seg_kchips = 1;
+  StsSecret secret;
+  for (uint32_t& word : secret.key) word = uint32_t(random.next());
+  for (uint32_t& word : secret.counter) word = uint32_t(random.next());
+  secret.counter[0] = 0xFFFFFFFEu;
+  bool good = true;
+  std::string note;
+  auto fail = [&](const std::string& text) {
+    if (note.empty()) note = text;
+    good = false;
+  };
+
+  TopBench a(seed, false, WATCHDOG_CYCLES);
+  a.reset(RESET_CYCLES);
+  configure(a, code, sfd, false, 1, 0, good);
+  for (uint32_t word = 0; word < 4; ++word) write_word(a, uint16_t(EU_REG_KEY(word)), secret.key[word], good);
+  for (uint32_t word = 0; word < 4; ++word)
+    write_word(a, uint16_t(EU_REG_STS_CTR(word)), secret.counter[word], good);
+  write_word(a, EU_REG_STS_CFG, layout.cfg_word(), good);
+  write_word(a, EU_REG_STS_GAP, layout.gap_word(), good);
+
+  const Frame plain = build_frame(code, 1 << DELTA_LOG2, PRE_SYMS, sfd);
+  const int64_t span = 128 * int64_t(plain.rmarker_chip);
+  const int64_t origin = counter_origin(a, good);
+  const uint64_t round_time = uint64_t(256 * (int64_t(a.cycle()) - origin + ROUND_LEAD) + span) & TS_MASK;
+  write_word(a, EU_REG_ROUND_TIME_LO, uint32_t(round_time), good);
+  write_word(a, EU_REG_ROUND_TIME_HI, uint32_t(round_time >> 32), good);
+  write_word(a, EU_REG_IRQ_ENABLE, EU_IRQ_ROUND_DONE, good);
+  write_word(a, EU_REG_ROUND_CMD, EU_ROUND_CMD_START, good);
+  const uint64_t limit = a.cycle() + uint64_t(ROUND_LEAD + FINAL_OFFSET + 20000);
+  while (a.cycle() < limit && a.healthy() && !a.top().irq) a.tick();
+  if (!a.top().irq) fail("no ROUND_DONE");
+
+  // Each frame's chips at the port against the frame built with its counter block
+  struct Sent {
+    const char* name;
+    uint64_t rmarker;
+    uint32_t step;
+  };
+  const Sent sent[] = {{"Poll", round_time & ~uint64_t(0x7F), 0},
+                       {"Final", (round_time + uint64_t(256 * FINAL_OFFSET)) & TS_MASK & ~uint64_t(0x7F), 4}};
+  for (const Sent& frame_sent : sent) {
+    StsSecret frame_secret = secret;
+    frame_secret.counter = counter_plus(secret.counter, frame_sent.step);
+    const Frame frame = build_sts_frame(code, 1 << DELTA_LOG2, PRE_SYMS, sfd, layout, frame_secret);
+    const int64_t first_chip = int64_t(frame_sent.rmarker) - span;
+    Trits seen(frame.chips.size(), 0);
+    for (const TxCycle& cycle : a.tx()) {
+      for (int lane = 0; lane < 2; ++lane) {
+        const int bits = (cycle.chips >> (2 * lane)) & 3;
+        const int64_t index = (256 * (int64_t(cycle.cycle) - origin) + 128 * lane - first_chip) / 128;
+        if (index >= 0 && index < int64_t(seen.size())) seen[size_t(index)] = int8_t(bits == 1 ? 1 : bits == 3 ? -1 : 0);
+      }
+    }
+    size_t wrong = 0;
+    for (size_t index = 0; index < seen.size(); ++index) wrong += seen[index] != frame.chips[index];
+    if (wrong) fail(format_text("%s: %zu of %zu chips differ from the frame", frame_sent.name, wrong, seen.size()));
+  }
+
+  const std::array<uint32_t, 4> expected = counter_plus(secret.counter, 6);
+  for (uint32_t word = 0; word < 4; ++word) {
+    const uint32_t value = read_word(a, uint16_t(EU_REG_STS_CTR(word)), good);
+    if (value != expected[word]) fail(format_text("STS_CTR%u 0x%08x, expected 0x%08x", word, value, expected[word]));
+  }
+  if (!a.healthy()) fail("the instance hung or asserted");
+  if (!note.empty()) std::fprintf(stderr, "sts_counter: %s\n", note.c_str());
+  return good;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -626,7 +719,8 @@ int main(int argc, char** argv) {
                         {"third_of_three", case_third_of_three},
                         {"missed_slot", case_missed_slot},
                         {"abort_counter", case_abort_counter},
-                        {"end_codes", case_end_codes}};
+                        {"end_codes", case_end_codes},
+                        {"sts_counter", case_sts_counter}};
   int failures = 0;
   for (const Case& entry : cases) {
     bool good = false;
