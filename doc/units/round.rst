@@ -226,9 +226,9 @@ with the frame units idle, TX only with the TX idle) and the close (advance
 followed by ROUND_DONE, ROUND_NUM stepping by one, block offset zero outside
 a round).
 
-``make test-round`` has five cases at (31, 4) without an STS:
+``make test-round`` has six cases at (31, 4):
 
-- ``one_slot`` runs one initiator and one responder through the channel
+- ``one_slot`` runs, without an STS, one initiator and one responder through the channel
   model, checks that each pushes its round record within 6,000 cycles of the
   Final, commits the other end's intervals and checks that the ranging
   records give the channel delay within 8 time units.
@@ -243,3 +243,6 @@ a round).
 - ``end_codes`` ends rounds by a late Poll, CTRL ABORT, ZEROIZE, PLL loss and
   a responder window without a Poll, and checks each END code, ROUND_DONE,
   the empty FIFO and one ROUND_NUM step per round.
+- ``sts_counter`` runs an initiator alone with a one-segment STS (B = 2) and
+  checks the Poll and the Final chip by chip at the port against frames built
+  with STS_CTR and STS_CTR + 4, and STS_CTR + 6 after the round.
