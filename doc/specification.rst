@@ -401,9 +401,9 @@ The ranging engine of the timestamp and ranging section gives two ToF values:
   remote intervals are present
 - single-sided, with R the local round interval and D the remote reply
   interval (initiator ``R = Ra_j``, ``D = Db_j``, responder ``R = Rb``,
-  ``D = Da``), when both are present and the slot's RX frame gave a clock
-  offset. The slot's RX frame is Response j on the initiator and the Final
-  on the responder.
+  ``D = Da``), when both are present. It is corrected with the clock offset
+  of the slot's RX frame, which is Response j on the initiator and the Final
+  on the responder, or with zero if that frame gave none.
 
 Remote values
 ~~~~~~~~~~~~~

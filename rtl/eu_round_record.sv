@@ -179,7 +179,7 @@ module eu_round_record
   assign local_r_ok = cfg.responder ? send_ok && figs.rx_ok : figs.rx_ok;
   assign local_d_ok = cfg.responder ? send_ok : send_ok && figs.rx_ok;
   assign want_ds = local_r_ok && local_d_ok && remote_match && rem.r_ok && rem.d_ok;
-  assign want_ss = local_r_ok && remote_match && rem.d_ok && figs.offset_ok;
+  assign want_ss = local_r_ok && remote_match && rem.d_ok;
 
   // The remote values are copied as well, so a commit during the request
   // cannot change what the engine is given.
@@ -193,7 +193,7 @@ module eu_round_record
       local_d  <= send_time - (cfg.responder ? poll_time : figs.rx_time);
       remote_r <= rem.r;
       remote_d <= rem.d;
-      offset   <= figs.offset;
+      offset   <= figs.offset_ok ? figs.offset : clock_offset_t'(0);
     end
   end
 
