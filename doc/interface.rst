@@ -1054,7 +1054,7 @@ TX_TIME. Any other address in the range gets PSLVERR.
    * - 0x0404
      - ROUND_CMD
      - WO
-     - 
+     -
      - START in 0, ABORT in 1
    * - 0x0408
      - ROUND_STATUS
@@ -1105,7 +1105,7 @@ TX_TIME. Any other address in the range gets PSLVERR.
    * - 0x0450
      - REMOTE_COMMIT
      - WO
-     - 
+     -
      - SLOT in 2:0, ROUND in 15:8, R_VALID in 16, D_VALID in 17
    * - 0x0454
      - REMOTE_STATUS
@@ -1117,9 +1117,8 @@ ROUND_CMD.START starts a round with the number in ROUND_NUM. It is refused
 with ARM_ERROR, and nothing starts, when a round or frame is active, when a
 ranging record is still being formed, when the (L, δ) pair is illegal, when
 RX_WINDOW is zero, or when the STS layout is illegal or needs a key that is
-not valid. ABORT ends the active round and
-wins over START in the same write. Both bits do nothing in a byte lane
-whose strobe is clear.
+not valid. ABORT ends the active round and wins over START in the same
+write. Both bits do nothing in a byte lane whose strobe is clear.
 
 .. list-table:: ROUND_STATUS
    :header-rows: 1

@@ -66,7 +66,7 @@ module eu_round_record
   } remote_t;
 
   // SLOT FIGURES
-  figures_t [ROUND_SLOTS_MAX-1:0] slot_figs;
+  figures_t [ROUND_SLOTS_MAX-1:0] slot_figures;
   logic                           collecting;
   slot_t                          target;
 
@@ -87,36 +87,36 @@ module eu_round_record
   always_ff @(posedge clk) begin
     if (!rst_n || table_clear) begin
       for (int unsigned s = 0; s < ROUND_SLOTS_MAX; s++) begin
-        slot_figs[s].rx_ok      <= 1'b0;
-        slot_figs[s].offset_ok  <= 1'b0;
-        slot_figs[s].pre_seen   <= 1'b0;
-        slot_figs[s].pre_ok     <= 1'b0;
-        slot_figs[s].sts_ok     <= 1'b0;
-        slot_figs[s].verdict_ok <= 1'b0;
+        slot_figures[s].rx_ok      <= 1'b0;
+        slot_figures[s].offset_ok  <= 1'b0;
+        slot_figures[s].pre_seen   <= 1'b0;
+        slot_figures[s].pre_ok     <= 1'b0;
+        slot_figures[s].sts_ok     <= 1'b0;
+        slot_figures[s].verdict_ok <= 1'b0;
       end
     end else if (collecting) begin
       if (csr.rx_ts_valid) begin
-        slot_figs[target].rx_ok   <= 1'b1;
-        slot_figs[target].rx_time <= csr.rx_ts;
+        slot_figures[target].rx_ok   <= 1'b1;
+        slot_figures[target].rx_time <= csr.rx_ts;
       end
       if (csr.clock_offset_valid) begin
-        slot_figs[target].offset_ok <= 1'b1;
-        slot_figs[target].offset    <= clock_offset_t'(csr.clock_offset);
+        slot_figures[target].offset_ok <= 1'b1;
+        slot_figures[target].offset    <= clock_offset_t'(csr.clock_offset);
       end
       if (fp.valid && fp.result.src == CIR_PRE) begin
-        slot_figs[target].pre_seen  <= 1'b1;
-        slot_figs[target].pre_ok    <= fp.result.found;
-        slot_figs[target].pre_idx   <= fp.result.first_path;
-        slot_figs[target].pre_power <= fp.result.fp_power[POWER_W-1:POWER_SHIFT];
-        slot_figs[target].pre_noise <= fp.result.noise[POWER_W-1:POWER_SHIFT];
+        slot_figures[target].pre_seen  <= 1'b1;
+        slot_figures[target].pre_ok    <= fp.result.found;
+        slot_figures[target].pre_idx   <= fp.result.first_path;
+        slot_figures[target].pre_power <= fp.result.fp_power[POWER_W-1:POWER_SHIFT];
+        slot_figures[target].pre_noise <= fp.result.noise[POWER_W-1:POWER_SHIFT];
       end
       if (fp.valid && fp.result.src == CIR_STS) begin
-        slot_figs[target].sts_ok  <= fp.result.found;
-        slot_figs[target].sts_idx <= fp.result.first_path;
+        slot_figures[target].sts_ok  <= fp.result.found;
+        slot_figures[target].sts_idx <= fp.result.first_path;
       end
       if (csr.relay_done) begin
-        slot_figs[target].verdict_ok <= 1'b1;
-        slot_figs[target].verdict    <= relay_verdict_t'(csr.relay_verdict);
+        slot_figures[target].verdict_ok <= 1'b1;
+        slot_figures[target].verdict    <= relay_verdict_t'(csr.relay_verdict);
       end
     end
   end
@@ -128,29 +128,29 @@ module eu_round_record
     R_REQUEST,
     R_RESPONSE,
     R_PUSH
-  } rec_state_e;
+  } record_state_e;
 
-  rec_state_e                       rec_state;
-  logic       [ROUND_SLOTS_MAX-1:0] todo;  // round records still to push
-  logic       [ROUND_SLOTS_MAX-1:0] pending;  // ranging records asked for by a late commit
-  logic       [ROUND_SLOTS_MAX-1:0] pushed;  // round records pushed since START
-  logic       [ROUND_SLOTS_MAX-1:0] has_local;
-  logic       [ROUND_SLOTS_MAX-1:0] pick_from;
-  slot_t                            pick;
-  slot_t                            current;
-  logic                             ranging;  // the current record is a ranging record
-  logic                             dropping;  // abort seen, the record in hand is not pushed
+  record_state_e                       record_state;
+  logic          [ROUND_SLOTS_MAX-1:0] todo;  // round records still to push
+  logic          [ROUND_SLOTS_MAX-1:0] pending;  // ranging records asked for by a late commit
+  logic          [ROUND_SLOTS_MAX-1:0] pushed;  // round records pushed since START
+  logic          [ROUND_SLOTS_MAX-1:0] has_local;
+  logic          [ROUND_SLOTS_MAX-1:0] pick_from;
+  slot_t                               pick;
+  slot_t                               current;
+  logic                                ranging;  // the current record is a ranging record
+  logic                                dropping;  // abort seen, the record in hand is not pushed
 
-  remote_t    [ROUND_SLOTS_MAX-1:0] remote;
-  figures_t                         figs;
-  remote_t                          rem;
+  remote_t       [ROUND_SLOTS_MAX-1:0] remote;
+  figures_t                            figures;
+  remote_t                             rem;
 
-  assign figs = slot_figs[current];
-  assign rem  = remote[current];
+  assign figures = slot_figures[current];
+  assign rem = remote[current];
 
   always_comb begin
     for (int unsigned s = 0; s < ROUND_SLOTS_MAX; s++) begin
-      has_local[s] = cfg.responder ? send_ok : slot_figs[s].rx_ok;
+      has_local[s] = cfg.responder ? send_ok : slot_figures[s].rx_ok;
     end
   end
 
@@ -176,8 +176,8 @@ module eu_round_record
   logic want_ss;
 
   assign remote_match = (rem.r_ok || rem.d_ok) && rem.round == round_id;
-  assign local_r_ok = cfg.responder ? send_ok && figs.rx_ok : figs.rx_ok;
-  assign local_d_ok = cfg.responder ? send_ok : send_ok && figs.rx_ok;
+  assign local_r_ok = cfg.responder ? send_ok && figures.rx_ok : figures.rx_ok;
+  assign local_d_ok = cfg.responder ? send_ok : send_ok && figures.rx_ok;
   assign want_ds = local_r_ok && local_d_ok && remote_match && rem.r_ok && rem.d_ok;
   assign want_ss = local_r_ok && remote_match && rem.d_ok;
 
@@ -188,12 +188,12 @@ module eu_round_record
   clock_offset_t offset;
 
   always_ff @(posedge clk) begin
-    if (rec_state == R_PREP) begin
-      local_r  <= figs.rx_time - (cfg.responder ? send_time : poll_time);
-      local_d  <= send_time - (cfg.responder ? poll_time : figs.rx_time);
+    if (record_state == R_PREP) begin
+      local_r  <= figures.rx_time - (cfg.responder ? send_time : poll_time);
+      local_d  <= send_time - (cfg.responder ? poll_time : figures.rx_time);
       remote_r <= rem.r;
       remote_d <= rem.d;
-      offset   <= figs.offset_ok ? figs.offset : clock_offset_t'(0);
+      offset   <= figures.offset_ok ? figures.offset : clock_offset_t'(0);
     end
   end
 
@@ -204,36 +204,36 @@ module eu_round_record
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rec_state   <= R_IDLE;
-      todo        <= '0;
-      pending     <= '0;
-      pushed      <= '0;
-      current     <= '0;
-      ranging     <= 1'b0;
-      dropping    <= 1'b0;
-      ask_ds      <= 1'b0;
-      ask_ss      <= 1'b0;
-      used_remote <= 1'b0;
+      record_state <= R_IDLE;
+      todo         <= '0;
+      pending      <= '0;
+      pushed       <= '0;
+      current      <= '0;
+      ranging      <= 1'b0;
+      dropping     <= 1'b0;
+      ask_ds       <= 1'b0;
+      ask_ss       <= 1'b0;
+      used_remote  <= 1'b0;
     end else begin
-      case (rec_state)
+      case (record_state)
         R_IDLE: begin
           if (pick_from != '0) begin
-            current   <= pick;
-            ranging   <= todo == '0;
-            dropping  <= 1'b0;
-            rec_state <= R_PREP;
+            current <= pick;
+            ranging <= todo == '0;
+            dropping <= 1'b0;
+            record_state <= R_PREP;
           end
         end
         R_PREP: begin
-          ask_ds      <= want_ds;
-          ask_ss      <= want_ss;
-          used_remote <= remote_match;
-          rec_state   <= (want_ds || want_ss) ? R_REQUEST : R_PUSH;
+          ask_ds       <= want_ds;
+          ask_ss       <= want_ss;
+          used_remote  <= remote_match;
+          record_state <= (want_ds || want_ss) ? R_REQUEST : R_PUSH;
         end
-        R_REQUEST: if (rng.req_ready) rec_state <= R_RESPONSE;
-        R_RESPONSE: if (rng.resp_valid) rec_state <= R_PUSH;
+        R_REQUEST: if (rng.req_ready) record_state <= R_RESPONSE;
+        R_RESPONSE: if (rng.resp_valid) record_state <= R_PUSH;
         R_PUSH: begin
-          rec_state <= R_IDLE;
+          record_state <= R_IDLE;
           if (ranging) begin
             pending[current] <= 1'b0;
           end else begin
@@ -241,7 +241,7 @@ module eu_round_record
             pushed[current] <= !dropping;
           end
         end
-        default: rec_state <= R_IDLE;
+        default: record_state <= R_IDLE;
       endcase
 
       if (records_go) begin
@@ -260,7 +260,7 @@ module eu_round_record
         todo     <= '0;
         pending  <= '0;
         pushed   <= '0;
-        dropping <= rec_state != R_IDLE;
+        dropping <= record_state != R_IDLE;
       end
 
       if (table_clear) begin
@@ -270,12 +270,12 @@ module eu_round_record
     end
   end
 
-  assign busy             = rec_state != R_IDLE || todo != '0 || pending != '0;
+  assign busy             = record_state != R_IDLE || todo != '0 || pending != '0;
 
   // RANGING REQUEST
   // Both DS-TWR and single-sided use the local round and reply in ra and da;
   // the formula is symmetric in the two ends.
-  assign rng.req_valid    = rec_state == R_REQUEST;
+  assign rng.req_valid    = record_state == R_REQUEST;
   assign rng.req_ds       = ask_ds;
   assign rng.req_ss       = ask_ss;
   assign rng.ra           = local_r;
@@ -285,7 +285,7 @@ module eu_round_record
   assign rng.r            = local_r;
   assign rng.d            = remote_d;
   assign rng.clock_offset = offset;
-  assign rng.resp_ready   = rec_state == R_RESPONSE;
+  assign rng.resp_ready   = record_state == R_RESPONSE;
 
   logic ds_valid;
   logic ds_zero;
@@ -296,7 +296,7 @@ module eu_round_record
   tof_t ss_tof;
 
   always_ff @(posedge clk) begin
-    if (rec_state == R_PREP) begin
+    if (record_state == R_PREP) begin
       ds_valid    <= 1'b0;
       ds_zero     <= 1'b0;
       ds_overflow <= 1'b0;
@@ -304,7 +304,7 @@ module eu_round_record
       ss_valid    <= 1'b0;
       ss_overflow <= 1'b0;
       ss_tof      <= '0;
-    end else if (rec_state == R_RESPONSE && rng.resp_valid) begin
+    end else if (record_state == R_RESPONSE && rng.resp_valid) begin
       ds_valid    <= ask_ds && rng.ds_valid;
       ds_zero     <= ask_ds && rng.ds_zero;
       ds_overflow <= ask_ds && rng.ds_overflow;
@@ -327,11 +327,11 @@ module eu_round_record
     header[HDR_ROUND_LSB+:ROUND_NUM_W] = round_id;
     header[HDR_DS_VALID] = ds_valid;
     header[HDR_SS_VALID] = ss_valid;
-    header[HDR_OFFSET_VALID] = figs.offset_ok;
-    header[HDR_PRE_FP_VALID] = figs.pre_ok;
-    header[HDR_STS_FP_VALID] = figs.sts_ok;
-    header[HDR_VERDICT_VALID] = figs.verdict_ok;
-    header[HDR_TS_UNRELIABLE] = figs.verdict_ok && figs.verdict.aliased;
+    header[HDR_OFFSET_VALID] = figures.offset_ok;
+    header[HDR_PRE_FP_VALID] = figures.pre_ok;
+    header[HDR_STS_FP_VALID] = figures.sts_ok;
+    header[HDR_VERDICT_VALID] = figures.verdict_ok;
+    header[HDR_TS_UNRELIABLE] = figures.verdict_ok && figures.verdict.aliased;
     header[HDR_TOF_OVERFLOW] = ds_overflow || ss_overflow;
     header[HDR_DS_ZERO] = ds_zero;
     header[HDR_LENGTH_LSB+:4] = 4'(RECORD_LENGTH);
@@ -342,16 +342,17 @@ module eu_round_record
     fifo.record[0] = header;
     fifo.record[1] = apb_data_t'(ds_tof);
     fifo.record[2] = apb_data_t'(ss_tof);
-    fifo.record[3] = figs.offset_ok ? apb_data_t'(figs.offset) : '0;
+    fifo.record[3] = figures.offset_ok ? apb_data_t'(figures.offset) : '0;
     fifo.record[4] = {
-      figs.sts_ok ? figs.sts_idx : fp_idx_t'(0), figs.pre_ok ? figs.pre_idx : fp_idx_t'(0)
+      figures.sts_ok ? figures.sts_idx : fp_idx_t'(0),
+      figures.pre_ok ? figures.pre_idx : fp_idx_t'(0)
     };
-    fifo.record[5] = figs.pre_seen ? figs.pre_power : '0;
-    fifo.record[6] = figs.pre_seen ? figs.pre_noise : '0;
-    fifo.record[7] = figs.verdict_ok ? APB_DATA_W'(figs.verdict) : '0;
+    fifo.record[5] = figures.pre_seen ? figures.pre_power : '0;
+    fifo.record[6] = figures.pre_seen ? figures.pre_noise : '0;
+    fifo.record[7] = figures.verdict_ok ? APB_DATA_W'(figures.verdict) : '0;
   end
 
-  assign fifo.push = rec_state == R_PUSH && !dropping;
+  assign fifo.push = record_state == R_PUSH && !dropping;
 
   // The FIFO reports a dropped record in the cycle after the push.
   logic push_q;
