@@ -196,14 +196,13 @@ Final's relay work.
 The worst case of the specification is the responder at (128, 4) with the
 shortest STS (one segment of 1,024 chips, 640 cycles from RMARKER to the end
 of the frame). The preamble CIR section gives 4,383 cycles from the last SFD
-decision to the last tap and the first-path section 75 more, about 3,820
-cycles after the frame's end. The STS first path follows, and the relay
-checker takes 136 to 148 cycles at N = 1,024 (up to 1,082 on random frames in
-``make sweep-relay``). With the drain of 4 cycles, one ranging request and
-the push, the record lands about 4,200 to 5,200 cycles after the end of the
-frame, under the 6,000 of requirement target 4. This is an estimate from
-those figures and has not been measured at (128, 4). ``make test-round``
-measures the latency at (31, 4) without an STS.
+decision to the last tap, so the preamble first path comes some 3,800 cycles
+after the end of the frame, and the STS first path and the relay verdict
+follow it. ``make test-round`` measured the responder's record 4,202 cycles
+after the end of the Final's STS in that case, and the initiator's 11 cycles
+after the end of its Final, against 6,000 (requirement target 4). Relay
+passes of up to 1,082 cycles were seen in ``make sweep-relay``, which would
+still land the record under 5,200 cycles.
 
 Area
 ----
@@ -226,7 +225,7 @@ with the frame units idle, TX only with the TX idle) and the close (advance
 followed by ROUND_DONE, ROUND_NUM stepping by one, block offset zero outside
 a round).
 
-``make test-round`` has six cases at (31, 4):
+``make test-round`` has seven cases, all at (31, 4) but one:
 
 - ``one_slot`` runs, without an STS, one initiator and one responder through the channel
   model, checks that each pushes its round record within 6,000 cycles of the
@@ -234,6 +233,10 @@ a round).
   records give the channel delay within 8 time units.
 - ``third_of_three`` does the same with M = 3 and the responder at
   OWN_SLOT 2, so the initiator must mark slots 0 and 1 missed.
+- ``long_symbols_sts`` does the same at (128, 4) with one 1,024-chip STS
+  segment in every frame, built with the counter block of its schedule
+  index, and checks the STS first path and the verdict in both round
+  records.
 - ``missed_slot`` runs an initiator alone and checks the MISSED record, with
   RESP_OFFSET written in two halves.
 - ``abort_counter`` aborts a round of two slots with a one-segment STS and

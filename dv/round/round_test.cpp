@@ -46,6 +46,17 @@ std::string format_text(const char* pattern, ...) {
   return buffer;
 }
 
+std::array<uint32_t, 4> counter_plus(const std::array<uint32_t, 4>& counter, uint32_t step) {
+  std::array<uint32_t, 4> sum = counter;
+  uint64_t carry = step;
+  for (uint32_t& word : sum) {
+    const uint64_t total = uint64_t(word) + carry;
+    word = uint32_t(total);
+    carry = total >> 32;
+  }
+  return sum;
+}
+
 // TWO INSTANCES
 // Both benches tick in lockstep, so one cycle number serves both. Each
 // instance hears the other through its own channel.
@@ -141,13 +152,34 @@ void write_table(TopBench& bench, uint16_t base, int words, const Trits& trits, 
   }
 }
 
-int64_t final_offset(int slots) { return FINAL_OFFSET + SLOT_SPACING * (slots - 1); }
+// Frame and schedule of a round, times in cycles
+struct Plan {
+  int code_len = CODE_LEN;
+  int delta_log2 = DELTA_LOG2;
+  int slots = 1;
+  int own_slot = 0;
+  bool sts = false;  // one segment of 1,024 chips at spacing 4
+  int64_t resp_offset = RESP_OFFSET;
+  int64_t final_offset = FINAL_OFFSET;
+  int64_t rx_lead = RX_LEAD;
+  uint32_t rx_window = RX_WINDOW;  // detection takes about a thousand cycles at N = 1,024
+};
 
-void configure(TopBench& bench, const Trits& code, const Trits& sfd, bool responder, int slots, int own_slot,
-               bool& good) {
-  const int n_samples = 2 * CODE_LEN << DELTA_LOG2;
+Plan short_plan(int slots, int own_slot) {
+  Plan plan;
+  plan.slots = slots;
+  plan.own_slot = own_slot;
+  plan.final_offset = FINAL_OFFSET + SLOT_SPACING * (slots - 1);
+  return plan;
+}
+
+void configure(TopBench& bench, const Trits& code, const Trits& sfd, bool responder, const Plan& plan, bool& good) {
+  const int slots = plan.slots;
+  const int own_slot = responder ? plan.own_slot : 0;
+  const int n_samples = 2 * plan.code_len << plan.delta_log2;
   write_word(bench, EU_REG_FRAME_CFG,
-             EU_FIELD_SET(EU_FRAME_CFG_CODE_LEN, CODE_LEN) | EU_FIELD_SET(EU_FRAME_CFG_DELTA_LOG2, DELTA_LOG2) |
+             EU_FIELD_SET(EU_FRAME_CFG_CODE_LEN, plan.code_len) |
+                 EU_FIELD_SET(EU_FRAME_CFG_DELTA_LOG2, plan.delta_log2) |
                  EU_FIELD_SET(EU_FRAME_CFG_SFD_LEN, sfd.size()),
              good);
   write_word(bench, EU_REG_PRE_LEN, PRE_SYMS, good);
@@ -160,15 +192,15 @@ void configure(TopBench& bench, const Trits& code, const Trits& sfd, bool respon
   write_word(bench, EU_REG_FP_PRE_CFG,
              (EU_REG_FP_PRE_CFG_RESET & ~EU_FP_PRE_CFG_THRESH_MULT_MASK) | EU_FIELD_SET(EU_FP_PRE_CFG_THRESH_MULT, 0xFF),
              good);
-  write_word(bench, EU_REG_RX_WINDOW, RX_WINDOW, good);
+  write_word(bench, EU_REG_RX_WINDOW, plan.rx_window, good);
   write_word(bench, EU_REG_ROUND_CFG,
              (responder ? EU_ROUND_CFG_RESPONDER : 0) | EU_FIELD_SET(EU_ROUND_CFG_SLOTS, slots - 1) |
                  EU_FIELD_SET(EU_ROUND_CFG_OWN_SLOT, own_slot),
              good);
-  write_word(bench, EU_REG_RESP_OFFSET, uint32_t(256 * RESP_OFFSET), good);
+  write_word(bench, EU_REG_RESP_OFFSET, uint32_t(256 * plan.resp_offset), good);
   write_word(bench, EU_REG_SLOT_SPACING, uint32_t(256 * SLOT_SPACING), good);
-  write_word(bench, EU_REG_FINAL_OFFSET, uint32_t(256 * final_offset(slots)), good);
-  write_word(bench, EU_REG_RX_LEAD, uint32_t(256 * RX_LEAD), good);
+  write_word(bench, EU_REG_FINAL_OFFSET, uint32_t(256 * plan.final_offset), good);
+  write_word(bench, EU_REG_RX_LEAD, uint32_t(256 * plan.rx_lead), good);
   write_word(bench, EU_REG_IRQ_ENABLE, responder ? EU_IRQ_CIR_DONE : EU_IRQ_RECORD, good);
 }
 
@@ -206,12 +238,31 @@ std::string record_text(const Record& record) {
 // ToF, because no remote values are committed before the round. Each end then
 // commits the other end's intervals, and the ranging records must give the
 // channel delay.
-bool run_pair(const CodeBook& book, uint64_t seed, int slots, int own_slot, const char* name) {
+bool run_pair(const CodeBook& book, uint64_t seed, const Plan& plan, const char* name) {
   Random random(seed * 977 + 5);
-  const Trits code = book.code(CODE_LEN);
+  const int slots = plan.slots;
+  const int own_slot = plan.own_slot;
+  const Trits code = book.code(plan.code_len);
   const Trits sfd = book.sfd(SFD_SYMS);
-  const Frame frame = build_frame(code, 1 << DELTA_LOG2, PRE_SYMS, sfd);
-  const int64_t span = 128 * int64_t(frame.rmarker_chip);  // first chip to RMARKER, time units
+  const Frame plain = build_frame(code, 1 << plan.delta_log2, PRE_SYMS, sfd);
+  const int64_t span = 128 * int64_t(plain.rmarker_chip);  // first chip to RMARKER, time units
+
+  // With an STS, frame i of the schedule carries the counter block C + B i.
+  StsFormat layout;
+  layout.segs = plan.sts ? 1 : 0;
+  StsSecret secret;
+  for (uint32_t& word : secret.key) word = uint32_t(random.next());
+  for (uint32_t& word : secret.counter) word = uint32_t(random.next());
+  auto frame_at = [&](int index) {
+    if (!plan.sts) return plain;
+    StsSecret frame_secret = secret;
+    frame_secret.counter = counter_plus(secret.counter, uint32_t(layout.blocks() * size_t(index)));
+    return build_sts_frame(code, 1 << plan.delta_log2, PRE_SYMS, sfd, layout, frame_secret);
+  };
+  const Frame poll_frame = frame_at(0);
+  const Frame response_frame = frame_at(1 + own_slot);
+  const Frame final_frame = frame_at(slots + 1);
+  const int64_t sts_span = plan.sts ? 128 * int64_t(layout.span_chips()) : 0;  // RMARKER to frame end
   bool good = true;
   std::string note;
   auto fail = [&](const std::string& text) {
@@ -230,8 +281,18 @@ bool run_pair(const CodeBook& book, uint64_t seed, int slots, int own_slot, cons
 
   a.reset(RESET_CYCLES);
   b.reset(RESET_CYCLES);
-  configure(a, code, sfd, false, slots, 0, good);
-  configure(b, code, sfd, true, slots, own_slot, good);
+  configure(a, code, sfd, false, plan, good);
+  configure(b, code, sfd, true, plan, good);
+  if (plan.sts) {
+    for (TopBench* bench : {&a, &b}) {
+      for (uint32_t word = 0; word < 4; ++word) {
+        write_word(*bench, uint16_t(EU_REG_KEY(word)), secret.key[word], good);
+        write_word(*bench, uint16_t(EU_REG_STS_CTR(word)), secret.counter[word], good);
+      }
+      write_word(*bench, EU_REG_STS_CFG, layout.cfg_word(), good);
+      write_word(*bench, EU_REG_STS_GAP, layout.gap_word(), good);
+    }
+  }
   pair.align();
   const int64_t origin_a = counter_origin(a, good);
   const int64_t origin_b = counter_origin(b, good);
@@ -244,14 +305,14 @@ bool run_pair(const CodeBook& book, uint64_t seed, int slots, int own_slot, cons
   // channel now.
   const uint64_t round_time = uint64_t(256 * (int64_t(a.cycle()) - origin_a + ROUND_LEAD) + span) & TS_MASK;
   const uint64_t poll_rmarker = round_time & ~uint64_t(0x7F);
-  const uint64_t final_rmarker = (round_time + uint64_t(256 * final_offset(slots))) & TS_MASK & ~uint64_t(0x7F);
+  const uint64_t final_rmarker = (round_time + uint64_t(256 * plan.final_offset)) & TS_MASK & ~uint64_t(0x7F);
   write_word(a, EU_REG_ROUND_TIME_LO, uint32_t(round_time), good);
   write_word(a, EU_REG_ROUND_TIME_HI, uint32_t(round_time >> 32), good);
   pair.align();
-  pair.to_responder().transmit(frame.chips, double(int64_t(poll_rmarker) - span + a_to_b) / 64.0,
-                               frame.preamble_chips);
-  pair.to_responder().transmit(frame.chips, double(int64_t(final_rmarker) - span + a_to_b) / 64.0,
-                               frame.preamble_chips);
+  pair.to_responder().transmit(poll_frame.chips, double(int64_t(poll_rmarker) - span + a_to_b) / 64.0,
+                               poll_frame.preamble_chips);
+  pair.to_responder().transmit(final_frame.chips, double(int64_t(final_rmarker) - span + a_to_b) / 64.0,
+                               final_frame.preamble_chips);
 
   // The responder window opens some 300 cycles before the Poll arrives.
   const int64_t poll_arrival = origin_a + (int64_t(poll_rmarker) - span) / 256 + int64_t(delay / 4);
@@ -267,7 +328,7 @@ bool run_pair(const CodeBook& book, uint64_t seed, int slots, int own_slot, cons
 
   // Lockstep run. The Response goes into the channel once the responder's
   // first chips show which chip lane it starts in.
-  const uint64_t limit = a.cycle() + uint64_t(final_offset(slots) + RESP_OFFSET + 20000);
+  const uint64_t limit = a.cycle() + uint64_t(plan.final_offset + plan.resp_offset + 20000);
   bool response_sent = false;
   bool poll_read = false;
   uint64_t poll_ts = 0;
@@ -285,7 +346,9 @@ bool run_pair(const CodeBook& book, uint64_t seed, int slots, int own_slot, cons
             const int64_t index = 2 * (int64_t(cycle.cycle) - first_cycle) + j - lane;
             const int bits = (cycle.chips >> (2 * j)) & 3;
             const int value = bits == 1 ? 1 : bits == 3 ? -1 : 0;
-            const int expected = index >= 0 && index < int64_t(frame.chips.size()) ? frame.chips[size_t(index)] : 0;
+            const int expected = index >= 0 && index < int64_t(response_frame.chips.size())
+                                     ? response_frame.chips[size_t(index)]
+                                     : 0;
             if (value != expected) match = false;
           }
         }
@@ -293,7 +356,8 @@ bool run_pair(const CodeBook& book, uint64_t seed, int slots, int own_slot, cons
       }
       if (first_chip < 0) fail("Response chips do not match the frame");
       else
-        pair.to_initiator().transmit(frame.chips, double(first_chip - a_to_b) / 64.0, frame.preamble_chips);
+        pair.to_initiator().transmit(response_frame.chips, double(first_chip - a_to_b) / 64.0,
+                                     response_frame.preamble_chips);
       response_sent = true;
     }
     // The responder's first CIR_DONE belongs to the Poll, and its RX_TS is
@@ -319,9 +383,10 @@ bool run_pair(const CodeBook& book, uint64_t seed, int slots, int own_slot, cons
   }
   pair.align();
 
-  // Record latency from the end of the last frame, the Final's SFD
-  const int64_t final_end_a = origin_a + int64_t(final_rmarker) / 256;
-  const int64_t final_end_b = origin_b + (int64_t(final_rmarker) + a_to_b) / 256 + int64_t(delay / 4);
+  // Record latency from the end of the last frame, the end of the Final's
+  // STS or SFD
+  const int64_t final_end_a = origin_a + (int64_t(final_rmarker) + sts_span) / 256;
+  const int64_t final_end_b = origin_b + (int64_t(final_rmarker) + sts_span + a_to_b) / 256 + int64_t(delay / 4);
   std::fprintf(stderr, "%s: record %lld cycles after the Final on the initiator, %lld on the responder\n", name,
                (long long)(record_cycle_a - final_end_a), (long long)(record_cycle_b - final_end_b));
   if (record_cycle_a - final_end_a > RECORD_LATENCY || record_cycle_b - final_end_b > RECORD_LATENCY)
@@ -334,14 +399,16 @@ bool run_pair(const CodeBook& book, uint64_t seed, int slots, int own_slot, cons
   if (EU_FIELD_GET(status_a, EU_ROUND_STATUS_END) != EU_ROUND_END_DONE ||
       EU_FIELD_GET(status_b, EU_ROUND_STATUS_END) != EU_ROUND_END_DONE ||
       EU_FIELD_GET(status_a, EU_ROUND_STATUS_MISSED) != missed_a || (status_b & EU_ROUND_STATUS_MISSED_MASK))
-    fail(format_text("ROUND_STATUS 0x%08x and 0x%08x", status_a, status_b));
+    fail(format_text("ROUND_STATUS 0x%08x and 0x%08x, IRQ_STATUS 0x%04x and 0x%04x", status_a, status_b,
+                     read_word(a, EU_REG_IRQ_STATUS, good), read_word(b, EU_REG_IRQ_STATUS, good)));
   if (read_word(a, EU_REG_ROUND_NUM, good) != 1 || read_word(b, EU_REG_ROUND_NUM, good) != 1)
     fail("ROUND_NUM did not step");
   const std::vector<Record> round_a = pop_records(a, good);
   const std::vector<Record> round_b = pop_records(b, good);
   pair.align();
-  const uint32_t must = EU_RECORD_OFFSET_VALID | EU_RECORD_PRE_FP_VALID | (8u << EU_RECORD_LENGTH_SHIFT);
-  const uint32_t checked = must | EU_RECORD_RESPONDER_MASK | EU_RECORD_MISSED | EU_RECORD_RANGING_MASK |
+  const uint32_t must = EU_RECORD_OFFSET_VALID | EU_RECORD_PRE_FP_VALID | (8u << EU_RECORD_LENGTH_SHIFT) |
+                        (plan.sts ? EU_RECORD_STS_FP_VALID | EU_RECORD_VERDICT_VALID : 0);
+  const uint32_t checked = must | EU_RECORD_STS_FP_VALID | EU_RECORD_VERDICT_VALID | EU_RECORD_RESPONDER_MASK | EU_RECORD_MISSED | EU_RECORD_RANGING_MASK |
                            EU_RECORD_SLOT_MASK | EU_RECORD_ROUND_MASK | EU_RECORD_DS_VALID;
   if (round_a.size() != size_t(slots) || round_b.size() != 1) {
     fail(format_text("%zu and %zu round records", round_a.size(), round_b.size()));
@@ -416,10 +483,27 @@ bool run_pair(const CodeBook& book, uint64_t seed, int slots, int own_slot, cons
   return good;
 }
 
-bool case_one_slot(const CodeBook& book, uint64_t seed) { return run_pair(book, seed, 1, 0, "one_slot"); }
+bool case_one_slot(const CodeBook& book, uint64_t seed) {
+  return run_pair(book, seed, short_plan(1, 0), "one_slot");
+}
 
 bool case_third_of_three(const CodeBook& book, uint64_t seed) {
-  return run_pair(book, seed, 3, 2, "third_of_three");
+  return run_pair(book, seed, short_plan(3, 2), "third_of_three");
+}
+
+// The worst case of requirement target 4: N = 1,024 at (128, 4) with the
+// shortest STS, where the responder's record waits for the Final's CIR,
+// first paths and relay verdict.
+bool case_long_symbols_sts(const CodeBook& book, uint64_t seed) {
+  Plan plan;
+  plan.code_len = 128;
+  plan.delta_log2 = 2;
+  plan.sts = true;
+  plan.resp_offset = 16000;
+  plan.final_offset = 30000;
+  plan.rx_lead = 11000;
+  plan.rx_window = 4000;
+  return run_pair(book, seed, plan, "long_symbols_sts");
 }
 
 // MISSED SLOT
@@ -441,7 +525,7 @@ bool case_missed_slot(const CodeBook& book, uint64_t seed) {
 
   TopBench a(seed, false, WATCHDOG_CYCLES);
   a.reset(RESET_CYCLES);
-  configure(a, code, sfd, false, 1, 0, good);
+  configure(a, code, sfd, false, short_plan(1, 0), good);
   const uint32_t resp_offset = uint32_t(256 * RESP_OFFSET);
   write_word(a, EU_REG_RESP_OFFSET, 0, good);
   good &= !a.apb().write(EU_REG_RESP_OFFSET, resp_offset, 0x3).slverr;
@@ -497,7 +581,7 @@ bool case_abort_counter(const CodeBook& book, uint64_t seed) {
 
   TopBench a(seed, false, WATCHDOG_CYCLES);
   a.reset(RESET_CYCLES);
-  configure(a, code, sfd, false, 2, 0, good);
+  configure(a, code, sfd, false, short_plan(2, 0), good);
   for (uint32_t word = 0; word < 4; ++word) write_word(a, uint16_t(EU_REG_KEY(word)), 0x01020304u * (word + 1), good);
   write_word(a, EU_REG_STS_CFG,
              EU_FIELD_SET(EU_STS_CFG_SEGS, 1) | EU_FIELD_SET(EU_STS_CFG_KCHIPS, 1) |
@@ -564,7 +648,7 @@ bool case_end_codes(const CodeBook& book, uint64_t seed) {
 
   TopBench a(seed, false, WATCHDOG_CYCLES);
   a.reset(RESET_CYCLES);
-  configure(a, code, sfd, false, 1, 0, good);
+  configure(a, code, sfd, false, short_plan(1, 0), good);
   const int64_t origin = counter_origin(a, good);
 
   struct Ending {
@@ -611,17 +695,6 @@ bool case_end_codes(const CodeBook& book, uint64_t seed) {
 // spacing 4, so B = 2. The Poll at schedule index 0 must carry the STS of
 // STS_CTR and the Final at index 2 that of STS_CTR + 4, both checked chip by
 // chip at the port. At the end STS_CTR must read STS_CTR + 6.
-std::array<uint32_t, 4> counter_plus(const std::array<uint32_t, 4>& counter, uint32_t step) {
-  std::array<uint32_t, 4> sum = counter;
-  uint64_t carry = step;
-  for (uint32_t& word : sum) {
-    const uint64_t total = uint64_t(word) + carry;
-    word = uint32_t(total);
-    carry = total >> 32;
-  }
-  return sum;
-}
-
 bool case_sts_counter(const CodeBook& book, uint64_t seed) {
   Random random(seed * 131 + 3);
   const Trits code = book.code(CODE_LEN);
@@ -642,7 +715,7 @@ bool case_sts_counter(const CodeBook& book, uint64_t seed) {
 
   TopBench a(seed, false, WATCHDOG_CYCLES);
   a.reset(RESET_CYCLES);
-  configure(a, code, sfd, false, 1, 0, good);
+  configure(a, code, sfd, false, short_plan(1, 0), good);
   for (uint32_t word = 0; word < 4; ++word) write_word(a, uint16_t(EU_REG_KEY(word)), secret.key[word], good);
   for (uint32_t word = 0; word < 4; ++word)
     write_word(a, uint16_t(EU_REG_STS_CTR(word)), secret.counter[word], good);
@@ -717,6 +790,7 @@ int main(int argc, char** argv) {
   };
   const Case cases[] = {{"one_slot", case_one_slot},
                         {"third_of_three", case_third_of_three},
+                        {"long_symbols_sts", case_long_symbols_sts},
                         {"missed_slot", case_missed_slot},
                         {"abort_counter", case_abort_counter},
                         {"end_codes", case_end_codes},
