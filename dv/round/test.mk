@@ -12,8 +12,8 @@ TESTS += test-round
 
 build-round: $(ROUND_TEST_BIN)
 
-# Initiator and responder through the channel, a missed Response, an abort
-# with the counter advance, and the END codes
+# Initiator and responder through the channel, with and without an STS, a
+# missed Response, an abort with the counter advance, and the END codes
 test-round: build-round
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-round \
 	  $(foreach seed,1 2,--run "timeout 300 $(ROUND_TEST_BIN) --seed $(seed)")
