@@ -232,6 +232,7 @@ void RoundRun::handle(int index, int round_index) {
   tw.run(4);
   const uint32_t events = tw.read(EU_REG_IRQ_STATUS);
   tw.write(EU_REG_IRQ_STATUS, events);
+  run.events |= events;
   if (events & EU_IRQ_ARM_ERROR) tw.fail("ARM_ERROR during the round");
 
   // TX
@@ -248,9 +249,19 @@ void RoundRun::handle(int index, int round_index) {
     }
   }
 
-  // RX
-  if (events & EU_IRQ_CIR_DONE) {
-    const FrameReport frame = read_frame(index, true);
+  // RX: the figures are read once the frame's last work is done, because
+  // the loop keeps tracking through the STS after the preamble CIR
+  const bool has_sts = plan_.layout.sts.segs > 0;
+  if (events & EU_IRQ_CIR_DONE) run.cir_pending = true;
+  const bool frame_complete = run.cir_pending && (has_sts ? (events & EU_IRQ_RELAY_DONE) : (events & EU_IRQ_CIR_DONE));
+  if (frame_complete) {
+    run.cir_pending = false;
+    FrameReport frame = read_frame(index, true);
+    if (has_sts) {
+      frame.relay_done = true;
+      frame.sts_fp = tw.read(EU_REG_STS_FP);
+      frame.verdict = tw.read(EU_REG_RELAY_VERDICT);
+    }
     if (run.responder) {
       if (run.rx_frames == 0) run.trace.poll = frame;
       else run.trace.final_frame = frame;
@@ -263,15 +274,6 @@ void RoundRun::handle(int index, int round_index) {
       run.pending_slot = slot;
     }
   }
-  const bool has_sts = plan_.layout.sts.segs > 0;
-  if ((events & EU_IRQ_RELAY_DONE) && run.pending_slot >= 0) {
-    FrameReport& frame = run.responder ? (run.pending_slot == 0 ? run.trace.poll : run.trace.final_frame)
-                                       : run.trace.responses[size_t(run.pending_slot)];
-    frame.relay_done = true;
-    frame.sts_fp = tw.read(EU_REG_STS_FP);
-    frame.verdict = tw.read(EU_REG_RELAY_VERDICT);
-  }
-  const bool frame_complete = has_sts ? (events & EU_IRQ_RELAY_DONE) : (events & EU_IRQ_CIR_DONE);
   if (frame_complete && run.pending_slot >= 0 && !run.responder && plan_.commit_responder &&
       !(plan_.stale_remote && round_index == 0)) {
     // Ra and Da of the slot to its responder, ahead of the Final
@@ -299,7 +301,9 @@ void RoundRun::finish(int index) {
   if (!run.responder) {
     const uint64_t end = tw.node().cycle() + limit;
     while (tw.node().cycle() < end && !tw.node().hung()) {
-      if ((tw.read(kFifoLevel) & 0x1FF) >= uint32_t(8 * expected)) {
+      const ApbResult level = tw.access(false, kFifoLevel);
+      if (level.slverr || level.timeout) break;
+      if ((level.data & 0x1FF) >= uint32_t(8 * expected)) {
         run.last_push_cycle = tw.node().cycle() - 1;
         break;
       }
@@ -485,6 +489,29 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
   }
 
   // CHECKS
+  // The model takes the frames as the block reported them, so every frame
+  // that the channel delivers must also have been received.
+  for (int slot = 0; slot < plan_.slots && slot + 1 < count; ++slot) {
+    const bool faulted = round_index == 0 && (slot == plan_.muted_slot || slot == plan_.sfd_timeout_slot);
+    const NodeRun& responder = runs_[size_t(slot + 1)];
+    if (runs_[0].trace.responses[size_t(slot)].received == faulted)
+      good = initiator.fail("slot %d Response %s", slot, faulted ? "received through a muted link" : "not received");
+    if (!responder.trace.poll.received || !responder.trace.response_sent || !responder.trace.final_frame.received)
+      good = node(slot + 1).fail("Poll, Response or Final missing on a clean link");
+    const bool responder_ds = plan_.commit_responder && !(plan_.stale_remote && round_index == 0) && !faulted;
+    if (!responder.records.empty() && bool(responder.records[0][0] & kRecordDsValid) != responder_ds)
+      good = node(slot + 1).fail("record DS_VALID %s", responder_ds ? "clear" : "set");
+  }
+  if (plan_.near_wrap && round_index == 0 &&
+      ts_signed(final_rmarker(initiator_schedule)) >= ts_signed(poll_rmarker(initiator_schedule)))
+    good = initiator.fail("the counter does not wrap between the Poll and the Final");
+  const uint32_t initiator_events = runs_[0].events;
+  if (round_index == 0 && plan_.muted_slot >= 0 && !(initiator_events & EU_IRQ_RX_TIMEOUT))
+    good = initiator.fail("no RX timeout in the muted slot");
+  if (round_index == 0 && (plan_.sfd_timeout_slot >= 0 || plan_.false_slot >= 0) &&
+      !(initiator_events & EU_IRQ_SFD_TIMEOUT))
+    good = initiator.fail("no SFD timeout from the preamble burst");
+
   for (int index = 0; index < count; ++index) {
     TwrNode& tw = node(index);
     NodeRun& run = runs_[size_t(index)];
@@ -543,6 +570,9 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
       const Record& record = run.records[n];
       const int slot = int(record[0] & 7);
       const SlotTruth& truth = truth_[size_t(std::min(slot, plan_.slots - 1))];
+      std::fprintf(stderr, "%s: round %u slot %d header %08x DS %.2f SS %.2f truth %.2f units, offset %.3f ppm\n",
+                   tw.name().c_str(), unsigned(round), slot, record[0], int32_t(record[1]) / 64.0,
+                   int32_t(record[2]) / 64.0, truth.tof_units, int32_t(record[3]) / 65536.0);
       if (record[0] & kRecordDsValid) {
         const double error = int32_t(record[1]) / 64.0 - truth.tof_units;
         outcome.ds_error.push_back(error);
@@ -579,6 +609,7 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
       if (!run.trace.responses[size_t(slot)].received || !responder.trace.final_frame.received ||
           responder.tx_ts.empty())
         continue;
+      if (run.records.size() != size_t(plan_.slots)) break;
       const uint64_t reply = ts_wrap(responder.tx_ts[0] - responder.trace.poll.rx_ts);
       const uint64_t round_interval = ts_wrap(responder.trace.final_frame.rx_ts - responder.tx_ts[0]);
       initiator.write(EU_REG_IRQ_STATUS, kIrqRecord);

@@ -89,7 +89,9 @@ struct NodeRun {
   std::array<RemoteSet, kRoundSlotsMax> remote{};
   std::vector<uint64_t> tx_ts;
   int rx_frames = 0;
-  int pending_slot = -1;  // RX frame waiting for its relay verdict
+  int pending_slot = -1;  // slot of the RX frame just completed
+  bool cir_pending = false;
+  uint32_t events = 0;  // every interrupt seen in the round
   bool last_phase = false;
   bool round_done = false;
   uint64_t record_irq_cycle = 0;
