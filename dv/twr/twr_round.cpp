@@ -503,7 +503,7 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
       good = node(slot + 1).fail("record DS_VALID %s", responder_ds ? "clear" : "set");
   }
   if (plan_.near_wrap && round_index == 0 &&
-      ts_signed(final_rmarker(initiator_schedule)) >= ts_signed(poll_rmarker(initiator_schedule)))
+      final_rmarker(initiator_schedule) >= poll_rmarker(initiator_schedule))
     good = initiator.fail("the counter does not wrap between the Poll and the Final");
   const uint32_t initiator_events = runs_[0].events;
   if (round_index == 0 && plan_.muted_slot >= 0 && !(initiator_events & EU_IRQ_RX_TIMEOUT))
