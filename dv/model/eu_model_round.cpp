@@ -64,6 +64,11 @@ LocalIntervals local_intervals(const RoundSchedule& schedule, const RoundTrace& 
   return local;
 }
 
+bool ranging_expected(const RoundSchedule& schedule, const RoundTrace& trace, int slot) {
+  const LocalIntervals local = local_intervals(schedule, trace, slot);
+  return local.round_valid || local.reply_valid;
+}
+
 // Initiator: Ra, Da local and Rb, Db remote, single-sided with R = Ra and
 // D = Db. Responder: Rb, Db local and Ra, Da remote, single-sided with
 // R = Rb and D = Da. The offset comes from the slot's RX frame.

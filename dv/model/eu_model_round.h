@@ -92,6 +92,10 @@ struct LocalIntervals {
 };
 LocalIntervals local_intervals(const RoundSchedule& schedule, const RoundTrace& trace, int slot);
 
+// A commit after the slot's round record starts a ranging record when the
+// slot holds at least one local interval.
+bool ranging_expected(const RoundSchedule& schedule, const RoundTrace& trace, int slot);
+
 // The record of one slot
 Record round_record(const RoundSchedule& schedule, const RoundTrace& trace, int slot, const RemoteSet& remote,
                     bool ranging);

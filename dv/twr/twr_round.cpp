@@ -156,6 +156,8 @@ void RoundRun::program_round(int index, uint8_t round) {
   schedule.resp_offset = uint32_t(spacing * kUnitsPerCycle);
   schedule.slot_spacing = uint32_t(spacing * kUnitsPerCycle);
   schedule.final_offset = uint32_t((spacing + uint64_t(plan_.slots) * spacing) * kUnitsPerCycle);
+  if (plan_.final_late && round == plan_.first_round)
+    schedule.final_offset = uint32_t((uint64_t(plan_.slots) * spacing + 2000) * kUnitsPerCycle);
   schedule.rx_lead = uint32_t(lead * kUnitsPerCycle);
   schedule.tx_ant_dly = kAntennaDelay;
 
@@ -275,7 +277,7 @@ void RoundRun::handle(int index, int round_index) {
     }
   }
   if (frame_complete && run.pending_slot >= 0 && !run.responder && plan_.commit_responder &&
-      !(plan_.stale_remote && round_index == 0)) {
+      !(plan_.stale_remote && !plan_.replace_remote && round_index == 0)) {
     // Ra and Da of the slot to its responder, ahead of the Final
     const int slot = run.pending_slot;
     const uint64_t rx = run.trace.responses[size_t(slot)].rx_ts;
@@ -283,8 +285,14 @@ void RoundRun::handle(int index, int round_index) {
     const uint64_t final_tx = ts_wrap(final_rmarker(schedule) + schedule.tx_ant_dly);
     const uint64_t round = ts_wrap(rx - poll_tx);
     const uint64_t reply = ts_wrap(final_tx - rx);
+    NodeRun& responder = runs_[size_t(slot + 1)];
     commit(slot + 1, slot, schedule.round, true, round, true, reply);
-    runs_[size_t(slot + 1)].remote[size_t(slot)] = RemoteSet{true, true, round, reply};
+    if (responder.record_irq) {
+      responder.late_commit = true;
+      responder.late_remote = RemoteSet{true, true, round, reply};
+    } else {
+      responder.remote[size_t(slot)] = RemoteSet{true, true, round, reply};
+    }
   }
   if (frame_complete) run.pending_slot = -1;
 
@@ -422,6 +430,7 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
   }
 
   // EVENT LOOP
+  const bool final_late = plan_.final_late && round_index == 0;
   const int64_t final_first_cycle =
       initiator.cycle_of(final_rmarker(initiator_schedule)) - int64_t(layout.span_cycles());
   const uint64_t round_cycles = lead_cycles + (uint64_t(plan_.slots) + 2) * spacing_cycles + 20000;
@@ -434,7 +443,8 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
       if (!run.last_phase && !run.round_done && tw.top().irq) handle(index, round_index);
       // last frame under way: from here on only RECORD interrupts, so that its first edge is the push
       const bool last = run.responder ? run.tx_ts.size() == 1 || !run.trace.response_sent || run.round_done
-                                      : int64_t(tw.node().cycle()) >= final_first_cycle || run.round_done;
+                                      : (int64_t(tw.node().cycle()) >= final_first_cycle && !final_late) ||
+                                            run.round_done;
       if (last && !run.last_phase) {
         run.last_phase = true;
         tw.write(EU_REG_IRQ_STATUS, kIrqRecord);
@@ -496,9 +506,11 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
     const NodeRun& responder = runs_[size_t(slot + 1)];
     if (runs_[0].trace.responses[size_t(slot)].received == faulted)
       good = initiator.fail("slot %d Response %s", slot, faulted ? "received through a muted link" : "not received");
-    if (!responder.trace.poll.received || !responder.trace.response_sent || !responder.trace.final_frame.received)
-      good = node(slot + 1).fail("Poll, Response or Final missing on a clean link");
-    const bool responder_ds = plan_.commit_responder && !(plan_.stale_remote && round_index == 0) && !faulted;
+    if (!responder.trace.poll.received || !responder.trace.response_sent ||
+        responder.trace.final_frame.received == final_late)
+      good = node(slot + 1).fail("Poll, Response or Final %s", final_late ? "received after a late Final" : "missing");
+    const bool responder_ds = plan_.commit_responder && !(plan_.stale_remote && !plan_.replace_remote && round_index == 0) &&
+                              !faulted && !final_late;
     if (!responder.records.empty() && bool(responder.records[0][0] & kRecordDsValid) != responder_ds)
       good = node(slot + 1).fail("record DS_VALID %s", responder_ds ? "clear" : "set");
   }
@@ -506,6 +518,8 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
       final_rmarker(initiator_schedule) >= poll_rmarker(initiator_schedule))
     good = initiator.fail("the counter does not wrap between the Poll and the Final");
   const uint32_t initiator_events = runs_[0].events;
+  if (final_late && (!(initiator_events & EU_IRQ_TX_LATE) || runs_[0].trace.final_sent))
+    good = initiator.fail("the Final inside the last Response was not refused as late");
   if (round_index == 0 && plan_.muted_slot >= 0 && !(initiator_events & EU_IRQ_RX_TIMEOUT))
     good = initiator.fail("no RX timeout in the muted slot");
   if (round_index == 0 && (plan_.sfd_timeout_slot >= 0 || plan_.false_slot >= 0) &&
@@ -541,7 +555,8 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
                          frame_counter(run.counter, blocks_, plan_.slots + 1));
       const uint64_t poll_ts = ts_wrap(poll_rmarker(schedule) + kAntennaDelay);
       const uint64_t final_ts = ts_wrap(final_rmarker(schedule) + kAntennaDelay);
-      if (run.tx_ts.size() < 2 || run.tx_ts[0] != poll_ts || run.tx_ts[1] != final_ts)
+      if (run.tx_ts.size() < 1 + size_t(run.trace.final_sent) || run.tx_ts[0] != poll_ts ||
+          (run.trace.final_sent && run.tx_ts[1] != final_ts))
         good = tw.fail("TX timestamps %zu seen, expected Poll %010" PRIx64 " and Final %010" PRIx64, run.tx_ts.size(),
                        poll_ts, final_ts);
     } else if (run.trace.poll.received && run.trace.response_sent) {
@@ -554,12 +569,17 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
 
     // records against the model
     std::vector<Record> expected;
-    if (run.responder) expected.push_back(round_record(schedule, run.trace, run.slot, run.remote[size_t(run.slot)], false));
-    else
+    if (run.responder) {
+      expected.push_back(round_record(schedule, run.trace, run.slot, run.remote[size_t(run.slot)], false));
+      if (run.late_commit && ranging_expected(schedule, run.trace, run.slot))
+        expected.push_back(round_record(schedule, run.trace, run.slot, run.late_remote, true));
+    } else
       for (int slot = 0; slot < plan_.slots; ++slot)
         expected.push_back(round_record(schedule, run.trace, slot, run.remote[size_t(slot)], false));
-    if (run.records.size() != expected.size())
+    if (run.records.size() != expected.size()) {
       good = tw.fail("%zu records, expected %zu", run.records.size(), expected.size());
+      for (const Record& record : run.records) std::fprintf(stderr, "  seen %s\n", record_text(record).c_str());
+    }
     for (size_t n = 0; n < std::min(expected.size(), run.records.size()); ++n)
       if (run.records[n] != expected[n])
         good = tw.fail("record %zu\n  seen     %s\n  expected %s", n, record_text(run.records[n]).c_str(),
@@ -590,13 +610,13 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
     }
 
     // target 4
-    if (run.last_frame_end && run.last_push_cycle) {
+    if (!final_late && run.last_frame_end && run.last_push_cycle) {
       const int64_t latency = int64_t(run.last_push_cycle) - int64_t(run.last_frame_end);
       outcome.latency.push_back(latency);
       std::fprintf(stderr, "%s: last record %" PRId64 " cycles after the end of the last frame\n", tw.name().c_str(),
                    latency);
       if (latency > int64_t(kRecordLimitCycles)) good = tw.fail("record %" PRId64 " cycles after the last frame", latency);
-    } else if (!run.records.empty()) {
+    } else if (!final_late && !run.records.empty()) {
       good = tw.fail("record push or frame end not seen");
     }
   }
@@ -640,7 +660,7 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
 
   // C6: the stale set stays unused and valid, every used set is gone
   for (int index = 1; index < count; ++index) {
-    const bool stale = plan_.stale_remote && round_index == 0;
+    const bool stale = plan_.stale_remote && !plan_.replace_remote && round_index == 0;
     const uint32_t slot_bit = 1u << (index - 1);
     good &= node(index).expect(kRemoteStatus, stale ? slot_bit : 0, slot_bit, "REMOTE_STATUS after the round (C6)");
   }

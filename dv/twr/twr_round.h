@@ -67,6 +67,8 @@ struct RoundPlan {
   int false_slot = -1;         // first round: a preamble burst ahead of the Response
   int sfd_timeout_slot = -1;   // first round: only a preamble with no SFD in the slot
   bool stale_remote = false;   // first round: the responder holds a set of an earlier round
+  bool replace_remote = false; // with stale_remote: the right set replaces it during the round
+  bool final_late = false;     // first round: FINAL_OFFSET puts the Final inside the last Response
   bool commit_responder = true;
   bool commit_initiator = true;   // D before the Final
   bool ranging_after = true;      // Rb and Db after the round
@@ -87,6 +89,8 @@ struct NodeRun {
   RoundSchedule schedule;
   RoundTrace trace;
   std::array<RemoteSet, kRoundSlotsMax> remote{};
+  bool late_commit = false;  // responder: the set came after its round record
+  RemoteSet late_remote;
   std::vector<uint64_t> tx_ts;
   int rx_frames = 0;
   int pending_slot = -1;  // slot of the RX frame just completed

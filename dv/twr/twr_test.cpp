@@ -412,6 +412,18 @@ int main(int argc, char** argv) {
       {"stale_remote", [&] {
          return case_round(seed, 1, 2, "stale_remote", [](RoundPlan& plan) { plan.stale_remote = true; });
        }},
+      {"replaced_remote", [&] {
+         return case_round(seed, 1, 1, "replaced_remote", [](RoundPlan& plan) {
+           plan.stale_remote = true;
+           plan.replace_remote = true;
+         });
+       }},
+      {"final_late", [&] {
+         return case_round(seed, 2, 2, "final_late", [](RoundPlan& plan) {
+           plan.final_late = true;
+           plan.ranging_after = false;
+         });
+       }},
       {"fifo_full", [&] { return case_fifo_full(seed); }},
       {"abort_round_cmd", [&] { return case_stop(seed, Stop::RoundAbort); }},
       {"abort_ctrl", [&] { return case_stop(seed, Stop::CtrlAbort); }},
