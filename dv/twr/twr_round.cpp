@@ -165,6 +165,8 @@ void RoundRun::program_round(int index, uint8_t round) {
   tw.write(kRoundCfg, uint32_t(plan_.slots - 1) | (run.responder ? kRoundCfgResponder : 0u) |
                           uint32_t(run.slot) << kRoundCfgOwnSlotShift);
   tw.write(kRoundNum, round);
+  if (plan_.late_slot >= 0 && index == plan_.late_slot + 1 && round == plan_.first_round)
+    schedule.resp_offset = uint32_t((layout.span_cycles() / 2) * kUnitsPerCycle);
   tw.write(kRespOffset, schedule.resp_offset);
   tw.write(kSlotSpacing, schedule.slot_spacing);
   tw.write(kFinalOffset, schedule.final_offset);
@@ -236,6 +238,22 @@ void RoundRun::handle(int index, int round_index) {
   tw.write(EU_REG_IRQ_STATUS, events);
   run.events |= events;
   if (events & EU_IRQ_ARM_ERROR) tw.fail("ARM_ERROR during the round");
+
+  // between frames the round holds its lock and counts its schedule up
+  if (!(events & kIrqRoundDone)) {
+    const uint32_t status = tw.read(kRoundStatus);
+    const int schedule_index = int((status >> kRoundIndexShift) & 0xF);
+    if (!(status & kRoundActive) || schedule_index > schedule.slots + 1 || schedule_index < run.last_index)
+      tw.fail("ROUND_STATUS 0x%08x after index %d in a round of %d slots", status, run.last_index, schedule.slots);
+    run.last_index = schedule_index;
+    if (run.events == events) {
+      const uint32_t config = tw.read(kRoundCfg);
+      if (!tw.access(true, kRoundCfg, config ^ 0x10u).slverr || !tw.access(true, kRxLead, 0).slverr ||
+          !tw.access(true, EU_REG_FRAME_CFG, 0x0008021F).slverr)
+        tw.fail("a round register or FRAME_CFG taken between the frames of a round");
+      tw.expect(EU_REG_STATUS, EU_STATUS_LOCKED, EU_STATUS_LOCKED, "STATUS.LOCKED between frames");
+    }
+  }
 
   // TX
   if (events & EU_IRQ_TX_LATE) {
@@ -376,6 +394,11 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
     tw.write(EU_REG_IRQ_STATUS, 0xFFFFFFFFu);
     tw.write(EU_REG_STICKY, EU_STICKY_ALL);
     tw.node().set_monitor([&tw, &run] {
+      const uint64_t cycle = tw.node().cycle() - 1;
+      if (tw.top().rx_en) {
+        if (run.windows.empty() || run.windows.back().second + 1 != cycle) run.windows.emplace_back(cycle, cycle);
+        else run.windows.back().second = cycle;
+      }
       if (run.last_phase && !run.record_irq && tw.top().irq) {
         run.record_irq = true;
         run.record_irq_cycle = tw.node().cycle() - 1;
@@ -442,7 +465,8 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
       TwrNode& tw = node(index);
       if (!run.last_phase && !run.round_done && tw.top().irq) handle(index, round_index);
       // last frame under way: from here on only RECORD interrupts, so that its first edge is the push
-      const bool last = run.responder ? run.tx_ts.size() == 1 || !run.trace.response_sent || run.round_done
+      const bool last = run.responder ? ((run.tx_ts.size() == 1 || !run.trace.response_sent) && run.rx_frames > 0) ||
+                                            run.round_done
                                       : (int64_t(tw.node().cycle()) >= final_first_cycle && !final_late) ||
                                             run.round_done;
       if (last && !run.last_phase) {
@@ -502,11 +526,12 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
   // The model takes the frames as the block reported them, so every frame
   // that the channel delivers must also have been received.
   for (int slot = 0; slot < plan_.slots && slot + 1 < count; ++slot) {
-    const bool faulted = round_index == 0 && (slot == plan_.muted_slot || slot == plan_.sfd_timeout_slot);
+    const bool late = round_index == 0 && slot == plan_.late_slot;
+    const bool faulted = round_index == 0 && (slot == plan_.muted_slot || slot == plan_.sfd_timeout_slot || late);
     const NodeRun& responder = runs_[size_t(slot + 1)];
     if (runs_[0].trace.responses[size_t(slot)].received == faulted)
       good = initiator.fail("slot %d Response %s", slot, faulted ? "received through a muted link" : "not received");
-    if (!responder.trace.poll.received || !responder.trace.response_sent ||
+    if (!responder.trace.poll.received || responder.trace.response_sent == late ||
         responder.trace.final_frame.received == final_late)
       good = node(slot + 1).fail("Poll, Response or Final %s", final_late ? "received after a late Final" : "missing");
     const bool responder_ds = plan_.commit_responder && !(plan_.stale_remote && !plan_.replace_remote && round_index == 0) &&
@@ -514,6 +539,32 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
     if (!responder.records.empty() && bool(responder.records[0][0] & kRecordDsValid) != responder_ds)
       good = node(slot + 1).fail("record DS_VALID %s", responder_ds ? "clear" : "set");
   }
+  // RX windows on rx_en: open at the expected RMARKER less RX_LEAD, and a
+  // window that sees nothing stays open RX_WINDOW cycles
+  const uint64_t window_cycles = initiator.read(EU_REG_RX_WINDOW);
+  auto window_at = [&](int index, uint64_t open_time, bool empty, const char* what) {
+    TwrNode& tw = node(index);
+    const int64_t open = tw.cycle_of(open_time);
+    for (const auto& window : runs_[size_t(index)].windows) {
+      if (std::llabs(int64_t(window.first) - open) > kWindowSlackCycles) continue;
+      const int64_t length = int64_t(window.second - window.first) + 1;
+      if (empty && std::llabs(length - int64_t(window_cycles)) > kWindowSlackCycles)
+        return tw.fail("%s window open %" PRId64 " cycles, RX_WINDOW %" PRIu64, what, length, window_cycles);
+      return true;
+    }
+    return tw.fail("no %s window opening at cycle %" PRId64, what, open);
+  };
+  for (int slot = 0; slot < plan_.slots; ++slot) {
+    const bool muted = round_index == 0 && slot == plan_.muted_slot;
+    good &= window_at(0, ts_wrap(response_expected(initiator_schedule, slot) - initiator_schedule.rx_lead), muted,
+                      ("slot " + std::to_string(slot)).c_str());
+    if (slot + 1 >= count) continue;
+    const NodeRun& responder = runs_[size_t(slot + 1)];
+    if (responder.trace.poll.received && !final_late)
+      good &= window_at(slot + 1, ts_wrap(final_expected(responder.schedule, responder.trace.poll.rx_ts) -
+                                          responder.schedule.rx_lead), false, "Final");
+  }
+
   if (plan_.near_wrap && round_index == 0 &&
       final_rmarker(initiator_schedule) >= poll_rmarker(initiator_schedule))
     good = initiator.fail("the counter does not wrap between the Poll and the Final");

@@ -22,6 +22,7 @@ constexpr int kGainSymSamples = 508;                  // symbol length the reset
 constexpr uint32_t kAntennaDelay = 768;               // units, also the modelled chain delay
 constexpr uint32_t kRecordLimitCycles = 6000;         // target 4
 constexpr uint32_t kRangingLimitCycles = 2000;
+constexpr int64_t kWindowSlackCycles = 4;  // command pipeline between the counter compare and rx_en
 constexpr uint32_t kFrameIrqs = EU_IRQ_TX_DONE | EU_IRQ_TX_LATE | EU_IRQ_CIR_DONE | EU_IRQ_RELAY_DONE |
                                 EU_IRQ_RX_TIMEOUT | EU_IRQ_SFD_TIMEOUT | EU_IRQ_SAMPLE_GAP | EU_IRQ_PLL_LOSS |
                                 EU_IRQ_ARM_ERROR | kIrqRoundDone;
@@ -69,6 +70,7 @@ struct RoundPlan {
   bool stale_remote = false;   // first round: the responder holds a set of an earlier round
   bool replace_remote = false; // with stale_remote: the right set replaces it during the round
   bool final_late = false;     // first round: FINAL_OFFSET puts the Final inside the last Response
+  int late_slot = -1;          // first round: that responder's RESP_OFFSET makes its Response late
   bool commit_responder = true;
   bool commit_initiator = true;   // D before the Final
   bool ranging_after = true;      // Rb and Db after the round
@@ -96,6 +98,8 @@ struct NodeRun {
   int pending_slot = -1;  // slot of the RX frame just completed
   bool cir_pending = false;
   uint32_t events = 0;  // every interrupt seen in the round
+  std::vector<std::pair<uint64_t, uint64_t>> windows;  // rx_en high, first and last cycle
+  int last_index = 0;
   bool last_phase = false;
   bool round_done = false;
   uint64_t record_irq_cycle = 0;

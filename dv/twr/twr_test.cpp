@@ -110,6 +110,15 @@ bool case_registers(uint64_t seed) {
   good &= tw.refused(false, kFifoData, 0, "empty FIFO");
   good &= tw.expect(kFifoLevel, 0, 0x1FF, "FIFO_LEVEL after the empty read");
 
+  // a commit with neither value invalidates the set
+  tw.write(kRemoteCommit, 5u | 0x12u << 8 | kCommitRValid);
+  tw.write(kRemoteCommit, 2u | 0x12u << 8 | kCommitDValid);
+  good &= tw.expect(kRemoteStatus, 0x24, 0xFF, "REMOTE_STATUS after two commits");
+  tw.write(kRemoteCommit, 5u | 0x12u << 8);
+  good &= tw.expect(kRemoteStatus, 0x04, 0xFF, "REMOTE_STATUS after an empty commit");
+  tw.write(kRemoteCommit, 2u);
+  good &= tw.expect(kRemoteStatus, 0, 0xFF, "REMOTE_STATUS after the second empty commit");
+
   // refused starts
   round.program_round(0, 7);
   tw.write(EU_REG_RX_WINDOW, 0);
@@ -397,7 +406,13 @@ int main(int argc, char** argv) {
       {"round_2slot", [&] { return case_round(seed, 2, 2, "round_2slot"); }},
       {"counter_wrap", [&] { return case_round(seed, 1, 1, "counter_wrap", [](RoundPlan& plan) { plan.near_wrap = true; }); }},
       {"missed_response", [&] {
-         return case_round(seed, 2, 2, "missed_response", [](RoundPlan& plan) { plan.muted_slot = 1; });
+         return case_round(seed, 2, 2, "missed_response", [](RoundPlan& plan) {
+           plan.muted_slot = 1;
+           plan.first_round = 0xFF;
+         });
+       }},
+      {"late_response", [&] {
+         return case_round(seed, 2, 1, "late_response", [](RoundPlan& plan) { plan.late_slot = 0; });
        }},
       {"false_detection", [&] {
          return case_round(seed, 1, 2, "false_detection", [](RoundPlan& plan) {
