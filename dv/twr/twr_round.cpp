@@ -692,6 +692,8 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
         continue;
       }
       outcome.ranging_cycles = int64_t(run.record_irq_cycle - commit_cycle);
+      std::fprintf(stderr, "initiator: ranging record of slot %d %" PRId64 " cycles after the commit\n", slot,
+                   outcome.ranging_cycles);
       if (outcome.ranging_cycles > int64_t(kRangingLimitCycles))
         good = initiator.fail("slot %d: ranging record %" PRId64 " cycles after the commit", slot, outcome.ranging_cycles);
       Record record{};

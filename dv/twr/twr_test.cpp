@@ -366,6 +366,28 @@ bool sweep(uint64_t seed) {
 
   good &= report(case_round(seed, 8, 1, "slots8"), "slots8");
 
+  // other STS layouts, so other block counts per frame
+  const std::vector<StsLayout> layouts = {{2, true, 1, 256, 64}, {4, false, 4, 512, 256}, {1, true, 16, 264, 0}};
+  for (size_t n = 0; n < layouts.size(); ++n) {
+    const std::string name = "layout_" + std::to_string(n);
+    good &= report(case_round(seed * 10 + n, 1, 2, name, [&](RoundPlan& plan) { plan.layout.sts = layouts[n]; }), name);
+  }
+
+  // target 4 at (128, 4) with the shortest STS over several channels
+  int64_t worst = 0;
+  bool latency_good = true;
+  for (uint64_t draw = 0; draw < 5; ++draw) {
+    RoundPlan plan = base_plan(seed * 50 + draw, 1);
+    plan.layout = target4_layout();
+    plan.ranging_after = false;
+    RoundRun round(plan);
+    const RoundOutcome outcome = round.run("latency_128_4_draw" + std::to_string(draw));
+    latency_good &= outcome.good && outcome.latency.size() == 2;
+    for (int64_t latency : outcome.latency) worst = std::max(worst, latency);
+  }
+  std::printf("twr.latency_128_4_draws: worst record latency %" PRId64 " cycles over 5 rounds (target 4: 6,000)\n", worst);
+  good &= report(latency_good, "latency_128_4_draws");
+
   FrameLayout layout = target4_layout();
   good &= report(case_latency(seed, layout, "latency_128_4_seg1"), "latency_128_4_seg1");
   layout.sts = StsLayout{4, false, 1, 256, 0};
@@ -403,7 +425,9 @@ int main(int argc, char** argv) {
            plan.distance = {5.0};
          });
        }},
-      {"round_2slot", [&] { return case_round(seed, 2, 2, "round_2slot"); }},
+      {"round_2slot", [&] {
+         return case_round(seed, 2, 2, "round_2slot", [](RoundPlan& plan) { plan.layout.sts = StsLayout{3, true, 2, 256, 128}; });
+       }},
       {"counter_wrap", [&] { return case_round(seed, 1, 1, "counter_wrap", [](RoundPlan& plan) { plan.near_wrap = true; }); }},
       {"missed_response", [&] {
          return case_round(seed, 2, 2, "missed_response", [](RoundPlan& plan) {
