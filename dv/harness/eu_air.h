@@ -20,14 +20,7 @@
 
 namespace eu {
 
-// Several eu_top instances on one air interface. Every instance runs on its
-// own oscillator, so its cycles fall at its own true times, and the air steps
-// whichever instance is due next. A signal reaches a receiver through the
-// paths of its link, resampled onto the receiver's clock and turned by the
-// carrier difference of the two oscillators.
-//
 // True time is counted in nominal samples (1 / 998.4 MHz).
-
 struct AirNodeConfig {
   double ppm = 0.0;          // oscillator error, positive when fast
   double start = 0.0;        // true time of cycle 0
@@ -41,7 +34,7 @@ struct AirPath {
 };
 
 struct AirBurst {
-  double start = 0.0;     // sender's sample count of chip 0
+  double start = 0.0;      // receiver sample count of chip 0
   double amplitude = 0.0;  // relative to the link's unit-gain path
   std::vector<int8_t> chips;
 };
@@ -97,6 +90,10 @@ class AirNode {
   std::function<void()> monitor_;
 };
 
+// Every instance runs on its own oscillator, so its cycles fall at their own
+// true times, and the air always steps the instance that is due next. A
+// sender's chips reach a receiver over the paths of their link, resampled
+// onto the receiver's clock and turned by the carrier difference.
 class Air {
  public:
   explicit Air(const ChannelConfig& pulse_config = ChannelConfig()) : shape_(pulse_config, 1) {}
@@ -104,6 +101,7 @@ class Air {
   AirNode& add(const AirNodeConfig& config, uint64_t seed, uint64_t watchdog_cycles) {
     nodes_.emplace_back(new AirNode(*this, int(nodes_.size()), config, seed, watchdog_cycles));
     links_.resize(nodes_.size() * nodes_.size());
+    extra_.resize(nodes_.size());
     return *nodes_.back();
   }
   AirNode& node(int index) { return *nodes_[size_t(index)]; }
@@ -192,7 +190,7 @@ class Air {
 
   std::vector<std::unique_ptr<AirNode>> nodes_;
   std::vector<Link> links_;
-  std::vector<std::vector<AirBurst>> extra_ = std::vector<std::vector<AirBurst>>(16);
+  std::vector<std::vector<AirBurst>> extra_;
   Channel shape_;
   double amplitude_ = 8.0;
   double carrier_hz_ = 8.0e9;

@@ -735,8 +735,6 @@ RoundOutcome RoundRun::run(const std::string& name) {
   for (int round_index = 0; round_index < plan_.rounds && outcome.good; ++round_index) {
     // the next round starts from where the hardware left the counter block
     outcome.good &= one_round(round_index, outcome);
-    // stop early on a block that does not run rounds at all
-    if (!outcome.good && round_index == 0 && runs_[0].records.empty() && runs_[0].tx_ts.empty()) break;
   }
   double ds = 0;
   for (double error : outcome.ds_error) ds += error * error;

@@ -135,6 +135,10 @@ bool case_registers(uint64_t seed) {
   tw.write(EU_REG_CTRL, EU_CTRL_RX_START);
   tw.run(4);
   good &= arm_error(tw, kRoundCmd, kRoundStart, "START while RX is busy") && round_idle(tw, "RX busy");
+  good &= tw.refused(true, kRoundCfg, 0x10, "ROUND_CFG in a frame");
+  tw.write(kRoundNum, 0x33);
+  good &= tw.expect(kRoundNum, 0x33, 0xFF, "ROUND_NUM in a frame outside a round");
+  tw.write(kRoundNum, 7);
   tw.write(EU_REG_CTRL, EU_CTRL_ABORT);
   tw.run(16);
   tw.write(EU_REG_IRQ_STATUS, 0xFFFFFFFFu);
@@ -145,6 +149,9 @@ bool case_registers(uint64_t seed) {
   // a responder round waiting for its Poll: locks
   tw.write(kRoundCfg, kRoundCfgResponder);
   tw.write(kRoundNum, 7);
+  tw.node().apb().write(kRoundCmd, kRoundStart, 0xE);
+  tw.run(4);
+  good &= round_idle(tw, "START in a lane without its strobe");
   tw.write(EU_REG_IRQ_STATUS, 0xFFFFFFFFu);
   tw.write(kRoundCmd, kRoundStart);
   tw.run(4);
