@@ -641,9 +641,10 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
       const Record& record = run.records[n];
       const int slot = int(record[0] & 7);
       const SlotTruth& truth = truth_[size_t(std::min(slot, plan_.slots - 1))];
-      std::fprintf(stderr, "%s: round %u slot %d header %08x DS %.2f SS %.2f truth %.2f units, offset %.3f ppm\n",
+      const double true_offset = run.responder ? 1e6 / (1e6 + truth.offset_ppm) * 1e6 - 1e6 : truth.offset_ppm;
+      std::fprintf(stderr, "%s: round %u slot %d header %08x DS %.2f SS %.2f truth %.2f units, offset %.3f ppm, true %.3f\n",
                    tw.name().c_str(), unsigned(round), slot, record[0], int32_t(record[1]) / 64.0,
-                   int32_t(record[2]) / 64.0, truth.tof_units, int32_t(record[3]) / 65536.0);
+                   int32_t(record[2]) / 64.0, truth.tof_units, int32_t(record[3]) / 65536.0, true_offset);
       if (record[0] & kRecordDsValid) {
         const double error = int32_t(record[1]) / 64.0 - truth.tof_units;
         outcome.ds_error.push_back(error);

@@ -350,11 +350,12 @@ FrameLayout target4_layout() {
 
 // SWEEP
 
-bool sweep(uint64_t seed) {
+bool sweep(uint64_t seed, const std::string& only) {
   bool good = true;
+  auto wanted = [&](const std::string& name) { return only.empty() || only == name; };
   std::vector<double> ds;
   Random random(seed * 31 + 7);
-  const int rounds = 6;
+  const int rounds = wanted("sweep_rounds") ? 6 : 0;
   for (int n = 0; n < rounds; ++n) {
     RoundPlan plan = base_plan(seed * 100 + uint64_t(n), 2);
     plan.rounds = 2;
@@ -368,22 +369,23 @@ bool sweep(uint64_t seed) {
   double sum = 0;
   for (double error : ds) sum += error * error;
   const double rms = ds.empty() ? 0.0 : std::sqrt(sum / double(ds.size())) * kPicoPerUnit;
-  std::printf("twr.sweep_rounds: %zu DS-TWR results, RMS %.1f ps against the channel\n", ds.size(), rms);
-  good &= report(good && !ds.empty(), "sweep_rounds");
+  if (rounds) std::printf("twr.sweep_rounds: %zu DS-TWR results, RMS %.1f ps against the channel\n", ds.size(), rms);
+  if (rounds) good &= report(good && !ds.empty(), "sweep_rounds");
 
-  good &= report(case_round(seed, 8, 1, "slots8"), "slots8");
+  if (wanted("slots8")) good &= report(case_round(seed, 8, 1, "slots8"), "slots8");
 
   // other STS layouts, so other block counts per frame
   const std::vector<StsLayout> layouts = {{2, true, 1, 256, 64}, {4, false, 4, 512, 256}, {1, true, 16, 264, 0}};
   for (size_t n = 0; n < layouts.size(); ++n) {
     const std::string name = "layout_" + std::to_string(n);
+    if (!wanted(name)) continue;
     good &= report(case_round(seed * 10 + n, 1, 2, name, [&](RoundPlan& plan) { plan.layout.sts = layouts[n]; }), name);
   }
 
   // target 4 at (128, 4) with the shortest STS over several channels
   int64_t worst = 0;
   bool latency_good = true;
-  for (uint64_t draw = 0; draw < 5; ++draw) {
+  for (uint64_t draw = 0; draw < (wanted("latency_128_4_draws") ? 5u : 0u); ++draw) {
     RoundPlan plan = base_plan(seed * 50 + draw, 1);
     plan.layout = target4_layout();
     plan.ranging_after = false;
@@ -392,17 +394,17 @@ bool sweep(uint64_t seed) {
     latency_good &= outcome.good && outcome.latency.size() == 2;
     for (int64_t latency : outcome.latency) worst = std::max(worst, latency);
   }
-  std::printf("twr.latency_128_4_draws: worst record latency %" PRId64 " cycles over 5 rounds (target 4: 6,000)\n", worst);
-  good &= report(latency_good, "latency_128_4_draws");
+  if (wanted("latency_128_4_draws")) std::printf("twr.latency_128_4_draws: worst record latency %" PRId64 " cycles over 5 rounds (target 4: 6,000)\n", worst);
+  if (wanted("latency_128_4_draws")) good &= report(latency_good, "latency_128_4_draws");
 
   FrameLayout layout = target4_layout();
-  good &= report(case_latency(seed, layout, "latency_128_4_seg1"), "latency_128_4_seg1");
+  if (wanted("latency_128_4_seg1")) good &= report(case_latency(seed, layout, "latency_128_4_seg1"), "latency_128_4_seg1");
   layout.sts = StsLayout{4, false, 1, 256, 0};
-  good &= report(case_latency(seed, layout, "latency_128_4_seg4"), "latency_128_4_seg4");
+  if (wanted("latency_128_4_seg4")) good &= report(case_latency(seed, layout, "latency_128_4_seg4"), "latency_128_4_seg4");
   layout = FrameLayout();
-  good &= report(case_latency(seed, layout, "latency_63_2_seg1"), "latency_63_2_seg1");
+  if (wanted("latency_63_2_seg1")) good &= report(case_latency(seed, layout, "latency_63_2_seg1"), "latency_63_2_seg1");
   layout.sts = StsLayout{0, false, 1, 256, 0};
-  good &= report(case_latency(seed, layout, "latency_63_2_no_sts"), "latency_63_2_no_sts");
+  if (wanted("latency_63_2_no_sts")) good &= report(case_latency(seed, layout, "latency_63_2_no_sts"), "latency_63_2_no_sts");
   return good;
 }
 
@@ -417,7 +419,7 @@ int main(int argc, char** argv) {
     else if (!std::strcmp(argv[n], "--sweep")) do_sweep = true;
     else if (!std::strcmp(argv[n], "--case") && n + 1 < argc) only = argv[++n];
   }
-  if (do_sweep) return sweep(seed) ? 0 : 1;
+  if (do_sweep) return sweep(seed, only) ? 0 : 1;
 
   struct Case {
     std::string name;
