@@ -153,9 +153,10 @@ void RoundRun::program_round(int index, uint8_t round) {
   schedule.slots = plan_.slots;
   schedule.own_slot = run.slot;
   schedule.round = round;
-  schedule.resp_offset = uint32_t(spacing * kUnitsPerCycle);
-  schedule.slot_spacing = uint32_t(spacing * kUnitsPerCycle);
-  schedule.final_offset = uint32_t((spacing + uint64_t(plan_.slots) * spacing) * kUnitsPerCycle);
+  // Offsets carry bits below a chip, which only the sums may drop.
+  schedule.resp_offset = uint32_t(spacing * kUnitsPerCycle) + odd_bits_[0];
+  schedule.slot_spacing = uint32_t(spacing * kUnitsPerCycle) + odd_bits_[1];
+  schedule.final_offset = uint32_t((spacing + uint64_t(plan_.slots) * spacing) * kUnitsPerCycle) + odd_bits_[2];
   if (plan_.final_late && round == plan_.first_round)
     schedule.final_offset = uint32_t((uint64_t(plan_.slots) * spacing + 2000) * kUnitsPerCycle);
   schedule.rx_lead = uint32_t(lead * kUnitsPerCycle);
@@ -386,6 +387,7 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
   TwrNode& initiator = node(0);
   bool good = true;
 
+  for (auto& bits : odd_bits_) bits = random_.bits(8);
   for (int index = 0; index < count; ++index) program_round(index, round);
   for (int index = 0; index < count; ++index) {
     TwrNode& tw = node(index);
@@ -424,9 +426,12 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
   // responders first, so their Poll windows are open when the Poll starts
   for (int index = 1; index < count; ++index) node(index).write(kRoundCmd, kRoundStart);
   RoundSchedule& initiator_schedule = runs_[0].schedule;
-  initiator_schedule.round_time = ts_wrap(initiator.now() + (lead_cycles + 60) * kUnitsPerCycle);
+  initiator_schedule.round_time = ts_wrap(initiator.now() + (lead_cycles + 60) * kUnitsPerCycle + odd_bits_[3]);
   initiator.write_time(kRoundTimeLo, initiator_schedule.round_time);
   initiator.write(kRoundCmd, kRoundStart);
+
+  // a set of the round before, after this START, must start no ranging record
+  if (plan_.stale_remote && round_index > 0) commit(0, 0, uint8_t(round - 1), true, 0x2468ACE0ull, true, 0x13579BDFull);
   const uint64_t start_cycle = initiator.node().cycle();
 
   // FAULTS IN THE FIRST ROUND

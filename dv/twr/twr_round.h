@@ -67,7 +67,8 @@ struct RoundPlan {
   int muted_slot = -1;         // first round: the Response never arrives
   int false_slot = -1;         // first round: a preamble burst ahead of the Response
   int sfd_timeout_slot = -1;   // first round: only a preamble with no SFD in the slot
-  bool stale_remote = false;   // first round: the responder holds a set of an earlier round
+  bool stale_remote = false;   // first round: the responder holds a set of an earlier round, and the
+                               // initiator gets one after the second START
   bool replace_remote = false; // with stale_remote: the right set replaces it during the round
   bool final_late = false;     // first round: FINAL_OFFSET puts the Final inside the last Response
   int late_slot = -1;          // first round: that responder's RESP_OFFSET makes its Response late
@@ -154,6 +155,7 @@ class RoundRun {
   CounterBlock counter_{};
   Random random_;
   uint64_t blocks_ = 0;
+  std::array<uint32_t, 4> odd_bits_{};  // below a cycle in RESP_OFFSET, SLOT_SPACING, FINAL_OFFSET, ROUND_TIME
 };
 
 // LAYOUTS AND DRAWS
