@@ -257,6 +257,12 @@ bool case_stop(uint64_t seed, Stop stop) {
     good &= tw.expect(uint16_t(EU_REG_STS_CTR(word)), after[word], 0xFFFFFFFFu, "STS_CTR after the early end");
   good &= tw.expect(EU_REG_STATUS, 0, EU_STATUS_RX_BUSY | EU_STATUS_TX_BUSY | EU_STATUS_CIR_BUSY | EU_STATUS_LOCKED,
                     "STATUS after the early end");
+
+  // ZEROIZE took the key, so the next round with an STS must be refused
+  if (stop == Stop::Zeroize) {
+    tw.write_time(kRoundTimeLo, ts_wrap(tw.now() + (span + 600) * kUnitsPerCycle));
+    good &= arm_error(tw, kRoundCmd, kRoundStart, "START after ZEROIZE") && round_idle(tw, "START after ZEROIZE");
+  }
   return good && tw.healthy();
 }
 
