@@ -356,11 +356,14 @@ bool RoundRun::fill_fifo() {
   const uint64_t round_interval = ts_wrap(responder.trace.final_frame.rx_ts - responder.tx_ts[0]);
   std::vector<Record> expected;
   for (int n = 0; n <= kFifoRecords; ++n) {
-    // each set a little different, so a record written twice or out of order shows
+    // each set a little different, so a record written twice or out of order
+    // shows, and the first with a reply so long that the single-sided ToF saturates
     const uint64_t r = ts_wrap(round_interval + uint64_t(n) * 64);
-    commit(0, 0, run.schedule.round, true, r, true, reply);
+    const uint64_t d = n == 0 ? kTsMask : reply;
+    commit(0, 0, run.schedule.round, true, r, true, d);
     initiator.run(3 * kRangingLimitCycles / 2);
-    if (n < kFifoRecords) expected.push_back(round_record(run.schedule, run.trace, 0, RemoteSet{true, true, r, reply}, true));
+    if (n < kFifoRecords) expected.push_back(round_record(run.schedule, run.trace, 0, RemoteSet{true, true, r, d}, true));
+    if (n == 0 && !(expected[0][0] & kRecordOverflow)) good = initiator.fail("the long reply does not overflow in the model");
     const uint32_t sticky = initiator.read(EU_REG_STICKY);
     if (bool(sticky & kFifoOverflow) != (n == kFifoRecords))
       good = initiator.fail("after commit %d STICKY 0x%02x, FIFO_OVF expected only on the seventeenth", n, sticky);
