@@ -122,7 +122,7 @@ void RoundRun::setup() {
       tw.write(address, (gain & ~EU_LOOP_GAIN_KI_MASK) | uint32_t(ki) << EU_LOOP_GAIN_KI_SHIFT);
     }
     tw.write(EU_REG_LOOP_RECIP, kLoopRecip8GHz);
-    tw.write(EU_REG_LOOP_CFG, EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK | EU_LOOP_CFG_STS_ENABLE);
+    tw.write(EU_REG_LOOP_CFG, EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK | (plan_.sts_phase ? EU_LOOP_CFG_STS_ENABLE : 0u));
 
     // STS
     const StsLayout& sts = layout.sts;

@@ -380,6 +380,11 @@ bool sweep(uint64_t seed, const std::string& only) {
 
   if (wanted("slots8")) good &= report(case_round(seed, 8, 1, "slots8"), "slots8");
 
+  // the same without STS phase samples, whose clock offset can be ppm off
+  if (wanted("slots8_no_sts_phase"))
+    good &= report(case_round(seed, 8, 1, "slots8_no_sts_phase", [](RoundPlan& plan) { plan.sts_phase = false; }),
+                   "slots8_no_sts_phase");
+
   // other STS layouts, so other block counts per frame
   const std::vector<StsLayout> layouts = {{2, true, 1, 256, 64}, {4, false, 4, 512, 256}, {1, true, 16, 264, 0}};
   for (size_t n = 0; n < layouts.size(); ++n) {
