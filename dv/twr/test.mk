@@ -19,8 +19,9 @@ test-twr: build-twr
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-twr \
 	  --run "timeout 600 $(TWR_BIN) --seed 1"
 
-# Repeated two-slot rounds at 40 ppm apart, an eight-slot round of nine
-# instances and the record latency at further layouts
+# Repeated two-slot rounds 40 ppm apart, an eight-slot round of nine
+# instances, further STS layouts and the record latency at (128, 4) over
+# several channels and at other layouts
 sweep-twr: build-twr
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-twr \
 	  --run "timeout 3600 $(TWR_BIN) --seed 2 --sweep"
