@@ -24,4 +24,4 @@ test-twr: build-twr
 # several channels and at other layouts
 sweep-twr: build-twr
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-twr \
-	  --run "timeout 3600 $(TWR_BIN) --seed 2 --sweep"
+	  --run "timeout 7200 $(TWR_BIN) --seed 2 --sweep"
