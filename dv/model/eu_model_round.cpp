@@ -71,14 +71,15 @@ bool ranging_expected(const RoundSchedule& schedule, const RoundTrace& trace, in
 
 // Initiator: Ra, Da local and Rb, Db remote, single-sided with R = Ra and
 // D = Db. Responder: Rb, Db local and Ra, Da remote, single-sided with
-// R = Rb and D = Da. The offset comes from the slot's RX frame.
+// R = Rb and D = Da. The offset comes from the slot's RX frame, and is zero
+// when that frame gave none.
 RangeRequest round_request(const RoundSchedule& schedule, const RoundTrace& trace, int slot, const RemoteSet& remote,
                            bool& any) {
   const LocalIntervals local = local_intervals(schedule, trace, slot);
   const FrameReport& frame = slot_frame(schedule, trace, slot);
   RangeRequest request;
   request.want_ds = local.round_valid && local.reply_valid && remote.r_valid && remote.d_valid;
-  request.want_ss = local.round_valid && remote.d_valid && frame.received && frame.offset_valid;
+  request.want_ss = local.round_valid && remote.d_valid;
   if (schedule.responder) {
     request.ra = remote.r;
     request.da = remote.d;
@@ -92,7 +93,7 @@ RangeRequest round_request(const RoundSchedule& schedule, const RoundTrace& trac
   }
   request.r = local.round;
   request.d = remote.d;
-  request.clock_offset = frame.clock_offset;
+  request.clock_offset = frame.received && frame.offset_valid ? frame.clock_offset : 0;
   any = request.want_ds || request.want_ss;
   return request;
 }
