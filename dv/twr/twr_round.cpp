@@ -122,7 +122,8 @@ void RoundRun::setup() {
       tw.write(address, (gain & ~EU_LOOP_GAIN_KI_MASK) | uint32_t(ki) << EU_LOOP_GAIN_KI_SHIFT);
     }
     tw.write(EU_REG_LOOP_RECIP, kLoopRecip8GHz);
-    tw.write(EU_REG_LOOP_CFG, EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK | (plan_.sts_phase ? EU_LOOP_CFG_STS_ENABLE : 0u));
+    if (plan_.loop)
+      tw.write(EU_REG_LOOP_CFG, EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK | (plan_.sts_phase ? EU_LOOP_CFG_STS_ENABLE : 0u));
 
     // STS
     const StsLayout& sts = layout.sts;
@@ -660,8 +661,10 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
           good = tw.fail("slot %d DS-TWR ToF %+.2f units from the truth, tolerance %.2f", slot, error, kDsToleranceUnits);
       }
       if (record[0] & kRecordSsValid) {
-        const double error = int32_t(record[2]) / 64.0 - truth.tof_units;
+        // without an offset the reply is taken on the remote clock as it is
         const double reply = double(run.remote[size_t(slot)].d);
+        const double uncorrected = record[0] & kRecordOffsetValid ? 0.0 : -reply * true_offset * 1e-6 / 2.0;
+        const double error = int32_t(record[2]) / 64.0 - truth.tof_units - uncorrected;
         const double tolerance = kSsToleranceUnits + reply * kOffsetTargetPpm * 1e-6 / 2.0;
         outcome.ss_error.push_back(error);
         if (std::fabs(error) > tolerance)

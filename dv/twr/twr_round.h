@@ -77,6 +77,7 @@ struct RoundPlan {
   bool ranging_after = true;      // Rb and Db after the round
   uint32_t sfd_timeout = 96;
   bool sts_phase = true;  // LOOP_CFG.STS_ENABLE
+  bool loop = true;       // LOOP_CFG.ENABLE and DRIFT_TRACK
   int instances = 0;  // fewer than the slots plus one for cases that run a side alone
   uint64_t seed = 1;
 };

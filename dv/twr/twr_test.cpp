@@ -448,6 +448,12 @@ int main(int argc, char** argv) {
       {"round_2slot", [&] {
          return case_round(seed, 2, 2, "round_2slot", [](RoundPlan& plan) { plan.layout.sts = StsLayout{3, true, 2, 256, 128}; });
        }},
+      {"loop_off", [&] {
+         return case_round(seed, 1, 1, "loop_off", [](RoundPlan& plan) {
+           plan.loop = false;
+           plan.ranging_after = false;
+         });
+       }},
       {"counter_wrap", [&] { return case_round(seed, 1, 1, "counter_wrap", [](RoundPlan& plan) { plan.near_wrap = true; }); }},
       {"missed_response", [&] {
          return case_round(seed, 2, 2, "missed_response", [](RoundPlan& plan) {
