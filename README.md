@@ -100,7 +100,8 @@ pushes the records into the result FIFO (`eu_result_fifo`).
 | clock offset at N of 504 samples or more | worst 0.172 ppm | 0.2 ppm | `sweep-offset` |
 | relay flags, preamble copy 3 to 50 ns early | 130 of 489 flagged (26.6%) | 99% (target 3), missed | `sweep-sts-top` |
 | false flags on benign target-1 frames | 22 of 500 not passed (4.4%) | 1% (target 3), missed | `sweep-sts-top` |
-| round record latency after the Final, (128, 4) with one 1,024-chip STS segment | 11 cycles (initiator), 4,202 (responder) | 6,000 cycles (target 4), met | `test-round` |
+| round record latency after the Final, (128, 4) with one 1,024-chip STS segment and multipath | 4,394 cycles (responder), worst 4,402 over six rounds | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
+| round record latency of the initiator, 1, 2 and 8 slots | 105, 199 and 774 cycles | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | first path against the double model, whole receive chain | 503 of 504 within 10 ps | 98% | `sweep-chain` |
 | CIR processing gain against 10log10 of the pulses | within 0.10 dB on all six pairs | 1 dB | `sweep-chain` |
 | 4,096-symbol preamble at 40 ppm, RX timestamp error | at most 2.54 units | | `sweep-offset` |
