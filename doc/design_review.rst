@@ -57,7 +57,10 @@ exist yet.
        initiator and responders.
      - serious
      - Counter block from round base and schedule index.
-     - not yet: round controller not built
+     - ``test-twr``: ``round_2slot``, ``missed_response`` and
+       ``false_detection`` check the STS chips of every TX frame at the port
+       against STS_CTR + B·i and STS_CTR after the round, and
+       ``sweep-twr``: ``slots8`` with eight responders
    * - R5
      - A 64-chip early first-path span wraps onto the previous symbol's
        peak at (31, 2).
@@ -93,8 +96,9 @@ exist yet.
      - serious
      - 32-tap shadow register.
      - ``test-pcir``: ``corr_cycles_*``, at most 4,383 cycles from the last
-       SFD decision to the last tap. The round-record latency needs the
-       round controller.
+       SFD decision to the last tap. ``test-twr``: ``latency_128_4``, the
+       record 4,394 cycles after the Final at (128, 4) with one 1,024-chip
+       STS segment and gap 0.
    * - R9
      - A reflection longer than a 60-sample symbol aliases ahead of the
        first path.
@@ -146,7 +150,9 @@ exist yet.
      - An initiator's record cannot wait for the phone's remote values.
      - minor
      - Records carry every ToF the present values allow.
-     - not yet: round controller not built
+     - ``test-twr``: ``round_1slot`` and ``round_2slot`` commit the
+       responder's values before the Final and the initiator's after the
+       round, and check the ranging record against the model
    * - C1
      - After an SFD timeout, search resumes without a new arm, so a second
        detection finds the written flags set and adds onto the dropped
@@ -203,4 +209,5 @@ exist yet.
      - serious
      - Remote values committed with a round number and used only for that
        round and slot.
-     - not yet: round controller not built
+     - ``test-twr``: ``stale_remote`` (a set of an earlier round is never
+       used) and ``replaced_remote``
