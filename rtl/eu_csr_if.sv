@@ -92,7 +92,7 @@ interface eu_csr_if;
       input frame_cfg, pcir_cfg, fp_pre_cfg, code,
       output cir_busy, cir_done, acc_sat, tap_sat
   );
-  modport fp(output pre_fp_valid, pre_fp);
+  modport fp(input frame_cfg, code, sts_cfg, rx_start, output pre_fp_valid, pre_fp);
   modport tsr(
       input frame_cfg, ts_cfg, tx_start, abort, timer_load, timer_value, pll_locked,
       output counter, rx_ts_valid, rx_ts, tx_ts_valid, tx_ts, tx_evt, tx_busy

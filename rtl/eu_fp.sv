@@ -19,17 +19,18 @@ module eu_fp
   } fp_state_e;
 
   fp_state_e state;
+  logic      code_busy;  // a preamble job waits while the code sidelobe is formed
 
   // ARBITRATION
-  logic pre_grant;
-  logic sts_grant;
-  logic job_accept;
+  logic      pre_grant;
+  logic      sts_grant;
+  logic      job_accept;
 
   eu_fp_arb u_arb (
       .clk      (clk),
       .rst_n    (rst_n),
       .idle     (rst_n && state == FP_IDLE),
-      .pre_valid(pre.job_valid),
+      .pre_valid(pre.job_valid && !code_busy),
       .sts_valid(sts.job_valid),
       .pre_grant(pre_grant),
       .sts_grant(sts_grant)
@@ -92,6 +93,59 @@ module eu_fp
     else window_start <= CIR_IDX_W'(window_base);
   end
 
+  // PEAK-RELATIVE FLOOR DISTANCE
+  // The preamble floor sits margin octaves under the worst code sidelobe. The
+  // STS floor sits margin octaves over the mean polarity sidelobe, 1/M of the
+  // peak for M pulses.
+  localparam int unsigned SPREAD_W = 5;
+  localparam int unsigned BLOCKS_W = STS_SEGS_W + STS_SEG_KCHIPS_W;
+  localparam int unsigned DISTANCE_W = FP_LEVEL_W + 1;
+
+  logic                         code_valid;
+  logic                         code_ideal;
+  logic        [  SPREAD_W-1:0] code_spread;
+  logic        [  BLOCKS_W-1:0] sts_blocks;
+  logic        [FP_LEVEL_W-1:0] pulses_level;
+  logic signed [DISTANCE_W-1:0] distance_full;
+  logic                         floor_on;
+  logic        [FP_LEVEL_W-1:0] floor_distance;
+  cir_idx_t                     cover_start;
+
+  eu_fp_code_sidelobe #(
+      .SPREAD_W(SPREAD_W)
+  ) u_code_sidelobe (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (csr.rx_start),
+      .code    (csr.code),
+      .code_len(csr.frame_cfg.code_len),
+      .busy    (code_busy),
+      .valid   (code_valid),
+      .ideal   (code_ideal),
+      .spread  (code_spread)
+  );
+
+  assign sts_blocks = BLOCKS_W'(csr.sts_cfg.segs) * BLOCKS_W'(csr.sts_cfg.seg_kchips);
+
+  always_comb begin
+    pulses_level = '0;
+    for (int b = 0; b < BLOCKS_W; b++) if (sts_blocks[b]) pulses_level = FP_LEVEL_W'(b);
+    pulses_level = pulses_level + (csr.sts_cfg.spacing8 ? FP_LEVEL_W'(7) : FP_LEVEL_W'(8));
+  end
+
+  assign distance_full = src == CIR_STS ?
+      DISTANCE_W'(pulses_level) - DISTANCE_W'(cfg.floor_margin) :
+      DISTANCE_W'(code_spread) - DISTANCE_W'(cfg.floor_margin);
+
+  always_ff @(posedge clk) begin
+    if (state == FP_SETUP) begin
+      floor_on <= cfg.floor_margin != '0 && (src == CIR_STS || (code_valid && !code_ideal));
+      floor_distance <= distance_full < 0 ? '0 : FP_LEVEL_W'(distance_full);
+      cover_start <= src == CIR_PRE && size > CIR_LEN_W'(FP_COVER_TAPS) ?
+          CIR_IDX_W'(size - CIR_LEN_W'(FP_COVER_TAPS)) : '0;
+    end
+  end
+
   // TAP STREAM
   logic     tap_valid;
   logic     tap_accept;
@@ -123,6 +177,10 @@ module eu_fp
   power_t                      peak_power;
   cir_idx_t                    peak_idx;
   logic     [CIR_TAPS_MAX-1:0] crossings;
+  logic                        level_valid;
+  cir_idx_t                    level_idx;
+  logic     [  FP_LEVEL_W-1:0] level;
+  logic     [  FP_LEVEL_W-1:0] thresh_level;
 
   eu_fp_scan u_scan (
       .clk           (clk),
@@ -144,7 +202,31 @@ module eu_fp
       .peak_valid    (peak_valid),
       .peak_power    (peak_power),
       .peak_idx      (peak_idx),
-      .crossings     (crossings)
+      .crossings     (crossings),
+      .level_valid   (level_valid),
+      .level_idx     (level_idx),
+      .level         (level),
+      .thresh_level  (thresh_level)
+  );
+
+  // FLOOR
+  logic                     floor_done;
+  logic [FP_COVER_TAPS-1:0] floor_pass;
+
+  eu_fp_floor u_floor (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .floor_on    (floor_on),
+      .distance    (floor_distance),
+      .cover_start (cover_start),
+      .write       (level_valid),
+      .write_idx   (level_idx),
+      .write_level (level),
+      .thresh_level(thresh_level),
+      .check       (scan_done),
+      .peak_power  (peak_valid ? peak_power : '0),
+      .done        (floor_done),
+      .pass        (floor_pass)
   );
 
   // PEAK AND SEARCH LIMIT
@@ -157,7 +239,7 @@ module eu_fp
 
   always_ff @(posedge clk) begin
     if (!rst_n) search_start <= 1'b0;
-    else search_start <= scan_done;
+    else search_start <= floor_done;
   end
 
   always_ff @(posedge clk) begin
@@ -176,15 +258,17 @@ module eu_fp
   cir_idx_t first;
 
   eu_fp_prienc u_prienc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (search_start),
-      .crossings(crossings),
-      .low_limit(low_limit),
-      .peak     (peak),
-      .done     (first_done),
-      .found    (found),
-      .first    (first)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (search_start),
+      .crossings  (crossings),
+      .floor_pass (floor_pass),
+      .cover_start(cover_start),
+      .low_limit  (low_limit),
+      .peak       (peak),
+      .done       (first_done),
+      .found      (found),
+      .first      (first)
   );
 
   // NEIGHBOURHOOD

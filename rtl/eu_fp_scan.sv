@@ -21,7 +21,11 @@ module eu_fp_scan
     output logic                        peak_valid,
     output power_t                      peak_power,
     output cir_idx_t                    peak_idx,
-    output logic     [CIR_TAPS_MAX-1:0] crossings
+    output logic     [CIR_TAPS_MAX-1:0] crossings,
+    output logic                        level_valid,
+    output cir_idx_t                    level_idx,
+    output logic     [  FP_LEVEL_W-1:0] level,
+    output logic     [  FP_LEVEL_W-1:0] thresh_level
 );
 
   // Window taps wait this many cycles after the noise adder, so the threshold
@@ -91,6 +95,13 @@ module eu_fp_scan
     o.hi_eq = a[POWER_W-1:HALF_W] == b[POWER_W-1:HALF_W];
     o.lo_gt = a[HALF_W-1:0] > b[HALF_W-1:0];
     return o;
+  endfunction
+
+  function automatic logic [FP_LEVEL_W-1:0] level_of(logic [CMP_W-1:0] value);
+    logic [FP_LEVEL_W-1:0] position;
+    position = '0;
+    for (int b = 0; b < CMP_W; b++) if (value[b]) position = FP_LEVEL_W'(b);
+    return position;
   endfunction
 
   function automatic logic greater(order_t o);
@@ -212,6 +223,17 @@ module eu_fp_scan
   end
 
   assign cmp_cross = cmp_window && (cmp_hi_gt || (cmp_hi_eq && cmp_lo_ge));
+
+  // TAP LEVELS
+  // The threshold level is taken at the same edge as the compare, so it holds
+  // the final threshold by the time the first window tap level leaves.
+  always_ff @(posedge clk) begin
+    level        <= level_of(compared);
+    thresh_level <= level_of(threshold);
+  end
+
+  assign level_valid = cmp_valid && cmp_window;
+  assign level_idx   = cmp_idx;
 
   // PEAK
   eu_fp_peak u_peak (

@@ -131,6 +131,9 @@ package eu_pkg;
   localparam int unsigned PCIR_LANES = 32;
   localparam int unsigned POWER_W = 2 * TAP_W + 1;  // exact squared magnitude
 
+  localparam int unsigned FP_LEVEL_W = 6;  // floor(log2) of a power
+  localparam int unsigned FP_COVER_TAPS = 256;  // last taps held to the peak-relative floor
+
   typedef logic [CIR_IDX_W-1:0] cir_idx_t;
   typedef logic [CIR_LEN_W-1:0] cir_len_t;
   typedef logic [FP_IDX_W-1:0] fp_idx_t;
@@ -208,6 +211,7 @@ package eu_pkg;
   typedef struct packed {
     logic [7:0] thresh_mult;  // u4.4 of the noise floor
     logic [3:0] sidelobe_shift;  // a tap 2^shift below a close later tap is a sidelobe, 0 disables
+    logic [3:0] floor_margin;  // octaves of the peak-relative floor, 0 disables
     cir_idx_t bound;  // back-search bound in taps
     cir_idx_t tail_start;
     logic [3:0] tail_log2;  // tail length is 2^tail_log2 taps

@@ -48,6 +48,7 @@ module eu_regs
   localparam int unsigned ACQ_FP_GUARD_LSB = 16;
   localparam int unsigned FP_THRESH_MULT_LSB = 0;
   localparam int unsigned FP_SIDELOBE_SHIFT_LSB = 8;
+  localparam int unsigned FP_FLOOR_MARGIN_LSB = 12;
   localparam int unsigned FP_BOUND_LSB = 16;
   localparam int unsigned FP_TAIL_START_LSB = 0;
   localparam int unsigned FP_TAIL_LOG2_LSB = 16;
@@ -151,7 +152,7 @@ module eu_regs
     words[CFG_PCIR] = field('1, 0, 8);
     words[CFG_SFD] = field('1, 0, 8);
     words[CFG_FP_PRE] = field('1, FP_THRESH_MULT_LSB, 8) | field('1, FP_SIDELOBE_SHIFT_LSB, 4) |
-        field('1, FP_BOUND_LSB, CIR_IDX_W);
+        field('1, FP_FLOOR_MARGIN_LSB, 4) | field('1, FP_BOUND_LSB, CIR_IDX_W);
     words[CFG_FP_PRE_TAIL] = field('1, FP_TAIL_START_LSB, CIR_IDX_W) |
         field('1, FP_TAIL_LOG2_LSB, 4);
     words[CFG_TX_TIME_LO] = '1;
@@ -183,7 +184,7 @@ module eu_regs
     words[CFG_PCIR] = field(8, 0, 8);
     words[CFG_SFD] = field(128, 0, 8);
     words[CFG_FP_PRE] = field(64, FP_THRESH_MULT_LSB, 8) | field(4, FP_SIDELOBE_SHIFT_LSB, 4) |
-        field(32, FP_BOUND_LSB, CIR_IDX_W);
+        field(2, FP_FLOOR_MARGIN_LSB, 4) | field(32, FP_BOUND_LSB, CIR_IDX_W);
     words[CFG_FP_PRE_TAIL] = field(64, FP_TAIL_START_LSB, CIR_IDX_W) |
         field(5, FP_TAIL_LOG2_LSB, 4);
     words[CFG_TX_LEAD] = field(64, 0, 16);
@@ -396,6 +397,7 @@ module eu_regs
 
     csr.fp_pre_cfg.thresh_mult = cfg[CFG_FP_PRE][FP_THRESH_MULT_LSB+:8];
     csr.fp_pre_cfg.sidelobe_shift = cfg[CFG_FP_PRE][FP_SIDELOBE_SHIFT_LSB+:4];
+    csr.fp_pre_cfg.floor_margin = cfg[CFG_FP_PRE][FP_FLOOR_MARGIN_LSB+:4];
     csr.fp_pre_cfg.bound = cfg[CFG_FP_PRE][FP_BOUND_LSB+:CIR_IDX_W];
     csr.fp_pre_cfg.tail_start = cfg[CFG_FP_PRE_TAIL][FP_TAIL_START_LSB+:CIR_IDX_W];
     csr.fp_pre_cfg.tail_log2 = cfg[CFG_FP_PRE_TAIL][FP_TAIL_LOG2_LSB+:4];

@@ -20,6 +20,7 @@ module eu_sts_regs
   localparam int unsigned GAP_FIELD_W = STS_GAP_W - STS_GAP_ALIGN;
   localparam int unsigned FP_THRESH_MULT_LSB = 0;
   localparam int unsigned FP_SIDELOBE_SHIFT_LSB = 8;
+  localparam int unsigned FP_FLOOR_MARGIN_LSB = 12;
   localparam int unsigned FP_BOUND_LSB = 16;
   localparam int unsigned FP_TAIL_START_LSB = 0;
   localparam int unsigned FP_TAIL_LOG2_LSB = 16;
@@ -41,14 +42,14 @@ module eu_sts_regs
     writable[WORD_GAP] = field('1, STS_GAP_GAP0_LSB + STS_GAP_ALIGN, GAP_FIELD_W) |
         field('1, STS_GAP_GAP_LSB + STS_GAP_ALIGN, GAP_FIELD_W);
     writable[WORD_FP_CFG] = field('1, FP_THRESH_MULT_LSB, 8) | field('1, FP_SIDELOBE_SHIFT_LSB, 4) |
-        field('1, FP_BOUND_LSB, CIR_IDX_W);
+        field('1, FP_FLOOR_MARGIN_LSB, 4) | field('1, FP_BOUND_LSB, CIR_IDX_W);
     writable[WORD_FP_TAIL] = field('1, FP_TAIL_START_LSB, CIR_IDX_W) |
         field('1, FP_TAIL_LOG2_LSB, 4);
     for (int unsigned w = WORD_CTR0; w <= WORD_CTR3; w++) writable[w] = '1;
 
     reset_value[WORD_CFG] = 32'h0040_0100;
     reset_value[WORD_GAP] = 32'h0000_0100;
-    reset_value[WORD_FP_CFG] = 32'h0020_0440;
+    reset_value[WORD_FP_CFG] = 32'h0020_4440;
     reset_value[WORD_FP_TAIL] = 32'h0005_0000;
     for (int unsigned w = WORD_CTR0; w <= WORD_CTR3; w++) reset_value[w] = '0;
   end
@@ -93,6 +94,7 @@ module eu_sts_regs
 
     csr.fp_sts_cfg.thresh_mult = words[WORD_FP_CFG][FP_THRESH_MULT_LSB+:8];
     csr.fp_sts_cfg.sidelobe_shift = words[WORD_FP_CFG][FP_SIDELOBE_SHIFT_LSB+:4];
+    csr.fp_sts_cfg.floor_margin = words[WORD_FP_CFG][FP_FLOOR_MARGIN_LSB+:4];
     csr.fp_sts_cfg.bound = words[WORD_FP_CFG][FP_BOUND_LSB+:CIR_IDX_W];
     csr.fp_sts_cfg.tail_start = words[WORD_FP_TAIL][FP_TAIL_START_LSB+:CIR_IDX_W];
     csr.fp_sts_cfg.tail_log2 = words[WORD_FP_TAIL][FP_TAIL_LOG2_LSB+:4];

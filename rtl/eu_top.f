@@ -57,6 +57,8 @@ eu_fp_noise.sv
 eu_fp_scan.sv
 eu_fp_peak.sv
 eu_fp_prienc.sv
+eu_fp_floor.sv
+eu_fp_code_sidelobe.sv
 eu_fp_nbr.sv
 eu_fp_interp.sv
 eu_fp.sv

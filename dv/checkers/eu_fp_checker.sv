@@ -20,7 +20,8 @@ module eu_fp_checker
     input logic             res_valid,
     input fp_result_t       res_result,
     input logic             pre_fp_valid,
-    input fp_result_t       pre_fp
+    input fp_result_t       pre_fp,
+    input logic             code_busy
 );
 
   localparam int unsigned AGE_W = 16;
@@ -60,7 +61,7 @@ module eu_fp_checker
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < 2; s++) begin
-      if (!rst_n || !job_valid[s] || job_accept[s]) age[s] <= '0;
+      if (!rst_n || !job_valid[s] || job_accept[s] || (s == 0 && code_busy)) age[s] <= '0;
       else if (age[s] != '1) age[s] <= age[s] + 1'b1;
     end
   end
@@ -212,6 +213,10 @@ module eu_fp_checker
   a_one_job :
   assert property (@(posedge clk) disable iff (!rst_n) |job_accept |-> !in_flight);
 
+  // A preamble job waits for the code sidelobe and counts as offered once it is known.
+  a_code_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) job_accept[0] |-> !code_busy);
+
   a_single_grant :
   assert property (@(posedge clk) disable iff (!rst_n) !(&job_accept));
 
@@ -267,5 +272,6 @@ bind eu_fp eu_fp_checker u_eu_fp_checker (
     .res_valid    (res.valid),
     .res_result   (res.result),
     .pre_fp_valid (csr.pre_fp_valid),
-    .pre_fp       (csr.pre_fp)
+    .pre_fp       (csr.pre_fp),
+    .code_busy    (code_busy)
 );

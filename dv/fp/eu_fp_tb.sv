@@ -12,6 +12,7 @@ module eu_fp_tb
     input  cir_len_t                pre_job_size,
     input  logic        [      7:0] pre_job_thresh_mult,
     input  logic        [      3:0] pre_job_sidelobe_shift,
+    input  logic        [      3:0] pre_job_floor_margin,
     input  cir_idx_t                pre_job_bound,
     input  cir_idx_t                pre_job_tail_start,
     input  logic        [      3:0] pre_job_tail_log2,
@@ -36,6 +37,7 @@ module eu_fp_tb
     input  cir_len_t                sts_job_size,
     input  logic        [      7:0] sts_job_thresh_mult,
     input  logic        [      3:0] sts_job_sidelobe_shift,
+    input  logic        [      3:0] sts_job_floor_margin,
     input  cir_idx_t                sts_job_bound,
     input  cir_idx_t                sts_job_tail_start,
     input  logic        [      3:0] sts_job_tail_log2,
@@ -52,6 +54,14 @@ module eu_fp_tb
     input  logic                    sts_rd_data_valid,
     input  logic signed [TAP_W-1:0] sts_rd_data_i,
     input  logic signed [TAP_W-1:0] sts_rd_data_q,
+
+    // CODE AND STS LAYOUT
+    input logic                             arm,
+    input logic      [  2*CODE_LEN_MAX-1:0] code,
+    input code_len_t                        code_len,
+    input logic      [      STS_SEGS_W-1:0] sts_segs,
+    input logic                             sts_spacing8,
+    input logic      [STS_SEG_KCHIPS_W-1:0] sts_seg_kchips,
 
     // RESULTS
     output logic     res_valid,
@@ -77,6 +87,19 @@ module eu_fp_tb
   eu_fp_res_if res ();
   eu_csr_if csr ();
 
+  // CODE AND STS LAYOUT
+  always_comb begin
+    csr.frame_cfg = '0;
+    csr.frame_cfg.code_len = code_len;
+    csr.sts_cfg = '0;
+    csr.sts_cfg.segs = sts_segs;
+    csr.sts_cfg.spacing8 = sts_spacing8;
+    csr.sts_cfg.seg_kchips = sts_seg_kchips;
+  end
+
+  assign csr.code = code;
+  assign csr.rx_start = arm;
+
   // PREAMBLE SOURCE
   assign pre.job_valid = pre_job_valid;
   assign pre_job_ready = pre.job_ready;
@@ -86,6 +109,7 @@ module eu_fp_tb
           cfg: '{
               thresh_mult: pre_job_thresh_mult,
               sidelobe_shift: pre_job_sidelobe_shift,
+              floor_margin: pre_job_floor_margin,
               bound: pre_job_bound,
               tail_start: pre_job_tail_start,
               tail_log2: pre_job_tail_log2
@@ -112,6 +136,7 @@ module eu_fp_tb
           cfg: '{
               thresh_mult: sts_job_thresh_mult,
               sidelobe_shift: sts_job_sidelobe_shift,
+              floor_margin: sts_job_floor_margin,
               bound: sts_job_bound,
               tail_start: sts_job_tail_start,
               tail_log2: sts_job_tail_log2

@@ -129,6 +129,8 @@ Job sts_job(int size, std::vector<Path> paths, double sigma, unsigned thresh, un
 }
 
 // SOURCES AND BENCH
+constexpr int kArmCycles = 140;  // longest code sidelobe sweep, L = 128, and its pipeline
+
 struct Outcome {
   int errors = 0;
   std::vector<std::string> notes;
@@ -173,6 +175,7 @@ class Bench {
   ~Bench() { dut_->final(); }
 
   Source src[2];
+  FpContext context;  // code and STS layout for every job of this bench
   Outcome out;
   std::vector<Job> finished;
   std::vector<uint64_t> latency;  // tap_last to result
@@ -180,6 +183,14 @@ class Bench {
 
   void run(uint64_t limit) {
     for (int n = 0; n < 4; n++) cycle(true);
+
+    // Arm, then leave the code sidelobe unit the longest sweep before any offer.
+    hold_ = true;
+    arm_ = true;
+    cycle(false);
+    arm_ = false;
+    for (int n = 0; n < kArmCycles; n++) cycle(false);
+    hold_ = false;
     uint64_t start = cycle_;
     while (!(src[0].queue.empty() && src[1].queue.empty() && src[0].phase == Phase::idle &&
              src[1].phase == Phase::idle && in_flight_.empty())) {
@@ -195,7 +206,7 @@ class Bench {
   void drive(int s, bool reset, bool again = false) {
     Source &so = src[s];
     bool job_valid = false;
-    if (!again && !reset && so.phase == Phase::idle && !so.queue.empty()) {
+    if (!again && !reset && !hold_ && so.phase == Phase::idle && !so.queue.empty()) {
       if (so.delay > 0) {
         so.delay--;
       } else {
@@ -234,12 +245,23 @@ class Bench {
       data = so.current.taps[so.answers.front().first];
     }
     auto mask = [](int64_t v) { return uint32_t(v) & 0x0FFFFFFFu; };
+    dut_->arm = arm_;
+    dut_->code_len = unsigned(context.code.size());
+    for (int w = 0; w < 8; w++) dut_->code[w] = 0;
+    for (size_t e = 0; e < context.code.size(); e++) {
+      const uint32_t trit = context.code[e] > 0 ? 1u : context.code[e] < 0 ? 3u : 0u;
+      dut_->code[e / 16] |= trit << (2 * (e % 16));
+    }
+    dut_->sts_segs = unsigned(context.sts_segs);
+    dut_->sts_spacing8 = context.sts_spacing8;
+    dut_->sts_seg_kchips = unsigned(context.sts_kchips) & 0xFF;
     if (s == 0) {
       dut_->pre_job_valid = job_valid;
       dut_->pre_job_src = job_valid ? unsigned(job.src) : 0;
       dut_->pre_job_size = job.size;
       dut_->pre_job_thresh_mult = job.cfg.thresh_mult;
       dut_->pre_job_sidelobe_shift = job.cfg.sidelobe_shift;
+      dut_->pre_job_floor_margin = job.floor_margin;
       dut_->pre_job_bound = job.cfg.bound;
       dut_->pre_job_tail_start = job.cfg.tail_start;
       dut_->pre_job_tail_log2 = job.cfg.tail_log2;
@@ -258,6 +280,7 @@ class Bench {
       dut_->sts_job_size = job.size;
       dut_->sts_job_thresh_mult = job.cfg.thresh_mult;
       dut_->sts_job_sidelobe_shift = job.cfg.sidelobe_shift;
+      dut_->sts_job_floor_margin = job.floor_margin;
       dut_->sts_job_bound = job.cfg.bound;
       dut_->sts_job_tail_start = job.cfg.tail_start;
       dut_->sts_job_tail_log2 = job.cfg.tail_log2;
@@ -395,6 +418,9 @@ class Bench {
         out.fail(text);
       }
       if (seen.src != j.job.src) out.fail("result src differs from the job");
+      if (j.job.context.code != context.code || j.job.context.sts_segs != context.sts_segs ||
+          j.job.context.sts_kchips != context.sts_kchips || j.job.context.sts_spacing8 != context.sts_spacing8)
+        out.fail(j.label + ": job modelled with another code or STS layout than the bench drives");
 
       // Read addresses as a set
       std::vector<int> want = j.trace.reads, got = so.reads;
@@ -447,6 +473,8 @@ class Bench {
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Veu_fp_tb> dut_;
   uint64_t cycle_ = 0;
+  bool hold_ = false;
+  bool arm_ = false;
   std::deque<int> in_flight_;
   bool zero_latency_[2] = {false, false};
 };
@@ -713,6 +741,279 @@ void case_sts_edges(const Settings &set) {
   });
 }
 
+// PEAK-RELATIVE FLOOR
+std::vector<int> table_code(int length) {
+  std::FILE *file = std::fopen("dv/tests/cases/codes.txt", "r");
+  std::vector<int> code;
+  if (!file) return code;
+  char line[256];
+  while (std::fgets(line, sizeof line, file)) {
+    int l = 0;
+    char text[200];
+    if (std::sscanf(line, "%d %199s", &l, text) != 2 || l != length) continue;
+    for (int e = 0; e < l; e++) code.push_back(text[e] == '+' ? 1 : text[e] == '-' ? -1 : 0);
+  }
+  std::fclose(file);
+  return code;
+}
+
+// A path with the copies that the code's periodic autocorrelation leaves in the
+// preamble CIR, one per code element of 2 delta samples.
+std::vector<Path> with_copies(const std::vector<Path> &paths, const std::vector<int> &code, int delta) {
+  const int length = int(code.size());
+  std::vector<Path> all;
+  auto correlation = [&](int k) {
+    int sum = 0;
+    for (int i = 0; i < length; i++) sum += code[size_t(i)] * code[size_t((i + k) % length)];
+    return double(sum);
+  };
+  for (auto &p : paths)
+    for (int k = 0; k < length; k++) all.push_back({p.delay - 2.0 * delta * k, p.gain * correlation(k) / correlation(0)});
+  return all;
+}
+
+Job floor_pre_job(const std::vector<int> &code, int delta, std::vector<Path> paths, double sigma, unsigned margin,
+                  unsigned shift, Rng &rng) {
+  Job j;
+  j.job.src = CirSource::pre;
+  j.job.size = int(code.size()) * 2 * delta;
+  j.job.floor_margin = margin;
+  j.job.context.code = code;
+  j.job.cfg = FpConfig{255, 64, 0, 4, shift};  // tail ahead of the window
+  j.exact = make_cir(j.job.size, true, with_copies(paths, code, delta), sigma, rng);
+  finish_job(j, rng);
+  return j;
+}
+
+// STS CIR with the polarity sidelobes of M pulses every pulse spacing ahead of
+// and behind the path, each a real Gaussian of power 1/M of the path.
+Job floor_sts_job(const FpContext &context, std::vector<Path> paths, double sigma, unsigned margin, Rng &rng) {
+  Job j;
+  j.job.src = CirSource::sts;
+  j.job.size = 256;
+  j.job.floor_margin = margin;
+  j.job.context = context;
+  j.job.cfg = FpConfig{255, 120, 224, 5, 4};
+  const double pulses = double(context.sts_segs) * context.sts_kchips * (context.sts_spacing8 ? 128 : 256);
+  const int spacing = context.sts_spacing8 ? 16 : 8;
+  std::vector<Path> all = paths;
+  for (auto &p : paths)
+    for (int k = -12; k <= 12; k++)
+      if (k != 0) all.push_back({p.delay + spacing * k, p.gain * rng.gauss() / std::sqrt(pulses)});
+  j.exact = make_cir(256, false, all, sigma, rng);
+  finish_job(j, rng);
+  return j;
+}
+
+void floor_bench(const std::string &name, std::vector<Job> jobs, const Settings &set, uint64_t seed,
+                 std::function<void(const Job &, Outcome &)> extra) {
+  Bench bench(set, seed);
+  bench.context = jobs.front().job.context;
+  for (auto &j : jobs) {
+    if (j.job.src == CirSource::sts && !bench.context.code.empty()) j.job.context.code = bench.context.code;
+    if (j.job.src == CirSource::pre) {
+      j.job.context.sts_segs = bench.context.sts_segs;
+      j.job.context.sts_kchips = bench.context.sts_kchips;
+      j.job.context.sts_spacing8 = bench.context.sts_spacing8;
+    }
+    j.expected = fp_model(j.job, j.taps, &j.trace);
+    j.reference = fp_double_model(j.job, j.exact);
+    bench.src[j.job.src == CirSource::pre ? 0 : 1].queue.push_back(j);
+  }
+  bench.run(100000ull * jobs.size());
+  if (bench.finished.size() != jobs.size())
+    bench.out.fail("results " + std::to_string(bench.finished.size()) + " of " + std::to_string(jobs.size()));
+  std::vector<std::string> info{std::to_string(bench.mismatches) + " results differ from the bit-true model"};
+  for (auto &j : bench.finished) {
+    char text[260];
+    std::snprintf(text, sizeof text,
+                  "%s: margin %u, floor level %d, %d crossings under it, found %d first_path %.2f samples (double %.2f), peak %u",
+                  j.label.c_str(), j.job.floor_margin, j.trace.floor_level, j.trace.floored, j.expected.found,
+                  j.expected.first_path / 64.0, j.reference.first_path / 64.0, j.expected.peak_idx);
+    info.push_back(text);
+    extra(j, bench.out);
+  }
+  report(name, bench.out, info);
+}
+
+// Copies of a path that a code with a non-ideal periodic autocorrelation
+// leaves ahead of it. With the floor at its reset margin only the path is
+// reported, and with the floor off a copy is.
+void case_floor_code_copies(const Settings &set) {
+  Rng rng(101);
+  struct Pair {
+    int length, delta;
+  };
+  const Pair pairs[] = {{34, 2}, {62, 2}, {85, 4}, {122, 4}};
+  for (const Pair &pair : pairs) {
+    const std::vector<int> code = table_code(pair.length);
+    std::vector<Job> jobs;
+    if (code.empty()) {
+      Outcome out;
+      out.fail("no code of length " + std::to_string(pair.length) + " in dv/tests/cases/codes.txt");
+      report("floor_code_copies_" + std::to_string(pair.length), out);
+      continue;
+    }
+    const int size = pair.length * 2 * pair.delta;
+    for (int n = 0; n < 4; n++) {
+      const double amp = 1 << 20;
+      const double ref = size - kD0Samples + rng.uniform();
+      const unsigned margin = n < 3 ? 2 : 0;
+      Job j = floor_pre_job(code, pair.delta, {{ref, std::polar(amp, 0.7 * n)}}, sigma_for(amp, 45), margin, 4, rng);
+      j.job.cfg.thresh_mult = 16;  // the tail holds copies too, so a high multiple hides them
+      j.truth = 64 * ref;
+      j.label = "L=" + std::to_string(pair.length) + " delta " + std::to_string(pair.delta) + (margin ? "" : " floor off");
+      jobs.push_back(j);
+    }
+    floor_bench("floor_code_copies_" + std::to_string(pair.length), jobs, set, 101, [](const Job &j, Outcome &out) {
+      const double d = wrap_diff(j.expected.first_path, j.truth, j.job.size, true);
+      if (j.job.floor_margin != 0 && (std::fabs(d) > 32 || !j.expected.found))
+        out.fail(j.label + ": first path " + std::to_string(d / 64) + " samples from the path with the floor on");
+      if (j.job.floor_margin == 0 && d > -32)
+        out.fail(j.label + ": no copy reported ahead of the path with the floor off");
+    });
+  }
+}
+
+// Polarity sidelobes of the STS every pulse spacing, at a peak-to-noise where
+// they cross the largest multiple of the noise.
+void case_floor_sts_sidelobes(const Settings &set) {
+  Rng rng(111);
+  const FpContext layouts[] = {{{}, 2, 4, false}, {{}, 1, 64, true}, {{}, 3, 6, false}};
+  int layout_index = 0;
+  for (const FpContext &context : layouts) {
+    std::vector<Job> jobs;
+    for (int n = 0; n < 5; n++) {
+      const double amp = 1 << 20;
+      const double ref = 120 + 20 * rng.uniform();
+      const unsigned margin = n < 4 ? 4 : 0;
+      Job j = floor_sts_job(context, {{ref, std::polar(amp, 0.9 * n)}}, sigma_for(amp, 60), margin, rng);
+      j.truth = 64 * ref;
+      j.label = "M=" + std::to_string(context.sts_segs * context.sts_kchips * (context.sts_spacing8 ? 128 : 256)) +
+                (margin ? "" : " floor off");
+      jobs.push_back(j);
+    }
+    floor_bench("floor_sts_sidelobes_" + std::to_string(layout_index++), jobs, set, 111,
+                [](const Job &j, Outcome &out) {
+                  const double d = j.expected.first_path - j.truth;
+                  if (j.job.floor_margin != 0 && (std::fabs(d) > 32 || !j.expected.found))
+                    out.fail(j.label + ": first path " + std::to_string(d / 64) + " samples from the path with the floor on");
+                  if (j.job.floor_margin == 0 && d > -32)
+                    out.fail(j.label + ": no sidelobe reported ahead of the path with the floor off");
+                });
+  }
+}
+
+// A weak early path ahead of a strong one. It is kept above the floor of an
+// m-sequence and of a long STS, and lost under the floor of a code whose worst
+// sidelobe is 18 dB down, which is the limit of that code.
+void case_floor_weak_early_path(const Settings &set) {
+  Rng rng(121);
+  std::vector<Job> jobs;
+  const std::vector<int> msequence = m_sequence(5);
+  for (int n = 0; n < 4; n++) {
+    const double amp = 1 << 20;
+    const double ref = 124 - kD0Samples + rng.uniform();
+    const double first = ref - 8 - 4 * n - rng.uniform();
+    Job j = floor_pre_job(msequence, 2, {{first, std::polar(amp / 10, 1.0 + n)}, {ref, std::polar(amp, 0.3)}},
+                          sigma_for(amp, 45), 2, 4, rng);
+    j.job.cfg.thresh_mult = 64;
+    j.truth = 64 * first;
+    j.label = "m-sequence 31, early path 20 dB down " + std::to_string(ref - first) + " samples ahead";
+    jobs.push_back(j);
+  }
+  floor_bench("floor_weak_early_path_msequence", jobs, set, 121, [](const Job &j, Outcome &out) {
+    const double d = wrap_diff(j.expected.first_path, j.truth, j.job.size, true);
+    if (std::fabs(d) > 32 || !j.expected.found) out.fail(j.label + ": missed by " + std::to_string(d / 64) + " samples");
+  });
+
+  jobs.clear();
+  const FpContext long_sts{{}, 1, 64, true};
+  for (int n = 0; n < 4; n++) {
+    const double amp = 1 << 20;
+    const double ref = 140 + rng.uniform();
+    const double first = ref - 10 - 5 * n - rng.uniform();
+    Job j = floor_sts_job(long_sts, {{first, std::polar(amp / 10, 0.5 + n)}, {ref, std::polar(amp, 0.1)}},
+                          sigma_for(amp, 50), 4, rng);
+    j.truth = 64 * first;
+    j.label = "STS M=8192, early path 20 dB down " + std::to_string(ref - first) + " samples ahead";
+    jobs.push_back(j);
+  }
+  floor_bench("floor_weak_early_path_sts", jobs, set, 122, [](const Job &j, Outcome &out) {
+    const double d = j.expected.first_path - j.truth;
+    if (std::fabs(d) > 32 || !j.expected.found) out.fail(j.label + ": missed by " + std::to_string(d / 64) + " samples");
+  });
+
+  jobs.clear();
+  const std::vector<int> code = table_code(34);
+  for (int n = 0; n < 2 && !code.empty(); n++) {
+    const double amp = 1 << 20;
+    const double ref = 136 - kD0Samples + rng.uniform();
+    const double first = ref - 9 - 3 * n - rng.uniform();
+    Job j = floor_pre_job(code, 2, {{first, std::polar(amp / 10, 1.0 + n)}, {ref, std::polar(amp, 0.3)}},
+                          sigma_for(amp, 45), 2, 4, rng);
+    j.job.cfg.thresh_mult = 64;
+    j.truth = 64 * ref;
+    j.label = "L=34, early path 20 dB down " + std::to_string(ref - first) + " samples ahead";
+    jobs.push_back(j);
+  }
+  if (jobs.empty()) {
+    Outcome out;
+    out.fail("no code of length 34 in dv/tests/cases/codes.txt");
+    report("floor_code_limit", out);
+    return;
+  }
+  floor_bench("floor_code_limit", jobs, set, 123, [](const Job &j, Outcome &out) {
+    const double d = wrap_diff(j.expected.first_path, j.truth, j.job.size, true);
+    if (j.trace.floored_below_peak == 0) out.fail(j.label + ": the floor drops no crossing from lo to p");
+    if (std::fabs(d) > 32) out.fail(j.label + ": first path " + std::to_string(d / 64) + " samples from the strong path");
+  });
+}
+
+// Random frames with the floor at random margins, bit-true against the model.
+void case_floor_random(const std::string &name, int frames, const Settings &set, uint64_t seed) {
+  Rng rng(seed);
+  const int lengths[] = {31, 47, 63, 96, 127};
+  const int length = lengths[rng.range(0, 4)];
+  const std::vector<int> code = length == 31 ? m_sequence(5) : length == 63 ? m_sequence(6) : table_code(length);
+  const int delta = length > 63 ? 2 : 4;
+  FpContext context{code, rng.range(1, 4), rng.range(1, 128), rng.chance(0.5)};
+  std::vector<Job> jobs;
+  for (int f = 0; f < frames; f++) {
+    const double amp = std::pow(2.0, 12 + 8 * rng.uniform());
+    const double sigma = sigma_for(amp, 20 + 30 * rng.uniform());
+    const unsigned margin = unsigned(rng.range(0, 8));
+    const unsigned shift = unsigned(rng.range(0, 6));
+    Job j;
+    if (rng.chance(0.4)) {
+      const double ref = 60 + 100 * rng.uniform();
+      std::vector<Path> paths{{ref, std::polar(amp, 2 * M_PI * rng.uniform())}};
+      for (int r = rng.range(0, 3); r > 0; r--)
+        paths.push_back({ref + rng.range(-20, 30) + rng.uniform(), std::polar(amp * rng.uniform(), 2 * M_PI * rng.uniform())});
+      j = floor_sts_job(context, paths, sigma, margin, rng);
+      j.job.cfg.sidelobe_shift = shift;
+      j.job.cfg.thresh_mult = unsigned(rng.range(16, 255));
+    } else {
+      const int size = length * 2 * delta;
+      const double ref = size - kD0Samples + rng.uniform();
+      std::vector<Path> paths{{ref, std::polar(amp, 2 * M_PI * rng.uniform())}};
+      for (int r = rng.range(0, 3); r > 0; r--)
+        paths.push_back({ref + rng.range(-30, 30) + rng.uniform(), std::polar(amp * rng.uniform(), 2 * M_PI * rng.uniform())});
+      j = floor_pre_job(code, delta, paths, sigma, margin, shift, rng);
+      j.job.cfg.thresh_mult = unsigned(rng.range(16, 255));
+      j.job.cfg.bound = unsigned(rng.range(8, std::min(size - 1, 300)));
+    }
+    j.job.context = context;
+    j.label = name + " frame " + std::to_string(f);
+    jobs.push_back(j);
+  }
+  int floored = 0;
+  floor_bench(name, jobs, set, seed, [&](const Job &j, Outcome &) {
+    if (j.trace.floored_below_peak > 0) floored++;
+  });
+  std::printf("    %s: %d of %d frames with a crossing from lo to p under the floor\n", name.c_str(), floored, frames);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -878,11 +1179,17 @@ int main(int argc, char **argv) {
     std::vector<std::string> info;
     for (auto l : bench.latency) {
       info.push_back("tap_last to result " + std::to_string(l) + " cycles");
-      if (l != 75) bench.out.fail("latency " + std::to_string(l) + ", expected 75");
+      if (l != 77) bench.out.fail("latency " + std::to_string(l) + ", expected 77");
     }
     if (bench.latency.size() != jobs.size()) bench.out.fail("missing results");
-    report("latency_75", bench.out, info);
+    report("latency_77", bench.out, info);
   }
+
+  // PEAK-RELATIVE FLOOR
+  case_floor_code_copies(easy);
+  case_floor_sts_sidelobes(easy);
+  case_floor_weak_early_path(easy);
+  case_floor_random("floor_random", 60, stress, 131);
 
   // SAME-CYCLE OFFERS
   {
@@ -907,6 +1214,7 @@ int main(int argc, char **argv) {
     // Sweeps 4 to 7 and 12 to 15 reach down to path amplitudes of 2^8, where the tap rounding counts.
     for (uint64_t s = 0; s < 16; s++)
       case_random("sweep_" + std::to_string(s), 250, s & 1, s & 2 ? stress : easy, 1000 + s, true, s & 4 ? 8 : 16);
+    for (uint64_t s = 0; s < 8; s++) case_floor_random("sweep_floor_" + std::to_string(s), 200, s & 1 ? stress : easy, 2000 + s);
   }
 
   std::printf("fp: %d passed, %d failed\n", passed, failed);

@@ -10,6 +10,47 @@ int64_t floor_div(int64_t num, int64_t den) {
   return q;
 }
 
+int power_level(unsigned __int128 x) {
+  int level = 0;
+  while (x > 1) {
+    x >>= 1;
+    level++;
+  }
+  return level;
+}
+
+CodeSidelobe code_sidelobe(const std::vector<int> &code) {
+  CodeSidelobe c;
+  const int length = int(code.size());
+  for (int k = 0; k < length; k++) {
+    int sum = 0;
+    for (int i = 0; i < length; i++) sum += code[size_t(i)] * code[size_t((i + k) % length)];
+    if (k == 0) c.zero_lag = sum;
+    else c.worst = std::max(c.worst, std::abs(sum));
+  }
+  if (c.worst != 0) {
+    const int64_t zero_square = int64_t(c.zero_lag) * c.zero_lag;
+    const int64_t worst_square = int64_t(c.worst) * c.worst;
+    while ((worst_square << (c.spread + 1)) <= zero_square) c.spread++;
+  }
+  return c;
+}
+
+int floor_distance(const FpJob &job) {
+  if (job.floor_margin == 0) return -1;
+  int level = 0;
+  if (job.src == CirSource::sts) {
+    const int64_t pulses = int64_t(job.context.sts_segs) * job.context.sts_kchips * (job.context.sts_spacing8 ? 128 : 256);
+    level = power_level(pulses);
+  } else {
+    if (job.context.code.empty()) return -1;
+    const CodeSidelobe c = code_sidelobe(job.context.code);
+    if (c.worst == 0) return -1;
+    level = c.spread;
+  }
+  return std::max(0, level - int(job.floor_margin));
+}
+
 FpWindow fp_window(const FpJob &job) {
   FpWindow w;
   int size = job.size;
@@ -93,6 +134,24 @@ FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trac
     map[i] = !side;
   }
 
+  // PEAK-RELATIVE FLOOR
+  int distance = floor_distance(job);
+  int floored = 0, floored_below_peak = 0, floor_level = -1;
+  if (distance >= 0) {
+    const int threshold_level = power_level(threshold);
+    floor_level = std::min(power_level(any ? peak_power : 0) - distance, threshold_level + kFloorRelMax);
+    if (floor_level <= threshold_level) floor_level = -1;
+  }
+  const int cover_start = job.src == CirSource::pre ? std::max(0, size - kFloorCoverTaps) : 0;
+  if (floor_level >= 0) {
+    for (int i = cover_start; i < size; i++) {
+      if (!map[i] || power_level(p[i]) >= floor_level) continue;
+      map[i] = false;
+      floored++;
+      if (i >= low && i <= peak) floored_below_peak++;
+    }
+  }
+
   // SEARCH
   int crossing = -1;
   for (int i = low; i < size; i++)
@@ -155,6 +214,9 @@ FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trac
     trace->crossings = crossings;
     trace->dropped = dropped;
     trace->dropped_below_peak = dropped_below_peak;
+    trace->floored = floored;
+    trace->floored_below_peak = floored_below_peak;
+    trace->floor_level = floor_level;
     trace->reads.clear();
     for (int i = f0 - 1; i <= f0 + 5; i++) trace->reads.push_back(((i % size) + size) % size);
   }

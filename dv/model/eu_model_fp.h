@@ -12,11 +12,39 @@ enum class CirSource { pre = 0, sts = 1 };
 
 constexpr int kGuardTaps = 4;  // W of the sidelobe guard
 
+constexpr int kFloorCoverTaps = 256;  // last taps held to the peak-relative floor
+constexpr int kFloorRelMax = 15;     // octaves above the threshold level a tap level keeps
+
+// Facts the engine takes from the register block rather than from the job
+struct FpContext {
+  std::vector<int> code;  // loaded preamble code, empty before the first arm
+  int sts_segs = 0;
+  int sts_kchips = 0;
+  bool sts_spacing8 = false;
+};
+
 struct FpJob {
   CirSource src = CirSource::pre;
   int size = 0;
   FpConfig cfg;
+  unsigned floor_margin = 0;  // octaves, 0 turns the floor off
+  FpContext context;
 };
+
+// Worst periodic-autocorrelation sidelobe of a code
+struct CodeSidelobe {
+  int zero_lag = 0;  // R(0)
+  int worst = 0;     // max |R(k)| over k from 1 to L - 1
+  int spread = 0;    // floor(log2(R(0)^2 / worst^2)), 0 when worst is 0
+};
+
+CodeSidelobe code_sidelobe(const std::vector<int> &code);
+
+// floor(log2 x), 0 for x = 0
+int power_level(unsigned __int128 x);
+
+// Floor distance in octaves below the peak, or -1 when the floor is off
+int floor_distance(const FpJob &job);
 
 struct FpResult {
   CirSource src = CirSource::pre;
@@ -58,6 +86,9 @@ struct FpTrace {
   int crossings = 0;  // window taps at or above the threshold
   int dropped = 0;    // crossings the guard removed
   int dropped_below_peak = 0;  // of those, from lo to p
+  int floored = 0;             // crossings under the peak-relative floor
+  int floored_below_peak = 0;  // of those, from lo to p
+  int floor_level = -1;        // level a tap must reach, -1 with the floor open
   std::vector<int> reads;  // addresses of the seven reads
 };
 

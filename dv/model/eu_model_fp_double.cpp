@@ -41,6 +41,7 @@ FpDoubleResult fp_double_model(const FpJob &job, const std::vector<std::complex<
   // CROSSINGS WITHOUT SIDELOBES
   double ratio = std::ldexp(1.0, int(job.cfg.sidelobe_shift));
   int dropped = 0;
+  int floored = 0;
   std::vector<bool> map(size, false);
   for (int i = 0; i < size; i++) {
     if (!w.in_window(i, job) || power_of(i) < threshold) continue;
@@ -50,6 +51,20 @@ FpDoubleResult fp_double_model(const FpJob &job, const std::vector<std::complex<
         if (power_of(j) > ratio * power_of(i)) side = true;
     if (side) dropped++;
     map[i] = !side;
+  }
+
+  // PEAK-RELATIVE FLOOR, the same octave levels as the integer engine
+  auto level = [](double x) { return x < 2.0 ? 0 : int(std::floor(std::log2(x))); };
+  int distance = floor_distance(job);
+  if (distance >= 0) {
+    int floor_level = std::min(level(any ? peak_power : 0.0) - distance, level(threshold) + kFloorRelMax);
+    int cover_start = job.src == CirSource::pre ? std::max(0, size - kFloorCoverTaps) : 0;
+    if (floor_level > level(threshold))
+      for (int i = cover_start; i < size; i++)
+        if (map[i] && level(power_of(i)) < floor_level) {
+          map[i] = false;
+          floored++;
+        }
   }
 
   int low = std::max(w.start, peak - w.bound);
@@ -94,6 +109,7 @@ FpDoubleResult fp_double_model(const FpJob &job, const std::vector<std::complex<
   r.crossing = f0;
   r.top = m;
   r.dropped = dropped;
+  r.floored = floored;
   return r;
 }
 

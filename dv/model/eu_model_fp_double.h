@@ -14,6 +14,7 @@ struct FpDoubleResult {
   int crossing = 0;  // f0
   int top = 0;       // m
   int dropped = 0;   // crossings the guard removed
+  int floored = 0;   // crossings under the peak-relative floor
 };
 
 FpDoubleResult fp_double_model(const FpJob &job, const std::vector<std::complex<double>> &taps);

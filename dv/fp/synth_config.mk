@@ -1,0 +1,13 @@
+export PLATFORM = asap7
+export DESIGN_NAME = eu_fp_tb
+export DESIGN_NICKNAME = fp
+export EU_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+export VERILOG_FILES = $(addprefix $(EU_ROOT)/rtl/,eu_pkg.sv eu_cir_if.sv eu_csr_if.sv eu_fp_res_if.sv eu_div_iter.sv eu_fp_arb.sv eu_fp_power.sv eu_fp_noise.sv eu_fp_peak.sv eu_fp_scan.sv eu_fp_prienc.sv eu_fp_floor.sv eu_fp_code_sidelobe.sv eu_fp_nbr.sv eu_fp_interp.sv eu_fp.sv) $(EU_ROOT)/dv/fp/eu_fp_tb.sv
+export SDC_FILE = $(EU_ROOT)/syn/eu_top.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES)

@@ -1,0 +1,84 @@
+// Peak-relative floor on the crossings, applied from tap levels once the peak is known.
+module eu_fp_floor
+  import eu_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         floor_on,
+    input  logic     [   FP_LEVEL_W-1:0] distance,      // octaves from the peak down to the floor
+    input  cir_idx_t                     cover_start,
+    input  logic                         write,
+    input  cir_idx_t                     write_idx,
+    input  logic     [   FP_LEVEL_W-1:0] write_level,
+    input  logic     [   FP_LEVEL_W-1:0] thresh_level,
+    input  logic                         check,
+    input  power_t                       peak_power,
+    output logic                         done,
+    output logic     [FP_COVER_TAPS-1:0] pass
+);
+
+  localparam int unsigned SLOT_W = $clog2(FP_COVER_TAPS);
+  localparam int unsigned REL_W = 4;
+  localparam int unsigned REL_MAX = 2 ** REL_W - 1;
+  localparam int unsigned GAP_W = FP_LEVEL_W + 2;
+
+  typedef logic [REL_W-1:0] rel_t;
+
+  function automatic logic [FP_LEVEL_W-1:0] level_of(power_t value);
+    logic [FP_LEVEL_W-1:0] position;
+    position = '0;
+    for (int b = 0; b < POWER_W; b++) if (value[b]) position = FP_LEVEL_W'(b);
+    return position;
+  endfunction
+
+  // Levels are kept relative to the threshold level and saturate at REL_MAX,
+  // so a crossing tap is stored exactly up to 15 octaves above the threshold.
+  function automatic rel_t above(logic [FP_LEVEL_W-1:0] level, logic [FP_LEVEL_W-1:0] base);
+    logic signed [GAP_W-1:0] gap;
+    gap = GAP_W'(level) - GAP_W'(base);
+    if (gap < 0) return '0;
+    if (gap > GAP_W'(REL_MAX)) return rel_t'(REL_MAX);
+    return rel_t'(gap);
+  endfunction
+
+  // LEVEL STORE
+  rel_t levels[FP_COVER_TAPS];
+
+  always_ff @(posedge clk) begin
+    if (write && write_idx >= cover_start)
+      levels[write_idx[SLOT_W-1:0]] <= above(write_level, thresh_level);
+  end
+
+  // FLOOR LEVEL
+  logic                    level_valid;
+  logic                    open_floor;
+  rel_t                    floor_rel;
+  logic signed [GAP_W-1:0] floor_gap;
+
+  assign floor_gap = GAP_W'(level_of(peak_power)) - GAP_W'(distance) - GAP_W'(thresh_level);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) level_valid <= 1'b0;
+    else level_valid <= check;
+  end
+
+  always_ff @(posedge clk) begin
+    if (check) begin
+      open_floor <= !floor_on || floor_gap <= 0;
+      floor_rel  <= floor_gap > GAP_W'(REL_MAX) ? rel_t'(REL_MAX) : rel_t'(floor_gap);
+    end
+  end
+
+  // PASS MAP
+  always_ff @(posedge clk) begin
+    if (!rst_n) done <= 1'b0;
+    else done <= level_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (level_valid) begin
+      for (int s = 0; s < FP_COVER_TAPS; s++) pass[s] <= open_floor || levels[s] >= floor_rel;
+    end
+  end
+
+endmodule
