@@ -231,7 +231,7 @@ table read as zero and ignore writes.
    * - 0x0130
      - FP_PRE_CFG
      - RW
-     - 0x00200440
+     - 0x00202440
    * - 0x0134
      - FP_PRE_TAIL
      - RW
@@ -600,6 +600,11 @@ pattern, is locked while a frame is active.
      - 4
      - power ratio 2^n, 0 disables
    * -
+     - 15:12
+     - FLOOR_MARGIN
+     - 2
+     - octaves, 0 disables the peak-relative floor
+   * -
      - 25:16
      - BOUND
      - 32
@@ -852,8 +857,9 @@ active.
        as zero)
    * - 0x0348
      - FP_STS_CFG
-     - 0x00200440
-     - layout of FP_PRE_CFG, for the STS first-path job
+     - 0x00204440
+     - layout of FP_PRE_CFG, for the STS first-path job (FLOOR_MARGIN resets
+       to 4)
    * - 0x034C
      - FP_STS_TAIL
      - 0x00050000

@@ -249,7 +249,7 @@ class Receiver {
     tail_start_ = (reference + sym_samples_ / 2 - (1 << tail_log2_) / 2) % sym_samples_;
     ts_.write(EU_REG_FP_PRE_CFG, kThreshMult << EU_FP_PRE_CFG_THRESH_MULT_SHIFT |
                                      options_.sidelobe_shift << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT |
-                                     kBoundTaps << EU_FP_PRE_CFG_BOUND_SHIFT);
+                                     2u << EU_FP_PRE_CFG_FLOOR_MARGIN_SHIFT | kBoundTaps << EU_FP_PRE_CFG_BOUND_SHIFT);
     ts_.write(EU_REG_FP_PRE_TAIL, uint32_t(tail_start_) << EU_FP_PRE_TAIL_START_SHIFT |
                                       uint32_t(tail_log2_) << EU_FP_PRE_TAIL_LOG2_SHIFT);
   }
@@ -462,55 +462,6 @@ std::string pair_name(const Pair& pair) {
   return std::to_string(pair.code_len) + "_" + std::to_string(1 << pair.delta_log2);
 }
 
-// CODE COPIES
-
-// A code with a periodic autocorrelation R(k) leaves a copy of the path k
-// elements ahead with (R(k)/R(0))^2 of its power. The engine reports the
-// earliest copy within the bound that crosses the threshold, unless the guard
-// drops it. Copies within a factor of two of the threshold or the guard ratio
-// may go either way, so both outcomes are accepted there.
-struct FirstPathOutlook {
-  std::vector<double> errors;  // accepted RX_TS errors, units
-  int certain_copy = 0;        // elements ahead, 0 for the path itself
-};
-
-FirstPathOutlook first_path_outlook(const TxFrameConfig& frame, double peak_power, double noise_power,
-                                    unsigned sidelobe_shift) {
-  const int code_len = frame.code_len();
-  const int element_samples = 2 * frame.delta();
-  auto correlation = [&](int k) {
-    int sum = 0;
-    for (int m = 0; m < code_len; ++m) sum += frame.code[size_t(m)] * frame.code[size_t((m + k) % code_len)];
-    return double(sum);
-  };
-  const double threshold = noise_power * kThreshMult / 16.0;
-  const double zero = correlation(0);
-
-  FirstPathOutlook outlook;
-  std::vector<int> possible;
-  for (int k = 1; element_samples * k <= int(kBoundTaps) && k < code_len; ++k) {
-    const double ratio = correlation(k) * correlation(k) / (zero * zero);
-    const double copy = ratio * peak_power;
-    bool surely_kept = true;
-    bool maybe_kept = true;
-    if (sidelobe_shift != 0 && element_samples * k <= kGuardTaps) {
-      const double guard = ratio * double(1u << sidelobe_shift);
-      surely_kept = guard > 2.0;
-      maybe_kept = guard > 0.5;
-    }
-    if (copy >= 2.0 * threshold && surely_kept) outlook.certain_copy = k;
-    else if (copy > 0.5 * threshold && maybe_kept) possible.push_back(k);
-  }
-  outlook.errors.push_back(-128.0 * frame.delta() * outlook.certain_copy);
-  for (int k : possible)
-    if (k > outlook.certain_copy) outlook.errors.push_back(-128.0 * frame.delta() * k);
-  return outlook;
-}
-
-// A copy stands 20 dB or more below the path, so its interpolation is
-// noisier. It only has to be told apart from the next copy, one element on.
-constexpr double kCopyBoundUnits = 64;
-
 bool case_known_delay(uint64_t seed, const Pair& pair) {
   LinkOptions options;
   Random random(seed * 31 + uint64_t(pair.code_len) * 7 + uint64_t(pair.delta_log2));
@@ -521,18 +472,10 @@ bool case_known_delay(uint64_t seed, const Pair& pair) {
   extra_results.push_back({"compose_" + pair_name(pair), result.composed});
   if (!result.good) return false;
 
-  const TxFrameConfig frame = link_frame(pair.code_len, pair.delta_log2, 64, kLinkSfdLen);
-  const FirstPathOutlook outlook =
-      first_path_outlook(frame, result.peak_power, result.noise_power, options.sidelobe_shift);
-  const bool expected = std::any_of(outlook.errors.begin(), outlook.errors.end(), [&](double error) {
-    return std::fabs(result.error - error) <= (error == 0.0 ? kDirectedBoundUnits : kCopyBoundUnits);
-  });
-  std::string accepted;
-  for (double error : outlook.errors) accepted += " " + std::to_string(int(error));
-  if (outlook.certain_copy != 0 || outlook.errors.size() > 1)
-    std::fprintf(stderr, "%s: code copies expected, accepted errors%s units\n", name.c_str(), accepted.c_str());
-  if (!expected)
-    std::fprintf(stderr, "%s: error %+.2f units, accepted%s\n", name.c_str(), result.error, accepted.c_str());
+  // The peak-relative floor keeps every code copy off the first path, so only
+  // the path itself is accepted.
+  const bool expected = std::fabs(result.error) <= kDirectedBoundUnits;
+  if (!expected) std::fprintf(stderr, "%s: error %+.2f units\n", name.c_str(), result.error);
   return expected;
 }
 
@@ -810,16 +753,6 @@ void place_wrap(const Burst& burst, LinkOptions& options, int64_t arm_offset, do
   options.delay += shift - 4.0 * double(cycles);
 }
 
-// An m-sequence leaves a copy of the path every code element, 20 log10(L) dB
-// down. At (31, 16) the copy one element ahead lies within the bound and the
-// 32-tap tail holds at most one copy, so the copy crosses the largest
-// threshold multiple once the path stands about 42 dB above the floor. The
-// noise is raised there to hold the path near 36 dB.
-double offset_noise(const Pair& pair) {
-  const int element = 2 << pair.delta_log2;
-  return pair.code_len <= 31 && element <= int(kBoundTaps) && element >= 32 ? 5.0 : 1.0;
-}
-
 enum class WrapPlace { Away, BeforeBoundary };
 
 // Sample-clock offset with the matching DRIFT. A wrap placed between the
@@ -830,7 +763,6 @@ bool case_sample_clock(uint64_t seed, const Pair& pair, double ppm, WrapPlace pl
   LinkOptions options;
   options.delay = random.uniform(20.0, 200.0);
   options.phase = random.uniform(0.0, 6.28);
-  options.noise_sigma = offset_noise(pair);
   options.sco_ppm = ppm;
   options.drift = drift_word(ppm);
   const TxFrameConfig frame = link_frame(pair.code_len, pair.delta_log2, 64, kLinkSfdLen);
@@ -974,7 +906,6 @@ bool case_carrier(uint64_t seed, const Pair& pair, double cfo_ppm, double sco_pp
   LinkOptions options;
   options.delay = random.uniform(20.0, 200.0);
   options.phase = random.uniform(0.0, 6.28);
-  options.noise_sigma = offset_noise(pair);
   options.cfo_ppm = cfo_ppm;
   options.sco_ppm = sco_ppm;
   options.drift = drift_word(sco_ppm);

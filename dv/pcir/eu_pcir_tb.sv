@@ -113,6 +113,7 @@ module eu_pcir_tb
   assign csr.fp_pre_cfg = '{
           thresh_mult: fp_thresh_mult,
           sidelobe_shift: fp_sidelobe_shift,
+          floor_margin: 4'd0,
           bound: fp_bound,
           tail_start: fp_tail_start,
           tail_log2: fp_tail_log2

@@ -157,6 +157,7 @@ module eu_sts_corr_tb
     csr.fp_sts_cfg = '{
         thresh_mult: fp_thresh_mult,
         sidelobe_shift: 4'd4,
+        floor_margin: 4'd0,
         bound: cir_idx_t'(0),
         tail_start: fp_tail_start,
         tail_log2: fp_tail_log2

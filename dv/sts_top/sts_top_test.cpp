@@ -299,14 +299,14 @@ bool case_sts_registers(uint64_t seed) {
   // reset values
   access.expect(EU_REG_STS_CFG, 0x00400100);
   access.expect(EU_REG_STS_GAP, 0x00000100);
-  access.expect(EU_REG_FP_STS_CFG, 0x00200440);
+  access.expect(EU_REG_FP_STS_CFG, 0x00204440);
   access.expect(EU_REG_FP_STS_TAIL, 0x00050000);
   for (unsigned word = 0; word < EU_STS_CTR_WORDS; ++word) access.expect(uint16_t(EU_REG_STS_CTR(word)), 0);
   for (uint16_t address = EU_REG_RELAY_VERDICT; address <= EU_REG_STS_TS_HI; address += 4) access.expect(address, 0);
 
   // field masks
   const std::vector<std::pair<uint16_t, uint32_t>> masks = {
-      {EU_REG_STS_CFG, 0x00FFFF17}, {EU_REG_STS_GAP, 0xFFF8FFF8},     {EU_REG_FP_STS_CFG, 0x03FF0FFF},
+      {EU_REG_STS_CFG, 0x00FFFF17}, {EU_REG_STS_GAP, 0xFFF8FFF8},     {EU_REG_FP_STS_CFG, 0x03FFFFFF},
       {EU_REG_FP_STS_TAIL, 0x000F03FF}, {EU_REG_STS_CTR(0), 0xFFFFFFFF}, {EU_REG_STS_CTR(3), 0xFFFFFFFF}};
   for (const auto& [address, mask] : masks) {
     access.write(address, 0xFFFFFFFFu);
@@ -359,7 +359,7 @@ bool case_sts_lock(uint64_t seed) {
   const std::vector<std::pair<uint16_t, uint32_t>> registers = {
       {EU_REG_STS_CFG, 0},
       {EU_REG_STS_GAP, 0x00000100},
-      {EU_REG_FP_STS_CFG, 0x00200440},
+      {EU_REG_FP_STS_CFG, 0x00204440},
       {EU_REG_FP_STS_TAIL, 0x00050000},
       {EU_REG_STS_CTR(0), 0},
       {EU_REG_STS_CTR(2), 0},
@@ -633,7 +633,7 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   const int tail_log2 = sym_samples >= 124 ? 5 : 4;
   const int tail_start = (sym_samples - kStsD0 + sym_samples / 2 - (1 << tail_log2) / 2) % sym_samples;
   ts.write(EU_REG_FP_PRE_CFG, kThreshMult << EU_FP_PRE_CFG_THRESH_MULT_SHIFT | 4u << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT |
-                                  kBoundTaps << EU_FP_PRE_CFG_BOUND_SHIFT);
+                                  2u << EU_FP_PRE_CFG_FLOOR_MARGIN_SHIFT | kBoundTaps << EU_FP_PRE_CFG_BOUND_SHIFT);
   ts.write(EU_REG_FP_PRE_TAIL, uint32_t(tail_start) << EU_FP_PRE_TAIL_START_SHIFT |
                                    uint32_t(tail_log2) << EU_FP_PRE_TAIL_LOG2_SHIFT);
   StsSecret receiver_secret = secret;
@@ -645,7 +645,7 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   const int taps = int(link.layout.window_taps());
   const int sts_tail = link.layout.margin >= 48 ? 0 : taps - 32;
   ts.write(EU_REG_FP_STS_CFG, kThreshMult << EU_FP_PRE_CFG_THRESH_MULT_SHIFT | 4u << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT |
-                                  kBoundTaps << EU_FP_PRE_CFG_BOUND_SHIFT);
+                                  4u << EU_FP_PRE_CFG_FLOOR_MARGIN_SHIFT | kBoundTaps << EU_FP_PRE_CFG_BOUND_SHIFT);
   ts.write(EU_REG_FP_STS_TAIL, uint32_t(sts_tail) << EU_FP_PRE_TAIL_START_SHIFT | 5u << EU_FP_PRE_TAIL_LOG2_SHIFT);
   ts.write(EU_REG_LOOP_CFG, kLoopCfg);
   ts.write(EU_REG_LOOP_RECIP, kLoopRecip8GHz);
