@@ -54,7 +54,8 @@ Units
      - AES-128 counter mode, 256-tap STS CIR
    * - first-path engine
      - ``eu_fp``
-     - noise floor, threshold, peak, back-search, interpolation
+     - noise floor, threshold, peak-relative floor, peak, back-search,
+       interpolation
    * - timestamp and ranging
      - ``eu_tsr``
      - counter, delayed TX, timestamps, ranging arithmetic
@@ -168,6 +169,15 @@ preamble first path minus the RX antenna delay:
 
 ``RX_TS = T(B) + f − 64N − RX_ANT_DLY  (mod 2^40)``
 
+The preamble first path is held to a floor below the CIR peak that the
+engine derives from the worst periodic-autocorrelation sidelobe of the loaded
+code, so a copy of a path that the code leaves ahead of it is never reported.
+A genuine early path under that floor is lost too, which is the limit of the
+code. At the reset margin the floor lies 21 to 24 dB below the peak for the
+m-sequence of 31 elements, 27 to 30 dB for 63 and 33 to 36 dB for 127, and
+12 to 18 dB for most codes of the code table. The first-path engine section
+gives the rule and every value.
+
 A delayed TX is programmed with its RMARKER chip time. Bits 6:0 of the
 programmed time are ignored, so the time is chip-exact. The TX timestamp is
 that time plus the TX antenna delay. The first preamble chip leaves
@@ -251,7 +261,10 @@ also a count of time units) has its RMARKER at
 ``T(B) − 64·D0 + g − 64·w``
 
 and the relay checker compares it with the preamble first path's RMARKER
-``T(B) + f − 64N`` on the same scale. Both are reported relative to the
+``T(B) + f − 64N`` on the same scale. The STS first path is held to a floor
+below the STS peak set by the pulse count, ``D = floor(log2 M) − 4`` octaves
+at reset, which keeps it off the polarity sidelobes and loses a genuine path
+more than about ``3·D`` dB below the peak. Both are reported relative to the
 reference RMARKER ``T(B) − 64·D0``, as signed counts of time units. The STS
 timestamp is the STS first path's RMARKER minus the RX antenna delay.
 

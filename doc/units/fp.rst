@@ -6,11 +6,13 @@ stream that a CIR source sends, so it never searches a RAM. While the taps
 pass it forms the noise floor from a tail region, compares every tap of the
 back-search window with the threshold and keeps the peak. A crossing that
 sits just ahead of a much stronger tap is taken as a precursor sidelobe of the
-chip pulse and dropped, and every other crossing sets one bit in a map. When
-the stream has ended, a pipelined priority encoder
-picks the first path from the map, the engine reads a few neighbouring taps
-back by address and interpolates the path to 1/64 sample, which is one time
-unit.
+chip pulse and dropped, and every other crossing sets one bit in a map. The
+engine also keeps the octave of every window tap. When the stream has ended
+and the peak is known, a peak-relative floor clears the crossings whose octave
+lies too far below the peak, which removes code copies in the preamble CIR and
+polarity sidelobes in the STS CIR. A pipelined priority encoder then picks the
+first path from the map, the engine reads a few neighbouring taps back by
+address and interpolates the path to 1/64 sample, which is one time unit.
 
 All comparisons use exact squared magnitudes. The only divide is done by an
 iterative divider (``eu_div_iter``), which the ranging engine can reuse.
@@ -22,7 +24,9 @@ Each source (``pre`` and ``sts``) offers a job of type ``fp_job_t``. The
 engine holds one job at a time. A job is accepted when ``job_valid`` and
 ``job_ready`` are both high, and ``job_ready`` is only raised while the
 engine is idle. Jobs are taken in arrival order, meaning the job whose
-``job_valid`` rose first. If both rise in the same cycle, the preamble job is
+``job_valid`` rose first. A preamble job is not accepted while the code
+sidelobe unit runs (see Peak-relative floor) and counts as offered from the
+cycle it finishes. If both rise in the same cycle, the preamble job is
 taken first. A source must hold ``job_valid`` and ``job`` steady until its
 job is accepted.
 
@@ -101,7 +105,7 @@ Job values
 ~~~~~~~~~~
 
 From the job (size ``N``, ``bound``, ``tail_start``, ``tail_log2``,
-``thresh_mult``) the engine forms:
+``thresh_mult``, ``floor_margin``) the engine forms:
 
 .. list-table::
    :header-rows: 1
@@ -187,6 +191,59 @@ Otherwise ``G(N − 1)`` is empty.
 The peak is never dropped when it crosses, because no window tap is stronger
 than ``P(p)`` and ``s ≥ 1``. With ``s = 0`` the map holds every window tap
 that crosses.
+
+Peak-relative floor
+~~~~~~~~~~~~~~~~~~~
+
+The floor works on octaves of power, ``lev(x) = floor(log2 x)`` for
+``x ≥ 1`` and ``lev(0) = 0``. Its distance ``D`` below the peak, in octaves,
+comes from the source:
+
+.. code-block:: text
+
+   preamble: R(k)   = Σ_i c_i · c_((i+k) mod L)      (loaded code, L elements)
+             A      = max |R(k)| over k = 1 to L − 1
+             spread = largest e with A² · 2^e ≤ R(0)²
+             D      = max(0, spread − floor_margin)
+   STS:      M      = SEGS · SEG_KCHIPS · 1024 / spacing   (pulses)
+             D      = max(0, lev(M) − floor_margin)
+
+The floor is off when ``floor_margin`` is 0, and for the preamble also when
+``A = 0`` (an ideal code) or before the first arm. Otherwise:
+
+.. code-block:: text
+
+   F          = min(lev(P(p)) − D, lev(T) + 15)
+   cover      = preamble: max(0, N − 256), STS: 0
+   floor_ok(i) = (floor off) or F ≤ lev(T) or i < cover or lev(P(i)) ≥ F
+   cand(i)    = i is a window tap and P(i) ≥ T and not side(i) and floor_ok(i)
+
+A copy ``k`` elements ahead of a path holds ``(R(k)/R(0))²`` of its power,
+which is at most ``2^−spread``, so with a margin of 1 or more it never
+reaches the floor of its own path. We set the reset margin to 2 octaves,
+which leaves at least 3 dB for noise on the copy. For the STS the mean
+polarity sidelobe is ``1/M`` of the peak, and the reset margin of 4 octaves
+puts the floor 9 to 12 dB above that mean. Every tap from ``P(p)·2^−D``
+up is kept and every tap under ``P(p)·2^−(D+1)`` is dropped, so the floor
+lies 3.01·D to 3.01·(D+1) dB below the peak.
+
+The peak always passes its own floor. The floor never rises more than 15
+octaves above the level of the threshold, because the engine keeps each tap
+level in four bits above ``lev(T)``. Only the last 256 indices of a preamble
+CIR are held to the floor (all of an STS CIR), which covers every window
+with a bound of 208 or less. The level store is indexed by the index modulo
+256.
+
+The code sidelobe is formed by ``eu_fp_code_sidelobe`` from the code table
+and CODE_LEN at every RX_START, one shift ``k`` a cycle, and is ready
+``L + 6`` cycles later (at most 134 cycles). The code table and CODE_LEN
+must not change while the block is armed. A preamble job that is offered
+earlier waits, but no preamble CIR can be ready that soon after the arm.
+
+We keep the sidelobe guard. The floor is relative to the peak only, while
+the precursor sidelobe of the chip pulse follows every path, 18.4 dB below
+it. A floor high enough to drop the peak's own precursor would also drop a
+direct path 20 dB below a reflection, which the target-1 channel holds.
 
 First-path search
 ~~~~~~~~~~~~~~~~~
@@ -279,7 +336,7 @@ Results
    * - ``src``
      - source of the job
    * - ``found``
-     - a crossing exists from ``lo`` to ``p``
+     - a candidate exists from ``lo`` to ``p``
    * - ``first_path``
      - 10.6 index as defined above
    * - ``peak_idx``
@@ -302,6 +359,8 @@ taps:
   ``P(i) ≥`` threshold
 - a crossing is dropped when ``s ≠ 0`` and a tap of ``G(i)`` has
   ``P(j) > 2^s · P(i)``
+- the peak-relative floor follows the integer rule, with ``lev`` taken of
+  the double powers
 - ``k``, ``b``, ``ws``, the window, the peak, ``found``, the walk and ``m``
   follow the integer rules above
 - the offset is ``x = (P(m + 1) − P(m − 1)) / (2·(2·P(m) − P(m − 1) −
@@ -332,6 +391,8 @@ cycle of read latency or of ``rd_ready`` low adds to it.
      - 13
    * - sidelobe guard compare and drain of pending taps
      - 5
+   * - floor level and floor pass map
+     - 2
    * - map mask and priority encoder
      - 4
    * - seven reads and their powers
@@ -347,7 +408,7 @@ cycle of read latency or of ``rd_ready`` low adds to it.
    * - result register
      - 1
    * - total, from the cycle of the ``tap_last`` handshake to ``res.valid``
-     - 75
+     - 77
 
 The preamble job of a frame runs during correlation. The STS job, if it
 arrives while the preamble job runs, follows its result. With a 256-tap STS
@@ -384,19 +445,66 @@ Special cases
   found when the later path lies at least 5.5 samples after it. A closer
   path can be dropped, and the first path is then reported on the later
   path.
-- A code whose periodic autocorrelation ``R(k) = Σ_m c_m·c_((m+k) mod L)``
-  is not ideal leaves a copy of every path ``k`` code elements (2δk
-  samples) before and after it, with ``(R(k)/R(0))²`` of its power. The
-  copy ahead of the path crosses whenever the path stands more than
-  ``20·log10(R(0)/|R(k)|) + 10·log10(thresh_mult/16)`` dB above the noise
-  and ``2δk`` is at most the bound. The engine reports it as the first path,
-  because it can't be told apart from a genuine early path of the same
-  power. Only at δ = 2 does the copy one element early fall within the
-  guard window, where it is dropped like a pulse sidelobe. An m-sequence
-  has ``R(k) = −1`` for every ``k`` not 0, so its copies lie
-  ``20·log10(L)`` dB down (29.8 dB at L = 31, 42.1 dB at L = 127). A code
-  with copies near 20 dB down is not suited to ranging, because a genuine
-  path 20 dB below a later path looks the same.
+- A code whose periodic autocorrelation is not ideal leaves a copy of every
+  path ``k`` code elements (2δk samples) before and after it. The floor
+  drops every copy of the peak path. A genuine path under the floor is lost
+  as well, and the first path is then reported on a later path. This is the
+  limit of the loaded code. At the reset margin of 2 a path is always kept
+  down to ``3.01·D`` dB below the peak and always lost beyond
+  ``3.01·(D+1)`` dB:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - code
+       - spread
+       - D
+       - kept down to
+       - lost beyond
+     * - m-sequence, L = 127
+       - 13
+       - 11
+       - 33.1 dB
+       - 36.1 dB
+     * - m-sequence, L = 63
+       - 11
+       - 9
+       - 27.1 dB
+       - 30.1 dB
+     * - m-sequence, L = 31, and codes with spread 9
+       - 9
+       - 7
+       - 21.1 dB
+       - 24.1 dB
+     * - spread 8
+       - 8
+       - 6
+       - 18.1 dB
+       - 21.1 dB
+     * - spread 7
+       - 7
+       - 5
+       - 15.1 dB
+       - 18.1 dB
+     * - spread 6
+       - 6
+       - 4
+       - 12.0 dB
+       - 15.1 dB
+     * - spread 5
+       - 5
+       - 3
+       - 9.0 dB
+       - 12.0 dB
+
+  A copy of a weaker, earlier path is not dropped by the floor when it
+  stands above it, and a copy that adds in phase to a weak path can lift
+  that path over the floor.
+- The STS floor has the same limit with ``D = lev(M) − 4`` at reset. With
+  2,048 pulses (two segments of 4 kchips at spacing 4) a path is kept down
+  to 21.1 dB below the peak. A polarity sidelobe more than 9 dB over its
+  mean can still cross, which happens for a few of the sidelobes of a long
+  window.
 - A job with ``thresh_mult`` so high that the peak does not cross gives
   ``found = 0`` and the interpolated peak as the first path.
 - A tail that covers the whole window gives an empty window and an empty
@@ -416,7 +524,9 @@ Checker
 - ``rd_data_valid`` never comes without an outstanding read
 - one result per accepted job, at most one job in flight, ``job_done`` only
   with ``res.valid`` and only on the source of the job
-- jobs are accepted in arrival order
+- jobs are accepted in arrival order, a preamble job counting from the end
+  of the code sidelobe sweep
+- no preamble job is accepted while the code sidelobe unit runs
 - ``first_path`` is below ``64·N`` and lies from half a sample after the
   peak back to half a sample before ``p − b`` (modulo ``64·N`` for the
   preamble)
