@@ -170,7 +170,19 @@ module eu_fp
     in_last <= src == CIR_STS ? sts.tap_last : pre.tap_last;
   end
 
+  // READ DATA
+  logic rd_data_valid;
+  tap_t rd_data;
+
+  assign rd_data_valid = src == CIR_STS ? sts.rd_data_valid : pre.rd_data_valid;
+  assign rd_data = src == CIR_STS ? sts.rd_data : pre.rd_data;
+
   // SCAN
+  logic                        power_request;
+  logic     [   FP_SLOT_W-1:0] power_request_slot;
+  logic                        read_power_valid;
+  power_t                      read_power;
+  logic     [   FP_SLOT_W-1:0] read_power_slot;
   logic                        scan_done;
   power_t                      noise;
   logic                        peak_valid;
@@ -183,30 +195,36 @@ module eu_fp
   logic     [  FP_LEVEL_W-1:0] thresh_level;
 
   eu_fp_scan u_scan (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (job_accept),
-      .size          (size),
-      .cyclic        (src == CIR_PRE),
-      .tail_start    (tail_start),
-      .tail_log2     (tail_log2),
-      .window_start  (window_start),
-      .thresh_mult   (cfg.thresh_mult),
-      .sidelobe_shift(cfg.sidelobe_shift),
-      .in_valid      (in_valid),
-      .in_idx        (in_idx),
-      .in_tap        (in_tap),
-      .in_last       (in_last),
-      .done          (scan_done),
-      .noise         (noise),
-      .peak_valid    (peak_valid),
-      .peak_power    (peak_power),
-      .peak_idx      (peak_idx),
-      .crossings     (crossings),
-      .level_valid   (level_valid),
-      .level_idx     (level_idx),
-      .level         (level),
-      .thresh_level  (thresh_level)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (job_accept),
+      .size            (size),
+      .cyclic          (src == CIR_PRE),
+      .tail_start      (tail_start),
+      .tail_log2       (tail_log2),
+      .window_start    (window_start),
+      .thresh_mult     (cfg.thresh_mult),
+      .sidelobe_shift  (cfg.sidelobe_shift),
+      .in_valid        (in_valid),
+      .in_idx          (in_idx),
+      .in_tap          (in_tap),
+      .in_last         (in_last),
+      .read_valid      (power_request),
+      .read_tap        (rd_data),
+      .read_slot       (power_request_slot),
+      .read_power_valid(read_power_valid),
+      .read_power      (read_power),
+      .read_power_slot (read_power_slot),
+      .done            (scan_done),
+      .noise           (noise),
+      .peak_valid      (peak_valid),
+      .peak_power      (peak_power),
+      .peak_idx        (peak_idx),
+      .crossings       (crossings),
+      .level_valid     (level_valid),
+      .level_idx       (level_idx),
+      .level           (level),
+      .thresh_level    (thresh_level)
   );
 
   // FLOOR
@@ -275,8 +293,6 @@ module eu_fp
   logic     rd_valid;
   logic     rd_ready;
   cir_idx_t rd_addr;
-  logic     rd_data_valid;
-  tap_t     rd_data;
   logic     top_done;
   cir_idx_t top;
   power_t   power_before;
@@ -288,27 +304,29 @@ module eu_fp
   assign pre.rd_addr = rd_addr;
   assign sts.rd_addr = rd_addr;
   assign rd_ready = src == CIR_STS ? sts.rd_ready : pre.rd_ready;
-  assign rd_data_valid = src == CIR_STS ? sts.rd_data_valid : pre.rd_data_valid;
-  assign rd_data = src == CIR_STS ? sts.rd_data : pre.rd_data;
 
   eu_fp_nbr u_nbr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (first_done),
-      .first        (first),
-      .peak         (peak),
-      .size         (size),
-      .cyclic       (src == CIR_PRE),
-      .rd_valid     (rd_valid),
-      .rd_ready     (rd_ready),
-      .rd_addr      (rd_addr),
-      .rd_data_valid(rd_data_valid),
-      .rd_data      (rd_data),
-      .done         (top_done),
-      .top          (top),
-      .power_before (power_before),
-      .power_top    (power_top),
-      .power_after  (power_after)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (first_done),
+      .first             (first),
+      .peak              (peak),
+      .size              (size),
+      .cyclic            (src == CIR_PRE),
+      .rd_valid          (rd_valid),
+      .rd_ready          (rd_ready),
+      .rd_addr           (rd_addr),
+      .rd_data_valid     (rd_data_valid),
+      .power_request     (power_request),
+      .power_request_slot(power_request_slot),
+      .slot_valid        (read_power_valid),
+      .slot_power        (read_power),
+      .slot              (read_power_slot),
+      .done              (top_done),
+      .top               (top),
+      .power_before      (power_before),
+      .power_top         (power_top),
+      .power_after       (power_after)
   );
 
   always_ff @(posedge clk) begin

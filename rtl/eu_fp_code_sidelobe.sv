@@ -15,13 +15,16 @@ module eu_fp_code_sidelobe
     output logic        [SPREAD_W-1:0] spread     // floor(log2(R(0)^2 / max R(k)^2))
 );
 
+  localparam int unsigned SLICE_W = 32;  // code elements multiplied per cycle
+  localparam int unsigned SLICES = CODE_LEN_MAX / SLICE_W;
+  localparam int unsigned SLICE_SEL_W = $clog2(SLICES);
   localparam int unsigned CORR_W = CODE_IDX_W + 2;  // R(k) from -128 to 128
+  localparam int unsigned PART_W = $clog2(SLICE_W) + 2;
   localparam int unsigned MAG_W = CODE_IDX_W + 1;
   localparam int unsigned SQUARE_W = 2 * MAG_W;
   localparam int unsigned LEVEL_W = $clog2(SQUARE_W);
-  localparam int unsigned GROUP_W = 8;
-  localparam int unsigned GROUPS = CODE_LEN_MAX / GROUP_W;
-  localparam int unsigned PART_W = $clog2(GROUP_W) + 2;
+
+  typedef trit_t [SLICE_W-1:0] slice_t;
 
   function automatic logic [LEVEL_W-1:0] top_bit(logic [SQUARE_W-1:0] value);
     logic [LEVEL_W-1:0] position;
@@ -30,47 +33,77 @@ module eu_fp_code_sidelobe
     return position;
   endfunction
 
+  // ELEMENT MASK AND WRAP POINT
+  // Elements from L on are zeroed, so the table may hold anything there. The
+  // table itself is read while the sweep runs and must stay unchanged.
+  logic [CODE_LEN_MAX-1:0] used;
+  logic [CODE_LEN_MAX-1:0] wraps;
+
+  always_comb begin
+    for (int i = 0; i < CODE_LEN_MAX; i++) begin
+      used[i]  = CODE_LEN_W'(i) < code_len;
+      wraps[i] = CODE_LEN_W'(i + 1) == code_len;
+    end
+  end
+
   // SHIFT SEQUENCE
-  // The rotated copy steps one element a cycle, so shift k is formed in cycle
-  // k after the start. Elements from L on are never used.
-  code_table_t                    rotated;
-  logic        [CODE_LEN_MAX-1:0] used;
-  logic        [CODE_LEN_MAX-1:0] wraps;
-  logic                           stepping;
-  code_len_t                      shift;
+  // Shift k takes SLICES cycles, one slice a cycle, and then the rotated copy
+  // steps one element.
+  code_table_t                   rotated;
+  logic                          stepping;
+  code_len_t                     shift;
+  logic        [SLICE_SEL_W-1:0] slice;
+  logic                          last_slice;
+  logic                          last_shift;
+
+  assign last_slice = slice == SLICE_SEL_W'(SLICES - 1);
+  assign last_shift = {1'b0, shift} + 1'b1 >= {1'b0, code_len};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stepping <= 1'b0;
       shift    <= '0;
+      slice    <= '0;
     end else if (start) begin
       stepping <= 1'b1;
       shift    <= '0;
+      slice    <= '0;
     end else if (stepping) begin
-      shift <= shift + 1'b1;
-      if ({1'b0, shift} + 1'b1 >= {1'b0, code_len}) stepping <= 1'b0;
+      slice <= slice + 1'b1;
+      if (last_slice) begin
+        shift <= shift + 1'b1;
+        if (last_shift) stepping <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (start) begin
-      rotated <= code;
-      for (int i = 0; i < CODE_LEN_MAX; i++) begin
-        used[i]  <= CODE_LEN_W'(i) < code_len;
-        wraps[i] <= CODE_LEN_W'(i + 1) == code_len;
-      end
-    end else if (stepping) begin
+      for (int i = 0; i < CODE_LEN_MAX; i++) rotated[i] <= used[i] ? code[i] : TRIT_ZERO;
+    end else if (stepping && last_slice) begin
       for (int i = 0; i < CODE_LEN_MAX; i++) begin
         if (wraps[i]) rotated[i] <= rotated[0];
-        else if (i < CODE_LEN_MAX - 1) rotated[i] <= rotated[(i+1)%CODE_LEN_MAX];
+        else if (i < CODE_LEN_MAX - 1) rotated[i] <= rotated[i+1];
       end
     end
   end
 
-  // PRODUCTS AND GROUP SUMS
+  // SLICE PRODUCTS
+  slice_t                   base_slice;
+  slice_t                   rotated_slice;
   logic                     part_valid;
+  logic                     part_first;
+  logic                     part_last;
   logic                     part_zero;
-  logic signed [PART_W-1:0] parts      [GROUPS];
+  logic signed [PART_W-1:0] part;
+
+  always_comb begin
+    for (int j = 0; j < SLICE_W; j++) begin
+      base_slice[j] = used[slice*SLICE_W+j] ? code[slice*SLICE_W+j] : TRIT_ZERO;
+    end
+  end
+
+  assign rotated_slice = rotated[slice*SLICE_W+:SLICE_W];
 
   always_ff @(posedge clk) begin
     if (!rst_n) part_valid <= 1'b0;
@@ -78,35 +111,35 @@ module eu_fp_code_sidelobe
   end
 
   always_ff @(posedge clk) begin
-    part_zero <= shift == '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      logic signed [PART_W-1:0] sum;
-      sum = '0;
-      for (int j = 0; j < GROUP_W; j++) begin
-        if (used[g*GROUP_W+j]) begin
-          sum = sum + PART_W'(trit_value(code[g*GROUP_W+j]) * trit_value(rotated[g*GROUP_W+j]));
-        end
-      end
-      parts[g] <= sum;
+    logic signed [PART_W-1:0] sum;
+    sum = '0;
+    for (int j = 0; j < SLICE_W; j++) begin
+      sum = sum + PART_W'(trit_value(base_slice[j]) * trit_value(rotated_slice[j]));
     end
+    part       <= sum;
+    part_first <= slice == '0;
+    part_last  <= last_slice;
+    part_zero  <= shift == '0;
   end
 
   // CORRELATION
+  logic signed [CORR_W-1:0] corr;
   logic                     corr_valid;
   logic                     corr_zero;
-  logic signed [CORR_W-1:0] corr;
+  logic signed [CORR_W-1:0] total;
+
+  assign total = (part_first ? CORR_W'(0) : corr) + CORR_W'(part);
 
   always_ff @(posedge clk) begin
     if (!rst_n) corr_valid <= 1'b0;
-    else corr_valid <= part_valid;
+    else corr_valid <= part_valid && part_last;
   end
 
   always_ff @(posedge clk) begin
-    logic signed [CORR_W-1:0] sum;
-    sum = '0;
-    for (int g = 0; g < GROUPS; g++) sum = sum + CORR_W'(parts[g]);
-    corr      <= sum;
-    corr_zero <= part_zero;
+    if (part_valid) begin
+      corr      <= total;
+      corr_zero <= part_zero;
+    end
   end
 
   // PEAK AND WORST SIDELOBE
@@ -129,7 +162,7 @@ module eu_fp_code_sidelobe
 
   always_ff @(posedge clk) begin
     if (!rst_n) sweep_end <= 1'b0;
-    else sweep_end <= corr_valid && !part_valid;
+    else sweep_end <= corr_valid && !stepping && !part_valid;
   end
 
   // SPREAD IN OCTAVES

@@ -2,28 +2,32 @@
 module eu_fp_nbr
   import eu_pkg::*;
 (
-    input  logic     clk,
-    input  logic     rst_n,
-    input  logic     start,
-    input  cir_idx_t first,
-    input  cir_idx_t peak,
-    input  cir_len_t size,
-    input  logic     cyclic,
-    output logic     rd_valid,
-    input  logic     rd_ready,
-    output cir_idx_t rd_addr,
-    input  logic     rd_data_valid,
-    input  tap_t     rd_data,
-    output logic     done,
-    output cir_idx_t top,
-    output power_t   power_before,
-    output power_t   power_top,
-    output power_t   power_after
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     start,
+    input  cir_idx_t                 first,
+    input  cir_idx_t                 peak,
+    input  cir_len_t                 size,
+    input  logic                     cyclic,
+    output logic                     rd_valid,
+    input  logic                     rd_ready,
+    output cir_idx_t                 rd_addr,
+    input  logic                     rd_data_valid,
+    output logic                     power_request,
+    output logic     [FP_SLOT_W-1:0] power_request_slot,
+    input  logic                     slot_valid,
+    input  power_t                   slot_power,
+    input  logic     [FP_SLOT_W-1:0] slot,
+    output logic                     done,
+    output cir_idx_t                 top,
+    output power_t                   power_before,
+    output power_t                   power_top,
+    output power_t                   power_after
 );
 
-  localparam int unsigned READS = 7;  // first-1 to first+5
+  localparam int unsigned READS = FP_READS;  // first-1 to first+5
   localparam int unsigned WALK_MAX = 4;
-  localparam int unsigned SLOT_W = $clog2(READS);
+  localparam int unsigned SLOT_W = FP_SLOT_W;
   localparam int unsigned COUNT_W = $clog2(READS + 1);
   localparam int unsigned STEP_W = $clog2(WALK_MAX + 1);
   localparam int unsigned LO_W = POWER_W / 2;
@@ -73,23 +77,10 @@ module eu_fp_nbr
   end
 
   // POWERS
-  logic                slot_valid;
-  power_t              slot_power;
-  logic   [SLOT_W-1:0] slot;
-  power_t              powers     [READS];
+  power_t powers[READS];
 
-  eu_fp_power #(
-      .TAG_W(SLOT_W)
-  ) u_power (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (active && rd_data_valid),
-      .in_tap   (rd_data),
-      .in_tag   (answered[SLOT_W-1:0]),
-      .out_valid(slot_valid),
-      .out_power(slot_power),
-      .out_tag  (slot)
-  );
+  assign power_request      = active && rd_data_valid;
+  assign power_request_slot = answered[SLOT_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) stored <= '0;

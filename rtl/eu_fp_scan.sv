@@ -16,6 +16,12 @@ module eu_fp_scan
     input  cir_idx_t                    in_idx,
     input  tap_t                        in_tap,
     input  logic                        in_last,
+    input  logic                        read_valid,        // neighbourhood taps after the stream
+    input  tap_t                        read_tap,
+    input  logic     [   FP_SLOT_W-1:0] read_slot,
+    output logic                        read_power_valid,
+    output power_t                      read_power,
+    output logic     [   FP_SLOT_W-1:0] read_power_slot,
     output logic                        done,
     output power_t                      noise,
     output logic                        peak_valid,
@@ -133,22 +139,44 @@ module eu_fp_scan
   end
 
   // POWER
-  logic   power_valid;
-  power_t power;
-  tag_t   power_tag;
+  // The neighbourhood reads only start after the stream has left this unit, so
+  // they share its squarer.
+  typedef struct packed {
+    logic read;
+    tag_t tap;
+  } power_tag_t;
+
+  logic       power_out_valid;
+  logic       power_valid;
+  power_t     power;
+  power_tag_t power_in_tag;
+  power_tag_t power_out_tag;
+  tag_t       power_tag;
+
+  always_comb begin
+    power_in_tag.read = !in_valid;
+    power_in_tag.tap  = in_tag;
+    if (!in_valid) power_in_tag.tap.idx = CIR_IDX_W'(read_slot);
+  end
 
   eu_fp_power #(
-      .TAG_W($bits(tag_t))
+      .TAG_W($bits(power_tag_t))
   ) u_power (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (in_valid),
-      .in_tap   (in_tap),
-      .in_tag   (in_tag),
-      .out_valid(power_valid),
+      .in_valid (in_valid || read_valid),
+      .in_tap   (in_valid ? in_tap : read_tap),
+      .in_tag   (power_in_tag),
+      .out_valid(power_out_valid),
       .out_power(power),
-      .out_tag  (power_tag)
+      .out_tag  (power_out_tag)
   );
+
+  assign power_valid      = power_out_valid && !power_out_tag.read;
+  assign power_tag        = power_out_tag.tap;
+  assign read_power_valid = power_out_valid && power_out_tag.read;
+  assign read_power       = power;
+  assign read_power_slot  = FP_SLOT_W'(power_out_tag.tap.idx);
 
   // NOISE AND THRESHOLD
   logic [POWER_W:0] threshold;

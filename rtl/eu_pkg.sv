@@ -133,6 +133,8 @@ package eu_pkg;
 
   localparam int unsigned FP_LEVEL_W = 6;  // floor(log2) of a power
   localparam int unsigned FP_COVER_TAPS = 256;  // last taps held to the peak-relative floor
+  localparam int unsigned FP_READS = 7;  // neighbourhood reads per job
+  localparam int unsigned FP_SLOT_W = $clog2(FP_READS);
 
   typedef logic [CIR_IDX_W-1:0] cir_idx_t;
   typedef logic [CIR_LEN_W-1:0] cir_len_t;

@@ -90,6 +90,8 @@ Neighbourhood reads
 
 After the stream, the engine issues exactly seven reads on ``rd_valid`` and
 ``rd_addr``, one per accepted read (``rd_valid`` and ``rd_ready`` high). The
+read taps are squared by the same power unit as the stream, which is idle by
+then. The
 source answers each accepted read with one ``rd_data_valid`` pulse carrying
 ``rd_data``, in order, at any latency from zero cycles up. The engine
 accepts a new job only after the result, so no read of one job can meet a
@@ -235,10 +237,11 @@ with a bound of 208 or less. The level store is indexed by the index modulo
 256.
 
 The code sidelobe is formed by ``eu_fp_code_sidelobe`` from the code table
-and CODE_LEN at every RX_START, one shift ``k`` a cycle, and is ready
-``L + 6`` cycles later (at most 134 cycles). The code table and CODE_LEN
-must not change while the block is armed. A preamble job that is offered
-earlier waits, but no preamble CIR can be ready that soon after the arm.
+and CODE_LEN at every RX_START. It multiplies 32 elements a cycle, so one
+shift ``k`` takes four cycles, and it is ready ``4L + 6`` cycles after the
+arm (at most 518 cycles). The code table and CODE_LEN must not change while
+the block is armed. A preamble job that is offered earlier waits until the
+sidelobe is known.
 
 We keep the sidelobe guard. The floor is relative to the peak only, while
 the precursor sidelobe of the chip pulse follows every path, 18.4 dB below

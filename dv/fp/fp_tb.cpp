@@ -129,7 +129,7 @@ Job sts_job(int size, std::vector<Path> paths, double sigma, unsigned thresh, un
 }
 
 // SOURCES AND BENCH
-constexpr int kArmCycles = 140;  // longest code sidelobe sweep, L = 128, and its pipeline
+constexpr int kArmCycles = 530;  // longest code sidelobe sweep, L = 128, and its pipeline
 
 struct Outcome {
   int errors = 0;

@@ -6,6 +6,7 @@ export VERILOG_FILES = $(addprefix $(EU_ROOT)/rtl/,eu_pkg.sv eu_cir_if.sv eu_csr
 export SDC_FILE = $(EU_ROOT)/syn/eu_top.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 export CORNER = WC
 export CORNERS = WC BC
