@@ -35,14 +35,35 @@ module eu_fp_code_sidelobe
 
   // ELEMENT MASK AND WRAP POINT
   // Elements from L on are zeroed, so the table may hold anything there. The
-  // table itself is read while the sweep runs and must stay unchanged.
+  // table itself is read while the sweep runs and must stay unchanged. Both
+  // masks come from a split decode of L - 1, which keeps them to one gate per
+  // element.
+  localparam int unsigned LOW_W = 3;
+  localparam int unsigned LOWS = 2 ** LOW_W;
+  localparam int unsigned HIGHS = CODE_LEN_MAX / LOWS;
+
+  logic [  CODE_IDX_W-1:0] last_idx;
+  logic [        LOWS-1:0] low_is;
+  logic [        LOWS-1:0] low_from;
+  logic [       HIGHS-1:0] high_is;
+  logic [       HIGHS-1:0] high_above;
   logic [CODE_LEN_MAX-1:0] used;
   logic [CODE_LEN_MAX-1:0] wraps;
 
+  assign last_idx = CODE_IDX_W'(code_len - 1'b1);
+
   always_comb begin
+    for (int j = 0; j < LOWS; j++) begin
+      low_is[j]   = last_idx[LOW_W-1:0] == LOW_W'(j);
+      low_from[j] = last_idx[LOW_W-1:0] >= LOW_W'(j);
+    end
+    for (int h = 0; h < HIGHS; h++) begin
+      high_is[h]    = last_idx[CODE_IDX_W-1:LOW_W] == (CODE_IDX_W - LOW_W)'(h);
+      high_above[h] = last_idx[CODE_IDX_W-1:LOW_W] > (CODE_IDX_W - LOW_W)'(h);
+    end
     for (int i = 0; i < CODE_LEN_MAX; i++) begin
-      used[i]  = CODE_LEN_W'(i) < code_len;
-      wraps[i] = CODE_LEN_W'(i + 1) == code_len;
+      wraps[i] = high_is[i/LOWS] && low_is[i%LOWS];
+      used[i]  = high_above[i/LOWS] || (high_is[i/LOWS] && low_from[i%LOWS]);
     end
   end
 

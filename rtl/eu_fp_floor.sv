@@ -50,7 +50,6 @@ module eu_fp_floor
   end
 
   // FLOOR LEVEL
-  logic                    level_valid;
   logic                    open_floor;
   rel_t                    floor_rel;
   logic signed [GAP_W-1:0] floor_gap;
@@ -58,8 +57,8 @@ module eu_fp_floor
   assign floor_gap = GAP_W'(level_of(peak_power)) - GAP_W'(distance) - GAP_W'(thresh_level);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) level_valid <= 1'b0;
-    else level_valid <= check;
+    if (!rst_n) done <= 1'b0;
+    else done <= check;
   end
 
   always_ff @(posedge clk) begin
@@ -70,15 +69,10 @@ module eu_fp_floor
   end
 
   // PASS MAP
-  always_ff @(posedge clk) begin
-    if (!rst_n) done <= 1'b0;
-    else done <= level_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (level_valid) begin
-      for (int s = 0; s < FP_COVER_TAPS; s++) pass[s] <= open_floor || levels[s] >= floor_rel;
-    end
+  // Held from done until the next job, so the encoder reads it without a
+  // register of its own.
+  always_comb begin
+    for (int s = 0; s < FP_COVER_TAPS; s++) pass[s] = open_floor || levels[s] >= floor_rel;
   end
 
 endmodule

@@ -394,8 +394,8 @@ cycle of read latency or of ``rd_ready`` low adds to it.
      - 13
    * - sidelobe guard compare and drain of pending taps
      - 5
-   * - floor level and floor pass map
-     - 2
+   * - floor level
+     - 1
    * - map mask and priority encoder
      - 4
    * - seven reads and their powers
@@ -411,7 +411,7 @@ cycle of read latency or of ``rd_ready`` low adds to it.
    * - result register
      - 1
    * - total, from the cycle of the ``tap_last`` handshake to ``res.valid``
-     - 77
+     - 76
 
 The preamble job of a frame runs during correlation. The STS job, if it
 arrives while the preamble job runs, follows its result. With a 256-tap STS

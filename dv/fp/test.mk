@@ -27,12 +27,13 @@ sweep-fp: build-fp
 
 # Cell count of the first-path engine with its parts, mapped to ASAP7 with the
 # unit hierarchy kept as make synth maps the whole design, outside the
-# per-landing check
+# per-landing check. The first line is the total, because the flat-port
+# wrapper holds no cells of its own.
 .PHONY: synth-fp
 synth-fp:
 	mkdir -p $(BUILD)/synth_fp
 	cd $(BUILD)/synth_fp && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/dv/fp/synth_config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth_fp synth
-	sed -n '/=== design hierarchy ===/,$$p' $(BUILD)/synth_fp/reports/asap7/fp/base/synth_stat.txt \
-	  | grep -E "eu_fp" | tee $(BUILD)/synth_fp/units.txt
-	grep -q -E "^ +[0-9]+ .* eu_fp\$$eu_fp_tb\.dut$$" $(BUILD)/synth_fp/units.txt
+	sed -n '/=== design hierarchy ===/,/wires/p' $(BUILD)/synth_fp/reports/asap7/fp/base/synth_stat.txt \
+	  | grep -E "eu_" | tee $(BUILD)/synth_fp/units.txt
+	grep -q -E " eu_fp_tb$$" $(BUILD)/synth_fp/units.txt
