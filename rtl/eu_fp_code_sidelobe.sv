@@ -110,21 +110,36 @@ module eu_fp_code_sidelobe
   end
 
   // SLICE PRODUCTS
-  slice_t                   base_slice;
-  slice_t                   rotated_slice;
-  logic                     part_valid;
-  logic                     part_first;
-  logic                     part_last;
-  logic                     part_zero;
-  logic signed [PART_W-1:0] part;
+  slice_t                    base_slice;
+  slice_t                    rotated_slice;
+  logic                      part_valid;
+  logic                      part_first;
+  logic                      part_last;
+  logic                      part_zero;
+  logic signed [ PART_W-1:0] part;
+
+  // Slices are picked from arrays, so each element sees a four-way mux
+  // rather than a shifter over the whole table.
+  slice_t                    code_slices   [SLICES];
+  slice_t                    rotated_slices[SLICES];
+  logic        [SLICE_W-1:0] used_slices   [SLICES];
 
   always_comb begin
-    for (int j = 0; j < SLICE_W; j++) begin
-      base_slice[j] = used[slice*SLICE_W+j] ? code[slice*SLICE_W+j] : TRIT_ZERO;
+    for (int n = 0; n < SLICES; n++) begin
+      for (int j = 0; j < SLICE_W; j++) begin
+        code_slices[n][j]    = code[n*SLICE_W+j];
+        rotated_slices[n][j] = rotated[n*SLICE_W+j];
+        used_slices[n][j]    = used[n*SLICE_W+j];
+      end
     end
   end
 
-  assign rotated_slice = rotated[slice*SLICE_W+:SLICE_W];
+  always_comb begin
+    rotated_slice = rotated_slices[slice];
+    for (int j = 0; j < SLICE_W; j++) begin
+      base_slice[j] = used_slices[slice][j] ? code_slices[slice][j] : TRIT_ZERO;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) part_valid <= 1'b0;
