@@ -49,7 +49,9 @@ module eu_fp_scan
   localparam int unsigned PARKED_RUNS = RUNS - 1;
   localparam int unsigned RUN_W = $clog2(RUNS + 1);
   localparam int unsigned FILL_W = $clog2(GUARD_TAPS + 1);
-  localparam int unsigned DRAIN_W = $clog2(GUARD_TAPS + 2);
+  localparam int unsigned PARKED_TAPS = PARKED_RUNS * GUARD_TAPS;
+  localparam int unsigned DRAIN_TAPS = GUARD_TAPS + 1 + PARKED_TAPS;
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_TAPS + 1);
   localparam int unsigned DIST_W = CIR_LEN_W + 1;
   localparam int unsigned HALF_W = POWER_W / 2;
   localparam int unsigned SHIFT_MAX = 15;
@@ -289,18 +291,19 @@ module eu_fp_scan
   // first taps of every run are kept for the taps that precede them by index
   // but arrive later. The last slot of recent holds the tap being written to
   // the map.
-  pending_t               recent       [GUARD_TAPS+1];
-  pending_t               parked       [ PARKED_RUNS] [GUARD_TAPS];
-  head_t                  heads        [        RUNS] [GUARD_TAPS];
+  pending_t recent[GUARD_TAPS+1];
+  pending_t parked[PARKED_RUNS][GUARD_TAPS];
+  head_t heads[RUNS][GUARD_TAPS];
 
-  logic     [  RUN_W-1:0] runs;
-  logic     [ FILL_W-1:0] head_fill;
-  cir_idx_t               next_idx;
-  logic     [DRAIN_W-1:0] drain;
-  logic                   run_break;
-  logic                   new_run;
-  pending_t               arrival;
-  head_t                  arrival_head;
+  logic [RUN_W-1:0] runs;
+  logic [FILL_W-1:0] head_fill;
+  cir_idx_t next_idx;
+  logic [DRAIN_W-1:0] drain;
+  logic [PARKED_RUNS-1:0] draining;  // parked set retiring into the map
+  logic run_break;
+  logic new_run;
+  pending_t arrival;
+  head_t arrival_head;
 
   assign run_break = cmp_valid && runs != '0 && runs != RUN_W'(RUNS) && cmp_idx != next_idx;
   assign new_run   = cmp_valid && (runs == '0 || run_break);
@@ -460,8 +463,12 @@ module eu_fp_scan
       recent[0].cand <= 1'b0;
       for (int j = 1; j <= GUARD_TAPS; j++) recent[j] <= recent_now[j-1];
       for (int e = 0; e < PARKED_RUNS; e++) begin
-        parked[e][0].cand <= 1'b0;
-        for (int k = 1; k < GUARD_TAPS; k++) parked[e][k] <= parked_now[e][k-1];
+        if (draining[e]) begin
+          parked[e][0].cand <= 1'b0;
+          for (int k = 1; k < GUARD_TAPS; k++) parked[e][k] <= parked_now[e][k-1];
+        end else begin
+          parked[e] <= parked_now[e];
+        end
       end
     end else begin
       for (int j = 0; j < GUARD_TAPS; j++) recent[j] <= recent_now[j];
@@ -471,12 +478,19 @@ module eu_fp_scan
   end
 
   // DRAIN
-  // After the last tap the pending taps shift out through the retiring slot and
-  // the ends of the parked sets, one per cycle each.
+  // After the last tap the recent taps shift out through the retiring slot, and
+  // then each parked set through its end, so the map has a single write port.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) drain <= '0;
-    else if (cmp_valid && cmp_last) drain <= DRAIN_W'(GUARD_TAPS + 1);
+    else if (cmp_valid && cmp_last) drain <= DRAIN_W'(DRAIN_TAPS);
     else if (drain != '0) drain <= drain - 1'b1;
+  end
+
+  always_comb begin
+    for (int e = 0; e < PARKED_RUNS; e++) begin
+      draining[e] = drain > DRAIN_W'((PARKED_RUNS - 1 - e) * GUARD_TAPS) &&
+          drain <= DRAIN_W'((PARKED_RUNS - e) * GUARD_TAPS);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -485,19 +499,23 @@ module eu_fp_scan
   end
 
   // CROSSING MAP
-  always_ff @(posedge clk) begin
-    if (clear) begin
-      crossings <= '0;
-    end else begin
-      if (recent_now[GUARD_TAPS].cand && !recent_now[GUARD_TAPS].veto)
-        crossings[recent_now[GUARD_TAPS].idx] <= 1'b1;
-      if (drain != '0) begin
-        for (int e = 0; e < PARKED_RUNS; e++) begin
-          if (parked_now[e][GUARD_TAPS-1].cand && !parked_now[e][GUARD_TAPS-1].veto)
-            crossings[parked_now[e][GUARD_TAPS-1].idx] <= 1'b1;
-        end
+  logic     retire;
+  cir_idx_t retire_idx;
+
+  always_comb begin
+    retire     = recent_now[GUARD_TAPS].cand && !recent_now[GUARD_TAPS].veto;
+    retire_idx = recent_now[GUARD_TAPS].idx;
+    for (int e = 0; e < PARKED_RUNS; e++) begin
+      if (draining[e]) begin
+        retire     = parked_now[e][GUARD_TAPS-1].cand && !parked_now[e][GUARD_TAPS-1].veto;
+        retire_idx = parked_now[e][GUARD_TAPS-1].idx;
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear) crossings <= '0;
+    else if (retire) crossings[retire_idx] <= 1'b1;
   end
 
 endmodule

@@ -82,8 +82,9 @@ When a tap does not follow the previous one by index, the pending taps are
 parked until the end of the stream, because the taps after them arrive later.
 The first four taps of every run are kept as well, because they guard taps
 that arrive later but lie before them by index. Two parked sets and three
-head sets cover three runs. At the end of the stream the pending and parked
-taps drain into the map in five cycles.
+head sets cover three runs. At the end of the stream the pending taps drain
+into the map, one a cycle through a single write port: the five recent slots
+first and then each parked set, 13 cycles in all.
 
 Neighbourhood reads
 -------------------
@@ -393,7 +394,7 @@ cycle of read latency or of ``rd_ready`` low adds to it.
    * - stream pipeline drain (input, power, threshold delay, compare)
      - 13
    * - sidelobe guard compare and drain of pending taps
-     - 5
+     - 13
    * - floor level
      - 1
    * - map mask and priority encoder
@@ -411,7 +412,7 @@ cycle of read latency or of ``rd_ready`` low adds to it.
    * - result register
      - 1
    * - total, from the cycle of the ``tap_last`` handshake to ``res.valid``
-     - 76
+     - 84
 
 The preamble job of a frame runs during correlation. The STS job, if it
 arrives while the preamble job runs, follows its result. With a 256-tap STS

@@ -1179,10 +1179,10 @@ int main(int argc, char **argv) {
     std::vector<std::string> info;
     for (auto l : bench.latency) {
       info.push_back("tap_last to result " + std::to_string(l) + " cycles");
-      if (l != 76) bench.out.fail("latency " + std::to_string(l) + ", expected 76");
+      if (l != 84) bench.out.fail("latency " + std::to_string(l) + ", expected 84");
     }
     if (bench.latency.size() != jobs.size()) bench.out.fail("missing results");
-    report("latency_76", bench.out, info);
+    report("latency_84", bench.out, info);
   }
 
   // PEAK-RELATIVE FLOOR
