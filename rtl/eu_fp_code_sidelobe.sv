@@ -20,6 +20,7 @@ module eu_fp_code_sidelobe
   localparam int unsigned SLICE_SEL_W = $clog2(SLICES);
   localparam int unsigned CORR_W = CODE_IDX_W + 2;  // R(k) from -128 to 128
   localparam int unsigned PART_W = $clog2(SLICE_W) + 2;
+  localparam int unsigned COUNT_W = $clog2(SLICE_W) + 1;
   localparam int unsigned MAG_W = CODE_IDX_W + 1;
   localparam int unsigned SQUARE_W = 2 * MAG_W;
   localparam int unsigned LEVEL_W = $clog2(SQUARE_W);
@@ -146,12 +147,36 @@ module eu_fp_code_sidelobe
     else part_valid <= stepping;
   end
 
+  // A product of two trits is nonzero when both are, and negative when their
+  // signs differ, so the slice sum is a count of each without a multiplier.
+  logic [SLICE_W-1:0] product_pos;
+  logic [SLICE_W-1:0] product_neg;
+
+  always_comb begin
+    for (int j = 0; j < SLICE_W; j++) begin
+      product_pos[j] = base_slice[j][0] && rotated_slice[j][0] &&
+          base_slice[j][1] == rotated_slice[j][1];
+      product_neg[j] = base_slice[j][0] && rotated_slice[j][0] &&
+          base_slice[j][1] != rotated_slice[j][1];
+    end
+  end
+
+  // Pairwise tree, so each level adds only as many bits as it needs
+  function automatic logic [COUNT_W-1:0] count_ones(logic [SLICE_W-1:0] bits);
+    logic [1:0] pairs[SLICE_W/2];
+    logic [2:0] quads[SLICE_W/4];
+    logic [3:0] octets[SLICE_W/8];
+    logic [4:0] halves[2];
+    for (int n = 0; n < SLICE_W / 2; n++) pairs[n] = 2'(bits[2*n]) + 2'(bits[2*n+1]);
+    for (int n = 0; n < SLICE_W / 4; n++) quads[n] = 3'(pairs[2*n]) + 3'(pairs[2*n+1]);
+    for (int n = 0; n < SLICE_W / 8; n++) octets[n] = 4'(quads[2*n]) + 4'(quads[2*n+1]);
+    for (int n = 0; n < 2; n++) halves[n] = 5'(octets[2*n]) + 5'(octets[2*n+1]);
+    return COUNT_W'(halves[0]) + COUNT_W'(halves[1]);
+  endfunction
+
   always_ff @(posedge clk) begin
     logic signed [PART_W-1:0] sum;
-    sum = '0;
-    for (int j = 0; j < SLICE_W; j++) begin
-      sum = sum + PART_W'(trit_value(base_slice[j]) * trit_value(rotated_slice[j]));
-    end
+    sum = PART_W'(count_ones(product_pos)) - PART_W'(count_ones(product_neg));
     part       <= sum;
     part_first <= slice == '0;
     part_last  <= last_slice;
