@@ -82,7 +82,10 @@ module eu_fp
   always_ff @(posedge clk) begin
     if (state == FP_SETUP) begin
       tail_log2 <= cfg.tail_log2 > size_log2 ? size_log2 : cfg.tail_log2;
-      bound <= CIR_LEN_W'(cfg.bound) >= size ? CIR_IDX_W'(size - 1'b1) : cfg.bound;
+      if (src == CIR_PRE && cfg.bound > CIR_IDX_W'(FP_PRE_BOUND_MAX) &&
+          size > CIR_LEN_W'(FP_MAP_TAPS))
+        bound <= CIR_IDX_W'(FP_PRE_BOUND_MAX);
+      else bound <= CIR_LEN_W'(cfg.bound) >= size ? CIR_IDX_W'(size - 1'b1) : cfg.bound;
     end
   end
 
@@ -109,7 +112,6 @@ module eu_fp
   logic signed [DISTANCE_W-1:0] distance_full;
   logic                         floor_on;
   logic        [FP_LEVEL_W-1:0] floor_distance;
-  cir_idx_t                     cover_start;
 
   eu_fp_code_sidelobe #(
       .SPREAD_W(SPREAD_W)
@@ -141,8 +143,6 @@ module eu_fp
     if (state == FP_SETUP) begin
       floor_on <= cfg.floor_margin != '0 && (src == CIR_STS || (code_valid && !code_ideal));
       floor_distance <= distance_full < 0 ? '0 : FP_LEVEL_W'(distance_full);
-      cover_start <= src == CIR_PRE && size > CIR_LEN_W'(FP_COVER_TAPS) ?
-          CIR_IDX_W'(size - CIR_LEN_W'(FP_COVER_TAPS)) : '0;
     end
   end
 
@@ -188,9 +188,9 @@ module eu_fp
   logic                        peak_valid;
   power_t                      peak_power;
   cir_idx_t                    peak_idx;
-  logic     [CIR_TAPS_MAX-1:0] crossings;
+  logic     [ FP_MAP_TAPS-1:0] crossings;
   logic                        level_valid;
-  cir_idx_t                    level_idx;
+  logic     [FP_MAP_SEL_W-1:0] level_slot;
   logic     [  FP_LEVEL_W-1:0] level;
   logic     [  FP_LEVEL_W-1:0] thresh_level;
 
@@ -222,23 +222,22 @@ module eu_fp
       .peak_idx        (peak_idx),
       .crossings       (crossings),
       .level_valid     (level_valid),
-      .level_idx       (level_idx),
+      .level_slot      (level_slot),
       .level           (level),
       .thresh_level    (thresh_level)
   );
 
   // FLOOR
-  logic                     floor_done;
-  logic [FP_COVER_TAPS-1:0] floor_pass;
+  logic                   floor_done;
+  logic [FP_MAP_TAPS-1:0] floor_pass;
 
   eu_fp_floor u_floor (
       .clk         (clk),
       .rst_n       (rst_n),
       .floor_on    (floor_on),
       .distance    (floor_distance),
-      .cover_start (cover_start),
       .write       (level_valid),
-      .write_idx   (level_idx),
+      .write_slot  (level_slot),
       .write_level (level),
       .thresh_level(thresh_level),
       .check       (scan_done),
@@ -276,17 +275,16 @@ module eu_fp
   cir_idx_t first;
 
   eu_fp_prienc u_prienc (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (search_start),
-      .crossings  (crossings),
-      .floor_pass (floor_pass),
-      .cover_start(cover_start),
-      .low_limit  (low_limit),
-      .peak       (peak),
-      .done       (first_done),
-      .found      (found),
-      .first      (first)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (search_start),
+      .crossings (crossings),
+      .floor_pass(floor_pass),
+      .low_limit (low_limit),
+      .peak      (peak),
+      .done      (first_done),
+      .found     (found),
+      .first     (first)
   );
 
   // NEIGHBOURHOOD

@@ -2,22 +2,20 @@
 module eu_fp_floor
   import eu_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         floor_on,
-    input  logic     [   FP_LEVEL_W-1:0] distance,      // octaves from the peak down to the floor
-    input  cir_idx_t                     cover_start,
-    input  logic                         write,
-    input  cir_idx_t                     write_idx,
-    input  logic     [   FP_LEVEL_W-1:0] write_level,
-    input  logic     [   FP_LEVEL_W-1:0] thresh_level,
-    input  logic                         check,
-    input  power_t                       peak_power,
-    output logic                         done,
-    output logic     [FP_COVER_TAPS-1:0] pass
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      floor_on,
+    input  logic   [  FP_LEVEL_W-1:0] distance,      // octaves from the peak down to the floor
+    input  logic                      write,
+    input  logic   [FP_MAP_SEL_W-1:0] write_slot,
+    input  logic   [  FP_LEVEL_W-1:0] write_level,
+    input  logic   [  FP_LEVEL_W-1:0] thresh_level,
+    input  logic                      check,
+    input  power_t                    peak_power,
+    output logic                      done,
+    output logic   [ FP_MAP_TAPS-1:0] pass
 );
 
-  localparam int unsigned SLOT_W = $clog2(FP_COVER_TAPS);
   localparam int unsigned REL_W = 4;
   localparam int unsigned REL_MAX = 2 ** REL_W - 1;
   localparam int unsigned GAP_W = FP_LEVEL_W + 2;
@@ -42,11 +40,10 @@ module eu_fp_floor
   endfunction
 
   // LEVEL STORE
-  rel_t levels[FP_COVER_TAPS];
+  rel_t levels[FP_MAP_TAPS];
 
   always_ff @(posedge clk) begin
-    if (write && write_idx >= cover_start)
-      levels[write_idx[SLOT_W-1:0]] <= above(write_level, thresh_level);
+    if (write) levels[write_slot] <= above(write_level, thresh_level);
   end
 
   // FLOOR LEVEL
@@ -72,7 +69,7 @@ module eu_fp_floor
   // Held from done until the next job, so the encoder reads it without a
   // register of its own.
   always_comb begin
-    for (int s = 0; s < FP_COVER_TAPS; s++) pass[s] = open_floor || levels[s] >= floor_rel;
+    for (int s = 0; s < FP_MAP_TAPS; s++) pass[s] = open_floor || levels[s] >= floor_rel;
   end
 
 endmodule

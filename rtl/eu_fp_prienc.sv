@@ -1,25 +1,26 @@
-// Pipelined priority encoder for the lowest crossing at or above a limit.
+// Pipelined priority encoder for the lowest candidate at or above a limit.
 module eu_fp_prienc
   import eu_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         start,
-    input  logic     [ CIR_TAPS_MAX-1:0] crossings,
-    input  logic     [FP_COVER_TAPS-1:0] floor_pass,
-    input  cir_idx_t                     cover_start,
-    input  cir_idx_t                     low_limit,
-    input  cir_idx_t                     peak,
-    output logic                         done,
-    output logic                         found,
-    output cir_idx_t                     first
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       start,
+    input  logic     [FP_MAP_TAPS-1:0] crossings,   // window tap index modulo 256
+    input  logic     [FP_MAP_TAPS-1:0] floor_pass,
+    input  cir_idx_t                   low_limit,
+    input  cir_idx_t                   peak,
+    output logic                       done,
+    output logic                       found,
+    output cir_idx_t                   first
 );
 
   localparam int unsigned GROUP_W = 32;
-  localparam int unsigned GROUPS = CIR_TAPS_MAX / GROUP_W;
+  localparam int unsigned GROUPS = FP_MAP_TAPS / GROUP_W;
   localparam int unsigned BIT_SEL_W = $clog2(GROUP_W);
   localparam int unsigned GROUP_SEL_W = $clog2(GROUPS);
-  localparam int unsigned COVER_GROUPS = FP_COVER_TAPS / GROUP_W;
+  localparam int unsigned SLOT_W = $clog2(FP_MAP_TAPS);
+
+  typedef logic [SLOT_W-1:0] slot_t;
 
   function automatic logic [BIT_SEL_W-1:0] lowest_bit(logic [GROUP_W-1:0] bits);
     logic [BIT_SEL_W-1:0] position;
@@ -45,59 +46,68 @@ module eu_fp_prienc
   assign done = stage_valid[2];
 
   // GROUP MASK AND ENCODE
+  // The window spans at most 256 indices, so from the slot of the limit on the
+  // slots hold the indices from the limit up in cyclic order. Slots at or above
+  // it are searched first, and the wrapped slots below it next.
   logic     [GROUP_SEL_W-1:0] limit_group;
-  logic     [  BIT_SEL_W-1:0] limit_bit;
   logic     [    GROUP_W-1:0] edge_mask;
-  logic     [     GROUPS-1:0] group_any;
-  logic     [  BIT_SEL_W-1:0] group_low   [GROUPS];
+  logic     [     GROUPS-1:0] upper_any;
+  logic     [     GROUPS-1:0] lower_any;
+  logic     [  BIT_SEL_W-1:0] upper_low    [GROUPS];
+  logic     [  BIT_SEL_W-1:0] lower_low    [GROUPS];
+  cir_idx_t                   stage1_limit;
   cir_idx_t                   stage1_peak;
 
-  assign limit_group = low_limit[CIR_IDX_W-1:BIT_SEL_W];
-  assign limit_bit   = low_limit[BIT_SEL_W-1:0];
-  assign edge_mask   = '1 << limit_bit;
-
-  // Taps below the covered span are held to the threshold only.
-  logic [GROUP_SEL_W-1:0] cover_group;
-  logic [    GROUP_W-1:0] cover_mask;
-
-  assign cover_group = cover_start[CIR_IDX_W-1:BIT_SEL_W];
-  assign cover_mask  = '1 << cover_start[BIT_SEL_W-1:0];
+  assign limit_group = low_limit[SLOT_W-1:BIT_SEL_W];
+  assign edge_mask   = '1 << low_limit[BIT_SEL_W-1:0];
 
   always_ff @(posedge clk) begin
     for (int g = 0; g < GROUPS; g++) begin
-      logic [GROUP_W-1:0] masked;
-      logic [GROUP_W-1:0] floored;
-      floored = floor_pass[(g%COVER_GROUPS)*GROUP_W+:GROUP_W];
-      if (GROUP_SEL_W'(g) == cover_group) floored = floored | ~cover_mask;
-      else if (GROUP_SEL_W'(g) < cover_group) floored = '1;
-      if (GROUP_SEL_W'(g) > limit_group) masked = crossings[g*GROUP_W+:GROUP_W] & floored;
-      else if (GROUP_SEL_W'(g) == limit_group)
-        masked = crossings[g*GROUP_W+:GROUP_W] & edge_mask & floored;
-      else masked = '0;
-      group_any[g] <= |masked;
-      group_low[g] <= lowest_bit(masked);
+      logic [GROUP_W-1:0] candidates;
+      logic [GROUP_W-1:0] upper;
+      candidates = crossings[g*GROUP_W+:GROUP_W] & floor_pass[g*GROUP_W+:GROUP_W];
+      if (GROUP_SEL_W'(g) > limit_group) upper = candidates;
+      else if (GROUP_SEL_W'(g) == limit_group) upper = candidates & edge_mask;
+      else upper = '0;
+      upper_any[g] <= |upper;
+      upper_low[g] <= lowest_bit(upper);
+      lower_any[g] <= |candidates;
+      lower_low[g] <= lowest_bit(candidates);
     end
-    stage1_peak <= peak;
+    stage1_limit <= low_limit;
+    stage1_peak  <= peak;
   end
 
   // GROUP SELECT
-  logic                       any_crossing;
-  cir_idx_t                   lowest;
+  logic                       any_candidate;
+  slot_t                      distance;
+  cir_idx_t                   stage2_limit;
   cir_idx_t                   stage2_peak;
-  logic     [GROUP_SEL_W-1:0] group;
+  logic     [GROUP_SEL_W-1:0] upper_group;
+  logic     [GROUP_SEL_W-1:0] lower_group;
+  slot_t                      slot;
 
-  assign group = lowest_group(group_any);
+  assign upper_group = lowest_group(upper_any);
+  assign lower_group = lowest_group(lower_any);
+  assign slot = |upper_any ? {upper_group, upper_low[upper_group]} :
+      {lower_group, lower_low[lower_group]};
 
   always_ff @(posedge clk) begin
-    any_crossing <= |group_any;
-    lowest       <= {group, group_low[group]};
-    stage2_peak  <= stage1_peak;
+    any_candidate <= |lower_any;
+    distance      <= slot - stage1_limit[SLOT_W-1:0];
+    stage2_limit  <= stage1_limit;
+    stage2_peak   <= stage1_peak;
   end
 
   // LIMIT AT THE PEAK
+  // A slot that wrapped past the end of the window lands beyond the peak.
+  cir_len_t lowest;
+
+  assign lowest = CIR_LEN_W'(stage2_limit) + CIR_LEN_W'(distance);
+
   always_ff @(posedge clk) begin
-    found <= any_crossing && lowest <= stage2_peak;
-    first <= any_crossing && lowest <= stage2_peak ? lowest : stage2_peak;
+    found <= any_candidate && lowest <= CIR_LEN_W'(stage2_peak);
+    first <= any_candidate && lowest <= CIR_LEN_W'(stage2_peak) ? CIR_IDX_W'(lowest) : stage2_peak;
   end
 
 endmodule

@@ -27,9 +27,9 @@ module eu_fp_scan
     output logic                        peak_valid,
     output power_t                      peak_power,
     output cir_idx_t                    peak_idx,
-    output logic     [CIR_TAPS_MAX-1:0] crossings,
+    output logic     [ FP_MAP_TAPS-1:0] crossings,         // window tap index modulo 256
     output logic                        level_valid,
-    output cir_idx_t                    level_idx,
+    output logic     [FP_MAP_SEL_W-1:0] level_slot,
     output logic     [  FP_LEVEL_W-1:0] level,
     output logic     [  FP_LEVEL_W-1:0] thresh_level
 );
@@ -263,7 +263,7 @@ module eu_fp_scan
   end
 
   assign level_valid = cmp_valid && cmp_window;
-  assign level_idx   = cmp_idx;
+  assign level_slot  = cmp_idx[FP_MAP_SEL_W-1:0];
 
   // PEAK
   eu_fp_peak u_peak (
@@ -499,23 +499,23 @@ module eu_fp_scan
   end
 
   // CROSSING MAP
-  logic     retire;
-  cir_idx_t retire_idx;
+  logic                    retire;
+  logic [FP_MAP_SEL_W-1:0] retire_slot;
 
   always_comb begin
-    retire     = recent_now[GUARD_TAPS].cand && !recent_now[GUARD_TAPS].veto;
-    retire_idx = recent_now[GUARD_TAPS].idx;
+    retire      = recent_now[GUARD_TAPS].cand && !recent_now[GUARD_TAPS].veto;
+    retire_slot = recent_now[GUARD_TAPS].idx[FP_MAP_SEL_W-1:0];
     for (int e = 0; e < PARKED_RUNS; e++) begin
       if (draining[e]) begin
-        retire     = parked_now[e][GUARD_TAPS-1].cand && !parked_now[e][GUARD_TAPS-1].veto;
-        retire_idx = parked_now[e][GUARD_TAPS-1].idx;
+        retire      = parked_now[e][GUARD_TAPS-1].cand && !parked_now[e][GUARD_TAPS-1].veto;
+        retire_slot = parked_now[e][GUARD_TAPS-1].idx[FP_MAP_SEL_W-1:0];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (clear) crossings <= '0;
-    else if (retire) crossings[retire_idx] <= 1'b1;
+    else if (retire) crossings[retire_slot] <= 1'b1;
   end
 
 endmodule

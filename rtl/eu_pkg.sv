@@ -132,7 +132,9 @@ package eu_pkg;
   localparam int unsigned POWER_W = 2 * TAP_W + 1;  // exact squared magnitude
 
   localparam int unsigned FP_LEVEL_W = 6;  // floor(log2) of a power
-  localparam int unsigned FP_COVER_TAPS = 256;  // last taps held to the peak-relative floor
+  localparam int unsigned FP_MAP_TAPS = 256;  // crossing map slots, window index modulo 256
+  localparam int unsigned FP_MAP_SEL_W = $clog2(FP_MAP_TAPS);
+  localparam int unsigned FP_PRE_BOUND_MAX = FP_MAP_TAPS - D0_SAMPLES - 1;  // keeps the window in the map
   localparam int unsigned FP_READS = 7;  // neighbourhood reads per job
   localparam int unsigned FP_SLOT_W = $clog2(FP_READS);
 

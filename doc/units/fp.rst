@@ -118,7 +118,8 @@ From the job (size ``N``, ``bound``, ``tail_start``, ``tail_log2``,
    * - ``k`` (tail length exponent)
      - ``min(tail_log2, floor(log2 N))``
    * - ``b`` (bound)
-     - ``min(bound, N − 1)``
+     - ``min(bound, N − 1)``, and for the preamble with ``N > 256`` at most
+       207
    * - ``ws`` (window start)
      - preamble: ``max(0, N − D0 − b)`` with D0 = 48, STS: 0
    * - ``s`` (sidelobe shift)
@@ -216,9 +217,8 @@ The floor is off when ``floor_margin`` is 0, and for the preamble also when
 
 .. code-block:: text
 
-   F          = min(lev(P(p)) − D, lev(T) + 15)
-   cover      = preamble: max(0, N − 256), STS: 0
-   floor_ok(i) = (floor off) or F ≤ lev(T) or i < cover or lev(P(i)) ≥ F
+   F           = min(lev(P(p)) − D, lev(T) + 15)
+   floor_ok(i) = (floor off) or F ≤ lev(T) or lev(P(i)) ≥ F
    cand(i)    = i is a window tap and P(i) ≥ T and not side(i) and floor_ok(i)
 
 A copy ``k`` elements ahead of a path holds ``(R(k)/R(0))²`` of its power,
@@ -232,10 +232,12 @@ lies 3.01·D to 3.01·(D+1) dB below the peak.
 
 The peak always passes its own floor. The floor never rises more than 15
 octaves above the level of the threshold, because the engine keeps each tap
-level in four bits above ``lev(T)``. Only the last 256 indices of a preamble
-CIR are held to the floor (all of an STS CIR), which covers every window
-with a bound of 208 or less. The level store is indexed by the index modulo
-256.
+level in four bits above ``lev(T)``.
+
+The crossing map and the level store hold 256 slots, indexed by the tap index
+modulo 256. A window never spans more than 256 indices, which is why the
+preamble bound is limited to 207 when ``N > 256`` (207 + D0 + 1 = 256). The
+priority encoder searches the slots cyclically from the slot of ``lo``.
 
 The code sidelobe is formed by ``eu_fp_code_sidelobe`` from the code table
 and CODE_LEN at every RX_START. It multiplies 32 elements a cycle, so one

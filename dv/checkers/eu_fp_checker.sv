@@ -139,8 +139,9 @@ module eu_fp_checker
   logic        [UNITS_W-1:0] back_limit;
   cir_idx_t                  clamped_bound;
 
-  assign clamped_bound = CIR_LEN_W'(flight_bound) >= flight_size ?
-      CIR_IDX_W'(flight_size - 1'b1) : flight_bound;
+  assign clamped_bound = flight_src == CIR_PRE && flight_size > CIR_LEN_W'(FP_MAP_TAPS) &&
+      flight_bound > CIR_IDX_W'(FP_PRE_BOUND_MAX) ? CIR_IDX_W'(FP_PRE_BOUND_MAX) :
+      CIR_LEN_W'(flight_bound) >= flight_size ? CIR_IDX_W'(flight_size - 1'b1) : flight_bound;
 
   always_comb begin
     back_distance = $signed(UNITS_W'({res_result.peak_idx, FRAC_W'(0)})) + UNITS_W'(32) -

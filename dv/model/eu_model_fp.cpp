@@ -58,6 +58,7 @@ FpWindow fp_window(const FpJob &job) {
   while ((2 << log2_size) <= size) log2_size++;
   w.tail_exp = std::min<int>(job.cfg.tail_log2, log2_size);
   w.bound = std::min<int>(job.cfg.bound, size - 1);
+  if (job.src == CirSource::pre && size > kMapTaps) w.bound = std::min(w.bound, kPreBoundMax);
   w.start = job.src == CirSource::pre ? std::max(0, size - kD0Samples - w.bound) : 0;
   return w;
 }
@@ -142,9 +143,8 @@ FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trac
     floor_level = std::min(power_level(any ? peak_power : 0) - distance, threshold_level + kFloorRelMax);
     if (floor_level <= threshold_level) floor_level = -1;
   }
-  const int cover_start = job.src == CirSource::pre ? std::max(0, size - kFloorCoverTaps) : 0;
   if (floor_level >= 0) {
-    for (int i = cover_start; i < size; i++) {
+    for (int i = 0; i < size; i++) {
       if (!map[i] || power_level(p[i]) >= floor_level) continue;
       map[i] = false;
       floored++;

@@ -12,7 +12,8 @@ enum class CirSource { pre = 0, sts = 1 };
 
 constexpr int kGuardTaps = 4;  // W of the sidelobe guard
 
-constexpr int kFloorCoverTaps = 256;  // last taps held to the peak-relative floor
+constexpr int kMapTaps = 256;                        // crossing map slots
+constexpr int kPreBoundMax = kMapTaps - kD0Samples - 1;  // preamble bound when N > 256
 constexpr int kFloorRelMax = 15;     // octaves above the threshold level a tap level keeps
 
 // Facts the engine takes from the register block rather than from the job

@@ -58,9 +58,8 @@ FpDoubleResult fp_double_model(const FpJob &job, const std::vector<std::complex<
   int distance = floor_distance(job);
   if (distance >= 0) {
     int floor_level = std::min(level(any ? peak_power : 0.0) - distance, level(threshold) + kFloorRelMax);
-    int cover_start = job.src == CirSource::pre ? std::max(0, size - kFloorCoverTaps) : 0;
     if (floor_level > level(threshold))
-      for (int i = cover_start; i < size; i++)
+      for (int i = 0; i < size; i++)
         if (map[i] && level(power_of(i)) < floor_level) {
           map[i] = false;
           floored++;
