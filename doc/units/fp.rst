@@ -181,11 +181,12 @@ The guard of a window tap ``i`` looks at the window taps among the next
              preamble: i + d taken modulo N
              STS:      i + d ≥ N is no tap
    side(i) = (s ≠ 0) and P(j) > P(i) · 2^s for some j in G(i)
-   cand(i) = i is a window tap and P(i) ≥ T and not side(i)
+   cross(i) = i is a window tap and P(i) ≥ T and not side(i)
 
 The compare is exact and strict, so a tap exactly ``2^s`` times stronger
-does not drop ``i``. The map holds one bit per index and is set for every
-``i`` with ``cand(i)``. Tail taps are never in ``G(i)``.
+does not drop ``i``. The map bit of ``i`` is set for every ``i`` with
+``cross(i)``, and the floor below turns it into ``cand(i)``. Tail taps are
+never in ``G(i)``.
 
 At the end of the window the guard looks at fewer taps. For the STS CIR the
 last taps have no taps after them. For the preamble CIR the indices after
@@ -219,7 +220,7 @@ The floor is off when ``floor_margin`` is 0, and for the preamble also when
 
    F           = min(lev(P(p)) − D, lev(T) + 15)
    floor_ok(i) = (floor off) or F ≤ lev(T) or lev(P(i)) ≥ F
-   cand(i)    = i is a window tap and P(i) ≥ T and not side(i) and floor_ok(i)
+   cand(i)     = cross(i) and floor_ok(i)
 
 A copy ``k`` elements ahead of a path holds ``(R(k)/R(0))²`` of its power,
 which is at most ``2^−spread``, so with a margin of 1 or more it never
