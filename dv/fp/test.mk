@@ -28,7 +28,8 @@ sweep-fp: build-fp
 # Cell count of the first-path engine with its parts, mapped to ASAP7 with the
 # unit hierarchy kept as make synth maps the whole design, outside the
 # per-landing check. The first line is the total, because the flat-port
-# wrapper holds no cells of its own.
+# wrapper holds no cells of its own. The netlist is then timed between
+# registers at the slow corner with ideal clocks and no wires.
 .PHONY: synth-fp
 synth-fp:
 	mkdir -p $(BUILD)/synth_fp
@@ -37,3 +38,6 @@ synth-fp:
 	sed -n '/=== design hierarchy ===/,/wires/p' $(BUILD)/synth_fp/reports/asap7/fp/base/synth_stat.txt \
 	  | grep -E "eu_" | tee $(BUILD)/synth_fp/units.txt
 	grep -q -E " eu_fp_tb$$" $(BUILD)/synth_fp/units.txt
+	EU_NETLIST=$(CURDIR)/$(BUILD)/synth_fp/results/asap7/fp/base/1_2_yosys.v \
+	  sta -no_splash -exit dv/fp/sta.tcl > $(BUILD)/synth_fp/timing.txt
+	grep -E "^(tns|wns)" $(BUILD)/synth_fp/timing.txt
