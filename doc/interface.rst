@@ -608,7 +608,7 @@ pattern, is locked while a frame is active.
      - 25:16
      - BOUND
      - 32
-     - taps
+     - taps, at most 207 taps are used above 256-sample symbols
    * - FP_PRE_TAIL
      - 9:0
      - TAIL_START
