@@ -52,7 +52,9 @@ Test targets
      - every result field against the bit-true model, the first path
        against the double model, the sidelobe guard, a weak first path,
        aliasing at N = 60, job limits, both sources in arrival order,
-       latency, STS noise alone and STS paths at both ends of the window
+       latency, STS noise alone and STS paths at both ends of the window,
+       the peak-relative floor against code copies, STS polarity sidelobes
+       and weak early paths, and the limit of a code
    * - ``test-relay``
      - ``eu_relay`` alone
      - every result word against the model, each check failing alone, all
@@ -178,7 +180,8 @@ unlocked and holds the sequencer in abort.
 The 30 faults are shared out as below, half in control logic. A unit's
 share is drawn when its own tests first pass, and units tested at the top
 level use ``test-top`` or ``test-txts``. Four more rows were drawn for
-acquisition when its update lanes were rebuilt, so the table holds 34.
+acquisition when its update lanes were rebuilt, and two for the first-path
+engine's peak-relative floor (M35 and M36), so the table holds 36.
 
 .. list-table::
    :header-rows: 1
@@ -208,8 +211,8 @@ acquisition when its update lanes were rebuilt, so the table holds 34.
      - 2
      - yes
    * - first-path engine
-     - 1
      - 2
+     - 3
      - yes
    * - timestamp unit
      - 2
