@@ -19,17 +19,18 @@ module eu_fp
   } fp_state_e;
 
   fp_state_e state;
+  logic      code_busy;  // a preamble job waits while the code sidelobe is formed
 
   // ARBITRATION
-  logic pre_grant;
-  logic sts_grant;
-  logic job_accept;
+  logic      pre_grant;
+  logic      sts_grant;
+  logic      job_accept;
 
   eu_fp_arb u_arb (
       .clk      (clk),
       .rst_n    (rst_n),
       .idle     (rst_n && state == FP_IDLE),
-      .pre_valid(pre.job_valid),
+      .pre_valid(pre.job_valid && !code_busy),
       .sts_valid(sts.job_valid),
       .pre_grant(pre_grant),
       .sts_grant(sts_grant)
@@ -81,7 +82,10 @@ module eu_fp
   always_ff @(posedge clk) begin
     if (state == FP_SETUP) begin
       tail_log2 <= cfg.tail_log2 > size_log2 ? size_log2 : cfg.tail_log2;
-      bound <= CIR_LEN_W'(cfg.bound) >= size ? CIR_IDX_W'(size - 1'b1) : cfg.bound;
+      if (src == CIR_PRE && cfg.bound > CIR_IDX_W'(FP_PRE_BOUND_MAX) &&
+          size > CIR_LEN_W'(FP_MAP_TAPS))
+        bound <= CIR_IDX_W'(FP_PRE_BOUND_MAX);
+      else bound <= CIR_LEN_W'(cfg.bound) >= size ? CIR_IDX_W'(size - 1'b1) : cfg.bound;
     end
   end
 
@@ -90,6 +94,56 @@ module eu_fp
   always_ff @(posedge clk) begin
     if (src == CIR_STS || window_base < 0) window_start <= '0;
     else window_start <= CIR_IDX_W'(window_base);
+  end
+
+  // PEAK-RELATIVE FLOOR DISTANCE
+  // The preamble floor sits margin octaves under the worst code sidelobe. The
+  // STS floor sits margin octaves over the mean polarity sidelobe, 1/M of the
+  // peak for M pulses.
+  localparam int unsigned SPREAD_W = 5;
+  localparam int unsigned BLOCKS_W = STS_SEGS_W + STS_SEG_KCHIPS_W;
+  localparam int unsigned DISTANCE_W = FP_LEVEL_W + 1;
+
+  logic                         code_valid;
+  logic                         code_ideal;
+  logic        [  SPREAD_W-1:0] code_spread;
+  logic        [  BLOCKS_W-1:0] sts_blocks;
+  logic        [FP_LEVEL_W-1:0] pulses_level;
+  logic signed [DISTANCE_W-1:0] distance_full;
+  logic                         floor_on;
+  logic        [FP_LEVEL_W-1:0] floor_distance;
+
+  eu_fp_code_sidelobe #(
+      .SPREAD_W(SPREAD_W)
+  ) u_code_sidelobe (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (csr.rx_start),
+      .code    (csr.code),
+      .code_len(csr.frame_cfg.code_len),
+      .busy    (code_busy),
+      .valid   (code_valid),
+      .ideal   (code_ideal),
+      .spread  (code_spread)
+  );
+
+  assign sts_blocks = BLOCKS_W'(csr.sts_cfg.segs) * BLOCKS_W'(csr.sts_cfg.seg_kchips);
+
+  always_comb begin
+    pulses_level = '0;
+    for (int b = 0; b < BLOCKS_W; b++) if (sts_blocks[b]) pulses_level = FP_LEVEL_W'(b);
+    pulses_level = pulses_level + (csr.sts_cfg.spacing8 ? FP_LEVEL_W'(7) : FP_LEVEL_W'(8));
+  end
+
+  assign distance_full = src == CIR_STS ?
+      DISTANCE_W'(pulses_level) - DISTANCE_W'(cfg.floor_margin) :
+      DISTANCE_W'(code_spread) - DISTANCE_W'(cfg.floor_margin);
+
+  always_ff @(posedge clk) begin
+    if (state == FP_SETUP) begin
+      floor_on <= cfg.floor_margin != '0 && (src == CIR_STS || (code_valid && !code_ideal));
+      floor_distance <= distance_full < 0 ? '0 : FP_LEVEL_W'(distance_full);
+    end
   end
 
   // TAP STREAM
@@ -116,35 +170,80 @@ module eu_fp
     in_last <= src == CIR_STS ? sts.tap_last : pre.tap_last;
   end
 
+  // READ DATA
+  logic rd_data_valid;
+  tap_t rd_data;
+
+  assign rd_data_valid = src == CIR_STS ? sts.rd_data_valid : pre.rd_data_valid;
+  assign rd_data = src == CIR_STS ? sts.rd_data : pre.rd_data;
+
   // SCAN
+  logic                        power_request;
+  logic     [   FP_SLOT_W-1:0] power_request_slot;
+  logic                        read_power_valid;
+  power_t                      read_power;
+  logic     [   FP_SLOT_W-1:0] read_power_slot;
   logic                        scan_done;
   power_t                      noise;
   logic                        peak_valid;
   power_t                      peak_power;
   cir_idx_t                    peak_idx;
-  logic     [CIR_TAPS_MAX-1:0] crossings;
+  logic     [ FP_MAP_TAPS-1:0] crossings;
+  logic                        level_valid;
+  logic     [FP_MAP_SEL_W-1:0] level_slot;
+  logic     [  FP_LEVEL_W-1:0] level;
+  logic     [  FP_LEVEL_W-1:0] thresh_level;
 
   eu_fp_scan u_scan (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .clear         (job_accept),
-      .size          (size),
-      .cyclic        (src == CIR_PRE),
-      .tail_start    (tail_start),
-      .tail_log2     (tail_log2),
-      .window_start  (window_start),
-      .thresh_mult   (cfg.thresh_mult),
-      .sidelobe_shift(cfg.sidelobe_shift),
-      .in_valid      (in_valid),
-      .in_idx        (in_idx),
-      .in_tap        (in_tap),
-      .in_last       (in_last),
-      .done          (scan_done),
-      .noise         (noise),
-      .peak_valid    (peak_valid),
-      .peak_power    (peak_power),
-      .peak_idx      (peak_idx),
-      .crossings     (crossings)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .clear           (job_accept),
+      .size            (size),
+      .cyclic          (src == CIR_PRE),
+      .tail_start      (tail_start),
+      .tail_log2       (tail_log2),
+      .window_start    (window_start),
+      .thresh_mult     (cfg.thresh_mult),
+      .sidelobe_shift  (cfg.sidelobe_shift),
+      .in_valid        (in_valid),
+      .in_idx          (in_idx),
+      .in_tap          (in_tap),
+      .in_last         (in_last),
+      .read_valid      (power_request),
+      .read_tap        (rd_data),
+      .read_slot       (power_request_slot),
+      .read_power_valid(read_power_valid),
+      .read_power      (read_power),
+      .read_power_slot (read_power_slot),
+      .done            (scan_done),
+      .noise           (noise),
+      .peak_valid      (peak_valid),
+      .peak_power      (peak_power),
+      .peak_idx        (peak_idx),
+      .crossings       (crossings),
+      .level_valid     (level_valid),
+      .level_slot      (level_slot),
+      .level           (level),
+      .thresh_level    (thresh_level)
+  );
+
+  // FLOOR
+  logic                   floor_done;
+  logic [FP_MAP_TAPS-1:0] floor_pass;
+
+  eu_fp_floor u_floor (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .floor_on    (floor_on),
+      .distance    (floor_distance),
+      .write       (level_valid),
+      .write_slot  (level_slot),
+      .write_level (level),
+      .thresh_level(thresh_level),
+      .check       (scan_done),
+      .peak_power  (peak_valid ? peak_power : '0),
+      .done        (floor_done),
+      .pass        (floor_pass)
   );
 
   // PEAK AND SEARCH LIMIT
@@ -157,7 +256,7 @@ module eu_fp
 
   always_ff @(posedge clk) begin
     if (!rst_n) search_start <= 1'b0;
-    else search_start <= scan_done;
+    else search_start <= floor_done;
   end
 
   always_ff @(posedge clk) begin
@@ -176,23 +275,22 @@ module eu_fp
   cir_idx_t first;
 
   eu_fp_prienc u_prienc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (search_start),
-      .crossings(crossings),
-      .low_limit(low_limit),
-      .peak     (peak),
-      .done     (first_done),
-      .found    (found),
-      .first    (first)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (search_start),
+      .crossings (crossings),
+      .floor_pass(floor_pass),
+      .low_limit (low_limit),
+      .peak      (peak),
+      .done      (first_done),
+      .found     (found),
+      .first     (first)
   );
 
   // NEIGHBOURHOOD
   logic     rd_valid;
   logic     rd_ready;
   cir_idx_t rd_addr;
-  logic     rd_data_valid;
-  tap_t     rd_data;
   logic     top_done;
   cir_idx_t top;
   power_t   power_before;
@@ -204,27 +302,29 @@ module eu_fp
   assign pre.rd_addr = rd_addr;
   assign sts.rd_addr = rd_addr;
   assign rd_ready = src == CIR_STS ? sts.rd_ready : pre.rd_ready;
-  assign rd_data_valid = src == CIR_STS ? sts.rd_data_valid : pre.rd_data_valid;
-  assign rd_data = src == CIR_STS ? sts.rd_data : pre.rd_data;
 
   eu_fp_nbr u_nbr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .start        (first_done),
-      .first        (first),
-      .peak         (peak),
-      .size         (size),
-      .cyclic       (src == CIR_PRE),
-      .rd_valid     (rd_valid),
-      .rd_ready     (rd_ready),
-      .rd_addr      (rd_addr),
-      .rd_data_valid(rd_data_valid),
-      .rd_data      (rd_data),
-      .done         (top_done),
-      .top          (top),
-      .power_before (power_before),
-      .power_top    (power_top),
-      .power_after  (power_after)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (first_done),
+      .first             (first),
+      .peak              (peak),
+      .size              (size),
+      .cyclic            (src == CIR_PRE),
+      .rd_valid          (rd_valid),
+      .rd_ready          (rd_ready),
+      .rd_addr           (rd_addr),
+      .rd_data_valid     (rd_data_valid),
+      .power_request     (power_request),
+      .power_request_slot(power_request_slot),
+      .slot_valid        (read_power_valid),
+      .slot_power        (read_power),
+      .slot              (read_power_slot),
+      .done              (top_done),
+      .top               (top),
+      .power_before      (power_before),
+      .power_top         (power_top),
+      .power_after       (power_after)
   );
 
   always_ff @(posedge clk) begin

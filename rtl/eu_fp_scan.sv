@@ -16,12 +16,22 @@ module eu_fp_scan
     input  cir_idx_t                    in_idx,
     input  tap_t                        in_tap,
     input  logic                        in_last,
+    input  logic                        read_valid,        // neighbourhood taps after the stream
+    input  tap_t                        read_tap,
+    input  logic     [   FP_SLOT_W-1:0] read_slot,
+    output logic                        read_power_valid,
+    output power_t                      read_power,
+    output logic     [   FP_SLOT_W-1:0] read_power_slot,
     output logic                        done,
     output power_t                      noise,
     output logic                        peak_valid,
     output power_t                      peak_power,
     output cir_idx_t                    peak_idx,
-    output logic     [CIR_TAPS_MAX-1:0] crossings
+    output logic     [ FP_MAP_TAPS-1:0] crossings,         // window tap index modulo 256
+    output logic                        level_valid,
+    output logic     [FP_MAP_SEL_W-1:0] level_slot,
+    output logic     [  FP_LEVEL_W-1:0] level,
+    output logic     [  FP_LEVEL_W-1:0] thresh_level
 );
 
   // Window taps wait this many cycles after the noise adder, so the threshold
@@ -39,7 +49,9 @@ module eu_fp_scan
   localparam int unsigned PARKED_RUNS = RUNS - 1;
   localparam int unsigned RUN_W = $clog2(RUNS + 1);
   localparam int unsigned FILL_W = $clog2(GUARD_TAPS + 1);
-  localparam int unsigned DRAIN_W = $clog2(GUARD_TAPS + 2);
+  localparam int unsigned PARKED_TAPS = PARKED_RUNS * GUARD_TAPS;
+  localparam int unsigned DRAIN_TAPS = GUARD_TAPS + 1 + PARKED_TAPS;
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_TAPS + 1);
   localparam int unsigned DIST_W = CIR_LEN_W + 1;
   localparam int unsigned HALF_W = POWER_W / 2;
   localparam int unsigned SHIFT_MAX = 15;
@@ -93,6 +105,13 @@ module eu_fp_scan
     return o;
   endfunction
 
+  function automatic logic [FP_LEVEL_W-1:0] level_of(logic [CMP_W-1:0] value);
+    logic [FP_LEVEL_W-1:0] position;
+    position = '0;
+    for (int b = 0; b < CMP_W; b++) if (value[b]) position = FP_LEVEL_W'(b);
+    return position;
+  endfunction
+
   function automatic logic greater(order_t o);
     return o.hi_gt | (o.hi_eq & o.lo_gt);
   endfunction
@@ -122,22 +141,44 @@ module eu_fp_scan
   end
 
   // POWER
-  logic   power_valid;
-  power_t power;
-  tag_t   power_tag;
+  // The neighbourhood reads only start after the stream has left this unit, so
+  // they share its squarer.
+  typedef struct packed {
+    logic read;
+    tag_t tap;
+  } power_tag_t;
+
+  logic       power_out_valid;
+  logic       power_valid;
+  power_t     power;
+  power_tag_t power_in_tag;
+  power_tag_t power_out_tag;
+  tag_t       power_tag;
+
+  always_comb begin
+    power_in_tag.read = !in_valid;
+    power_in_tag.tap  = in_tag;
+    if (!in_valid) power_in_tag.tap.idx = CIR_IDX_W'(read_slot);
+  end
 
   eu_fp_power #(
-      .TAG_W($bits(tag_t))
+      .TAG_W($bits(power_tag_t))
   ) u_power (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (in_valid),
-      .in_tap   (in_tap),
-      .in_tag   (in_tag),
-      .out_valid(power_valid),
+      .in_valid (in_valid || read_valid),
+      .in_tap   (in_valid ? in_tap : read_tap),
+      .in_tag   (power_in_tag),
+      .out_valid(power_out_valid),
       .out_power(power),
-      .out_tag  (power_tag)
+      .out_tag  (power_out_tag)
   );
+
+  assign power_valid      = power_out_valid && !power_out_tag.read;
+  assign power_tag        = power_out_tag.tap;
+  assign read_power_valid = power_out_valid && power_out_tag.read;
+  assign read_power       = power;
+  assign read_power_slot  = FP_SLOT_W'(power_out_tag.tap.idx);
 
   // NOISE AND THRESHOLD
   logic [POWER_W:0] threshold;
@@ -213,6 +254,17 @@ module eu_fp_scan
 
   assign cmp_cross = cmp_window && (cmp_hi_gt || (cmp_hi_eq && cmp_lo_ge));
 
+  // TAP LEVELS
+  // The threshold level is taken at the same edge as the compare, so it holds
+  // the final threshold by the time the first window tap level leaves.
+  always_ff @(posedge clk) begin
+    level        <= level_of(compared);
+    thresh_level <= level_of(threshold);
+  end
+
+  assign level_valid = cmp_valid && cmp_window;
+  assign level_slot  = cmp_idx[FP_MAP_SEL_W-1:0];
+
   // PEAK
   eu_fp_peak u_peak (
       .clk       (clk),
@@ -239,18 +291,19 @@ module eu_fp_scan
   // first taps of every run are kept for the taps that precede them by index
   // but arrive later. The last slot of recent holds the tap being written to
   // the map.
-  pending_t               recent       [GUARD_TAPS+1];
-  pending_t               parked       [ PARKED_RUNS] [GUARD_TAPS];
-  head_t                  heads        [        RUNS] [GUARD_TAPS];
+  pending_t recent[GUARD_TAPS+1];
+  pending_t parked[PARKED_RUNS][GUARD_TAPS];
+  head_t heads[RUNS][GUARD_TAPS];
 
-  logic     [  RUN_W-1:0] runs;
-  logic     [ FILL_W-1:0] head_fill;
-  cir_idx_t               next_idx;
-  logic     [DRAIN_W-1:0] drain;
-  logic                   run_break;
-  logic                   new_run;
-  pending_t               arrival;
-  head_t                  arrival_head;
+  logic [RUN_W-1:0] runs;
+  logic [FILL_W-1:0] head_fill;
+  cir_idx_t next_idx;
+  logic [DRAIN_W-1:0] drain;
+  logic [PARKED_RUNS-1:0] draining;  // parked set retiring into the map
+  logic run_break;
+  logic new_run;
+  pending_t arrival;
+  head_t arrival_head;
 
   assign run_break = cmp_valid && runs != '0 && runs != RUN_W'(RUNS) && cmp_idx != next_idx;
   assign new_run   = cmp_valid && (runs == '0 || run_break);
@@ -410,8 +463,12 @@ module eu_fp_scan
       recent[0].cand <= 1'b0;
       for (int j = 1; j <= GUARD_TAPS; j++) recent[j] <= recent_now[j-1];
       for (int e = 0; e < PARKED_RUNS; e++) begin
-        parked[e][0].cand <= 1'b0;
-        for (int k = 1; k < GUARD_TAPS; k++) parked[e][k] <= parked_now[e][k-1];
+        if (draining[e]) begin
+          parked[e][0].cand <= 1'b0;
+          for (int k = 1; k < GUARD_TAPS; k++) parked[e][k] <= parked_now[e][k-1];
+        end else begin
+          parked[e] <= parked_now[e];
+        end
       end
     end else begin
       for (int j = 0; j < GUARD_TAPS; j++) recent[j] <= recent_now[j];
@@ -421,12 +478,19 @@ module eu_fp_scan
   end
 
   // DRAIN
-  // After the last tap the pending taps shift out through the retiring slot and
-  // the ends of the parked sets, one per cycle each.
+  // After the last tap the recent taps shift out through the retiring slot, and
+  // then each parked set through its end, so the map has a single write port.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) drain <= '0;
-    else if (cmp_valid && cmp_last) drain <= DRAIN_W'(GUARD_TAPS + 1);
+    else if (cmp_valid && cmp_last) drain <= DRAIN_W'(DRAIN_TAPS);
     else if (drain != '0) drain <= drain - 1'b1;
+  end
+
+  always_comb begin
+    for (int e = 0; e < PARKED_RUNS; e++) begin
+      draining[e] = drain > DRAIN_W'((PARKED_RUNS - 1 - e) * GUARD_TAPS) &&
+          drain <= DRAIN_W'((PARKED_RUNS - e) * GUARD_TAPS);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -435,19 +499,23 @@ module eu_fp_scan
   end
 
   // CROSSING MAP
-  always_ff @(posedge clk) begin
-    if (clear) begin
-      crossings <= '0;
-    end else begin
-      if (recent_now[GUARD_TAPS].cand && !recent_now[GUARD_TAPS].veto)
-        crossings[recent_now[GUARD_TAPS].idx] <= 1'b1;
-      if (drain != '0) begin
-        for (int e = 0; e < PARKED_RUNS; e++) begin
-          if (parked_now[e][GUARD_TAPS-1].cand && !parked_now[e][GUARD_TAPS-1].veto)
-            crossings[parked_now[e][GUARD_TAPS-1].idx] <= 1'b1;
-        end
+  logic                    retire;
+  logic [FP_MAP_SEL_W-1:0] retire_slot;
+
+  always_comb begin
+    retire      = recent_now[GUARD_TAPS].cand && !recent_now[GUARD_TAPS].veto;
+    retire_slot = recent_now[GUARD_TAPS].idx[FP_MAP_SEL_W-1:0];
+    for (int e = 0; e < PARKED_RUNS; e++) begin
+      if (draining[e]) begin
+        retire      = parked_now[e][GUARD_TAPS-1].cand && !parked_now[e][GUARD_TAPS-1].veto;
+        retire_slot = parked_now[e][GUARD_TAPS-1].idx[FP_MAP_SEL_W-1:0];
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (clear) crossings <= '0;
+    else if (retire) crossings[retire_slot] <= 1'b1;
   end
 
 endmodule

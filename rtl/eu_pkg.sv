@@ -131,6 +131,13 @@ package eu_pkg;
   localparam int unsigned PCIR_LANES = 32;
   localparam int unsigned POWER_W = 2 * TAP_W + 1;  // exact squared magnitude
 
+  localparam int unsigned FP_LEVEL_W = 6;  // floor(log2) of a power
+  localparam int unsigned FP_MAP_TAPS = 256;  // crossing map slots, window index modulo 256
+  localparam int unsigned FP_MAP_SEL_W = $clog2(FP_MAP_TAPS);
+  localparam int unsigned FP_PRE_BOUND_MAX = FP_MAP_TAPS - D0_SAMPLES - 1;  // keeps the window in the map
+  localparam int unsigned FP_READS = 7;  // neighbourhood reads per job
+  localparam int unsigned FP_SLOT_W = $clog2(FP_READS);
+
   typedef logic [CIR_IDX_W-1:0] cir_idx_t;
   typedef logic [CIR_LEN_W-1:0] cir_len_t;
   typedef logic [FP_IDX_W-1:0] fp_idx_t;
@@ -236,6 +243,7 @@ package eu_pkg;
   typedef struct packed {
     logic [7:0] thresh_mult;  // u4.4 of the noise floor
     logic [3:0] sidelobe_shift;  // a tap 2^shift below a close later tap is a sidelobe, 0 disables
+    logic [3:0] floor_margin;  // octaves of the peak-relative floor, 0 disables
     cir_idx_t bound;  // back-search bound in taps
     cir_idx_t tail_start;
     logic [3:0] tail_log2;  // tail length is 2^tail_log2 taps
