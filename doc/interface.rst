@@ -414,10 +414,10 @@ bit lets its status bit drive ``irq``.
      - ``adc_valid`` low after detection
    * - 4
      - PLL_LOSS
-     - PLL lock lost during a frame
+     - PLL lock lost during an RX or a TX, or low at its start
    * - 5
      - TX_DONE
-     - transmission finished or refused
+     - transmission finished, refused or ended by a lock loss
    * - 6
      - TX_LATE
      - delayed TX refused as late
@@ -1287,8 +1287,8 @@ Where requests meet
        the write, and the active frame is aborted as by ABORT.
    * - TX arm during RX
      - allowed. The TX is refused with the late flag at its start if an RX
-       frame is in progress. An RX window that is still searching is closed
-       with RX timeout status.
+       frame is in progress. An RX window that is still searching when the
+       TX starts is closed with RX timeout status.
    * - FIFO pop and push in one cycle
      - both happen, and a full FIFO with a pop accepts the push (in the
        FIFO unit, not yet connected)

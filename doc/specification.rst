@@ -273,8 +273,8 @@ Errors
    * - ``adc_valid`` low after detection
      - frame aborted with a sample-gap error
    * - PLL lock lost during TX or RX
-     - frame aborted, ``tx_en`` low within the synchronizer latency plus one
-       cycle
+     - frame aborted with PLL loss status, and TX done for a TX. ``tx_en``
+       is low within the synchronizer latency plus one cycle.
    * - accumulator or tap saturation
      - value saturates, sticky flag, frame continues
    * - RX or TX start with an illegal (L, δ) pair, or RX while the CIR is

@@ -270,6 +270,7 @@ package eu_pkg;
   } rx_evt_t;
 
   typedef struct packed {
+    logic pll_loss;
     logic tx_done;
     logic tx_late;
   } tx_evt_t;

@@ -495,7 +495,7 @@ module eu_regs
     irq_set[IRQ_RX_TIMEOUT] = csr.rx_evt.rx_timeout;
     irq_set[IRQ_SFD_TIMEOUT] = csr.rx_evt.sfd_timeout;
     irq_set[IRQ_SAMPLE_GAP] = csr.rx_evt.sample_gap;
-    irq_set[IRQ_PLL_LOSS] = csr.rx_evt.pll_loss;
+    irq_set[IRQ_PLL_LOSS] = csr.rx_evt.pll_loss || csr.tx_evt.pll_loss;
     irq_set[IRQ_TX_DONE] = csr.tx_evt.tx_done;
     irq_set[IRQ_TX_LATE] = csr.tx_evt.tx_late;
     irq_set[IRQ_ARM_ERROR] = arm_error;

@@ -7,8 +7,9 @@ interface eu_rx_time_if;
   ts_t  boundary_time;  // T(B), raw ADC time of the boundary sample
   logic rx_frame;  // a frame is being received, TX starts are refused
   logic rx_abort;  // frame dropped, no timestamp
+  logic tx_start;  // a TX starts, a search still open closes
 
-  modport timer(input counter, output boundary, boundary_time, rx_frame, rx_abort);
-  modport tsr(output counter, input boundary, boundary_time, rx_frame, rx_abort);
+  modport timer(input counter, tx_start, output boundary, boundary_time, rx_frame, rx_abort);
+  modport tsr(output counter, tx_start, input boundary, boundary_time, rx_frame, rx_abort);
   modport snk(input counter, boundary, boundary_time, rx_frame, rx_abort);
 endinterface

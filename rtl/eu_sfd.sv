@@ -110,6 +110,7 @@ module eu_sfd
       .pll_locked  (csr.pll_locked),
       .sfd_timeout (csr.sfd_cfg.sfd_timeout),
       .rx_window   (csr.sfd_cfg.rx_window),
+      .tx_start    (rx_time.tx_start),
       .acq_detect  (acq.detect),
       .stream_valid(stream.valid),
       .hit         (hit),

@@ -11,6 +11,7 @@ module eu_sfd_ctrl
     input logic                  pll_locked,
     input logic [PRE_SYMS_W-1:0] sfd_timeout,
     input logic [          31:0] rx_window,
+    input logic                  tx_start,
 
     // RECEIVE PATH
     input logic     acq_detect,
@@ -63,6 +64,8 @@ module eu_sfd_ctrl
   logic                     sfd_timeout_now;
   logic                     window_timeout_now;
   logic                     window_open;
+  logic                     tx_start_q;
+  logic                     tx_close;
   rx_state_e                state_next;
 
   assign idle = state == RX_IDLE;
@@ -79,9 +82,9 @@ module eu_sfd_ctrl
   assign hit_now = (state == RX_PREAMBLE) && hit && !error_now;
   assign sfd_timeout_now    = (state == RX_PREAMBLE) && !error_now && !hit && start_valid &&
       (start_count == timeout_frame_q);
-  assign set = (state == RX_SEARCH) && search && acq_detect && !error_now;
-  assign window_timeout_now = (state == RX_SEARCH) && !error_now && !set && window_limited_q &&
-      (window_left_q == '0);
+  assign set = (state == RX_SEARCH) && search && acq_detect && !error_now && !tx_close;
+  assign window_timeout_now = (state == RX_SEARCH) && !error_now && !set &&
+      (tx_close || (window_limited_q && (window_left_q == '0)));
   assign window_open = !window_limited_q || (window_left_q != '0);
 
   assign enable = state == RX_PREAMBLE;
@@ -125,6 +128,19 @@ module eu_sfd_ctrl
         end
         default: state_next = RX_IDLE;
       endcase
+    end
+  end
+
+  // TX START
+  // A TX start closes a search with RX timeout status. The start is held one
+  // cycle longer to catch a search armed in the same cycle.
+  assign tx_close = tx_start || tx_start_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tx_start_q <= 1'b0;
+    end else begin
+      tx_start_q <= tx_start;
     end
   end
 

@@ -52,7 +52,9 @@ module eu_tsr
   ts_t                           lead_margin;
   logic                          abort;
   logic                          start_hit;
+  logic                          start_due;
   logic                          late;
+  logic                          pll_end;
 
   assign abort = csr.abort || !csr.pll_locked;
 
@@ -61,6 +63,17 @@ module eu_tsr
   assign lead_margin = start_time - counter - ts_t'({csr.ts_cfg.tx_lead, CYCLE_LSB'(0)});
   assign late = lead_margin[TS_W-1];
   assign start_hit = start_time[TS_W-1:CYCLE_LSB] == cycle_count;
+
+  // With TX_LEAD at zero the start can fall in the cycle of the late check,
+  // where it is not late, so the match is taken there too. A match in that
+  // cycle with TX_LEAD above zero is always late, and testing the lead keeps
+  // the late adder out of the start path.
+  assign start_due = start_hit &&
+      (tx_state == TX_WAIT || (tx_state == TX_CHECK && csr.ts_cfg.tx_lead == '0));
+
+  // A lock loss ends the TX with PLL_LOSS and TX_DONE, because software did
+  // not ask for the end. A TX_START without lock ends the same way.
+  assign pll_end = !csr.pll_locked && !csr.abort && (tx_state != TX_IDLE || csr.tx_start);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -72,10 +85,13 @@ module eu_tsr
         TX_IDLE:       if (csr.tx_start) tx_state <= TX_SPAN;
         TX_SPAN:       tx_state <= TX_START_TIME;
         TX_START_TIME: tx_state <= TX_CHECK;
-        TX_CHECK:      tx_state <= late ? TX_IDLE : TX_WAIT;
-        TX_WAIT: begin
-          if (start_hit) begin
+        TX_CHECK, TX_WAIT: begin
+          if (tx_state == TX_CHECK && late) begin
+            tx_state <= TX_IDLE;
+          end else if (start_due) begin
             tx_state <= rx_time.rx_frame ? TX_IDLE : TX_SEND;
+          end else begin
+            tx_state <= TX_WAIT;
           end
         end
         TX_SEND:       if (tx.done) tx_state <= TX_IDLE;
@@ -103,9 +119,10 @@ module eu_tsr
     end
   end
 
-  assign tx.start      = (tx_state == TX_WAIT) && start_hit && !rx_time.rx_frame && !abort;
-  assign tx.start_lane = start_time[CYCLE_LSB-1];
-  assign tx.abort      = abort;
+  assign tx.start         = start_due && !rx_time.rx_frame && !abort;
+  assign tx.start_lane    = start_time[CYCLE_LSB-1];
+  assign tx.abort         = abort;
+  assign rx_time.tx_start = tx.start;
 
   // TX EVENTS AND TIMESTAMP
   always_ff @(posedge clk) begin
@@ -115,10 +132,11 @@ module eu_tsr
       csr.tx_ts       <= '0;
     end else begin
       csr.tx_evt.tx_late <= !abort && ((tx_state == TX_CHECK && late)
-          || (tx_state == TX_WAIT && start_hit && rx_time.rx_frame));
-      csr.tx_evt.tx_done <= !abort && ((tx_state == TX_SEND && tx.done)
+          || (start_due && rx_time.rx_frame));
+      csr.tx_evt.tx_done <= pll_end || (!abort && ((tx_state == TX_SEND && tx.done)
           || (tx_state == TX_CHECK && late)
-          || (tx_state == TX_WAIT && start_hit && rx_time.rx_frame));
+          || (start_due && rx_time.rx_frame)));
+      csr.tx_evt.pll_loss <= pll_end;
       csr.tx_ts_valid <= !abort && tx_state == TX_SEND && tx.done;
       if (!abort && tx_state == TX_SEND && tx.done) begin
         csr.tx_ts <= rmarker_time + ts_t'(csr.ts_cfg.tx_ant_dly);

@@ -47,7 +47,7 @@ Ports
      - out
      - timebase, state and decisions
    * - ``rx_time`` (``eu_rx_time_if.timer``)
-     - ``counter`` in
+     - ``counter``, ``tx_start`` in
      - ``boundary``, ``boundary_time``, ``rx_frame``, ``rx_abort``
    * - ``front_ctrl`` (``eu_front_ctrl_if.timer``)
      - out
@@ -134,6 +134,10 @@ taking effect in cycle ``x+1``:
      - W > 0, cycle x is window cycle W and no detection
      - ``RX_IDLE``
      - ``rx_timeout`` event, ``rx_en`` low
+   * - ``RX_SEARCH``
+     - ``rx_time.tx_start`` in cycle x or x−1
+     - ``RX_IDLE``
+     - ``rx_timeout`` event, ``rx_en`` low
    * - ``RX_PREAMBLE``
      - SFD hit in the decision stage
      - ``RX_SFD``
@@ -159,6 +163,10 @@ The window cycles are numbered from 1, starting in the cycle after the
 accepted ``rx_start``. A detection is accepted in window cycles 1 to W.
 Acquisition's ``search`` is a registered output, so a detection reported in
 the very cycle that ends the search is still taken.
+
+A TX start closes the search and wins over a detection in the same cycle. It
+is held for one more cycle, so that a search armed in the cycle of the TX
+start is closed too.
 
 ``rx_en`` is high in every state except ``RX_IDLE``. ``agc_freeze`` and
 ``rx_time.rx_frame`` are high in ``RX_PREAMBLE``, ``RX_SFD`` and ``RX_STS``,
@@ -368,7 +376,7 @@ in cycle x+1, and the correlator drops the STS. ZEROIZE reaches the timer as
 
 When several conditions meet in one cycle the first in this list wins:
 abort, PLL loss, sample gap, end of frame at B or after the STS, SFD hit,
-SFD timeout, detection, RX window timeout. ``abort`` in the same cycle as ``rx_start``
+SFD timeout, TX start, detection, RX window timeout. ``abort`` in the same cycle as ``rx_start``
 leaves the receiver idle.
 
 STS timing

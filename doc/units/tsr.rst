@@ -35,7 +35,9 @@ Otherwise the unit waits until bits 39:8 of the counter equal bits 39:8 of
 the start time and pulses the sequencer's start. Bit 7 of the start time,
 which is bit 7 of the first chip's time, puts the first chip into the second
 chip lane. Because the counter steps by one in bits 39:8, the match happens
-exactly once.
+exactly once. The match is taken in the cycle of the late check as well,
+which can happen only with ``TX_LEAD`` at 0, so a TX that passes the late
+rule always leaves at its start time.
 
 If a frame is being received when the match comes, the TX is refused:
 ``TX_LATE`` and ``TX_DONE`` are set and nothing leaves. When the last chip
@@ -43,9 +45,12 @@ has left, ``TX_DONE`` is set and the TX timestamp is latched:
 
 ``TX_TS = RMARKER + TX_ANT_DLY  (mod 2^40)``
 
-``ABORT`` or a loss of PLL lock ends a scheduled or running TX at once with no
-event. The sequencer drops ``tx_en`` in the cycle after the abort reaches it,
-so after a lock loss ``tx_en`` is low within the two synchronizer cycles plus
+``ABORT`` ends a scheduled or running TX at once with no event. A loss of PLL
+lock ends it in the same way but sets ``PLL_LOSS`` and ``TX_DONE`` with no
+timestamp, because software did not ask for the end and may be waiting for
+``TX_DONE``. A TX start while the synchronized lock is low ends the same way.
+The sequencer drops ``tx_en`` in the cycle after the abort reaches it, so
+after a lock loss ``tx_en`` is low within the two synchronizer cycles plus
 one.
 
 RX timestamp

@@ -102,16 +102,20 @@ module eu_rx_front_checker
   logic             code_event;
   logic             code_step;
   logic [AGE_W-1:0] window_cycles;
+  logic [      3:0] window_log2_last;
+  logic [      3:0] window_log2_end;  // value at the last sample of the window
 
   assign code_event = agc_code != previous_code || previous_restart || !previous_rst_n;
   assign code_step = rst_n && previous_rst_n && !previous_restart && agc_code != previous_code;
-  assign window_cycles = AGE_W'(1) << agc_window_log2;
+  assign window_cycles = AGE_W'(1) << window_log2_end;
 
   always_ff @(posedge clk) begin
     previous_code    <= agc_code;
     previous_restart <= restart;
     previous_rst_n   <= rst_n;
     previous_hold    <= agc_freeze || !agc_enable;
+    window_log2_last <= agc_window_log2;
+    window_log2_end  <= window_log2_last;
     if (!rst_n) begin
       code_age <= '0;
     end else if (code_event) begin

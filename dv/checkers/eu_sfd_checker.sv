@@ -266,12 +266,16 @@ module eu_sfd_checker
   ) == RX_PREAMBLE |-> rx_evt.sfd_timeout && !acq_search)
   else $error("search resumed without an SFD timeout or without a search gap");
 
+  // A reset of one cycle leaves the state of before the reset in $past, and
+  // the reset is then the cause.
   a_to_idle :
   assert property (@(posedge clk) disable iff (!rst_n) rx_state == RX_IDLE && $past(
       rx_state
   ) != RX_IDLE |-> rx_evt.rx_done || rx_evt.rx_timeout || rx_evt.sfd_timeout || rx_evt.sample_gap ||
       rx_evt.pll_loss || $past(
       abort
+  ) || !$past(
+      rst_n
   ))
   else $error("receiver went idle without a cause");
 
@@ -320,9 +324,12 @@ module eu_sfd_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       rx_en == (rx_state != RX_IDLE) &&
       agc_freeze == (rx_state inside {RX_PREAMBLE, RX_SFD, RX_STS}) && rx_frame == agc_freeze &&
-      (!acq_search || rx_state == RX_SEARCH) && frame_state == $past(
+      (!acq_search || rx_state == RX_SEARCH) &&
+      frame_state == ($past(
+      rst_n
+  ) ? $past(
       rx_state
-  ))
+  ) : RX_IDLE))
   else $error("state outputs inconsistent");
 
   a_restart :

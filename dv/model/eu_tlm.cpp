@@ -777,8 +777,8 @@ void TlmModel::step(bool rst_n, bool pll_lock) {
   if (pulse & EU_CTRL_TX_START) arm_tx();
 
   // PLL LOSS
-  // The synchronized lock ends any frame, after ABORT in priority. The TX end
-  // gives no TX event, and whether it gives PLL_LOSS is left open.
+  // The synchronized lock ends any frame, after ABORT in priority. A TX ended
+  // by it sets PLL_LOSS and TX_DONE.
   if (!pll_sync_[1] && !abort) {
     if (tx_.phase != TxPhase::idle || rx_.searching) ++stats_.pll_losses;
     if (rx_.searching) {
@@ -787,11 +787,12 @@ void TlmModel::step(bool rst_n, bool pll_lock) {
     }
     if (tx_.phase != TxPhase::idle && tx_.phase != TxPhase::ending) {
       end_tx(now_);
-      raise(EU_IRQ_PLL_LOSS, now_ + 1, now_ + kPllLossLast, true);
+      raise(EU_IRQ_PLL_LOSS | EU_IRQ_TX_DONE, now_ + 2, now_ + kPllLossLast);
     } else if (tx_.phase == TxPhase::ending) {
-      // The last chip has left, and the done event may or may not survive.
+      // The last chip has left, so the unit may already be idle.
       for (Window& window : windows_)
         if (window.mask & (EU_IRQ_TX_DONE | EU_IRQ_TX_LATE)) window.maybe = true;
+      raise(EU_IRQ_PLL_LOSS | EU_IRQ_TX_DONE, now_ + 2, now_ + kPllLossLast, true);
       if (tx_ts_last_) tx_ts_next_certain_ = false;
     }
   }

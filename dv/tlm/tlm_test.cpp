@@ -789,7 +789,9 @@ bool case_pll_loss(uint64_t seed) {
       bench.idle(4);
       if (bench.top().tx_en) bench.fail("tx_en high after a lock loss");
       while (bench.cycle() < frame.last + 20) bench.idle(1);
-      if (read_value(bench, EU_REG_IRQ_STATUS) & EU_IRQ_TX_DONE) bench.fail("TX_DONE after a lock loss");
+      const uint32_t irq = read_value(bench, EU_REG_IRQ_STATUS);
+      if ((irq & (EU_IRQ_TX_DONE | EU_IRQ_PLL_LOSS | EU_IRQ_TX_LATE)) != (EU_IRQ_TX_DONE | EU_IRQ_PLL_LOSS))
+        bench.fail("TX ended by a lock loss, IRQ_STATUS 0x%04x", irq);
       bench.read(EU_REG_STATUS);
       bench.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
     }
@@ -810,10 +812,8 @@ bool case_pll_loss(uint64_t seed) {
   return bench.healthy();
 }
 
-// Lock lost while the chips of a TX are on the air. The timestamp unit ends
-// such a TX with no TX event, while the interface sets PLL_LOSS for a lock
-// lost during a frame. The model leaves PLL_LOSS open, and this case expects
-// it set, because no other event tells software that the TX was cut short.
+// Lock lost while the chips of a TX are on the air. The TX ends with PLL_LOSS
+// and TX_DONE.
 bool case_pll_loss_in_tx(uint64_t seed) {
   Lockstep bench(seed, false, "pll_loss_in_tx");
   bench.reset(kResetCycles);
@@ -826,7 +826,8 @@ bool case_pll_loss_in_tx(uint64_t seed) {
   bench.set_pll(true);
   while (bench.cycle() < frame.last + 20) bench.idle(1);
   const uint32_t irq = read_value(bench, EU_REG_IRQ_STATUS);
-  if (!(irq & EU_IRQ_PLL_LOSS)) bench.fail("TX cut short by a lock loss, IRQ_STATUS 0x%04x without PLL_LOSS", irq);
+  if ((irq & (EU_IRQ_PLL_LOSS | EU_IRQ_TX_DONE)) != (EU_IRQ_PLL_LOSS | EU_IRQ_TX_DONE))
+    bench.fail("TX cut short by a lock loss, IRQ_STATUS 0x%04x without PLL_LOSS and TX_DONE", irq);
   return bench.healthy();
 }
 

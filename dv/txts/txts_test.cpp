@@ -313,7 +313,8 @@ bool case_counter_wrap(uint64_t seed) {
 }
 
 // pll_lock falls in cycle x of the frame. tx_en may stay high through the
-// two synchronizer cycles and must be low from x + 3.
+// two synchronizer cycles and must be low from x + 3. The TX ends with
+// TX_DONE and PLL_LOSS and without a timestamp.
 bool case_pll_loss(uint64_t seed) {
   TsBench ts(seed, kWatchdogCycles, "pll_loss");
   ts.reset();
@@ -338,7 +339,9 @@ bool case_pll_loss(uint64_t seed) {
   const size_t allowed = size_t(drop + kSyncCycles + 1 - uint64_t(first_cycle));
   ts.run(schedule.port_cycles + 200);
   good &= check_chips(ts, config, allowed, kSyncCycles + 1);
-  if (ts.top().irq) good = ts.fail("TX event after a PLL loss");
+  constexpr uint32_t kLossIrqs = EU_IRQ_TX_DONE | EU_IRQ_PLL_LOSS;
+  if ((ts.read(EU_REG_IRQ_STATUS) & (kLossIrqs | EU_IRQ_TX_LATE)) != kLossIrqs)
+    good = ts.fail("a PLL loss did not end the TX with TX_DONE and PLL_LOSS alone");
   if (ts.read_ts(EU_REG_TX_TS_LO) != old_ts) good = ts.fail("TX_TS latched after a PLL loss");
   if (ts.read(EU_REG_STATUS) & EU_STATUS_TX_BUSY) good = ts.fail("TX_BUSY after a PLL loss");
 
@@ -358,7 +361,8 @@ bool case_pll_loss(uint64_t seed) {
   ts.top().pll_lock = 1;
   ts.run(500 + tx_schedule(waiting).port_cycles);
   if (!ts.bench().tx().empty()) good = ts.fail("scheduled frame left after a PLL loss");
-  if (ts.top().irq) good = ts.fail("TX event after a PLL loss while scheduled");
+  if ((ts.read(EU_REG_IRQ_STATUS) & (kLossIrqs | EU_IRQ_TX_LATE)) != kLossIrqs)
+    good = ts.fail("a PLL loss did not end the scheduled TX with TX_DONE and PLL_LOSS alone");
 
   ts.run(10);
   TxFrameConfig next = random_frame(ts.random(), 31, 2, 16, 8);
