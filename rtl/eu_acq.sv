@@ -259,7 +259,7 @@ module eu_acq
   logic                                tracking;
   logic                                cfo_close;
   logic  [  WINDOW_W-1:0]              cfo_window;
-  corr_t                               cfo_sample;
+  corr_t                               unused_rake_sample;
   logic  [CHIP_LANES-1:0]              early_hit;
   logic  [CHIP_LANES-1:0][EARLY_W-1:0] early_offset;
   logic  [CHIP_LANES-1:0]              ref_hit;
@@ -287,7 +287,7 @@ module eu_acq
       .amplitude   (acq.amplitude),
       .cfo_close   (cfo_close),
       .cfo_window  (cfo_window),
-      .cfo_sample  (cfo_sample),
+      .cfo_sample  (unused_rake_sample),
       .early_hit   (early_hit),
       .early_offset(early_offset),
       .ref_hit     (ref_hit)
@@ -303,9 +303,12 @@ module eu_acq
       .delta_log2 (setup.delta_log2),
       .cfo_pairs  (setup.cfo_pairs),
       .base_clear (frame.state == RX_IDLE),
+      .ref_addr   (setup.ref_addr),
+      .frame      (frame),
+      .chip_ok    (tag_pipe[5].track),
+      .y          (y),
       .close      (cfo_close),
       .window     (cfo_window),
-      .sample     (cfo_sample),
       .coarse_load(front_ctrl.coarse_load),
       .coarse_freq(front_ctrl.coarse_freq)
   );

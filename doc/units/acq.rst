@@ -28,7 +28,8 @@ measured from the stream cycle that carries the chip concerned.
    * - ``eu_acq_rake``
      - chip offsets, rake windows, channel estimate, soft values
    * - ``eu_acq_cfo``
-     - symbol-pair products, CORDIC and the NCO word
+     - outputs near the reference path, symbol-pair products, CORDIC and the
+       NCO word
    * - ``eu_acq_cordic``
      - iterative vectoring CORDIC, one step a cycle
    * - ``eu_acq_recip``
@@ -402,13 +403,30 @@ sweep.
 Coarse carrier offset
 ---------------------
 
-Let ``c_w = y_0`` as kept after window ``w`` closes. For windows 1 to C the
-unit sums
+The pairing keeps its own copies ``r_{−1}``, ``r_0`` and ``r_{+1}`` of the
+last correlator output of a tracked chip at the offsets −1, 0 and +1 (``u`` of
+Lδ − 1, 0 and 1). They are cleared at detection and do not depend on the rake
+span or on whether the rake is armed. When both chips of a cycle land on the
+same offset, chip 1 is kept. Let
+
+``c_w = r_{−1} + r_0 + r_{+1}``
+
+as they stand after the stream cycle of window ``w``'s closing chip, both
+chips of that cycle included (13 bits signed per rail). For windows 1 to C
+the unit sums
 
 ``X + jY = Σ_{w=1}^{C} c_w · conj(c_{w−1})``
 
-exactly (26 bits signed per rail). After window C it runs a vectoring CORDIC
-on 30-bit signed ``(x, y)`` and a 16-bit angle ``z`` in units of 2^−16 turn:
+exactly (29 bits signed per rail).
+
+We sum three offsets because a slip after detection moves the chip grid by
+one sample against the frame addresses, and the reference path then moves to
+offset −1 or +1 for the rest of the frame or until the next slip. Pairing
+offset 0 alone then pairs noise, and the coarse word can be far enough off
+to turn the soft values and lose the SFD.
+
+After window C the unit runs a vectoring CORDIC on 30-bit signed ``(x, y)``
+and a 16-bit angle ``z`` in units of 2^−16 turn:
 
 - pre-rotation: when X < 0 and Y ≥ 0, ``(x, y) = (Y, −X)`` and
   ``z = 16384``; when X < 0 and Y < 0, ``(x, y) = (−Y, X)`` and

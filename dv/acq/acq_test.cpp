@@ -798,6 +798,29 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
     cases.push_back(setup);
   }
 
+  // SLIP AFTER DETECTION
+  // The detection comes in cycle 1301 and a borrow 86 cycles later moves the
+  // reference path from offset 0 to offset -1 while the symbols are paired.
+  {
+    Setup setup;
+    setup.code_len = 31;
+    setup.delta_log2 = 4;
+    setup.name = "cfo_slip_after_detect_L31_d16";
+    setup.acq = acq_config(book, 31, 4);
+    setup.channel.amplitude = 24.0;
+    setup.channel.noise_sigma = 2.0;
+    setup.channel.cfo_ppm = 20.0;
+    setup.channel.carrier_hz = 8.0e9;
+    setup.channel.paths = {{4.5, 1.0}};
+    setup.drift = 3023;  // first borrow in stream cycle 1387, lane 1
+    setup.pre_syms = 24;
+    setup.check_cfo = true;
+    setup.check_origin = false;
+    setup.seed = seed * 1000 + cases.size();
+    setup.expect_detections = 1;
+    cases.push_back(setup);
+  }
+
   // SLIP ON THE LAST RAKE OFFSET
   // The frame start puts a lane-3 slip on the chip at ra, so the next chip
   // repeats ra at the start of the following cycle.

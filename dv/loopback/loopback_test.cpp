@@ -1096,40 +1096,51 @@ bool case_rms(uint64_t seed, const RmsRun& run) {
 
 // Bias and RMS over sample-clock offsets with the matching DRIFT, the phase
 // wrap at a random place in each frame
+// One frame of the sample-clock sweep, drawn from the seed, the pair, the
+// offset and the frame number.
+LinkResult drift_frame(uint64_t seed, const Pair& pair, double ppm, int n, const char* name, bool* built) {
+  constexpr double kAmplitude = 6.0;
+  constexpr double kNominalPnrDb = 34.0;
+  const TxFrameConfig frame = link_frame(pair.code_len, pair.delta_log2, 64, kLinkSfdLen);
+  const uint64_t frame_seed = seed * 10000 + uint64_t(std::lround(ppm + 50.0)) * 100 + uint64_t(n);
+  Random random(frame_seed * 29 + uint64_t(pair.code_len));
+  LinkOptions options;
+  options.delay = random.uniform(20.0, 300.0);
+  options.phase = random.uniform(0.0, 6.28);
+  options.amplitude = kAmplitude;
+  options.noise_sigma = noise_for_pnr(frame, kAmplitude, kNominalPnrDb);
+  options.sco_ppm = ppm;
+  options.drift = drift_word(ppm);
+  std::string why;
+  const Burst* burst = frame_burst(frame_seed, frame, why);
+  *built = burst != nullptr;
+  if (!burst) {
+    std::fprintf(stderr, "%s: %s\n", name, why.c_str());
+    return LinkResult{};
+  }
+  const int64_t arm_offset = probe_arm_offset(frame_seed, options, frame, name);
+  const double period = wrap_grid(options, arm_offset).period;
+  place_wrap(*burst, options, arm_offset, random.uniform(-period, 0.0));
+  return known_delay(frame_seed, pair.code_len, pair.delta_log2, options, 1e9, name);
+}
+
 bool case_drift_sweep(uint64_t seed) {
   const char* name = "sco_sweep";
   const std::vector<Pair> pairs = {{127, 2}, {31, 4}};
   const std::vector<double> offsets = {-40, -30, -20, -10, 10, 20, 30, 40};
   constexpr int kFrames = 12;
-  constexpr double kAmplitude = 6.0;
-  constexpr double kNominalPnrDb = 34.0;
   bool good = true;
   Tally total;
   for (const Pair& pair : pairs) {
-    const TxFrameConfig frame = link_frame(pair.code_len, pair.delta_log2, 64, kLinkSfdLen);
     for (double ppm : offsets) {
       Tally tally;
       for (int n = 0; n < kFrames; ++n) {
-        const uint64_t frame_seed = seed * 10000 + uint64_t(std::lround(ppm + 50.0)) * 100 + uint64_t(n);
-        Random random(frame_seed * 29 + uint64_t(pair.code_len));
-        LinkOptions options;
-        options.delay = random.uniform(20.0, 300.0);
-        options.phase = random.uniform(0.0, 6.28);
-        options.amplitude = kAmplitude;
-        options.noise_sigma = noise_for_pnr(frame, kAmplitude, kNominalPnrDb);
-        options.sco_ppm = ppm;
-        options.drift = drift_word(ppm);
-        std::string why;
-        const Burst* burst = frame_burst(frame_seed, frame, why);
-        if (!burst) {
-          std::fprintf(stderr, "%s: %s\n", name, why.c_str());
-          return false;
-        }
-        const int64_t arm_offset = probe_arm_offset(frame_seed, options, frame, name);
-        const double period = wrap_grid(options, arm_offset).period;
-        place_wrap(*burst, options, arm_offset, random.uniform(-period, 0.0));
-        const LinkResult result = known_delay(frame_seed, pair.code_len, pair.delta_log2, options, 1e9, name);
+        bool built = false;
+        const LinkResult result = drift_frame(seed, pair, ppm, n, name, &built);
+        if (!built) return false;
         if (!result.good) {
+          std::printf("%s: (%d, %d) %+3.0f ppm, frame %d failed\n", name, pair.code_len, 1 << pair.delta_log2,
+                      ppm, n);
           good = false;
           continue;
         }
@@ -1229,6 +1240,12 @@ std::vector<Case> build_cases(bool sweep) {
     }
   }
   cases.push_back({"sco_no_drift_p20_127_4", case_no_drift});
+  // Frame 4 of the sweep at (31, 16) and +20 ppm, where a slip follows the
+  // detection within a symbol
+  cases.push_back({"sco_slip_p20_31_16", [](uint64_t) {
+                     bool built = false;
+                     return drift_frame(1, Pair{31, 4}, 20.0, 4, "sco_slip_p20_31_16", &built).good;
+                   }});
   for (double ppm : {40.0, -40.0}) {
     const std::string name = "sco_wrap_scan_" + ppm_name(ppm) + "_31_4";
     cases.push_back({name, [=](uint64_t seed) { return case_wrap_scan(seed, ppm, name); }});

@@ -1,7 +1,6 @@
 #include "eu_model_acq.h"
 
 #include <algorithm>
-#include <cstdlib>
 
 namespace eu {
 
@@ -165,6 +164,9 @@ bool AcqModel::begin(uint64_t cycle, bool search, bool frame_idle, int* origin_a
   updates_ = 0;
   cfo_x_ = cfo_y_ = 0;
   c_prev_i_ = c_prev_q_ = 0;
+  near_i_.fill(0);
+  near_q_.fill(0);
+  cfo_window_ = -1;
   coarse_pending_ = false;
   g0_ = 0;
   ge_.assign(size_t(early_span_ + 1), 0);
@@ -229,6 +231,10 @@ void AcqModel::end(const AcqStream& stream, const AcqTimebase& timebase) {
       if (address >= 0) track_chip(c, address, yi[c], yq[c], mags[c], timebase.sym_count);
     }
     closed = window_ != before;
+
+    // The pair takes the near outputs of both chips of the closing cycle.
+    if (cfo_window_ >= 0) pair_window(cfo_window_);
+    cfo_window_ = -1;
   }
 
   pc_ = (pc_ + 1) % (n_samples() / 4);
@@ -304,6 +310,13 @@ void AcqModel::track_chip(int, int address, int yi, int yq, int mag, int sym_cou
   const int u = d >> 1;
   const int j = u <= ra_ ? u : u - chips;
 
+  // outputs near the reference path
+  const int near = u == chips - 1 ? 0 : u <= 1 ? u + 1 : -1;
+  if (near >= 0) {
+    near_i_[size_t(near)] = yi;
+    near_q_[size_t(near)] = yq;
+  }
+
   // early sums
   if (u == 0) g0_ = saturate(g0_ + mag, 0, EARLY_SUM_MAX);
   if (early_span_ > 0 && u >= chips - early_span_) {
@@ -367,26 +380,8 @@ void AcqModel::close_window(int sym_count) {
   soft.amplitude = amplitude;
   events_.push_back(soft);
 
-  // COARSE CARRIER OFFSET
+  cfo_window_ = w;
   const int pairs = std::max(config_.cfo_pairs, 1);
-  const size_t zero = size_t(rb_);
-  const int c_i = y_i_[zero];
-  const int c_q = y_q_[zero];
-  if (w >= 1 && w <= pairs) {
-    cfo_x_ += int64_t(c_i) * c_prev_i_ + int64_t(c_q) * c_prev_q_;
-    cfo_y_ += int64_t(c_q) * c_prev_i_ - int64_t(c_i) * c_prev_q_;
-  }
-  c_prev_i_ = c_i;
-  c_prev_q_ = c_q;
-  if (w == pairs) {
-    const int theta = cordic_angle(cfo_x_, cfo_y_);
-    const int shift = 12 + config_.delta_log2;
-    const int64_t f = (int64_t(theta) * recip(config_.code_len) + (int64_t(1) << (shift - 1))) >> shift;
-    coarse_theta_ = theta;
-    coarse_f_ = int(wrap_signed(f, 24));
-    coarse_pending_ = true;
-    coarse_cycle_ = cycle_ + COARSE_LATENCY;
-  }
 
   // CHANNEL ESTIMATE UPDATE
   if (w >= pairs + 5) {
@@ -407,6 +402,27 @@ void AcqModel::close_window(int sym_count) {
 
   floor_b_ = saturate(floor_b_ + mu_, 0, FLOOR_MAX);
   ++window_;
+}
+
+void AcqModel::pair_window(int w) {
+  const int pairs = std::max(config_.cfo_pairs, 1);
+  const int c_i = near_i_[0] + near_i_[1] + near_i_[2];
+  const int c_q = near_q_[0] + near_q_[1] + near_q_[2];
+  if (w >= 1 && w <= pairs) {
+    cfo_x_ += int64_t(c_i) * c_prev_i_ + int64_t(c_q) * c_prev_q_;
+    cfo_y_ += int64_t(c_q) * c_prev_i_ - int64_t(c_i) * c_prev_q_;
+  }
+  c_prev_i_ = c_i;
+  c_prev_q_ = c_q;
+  if (w == pairs) {
+    const int theta = cordic_angle(cfo_x_, cfo_y_);
+    const int shift = 12 + config_.delta_log2;
+    const int64_t f = (int64_t(theta) * recip(config_.code_len) + (int64_t(1) << (shift - 1))) >> shift;
+    coarse_theta_ = theta;
+    coarse_f_ = int(wrap_signed(f, 24));
+    coarse_pending_ = true;
+    coarse_cycle_ = cycle_ + COARSE_LATENCY;
+  }
 }
 
 }  // namespace eu

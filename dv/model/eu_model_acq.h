@@ -104,6 +104,7 @@ class AcqModel {
   void search_cycle(const std::array<int, 2>& mags);
   void track_chip(int index, int address, int yi, int yq, int mag, int sym_count);
   void close_window(int sym_count);
+  void pair_window(int w);
   int requantize(int sum) const;
 
   AcqConfig config_;
@@ -140,6 +141,9 @@ class AcqModel {
   std::vector<int> y_i_, y_q_;  // last captured output per offset, index j + rb
   std::vector<int> h_i_, h_q_;  // channel estimate per offset
   int updates_ = 0;
+  std::array<int, 3> near_i_{};  // last output at offsets -1, 0 and +1
+  std::array<int, 3> near_q_{};
+  int cfo_window_ = -1;  // window whose pair waits for the end of the cycle
   int64_t cfo_x_ = 0;
   int64_t cfo_y_ = 0;
   int c_prev_i_ = 0;
