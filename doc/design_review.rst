@@ -164,10 +164,13 @@ exist yet.
        verdict.
      - serious
      - SFD correlation per chip offset of the span, the strongest used.
-     - still open, listed as a known issue. The fix is described in the
-       acquisition unit section and not built. ``test-sts-top``:
-       ``relay_replace_3ns`` and ``relay_replace_20ns`` show the loss (listed
-       as known issues), and ``sweep-sts-top`` counts it over 120 frames.
+     - partly fixed. The frame timer searches for the SFD at chip offsets 0
+       to 31 after the reference path (frame timer section, SFD search per
+       chip offset), and ``test-sfd-offset`` holds the search to its model.
+       ``test-sts-top``: ``relay_replace_3ns`` is flagged. In
+       ``relay_replace_20ns`` the SFD is found and a verdict written, but it
+       carries LOW_GAIN because the STS phase is still taken at the
+       reference path, so that case stays listed as a known issue.
    * - C3
      - A slip between RMARKER and the frame boundary shifts the RX
        timestamp by one sample when the phase at RMARKER is combined with

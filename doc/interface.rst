@@ -227,7 +227,7 @@ table read as zero and ignore writes.
    * - 0x012C
      - SFD_CFG
      - RW
-     - 0x00000080
+     - 0x00018080
    * - 0x0130
      - FP_PRE_CFG
      - RW
@@ -388,6 +388,14 @@ ID reads the block identifier 0x45550100.
    * - 10:8
      - RX_STATE
      - 0 idle, 1 search, 2 preamble, 3 SFD, 4 STS, 5 CIR
+   * - 20:16
+     - SFD_OFFSET
+     - chip offset after the reference path at which the SFD search per chip
+       offset found the SFD, held until the next detection or RX_START
+   * - 21
+     - SFD_BY_OFFSET
+     - the SFD of the last frame was found by the search per chip offset
+       rather than by the rake, which points at a preamble-only advance
 
 IRQ_STATUS and IRQ_ENABLE share one layout, and both reset to zero. A status
 bit is set by its event and cleared only by writing a one to it. An enable
@@ -589,6 +597,17 @@ pattern, is locked while a frame is active.
      - DETECT_FRAC
      - 0x80
      - u0.8, 0.5
+   * -
+     - 15:8
+     - OFFSET_FRAC
+     - 0x80
+     - u0.8 of the differential pattern positions, for the search per chip
+       offset
+   * -
+     - 16
+     - OFFSET_EN
+     - 1
+     - SFD search per chip offset on
    * - FP_PRE_CFG
      - 7:0
      - THRESH_MULT

@@ -35,11 +35,18 @@ Test targets
        header against the documented table
    * - ``test-acq``
      - ``eu_acq`` alone
-     - detection and origin, coarse carrier offset over ±40 ppm at 8 GHz,
-       soft values and their deadline, early first-path span, noise alone,
-       search restart, slips, stream gaps, reset while tracking, preamble
-       advance laid over or replacing the preamble, bit and cycle exact
-       against the model
+     - detection and origin, coarse carrier offset over ±40 ppm at 8 GHz
+       and with a slip right after detection, soft values and their
+       deadline, early first-path span, noise alone, search restart, slips,
+       stream gaps, reset while tracking, preamble advance laid over or
+       replacing the preamble, bit and cycle exact against the model
+   * - ``test-sfd-offset``
+     - ``eu_sfd_offset`` alone
+     - SFD search per chip offset with the genuine path 10, 12, 25 and 31
+       chips after an advanced preamble, a benign frame with a reflection,
+       the short span at (15, 2), borrows and skips, noise alone, the search
+       switched off, a zero fraction and a pattern with too few differential
+       places, hit cycle, symbol and offset exact against the model
    * - ``test-pcir``
      - ``eu_pcir`` alone
      - every tap against the model at every origin phase with slips across

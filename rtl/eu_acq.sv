@@ -334,4 +334,11 @@ module eu_acq
 
   assign csr.early_chips = acq.early_chips;
 
+  // OUTPUTS FOR THE SFD SEARCH
+  always_ff @(posedge clk) begin
+    acq.corr_y <= y;
+  end
+
+  assign acq.noise = mu;
+
 endmodule

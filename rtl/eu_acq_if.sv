@@ -20,15 +20,21 @@ interface eu_acq_if;
   logic early_valid;
   logic [CHIP_ADDR_W-1:0] early_chips;  // chips ahead of the reference path
 
+  // CORRELATOR OUTPUTS FOR THE SFD SEARCH
+  localparam int unsigned CORR_BITS = 22;  // {q, i}, 11 bits each
+  localparam int unsigned NOISE_BITS = 15;  // u11.4
+  logic [CHIP_LANES-1:0][CORR_BITS-1:0] corr_y;  // stream cycle t in cycle t + 6
+  logic [NOISE_BITS-1:0] noise;  // held from detection
+
   modport acq(
       input search,
       output detect, origin_addr, soft_valid, soft_sym, soft_re, soft_im,
-              amplitude, early_valid, early_chips
+              amplitude, early_valid, early_chips, corr_y, noise
   );
   modport timer(
       output search,
       input detect, origin_addr, soft_valid, soft_sym, soft_re, soft_im,
-                amplitude, early_valid, early_chips
+                amplitude, early_valid, early_chips, corr_y, noise
   );
   modport snk(
       input detect, origin_addr, soft_valid, soft_sym, soft_re, soft_im, amplitude,

@@ -29,6 +29,7 @@ interface eu_csr_if;
   // FRAME TIMER STATUS
   rx_state_e                      rx_state;
   rx_evt_t                        rx_evt;
+  logic         [ SFD_OFFSET_W:0] sfd_offset;  // SFD found by the offset search, and its offset
 
   // ACQUISITION STATUS
   nco_freq_t                      coarse_freq;
@@ -75,7 +76,7 @@ interface eu_csr_if;
       input rx_state, rx_evt, coarse_freq, early_chips, agc_code, cir_busy, cir_done, acc_sat,
       input tap_sat, pre_fp_valid, pre_fp, counter, rx_ts_valid, rx_ts, tx_ts_valid, tx_ts, tx_evt,
       input tx_busy, pll_locked, sts_cfg, key_valid, sts_busy, sts_sat, relay_busy, relay_done,
-      input loop_sat
+      input loop_sat, sfd_offset
   );
   modport sts_regs(output sts_cfg, sts_ctr, fp_sts_cfg);
   modport gen(input sts_ctr, zeroize, output key_valid);
@@ -86,7 +87,7 @@ interface eu_csr_if;
   modport acq(input frame_cfg, acq_cfg, code, output coarse_freq, early_chips);
   modport timer(
       input frame_cfg, sfd_cfg, sfd_pattern, sts_cfg, rx_start, abort, pll_locked,
-      output rx_state, rx_evt
+      output rx_state, rx_evt, sfd_offset
   );
   modport pcir(
       input frame_cfg, pcir_cfg, fp_pre_cfg, code,

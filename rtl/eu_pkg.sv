@@ -64,6 +64,8 @@ package eu_pkg;
   localparam int unsigned SFD_LEN_MAX = 64;
   localparam int unsigned SFD_LEN_W = 7;
   localparam int unsigned SFD_IDX_W = 6;
+  localparam int unsigned SFD_OFFSETS = 32;  // chip offsets of the SFD search
+  localparam int unsigned SFD_OFFSET_W = 5;
   localparam int unsigned SYM_CNT_W = 14;
 
   // The frame origin sits D0 samples after the code start of the reference
@@ -198,6 +200,8 @@ package eu_pkg;
   } acq_cfg_t;
 
   typedef struct packed {
+    logic offset_en;  // SFD search per chip offset
+    logic [7:0] offset_frac;  // u0.8 of the differential positions
     logic [7:0] detect_frac;  // u0.8 of the ideal score
     logic [PRE_SYMS_W-1:0] sfd_timeout;  // symbols after detection
     logic [31:0] rx_window;  // cycles, zero keeps the window open
@@ -394,6 +398,7 @@ package eu_pkg;
   localparam int unsigned STATUS_LOCKED = 4;
   localparam int unsigned STATUS_KEY_VALID = 5;
   localparam int unsigned STATUS_RX_STATE = 8;  // 3 bits, rx_state_e
+  localparam int unsigned STATUS_SFD_OFFSET = 16;  // offset in 20:16, found by the offset search in 21
 
   // IRQ_STATUS and IRQ_ENABLE bits
   localparam int unsigned IRQ_RX_DONE = 0;

@@ -34,6 +34,8 @@ module eu_regs
   localparam int unsigned FRAME_SFD_LEN_LSB = 16;
   localparam int unsigned PRE_SYMS_LSB = 0;
   localparam int unsigned SFD_TIMEOUT_LSB = 0;
+  localparam int unsigned SFD_OFFSET_FRAC_LSB = 8;
+  localparam int unsigned SFD_OFFSET_EN_BIT = 16;
   localparam int unsigned FRONT_DC_SHIFT_LSB = 0;
   localparam int unsigned FRONT_AGC_ENABLE_LSB = 4;
   localparam int unsigned FRONT_AGC_WINDOW_LSB = 8;
@@ -149,7 +151,8 @@ module eu_regs
     words[CFG_ACQ1] = field('1, ACQ_RAKE_BEFORE_LSB, 5) | field('1, ACQ_RAKE_AFTER_LSB, 5) |
         field('1, ACQ_FP_GUARD_LSB, 6);
     words[CFG_PCIR] = field('1, 0, 8);
-    words[CFG_SFD] = field('1, 0, 8);
+    words[CFG_SFD] = field('1, 0, 8) | field('1, SFD_OFFSET_FRAC_LSB, 8) |
+        field('1, SFD_OFFSET_EN_BIT, 1);
     words[CFG_FP_PRE] = field('1, FP_THRESH_MULT_LSB, 8) | field('1, FP_SIDELOBE_SHIFT_LSB, 4) |
         field('1, FP_BOUND_LSB, CIR_IDX_W);
     words[CFG_FP_PRE_TAIL] = field('1, FP_TAIL_START_LSB, CIR_IDX_W) |
@@ -181,7 +184,8 @@ module eu_regs
     words[CFG_ACQ1] = field(2, ACQ_RAKE_BEFORE_LSB, 5) | field(4, ACQ_RAKE_AFTER_LSB, 5) |
         field(16, ACQ_FP_GUARD_LSB, 6);
     words[CFG_PCIR] = field(8, 0, 8);
-    words[CFG_SFD] = field(128, 0, 8);
+    words[CFG_SFD] = field(128, 0, 8) | field(128, SFD_OFFSET_FRAC_LSB, 8) |
+        field(1, SFD_OFFSET_EN_BIT, 1);
     words[CFG_FP_PRE] = field(64, FP_THRESH_MULT_LSB, 8) | field(4, FP_SIDELOBE_SHIFT_LSB, 4) |
         field(32, FP_BOUND_LSB, CIR_IDX_W);
     words[CFG_FP_PRE_TAIL] = field(64, FP_TAIL_START_LSB, CIR_IDX_W) |
@@ -389,6 +393,8 @@ module eu_regs
     csr.acq_cfg.fp_guard = cfg[CFG_ACQ1][ACQ_FP_GUARD_LSB+:6];
 
     csr.sfd_cfg.detect_frac = cfg[CFG_SFD][7:0];
+    csr.sfd_cfg.offset_frac = cfg[CFG_SFD][SFD_OFFSET_FRAC_LSB+:8];
+    csr.sfd_cfg.offset_en = cfg[CFG_SFD][SFD_OFFSET_EN_BIT];
     csr.sfd_cfg.sfd_timeout = cfg[CFG_SFD_TIMEOUT][SFD_TIMEOUT_LSB+:PRE_SYMS_W];
     csr.sfd_cfg.rx_window = cfg[CFG_RX_WINDOW];
 
@@ -712,6 +718,7 @@ module eu_regs
     status_word[STATUS_LOCKED] = frame_active;
     status_word[STATUS_KEY_VALID] = csr.key_valid;
     status_word[STATUS_RX_STATE+:3] = csr.rx_state;
+    status_word[STATUS_SFD_OFFSET+:SFD_OFFSET_W+1] = csr.sfd_offset;
   end
 
   always_comb begin

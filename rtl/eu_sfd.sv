@@ -32,6 +32,10 @@ module eu_sfd
   logic      sts_enable;
   logic      sts_end;
   logic      sts_begin;
+  logic      offset_hit;
+  logic      offset_won;
+  sym_cnt_t  offset_sym;
+  sym_cnt_t  frame_count;
 
   // TIMEBASE
   eu_sfd_timebase u_timebase (
@@ -60,6 +64,39 @@ module eu_sfd
       .start_count   (start_count)
   );
 
+  // SFD SEARCH PER CHIP OFFSET
+  logic [SFD_OFFSET_W-1:0] offset_chips;
+
+  eu_sfd_offset u_offset (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .arm        (arm),
+      .sfd_len    (csr.frame_cfg.sfd_len),
+      .sfd_pattern(csr.sfd_pattern),
+      .search_en  (csr.sfd_cfg.offset_en),
+      .search_frac(csr.sfd_cfg.offset_frac),
+      .sym_samples(csr.frame_cfg.sym_samples),
+      .delta_log2 (csr.frame_cfg.delta_log2),
+      .clear      (clear),
+      .lane_valid (frame.lane_valid),
+      .addr       (frame.addr),
+      .sym_count  (frame.sym_count),
+      .frame_state(frame.state),
+      .y          (acq.corr_y),
+      .noise      (acq.noise),
+      .hit        (offset_hit),
+      .hit_sym    (offset_sym),
+      .hit_offset (offset_chips)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || set || arm) begin
+      frame_count <= '0;
+    end else if (start_valid) begin
+      frame_count <= start_count;
+    end
+  end
+
   // SFD AND DECISIONS
   eu_sfd_detect u_detect (
       .clk        (clk),
@@ -75,8 +112,12 @@ module eu_sfd
       .soft_sym   (acq.soft_sym),
       .soft_re    (acq.soft_re),
       .amplitude  (acq.amplitude),
+      .offset_hit (offset_hit),
+      .offset_sym (offset_sym),
+      .frame_count(frame_count),
       .hit        (hit),
       .hit_sym    (hit_sym),
+      .hit_offset (offset_won),
       .dec_valid  (frame.dec_valid),
       .dec_sym    (frame.dec_sym),
       .dec        (frame.dec),
@@ -156,5 +197,14 @@ module eu_sfd
   );
 
   assign csr.rx_state = state;
+
+  // The offset is held from the SFD until the next detection.
+  always_ff @(posedge clk) begin
+    if (!rst_n || set || arm) begin
+      csr.sfd_offset <= '0;
+    end else if (hit && !drop && state == RX_PREAMBLE) begin
+      csr.sfd_offset <= offset_won ? {1'b1, offset_chips} : '0;
+    end
+  end
 
 endmodule

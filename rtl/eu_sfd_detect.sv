@@ -1,4 +1,4 @@
-// SFD detection over a window of rake soft values, and the per-symbol decisions.
+// SFD detection over a window of rake soft values or from the offset search, and the decisions.
 module eu_sfd_detect
   import eu_pkg::*;
 (
@@ -22,9 +22,15 @@ module eu_sfd_detect
     input soft_t    soft_re,
     input soft_t    amplitude,
 
+    // OFFSET SEARCH
+    input logic     offset_hit,
+    input sym_cnt_t offset_sym,
+    input sym_cnt_t frame_count, // latest frame start at the timebase output
+
     // SFD FOUND
     output logic     hit,
     output sym_cnt_t hit_sym,
+    output logic     hit_offset, // the hit comes from the offset search
 
     // DECISIONS
     output logic     dec_valid,
@@ -249,13 +255,25 @@ module eu_sfd_detect
   end
 
   // DECISION
-  trit_t sign_dec;
+  trit_t    sign_dec;
+  logic     rake_hit;
+  logic     offset_take;
+  sym_cnt_t next_sym_q;  // symbol after the last decision
+  sym_cnt_t offset_dec_sym;
 
   // A zero threshold never detects. Acquisition sends zero soft values and
   // amplitudes until its first channel estimate, and they must not match.
-  assign hit = sc_valid && sc_full && enable && (thresh_q != '0) &&
+  assign rake_hit = sc_valid && sc_full && enable && (thresh_q != '0) &&
       (sc_score >= score_t'({1'b0, thresh_q}));
-  assign hit_sym = sc_sym;
+  assign offset_take = offset_hit && enable && !rake_hit;
+  assign hit = rake_hit || offset_take;
+  assign hit_sym = rake_hit ? sc_sym : offset_sym;
+  assign hit_offset = offset_take;
+
+  // An offset hit can come after the decision of its symbol. The last decision
+  // then goes to the next undecided symbol with weight zero, which ends the
+  // accumulation without adding a symbol that is no preamble.
+  assign offset_dec_sym = sc_valid ? sc_sym : (next_sym_q > frame_count) ? next_sym_q : frame_count;
 
   always_comb begin
     if (sc_soft > sc_zone) begin
@@ -272,16 +290,26 @@ module eu_sfd_detect
       dec_valid <= 1'b0;
       dec_last  <= 1'b0;
     end else begin
-      dec_valid <= sc_valid && enable && !drop;
+      dec_valid <= ((sc_valid && enable) || offset_take) && !drop;
       dec_last  <= hit && !drop;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sc_valid) begin
-      dec_sym <= sc_sym;
-      if (hit) begin
+    if (!rst_n || clear) begin
+      next_sym_q <= '0;
+    end else if (sc_valid && enable) begin
+      next_sym_q <= sc_sym + sym_cnt_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sc_valid || offset_take) begin
+      dec_sym <= offset_take ? offset_dec_sym : sc_sym;
+      if (rake_hit) begin
         dec <= !last_nonzero_q ? TRIT_ZERO : last_negative_q ? TRIT_NEG : TRIT_POS;
+      end else if (offset_take) begin
+        dec <= TRIT_ZERO;
       end else begin
         dec <= sign_dec;
       end

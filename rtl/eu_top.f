@@ -41,6 +41,7 @@ eu_sfd_detect.sv
 eu_sfd_boundary.sv
 eu_sfd_ctrl.sv
 eu_sfd_sts.sv
+eu_sfd_offset.sv
 eu_sfd.sv
 eu_loop_cordic.sv
 eu_loop_scale.sv

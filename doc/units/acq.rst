@@ -54,7 +54,8 @@ Ports
      - ``addr``, ``lane_valid``, ``sym_count``, ``state``
    * - ``acq`` (``eu_acq_if.acq``)
      - ``search`` in, rest out
-     - detection, origin, soft values, early first path
+     - detection, origin, soft values, early first path, correlator outputs
+       and noise estimate for the SFD search per chip offset
    * - ``front_ctrl`` (``eu_front_ctrl_if.acq``)
      - out
      - ``coarse_load``, ``coarse_freq``
@@ -520,8 +521,8 @@ Limits
 - When detection happens on an SFD symbol, the first estimate update can be
   taken with the wrong sign. The SFD is then not found and the frame timer's
   SFD timeout resumes the search.
-- There is one rake soft value per symbol. Per-offset soft values for the
-  SFD search are not provided (see Preamble-only advance).
+- There is one rake soft value per symbol. The SFD search per chip offset
+  sits in the frame timer (see Preamble-only advance).
 
 Preamble-only advance
 ---------------------
@@ -540,33 +541,23 @@ The rake misses the genuine SFD for two reasons:
   preamble symbols that had no energy there, so it is close to zero and so is
   its share of ``soft_re``
 
-The soft values of the SFD symbols are then noise, the frame timer never
-finds the SFD, and the SFD timeout drops the frame. No relay verdict is
-produced, although the attack is exactly what the verdict is meant to
-report.
+The soft values of the SFD symbols are then noise, and the rake alone never
+finds the SFD. The SFD timeout would drop the frame, and no relay verdict
+would be produced, although the attack is exactly what the verdict is meant
+to report.
 
-The fix we propose is an SFD correlation per chip offset of the rake span.
-For every offset ``j`` the unit would keep the per-symbol correlator outputs
-``y_j(k)`` and form the differential value
-``d_j(k) = Re(y_j(k)·conj(y_j(k−1)))``, which needs no channel estimate. The
-frame timer would correlate each offset's ``d_j`` with the differential
-pattern ``p_k·p_{k−1}``, take the offset with the strongest score for the SFD
-test, and use that offset's symbols for the SFD-symbol decisions. The frame
-boundary would still follow the reference path, so the preamble CIR and the
-STS window stay where they are, and the relay checker sees the genuine
-first path in the STS CIR against the advanced one in the preamble CIR.
+We therefore pass the correlator outputs to the frame timer, which searches
+for the SFD at each chip offset from 0 to 31 after the reference path,
+differentially from symbol to symbol and without a channel estimate (see the
+frame timer section, SFD search per chip offset). Both outputs of stream
+cycle ``t`` appear on ``acq.corr_y`` in cycle ``t + 6``, registered once after
+the correlator, and ``acq.noise`` carries μ from the detection on. The frame
+boundary still follows the reference path, so the preamble CIR and the STS
+window stay where they are, and the relay checker sees the genuine first
+path in the STS CIR against the advanced one in the preamble CIR.
 
-The cost is large compared with the present detector:
-
-- storage for S differential values at every offset of the span, up to
-  64 × 63 values of about 24 bits (near 97 kbit), which needs RAM macros
-  instead of flops
-- about 2 × S additions per cycle for the per-offset scores at two chips a
-  cycle, against 16 today, or a narrower span or shorter pattern for the
-  search
-- a differential test loses about 3 dB against the coherent rake, so the
-  detection fraction must be set again for the genuine frame
-
-This fix is not built. Under a preamble-only advance the SFD is found only
-when the genuine path lies inside the rake span and still carries some
-preamble energy there.
+A search over the whole rake span at full precision would hold S
+differential values of about 24 bits for each of up to 63 offsets (near
+97 kbit) and need about 2S additions a cycle. The built search keeps one
+output and a history of 16 two-bit entries per offset instead, and limits
+the offsets to those that relay advances of 3 to 50 ns reach.

@@ -3,10 +3,11 @@ SFD detector and frame timer
 
 The frame timer (``eu_sfd``) runs the receive state machine, owns the frame
 timebase that the receive units share, detects the SFD from the rake soft
-values of acquisition, issues the per-symbol decisions for the preamble CIR
-and measures the frame boundary time T(B) for the timestamp unit. In a frame
-with an STS it counts the window positions of the STS correlator and ends the
-frame after the last one. It is built from five modules:
+values of acquisition or from its own search at each chip offset after the
+reference path, issues the per-symbol decisions for the preamble CIR and
+measures the frame boundary time T(B) for the timestamp unit. In a frame with
+an STS it counts the window positions of the STS correlator and ends the frame
+after the last one. It is built from six modules:
 
 .. list-table::
    :header-rows: 1
@@ -18,6 +19,9 @@ frame after the last one. It is built from five modules:
        frame count
    * - ``eu_sfd_detect``
      - soft-value window, SFD score and threshold, decisions
+   * - ``eu_sfd_offset``
+     - differential SFD search at chip offsets 0 to 31 after the reference
+       path
    * - ``eu_sfd_boundary``
      - frame-start latch and the T(B) sum
    * - ``eu_sfd_ctrl``
@@ -42,7 +46,8 @@ Ports
      - samples, lane valid flags, skip flags and interpolator phases
    * - ``acq`` (``eu_acq_if.timer``)
      - in, ``search`` out
-     - detection with ``origin_addr``, soft values and amplitude
+     - detection with ``origin_addr``, soft values and amplitude, correlator
+       outputs ``corr_y`` and the noise estimate ``noise``
    * - ``frame`` (``eu_frame_if.timer``)
      - out
      - timebase, state and decisions
@@ -82,6 +87,10 @@ accepted ``rx_start``. The register block locks them during RX anyway.
      - pattern values p_0 to p_{S−1}, p_0 multiplies the oldest symbol
    * - ``sfd_cfg.detect_frac``
      - u0.8 fraction of the ideal score
+   * - ``sfd_cfg.offset_en``
+     - offset search on
+   * - ``sfd_cfg.offset_frac``
+     - u0.8 fraction of the differential positions for the offset search
    * - ``sfd_cfg.sfd_timeout`` (T)
      - last code symbol that may end the SFD
    * - ``sfd_cfg.rx_window`` (W)
@@ -300,6 +309,127 @@ into a 16-bit and a 7-bit block and summed over three cycles in the same
 interval. When ``s_n`` arrives, one add (``Q ± s_n``) and one compare are
 left, and these fit the three-cycle decision latency.
 
+SFD search per chip offset
+--------------------------
+
+A relay that advances the preamble leaves acquisition tracking the advanced
+copy, so the rake's channel estimate holds only that path. The genuine SFD
+then arrives some chips after the reference path and the rake soft values of
+the SFD symbols carry noise (see the acquisition section, Preamble-only
+advance). The timer therefore also searches for the SFD at each chip offset
+after the reference path, differentially from symbol to symbol so that the
+search needs no channel estimate. The frame boundary keeps following the
+reference path, so the preamble CIR and the STS window stay where they are,
+and the relay checker sees the genuine first path in the STS CIR against the
+advanced one in the preamble CIR.
+
+The search covers offsets ``j = 0`` to ``J − 1`` with ``J = min(32, N/4)``.
+Relay advances of 3 to 50 ns put the genuine path 1.5 to 25 chips after the
+advanced one, so 32 offsets cover them. A genuine path more than ``J − 1``
+chips after the reference path is not searched.
+
+Inputs. Acquisition gives the two correlator outputs of stream cycle ``t`` in
+cycle ``t + 6`` (``acq.corr_y``, which is the frame timebase cycle plus four)
+and its noise estimate μ (``acq.noise``, u11.4, held from detection).
+
+Offsets. Each chip of a timebase cycle takes its address and its offset
+``u = ((address − A_ref) mod N) >> 1`` exactly as in acquisition, with
+``A_ref = N − 48 − 2δ``. A chip whose ``u`` equals that of the last chip with
+an address before it, in the same cycle or an earlier one, repeats an offset
+after a slip and is ignored. Only chips of timebase cycles that show
+``RX_PREAMBLE`` are used.
+
+Windows. A chip with ``u < J`` lies in the span. In chip order, a chip in the
+span opens a window when none is open, and every chip in the span is
+captured. The window closes on a captured chip with ``u = J − 1`` or on the
+first chip outside the span, whichever comes first. The symbol ``k`` of the
+window is ``sym_count`` of the timebase cycle of its first chip. The first
+window after a detection can be partial, which does no harm because the
+offsets it misses have no history yet.
+
+History. Every offset keeps a record: the last output ``z`` captured there,
+a history of 16 two-bit entries and the symbol of that capture modulo 32.
+The records sit in two register-file banks by offset parity, so the two
+chips of a cycle, which normally hold consecutive offsets, each have their
+own port. When both chips of a cycle are captured and their offsets have the
+same parity, which only a slip that passes over an offset causes, the second
+chip is not processed. It still opens or closes a window.
+
+For a processed chip at offset ``j`` with output ``y`` in the window of
+symbol ``k``, with ``g = (k − stamp) mod 32``:
+
+- ``d = y_i·z_i + y_q·z_q`` (the real part of ``y·conj(z)``, 23 bits signed)
+- the history moves up by ``g`` places, and the places of symbols without a
+  capture stay empty. It starts empty when ``j`` was not captured since the
+  last clear, or when g is 0 or 16 or more
+- the new entry at place 0 is valid when ``j`` was captured since the last
+  clear, ``g = 1`` and ``|d| > λ``, and negative when ``d < 0``, with
+  ``λ = 2·(μ >> 4)²``
+- the record then holds ``y``, the new history and ``k`` modulo 32
+
+The level λ keeps noise offsets out of the score.
+
+Pattern. With ``p_{−1} = +1`` for the last preamble symbol, the differential
+pattern is ``P_m = p_m·p_{m−1}`` for m = 0 to S − 1, zero when either value is
+zero. Place ``a`` of a history meets ``P_{S−1−a}`` for ``a < min(S, 16)`` and
+zero beyond, so a pattern longer than 16 symbols is searched on its last 16
+differential positions. With M the number of nonzero places, the threshold is
+
+``θ = ceil(offset_frac · M / 256)``, and θ = 0 when M < 8.
+
+The pattern is read one value a cycle from the cycle after ``rx_start`` is
+accepted, so it must not change during RX (the register block locks it).
+
+Score. After each processed chip its offset scores
+
+``score_j = Σ_a v_a · (+1 when the entry and P agree in sign, −1 otherwise)``
+
+over the 16 places, where ``v_a`` is 1 when both the entry and the pattern
+place are nonzero. The best offset of a window is the processed offset with
+the highest score of at least θ, and the earlier offset wins a tie. When θ is
+above 0, ``offset_en`` is set and some offset passed, the search reports a
+hit for symbol ``k`` with the best offset, 12 cycles after the stream cycle of
+the closing chip.
+
+.. list-table:: Search figures
+   :header-rows: 1
+
+   * - item
+     - value
+   * - offsets
+     - 0 to 31 after the reference path, fewer when N/4 < 32
+   * - differential places
+     - last 16 of the pattern, at least 8 nonzero
+   * - hit latency
+     - 12 cycles after the stream cycle of the closing chip
+   * - storage
+     - 32 records of 59 bits in two 128 x 64 register-file macros, 16 words
+       used in each
+
+A detection, a drop, an abort and ``rx_start`` mark every offset as not
+captured, close the open window and drop the chips in the pipeline. The
+records themselves are not cleared.
+
+Taking an offset hit. The decision stage takes an offset hit in the cycle it
+arrives when the state is ``RX_PREAMBLE``. A rake hit in the same cycle wins.
+The SFD is then found at symbol ``k``, and B is the start of frame ``k + 1``
+as for a rake hit. The chips of symbol ``k`` run up to 31 chips after the
+reference path, so the hit can arrive after frame ``k + 1`` has started at the
+timebase output and after the decision of symbol ``k`` has been issued. It
+always arrives before frame ``k + 2`` starts, and the boundary unit keeps the
+latest frame start, so T(B) is formed from frame ``k + 1``.
+
+The decision with ``dec_last`` then goes to the next symbol that has no
+decision yet. Its ``dec_sym`` is that of a soft value decided in the same
+cycle, otherwise the larger of the last decided symbol plus one and the frame
+that started last at the timebase output, and ``dec`` is 0. The preamble CIR
+ends its accumulation there without a further symbol, and the decision
+deadline holds.
+
+``csr.sfd_offset`` reports where the SFD was found: bit 5 set and the offset
+in bits 4:0 for a hit of the offset search, zero for a rake hit. It holds
+until the next detection or ``rx_start``.
+
 Frame boundary and T(B)
 -----------------------
 
@@ -330,6 +460,10 @@ the timebase output in cycle ``f`` while the state is still
 the ``sfd_timeout`` event and ``rx_time.rx_abort`` pulse and the frame is
 dropped. A hit in cycle ``f`` wins over the timeout, because a decision that
 meets its deadline can arrive in exactly that cycle.
+
+A hit of the offset search for symbol T can arrive after frame T+1 has
+started, and the timeout then wins. T must be at least the last SFD symbol
+plus one for the offset search to find the SFD.
 
 If at least one window cycle is left after cycle ``f`` (W = 0, or cycle
 ``f`` is before window cycle W), the state returns to ``RX_SEARCH``.
@@ -386,8 +520,10 @@ with SEGS above 0:
 
 - In cycle ``g`` the timer takes the position count from the timebase
   address. The lanes up to the last valid lane of cycle ``g`` hold positions
-  ``48 + addr``, which is exact because the address does not wrap within 15
-  cycles of B. From cycle ``g + 1`` each lane adds its own steps.
+  ``48 + addr``, which is exact because the address does not wrap before
+  cycle ``g``. A rake hit puts ``g`` within 15 cycles of B, and a hit of the
+  offset search within ``J/2 + 2`` cycles, which is below N/4. From cycle
+  ``g + 1`` each lane adds its own steps.
 - In cycle ``g`` the window lead is latched. It is
   ``w = min(2·E + MARGIN, W − 1)`` samples, with W = 256 at spacing 8 and
   128 at spacing 4, and E the last ``acq.early_chips`` delivered with
@@ -423,8 +559,9 @@ register to match. ``last`` moves the state to ``RX_IDLE`` with the
 
 The first window position comes well after the timer is live. GAP0 is at
 least 256 chips and ``w`` at most 255, so ``a ≥ 257``. The lanes before
-cycle ``g + 2`` reach at most position 49 + 3·2 + 3·8 = 79 even with a skip on
-every lane, which leaves at least 178 positions (about 44 cycles).
+cycle ``g + 2`` reach at most position 49 + 3·2 + 3·8 = 79 after a rake hit,
+and 48 + 8·20 = 208 after a hit of the offset search, even with a skip on
+every lane. That leaves at least 49 positions (about 12 cycles).
 
 An abort, PLL loss or sample gap in ``RX_STS`` ends the frame like any other
 frame state and pulses ``sts_time.stop`` one cycle later, and no ``last``

@@ -31,6 +31,9 @@ module eu_sfd_checker
     input sym_cnt_t              frame_dec_sym,
     input logic                  frame_dec_last,
     input sym_len_t              sym_len,
+    input logic                  hit,
+    input sym_cnt_t              hit_sym,
+    input logic                  drop,
     input logic                  arm,
 
     // TIME AND CONTROL
@@ -372,8 +375,10 @@ module eu_sfd_checker
         boundary_seen_q <= 1'b1;
       end
       if (frame_dec_valid && frame_dec_last) begin
-        last_seen_q      <= 1'b1;
-        boundary_frame_q <= frame_dec_sym + sym_cnt_t'(1);
+        last_seen_q <= 1'b1;
+      end
+      if (hit && !drop && rx_state == RX_PREAMBLE) begin
+        boundary_frame_q <= hit_sym + sym_cnt_t'(1);
       end
       if (start_found) begin
         mark_valid_q    <= 1'b1;
@@ -471,6 +476,9 @@ bind eu_sfd eu_sfd_checker u_sfd_checker (
     .frame_dec_sym    (frame.dec_sym),
     .frame_dec_last   (frame.dec_last),
     .sym_len          (u_timebase.len_q),
+    .hit              (hit),
+    .hit_sym          (hit_sym),
+    .drop             (drop),
     .arm              (u_ctrl.arm),
     .counter          (rx_time.counter),
     .boundary         (rx_time.boundary),

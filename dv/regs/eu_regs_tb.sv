@@ -237,6 +237,7 @@ module eu_regs_tb
   assign csr.relay_busy = 1'b0;
   assign csr.relay_done = 1'b0;
   assign csr.loop_sat = 1'b0;
+  assign csr.sfd_offset = '0;
 
   // TAP READ
   assign tap_req = tap_rd.req;

@@ -1,0 +1,95 @@
+#include "eu_model_sfd_offset.h"
+
+#include <algorithm>
+#include <cstdlib>
+
+namespace eu {
+
+SfdOffsetModel::SfdOffsetModel(const SfdOffsetConfig& config) : config_(config) {
+  const int n = config_.sym_samples;
+  span_ = std::min(OFFSETS, n / 4);
+  ref_addr_ = ((n - D0 - (2 << config_.delta_log2)) % 1024 + 1024) % 1024;
+
+  // DIFFERENTIAL PATTERN
+  const int length = std::clamp(int(config_.pattern.size()), 4, 64);
+  std::vector<int> p(size_t(length), 0);
+  for (int m = 0; m < length && m < int(config_.pattern.size()); ++m) p[size_t(m)] = config_.pattern[size_t(m)];
+  for (int a = 0; a < HISTORY && a < length; ++a) {
+    const int m = length - 1 - a;
+    const int now = p[size_t(m)];
+    const int before = m > 0 ? p[size_t(m - 1)] : 1;
+    pattern_[size_t(a)].valid = now != 0 && before != 0;
+    pattern_[size_t(a)].negative = now * before < 0;
+    nonzero_ += pattern_[size_t(a)].valid;
+  }
+  threshold_ = nonzero_ < MIN_POSITIONS ? 0 : (config_.fraction * nonzero_ + 255) / 256;
+
+  const int64_t magnitude = config_.noise >> 4;
+  level_ = 2 * magnitude * magnitude;
+}
+
+void SfdOffsetModel::step(uint64_t cycle, const SfdOffsetTimebase& timebase,
+                          const std::array<std::array<int, 2>, 2>& y) {
+  const int n = config_.sym_samples;
+  bool close = false;
+  int captured_parity = -1;
+  for (int c = 0; c < 2; ++c) {
+    const int first = 2 * c;
+    if (!timebase.lane_valid[size_t(first)] && !timebase.lane_valid[size_t(first + 1)]) continue;
+    const int address = timebase.lane_valid[size_t(first)] ? timebase.addr[size_t(first)]
+                                                           : (timebase.addr[size_t(first + 1)] + n - 1) % n;
+    const int u = ((address - ref_addr_) % n + n) % n >> 1;
+    const bool repeat = last_known_ && u == last_u_;
+    last_known_ = true;
+    last_u_ = u;
+    if (!timebase.preamble || repeat) continue;
+
+    if (u >= span_) {
+      if (open_) {
+        open_ = false;
+        close = true;
+      }
+      continue;
+    }
+    if (!open_) window_sym_ = timebase.sym_count;
+    open_ = u != span_ - 1;
+    close = close || u == span_ - 1;
+
+    // The second chip of a cycle in the bank of the first is dropped.
+    const bool clash = captured_parity == (u & 1);
+    captured_parity = u & 1;
+    if (clash) continue;
+
+    // DIFFERENTIAL VALUE AND HISTORY
+    const size_t j = size_t(u);
+    const int gap = (window_sym_ - stamp_[j]) & (STAMPS - 1);
+    const int64_t d = int64_t(y[size_t(c)][0]) * last_y_[j][0] + int64_t(y[size_t(c)][1]) * last_y_[j][1];
+    std::array<Entry, HISTORY> moved{};
+    if (seen_[j] && gap != 0 && gap < HISTORY)
+      for (int a = gap; a < HISTORY; ++a) moved[size_t(a)] = history_[j][size_t(a - gap)];
+    moved[0].valid = seen_[j] && gap == 1 && std::llabs(d) > level_;
+    moved[0].negative = d < 0;
+    history_[j] = moved;
+    last_y_[j] = y[size_t(c)];
+    stamp_[j] = window_sym_ & (STAMPS - 1);
+    seen_[j] = true;
+
+    // SCORE
+    int score = 0;
+    for (int a = 0; a < HISTORY; ++a)
+      if (pattern_[size_t(a)].valid && moved[size_t(a)].valid)
+        score += moved[size_t(a)].negative == pattern_[size_t(a)].negative ? 1 : -1;
+    if (threshold_ > 0 && score >= threshold_ && (!found_ || score > top_)) {
+      found_ = true;
+      top_ = score;
+      top_offset_ = u;
+    }
+  }
+
+  if (close) {
+    if (found_ && config_.enable) hits_.push_back({cycle + HIT_LATENCY, window_sym_, top_offset_, top_});
+    found_ = false;
+  }
+}
+
+}  // namespace eu

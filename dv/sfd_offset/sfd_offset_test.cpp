@@ -1,0 +1,369 @@
+#include <verilated.h>
+
+#include <algorithm>
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Veu_sfd_offset.h"
+#include "eu_model_sfd_offset.h"
+#include "eu_random.h"
+
+using namespace eu;
+
+namespace {
+
+constexpr int RX_SEARCH = 1;
+constexpr int RX_PREAMBLE = 2;
+constexpr int CORR_MAX = 896;
+constexpr uint64_t ARM_CYCLE = 4;
+constexpr uint64_t DETECT_CYCLE = 120;
+constexpr int kNoHit = -1;
+constexpr int kModelOnly = -2;  // the first hit is held only to the model
+
+const std::vector<int> kSfd16 = {1, -1, -1, -1, -1, -1, 1, -1, 1, -1, -1, 1, 1, 0, -1, 1};
+const std::vector<int> kSfd8 = {-1, 0, -1, 1, 0, 1, 1, -1};
+
+struct Path {
+  int offset = 0;        // chips after the reference path
+  double amplitude = 0;  // correlator units
+  bool preamble = true;
+  bool sfd = true;
+};
+
+struct Case {
+  std::string name;
+  int code_len = 31;
+  int delta_log2 = 1;
+  std::vector<int> pattern = kSfd16;
+  int pre_syms = 24;
+  std::vector<Path> paths;
+  double sigma = 20.0;     // correlator noise per rail
+  double turn = 0.01;      // carrier residual per symbol, turns
+  int borrow_every = 0;    // cycles between lanes dropped by the interpolator, 0 for none
+  int skip_every = 0;      // cycles between lanes that pass over an address, 0 for none
+  bool enable = true;
+  int fraction = 0x80;
+  int expect_offset = -1;  // or kNoHit, or kModelOnly
+  uint64_t seed = 1;
+};
+
+// Timebase of the frame after detection, with a lane dropped or an address
+// passed over now and then.
+class Timebase {
+ public:
+  Timebase(int n, int borrow_every, int skip_every) : n_(n), borrow_every_(borrow_every), skip_every_(skip_every) {}
+
+  SfdOffsetTimebase next(uint64_t cycle) {
+    SfdOffsetTimebase out;
+    out.preamble = cycle >= DETECT_CYCLE;
+    int count = count_;
+    for (int lane = 0; lane < 4; ++lane) {
+      const bool drop = borrow_every_ > 0 && cycle % uint64_t(borrow_every_) == 0 && lane == 1;
+      out.lane_valid[size_t(lane)] = !drop;
+      if (drop) {
+        out.addr[size_t(lane)] = 0;
+        continue;
+      }
+      const bool skip = skip_every_ > 0 && cycle % uint64_t(skip_every_) == 0 && lane == 2;
+      const int step = skip ? 2 : 1;
+      if (addr_ + step >= n_) ++count;
+      addr_ = (addr_ + step) % n_;
+      out.addr[size_t(lane)] = addr_;
+      if (lane == 0) out.sym_count = count;
+    }
+    if (!out.lane_valid[0]) out.sym_count = count_;
+    count_ = count;
+    return out;
+  }
+
+ private:
+  int n_;
+  int borrow_every_;
+  int skip_every_;
+  int addr_ = -1;
+  int count_ = 0;
+};
+
+struct Bench {
+  std::unique_ptr<VerilatedContext> context{new VerilatedContext};
+  std::unique_ptr<Veu_sfd_offset> dut;
+
+  Bench() {
+    context->randReset(2);
+    dut.reset(new Veu_sfd_offset(context.get(), "sfd_offset"));
+  }
+  ~Bench() { dut->final(); }
+
+  void tick() {
+    dut->clk = 0;
+    dut->eval();
+    dut->clk = 1;
+    dut->eval();
+  }
+};
+
+uint64_t pack_corr(int i, int q) {
+  const uint64_t mask = (1u << 11) - 1;
+  return (uint64_t(q) & mask) << 11 | (uint64_t(i) & mask);
+}
+
+bool run_case(const Case& spec, uint64_t seed) {
+  const int n = 2 * (spec.code_len << spec.delta_log2);
+  const int a_ref = n - SfdOffsetModel::D0 - (2 << spec.delta_log2);
+  const int sfd_len = int(spec.pattern.size());
+  Random random(seed * 1000 + spec.seed);
+
+  SfdOffsetConfig config;
+  config.sym_samples = n;
+  config.delta_log2 = spec.delta_log2;
+  config.pattern = spec.pattern;
+  config.enable = spec.enable;
+  config.fraction = spec.fraction;
+  config.noise = int(std::lround(16.0 * 1.2 * spec.sigma));
+  SfdOffsetModel model(config);
+
+  Bench bench;
+  auto& dut = *bench.dut;
+  dut.rst_n = 0;
+  bench.tick();
+  bench.tick();
+  dut.rst_n = 1;
+  dut.sfd_len = uint8_t(sfd_len);
+  for (int w = 0; w < 4; ++w) dut.sfd_pattern[w] = 0;
+  for (int m = 0; m < sfd_len; ++m) {
+    const uint32_t trit = spec.pattern[size_t(m)] > 0 ? 1u : spec.pattern[size_t(m)] < 0 ? 3u : 0u;
+    dut.sfd_pattern[m / 16] |= trit << (2 * (m % 16));
+  }
+  dut.search_en = spec.enable;
+  dut.search_frac = uint8_t(spec.fraction);
+  dut.sym_samples = uint16_t(n);
+  dut.delta_log2 = uint8_t(spec.delta_log2);
+  dut.noise = uint16_t(config.noise);
+
+  // The frame ends two symbols after its SFD.
+  const uint64_t symbol_cycles = uint64_t(n / 4);
+  const uint64_t end = DETECT_CYCLE + uint64_t(spec.pre_syms + sfd_len + 2) * symbol_cycles;
+  Timebase timebase(n, spec.borrow_every, spec.skip_every);
+  std::vector<std::array<std::array<int, 2>, 2>> outputs;  // per cycle, driven four cycles later
+  std::vector<SfdOffsetHit> seen;
+  std::vector<std::string> faults;
+
+  for (uint64_t cycle = 0; cycle < end + 20; ++cycle) {
+    dut.arm = cycle == ARM_CYCLE;
+    dut.clear = cycle == ARM_CYCLE || cycle == DETECT_CYCLE;
+    const SfdOffsetTimebase frame = timebase.next(cycle);
+
+    // CORRELATOR OUTPUTS OF THIS CYCLE'S CHIPS
+    std::array<std::array<int, 2>, 2> y{};
+    for (int c = 0; c < 2; ++c) {
+      const int first = 2 * c;
+      const bool known = frame.lane_valid[size_t(first)] || frame.lane_valid[size_t(first + 1)];
+      const int address = frame.lane_valid[size_t(first)] ? frame.addr[size_t(first)]
+                                                          : (frame.addr[size_t(first + 1)] + n - 1) % n;
+      double re = spec.sigma * random.gauss();
+      double im = spec.sigma * random.gauss();
+      if (known && frame.preamble) {
+        const int u = ((address - a_ref) % n + n) % n >> 1;
+        int count = frame.sym_count;
+        if (first > 0 && frame.lane_valid[0] && frame.addr[0] > address) ++count;
+        const int k = count - (address < a_ref ? 1 : 0);
+        for (const Path& path : spec.paths) {
+          if (u != path.offset) continue;
+          int symbol = 0;
+          if (k < spec.pre_syms) symbol = path.preamble ? 1 : 0;
+          else if (k < spec.pre_syms + sfd_len) symbol = path.sfd ? spec.pattern[size_t(k - spec.pre_syms)] : 0;
+          const double angle = 2.0 * M_PI * spec.turn * k + 0.3 * path.offset;
+          re += path.amplitude * symbol * std::cos(angle);
+          im += path.amplitude * symbol * std::sin(angle);
+        }
+      }
+      y[size_t(c)][0] = std::clamp(int(std::lround(re)), -CORR_MAX, CORR_MAX);
+      y[size_t(c)][1] = std::clamp(int(std::lround(im)), -CORR_MAX, CORR_MAX);
+    }
+    outputs.push_back(y);
+    model.step(cycle, frame, y);
+
+    // DRIVE
+    uint8_t lane_valid = 0;
+    uint64_t addr = 0;
+    for (int lane = 0; lane < 4; ++lane) {
+      lane_valid |= uint8_t(frame.lane_valid[size_t(lane)]) << lane;
+      addr |= uint64_t(frame.addr[size_t(lane)]) << (10 * lane);
+    }
+    dut.lane_valid = lane_valid;
+    dut.addr = addr;
+    dut.sym_count = uint16_t(frame.sym_count);
+    dut.frame_state = frame.preamble ? RX_PREAMBLE : RX_SEARCH;
+    uint64_t corr = 0;
+    if (cycle >= 4) {
+      const auto& late = outputs[size_t(cycle - 4)];
+      corr = pack_corr(late[0][0], late[0][1]) | pack_corr(late[1][0], late[1][1]) << 22;
+    }
+    dut.y = corr;
+    dut.eval();
+
+    // COMPARE
+    auto& hits = model.hits();
+    const bool want = !hits.empty() && hits.front().cycle == cycle;
+    if (dut.hit) seen.push_back({cycle, int(dut.hit_sym), int(dut.hit_offset), 0});
+    if (dut.hit && !want) {
+      faults.push_back("cycle " + std::to_string(cycle) + ": hit for symbol " + std::to_string(dut.hit_sym) +
+                       " offset " + std::to_string(dut.hit_offset) + " not expected");
+    } else if (want && !dut.hit) {
+      faults.push_back("cycle " + std::to_string(cycle) + ": expected hit for symbol " +
+                       std::to_string(hits.front().sym) + " offset " + std::to_string(hits.front().offset));
+    } else if (want && (int(dut.hit_sym) != hits.front().sym || int(dut.hit_offset) != hits.front().offset)) {
+      faults.push_back("cycle " + std::to_string(cycle) + ": hit symbol " + std::to_string(dut.hit_sym) +
+                       " offset " + std::to_string(dut.hit_offset) + ", expected " +
+                       std::to_string(hits.front().sym) + " and " + std::to_string(hits.front().offset));
+    }
+    if (want) hits.pop_front();
+    bench.tick();
+  }
+
+  // CHECKS AGAINST THE FRAME
+  const int last_sfd = spec.pre_syms + sfd_len - 1;
+  if (spec.expect_offset == kNoHit) {
+    if (!seen.empty()) faults.push_back("hit where none is expected");
+  } else if (spec.expect_offset == kModelOnly) {
+    if (seen.empty()) faults.push_back("no hit");
+  } else if (seen.empty()) {
+    faults.push_back("no hit");
+  } else if (seen.front().sym != last_sfd || seen.front().offset != spec.expect_offset) {
+    faults.push_back("first hit at symbol " + std::to_string(seen.front().sym) + " offset " +
+                     std::to_string(seen.front().offset) + ", expected " + std::to_string(last_sfd) + " and " +
+                     std::to_string(spec.expect_offset));
+  }
+
+  std::printf("%s sfd_offset.%s seed=%" PRIu64 " span=%d threshold=%d of %d hits=%zu\n",
+              faults.empty() ? "PASS" : "FAIL", spec.name.c_str(), seed, model.span(), model.threshold(),
+              model.nonzero(), seen.size());
+  for (size_t k = 0; k < faults.size() && k < 8; ++k) std::printf("    %s\n", faults[k].c_str());
+  return faults.empty();
+}
+
+std::vector<Case> build_cases() {
+  std::vector<Case> cases;
+  {
+    Case c;
+    c.name = "replace_10_L31_d2";
+    c.paths = {{0, 300, true, false}, {10, 200, false, true}};
+    c.expect_offset = 10;
+    cases.push_back(c);
+  }
+  {
+    Case c;
+    c.name = "overlay_25_L63_d2";
+    c.code_len = 63;
+    c.paths = {{0, 400, true, false}, {25, 150, true, true}, {29, 60, true, true}};
+    c.expect_offset = 25;
+    cases.push_back(c);
+  }
+  {
+    Case c;
+    c.name = "last_offset_L127_d4";
+    c.code_len = 127;
+    c.delta_log2 = 2;
+    c.paths = {{0, 300, true, false}, {31, 200, false, true}};
+    c.expect_offset = 31;
+    cases.push_back(c);
+  }
+  {
+    Case c;
+    c.name = "benign_L31_d2";
+    c.paths = {{0, 300, true, true}, {3, 120, true, true}};
+    c.expect_offset = 0;
+    cases.push_back(c);
+  }
+  {
+    Case c;
+    c.name = "short_span_L15_d2";
+    c.code_len = 15;
+    c.paths = {{0, 300, true, false}, {12, 200, false, true}};
+    c.expect_offset = 12;
+    cases.push_back(c);
+  }
+  {
+    Case c;
+    c.name = "sfd8_off_L63_d2";
+    c.code_len = 63;
+    c.pattern = kSfd8;
+    c.paths = {{0, 300, true, false}, {6, 200, false, true}};
+    c.expect_offset = kNoHit;
+    cases.push_back(c);
+  }
+  {
+    Case c;
+    c.name = "borrows_L31_d2";
+    c.paths = {{0, 300, true, false}, {7, 250, false, true}};
+    c.borrow_every = 53;
+    c.expect_offset = kModelOnly;
+    cases.push_back(c);
+  }
+  {
+    Case c;
+    c.name = "skips_L31_d2";
+    c.paths = {{0, 300, true, false}, {9, 250, false, true}};
+    c.skip_every = 47;
+    c.expect_offset = kModelOnly;
+    cases.push_back(c);
+  }
+  {
+    Case c;
+    c.name = "noise_only_L31_d2";
+    c.pre_syms = 48;
+    c.expect_offset = kNoHit;
+    cases.push_back(c);
+  }
+  {
+    Case c;
+    c.name = "disabled_L31_d2";
+    c.paths = {{0, 300, true, false}, {10, 200, false, true}};
+    c.enable = false;
+    c.expect_offset = kNoHit;
+    cases.push_back(c);
+  }
+  {
+    Case c;
+    c.name = "zero_fraction_L31_d2";
+    c.paths = {{0, 300, true, false}, {10, 200, false, true}};
+    c.fraction = 0;
+    c.expect_offset = kNoHit;
+    cases.push_back(c);
+  }
+  return cases;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  uint64_t seed = 1;
+  std::string only;
+  for (int k = 1; k < argc; ++k) {
+    if (!std::strcmp(argv[k], "--seed") && k + 1 < argc) seed = std::strtoull(argv[++k], nullptr, 0);
+    else if (!std::strcmp(argv[k], "--case") && k + 1 < argc) only = argv[++k];
+    else if (argv[k][0] != '+') {
+      std::fprintf(stderr, "unknown argument %s\n", argv[k]);
+      return 2;
+    }
+  }
+  Verilated::commandArgs(argc, argv);
+  int failures = 0;
+  int ran = 0;
+  for (const Case& spec : build_cases()) {
+    if (!only.empty() && spec.name != only) continue;
+    ++ran;
+    failures += !run_case(spec, seed);
+    std::fflush(stdout);
+  }
+  if (ran == 0) {
+    std::printf("FAIL sfd_offset: no case named %s\n", only.c_str());
+    return 1;
+  }
+  return failures ? 1 : 0;
+}

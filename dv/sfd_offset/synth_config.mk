@@ -1,0 +1,16 @@
+export PLATFORM = asap7
+export DESIGN_NAME = eu_sfd_offset
+export DESIGN_NICKNAME = sfd_offset
+export EU_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+export VERILOG_FILES = $(addprefix $(EU_ROOT)/rtl/,eu_pkg.sv eu_acq_pkg.sv eu_ram_1r1w.sv eu_sfd_offset.sv)
+export VERILOG_DEFINES = -DEU_ASAP7_MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export SDC_FILE = $(EU_ROOT)/syn/eu_top.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -1,0 +1,632 @@
+// Differential SFD search at each chip offset after the reference path.
+module eu_sfd_offset
+  import eu_pkg::*;
+  import eu_acq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // CONFIGURATION
+    input logic                         arm,
+    input logic         [SFD_LEN_W-1:0] sfd_len,
+    input sfd_pattern_t                 sfd_pattern,  // read in the cycles after arm
+    input logic                         search_en,
+    input logic         [          7:0] search_frac,
+    input sym_len_t                     sym_samples,
+    input delta_log2_t                  delta_log2,
+
+    input logic clear,  // detection, drop or abort
+
+    // FRAME TIMEBASE
+    input logic      [LANES-1:0] lane_valid,
+    input sym_addr_t [LANES-1:0] addr,
+    input sym_cnt_t              sym_count,
+    input rx_state_e             frame_state,
+
+    // ACQUISITION, correlator outputs four cycles after the timebase
+    input corr_t [CHIP_LANES-1:0] y,
+    input logic  [   NOISE_W-1:0] noise,
+
+    // SFD FOUND
+    output logic                        hit,
+    output sym_cnt_t                    hit_sym,
+    output logic     [SFD_OFFSET_W-1:0] hit_offset
+);
+
+  localparam int unsigned HISTORY = 16;  // differential positions scored
+  localparam int unsigned MIN_POSITIONS = 8;
+  localparam int unsigned HIST_IDX_W = $clog2(HISTORY);
+  localparam int unsigned SCORE_W = HIST_IDX_W + 2;
+  localparam int unsigned DIFF_W = 2 * CORR_W + 1;
+  localparam int unsigned NOISE_LEVEL_W = 2 * (NOISE_W - NOISE_FRAC_W) + 1;
+  localparam int unsigned ADDR_DIFF_W = SYM_LEN_W + 1;
+  localparam int unsigned DELAY_STAGES = 4;  // timebase to correlator output
+  localparam int unsigned WALK_W = SFD_IDX_W + 1;
+  localparam int unsigned THRESH_PRODUCT_W = 8 + HIST_IDX_W + 1;
+
+  typedef logic signed [SCORE_W-1:0] score_t;
+
+  typedef struct packed {
+    logic valid;
+    logic negative;
+  } entry_t;
+
+  typedef entry_t [HISTORY-1:0] history_t;
+
+  typedef struct packed {
+    logic has;  // address known, frame in RX_PREAMBLE, offset not a repeat
+    logic in_span;
+    logic at_end;  // offset span - 1
+    logic [SFD_OFFSET_W-1:0] offset;
+  } chip_class_t;
+
+  // SETUP
+  logic      [SFD_OFFSET_W:0] span_q;
+  sym_addr_t                  ref_addr_q;
+  sym_len_t                   modulus_q;
+  logic                       en_q;
+  logic      [           7:0] frac_q;
+  logic      [ SFD_LEN_W-1:0] len_q;
+  sym_addr_t                  ref_addr;
+  logic      [SFD_OFFSET_W:0] span;
+
+  // Taken modulo 2^10, which gives the right address also for N = 1,024.
+  assign ref_addr = SYM_ADDR_W'(sym_samples) - SYM_ADDR_W'(D0_SAMPLES) -
+      (SYM_ADDR_W'(2) << delta_log2);
+  assign span = ((sym_samples >> 2) < sym_len_t'(SFD_OFFSETS)) ?
+      (SFD_OFFSET_W + 1)'(sym_samples >> 2) : (SFD_OFFSET_W + 1)'(SFD_OFFSETS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      span_q     <= (SFD_OFFSET_W + 1)'(SFD_OFFSETS);
+      ref_addr_q <= '0;
+      modulus_q  <= sym_len_t'(SYM_SAMPLES_MAX);
+      en_q       <= 1'b0;
+      frac_q     <= '0;
+      len_q      <= SFD_LEN_W'(SFD_LEN_MAX);
+    end else if (arm) begin
+      span_q     <= span;
+      ref_addr_q <= ref_addr;
+      modulus_q  <= sym_samples;
+      en_q       <= search_en;
+      frac_q     <= search_frac;
+      if (sfd_len < SFD_LEN_W'(SFD_LEN_MIN)) begin
+        len_q <= SFD_LEN_W'(SFD_LEN_MIN);
+      end else if (sfd_len > SFD_LEN_W'(SFD_LEN_MAX)) begin
+        len_q <= SFD_LEN_W'(SFD_LEN_MAX);
+      end else begin
+        len_q <= sfd_len;
+      end
+    end
+  end
+
+  // DIFFERENTIAL PATTERN
+  // One pattern value a cycle after arm. Position a of the history meets
+  // p_{S-1-a} p_{S-2-a}, with p_{-1} = +1 for the last preamble symbol.
+  logic   [          WALK_W-1:0] walk_q;
+  logic                          walking_q;
+  trit_t                         walk_prev_q;
+  entry_t [         HISTORY-1:0] diff_q;
+  trit_t                         walk_trit;
+  entry_t                        walk_entry;
+  logic   [        HIST_IDX_W:0] nonzero;
+  logic   [        HIST_IDX_W:0] nonzero_q;
+  logic   [THRESH_PRODUCT_W-1:0] thresh_product_q;
+  score_t                        thresh_q;
+
+  function automatic logic trit_nonzero(trit_t value);
+    return value == TRIT_POS || value == TRIT_NEG;
+  endfunction
+
+  assign walk_trit = sfd_pattern[SFD_IDX_W'(walk_q)];
+
+  assign walk_entry.valid = trit_nonzero(walk_trit) && trit_nonzero(walk_prev_q);
+  assign walk_entry.negative = (walk_trit == TRIT_NEG) != (walk_prev_q == TRIT_NEG);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walking_q <= 1'b0;
+      walk_q    <= '0;
+    end else if (arm) begin
+      walking_q   <= 1'b1;
+      walk_q      <= '0;
+      walk_prev_q <= TRIT_POS;
+      diff_q      <= '0;
+    end else if (walking_q) begin
+      walking_q   <= walk_q + 1'b1 < len_q;
+      walk_q      <= walk_q + 1'b1;
+      walk_prev_q <= walk_trit;
+      diff_q      <= {diff_q[HISTORY-2:0], walk_entry};
+    end
+  end
+
+  always_comb begin
+    nonzero = '0;
+    for (int a = 0; a < HISTORY; a++) begin
+      nonzero = nonzero + (HIST_IDX_W + 1)'(diff_q[a].valid);
+    end
+  end
+
+  // A zero threshold never detects. A zero fraction switches the search off,
+  // and so does a pattern with fewer than MIN_POSITIONS differential positions,
+  // where two noise products that happen to match would already pass.
+  always_ff @(posedge clk) begin
+    nonzero_q        <= nonzero;
+    thresh_product_q <= THRESH_PRODUCT_W'(frac_q) * THRESH_PRODUCT_W'(nonzero_q);
+    if (nonzero_q < (HIST_IDX_W + 1)'(MIN_POSITIONS)) begin
+      thresh_q <= '0;
+    end else begin
+      thresh_q <= SCORE_W'((thresh_product_q + THRESH_PRODUCT_W'(255)) >> 8);
+    end
+  end
+
+  // NOISE LEVEL
+  logic [NOISE_W-NOISE_FRAC_W-1:0] noise_mag;
+  logic [       NOISE_LEVEL_W-1:0] level_q;
+
+  logic                            unused_noise_frac;
+
+  assign noise_mag = noise[NOISE_W-1:NOISE_FRAC_W];
+  assign unused_noise_frac = ^noise[NOISE_FRAC_W-1:0];
+
+  always_ff @(posedge clk) begin
+    level_q <= NOISE_LEVEL_W'(noise_mag) * NOISE_LEVEL_W'(noise_mag) << 1;
+  end
+
+  // CHIP OFFSETS
+  chip_class_t [ CHIP_LANES-1:0] class_in;
+  logic        [CHIP_ADDR_W-1:0] last_u_q;
+  logic                          last_known_q;
+  logic        [CHIP_ADDR_W-1:0] last_u;
+  logic                          last_known;
+
+  always_comb begin
+    last_u     = last_u_q;
+    last_known = last_known_q;
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      sym_addr_t                     chip_addr;
+      logic signed [ADDR_DIFF_W-1:0] diff;
+      logic        [CHIP_ADDR_W-1:0] u;
+      logic                          known;
+      known = lane_valid[2*c] || lane_valid[2*c+1];
+      if (lane_valid[2*c]) begin
+        chip_addr = addr[2*c];
+      end else if (addr[2*c+1] == '0) begin
+        chip_addr = SYM_ADDR_W'(modulus_q - 1'b1);
+      end else begin
+        chip_addr = addr[2*c+1] - 1'b1;
+      end
+      diff = $signed(ADDR_DIFF_W'(chip_addr)) - $signed(ADDR_DIFF_W'(ref_addr_q));
+      if (diff < 0) begin
+        diff = diff + $signed(ADDR_DIFF_W'(modulus_q));
+      end
+      u = CHIP_ADDR_W'(diff >>> 1);
+      class_in[c].has = known && frame_state == RX_PREAMBLE && !(last_known && u == last_u);
+      class_in[c].in_span = u < CHIP_ADDR_W'(span_q);
+      class_in[c].at_end = u == CHIP_ADDR_W'(span_q - 1'b1);
+      class_in[c].offset = SFD_OFFSET_W'(u);
+      if (known) begin
+        last_u     = u;
+        last_known = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      last_known_q <= 1'b0;
+      last_u_q     <= '0;
+    end else begin
+      last_known_q <= last_known;
+      last_u_q     <= last_u;
+    end
+  end
+
+  chip_class_t [CHIP_LANES-1:0] class_pipe[DELAY_STAGES];
+  sym_cnt_t                     sym_pipe  [DELAY_STAGES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int k = 0; k < DELAY_STAGES; k++) begin
+        class_pipe[k] <= '0;
+      end
+    end else begin
+      class_pipe[0] <= class_in;
+      for (int k = 1; k < DELAY_STAGES; k++) begin
+        class_pipe[k] <= class_pipe[k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sym_pipe[0] <= sym_count;
+    for (int k = 1; k < DELAY_STAGES; k++) begin
+      sym_pipe[k] <= sym_pipe[k-1];
+    end
+  end
+
+  // WINDOWS
+  chip_class_t [CHIP_LANES-1:0] chip;
+  logic                         open_q;
+  logic                         open_next;
+  logic        [CHIP_LANES-1:0] capture;
+  logic                         close;
+  sym_cnt_t                     window_sym_q;
+  logic                         opening;
+
+  assign chip = class_pipe[DELAY_STAGES-1];
+
+  always_comb begin
+    open_next = open_q;
+    capture   = '0;
+    close     = 1'b0;
+    opening   = 1'b0;
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      if (chip[c].has) begin
+        if (chip[c].in_span) begin
+          opening    = opening || !open_next;
+          capture[c] = 1'b1;
+          open_next  = !chip[c].at_end;
+          close      = close || chip[c].at_end;
+        end else if (open_next) begin
+          open_next = 1'b0;
+          close     = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      open_q <= 1'b0;
+    end else begin
+      open_q <= open_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (opening) begin
+      window_sym_q <= sym_pipe[DELAY_STAGES-1];
+    end
+  end
+
+  // OFFSET RECORDS
+  // Two banks by offset parity, so the two chips of a cycle, which normally
+  // hold consecutive offsets, each find their own read and write port.
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned RAM_DEPTH = 128;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned STAMP_W = 5;  // symbol of the last capture, modulo 32
+  localparam int unsigned RECORD_W = 2 * CORR_W + 2 * HISTORY + STAMP_W;
+
+  typedef logic [STAMP_W-1:0] stamp_t;
+
+  typedef struct packed {
+    stamp_t   stamp;
+    history_t history;
+    corr_t    y;
+  } record_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [SFD_OFFSET_W-1:0] offset;
+  } lane_tag_t;
+
+  logic     [ CHIP_LANES-1:0] accept;
+  logic     [SFD_OFFSETS-1:0] seen_q;
+  sym_cnt_t                   chip_sym;
+  logic     [      BANKS-1:0] ram_read;
+  logic     [ RAM_ADDR_W-1:0] ram_read_addr  [BANKS];
+  record_t  [      BANKS-1:0] ram_data;
+  logic     [      BANKS-1:0] ram_write;
+  logic     [ RAM_ADDR_W-1:0] ram_write_addr [BANKS];
+  record_t  [      BANKS-1:0] ram_write_data;
+
+  // A chip that meets the bank of the chip before it in the same cycle is not
+  // accepted. Only a slip that passes over an offset can cause this.
+  always_comb begin
+    accept = capture;
+    if (capture[0] && capture[1] && chip[0].offset[0] == chip[1].offset[0]) begin
+      accept[1] = 1'b0;
+    end
+  end
+
+  assign chip_sym = opening ? sym_pipe[DELAY_STAGES-1] : window_sym_q;
+
+  always_comb begin
+    ram_read = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      ram_read_addr[b] = '0;
+    end
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      if (accept[c]) begin
+        ram_read[chip[c].offset[0]] = 1'b1;
+        ram_read_addr[chip[c].offset[0]] = RAM_ADDR_W'(chip[c].offset[SFD_OFFSET_W-1:1]);
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    eu_ram_1r1w #(
+        .DEPTH(RAM_DEPTH),
+        .WIDTH(RECORD_W)
+    ) u_records (
+        .clk         (clk),
+        .write_enable(ram_write[b]),
+        .write_addr  (ram_write_addr[b]),
+        .write_data  (ram_write_data[b]),
+        .write_mask  ('1),
+        .read_enable (ram_read[b]),
+        .read_addr   (ram_read_addr[b]),
+        .read_data   (ram_data[b])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      seen_q <= '0;
+    end else begin
+      for (int c = 0; c < CHIP_LANES; c++) begin
+        if (accept[c]) begin
+          seen_q[chip[c].offset] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // FETCH
+  lane_tag_t [CHIP_LANES-1:0] fetch_tag;
+  corr_t     [CHIP_LANES-1:0] fetch_y;
+  logic      [CHIP_LANES-1:0] fetch_seen;
+  stamp_t                     fetch_stamp;
+  logic                       fetch_close;
+  sym_cnt_t                   fetch_sym;
+  record_t   [CHIP_LANES-1:0] fetch_record;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      fetch_tag   <= '0;
+      fetch_close <= 1'b0;
+    end else begin
+      for (int c = 0; c < CHIP_LANES; c++) begin
+        fetch_tag[c] <= '{valid: accept[c], offset: chip[c].offset};
+      end
+      fetch_close <= close;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      fetch_y[c]    <= y[c];
+      fetch_seen[c] <= seen_q[chip[c].offset];
+    end
+    fetch_stamp <= STAMP_W'(chip_sym);
+    fetch_sym   <= chip_sym;
+  end
+
+  always_comb begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      fetch_record[c] = ram_data[fetch_tag[c].offset[0]];
+    end
+  end
+
+  // PRODUCTS
+  logic signed [  2*CORR_W-1:0] prod_i       [CHIP_LANES];
+  logic signed [  2*CORR_W-1:0] prod_q       [CHIP_LANES];
+  lane_tag_t   [CHIP_LANES-1:0] prod_tag;
+  corr_t       [CHIP_LANES-1:0] prod_y;
+  logic        [CHIP_LANES-1:0] prod_seen;
+  stamp_t      [CHIP_LANES-1:0] prod_gap;
+  history_t    [CHIP_LANES-1:0] prod_history;
+  stamp_t                       prod_stamp;
+  logic                         prod_close;
+  sym_cnt_t                     prod_sym;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      prod_i[c]       <= (2 * CORR_W)'(fetch_y[c].i) * (2 * CORR_W)'(fetch_record[c].y.i);
+      prod_q[c]       <= (2 * CORR_W)'(fetch_y[c].q) * (2 * CORR_W)'(fetch_record[c].y.q);
+      prod_gap[c]     <= fetch_stamp - fetch_record[c].stamp;
+      prod_history[c] <= fetch_record[c].history;
+    end
+    prod_y     <= fetch_y;
+    prod_seen  <= fetch_seen;
+    prod_stamp <= fetch_stamp;
+    prod_sym   <= fetch_sym;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      prod_tag   <= '0;
+      prod_close <= 1'b0;
+    end else begin
+      prod_tag   <= fetch_tag;
+      prod_close <= fetch_close;
+    end
+  end
+
+  // DIFFERENTIAL VALUE
+  logic signed [    DIFF_W-1:0] diff_value   [CHIP_LANES];
+  lane_tag_t   [CHIP_LANES-1:0] diff_tag;
+  corr_t       [CHIP_LANES-1:0] diff_y;
+  logic        [CHIP_LANES-1:0] diff_seen;
+  stamp_t      [CHIP_LANES-1:0] diff_gap;
+  history_t    [CHIP_LANES-1:0] diff_history;
+  stamp_t                       diff_stamp;
+  logic                         diff_close;
+  sym_cnt_t                     diff_sym;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      diff_value[c] <= DIFF_W'(prod_i[c]) + DIFF_W'(prod_q[c]);
+    end
+    diff_y       <= prod_y;
+    diff_seen    <= prod_seen;
+    diff_gap     <= prod_gap;
+    diff_history <= prod_history;
+    diff_stamp   <= prod_stamp;
+    diff_sym     <= prod_sym;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      diff_tag   <= '0;
+      diff_close <= 1'b0;
+    end else begin
+      diff_tag   <= prod_tag;
+      diff_close <= prod_close;
+    end
+  end
+
+  // QUANTIZED HISTORY
+  // The history moves by one place per symbol since the last capture, and the
+  // places of symbols without a capture stay empty. An offset that was not
+  // seen since the last clear starts from an empty history.
+  history_t  [CHIP_LANES-1:0] new_history;
+  history_t  [CHIP_LANES-1:0] score_history;
+  lane_tag_t [CHIP_LANES-1:0] score_tag;
+  logic                       score_close;
+  sym_cnt_t                   score_sym;
+
+  always_comb begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      logic     [DIFF_W-1:0] magnitude;
+      logic                  adjacent;
+      entry_t                entry;
+      history_t              moved;
+      magnitude = diff_value[c] < 0 ? $unsigned(-diff_value[c]) : $unsigned(diff_value[c]);
+      adjacent = diff_seen[c] && diff_gap[c] == stamp_t'(1);
+      entry.valid = adjacent && magnitude > level_q;
+      entry.negative = diff_value[c] < 0;
+      moved = '0;
+      if (diff_seen[c] && diff_gap[c] != '0 && diff_gap[c] < stamp_t'(HISTORY)) begin
+        moved = diff_history[c] << (2 * int'(diff_gap[c]));
+      end
+      new_history[c] = moved;
+      new_history[c][0] = entry;
+    end
+  end
+
+  always_comb begin
+    ram_write = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      ram_write_addr[b] = '0;
+      ram_write_data[b] = '0;
+    end
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      if (diff_tag[c].valid) begin
+        ram_write[diff_tag[c].offset[0]] = 1'b1;
+        ram_write_addr[diff_tag[c].offset[0]] = RAM_ADDR_W'(diff_tag[c].offset[SFD_OFFSET_W-1:1]);
+        ram_write_data[diff_tag[c].offset[0]] = '{
+            stamp: diff_stamp,
+            history: new_history[c],
+            y: diff_y[c]
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    score_history <= new_history;
+    score_sym     <= diff_sym;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      score_tag   <= '0;
+      score_close <= 1'b0;
+    end else begin
+      score_tag   <= diff_tag;
+      score_close <= diff_close;
+    end
+  end
+
+  // SCORES
+  score_t    [CHIP_LANES-1:0] score;
+  score_t    [CHIP_LANES-1:0] best_score;
+  lane_tag_t [CHIP_LANES-1:0] best_tag;
+  logic                       best_close;
+  sym_cnt_t                   best_sym;
+
+  always_comb begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      score[c] = '0;
+      for (int a = 0; a < HISTORY; a++) begin
+        if (diff_q[a].valid && score_history[c][a].valid) begin
+          if (score_history[c][a].negative == diff_q[a].negative) begin
+            score[c] = score[c] + score_t'(1);
+          end else begin
+            score[c] = score[c] - score_t'(1);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    best_score <= score;
+    best_sym   <= score_sym;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      best_tag   <= '0;
+      best_close <= 1'b0;
+    end else begin
+      best_tag   <= score_tag;
+      best_close <= score_close;
+    end
+  end
+
+  // BEST OFFSET OF THE WINDOW
+  // The highest score wins, and the earlier offset wins a tie.
+  logic                      found_q;
+  score_t                    top_q;
+  logic   [SFD_OFFSET_W-1:0] top_offset_q;
+  logic                      found_next;
+  score_t                    top_next;
+  logic   [SFD_OFFSET_W-1:0] top_offset_next;
+
+  always_comb begin
+    found_next      = found_q;
+    top_next        = top_q;
+    top_offset_next = top_offset_q;
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      if (best_tag[c].valid && thresh_q != '0 && best_score[c] >= thresh_q &&
+          (!found_next || best_score[c] > top_next)) begin
+        found_next      = 1'b1;
+        top_next        = best_score[c];
+        top_offset_next = best_tag[c].offset;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || best_close) begin
+      found_q <= 1'b0;
+    end else begin
+      found_q <= found_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    top_q        <= top_next;
+    top_offset_q <= top_offset_next;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      hit <= 1'b0;
+    end else begin
+      hit <= best_close && found_next && en_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (best_close) begin
+      hit_sym    <= best_sym;
+      hit_offset <= top_offset_next;
+    end
+  end
+
+endmodule
