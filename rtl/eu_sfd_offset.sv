@@ -43,6 +43,10 @@ module eu_sfd_offset
   localparam int unsigned DELAY_STAGES = 4;  // timebase to correlator output
   localparam int unsigned WALK_W = SFD_IDX_W + 1;
   localparam int unsigned THRESH_PRODUCT_W = 8 + HIST_IDX_W + 1;
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned RAM_DEPTH = 128;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned STAMP_W = 5;  // symbol of the last capture, modulo 32
 
   typedef logic signed [SCORE_W-1:0] score_t;
 
@@ -52,6 +56,19 @@ module eu_sfd_offset
   } entry_t;
 
   typedef entry_t [HISTORY-1:0] history_t;
+
+  typedef logic [STAMP_W-1:0] stamp_t;
+
+  typedef struct packed {
+    stamp_t   stamp;
+    history_t history;
+    corr_t    y;
+  } record_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [SFD_OFFSET_W-1:0] offset;
+  } lane_tag_t;
 
   typedef struct packed {
     logic has;  // address known, frame in RX_PREAMBLE, offset not a repeat
@@ -284,6 +301,8 @@ module eu_sfd_offset
     end
   end
 
+  // The symbol holds for the whole pipeline of the window, because the next
+  // window opens at least seven cycles after the last chip of this one.
   always_ff @(posedge clk) begin
     if (opening) begin
       window_sym_q <= sym_pipe[DELAY_STAGES-1];
@@ -293,34 +312,14 @@ module eu_sfd_offset
   // OFFSET RECORDS
   // Two banks by offset parity, so the two chips of a cycle, which normally
   // hold consecutive offsets, each find their own read and write port.
-  localparam int unsigned BANKS = 2;
-  localparam int unsigned RAM_DEPTH = 128;
-  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
-  localparam int unsigned STAMP_W = 5;  // symbol of the last capture, modulo 32
-  localparam int unsigned RECORD_W = 2 * CORR_W + 2 * HISTORY + STAMP_W;
-
-  typedef logic [STAMP_W-1:0] stamp_t;
-
-  typedef struct packed {
-    stamp_t   stamp;
-    history_t history;
-    corr_t    y;
-  } record_t;
-
-  typedef struct packed {
-    logic                    valid;
-    logic [SFD_OFFSET_W-1:0] offset;
-  } lane_tag_t;
-
-  logic     [ CHIP_LANES-1:0] accept;
-  logic     [SFD_OFFSETS-1:0] seen_q;
-  sym_cnt_t                   chip_sym;
-  logic     [      BANKS-1:0] ram_read;
-  logic     [ RAM_ADDR_W-1:0] ram_read_addr  [BANKS];
-  record_t  [      BANKS-1:0] ram_data;
-  logic     [      BANKS-1:0] ram_write;
-  logic     [ RAM_ADDR_W-1:0] ram_write_addr [BANKS];
-  record_t  [      BANKS-1:0] ram_write_data;
+  logic    [ CHIP_LANES-1:0] accept;
+  logic    [SFD_OFFSETS-1:0] seen_q;
+  logic    [      BANKS-1:0] ram_read;
+  logic    [ RAM_ADDR_W-1:0] ram_read_addr  [BANKS];
+  record_t [      BANKS-1:0] ram_data;
+  logic    [      BANKS-1:0] ram_write;
+  logic    [ RAM_ADDR_W-1:0] ram_write_addr [BANKS];
+  record_t [      BANKS-1:0] ram_write_data;
 
   // A chip that meets the bank of the chip before it in the same cycle is not
   // accepted. Only a slip that passes over an offset can cause this.
@@ -330,8 +329,6 @@ module eu_sfd_offset
       accept[1] = 1'b0;
     end
   end
-
-  assign chip_sym = opening ? sym_pipe[DELAY_STAGES-1] : window_sym_q;
 
   always_comb begin
     ram_read = '0;
@@ -349,7 +346,7 @@ module eu_sfd_offset
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     eu_ram_1r1w #(
         .DEPTH(RAM_DEPTH),
-        .WIDTH(RECORD_W)
+        .WIDTH($bits(record_t))
     ) u_records (
         .clk         (clk),
         .write_enable(ram_write[b]),
@@ -378,9 +375,7 @@ module eu_sfd_offset
   lane_tag_t [CHIP_LANES-1:0] fetch_tag;
   corr_t     [CHIP_LANES-1:0] fetch_y;
   logic      [CHIP_LANES-1:0] fetch_seen;
-  stamp_t                     fetch_stamp;
   logic                       fetch_close;
-  sym_cnt_t                   fetch_sym;
   record_t   [CHIP_LANES-1:0] fetch_record;
 
   always_ff @(posedge clk) begin
@@ -400,8 +395,6 @@ module eu_sfd_offset
       fetch_y[c]    <= y[c];
       fetch_seen[c] <= seen_q[chip[c].offset];
     end
-    fetch_stamp <= STAMP_W'(chip_sym);
-    fetch_sym   <= chip_sym;
   end
 
   always_comb begin
@@ -418,21 +411,17 @@ module eu_sfd_offset
   logic        [CHIP_LANES-1:0] prod_seen;
   stamp_t      [CHIP_LANES-1:0] prod_gap;
   history_t    [CHIP_LANES-1:0] prod_history;
-  stamp_t                       prod_stamp;
   logic                         prod_close;
-  sym_cnt_t                     prod_sym;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CHIP_LANES; c++) begin
       prod_i[c]       <= (2 * CORR_W)'(fetch_y[c].i) * (2 * CORR_W)'(fetch_record[c].y.i);
       prod_q[c]       <= (2 * CORR_W)'(fetch_y[c].q) * (2 * CORR_W)'(fetch_record[c].y.q);
-      prod_gap[c]     <= fetch_stamp - fetch_record[c].stamp;
+      prod_gap[c]     <= STAMP_W'(window_sym_q) - fetch_record[c].stamp;
       prod_history[c] <= fetch_record[c].history;
     end
-    prod_y     <= fetch_y;
-    prod_seen  <= fetch_seen;
-    prod_stamp <= fetch_stamp;
-    prod_sym   <= fetch_sym;
+    prod_y    <= fetch_y;
+    prod_seen <= fetch_seen;
   end
 
   always_ff @(posedge clk) begin
@@ -452,9 +441,7 @@ module eu_sfd_offset
   logic        [CHIP_LANES-1:0] diff_seen;
   stamp_t      [CHIP_LANES-1:0] diff_gap;
   history_t    [CHIP_LANES-1:0] diff_history;
-  stamp_t                       diff_stamp;
   logic                         diff_close;
-  sym_cnt_t                     diff_sym;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CHIP_LANES; c++) begin
@@ -464,8 +451,6 @@ module eu_sfd_offset
     diff_seen    <= prod_seen;
     diff_gap     <= prod_gap;
     diff_history <= prod_history;
-    diff_stamp   <= prod_stamp;
-    diff_sym     <= prod_sym;
   end
 
   always_ff @(posedge clk) begin
@@ -486,7 +471,6 @@ module eu_sfd_offset
   history_t  [CHIP_LANES-1:0] score_history;
   lane_tag_t [CHIP_LANES-1:0] score_tag;
   logic                       score_close;
-  sym_cnt_t                   score_sym;
 
   always_comb begin
     for (int c = 0; c < CHIP_LANES; c++) begin
@@ -518,7 +502,7 @@ module eu_sfd_offset
         ram_write[diff_tag[c].offset[0]] = 1'b1;
         ram_write_addr[diff_tag[c].offset[0]] = RAM_ADDR_W'(diff_tag[c].offset[SFD_OFFSET_W-1:1]);
         ram_write_data[diff_tag[c].offset[0]] = '{
-            stamp: diff_stamp,
+            stamp: STAMP_W'(window_sym_q),
             history: new_history[c],
             y: diff_y[c]
         };
@@ -528,7 +512,6 @@ module eu_sfd_offset
 
   always_ff @(posedge clk) begin
     score_history <= new_history;
-    score_sym     <= diff_sym;
   end
 
   always_ff @(posedge clk) begin
@@ -546,7 +529,6 @@ module eu_sfd_offset
   score_t    [CHIP_LANES-1:0] best_score;
   lane_tag_t [CHIP_LANES-1:0] best_tag;
   logic                       best_close;
-  sym_cnt_t                   best_sym;
 
   always_comb begin
     for (int c = 0; c < CHIP_LANES; c++) begin
@@ -565,7 +547,6 @@ module eu_sfd_offset
 
   always_ff @(posedge clk) begin
     best_score <= score;
-    best_sym   <= score_sym;
   end
 
   always_ff @(posedge clk) begin
@@ -624,7 +605,7 @@ module eu_sfd_offset
 
   always_ff @(posedge clk) begin
     if (best_close) begin
-      hit_sym    <= best_sym;
+      hit_sym    <= window_sym_q;
       hit_offset <= top_offset_next;
     end
   end
