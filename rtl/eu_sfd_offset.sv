@@ -178,16 +178,22 @@ module eu_sfd_offset
   end
 
   // NOISE LEVEL
-  logic [NOISE_W-NOISE_FRAC_W-1:0] noise_mag;
-  logic [       NOISE_LEVEL_W-1:0] level_q;
+  logic        [NOISE_W-NOISE_FRAC_W-1:0] noise_mag;
+  logic        [       NOISE_LEVEL_W-1:0] level_q;
+  logic signed [         NOISE_LEVEL_W:0] level_high_q;
+  logic signed [         NOISE_LEVEL_W:0] level_low_q;
 
-  logic                            unused_noise_frac;
+  logic                                   unused_noise_frac;
 
   assign noise_mag = noise[NOISE_W-1:NOISE_FRAC_W];
   assign unused_noise_frac = ^noise[NOISE_FRAC_W-1:0];
 
+  // Both signs of the level are kept, so the test of |d| takes two compares
+  // side by side instead of a negation followed by a compare.
   always_ff @(posedge clk) begin
-    level_q <= NOISE_LEVEL_W'(noise_mag) * NOISE_LEVEL_W'(noise_mag) << 1;
+    level_q      <= NOISE_LEVEL_W'(noise_mag) * NOISE_LEVEL_W'(noise_mag) << 1;
+    level_high_q <= $signed({1'b0, level_q});
+    level_low_q  <= -$signed({1'b0, level_q});
   end
 
   // CHIP OFFSETS
@@ -474,13 +480,14 @@ module eu_sfd_offset
 
   always_comb begin
     for (int c = 0; c < CHIP_LANES; c++) begin
-      logic     [DIFF_W-1:0] magnitude;
-      logic                  adjacent;
-      entry_t                entry;
-      history_t              moved;
-      magnitude = diff_value[c] < 0 ? $unsigned(-diff_value[c]) : $unsigned(diff_value[c]);
+      logic     outside;
+      logic     adjacent;
+      entry_t   entry;
+      history_t moved;
+      outside = (NOISE_LEVEL_W + 1)'(diff_value[c]) > level_high_q ||
+          (NOISE_LEVEL_W + 1)'(diff_value[c]) < level_low_q;
       adjacent = diff_seen[c] && diff_gap[c] == stamp_t'(1);
-      entry.valid = adjacent && magnitude > level_q;
+      entry.valid = adjacent && outside;
       entry.negative = diff_value[c] < 0;
       moved = '0;
       if (diff_seen[c] && diff_gap[c] != '0 && diff_gap[c] < stamp_t'(HISTORY)) begin
