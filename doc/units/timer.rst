@@ -259,8 +259,10 @@ for the rare preamble symbol that fades into the dead zone.
 
 When the decision stage finds the SFD (a hit), the decision carries the last
 pattern value ``p_{S−1}`` instead of the sign rule, ``dec_last`` is set and
-no further decision is issued for this detection. A decision is also
-suppressed in a cycle in which the frame is dropped or aborted.
+no further decision is issued for this detection. A hit of the search per
+chip offset ends the decisions with a zero decision instead (see SFD search
+per chip offset). A decision is also suppressed in a cycle in which the
+frame is dropped or aborted.
 
 SFD score
 ---------
@@ -405,6 +407,9 @@ the closing chip.
    * - storage
      - 32 records of 59 bits in two 128 x 64 register-file macros, 16 words
        used in each
+   * - cells
+     - 9,260 including the two macros, 1,773 um2 (``make synth-sfd-offset``,
+       before placement)
 
 A detection, a drop, an abort and ``rx_start`` mark every offset as not
 captured, close the open window and drop the chips in the pipeline. The
