@@ -532,6 +532,9 @@ module eu_sfd_offset
   end
 
   // SCORES
+  // An empty entry at a pattern place counts against the offset. Otherwise a
+  // code sidelobe, which only carries energy where the SFD changes sign, would
+  // pass on its few valid entries.
   score_t    [CHIP_LANES-1:0] score;
   score_t    [CHIP_LANES-1:0] best_score;
   lane_tag_t [CHIP_LANES-1:0] best_tag;
@@ -541,8 +544,8 @@ module eu_sfd_offset
     for (int c = 0; c < CHIP_LANES; c++) begin
       score[c] = '0;
       for (int a = 0; a < HISTORY; a++) begin
-        if (diff_q[a].valid && score_history[c][a].valid) begin
-          if (score_history[c][a].negative == diff_q[a].negative) begin
+        if (diff_q[a].valid) begin
+          if (score_history[c][a].valid && score_history[c][a].negative == diff_q[a].negative) begin
             score[c] = score[c] + score_t'(1);
           end else begin
             score[c] = score[c] - score_t'(1);

@@ -384,10 +384,12 @@ accepted, so it must not change during RX (the register block locks it).
 
 Score. After each processed chip its offset scores
 
-``score_j = Σ_a v_a · (+1 when the entry and P agree in sign, −1 otherwise)``
+``score_j = Σ_a (+1 when the entry is valid and agrees with P_a in sign, −1 otherwise)``
 
-over the 16 places, where ``v_a`` is 1 when both the entry and the pattern
-place are nonzero. The best offset of a window is the processed offset with
+over the places ``a`` where the pattern is nonzero. An empty entry counts
+against the offset. A code sidelobe a few chips after a path carries energy
+only where the SFD changes sign, and without that rule its few valid entries
+would pass the threshold one symbol early at short codes. The best offset of a window is the processed offset with
 the highest score of at least θ, and the earlier offset wins a tie. When θ is
 above 0, ``offset_en`` is set and some offset passed, the search reports a
 hit for symbol ``k`` with the best offset, 12 cycles after the stream cycle of

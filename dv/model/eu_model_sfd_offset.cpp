@@ -77,8 +77,8 @@ void SfdOffsetModel::step(uint64_t cycle, const SfdOffsetTimebase& timebase,
     // SCORE
     int score = 0;
     for (int a = 0; a < HISTORY; ++a)
-      if (pattern_[size_t(a)].valid && moved[size_t(a)].valid)
-        score += moved[size_t(a)].negative == pattern_[size_t(a)].negative ? 1 : -1;
+      if (pattern_[size_t(a)].valid)
+        score += moved[size_t(a)].valid && moved[size_t(a)].negative == pattern_[size_t(a)].negative ? 1 : -1;
     if (threshold_ > 0 && score >= threshold_ && (!found_ || score > top_)) {
       found_ = true;
       top_ = score;

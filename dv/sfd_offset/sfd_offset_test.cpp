@@ -33,6 +33,7 @@ struct Path {
   double amplitude = 0;  // correlator units
   bool preamble = true;
   bool sfd = true;
+  bool edge = false;  // a code sidelobe: (s_k - s_{k+1}) / 2 instead of s_k
 };
 
 struct Case {
@@ -174,9 +175,12 @@ bool run_case(const Case& spec, uint64_t seed) {
         const int k = count - (address < a_ref ? 1 : 0);
         for (const Path& path : spec.paths) {
           if (u != path.offset) continue;
-          int symbol = 0;
-          if (k < spec.pre_syms) symbol = path.preamble ? 1 : 0;
-          else if (k < spec.pre_syms + sfd_len) symbol = path.sfd ? spec.pattern[size_t(k - spec.pre_syms)] : 0;
+          auto sent = [&](int index) {
+            if (index < spec.pre_syms) return path.preamble ? 1 : 0;
+            if (index < spec.pre_syms + sfd_len) return path.sfd ? spec.pattern[size_t(index - spec.pre_syms)] : 0;
+            return 0;
+          };
+          const double symbol = path.edge ? 0.5 * (sent(k) - sent(k + 1)) : double(sent(k));
           const double angle = 2.0 * M_PI * spec.turn * k + 0.3 * path.offset;
           re += path.amplitude * symbol * std::cos(angle);
           im += path.amplitude * symbol * std::sin(angle);
@@ -277,6 +281,14 @@ std::vector<Case> build_cases() {
     Case c;
     c.name = "benign_L31_d2";
     c.paths = {{0, 300, true, true}, {3, 120, true, true}};
+    c.expect_offset = 0;
+    cases.push_back(c);
+  }
+  {
+    Case c;
+    c.name = "sidelobe_L15_d2";
+    c.code_len = 15;
+    c.paths = {{0, 300, true, true}, {2, 150, true, true, true}};
     c.expect_offset = 0;
     cases.push_back(c);
   }
