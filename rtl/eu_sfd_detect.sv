@@ -255,17 +255,18 @@ module eu_sfd_detect
   end
 
   // DECISION
-  trit_t    sign_dec;
-  logic     rake_hit;
-  logic     offset_take;
-  sym_cnt_t next_sym_q;  // symbol after the last decision
-  sym_cnt_t offset_dec_sym;
+  trit_t          sign_dec;
+  logic           rake_hit;
+  logic           offset_take;
+  sym_cnt_t       next_sym_q;  // symbol after the last decision
+  sym_cnt_t       offset_dec_sym;
+  logic     [1:0] zero_run_q;  // the last two rake decisions were zero
 
   // A zero threshold never detects. Acquisition sends zero soft values and
   // amplitudes until its first channel estimate, and they must not match.
   assign rake_hit = sc_valid && sc_full && enable && (thresh_q != '0) &&
       (sc_score >= score_t'({1'b0, thresh_q}));
-  assign offset_take = offset_hit && enable && !rake_hit;
+  assign offset_take = offset_hit && enable && !rake_hit && (&zero_run_q);
   assign hit = rake_hit || offset_take;
   assign hit_sym = rake_hit ? sc_sym : offset_sym;
   assign hit_offset = offset_take;
@@ -292,6 +293,17 @@ module eu_sfd_detect
     end else begin
       dec_valid <= ((sc_valid && enable) || offset_take) && !drop;
       dec_last  <= hit && !drop;
+    end
+  end
+
+  // An offset hit counts only once the rake has lost the reference path. In a
+  // benign frame the rake finds the SFD itself, and at short codes the search
+  // otherwise found it a symbol early at an offset just after a strong path.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      zero_run_q <= '0;
+    end else if (sc_valid && enable) begin
+      zero_run_q <= {zero_run_q[0], sign_dec == TRIT_ZERO};
     end
   end
 

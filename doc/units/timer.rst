@@ -418,7 +418,12 @@ captured, close the open window and drop the chips in the pipeline. The
 records themselves are not cleared.
 
 Taking an offset hit. The decision stage takes an offset hit in the cycle it
-arrives when the state is ``RX_PREAMBLE``. A rake hit in the same cycle wins.
+arrives when the state is ``RX_PREAMBLE`` and the last two rake decisions were
+both 0, that is when the rake has lost the reference path. A rake hit in the
+same cycle wins. In a benign frame the rake finds the SFD itself. Without the
+rule, loopback frames at codes of length 15 and 31 had the search find the
+SFD one symbol early at an offset two chips after the path
+(``make test-loopback``), for a reason we have not isolated.
 The SFD is then found at symbol ``k``, and B is the start of frame ``k + 1``
 as for a rake hit. The chips of symbol ``k`` run up to 31 chips after the
 reference path, so the hit can arrive after frame ``k + 1`` has started at the
