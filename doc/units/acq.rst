@@ -28,7 +28,8 @@ measured from the stream cycle that carries the chip concerned.
    * - ``eu_acq_rake``
      - chip offsets, rake windows, channel estimate, soft values
    * - ``eu_acq_cfo``
-     - symbol-pair products, CORDIC and the NCO word
+     - outputs near the reference path, symbol-pair products, CORDIC and the
+       NCO word
    * - ``eu_acq_cordic``
      - iterative vectoring CORDIC, one step a cycle
    * - ``eu_acq_recip``
@@ -53,7 +54,8 @@ Ports
      - ``addr``, ``lane_valid``, ``sym_count``, ``state``
    * - ``acq`` (``eu_acq_if.acq``)
      - ``search`` in, rest out
-     - detection, origin, soft values, early first path
+     - detection, origin, soft values, early first path, correlator outputs
+       and noise estimate for the SFD search per chip offset
    * - ``front_ctrl`` (``eu_front_ctrl_if.acq``)
      - out
      - ``coarse_load``, ``coarse_freq``
@@ -402,13 +404,30 @@ sweep.
 Coarse carrier offset
 ---------------------
 
-Let ``c_w = y_0`` as kept after window ``w`` closes. For windows 1 to C the
-unit sums
+The pairing keeps its own copies ``r_{−1}``, ``r_0`` and ``r_{+1}`` of the
+last correlator output of a tracked chip at the offsets −1, 0 and +1 (``u`` of
+Lδ − 1, 0 and 1). They are cleared at detection and do not depend on the rake
+span or on whether the rake is armed. When both chips of a cycle land on the
+same offset, chip 1 is kept. Let
+
+``c_w = r_{−1} + r_0 + r_{+1}``
+
+as they stand after the stream cycle of window ``w``'s closing chip, both
+chips of that cycle included (13 bits signed per rail). For windows 1 to C
+the unit sums
 
 ``X + jY = Σ_{w=1}^{C} c_w · conj(c_{w−1})``
 
-exactly (26 bits signed per rail). After window C it runs a vectoring CORDIC
-on 30-bit signed ``(x, y)`` and a 16-bit angle ``z`` in units of 2^−16 turn:
+exactly (29 bits signed per rail).
+
+We sum three offsets because a slip after detection moves the chip grid by
+one sample against the frame addresses, and the reference path then moves to
+offset −1 or +1 for the rest of the frame or until the next slip. Pairing
+offset 0 alone then pairs noise, and the coarse word can be far enough off
+to turn the soft values and lose the SFD.
+
+After window C the unit runs a vectoring CORDIC on 30-bit signed ``(x, y)``
+and a 16-bit angle ``z`` in units of 2^−16 turn:
 
 - pre-rotation: when X < 0 and Y ≥ 0, ``(x, y) = (Y, −X)`` and
   ``z = 16384``; when X < 0 and Y < 0, ``(x, y) = (−Y, X)`` and
@@ -502,8 +521,8 @@ Limits
 - When detection happens on an SFD symbol, the first estimate update can be
   taken with the wrong sign. The SFD is then not found and the frame timer's
   SFD timeout resumes the search.
-- There is one rake soft value per symbol. Per-offset soft values for the
-  SFD search are not provided (see Preamble-only advance).
+- There is one rake soft value per symbol. The SFD search per chip offset
+  sits in the frame timer (see Preamble-only advance).
 
 Preamble-only advance
 ---------------------
@@ -522,33 +541,23 @@ The rake misses the genuine SFD for two reasons:
   preamble symbols that had no energy there, so it is close to zero and so is
   its share of ``soft_re``
 
-The soft values of the SFD symbols are then noise, the frame timer never
-finds the SFD, and the SFD timeout drops the frame. No relay verdict is
-produced, although the attack is exactly what the verdict is meant to
-report.
+The soft values of the SFD symbols are then noise, and the rake alone never
+finds the SFD. The SFD timeout would drop the frame, and no relay verdict
+would be produced, although the attack is exactly what the verdict is meant
+to report.
 
-The fix we propose is an SFD correlation per chip offset of the rake span.
-For every offset ``j`` the unit would keep the per-symbol correlator outputs
-``y_j(k)`` and form the differential value
-``d_j(k) = Re(y_j(k)·conj(y_j(k−1)))``, which needs no channel estimate. The
-frame timer would correlate each offset's ``d_j`` with the differential
-pattern ``p_k·p_{k−1}``, take the offset with the strongest score for the SFD
-test, and use that offset's symbols for the SFD-symbol decisions. The frame
-boundary would still follow the reference path, so the preamble CIR and the
-STS window stay where they are, and the relay checker sees the genuine
-first path in the STS CIR against the advanced one in the preamble CIR.
+We therefore pass the correlator outputs to the frame timer, which searches
+for the SFD at each chip offset from 0 to 31 after the reference path,
+differentially from symbol to symbol and without a channel estimate (see the
+frame timer section, SFD search per chip offset). Both outputs of stream
+cycle ``t`` appear on ``acq.corr_y`` in cycle ``t + 6``, registered once after
+the correlator, and ``acq.noise`` carries μ from the detection on. The frame
+boundary still follows the reference path, so the preamble CIR and the STS
+window stay where they are, and the relay checker sees the genuine first
+path in the STS CIR against the advanced one in the preamble CIR.
 
-The cost is large compared with the present detector:
-
-- storage for S differential values at every offset of the span, up to
-  64 × 63 values of about 24 bits (near 97 kbit), which needs RAM macros
-  instead of flops
-- about 2 × S additions per cycle for the per-offset scores at two chips a
-  cycle, against 16 today, or a narrower span or shorter pattern for the
-  search
-- a differential test loses about 3 dB against the coherent rake, so the
-  detection fraction must be set again for the genuine frame
-
-This fix is not built. Under a preamble-only advance the SFD is found only
-when the genuine path lies inside the rake span and still carries some
-preamble energy there.
+A search over the whole rake span at full precision would hold S
+differential values of about 24 bits for each of up to 63 offsets (near
+97 kbit) and need about 2S additions a cycle. The built search keeps one
+output and a history of 16 two-bit entries per offset instead, and limits
+the offsets to those that relay advances of 3 to 50 ns reach.
