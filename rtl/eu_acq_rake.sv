@@ -38,9 +38,16 @@ module eu_acq_rake
   localparam int unsigned ADDR_DIFF_W = SYM_LEN_W + 1;
   localparam int unsigned LANESUM_W = TERM_W + 1;
   localparam int unsigned WEIGHT_DIFF_W = WEIGHT_W + 1;
-  localparam int unsigned UPDATE_LANES = 4;  // offsets updated per cycle
+  localparam int unsigned UPDATE_LANES = 2;  // offsets updated per cycle, one row
   localparam int unsigned LANE_IDX_W = $clog2(UPDATE_LANES);
   localparam int unsigned ROW_W = SPAN_IDX_W - LANE_IDX_W;
+  localparam int unsigned ROWS = SPAN_SLOTS / UPDATE_LANES;
+  localparam int unsigned ESTIMATE_COPIES = CHIP_LANES + 1;
+  localparam int unsigned SWEEP_COPY = CHIP_LANES;
+  localparam int unsigned ESTIMATE_DEPTH = 64;  // register file shape, rows 32 to 63 unused
+  localparam int unsigned ESTIMATE_ADDR_W = $clog2(ESTIMATE_DEPTH);
+  localparam int unsigned ESTIMATE_ROW_W = UPDATE_LANES * $bits(weight_t);
+  localparam int unsigned KEPT_ROW_W = UPDATE_LANES * $bits(corr_t);
 
   typedef struct packed {
     logic has;  // the chip has a frame address
@@ -118,13 +125,71 @@ module eu_acq_rake
     sym_c   <= sym_b;
   end
 
-  // CHANNEL ESTIMATE AND WEIGHT SELECTION
-  weight_t [SPAN_SLOTS-1:0] weight;
+  // CHANNEL ESTIMATE
+  // Every chip lane and the update sweep read their own copy, and all copies
+  // take the same row writes. A row flag stands in for the clear at detection.
+  logic                                             estimate_write;
+  logic    [           ROW_W-1:0]                   estimate_write_row;
+  weight_t [    UPDATE_LANES-1:0]                   estimate_write_data;
+  logic    [  ESTIMATE_ROW_W-1:0]                   estimate_write_mask;
+  logic    [            ROWS-1:0]                   row_set;
+  logic    [ ESTIMATE_COPIES-1:0]                   estimate_read;
+  logic    [ ESTIMATE_COPIES-1:0][       ROW_W-1:0] estimate_read_row;
+  logic    [ ESTIMATE_COPIES-1:0]                   estimate_read_set;
+  weight_t [ ESTIMATE_COPIES-1:0][UPDATE_LANES-1:0] estimate_read_data;
+
+  for (genvar k = 0; k < ESTIMATE_COPIES; k++) begin : g_estimate
+    eu_ram_1r1w #(
+        .DEPTH(ESTIMATE_DEPTH),
+        .WIDTH(ESTIMATE_ROW_W)
+    ) u_ram (
+        .clk         (clk),
+        .write_enable(estimate_write),
+        .write_addr  (ESTIMATE_ADDR_W'(estimate_write_row)),
+        .write_data  (estimate_write_data),
+        .write_mask  (estimate_write_mask),
+        .read_enable (estimate_read[k]),
+        .read_addr   (ESTIMATE_ADDR_W'(estimate_read_row[k])),
+        .read_data   (estimate_read_data[k])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      row_set <= '0;
+    end else if (estimate_write) begin
+      row_set[estimate_write_row] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < ESTIMATE_COPIES; k++) begin
+      if (estimate_read[k]) begin
+        estimate_read_set[k] <= row_set[estimate_read_row[k]];
+      end
+    end
+  end
+
+  // WEIGHT SELECTION
+  logic    [CHIP_LANES-1:0] weight_odd;
   weight_t [CHIP_LANES-1:0] weight_sel;
+
+  always_comb begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      estimate_read[c]     = class_b[c].in_span;
+      estimate_read_row[c] = class_b[c].slot[SPAN_IDX_W-1:LANE_IDX_W];
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CHIP_LANES; c++) begin
-      weight_sel[c] <= weight[class_b[c].slot];
+      weight_odd[c] <= class_b[c].slot[0];
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      weight_sel[c] = estimate_read_set[c] ? estimate_read_data[c][weight_odd[c]] : '0;
     end
   end
 
@@ -132,7 +197,6 @@ module eu_acq_rake
   logic                   armed;
   logic                   open;
   logic  [  WINDOW_W-1:0] window;
-  corr_t [SPAN_SLOTS-1:0] kept;  // last output captured at each offset
   logic  [CHIP_LANES-1:0] capture;
   logic                   close;
   logic                   armed_next;
@@ -168,17 +232,69 @@ module eu_acq_rake
       armed  <= 1'b0;
       open   <= 1'b0;
       window <= '0;
-      kept   <= '0;
     end else begin
       armed <= armed_next;
       open  <= open_next;
       if (close && window != '1) begin
         window <= window + 1'b1;
       end
+    end
+  end
+
+  // KEPT OUTPUTS
+  // Each chip lane writes its own store. Per offset, one flag marks an output
+  // kept since detection and another names the lane that wrote it last.
+  logic  [SPAN_SLOTS-1:0]                   kept_set;
+  logic  [SPAN_SLOTS-1:0]                   kept_lane;
+  corr_t                                    kept_centre;
+  logic  [CHIP_LANES-1:0][  KEPT_ROW_W-1:0] kept_write_mask;
+  corr_t [CHIP_LANES-1:0][UPDATE_LANES-1:0] kept_read_data;
+  logic                                     row_go;
+  logic  [     ROW_W-1:0]                   row;
+
+  for (genvar c = 0; c < CHIP_LANES; c++) begin : g_kept
+    always_comb begin
+      for (int b = 0; b < UPDATE_LANES; b++) begin
+        kept_write_mask[c][b*$bits(corr_t)+:$bits(corr_t)] =
+            {$bits(corr_t){class_c[c].slot[LANE_IDX_W-1:0] == LANE_IDX_W'(b)}};
+      end
+    end
+
+    eu_ram_1r1w #(
+        .DEPTH(ROWS),
+        .WIDTH(KEPT_ROW_W)
+    ) u_ram (
+        .clk         (clk),
+        .write_enable(capture[c]),
+        .write_addr  (class_c[c].slot[SPAN_IDX_W-1:LANE_IDX_W]),
+        .write_data  ({UPDATE_LANES{y[c]}}),
+        .write_mask  (kept_write_mask[c]),
+        .read_enable (row_go),
+        .read_addr   (row),
+        .read_data   (kept_read_data[c])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      kept_set    <= '0;
+      kept_centre <= '0;
+    end else begin
       for (int c = 0; c < CHIP_LANES; c++) begin
         if (capture[c]) begin
-          kept[class_c[c].slot] <= y[c];
+          kept_set[class_c[c].slot] <= 1'b1;
+          if (class_c[c].slot == SPAN_IDX_W'(SPAN_CENTRE)) begin
+            kept_centre <= y[c];
+          end
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      if (capture[c]) begin
+        kept_lane[class_c[c].slot] <= 1'(c);
       end
     end
   end
@@ -228,7 +344,7 @@ module eu_acq_rake
 
   assign cfo_close  = close_d;
   assign cfo_window = window_d;
-  assign cfo_sample = kept[SPAN_CENTRE];
+  assign cfo_sample = kept_centre;
 
   // LANE SUMS
   logic signed [LANESUM_W-1:0] re_sum;
@@ -373,8 +489,6 @@ module eu_acq_rake
   logic [   ROW_W-1:0] next_row;
   logic [   ROW_W-1:0] first_row;
   logic [   ROW_W-1:0] last_row;
-  logic [   ROW_W-1:0] row;
-  logic                row_go;
   logic [SPAN_IDX_W:0] span_low;
   logic [SPAN_IDX_W:0] span_high;
 
@@ -398,15 +512,27 @@ module eu_acq_rake
   // LANE READ
   weight_t [UPDATE_LANES-1:0] lane_weight;
   corr_t   [UPDATE_LANES-1:0] lane_kept;
+  logic    [UPDATE_LANES-1:0] lane_kept_set;
+  logic    [UPDATE_LANES-1:0] lane_kept_lane;
   logic    [       ROW_W-1:0] write_row;
   logic                       write_go;
 
+  assign estimate_read[SWEEP_COPY]     = row_go;
+  assign estimate_read_row[SWEEP_COPY] = row;
+
   always_ff @(posedge clk) begin
     for (int b = 0; b < UPDATE_LANES; b++) begin
-      lane_weight[b] <= weight[{row, LANE_IDX_W'(b)}];
-      lane_kept[b]   <= kept[{row, LANE_IDX_W'(b)}];
+      lane_kept_set[b]  <= kept_set[{row, LANE_IDX_W'(b)}];
+      lane_kept_lane[b] <= kept_lane[{row, LANE_IDX_W'(b)}];
     end
     write_row <= row;
+  end
+
+  always_comb begin
+    for (int b = 0; b < UPDATE_LANES; b++) begin
+      lane_weight[b] = estimate_read_set[SWEEP_COPY] ? estimate_read_data[SWEEP_COPY][b] : '0;
+      lane_kept[b]   = lane_kept_set[b] ? kept_read_data[lane_kept_lane[b]][b] : '0;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -443,15 +569,13 @@ module eu_acq_rake
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
-      weight <= '0;
-    end else begin
-      for (int b = 0; b < UPDATE_LANES; b++) begin
-        if (lane_write[b]) begin
-          weight[{write_row, LANE_IDX_W'(b)}] <= lane_next[b];
-        end
-      end
+  assign estimate_write      = |lane_write;
+  assign estimate_write_row  = write_row;
+  assign estimate_write_data = lane_next;
+
+  always_comb begin
+    for (int b = 0; b < UPDATE_LANES; b++) begin
+      estimate_write_mask[b*$bits(weight_t)+:$bits(weight_t)] = {$bits(weight_t){lane_write[b]}};
     end
   end
 

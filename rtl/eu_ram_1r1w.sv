@@ -16,25 +16,49 @@ module eu_ram_1r1w #(
 
 `ifdef EU_ASAP7_MACROS
   // MACRO
-  localparam int unsigned MACRO_W = 64;
+  localparam int unsigned MACRO_W = (DEPTH == 32) ? 46 : 64;
 
   logic [MACRO_W-1:0] macro_read_data;
 
-  if (DEPTH != 128 || WIDTH > MACRO_W) begin : g_bad_shape
+  if (DEPTH == 128 && WIDTH <= MACRO_W) begin : g_128x64
+    fakeregfile_128x64 u_macro (
+        .rclk     (clk),
+        .wclk     (clk),
+        .ren_in   (read_enable),
+        .raddr_in (read_addr),
+        .rdata_out(macro_read_data),
+        .wen_in   (write_enable),
+        .waddr_in (write_addr),
+        .wdata_in (MACRO_W'(write_data)),
+        .wmask_in (MACRO_W'(write_mask))
+    );
+  end else if (DEPTH == 64 && WIDTH <= MACRO_W) begin : g_64x64
+    fakeregfile_64x64 u_macro (
+        .rclk     (clk),
+        .wclk     (clk),
+        .ren_in   (read_enable),
+        .raddr_in (read_addr),
+        .rdata_out(macro_read_data),
+        .wen_in   (write_enable),
+        .waddr_in (write_addr),
+        .wdata_in (MACRO_W'(write_data)),
+        .wmask_in (MACRO_W'(write_mask))
+    );
+  end else if (DEPTH == 32 && WIDTH <= MACRO_W) begin : g_32x46
+    fakeregfile_32x46 u_macro (
+        .rclk     (clk),
+        .wclk     (clk),
+        .ren_in   (read_enable),
+        .raddr_in (read_addr),
+        .rdata_out(macro_read_data),
+        .wen_in   (write_enable),
+        .waddr_in (write_addr),
+        .wdata_in (MACRO_W'(write_data)),
+        .wmask_in (MACRO_W'(write_mask))
+    );
+  end else begin : g_bad_shape
     $error("eu_ram_1r1w: no register file macro for this shape");
   end
-
-  fakeregfile_128x64 u_macro (
-      .rclk     (clk),
-      .wclk     (clk),
-      .ren_in   (read_enable),
-      .raddr_in (read_addr),
-      .rdata_out(macro_read_data),
-      .wen_in   (write_enable),
-      .waddr_in (write_addr),
-      .wdata_in (MACRO_W'(write_data)),
-      .wmask_in (MACRO_W'(write_mask))
-  );
 
   assign read_data = macro_read_data[WIDTH-1:0];
 `else

@@ -1,6 +1,6 @@
 ACQ_TEST_DIR := $(BUILD)/acq
 ACQ_TEST_SEEDS := 1 2
-ACQ_TEST_RTL = rtl/eu_pkg.sv $(wildcard rtl/eu_acq_pkg.sv) $(wildcard rtl/eu_*_if.sv) \
+ACQ_TEST_RTL = rtl/eu_pkg.sv $(wildcard rtl/eu_acq_pkg.sv) $(wildcard rtl/eu_*_if.sv) rtl/eu_ram_1r1w.sv \
   $(filter-out %_if.sv %_pkg.sv,$(wildcard rtl/eu_acq*.sv))
 ACQ_TEST_CPP := $(abspath dv/acq/acq_test.cpp dv/model/eu_model_acq.cpp dv/harness/eu_channel.cpp \
   dv/harness/eu_frame.cpp)
@@ -20,3 +20,13 @@ build-acq:
 test-acq: build-acq
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-acq \
 	  $(foreach seed,$(ACQ_TEST_SEEDS),--run "timeout 300 $(ACQ_TEST_DIR)/acq_test --seed $(seed)")
+
+# Cell count of the acquisition unit, mapped to ASAP7 hierarchically the way make
+# synth maps the whole design, outside the per-landing check
+.PHONY: synth-acq
+synth-acq:
+	mkdir -p $(BUILD)/synth_acq
+	cd $(BUILD)/synth_acq && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/dv/acq/synth_config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth_acq synth
+	python3 syn/unit_report.py --top eu_acq_tb \
+	  $(BUILD)/synth_acq/reports/asap7/acq/base/synth_stat.txt | tee $(BUILD)/synth_acq/units.txt
