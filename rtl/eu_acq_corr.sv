@@ -18,6 +18,10 @@ module eu_acq_corr
   localparam int unsigned LEAF_W = CHIP_SUM_W + 2;
   localparam int unsigned MID_W = LEAF_W + 2;
   localparam int unsigned TOP_W = MID_W + 2;
+  localparam int unsigned COUNT_GROUP_TAPS = 16;
+  localparam int unsigned COUNT_GROUPS = CORR_TAPS / COUNT_GROUP_TAPS;
+  localparam int unsigned GROUP_COUNT_W = $clog2(COUNT_GROUP_TAPS + 1);
+  localparam int unsigned COUNT_W = $clog2(CORR_TAPS + 1);
 
   // DELAY LINE
   // Entry 0 holds the latest chip. Datapath only, so it is not reset.
@@ -29,6 +33,9 @@ module eu_acq_corr
 
   // TAP SELECTION
   // Output o belongs to the chip at line[o], so the later chip (line[0]) is lane 1.
+  // A negative trit takes the ones' complement of its chip, and the count of
+  // negative trits added at the output completes the negation. An unused tap
+  // reads as zero and comes out exact as well.
   logic signed [CHIP_SUM_W-1:0] term[CHIP_LANES][RAILS][CORR_TAPS];
 
   for (genvar o = 0; o < CHIP_LANES; o++) begin : g_out
@@ -41,6 +48,8 @@ module eu_acq_corr
       localparam int unsigned Idx5 = Pos + 32 * r;
 
       chip_t tap;
+      logic  flip;
+      logic  keep;
 
       always_comb begin
         tap = '0;
@@ -53,22 +62,39 @@ module eu_acq_corr
           default: tap = '0;
         endcase
 
-        case (coef[r])
-          TRIT_POS: begin
-            term[o][0][r] = tap.i;
-            term[o][1][r] = tap.q;
-          end
-          TRIT_NEG: begin
-            term[o][0][r] = -tap.i;
-            term[o][1][r] = -tap.q;
-          end
-          default: begin
-            term[o][0][r] = '0;
-            term[o][1][r] = '0;
-          end
-        endcase
+        flip = coef[r] == TRIT_NEG;
+        keep = coef[r] == TRIT_POS || flip;
+        term[o][0][r] = keep ? tap.i ^ {CHIP_SUM_W{flip}} : '0;
+        term[o][1][r] = keep ? tap.q ^ {CHIP_SUM_W{flip}} : '0;
       end
     end
+  end
+
+  // NEGATIVE TRIT COUNT
+  // The code is static while it is used, so the count needs no alignment with the tree.
+  logic [GROUP_COUNT_W-1:0] group_count     [COUNT_GROUPS];
+  logic [GROUP_COUNT_W-1:0] group_count_next[COUNT_GROUPS];
+  logic [      COUNT_W-1:0] count_next;
+  logic [      COUNT_W-1:0] neg_count;
+
+  always_comb begin
+    for (int g = 0; g < COUNT_GROUPS; g++) begin
+      group_count_next[g] = '0;
+      for (int k = 0; k < COUNT_GROUP_TAPS; k++) begin
+        group_count_next[g] = group_count_next[g]
+            + GROUP_COUNT_W'(coef[COUNT_GROUP_TAPS*g+k] == TRIT_NEG);
+      end
+    end
+
+    count_next = '0;
+    for (int g = 0; g < COUNT_GROUPS; g++) begin
+      count_next = count_next + COUNT_W'(group_count[g]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    group_count <= group_count_next;
+    neg_count   <= count_next;
   end
 
   // ADDER TREE, TWO LEVELS A STAGE
@@ -99,8 +125,8 @@ module eu_acq_corr
   always_ff @(posedge clk) begin
     for (int o = 0; o < CHIP_LANES; o++) begin
       if (out_enable) begin
-        y[o].i <= CORR_W'(top[o][0][0]) + CORR_W'(top[o][0][1]);
-        y[o].q <= CORR_W'(top[o][1][0]) + CORR_W'(top[o][1][1]);
+        y[o].i <= CORR_W'(top[o][0][0]) + CORR_W'(top[o][0][1]) + CORR_W'(neg_count);
+        y[o].q <= CORR_W'(top[o][1][0]) + CORR_W'(top[o][1][1]) + CORR_W'(neg_count);
       end else begin
         y[o] <= '0;
       end
