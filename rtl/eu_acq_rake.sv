@@ -128,15 +128,15 @@ module eu_acq_rake
   // CHANNEL ESTIMATE
   // Every chip lane and the update sweep read their own copy, and all copies
   // take the same row writes. A row flag stands in for the clear at detection.
-  logic                                             estimate_write;
-  logic    [           ROW_W-1:0]                   estimate_write_row;
-  weight_t [    UPDATE_LANES-1:0]                   estimate_write_data;
-  logic    [  ESTIMATE_ROW_W-1:0]                   estimate_write_mask;
-  logic    [            ROWS-1:0]                   row_set;
-  logic    [ ESTIMATE_COPIES-1:0]                   estimate_read;
-  logic    [ ESTIMATE_COPIES-1:0][       ROW_W-1:0] estimate_read_row;
-  logic    [ ESTIMATE_COPIES-1:0]                   estimate_read_set;
-  weight_t [ ESTIMATE_COPIES-1:0][UPDATE_LANES-1:0] estimate_read_data;
+  logic                                            estimate_write;
+  logic    [          ROW_W-1:0]                   estimate_write_row;
+  weight_t [   UPDATE_LANES-1:0]                   estimate_write_data;
+  logic    [ ESTIMATE_ROW_W-1:0]                   estimate_write_mask;
+  logic    [           ROWS-1:0]                   row_set;
+  logic    [ESTIMATE_COPIES-1:0]                   estimate_read;
+  logic    [ESTIMATE_COPIES-1:0][       ROW_W-1:0] estimate_read_row;
+  logic    [ESTIMATE_COPIES-1:0]                   estimate_read_set;
+  weight_t [ESTIMATE_COPIES-1:0][UPDATE_LANES-1:0] estimate_read_data;
 
   for (genvar k = 0; k < ESTIMATE_COPIES; k++) begin : g_estimate
     eu_ram_1r1w #(
@@ -194,13 +194,13 @@ module eu_acq_rake
   end
 
   // WINDOWS
-  logic                   armed;
-  logic                   open;
-  logic  [  WINDOW_W-1:0] window;
-  logic  [CHIP_LANES-1:0] capture;
-  logic                   close;
-  logic                   armed_next;
-  logic                   open_next;
+  logic                  armed;
+  logic                  open;
+  logic [  WINDOW_W-1:0] window;
+  logic [CHIP_LANES-1:0] capture;
+  logic                  close;
+  logic                  armed_next;
+  logic                  open_next;
 
   always_comb begin
     armed_next = armed;
@@ -255,8 +255,8 @@ module eu_acq_rake
   for (genvar c = 0; c < CHIP_LANES; c++) begin : g_kept
     always_comb begin
       for (int b = 0; b < UPDATE_LANES; b++) begin
-        kept_write_mask[c][b*$bits(corr_t)+:$bits(corr_t)] =
-            {$bits(corr_t){class_c[c].slot[LANE_IDX_W-1:0] == LANE_IDX_W'(b)}};
+        kept_write_mask[c][b*$bits(corr_t)+:$bits(corr_t)] = {
+            $bits(corr_t) {class_c[c].slot[LANE_IDX_W-1:0] == LANE_IDX_W'(b)}};
       end
     end
 
@@ -575,7 +575,7 @@ module eu_acq_rake
 
   always_comb begin
     for (int b = 0; b < UPDATE_LANES; b++) begin
-      estimate_write_mask[b*$bits(weight_t)+:$bits(weight_t)] = {$bits(weight_t){lane_write[b]}};
+      estimate_write_mask[b*$bits(weight_t)+:$bits(weight_t)] = {$bits(weight_t) {lane_write[b]}};
     end
   end
 

@@ -377,27 +377,28 @@ so the deadline holds when ``floor((D0 + 2δ − 2ra − 2)/4) ≥ 9``, that is
      - 31
      - 31
 
-The estimate is updated by four shared lanes, one row of four offsets a
-cycle, in offset order. Slot ``j + 32`` holds offset j and a row holds slots
-``4r`` to ``4r + 3``. The sweep reads the row that holds −rb in the cycle of
-``soft_valid`` and writes it one cycle later, then goes on one row a cycle
-up to the row that holds ra. Offsets outside the span are not written. With
-S the stream cycle of the closing chip, the new weight at offset j is
-visible from cycle
+The estimate is updated by two shared lanes, one row of two offsets a cycle,
+in offset order. Slot ``j + 32`` holds offset j and row r holds slots ``2r``
+and ``2r + 1``. The sweep reads the row that holds −rb in the cycle of
+``soft_valid`` and writes it one cycle later, then goes on one row a cycle up
+to the row that holds ra. Offsets outside the span are not written. With S the
+stream cycle of the closing chip, the new weight at offset j is visible from
+cycle
 
-``S + 10 + floor((j + 32)/4) − floor((32 − rb)/4)``
+``S + 10 + floor((j + 32)/2) − floor((32 − rb)/2)``
 
 and the rake reads the weight of a chip four cycles after the chip's stream
 cycle. The first chip of the next window comes at least 14 chips (7 cycles)
 after the closing chip because of the gap in the ``rb`` clamp, and the
-following offsets come two a cycle, so every weight is written at least one
-cycle before the next window reads it. The sweep reads the kept outputs
-``y_j`` well before the next window overwrites them for the same reason.
-A span of n offsets takes at most ``floor(n/4) + 2`` cycles, and the clamp
-keeps n at ``Lδ − 13`` or less, so the sweep ends well inside the symbol of
-``Lδ/2`` cycles (6 of 15 cycles at (15, 2), 16 of 38 cycles for a full span
-of 63 offsets). The decision and the soft value latency are unchanged by the
-sweep.
+following offsets come two a cycle, as fast as the sweep writes them. Every
+weight is therefore visible in the cycle in which the next window reads it,
+also when a slip between the two windows takes one chip off the gap. The
+sweep reads the kept outputs ``y_j`` at least three cycles before the next
+window overwrites them. A span of n offsets takes at most ``floor(n/2) + 2``
+cycles, and the clamp keeps n at ``Lδ − 13`` or less, so the sweep ends inside
+the symbol of ``Lδ/2`` cycles (10 of 15 cycles at (15, 2), 33 of 38 cycles for
+a full span of 63 offsets). The decision and the soft value latency are
+unchanged by the sweep.
 
 Coarse carrier offset
 ---------------------
