@@ -309,6 +309,31 @@ module eu_acq_rake
   end
 
   // PRODUCTS
+  // A square sums only the partial products on and above the diagonal. It
+  // works on m = |H| - 1 for a negative rail, the ones' complement of H, and
+  // adds 2m + 1 to complete the square.
+  function automatic logic [POWER_PRODUCT_W-1:0] power_of(weight_t w);
+    logic [POWER_PRODUCT_W-1:0] sum;
+    logic [WEIGHT_W-1:0] rail[2];
+    rail[0] = w.i;
+    rail[1] = w.q;
+    sum = '0;
+    for (int k = 0; k < 2; k++) begin
+      logic negative;
+      logic [WEIGHT_W-2:0] m;
+      negative = rail[k][WEIGHT_W-1];
+      m = rail[k][WEIGHT_W-2:0] ^ {(WEIGHT_W - 1) {negative}};
+      sum = sum + (POWER_PRODUCT_W'({m, 1'b1}) & {POWER_PRODUCT_W{negative}});
+      for (int a = 0; a < WEIGHT_W - 1; a++) begin
+        sum = sum + (POWER_PRODUCT_W'(m[a]) << (2 * a));
+        for (int b = a + 1; b < WEIGHT_W - 1; b++) begin
+          sum = sum + (POWER_PRODUCT_W'(m[a] & m[b]) << (a + b + 1));
+        end
+      end
+    end
+    return sum;
+  endfunction
+
   logic signed [      PRODUCT_W-1:0] prod_ii   [CHIP_LANES];
   logic signed [      PRODUCT_W-1:0] prod_qq   [CHIP_LANES];
   logic signed [      PRODUCT_W-1:0] prod_qi   [CHIP_LANES];
@@ -325,8 +350,7 @@ module eu_acq_rake
       prod_qq[c] <= PRODUCT_W'(y[c].q) * PRODUCT_W'(weight_sel[c].q);
       prod_qi[c] <= PRODUCT_W'(y[c].q) * PRODUCT_W'(weight_sel[c].i);
       prod_iq[c] <= PRODUCT_W'(y[c].i) * PRODUCT_W'(weight_sel[c].q);
-      power[c] <= POWER_PRODUCT_W'(weight_sel[c].i) * POWER_PRODUCT_W'(weight_sel[c].i)
-          + POWER_PRODUCT_W'(weight_sel[c].q) * POWER_PRODUCT_W'(weight_sel[c].q);
+      power[c]   <= power_of(weight_sel[c]);
     end
     window_d <= window;
     sym_d    <= sym_c;
