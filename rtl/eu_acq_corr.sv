@@ -33,39 +33,40 @@ module eu_acq_corr
 
   // TAP SELECTION
   // Output o belongs to the chip at line[o], so the later chip (line[0]) is lane 1.
-  // A negative trit takes the ones' complement of its chip, and the count of
-  // negative trits added at the output completes the negation. An unused tap
-  // reads as zero and comes out exact as well.
+  // A zero trit clears the select of its tap. A negative trit takes the ones'
+  // complement of its chip, and the count of negative trits added at the
+  // output completes the negation.
+  localparam int unsigned SPACINGS = 5;  // delta = 2 to 32
+
+  logic [SPACINGS-1:0] pick[CORR_TAPS];
+  logic                flip[CORR_TAPS];
+
+  for (genvar r = 0; r < CORR_TAPS; r++) begin : g_pick
+    always_comb begin
+      logic keep;
+      flip[r] = coef[r] == TRIT_NEG;
+      keep = coef[r] == TRIT_POS || flip[r];
+      for (int k = 0; k < SPACINGS; k++) begin
+        pick[r][k] = keep && delta_log2 == 3'(k + 1) && (2 << k) * r < DELAY_CHIPS;
+      end
+    end
+  end
+
   logic signed [CHIP_SUM_W-1:0] term[CHIP_LANES][RAILS][CORR_TAPS];
 
   for (genvar o = 0; o < CHIP_LANES; o++) begin : g_out
     for (genvar r = 0; r < CORR_TAPS; r++) begin : g_tap
       localparam int unsigned Pos = CHIP_LANES - 1 - o;
-      localparam int unsigned Idx1 = Pos + 2 * r;
-      localparam int unsigned Idx2 = Pos + 4 * r;
-      localparam int unsigned Idx3 = Pos + 8 * r;
-      localparam int unsigned Idx4 = Pos + 16 * r;
-      localparam int unsigned Idx5 = Pos + 32 * r;
 
       chip_t tap;
-      logic  flip;
-      logic  keep;
 
       always_comb begin
         tap = '0;
-        case (delta_log2)
-          3'd1: tap = (Idx1 < DELAY_CHIPS) ? line[Idx1%DELAY_CHIPS] : '0;
-          3'd2: tap = (Idx2 < DELAY_CHIPS) ? line[Idx2%DELAY_CHIPS] : '0;
-          3'd3: tap = (Idx3 < DELAY_CHIPS) ? line[Idx3%DELAY_CHIPS] : '0;
-          3'd4: tap = (Idx4 < DELAY_CHIPS) ? line[Idx4%DELAY_CHIPS] : '0;
-          3'd5: tap = (Idx5 < DELAY_CHIPS) ? line[Idx5%DELAY_CHIPS] : '0;
-          default: tap = '0;
-        endcase
-
-        flip = coef[r] == TRIT_NEG;
-        keep = coef[r] == TRIT_POS || flip;
-        term[o][0][r] = keep ? tap.i ^ {CHIP_SUM_W{flip}} : '0;
-        term[o][1][r] = keep ? tap.q ^ {CHIP_SUM_W{flip}} : '0;
+        for (int k = 0; k < SPACINGS; k++) begin
+          tap = tap | (line[(Pos+(2<<k)*r)%DELAY_CHIPS] & {$bits(chip_t) {pick[r][k]}});
+        end
+        term[o][0][r] = tap.i ^ {CHIP_SUM_W{flip[r]}};
+        term[o][1][r] = tap.q ^ {CHIP_SUM_W{flip[r]}};
       end
     end
   end
