@@ -334,10 +334,8 @@ module eu_acq_rake
     return sum;
   endfunction
 
-  logic signed [      PRODUCT_W-1:0] prod_ii   [CHIP_LANES];
-  logic signed [      PRODUCT_W-1:0] prod_qq   [CHIP_LANES];
-  logic signed [      PRODUCT_W-1:0] prod_qi   [CHIP_LANES];
-  logic signed [      PRODUCT_W-1:0] prod_iq   [CHIP_LANES];
+  logic signed [      PRODUCT_W-1:0] prod_re   [CHIP_LANES];
+  logic signed [      PRODUCT_W-1:0] prod_im   [CHIP_LANES];
   logic        [POWER_PRODUCT_W-1:0] power     [CHIP_LANES];
   logic        [     CHIP_LANES-1:0] capture_d;
   logic                              close_d;
@@ -346,11 +344,11 @@ module eu_acq_rake
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CHIP_LANES; c++) begin
-      prod_ii[c] <= PRODUCT_W'(y[c].i) * PRODUCT_W'(weight_sel[c].i);
-      prod_qq[c] <= PRODUCT_W'(y[c].q) * PRODUCT_W'(weight_sel[c].q);
-      prod_qi[c] <= PRODUCT_W'(y[c].q) * PRODUCT_W'(weight_sel[c].i);
-      prod_iq[c] <= PRODUCT_W'(y[c].i) * PRODUCT_W'(weight_sel[c].q);
-      power[c]   <= power_of(weight_sel[c]);
+      prod_re[c] <= PRODUCT_W'(y[c].i) * PRODUCT_W'(weight_sel[c].i)
+          + PRODUCT_W'(y[c].q) * PRODUCT_W'(weight_sel[c].q);
+      prod_im[c] <= PRODUCT_W'(y[c].q) * PRODUCT_W'(weight_sel[c].i)
+          - PRODUCT_W'(y[c].i) * PRODUCT_W'(weight_sel[c].q);
+      power[c] <= power_of(weight_sel[c]);
     end
     window_d <= window;
     sym_d    <= sym_c;
@@ -387,8 +385,8 @@ module eu_acq_rake
     amp_sum = '0;
     for (int c = 0; c < CHIP_LANES; c++) begin
       if (capture_d[c]) begin
-        re_sum  = re_sum + LANESUM_W'((prod_ii[c] + prod_qq[c]) >>> WEIGHT_FRAC_W);
-        im_sum  = im_sum + LANESUM_W'((prod_qi[c] - prod_iq[c]) >>> WEIGHT_FRAC_W);
+        re_sum  = re_sum + LANESUM_W'(prod_re[c] >>> WEIGHT_FRAC_W);
+        im_sum  = im_sum + LANESUM_W'(prod_im[c] >>> WEIGHT_FRAC_W);
         amp_sum = amp_sum + LANESUM_W'(power[c] >> (2 * WEIGHT_FRAC_W));
       end
     end
