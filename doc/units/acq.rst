@@ -174,6 +174,10 @@ chip of stream cycle ``t`` is formed in cycle ``t + 5``.
 The outputs for the chips of the first 256 cycles after reset are forced to
 zero, because the delay line is not full yet.
 
+In the adder trees a negative trit adds the ones' complement of its chip,
+and the number of negative trits in the code is added at the output, which
+completes every negation. A zero trit clears the tap select.
+
 The magnitude approximation used everywhere is
 
 ``mag(Y) = max(|Y_i|, |Y_q|) + (min(|Y_i|, |Y_q|) >> 1)``
@@ -486,14 +490,63 @@ it meets the deadline of the soft value (see Soft value timing) only when
 so it needs no deadline within the symbol. Windows close at least 14 cycles
 apart, and every comparison ends long before the next one starts.
 
+Storage
+-------
+
+The delay line and the early sums are flops. The channel estimate and the
+kept outputs sit in register-file macros behind ``eu_ram_1r1w``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - store
+     - size
+     - held in
+     - access per cycle
+   * - delay line
+     - 512 chips of 8 bits
+     - flops
+     - shift by two chips
+   * - channel estimate, three copies
+     - 32 rows of two weights (64 bits)
+     - ``fakeregfile_64x64``, rows 32 to 63 unused
+     - one row read per chip lane and one for the sweep, the sweep writes
+       every copy
+   * - kept outputs, one store per chip lane
+     - 32 rows of two outputs (44 bits)
+     - ``fakeregfile_32x46``
+     - one masked write by the capturing lane, one row read by the sweep
+   * - early sums
+     - 64 sums of 24 bits
+     - flops
+     - two read-modify-write lanes, 16 sums compared
+
+Notes on the macros:
+
+- A macro is not cleared at detection. A flag per row of the estimate and a
+  flag per offset of the kept outputs are cleared instead, and an entry
+  without its flag reads as zero.
+- A second flag per offset names the chip lane that kept the output last,
+  and the sweep takes the output from that lane's store. ``y_0`` is also held
+  in a register for the carrier offset.
+- A read of a row in the cycle of a write to it returns the old row, as the
+  flop store did.
+- A chip lane reads its weight four cycles after the chip's stream cycle, and
+  the weight goes from the macro output straight into the products.
+
+The early sums stay in flops because both chip lanes can write a sum in the
+same cycle and the comparison reads 16 sums a cycle, which a register file
+with one write and one read port cannot serve.
+
 Reset
 -----
 
 ``rst_n`` sets the state to idle, clears every output pulse, the run and
 rake window state, the noise estimate, the coarse word and its base, the
-early estimate and the delay line fill count. The delay line, the correlator
-pipeline and the products are not reset. Their values are not used before
-256 cycles and a detection have passed.
+early estimate, the delay line fill count and the flags of the estimate and
+kept-output macros. The delay line, the correlator pipeline, the products and
+the macro contents are not reset. Their values are not used before 256
+cycles and a detection have passed.
 
 Limits
 ------
