@@ -530,13 +530,13 @@ macros behind ``eu_ram_1r1w``.
 Notes on the macros:
 
 - A macro is not cleared at detection. A flag per row of the estimate and a
-  flag per offset of the kept outputs are cleared instead, and an entry
-  without its flag reads as zero.
+  flag per offset of the kept outputs and of each early-sum share are
+  cleared instead, and an entry without its flag reads as zero.
 - A second flag per offset names the chip lane that kept the output last,
   and the sweep takes the output from that lane's store. ``y_0`` is also held
   in a register for the carrier offset.
-- A read of a row in the cycle of a write to it returns the old row, as the
-  flop store did.
+- A read of a row in the cycle of a write to it returns the old row, the
+  same as a flop store read in that cycle.
 - A chip lane reads its weight four cycles after the chip's stream cycle, and
   the weight goes from the macro output straight into the products.
 
