@@ -28,6 +28,7 @@ module eu_acq_early
   localparam int unsigned GROUPS = EARLY_SLOTS / GROUP_SLOTS;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
   localparam int unsigned RAISED_W = EARLY_SUM_W + 2;
+  localparam int unsigned SHARES = CHIP_LANES;
   localparam logic [EARLY_SUM_W-1:0] SUM_MAX = '1;
   localparam logic [FLOOR_W-1:0] FLOOR_MAX = '1;
 
@@ -75,26 +76,106 @@ module eu_acq_early
     end
   end
 
+  // SHARES
+  // Each chip lane adds its magnitudes to its own share of every sum, so a
+  // share store takes one write a cycle and sits in a register file. A sum is
+  // the saturated total of its two shares. Each lane reads both shares of its
+  // slot from its own copies, one cycle ahead of the magnitude.
+  logic [CHIP_LANES-1:0][     SLOT_W-1:0]                  slot_ahead;
+  logic [    SHARES-1:0][EARLY_SLOTS-1:0]                  share_set;
+  logic [    SHARES-1:0]                                   share_write;
+  logic [    SHARES-1:0][EARLY_SUM_W-1:0]                  share_new;
+  logic [CHIP_LANES-1:0][     SHARES-1:0][EARLY_SUM_W-1:0] share_read;
+  logic [CHIP_LANES-1:0][     SHARES-1:0]                  share_read_set;
+  logic [CHIP_LANES-1:0][     SHARES-1:0]                  share_bypass;
+  logic [    SHARES-1:0][EARLY_SUM_W-1:0]                  share_last;
+  logic [CHIP_LANES-1:0][     SHARES-1:0][EARLY_SUM_W-1:0] share_old;
+
+  always_comb begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      slot_ahead[c] = SLOT_W'(offset_a[c] - 1'b1);
+    end
+  end
+
+  for (genvar c = 0; c < CHIP_LANES; c++) begin : g_reader
+    for (genvar k = 0; k < SHARES; k++) begin : g_share
+      eu_ram_1r1w #(
+          .DEPTH(EARLY_SLOTS),
+          .WIDTH(EARLY_SUM_W)
+      ) u_ram (
+          .clk         (clk),
+          .write_enable(share_write[k]),
+          .write_addr  (slot[k]),
+          .write_data  (share_new[k]),
+          .write_mask  ('1),
+          .read_enable (early_a[c]),
+          .read_addr   (slot_ahead[c]),
+          .read_data   (share_read[c][k])
+      );
+    end
+  end
+
+  // A read in the cycle of a write to the same slot returns the old share,
+  // so the new share is passed on to the next cycle.
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      for (int k = 0; k < SHARES; k++) begin
+        share_read_set[c][k] <= !start && share_set[k][slot_ahead[c]];
+        share_bypass[c][k]   <= !start && share_write[k] && slot[k] == slot_ahead[c];
+      end
+    end
+    share_last <= share_new;
+  end
+
+  always_comb begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      for (int k = 0; k < SHARES; k++) begin
+        if (share_bypass[c][k]) begin
+          share_old[c][k] = share_last[k];
+        end else if (share_read_set[c][k]) begin
+          share_old[c][k] = share_read[c][k];
+        end else begin
+          share_old[c][k] = '0;
+        end
+      end
+    end
+
+    for (int k = 0; k < SHARES; k++) begin
+      share_write[k] = chip_ok && early_b[k];
+      share_new[k]   = saturate_sum(RAISED_W'(share_old[k][k]) + RAISED_W'(mag[k]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      share_set <= '0;
+    end else begin
+      for (int k = 0; k < SHARES; k++) begin
+        if (share_write[k]) begin
+          share_set[k][slot[k]] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // SLOT UPDATE LANES
   // Both chips can land on one slot after a slip, so lane 0 then adds both
-  // magnitudes and lane 1 stays idle.
+  // magnitudes and lane 1 stays idle. The whole sums are kept in flops for
+  // the scan, which reads 16 of them a cycle, and the lanes never read them.
   logic [EARLY_SLOTS-1:0][EARLY_SUM_W-1:0] early_sum;  // slot e - 1
   logic [ CHIP_LANES-1:0]                  write;
-  logic [ CHIP_LANES-1:0][EARLY_SUM_W-1:0] slot_old;
   logic [ CHIP_LANES-1:0][EARLY_SUM_W-1:0] slot_new;
   logic                                    same_slot;
 
   always_comb begin
     same_slot = chip_ok && early_b[0] && early_b[1] && slot[0] == slot[1];
-    write[0]  = chip_ok && early_b[0];
-    write[1]  = chip_ok && early_b[1] && !same_slot;
-    for (int c = 0; c < CHIP_LANES; c++) begin
-      slot_old[c] = early_sum[slot[c]];
-    end
+    write[0] = chip_ok && early_b[0];
+    write[1] = chip_ok && early_b[1] && !same_slot;
 
-    slot_new[0] = saturate_sum(
-        RAISED_W'(slot_old[0]) + RAISED_W'(mag[0]) + (same_slot ? RAISED_W'(mag[1]) : '0));
-    slot_new[1] = saturate_sum(RAISED_W'(slot_old[1]) + RAISED_W'(mag[1]));
+    slot_new[0] = saturate_sum(RAISED_W'(share_old[0][0]) + RAISED_W'(share_old[0][1])
+                               + RAISED_W'(mag[0]) + (same_slot ? RAISED_W'(mag[1]) : '0));
+    slot_new[1] =
+        saturate_sum(RAISED_W'(share_old[1][0]) + RAISED_W'(share_old[1][1]) + RAISED_W'(mag[1]));
   end
 
   always_ff @(posedge clk) begin
@@ -172,11 +253,23 @@ module eu_acq_early
   // the result for the scan.
   logic [EARLY_SLOTS-1:0] held;
   logic [EARLY_SLOTS-1:0] held_pass;
-  logic [ CHIP_LANES-1:0] old_pass;
+  logic [CHIP_LANES-1:0] old_pass;
+
+  // The old sum is compared without forming its saturated value first, to
+  // keep one adder in the path. A total of two shares above the sum limit
+  // passes only when the level is within reach of the limit.
+  logic level_in_reach;
+
+  assign level_in_reach = level <= $signed(LEVEL_W'({SUM_MAX, 4'h0}));
 
   always_comb begin
     for (int c = 0; c < CHIP_LANES; c++) begin
-      old_pass[c] = $signed(LEVEL_W'({slot_old[c], 4'h0})) >= level;
+      logic [RAISED_W-1:0] total;
+      logic signed [LEVEL_W:0] margin;
+      total = RAISED_W'(share_old[c][0]) + RAISED_W'(share_old[c][1]);
+      margin = $signed((LEVEL_W + 1)'({share_old[c][0], 4'h0})) +
+          $signed((LEVEL_W + 1)'({share_old[c][1], 4'h0})) - (LEVEL_W + 1)'(level);
+      old_pass[c] = margin >= 0 && (total <= RAISED_W'(SUM_MAX) || level_in_reach);
     end
   end
 

@@ -493,8 +493,9 @@ apart, and every comparison ends long before the next one starts.
 Storage
 -------
 
-The delay line and the early sums are flops. The channel estimate and the
-kept outputs sit in register-file macros behind ``eu_ram_1r1w``.
+The delay line and the whole early sums are flops. The channel estimate,
+the kept outputs and the shares of the early sums sit in register-file
+macros behind ``eu_ram_1r1w``.
 
 .. list-table::
    :header-rows: 1
@@ -519,12 +520,18 @@ kept outputs sit in register-file macros behind ``eu_ram_1r1w``.
    * - early sums
      - 64 sums of 24 bits
      - flops
-     - two read-modify-write lanes, 16 sums compared
+     - written by both lanes, 16 sums compared
+   * - early sum shares, two copies of each share
+     - 64 shares of 24 bits
+     - ``fakeregfile_64x64``, 24 of 64 bits used
+     - one read by the lane that owns the copy, one write by the lane that
+       owns the share
 
 Notes on the macros:
 
 - A macro is not cleared at detection. A flag per row of the estimate and a
-  flag per offset of the kept outputs are cleared instead, and an entry without its flag reads as zero.
+  flag per offset of the kept outputs and of each early-sum share are
+  cleared instead, and an entry without its flag reads as zero.
 - A second flag per offset names the chip lane that kept the output last,
   and the sweep takes the output from that lane's store. ``y_0`` is also held
   in a register for the carrier offset.
@@ -533,9 +540,19 @@ Notes on the macros:
 - A chip lane reads its weight four cycles after the chip's stream cycle, and
   the weight goes from the macro output straight into the products.
 
-The early sums stay in flops because both chip lanes can write a sum in the
-same cycle and the comparison reads 16 sums a cycle, which a register file
-with one write and one read port cannot serve.
+Each chip lane adds its magnitudes to its own share of every early sum, so
+a share store takes one write a cycle. The sum is the total of the two
+shares, saturated. Both shares saturate on their own, and because every
+magnitude is positive the saturated total equals the saturated sum. Each lane
+reads both shares of its slot from its own two copies one cycle before the
+magnitude arrives, and a share written in the cycle of the read is passed
+on directly. The lanes then never read the whole sums, which stay in flops
+because the comparison reads 16 of them a cycle.
+
+The lane compares the old sum with T as ``16·(share_0 + share_1) − T ≥ 0``,
+without forming the saturated total first. A total above 2^24 − 1 passes only
+when T is at most ``16·(2^24 − 1)``, which gives the result of the saturated
+sum.
 
 Reset
 -----
@@ -551,7 +568,7 @@ Area
 ----
 
 ``make synth-acq`` maps the unit on ASAP7 with the hierarchy kept, the way
-``make synth`` maps it inside the top, and counts 85,335 cells. The unit is
+``make synth`` maps it inside the top, and counts 81,964 cells. The unit is
 over the budget of 60,000 cells (see the known issues).
 
 .. list-table::
@@ -563,21 +580,21 @@ over the budget of 60,000 cells (see the known issues).
      - 28,793
    * - ``eu_acq_rake`` (with its five macros)
      - 19,268
-   * - ``eu_acq_early``
-     - 19,636
+   * - ``eu_acq_early`` (with its four macros)
+     - 16,190
    * - ``eu_acq_cfo``, ``eu_acq_cordic``, ``eu_acq_recip``
      - 9,343
    * - ``eu_acq`` with ``eu_acq_mag``
      - 6,185
    * - ``eu_acq_search``
-     - 2,110
+     - 2,185
 
 The correlator holds the 512-chip delay line (4,096 flops), the tap choice by
 δ and four adder trees of 128 terms. The rake is mostly its two pairs of
 11 × 16 products and its two pairs of squares per chip lane. A square sums
 only the partial products on and above the diagonal, of ``|H| − 1`` for a
-negative rail, and adds ``2(|H| − 1) + 1`` to complete it. The early sums are
-mostly the read and write multiplexers of their flop store.
+negative rail, and adds ``2(|H| − 1) + 1`` to complete it. In the early sums,
+the flop store with its two write lanes and the 16-wide comparison is left.
 
 Limits
 ------

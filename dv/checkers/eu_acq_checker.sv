@@ -17,7 +17,17 @@ module eu_acq_checker
     input logic                         rake_close,
     input logic                         sweep_busy,
     input logic                         scan_start,
-    input logic                         scan_busy
+    input logic                         scan_busy,
+
+    // EARLY SUM LANES
+    input logic                                                                   early_start,
+    input logic                                                                   early_ok,
+    input logic        [CHIP_LANES-1:0]                                           early_lane,
+    input logic        [CHIP_LANES-1:0][$clog2(EARLY_SLOTS)-1:0]                  early_slot,
+    input logic        [CHIP_LANES-1:0][              MAG_W-1:0]                  early_mag,
+    input logic        [CHIP_LANES-1:0][         CHIP_LANES-1:0][EARLY_SUM_W-1:0] early_shares,
+    input logic        [CHIP_LANES-1:0]                                           early_old_pass,
+    input logic signed [   LEVEL_W-1:0]                                           early_level
 );
 
   // A window closed on the last tracked chip gives its soft value up to seven
@@ -124,22 +134,85 @@ module eu_acq_checker
   a_scan_done :
   assert property (@(posedge clk) disable iff (!rst_n) scan_start |-> !scan_busy);
 
+  // EARLY SUMS
+  // The sums are kept here the plain way, one per offset, and every lane
+  // must find the total of its two shares equal to the sum of its slot.
+  localparam logic [EARLY_SUM_W-1:0] SUM_MAX = '1;
+
+  function automatic logic [EARLY_SUM_W-1:0] add_saturated(logic [EARLY_SUM_W-1:0] a,
+                                                           logic [EARLY_SUM_W:0] b);
+    logic [EARLY_SUM_W+1:0] sum;
+    sum = (EARLY_SUM_W + 2)'(a) + (EARLY_SUM_W + 2)'(b);
+    return (sum > (EARLY_SUM_W + 2)'(SUM_MAX)) ? SUM_MAX : EARLY_SUM_W'(sum);
+  endfunction
+
+  logic [EARLY_SUM_W-1:0] sum_shadow    [EARLY_SLOTS];
+  logic                   both_one_slot;
+
+  assign both_one_slot = early_lane[0] && early_lane[1] && early_slot[0] == early_slot[1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || early_start) begin
+      for (int s = 0; s < EARLY_SLOTS; s++) begin
+        sum_shadow[s] <= '0;
+      end
+    end else if (early_ok) begin
+      if (both_one_slot) begin
+        sum_shadow[early_slot[0]] <= add_saturated(
+            sum_shadow[early_slot[0]],
+            (EARLY_SUM_W + 1)'(early_mag[0]) + (EARLY_SUM_W + 1)'(early_mag[1])
+        );
+      end else begin
+        for (int c = 0; c < CHIP_LANES; c++) begin
+          if (early_lane[c]) begin
+            sum_shadow[early_slot[c]] <=
+                add_saturated(sum_shadow[early_slot[c]], (EARLY_SUM_W + 1)'(early_mag[c]));
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < CHIP_LANES; c++) begin : g_early_lane
+    logic [EARLY_SUM_W-1:0] share_total;
+    logic                   shadow_pass;
+
+    assign share_total = add_saturated(early_shares[c][0], (EARLY_SUM_W + 1)'(early_shares[c][1]));
+    assign shadow_pass = $signed(LEVEL_W'({sum_shadow[early_slot[c]], 4'h0})) >= early_level;
+
+    a_early_shares :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        early_ok && early_lane[c] |-> share_total == sum_shadow[early_slot[c]]);
+
+    a_early_old_pass :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        scan_busy && early_ok && early_lane[c] |-> early_old_pass[c] == shadow_pass);
+  end
+
 endmodule
 
 bind eu_acq eu_acq_checker u_acq_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .state      (state),
-    .setup      (setup),
-    .detect     (acq.detect),
-    .origin_addr(acq.origin_addr),
-    .soft_valid (acq.soft_valid),
-    .soft_sym   (acq.soft_sym),
-    .early_valid(acq.early_valid),
-    .early_chips(acq.early_chips),
-    .coarse_load(front_ctrl.coarse_load),
-    .rake_close (u_rake.close),
-    .sweep_busy (u_rake.reading),
-    .scan_start (u_early.level_go),
-    .scan_busy  (u_early.scanning)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .state         (state),
+    .setup         (setup),
+    .detect        (acq.detect),
+    .origin_addr   (acq.origin_addr),
+    .soft_valid    (acq.soft_valid),
+    .soft_sym      (acq.soft_sym),
+    .early_valid   (acq.early_valid),
+    .early_chips   (acq.early_chips),
+    .coarse_load   (front_ctrl.coarse_load),
+    .rake_close    (u_rake.close),
+    .sweep_busy    (u_rake.reading),
+    .scan_start    (u_early.level_go),
+    .scan_busy     (u_early.scanning),
+    .early_start   (u_early.start),
+    .early_ok      (u_early.chip_ok),
+    .early_lane    (u_early.early_b),
+    .early_slot    (u_early.slot),
+    .early_mag     (u_early.mag),
+    .early_shares  (u_early.share_old),
+    .early_old_pass(u_early.old_pass),
+    .early_level   (u_early.level)
 );
