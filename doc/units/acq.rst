@@ -176,6 +176,10 @@ chip of stream cycle ``t`` is formed in cycle ``t + 5``.
 The outputs for the chips of the first 256 cycles after reset are forced to
 zero, because the delay line is not full yet.
 
+In the adder trees a negative trit adds the ones' complement of its chip,
+and the number of negative trits in the code is added at the output, which
+completes every negation. A zero trit clears the tap select.
+
 The magnitude approximation used everywhere is
 
 ``mag(Y) = max(|Y_i|, |Y_q|) + (min(|Y_i|, |Y_q|) >> 1)``
@@ -379,27 +383,28 @@ so the deadline holds when ``floor((D0 + 2δ − 2ra − 2)/4) ≥ 9``, that is
      - 31
      - 31
 
-The estimate is updated by four shared lanes, one row of four offsets a
-cycle, in offset order. Slot ``j + 32`` holds offset j and a row holds slots
-``4r`` to ``4r + 3``. The sweep reads the row that holds −rb in the cycle of
-``soft_valid`` and writes it one cycle later, then goes on one row a cycle
-up to the row that holds ra. Offsets outside the span are not written. With
-S the stream cycle of the closing chip, the new weight at offset j is
-visible from cycle
+The estimate is updated by two shared lanes, one row of two offsets a cycle,
+in offset order. Slot ``j + 32`` holds offset j and row r holds slots ``2r``
+and ``2r + 1``. The sweep reads the row that holds −rb in the cycle of
+``soft_valid`` and writes it one cycle later, then goes on one row a cycle up
+to the row that holds ra. Offsets outside the span are not written. With S the
+stream cycle of the closing chip, the new weight at offset j is visible from
+cycle
 
-``S + 10 + floor((j + 32)/4) − floor((32 − rb)/4)``
+``S + 10 + floor((j + 32)/2) − floor((32 − rb)/2)``
 
 and the rake reads the weight of a chip four cycles after the chip's stream
 cycle. The first chip of the next window comes at least 14 chips (7 cycles)
 after the closing chip because of the gap in the ``rb`` clamp, and the
-following offsets come two a cycle, so every weight is written at least one
-cycle before the next window reads it. The sweep reads the kept outputs
-``y_j`` well before the next window overwrites them for the same reason.
-A span of n offsets takes at most ``floor(n/4) + 2`` cycles, and the clamp
-keeps n at ``Lδ − 13`` or less, so the sweep ends well inside the symbol of
-``Lδ/2`` cycles (6 of 15 cycles at (15, 2), 16 of 38 cycles for a full span
-of 63 offsets). The decision and the soft value latency are unchanged by the
-sweep.
+following offsets come two a cycle, as fast as the sweep writes them. Every
+weight is therefore visible in the cycle in which the next window reads it,
+also when a slip between the two windows takes one chip off the gap. The
+sweep reads the kept outputs ``y_j`` at least three cycles before the next
+window overwrites them. A span of n offsets takes at most ``floor(n/2) + 2``
+cycles, and the clamp keeps n at ``Lδ − 13`` or less, so the sweep ends inside
+the symbol of ``Lδ/2`` cycles (10 of 15 cycles at (15, 2), 33 of 38 cycles for
+a full span of 63 offsets). The decision and the soft value latency are
+unchanged by the sweep.
 
 Coarse carrier offset
 ---------------------
@@ -489,9 +494,9 @@ asserted for one cycle, fourteen cycles after ``S``, with ``early_chips`` (0
 to 64). ``early_chips`` and ``csr.early_chips`` hold the latest estimate.
 Both are reset to 0.
 
-The sums sit in one store with two shared adders, one per chip lane. When
-both chips of a cycle land on the same offset (after a slip), the first
-adder takes both magnitudes. The comparison with T runs over four cycles,
+The sums are updated by two shared adders, one per chip lane. When both
+chips of a cycle land on the same offset (after a slip), the first adder
+takes both magnitudes. The comparison with T runs over four cycles,
 16 offsets a cycle from e = 1 upwards, starting ten cycles after ``S``.
 Chips of the next symbol keep adding to the store during those cycles. An
 adder that writes an offset not yet compared therefore compares the old sum
@@ -504,14 +509,111 @@ it meets the deadline of the soft value (see Soft value timing) only when
 so it needs no deadline within the symbol. Windows close at least 14 cycles
 apart, and every comparison ends long before the next one starts.
 
+Storage
+-------
+
+The delay line and the whole early sums are flops. The channel estimate,
+the kept outputs and the shares of the early sums sit in register-file
+macros behind ``eu_ram_1r1w``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - store
+     - size
+     - held in
+     - access per cycle
+   * - delay line
+     - 512 chips of 8 bits
+     - flops
+     - shift by two chips
+   * - channel estimate, three copies
+     - 32 rows of two weights (64 bits)
+     - ``fakeregfile_64x64``, rows 32 to 63 unused
+     - one row read per chip lane and one for the sweep, the sweep writes
+       every copy
+   * - kept outputs, one store per chip lane
+     - 32 rows of two outputs (44 bits)
+     - ``fakeregfile_32x46``
+     - one masked write by the capturing lane, one row read by the sweep
+   * - early sums
+     - 64 sums of 24 bits
+     - flops
+     - written by both lanes, 16 sums compared
+   * - early sum shares, two copies of each share
+     - 64 shares of 24 bits
+     - ``fakeregfile_64x64``, 24 of 64 bits used
+     - one read by the lane that owns the copy, one write by the lane that
+       owns the share
+
+Notes on the macros:
+
+- A macro is not cleared at detection. A flag per row of the estimate and a
+  flag per offset of the kept outputs and of each early-sum share are
+  cleared instead, and an entry without its flag reads as zero.
+- A second flag per offset names the chip lane that kept the output last,
+  and the sweep takes the output from that lane's store. ``y_0`` is also held
+  in a register for the carrier offset.
+- A read of a row in the cycle of a write to it returns the old row, the
+  same as a flop store read in that cycle.
+- A chip lane reads its weight four cycles after the chip's stream cycle, and
+  the weight goes from the macro output straight into the products.
+
+Each chip lane adds its magnitudes to its own share of every early sum, so
+a share store takes one write a cycle. The sum is the total of the two
+shares, saturated. Both shares saturate on their own, and because every
+magnitude is positive the saturated total equals the saturated sum. Each lane
+reads both shares of its slot from its own two copies one cycle before the
+magnitude arrives, and a share written in the cycle of the read is passed
+on directly. The lanes then never read the whole sums, which stay in flops
+because the comparison reads 16 of them a cycle.
+
+The lane compares the old sum with T as ``16·(share_0 + share_1) − T ≥ 0``,
+without forming the saturated total first. A total above 2^24 − 1 passes only
+when T is at most ``16·(2^24 − 1)``, which gives the result of the saturated
+sum.
+
 Reset
 -----
 
 ``rst_n`` sets the state to idle, clears every output pulse, the run and
 rake window state, the noise estimate, the coarse word and its base, the
-early estimate and the delay line fill count. The delay line, the correlator
-pipeline and the products are not reset. Their values are not used before
-256 cycles and a detection have passed.
+early estimate, the delay line fill count and the flags of the estimate and
+kept-output macros. The delay line, the correlator pipeline, the products and
+the macro contents are not reset. Their values are not used before 256
+cycles and a detection have passed.
+
+Area
+----
+
+``make synth-acq`` maps the unit on ASAP7 with the hierarchy kept, the way
+``make synth`` maps it inside the top, and counts 81,964 cells. The unit is
+over the budget of 60,000 cells (see the known issues).
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+   * - ``eu_acq_corr``
+     - 28,793
+   * - ``eu_acq_rake`` (with its five macros)
+     - 19,268
+   * - ``eu_acq_early`` (with its four macros)
+     - 16,190
+   * - ``eu_acq_cfo``, ``eu_acq_cordic``, ``eu_acq_recip``
+     - 9,343
+   * - ``eu_acq`` with ``eu_acq_mag``
+     - 6,185
+   * - ``eu_acq_search``
+     - 2,185
+
+The correlator holds the 512-chip delay line (4,096 flops), the tap choice by
+δ and four adder trees of 128 terms. The rake is mostly its two pairs of
+11 × 16 products and its two pairs of squares per chip lane. A square sums
+only the partial products on and above the diagonal, of ``|H| − 1`` for a
+negative rail, and adds ``2(|H| − 1) + 1`` to complete it. In the early sums,
+the flop store with its two write lanes and the 16-wide comparison is left.
 
 Limits
 ------
