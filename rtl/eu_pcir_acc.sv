@@ -22,9 +22,9 @@ module eu_pcir_acc
     output logic [$clog2(ACC_SYMS_MAX+1)-1:0] nonzero_syms,  // held after dec_last until clear
 
     // CORRELATOR READS
-    input logic [PCIR_BANKS-1:0] corr_read_enable,
-    input logic [PCIR_BANKS-1:0][ROW_W-1:0] corr_read_row,
-    output logic [PCIR_BANKS-1:0][2*ACC_W-1:0] corr_word,        // cycle after the read, zero if unwritten
+    input  logic [PCIR_BANKS-1:0]              corr_read_enable,
+    input  logic [PCIR_BANKS-1:0][  ROW_W-1:0] corr_read_row,
+    output logic [PCIR_BANKS-1:0][2*ACC_W-1:0] corr_word,         // cycle after the read
 
     // BANK PORTS
     output logic [PCIR_BANKS-1:0]             bank_write_enable,
@@ -107,7 +107,6 @@ module eu_pcir_acc
   logic      [  PCIR_BANKS-1:0]                      set_flag4_q;
   logic      [  PCIR_BANKS-1:0][          ROW_W-1:0] row4_q;
   word_t     [  PCIR_BANKS-1:0]                      word4_q;
-  logic      [  PCIR_BANKS-1:0]                      corr_written_q;
 
   logic                                              accepting;
   assign accepting = clear || (enable && (phase_q == PHASE_RUN || phase_q == PHASE_DRAIN));
@@ -406,7 +405,7 @@ module eu_pcir_acc
       stage2_q  <= stage1_q;
       stage3_q  <= stage2_q;
       for (int b = 0; b < PCIR_BANKS; b++) begin
-        write4_q[b]    <= stage3_q[b].valid && (!stage3_q[b].sweep || written3_q[b]);
+        write4_q[b]    <= stage3_q[b].valid;
         set_flag4_q[b] <= stage3_q[b].valid && !stage3_q[b].sweep;
       end
     end
@@ -431,39 +430,48 @@ module eu_pcir_acc
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < PCIR_BANKS; b++) begin
-      written2_q[b]     <= written_q[b][stage1_q[b].row];
-      stale2_q[b]       <= stale_q[b][stage1_q[b].row];
-      corr_written_q[b] <= written_q[b][corr_read_row[b]];
-      written3_q[b]     <= written2_q[b];
-      stale3_q[b]       <= stale2_q[b];
-      word3_q[b]        <= word_t'(bank_read_data[b]);
+      written2_q[b] <= written_q[b][stage1_q[b].row];
+      stale2_q[b]   <= stale_q[b][stage1_q[b].row];
+      written3_q[b] <= written2_q[b];
+      stale3_q[b]   <= stale2_q[b];
+      word3_q[b]    <= word_t'(bank_read_data[b]);
     end
   end
 
+  // The final pass writes a zero accumulator to every word never written, so the correlator
+  // reads the banks without the flags.
   always_comb begin
     for (int b = 0; b < PCIR_BANKS; b++) begin
-      corr_word[b] = corr_written_q[b] ? bank_read_data[b][2*ACC_W-1:0] : '0;
+      corr_word[b] = bank_read_data[b][2*ACC_W-1:0];
     end
   end
 
   // COMMIT
   function automatic logic signed [SUM_W-1:0] commit_sum(logic signed [ACC_W-1:0] acc,
-                                                         sample_t sample, trit_t weight);
-    return (weight == TRIT_NEG) ? SUM_W'(acc) - SUM_W'(sample) : SUM_W'(acc) + SUM_W'(sample);
+                                                         sample_t sample, logic negate);
+    return SUM_W'(acc) + (SUM_W'(sample) ^ {SUM_W{negate}}) + SUM_W'(negate);
+  endfunction
+
+  function automatic logic above_limit(logic signed [SUM_W-1:0] sum);
+    return !sum[SUM_W-1] && sum[ACC_W-1];
+  endfunction
+
+  function automatic logic below_limit(logic signed [SUM_W-1:0] sum);
+    return sum[SUM_W-1] && (!sum[ACC_W-1] || sum[ACC_W-2:0] == '0);
   endfunction
 
   function automatic logic signed [ACC_W-1:0] clamp_acc(logic signed [SUM_W-1:0] sum);
-    if (sum > SUM_W'(ACC_LIMIT)) begin
+    if (above_limit(sum)) begin
       return ACC_LIMIT;
     end
-    if (sum < -SUM_W'(ACC_LIMIT)) begin
+    if (below_limit(sum)) begin
       return -ACC_LIMIT;
     end
     return sum[ACC_W-1:0];
   endfunction
 
   function automatic logic out_of_range(logic signed [SUM_W-1:0] sum);
-    return sum > SUM_W'(ACC_LIMIT) || sum < -SUM_W'(ACC_LIMIT);
+    return above_limit(sum) || below_limit(sum);
   endfunction
 
   word_t [PCIR_BANKS-1:0] word_next;
@@ -487,8 +495,8 @@ module eu_pcir_acc
       // pass, where lanes of symbol K + 1 written before dec_last hold the word.
       eligible[b] = written3_q[b] && !stale3_q[b] && word.tag == previous_sym[TAG_W-1:0];
       commit = eligible[b] && weight != TRIT_ZERO;
-      sum_i = commit_sum(word.i, word.sample.i, weight);
-      sum_q = commit_sum(word.q, word.sample.q, weight);
+      sum_i = commit_sum(word.i, word.sample.i, weight == TRIT_NEG);
+      sum_q = commit_sum(word.q, word.sample.q, weight == TRIT_NEG);
 
       word_next[b] = word;
       word_next[b].spare = '0;

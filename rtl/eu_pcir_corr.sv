@@ -56,14 +56,15 @@ module eu_pcir_corr
   } block_info_t;
 
   typedef struct packed {
-    logic                             valid;
-    logic                             element_done;
-    logic                             first;
-    logic                             last;
-    trit_t                            coef;
-    logic                             wide;
-    logic [CHUNK_MAX-1:0][BANK_W-1:0] bank;
-    block_info_t                      info;
+    logic                   valid;
+    logic                   element_done;
+    logic                   first;
+    logic                   last;
+    trit_t                  coef;
+    logic                   wide;
+    logic [BANK_W-1:0]      rotate;        // bank of the first chunk word
+    logic [CHUNK_MAX/2-1:0] across;        // word wrapped into the other half of the banks
+    block_info_t            info;
   } tag_t;
 
   typedef struct packed {
@@ -152,20 +153,31 @@ module eu_pcir_corr
     return (sum >= modulus) ? CIR_IDX_W'(sum - modulus) : CIR_IDX_W'(sum);
   endfunction
 
-  // Chunk addresses
-  cir_idx_t [CHUNK_MAX-1:0] chunk_word_addr;
-  logic     [CHUNK_MAX-1:0] chunk_word_valid;
+  // Chunk reads
+  // Words of a chunk that wrap past N land in row 0 and, when N mod 8 is 4, four banks further on.
+  logic     [CHUNK_W:0] chunk_words;
+  sym_len_t             chunk_room;  // words before the wrap
+  logic                 chunk_short;
+  logic     [CHUNK_W:0] chunk_spill;
+  logic     [ROW_W-1:0] chunk_row;
 
   always_comb begin
-    read_enable = '0;
-    read_row    = '0;
-    for (int j = 0; j < CHUNK_MAX; j++) begin
-      chunk_word_addr[j]  = add_mod(chunk_addr_q, SYM_LEN_W'(j), sym_samples);
-      chunk_word_valid[j] = issue && (wide_q || j < CHUNK_MAX / 2);
-      if (chunk_word_valid[j]) begin
-        read_enable[chunk_word_addr[j][BANK_W-1:0]] = 1'b1;
-        read_row[chunk_word_addr[j][BANK_W-1:0]]    = chunk_word_addr[j][CIR_IDX_W-1:BANK_W];
-      end
+    chunk_words = wide_q ? (CHUNK_W + 1)'(CHUNK_MAX) : (CHUNK_W + 1)'(CHUNK_MAX / 2);
+    chunk_room  = sym_samples - SYM_LEN_W'(chunk_addr_q);
+    chunk_short = chunk_room < SYM_LEN_W'(chunk_words);
+    chunk_spill = chunk_words - chunk_room[CHUNK_W:0];
+    chunk_row   = chunk_addr_q[CIR_IDX_W-1:BANK_W];
+
+    for (int b = 0; b < PCIR_BANKS; b++) begin
+      logic [BANK_W-1:0] offset;
+      logic              unwrapped;
+      logic              wrapped;
+      offset = BANK_W'(b) - chunk_addr_q[BANK_W-1:0];
+      unwrapped = {1'b0, offset} < chunk_words &&
+          (!chunk_short || {1'b0, offset} < chunk_room[CHUNK_W:0]);
+      wrapped = chunk_short && (CHUNK_W + 1)'(b) < chunk_spill;
+      read_enable[b] = issue && (unwrapped || wrapped);
+      read_row[b] = wrapped ? '0 : chunk_row + ROW_W'(BANK_W'(b) < chunk_addr_q[BANK_W-1:0]);
     end
   end
 
@@ -246,8 +258,10 @@ module eu_pcir_corr
     tag0.last         = block_done;
     tag0.coef         = code[element_q];
     tag0.wide         = wide_q;
-    for (int j = 0; j < CHUNK_MAX; j++) begin
-      tag0.bank[j] = chunk_word_addr[j][BANK_W-1:0];
+    tag0.rotate       = chunk_addr_q[BANK_W-1:0];
+    for (int j = 0; j < CHUNK_MAX / 2; j++) begin
+      tag0.across[j] = sym_samples[BANK_W-1] && chunk_short &&
+          (CHUNK_W + 1)'(j) >= chunk_room[CHUNK_W:0];
     end
     tag0.info.start = block_start_q;
     tag0.info.count = (block_pos_q + 1'b1 == blocks_q) ? short_count_q : COUNT_W'(PCIR_LANES);
@@ -276,6 +290,28 @@ module eu_pcir_corr
 
   // SLIDING REGISTER
   acc_pair_t [PCIR_LANES-1:0] window_q;
+  acc_pair_t [ CHUNK_MAX-1:0] chunk;
+
+  // Bank order to word order
+  always_comb begin
+    acc_pair_t [CHUNK_MAX-1:0] rotated;
+    for (int j = 0; j < CHUNK_MAX; j++) begin
+      rotated[j] = acc_pair_t'(read_word[j]);
+    end
+    for (int s = 0; s < BANK_W; s++) begin
+      acc_pair_t [CHUNK_MAX-1:0] step;
+      for (int j = 0; j < CHUNK_MAX; j++) begin
+        step[j] = tag1_q.rotate[s] ? rotated[(j+(1<<s))%CHUNK_MAX] : rotated[j];
+      end
+      rotated = step;
+    end
+    chunk = rotated;
+    for (int j = 0; j < CHUNK_MAX / 2; j++) begin
+      if (tag1_q.across[j]) begin
+        chunk[j] = rotated[j+CHUNK_MAX/2];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (tag1_q.valid) begin
@@ -284,46 +320,59 @@ module eu_pcir_corr
           window_q[k] <= window_q[k+CHUNK_MAX];
         end
         for (int j = 0; j < CHUNK_MAX; j++) begin
-          window_q[PCIR_LANES-CHUNK_MAX+j] <= acc_pair_t'(read_word[tag1_q.bank[j]]);
+          window_q[PCIR_LANES-CHUNK_MAX+j] <= chunk[j];
         end
       end else begin
         for (int k = 0; k < PCIR_LANES - CHUNK_MAX / 2; k++) begin
           window_q[k] <= window_q[k+CHUNK_MAX/2];
         end
         for (int j = 0; j < CHUNK_MAX / 2; j++) begin
-          window_q[PCIR_LANES-CHUNK_MAX/2+j] <= acc_pair_t'(read_word[tag1_q.bank[j]]);
+          window_q[PCIR_LANES-CHUNK_MAX/2+j] <= chunk[j];
         end
       end
     end
   end
 
   // LANES
+  // The lanes load every cycle and add zero when no element finishes, which keeps their taps
+  // because a held tap is always inside the clamp.
   function automatic logic signed [LANE_SUM_W-1:0] lane_sum(
-      logic signed [TAP_W-1:0] base, logic signed [ACC_W-1:0] word, trit_t coef);
-    case (coef)
-      TRIT_POS: return LANE_SUM_W'(base) + LANE_SUM_W'(word);
-      TRIT_NEG: return LANE_SUM_W'(base) - LANE_SUM_W'(word);
-      default:  return LANE_SUM_W'(base);
-    endcase
+      logic signed [TAP_W-1:0] base, logic signed [ACC_W-1:0] word, logic add, logic negate);
+    logic [LANE_SUM_W-1:0] operand;
+    operand = add ? LANE_SUM_W'(word) ^ {LANE_SUM_W{negate}} : '0;
+    return LANE_SUM_W'(base) + operand + LANE_SUM_W'(negate);
+  endfunction
+
+  function automatic logic above_limit(logic signed [LANE_SUM_W-1:0] sum);
+    return !sum[LANE_SUM_W-1] && sum[TAP_W-1];
+  endfunction
+
+  function automatic logic below_limit(logic signed [LANE_SUM_W-1:0] sum);
+    return sum[LANE_SUM_W-1] && (!sum[TAP_W-1] || sum[TAP_W-2:0] == '0);
   endfunction
 
   function automatic logic signed [TAP_W-1:0] clamp_tap(logic signed [LANE_SUM_W-1:0] sum);
-    if (sum > LANE_SUM_W'(TAP_LIMIT)) begin
+    if (above_limit(sum)) begin
       return TAP_LIMIT;
     end
-    if (sum < -LANE_SUM_W'(TAP_LIMIT)) begin
+    if (below_limit(sum)) begin
       return -TAP_LIMIT;
     end
     return sum[TAP_W-1:0];
   endfunction
 
-  function automatic logic out_of_range(logic signed [LANE_SUM_W-1:0] sum);
-    return sum > LANE_SUM_W'(TAP_LIMIT) || sum < -LANE_SUM_W'(TAP_LIMIT);
-  endfunction
-
   tap_t [PCIR_LANES-1:0] lane_q;
   tap_t [PCIR_LANES-1:0] lane_next;
   logic [PCIR_LANES-1:0] lane_clamp;
+  logic                  lane_update;
+  logic                  lane_restart;
+  logic                  lane_add;
+  logic                  lane_negate;
+
+  assign lane_update  = tag2_q.valid && tag2_q.element_done;
+  assign lane_restart = lane_update && tag2_q.first;
+  assign lane_add     = lane_update && (tag2_q.coef == TRIT_POS || tag2_q.coef == TRIT_NEG);
+  assign lane_negate  = lane_update && tag2_q.coef == TRIT_NEG;
 
   always_comb begin
     for (int j = 0; j < PCIR_LANES; j++) begin
@@ -331,27 +380,26 @@ module eu_pcir_corr
       logic signed [TAP_W-1:0] base_q;
       logic signed [LANE_SUM_W-1:0] sum_i;
       logic signed [LANE_SUM_W-1:0] sum_q;
-      base_i         = tag2_q.first ? '0 : lane_q[j].i;
-      base_q         = tag2_q.first ? '0 : lane_q[j].q;
-      sum_i          = lane_sum(base_i, window_q[j].i, tag2_q.coef);
-      sum_q          = lane_sum(base_q, window_q[j].q, tag2_q.coef);
+      base_i = lane_restart ? '0 : lane_q[j].i;
+      base_q = lane_restart ? '0 : lane_q[j].q;
+      sum_i = lane_sum(base_i, window_q[j].i, lane_add, lane_negate);
+      sum_q = lane_sum(base_q, window_q[j].q, lane_add, lane_negate);
       lane_next[j].i = clamp_tap(sum_i);
       lane_next[j].q = clamp_tap(sum_q);
-      lane_clamp[j]  = out_of_range(sum_i) || out_of_range(sum_q);
+      lane_clamp[j] = above_limit(sum_i) || below_limit(sum_i) || above_limit(sum_q) ||
+          below_limit(sum_q);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (tag2_q.valid && tag2_q.element_done) begin
-      lane_q <= lane_next;
-    end
+    lane_q <= lane_next;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tap_sat <= 1'b0;
     end else begin
-      tap_sat <= tag2_q.valid && tag2_q.element_done && |lane_clamp;
+      tap_sat <= lane_update && |lane_clamp;
     end
   end
 

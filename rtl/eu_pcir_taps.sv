@@ -57,6 +57,7 @@ module eu_pcir_taps
   // SHADOW REGISTER
   tap_t     [PCIR_LANES-1:0] shadow_q;
   logic     [   COUNT_W-1:0] count_q;
+  logic     [   COUNT_W-2:0] read_q;  // next tap of the block
   cir_idx_t                  index_q;
   logic                      final_q;
 
@@ -65,7 +66,7 @@ module eu_pcir_taps
   assign shadow_empty = count_q == '0;
   assign tap_valid = !shadow_empty && job_taken;
   assign tap_idx = index_q;
-  assign tap = shadow_q[0];
+  assign tap = shadow_q[read_q];
   assign tap_last = final_q && count_q == COUNT_W'(1);
   assign take = tap_valid && tap_ready;
   assign stream_done = take && tap_last;
@@ -75,12 +76,11 @@ module eu_pcir_taps
       for (int j = 0; j < PCIR_LANES; j++) begin
         shadow_q[j] <= tap_t'(block_taps[j]);
       end
+      read_q  <= '0;
       index_q <= block_start;
       final_q <= block_final;
     end else if (take) begin
-      for (int j = 0; j < PCIR_LANES - 1; j++) begin
-        shadow_q[j] <= shadow_q[j+1];
-      end
+      read_q  <= read_q + 1'b1;
       index_q <= (SYM_LEN_W'(index_q) + 1'b1 == sym_samples) ? '0 : index_q + 1'b1;
     end
   end

@@ -24,3 +24,14 @@ test-pcir: build-pcir
 
 sweep-pcir: build-pcir
 	$(PCIR_BIN) --sweep
+
+# Cell count of the preamble CIR with its RAM macros, mapped to ASAP7 the way make
+# synth maps the whole design, with the cells of each module, outside the per-landing check
+.PHONY: synth-pcir
+synth-pcir:
+	mkdir -p $(BUILD)/synth_pcir
+	cd $(BUILD)/synth_pcir && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/dv/pcir/synth_config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth_pcir synth
+	awk '/^=== .* ===$$/ { name = $$2 } $$NF == "cells" && $$1 ~ /^[0-9]+$$/ && name != "" \
+	  { printf "%-50s %9d\n", name, $$1; name = "" }' \
+	  $(BUILD)/synth_pcir/reports/asap7/pcir/base/synth_stat.txt

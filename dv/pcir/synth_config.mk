@@ -1,0 +1,17 @@
+export PLATFORM = asap7
+export DESIGN_NAME = eu_pcir_tb
+export DESIGN_NICKNAME = pcir
+export EU_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+export VERILOG_FILES = $(addprefix $(EU_ROOT)/rtl/,eu_pkg.sv eu_frame_if.sv eu_cir_if.sv eu_tap_rd_if.sv eu_relay_if.sv eu_csr_if.sv eu_ram_1r1w.sv eu_ram_sp.sv $(notdir $(wildcard $(EU_ROOT)/rtl/eu_pcir*.sv))) $(EU_ROOT)/dv/pcir/eu_pcir_tb.sv
+export VERILOG_DEFINES = -DEU_ASAP7_MACROS
+export SDC_FILE = $(EU_ROOT)/syn/eu_top.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE :=
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x64.lef $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
