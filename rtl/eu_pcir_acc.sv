@@ -447,9 +447,21 @@ module eu_pcir_acc
   end
 
   // COMMIT
+  // A ripple adder is kept small, where the flow would build a lookahead adder for an add operator.
   function automatic logic signed [SUM_W-1:0] commit_sum(logic signed [ACC_W-1:0] acc,
                                                          sample_t sample, logic negate);
-    return SUM_W'(acc) + (SUM_W'(sample) ^ {SUM_W{negate}}) + SUM_W'(negate);
+    logic [SUM_W-1:0] augend;
+    logic [SUM_W-1:0] addend;
+    logic [SUM_W-1:0] sum;
+    logic             carry;
+    augend = SUM_W'(acc);
+    addend = SUM_W'(sample) ^ {SUM_W{negate}};
+    carry  = negate;
+    for (int n = 0; n < SUM_W; n++) begin
+      sum[n] = augend[n] ^ addend[n] ^ carry;
+      carry  = (augend[n] & addend[n]) | (carry & (augend[n] ^ addend[n]));
+    end
+    return sum;
   endfunction
 
   function automatic logic above_limit(logic signed [SUM_W-1:0] sum);

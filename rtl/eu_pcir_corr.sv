@@ -336,11 +336,22 @@ module eu_pcir_corr
   // LANES
   // The lanes load every cycle and add zero when no element finishes, which keeps their taps
   // because a held tap is always inside the clamp.
+  // The lane adders ripple, because the flow builds a far larger lookahead adder for an add
+  // operator and the add has a whole stage to itself.
   function automatic logic signed [LANE_SUM_W-1:0] lane_sum(
       logic signed [TAP_W-1:0] base, logic signed [ACC_W-1:0] word, logic add, logic negate);
-    logic [LANE_SUM_W-1:0] operand;
-    operand = add ? LANE_SUM_W'(word) ^ {LANE_SUM_W{negate}} : '0;
-    return LANE_SUM_W'(base) + operand + LANE_SUM_W'(negate);
+    logic [LANE_SUM_W-1:0] augend;
+    logic [LANE_SUM_W-1:0] addend;
+    logic [LANE_SUM_W-1:0] sum;
+    logic                  carry;
+    augend = LANE_SUM_W'(base);
+    addend = add ? LANE_SUM_W'(word) ^ {LANE_SUM_W{negate}} : '0;
+    carry  = negate;
+    for (int n = 0; n < LANE_SUM_W; n++) begin
+      sum[n] = augend[n] ^ addend[n] ^ carry;
+      carry  = (augend[n] & addend[n]) | (carry & (augend[n] ^ addend[n]));
+    end
+    return sum;
   endfunction
 
   function automatic logic above_limit(logic signed [LANE_SUM_W-1:0] sum);
