@@ -166,7 +166,22 @@ module eu_pcir_acc
   end
 
   // DELAY LINE
+  // Only the valid and mark flags take the reset, which is applied last, so that the data flops
+  // load in every cycle and need no hold multiplexer.
   always_ff @(posedge clk) begin
+    last_addr_q  <= last_addr_next;
+    last_known_q <= last_known_next;
+    delay_q[0]   <= lane_in;
+    for (int s = 1; s < DELAY_CYCLES; s++) begin
+      delay_q[s] <= delay_q[s-1];
+      if (clear || !enable) begin
+        for (int l = 0; l < LANES; l++) begin
+          delay_q[s][l].valid <= 1'b0;
+          delay_q[s][l].mark  <= 1'b0;
+        end
+      end
+    end
+
     if (!rst_n) begin
       last_addr_q  <= '0;
       last_known_q <= 1'b0;
@@ -174,19 +189,6 @@ module eu_pcir_acc
         for (int l = 0; l < LANES; l++) begin
           delay_q[s][l].valid <= 1'b0;
           delay_q[s][l].mark  <= 1'b0;
-        end
-      end
-    end else begin
-      last_addr_q  <= last_addr_next;
-      last_known_q <= last_known_next;
-      delay_q[0]   <= lane_in;
-      for (int s = 1; s < DELAY_CYCLES; s++) begin
-        delay_q[s] <= delay_q[s-1];
-        if (clear || !enable) begin
-          for (int l = 0; l < LANES; l++) begin
-            delay_q[s][l].valid <= 1'b0;
-            delay_q[s][l].mark  <= 1'b0;
-          end
         end
       end
     end
@@ -350,27 +352,27 @@ module eu_pcir_acc
   logic  [      LANES-1:0][ ROW_W-1:0] mark_row;
 
   always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      sym_addr_t addr;
+      sym_addr_t passed;
+      addr   = delay_q[DELAY_CYCLES-1][l].addr;
+      passed = (addr == '0) ? SYM_ADDR_W'(sym_samples - 1'b1) : addr - 1'b1;
+      mark_q[0][l] <= '{
+          valid: delay_q[DELAY_CYCLES-1][l].mark,
+          bank: passed[BANK_W-1:0],
+          row: passed[SYM_ADDR_W-1:BANK_W],
+          tag: delay_q[DELAY_CYCLES-1][l].sym[TAG_W-1:0] - TAG_W'({1'b0, addr} == lane_boundary)
+      };
+    end
+    for (int s = 1; s < MARK_STAGES; s++) begin
+      mark_q[s] <= mark_q[s-1];
+    end
+
     if (!rst_n || clear || !enable) begin
       for (int s = 0; s < MARK_STAGES; s++) begin
         for (int l = 0; l < LANES; l++) begin
           mark_q[s][l].valid <= 1'b0;
         end
-      end
-    end else begin
-      for (int l = 0; l < LANES; l++) begin
-        sym_addr_t addr;
-        sym_addr_t passed;
-        addr   = delay_q[DELAY_CYCLES-1][l].addr;
-        passed = (addr == '0) ? SYM_ADDR_W'(sym_samples - 1'b1) : addr - 1'b1;
-        mark_q[0][l] <= '{
-            valid: delay_q[DELAY_CYCLES-1][l].mark,
-            bank: passed[BANK_W-1:0],
-            row: passed[SYM_ADDR_W-1:BANK_W],
-            tag: delay_q[DELAY_CYCLES-1][l].sym[TAG_W-1:0] - TAG_W'({1'b0, addr} == lane_boundary)
-        };
-      end
-      for (int s = 1; s < MARK_STAGES; s++) begin
-        mark_q[s] <= mark_q[s-1];
       end
     end
   end
@@ -390,6 +392,15 @@ module eu_pcir_acc
 
   // BANK PIPELINE
   always_ff @(posedge clk) begin
+    pending_q <= steer_pending;
+    stage1_q  <= steer_request;
+    stage2_q  <= stage1_q;
+    stage3_q  <= stage2_q;
+    for (int b = 0; b < PCIR_BANKS; b++) begin
+      write4_q[b]    <= stage3_q[b].valid;
+      set_flag4_q[b] <= stage3_q[b].valid && !stage3_q[b].sweep;
+    end
+
     if (!rst_n || clear || !enable) begin
       for (int b = 0; b < PCIR_BANKS; b++) begin
         pending_q[b].valid <= 1'b0;
@@ -399,15 +410,6 @@ module eu_pcir_acc
       end
       write4_q    <= '0;
       set_flag4_q <= '0;
-    end else begin
-      pending_q <= steer_pending;
-      stage1_q  <= steer_request;
-      stage2_q  <= stage1_q;
-      stage3_q  <= stage2_q;
-      for (int b = 0; b < PCIR_BANKS; b++) begin
-        write4_q[b]    <= stage3_q[b].valid;
-        set_flag4_q[b] <= stage3_q[b].valid && !stage3_q[b].sweep;
-      end
     end
   end
 

@@ -269,23 +269,23 @@ module eu_pcir_corr
   end
 
   always_ff @(posedge clk) begin
+    tag1_q <= tag0;
+    tag2_q <= '{
+        valid: tag1_q.valid,
+        element_done: tag1_q.element_done,
+        first: tag1_q.first,
+        last: tag1_q.last,
+        coef: tag1_q.coef,
+        info: tag1_q.info
+    };
+    block_valid_q <= tag2_q.valid && tag2_q.last;
+    block_info_q <= tag2_q.info;
+
     if (!rst_n) begin
       tag1_q.valid  <= 1'b0;
       tag2_q.valid  <= 1'b0;
       block_valid_q <= 1'b0;
-    end else begin
-      tag1_q <= tag0;
-      tag2_q <= '{
-          valid: tag1_q.valid,
-          element_done: tag1_q.element_done,
-          first: tag1_q.first,
-          last: tag1_q.last,
-          coef: tag1_q.coef,
-          info: tag1_q.info
-      };
-      block_valid_q <= tag2_q.valid && tag2_q.last;
     end
-    block_info_q <= tag2_q.info;
   end
 
   // SLIDING REGISTER
