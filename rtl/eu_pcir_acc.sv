@@ -70,7 +70,7 @@ module eu_pcir_acc
 
   typedef struct packed {
     logic     valid;
-    sym_cnt_t sym;
+    sym_cnt_t user;    // symbol whose lanes commit this weight
     trit_t    weight;
   } decision_t;
 
@@ -219,7 +219,7 @@ module eu_pcir_acc
     end else if (decision_take) begin
       decision_q[frame.dec_sym[1:0]] <= '{
           valid: 1'b1,
-          sym: frame.dec_sym,
+          user: frame.dec_sym + 1'b1,
           weight: decision_weight
       };
       if (decision_weight != TRIT_ZERO) begin
@@ -350,6 +350,12 @@ module eu_pcir_acc
   logic  [      LANES-1:0]             mark_valid;
   logic  [      LANES-1:0][BANK_W-1:0] mark_bank;
   logic  [      LANES-1:0][ ROW_W-1:0] mark_row;
+  logic  [ PCIR_BANKS-1:0]             bank_mark;
+  logic  [ PCIR_BANKS-1:0][ ROW_W-1:0] bank_mark_row;
+  logic  [ PCIR_BANKS-1:0]             mark_wait;
+  logic  [ PCIR_BANKS-1:0][ ROW_W-1:0] mark_wait_row;
+  logic  [ PCIR_BANKS-1:0]             mark_pending_q;
+  logic  [ PCIR_BANKS-1:0][ ROW_W-1:0] mark_pending_row_q;
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
@@ -387,6 +393,35 @@ module eu_pcir_acc
           !(last_seen && mark.tag == last_sym_q[TAG_W-1:0] + 1'b1);
       mark_bank[l] = mark.bank;
       mark_row[l] = mark.row;
+    end
+  end
+
+  // Marks of one cycle pass over consecutive addresses, so they fall in distinct banks except
+  // across the wrap at N mod 8 = 4. The later of two marks in one bank waits a cycle in that
+  // bank's pending slot, which the next cycle's marks can't reach with at most two skips a cycle.
+  always_comb begin
+    bank_mark     = mark_pending_q;
+    bank_mark_row = mark_pending_row_q;
+    mark_wait     = '0;
+    mark_wait_row = mark_pending_row_q;
+    for (int l = 0; l < LANES; l++) begin
+      if (mark_valid[l]) begin
+        if (!bank_mark[mark_bank[l]]) begin
+          bank_mark[mark_bank[l]]     = 1'b1;
+          bank_mark_row[mark_bank[l]] = mark_row[l];
+        end else begin
+          mark_wait[mark_bank[l]]     = 1'b1;
+          mark_wait_row[mark_bank[l]] = mark_row[l];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    mark_pending_q     <= mark_wait;
+    mark_pending_row_q <= mark_wait_row;
+    if (!rst_n || clear || !enable) begin
+      mark_pending_q <= '0;
     end
   end
 
@@ -495,19 +530,19 @@ module eu_pcir_acc
   always_comb begin
     for (int b = 0; b < PCIR_BANKS; b++) begin
       word_t                   word;
-      sym_cnt_t                previous_sym;
+      logic        [TAG_W-1:0] previous_tag;
       decision_t               entry;
       trit_t                   weight;
       logic                    commit;
       logic signed [SUM_W-1:0] sum_i;
       logic signed [SUM_W-1:0] sum_q;
       word = word3_q[b];
-      previous_sym = stage3_q[b].sym - 1'b1;
-      entry = decision_q[previous_sym[1:0]];
-      weight = (entry.valid && entry.sym == previous_sym) ? entry.weight : TRIT_ZERO;
+      previous_tag = stage3_q[b].sym[TAG_W-1:0] - 1'b1;
+      entry = decision_q[previous_tag];
+      weight = (entry.valid && entry.user == stage3_q[b].sym) ? entry.weight : TRIT_ZERO;
       // The stale flag catches addresses passed over by a skip. The tag still matters in the final
       // pass, where lanes of symbol K + 1 written before dec_last hold the word.
-      eligible[b] = written3_q[b] && !stale3_q[b] && word.tag == previous_sym[TAG_W-1:0];
+      eligible[b] = written3_q[b] && !stale3_q[b] && word.tag == previous_tag;
       commit = eligible[b] && weight != TRIT_ZERO;
       sum_i = commit_sum(word.i, word.sample.i, weight == TRIT_NEG);
       sum_q = commit_sum(word.q, word.sample.q, weight == TRIT_NEG);
@@ -565,9 +600,9 @@ module eu_pcir_acc
           stale_q[b][row4_q[b]]   <= 1'b0;
         end
       end
-      for (int l = 0; l < LANES; l++) begin
-        if (mark_valid[l]) begin
-          stale_q[mark_bank[l]][mark_row[l]] <= 1'b1;
+      for (int b = 0; b < PCIR_BANKS; b++) begin
+        if (bank_mark[b]) begin
+          stale_q[b][bank_mark_row[b]] <= 1'b1;
         end
       end
     end

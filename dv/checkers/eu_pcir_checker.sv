@@ -35,7 +35,9 @@ module eu_pcir_checker
     input logic     [PCIR_BANKS-1:0]             stage_eligible,
     input logic     [     LANES-1:0]             mark_valid,
     input logic     [     LANES-1:0][BANK_W-1:0] mark_bank,
-    input logic     [     LANES-1:0][ ROW_W-1:0] mark_row,
+    input logic     [PCIR_BANKS-1:0]             mark_pending,
+    input logic     [PCIR_BANKS-1:0]             bank_mark,
+    input logic     [PCIR_BANKS-1:0][ ROW_W-1:0] bank_mark_row,
 
     // TAP RAM
     input logic [TAP_BANKS-1:0] tap_ram_enable,
@@ -114,10 +116,22 @@ module eu_pcir_checker
                      stage_eligible[b] == (stored_sym[b][stage_row[b]] == stage_sym[b] - 1'b1));
   end
 
-  for (genvar l = 0; l < LANES; l++) begin : g_mark
+  for (genvar b = 0; b < PCIR_BANKS; b++) begin : g_mark
+    logic [2:0] marks;
+
+    always_comb begin
+      marks = {2'b0, mark_pending[b]};
+      for (int l = 0; l < LANES; l++) begin
+        if (mark_valid[l] && mark_bank[l] == BANK_W'(b)) begin
+          marks = marks + 1'b1;
+        end
+      end
+    end
+
     a_mark_apart_from_write :
-    assert property (mark_valid[l] |->
-                     !(flag_set[mark_bank[l]] && bank_write_row[mark_bank[l]] == mark_row[l]));
+    assert property (bank_mark[b] |-> !(flag_set[b] && bank_write_row[b] == bank_mark_row[b]));
+    a_no_lost_mark :
+    assert property (marks <= 3'd2);
   end
 
   // TAP RAM
@@ -293,7 +307,9 @@ bind eu_pcir eu_pcir_checker u_checker (
     .stage_eligible(u_acc.eligible),
     .mark_valid(u_acc.mark_valid),
     .mark_bank(u_acc.mark_bank),
-    .mark_row(u_acc.mark_row),
+    .mark_pending(u_acc.mark_pending_q),
+    .bank_mark(u_acc.bank_mark),
+    .bank_mark_row(u_acc.bank_mark_row),
     .tap_ram_enable(tap_ram_enable),
     .tap_ram_write_enable(tap_ram_write_enable),
     .stream_write(u_taps.take),
