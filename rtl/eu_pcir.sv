@@ -19,6 +19,7 @@ module eu_pcir
   localparam int unsigned TAP_ROW_W = $clog2(TAP_DEPTH);
   localparam int unsigned TAP_WORD_W = 64;
   localparam int unsigned COUNT_W = $clog2(PCIR_LANES) + 1;
+  localparam int unsigned PART_W = TAP_W + TAP_W / 4 - 1;  // tap sum and group carries
 
   typedef enum logic [1:0] {
     UNIT_IDLE,
@@ -180,12 +181,12 @@ module eu_pcir
   end
 
   // CORRELATION
-  logic                                   block_valid;
-  logic     [PCIR_LANES-1:0][2*TAP_W-1:0] block_taps;
-  cir_idx_t                               block_start;
-  logic     [   COUNT_W-1:0]              block_count;
-  logic                                   block_final;
-  logic                                   shadow_empty;
+  logic                                    block_valid;
+  logic     [PCIR_LANES-1:0][2*PART_W-1:0] block_taps;
+  cir_idx_t                                block_start;
+  logic     [   COUNT_W-1:0]               block_count;
+  logic                                    block_final;
+  logic                                    shadow_empty;
 
   eu_pcir_corr u_corr (
       .clk         (clk),
@@ -206,9 +207,11 @@ module eu_pcir
       .block_taps  (block_taps),
       .block_start (block_start),
       .block_count (block_count),
-      .block_final (block_final),
-      .tap_sat     (csr.tap_sat)
+      .block_final (block_final)
   );
+
+  // A tap can't reach the clamp, so no lane saturates.
+  assign csr.tap_sat = 1'b0;
 
   // TAPS
   logic [TAP_BANKS-1:0]                 tap_ram_enable;

@@ -6,7 +6,10 @@ module eu_pcir_corr
     localparam int unsigned BANK_W   = $clog2(PCIR_BANKS),
     localparam int unsigned BLOCK_W  = $clog2(PCIR_LANES),
     localparam int unsigned COUNT_W  = BLOCK_W + 1,
-    localparam int unsigned BLOCKS_W = CIR_LEN_W - BLOCK_W + 1
+    localparam int unsigned BLOCKS_W = CIR_LEN_W - BLOCK_W + 1,
+    localparam int unsigned GROUP_W  = 4,                        // adder group of a lane
+    localparam int unsigned CARRY_W  = TAP_W / GROUP_W - 1,
+    localparam int unsigned PART_W   = TAP_W + CARRY_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,20 +30,16 @@ module eu_pcir_corr
     input  logic [PCIR_BANKS-1:0][2*ACC_W-1:0] read_word,
 
     // FINISHED BLOCKS
-    output logic                                   block_valid,
-    output logic     [PCIR_LANES-1:0][2*TAP_W-1:0] block_taps,
-    output cir_idx_t                               block_start,
-    output logic     [   COUNT_W-1:0]              block_count,
-    output logic                                   block_final,
-
-    output logic tap_sat
+    output logic                                    block_valid,
+    output logic     [PCIR_LANES-1:0][2*PART_W-1:0] block_taps,   // sums and group carries
+    output cir_idx_t                                block_start,
+    output logic     [   COUNT_W-1:0]               block_count,
+    output logic                                    block_final
 );
 
   localparam int unsigned CHUNK_MAX = 8;
   localparam int unsigned CHUNK_W = $clog2(CHUNK_MAX);
   localparam int unsigned ELEMENT_W = CODE_IDX_W;
-  localparam int unsigned LANE_SUM_W = TAP_W + 1;
-  localparam logic signed [TAP_W-1:0] TAP_LIMIT = TAP_W'((1 << (TAP_W - 1)) - 1);
   localparam int unsigned WINDOW_MARGIN = D0_SAMPLES;
   localparam int unsigned WIDE_GAP = 32;  // words skipped between windows at delta 32
 
@@ -334,83 +333,56 @@ module eu_pcir_corr
   end
 
   // LANES
-  // The lanes load every cycle and add zero when no element finishes, which keeps their taps
-  // because a held tap is always inside the clamp.
-  // The lane adders ripple, because the flow builds a far larger lookahead adder for an add
-  // operator and the add has a whole stage to itself.
-  function automatic logic signed [LANE_SUM_W-1:0] lane_sum(
-      logic signed [TAP_W-1:0] base, logic signed [ACC_W-1:0] word, logic add, logic negate);
-    logic [LANE_SUM_W-1:0] augend;
-    logic [LANE_SUM_W-1:0] addend;
-    logic [LANE_SUM_W-1:0] sum;
-    logic                  carry;
-    augend = LANE_SUM_W'(base);
-    addend = add ? LANE_SUM_W'(word) ^ {LANE_SUM_W{negate}} : '0;
+  // A lane keeps each tap as a sum and the carries out of its 4-bit groups, so a step is a row of
+  // short adders and the taps are resolved one at a time behind the shadow register. A tap holds
+  // at most 128 words below 2^19 in magnitude, which can't leave 28 bits, so the lanes carry no
+  // clamp.
+  typedef struct packed {
+    logic [CARRY_W-1:0] carry;  // into groups 1 and up
+    logic [TAP_W-1:0]   value;
+  } part_t;
+
+  typedef struct packed {
+    part_t q;
+    part_t i;
+  } lane_t;
+
+  function automatic part_t lane_step(part_t base, logic signed [ACC_W-1:0] word, logic add,
+                                      logic negate);
+    logic  [TAP_W-1:0] addend;
+    logic              carry;
+    part_t             next;
+    addend = add ? TAP_W'(word) ^ {TAP_W{negate}} : '0;
     carry  = negate;
-    for (int n = 0; n < LANE_SUM_W; n++) begin
-      sum[n] = augend[n] ^ addend[n] ^ carry;
-      carry  = (augend[n] & addend[n]) | (carry & (augend[n] ^ addend[n]));
+    for (int n = 0; n < TAP_W; n++) begin
+      if (n > 0 && n % GROUP_W == 0) begin
+        next.carry[n/GROUP_W-1] = carry;
+        carry = base.carry[n/GROUP_W-1];
+      end
+      next.value[n] = base.value[n] ^ addend[n] ^ carry;
+      carry = (base.value[n] & addend[n]) | (carry & (base.value[n] ^ addend[n]));
     end
-    return sum;
+    return next;
   endfunction
 
-  function automatic logic above_limit(logic signed [LANE_SUM_W-1:0] sum);
-    return !sum[LANE_SUM_W-1] && sum[TAP_W-1];
-  endfunction
-
-  function automatic logic below_limit(logic signed [LANE_SUM_W-1:0] sum);
-    return sum[LANE_SUM_W-1] && (!sum[TAP_W-1] || sum[TAP_W-2:0] == '0);
-  endfunction
-
-  function automatic logic signed [TAP_W-1:0] clamp_tap(logic signed [LANE_SUM_W-1:0] sum);
-    if (above_limit(sum)) begin
-      return TAP_LIMIT;
-    end
-    if (below_limit(sum)) begin
-      return -TAP_LIMIT;
-    end
-    return sum[TAP_W-1:0];
-  endfunction
-
-  tap_t [PCIR_LANES-1:0] lane_q;
-  tap_t [PCIR_LANES-1:0] lane_next;
-  logic [PCIR_LANES-1:0] lane_clamp;
-  logic                  lane_update;
-  logic                  lane_restart;
-  logic                  lane_add;
-  logic                  lane_negate;
+  lane_t [PCIR_LANES-1:0] lane_q;
+  logic                   lane_update;
+  logic                   lane_restart;
+  logic                   lane_add;
+  logic                   lane_negate;
 
   assign lane_update  = tag2_q.valid && tag2_q.element_done;
   assign lane_restart = lane_update && tag2_q.first;
   assign lane_add     = lane_update && (tag2_q.coef == TRIT_POS || tag2_q.coef == TRIT_NEG);
   assign lane_negate  = lane_update && tag2_q.coef == TRIT_NEG;
 
-  always_comb begin
+  // The lanes load in every cycle and add zero when no element finishes, which keeps their value.
+  always_ff @(posedge clk) begin
     for (int j = 0; j < PCIR_LANES; j++) begin
-      logic signed [TAP_W-1:0] base_i;
-      logic signed [TAP_W-1:0] base_q;
-      logic signed [LANE_SUM_W-1:0] sum_i;
-      logic signed [LANE_SUM_W-1:0] sum_q;
-      base_i = lane_restart ? '0 : lane_q[j].i;
-      base_q = lane_restart ? '0 : lane_q[j].q;
-      sum_i = lane_sum(base_i, window_q[j].i, lane_add, lane_negate);
-      sum_q = lane_sum(base_q, window_q[j].q, lane_add, lane_negate);
-      lane_next[j].i = clamp_tap(sum_i);
-      lane_next[j].q = clamp_tap(sum_q);
-      lane_clamp[j] = above_limit(sum_i) || below_limit(sum_i) || above_limit(sum_q) ||
-          below_limit(sum_q);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    lane_q <= lane_next;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tap_sat <= 1'b0;
-    end else begin
-      tap_sat <= lane_update && |lane_clamp;
+      lane_t base;
+      base = lane_restart ? '0 : lane_q[j];
+      lane_q[j].i <= lane_step(base.i, window_q[j].i, lane_add, lane_negate);
+      lane_q[j].q <= lane_step(base.q, window_q[j].q, lane_add, lane_negate);
     end
   end
 

@@ -6,7 +6,10 @@ module eu_pcir_taps
     localparam int unsigned TAP_BANK_W = $clog2(TAP_BANKS),
     localparam int unsigned TAP_ROW_W  = CIR_IDX_W - TAP_BANK_W,
     localparam int unsigned TAP_WORD_W = 64,
-    localparam int unsigned COUNT_W    = $clog2(PCIR_LANES) + 1
+    localparam int unsigned COUNT_W    = $clog2(PCIR_LANES) + 1,
+    localparam int unsigned GROUP_W    = 4,                       // adder group of a lane
+    localparam int unsigned CARRY_W    = TAP_W / GROUP_W - 1,
+    localparam int unsigned PART_W     = TAP_W + CARRY_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,12 +20,12 @@ module eu_pcir_taps
     input logic     hold,         // stream done, neighbourhood reads open
 
     // BLOCKS FROM THE LANES
-    input  logic                                   block_valid,
-    input  logic     [PCIR_LANES-1:0][2*TAP_W-1:0] block_taps,
-    input  cir_idx_t                               block_start,
-    input  logic     [   COUNT_W-1:0]              block_count,
-    input  logic                                   block_final,
-    output logic                                   shadow_empty,
+    input  logic                                    block_valid,
+    input  logic     [PCIR_LANES-1:0][2*PART_W-1:0] block_taps,   // sums and group carries
+    input  cir_idx_t                                block_start,
+    input  logic     [   COUNT_W-1:0]               block_count,
+    input  logic                                    block_final,
+    output logic                                    shadow_empty,
 
     // TAP STREAM
     output logic     tap_valid,
@@ -55,7 +58,27 @@ module eu_pcir_taps
 );
 
   // SHADOW REGISTER
-  tap_t     [PCIR_LANES-1:0] shadow_q;
+  typedef struct packed {
+    logic [CARRY_W-1:0] carry;  // into groups 1 and up
+    logic [TAP_W-1:0]   value;
+  } part_t;
+
+  typedef struct packed {
+    part_t q;
+    part_t i;
+  } lane_t;
+
+  function automatic logic signed [TAP_W-1:0] resolve(part_t part);
+    logic [TAP_W-1:0] carries;
+    carries = '0;
+    for (int g = 1; g <= CARRY_W; g++) begin
+      carries[g*GROUP_W] = part.carry[g-1];
+    end
+    return part.value + carries;
+  endfunction
+
+  lane_t    [PCIR_LANES-1:0] shadow_q;
+  lane_t                     head;
   logic     [   COUNT_W-1:0] count_q;
   logic     [   COUNT_W-2:0] read_q;  // next tap of the block
   cir_idx_t                  index_q;
@@ -66,7 +89,8 @@ module eu_pcir_taps
   assign shadow_empty = count_q == '0;
   assign tap_valid = !shadow_empty && job_taken;
   assign tap_idx = index_q;
-  assign tap = shadow_q[read_q];
+  assign head = shadow_q[read_q];
+  assign tap = '{i: resolve(head.i), q: resolve(head.q)};
   assign tap_last = final_q && count_q == COUNT_W'(1);
   assign take = tap_valid && tap_ready;
   assign stream_done = take && tap_last;
@@ -74,7 +98,7 @@ module eu_pcir_taps
   always_ff @(posedge clk) begin
     if (block_valid) begin
       for (int j = 0; j < PCIR_LANES; j++) begin
-        shadow_q[j] <= tap_t'(block_taps[j]);
+        shadow_q[j] <= lane_t'(block_taps[j]);
       end
       read_q  <= '0;
       index_q <= block_start;
