@@ -312,23 +312,22 @@ module eu_pcir_corr
     end
   end
 
+  // The window is an AND-OR of one-hot selects, which maps to one complex gate a bit.
+  logic shift_wide;
+  logic shift_narrow;
+  logic shift_hold;
+
+  assign shift_wide   = tag1_q.valid && tag1_q.wide;
+  assign shift_narrow = tag1_q.valid && !tag1_q.wide;
+  assign shift_hold   = !tag1_q.valid;
+
   always_ff @(posedge clk) begin
-    if (tag1_q.valid) begin
-      if (tag1_q.wide) begin
-        for (int k = 0; k < PCIR_LANES - CHUNK_MAX; k++) begin
-          window_q[k] <= window_q[k+CHUNK_MAX];
-        end
-        for (int j = 0; j < CHUNK_MAX; j++) begin
-          window_q[PCIR_LANES-CHUNK_MAX+j] <= chunk[j];
-        end
-      end else begin
-        for (int k = 0; k < PCIR_LANES - CHUNK_MAX / 2; k++) begin
-          window_q[k] <= window_q[k+CHUNK_MAX/2];
-        end
-        for (int j = 0; j < CHUNK_MAX / 2; j++) begin
-          window_q[PCIR_LANES-CHUNK_MAX/2+j] <= chunk[j];
-        end
-      end
+    acc_pair_t [PCIR_LANES+CHUNK_MAX-1:0] source;
+    source = {chunk, window_q};
+    for (int k = 0; k < PCIR_LANES; k++) begin
+      window_q[k] <= (source[k+CHUNK_MAX] & {2 * ACC_W{shift_wide}}) |
+          (source[k+CHUNK_MAX/2] & {2 * ACC_W{shift_narrow}}) |
+          (window_q[k] & {2 * ACC_W{shift_hold}});
     end
   end
 

@@ -80,7 +80,7 @@ module eu_pcir_taps
   lane_t    [PCIR_LANES-1:0] shadow_q;
   lane_t                     head;
   logic     [   COUNT_W-1:0] count_q;
-  logic     [   COUNT_W-2:0] read_q;  // next tap of the block
+  logic     [PCIR_LANES-1:0] read_q;  // one-hot, next tap of the block
   cir_idx_t                  index_q;
   logic                      final_q;
 
@@ -89,22 +89,31 @@ module eu_pcir_taps
   assign shadow_empty = count_q == '0;
   assign tap_valid = !shadow_empty && job_taken;
   assign tap_idx = index_q;
-  assign head = shadow_q[read_q];
+  // The shadow register is read and loaded through AND-OR terms with one-hot selects, which map
+  // to far fewer cells than an indexed multiplexer.
+  always_comb begin
+    head = '0;
+    for (int j = 0; j < PCIR_LANES; j++) begin
+      head = head | (shadow_q[j] & {$bits(lane_t) {read_q[j]}});
+    end
+  end
+
   assign tap = '{i: resolve(head.i), q: resolve(head.q)};
   assign tap_last = final_q && count_q == COUNT_W'(1);
   assign take = tap_valid && tap_ready;
   assign stream_done = take && tap_last;
 
   always_ff @(posedge clk) begin
+    for (int j = 0; j < PCIR_LANES; j++) begin
+      shadow_q[j] <= (lane_t'(block_taps[j]) & {$bits(lane_t) {block_valid}}) |
+          (shadow_q[j] & {$bits(lane_t) {!block_valid}});
+    end
     if (block_valid) begin
-      for (int j = 0; j < PCIR_LANES; j++) begin
-        shadow_q[j] <= lane_t'(block_taps[j]);
-      end
-      read_q  <= '0;
+      read_q  <= PCIR_LANES'(1);
       index_q <= block_start;
       final_q <= block_final;
     end else if (take) begin
-      read_q  <= read_q + 1'b1;
+      read_q  <= read_q << 1;
       index_q <= (SYM_LEN_W'(index_q) + 1'b1 == sym_samples) ? '0 : index_q + 1'b1;
     end
   end
