@@ -94,7 +94,8 @@ module eu_pcir_acc
   logic      [  PCIR_BANKS-1:0][PCIR_BANK_DEPTH-1:0] written_q;
   logic      [  PCIR_BANKS-1:0][PCIR_BANK_DEPTH-1:0] stale_q;
 
-  request_t  [  PCIR_BANKS-1:0]                      pending_q;
+  request_t                                          pending_q;
+  logic      [      BANK_W-1:0]                      pending_bank_q;
   request_t  [  PCIR_BANKS-1:0]                      stage1_q;
   request_t  [  PCIR_BANKS-1:0]                      stage2_q;
   request_t  [  PCIR_BANKS-1:0]                      stage3_q;
@@ -285,18 +286,19 @@ module eu_pcir_acc
   end
 
   // BANK STEERING
-  // A skip across the wrap at N mod 8 = 4 can put two lanes in one bank; the later one waits
-  // a cycle in the pending slot, and the next cycle's lanes never use that bank.
+  // A skip across the wrap at N mod 8 = 4 can put two lanes in one bank. The later one waits a
+  // cycle in the pending slot, and the next cycle's lanes never use that bank. One slot is
+  // enough, because with at most two skips a cycle only one pair of lanes can meet.
   request_t [PCIR_BANKS-1:0] steer_request;
-  request_t [PCIR_BANKS-1:0] steer_pending;
+  request_t                  steer_pending;
+  logic     [    BANK_W-1:0] steer_pending_bank;
 
   always_comb begin
-    steer_request = '0;
-    steer_pending = '0;
-    for (int b = 0; b < PCIR_BANKS; b++) begin
-      if (pending_q[b].valid) begin
-        steer_request[b] = pending_q[b];
-      end
+    steer_request      = '0;
+    steer_pending      = '0;
+    steer_pending_bank = '0;
+    if (pending_q.valid) begin
+      steer_request[pending_bank_q] = pending_q;
     end
     for (int l = 0; l < LANES; l++) begin
       sym_addr_t addr;
@@ -315,7 +317,8 @@ module eu_pcir_acc
         if (!steer_request[bank].valid) begin
           steer_request[bank] = request;
         end else begin
-          steer_pending[bank] = request;
+          steer_pending      = request;
+          steer_pending_bank = bank;
         end
       end
     end
@@ -427,10 +430,11 @@ module eu_pcir_acc
 
   // BANK PIPELINE
   always_ff @(posedge clk) begin
-    pending_q <= steer_pending;
-    stage1_q  <= steer_request;
-    stage2_q  <= stage1_q;
-    stage3_q  <= stage2_q;
+    pending_q      <= steer_pending;
+    pending_bank_q <= steer_pending_bank;
+    stage1_q       <= steer_request;
+    stage2_q       <= stage1_q;
+    stage3_q       <= stage2_q;
     for (int b = 0; b < PCIR_BANKS; b++) begin
       write4_q[b]    <= stage3_q[b].valid;
       set_flag4_q[b] <= stage3_q[b].valid && !stage3_q[b].sweep;
@@ -438,13 +442,13 @@ module eu_pcir_acc
 
     if (!rst_n || clear || !enable) begin
       for (int b = 0; b < PCIR_BANKS; b++) begin
-        pending_q[b].valid <= 1'b0;
-        stage1_q[b].valid  <= 1'b0;
-        stage2_q[b].valid  <= 1'b0;
-        stage3_q[b].valid  <= 1'b0;
+        stage1_q[b].valid <= 1'b0;
+        stage2_q[b].valid <= 1'b0;
+        stage3_q[b].valid <= 1'b0;
       end
-      write4_q    <= '0;
-      set_flag4_q <= '0;
+      pending_q.valid <= 1'b0;
+      write4_q        <= '0;
+      set_flag4_q     <= '0;
     end
   end
 

@@ -230,11 +230,21 @@ the same word.
 
 A written flag per word (1,024 flops) is set by the first write after a
 detection. That write stores an accumulator of zero with the sample, because
-nothing was stored to commit. A stale flag per word (1,024 flops) is set by a
-mark and cleared by every lane write to the word. A mark arrives at least ten
-cycles after the last write of its word and at least ten cycles before the
-next read, so the two never meet. Both sets of flags are cleared by reset and
-at every ``frame.detect``.
+nothing was stored to commit. The final pass also writes every word below N,
+and gives a word that was never written an accumulator of zero, so the
+correlator reads the banks without looking at the flags.
+
+A stale flag per word (1,024 flops) is set by a mark and cleared by every lane
+write to the word. A mark arrives at least ten cycles after the last write of
+its word and at least ten cycles before the next read, so the two never meet.
+Both sets of flags are cleared by reset and at every ``frame.detect``.
+
+The marks of one cycle pass over addresses within seven consecutive
+positions, so they fall in distinct banks, and each bank has one mark port.
+Across the wrap at N mod 8 = 4 two marks can meet in one bank. The later one
+then waits a cycle in the bank's pending mark slot. With at most two skips a
+cycle, which the front guarantees, no mark of the next cycle reaches that
+bank, and the delay stays inside the ten-cycle margin.
 
 Four consecutive addresses modulo N always fall in four banks. The only
 collision comes from a skip across the frame wrap when N mod 8 = 4 (δ = 2 and
@@ -251,9 +261,16 @@ Correlation starts when the final pass has written its last word. Tap ``i``
 
 ``tap(i) = Σ_{m=0}^{L−1} c_m · acc((i + 2δm) mod N)``
 
-where each addition in increasing m is clamped to ±(2^27 − 1) and a clamp
-pulses ``tap_sat``. With accumulator words below 2^19 in magnitude the sum
-can't reach the clamp.
+With at most 128 accumulator words below 2^19 in magnitude, a tap stays below
+2^26 in magnitude, inside the 28-bit tap. The lanes therefore carry no clamp,
+and ``tap_sat`` is held low.
+
+A lane keeps each of its two taps as a 28-bit sum and the six carries out of
+its 4-bit groups. A step adds the word, its complement with a carry in, or
+zero into every group at once, with the stored carry of the group below, so no
+carry runs further than four bits. The value of a tap is the sum plus the
+carries at bits 4, 8, and so on up to 24, taken modulo 2^28. It is resolved
+only when the tap leaves the shadow register.
 
 Lanes and sliding register
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -297,8 +314,9 @@ element after the first costs E chunks:
 A block takes ``C = F + (L − 1)·E`` loader cycles. When a block is done the
 lanes move their 32 taps into a 32-tap shadow register, from which the taps
 are streamed and written to the tap RAM while the next block computes. The
-loader holds the chunk that finishes a block until the shadow register is
-empty.
+shadow register holds the taps with their group carries, and a one-hot pointer
+selects the tap that is resolved and offered. The loader holds the chunk that
+finishes a block until the shadow register is empty.
 
 Block order
 ~~~~~~~~~~~
@@ -434,7 +452,7 @@ Status
    * - ``acc_sat``
      - one-cycle pulse when an accumulator word is clamped
    * - ``tap_sat``
-     - one-cycle pulse when a lane is clamped
+     - held low, because a tap can't reach the clamp
 
 The register block keeps the saturation pulses in its sticky bits.
 
@@ -474,5 +492,6 @@ It checks that:
 - a stored sample is found eligible for commit exactly when it belongs to the
   symbol before the request (checked against full symbol numbers kept in the
   checker)
-- a mark never lands on a word in the cycle that the word is written
+- a mark never lands on a word in the cycle that the word is written, and no
+  bank gets more marks in a cycle than its mark port and pending slot take
 - ``tap_rd.ack`` answers a request, with ``err`` whenever the unit is busy

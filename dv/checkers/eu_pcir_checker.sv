@@ -94,6 +94,15 @@ module eu_pcir_checker
     assert property (flag_set[b] |-> accumulating);
   end
 
+  logic [PCIR_BANKS-1:0] bank_collided;
+
+  for (genvar b = 0; b < PCIR_BANKS; b++) begin : g_collided
+    assign bank_collided[b] = g_bank[b].occupants == 3'd2;
+  end
+
+  a_one_collision :
+  assert property (accumulating |-> $countones(bank_collided) <= 1);
+
   a_flags_clear_after_detect :
   assert property (detect_take |=> flags_clear);
 
@@ -239,16 +248,7 @@ bind eu_pcir eu_pcir_checker u_checker (
     .bank_write_row(bank_write_row),
     .bank_read_enable(bank_read_enable),
     .bank_read_row(bank_read_row),
-    .pending_valid({
-      u_acc.pending_q[7].valid,
-      u_acc.pending_q[6].valid,
-      u_acc.pending_q[5].valid,
-      u_acc.pending_q[4].valid,
-      u_acc.pending_q[3].valid,
-      u_acc.pending_q[2].valid,
-      u_acc.pending_q[1].valid,
-      u_acc.pending_q[0].valid
-    }),
+    .pending_valid(u_acc.pending_q.valid ? PCIR_BANKS'(1) << u_acc.pending_bank_q : '0),
     .lane_valid({
       u_acc.delay_q[11][3].valid,
       u_acc.delay_q[11][2].valid,
