@@ -249,9 +249,10 @@ bank, and the delay stays inside the ten-cycle margin.
 Four consecutive addresses modulo N always fall in four banks. The only
 collision comes from a skip across the frame wrap when N mod 8 = 4 (δ = 2 and
 odd L), where the lanes of one cycle can hold addresses ``a`` and ``a + 4 −
-N`` in one bank. The later lane is then held one cycle in that bank's
-pending slot. The next cycle's lanes can't use that bank, because they
-follow on from ``a + 5 − N``.
+N`` in one bank. The later lane is then held one cycle in the pending slot.
+The next cycle's lanes can't use that bank, because they follow on from
+``a + 5 − N``. With at most two skips a cycle only one pair of lanes can meet,
+so the banks share a single pending slot.
 
 Correlation
 -----------
@@ -478,7 +479,8 @@ The checker ``eu_pcir_checker`` is bound to ``eu_pcir`` in every simulation.
 It checks that:
 
 - no accumulator bank gets a read and a write of the same row in one cycle,
-  and no bank request is lost to a collision
+  no bank request is lost to a collision, and at most one bank sees a
+  collision in a cycle
 - no tap RAM bank is read and written in one cycle, and the three tap RAM
   users never meet
 - ``job_valid``, ``tap_valid`` and their payloads are held until taken, and

@@ -25,13 +25,19 @@ test-pcir: build-pcir
 sweep-pcir: build-pcir
 	$(PCIR_BIN) --sweep
 
-# Cell count of the preamble CIR with its RAM macros, mapped to ASAP7 the way make
-# synth maps the whole design, with the cells of each module, outside the per-landing check
+# Cells of the preamble CIR and of each of its modules, with the RAM macros, mapped
+# to ASAP7 the way make synth maps the whole design, then setup at the slow corner
+# with ideal clocks, outside the per-landing check
+PCIR_SYNTH := $(BUILD)/synth_pcir
+
 .PHONY: synth-pcir
 synth-pcir:
-	mkdir -p $(BUILD)/synth_pcir
-	cd $(BUILD)/synth_pcir && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/dv/pcir/synth_config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth_pcir synth
+	mkdir -p $(PCIR_SYNTH)
+	cd $(PCIR_SYNTH) && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/dv/pcir/synth_config.mk WORK_HOME=$(CURDIR)/$(PCIR_SYNTH) synth
+	EU_ROOT=$(CURDIR) EU_NETLIST=$(CURDIR)/$(PCIR_SYNTH)/results/asap7/pcir/base/1_2_yosys.v \
+	  sta -no_splash -exit dv/pcir/synth_sta.tcl > $(PCIR_SYNTH)/timing.txt
+	grep -E "^(tns|wns)" $(PCIR_SYNTH)/timing.txt
 	awk '/^=== .* ===$$/ { name = $$2 } $$NF == "cells" && $$1 ~ /^[0-9]+$$/ && name != "" \
-	  { printf "%-50s %9d\n", name, $$1; name = "" }' \
-	  $(BUILD)/synth_pcir/reports/asap7/pcir/base/synth_stat.txt
+	  { sub(/^design$$/, "total", name); printf "%-50s %9d\n", name, $$1; name = "" }' \
+	  $(PCIR_SYNTH)/reports/asap7/pcir/base/synth_stat.txt | tee $(PCIR_SYNTH)/cells.txt
