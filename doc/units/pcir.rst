@@ -497,3 +497,58 @@ It checks that:
 - a mark never lands on a word in the cycle that the word is written, and no
   bank gets more marks in a cycle than its mark port and pending slot take
 - ``tap_rd.ack`` answers a request, with ``err`` whenever the unit is busy
+
+Area
+----
+
+We measure the unit with ``make synth-pcir``, which maps ``eu_pcir`` with its
+RAM macros to ASAP7 the way ``make synth`` maps the whole design, keeps the
+module hierarchy and then checks setup at the slow corner. The budget is
+60,000 cells per unit, and the unit is still above it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells before the rewrite
+     - cells now
+   * - ``eu_pcir_acc``
+     - 40,842
+     - 30,787
+   * - ``eu_pcir_corr``
+     - 66,086
+     - 26,452
+   * - ``eu_pcir_taps``
+     - 10,801
+     - 9,961
+   * - ``eu_pcir`` and the flat-port wrapper
+     - 1,091
+     - 1,092
+   * - total
+     - 118,832
+     - 68,304
+
+The flow builds a delay-optimized adder and a full hold multiplexer wherever
+the RTL leaves room for one, so most of the cut came from the way the
+datapaths are written:
+
+- every lane and commit adds or subtracts through one adder with the operand
+  complemented and a carry in
+- the lanes keep their taps in 4-bit groups with carries, as described under
+  Correlation, and carry no clamp
+- only the valid flags of the delay line and the bank pipeline take the reset,
+  so their data flops load in every cycle
+- the sliding register and the shadow register are written as AND-OR terms of
+  one-hot selects, and the shadow register is read through a one-hot pointer
+- the loader reads a chunk through a bank rotation instead of one multiplexer
+  per word
+- the final pass writes every word, so the correlator reads the banks without
+  the written flags
+- the banks share one pending lane slot and take one mark each a cycle
+
+What remains follows the structure of the unit. Traced back from the flops of
+the same netlist, the 32 lanes hold about 15,000 cells, the sliding register
+with its rotation about 9,000, the shadow register with its tap selection and
+resolution about 9,500, the written and stale flags with their decoders and
+read multiplexers about 13,500, the eight commit datapaths about 6,500 and the
+delay line about 4,000.
