@@ -488,7 +488,7 @@ module eu_pcir_acc
   end
 
   // COMMIT
-  // A ripple adder is kept small, where the flow would build a lookahead adder for an add operator.
+  // Ripple chain, because the flow maps an add operator to a larger lookahead adder
   function automatic logic signed [SUM_W-1:0] commit_sum(logic signed [ACC_W-1:0] acc,
                                                          sample_t sample, logic negate);
     logic [SUM_W-1:0] augend;

@@ -312,7 +312,7 @@ module eu_pcir_corr
     end
   end
 
-  // The window is an AND-OR of one-hot selects, which maps to one complex gate a bit.
+  // Shift by a chunk or hold
   logic shift_wide;
   logic shift_narrow;
   logic shift_hold;
@@ -332,10 +332,10 @@ module eu_pcir_corr
   end
 
   // LANES
-  // A lane keeps each tap as a sum and the carries out of its 4-bit groups, so a step is a row of
-  // short adders and the taps are resolved one at a time behind the shadow register. A tap holds
-  // at most 128 words below 2^19 in magnitude, which can't leave 28 bits, so the lanes carry no
-  // clamp.
+  // A lane keeps each tap as a sum and the carries out of its 4-bit groups. A step is then a row
+  // of short adders, and the taps are resolved one at a time behind the shadow register. A tap
+  // holds at most 128 words below 2^19 in magnitude and can't leave 28 bits, which is why the
+  // lanes carry no clamp.
   typedef struct packed {
     logic [CARRY_W-1:0] carry;  // into groups 1 and up
     logic [TAP_W-1:0]   value;
