@@ -504,7 +504,9 @@ Area
 We measure the unit with ``make synth-pcir``, which maps ``eu_pcir`` with its
 RAM macros to ASAP7 the way ``make synth`` maps the whole design, keeps the
 module hierarchy and then checks setup at the slow corner. The budget is
-60,000 cells per unit, and the unit is still above it.
+60,000 cells per unit, and the unit is still above it. The same run finds a
+setup slack of at least 1.8 ns on the 4.0 ns clock at the slow corner, with
+ideal clocks and no wires.
 
 .. list-table::
    :header-rows: 1
