@@ -530,9 +530,9 @@ ideal clocks and no wires.
      - 118,832
      - 68,304
 
-The flow builds a delay-optimized adder and a full hold multiplexer wherever
-the RTL leaves room for one, so most of the cut came from the way the
-datapaths are written:
+The flow maps every add operator to a delay-optimized adder and every
+register that may hold to a hold multiplexer, so most of the cut came from the
+way the datapaths are written:
 
 - every lane and commit adds or subtracts through one adder with the operand
   complemented and a carry in
@@ -540,8 +540,8 @@ datapaths are written:
   Correlation, and carry no clamp
 - only the valid flags of the delay line and the bank pipeline take the reset,
   so their data flops load in every cycle
-- the sliding register and the shadow register are written as AND-OR terms of
-  one-hot selects, and the shadow register is read through a one-hot pointer
+- the shadow register is loaded and read through AND-OR terms of one-hot
+  selects, with a one-hot pointer in place of a shift
 - the loader reads a chunk through a bank rotation instead of one multiplexer
   per word
 - the final pass writes every word, so the correlator reads the banks without
