@@ -467,7 +467,9 @@ bit lets its status bit drive ``irq``.
      - preamble accumulator saturated
    * - 1
      - TAP_SAT
-     - preamble tap saturated
+     - never set. A preamble tap sums at most 128 accumulator words of
+       2^19 − 1, so it can't leave its 28 bits, and the bit is kept only
+       for its place in the layout.
    * - 2
      - STS_SAT
      - STS tap saturated

@@ -192,9 +192,14 @@ unlocked and holds the sequencer in abort.
 
 The 30 faults are shared out as below, half in control logic. A unit's
 share is drawn when its own tests first pass, and units tested at the top
-level use ``test-top`` or ``test-txts``. Four more rows were drawn for
-acquisition when its update lanes were rebuilt, and two for the first-path
-engine's peak-relative floor (M35 and M36), so the table holds 36.
+level use ``test-top``, ``test-txts`` or ``test-round``. Later draws only
+add rows. Rows were added when a datapath was rebuilt: acquisition (update
+lanes, coarse-offset pairing, the register-file stores and the correlator
+negation), the preamble CIR (lane carries, chunk loading, marks and the
+commit), the first-path engine (peak-relative floor and code sidelobe) and
+the frame timer (the SFD search per chip offset). The round controller got
+six rows instead of one when it was built. One acquisition row left the
+table because its line in the early sums is gone. The table holds 59 rows.
 
 .. list-table::
    :header-rows: 1
@@ -256,14 +261,14 @@ engine's peak-relative floor (M35 and M36), so the table holds 36.
      - 1
      - yes
    * - round controller
-     - 1
-     - 0
-     - no, not built
+     - 3
+     - 3
+     - yes
 
 Not run yet
 -----------
 
-Coverage, formal proofs beyond the divider, ``make pnr`` and the gate-level
-reset check join once every unit runs at the top level. Requirement target 4
-needs the round controller. Targets 2 and 3 are missed and stand in the
-known-issues list with their figures.
+Coverage and formal proofs beyond the divider are not built. ``make pnr``
+and ``make gls-reset`` run one unit at a time outside the per-landing check,
+and only the units named in the README have been run. Targets 2 and 3 are
+missed and stand in the known-issues list with their figures.

@@ -22,9 +22,9 @@ module eu_pcir_acc
     output logic [$clog2(ACC_SYMS_MAX+1)-1:0] nonzero_syms,  // held after dec_last until clear
 
     // CORRELATOR READS
-    input logic [PCIR_BANKS-1:0] corr_read_enable,
-    input logic [PCIR_BANKS-1:0][ROW_W-1:0] corr_read_row,
-    output logic [PCIR_BANKS-1:0][2*ACC_W-1:0] corr_word,        // cycle after the read, zero if unwritten
+    input  logic [PCIR_BANKS-1:0]              corr_read_enable,
+    input  logic [PCIR_BANKS-1:0][  ROW_W-1:0] corr_read_row,
+    output logic [PCIR_BANKS-1:0][2*ACC_W-1:0] corr_word,         // cycle after the read
 
     // BANK PORTS
     output logic [PCIR_BANKS-1:0]             bank_write_enable,
@@ -70,7 +70,7 @@ module eu_pcir_acc
 
   typedef struct packed {
     logic     valid;
-    sym_cnt_t sym;
+    sym_cnt_t user;    // symbol whose lanes commit this weight
     trit_t    weight;
   } decision_t;
 
@@ -94,7 +94,8 @@ module eu_pcir_acc
   logic      [  PCIR_BANKS-1:0][PCIR_BANK_DEPTH-1:0] written_q;
   logic      [  PCIR_BANKS-1:0][PCIR_BANK_DEPTH-1:0] stale_q;
 
-  request_t  [  PCIR_BANKS-1:0]                      pending_q;
+  request_t                                          pending_q;
+  logic      [      BANK_W-1:0]                      pending_bank_q;
   request_t  [  PCIR_BANKS-1:0]                      stage1_q;
   request_t  [  PCIR_BANKS-1:0]                      stage2_q;
   request_t  [  PCIR_BANKS-1:0]                      stage3_q;
@@ -107,7 +108,6 @@ module eu_pcir_acc
   logic      [  PCIR_BANKS-1:0]                      set_flag4_q;
   logic      [  PCIR_BANKS-1:0][          ROW_W-1:0] row4_q;
   word_t     [  PCIR_BANKS-1:0]                      word4_q;
-  logic      [  PCIR_BANKS-1:0]                      corr_written_q;
 
   logic                                              accepting;
   assign accepting = clear || (enable && (phase_q == PHASE_RUN || phase_q == PHASE_DRAIN));
@@ -167,7 +167,22 @@ module eu_pcir_acc
   end
 
   // DELAY LINE
+  // Only the valid and mark flags take the reset, which is applied last, so that the data flops
+  // load in every cycle and need no hold multiplexer.
   always_ff @(posedge clk) begin
+    last_addr_q  <= last_addr_next;
+    last_known_q <= last_known_next;
+    delay_q[0]   <= lane_in;
+    for (int s = 1; s < DELAY_CYCLES; s++) begin
+      delay_q[s] <= delay_q[s-1];
+      if (clear || !enable) begin
+        for (int l = 0; l < LANES; l++) begin
+          delay_q[s][l].valid <= 1'b0;
+          delay_q[s][l].mark  <= 1'b0;
+        end
+      end
+    end
+
     if (!rst_n) begin
       last_addr_q  <= '0;
       last_known_q <= 1'b0;
@@ -175,19 +190,6 @@ module eu_pcir_acc
         for (int l = 0; l < LANES; l++) begin
           delay_q[s][l].valid <= 1'b0;
           delay_q[s][l].mark  <= 1'b0;
-        end
-      end
-    end else begin
-      last_addr_q  <= last_addr_next;
-      last_known_q <= last_known_next;
-      delay_q[0]   <= lane_in;
-      for (int s = 1; s < DELAY_CYCLES; s++) begin
-        delay_q[s] <= delay_q[s-1];
-        if (clear || !enable) begin
-          for (int l = 0; l < LANES; l++) begin
-            delay_q[s][l].valid <= 1'b0;
-            delay_q[s][l].mark  <= 1'b0;
-          end
         end
       end
     end
@@ -218,7 +220,7 @@ module eu_pcir_acc
     end else if (decision_take) begin
       decision_q[frame.dec_sym[1:0]] <= '{
           valid: 1'b1,
-          sym: frame.dec_sym,
+          user: frame.dec_sym + 1'b1,
           weight: decision_weight
       };
       if (decision_weight != TRIT_ZERO) begin
@@ -284,18 +286,19 @@ module eu_pcir_acc
   end
 
   // BANK STEERING
-  // A skip across the wrap at N mod 8 = 4 can put two lanes in one bank; the later one waits
-  // a cycle in the pending slot, and the next cycle's lanes never use that bank.
+  // A skip across the wrap at N mod 8 = 4 can put two lanes in one bank. The later one waits a
+  // cycle in the pending slot, and the next cycle's lanes never use that bank. One slot is
+  // enough, because with at most two skips a cycle only one pair of lanes can meet.
   request_t [PCIR_BANKS-1:0] steer_request;
-  request_t [PCIR_BANKS-1:0] steer_pending;
+  request_t                  steer_pending;
+  logic     [    BANK_W-1:0] steer_pending_bank;
 
   always_comb begin
-    steer_request = '0;
-    steer_pending = '0;
-    for (int b = 0; b < PCIR_BANKS; b++) begin
-      if (pending_q[b].valid) begin
-        steer_request[b] = pending_q[b];
-      end
+    steer_request      = '0;
+    steer_pending      = '0;
+    steer_pending_bank = '0;
+    if (pending_q.valid) begin
+      steer_request[pending_bank_q] = pending_q;
     end
     for (int l = 0; l < LANES; l++) begin
       sym_addr_t addr;
@@ -314,7 +317,8 @@ module eu_pcir_acc
         if (!steer_request[bank].valid) begin
           steer_request[bank] = request;
         end else begin
-          steer_pending[bank] = request;
+          steer_pending      = request;
+          steer_pending_bank = bank;
         end
       end
     end
@@ -349,29 +353,35 @@ module eu_pcir_acc
   logic  [      LANES-1:0]             mark_valid;
   logic  [      LANES-1:0][BANK_W-1:0] mark_bank;
   logic  [      LANES-1:0][ ROW_W-1:0] mark_row;
+  logic  [ PCIR_BANKS-1:0]             bank_mark;
+  logic  [ PCIR_BANKS-1:0][ ROW_W-1:0] bank_mark_row;
+  logic  [ PCIR_BANKS-1:0]             mark_wait;
+  logic  [ PCIR_BANKS-1:0][ ROW_W-1:0] mark_wait_row;
+  logic  [ PCIR_BANKS-1:0]             mark_pending_q;
+  logic  [ PCIR_BANKS-1:0][ ROW_W-1:0] mark_pending_row_q;
 
   always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      sym_addr_t addr;
+      sym_addr_t passed;
+      addr   = delay_q[DELAY_CYCLES-1][l].addr;
+      passed = (addr == '0) ? SYM_ADDR_W'(sym_samples - 1'b1) : addr - 1'b1;
+      mark_q[0][l] <= '{
+          valid: delay_q[DELAY_CYCLES-1][l].mark,
+          bank: passed[BANK_W-1:0],
+          row: passed[SYM_ADDR_W-1:BANK_W],
+          tag: delay_q[DELAY_CYCLES-1][l].sym[TAG_W-1:0] - TAG_W'({1'b0, addr} == lane_boundary)
+      };
+    end
+    for (int s = 1; s < MARK_STAGES; s++) begin
+      mark_q[s] <= mark_q[s-1];
+    end
+
     if (!rst_n || clear || !enable) begin
       for (int s = 0; s < MARK_STAGES; s++) begin
         for (int l = 0; l < LANES; l++) begin
           mark_q[s][l].valid <= 1'b0;
         end
-      end
-    end else begin
-      for (int l = 0; l < LANES; l++) begin
-        sym_addr_t addr;
-        sym_addr_t passed;
-        addr   = delay_q[DELAY_CYCLES-1][l].addr;
-        passed = (addr == '0) ? SYM_ADDR_W'(sym_samples - 1'b1) : addr - 1'b1;
-        mark_q[0][l] <= '{
-            valid: delay_q[DELAY_CYCLES-1][l].mark,
-            bank: passed[BANK_W-1:0],
-            row: passed[SYM_ADDR_W-1:BANK_W],
-            tag: delay_q[DELAY_CYCLES-1][l].sym[TAG_W-1:0] - TAG_W'({1'b0, addr} == lane_boundary)
-        };
-      end
-      for (int s = 1; s < MARK_STAGES; s++) begin
-        mark_q[s] <= mark_q[s-1];
       end
     end
   end
@@ -389,26 +399,56 @@ module eu_pcir_acc
     end
   end
 
+  // Marks of one cycle pass over consecutive addresses, so they fall in distinct banks except
+  // across the wrap at N mod 8 = 4. The later of two marks in one bank waits a cycle in that
+  // bank's pending slot, which the next cycle's marks can't reach with at most two skips a cycle.
+  always_comb begin
+    bank_mark     = mark_pending_q;
+    bank_mark_row = mark_pending_row_q;
+    mark_wait     = '0;
+    mark_wait_row = mark_pending_row_q;
+    for (int l = 0; l < LANES; l++) begin
+      if (mark_valid[l]) begin
+        if (!bank_mark[mark_bank[l]]) begin
+          bank_mark[mark_bank[l]]     = 1'b1;
+          bank_mark_row[mark_bank[l]] = mark_row[l];
+        end else begin
+          mark_wait[mark_bank[l]]     = 1'b1;
+          mark_wait_row[mark_bank[l]] = mark_row[l];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    mark_pending_q     <= mark_wait;
+    mark_pending_row_q <= mark_wait_row;
+    if (!rst_n || clear || !enable) begin
+      mark_pending_q <= '0;
+    end
+  end
+
   // BANK PIPELINE
   always_ff @(posedge clk) begin
+    pending_q      <= steer_pending;
+    pending_bank_q <= steer_pending_bank;
+    stage1_q       <= steer_request;
+    stage2_q       <= stage1_q;
+    stage3_q       <= stage2_q;
+    for (int b = 0; b < PCIR_BANKS; b++) begin
+      write4_q[b]    <= stage3_q[b].valid;
+      set_flag4_q[b] <= stage3_q[b].valid && !stage3_q[b].sweep;
+    end
+
     if (!rst_n || clear || !enable) begin
       for (int b = 0; b < PCIR_BANKS; b++) begin
-        pending_q[b].valid <= 1'b0;
-        stage1_q[b].valid  <= 1'b0;
-        stage2_q[b].valid  <= 1'b0;
-        stage3_q[b].valid  <= 1'b0;
+        stage1_q[b].valid <= 1'b0;
+        stage2_q[b].valid <= 1'b0;
+        stage3_q[b].valid <= 1'b0;
       end
-      write4_q    <= '0;
-      set_flag4_q <= '0;
-    end else begin
-      pending_q <= steer_pending;
-      stage1_q  <= steer_request;
-      stage2_q  <= stage1_q;
-      stage3_q  <= stage2_q;
-      for (int b = 0; b < PCIR_BANKS; b++) begin
-        write4_q[b]    <= stage3_q[b].valid && (!stage3_q[b].sweep || written3_q[b]);
-        set_flag4_q[b] <= stage3_q[b].valid && !stage3_q[b].sweep;
-      end
+      pending_q.valid <= 1'b0;
+      write4_q        <= '0;
+      set_flag4_q     <= '0;
     end
   end
 
@@ -431,39 +471,60 @@ module eu_pcir_acc
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < PCIR_BANKS; b++) begin
-      written2_q[b]     <= written_q[b][stage1_q[b].row];
-      stale2_q[b]       <= stale_q[b][stage1_q[b].row];
-      corr_written_q[b] <= written_q[b][corr_read_row[b]];
-      written3_q[b]     <= written2_q[b];
-      stale3_q[b]       <= stale2_q[b];
-      word3_q[b]        <= word_t'(bank_read_data[b]);
+      written2_q[b] <= written_q[b][stage1_q[b].row];
+      stale2_q[b]   <= stale_q[b][stage1_q[b].row];
+      written3_q[b] <= written2_q[b];
+      stale3_q[b]   <= stale2_q[b];
+      word3_q[b]    <= word_t'(bank_read_data[b]);
     end
   end
 
+  // The final pass writes a zero accumulator to every word never written, so the correlator
+  // reads the banks without the flags.
   always_comb begin
     for (int b = 0; b < PCIR_BANKS; b++) begin
-      corr_word[b] = corr_written_q[b] ? bank_read_data[b][2*ACC_W-1:0] : '0;
+      corr_word[b] = bank_read_data[b][2*ACC_W-1:0];
     end
   end
 
   // COMMIT
+  // Ripple chain, because the flow maps an add operator to a larger lookahead adder
   function automatic logic signed [SUM_W-1:0] commit_sum(logic signed [ACC_W-1:0] acc,
-                                                         sample_t sample, trit_t weight);
-    return (weight == TRIT_NEG) ? SUM_W'(acc) - SUM_W'(sample) : SUM_W'(acc) + SUM_W'(sample);
+                                                         sample_t sample, logic negate);
+    logic [SUM_W-1:0] augend;
+    logic [SUM_W-1:0] addend;
+    logic [SUM_W-1:0] sum;
+    logic             carry;
+    augend = SUM_W'(acc);
+    addend = SUM_W'(sample) ^ {SUM_W{negate}};
+    carry  = negate;
+    for (int n = 0; n < SUM_W; n++) begin
+      sum[n] = augend[n] ^ addend[n] ^ carry;
+      carry  = (augend[n] & addend[n]) | (carry & (augend[n] ^ addend[n]));
+    end
+    return sum;
+  endfunction
+
+  function automatic logic above_limit(logic signed [SUM_W-1:0] sum);
+    return !sum[SUM_W-1] && sum[ACC_W-1];
+  endfunction
+
+  function automatic logic below_limit(logic signed [SUM_W-1:0] sum);
+    return sum[SUM_W-1] && (!sum[ACC_W-1] || sum[ACC_W-2:0] == '0);
   endfunction
 
   function automatic logic signed [ACC_W-1:0] clamp_acc(logic signed [SUM_W-1:0] sum);
-    if (sum > SUM_W'(ACC_LIMIT)) begin
+    if (above_limit(sum)) begin
       return ACC_LIMIT;
     end
-    if (sum < -SUM_W'(ACC_LIMIT)) begin
+    if (below_limit(sum)) begin
       return -ACC_LIMIT;
     end
     return sum[ACC_W-1:0];
   endfunction
 
   function automatic logic out_of_range(logic signed [SUM_W-1:0] sum);
-    return sum > SUM_W'(ACC_LIMIT) || sum < -SUM_W'(ACC_LIMIT);
+    return above_limit(sum) || below_limit(sum);
   endfunction
 
   word_t [PCIR_BANKS-1:0] word_next;
@@ -473,22 +534,22 @@ module eu_pcir_acc
   always_comb begin
     for (int b = 0; b < PCIR_BANKS; b++) begin
       word_t                   word;
-      sym_cnt_t                previous_sym;
+      logic        [TAG_W-1:0] previous_tag;
       decision_t               entry;
       trit_t                   weight;
       logic                    commit;
       logic signed [SUM_W-1:0] sum_i;
       logic signed [SUM_W-1:0] sum_q;
       word = word3_q[b];
-      previous_sym = stage3_q[b].sym - 1'b1;
-      entry = decision_q[previous_sym[1:0]];
-      weight = (entry.valid && entry.sym == previous_sym) ? entry.weight : TRIT_ZERO;
+      previous_tag = stage3_q[b].sym[TAG_W-1:0] - 1'b1;
+      entry = decision_q[previous_tag];
+      weight = (entry.valid && entry.user == stage3_q[b].sym) ? entry.weight : TRIT_ZERO;
       // The stale flag catches addresses passed over by a skip. The tag still matters in the final
       // pass, where lanes of symbol K + 1 written before dec_last hold the word.
-      eligible[b] = written3_q[b] && !stale3_q[b] && word.tag == previous_sym[TAG_W-1:0];
+      eligible[b] = written3_q[b] && !stale3_q[b] && word.tag == previous_tag;
       commit = eligible[b] && weight != TRIT_ZERO;
-      sum_i = commit_sum(word.i, word.sample.i, weight);
-      sum_q = commit_sum(word.q, word.sample.q, weight);
+      sum_i = commit_sum(word.i, word.sample.i, weight == TRIT_NEG);
+      sum_q = commit_sum(word.q, word.sample.q, weight == TRIT_NEG);
 
       word_next[b] = word;
       word_next[b].spare = '0;
@@ -543,9 +604,9 @@ module eu_pcir_acc
           stale_q[b][row4_q[b]]   <= 1'b0;
         end
       end
-      for (int l = 0; l < LANES; l++) begin
-        if (mark_valid[l]) begin
-          stale_q[mark_bank[l]][mark_row[l]] <= 1'b1;
+      for (int b = 0; b < PCIR_BANKS; b++) begin
+        if (bank_mark[b]) begin
+          stale_q[b][bank_mark_row[b]] <= 1'b1;
         end
       end
     end

@@ -6,7 +6,10 @@ module eu_pcir_corr
     localparam int unsigned BANK_W   = $clog2(PCIR_BANKS),
     localparam int unsigned BLOCK_W  = $clog2(PCIR_LANES),
     localparam int unsigned COUNT_W  = BLOCK_W + 1,
-    localparam int unsigned BLOCKS_W = CIR_LEN_W - BLOCK_W + 1
+    localparam int unsigned BLOCKS_W = CIR_LEN_W - BLOCK_W + 1,
+    localparam int unsigned GROUP_W  = 4,                        // adder group of a lane
+    localparam int unsigned CARRY_W  = TAP_W / GROUP_W - 1,
+    localparam int unsigned PART_W   = TAP_W + CARRY_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,20 +30,16 @@ module eu_pcir_corr
     input  logic [PCIR_BANKS-1:0][2*ACC_W-1:0] read_word,
 
     // FINISHED BLOCKS
-    output logic                                   block_valid,
-    output logic     [PCIR_LANES-1:0][2*TAP_W-1:0] block_taps,
-    output cir_idx_t                               block_start,
-    output logic     [   COUNT_W-1:0]              block_count,
-    output logic                                   block_final,
-
-    output logic tap_sat
+    output logic                                    block_valid,
+    output logic     [PCIR_LANES-1:0][2*PART_W-1:0] block_taps,   // sums and group carries
+    output cir_idx_t                                block_start,
+    output logic     [   COUNT_W-1:0]               block_count,
+    output logic                                    block_final
 );
 
   localparam int unsigned CHUNK_MAX = 8;
   localparam int unsigned CHUNK_W = $clog2(CHUNK_MAX);
   localparam int unsigned ELEMENT_W = CODE_IDX_W;
-  localparam int unsigned LANE_SUM_W = TAP_W + 1;
-  localparam logic signed [TAP_W-1:0] TAP_LIMIT = TAP_W'((1 << (TAP_W - 1)) - 1);
   localparam int unsigned WINDOW_MARGIN = D0_SAMPLES;
   localparam int unsigned WIDE_GAP = 32;  // words skipped between windows at delta 32
 
@@ -56,14 +55,15 @@ module eu_pcir_corr
   } block_info_t;
 
   typedef struct packed {
-    logic                             valid;
-    logic                             element_done;
-    logic                             first;
-    logic                             last;
-    trit_t                            coef;
-    logic                             wide;
-    logic [CHUNK_MAX-1:0][BANK_W-1:0] bank;
-    block_info_t                      info;
+    logic                   valid;
+    logic                   element_done;
+    logic                   first;
+    logic                   last;
+    trit_t                  coef;
+    logic                   wide;
+    logic [BANK_W-1:0]      rotate;        // bank of the first chunk word
+    logic [CHUNK_MAX/2-1:0] across;        // word wrapped into the other half of the banks
+    block_info_t            info;
   } tag_t;
 
   typedef struct packed {
@@ -152,20 +152,31 @@ module eu_pcir_corr
     return (sum >= modulus) ? CIR_IDX_W'(sum - modulus) : CIR_IDX_W'(sum);
   endfunction
 
-  // Chunk addresses
-  cir_idx_t [CHUNK_MAX-1:0] chunk_word_addr;
-  logic     [CHUNK_MAX-1:0] chunk_word_valid;
+  // Chunk reads
+  // Words of a chunk that wrap past N land in row 0 and, when N mod 8 is 4, four banks further on.
+  logic     [CHUNK_W:0] chunk_words;
+  sym_len_t             chunk_room;  // words before the wrap
+  logic                 chunk_short;
+  logic     [CHUNK_W:0] chunk_spill;
+  logic     [ROW_W-1:0] chunk_row;
 
   always_comb begin
-    read_enable = '0;
-    read_row    = '0;
-    for (int j = 0; j < CHUNK_MAX; j++) begin
-      chunk_word_addr[j]  = add_mod(chunk_addr_q, SYM_LEN_W'(j), sym_samples);
-      chunk_word_valid[j] = issue && (wide_q || j < CHUNK_MAX / 2);
-      if (chunk_word_valid[j]) begin
-        read_enable[chunk_word_addr[j][BANK_W-1:0]] = 1'b1;
-        read_row[chunk_word_addr[j][BANK_W-1:0]]    = chunk_word_addr[j][CIR_IDX_W-1:BANK_W];
-      end
+    chunk_words = wide_q ? (CHUNK_W + 1)'(CHUNK_MAX) : (CHUNK_W + 1)'(CHUNK_MAX / 2);
+    chunk_room  = sym_samples - SYM_LEN_W'(chunk_addr_q);
+    chunk_short = chunk_room < SYM_LEN_W'(chunk_words);
+    chunk_spill = chunk_words - chunk_room[CHUNK_W:0];
+    chunk_row   = chunk_addr_q[CIR_IDX_W-1:BANK_W];
+
+    for (int b = 0; b < PCIR_BANKS; b++) begin
+      logic [BANK_W-1:0] offset;
+      logic              unwrapped;
+      logic              wrapped;
+      offset = BANK_W'(b) - chunk_addr_q[BANK_W-1:0];
+      unwrapped = {1'b0, offset} < chunk_words &&
+          (!chunk_short || {1'b0, offset} < chunk_room[CHUNK_W:0]);
+      wrapped = chunk_short && (CHUNK_W + 1)'(b) < chunk_spill;
+      read_enable[b] = issue && (unwrapped || wrapped);
+      read_row[b] = wrapped ? '0 : chunk_row + ROW_W'(BANK_W'(b) < chunk_addr_q[BANK_W-1:0]);
     end
   end
 
@@ -246,8 +257,10 @@ module eu_pcir_corr
     tag0.last         = block_done;
     tag0.coef         = code[element_q];
     tag0.wide         = wide_q;
-    for (int j = 0; j < CHUNK_MAX; j++) begin
-      tag0.bank[j] = chunk_word_addr[j][BANK_W-1:0];
+    tag0.rotate       = chunk_addr_q[BANK_W-1:0];
+    for (int j = 0; j < CHUNK_MAX / 2; j++) begin
+      tag0.across[j] = sym_samples[BANK_W-1] && chunk_short &&
+          (CHUNK_W + 1)'(j) >= chunk_room[CHUNK_W:0];
     end
     tag0.info.start = block_start_q;
     tag0.info.count = (block_pos_q + 1'b1 == blocks_q) ? short_count_q : COUNT_W'(PCIR_LANES);
@@ -255,103 +268,120 @@ module eu_pcir_corr
   end
 
   always_ff @(posedge clk) begin
+    tag1_q <= tag0;
+    tag2_q <= '{
+        valid: tag1_q.valid,
+        element_done: tag1_q.element_done,
+        first: tag1_q.first,
+        last: tag1_q.last,
+        coef: tag1_q.coef,
+        info: tag1_q.info
+    };
+    block_valid_q <= tag2_q.valid && tag2_q.last;
+    block_info_q <= tag2_q.info;
+
     if (!rst_n) begin
       tag1_q.valid  <= 1'b0;
       tag2_q.valid  <= 1'b0;
       block_valid_q <= 1'b0;
-    end else begin
-      tag1_q <= tag0;
-      tag2_q <= '{
-          valid: tag1_q.valid,
-          element_done: tag1_q.element_done,
-          first: tag1_q.first,
-          last: tag1_q.last,
-          coef: tag1_q.coef,
-          info: tag1_q.info
-      };
-      block_valid_q <= tag2_q.valid && tag2_q.last;
     end
-    block_info_q <= tag2_q.info;
   end
 
   // SLIDING REGISTER
   acc_pair_t [PCIR_LANES-1:0] window_q;
+  acc_pair_t [ CHUNK_MAX-1:0] chunk;
 
-  always_ff @(posedge clk) begin
-    if (tag1_q.valid) begin
-      if (tag1_q.wide) begin
-        for (int k = 0; k < PCIR_LANES - CHUNK_MAX; k++) begin
-          window_q[k] <= window_q[k+CHUNK_MAX];
-        end
-        for (int j = 0; j < CHUNK_MAX; j++) begin
-          window_q[PCIR_LANES-CHUNK_MAX+j] <= acc_pair_t'(read_word[tag1_q.bank[j]]);
-        end
-      end else begin
-        for (int k = 0; k < PCIR_LANES - CHUNK_MAX / 2; k++) begin
-          window_q[k] <= window_q[k+CHUNK_MAX/2];
-        end
-        for (int j = 0; j < CHUNK_MAX / 2; j++) begin
-          window_q[PCIR_LANES-CHUNK_MAX/2+j] <= acc_pair_t'(read_word[tag1_q.bank[j]]);
-        end
+  // Bank order to word order
+  always_comb begin
+    acc_pair_t [CHUNK_MAX-1:0] rotated;
+    for (int j = 0; j < CHUNK_MAX; j++) begin
+      rotated[j] = acc_pair_t'(read_word[j]);
+    end
+    for (int s = 0; s < BANK_W; s++) begin
+      acc_pair_t [CHUNK_MAX-1:0] step;
+      for (int j = 0; j < CHUNK_MAX; j++) begin
+        step[j] = tag1_q.rotate[s] ? rotated[(j+(1<<s))%CHUNK_MAX] : rotated[j];
+      end
+      rotated = step;
+    end
+    chunk = rotated;
+    for (int j = 0; j < CHUNK_MAX / 2; j++) begin
+      if (tag1_q.across[j]) begin
+        chunk[j] = rotated[j+CHUNK_MAX/2];
       end
     end
   end
 
+  // Shift by a chunk or hold
+  logic shift_wide;
+  logic shift_narrow;
+  logic shift_hold;
+
+  assign shift_wide   = tag1_q.valid && tag1_q.wide;
+  assign shift_narrow = tag1_q.valid && !tag1_q.wide;
+  assign shift_hold   = !tag1_q.valid;
+
+  always_ff @(posedge clk) begin
+    acc_pair_t [PCIR_LANES+CHUNK_MAX-1:0] source;
+    source = {chunk, window_q};
+    for (int k = 0; k < PCIR_LANES; k++) begin
+      window_q[k] <= (source[k+CHUNK_MAX] & {2 * ACC_W{shift_wide}}) |
+          (source[k+CHUNK_MAX/2] & {2 * ACC_W{shift_narrow}}) |
+          (window_q[k] & {2 * ACC_W{shift_hold}});
+    end
+  end
+
   // LANES
-  function automatic logic signed [LANE_SUM_W-1:0] lane_sum(
-      logic signed [TAP_W-1:0] base, logic signed [ACC_W-1:0] word, trit_t coef);
-    case (coef)
-      TRIT_POS: return LANE_SUM_W'(base) + LANE_SUM_W'(word);
-      TRIT_NEG: return LANE_SUM_W'(base) - LANE_SUM_W'(word);
-      default:  return LANE_SUM_W'(base);
-    endcase
-  endfunction
+  // A lane keeps each tap as a sum and the carries out of its 4-bit groups. A step is then a row
+  // of short adders, and the taps are resolved one at a time behind the shadow register. A tap
+  // holds at most 128 words below 2^19 in magnitude and can't leave 28 bits, which is why the
+  // lanes carry no clamp.
+  typedef struct packed {
+    logic [CARRY_W-1:0] carry;  // into groups 1 and up
+    logic [TAP_W-1:0]   value;
+  } part_t;
 
-  function automatic logic signed [TAP_W-1:0] clamp_tap(logic signed [LANE_SUM_W-1:0] sum);
-    if (sum > LANE_SUM_W'(TAP_LIMIT)) begin
-      return TAP_LIMIT;
+  typedef struct packed {
+    part_t q;
+    part_t i;
+  } lane_t;
+
+  function automatic part_t lane_step(part_t base, logic signed [ACC_W-1:0] word, logic add,
+                                      logic negate);
+    logic  [TAP_W-1:0] addend;
+    logic              carry;
+    part_t             next;
+    addend = add ? TAP_W'(word) ^ {TAP_W{negate}} : '0;
+    carry  = negate;
+    for (int n = 0; n < TAP_W; n++) begin
+      if (n > 0 && n % GROUP_W == 0) begin
+        next.carry[n/GROUP_W-1] = carry;
+        carry = base.carry[n/GROUP_W-1];
+      end
+      next.value[n] = base.value[n] ^ addend[n] ^ carry;
+      carry = (base.value[n] & addend[n]) | (carry & (base.value[n] ^ addend[n]));
     end
-    if (sum < -LANE_SUM_W'(TAP_LIMIT)) begin
-      return -TAP_LIMIT;
-    end
-    return sum[TAP_W-1:0];
+    return next;
   endfunction
 
-  function automatic logic out_of_range(logic signed [LANE_SUM_W-1:0] sum);
-    return sum > LANE_SUM_W'(TAP_LIMIT) || sum < -LANE_SUM_W'(TAP_LIMIT);
-  endfunction
+  lane_t [PCIR_LANES-1:0] lane_q;
+  logic                   lane_update;
+  logic                   lane_restart;
+  logic                   lane_add;
+  logic                   lane_negate;
 
-  tap_t [PCIR_LANES-1:0] lane_q;
-  tap_t [PCIR_LANES-1:0] lane_next;
-  logic [PCIR_LANES-1:0] lane_clamp;
+  assign lane_update  = tag2_q.valid && tag2_q.element_done;
+  assign lane_restart = lane_update && tag2_q.first;
+  assign lane_add     = lane_update && (tag2_q.coef == TRIT_POS || tag2_q.coef == TRIT_NEG);
+  assign lane_negate  = lane_update && tag2_q.coef == TRIT_NEG;
 
-  always_comb begin
+  // The lanes load in every cycle and add zero when no element finishes, which keeps their value.
+  always_ff @(posedge clk) begin
     for (int j = 0; j < PCIR_LANES; j++) begin
-      logic signed [TAP_W-1:0] base_i;
-      logic signed [TAP_W-1:0] base_q;
-      logic signed [LANE_SUM_W-1:0] sum_i;
-      logic signed [LANE_SUM_W-1:0] sum_q;
-      base_i         = tag2_q.first ? '0 : lane_q[j].i;
-      base_q         = tag2_q.first ? '0 : lane_q[j].q;
-      sum_i          = lane_sum(base_i, window_q[j].i, tag2_q.coef);
-      sum_q          = lane_sum(base_q, window_q[j].q, tag2_q.coef);
-      lane_next[j].i = clamp_tap(sum_i);
-      lane_next[j].q = clamp_tap(sum_q);
-      lane_clamp[j]  = out_of_range(sum_i) || out_of_range(sum_q);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tag2_q.valid && tag2_q.element_done) begin
-      lane_q <= lane_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tap_sat <= 1'b0;
-    end else begin
-      tap_sat <= tag2_q.valid && tag2_q.element_done && |lane_clamp;
+      lane_t base;
+      base = lane_restart ? '0 : lane_q[j];
+      lane_q[j].i <= lane_step(base.i, window_q[j].i, lane_add, lane_negate);
+      lane_q[j].q <= lane_step(base.q, window_q[j].q, lane_add, lane_negate);
     end
   end
 

@@ -230,18 +230,29 @@ the same word.
 
 A written flag per word (1,024 flops) is set by the first write after a
 detection. That write stores an accumulator of zero with the sample, because
-nothing was stored to commit. A stale flag per word (1,024 flops) is set by a
-mark and cleared by every lane write to the word. A mark arrives at least ten
-cycles after the last write of its word and at least ten cycles before the
-next read, so the two never meet. Both sets of flags are cleared by reset and
-at every ``frame.detect``.
+nothing was stored to commit. The final pass also writes every word below N,
+and gives a word that was never written an accumulator of zero, so the
+correlator reads the banks without looking at the flags.
+
+A stale flag per word (1,024 flops) is set by a mark and cleared by every lane
+write to the word. A mark arrives at least ten cycles after the last write of
+its word and at least ten cycles before the next read, so the two never meet.
+Both sets of flags are cleared by reset and at every ``frame.detect``.
+
+The marks of one cycle pass over addresses within seven consecutive
+positions, so they fall in distinct banks, and each bank has one mark port.
+Across the wrap at N mod 8 = 4 two marks can meet in one bank. The later one
+then waits a cycle in the bank's pending mark slot. With at most two skips a
+cycle, which the front guarantees, no mark of the next cycle reaches that
+bank, and the delay stays inside the ten-cycle margin.
 
 Four consecutive addresses modulo N always fall in four banks. The only
 collision comes from a skip across the frame wrap when N mod 8 = 4 (δ = 2 and
 odd L), where the lanes of one cycle can hold addresses ``a`` and ``a + 4 −
-N`` in one bank. The later lane is then held one cycle in that bank's
-pending slot. The next cycle's lanes can't use that bank, because they
-follow on from ``a + 5 − N``.
+N`` in one bank. The later lane is then held one cycle in the pending slot.
+The next cycle's lanes can't use that bank, because they follow on from
+``a + 5 − N``. With at most two skips a cycle only one pair of lanes can meet,
+so the banks share a single pending slot.
 
 Correlation
 -----------
@@ -251,9 +262,16 @@ Correlation starts when the final pass has written its last word. Tap ``i``
 
 ``tap(i) = Σ_{m=0}^{L−1} c_m · acc((i + 2δm) mod N)``
 
-where each addition in increasing m is clamped to ±(2^27 − 1) and a clamp
-pulses ``tap_sat``. With accumulator words below 2^19 in magnitude the sum
-can't reach the clamp.
+With at most 128 accumulator words below 2^19 in magnitude, a tap stays below
+2^26 in magnitude, inside the 28-bit tap. The lanes therefore carry no clamp,
+and ``tap_sat`` is held low.
+
+A lane keeps each of its two taps as a 28-bit sum and the six carries out of
+its 4-bit groups. A step adds the word, its complement with a carry in, or
+zero into every group at once, with the stored carry of the group below, so no
+carry runs further than four bits. The value of a tap is the sum plus the
+carries at bits 4, 8, and so on up to 24, taken modulo 2^28. It is resolved
+only when the tap leaves the shadow register.
 
 Lanes and sliding register
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -297,8 +315,9 @@ element after the first costs E chunks:
 A block takes ``C = F + (L − 1)·E`` loader cycles. When a block is done the
 lanes move their 32 taps into a 32-tap shadow register, from which the taps
 are streamed and written to the tap RAM while the next block computes. The
-loader holds the chunk that finishes a block until the shadow register is
-empty.
+shadow register holds the taps with their group carries, and a one-hot pointer
+selects the tap that is resolved and offered. The loader holds the chunk that
+finishes a block until the shadow register is empty.
 
 Block order
 ~~~~~~~~~~~
@@ -434,7 +453,7 @@ Status
    * - ``acc_sat``
      - one-cycle pulse when an accumulator word is clamped
    * - ``tap_sat``
-     - one-cycle pulse when a lane is clamped
+     - held low, because a tap can't reach the clamp
 
 The register block keeps the saturation pulses in its sticky bits.
 
@@ -460,7 +479,8 @@ The checker ``eu_pcir_checker`` is bound to ``eu_pcir`` in every simulation.
 It checks that:
 
 - no accumulator bank gets a read and a write of the same row in one cycle,
-  and no bank request is lost to a collision
+  no bank request is lost to a collision, and at most one bank sees a
+  collision in a cycle
 - no tap RAM bank is read and written in one cycle, and the three tap RAM
   users never meet
 - ``job_valid``, ``tap_valid`` and their payloads are held until taken, and
@@ -474,5 +494,63 @@ It checks that:
 - a stored sample is found eligible for commit exactly when it belongs to the
   symbol before the request (checked against full symbol numbers kept in the
   checker)
-- a mark never lands on a word in the cycle that the word is written
+- a mark never lands on a word in the cycle that the word is written, and no
+  bank gets more marks in a cycle than its mark port and pending slot take
 - ``tap_rd.ack`` answers a request, with ``err`` whenever the unit is busy
+
+Area
+----
+
+We measure the unit with ``make synth-pcir``, which maps ``eu_pcir`` with its
+RAM macros to ASAP7 the way ``make synth`` maps the whole design, keeps the
+module hierarchy and then checks setup at the slow corner. The budget is
+60,000 cells per unit, and the unit is still above it. The same run finds a
+setup slack of at least 1.8 ns on the 4.0 ns clock at the slow corner, with
+ideal clocks and no wires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells before the rewrite
+     - cells now
+   * - ``eu_pcir_acc``
+     - 40,842
+     - 30,787
+   * - ``eu_pcir_corr``
+     - 66,086
+     - 26,452
+   * - ``eu_pcir_taps``
+     - 10,801
+     - 9,961
+   * - ``eu_pcir`` and the flat-port wrapper
+     - 1,091
+     - 1,092
+   * - total
+     - 118,832
+     - 68,304
+
+The flow maps every add operator to a delay-optimized adder and every
+register that may hold to a hold multiplexer, so most of the cut came from the
+way the datapaths are written:
+
+- every lane and commit adds or subtracts through one adder with the operand
+  complemented and a carry in
+- the lanes keep their taps in 4-bit groups with carries, as described under
+  Correlation, and carry no clamp
+- only the valid flags of the delay line and the bank pipeline take the reset,
+  so their data flops load in every cycle
+- the shadow register is loaded and read through AND-OR terms of one-hot
+  selects, with a one-hot pointer in place of a shift
+- the loader reads a chunk through a bank rotation instead of one multiplexer
+  per word
+- the final pass writes every word, so the correlator reads the banks without
+  the written flags
+- the banks share one pending lane slot and take one mark each a cycle
+
+What remains follows the structure of the unit. Traced back from the flops of
+the same netlist, the 32 lanes hold about 15,000 cells, the sliding register
+with its rotation about 9,000, the shadow register with its tap selection and
+resolution about 9,500, the written and stale flags with their decoders and
+read multiplexers about 13,500, the eight commit datapaths about 6,500 and the
+delay line about 4,000.
