@@ -88,7 +88,12 @@ out as an RX timestamp, a clock offset, an STS timestamp and a relay verdict.
 The round controller (`eu_round`) runs initiator and responder rounds of up
 to eight slots through the same frame units, asks the ranging arithmetic
 (`eu_tsr_range`, DS-TWR and compensated single-sided ToF) for each slot and
-pushes the records into the result FIFO (`eu_result_fifo`).
+pushes the records into the result FIFO (`eu_result_fifo`). Whole rounds run
+between two to nine instances joined through the channel model (`test-twr`),
+and the records are checked bit for bit against the transaction-level round
+model and against the channel's true distance. Every register, command,
+lock and interrupt rule runs in lockstep against the transaction-level model
+of the block (`test-tlm`).
 
 ## Measured results
 
@@ -109,12 +114,15 @@ pushes the records into the result FIFO (`eu_result_fifo`).
 | ranging arithmetic against the bit-exact model | 1,000,000 random requests, no mismatch | bit for bit | `sweep-range` |
 | divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
 
-Target 3 is missed for three reasons, each listed in the known issues: the
-STS first path can land on an autocorrelation sidelobe of the random pulse
-polarities, the SFD is lost when the advanced copy is the strongest path
-(review case C2), and in benign frames with the direct path far below a
-reflection the preamble first path can miss the direct path that the STS
-finds.
+The target-3 figures were measured before two changes that address its
+causes: a peak-relative floor in the first-path engine, so that neither a
+polarity sidelobe of the STS nor a code copy is reported as a first path,
+and the SFD search per chip offset of review case C2, so that a relay that
+replaces the preamble no longer loses the frame at the SFD. `make
+sweep-sts-top` has not been run on this version. In benign frames with the
+direct path far below a reflection the preamble first path can still miss
+the direct path that the STS finds, and that cause is listed in the known
+issues with its three mechanisms.
 
 `make synth` maps the design to ASAP7 with the register-file and single-port
 macros, keeping the unit hierarchy, and times the netlist at the slow corner
