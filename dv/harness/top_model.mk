@@ -14,11 +14,13 @@ TOP_MODEL_COMMON_CPP := dv/harness/eu_apb.cpp dv/harness/eu_channel.cpp dv/harne
 TOP_MODEL_LINK := $(TOP_MODEL_LIB) $(TOP_MODEL_OBJ)/libverilated.a -pthread -latomic -lcrypto
 
 # The eu_top model is built once as a library and linked into every top-level
-# test program.
+# test program. Large functions are split, because gcc spends over ten
+# minutes and 9 GB on the single largest one otherwise.
 $(TOP_MODEL_LIB): rtl/eu_top.f $(wildcard rtl/*.sv) $(wildcard dv/checkers/*.sv)
 	mkdir -p $(TOP_MODEL_DIR)
 	$(VERILATOR) $(VFLAGS_COMMON) --cc --build -j 2 --assert --x-assign unique --x-initial unique \
 	  --top-module eu_top --prefix Veu_top -Mdir $(TOP_MODEL_OBJ) -CFLAGS "-O2 -std=c++17" \
+	  --output-split-cfuncs 3000 \
 	  -F rtl/eu_top.f $(TOP_MODEL_CHECKERS) > $(TOP_MODEL_DIR)/build.log 2>&1 \
 	  || { tail -40 $(TOP_MODEL_DIR)/build.log; echo "FAIL top model: build"; exit 1; }
 endif
