@@ -109,7 +109,7 @@ module eu_pcir_taps
           (shadow_q[j] & {$bits(lane_t) {!block_valid}});
     end
     if (block_valid) begin
-      read_q  <= PCIR_LANES'(1);
+      read_q  <= PCIR_LANES'(1'b1);
       index_q <= block_start;
       final_q <= block_final;
     end else if (take) begin
