@@ -178,10 +178,23 @@ soft value is measured against an averaged channel estimate:
      - symbol 32 on
    * - 3
      - 3
-     - 14
+     - 20
      - STS blocks
 
-For another N we lower KI by ``log2(508/N)``, rounded. A positive error
+For another N we lower KI of sets 0 to 2 by ``log2(508/N)``, rounded.
+
+The STS set follows other rules. A block comes every 16 pulses (128 samples
+at spacing 4, 256 at spacing 8), and its angle is measured against the held
+channel phase rather than a smoothed estimate. The reference tap can also
+hold little energy, for example when the path lies between two samples or
+beside a reflection, and then the angles carry tens of degrees of noise. By
+the time the STS starts the preamble has found the offset, so the STS set
+mainly holds the phase through KP, and we set KI to 20. With KI at 14, one block 0.2 turn off moved the integrator by 205 NCO units
+(1.5 ppm at 8 GHz), and a 1,024-chip segment left the frame's clock offset
+3.5 to 5.2 ppm off (``make sweep-twr``, cases latency_128_4_draws and
+slots8). LOOP_GAIN_STS does not need to follow N.
+
+A positive error
 means that the received phase ran ahead, and both paths turn the derotator
 further, so the loop closes with the front's sign.
 
@@ -364,7 +377,7 @@ range gets PSLVERR.
    * - 0x0310
      - LOOP_GAIN_STS
      - RW
-     - 0x00000E03
+     - 0x00001403
    * - 0x0314
      - LOOP_STEP
      - RW
@@ -532,6 +545,7 @@ phase reference at N = 508 and N = 60, the gain-step instants, the detector
 angle against atan2, the hold in STS gaps and without samples, integrator
 and clock-offset saturation, the clock offset and drift at seven carriers
 from 3.5 to 8 GHz against double arithmetic, the source of the drift word,
+the frame's clock offset after 16 noisy STS blocks (case sts_weak_tap, below),
 the smoothed frame result against the same smoothing in double arithmetic
 over the clock offsets after each update (within 2 LSB), and random
 stimulus.
@@ -611,6 +625,12 @@ RMS error of 0.164 ppm:
      - 16
      - −0.148 ppm
      - 0.051 ppm
+
+The unit case sts_weak_tap runs 24 frames per seed at 8 GHz with offsets
+from −20.7 to 40 ppm. An ideal preamble is followed by the 16 blocks of a
+1,024-chip segment at spacing 4, whose angles carry noise of 0.35 of the
+amplitude per rail. The largest clock-offset error is 0.131 ppm (seed 1) and
+0.092 ppm (seed 2), where KI at 14 gave 7.076 ppm (seed 1).
 
 The unit case target_offset (ideal phase reference, coarse word 0.8 ppm
 off, soft values at 23 dB, 24 frames per seed) misses the 0.2 ppm target

@@ -37,6 +37,7 @@ constexpr double kSampleHz = 998.4e6;
 constexpr double kTurn = 16777216.0;  // 2^24
 constexpr uint64_t kWatchdogCycles = 4000000;
 constexpr double kSoftNoise = 0.05;  // per rail against the amplitude, 23 dB
+constexpr double kWeakTapNoise = 0.35;  // per rail, 9 dB
 
 int64_t sext(uint64_t value, int bits) {
   const uint64_t sign = uint64_t(1) << (bits - 1);
@@ -351,7 +352,7 @@ LoopConfig tracking_config() {
 
 bool case_registers(uint64_t seed) {
   Bench b(seed, "registers");
-  const uint32_t resets[] = {0x00000000u, 0x00000B01u, 0x00000E02u, 0x00001104u, 0x00000E03u, 0x00200010u, 0x3D090000u};
+  const uint32_t resets[] = {0x00000000u, 0x00000B01u, 0x00000E02u, 0x00001104u, 0x00001403u, 0x00200010u, 0x3D090000u};
   const uint32_t masks[] = {0x7u, 0x3F3Fu, 0x3F3Fu, 0x3F3Fu, 0x3F3Fu, 0x3FFF3FFFu, 0xFFFFFFFFu};
   bool good = true;
   for (int k = 0; k < 7; ++k)
@@ -735,6 +736,59 @@ bool case_target_offset(uint64_t seed) {
   return report("target_offset", good && b.good());
 }
 
+// A weak reference tap gives noisy STS angles after a preamble that has found
+// the offset. The STS blocks of a 1,024-chip segment at spacing 4 must leave
+// the frame's clock offset within the target.
+bool case_sts_weak_tap(uint64_t seed) {
+  Bench b(seed, "sts_weak_tap");
+  std::normal_distribution<double> gauss(0.0, 1.0);
+  LoopConfig c = tracking_config();
+  c.sts_enable = true;
+  b.configure(c);
+  bool good = true;
+  double worst = 0;
+  int frames = 0;
+  for (double ppm : {-20.702, 12.798, 40.0, -8.25}) {
+    for (int draw = 0; draw < 6; ++draw) {
+      b.restart();
+      b.detect();
+      const double truth = nco_units(ppm, 7.9872e9);
+      b.coarse(int32_t(std::lround(truth)));
+      Plant plant;
+      plant.freq = truth;
+      run_closed(b, plant, 13, 59, 127, nullptr);
+
+      // STS blocks of 16 pulses, 32 cycles apart
+      b.in.state = kRxSts;
+      b.in.sts_active = true;
+      const double channel = std::uniform_real_distribution<double>(-0.5, 0.5)(b.rng());
+      for (int block = 0; block < 16; ++block) {
+        std::complex<double> value = std::polar(400.0, 2 * M_PI * (channel + plant.phase));
+        value += 400.0 * kWeakTapNoise * std::complex<double>(gauss(b.rng()), gauss(b.rng()));
+        b.in.sts_re = int32_t(std::lround(value.real()));
+        b.in.sts_im = int32_t(std::lround(value.imag()));
+        b.in.sts_valid = true;
+        for (int n = 0; n < 32; ++n) {
+          plant.advance(b, b.dut());
+          b.tick();
+        }
+      }
+      b.in.sts_active = false;
+      b.end_frame();
+
+      const double offset = double(sext(b.read(kClockOffset), 32)) / 65536.0;
+      worst = std::max(worst, std::fabs(offset - ppm));
+      ++frames;
+      if (std::fabs(offset - ppm) > 0.2) {
+        std::fprintf(stderr, "sts_weak_tap: %+.3f ppm reads %+.3f ppm\n", ppm, offset);
+        good = false;
+      }
+    }
+  }
+  std::printf("sts_weak_tap: %d frames, largest clock-offset error %.3f ppm (target 0.2 ppm)\n", frames, worst);
+  return report("sts_weak_tap", good && b.good());
+}
+
 // The frame result against double smoothing in double arithmetic over the
 // clock offsets that follow the updates of gain set 2, and the raw clock
 // offset when no update of set 2 came
@@ -870,6 +924,7 @@ int main(int argc, char** argv) {
   case_gain_steps(seed);
   case_detector_accuracy(seed);
   case_sts_hold(seed);
+  case_sts_weak_tap(seed);
   case_hold_no_sample(seed);
   case_saturation(seed);
   case_offset_scaling(seed);

@@ -12,7 +12,7 @@ struct LoopConfig {
   bool drift_track = false;
   bool sts_enable = false;
   std::array<int, 4> kp = {1, 2, 4, 3};  // stages 0 to 2, then the STS
-  std::array<int, 4> ki = {11, 14, 17, 14};
+  std::array<int, 4> ki = {11, 14, 17, 20};
   int step1 = 16;
   int step2 = 32;
   uint32_t recip = 0x3D090000u;  // u11.21
