@@ -183,20 +183,20 @@ soft value is measured against an averaged channel estimate:
 
 For another N we lower KI of sets 0 to 2 by ``log2(508/N)``, rounded.
 
+A positive error means that the received phase ran ahead, and both paths
+turn the derotator further, so the loop closes with the front's sign.
+
 The STS set follows other rules. A block comes every 16 pulses (128 samples
 at spacing 4, 256 at spacing 8), and its angle is measured against the held
 channel phase rather than a smoothed estimate. The reference tap can also
-hold little energy, for example when the path lies between two samples or
-beside a reflection, and then the angles carry tens of degrees of noise. By
-the time the STS starts the preamble has found the offset, so the STS set
-mainly holds the phase through KP, and we set KI to 20. With KI at 14, one block 0.2 turn off moved the integrator by 205 NCO units
-(1.5 ppm at 8 GHz), and a 1,024-chip segment left the frame's clock offset
-3.5 to 5.2 ppm off (``make sweep-twr``, cases latency_128_4_draws and
-slots8). LOOP_GAIN_STS does not need to follow N.
-
-A positive error
-means that the received phase ran ahead, and both paths turn the derotator
-further, so the loop closes with the front's sign.
+hold little energy. In one frame of ``make sweep-twr`` the block sums were a
+quarter of those of an earlier frame on the same channel, and the angles
+carried tens of degrees of noise. By the time the STS starts the preamble
+has found the offset, so the STS set mainly holds the phase through KP, and
+we set KI to 20. With KI at 14, one block 0.2 turn off moved the integrator
+by 205 NCO units (1.5 ppm at 8 GHz), and a 1,024-chip segment left the
+frame's clock offset 3.5 to 5.2 ppm off (``make sweep-twr``, cases
+latency_128_4_draws and slots8). LOOP_GAIN_STS does not need to follow N.
 
 Clock offset
 ------------
