@@ -35,6 +35,15 @@ clock of 249.6 MHz runs the whole block, and an APB4 target configures it.
   +-----------+    +-----------+                                 +---------+
   APB4, irq <--> eu_regs (configuration, commands, status, tap windows, and
                           the unit ranges of the loop, STS, relay and key)
+                   |
+                   v
+  +------------------------+  ToF requests  +--------------+
+  | eu_round  roles, slots,|--------------->| eu_tsr_range |
+  | STS schedule, records  |<---------------| 40x40, 81/42 |
+  +------------------------+                +--------------+
+                   | 8-word records
+                   v
+          eu_result_fifo (16 records, read over APB)
 ```
 
 ## Documents
