@@ -10,7 +10,7 @@ namespace {
 
 constexpr uint64_t kTimeMask = (uint64_t(1) << 40) - 1;
 constexpr uint64_t kNever = UINT64_MAX;
-constexpr uint32_t kRoundIrqBits = 0;  // ROUND_DONE and RECORD, see the round section below
+constexpr uint32_t kRoundIrqBits = EU_IRQ_ROUND_DONE | EU_IRQ_RECORD;
 constexpr uint32_t kIrqMask = 0x1FFFu | kRoundIrqBits;
 constexpr uint32_t kStickyMask = 0x1Fu;
 constexpr int kTapMaxWaits = 64;
@@ -47,7 +47,24 @@ int trit_value(uint32_t bits) {
 uint8_t chip_bits(int value) { return value > 0 ? 1 : value < 0 ? 3 : 0; }
 
 // REGISTER MAP
-enum class Kind { constant, ctrl, status, irq_status, irq_enable, sticky, rw, timer_lo, timer_hi, result, live, front };
+enum class Kind {
+  constant,
+  ctrl,
+  status,
+  irq_status,
+  irq_enable,
+  sticky,
+  rw,
+  timer_lo,
+  timer_hi,
+  result,
+  live,
+  front,
+  round_cmd,
+  remote_commit,
+  fifo_data,
+  fifo_level
+};
 
 struct Entry {
   uint16_t address;
@@ -62,7 +79,7 @@ const std::vector<Entry>& register_map() {
     std::vector<Entry> entries = {
         {EU_REG_ID, Kind::constant, EU_BLOCK_ID, 0xFFFFFFFFu, false},
         {EU_REG_CTRL, Kind::ctrl, 0, 0x1Fu, false},
-        {EU_REG_STATUS, Kind::status, 0, 0x73Fu, false},
+        {EU_REG_STATUS, Kind::status, 0, 0x003F073Fu, false},
         {EU_REG_IRQ_STATUS, Kind::irq_status, 0, kIrqMask, false},
         {EU_REG_IRQ_ENABLE, Kind::irq_enable, 0, kIrqMask, false},
         {EU_REG_STICKY, Kind::sticky, 0, kStickyMask, false},
@@ -77,8 +94,8 @@ const std::vector<Entry>& register_map() {
         {EU_REG_ACQ_CFG0, Kind::rw, EU_REG_ACQ_CFG0_RESET, 0x0F0FFF07u, true},
         {EU_REG_ACQ_CFG1, Kind::rw, EU_REG_ACQ_CFG1_RESET, 0x003F1F1Fu, true},
         {EU_REG_PCIR_CFG, Kind::rw, EU_REG_PCIR_CFG_RESET, 0x000000FFu, true},
-        {EU_REG_SFD_CFG, Kind::rw, EU_REG_SFD_CFG_RESET, 0x000000FFu, true},
-        {EU_REG_FP_PRE_CFG, Kind::rw, EU_REG_FP_PRE_CFG_RESET, 0x03FF0FFFu, true},
+        {EU_REG_SFD_CFG, Kind::rw, EU_REG_SFD_CFG_RESET, 0x0001FFFFu, true},
+        {EU_REG_FP_PRE_CFG, Kind::rw, EU_REG_FP_PRE_CFG_RESET, 0x03FFFFFFu, true},
         {EU_REG_FP_PRE_TAIL, Kind::rw, EU_REG_FP_PRE_TAIL_RESET, 0x000F03FFu, true},
         {EU_REG_TX_TIME_LO, Kind::rw, 0, 0xFFFFFFFFu, true},
         {EU_REG_TX_TIME_HI, Kind::rw, 0, 0x000000FFu, true},
@@ -115,7 +132,7 @@ const std::vector<Entry>& register_map() {
         // STS
         {EU_REG_STS_CFG, Kind::rw, 0x00400100u, 0x00FFFF17u, true},
         {EU_REG_STS_GAP, Kind::rw, 0x00000100u, 0xFFF8FFF8u, true},
-        {EU_REG_FP_STS_CFG, Kind::rw, 0x00200440u, 0x03FF0FFFu, true},
+        {EU_REG_FP_STS_CFG, Kind::rw, 0x00204440u, 0x03FFFFFFu, true},
         {EU_REG_FP_STS_TAIL, Kind::rw, 0x00050000u, 0x000F03FFu, true},
 
         // relay
@@ -134,6 +151,28 @@ const std::vector<Entry>& register_map() {
         {EU_REG_STS_NOISE, Kind::result, 0, 0xFFFFFFFFu, false},
         {EU_REG_STS_TS_LO, Kind::result, 0, 0xFFFFFFFFu, false},
         {EU_REG_STS_TS_HI, Kind::result, 0, 0xFFu, false},
+
+        // round controller
+        {EU_REG_ROUND_CFG, Kind::rw, 0, 0x00000717u, true},
+        {EU_REG_ROUND_CMD, Kind::round_cmd, 0, 0, false},
+        {EU_REG_ROUND_STATUS, Kind::result, 0, 0xFF07FFF1u, false},
+        {EU_REG_ROUND_NUM, Kind::rw, 0, 0xFFu, false},
+        {EU_REG_ROUND_TIME_LO, Kind::rw, 0, 0xFFFFFFFFu, false},
+        {EU_REG_ROUND_TIME_HI, Kind::rw, 0, 0xFFu, false},
+        {EU_REG_RESP_OFFSET, Kind::rw, 0, 0xFFFFFFFFu, false},
+        {EU_REG_SLOT_SPACING, Kind::rw, 0, 0xFFFFFFFFu, false},
+        {EU_REG_FINAL_OFFSET, Kind::rw, 0, 0xFFFFFFFFu, false},
+        {EU_REG_RX_LEAD, Kind::rw, 0, 0xFFFFFFFFu, false},
+        {EU_REG_REMOTE_R_LO, Kind::rw, 0, 0xFFFFFFFFu, false},
+        {EU_REG_REMOTE_R_HI, Kind::rw, 0, 0xFFu, false},
+        {EU_REG_REMOTE_D_LO, Kind::rw, 0, 0xFFFFFFFFu, false},
+        {EU_REG_REMOTE_D_HI, Kind::rw, 0, 0xFFu, false},
+        {EU_REG_REMOTE_COMMIT, Kind::remote_commit, 0, 0, false},
+        {EU_REG_REMOTE_STATUS, Kind::result, 0, 0xFFu, false},
+
+        // result FIFO
+        {EU_REG_FIFO_DATA, Kind::fifo_data, 0, 0xFFFFFFFFu, false},
+        {EU_REG_FIFO_LEVEL, Kind::fifo_level, 0, EU_FIFO_LEVEL_MASK, false},
     };
     for (unsigned w = 0; w < EU_CODE_WORDS; ++w)
       entries.push_back({uint16_t(EU_REG_CODE(w)), Kind::rw, 0, 0xFFFFFFFFu, true});
@@ -158,13 +197,6 @@ const Entry* find_entry(uint16_t address) {
 
 bool in_range(uint16_t address, uint16_t first, uint16_t last) { return address >= first && address <= last; }
 
-// ROUND CONTROLLER AND RESULT FIFO
-// Both ranges are reserved today and answer every access with PSLVERR. Their
-// registers and FIFO pops are decoded here, and kRoundIrqBits takes ROUND_DONE
-// and RECORD, once the units are part of the block.
-bool round_or_fifo_range(uint16_t address) {
-  return in_range(address, EU_REG_ROUND_BASE, 0x04FF) || in_range(address, EU_REG_FIFO_BASE, 0x06FF);
-}
 
 TlmAnswer refused() {
   TlmAnswer answer;
@@ -427,7 +459,6 @@ TlmAnswer TlmModel::answer(const TlmTransfer& transfer) const {
   }
 
   if (address & 3) return refused();
-  if (round_or_fifo_range(address)) return refused();
 
   // KEY RANGE
   if (in_range(address, EU_REG_KEY_BASE, 0x05FF)) {
@@ -455,6 +486,8 @@ TlmAnswer TlmModel::answer(const TlmTransfer& transfer) const {
       case Kind::result:
       case Kind::live:
       case Kind::front:
+      case Kind::fifo_data:
+      case Kind::fifo_level:
         answer.slverr = true;
         return answer;
       default:
@@ -478,7 +511,13 @@ TlmAnswer TlmModel::answer(const TlmTransfer& transfer) const {
       break;
     case Kind::ctrl:
     case Kind::live:
+    case Kind::round_cmd:
+    case Kind::remote_commit:
+    case Kind::fifo_level:
       answer.data.value = 0;
+      break;
+    case Kind::fifo_data:
+      answer.slverr = true;
       break;
     case Kind::sticky:
       answer.data.value = 0;
@@ -504,6 +543,8 @@ TlmAnswer TlmModel::answer(const TlmTransfer& transfer) const {
         const bool open = !tx_ts_known_ || (tx_ts_last_ && now_ >= tx_ts_first_ && now_ <= tx_ts_last_);
         answer.data.value = address == EU_REG_TX_TS_LO ? uint32_t(tx_ts_) : uint32_t(tx_ts_ >> 32) & 0xFF;
         if (open) answer.data.known = address == EU_REG_TX_TS_LO ? 0u : ~0xFFu;
+      } else if (address == EU_REG_REMOTE_STATUS) {
+        answer.data.value = regs_[address / 4];
       } else {
         answer.data.value = 0;
       }
@@ -564,6 +605,19 @@ void TlmModel::complete(const TlmTransfer& transfer, bool slverr_seen) {
     }
     case Kind::sticky:
       break;
+    case Kind::round_cmd:
+      round_command(transfer.data & lanes & (EU_ROUND_CMD_START | EU_ROUND_CMD_ABORT));
+      break;
+    case Kind::remote_commit: {
+      const uint32_t bits = transfer.data & lanes;
+      const uint32_t slot = 1u << (bits & EU_REMOTE_COMMIT_SLOT_MASK);
+      uint32_t& valid = regs_[EU_REG_REMOTE_STATUS / 4];
+      if (bits & (EU_REMOTE_COMMIT_R_VALID | EU_REMOTE_COMMIT_D_VALID))
+        valid |= slot;
+      else
+        valid &= ~slot;
+      break;
+    }
     case Kind::timer_lo:
       timer_stage_lo_ = (timer_stage_lo_ & ~lanes) | (transfer.data & lanes);
       break;
@@ -613,6 +667,19 @@ void TlmModel::command(uint32_t bits) {
   }
   if (arm_error) raise(EU_IRQ_ARM_ERROR, now_ + 1, now_ + kArmErrorLast);
   pending_command_ = pulse;
+}
+
+// The model follows no round, so an accepted START leaves it behind the
+// block and is flagged. ABORT of an idle round does nothing.
+void TlmModel::round_command(uint32_t bits) {
+  if (!(bits & EU_ROUND_CMD_START) || (bits & EU_ROUND_CMD_ABORT)) return;
+  bool busy = false;
+  if (!busy_known(busy)) undecided_ = true;
+  const bool refuse = busy || !pair_legal(reg(EU_REG_FRAME_CFG)) || reg(EU_REG_RX_WINDOW) == 0 || !sts_ready();
+  if (refuse)
+    raise(EU_IRQ_ARM_ERROR, now_ + 1, now_ + kArmErrorLast);
+  else
+    undecided_ = true;
 }
 
 // Events of the ended frame that would show two or more cycles after the

@@ -87,8 +87,8 @@ class TlmModel {
   // now to now + ahead, so a command or a locked write has one outcome.
   bool settled(int ahead) const;
 
-  // A command was decided on busy state the model keeps open, so the model
-  // may follow another branch than the block. Reading clears it.
+  // A command was decided on busy state the model keeps open, or started a
+  // round, which the model does not follow. Reading clears it.
   bool take_undecided() {
     const bool value = undecided_;
     undecided_ = false;
@@ -158,6 +158,7 @@ class TlmModel {
 
   // COMMANDS AND FRAMES
   void command(uint32_t bits);
+  void round_command(uint32_t bits);
   void arm_tx();
   void late_check();
   void cancel_events(uint32_t mask, uint64_t pulse);

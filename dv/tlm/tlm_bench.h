@@ -256,7 +256,7 @@ class Lockstep {
     history_[history_next_] = Record{model_.cycle(), current_, seen_.data, seen_.slverr};
     history_next_ = (history_next_ + 1) % kHistory;
     model_.complete(current_, seen_.slverr);
-    if (model_.take_undecided()) fail("CTRL 0x%08x written while the model's busy state is open", current_.data);
+    if (model_.take_undecided()) fail("command 0x%08x whose outcome the model cannot decide", current_.data);
   }
 
   void check_data(const TlmAnswer& expected) {

@@ -1,9 +1,11 @@
+#include <algorithm>
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <functional>
+#include <iterator>
 #include <string>
 #include <vector>
 
@@ -103,6 +105,8 @@ uint32_t random_value(Random& random, uint16_t address) {
       return uint32_t(random.range(0, 600)) | uint32_t(random.range(0, 300)) << 16;
     case EU_REG_CTRL:
       return random.bits(32) & ~uint32_t(EU_CTRL_RX_START | EU_CTRL_TX_START);
+    case EU_REG_ROUND_CMD:
+      return random.bits(32) & ~uint32_t(EU_ROUND_CMD_START);
     case EU_REG_FRONT_CFG:
       // AGC_WINDOW_LOG2 keeps its reset value here, because a change between
       // AGC steps is its own case (front_window_change).
@@ -554,17 +558,29 @@ bool case_meet_tx_arm_in_rx(uint64_t seed) {
   return bench.healthy();
 }
 
-// Where requests meet: FIFO pop and push. The FIFO range is reserved in the
-// block today, so every access to it gets PSLVERR.
+// FIFO and round ranges after reset: an empty FIFO refuses the pop, and
+// every address the units do not define gets PSLVERR.
 bool case_meet_fifo_range(uint64_t seed) {
   Lockstep bench(seed, false, "meet_fifo_range");
   bench.reset(kResetCycles);
   for (uint16_t address = EU_REG_FIFO_BASE; address < 0x0700; address = uint16_t(address + 4)) {
-    if (!bench.read(address).slverr) bench.fail("read 0x%04x accepted", address);
+    const ApbSeen read = bench.read(address);
+    if (read.slverr == (address == EU_REG_FIFO_LEVEL)) bench.fail("read 0x%04x: PSLVERR %d", address, int(read.slverr));
     if (!bench.write(address, 0xFFFFFFFF).slverr) bench.fail("write 0x%04x accepted", address);
   }
-  for (uint16_t address = EU_REG_ROUND_BASE; address < 0x0500; address = uint16_t(address + 4))
-    if (!bench.read(address).slverr) bench.fail("read 0x%04x accepted", address);
+  if (bench.read(EU_REG_FIFO_LEVEL).data) bench.fail("FIFO_LEVEL not zero after reset");
+
+  static const uint16_t defined[] = {
+      EU_REG_ROUND_CFG,     EU_REG_ROUND_CMD,     EU_REG_ROUND_STATUS, EU_REG_ROUND_NUM,   EU_REG_ROUND_TIME_LO,
+      EU_REG_ROUND_TIME_HI, EU_REG_RESP_OFFSET,   EU_REG_SLOT_SPACING, EU_REG_FINAL_OFFSET, EU_REG_RX_LEAD,
+      EU_REG_REMOTE_R_LO,   EU_REG_REMOTE_R_HI,   EU_REG_REMOTE_D_LO,  EU_REG_REMOTE_D_HI, EU_REG_REMOTE_COMMIT,
+      EU_REG_REMOTE_STATUS};
+  for (uint16_t address = EU_REG_ROUND_BASE; address < 0x0500; address = uint16_t(address + 4)) {
+    const bool known = std::find(std::begin(defined), std::end(defined), address) != std::end(defined);
+    const ApbSeen read = bench.read(address);
+    if (read.slverr == known) bench.fail("read 0x%04x: PSLVERR %d", address, int(read.slverr));
+    if (read.data) bench.fail("read 0x%04x: 0x%08x after reset", address, read.data);
+  }
   return bench.healthy();
 }
 
