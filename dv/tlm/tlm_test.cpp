@@ -54,6 +54,7 @@ const std::vector<uint16_t>& lockable_addresses() {
     for (uint16_t a = EU_REG_STS_CFG; a <= EU_REG_STS_CTR(3); a = uint16_t(a + 4)) out.push_back(a);
     for (uint16_t a = EU_REG_RELAY_FP_DIFF; a <= EU_REG_RELAY_ALIAS; a = uint16_t(a + 4)) out.push_back(a);
     for (unsigned w = 0; w < EU_KEY_WORDS; ++w) out.push_back(uint16_t(EU_REG_KEY(w)));
+    out.push_back(EU_REG_ROUND_CFG);
     return out;
   }();
   return list;
@@ -580,6 +581,81 @@ bool case_meet_fifo_range(uint64_t seed) {
     const ApbSeen read = bench.read(address);
     if (read.slverr == known) bench.fail("read 0x%04x: PSLVERR %d", address, int(read.slverr));
     if (read.data) bench.fail("read 0x%04x: 0x%08x after reset", address, read.data);
+  }
+  return bench.healthy();
+}
+
+// Round commands that start nothing: each refused START sets ARM_ERROR,
+// and START with ABORT in one write is dropped without one. A remote commit
+// sets or clears its slot in REMOTE_STATUS.
+bool case_round_start_refused(uint64_t seed) {
+  Lockstep bench(seed, false, "round_start_refused");
+  bench.reset(kResetCycles);
+  Random& random = bench.random();
+  write_frame(bench, 0x0004011F, 16, seed);
+  bench.write(EU_REG_IRQ_ENABLE, EU_IRQ_ALL);
+  bench.write(EU_REG_ROUND_CFG, uint32_t(random.range(0, 7)));
+  bench.write(EU_REG_ROUND_TIME_LO, random.bits(32));
+  bench.write(EU_REG_RESP_OFFSET, random.bits(32));
+
+  auto expect_refusal = [&](const char* what, bool refused) {
+    bench.idle(6);
+    const uint32_t irq = read_value(bench, EU_REG_IRQ_STATUS);
+    if (bool(irq & EU_IRQ_ARM_ERROR) != refused) bench.fail("%s: IRQ_STATUS 0x%04x", what, irq);
+    if (read_value(bench, EU_REG_ROUND_STATUS) & EU_ROUND_STATUS_ACTIVE) bench.fail("%s: round active", what);
+    bench.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+  };
+
+  // no RX window
+  bench.write(EU_REG_RX_WINDOW, 0);
+  bench.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_START);
+  expect_refusal("RX_WINDOW zero", true);
+  bench.write(EU_REG_RX_WINDOW, 400);
+
+  // illegal pair
+  bench.write(EU_REG_FRAME_CFG, 0x00040880);
+  bench.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_START);
+  expect_refusal("illegal pair", true);
+  bench.write(EU_REG_FRAME_CFG, 0x0004011F);
+
+  // STS with no key
+  bench.write(EU_REG_STS_CFG, 0x00400101);
+  bench.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_START);
+  expect_refusal("STS with no key", true);
+  bench.write(EU_REG_STS_CFG, 0);
+
+  // frame active
+  bench.write(EU_REG_RX_WINDOW, 0);
+  bench.write(EU_REG_CTRL, EU_CTRL_RX_START);
+  bench.idle(2);
+  bench.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_START);
+  bench.idle(6);
+  if (!(read_value(bench, EU_REG_IRQ_STATUS) & EU_IRQ_ARM_ERROR)) bench.fail("START in a frame accepted");
+  if (!bench.write(EU_REG_ROUND_CFG, 0).slverr) bench.fail("ROUND_CFG written in a frame");
+  if (bench.write(EU_REG_ROUND_NUM, 0x5A).slverr) bench.fail("ROUND_NUM refused outside a round");
+  bench.write(EU_REG_CTRL, EU_CTRL_ABORT);
+  bench.settle(4);
+  bench.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+  bench.write(EU_REG_RX_WINDOW, 400);
+
+  // START with ABORT, and START in an unstrobed lane
+  bench.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_START | EU_ROUND_CMD_ABORT);
+  expect_refusal("START with ABORT", false);
+  bench.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_START, 0xE);
+  expect_refusal("START with lane 0 clear", false);
+  if (read_value(bench, EU_REG_ROUND_STATUS)) bench.fail("ROUND_STATUS set with no round");
+
+  // remote commits
+  uint32_t valid = 0;
+  for (int n = 0; n < 24; ++n) {
+    const uint32_t slot = uint32_t(random.range(0, 7));
+    const uint32_t flags = uint32_t(random.range(0, 3));
+    bench.write(EU_REG_REMOTE_R_LO, random.bits(32));
+    bench.write(EU_REG_REMOTE_D_HI, random.bits(32));
+    bench.write(EU_REG_REMOTE_COMMIT, slot | random.bits(8) << 8 | flags << 16);
+    valid = flags ? valid | 1u << slot : valid & ~(1u << slot);
+    const uint32_t seen = read_value(bench, EU_REG_REMOTE_STATUS);
+    if (seen != valid) bench.fail("REMOTE_STATUS 0x%02x, expected 0x%02x", seen, valid);
   }
   return bench.healthy();
 }
@@ -1140,6 +1216,7 @@ std::vector<Case> build_cases() {
       {"meet_zeroize_in_sts", case_meet_zeroize_in_sts},
       {"meet_tx_arm_in_rx", case_meet_tx_arm_in_rx},
       {"meet_fifo_range", case_meet_fifo_range},
+      {"round_start_refused", case_round_start_refused},
       {"meet_event_and_clear", case_meet_event_and_clear},
       {"meet_start_with_abort", case_meet_start_with_abort},
       {"meet_timer_load_in_tx", case_meet_timer_load_in_tx},
