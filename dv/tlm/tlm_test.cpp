@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <array>
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
@@ -1194,6 +1195,226 @@ bool case_meet_tx_in_rx_frame(uint64_t seed) {
   return good && receiver.good() && bench.healthy();
 }
 
+// ROUND ON THE IDLE CHANNEL
+// An initiator round where no Response arrives: the Poll and the Final leave
+// with their STS counter blocks, every slot window times out and each slot
+// gets a MISSED record. The aborted variants end with their END code and
+// push nothing. These run on the bench alone, because the lockstep model
+// does not follow a round.
+
+enum class RoundEnd { done, command_abort, ctrl_abort, pll_loss, poll_late };
+
+struct RoundSetup {
+  uint32_t slots = 1;
+  bool sts = false;
+  uint64_t round_time = 0;
+  uint32_t resp_offset = 0;
+  uint32_t slot_spacing = 0;
+  uint32_t final_offset = 0;
+  std::array<uint32_t, 4> counter{};
+  std::array<uint32_t, 4> key{};
+  StsFormat layout;
+};
+
+std::array<uint32_t, 4> add_blocks(std::array<uint32_t, 4> counter, uint64_t blocks) {
+  uint64_t carry = blocks;
+  for (auto& word : counter) {
+    const uint64_t sum = uint64_t(word) + (carry & 0xFFFFFFFFu);
+    word = uint32_t(sum);
+    carry = (carry >> 32) + (sum >> 32);
+  }
+  return counter;
+}
+
+// chips of one transmit burst, trailing zeros dropped
+std::vector<int8_t> burst_chips(const std::vector<TxCycle>& cycles, size_t first, size_t last) {
+  std::vector<int8_t> chips;
+  for (size_t n = first; n < last; ++n)
+    for (int lane = 0; lane < 2; ++lane) {
+      const uint32_t bits = cycles[n].chips >> (2 * lane) & 3;
+      chips.push_back(int8_t(bits == 1 ? 1 : bits == 3 ? -1 : 0));
+    }
+  while (!chips.empty() && !chips.back()) chips.pop_back();
+  return chips;
+}
+
+bool round_case(uint64_t seed, RoundEnd end, const char* name) {
+  TopBench bench(seed, false, 4000000);
+  bench.watchdog().arm(4000000, name);
+  Random random(seed * 31 + uint64_t(end));
+  ApbDriver& apb = bench.apb();
+  bool good = true;
+  auto fail = [&](const char* format, auto... values) {
+    std::fprintf(stderr, "%s: cycle %llu: ", name, (unsigned long long)bench.cycle());
+    std::fprintf(stderr, format, values...);
+    std::fprintf(stderr, "\n");
+    good = false;
+  };
+  bench.top().adc_valid = 1;
+  bench.reset(kResetCycles);
+  bench.run(4);
+
+  // FRAME AND STS
+  RoundSetup setup;
+  setup.slots = uint32_t(random.range(1, 4));
+  setup.sts = random.chance(0.7);
+  apb.write(EU_REG_FRAME_CFG, 0x0004011F);
+  apb.write(EU_REG_PRE_LEN, 16);
+  for (unsigned w = 0; w < EU_CODE_WORDS; ++w) apb.write(uint16_t(EU_REG_CODE(w)), random.bits(32));
+  for (unsigned w = 0; w < EU_SFD_PATTERN_WORDS; ++w) apb.write(uint16_t(EU_REG_SFD_PATTERN(w)), random.bits(32));
+  apb.write(EU_REG_RX_WINDOW, 600);
+  if (setup.sts) {
+    setup.layout.segs = int(random.range(1, 2));
+    setup.layout.spacing8 = random.chance(0.5);
+    setup.layout.seg_kchips = 1;
+    setup.layout.gap0 = 256;
+    setup.layout.gap = 256;
+    apb.write(EU_REG_STS_CFG, setup.layout.cfg_word());
+    apb.write(EU_REG_STS_GAP, setup.layout.gap_word());
+    for (unsigned w = 0; w < 4; ++w) {
+      setup.key[w] = random.bits(32);
+      setup.counter[w] = random.chance(0.2) ? 0xFFFFFFFFu : random.bits(32);
+      apb.write(uint16_t(EU_REG_KEY(w)), setup.key[w]);
+      apb.write(uint16_t(EU_REG_STS_CTR(w)), setup.counter[w]);
+    }
+  }
+
+  // SCHEDULE
+  const uint32_t round_number = random.bits(8);
+  apb.write(EU_REG_ROUND_NUM, round_number);
+  apb.write(EU_REG_ROUND_CFG, setup.slots - 1);
+  const uint64_t now = uint64_t(apb.read(EU_REG_TIMER_LO).data) | uint64_t(apb.read(EU_REG_TIMER_HI).data) << 32;
+  const uint64_t lead = end == RoundEnd::poll_late ? 200 : 4000;
+  setup.round_time = (now + 256 * lead + uint64_t(random.bits(8)) * 128) & kTimeMask;
+  setup.resp_offset = 256 * 3000;
+  setup.slot_spacing = 256 * 2000;
+  setup.final_offset = setup.resp_offset + setup.slots * setup.slot_spacing + 256 * 1000;
+  apb.write(EU_REG_ROUND_TIME_LO, uint32_t(setup.round_time));
+  apb.write(EU_REG_ROUND_TIME_HI, uint32_t(setup.round_time >> 32) & 0xFF);
+  apb.write(EU_REG_RESP_OFFSET, setup.resp_offset);
+  apb.write(EU_REG_SLOT_SPACING, setup.slot_spacing);
+  apb.write(EU_REG_FINAL_OFFSET, setup.final_offset);
+  apb.write(EU_REG_RX_LEAD, 256 * 500);
+  apb.write(EU_REG_IRQ_ENABLE, EU_IRQ_ALL);
+  bench.tx().clear();
+  apb.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_START);
+  const uint64_t start = bench.cycle();
+  if (!(apb.read(EU_REG_ROUND_STATUS).data & EU_ROUND_STATUS_ACTIVE)) fail("round not active after START");
+  if (apb.read(EU_REG_IRQ_STATUS).data & EU_IRQ_ARM_ERROR) fail("START refused");
+
+  // ABORTS
+  const uint64_t abort_cycle = start + 2000 + uint64_t(random.range(0, 6000));
+  if (end == RoundEnd::command_abort || end == RoundEnd::ctrl_abort || end == RoundEnd::pll_loss) {
+    bench.run(abort_cycle - bench.cycle());
+    if (end == RoundEnd::command_abort) apb.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_ABORT);
+    if (end == RoundEnd::ctrl_abort) apb.write(EU_REG_CTRL, random.chance(0.5) ? EU_CTRL_ABORT : EU_CTRL_ZEROIZE);
+    if (end == RoundEnd::pll_loss) {
+      bench.top().pll_lock = 0;
+      bench.run(8);
+      bench.top().pll_lock = 1;
+    }
+  }
+
+  // WAIT FOR THE END
+  uint32_t status = 0;
+  for (int n = 0; n < 4000; ++n) {
+    status = apb.read(EU_REG_ROUND_STATUS).data;
+    if (!(status & EU_ROUND_STATUS_ACTIVE)) break;
+    bench.run(20);
+  }
+  bench.run(20);
+  status = apb.read(EU_REG_ROUND_STATUS).data;
+  if (status & EU_ROUND_STATUS_ACTIVE) {
+    fail("round still active, ROUND_STATUS 0x%08x", status);
+    return false;
+  }
+
+  // ROUND STATUS
+  static const uint32_t codes[] = {EU_ROUND_END_DONE, EU_ROUND_END_CMD_ABORT, EU_ROUND_END_CTRL_ABORT,
+                                   EU_ROUND_END_PLL_LOSS, EU_ROUND_END_POLL_LATE};
+  const uint32_t expected_end = codes[int(end)];
+  const uint32_t seen_end = (status & EU_ROUND_STATUS_END_MASK) >> EU_ROUND_STATUS_END_SHIFT;
+  if (seen_end != expected_end) fail("END %u, expected %u (ROUND_STATUS 0x%08x)", seen_end, expected_end, status);
+  if ((status & EU_ROUND_STATUS_ROUND_MASK) >> EU_ROUND_STATUS_ROUND_SHIFT != round_number)
+    fail("ROUND_STATUS 0x%08x, round 0x%02x", status, round_number);
+  const uint32_t all_missed = (1u << setup.slots) - 1;
+  if (end == RoundEnd::done && (status & EU_ROUND_STATUS_MISSED_MASK) >> EU_ROUND_STATUS_MISSED_SHIFT != all_missed)
+    fail("MISSED in ROUND_STATUS 0x%08x, expected 0x%02x", status, all_missed);
+  const uint32_t next_number = apb.read(EU_REG_ROUND_NUM).data;
+  if (next_number != ((round_number + 1) & 0xFF)) fail("ROUND_NUM 0x%02x after round 0x%02x", next_number, round_number);
+
+  // STS COUNTER BLOCK
+  const uint64_t blocks = setup.sts ? setup.layout.blocks() : 0;
+  const std::array<uint32_t, 4> moved = add_blocks(setup.counter, blocks * (setup.slots + 2));
+  for (unsigned w = 0; w < 4; ++w) {
+    const uint32_t word = apb.read(uint16_t(EU_REG_STS_CTR(w))).data;
+    if (word != moved[w]) fail("STS_CTR%u 0x%08x, expected 0x%08x", w, word, moved[w]);
+  }
+
+  // INTERRUPTS
+  const uint32_t irq = apb.read(EU_REG_IRQ_STATUS).data;
+  if (!(irq & EU_IRQ_ROUND_DONE)) fail("no ROUND_DONE, IRQ_STATUS 0x%04x", irq);
+  if (bool(irq & EU_IRQ_RECORD) != (end == RoundEnd::done)) fail("RECORD in IRQ_STATUS 0x%04x", irq);
+  if (end == RoundEnd::done && !(irq & EU_IRQ_RX_TIMEOUT)) fail("no RX_TIMEOUT, IRQ_STATUS 0x%04x", irq);
+  if (end == RoundEnd::poll_late && !(irq & EU_IRQ_TX_LATE)) fail("no TX_LATE, IRQ_STATUS 0x%04x", irq);
+  if (!bench.top().irq) fail("irq low with every enable set");
+  if (apb.read(EU_REG_STICKY).data) fail("STICKY set");
+
+  // RECORDS
+  const uint32_t level = apb.read(EU_REG_FIFO_LEVEL).data;
+  const uint32_t expected_level = end == RoundEnd::done ? 8 * setup.slots : 0;
+  if (level != expected_level) fail("FIFO_LEVEL %u, expected %u", level, expected_level);
+  for (uint32_t slot = 0; slot < level / 8; ++slot) {
+    const uint32_t header = slot | 1u << 5 | round_number << 8 | 8u << 28;
+    for (int word = 0; word < 8; ++word) {
+      const ApbResult read = apb.read(EU_REG_FIFO_DATA);
+      const uint32_t expected = word ? 0 : header;
+      if (read.slverr || read.data != expected)
+        fail("record %u word %d: 0x%08x%s, expected 0x%08x", slot, word, read.data, read.slverr ? " PSLVERR" : "",
+             expected);
+    }
+  }
+  if (!apb.read(EU_REG_FIFO_DATA).slverr) fail("pop of the empty FIFO accepted");
+
+  // TRANSMIT BURSTS
+  std::vector<std::pair<size_t, size_t>> bursts;
+  const std::vector<TxCycle>& cycles = bench.tx();
+  for (size_t n = 0; n < cycles.size(); ++n) {
+    if (n == 0 || cycles[n].cycle != cycles[n - 1].cycle + 1) bursts.push_back({n, n});
+    bursts.back().second = n + 1;
+  }
+  const size_t expected_bursts = end == RoundEnd::done ? 2 : end == RoundEnd::poll_late ? 0 : bursts.size();
+  if (bursts.size() != expected_bursts || bursts.size() > 2) {
+    fail("%zu transmit bursts, expected %zu", bursts.size(), expected_bursts);
+  } else if (end == RoundEnd::done) {
+    const uint64_t spacing = cycles[bursts[1].first].cycle - cycles[bursts[0].first].cycle;
+    if (spacing != setup.final_offset / 256)
+      fail("Final %llu cycles after the Poll, expected %u", (unsigned long long)spacing, setup.final_offset / 256);
+    for (int frame = 0; frame < 2 && setup.sts; ++frame) {
+      StsSecret secret;
+      secret.key = setup.key;
+      secret.counter = add_blocks(setup.counter, frame ? blocks * (setup.slots + 1) : 0);
+      Trits sts = sts_chips(setup.layout, sts_polarities(secret, setup.layout.pulses()));
+      while (!sts.empty() && !sts.back()) sts.pop_back();
+      const std::vector<int8_t> chips = burst_chips(cycles, bursts[size_t(frame)].first, bursts[size_t(frame)].second);
+      if (chips.size() < sts.size() || !std::equal(sts.begin(), sts.end(), chips.end() - long(sts.size())))
+        fail("%s STS not from counter block %llu", frame ? "Final" : "Poll",
+             (unsigned long long)(frame ? blocks * (setup.slots + 1) : 0));
+    }
+  }
+  std::fprintf(stderr, "%s: %u slots, %llu STS blocks per frame, END %u, %u FIFO words, %zu transmit bursts\n", name,
+               setup.slots, (unsigned long long)blocks, seen_end, level, bursts.size());
+  return good && bench.healthy();
+}
+
+bool case_round_idle_done(uint64_t seed) { return round_case(seed, RoundEnd::done, "round_idle_done"); }
+bool case_round_idle_command_abort(uint64_t seed) {
+  return round_case(seed, RoundEnd::command_abort, "round_idle_command_abort");
+}
+bool case_round_idle_ctrl_abort(uint64_t seed) { return round_case(seed, RoundEnd::ctrl_abort, "round_idle_ctrl_abort"); }
+bool case_round_idle_pll_loss(uint64_t seed) { return round_case(seed, RoundEnd::pll_loss, "round_idle_pll_loss"); }
+bool case_round_idle_poll_late(uint64_t seed) { return round_case(seed, RoundEnd::poll_late, "round_idle_poll_late"); }
+
 struct Case {
   std::string name;
   std::function<bool(uint64_t)> run;
@@ -1217,6 +1438,11 @@ std::vector<Case> build_cases() {
       {"meet_tx_arm_in_rx", case_meet_tx_arm_in_rx},
       {"meet_fifo_range", case_meet_fifo_range},
       {"round_start_refused", case_round_start_refused},
+      {"round_idle_done", case_round_idle_done},
+      {"round_idle_command_abort", case_round_idle_command_abort},
+      {"round_idle_ctrl_abort", case_round_idle_ctrl_abort},
+      {"round_idle_pll_loss", case_round_idle_pll_loss},
+      {"round_idle_poll_late", case_round_idle_poll_late},
       {"meet_event_and_clear", case_meet_event_and_clear},
       {"meet_start_with_abort", case_meet_start_with_abort},
       {"meet_timer_load_in_tx", case_meet_timer_load_in_tx},
