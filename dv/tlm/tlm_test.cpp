@@ -1415,6 +1415,72 @@ bool case_round_idle_ctrl_abort(uint64_t seed) { return round_case(seed, RoundEn
 bool case_round_idle_pll_loss(uint64_t seed) { return round_case(seed, RoundEnd::pll_loss, "round_idle_pll_loss"); }
 bool case_round_idle_poll_late(uint64_t seed) { return round_case(seed, RoundEnd::poll_late, "round_idle_poll_late"); }
 
+// Three idle rounds without a pop: two of eight slots fill the FIFO, and the
+// record of the third finds no room, so it is dropped with FIFO_OVF.
+bool case_round_fifo_overflow(uint64_t seed) {
+  const char* name = "round_fifo_overflow";
+  TopBench bench(seed, false, 4000000);
+  bench.watchdog().arm(4000000, name);
+  Random random(seed * 37 + 5);
+  ApbDriver& apb = bench.apb();
+  bool good = true;
+  auto fail = [&](const char* format, auto... values) {
+    std::fprintf(stderr, "%s: cycle %llu: ", name, (unsigned long long)bench.cycle());
+    std::fprintf(stderr, format, values...);
+    std::fprintf(stderr, "\n");
+    good = false;
+  };
+  bench.top().adc_valid = 1;
+  bench.reset(kResetCycles);
+  bench.run(4);
+
+  apb.write(EU_REG_FRAME_CFG, 0x0004011F);
+  apb.write(EU_REG_PRE_LEN, 16);
+  for (unsigned w = 0; w < EU_CODE_WORDS; ++w) apb.write(uint16_t(EU_REG_CODE(w)), random.bits(32));
+  apb.write(EU_REG_RX_WINDOW, 300);
+  apb.write(EU_REG_RESP_OFFSET, 256 * 3000);
+  apb.write(EU_REG_SLOT_SPACING, 256 * 1000);
+  apb.write(EU_REG_RX_LEAD, 256 * 200);
+  const uint32_t first_round = random.bits(8);
+  apb.write(EU_REG_ROUND_NUM, first_round);
+
+  static const uint32_t slots[] = {8, 8, 1};
+  for (uint32_t slot_count : slots) {
+    apb.write(EU_REG_ROUND_CFG, slot_count - 1);
+    apb.write(EU_REG_FINAL_OFFSET, 256 * 3000 + slot_count * 256 * 1000 + 256 * 1000);
+    const uint64_t now = uint64_t(apb.read(EU_REG_TIMER_LO).data) | uint64_t(apb.read(EU_REG_TIMER_HI).data) << 32;
+    const uint64_t round_time = (now + 256 * 4000) & kTimeMask;
+    apb.write(EU_REG_ROUND_TIME_LO, uint32_t(round_time));
+    apb.write(EU_REG_ROUND_TIME_HI, uint32_t(round_time >> 32) & 0xFF);
+    apb.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_START);
+    uint32_t status = EU_ROUND_STATUS_ACTIVE;
+    for (int n = 0; n < 4000 && (status & EU_ROUND_STATUS_ACTIVE); ++n) {
+      bench.run(20);
+      status = apb.read(EU_REG_ROUND_STATUS).data;
+    }
+    const uint32_t end = (status & EU_ROUND_STATUS_END_MASK) >> EU_ROUND_STATUS_END_SHIFT;
+    if (end != EU_ROUND_END_DONE) fail("round of %u slots: ROUND_STATUS 0x%08x", slot_count, status);
+  }
+
+  const uint32_t level = apb.read(EU_REG_FIFO_LEVEL).data;
+  const uint32_t sticky = apb.read(EU_REG_STICKY).data;
+  if (level != 128) fail("FIFO_LEVEL %u, expected 128", level);
+  if (sticky != EU_STICKY_FIFO_OVF) fail("STICKY 0x%02x, expected FIFO_OVF alone", sticky);
+  if (apb.read(EU_REG_ROUND_NUM).data != ((first_round + 3) & 0xFF)) fail("ROUND_NUM not moved by three");
+  for (uint32_t record = 0; record < 16; ++record) {
+    const uint32_t header = (record % 8) | 1u << 5 | ((first_round + record / 8) & 0xFF) << 8 | 8u << 28;
+    const ApbResult read = apb.read(EU_REG_FIFO_DATA);
+    if (read.slverr || read.data != header)
+      fail("record %u header 0x%08x, expected 0x%08x", record, read.data, header);
+    for (int word = 1; word < 8; ++word) apb.read(EU_REG_FIFO_DATA);
+  }
+  if (!apb.read(EU_REG_FIFO_DATA).slverr) fail("a word left after the 16 records");
+  apb.write(EU_REG_STICKY, EU_STICKY_FIFO_OVF);
+  if (apb.read(EU_REG_STICKY).data) fail("FIFO_OVF not cleared");
+  std::fprintf(stderr, "%s: FIFO_LEVEL %u, STICKY 0x%02x after three rounds\n", name, level, sticky);
+  return good && bench.healthy();
+}
+
 struct Case {
   std::string name;
   std::function<bool(uint64_t)> run;
@@ -1443,6 +1509,7 @@ std::vector<Case> build_cases() {
       {"round_idle_ctrl_abort", case_round_idle_ctrl_abort},
       {"round_idle_pll_loss", case_round_idle_pll_loss},
       {"round_idle_poll_late", case_round_idle_poll_late},
+      {"round_fifo_overflow", case_round_fifo_overflow},
       {"meet_event_and_clear", case_meet_event_and_clear},
       {"meet_start_with_abort", case_meet_start_with_abort},
       {"meet_timer_load_in_tx", case_meet_timer_load_in_tx},
