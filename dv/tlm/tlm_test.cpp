@@ -1198,11 +1198,11 @@ bool case_meet_tx_in_rx_frame(uint64_t seed) {
 // ROUND ON THE IDLE CHANNEL
 // An initiator round where no Response arrives: the Poll and the Final leave
 // with their STS counter blocks, every slot window times out and each slot
-// gets a MISSED record. The aborted variants end with their END code and
-// push nothing. These run on the bench alone, because the lockstep model
+// gets a MISSED record. The aborted variants, and a responder whose Poll
+// window closes empty, end with their END code and push nothing. These run on the bench alone, because the lockstep model
 // does not follow a round.
 
-enum class RoundEnd { done, command_abort, ctrl_abort, pll_loss, poll_late };
+enum class RoundEnd { done, command_abort, ctrl_abort, pll_loss, poll_late, no_poll };
 
 struct RoundSetup {
   uint32_t slots = 1;
@@ -1282,7 +1282,11 @@ bool round_case(uint64_t seed, RoundEnd end, const char* name) {
   // SCHEDULE
   const uint32_t round_number = random.bits(8);
   apb.write(EU_REG_ROUND_NUM, round_number);
-  apb.write(EU_REG_ROUND_CFG, setup.slots - 1);
+  const uint32_t own_slot = uint32_t(random.range(0, setup.slots - 1));
+  if (end == RoundEnd::no_poll)
+    apb.write(EU_REG_ROUND_CFG, (setup.slots - 1) | EU_ROUND_CFG_RESPONDER | own_slot << EU_ROUND_CFG_OWN_SLOT_SHIFT);
+  else
+    apb.write(EU_REG_ROUND_CFG, setup.slots - 1);
   const uint64_t now = uint64_t(apb.read(EU_REG_TIMER_LO).data) | uint64_t(apb.read(EU_REG_TIMER_HI).data) << 32;
   const uint64_t lead = end == RoundEnd::poll_late ? 200 : 4000;
   setup.round_time = (now + 256 * lead + uint64_t(random.bits(8)) * 128) & kTimeMask;
@@ -1301,6 +1305,24 @@ bool round_case(uint64_t seed, RoundEnd end, const char* name) {
   const uint64_t start = bench.cycle();
   if (!(apb.read(EU_REG_ROUND_STATUS).data & EU_ROUND_STATUS_ACTIVE)) fail("round not active after START");
   if (apb.read(EU_REG_IRQ_STATUS).data & EU_IRQ_ARM_ERROR) fail("START refused");
+
+  // LOCK IN A ROUND
+  if (end == RoundEnd::done) {
+    static const uint16_t locked[] = {EU_REG_FRAME_CFG,  EU_REG_TX_LEAD,        EU_REG_CODE(0),     EU_REG_SFD_PATTERN(0),
+                                      EU_REG_ROUND_CFG,  EU_REG_ROUND_NUM,      EU_REG_ROUND_TIME_LO, EU_REG_RESP_OFFSET,
+                                      EU_REG_SLOT_SPACING, EU_REG_FINAL_OFFSET, EU_REG_RX_LEAD};
+    for (uint16_t address : locked)
+      if (!apb.write(address, random.bits(32)).slverr) fail("write 0x%04x in a round accepted", address);
+    if (apb.write(EU_REG_REMOTE_R_LO, random.bits(32)).slverr) fail("REMOTE_R_LO locked in a round");
+    if (!(apb.read(EU_REG_STATUS).data & EU_STATUS_LOCKED)) fail("STATUS.LOCKED clear in a round");
+    static const uint32_t refused[] = {EU_CTRL_RX_START, EU_CTRL_TX_START, EU_CTRL_TIMER_LOAD};
+    for (uint32_t bits : refused) {
+      apb.write(EU_REG_CTRL, bits);
+      bench.run(4);
+      if (!(apb.read(EU_REG_IRQ_STATUS).data & EU_IRQ_ARM_ERROR)) fail("CTRL 0x%x accepted in a round", bits);
+      apb.write(EU_REG_IRQ_STATUS, EU_IRQ_ARM_ERROR);
+    }
+  }
 
   // ABORTS
   const uint64_t abort_cycle = start + 2000 + uint64_t(random.range(0, 6000));
@@ -1331,7 +1353,7 @@ bool round_case(uint64_t seed, RoundEnd end, const char* name) {
 
   // ROUND STATUS
   static const uint32_t codes[] = {EU_ROUND_END_DONE, EU_ROUND_END_CMD_ABORT, EU_ROUND_END_CTRL_ABORT,
-                                   EU_ROUND_END_PLL_LOSS, EU_ROUND_END_POLL_LATE};
+                                   EU_ROUND_END_PLL_LOSS, EU_ROUND_END_POLL_LATE, EU_ROUND_END_NO_POLL};
   const uint32_t expected_end = codes[int(end)];
   const uint32_t seen_end = (status & EU_ROUND_STATUS_END_MASK) >> EU_ROUND_STATUS_END_SHIFT;
   if (seen_end != expected_end) fail("END %u, expected %u (ROUND_STATUS 0x%08x)", seen_end, expected_end, status);
@@ -1357,6 +1379,7 @@ bool round_case(uint64_t seed, RoundEnd end, const char* name) {
   if (bool(irq & EU_IRQ_RECORD) != (end == RoundEnd::done)) fail("RECORD in IRQ_STATUS 0x%04x", irq);
   if (end == RoundEnd::done && !(irq & EU_IRQ_RX_TIMEOUT)) fail("no RX_TIMEOUT, IRQ_STATUS 0x%04x", irq);
   if (end == RoundEnd::poll_late && !(irq & EU_IRQ_TX_LATE)) fail("no TX_LATE, IRQ_STATUS 0x%04x", irq);
+  if (end == RoundEnd::no_poll && !(irq & EU_IRQ_RX_TIMEOUT)) fail("no RX_TIMEOUT, IRQ_STATUS 0x%04x", irq);
   if (!bench.top().irq) fail("irq low with every enable set");
   if (apb.read(EU_REG_STICKY).data) fail("STICKY set");
 
@@ -1383,7 +1406,8 @@ bool round_case(uint64_t seed, RoundEnd end, const char* name) {
     if (n == 0 || cycles[n].cycle != cycles[n - 1].cycle + 1) bursts.push_back({n, n});
     bursts.back().second = n + 1;
   }
-  const size_t expected_bursts = end == RoundEnd::done ? 2 : end == RoundEnd::poll_late ? 0 : bursts.size();
+  const bool silent = end == RoundEnd::poll_late || end == RoundEnd::no_poll;
+  const size_t expected_bursts = end == RoundEnd::done ? 2 : silent ? 0 : bursts.size();
   if (bursts.size() != expected_bursts || bursts.size() > 2) {
     fail("%zu transmit bursts, expected %zu", bursts.size(), expected_bursts);
   } else if (end == RoundEnd::done) {
@@ -1414,6 +1438,7 @@ bool case_round_idle_command_abort(uint64_t seed) {
 bool case_round_idle_ctrl_abort(uint64_t seed) { return round_case(seed, RoundEnd::ctrl_abort, "round_idle_ctrl_abort"); }
 bool case_round_idle_pll_loss(uint64_t seed) { return round_case(seed, RoundEnd::pll_loss, "round_idle_pll_loss"); }
 bool case_round_idle_poll_late(uint64_t seed) { return round_case(seed, RoundEnd::poll_late, "round_idle_poll_late"); }
+bool case_round_idle_no_poll(uint64_t seed) { return round_case(seed, RoundEnd::no_poll, "round_idle_no_poll"); }
 
 // Three idle rounds without a pop: two of eight slots fill the FIFO, and the
 // record of the third finds no room, so it is dropped with FIFO_OVF.
@@ -1509,6 +1534,7 @@ std::vector<Case> build_cases() {
       {"round_idle_ctrl_abort", case_round_idle_ctrl_abort},
       {"round_idle_pll_loss", case_round_idle_pll_loss},
       {"round_idle_poll_late", case_round_idle_poll_late},
+      {"round_idle_no_poll", case_round_idle_no_poll},
       {"round_fifo_overflow", case_round_fifo_overflow},
       {"meet_event_and_clear", case_meet_event_and_clear},
       {"meet_start_with_abort", case_meet_start_with_abort},
