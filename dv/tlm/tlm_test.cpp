@@ -42,6 +42,10 @@ std::vector<uint16_t> mapped_addresses() {
   for (unsigned w = 0; w < EU_CODE_WORDS; ++w) list.push_back(uint16_t(EU_REG_CODE(w)));
   for (unsigned w = 0; w < EU_SFD_PATTERN_WORDS; ++w) list.push_back(uint16_t(EU_REG_SFD_PATTERN(w)));
   for (unsigned w = 0; w < EU_STS_CTR_WORDS; ++w) list.push_back(uint16_t(EU_REG_STS_CTR(w)));
+  for (uint16_t a = EU_REG_ROUND_CFG; a <= EU_REG_RX_LEAD; a = uint16_t(a + 4)) list.push_back(a);
+  for (uint16_t a = EU_REG_REMOTE_R_LO; a <= EU_REG_REMOTE_STATUS; a = uint16_t(a + 4)) list.push_back(a);
+  list.push_back(EU_REG_FIFO_DATA);
+  list.push_back(EU_REG_FIFO_LEVEL);
   return list;
 }
 
@@ -1199,8 +1203,8 @@ bool case_meet_tx_in_rx_frame(uint64_t seed) {
 // An initiator round where no Response arrives: the Poll and the Final leave
 // with their STS counter blocks, every slot window times out and each slot
 // gets a MISSED record. The aborted variants, and a responder whose Poll
-// window closes empty, end with their END code and push nothing. These run on the bench alone, because the lockstep model
-// does not follow a round.
+// window closes empty, end with their END code and push nothing. These run
+// on the bench alone, because the lockstep model does not follow a round.
 
 enum class RoundEnd { done, command_abort, ctrl_abort, pll_loss, poll_late, no_poll };
 
@@ -1308,9 +1312,10 @@ bool round_case(uint64_t seed, RoundEnd end, const char* name) {
 
   // LOCK IN A ROUND
   if (end == RoundEnd::done) {
-    static const uint16_t locked[] = {EU_REG_FRAME_CFG,  EU_REG_TX_LEAD,        EU_REG_CODE(0),     EU_REG_SFD_PATTERN(0),
-                                      EU_REG_ROUND_CFG,  EU_REG_ROUND_NUM,      EU_REG_ROUND_TIME_LO, EU_REG_RESP_OFFSET,
-                                      EU_REG_SLOT_SPACING, EU_REG_FINAL_OFFSET, EU_REG_RX_LEAD};
+    static const uint16_t locked[] = {
+        EU_REG_FRAME_CFG,     EU_REG_TX_LEAD,     EU_REG_CODE(0),      EU_REG_SFD_PATTERN(0),
+        EU_REG_ROUND_CFG,     EU_REG_ROUND_NUM,   EU_REG_ROUND_TIME_LO, EU_REG_RESP_OFFSET,
+        EU_REG_SLOT_SPACING,  EU_REG_FINAL_OFFSET, EU_REG_RX_LEAD};
     for (uint16_t address : locked)
       if (!apb.write(address, random.bits(32)).slverr) fail("write 0x%04x in a round accepted", address);
     if (apb.write(EU_REG_REMOTE_R_LO, random.bits(32)).slverr) fail("REMOTE_R_LO locked in a round");
@@ -1363,7 +1368,8 @@ bool round_case(uint64_t seed, RoundEnd end, const char* name) {
   if (end == RoundEnd::done && (status & EU_ROUND_STATUS_MISSED_MASK) >> EU_ROUND_STATUS_MISSED_SHIFT != all_missed)
     fail("MISSED in ROUND_STATUS 0x%08x, expected 0x%02x", status, all_missed);
   const uint32_t next_number = apb.read(EU_REG_ROUND_NUM).data;
-  if (next_number != ((round_number + 1) & 0xFF)) fail("ROUND_NUM 0x%02x after round 0x%02x", next_number, round_number);
+  if (next_number != ((round_number + 1) & 0xFF))
+    fail("ROUND_NUM 0x%02x after round 0x%02x", next_number, round_number);
 
   // STS COUNTER BLOCK
   const uint64_t blocks = setup.sts ? setup.layout.blocks() : 0;
@@ -1435,7 +1441,9 @@ bool case_round_idle_done(uint64_t seed) { return round_case(seed, RoundEnd::don
 bool case_round_idle_command_abort(uint64_t seed) {
   return round_case(seed, RoundEnd::command_abort, "round_idle_command_abort");
 }
-bool case_round_idle_ctrl_abort(uint64_t seed) { return round_case(seed, RoundEnd::ctrl_abort, "round_idle_ctrl_abort"); }
+bool case_round_idle_ctrl_abort(uint64_t seed) {
+  return round_case(seed, RoundEnd::ctrl_abort, "round_idle_ctrl_abort");
+}
 bool case_round_idle_pll_loss(uint64_t seed) { return round_case(seed, RoundEnd::pll_loss, "round_idle_pll_loss"); }
 bool case_round_idle_poll_late(uint64_t seed) { return round_case(seed, RoundEnd::poll_late, "round_idle_poll_late"); }
 bool case_round_idle_no_poll(uint64_t seed) { return round_case(seed, RoundEnd::no_poll, "round_idle_no_poll"); }
