@@ -197,7 +197,6 @@ const Entry* find_entry(uint16_t address) {
 
 bool in_range(uint16_t address, uint16_t first, uint16_t last) { return address >= first && address <= last; }
 
-
 TlmAnswer refused() {
   TlmAnswer answer;
   answer.slverr = true;
