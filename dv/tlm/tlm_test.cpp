@@ -1,9 +1,12 @@
+#include <algorithm>
+#include <array>
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <functional>
+#include <iterator>
 #include <string>
 #include <vector>
 
@@ -39,6 +42,10 @@ std::vector<uint16_t> mapped_addresses() {
   for (unsigned w = 0; w < EU_CODE_WORDS; ++w) list.push_back(uint16_t(EU_REG_CODE(w)));
   for (unsigned w = 0; w < EU_SFD_PATTERN_WORDS; ++w) list.push_back(uint16_t(EU_REG_SFD_PATTERN(w)));
   for (unsigned w = 0; w < EU_STS_CTR_WORDS; ++w) list.push_back(uint16_t(EU_REG_STS_CTR(w)));
+  for (uint16_t a = EU_REG_ROUND_CFG; a <= EU_REG_RX_LEAD; a = uint16_t(a + 4)) list.push_back(a);
+  for (uint16_t a = EU_REG_REMOTE_R_LO; a <= EU_REG_REMOTE_STATUS; a = uint16_t(a + 4)) list.push_back(a);
+  list.push_back(EU_REG_FIFO_DATA);
+  list.push_back(EU_REG_FIFO_LEVEL);
   return list;
 }
 
@@ -52,6 +59,7 @@ const std::vector<uint16_t>& lockable_addresses() {
     for (uint16_t a = EU_REG_STS_CFG; a <= EU_REG_STS_CTR(3); a = uint16_t(a + 4)) out.push_back(a);
     for (uint16_t a = EU_REG_RELAY_FP_DIFF; a <= EU_REG_RELAY_ALIAS; a = uint16_t(a + 4)) out.push_back(a);
     for (unsigned w = 0; w < EU_KEY_WORDS; ++w) out.push_back(uint16_t(EU_REG_KEY(w)));
+    out.push_back(EU_REG_ROUND_CFG);
     return out;
   }();
   return list;
@@ -103,6 +111,8 @@ uint32_t random_value(Random& random, uint16_t address) {
       return uint32_t(random.range(0, 600)) | uint32_t(random.range(0, 300)) << 16;
     case EU_REG_CTRL:
       return random.bits(32) & ~uint32_t(EU_CTRL_RX_START | EU_CTRL_TX_START);
+    case EU_REG_ROUND_CMD:
+      return random.bits(32) & ~uint32_t(EU_ROUND_CMD_START);
     case EU_REG_FRONT_CFG:
       // AGC_WINDOW_LOG2 keeps its reset value here, because a change between
       // AGC steps is its own case (front_window_change).
@@ -554,17 +564,104 @@ bool case_meet_tx_arm_in_rx(uint64_t seed) {
   return bench.healthy();
 }
 
-// Where requests meet: FIFO pop and push. The FIFO range is reserved in the
-// block today, so every access to it gets PSLVERR.
+// FIFO and round ranges after reset: an empty FIFO refuses the pop, and
+// every address the units do not define gets PSLVERR.
 bool case_meet_fifo_range(uint64_t seed) {
   Lockstep bench(seed, false, "meet_fifo_range");
   bench.reset(kResetCycles);
   for (uint16_t address = EU_REG_FIFO_BASE; address < 0x0700; address = uint16_t(address + 4)) {
-    if (!bench.read(address).slverr) bench.fail("read 0x%04x accepted", address);
+    const ApbSeen read = bench.read(address);
+    if (read.slverr == (address == EU_REG_FIFO_LEVEL)) bench.fail("read 0x%04x: PSLVERR %d", address, int(read.slverr));
     if (!bench.write(address, 0xFFFFFFFF).slverr) bench.fail("write 0x%04x accepted", address);
   }
-  for (uint16_t address = EU_REG_ROUND_BASE; address < 0x0500; address = uint16_t(address + 4))
-    if (!bench.read(address).slverr) bench.fail("read 0x%04x accepted", address);
+  if (bench.read(EU_REG_FIFO_LEVEL).data) bench.fail("FIFO_LEVEL not zero after reset");
+
+  static const uint16_t defined[] = {
+      EU_REG_ROUND_CFG,     EU_REG_ROUND_CMD,     EU_REG_ROUND_STATUS, EU_REG_ROUND_NUM,   EU_REG_ROUND_TIME_LO,
+      EU_REG_ROUND_TIME_HI, EU_REG_RESP_OFFSET,   EU_REG_SLOT_SPACING, EU_REG_FINAL_OFFSET, EU_REG_RX_LEAD,
+      EU_REG_REMOTE_R_LO,   EU_REG_REMOTE_R_HI,   EU_REG_REMOTE_D_LO,  EU_REG_REMOTE_D_HI, EU_REG_REMOTE_COMMIT,
+      EU_REG_REMOTE_STATUS};
+  for (uint16_t address = EU_REG_ROUND_BASE; address < 0x0500; address = uint16_t(address + 4)) {
+    const bool known = std::find(std::begin(defined), std::end(defined), address) != std::end(defined);
+    const ApbSeen read = bench.read(address);
+    if (read.slverr == known) bench.fail("read 0x%04x: PSLVERR %d", address, int(read.slverr));
+    if (read.data) bench.fail("read 0x%04x: 0x%08x after reset", address, read.data);
+  }
+  return bench.healthy();
+}
+
+// Round commands that start nothing: each refused START sets ARM_ERROR,
+// and START with ABORT in one write is dropped without one. A remote commit
+// sets or clears its slot in REMOTE_STATUS.
+bool case_round_start_refused(uint64_t seed) {
+  Lockstep bench(seed, false, "round_start_refused");
+  bench.reset(kResetCycles);
+  Random& random = bench.random();
+  write_frame(bench, 0x0004011F, 16, seed);
+  bench.write(EU_REG_IRQ_ENABLE, EU_IRQ_ALL);
+  bench.write(EU_REG_ROUND_CFG, uint32_t(random.range(0, 7)));
+  bench.write(EU_REG_ROUND_TIME_LO, random.bits(32));
+  bench.write(EU_REG_RESP_OFFSET, random.bits(32));
+
+  auto expect_refusal = [&](const char* what, bool refused) {
+    bench.idle(6);
+    const uint32_t irq = read_value(bench, EU_REG_IRQ_STATUS);
+    if (bool(irq & EU_IRQ_ARM_ERROR) != refused) bench.fail("%s: IRQ_STATUS 0x%04x", what, irq);
+    if (read_value(bench, EU_REG_ROUND_STATUS) & EU_ROUND_STATUS_ACTIVE) bench.fail("%s: round active", what);
+    bench.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+  };
+
+  // no RX window
+  bench.write(EU_REG_RX_WINDOW, 0);
+  bench.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_START);
+  expect_refusal("RX_WINDOW zero", true);
+  bench.write(EU_REG_RX_WINDOW, 400);
+
+  // illegal pair
+  bench.write(EU_REG_FRAME_CFG, 0x00040880);
+  bench.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_START);
+  expect_refusal("illegal pair", true);
+  bench.write(EU_REG_FRAME_CFG, 0x0004011F);
+
+  // STS with no key
+  bench.write(EU_REG_STS_CFG, 0x00400101);
+  bench.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_START);
+  expect_refusal("STS with no key", true);
+  bench.write(EU_REG_STS_CFG, 0);
+
+  // frame active
+  bench.write(EU_REG_RX_WINDOW, 0);
+  bench.write(EU_REG_CTRL, EU_CTRL_RX_START);
+  bench.idle(2);
+  bench.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_START);
+  bench.idle(6);
+  if (!(read_value(bench, EU_REG_IRQ_STATUS) & EU_IRQ_ARM_ERROR)) bench.fail("START in a frame accepted");
+  if (!bench.write(EU_REG_ROUND_CFG, 0).slverr) bench.fail("ROUND_CFG written in a frame");
+  if (bench.write(EU_REG_ROUND_NUM, 0x5A).slverr) bench.fail("ROUND_NUM refused outside a round");
+  bench.write(EU_REG_CTRL, EU_CTRL_ABORT);
+  bench.settle(4);
+  bench.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+  bench.write(EU_REG_RX_WINDOW, 400);
+
+  // START with ABORT, and START in an unstrobed lane
+  bench.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_START | EU_ROUND_CMD_ABORT);
+  expect_refusal("START with ABORT", false);
+  bench.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_START, 0xE);
+  expect_refusal("START with lane 0 clear", false);
+  if (read_value(bench, EU_REG_ROUND_STATUS)) bench.fail("ROUND_STATUS set with no round");
+
+  // remote commits
+  uint32_t valid = 0;
+  for (int n = 0; n < 24; ++n) {
+    const uint32_t slot = uint32_t(random.range(0, 7));
+    const uint32_t flags = uint32_t(random.range(0, 3));
+    bench.write(EU_REG_REMOTE_R_LO, random.bits(32));
+    bench.write(EU_REG_REMOTE_D_HI, random.bits(32));
+    bench.write(EU_REG_REMOTE_COMMIT, slot | random.bits(8) << 8 | flags << 16);
+    valid = flags ? valid | 1u << slot : valid & ~(1u << slot);
+    const uint32_t seen = read_value(bench, EU_REG_REMOTE_STATUS);
+    if (seen != valid) bench.fail("REMOTE_STATUS 0x%02x, expected 0x%02x", seen, valid);
+  }
   return bench.healthy();
 }
 
@@ -1102,6 +1199,321 @@ bool case_meet_tx_in_rx_frame(uint64_t seed) {
   return good && receiver.good() && bench.healthy();
 }
 
+// ROUND ON THE IDLE CHANNEL
+// An initiator round where no Response arrives: the Poll and the Final leave
+// with their STS counter blocks, every slot window times out and each slot
+// gets a MISSED record. The aborted variants, and a responder whose Poll
+// window closes empty, end with their END code and push nothing. These run
+// on the bench alone, because the lockstep model does not follow a round.
+
+enum class RoundEnd { done, command_abort, ctrl_abort, pll_loss, poll_late, no_poll };
+
+struct RoundSetup {
+  uint32_t slots = 1;
+  bool sts = false;
+  uint64_t round_time = 0;
+  uint32_t resp_offset = 0;
+  uint32_t slot_spacing = 0;
+  uint32_t final_offset = 0;
+  std::array<uint32_t, 4> counter{};
+  std::array<uint32_t, 4> key{};
+  StsFormat layout;
+};
+
+std::array<uint32_t, 4> add_blocks(std::array<uint32_t, 4> counter, uint64_t blocks) {
+  uint64_t carry = blocks;
+  for (auto& word : counter) {
+    const uint64_t sum = uint64_t(word) + (carry & 0xFFFFFFFFu);
+    word = uint32_t(sum);
+    carry = (carry >> 32) + (sum >> 32);
+  }
+  return counter;
+}
+
+// chips of one transmit burst, trailing zeros dropped
+std::vector<int8_t> burst_chips(const std::vector<TxCycle>& cycles, size_t first, size_t last) {
+  std::vector<int8_t> chips;
+  for (size_t n = first; n < last; ++n)
+    for (int lane = 0; lane < 2; ++lane) {
+      const uint32_t bits = cycles[n].chips >> (2 * lane) & 3;
+      chips.push_back(int8_t(bits == 1 ? 1 : bits == 3 ? -1 : 0));
+    }
+  while (!chips.empty() && !chips.back()) chips.pop_back();
+  return chips;
+}
+
+bool round_case(uint64_t seed, RoundEnd end, const char* name) {
+  TopBench bench(seed, false, 4000000);
+  bench.watchdog().arm(4000000, name);
+  Random random(seed * 31 + uint64_t(end));
+  ApbDriver& apb = bench.apb();
+  bool good = true;
+  auto fail = [&](const char* format, auto... values) {
+    std::fprintf(stderr, "%s: cycle %llu: ", name, (unsigned long long)bench.cycle());
+    std::fprintf(stderr, format, values...);
+    std::fprintf(stderr, "\n");
+    good = false;
+  };
+  bench.top().adc_valid = 1;
+  bench.reset(kResetCycles);
+  bench.run(4);
+
+  // FRAME AND STS
+  RoundSetup setup;
+  setup.slots = uint32_t(random.range(1, 4));
+  setup.sts = random.chance(0.7);
+  apb.write(EU_REG_FRAME_CFG, 0x0004011F);
+  apb.write(EU_REG_PRE_LEN, 16);
+  for (unsigned w = 0; w < EU_CODE_WORDS; ++w) apb.write(uint16_t(EU_REG_CODE(w)), random.bits(32));
+  for (unsigned w = 0; w < EU_SFD_PATTERN_WORDS; ++w) apb.write(uint16_t(EU_REG_SFD_PATTERN(w)), random.bits(32));
+  apb.write(EU_REG_RX_WINDOW, 600);
+  if (setup.sts) {
+    setup.layout.segs = int(random.range(1, 2));
+    setup.layout.spacing8 = random.chance(0.5);
+    setup.layout.seg_kchips = 1;
+    setup.layout.gap0 = 256;
+    setup.layout.gap = 256;
+    apb.write(EU_REG_STS_CFG, setup.layout.cfg_word());
+    apb.write(EU_REG_STS_GAP, setup.layout.gap_word());
+    for (unsigned w = 0; w < 4; ++w) {
+      setup.key[w] = random.bits(32);
+      setup.counter[w] = random.chance(0.2) ? 0xFFFFFFFFu : random.bits(32);
+      apb.write(uint16_t(EU_REG_KEY(w)), setup.key[w]);
+      apb.write(uint16_t(EU_REG_STS_CTR(w)), setup.counter[w]);
+    }
+  }
+
+  // SCHEDULE
+  const uint32_t round_number = random.bits(8);
+  apb.write(EU_REG_ROUND_NUM, round_number);
+  const uint32_t own_slot = uint32_t(random.range(0, setup.slots - 1));
+  if (end == RoundEnd::no_poll)
+    apb.write(EU_REG_ROUND_CFG, (setup.slots - 1) | EU_ROUND_CFG_RESPONDER | own_slot << EU_ROUND_CFG_OWN_SLOT_SHIFT);
+  else
+    apb.write(EU_REG_ROUND_CFG, setup.slots - 1);
+  const uint64_t now = uint64_t(apb.read(EU_REG_TIMER_LO).data) | uint64_t(apb.read(EU_REG_TIMER_HI).data) << 32;
+  const uint64_t lead = end == RoundEnd::poll_late ? 200 : 4000;
+  setup.round_time = (now + 256 * lead + uint64_t(random.bits(8)) * 128) & kTimeMask;
+  setup.resp_offset = 256 * 3000;
+  setup.slot_spacing = 256 * 2000;
+  setup.final_offset = setup.resp_offset + setup.slots * setup.slot_spacing + 256 * 1000;
+  apb.write(EU_REG_ROUND_TIME_LO, uint32_t(setup.round_time));
+  apb.write(EU_REG_ROUND_TIME_HI, uint32_t(setup.round_time >> 32) & 0xFF);
+  apb.write(EU_REG_RESP_OFFSET, setup.resp_offset);
+  apb.write(EU_REG_SLOT_SPACING, setup.slot_spacing);
+  apb.write(EU_REG_FINAL_OFFSET, setup.final_offset);
+  apb.write(EU_REG_RX_LEAD, 256 * 500);
+  apb.write(EU_REG_IRQ_ENABLE, EU_IRQ_ALL);
+  bench.tx().clear();
+  apb.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_START);
+  const uint64_t start = bench.cycle();
+  if (!(apb.read(EU_REG_ROUND_STATUS).data & EU_ROUND_STATUS_ACTIVE)) fail("round not active after START");
+  if (apb.read(EU_REG_IRQ_STATUS).data & EU_IRQ_ARM_ERROR) fail("START refused");
+
+  // LOCK IN A ROUND
+  if (end == RoundEnd::done) {
+    static const uint16_t locked[] = {
+        EU_REG_FRAME_CFG,     EU_REG_TX_LEAD,     EU_REG_CODE(0),      EU_REG_SFD_PATTERN(0),
+        EU_REG_ROUND_CFG,     EU_REG_ROUND_NUM,   EU_REG_ROUND_TIME_LO, EU_REG_RESP_OFFSET,
+        EU_REG_SLOT_SPACING,  EU_REG_FINAL_OFFSET, EU_REG_RX_LEAD};
+    for (uint16_t address : locked)
+      if (!apb.write(address, random.bits(32)).slverr) fail("write 0x%04x in a round accepted", address);
+    if (apb.write(EU_REG_REMOTE_R_LO, random.bits(32)).slverr) fail("REMOTE_R_LO locked in a round");
+    if (!(apb.read(EU_REG_STATUS).data & EU_STATUS_LOCKED)) fail("STATUS.LOCKED clear in a round");
+    static const uint32_t refused[] = {EU_CTRL_RX_START, EU_CTRL_TX_START, EU_CTRL_TIMER_LOAD};
+    for (uint32_t bits : refused) {
+      apb.write(EU_REG_CTRL, bits);
+      bench.run(4);
+      if (!(apb.read(EU_REG_IRQ_STATUS).data & EU_IRQ_ARM_ERROR)) fail("CTRL 0x%x accepted in a round", bits);
+      apb.write(EU_REG_IRQ_STATUS, EU_IRQ_ARM_ERROR);
+    }
+  }
+
+  // ABORTS
+  const uint64_t abort_cycle = start + 2000 + uint64_t(random.range(0, 6000));
+  if (end == RoundEnd::command_abort || end == RoundEnd::ctrl_abort || end == RoundEnd::pll_loss) {
+    bench.run(abort_cycle - bench.cycle());
+    if (end == RoundEnd::command_abort) apb.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_ABORT);
+    if (end == RoundEnd::ctrl_abort) apb.write(EU_REG_CTRL, random.chance(0.5) ? EU_CTRL_ABORT : EU_CTRL_ZEROIZE);
+    if (end == RoundEnd::pll_loss) {
+      bench.top().pll_lock = 0;
+      bench.run(8);
+      bench.top().pll_lock = 1;
+    }
+  }
+
+  // WAIT FOR THE END
+  uint32_t status = 0;
+  for (int n = 0; n < 4000; ++n) {
+    status = apb.read(EU_REG_ROUND_STATUS).data;
+    if (!(status & EU_ROUND_STATUS_ACTIVE)) break;
+    bench.run(20);
+  }
+  bench.run(20);
+  status = apb.read(EU_REG_ROUND_STATUS).data;
+  if (status & EU_ROUND_STATUS_ACTIVE) {
+    fail("round still active, ROUND_STATUS 0x%08x", status);
+    return false;
+  }
+
+  // ROUND STATUS
+  static const uint32_t codes[] = {EU_ROUND_END_DONE, EU_ROUND_END_CMD_ABORT, EU_ROUND_END_CTRL_ABORT,
+                                   EU_ROUND_END_PLL_LOSS, EU_ROUND_END_POLL_LATE, EU_ROUND_END_NO_POLL};
+  const uint32_t expected_end = codes[int(end)];
+  const uint32_t seen_end = (status & EU_ROUND_STATUS_END_MASK) >> EU_ROUND_STATUS_END_SHIFT;
+  if (seen_end != expected_end) fail("END %u, expected %u (ROUND_STATUS 0x%08x)", seen_end, expected_end, status);
+  if ((status & EU_ROUND_STATUS_ROUND_MASK) >> EU_ROUND_STATUS_ROUND_SHIFT != round_number)
+    fail("ROUND_STATUS 0x%08x, round 0x%02x", status, round_number);
+  const uint32_t all_missed = (1u << setup.slots) - 1;
+  if (end == RoundEnd::done && (status & EU_ROUND_STATUS_MISSED_MASK) >> EU_ROUND_STATUS_MISSED_SHIFT != all_missed)
+    fail("MISSED in ROUND_STATUS 0x%08x, expected 0x%02x", status, all_missed);
+  const uint32_t next_number = apb.read(EU_REG_ROUND_NUM).data;
+  if (next_number != ((round_number + 1) & 0xFF))
+    fail("ROUND_NUM 0x%02x after round 0x%02x", next_number, round_number);
+
+  // STS COUNTER BLOCK
+  const uint64_t blocks = setup.sts ? setup.layout.blocks() : 0;
+  const std::array<uint32_t, 4> moved = add_blocks(setup.counter, blocks * (setup.slots + 2));
+  for (unsigned w = 0; w < 4; ++w) {
+    const uint32_t word = apb.read(uint16_t(EU_REG_STS_CTR(w))).data;
+    if (word != moved[w]) fail("STS_CTR%u 0x%08x, expected 0x%08x", w, word, moved[w]);
+  }
+
+  // INTERRUPTS
+  const uint32_t irq = apb.read(EU_REG_IRQ_STATUS).data;
+  if (!(irq & EU_IRQ_ROUND_DONE)) fail("no ROUND_DONE, IRQ_STATUS 0x%04x", irq);
+  if (bool(irq & EU_IRQ_RECORD) != (end == RoundEnd::done)) fail("RECORD in IRQ_STATUS 0x%04x", irq);
+  if (end == RoundEnd::done && !(irq & EU_IRQ_RX_TIMEOUT)) fail("no RX_TIMEOUT, IRQ_STATUS 0x%04x", irq);
+  if (end == RoundEnd::poll_late && !(irq & EU_IRQ_TX_LATE)) fail("no TX_LATE, IRQ_STATUS 0x%04x", irq);
+  if (end == RoundEnd::no_poll && !(irq & EU_IRQ_RX_TIMEOUT)) fail("no RX_TIMEOUT, IRQ_STATUS 0x%04x", irq);
+  if (!bench.top().irq) fail("irq low with every enable set");
+  if (apb.read(EU_REG_STICKY).data) fail("STICKY set");
+
+  // RECORDS
+  const uint32_t level = apb.read(EU_REG_FIFO_LEVEL).data;
+  const uint32_t expected_level = end == RoundEnd::done ? 8 * setup.slots : 0;
+  if (level != expected_level) fail("FIFO_LEVEL %u, expected %u", level, expected_level);
+  for (uint32_t slot = 0; slot < level / 8; ++slot) {
+    const uint32_t header = slot | 1u << 5 | round_number << 8 | 8u << 28;
+    for (int word = 0; word < 8; ++word) {
+      const ApbResult read = apb.read(EU_REG_FIFO_DATA);
+      const uint32_t expected = word ? 0 : header;
+      if (read.slverr || read.data != expected)
+        fail("record %u word %d: 0x%08x%s, expected 0x%08x", slot, word, read.data, read.slverr ? " PSLVERR" : "",
+             expected);
+    }
+  }
+  if (!apb.read(EU_REG_FIFO_DATA).slverr) fail("pop of the empty FIFO accepted");
+
+  // TRANSMIT BURSTS
+  std::vector<std::pair<size_t, size_t>> bursts;
+  const std::vector<TxCycle>& cycles = bench.tx();
+  for (size_t n = 0; n < cycles.size(); ++n) {
+    if (n == 0 || cycles[n].cycle != cycles[n - 1].cycle + 1) bursts.push_back({n, n});
+    bursts.back().second = n + 1;
+  }
+  const bool silent = end == RoundEnd::poll_late || end == RoundEnd::no_poll;
+  const size_t expected_bursts = end == RoundEnd::done ? 2 : silent ? 0 : bursts.size();
+  if (bursts.size() != expected_bursts || bursts.size() > 2) {
+    fail("%zu transmit bursts, expected %zu", bursts.size(), expected_bursts);
+  } else if (end == RoundEnd::done) {
+    const uint64_t spacing = cycles[bursts[1].first].cycle - cycles[bursts[0].first].cycle;
+    if (spacing != setup.final_offset / 256)
+      fail("Final %llu cycles after the Poll, expected %u", (unsigned long long)spacing, setup.final_offset / 256);
+    for (int frame = 0; frame < 2 && setup.sts; ++frame) {
+      StsSecret secret;
+      secret.key = setup.key;
+      secret.counter = add_blocks(setup.counter, frame ? blocks * (setup.slots + 1) : 0);
+      Trits sts = sts_chips(setup.layout, sts_polarities(secret, setup.layout.pulses()));
+      while (!sts.empty() && !sts.back()) sts.pop_back();
+      const std::vector<int8_t> chips = burst_chips(cycles, bursts[size_t(frame)].first, bursts[size_t(frame)].second);
+      if (chips.size() < sts.size() || !std::equal(sts.begin(), sts.end(), chips.end() - long(sts.size())))
+        fail("%s STS not from counter block %llu", frame ? "Final" : "Poll",
+             (unsigned long long)(frame ? blocks * (setup.slots + 1) : 0));
+    }
+  }
+  std::fprintf(stderr, "%s: %u slots, %llu STS blocks per frame, END %u, %u FIFO words, %zu transmit bursts\n", name,
+               setup.slots, (unsigned long long)blocks, seen_end, level, bursts.size());
+  return good && bench.healthy();
+}
+
+bool case_round_idle_done(uint64_t seed) { return round_case(seed, RoundEnd::done, "round_idle_done"); }
+bool case_round_idle_command_abort(uint64_t seed) {
+  return round_case(seed, RoundEnd::command_abort, "round_idle_command_abort");
+}
+bool case_round_idle_ctrl_abort(uint64_t seed) {
+  return round_case(seed, RoundEnd::ctrl_abort, "round_idle_ctrl_abort");
+}
+bool case_round_idle_pll_loss(uint64_t seed) { return round_case(seed, RoundEnd::pll_loss, "round_idle_pll_loss"); }
+bool case_round_idle_poll_late(uint64_t seed) { return round_case(seed, RoundEnd::poll_late, "round_idle_poll_late"); }
+bool case_round_idle_no_poll(uint64_t seed) { return round_case(seed, RoundEnd::no_poll, "round_idle_no_poll"); }
+
+// Three idle rounds without a pop: two of eight slots fill the FIFO, and the
+// record of the third finds no room, so it is dropped with FIFO_OVF.
+bool case_round_fifo_overflow(uint64_t seed) {
+  const char* name = "round_fifo_overflow";
+  TopBench bench(seed, false, 4000000);
+  bench.watchdog().arm(4000000, name);
+  Random random(seed * 37 + 5);
+  ApbDriver& apb = bench.apb();
+  bool good = true;
+  auto fail = [&](const char* format, auto... values) {
+    std::fprintf(stderr, "%s: cycle %llu: ", name, (unsigned long long)bench.cycle());
+    std::fprintf(stderr, format, values...);
+    std::fprintf(stderr, "\n");
+    good = false;
+  };
+  bench.top().adc_valid = 1;
+  bench.reset(kResetCycles);
+  bench.run(4);
+
+  apb.write(EU_REG_FRAME_CFG, 0x0004011F);
+  apb.write(EU_REG_PRE_LEN, 16);
+  for (unsigned w = 0; w < EU_CODE_WORDS; ++w) apb.write(uint16_t(EU_REG_CODE(w)), random.bits(32));
+  apb.write(EU_REG_RX_WINDOW, 300);
+  apb.write(EU_REG_RESP_OFFSET, 256 * 3000);
+  apb.write(EU_REG_SLOT_SPACING, 256 * 1000);
+  apb.write(EU_REG_RX_LEAD, 256 * 200);
+  const uint32_t first_round = random.bits(8);
+  apb.write(EU_REG_ROUND_NUM, first_round);
+
+  static const uint32_t slots[] = {8, 8, 1};
+  for (uint32_t slot_count : slots) {
+    apb.write(EU_REG_ROUND_CFG, slot_count - 1);
+    apb.write(EU_REG_FINAL_OFFSET, 256 * 3000 + slot_count * 256 * 1000 + 256 * 1000);
+    const uint64_t now = uint64_t(apb.read(EU_REG_TIMER_LO).data) | uint64_t(apb.read(EU_REG_TIMER_HI).data) << 32;
+    const uint64_t round_time = (now + 256 * 4000) & kTimeMask;
+    apb.write(EU_REG_ROUND_TIME_LO, uint32_t(round_time));
+    apb.write(EU_REG_ROUND_TIME_HI, uint32_t(round_time >> 32) & 0xFF);
+    apb.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_START);
+    uint32_t status = EU_ROUND_STATUS_ACTIVE;
+    for (int n = 0; n < 4000 && (status & EU_ROUND_STATUS_ACTIVE); ++n) {
+      bench.run(20);
+      status = apb.read(EU_REG_ROUND_STATUS).data;
+    }
+    const uint32_t end = (status & EU_ROUND_STATUS_END_MASK) >> EU_ROUND_STATUS_END_SHIFT;
+    if (end != EU_ROUND_END_DONE) fail("round of %u slots: ROUND_STATUS 0x%08x", slot_count, status);
+  }
+
+  const uint32_t level = apb.read(EU_REG_FIFO_LEVEL).data;
+  const uint32_t sticky = apb.read(EU_REG_STICKY).data;
+  if (level != 128) fail("FIFO_LEVEL %u, expected 128", level);
+  if (sticky != EU_STICKY_FIFO_OVF) fail("STICKY 0x%02x, expected FIFO_OVF alone", sticky);
+  if (apb.read(EU_REG_ROUND_NUM).data != ((first_round + 3) & 0xFF)) fail("ROUND_NUM not moved by three");
+  for (uint32_t record = 0; record < 16; ++record) {
+    const uint32_t header = (record % 8) | 1u << 5 | ((first_round + record / 8) & 0xFF) << 8 | 8u << 28;
+    const ApbResult read = apb.read(EU_REG_FIFO_DATA);
+    if (read.slverr || read.data != header)
+      fail("record %u header 0x%08x, expected 0x%08x", record, read.data, header);
+    for (int word = 1; word < 8; ++word) apb.read(EU_REG_FIFO_DATA);
+  }
+  if (!apb.read(EU_REG_FIFO_DATA).slverr) fail("a word left after the 16 records");
+  apb.write(EU_REG_STICKY, EU_STICKY_FIFO_OVF);
+  if (apb.read(EU_REG_STICKY).data) fail("FIFO_OVF not cleared");
+  std::fprintf(stderr, "%s: FIFO_LEVEL %u, STICKY 0x%02x after three rounds\n", name, level, sticky);
+  return good && bench.healthy();
+}
+
 struct Case {
   std::string name;
   std::function<bool(uint64_t)> run;
@@ -1124,6 +1536,14 @@ std::vector<Case> build_cases() {
       {"meet_zeroize_in_sts", case_meet_zeroize_in_sts},
       {"meet_tx_arm_in_rx", case_meet_tx_arm_in_rx},
       {"meet_fifo_range", case_meet_fifo_range},
+      {"round_start_refused", case_round_start_refused},
+      {"round_idle_done", case_round_idle_done},
+      {"round_idle_command_abort", case_round_idle_command_abort},
+      {"round_idle_ctrl_abort", case_round_idle_ctrl_abort},
+      {"round_idle_pll_loss", case_round_idle_pll_loss},
+      {"round_idle_poll_late", case_round_idle_poll_late},
+      {"round_idle_no_poll", case_round_idle_no_poll},
+      {"round_fifo_overflow", case_round_fifo_overflow},
       {"meet_event_and_clear", case_meet_event_and_clear},
       {"meet_start_with_abort", case_meet_start_with_abort},
       {"meet_timer_load_in_tx", case_meet_timer_load_in_tx},
