@@ -141,15 +141,30 @@ Test targets
      - ``eu_top`` in lockstep with the transaction-level model
      - every register, lock and command rule, interrupts, timer, key and
        zeroize, delayed TX with its chips and timestamp, RX windows on an
-       idle channel, resets in mid-traffic and from random state, and one
-       case per row of "Where requests meet"
+       idle channel, resets in mid-traffic and from random state, one
+       case per row of "Where requests meet", the round and FIFO registers,
+       round START refusals, and rounds on an idle channel with their END
+       codes, records and FIFO overflow
+   * - ``test-round``
+     - two ``eu_top``
+     - one-slot rounds in both roles, (128, 4) with an STS in every frame, a
+       missed Response, commits after the round and the round-ending cases
+   * - ``test-twr``
+     - two to nine ``eu_top`` on one air, each with its own oscillator
+     - whole DS-TWR rounds with 1 and 2 slots at up to 40 ppm apart with
+       multipath, every record against the round model bit for bit and the
+       ToF against the true distance, counter wrap, missed, late and falsely
+       detected Responses, SFD timeout, stale and replaced remote sets, a
+       late Final, a full FIFO, the six END codes and the record latency of
+       requirement target 4
 
 The long runs have their own targets: ``sweep-pcir``, ``sweep-fp``,
 ``sweep-relay``, ``sweep-sts-gen``, ``sweep-sts-corr``, ``sweep-range``
 (a million requests), ``sweep-top`` (loopback at every legal (L, δ)),
 ``sweep-loopback`` (every legal pair, then 504 frames at each of two noise
 levels), ``sweep-chain``, ``sweep-offset``, ``sweep-target1-offset`` and
-``sweep-sts-top`` (requirement target 3 and the STS layouts). ``make sweep``
+``sweep-sts-top`` (requirement target 3 and the STS layouts) and
+``sweep-twr`` (eight-slot rounds, STS layouts and record latencies). ``make sweep``
 runs all of them. ``make formal-range`` proves the ranging divider against
 long division with SymbiYosys.
 
