@@ -162,10 +162,10 @@ The long runs have their own targets: ``sweep-pcir``, ``sweep-fp``,
 ``sweep-relay``, ``sweep-sts-gen``, ``sweep-sts-corr``, ``sweep-range``
 (a million requests), ``sweep-top`` (loopback at every legal (L, δ)),
 ``sweep-loopback`` (every legal pair, then 504 frames at each of two noise
-levels), ``sweep-chain``, ``sweep-offset``, ``sweep-target1-offset`` and
+levels), ``sweep-chain``, ``sweep-offset``, ``sweep-target1-offset``,
 ``sweep-sts-top`` (requirement target 3 and the STS layouts) and
-``sweep-twr`` (eight-slot rounds, STS layouts and record latencies). ``make sweep``
-runs all of them. ``make formal-range`` proves the ranging divider against
+``sweep-twr`` (eight-slot rounds, STS layouts and record latencies).
+``make sweep`` runs all of them. ``make formal-range`` proves the ranging divider against
 long division with SymbiYosys.
 
 Every test program prints one ``PASS`` or ``FAIL`` line per case.
