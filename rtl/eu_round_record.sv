@@ -7,7 +7,11 @@ module eu_round_record
           eu_csr_if.round  csr,
           eu_fp_res_if.snk fp,
           eu_range_if.user rng,
-          eu_fifo_if.user  fifo,
+
+    // RESULT FIFO
+    output logic    fifo_push,
+    output record_t fifo_record,
+    input  logic    fifo_overflow,
 
     // ROUND
     input  round_cfg_t                       cfg,
@@ -338,21 +342,21 @@ module eu_round_record
   end
 
   always_comb begin
-    fifo.record = '0;
-    fifo.record[0] = header;
-    fifo.record[1] = apb_data_t'(ds_tof);
-    fifo.record[2] = apb_data_t'(ss_tof);
-    fifo.record[3] = figures.offset_ok ? apb_data_t'(figures.offset) : '0;
-    fifo.record[4] = {
+    fifo_record = '0;
+    fifo_record[0] = header;
+    fifo_record[1] = apb_data_t'(ds_tof);
+    fifo_record[2] = apb_data_t'(ss_tof);
+    fifo_record[3] = figures.offset_ok ? apb_data_t'(figures.offset) : '0;
+    fifo_record[4] = {
       figures.sts_ok ? figures.sts_idx : fp_idx_t'(0),
       figures.pre_ok ? figures.pre_idx : fp_idx_t'(0)
     };
-    fifo.record[5] = figures.pre_seen ? figures.pre_power : '0;
-    fifo.record[6] = figures.pre_seen ? figures.pre_noise : '0;
-    fifo.record[7] = figures.verdict_ok ? APB_DATA_W'(figures.verdict) : '0;
+    fifo_record[5] = figures.pre_seen ? figures.pre_power : '0;
+    fifo_record[6] = figures.pre_seen ? figures.pre_noise : '0;
+    fifo_record[7] = figures.verdict_ok ? APB_DATA_W'(figures.verdict) : '0;
   end
 
-  assign fifo.push = record_state == R_PUSH && !dropping;
+  assign fifo_push = record_state == R_PUSH && !dropping;
 
   // The FIFO reports a dropped record in the cycle after the push.
   logic push_q;
@@ -361,12 +365,12 @@ module eu_round_record
     if (!rst_n) begin
       push_q <= 1'b0;
     end else begin
-      push_q <= fifo.push;
+      push_q <= fifo_push;
     end
   end
 
-  assign record_pushed  = push_q && !fifo.overflow;
-  assign record_dropped = push_q && fifo.overflow;
+  assign record_pushed  = push_q && !fifo_overflow;
+  assign record_dropped = push_q && fifo_overflow;
 
   // REMOTE SETS
   // A push invalidates the set it matched, and a commit in the same cycle
@@ -379,7 +383,7 @@ module eu_round_record
         remote[s].round <= '0;
       end
     end else begin
-      if (fifo.push && used_remote) begin
+      if (fifo_push && used_remote) begin
         remote[current].r_ok <= 1'b0;
         remote[current].d_ok <= 1'b0;
       end
