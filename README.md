@@ -112,8 +112,8 @@ of the block (`test-tlm`).
 | the same with a carrier and clock offset up to 40 ppm per frame, loop tracking | 55.9 ps over 504 frames | 60 ps (target 1), met | `sweep-target1-offset` |
 | clock offset, 64-symbol preamble, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 89 of 100 within 0.2 ppm, RMS 0.164 ppm, worst 0.819 ppm at (31, 2) | 0.2 ppm (target 2), missed at short symbols | `sweep-offset` |
 | clock offset at N of 504 samples or more | worst 0.172 ppm | 0.2 ppm | `sweep-offset` |
-| relay flags, preamble copy 3 to 50 ns early | 130 of 489 flagged (26.6%) | 99% (target 3), missed | `sweep-sts-top` |
-| false flags on benign target-1 frames | 22 of 500 not passed (4.4%) | 1% (target 3), missed | `sweep-sts-top` |
+| relay flags, preamble copy 3 to 50 ns early | 150 of 475 flagged (31.6%) | 99% (target 3), missed | `sweep-sts-top` |
+| false flags on benign target-1 frames | 21 of 500 not passed (4.2%) | 1% (target 3), missed | `sweep-sts-top` |
 | round record latency after the Final, (128, 4) with one 1,024-chip STS segment and multipath | 4,394 cycles (responder), worst 4,402 over six rounds | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | round record latency of the initiator, 1, 2 and 8 slots | 105, 199 and 774 cycles | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | first path against the double model, whole receive chain | 503 of 504 within 10 ps | 98% | `sweep-chain` |
@@ -123,45 +123,45 @@ of the block (`test-tlm`).
 | ranging arithmetic against the bit-exact model | 1,000,000 random requests, no mismatch | bit for bit | `sweep-range` |
 | divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
 
-The target-3 figures were measured before two changes that address its
-causes: a peak-relative floor in the first-path engine, so that neither a
-polarity sidelobe of the STS nor a code copy is reported as a first path,
-and the SFD search per chip offset of review case C2, so that a relay that
-replaces the preamble no longer loses the frame at the SFD. `make
-sweep-sts-top` has not been run on this version. In benign frames with the
-direct path far below a reflection the preamble first path can still miss
-the direct path that the STS finds, and that cause is listed in the known
-issues with its three mechanisms.
+Target 3 is missed after two attempts. The second added a peak-relative
+floor in the first-path engine and the SFD search per chip offset of review
+case C2, and raised the relay figure from 26.6% to 31.6%. Most relays that
+are not flagged now get a verdict with no check evaluated, because the STS
+first path is not found (NO_STS_FP) or the STS gain is too low (LOW_GAIN),
+and 101 pass with the preamble first path on the genuine path. In benign
+frames with the direct path far below a reflection the preamble first path
+can still miss the direct path that the STS finds. Each cause is listed in
+the known issues.
 
 `make synth` maps the design to ASAP7 with the register-file and single-port
 macros, keeping the unit hierarchy, and times the netlist at the slow corner
-with ideal clocks and no wires: 509,092 cells and 73,065 um2, and a worst
-setup slack of +1.58 ns at 249.6 MHz, on a port-to-port path from the APB
+with ideal clocks and no wires: 485,135 cells and 75,140 um2, and a worst
+setup slack of +1.59 ns at 249.6 MHz, on a port-to-port path from the APB
 address to the read data. It then counts the cells of every unit against the
 budget of 60,000 cells and fails when a unit is over it:
 
 | unit | cells | flops | area (um2) |
 |---|---:|---:|---:|
-| eu_acq | 120,837 | 12,518 | 15,790 |
-| eu_fp | 59,343 | 6,859 | 8,074 |
-| eu_loop | 15,257 | 1,060 | 1,919 |
-| eu_pcir | 120,169 | 11,696 | 19,860 |
-| eu_regs | 6,365 | 1,041 | 871 |
-| eu_relay | 20,224 | 2,081 | 2,611 |
-| eu_rx_front | 55,109 | 3,046 | 7,013 |
-| eu_sfd | 24,418 | 3,367 | 3,376 |
-| eu_sts_corr | 61,308 | 13,707 | 10,314 |
-| eu_sts_gen | 17,288 | 787 | 1,991 |
-| eu_tsr | 3,157 | 306 | 412 |
-| eu_tx_seq | 1,863 | 85 | 198 |
-| eu_top, own cells | 3,754 | 1,103 | 637 |
+| eu_acq | 84,880 | 9,261 | 13,403 |
+| eu_fp | 55,544 | 6,976 | 7,556 |
+| eu_loop | 17,565 | 1,198 | 2,194 |
+| eu_pcir | 66,609 | 12,271 | 14,762 |
+| eu_regs | 7,058 | 1,058 | 930 |
+| eu_relay | 20,024 | 2,081 | 2,590 |
+| eu_result_fifo | 21,672 | 4,116 | 3,109 |
+| eu_round | 16,685 | 3,083 | 2,424 |
+| eu_rx_front | 55,253 | 3,046 | 7,022 |
+| eu_sfd | 34,419 | 4,322 | 5,226 |
+| eu_sts_corr | 59,572 | 13,707 | 10,055 |
+| eu_sts_gen | 16,884 | 787 | 1,936 |
+| eu_sts_regs | 2,327 | 289 | 301 |
+| eu_tsr | 3,231 | 307 | 420 |
+| eu_tsr_range | 19,083 | 1,957 | 2,553 |
+| eu_tx_seq | 1,872 | 85 | 199 |
+| eu_top, own cells | 2,457 | 871 | 463 |
 
-The flow flattens four unit tops into the top (eu_rx_front, eu_sfd, eu_pcir
-and eu_sts_regs). The parts of the first three keep their hierarchy and count
-with their unit, while their glue and the whole of eu_sts_regs count with the
-top.
-eu_acq, eu_pcir and eu_sts_corr are over the budget. These are figures
-before placement.
+eu_acq and eu_pcir are over the budget, so `make synth` ends with an error
+after writing the table. These are figures before placement.
 
 We lay the block out unit by unit, because at about 500,000 cells a routed
 run of the whole design does not fit on one machine. `make pnr UNIT=<unit
