@@ -42,10 +42,12 @@ module eu_pcir_acc
   localparam int unsigned TAG_W = 2;
   localparam int unsigned COUNT_W = $clog2(ACC_SYMS_MAX + 1);
   localparam int unsigned SUM_W = ACC_W + 1;
+  localparam int unsigned PENDING_SLOTS = 2;
   localparam logic signed [ACC_W-1:0] ACC_LIMIT = ACC_W'((1 << (ACC_W - 1)) - 1);
 
   typedef struct packed {
-    logic [WORD_W-2*ACC_W-2*SAMPLE_W-TAG_W-1:0] spare;
+    logic [WORD_W-2*ACC_W-2*SAMPLE_W-TAG_W-2:0] spare;
+    logic stale;  // a skip passed over the word since the sample was stored
     logic [TAG_W-1:0] tag;
     csample_t sample;
     logic signed [ACC_W-1:0] q;
@@ -63,6 +65,8 @@ module eu_pcir_acc
   typedef struct packed {
     logic             valid;
     logic             sweep;  // final pass, commit only
+    logic             mark;   // address passed over by a skip
+    logic             fresh;  // no request has reached the word since the detection
     logic [ROW_W-1:0] row;
     csample_t sample;
     sym_cnt_t         sym;
@@ -82,34 +86,32 @@ module eu_pcir_acc
     PHASE_DONE
   } phase_e;
 
-  phase_e                                            phase_q;
-  lane_t     [DELAY_CYCLES-1:0][          LANES-1:0] delay_q;
-  sym_addr_t                                         last_addr_q;
-  logic                                              last_known_q;
-  decision_t [ DEC_ENTRIES-1:0]                      decision_q;
-  logic      [     COUNT_W-1:0]                      nonzero_count_q;
-  sym_cnt_t                                          last_sym_q;
-  logic      [     DRAIN_W-1:0]                      drain_q;
-  logic      [         ROW_W:0]                      sweep_row_q;
-  logic      [  PCIR_BANKS-1:0][PCIR_BANK_DEPTH-1:0] written_q;
-  logic      [  PCIR_BANKS-1:0][PCIR_BANK_DEPTH-1:0] stale_q;
+  phase_e                                    phase_q;
+  lane_t     [ DELAY_CYCLES-1:0][ LANES-1:0] delay_q;
+  sym_addr_t                                 last_addr_q;
+  logic                                      last_known_q;
+  decision_t [  DEC_ENTRIES-1:0]             decision_q;
+  logic      [      COUNT_W-1:0]             nonzero_count_q;
+  sym_cnt_t                                  last_sym_q;
+  logic      [      DRAIN_W-1:0]             drain_q;
+  logic      [          ROW_W:0]             sweep_row_q;
+  logic                                      started_q;
+  logic                                      lapped_q;
+  sym_addr_t                                 origin_q;
+  sym_addr_t                                 reached_q;
 
-  request_t                                          pending_q;
-  logic      [      BANK_W-1:0]                      pending_bank_q;
-  request_t  [  PCIR_BANKS-1:0]                      stage1_q;
-  request_t  [  PCIR_BANKS-1:0]                      stage2_q;
-  request_t  [  PCIR_BANKS-1:0]                      stage3_q;
-  logic      [  PCIR_BANKS-1:0]                      written2_q;
-  logic      [  PCIR_BANKS-1:0]                      written3_q;
-  logic      [  PCIR_BANKS-1:0]                      stale2_q;
-  logic      [  PCIR_BANKS-1:0]                      stale3_q;
-  word_t     [  PCIR_BANKS-1:0]                      word3_q;
-  logic      [  PCIR_BANKS-1:0]                      write4_q;
-  logic      [  PCIR_BANKS-1:0]                      set_flag4_q;
-  logic      [  PCIR_BANKS-1:0][          ROW_W-1:0] row4_q;
-  word_t     [  PCIR_BANKS-1:0]                      word4_q;
+  request_t  [PENDING_SLOTS-1:0]             pending_q;
+  logic      [PENDING_SLOTS-1:0][BANK_W-1:0] pending_bank_q;
+  request_t  [   PCIR_BANKS-1:0]             stage1_q;
+  request_t  [   PCIR_BANKS-1:0]             stage2_q;
+  request_t  [   PCIR_BANKS-1:0]             stage3_q;
+  word_t     [   PCIR_BANKS-1:0]             word3_q;
+  logic      [   PCIR_BANKS-1:0]             write_next;
+  logic      [   PCIR_BANKS-1:0]             write4_q;
+  logic      [   PCIR_BANKS-1:0][ ROW_W-1:0] row4_q;
+  word_t     [   PCIR_BANKS-1:0]             word4_q;
 
-  logic                                              accepting;
+  logic                                      accepting;
   assign accepting = clear || (enable && (phase_q == PHASE_RUN || phase_q == PHASE_DRAIN));
 
   // LANE SYMBOLS
@@ -286,47 +288,123 @@ module eu_pcir_acc
   end
 
   // BANK STEERING
-  // A skip across the wrap at N mod 8 = 4 can put two lanes in one bank. The later one waits a
-  // cycle in the pending slot, and the next cycle's lanes never use that bank. One slot is
-  // enough, because with at most two skips a cycle only one pair of lanes can meet.
-  request_t [PCIR_BANKS-1:0] steer_request;
-  request_t                  steer_pending;
-  logic     [    BANK_W-1:0] steer_pending_bank;
+  // Every lane and every address it passed over becomes a request, a mark being a read-modify-write
+  // that sets the stale bit. The requests of a cycle hold consecutive addresses, so they fall in
+  // distinct banks except across the wrap at N mod 8 = 4, where a run of up to six can meet
+  // itself in two banks. The later request of such a pair waits a cycle in a pending slot, and
+  // the next cycle's run never reaches its bank.
+  sym_addr_t [LANES-1:0] mark_addr;
+  sym_cnt_t  [LANES-1:0] mark_sym;
 
   always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      sym_addr_t addr;
+      addr = delay_q[DELAY_CYCLES-1][l].addr;
+      mark_addr[l] = (addr == '0) ? SYM_ADDR_W'(sym_samples - 1'b1) : addr - 1'b1;
+      mark_sym[l] = delay_q[DELAY_CYCLES-1][l].sym - SYM_CNT_W'({1'b0, addr} == lane_boundary);
+    end
+  end
+
+  // Reached words of the final pass, from the row and bank of the first and last address
+  logic [PCIR_BANKS-1:0] sweep_reached;
+
+  always_comb begin
+    logic [ROW_W-1:0] row;
+    logic             after_origin_row;
+    logic             at_origin_row;
+    logic             before_reached_row;
+    logic             at_reached_row;
+    row                = sweep_row_q[ROW_W-1:0];
+    after_origin_row   = row > origin_q[SYM_ADDR_W-1:BANK_W];
+    at_origin_row      = row == origin_q[SYM_ADDR_W-1:BANK_W];
+    before_reached_row = row < reached_q[SYM_ADDR_W-1:BANK_W];
+    at_reached_row     = row == reached_q[SYM_ADDR_W-1:BANK_W];
+    for (int b = 0; b < PCIR_BANKS; b++) begin
+      logic from_origin;
+      logic to_reached;
+      from_origin = after_origin_row || (at_origin_row && BANK_W'(b) >= origin_q[BANK_W-1:0]);
+      to_reached = before_reached_row || (at_reached_row && BANK_W'(b) <= reached_q[BANK_W-1:0]);
+      sweep_reached[b] = started_q && (lapped_q ||
+          ((origin_q <= reached_q) ? from_origin && to_reached : from_origin || to_reached));
+    end
+  end
+
+  // Requests run through the addresses in order from the first one after the detection, so a
+  // word has been reached before exactly when the run has come back to that first address, or
+  // in the final pass when the word lies between the first and the last address reached.
+  request_t  [   PCIR_BANKS-1:0]             steer_request;
+  request_t  [PENDING_SLOTS-1:0]             steer_pending;
+  logic      [PENDING_SLOTS-1:0][BANK_W-1:0] steer_pending_bank;
+  logic                                      started_next;
+  logic                                      lapped_next;
+  sym_addr_t                                 origin_next;
+  sym_addr_t                                 reached_next;
+
+  always_comb begin
+    logic slot;
     steer_request      = '0;
     steer_pending      = '0;
     steer_pending_bank = '0;
-    if (pending_q.valid) begin
-      steer_request[pending_bank_q] = pending_q;
+    slot               = 1'b0;
+    started_next       = started_q;
+    lapped_next        = lapped_q;
+    origin_next        = origin_q;
+    reached_next       = reached_q;
+    for (int p = 0; p < PENDING_SLOTS; p++) begin
+      if (pending_q[p].valid) begin
+        steer_request[pending_bank_q[p]] = pending_q[p];
+      end
     end
-    for (int l = 0; l < LANES; l++) begin
-      sym_addr_t addr;
-      logic [BANK_W-1:0] bank;
-      request_t request;
-      addr = delay_q[DELAY_CYCLES-1][l].addr;
-      bank = addr[BANK_W-1:0];
+
+    for (int c = 0; c < 2 * LANES; c++) begin
+      lane_t                  lane;
+      logic                   mark;
+      logic                   present;
+      sym_addr_t              addr;
+      logic      [BANK_W-1:0] bank;
+      request_t               request;
+      lane    = delay_q[DELAY_CYCLES-1][c/2];
+      mark    = c % 2 == 0;
+      present = mark ? lane.mark : lane.valid;
+      addr    = mark ? mark_addr[c/2] : lane.addr;
+      bank    = addr[BANK_W-1:0];
+      if (present) begin
+        if (started_next && addr == origin_next) begin
+          lapped_next = 1'b1;
+        end
+        if (!started_next) begin
+          started_next = 1'b1;
+          origin_next  = addr;
+        end
+        reached_next = addr;
+      end
       request = '{
           valid: 1'b1,
           sweep: 1'b0,
+          mark: mark,
+          fresh: !lapped_next,
           row: addr[SYM_ADDR_W-1:BANK_W],
-          sample : delay_q[DELAY_CYCLES-1][l].sample,
-          sym: delay_q[DELAY_CYCLES-1][l].sym
+          sample : lane.sample,
+          sym: mark ? mark_sym[c/2] : lane.sym
       };
-      if (delay_q[DELAY_CYCLES-1][l].valid) begin
+      if (present) begin
         if (!steer_request[bank].valid) begin
           steer_request[bank] = request;
         end else begin
-          steer_pending      = request;
-          steer_pending_bank = bank;
+          steer_pending[slot]      = request;
+          steer_pending_bank[slot] = bank;
+          slot                     = 1'b1;
         end
       end
     end
+
     if (phase_q == PHASE_SWEEP) begin
       for (int b = 0; b < PCIR_BANKS; b++) begin
         steer_request[b] = '{
             valid: ({sweep_row_q, BANK_W'(b)} < (ROW_W + BANK_W + 1)'(sym_samples)),
             sweep: 1'b1,
+            mark: 1'b0,
+            fresh: !sweep_reached[b],
             row: sweep_row_q[ROW_W-1:0],
             sample : '0,
             sym: last_sym_q + 1'b1
@@ -335,96 +413,17 @@ module eu_pcir_acc
     end
   end
 
-  // STALE MARKS
-  // A mark is applied three cycles after it leaves the delay line, with the weights, because
-  // only then is dec_last known for every slot. Marks of slots in symbol K + 1 are dropped so
-  // that the final pass still commits symbol K. The passed address was written at least ten
-  // cycles earlier and is read next at least ten cycles later.
-  typedef struct packed {
-    logic              valid;
-    logic [BANK_W-1:0] bank;
-    logic [ROW_W-1:0]  row;
-    logic [TAG_W-1:0]  tag;    // symbol of the passed slot
-  } mark_t;
-
-  localparam int unsigned MARK_STAGES = 3;
-
-  mark_t [MARK_STAGES-1:0][ LANES-1:0] mark_q;
-  logic  [      LANES-1:0]             mark_valid;
-  logic  [      LANES-1:0][BANK_W-1:0] mark_bank;
-  logic  [      LANES-1:0][ ROW_W-1:0] mark_row;
-  logic  [ PCIR_BANKS-1:0]             bank_mark;
-  logic  [ PCIR_BANKS-1:0][ ROW_W-1:0] bank_mark_row;
-  logic  [ PCIR_BANKS-1:0]             mark_wait;
-  logic  [ PCIR_BANKS-1:0][ ROW_W-1:0] mark_wait_row;
-  logic  [ PCIR_BANKS-1:0]             mark_pending_q;
-  logic  [ PCIR_BANKS-1:0][ ROW_W-1:0] mark_pending_row_q;
-
   always_ff @(posedge clk) begin
-    for (int l = 0; l < LANES; l++) begin
-      sym_addr_t addr;
-      sym_addr_t passed;
-      addr   = delay_q[DELAY_CYCLES-1][l].addr;
-      passed = (addr == '0) ? SYM_ADDR_W'(sym_samples - 1'b1) : addr - 1'b1;
-      mark_q[0][l] <= '{
-          valid: delay_q[DELAY_CYCLES-1][l].mark,
-          bank: passed[BANK_W-1:0],
-          row: passed[SYM_ADDR_W-1:BANK_W],
-          tag: delay_q[DELAY_CYCLES-1][l].sym[TAG_W-1:0] - TAG_W'({1'b0, addr} == lane_boundary)
-      };
-    end
-    for (int s = 1; s < MARK_STAGES; s++) begin
-      mark_q[s] <= mark_q[s-1];
-    end
-
-    if (!rst_n || clear || !enable) begin
-      for (int s = 0; s < MARK_STAGES; s++) begin
-        for (int l = 0; l < LANES; l++) begin
-          mark_q[s][l].valid <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Marks still in flight when dec_last is taken belong to symbols K - 1 to K + 1, so two tag
-  // bits tell K + 1 apart.
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      mark_t mark;
-      mark = mark_q[MARK_STAGES-1][l];
-      mark_valid[l] = enable && mark.valid &&
-          !(last_seen && mark.tag == last_sym_q[TAG_W-1:0] + 1'b1);
-      mark_bank[l] = mark.bank;
-      mark_row[l] = mark.row;
-    end
-  end
-
-  // Marks of one cycle pass over consecutive addresses, so they fall in distinct banks except
-  // across the wrap at N mod 8 = 4. The later of two marks in one bank waits a cycle in that
-  // bank's pending slot, which the next cycle's marks can't reach with at most two skips a cycle.
-  always_comb begin
-    bank_mark     = mark_pending_q;
-    bank_mark_row = mark_pending_row_q;
-    mark_wait     = '0;
-    mark_wait_row = mark_pending_row_q;
-    for (int l = 0; l < LANES; l++) begin
-      if (mark_valid[l]) begin
-        if (!bank_mark[mark_bank[l]]) begin
-          bank_mark[mark_bank[l]]     = 1'b1;
-          bank_mark_row[mark_bank[l]] = mark_row[l];
-        end else begin
-          mark_wait[mark_bank[l]]     = 1'b1;
-          mark_wait_row[mark_bank[l]] = mark_row[l];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    mark_pending_q     <= mark_wait;
-    mark_pending_row_q <= mark_wait_row;
-    if (!rst_n || clear || !enable) begin
-      mark_pending_q <= '0;
+    if (!rst_n || clear) begin
+      started_q <= 1'b0;
+      lapped_q  <= 1'b0;
+      origin_q  <= '0;
+      reached_q <= '0;
+    end else begin
+      started_q <= started_next;
+      lapped_q  <= lapped_next;
+      origin_q  <= origin_next;
+      reached_q <= reached_next;
     end
   end
 
@@ -432,13 +431,10 @@ module eu_pcir_acc
   always_ff @(posedge clk) begin
     pending_q      <= steer_pending;
     pending_bank_q <= steer_pending_bank;
+    write4_q       <= write_next;
     stage1_q       <= steer_request;
     stage2_q       <= stage1_q;
     stage3_q       <= stage2_q;
-    for (int b = 0; b < PCIR_BANKS; b++) begin
-      write4_q[b]    <= stage3_q[b].valid;
-      set_flag4_q[b] <= stage3_q[b].valid && !stage3_q[b].sweep;
-    end
 
     if (!rst_n || clear || !enable) begin
       for (int b = 0; b < PCIR_BANKS; b++) begin
@@ -446,9 +442,10 @@ module eu_pcir_acc
         stage2_q[b].valid <= 1'b0;
         stage3_q[b].valid <= 1'b0;
       end
-      pending_q.valid <= 1'b0;
-      write4_q        <= '0;
-      set_flag4_q     <= '0;
+      for (int p = 0; p < PENDING_SLOTS; p++) begin
+        pending_q[p].valid <= 1'b0;
+      end
+      write4_q <= '0;
     end
   end
 
@@ -461,7 +458,7 @@ module eu_pcir_acc
     end
   end
 
-  // RAM READS AND FLAGS
+  // RAM READS
   always_comb begin
     for (int b = 0; b < PCIR_BANKS; b++) begin
       bank_read_enable[b] = enable ? stage1_q[b].valid : corr_read_enable[b];
@@ -471,16 +468,12 @@ module eu_pcir_acc
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < PCIR_BANKS; b++) begin
-      written2_q[b] <= written_q[b][stage1_q[b].row];
-      stale2_q[b]   <= stale_q[b][stage1_q[b].row];
-      written3_q[b] <= written2_q[b];
-      stale3_q[b]   <= stale2_q[b];
-      word3_q[b]    <= word_t'(bank_read_data[b]);
+      word3_q[b] <= word_t'(bank_read_data[b]);
     end
   end
 
-  // The final pass writes a zero accumulator to every word never written, so the correlator
-  // reads the banks without the flags.
+  // The final pass writes a zero accumulator to every word never reached, so the correlator
+  // reads the banks as they are.
   always_comb begin
     for (int b = 0; b < PCIR_BANKS; b++) begin
       corr_word[b] = bank_read_data[b][2*ACC_W-1:0];
@@ -534,36 +527,49 @@ module eu_pcir_acc
   always_comb begin
     for (int b = 0; b < PCIR_BANKS; b++) begin
       word_t                   word;
+      logic                    reached;
       logic        [TAG_W-1:0] previous_tag;
       decision_t               entry;
       trit_t                   weight;
       logic                    commit;
+      logic                    dropped;
       logic signed [SUM_W-1:0] sum_i;
       logic signed [SUM_W-1:0] sum_q;
       word = word3_q[b];
+      reached = !stage3_q[b].fresh;
       previous_tag = stage3_q[b].sym[TAG_W-1:0] - 1'b1;
       entry = decision_q[previous_tag];
       weight = (entry.valid && entry.user == stage3_q[b].sym) ? entry.weight : TRIT_ZERO;
-      // The stale flag catches addresses passed over by a skip. The tag still matters in the final
+      // The stale bit catches addresses passed over by a skip. The tag still matters in the final
       // pass, where lanes of symbol K + 1 written before dec_last hold the word.
-      eligible[b] = written3_q[b] && !stale3_q[b] && word.tag == previous_tag;
+      eligible[b] = reached && !stage3_q[b].mark && !word.stale && word.tag == previous_tag;
       commit = eligible[b] && weight != TRIT_ZERO;
       sum_i = commit_sum(word.i, word.sample.i, weight == TRIT_NEG);
       sum_q = commit_sum(word.q, word.sample.q, weight == TRIT_NEG);
 
       word_next[b] = word;
       word_next[b].spare = '0;
-      if (!written3_q[b]) begin
+      if (!reached) begin
         word_next[b].i = '0;
         word_next[b].q = '0;
       end else if (commit) begin
         word_next[b].i = clamp_acc(sum_i);
         word_next[b].q = clamp_acc(sum_q);
       end
-      if (!stage3_q[b].sweep) begin
+      if (stage3_q[b].mark) begin
+        word_next[b].stale = 1'b1;
+      end else if (!stage3_q[b].sweep) begin
         word_next[b].sample = stage3_q[b].sample;
         word_next[b].tag    = stage3_q[b].sym[TAG_W-1:0];
+        word_next[b].stale  = 1'b0;
       end
+
+      // Marks still in flight when dec_last is taken belong to symbols K - 1 to K + 1, so two tag
+      // bits tell K + 1 apart. A dropped mark still writes a word never reached, to give it a zero
+      // accumulator and a stale bit.
+      dropped = stage3_q[b].mark && reached && last_seen &&
+          stage3_q[b].sym[TAG_W-1:0] == last_sym_q[TAG_W-1:0] + 1'b1;
+      write_next[b] = stage3_q[b].valid && !dropped;
       clamp_next[b] = stage3_q[b].valid && commit && (out_of_range(sum_i) || out_of_range(sum_q));
     end
   end
@@ -589,26 +595,6 @@ module eu_pcir_acc
       bank_write_enable[b] = write4_q[b];
       bank_write_row[b]    = row4_q[b];
       bank_write_data[b]   = word4_q[b];
-    end
-  end
-
-  // WRITTEN AND STALE FLAGS
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      written_q <= '0;
-      stale_q   <= '0;
-    end else begin
-      for (int b = 0; b < PCIR_BANKS; b++) begin
-        if (set_flag4_q[b]) begin
-          written_q[b][row4_q[b]] <= 1'b1;
-          stale_q[b][row4_q[b]]   <= 1'b0;
-        end
-      end
-      for (int b = 0; b < PCIR_BANKS; b++) begin
-        if (bank_mark[b]) begin
-          stale_q[b][bank_mark_row[b]] <= 1'b1;
-        end
-      end
     end
   end
 

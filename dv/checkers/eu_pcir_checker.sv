@@ -22,22 +22,19 @@ module eu_pcir_checker
     input logic      [PCIR_BANKS-1:0][ROW_W-1:0] bank_read_row,
     input logic      [PCIR_BANKS-1:0]            pending_valid,
     input logic      [     LANES-1:0]            lane_valid,
+    input logic      [     LANES-1:0]            lane_mark,
     input sym_addr_t [     LANES-1:0]            lane_addr,
-    input logic      [PCIR_BANKS-1:0]            flag_set,
-    input logic                                  flags_clear,
 
     // COMMIT STAGE
-    input logic     [PCIR_BANKS-1:0]             stage_valid,
-    input logic     [PCIR_BANKS-1:0]             stage_sweep,
-    input logic     [PCIR_BANKS-1:0][ ROW_W-1:0] stage_row,
-    input sym_cnt_t [PCIR_BANKS-1:0]             stage_sym,
-    input logic     [PCIR_BANKS-1:0]             stage_written,
-    input logic     [PCIR_BANKS-1:0]             stage_eligible,
-    input logic     [     LANES-1:0]             mark_valid,
-    input logic     [     LANES-1:0][BANK_W-1:0] mark_bank,
-    input logic     [PCIR_BANKS-1:0]             mark_pending,
-    input logic     [PCIR_BANKS-1:0]             bank_mark,
-    input logic     [PCIR_BANKS-1:0][ ROW_W-1:0] bank_mark_row,
+    input logic                                 last_seen,
+    input sym_cnt_t                             last_sym,
+    input logic     [PCIR_BANKS-1:0]            stage_valid,
+    input logic     [PCIR_BANKS-1:0]            stage_sweep,
+    input logic     [PCIR_BANKS-1:0]            stage_mark,
+    input logic     [PCIR_BANKS-1:0]            stage_fresh,
+    input logic     [PCIR_BANKS-1:0][ROW_W-1:0] stage_row,
+    input sym_cnt_t [PCIR_BANKS-1:0]            stage_sym,
+    input logic     [PCIR_BANKS-1:0]            stage_eligible,
 
     // TAP RAM
     input logic [TAP_BANKS-1:0] tap_ram_enable,
@@ -73,13 +70,19 @@ module eu_pcir_checker
   default disable iff (!rst_n);
 
   // BANK PORTS
+  // A lane takes the bank of its address and a mark the bank of the address before it.
   for (genvar b = 0; b < PCIR_BANKS; b++) begin : g_bank
     logic [2:0] occupants;
 
     always_comb begin
       occupants = {2'b0, pending_valid[b]};
       for (int l = 0; l < LANES; l++) begin
+        sym_addr_t passed;
+        passed = (lane_addr[l] == '0) ? SYM_ADDR_W'(sym_samples - 1'b1) : lane_addr[l] - 1'b1;
         if (lane_valid[l] && lane_addr[l][BANK_W-1:0] == BANK_W'(b)) begin
+          occupants = occupants + 1'b1;
+        end
+        if (lane_mark[l] && passed[BANK_W-1:0] == BANK_W'(b)) begin
           occupants = occupants + 1'b1;
         end
       end
@@ -90,8 +93,8 @@ module eu_pcir_checker
                        bank_write_row[b] == bank_read_row[b]));
     a_no_lost_request :
     assert property (accumulating |-> occupants <= 3'd2);
-    a_flag_only_accumulating :
-    assert property (flag_set[b] |-> accumulating);
+    a_write_only_accumulating :
+    assert property (bank_write_enable[b] |-> accumulating);
   end
 
   logic [PCIR_BANKS-1:0] bank_collided;
@@ -100,47 +103,48 @@ module eu_pcir_checker
     assign bank_collided[b] = g_bank[b].occupants == 3'd2;
   end
 
-  a_one_collision :
-  assert property (accumulating |-> $countones(bank_collided) <= 1);
+  a_two_collisions :
+  assert property (accumulating |-> $countones(bank_collided) <= 2);
 
-  a_flags_clear_after_detect :
-  assert property (detect_take |=> flags_clear);
-
-  // STORED SAMPLE SYMBOLS
-  // Full symbol numbers kept beside the banks. A stored sample may be committed exactly when it
-  // belongs to the symbol before the one now at the word, however many skips passed over it.
-  sym_cnt_t stored_sym[PCIR_BANKS][PCIR_BANK_DEPTH];
+  // STORED SAMPLES
+  // Every word reached since the detection, and the full symbol number of its stored sample
+  // while no applied mark has passed over it. A mark of a symbol above the last is dropped.
+  logic     touched     [PCIR_BANKS][PCIR_BANK_DEPTH];
+  logic     stored_valid[PCIR_BANKS][PCIR_BANK_DEPTH];
+  sym_cnt_t stored_sym  [PCIR_BANKS][PCIR_BANK_DEPTH];
 
   always_ff @(posedge clk) begin
-    for (int b = 0; b < PCIR_BANKS; b++) begin
-      if (stage_valid[b] && !stage_sweep[b]) begin
-        stored_sym[b][stage_row[b]] <= stage_sym[b];
+    if (!rst_n || detect_take) begin
+      for (int b = 0; b < PCIR_BANKS; b++) begin
+        for (int r = 0; r < PCIR_BANK_DEPTH; r++) begin
+          touched[b][r]      <= 1'b0;
+          stored_valid[b][r] <= 1'b0;
+        end
+      end
+    end else begin
+      for (int b = 0; b < PCIR_BANKS; b++) begin
+        if (stage_valid[b] && !stage_sweep[b]) begin
+          touched[b][stage_row[b]] <= 1'b1;
+          if (!stage_mark[b]) begin
+            stored_valid[b][stage_row[b]] <= 1'b1;
+            stored_sym[b][stage_row[b]]   <= stage_sym[b];
+          end else if (!(last_seen && stage_sym[b] > last_sym)) begin
+            stored_valid[b][stage_row[b]] <= 1'b0;
+          end
+        end
       end
     end
   end
 
   for (genvar b = 0; b < PCIR_BANKS; b++) begin : g_commit
+    a_fresh_is_unreached :
+    assert property (stage_valid[b] |-> stage_fresh[b] == !touched[b][stage_row[b]]);
     a_eligible_is_previous_symbol :
-    assert property (stage_valid[b] && stage_written[b] |->
-                     stage_eligible[b] == (stored_sym[b][stage_row[b]] == stage_sym[b] - 1'b1));
-  end
-
-  for (genvar b = 0; b < PCIR_BANKS; b++) begin : g_mark
-    logic [2:0] marks;
-
-    always_comb begin
-      marks = {2'b0, mark_pending[b]};
-      for (int l = 0; l < LANES; l++) begin
-        if (mark_valid[l] && mark_bank[l] == BANK_W'(b)) begin
-          marks = marks + 1'b1;
-        end
-      end
-    end
-
-    a_mark_apart_from_write :
-    assert property (bank_mark[b] |-> !(flag_set[b] && bank_write_row[b] == bank_mark_row[b]));
-    a_no_lost_mark :
-    assert property (marks <= 3'd2);
+    assert property (stage_valid[b] && !stage_mark[b] |->
+                     stage_eligible[b] == (stored_valid[b][stage_row[b]] &&
+                                           stored_sym[b][stage_row[b]] == stage_sym[b] - 1'b1));
+    a_mark_never_commits :
+    assert property (stage_valid[b] && stage_mark[b] |-> !stage_eligible[b]);
   end
 
   // TAP RAM
@@ -248,12 +252,19 @@ bind eu_pcir eu_pcir_checker u_checker (
     .bank_write_row(bank_write_row),
     .bank_read_enable(bank_read_enable),
     .bank_read_row(bank_read_row),
-    .pending_valid(u_acc.pending_q.valid ? PCIR_BANKS'(1) << u_acc.pending_bank_q : '0),
+    .pending_valid((u_acc.pending_q[0].valid ? PCIR_BANKS'(1) << u_acc.pending_bank_q[0] : '0) |
+                   (u_acc.pending_q[1].valid ? PCIR_BANKS'(1) << u_acc.pending_bank_q[1] : '0)),
     .lane_valid({
       u_acc.delay_q[11][3].valid,
       u_acc.delay_q[11][2].valid,
       u_acc.delay_q[11][1].valid,
       u_acc.delay_q[11][0].valid
+    }),
+    .lane_mark({
+      u_acc.delay_q[11][3].mark,
+      u_acc.delay_q[11][2].mark,
+      u_acc.delay_q[11][1].mark,
+      u_acc.delay_q[11][0].mark
     }),
     .lane_addr({
       u_acc.delay_q[11][3].addr,
@@ -261,8 +272,8 @@ bind eu_pcir eu_pcir_checker u_checker (
       u_acc.delay_q[11][1].addr,
       u_acc.delay_q[11][0].addr
     }),
-    .flag_set(u_acc.set_flag4_q),
-    .flags_clear(u_acc.written_q == '0 && u_acc.stale_q == '0),
+    .last_seen(u_acc.last_seen),
+    .last_sym(u_acc.last_sym_q),
     .stage_valid({
       u_acc.stage3_q[7].valid,
       u_acc.stage3_q[6].valid,
@@ -282,6 +293,26 @@ bind eu_pcir eu_pcir_checker u_checker (
       u_acc.stage3_q[2].sweep,
       u_acc.stage3_q[1].sweep,
       u_acc.stage3_q[0].sweep
+    }),
+    .stage_mark({
+      u_acc.stage3_q[7].mark,
+      u_acc.stage3_q[6].mark,
+      u_acc.stage3_q[5].mark,
+      u_acc.stage3_q[4].mark,
+      u_acc.stage3_q[3].mark,
+      u_acc.stage3_q[2].mark,
+      u_acc.stage3_q[1].mark,
+      u_acc.stage3_q[0].mark
+    }),
+    .stage_fresh({
+      u_acc.stage3_q[7].fresh,
+      u_acc.stage3_q[6].fresh,
+      u_acc.stage3_q[5].fresh,
+      u_acc.stage3_q[4].fresh,
+      u_acc.stage3_q[3].fresh,
+      u_acc.stage3_q[2].fresh,
+      u_acc.stage3_q[1].fresh,
+      u_acc.stage3_q[0].fresh
     }),
     .stage_row({
       u_acc.stage3_q[7].row,
@@ -303,13 +334,7 @@ bind eu_pcir eu_pcir_checker u_checker (
       u_acc.stage3_q[1].sym,
       u_acc.stage3_q[0].sym
     }),
-    .stage_written(u_acc.written3_q),
     .stage_eligible(u_acc.eligible),
-    .mark_valid(u_acc.mark_valid),
-    .mark_bank(u_acc.mark_bank),
-    .mark_pending(u_acc.mark_pending_q),
-    .bank_mark(u_acc.bank_mark),
-    .bank_mark_row(u_acc.bank_mark_row),
     .tap_ram_enable(tap_ram_enable),
     .tap_ram_write_enable(tap_ram_write_enable),
     .stream_write(u_taps.take),
