@@ -19,6 +19,7 @@ module eu_pcir
   localparam int unsigned TAP_ROW_W = $clog2(TAP_DEPTH);
   localparam int unsigned TAP_WORD_W = 64;
   localparam int unsigned COUNT_W = $clog2(PCIR_LANES) + 1;
+  localparam int unsigned PART_W = TAP_W + TAP_W / 4 - 1;  // tap sum and group carries
 
   typedef enum logic [1:0] {
     UNIT_IDLE,
@@ -180,12 +181,12 @@ module eu_pcir
   end
 
   // CORRELATION
-  logic                      block_valid;
-  tap_t     [PCIR_LANES-1:0] block_taps;
-  cir_idx_t                  block_start;
-  logic     [   COUNT_W-1:0] block_count;
-  logic                      block_final;
-  logic                      shadow_empty;
+  logic                                    block_valid;
+  logic     [PCIR_LANES-1:0][2*PART_W-1:0] block_taps;
+  cir_idx_t                                block_start;
+  logic     [   COUNT_W-1:0]               block_count;
+  logic                                    block_final;
+  logic                                    shadow_empty;
 
   eu_pcir_corr u_corr (
       .clk         (clk),

@@ -43,6 +43,8 @@ module eu_pcir_acc
   localparam int unsigned COUNT_W = $clog2(ACC_SYMS_MAX + 1);
   localparam int unsigned SUM_W = ACC_W + 1;
   localparam int unsigned PENDING_SLOTS = 2;
+  localparam int unsigned DELAY_DEPTH = 32;
+  localparam int unsigned DELAY_PTR_W = $clog2(DELAY_DEPTH);
   localparam logic signed [ACC_W-1:0] ACC_LIMIT = ACC_W'((1 << (ACC_W - 1)) - 1);
 
   typedef struct packed {
@@ -61,6 +63,12 @@ module eu_pcir_acc
     csample_t sample;
     sym_cnt_t         sym;
   } lane_t;
+
+  typedef struct packed {
+    sym_addr_t addr;
+    csample_t sample;
+    sym_cnt_t sym;
+  } lane_data_t;
 
   typedef struct packed {
     logic             valid;
@@ -87,7 +95,10 @@ module eu_pcir_acc
   } phase_e;
 
   phase_e                                    phase_q;
-  lane_t     [ DELAY_CYCLES-1:0][ LANES-1:0] delay_q;
+  logic      [ DELAY_CYCLES-1:0][ LANES-1:0] delay_valid_q;
+  logic      [ DELAY_CYCLES-1:0][ LANES-1:0] delay_mark_q;
+  logic      [  DELAY_PTR_W-1:0]             delay_ptr_q;
+  lane_t     [        LANES-1:0]             delayed;  // lanes leaving the delay line
   sym_addr_t                                 last_addr_q;
   logic                                      last_known_q;
   decision_t [  DEC_ENTRIES-1:0]             decision_q;
@@ -169,31 +180,68 @@ module eu_pcir_acc
   end
 
   // DELAY LINE
-  // Only the valid and mark flags take the reset, which is applied last, so that the data flops
-  // load in every cycle and need no hold multiplexer.
+  // The lane data sit in one register file per lane, written and read in every cycle, and only
+  // the valid and mark flags are kept in flops so that a detection can clear them.
+  lane_data_t [LANES-1:0] delay_write;
+  lane_data_t [LANES-1:0] delay_data;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      delay_write[l] = '{addr: lane_in[l].addr, sample : lane_in[l].sample, sym: lane_in[l].sym};
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_delay
+    eu_ram_1r1w #(
+        .DEPTH(DELAY_DEPTH),
+        .WIDTH($bits(lane_data_t))
+    ) u_ram (
+        .clk         (clk),
+        .write_enable(accepting),
+        .write_addr  (delay_ptr_q),
+        .write_data  (delay_write[l]),
+        .write_mask  ({$bits(lane_data_t) {1'b1}}),
+        .read_enable (enable),
+        .read_addr   (delay_ptr_q - DELAY_PTR_W'(DELAY_CYCLES - 1)),
+        .read_data   (delay_data[l])
+    );
+  end
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      delayed[l] = '{
+          valid: delay_valid_q[DELAY_CYCLES-1][l],
+          mark: delay_mark_q[DELAY_CYCLES-1][l],
+          addr: delay_data[l].addr,
+          sample : delay_data[l].sample,
+          sym: delay_data[l].sym
+      };
+    end
+  end
+
   always_ff @(posedge clk) begin
     last_addr_q  <= last_addr_next;
     last_known_q <= last_known_next;
-    delay_q[0]   <= lane_in;
+    delay_ptr_q  <= delay_ptr_q + 1'b1;
+    for (int l = 0; l < LANES; l++) begin
+      delay_valid_q[0][l] <= lane_in[l].valid;
+      delay_mark_q[0][l]  <= lane_in[l].mark;
+    end
     for (int s = 1; s < DELAY_CYCLES; s++) begin
-      delay_q[s] <= delay_q[s-1];
+      delay_valid_q[s] <= delay_valid_q[s-1];
+      delay_mark_q[s]  <= delay_mark_q[s-1];
       if (clear || !enable) begin
-        for (int l = 0; l < LANES; l++) begin
-          delay_q[s][l].valid <= 1'b0;
-          delay_q[s][l].mark  <= 1'b0;
-        end
+        delay_valid_q[s] <= '0;
+        delay_mark_q[s]  <= '0;
       end
     end
 
     if (!rst_n) begin
-      last_addr_q  <= '0;
-      last_known_q <= 1'b0;
-      for (int s = 0; s < DELAY_CYCLES; s++) begin
-        for (int l = 0; l < LANES; l++) begin
-          delay_q[s][l].valid <= 1'b0;
-          delay_q[s][l].mark  <= 1'b0;
-        end
-      end
+      last_addr_q   <= '0;
+      last_known_q  <= 1'b0;
+      delay_ptr_q   <= '0;
+      delay_valid_q <= '0;
+      delay_mark_q  <= '0;
     end
   end
 
@@ -299,9 +347,9 @@ module eu_pcir_acc
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       sym_addr_t addr;
-      addr = delay_q[DELAY_CYCLES-1][l].addr;
+      addr = delayed[l].addr;
       mark_addr[l] = (addr == '0) ? SYM_ADDR_W'(sym_samples - 1'b1) : addr - 1'b1;
-      mark_sym[l] = delay_q[DELAY_CYCLES-1][l].sym - SYM_CNT_W'({1'b0, addr} == lane_boundary);
+      mark_sym[l] = delayed[l].sym - SYM_CNT_W'({1'b0, addr} == lane_boundary);
     end
   end
 
@@ -363,7 +411,7 @@ module eu_pcir_acc
       sym_addr_t              addr;
       logic      [BANK_W-1:0] bank;
       request_t               request;
-      lane    = delay_q[DELAY_CYCLES-1][c/2];
+      lane    = delayed[c/2];
       mark    = c % 2 == 0;
       present = mark ? lane.mark : lane.valid;
       addr    = mark ? mark_addr[c/2] : lane.addr;

@@ -6,7 +6,10 @@ module eu_pcir_corr
     localparam int unsigned BANK_W   = $clog2(PCIR_BANKS),
     localparam int unsigned BLOCK_W  = $clog2(PCIR_LANES),
     localparam int unsigned COUNT_W  = BLOCK_W + 1,
-    localparam int unsigned BLOCKS_W = CIR_LEN_W - BLOCK_W + 1
+    localparam int unsigned BLOCKS_W = CIR_LEN_W - BLOCK_W + 1,
+    localparam int unsigned GROUP_W  = 4,                        // adder group of a lane
+    localparam int unsigned CARRY_W  = TAP_W / GROUP_W - 1,
+    localparam int unsigned PART_W   = TAP_W + CARRY_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,11 +30,11 @@ module eu_pcir_corr
     input  logic [PCIR_BANKS-1:0][2*ACC_W-1:0] read_word,
 
     // FINISHED BLOCKS
-    output logic                      block_valid,
-    output tap_t     [PCIR_LANES-1:0] block_taps,
-    output cir_idx_t                  block_start,
-    output logic     [   COUNT_W-1:0] block_count,
-    output logic                      block_final
+    output logic                                    block_valid,
+    output logic     [PCIR_LANES-1:0][2*PART_W-1:0] block_taps,   // sums and group carries
+    output cir_idx_t                                block_start,
+    output logic     [   COUNT_W-1:0]               block_count,
+    output logic                                    block_final
 );
 
   localparam int unsigned CHUNK_MAX = 8;
@@ -65,7 +68,10 @@ module eu_pcir_corr
 
   typedef struct packed {
     logic        valid;
+    logic        element_done;
+    logic        first;
     logic        last;
+    trit_t       coef;
     block_info_t info;
   } lane_tag_t;
 
@@ -263,7 +269,14 @@ module eu_pcir_corr
 
   always_ff @(posedge clk) begin
     tag1_q <= tag0;
-    tag2_q <= '{valid: tag1_q.valid, last: tag1_q.last, info: tag1_q.info};
+    tag2_q <= '{
+        valid: tag1_q.valid,
+        element_done: tag1_q.element_done,
+        first: tag1_q.first,
+        last: tag1_q.last,
+        coef: tag1_q.coef,
+        info: tag1_q.info
+    };
     block_valid_q <= tag2_q.valid && tag2_q.last;
     block_info_q <= tag2_q.info;
 
@@ -319,48 +332,56 @@ module eu_pcir_corr
   end
 
   // LANES
-  // A tap holds at most 128 words below 2^19 in magnitude and can't leave 28 bits, which is why the
-  // lanes carry no clamp. The add is a ripple chain, because the flow maps an add operator to a
-  // larger lookahead adder and a 28-bit ripple fits the cycle.
-  function automatic logic signed [TAP_W-1:0] lane_step(
-      logic signed [TAP_W-1:0] base, logic signed [ACC_W-1:0] word, logic add, logic negate);
-    logic [TAP_W-1:0] addend;
-    logic [TAP_W-1:0] sum;
-    logic             carry;
+  // A lane keeps each tap as a sum and the carries out of its 4-bit groups. A step is then a row
+  // of short adders, and the taps are resolved one at a time behind the shadow register. A tap
+  // holds at most 128 words below 2^19 in magnitude and can't leave 28 bits, which is why the
+  // lanes carry no clamp.
+  typedef struct packed {
+    logic [CARRY_W-1:0] carry;  // into groups 1 and up
+    logic [TAP_W-1:0]   value;
+  } part_t;
+
+  typedef struct packed {
+    part_t q;
+    part_t i;
+  } lane_t;
+
+  function automatic part_t lane_step(part_t base, logic signed [ACC_W-1:0] word, logic add,
+                                      logic negate);
+    logic  [TAP_W-1:0] addend;
+    logic              carry;
+    part_t             next;
     addend = add ? TAP_W'(word) ^ {TAP_W{negate}} : '0;
     carry  = negate;
     for (int n = 0; n < TAP_W; n++) begin
-      sum[n] = base[n] ^ addend[n] ^ carry;
-      carry  = (base[n] & addend[n]) | (carry & (base[n] ^ addend[n]));
+      if (n > 0 && n % GROUP_W == 0) begin
+        next.carry[n/GROUP_W-1] = carry;
+        carry = base.carry[n/GROUP_W-1];
+      end
+      next.value[n] = base.value[n] ^ addend[n] ^ carry;
+      carry = (base.value[n] & addend[n]) | (carry & (base.value[n] ^ addend[n]));
     end
-    return sum;
+    return next;
   endfunction
 
-  tap_t [PCIR_LANES-1:0] lane_q;
-  logic                  lane_restart_q;
-  logic                  lane_add_q;
-  logic                  lane_negate_q;
+  lane_t [PCIR_LANES-1:0] lane_q;
+  logic                   lane_update;
+  logic                   lane_restart;
+  logic                   lane_add;
+  logic                   lane_negate;
 
-  // Lane controls are decoded from the tag a stage early, so only the adders sit in the lane cycle.
-  always_ff @(posedge clk) begin
-    lane_restart_q <= tag1_q.valid && tag1_q.element_done && tag1_q.first;
-    lane_add_q     <= tag1_q.valid && tag1_q.element_done &&
-        (tag1_q.coef == TRIT_POS || tag1_q.coef == TRIT_NEG);
-    lane_negate_q <= tag1_q.valid && tag1_q.element_done && tag1_q.coef == TRIT_NEG;
-    if (!rst_n) begin
-      lane_restart_q <= 1'b0;
-      lane_add_q     <= 1'b0;
-      lane_negate_q  <= 1'b0;
-    end
-  end
+  assign lane_update  = tag2_q.valid && tag2_q.element_done;
+  assign lane_restart = lane_update && tag2_q.first;
+  assign lane_add     = lane_update && (tag2_q.coef == TRIT_POS || tag2_q.coef == TRIT_NEG);
+  assign lane_negate  = lane_update && tag2_q.coef == TRIT_NEG;
 
   // The lanes load in every cycle and add zero when no element finishes, which keeps their value.
   always_ff @(posedge clk) begin
     for (int j = 0; j < PCIR_LANES; j++) begin
-      tap_t base;
-      base = lane_restart_q ? '0 : lane_q[j];
-      lane_q[j].i <= lane_step(base.i, window_q[j].i, lane_add_q, lane_negate_q);
-      lane_q[j].q <= lane_step(base.q, window_q[j].q, lane_add_q, lane_negate_q);
+      lane_t base;
+      base = lane_restart ? '0 : lane_q[j];
+      lane_q[j].i <= lane_step(base.i, window_q[j].i, lane_add, lane_negate);
+      lane_q[j].q <= lane_step(base.q, window_q[j].q, lane_add, lane_negate);
     end
   end
 

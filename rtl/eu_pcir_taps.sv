@@ -6,7 +6,10 @@ module eu_pcir_taps
     localparam int unsigned TAP_BANK_W = $clog2(TAP_BANKS),
     localparam int unsigned TAP_ROW_W  = CIR_IDX_W - TAP_BANK_W,
     localparam int unsigned TAP_WORD_W = 64,
-    localparam int unsigned COUNT_W    = $clog2(PCIR_LANES) + 1
+    localparam int unsigned COUNT_W    = $clog2(PCIR_LANES) + 1,
+    localparam int unsigned GROUP_W    = 4,                       // adder group of a lane
+    localparam int unsigned CARRY_W    = TAP_W / GROUP_W - 1,
+    localparam int unsigned PART_W     = TAP_W + CARRY_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,12 +20,12 @@ module eu_pcir_taps
     input logic     hold,         // stream done, neighbourhood reads open
 
     // BLOCKS FROM THE LANES
-    input  logic                      block_valid,
-    input  tap_t     [PCIR_LANES-1:0] block_taps,
-    input  cir_idx_t                  block_start,
-    input  logic     [   COUNT_W-1:0] block_count,
-    input  logic                      block_final,
-    output logic                      shadow_empty,
+    input  logic                                    block_valid,
+    input  logic     [PCIR_LANES-1:0][2*PART_W-1:0] block_taps,   // sums and group carries
+    input  cir_idx_t                                block_start,
+    input  logic     [   COUNT_W-1:0]               block_count,
+    input  logic                                    block_final,
+    output logic                                    shadow_empty,
 
     // TAP STREAM
     output logic     tap_valid,
@@ -55,8 +58,29 @@ module eu_pcir_taps
 );
 
   // SHADOW REGISTER
-  tap_t     [PCIR_LANES-1:0] shadow_q;
+  typedef struct packed {
+    logic [CARRY_W-1:0] carry;  // into groups 1 and up
+    logic [TAP_W-1:0]   value;
+  } part_t;
+
+  typedef struct packed {
+    part_t q;
+    part_t i;
+  } lane_t;
+
+  function automatic logic signed [TAP_W-1:0] resolve(part_t part);
+    logic [TAP_W-1:0] carries;
+    carries = '0;
+    for (int g = 1; g <= CARRY_W; g++) begin
+      carries[g*GROUP_W] = part.carry[g-1];
+    end
+    return part.value + carries;
+  endfunction
+
+  lane_t    [PCIR_LANES-1:0] shadow_q;
+  lane_t                     head;
   logic     [   COUNT_W-1:0] count_q;
+  logic     [PCIR_LANES-1:0] read_q;  // one-hot, next tap of the block
   cir_idx_t                  index_q;
   logic                      final_q;
 
@@ -65,21 +89,32 @@ module eu_pcir_taps
   assign shadow_empty = count_q == '0;
   assign tap_valid = !shadow_empty && job_taken;
   assign tap_idx = index_q;
-  assign tap = shadow_q[0];
+  // The shadow register is read and loaded through AND-OR terms with one-hot selects, which map
+  // to far fewer cells than an indexed multiplexer.
+  always_comb begin
+    head = '0;
+    for (int j = 0; j < PCIR_LANES; j++) begin
+      head = head | (shadow_q[j] & {$bits(lane_t) {read_q[j]}});
+    end
+  end
+
+  assign tap = '{i: resolve(head.i), q: resolve(head.q)};
   assign tap_last = final_q && count_q == COUNT_W'(1);
   assign take = tap_valid && tap_ready;
   assign stream_done = take && tap_last;
 
-  // A block is loaded only into an empty register, so a load and a take never meet. A take
-  // rotates the register by one tap.
   always_ff @(posedge clk) begin
+    for (int j = 0; j < PCIR_LANES; j++) begin
+      shadow_q[j] <= (lane_t'(block_taps[j]) & {$bits(lane_t) {block_valid}}) |
+          (shadow_q[j] & {$bits(lane_t) {!block_valid}});
+    end
     if (block_valid) begin
-      shadow_q <= block_taps;
-      index_q  <= block_start;
-      final_q  <= block_final;
+      read_q  <= PCIR_LANES'(1'b1);
+      index_q <= block_start;
+      final_q <= block_final;
     end else if (take) begin
-      shadow_q <= {shadow_q[0], shadow_q[PCIR_LANES-1:1]};
-      index_q  <= (SYM_LEN_W'(index_q) + 1'b1 == sym_samples) ? '0 : index_q + 1'b1;
+      read_q  <= read_q << 1;
+      index_q <= (SYM_LEN_W'(index_q) + 1'b1 == sym_samples) ? '0 : index_q + 1'b1;
     end
   end
 

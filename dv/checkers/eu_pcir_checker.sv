@@ -255,22 +255,22 @@ bind eu_pcir eu_pcir_checker u_checker (
     .pending_valid((u_acc.pending_q[0].valid ? PCIR_BANKS'(1) << u_acc.pending_bank_q[0] : '0) |
                    (u_acc.pending_q[1].valid ? PCIR_BANKS'(1) << u_acc.pending_bank_q[1] : '0)),
     .lane_valid({
-      u_acc.delay_q[11][3].valid,
-      u_acc.delay_q[11][2].valid,
-      u_acc.delay_q[11][1].valid,
-      u_acc.delay_q[11][0].valid
+      u_acc.delayed[3].valid,
+      u_acc.delayed[2].valid,
+      u_acc.delayed[1].valid,
+      u_acc.delayed[0].valid
     }),
     .lane_mark({
-      u_acc.delay_q[11][3].mark,
-      u_acc.delay_q[11][2].mark,
-      u_acc.delay_q[11][1].mark,
-      u_acc.delay_q[11][0].mark
+      u_acc.delayed[3].mark,
+      u_acc.delayed[2].mark,
+      u_acc.delayed[1].mark,
+      u_acc.delayed[0].mark
     }),
     .lane_addr({
-      u_acc.delay_q[11][3].addr,
-      u_acc.delay_q[11][2].addr,
-      u_acc.delay_q[11][1].addr,
-      u_acc.delay_q[11][0].addr
+      u_acc.delayed[3].addr,
+      u_acc.delayed[2].addr,
+      u_acc.delayed[1].addr,
+      u_acc.delayed[0].addr
     }),
     .last_seen(u_acc.last_seen),
     .last_sym(u_acc.last_sym_q),
