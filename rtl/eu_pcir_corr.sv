@@ -58,7 +58,7 @@ module eu_pcir_corr
     logic                   valid;
     logic                   element_done;
     logic                   first;
-    logic                   last;
+    logic                   handover;
     trit_t                  coef;
     logic                   wide;
     logic [BANK_W-1:0]      rotate;        // bank of the first chunk word
@@ -70,7 +70,7 @@ module eu_pcir_corr
     logic        valid;
     logic        element_done;
     logic        first;
-    logic        last;
+    logic        handover;
     trit_t       coef;
     block_info_t info;
   } lane_tag_t;
@@ -131,6 +131,7 @@ module eu_pcir_corr
   logic        [ELEMENT_W-1:0] element_q;
   logic        [    CHUNK_W:0] chunk_q;
   logic                        result_pending_q;
+  logic                        finished_q;  // a finished block waits in the lanes
   tag_t                        tag1_q;
   lane_tag_t                   tag2_q;
   logic                        block_valid_q;
@@ -140,11 +141,19 @@ module eu_pcir_corr
   logic                        element_done;
   logic                        block_done;
   logic                        issue;
+  logic                        block_end;
+  logic                        handover;
 
   assign first_element = element_q == '0;
   assign element_done = chunk_q == (first_element ? first_chunks_q : element_chunks_q) - 1'b1;
   assign block_done = element_done && {1'b0, element_q} == code_len - 1'b1;
-  assign issue = busy && !(block_done && (!shadow_empty || result_pending_q));
+  assign issue = busy && !finished_q;
+  assign block_end = issue && block_done;
+
+  // The last chunk of a block issues at once and the lanes keep the taps until the shadow register
+  // takes them, while the next block waits at its first chunk. The sliding register then never
+  // has to hold, because the first element of a block refills all of it.
+  assign handover = (finished_q || block_end) && shadow_empty && !result_pending_q;
 
   function automatic cir_idx_t add_mod(cir_idx_t base, sym_len_t step, sym_len_t modulus);
     sym_len_t sum;
@@ -204,6 +213,7 @@ module eu_pcir_corr
     if (!rst_n) begin
       busy             <= 1'b0;
       result_pending_q <= 1'b0;
+      finished_q       <= 1'b0;
       block_pos_q      <= '0;
       blocks_done_q    <= '0;
       block_start_q    <= '0;
@@ -213,6 +223,7 @@ module eu_pcir_corr
     end else if (start) begin
       busy             <= 1'b1;
       result_pending_q <= 1'b0;
+      finished_q       <= 1'b0;
       block_pos_q      <= '0;
       blocks_done_q    <= '0;
       block_start_q    <= tail_start_q;
@@ -223,19 +234,22 @@ module eu_pcir_corr
       if (block_valid) begin
         result_pending_q <= 1'b0;
       end
-      if (issue) begin
-        if (block_done) begin
-          result_pending_q <= 1'b1;
-          blocks_done_q    <= blocks_done_q + 1'b1;
-          if (blocks_done_q + 1'b1 == blocks_q) begin
-            busy <= 1'b0;
-          end
-          block_pos_q   <= next_pos;
-          block_start_q <= next_start;
-          chunk_addr_q  <= next_start;
-          element_q     <= '0;
-          chunk_q       <= '0;
-        end else if (element_done) begin
+      if (handover) begin
+        result_pending_q <= 1'b1;
+        finished_q       <= 1'b0;
+        blocks_done_q    <= blocks_done_q + 1'b1;
+        if (blocks_done_q + 1'b1 == blocks_q) begin
+          busy <= 1'b0;
+        end
+        block_pos_q   <= next_pos;
+        block_start_q <= next_start;
+        chunk_addr_q  <= next_start;
+        element_q     <= '0;
+        chunk_q       <= '0;
+      end else if (block_end) begin
+        finished_q <= 1'b1;
+      end else if (issue) begin
+        if (element_done) begin
           element_q    <= element_q + 1'b1;
           chunk_q      <= '0;
           chunk_addr_q <= add_mod(chunk_addr_q, chunk_step, sym_samples);
@@ -254,7 +268,7 @@ module eu_pcir_corr
     tag0.valid        = issue;
     tag0.element_done = element_done;
     tag0.first        = first_element;
-    tag0.last         = block_done;
+    tag0.handover     = handover;
     tag0.coef         = code[element_q];
     tag0.wide         = wide_q;
     tag0.rotate       = chunk_addr_q[BANK_W-1:0];
@@ -273,16 +287,18 @@ module eu_pcir_corr
         valid: tag1_q.valid,
         element_done: tag1_q.element_done,
         first: tag1_q.first,
-        last: tag1_q.last,
+        handover: tag1_q.handover,
         coef: tag1_q.coef,
         info: tag1_q.info
     };
-    block_valid_q <= tag2_q.valid && tag2_q.last;
+    block_valid_q <= tag2_q.handover;
     block_info_q <= tag2_q.info;
 
     if (!rst_n) begin
-      tag1_q.valid  <= 1'b0;
-      tag2_q.valid  <= 1'b0;
+      tag1_q.valid    <= 1'b0;
+      tag1_q.handover <= 1'b0;
+      tag2_q.valid    <= 1'b0;
+      tag2_q.handover <= 1'b0;
       block_valid_q <= 1'b0;
     end
   end
@@ -312,22 +328,12 @@ module eu_pcir_corr
     end
   end
 
-  // Shift by a chunk or hold
-  logic shift_wide;
-  logic shift_narrow;
-  logic shift_hold;
-
-  assign shift_wide   = tag1_q.valid && tag1_q.wide;
-  assign shift_narrow = tag1_q.valid && !tag1_q.wide;
-  assign shift_hold   = !tag1_q.valid;
-
+  // Shift by a chunk in every cycle
   always_ff @(posedge clk) begin
     acc_pair_t [PCIR_LANES+CHUNK_MAX-1:0] source;
     source = {chunk, window_q};
     for (int k = 0; k < PCIR_LANES; k++) begin
-      window_q[k] <= (source[k+CHUNK_MAX] & {2 * ACC_W{shift_wide}}) |
-          (source[k+CHUNK_MAX/2] & {2 * ACC_W{shift_narrow}}) |
-          (window_q[k] & {2 * ACC_W{shift_hold}});
+      window_q[k] <= tag1_q.wide ? source[k+CHUNK_MAX] : source[k+CHUNK_MAX/2];
     end
   end
 
