@@ -90,14 +90,16 @@ was passed over by a skip (it starts at address 1 and no lane has
 
 with D0 = 48. Code symbol 0 is cut by the detection and is never committed.
 
-Every lane passes a delay line of 12 cycles (D0 samples) in flops, which keeps
-its sample, address, valid flag, symbol number and skip mark (below). The
-delay line is cleared at ``frame.detect`` and by reset, so lanes from before a
-detection never reach the accumulator.
+Every lane passes a delay line of 12 cycles (D0 samples), which keeps its
+sample, address, valid flag, symbol number and skip mark (below). The sample,
+address and symbol number of each lane sit in a 32 × 40-bit register file that
+is written and read in every cycle. Only the valid flags and marks are kept in
+flops. They are cleared at ``frame.detect`` and by reset, so lanes from before
+a detection never reach the accumulator.
 
 Each accumulator word (address a) holds a 2×20-bit accumulator, the last
-delayed sample written to it (2×8 bits) and the low two bits of that
-sample's code symbol. When a lane of code symbol ``k`` reaches the
+delayed sample written to it (2×8 bits), the low two bits of that
+sample's code symbol and a stale bit. When a lane of code symbol ``k`` reaches the
 accumulator at address ``a``, the word is read back. The stored sample is
 committed with the weight of code symbol ``k − 1`` if it belongs to that
 symbol, and the lane's own sample then replaces it. So while code symbol
@@ -141,12 +143,13 @@ skipped address itself:
   gap. A valid lane whose address is not the one after the previous valid
   lane (modulo N) carries a mark for the address it passed over. The first
   valid lane after ``frame.detect`` has no previous lane and carries no mark.
-- The mark travels with the lane through the delay line and is applied three
-  cycles after it leaves, together with the weights. It sets the stale flag of
-  the passed address.
-- A lane write clears the stale flag of its word. A stored sample is
-  committed only when the word is written, not stale and tagged with the
-  previous symbol.
+- The mark travels with the lane through the delay line. When it leaves, it
+  becomes a request of its own for the passed address, which reads the word
+  and writes it back with the stale bit set. Whether it writes is decided three
+  cycles after it leaves, together with the weights of the lanes beside it.
+- A lane write clears the stale bit of its word. A stored sample is
+  committed only when the word has been reached since the detection, is not
+  stale and is tagged with the previous symbol.
 - Marks of slots in a symbol above K are dropped, so the final pass still
   commits a sample of K whose address symbol K + 1 passed over. Marks still
   in flight when ``dec_last`` is taken belong to symbols K − 1 to K + 1, so
@@ -164,10 +167,10 @@ clamp. A word that was never written reads as 0.
 Start and end
 ~~~~~~~~~~~~~
 
-Accumulation starts at every ``frame.detect``. The written and stale flags,
-the symbol tags' validity (through the flags), the decision buffer, the delay
-line, the mark stages and the nonzero-weight count are cleared in that cycle,
-so a second detection in one RX window starts from an empty accumulator.
+Accumulation starts at every ``frame.detect``. The reached range (below), the
+decision buffer, the flags of the delay line, the bank pipeline and pending
+slots and the nonzero-weight count are cleared in that cycle, so a second
+detection in one RX window starts from an empty accumulator.
 
 Before ``dec_last``, accumulation is dropped in any cycle in which
 ``frame.state`` is ``RX_IDLE`` or ``RX_SEARCH`` (SFD timeout, abort, sample
@@ -193,9 +196,9 @@ cycle ``t + 12`` or, after one invalid lane, ``t + 13``. The frame timer
 delivers the decision of symbol k no later than that frame start, so it is
 registered by ``t + 14``. The lane leaves the delay line in cycle ``t + 12``
 and its weight is read in ``t + 15``, one cycle to spare. A bank conflict
-(below) delays a lane by one more cycle, which only adds margin. Marks are
-applied in the same cycle as the weight would be, so a mark from the slots
-of symbol K + 1 is always seen after ``dec_last`` and dropped. Decisions
+(below) delays a lane by one more cycle, which only adds margin. A mark
+decides on its write in the same stage as a lane reads its weight, so a mark
+from the slots of symbol K + 1 is always seen after ``dec_last`` and dropped. Decisions
 are kept in a four-entry buffer indexed by the low bits of the symbol, so
 the weight of symbol k − 1 is still held when the decision of k + 1 arrives.
 
@@ -220,39 +223,35 @@ bank ``a mod 8`` at row ``a div 8``. A word is laid out as:
      - delayed sample Q
    * - 57:56
      - code symbol of the delayed sample, low two bits
-   * - 63:58
+   * - 58
+     - stale bit
+   * - 63:59
      - zero
 
-A word is read in the cycle after its lane leaves the delay line, and written
-three cycles later. The same word is read again N addresses later, at least
-ten cycles even with a skip in every cycle, so a read never meets a write of
-the same word.
+A word is read in the cycle after its lane or mark leaves the delay line, and
+written three cycles later. The same word is read again N addresses later, at
+least ten cycles even with a skip in every cycle, so a read never meets a write
+of the same word.
 
-A written flag per word (1,024 flops) is set by the first write after a
-detection. That write stores an accumulator of zero with the sample, because
-nothing was stored to commit. The final pass also writes every word below N,
-and gives a word that was never written an accumulator of zero, so the
-correlator reads the banks without looking at the flags.
+The unit keeps no flag per word. Lanes and marks together reach every address
+in order from the first one after the detection, so the words reached so far
+are a range that starts at that first address. We keep its first and last
+address and a flag that is set when the run comes back to the first address.
+A request whose word has not been reached before writes an accumulator of
+zero, because nothing was stored to commit, and a mark there also sets the
+stale bit. A dropped mark still makes this write. The final pass writes every
+word below N and gives a word outside the range an accumulator of zero, so the
+correlator reads the banks as they are. The range is cleared by reset and at
+every ``frame.detect``.
 
-A stale flag per word (1,024 flops) is set by a mark and cleared by every lane
-write to the word. A mark arrives at least ten cycles after the last write of
-its word and at least ten cycles before the next read, so the two never meet.
-Both sets of flags are cleared by reset and at every ``frame.detect``.
-
-The marks of one cycle pass over addresses within seven consecutive
-positions, so they fall in distinct banks, and each bank has one mark port.
-Across the wrap at N mod 8 = 4 two marks can meet in one bank. The later one
-then waits a cycle in the bank's pending mark slot. With at most two skips a
-cycle, which the front guarantees, no mark of the next cycle reaches that
-bank, and the delay stays inside the ten-cycle margin.
-
-Four consecutive addresses modulo N always fall in four banks. The only
-collision comes from a skip across the frame wrap when N mod 8 = 4 (δ = 2 and
-odd L), where the lanes of one cycle can hold addresses ``a`` and ``a + 4 −
-N`` in one bank. The later lane is then held one cycle in the pending slot.
-The next cycle's lanes can't use that bank, because they follow on from
-``a + 5 − N``. With at most two skips a cycle only one pair of lanes can meet,
-so the banks share a single pending slot.
+The lanes of one cycle and the addresses they pass over are at most six
+consecutive addresses modulo N, so they fall in distinct banks except across
+the frame wrap when N mod 8 = 4 (δ = 2 and odd L). There, addresses ``a`` and
+``a + 4 − N`` meet in one bank, and with two skips in the cycle a second pair
+can meet too. The later request of a pair is held one cycle in one of two
+pending slots. The next cycle's requests can't use those banks, because they
+follow on from the last address of the run, so the hold stays inside the
+ten-cycle margin.
 
 Correlation
 -----------
@@ -316,8 +315,14 @@ A block takes ``C = F + (L − 1)·E`` loader cycles. When a block is done the
 lanes move their 32 taps into a 32-tap shadow register, from which the taps
 are streamed and written to the tap RAM while the next block computes. The
 shadow register holds the taps with their group carries, and a one-hot pointer
-selects the tap that is resolved and offered. The loader holds the chunk that
-finishes a block until the shadow register is empty.
+selects the tap that is resolved and offered.
+
+The last chunk of a block is issued at once, and the lanes keep the finished
+taps until the shadow register is empty. The taps are then handed over, and
+the next block issues its first chunk in the cycle after the handover. A block
+waits only at its first chunk, where the sliding register holds nothing that
+is needed, because the first element refills all 32 words. The sliding
+register therefore shifts by G in every cycle.
 
 Block order
 ~~~~~~~~~~~
@@ -368,8 +373,8 @@ When ``C ≥ 36``, the ``tap_last`` handshake comes
 
 after the rise of ``job_valid``, where ``n`` is the number of taps in the last
 block of the order. A block with ``C < 36`` waits for the shadow register
-instead. Its last chunk issues ``max(C, n_p + 4)`` cycles after the last chunk
-of the block before it, where ``n_p`` is the number of taps of that block. In
+instead. Its handover comes ``max(C, n_p + 4)`` cycles after the handover of
+the block before it, where ``n_p`` is the number of taps of that block. In
 general the ``tap_last`` handshake therefore comes
 ``C + 2 + n + Σ max(C, n_b + 4)`` cycles after the rise of ``job_valid``,
 where the sum runs over every block b of the order but the last.
@@ -464,13 +469,13 @@ can't happen in use.
 Reset
 -----
 
-Reset returns the unit to idle and clears the written and stale flags, the
-delay line, mark and pipeline valid flags, the decision buffer, the shadow
-register count,
-the job and stream handshakes and every status pulse. The RAM contents and
-the datapath registers are not reset. A reset in mid-accumulation followed by
-a clean frame gives a clean CIR, because that frame's detection clears the
-flags again and no word is read as data before its first write.
+Reset returns the unit to idle and clears the reached range, the delay line
+and pipeline valid flags and marks, the pending slots, the decision buffer,
+the shadow register count, the job and stream handshakes and every status
+pulse. The RAM contents, the register files of the delay line and the datapath
+registers are not reset. A reset in mid-accumulation followed by a clean frame
+gives a clean CIR, because that frame's detection clears the reached range
+again and no word is read as data before it has been reached.
 
 Assertions
 ----------
@@ -479,8 +484,8 @@ The checker ``eu_pcir_checker`` is bound to ``eu_pcir`` in every simulation.
 It checks that:
 
 - no accumulator bank gets a read and a write of the same row in one cycle,
-  no bank request is lost to a collision, and at most one bank sees a
-  collision in a cycle
+  no lane or mark request is lost to a collision, at most two banks see a
+  collision in a cycle, and banks are written only while accumulating
 - no tap RAM bank is read and written in one cycle, and the three tap RAM
   users never meet
 - ``job_valid``, ``tap_valid`` and their payloads are held until taken, and
@@ -489,13 +494,13 @@ It checks that:
   the N-th
 - ``job_done`` comes only after ``tap_last``, and ``cir_done`` follows it
 - every ``rd_valid`` taken while ``rd_ready`` gets one ``rd_data_valid``
-- all written and stale flags are clear after ``frame.detect``, and written
-  flags are set only while accumulating
+- a request finds its word unreached exactly when no lane or mark has reached
+  that word since ``frame.detect`` (checked against a flag per word kept in
+  the checker)
 - a stored sample is found eligible for commit exactly when it belongs to the
-  symbol before the request (checked against full symbol numbers kept in the
-  checker)
-- a mark never lands on a word in the cycle that the word is written, and no
-  bank gets more marks in a cycle than its mark port and pending slot take
+  symbol before the request and no mark of a symbol up to K has passed over
+  it since (checked against full symbol numbers kept in the checker), and a
+  mark is never eligible
 - ``tap_rd.ack`` answers a request, with ``err`` whenever the unit is busy
 
 Area

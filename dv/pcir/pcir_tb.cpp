@@ -788,6 +788,53 @@ void case_repeated_skips(int L, uint64_t seed) {
   report(cfg.name, bench.out);
 }
 
+// Two skips in one cycle across the wrap at N mod 8 = 4, where two pairs of lane and mark
+// requests meet in one bank each. The origin phase is chosen so that such a cycle occurs.
+int double_wrap_skip_cycles(const Schedule &sched, int size) {
+  int found = 0;
+  int previous = -1;
+  for (const Cycle &c : sched.cycles) {
+    int skips = 0;
+    bool wrapped = false;
+    for (const Lane &l : c.lane) {
+      if (!l.valid) continue;
+      if (previous >= 0 && l.addr != (previous + 1) % size) skips++;
+      if (previous >= 0 && l.addr < previous) wrapped = true;
+      previous = l.addr;
+    }
+    if (skips == 2 && wrapped) found++;
+  }
+  return found;
+}
+
+void case_double_skip_wrap(int L, uint64_t seed) {
+  CaseConfig cfg = make_case("double_skip_wrap_L" + std::to_string(L) + "_d2", L, 1, seed);
+  int size = 4 * L;
+  int symbols = 24;
+  for (int phase = 0; phase < 4; phase++) {
+    Rng rng(seed + phase);
+    Schedule sched(size, rng);
+    sched.forced_skips = {{size - 2, 4, symbols - 4}, {0, 4, symbols - 4}};
+    sched.idle(10, RX_SEARCH);
+    Reception rx = basic_rx(cfg, symbols, phase, rng);
+    for (auto &d : rx.decisions) d = std::array<int, 3>{1, -1, 1}[rng.range(0, 2)];
+    rx.signal.noise = 20;
+    sched.receive(rx, 0);
+    sched.idle(20, RX_IDLE);
+    int found = double_wrap_skip_cycles(sched, size);
+    if (found == 0) continue;
+    Bench bench(cfg);
+    bench.out.note("cycles with two skips across the wrap " + std::to_string(found));
+    bench.run(sched.cycles, 400000);
+    expect_cirs(bench, 1);
+    report(cfg.name, bench.out);
+    return;
+  }
+  Outcome out;
+  out.fail("no origin phase gives two skips in one cycle across the wrap");
+  report(cfg.name, out);
+}
+
 // Worst pairs for correlation time, checked against the cycle formula.
 void case_timing(int L, int dlog2, uint64_t seed) {
   CaseConfig cfg = make_case("corr_cycles_L" + std::to_string(L) + "_d" + std::to_string(1 << dlog2), L, dlog2, seed);
@@ -1028,6 +1075,8 @@ int main(int argc, char **argv) {
 
   case_repeated_skips(31, 211);
   case_repeated_skips(15, 311);
+  case_double_skip_wrap(31, 221);
+  case_double_skip_wrap(15, 321);
 
   // CORRELATION TIME
   case_timing(127, 2, 401);
