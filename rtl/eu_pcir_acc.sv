@@ -336,11 +336,10 @@ module eu_pcir_acc
   end
 
   // BANK STEERING
-  // Every lane and every address it passed over becomes a request, a mark being a read-modify-write
-  // that sets the stale bit. The requests of a cycle hold consecutive addresses, so they fall in
-  // distinct banks except across the wrap at N mod 8 = 4, where a run of up to six can meet
-  // itself in two banks. The later request of such a pair waits a cycle in a pending slot, and
-  // the next cycle's run never reaches its bank.
+  // A mark is a request of its own that rewrites the passed word with the stale bit set. The
+  // requests of a cycle hold up to six consecutive addresses, which meet in a bank only across the
+  // wrap at N mod 8 = 4, at most twice. The later request of a pair waits a cycle in a pending
+  // slot, and the next cycle's run never reaches its bank.
   sym_addr_t [LANES-1:0] mark_addr;
   sym_cnt_t  [LANES-1:0] mark_sym;
 
@@ -353,7 +352,7 @@ module eu_pcir_acc
     end
   end
 
-  // Reached words of the final pass, from the row and bank of the first and last address
+  // Reached words of the final pass
   logic [PCIR_BANKS-1:0] sweep_reached;
 
   always_comb begin
@@ -378,8 +377,7 @@ module eu_pcir_acc
   end
 
   // Requests run through the addresses in order from the first one after the detection, so a
-  // word has been reached before exactly when the run has come back to that first address, or
-  // in the final pass when the word lies between the first and the last address reached.
+  // word has been reached before once the run has come back to that first address.
   request_t  [   PCIR_BANKS-1:0]             steer_request;
   request_t  [PENDING_SLOTS-1:0]             steer_pending;
   logic      [PENDING_SLOTS-1:0][BANK_W-1:0] steer_pending_bank;

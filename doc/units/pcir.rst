@@ -509,53 +509,49 @@ Area
 We measure the unit with ``make synth-pcir``, which maps ``eu_pcir`` with its
 RAM macros to ASAP7 the way ``make synth`` maps the whole design, keeps the
 module hierarchy and then checks setup at the slow corner. The budget is
-60,000 cells per unit, and the unit is still above it. The same run finds a
-setup slack of at least 1.8 ns on the 4.0 ns clock at the slow corner, with
-ideal clocks and no wires.
+60,000 cells per unit. The same run counts 51,348 cells, of which 20 are
+macros (eight accumulator banks, four delay-line register files and four tap
+RAM banks), and finds a setup slack of at least 1.8 ns on the 4.0 ns clock at
+the slow corner, with ideal clocks and no wires.
 
 .. list-table::
    :header-rows: 1
 
    * - module
-     - cells before the rewrite
-     - cells now
+     - cells
+     - flops
    * - ``eu_pcir_acc``
-     - 40,842
-     - 30,787
+     - 16,604
+     - 2,306
    * - ``eu_pcir_corr``
-     - 66,086
-     - 26,452
+     - 23,670
+     - 3,644
    * - ``eu_pcir_taps``
-     - 10,801
-     - 9,961
+     - 9,958
+     - 2,230
    * - ``eu_pcir`` and the flat-port wrapper
-     - 1,091
-     - 1,092
-   * - total
-     - 118,832
-     - 68,304
+     - 1,096
+     - 328
 
-The flow maps every add operator to a delay-optimized adder and every
-register that may hold to a hold multiplexer, so most of the cut came from the
-way the datapaths are written:
+The flow maps every add operator to a delay-optimized adder and every register
+that may hold to a hold multiplexer, and it restructures a long ripple chain
+for speed, so the area follows from the way the datapaths are written:
 
 - every lane and commit adds or subtracts through one adder with the operand
   complemented and a carry in
 - the lanes keep their taps in 4-bit groups with carries, as described under
   Correlation, and carry no clamp
-- only the valid flags of the delay line and the bank pipeline take the reset,
-  so their data flops load in every cycle
+- the delay line keeps its data in register files, and only the valid flags
+  and marks of the delay line and the bank pipeline take the reset
+- no flag is kept per accumulator word, because the stale bit sits in the
+  word and the reached words form a range
 - the shadow register is loaded and read through AND-OR terms of one-hot
   selects, with a one-hot pointer in place of a shift
 - the loader reads a chunk through a bank rotation instead of one multiplexer
-  per word
-- the final pass writes every word, so the correlator reads the banks without
-  the written flags
-- the banks share one pending lane slot and take one mark each a cycle
+  per word, and the sliding register never holds
+- the final pass writes every word, so the correlator reads the banks as they
+  are
 
-What remains follows the structure of the unit. Traced back from the flops of
-the same netlist, the 32 lanes hold about 15,000 cells, the sliding register
-with its rotation about 9,000, the shadow register with its tap selection and
-resolution about 9,500, the written and stale flags with their decoders and
-read multiplexers about 13,500, the eight commit datapaths about 6,500 and the
-delay line about 4,000.
+Most of the remaining cells sit in the three wide registers. The lanes hold
+2,176 of the flops of ``eu_pcir_corr`` and the sliding register 1,280, and the
+shadow register holds 2,176 of the flops of ``eu_pcir_taps``.
