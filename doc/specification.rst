@@ -303,7 +303,7 @@ Reset
 ``rst_n`` is synchronous and active low, and it resets the whole block, the
 only clock domain. Every control register, state machine, flag and counter
 takes its reset value. RAM contents and datapath registers are not reset;
-the written flags of the accumulator and the valid flags of every pipeline
+the reached range of the accumulator and the valid flags of every pipeline
 make sure no stale value is ever used. While ``rst_n`` is low, ``pready`` is
 low, so no APB transfer completes, ``tx_en`` is low and the ADC stream is
 ignored. The first cycle after reset accepts a transfer like any other.

@@ -13,10 +13,10 @@ the first-path engine. It is built from four modules:
    * - module
      - job
    * - ``eu_pcir``
-     - unit state, RAM instances, job handshake and status
+     - unit state, accumulator and tap RAM instances, job handshake and status
    * - ``eu_pcir_acc``
-     - D0 delay line, decisions, bank pipeline, written and stale flags,
-       final commit
+     - D0 delay line and its register files, decisions, bank pipeline,
+       reached range, final commit
    * - ``eu_pcir_corr``
      - block order, chunk loader, sliding register, 32 lanes
    * - ``eu_pcir_taps``
