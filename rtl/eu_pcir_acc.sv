@@ -43,7 +43,7 @@ module eu_pcir_acc
   localparam int unsigned COUNT_W = $clog2(ACC_SYMS_MAX + 1);
   localparam int unsigned SUM_W = ACC_W + 1;
   localparam int unsigned PENDING_SLOTS = 2;
-  localparam int unsigned DELAY_DEPTH = 32;
+  localparam int unsigned DELAY_DEPTH = 32;  // smallest register file macro
   localparam int unsigned DELAY_PTR_W = $clog2(DELAY_DEPTH);
   localparam logic signed [ACC_W-1:0] ACC_LIMIT = ACC_W'((1 << (ACC_W - 1)) - 1);
 
