@@ -233,16 +233,16 @@ written three cycles later. The same word is read again N addresses later, at
 least ten cycles even with a skip in every cycle, so a read never meets a write
 of the same word.
 
-The unit keeps no flag per word. Lanes and marks together reach every address
-in order from the first one after the detection, so the words reached so far
-are a range that starts at that first address. We keep its first and last
-address and a flag that is set when the run comes back to the first address.
-A request whose word has not been reached before writes an accumulator of
-zero, because nothing was stored to commit, and a mark there also sets the
-stale bit. A dropped mark still makes this write. The final pass writes every
-word below N and gives a word outside the range an accumulator of zero, so the
-correlator reads the banks as they are. The range is cleared by reset and at
-every ``frame.detect``.
+The unit keeps no flag per word. A skip passes over exactly one address, so
+lanes and marks together reach every address in order from the first one after
+the detection, and the words reached so far form a range that starts there. We
+keep its first and last address and a flag that is set when the run comes back
+to the first address. A request whose word has not been reached before writes
+an accumulator of zero, because nothing was stored to commit, and a mark there
+also sets the stale bit. A dropped mark still makes this write. The final pass
+writes every word below N and gives a word outside the range an accumulator of
+zero, so the correlator reads the banks as they are. The range is cleared by
+reset and at every ``frame.detect``.
 
 The lanes of one cycle and the addresses they pass over are at most six
 consecutive addresses modulo N, so they fall in distinct banks except across
