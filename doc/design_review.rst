@@ -3,7 +3,8 @@ Design review findings
 
 The plan was reviewed before any RTL was written, by reviewers who worked
 concrete cases through it. A second reading of the plan against the
-requirements added the cases C1 to C6. Every finding below holds for the plan
+requirements added the cases C1 to C6, and a later change to the
+preamble accumulator added C7. Every finding below holds for the plan
 as it was read, and the fix is part of the specification. The last column
 names the test or run that shows the fix, or says plainly that it does not
 exist yet.
@@ -158,8 +159,8 @@ exist yet.
        detection finds the written flags set and adds onto the dropped
        frame's sums, leaving a ghost path about 10 dB above the real one.
      - serious
-     - Written flags, delayed-sample validity and symbol count cleared at
-       every detection.
+     - Written state (now the reached range of C7), delayed-sample
+       validity and symbol count cleared at every detection.
      - ``test-pcir``: ``sfd_missed_redetect_search`` and
        ``sfd_missed_redetect_direct``. ``test-loopback``: ``sfd_missed``.
        ``test-top``: ``sfd_timeout_open_*``.
@@ -214,3 +215,15 @@ exist yet.
        round and slot.
      - ``test-twr``: ``stale_remote`` (a set of an earlier round is never
        used) and ``replaced_remote``
+   * - C7
+     - The written flags were replaced by a reached range (first and last
+       address since the detection). With δ = 2 and odd L, two skips in one
+       cycle across the frame wrap put two pairs of requests in one bank,
+       and a single pending slot would drop the second.
+     - serious
+     - Two pending slots. The range relies on a skip passing over exactly
+       one address, which the frame timer guarantees and its checker
+       asserts.
+     - ``test-pcir``: ``double_skip_wrap_L31_d2`` and
+       ``double_skip_wrap_L15_d2``, plus the C1 and R6 cases above on the
+       new accumulator
