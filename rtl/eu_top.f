@@ -22,6 +22,13 @@ eu_fifo_if.sv
 eu_sync.sv
 eu_ram_1r1w.sv
 eu_ram_sp.sv
+eu_regs_pkg.sv
+eu_regs_apb_if.sv
+eu_regs_cfg.sv
+eu_regs_ctrl.sv
+eu_regs_status.sv
+eu_regs_tap.sv
+eu_regs_range.sv
 eu_regs.sv
 eu_sincos_rom.sv
 eu_front_coef_rom.sv

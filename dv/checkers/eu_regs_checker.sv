@@ -205,9 +205,9 @@ bind eu_regs eu_regs_checker #(
     .tap_addr       (tap_rd.addr),
     .tap_ack        (tap_rd.ack),
     .tap_err        (tap_rd.err),
-    .cfg            (cfg),
-    .irq_status     (irq_status),
-    .irq_enable     (irq_enable),
-    .irq_set        (irq_set),
-    .irq_clear      (irq_clear)
+    .cfg            (u_cfg.cfg),
+    .irq_status     (u_status.irq_status),
+    .irq_enable     (u_status.irq_enable),
+    .irq_set        (u_status.irq_set),
+    .irq_clear      (u_status.irq_clear)
 );

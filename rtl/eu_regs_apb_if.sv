@@ -1,0 +1,47 @@
+// Decoded APB accesses from the register target to its register groups and unit ranges.
+interface eu_regs_apb_if;
+  import eu_pkg::*;
+  import eu_regs_pkg::*;
+
+  // ACCESS PHASE
+  logic                       access;  // psel and penable, out of reset
+  logic                       write;
+  apb_addr_t                  addr;
+  apb_data_t                  wdata;
+  logic      [APB_STRB_W-1:0] strb;
+  logic                       secure;  // pprot[1] is zero
+  reg_sel_e                   sel;
+
+  // LOCAL REGISTERS
+  logic                       reg_write;  // a legal write, taking effect in this cycle
+  logic                       reg_read;  // a legal read, completing in this cycle
+  apb_data_t                  byte_mask;
+  apb_data_t                  write_bits;  // wdata on the strobed lanes
+
+  // LOCKS
+  logic                       frame_active;  // a frame or its CIR, STS or relay work is active
+  logic                       locked;  // a frame or a round is active
+
+  // RESPONSES, zero when the group does not hold the address
+  logic                       cfg_hit;
+  apb_data_t                  cfg_rdata;
+  apb_data_t                  ctrl_rdata;
+  apb_data_t                  status_rdata;
+  logic                       tap_done;  // the tap read has its answer
+  logic                       tap_err;
+  apb_data_t                  tap_rdata;
+
+  modport target(
+      output access, write, addr, wdata, strb, secure, sel,
+      output reg_write, reg_read, byte_mask, write_bits, frame_active, locked,
+      input cfg_hit, cfg_rdata, ctrl_rdata, status_rdata, tap_done, tap_err, tap_rdata
+  );
+  modport cfg(input addr, sel, reg_write, byte_mask, write_bits, output cfg_hit, cfg_rdata);
+  modport ctrl(
+      input sel, reg_write, reg_read, byte_mask, write_bits, frame_active, locked,
+      output ctrl_rdata
+  );
+  modport status(input sel, reg_write, byte_mask, write_bits, locked, output status_rdata);
+  modport tap(input access, write, addr, sel, output tap_done, tap_err, tap_rdata);
+  modport range(input access, write, addr, wdata, strb, secure, sel, frame_active, locked);
+endinterface
