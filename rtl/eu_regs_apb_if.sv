@@ -22,7 +22,7 @@ interface eu_regs_apb_if;
   logic                       frame_active;  // a frame or its CIR, STS or relay work is active
   logic                       locked;  // a frame or a round is active
 
-  // RESPONSES, zero when the group does not hold the address
+  // RESPONSES, read words are zero unless the group holds the address
   logic                       cfg_hit;
   apb_data_t                  cfg_rdata;
   apb_data_t                  ctrl_rdata;

@@ -53,10 +53,8 @@ module eu_regs_status
     sticky_set[STICKY_LOOP_SAT] = csr.loop_sat;
   end
 
-  assign irq_clear = (apb.reg_write && apb.sel == SEL_IRQ_STATUS) ? apb.write_bits[IRQ_BITS-1:0] :
-      '0;
-  assign sticky_clear = (apb.reg_write && apb.sel == SEL_STICKY) ?
-      apb.write_bits[STICKY_BITS-1:0] : '0;
+  assign irq_clear = apb.reg_write && apb.sel == SEL_IRQ_STATUS ? apb.write_bits[IRQ_BITS-1:0] : '0;
+  assign sticky_clear = apb.reg_write && apb.sel == SEL_STICKY ? apb.write_bits[STICKY_BITS-1:0] : '0;
 
   // Set wins over a clear in the same cycle, so no event is lost.
   always_ff @(posedge clk) begin
