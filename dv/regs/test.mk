@@ -10,8 +10,8 @@ build-regs:
 	$(VERILATOR) --cc --exe --build -j 2 --assert $(VFLAGS_COMMON) \
 	  --x-assign unique --x-initial unique --top-module eu_regs_tb \
 	  --Mdir $(REGS_BUILD)/obj -CFLAGS "-O1 -I$(CURDIR)/sw" \
-	  -F dv/regs/regs.f dv/checkers/eu_regs_checker.sv \
-	  dv/checkers/eu_regs_tap_checker.sv dv/regs/eu_regs_tb.sv \
+	  -F dv/regs/regs.f dv/checkers/eu_regs_checker.sv dv/checkers/eu_regs_tap_checker.sv \
+	  dv/checkers/eu_regs_range_checker.sv dv/regs/eu_regs_tb.sv \
 	  $(CURDIR)/dv/regs/eu_regs_harness.cpp
 
 test-regs: build-regs
