@@ -8,6 +8,7 @@ smtbmc bitwuzla
 [script]
 read_slang eu_pkg.sv eu_result_fifo.sv eu_result_fifo_formal.sv --top eu_result_fifo_formal -G RECORDS=2
 prep -top eu_result_fifo_formal
+memory_map -rom-only
 
 [files]
 rtl/eu_pkg.sv

@@ -8,6 +8,7 @@ smtbmc bitwuzla
 [script]
 read_slang eu_pkg.sv eu_ram_1r1w.sv eu_sts_corr_fifo.sv eu_sts_corr_fifo_formal.sv --top eu_sts_corr_fifo_formal -G BANK_DEPTH=4
 prep -top eu_sts_corr_fifo_formal
+memory_map -rom-only
 
 [files]
 rtl/eu_pkg.sv

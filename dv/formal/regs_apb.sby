@@ -1,0 +1,21 @@
+[options]
+mode prove
+depth 8
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang eu_pkg.sv eu_csr_if.sv eu_tap_rd_if.sv eu_sts_rd_if.sv eu_reg_bus_if.sv eu_round_if.sv eu_regs.sv eu_regs_formal.sv --top eu_regs_formal
+prep -top eu_regs_formal
+memory_map -rom-only
+
+[files]
+rtl/eu_pkg.sv
+rtl/eu_csr_if.sv
+rtl/eu_tap_rd_if.sv
+rtl/eu_sts_rd_if.sv
+rtl/eu_reg_bus_if.sv
+rtl/eu_round_if.sv
+rtl/eu_regs.sv
+dv/formal/eu_regs_formal.sv
