@@ -2,10 +2,11 @@
 set -u
 build=$1
 shift
+limit=${FORMAL_TIMEOUT:-1800}
 status=0
 for task in "$@"; do
   mkdir -p "$build"
-  if timeout 1800 sby -f -d "$build/$task" "dv/formal/$task.sby" > "$build/$task.log" 2>&1 &&
+  if timeout "$limit" sby -f -d "$build/$task" "dv/formal/$task.sby" > "$build/$task.log" 2>&1 &&
       grep -q "DONE (PASS, rc=0)" "$build/$task.log"; then
     echo "PASS formal.$task ($(grep -o 'successful proof by [a-z-]*' "$build/$task.log"))"
   else

@@ -1,7 +1,13 @@
 FORMAL_BUILD := $(BUILD)/formal
+FORMAL_TASKS := result_fifo sts_corr_fifo regs_apb key tsr_tx round_record round_abort div_small
 
-.PHONY: formal-range
+.PHONY: formal formal-range
 SWEEPS += formal-range
+
+# Every task must close by k-induction within its time limit
+formal:
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test formal \
+	  --run "FORMAL_TIMEOUT=300 dv/formal/prove.sh $(FORMAL_BUILD) $(FORMAL_TASKS)"
 
 formal-range:
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test formal-range \
