@@ -36,13 +36,26 @@ module eu_regs_checker
     input cir_idx_t                    tap_addr,
     input logic                        tap_ack,
     input logic                        tap_err,
+    input logic                        sts_req,
+    input logic                        sts_ack,
+    input logic                        sts_err,
+    input logic                        sts_busy,
+    input logic                        relay_busy,
+    input logic        [          5:0] range_err,        // loop, STS, relay, key, round, FIFO
+    input logic                        round_active,
+    input logic                        round_rx_start,
+    input logic                        round_tx_start,
+    input logic                        round_abort,
 
     // INTERNAL STATE
-    input logic [CFG_WORDS-1:0][APB_DATA_W-1:0] cfg,
-    input logic [ IRQ_BITS-1:0]                 irq_status,
-    input logic [ IRQ_BITS-1:0]                 irq_enable,
-    input logic [ IRQ_BITS-1:0]                 irq_set,
-    input logic [ IRQ_BITS-1:0]                 irq_clear
+    input logic [ CFG_WORDS-1:0][APB_DATA_W-1:0] cfg,
+    input logic [  IRQ_BITS-1:0]                 irq_status,
+    input logic [  IRQ_BITS-1:0]                 irq_enable,
+    input logic [  IRQ_BITS-1:0]                 irq_set,
+    input logic [  IRQ_BITS-1:0]                 irq_clear,
+    input logic [           4:0]                 sticky,
+    input logic [APB_DATA_W-1:0]                 timer_lo,
+    input logic [           7:0]                 timer_hi
 );
 
   logic access;
@@ -109,6 +122,95 @@ module eu_regs_checker
   assert property (access && !pwrite && paddr == REG_CTRL |-> !pslverr && prdata == '0);
   a_id_reads_block :
   assert property (access && !pwrite && paddr == REG_ID |-> !pslverr && prdata == BLOCK_ID);
+
+  // REGISTER MAP
+  logic map_read_only;
+  logic map_frame_locked;
+  logic map_writable;
+  logic map_window;
+  logic map_range;
+  logic map_locked;
+  logic map_range_err;
+  logic map_tap_err;
+  logic map_error;
+  logic window_read;
+
+  assign map_read_only = paddr == 16'h0000 || paddr == 16'h0008 ||
+      (paddr >= 16'h0180 && paddr <= 16'h01A8);
+  assign map_frame_locked = (paddr >= 16'h0100 && paddr <= 16'h0118) ||
+      (paddr >= 16'h0120 && paddr <= 16'h0134) || (paddr >= 16'h0140 && paddr <= 16'h0150) ||
+      (paddr >= 16'h0200 && paddr <= 16'h022C);
+  assign map_writable = paddr == 16'h0004 || paddr == 16'h000C || paddr == 16'h0010 ||
+      paddr == 16'h0014 || paddr == 16'h0154 || paddr == 16'h0158;
+  assign map_window = (paddr >= 16'h8000 && paddr <= 16'h9FFF) ||
+      (paddr >= 16'hA000 && paddr <= 16'hA7FF);
+  assign map_range = paddr >= 16'h0300 && paddr <= 16'h06FF;
+  assign map_locked = frame_active || sts_busy || relay_busy || round_active;
+  assign window_read = access && map_window && !pwrite && paddr[1:0] == 2'b00;
+
+  always_comb begin
+    map_range_err = range_err[5];
+    if (paddr <= 16'h033F) map_range_err = range_err[0];
+    else if (paddr <= 16'h037F) map_range_err = range_err[1];
+    else if (paddr <= 16'h03FF) map_range_err = range_err[2];
+    else if (paddr <= 16'h04FF) map_range_err = range_err[4];
+    else if (paddr <= 16'h05FF) map_range_err = range_err[3];
+  end
+
+  // The answer of the tap unit decides the error of a window read.
+  logic tap_answer;
+  logic sts_answer;
+
+  assign tap_answer = tap_req && (tap_ack || tap_err);
+  assign sts_answer = sts_req && (sts_ack || sts_err);
+
+  always_ff @(posedge clk) begin
+    if (tap_answer) map_tap_err <= tap_err;
+    if (sts_answer) map_tap_err <= sts_err;
+  end
+
+  assign map_error = paddr[1:0] != 2'b00 || (map_range ? map_range_err :
+      !(map_read_only || map_frame_locked || map_writable || map_window) ||
+      (pwrite && (map_read_only || map_window)) || (pwrite && map_frame_locked && map_locked) ||
+      (window_read && map_tap_err));
+
+  a_error_exact :
+  assert property (access && pready |-> pslverr == map_error);
+
+  // Window reads complete in the cycle after the tap unit answers.
+  a_window_request :
+  assert property (window_read && !pready && !tap_req && !sts_req |=> tap_req || sts_req);
+  a_window_ready :
+  assert property (window_read && (tap_answer || sts_answer) |=> access && pready);
+
+  // An errored write changes no register and gives no command
+  a_error_write_no_effect :
+  assert property (access && pready && pslverr && pwrite |=> $stable(
+      cfg
+  ) && $stable(
+      irq_enable
+  ) && $stable(
+      {timer_lo, timer_hi}
+  ) && ($past(
+      irq_status
+  ) & ~irq_status) == '0 && ($past(
+      sticky
+  ) & ~sticky) == '0);
+  a_error_write_no_command :
+  assert property (access && pready && pslverr && pwrite |=> rx_start == $past(
+      round_rx_start
+  ) && tx_start == $past(
+      round_tx_start
+  ) && abort == $past(
+      round_abort
+  ) && !zeroize && !timer_load);
+
+  // The key range never returns data
+  a_key_reads_zero :
+  assert property (access && !pwrite && paddr >= 16'h0500 && paddr <= 16'h05FF |-> prdata == '0);
+  a_zeroize_command :
+  assert property (access && pready && !pslverr && pwrite && paddr == REG_CTRL && pstrb[0] &&
+      pwdata[CTRL_ZEROIZE] |=> zeroize && abort);
 
   // TAP READ HANDSHAKE
   a_tap_req_held :
@@ -177,37 +279,52 @@ endmodule
 bind eu_regs eu_regs_checker #(
     .CFG_WORDS(CFG_WORDS)
 ) u_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .psel           (psel),
-    .penable        (penable),
-    .pwrite         (pwrite),
-    .paddr          (paddr),
-    .pwdata         (pwdata),
-    .pstrb          (pstrb),
-    .prdata         (prdata),
-    .pready         (pready),
-    .pslverr        (pslverr),
-    .irq            (irq),
-    .rx_start       (csr.rx_start),
-    .tx_start       (csr.tx_start),
-    .abort          (csr.abort),
-    .zeroize        (csr.zeroize),
-    .timer_load     (csr.timer_load),
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .prdata(prdata),
+    .pready(pready),
+    .pslverr(pslverr),
+    .irq(irq),
+    .rx_start(csr.rx_start),
+    .tx_start(csr.tx_start),
+    .abort(csr.abort),
+    .zeroize(csr.zeroize),
+    .timer_load(csr.timer_load),
     .timer_value_low(csr.timer_value[CYCLE_LSB-1:0]),
-    .rx_state       (csr.rx_state),
-    .tx_busy        (csr.tx_busy),
-    .cir_busy       (csr.cir_busy),
-    .code_len       (csr.frame_cfg.code_len),
-    .delta_log2     (csr.frame_cfg.delta_log2),
-    .sym_samples    (csr.frame_cfg.sym_samples),
-    .tap_req        (tap_rd.req),
-    .tap_addr       (tap_rd.addr),
-    .tap_ack        (tap_rd.ack),
-    .tap_err        (tap_rd.err),
-    .cfg            (cfg),
-    .irq_status     (irq_status),
-    .irq_enable     (irq_enable),
-    .irq_set        (irq_set),
-    .irq_clear      (irq_clear)
+    .rx_state(csr.rx_state),
+    .tx_busy(csr.tx_busy),
+    .cir_busy(csr.cir_busy),
+    .code_len(csr.frame_cfg.code_len),
+    .delta_log2(csr.frame_cfg.delta_log2),
+    .sym_samples(csr.frame_cfg.sym_samples),
+    .tap_req(tap_rd.req),
+    .tap_addr(tap_rd.addr),
+    .tap_ack(tap_rd.ack),
+    .tap_err(tap_rd.err),
+    .sts_req(sts_rd.req),
+    .sts_ack(sts_rd.ack),
+    .sts_err(sts_rd.err),
+    .sts_busy(csr.sts_busy),
+    .relay_busy(csr.relay_busy),
+    .range_err({
+      fifo_bus.err, round_bus.err, key_bus.err, relay_bus.err, sts_bus.err, loop_bus.err
+    }),
+    .round_active(round.active),
+    .round_rx_start(round.rx_start),
+    .round_tx_start(round.tx_start),
+    .round_abort(round.frame_abort),
+    .cfg(cfg),
+    .irq_status(irq_status),
+    .irq_enable(irq_enable),
+    .irq_set(irq_set),
+    .irq_clear(irq_clear),
+    .sticky(sticky),
+    .timer_lo(timer_lo),
+    .timer_hi(timer_hi)
 );
