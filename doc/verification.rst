@@ -280,10 +280,166 @@ table because its line in the early sums is gone. The table holds 59 rows.
      - 3
      - yes
 
+Formal
+------
+
+``make formal`` proves the blocks where simulation most easily misses a
+fault: ordering, nothing lost or duplicated, exact flags and error cases, and
+the schedule of a delayed transmission. Each task wraps one block (or two
+that meet at an interface) in a harness under ``dv/formal/`` and runs
+SymbiYosys with bitwuzla in prove mode, so every proof below is complete by
+k-induction for every input sequence. Each harness holds reset in the first
+cycle and leaves every other input free, except for the rules that the
+specification puts on the block's neighbours. The properties are immediate
+assertions, as Yosys reads them. A task that fails, times out after five
+minutes or ends undecided prints ``FAIL``.
+
+Order and loss are checked with two chosen entries. The harness picks two
+constant data values and two arbitrary pushes that carry them, counts the
+entries ahead of each and checks the value when it reaches the head. Each
+harness also asserts a few induction lemmas that tie the block's own storage
+or sequence state to the model (the chosen word sits at its place in the
+FIFO, the staged TX times equal the model's start, the record sequence
+points at the lowest slot still due). They are proved like the properties,
+but they name internal signals and must follow the RTL when it changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 40 10 8 10
+
+   * - task
+     - block, size
+     - properties
+     - method
+     - k
+     - runtime
+   * - ``result_fifo``
+     - ``eu_result_fifo``, 2 records
+     - words leave in push order, each once, a record is taken whole when
+       eight places are free after a pop in the same cycle and is otherwise
+       dropped with ``overflow`` in the next cycle, LEVEL equals the words
+       held and ``empty`` is exact
+     - k-induction
+     - 4
+     - 2 s
+   * - ``result_fifo_full``
+     - ``eu_result_fifo``, 16 records
+     - the same at the shipped size
+     - k-induction
+     - 4
+     - 88 s
+   * - ``sts_corr_fifo``
+     - ``eu_sts_corr_fifo``, 8 quads
+     - quads leave in write order, each once, the two quads of a cycle are
+       dropped together when they do not fit, and ``empty`` and the room
+       flag are exact
+     - k-induction
+     - 4
+     - 1 s
+   * - ``regs_apb``
+     - ``eu_regs``
+     - a register transfer completes in its first access cycle, a tap window
+       read within four wait states, PSLVERR is set exactly in the cases of
+       the APB transfers table (a unit range returns its unit's error), it
+       comes only with PREADY and zero PRDATA, and an errored write changes
+       no register, clears no W1C bit and gives no command
+     - k-induction
+     - 8
+     - 8 s
+   * - ``key``
+     - ``eu_regs`` with ``eu_sts_gen``
+     - every read in the key range returns zero, and two cycles after a CTRL
+       write with ZEROIZE the key, KEY_VALID, the AES state, the keystream
+       buffer and the counter block are zero
+     - k-induction
+     - 4
+     - 9 s
+   * - ``tsr_tx``
+     - ``eu_tsr``
+     - the counter steps by 256 and loads bits 39:8, a delayed TX starts
+       exactly when the counter reaches RMARKER − 128·(P + S)·L·δ − 768 in
+       bits 39:8 with the lane of bit 7, a TX that is late at the third cycle
+       or meets an RX frame sets TX_LATE and TX_DONE and never starts, and an
+       abort or lock loss ends it without a start
+     - k-induction
+     - 6
+     - 3 s
+   * - ``round_record``
+     - ``eu_round_record``, rounds without an abort
+     - one round record per slot of the round (the initiator's M slots, the
+       responder's OWN_SLOT) in slot order, each with LENGTH 8, none missing
+       when the record path goes idle, and ranging records only after the
+       last round record
+     - k-induction
+     - 6
+     - 4 s
+   * - ``round_abort``
+     - ``eu_round_record`` with aborts
+     - nothing is pushed after an abort
+     - fails at step 5
+     - 6
+     - 6 s
+   * - ``div_small``
+     - ``eu_div_iter``, 16/8/8
+     - lockstep with long division, as in ``make formal-range``
+     - k-induction
+     - 60
+     - 27 s
+
+The runtimes are those of one ``make formal`` on the shared machine, 68 s in
+all. ``make formal-range`` keeps the three divider tasks of the timestamp
+unit section as a sweep.
+
+The neighbours' rules that the harnesses assume are:
+
+- STS sample FIFO: the second quad of a cycle comes only with the first, and
+  a quad is popped only while one is held.
+- Register block: the APB master keeps a transfer stable until PREADY, the
+  unit ranges answer in the access cycle, and a tap unit answers once, one or
+  two cycles after it first sees the request (the preamble CIR takes one, the
+  STS correlator up to P/4).
+- Timestamp unit: TX_START comes only with a legal (L, δ) pair and TX_BUSY
+  clear, TIMER_LOAD only while TX_BUSY is clear, and the frame configuration,
+  TX_TIME and TX_LEAD are held while TX_BUSY is set, as the lock holds them.
+- Round records: START and the record sequence begin only while the record
+  path is idle and never together, an abort never comes with the start of the
+  sequence, and the round configuration is held while the path is busy.
+
+``round_abort`` fails on a real fault, listed in the known issues. An abort
+that arrives in a cycle where the record path sits between two records (the
+first cycle of S_RECORDS, or the cycle after a push) does not drop the record
+that the path picks in that cycle, so that record is pushed after the round
+has ended. The lemmas of the round harness are written for rounds without an
+abort, so once the RTL is fixed the abort task may need lemmas of its own to
+close.
+
+The same properties run in every simulation as concurrent assertions of the
+bound checkers:
+
+- ``eu_result_fifo_checker``: a word model of the FIFO (``a_level_model``,
+  ``a_word_order``, ``a_drop_flagged``).
+- ``eu_sts_corr_checker``: a quad model of the sample FIFO
+  (``a_fifo_pair_after_quad``, ``a_fifo_empty``, ``a_fifo_room_exact``,
+  ``a_fifo_order``).
+- ``eu_regs_checker``: the register map (``a_error_exact``,
+  ``a_window_request``, ``a_window_ready``, ``a_error_write_no_effect``,
+  ``a_error_write_no_command``, ``a_key_reads_zero``,
+  ``a_zeroize_command``), with ``a_zeroize_clears`` and ``a_key_read_zero``
+  of ``eu_sts_gen_checker`` for the generator side.
+- ``eu_tsr_checker``: a schedule model (``a_start_on_chip``,
+  ``a_start_kept``, ``a_late_or_leaves``).
+- ``eu_round_checker``: the slots of the round (``a_round_record_order``,
+  ``a_round_records_complete``, ``a_ranging_after_round``,
+  ``a_no_push_after_abort``).
+
+The proofs do not cover the sample FIFO at its shipped 256 quads, the three cycles from the start pulse to the first chip in the
+transmit sequencer, which ``make test-txts`` checks, or a bound on the time
+the record path takes, which depends on the ranging engine's 193 cycles.
+
 Not run yet
 -----------
 
-Coverage and formal proofs beyond the divider are not built. ``make pnr``
+Coverage is not built. ``make pnr``
 and ``make gls-reset`` run one unit at a time outside the per-landing check,
 and only the units named in the README have been run. Targets 2 and 3 are
 missed and stand in the known-issues list with their figures.

@@ -15,9 +15,15 @@ module eu_sts_corr_checker
     input logic     acc_done,
 
     // SAMPLE FIFO
-    input logic fifo_room,
-    input logic fifo_pop,
-    input logic fifo_empty,
+    input logic                 fifo_room,
+    input logic                 fifo_pop,
+    input logic                 fifo_empty,
+    input logic                 fifo_clear,
+    input logic                 quad_valid,
+    input csample_t [LANES-1:0] quad,
+    input logic                 pair_valid,
+    input csample_t [LANES-1:0] pair,
+    input csample_t [LANES-1:0] pop_quad,
 
     // POLARITIES
     input logic                    gen_start,
@@ -65,6 +71,56 @@ module eu_sts_corr_checker
 
   a_pop_not_empty :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_pop |-> !fifo_empty && owned);
+
+  // Quads leave in write order, each once, and the two quads of a cycle are
+  // taken together or dropped together.
+  localparam int unsigned FIFO_DEPTH = 256;
+  localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
+
+  typedef logic [LANES*2*SAMPLE_W-1:0] quad_word_t;
+
+  quad_word_t                  fifo_words     [FIFO_DEPTH];
+  logic       [FIFO_PTR_W-1:0] fifo_head;
+  logic       [FIFO_PTR_W-1:0] fifo_tail;
+  logic       [  FIFO_PTR_W:0] fifo_count;
+  logic       [  FIFO_PTR_W:0] fifo_writes;
+  logic                        fifo_fits;
+  quad_word_t                  fifo_head_word;
+
+  assign fifo_writes = (FIFO_PTR_W + 1)'(quad_valid) + (FIFO_PTR_W + 1)'(pair_valid);
+  assign fifo_fits = int'(fifo_count) + int'(fifo_writes) - int'(fifo_pop) <= FIFO_DEPTH;
+  assign fifo_head_word = fifo_words[fifo_head];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || fifo_clear) begin
+      fifo_head  <= '0;
+      fifo_tail  <= '0;
+      fifo_count <= '0;
+    end else begin
+      if (fifo_pop) fifo_head <= fifo_head + 1'b1;
+      if (fifo_fits) begin
+        if (quad_valid) fifo_words[fifo_tail] <= quad;
+        if (pair_valid) fifo_words[fifo_tail+1'b1] <= pair;
+        fifo_tail <= fifo_tail + FIFO_PTR_W'(fifo_writes);
+      end
+      fifo_count <= fifo_count - (FIFO_PTR_W + 1)'(fifo_pop) + (fifo_fits ? fifo_writes : '0);
+    end
+  end
+
+  a_fifo_pair_after_quad :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_valid |-> quad_valid);
+
+  a_fifo_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_empty == (fifo_count == '0));
+
+  a_fifo_room_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_room == fifo_fits);
+
+  a_fifo_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_pop && !fifo_clear |=> pop_quad == $past(
+      fifo_head_word
+  ));
 
   a_pol_taken_valid :
   assert property (@(posedge clk) disable iff (!rst_n) gen_ready |-> gen_valid && owned);
@@ -244,6 +300,12 @@ bind eu_sts_corr eu_sts_corr_checker u_eu_sts_corr_checker (
     .fifo_room    (u_fifo.room),
     .fifo_pop     (pop),
     .fifo_empty   (fifo_empty),
+    .fifo_clear   (clear),
+    .quad_valid   (quad_valid),
+    .quad         (quad),
+    .pair_valid   (pair_valid),
+    .pair         (pair),
+    .pop_quad     (pop_quad),
     .gen_start    (sts.start),
     .gen_stop     (sts.stop),
     .gen_valid    (sts.valid),
