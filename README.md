@@ -67,6 +67,9 @@ The test command is `make ci`, which runs:
   `dv/*/test.mk`, with the bound checkers of `dv/checkers/` compiled in.
 - `make elab`: Yosys reads the whole design through slang and fails on a
   latch, a combinational loop, or an undriven or multiply driven net.
+- `make formal`: SymbiYosys proofs by k-induction of the result FIFO, the
+  STS sample FIFO, the APB target, the key path, the delayed TX and the round
+  records (verification notes, section Formal).
 - `make mutants`: the one-line faults of `dv/mutants/mutants.tsv`, each
   applied to a copy of the tree and run against the test that must catch it,
   half the cores at a time (the faults are deliberate test bugs and never
