@@ -82,7 +82,7 @@ sweep of target 2, the receive-chain checks and the unit sweeps),
 synthesizes the design for ASAP7, times the netlist and counts every unit.
 
 `.ci/run` checks that the tools it needs are on the machine and calls `make ci`.
-Verilator, slang, Yosys, eqy and bitwuzla come with the machine image. The
+Verilator, slang, Yosys, SymbiYosys, eqy and bitwuzla come with the machine image. The
 OpenSSL development package (`libssl-dev`), whose AES the STS tests use as
 the reference, is installed by `.ci/run` when it is missing.
 
