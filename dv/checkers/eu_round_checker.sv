@@ -16,6 +16,9 @@ module eu_round_checker
     input logic                                  round_done,
     input logic         [STS_BLOCK_OFFSET_W-1:0] block_offset,
     input logic                                  records_busy,
+    input logic                                  records_go,
+    input logic                                  records_abort,
+    input logic                                  table_clear,
 
     // FRAME UNITS
     input rx_state_e rx_state,
@@ -131,6 +134,56 @@ module eu_round_checker
   a_no_records_in_round :
   assert property (!active && !records_busy |-> !push);
 
+  // ROUND RECORDS
+  // One round record per slot of the round (the initiator's M slots, the
+  // responder's own slot), in slot order, and ranging records only after them.
+  logic [ROUND_SLOTS_MAX-1:0] expected;
+  logic [ROUND_SLOTS_MAX-1:0] seen;
+  logic [ROUND_SLOTS_MAX-1:0] left;
+  logic [ROUND_SLOTS_MAX-1:0] first_left;
+  logic [ROUND_SLOTS_MAX-1:0] push_slot;
+  logic                       records_open;
+  logic                       records_stopped;
+
+  assign left       = expected & ~seen;
+  assign first_left = left & -left;
+  assign push_slot  = ROUND_SLOTS_MAX'(1) << header[HDR_SLOT_LSB+:ROUND_SLOT_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || table_clear) begin
+      expected        <= '0;
+      seen            <= '0;
+      records_open    <= 1'b0;
+      records_stopped <= 1'b0;
+    end else begin
+      if (records_go) begin
+        expected <= cfg.responder ? ROUND_SLOTS_MAX'(1) << cfg.own_slot :
+            ROUND_SLOTS_MAX'((9'd1 << (cfg.slots + 4'd1)) - 9'd1);
+        seen <= '0;
+        records_open <= 1'b1;
+        records_stopped <= 1'b0;
+      end else if (push && !header[HDR_RANGING]) begin
+        seen <= seen | push_slot;
+      end
+      if (records_abort) begin
+        records_open    <= 1'b0;
+        records_stopped <= 1'b1;
+      end
+    end
+  end
+
+  a_round_record_order :
+  assert property (push && !header[HDR_RANGING] |-> records_open && push_slot == first_left);
+
+  a_round_records_complete :
+  assert property (records_open && !records_busy |-> left == '0);
+
+  a_ranging_after_round :
+  assert property (push && header[HDR_RANGING] |-> left == '0 && !records_stopped);
+
+  a_no_push_after_abort :
+  assert property (records_stopped |-> !push);
+
   cover property (push && header[HDR_DS_VALID]);
   cover property (push && header[HDR_RANGING]);
   cover property (push && header[HDR_MISSED]);
@@ -138,38 +191,41 @@ module eu_round_checker
 endmodule
 
 bind eu_round eu_round_checker u_eu_round_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .active      (active),
-    .cfg         (run_cfg),
-    .index       (index),
-    .round_num   (round_num),
-    .rx_start    (round.rx_start),
-    .tx_start    (round.tx_start),
-    .advance     (round.advance),
-    .round_done  (round.round_done),
-    .block_offset(round.block_offset),
-    .records_busy(records_busy),
-    .rx_state    (csr.rx_state),
-    .cir_busy    (csr.cir_busy),
-    .sts_busy    (csr.sts_busy),
-    .relay_busy  (csr.relay_busy),
-    .tx_busy     (csr.tx_busy),
-    .req_valid   (rng.req_valid),
-    .req_ready   (rng.req_ready),
-    .req_ds      (rng.req_ds),
-    .req_ss      (rng.req_ss),
-    .ra          (rng.ra),
-    .rb          (rng.rb),
-    .da          (rng.da),
-    .db          (rng.db),
-    .r           (rng.r),
-    .d           (rng.d),
-    .clock_offset(rng.clock_offset),
-    .resp_valid  (rng.resp_valid),
-    .resp_ready  (rng.resp_ready),
-    .push        (fifo.push),
-    .header      (fifo.record[0]),
-    .pop         (fifo.pop),
-    .empty       (fifo.empty)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .active       (active),
+    .cfg          (run_cfg),
+    .index        (index),
+    .round_num    (round_num),
+    .rx_start     (round.rx_start),
+    .tx_start     (round.tx_start),
+    .advance      (round.advance),
+    .round_done   (round.round_done),
+    .block_offset (round.block_offset),
+    .records_busy (records_busy),
+    .records_go   (records_go),
+    .records_abort(records_abort),
+    .table_clear  (table_clear),
+    .rx_state     (csr.rx_state),
+    .cir_busy     (csr.cir_busy),
+    .sts_busy     (csr.sts_busy),
+    .relay_busy   (csr.relay_busy),
+    .tx_busy      (csr.tx_busy),
+    .req_valid    (rng.req_valid),
+    .req_ready    (rng.req_ready),
+    .req_ds       (rng.req_ds),
+    .req_ss       (rng.req_ss),
+    .ra           (rng.ra),
+    .rb           (rng.rb),
+    .da           (rng.da),
+    .db           (rng.db),
+    .r            (rng.r),
+    .d            (rng.d),
+    .clock_offset (rng.clock_offset),
+    .resp_valid   (rng.resp_valid),
+    .resp_ready   (rng.resp_ready),
+    .push         (fifo.push),
+    .header       (fifo.record[0]),
+    .pop          (fifo.pop),
+    .empty        (fifo.empty)
 );

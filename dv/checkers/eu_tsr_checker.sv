@@ -15,7 +15,13 @@ module eu_tsr_checker
     input logic tx_done,
     input logic tx_late,
     input logic tx_ts_valid,
-    input logic rx_ts_valid
+    input logic rx_ts_valid,
+    input logic start_lane,
+    input logic csr_abort,
+    input logic pll_locked,
+    input ts_t tx_time,
+    input logic [15:0] tx_lead,
+    input frame_cfg_t frame_cfg
 );
 
   default clocking cb @(posedge clk);
@@ -54,6 +60,61 @@ module eu_tsr_checker
   a_arm_only_when_idle :
   assert property (tx_arm && !tx_busy |=> tx_busy || abort);
 
+  // SCHEDULE MODEL
+  // The first chip leaves (P + S) L delta chips before RMARKER and the start
+  // pulse three cycles ahead of it. The late rule takes the counter of the
+  // third cycle after the arm.
+  logic       model_armed;
+  logic       model_waiting;
+  logic [1:0] model_step;
+  ts_t        model_start;
+  ts_t        model_chips;
+  logic       model_stop;
+  logic       model_check;
+  logic       model_late;
+  logic       model_match;
+  logic       model_leaves;
+
+  assign model_chips = ts_t'(27'(14'(frame_cfg.pre_syms) + 14'(frame_cfg.sfd_len)) *
+      27'(frame_cfg.code_len)) << frame_cfg.delta_log2;
+  assign model_stop = csr_abort || !pll_locked;
+  assign model_check = model_armed && model_step == 2'd2;
+  assign model_late = model_check &&
+      ts_t'(model_start - counter - {tx_lead, CYCLE_LSB'(0)}) >= ts_t'(1) << (TS_W - 1);
+  assign model_match = (model_check || model_waiting) && !model_late &&
+      model_start[TS_W-1:CYCLE_LSB] == counter[TS_W-1:CYCLE_LSB];
+  assign model_leaves = model_match && !rx_frame && !model_stop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || model_stop) begin
+      model_armed   <= 1'b0;
+      model_waiting <= 1'b0;
+    end else if (tx_arm && !tx_busy) begin
+      model_armed <= 1'b1;
+      model_step <= '0;
+      model_start <= {tx_time[TS_W-1:7], 7'd0} - (model_chips << 7) -
+          ts_t'(TX_PORT_LATENCY * UNITS_PER_CYCLE);
+    end else begin
+      model_step <= model_step + 1'b1;
+      if (model_late || model_match) begin
+        model_armed   <= 1'b0;
+        model_waiting <= 1'b0;
+      end else if (model_check) begin
+        model_armed   <= 1'b0;
+        model_waiting <= 1'b1;
+      end
+    end
+  end
+
+  a_start_on_chip :
+  assert property (start |-> model_leaves && start_lane == model_start[CYCLE_LSB-1]);
+  a_start_kept :
+  assert property (model_leaves |-> start);
+  a_late_or_leaves :
+  assert property (1'b1 |=> tx_late == $past(
+      !model_stop && (model_late || (model_match && rx_frame))
+  ));
+
   // RX TIMESTAMP
   a_rx_ts_single :
   assert property (rx_ts_valid |=> !rx_ts_valid);
@@ -74,5 +135,11 @@ bind eu_tsr eu_tsr_checker u_tsr_checker (
     .tx_done     (csr.tx_evt.tx_done),
     .tx_late     (csr.tx_evt.tx_late),
     .tx_ts_valid (csr.tx_ts_valid),
-    .rx_ts_valid (csr.rx_ts_valid)
+    .rx_ts_valid (csr.rx_ts_valid),
+    .start_lane  (tx.start_lane),
+    .csr_abort   (csr.abort),
+    .pll_locked  (csr.pll_locked),
+    .tx_time     (csr.ts_cfg.tx_time),
+    .tx_lead     (csr.ts_cfg.tx_lead),
+    .frame_cfg   (csr.frame_cfg)
 );
