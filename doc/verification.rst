@@ -336,6 +336,12 @@ but they name internal signals and must follow the RTL when it changes.
      - k-induction
      - 4
      - 1 s
+   * - ``sts_corr_fifo_full``
+     - ``eu_sts_corr_fifo``, 256 quads
+     - the same at the shipped size
+     - k-induction
+     - 4
+     - 13 s
    * - ``regs_apb``
      - ``eu_regs``
      - a register transfer completes in its first access cycle, a tap window
@@ -432,9 +438,10 @@ bound checkers:
   ``a_round_records_complete``, ``a_ranging_after_round``,
   ``a_no_push_after_abort``).
 
-The proofs do not cover the sample FIFO at its shipped 256 quads, the three cycles from the start pulse to the first chip in the
-transmit sequencer, which ``make test-txts`` checks, or a bound on the time
-the record path takes, which depends on the ranging engine's 193 cycles.
+The proofs do not cover the three cycles from the start pulse to the first
+chip in the transmit sequencer, which ``make test-txts`` checks, or a bound
+on the time the record path takes, which depends on the ranging engine's
+193 cycles.
 
 Not run yet
 -----------
