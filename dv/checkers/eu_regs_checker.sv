@@ -41,11 +41,17 @@ module eu_regs_checker
     input logic                        sts_err,
     input logic                        sts_busy,
     input logic                        relay_busy,
-    input logic        [          5:0] range_err,        // loop, STS, relay, key, round, FIFO
+    input logic                        loop_err,
+    input logic                        sts_range_err,
+    input logic                        relay_err,
+    input logic                        key_err,
+    input logic                        round_err,
+    input logic                        fifo_err,
     input logic                        round_active,
     input logic                        round_rx_start,
     input logic                        round_tx_start,
     input logic                        round_abort,
+    input logic                        round_fifo_ovf,
 
     // INTERNAL STATE
     input logic [ CFG_WORDS-1:0][APB_DATA_W-1:0] cfg,
@@ -149,12 +155,12 @@ module eu_regs_checker
   assign window_read = access && map_window && !pwrite && paddr[1:0] == 2'b00;
 
   always_comb begin
-    map_range_err = range_err[5];
-    if (paddr <= 16'h033F) map_range_err = range_err[0];
-    else if (paddr <= 16'h037F) map_range_err = range_err[1];
-    else if (paddr <= 16'h03FF) map_range_err = range_err[2];
-    else if (paddr <= 16'h04FF) map_range_err = range_err[4];
-    else if (paddr <= 16'h05FF) map_range_err = range_err[3];
+    map_range_err = fifo_err;
+    if (paddr <= 16'h033F) map_range_err = loop_err;
+    else if (paddr <= 16'h037F) map_range_err = sts_range_err;
+    else if (paddr <= 16'h03FF) map_range_err = relay_err;
+    else if (paddr <= 16'h04FF) map_range_err = round_err;
+    else if (paddr <= 16'h05FF) map_range_err = key_err;
   end
 
   // The answer of the tap unit decides the error of a window read.
@@ -204,6 +210,13 @@ module eu_regs_checker
   ) && abort == $past(
       round_abort
   ) && !zeroize && !timer_load);
+
+  // A dropped record sets STICKY.FIFO_OVF, which only a W1C write clears
+  a_fifo_ovf_sticky :
+  assert property (round_fifo_ovf |=> sticky[STICKY_FIFO_OVF]);
+  a_sticky_held :
+  assert property (sticky[STICKY_FIFO_OVF] && !(access && pready && !pslverr && pwrite &&
+      paddr == REG_STICKY && pstrb[0] && pwdata[STICKY_FIFO_OVF]) |=> sticky[STICKY_FIFO_OVF]);
 
   // The key range never returns data
   a_key_reads_zero :
@@ -279,52 +292,56 @@ endmodule
 bind eu_regs eu_regs_checker #(
     .CFG_WORDS(CFG_WORDS)
 ) u_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .psel(psel),
-    .penable(penable),
-    .pwrite(pwrite),
-    .paddr(paddr),
-    .pwdata(pwdata),
-    .pstrb(pstrb),
-    .prdata(prdata),
-    .pready(pready),
-    .pslverr(pslverr),
-    .irq(irq),
-    .rx_start(csr.rx_start),
-    .tx_start(csr.tx_start),
-    .abort(csr.abort),
-    .zeroize(csr.zeroize),
-    .timer_load(csr.timer_load),
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .psel           (psel),
+    .penable        (penable),
+    .pwrite         (pwrite),
+    .paddr          (paddr),
+    .pwdata         (pwdata),
+    .pstrb          (pstrb),
+    .prdata         (prdata),
+    .pready         (pready),
+    .pslverr        (pslverr),
+    .irq            (irq),
+    .rx_start       (csr.rx_start),
+    .tx_start       (csr.tx_start),
+    .abort          (csr.abort),
+    .zeroize        (csr.zeroize),
+    .timer_load     (csr.timer_load),
     .timer_value_low(csr.timer_value[CYCLE_LSB-1:0]),
-    .rx_state(csr.rx_state),
-    .tx_busy(csr.tx_busy),
-    .cir_busy(csr.cir_busy),
-    .code_len(csr.frame_cfg.code_len),
-    .delta_log2(csr.frame_cfg.delta_log2),
-    .sym_samples(csr.frame_cfg.sym_samples),
-    .tap_req(tap_rd.req),
-    .tap_addr(tap_rd.addr),
-    .tap_ack(tap_rd.ack),
-    .tap_err(tap_rd.err),
-    .sts_req(sts_rd.req),
-    .sts_ack(sts_rd.ack),
-    .sts_err(sts_rd.err),
-    .sts_busy(csr.sts_busy),
-    .relay_busy(csr.relay_busy),
-    .range_err({
-      fifo_bus.err, round_bus.err, key_bus.err, relay_bus.err, sts_bus.err, loop_bus.err
-    }),
-    .round_active(round.active),
-    .round_rx_start(round.rx_start),
-    .round_tx_start(round.tx_start),
-    .round_abort(round.frame_abort),
-    .cfg(cfg),
-    .irq_status(irq_status),
-    .irq_enable(irq_enable),
-    .irq_set(irq_set),
-    .irq_clear(irq_clear),
-    .sticky(sticky),
-    .timer_lo(timer_lo),
-    .timer_hi(timer_hi)
+    .rx_state       (csr.rx_state),
+    .tx_busy        (csr.tx_busy),
+    .cir_busy       (csr.cir_busy),
+    .code_len       (csr.frame_cfg.code_len),
+    .delta_log2     (csr.frame_cfg.delta_log2),
+    .sym_samples    (csr.frame_cfg.sym_samples),
+    .tap_req        (tap_rd.req),
+    .tap_addr       (tap_rd.addr),
+    .tap_ack        (tap_rd.ack),
+    .tap_err        (tap_rd.err),
+    .sts_req        (sts_rd.req),
+    .sts_ack        (sts_rd.ack),
+    .sts_err        (sts_rd.err),
+    .sts_busy       (csr.sts_busy),
+    .relay_busy     (csr.relay_busy),
+    .loop_err       (loop_bus.err),
+    .sts_range_err  (sts_bus.err),
+    .relay_err      (relay_bus.err),
+    .key_err        (key_bus.err),
+    .round_err      (round_bus.err),
+    .fifo_err       (fifo_bus.err),
+    .round_active   (round.active),
+    .round_rx_start (round.rx_start),
+    .round_tx_start (round.tx_start),
+    .round_abort    (round.frame_abort),
+    .round_fifo_ovf (round.fifo_ovf),
+    .cfg            (cfg),
+    .irq_status     (irq_status),
+    .irq_enable     (irq_enable),
+    .irq_set        (irq_set),
+    .irq_clear      (irq_clear),
+    .sticky         (sticky),
+    .timer_lo       (timer_lo),
+    .timer_hi       (timer_hi)
 );

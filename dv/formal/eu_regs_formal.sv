@@ -20,6 +20,7 @@ module eu_regs_formal
     input logic                  round_rx_start,
     input logic                  round_tx_start,
     input logic                  round_frame_abort,
+    input logic                  round_fifo_ovf,
     input logic [           5:0] range_err,  // loop, STS, relay, key, round and FIFO ranges
     input logic                  tap_ack,
     input logic                  tap_err,
@@ -53,6 +54,7 @@ module eu_regs_formal
   assign round.rx_start    = round_rx_start;
   assign round.tx_start    = round_tx_start;
   assign round.frame_abort = round_frame_abort;
+  assign round.fifo_ovf    = round_fifo_ovf;
 
   assign loop_bus.err  = range_err[0];
   assign sts_bus.err   = range_err[1];
@@ -225,6 +227,8 @@ module eu_regs_formal
   logic                 past_round_rx_start;
   logic                 past_round_tx_start;
   logic                 past_round_frame_abort;
+  logic                 past_fifo_ovf;
+  logic                 past_sticky_clear;
   logic [APB_DATA_W-1:0] past_timer_lo;
   logic [7:0]           past_timer_hi;
   logic [IRQ_BITS-1:0]  past_irq_enable;
@@ -243,6 +247,9 @@ module eu_regs_formal
     past_round_rx_start    <= round_rx_start;
     past_round_tx_start    <= round_tx_start;
     past_round_frame_abort <= round_frame_abort;
+    past_fifo_ovf          <= rst_n && round_fifo_ovf;
+    past_sticky_clear      <= !rst_n || access && pready && !pslverr && pwrite && paddr == 16'h0014 &&
+        pstrb[0] && pwdata[3];
   end
 
   // INDUCTION LEMMAS
@@ -276,6 +283,10 @@ module eu_regs_formal
       // Error cases
       if (access && pready) assert (pslverr == expect_error);
       if (pslverr) assert (access && pready && prdata == '0);
+
+      // A dropped record sets STICKY.FIFO_OVF, which only a W1C write clears
+      if (past_fifo_ovf) assert (u_regs.sticky[3]);
+      if (past_sticky[3] && !past_sticky_clear) assert (u_regs.sticky[3]);
 
       // An errored write changes nothing
       if (after_errored_write) begin
