@@ -347,8 +347,9 @@ but they name internal signals and must follow the RTL when it changes.
      - a register transfer completes in its first access cycle, a tap window
        read within four wait states, PSLVERR is set exactly in the cases of
        the APB transfers table (a unit range returns its unit's error), it
-       comes only with PREADY and zero PRDATA, and an errored write changes
-       no register, clears no W1C bit and gives no command
+       comes only with PREADY and zero PRDATA, an errored write changes
+       no register, clears no W1C bit and gives no command, and a record
+       dropped by the FIFO sets STICKY.FIFO_OVF until a W1C write clears it
      - k-induction
      - 8
      - 8 s
@@ -429,7 +430,8 @@ bound checkers:
   ``a_fifo_order``).
 - ``eu_regs_checker``: the register map (``a_error_exact``,
   ``a_window_request``, ``a_window_ready``, ``a_error_write_no_effect``,
-  ``a_error_write_no_command``, ``a_key_reads_zero``,
+  ``a_error_write_no_command``, ``a_fifo_ovf_sticky``, ``a_sticky_held``,
+  ``a_key_reads_zero``,
   ``a_zeroize_command``), with ``a_zeroize_clears`` and ``a_key_read_zero``
   of ``eu_sts_gen_checker`` for the generator side.
 - ``eu_tsr_checker``: a schedule model (``a_start_on_chip``,
