@@ -327,7 +327,7 @@ but they name internal signals and must follow the RTL when it changes.
      - the same at the shipped size
      - k-induction
      - 4
-     - 88 s
+     - 49 s
    * - ``sts_corr_fifo``
      - ``eu_sts_corr_fifo``, 8 quads
      - quads leave in write order, each once, the two quads of a cycle are
@@ -335,13 +335,13 @@ but they name internal signals and must follow the RTL when it changes.
        flag are exact
      - k-induction
      - 4
-     - 1 s
+     - 3 s
    * - ``sts_corr_fifo_full``
      - ``eu_sts_corr_fifo``, 256 quads
      - the same at the shipped size
      - k-induction
      - 4
-     - 13 s
+     - 9 s
    * - ``regs_apb``
      - ``eu_regs``
      - a register transfer completes in its first access cycle, a tap window
@@ -352,7 +352,7 @@ but they name internal signals and must follow the RTL when it changes.
        dropped by the FIFO sets STICKY.FIFO_OVF until a W1C write clears it
      - k-induction
      - 8
-     - 8 s
+     - 13 s
    * - ``key``
      - ``eu_regs`` with ``eu_sts_gen``
      - every read in the key range returns zero, and two cycles after a CTRL
@@ -360,7 +360,7 @@ but they name internal signals and must follow the RTL when it changes.
        buffer and the counter block are zero
      - k-induction
      - 4
-     - 9 s
+     - 12 s
    * - ``tsr_tx``
      - ``eu_tsr``
      - the counter steps by 256 and loads bits 39:8, a delayed TX starts
@@ -370,7 +370,7 @@ but they name internal signals and must follow the RTL when it changes.
        abort or lock loss ends it without a start
      - k-induction
      - 6
-     - 3 s
+     - 5 s
    * - ``round_record``
      - ``eu_round_record``, rounds without an abort
      - one round record per slot of the round (the initiator's M slots, the
@@ -379,22 +379,22 @@ but they name internal signals and must follow the RTL when it changes.
        last round record
      - k-induction
      - 6
-     - 4 s
+     - 8 s
    * - ``round_abort``
      - ``eu_round_record`` with aborts
      - nothing is pushed after an abort
      - fails at step 5
      - 6
-     - 6 s
+     - 9 s
    * - ``div_small``
      - ``eu_div_iter``, 16/8/8
      - lockstep with long division, as in ``make formal-range``
      - k-induction
      - 60
-     - 27 s
+     - 73 s
 
-The runtimes are those of one ``make formal`` on the shared machine, 68 s in
-all. ``make formal-range`` keeps the three divider tasks of the timestamp
+The runtimes are those of one ``make formal`` on the shared machine under
+load, 3 minutes 16 seconds in all. ``make formal-range`` keeps the three divider tasks of the timestamp
 unit section as a sweep.
 
 The neighbours' rules that the harnesses assume are:
