@@ -394,8 +394,8 @@ but they name internal signals and must follow the RTL when it changes.
      - 73 s
 
 The runtimes are those of one ``make formal`` on the shared machine under
-load, 3 minutes 16 seconds in all. ``make formal-range`` keeps the three divider tasks of the timestamp
-unit section as a sweep.
+load, 3 minutes 16 seconds in all. ``make formal-range`` keeps the three
+divider tasks of the timestamp unit section as a sweep.
 
 The neighbours' rules that the harnesses assume are:
 
