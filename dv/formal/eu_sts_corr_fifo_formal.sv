@@ -99,7 +99,7 @@ module eu_sts_corr_fifo_formal
 
   assign enter_a = fits && mark_a && quad_valid && !seen_a;
   assign enter_b = fits && mark_b && (second_b ? pair_valid : quad_valid) &&
-      (seen_a ? !enter_a : second_b && enter_a);
+      (seen_a || (second_b && enter_a));
 
   always_comb begin
     if (enter_a) assume (quad == data_a);
