@@ -2,30 +2,30 @@
 module eu_regs_formal
   import eu_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  psel,
-    input logic                  penable,
-    input logic                  pwrite,
+    input logic clk,
+    input logic rst_n,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
     input logic [APB_ADDR_W-1:0] paddr,
     input logic [APB_DATA_W-1:0] pwdata,
     input logic [APB_STRB_W-1:0] pstrb,
-    input logic [           2:0] pprot,
-    input rx_state_e             rx_state,
-    input logic                  tx_busy,
-    input logic                  cir_busy,
-    input logic                  sts_busy,
-    input logic                  relay_busy,
-    input logic                  round_active,
-    input logic                  round_rx_start,
-    input logic                  round_tx_start,
-    input logic                  round_frame_abort,
-    input logic                  round_fifo_ovf,
-    input logic [           5:0] range_err,  // loop, STS, relay, key, round and FIFO ranges
-    input logic                  tap_ack,
-    input logic                  tap_err,
-    input logic                  sts_ack,
-    input logic                  sts_err
+    input logic [2:0] pprot,
+    input rx_state_e rx_state,
+    input logic tx_busy,
+    input logic cir_busy,
+    input logic sts_busy,
+    input logic relay_busy,
+    input logic round_active,
+    input logic round_rx_start,
+    input logic round_tx_start,
+    input logic round_frame_abort,
+    input logic round_fifo_ovf,
+    input logic [5:0] range_err,  // loop, STS, relay, key, round and FIFO ranges
+    input logic tap_ack,
+    input logic tap_err,
+    input logic sts_ack,
+    input logic sts_err
 );
 
   logic [APB_DATA_W-1:0] prdata;
@@ -56,24 +56,24 @@ module eu_regs_formal
   assign round.frame_abort = round_frame_abort;
   assign round.fifo_ovf    = round_fifo_ovf;
 
-  assign loop_bus.err  = range_err[0];
-  assign sts_bus.err   = range_err[1];
-  assign relay_bus.err = range_err[2];
-  assign key_bus.err   = range_err[3];
-  assign round_bus.err = range_err[4];
-  assign fifo_bus.err  = range_err[5];
-  assign tap_rd.ack    = tap_ack;
-  assign tap_rd.err    = tap_err;
-  assign sts_rd.ack    = sts_ack;
-  assign sts_rd.err    = sts_err;
+  assign loop_bus.err      = range_err[0];
+  assign sts_bus.err       = range_err[1];
+  assign relay_bus.err     = range_err[2];
+  assign key_bus.err       = range_err[3];
+  assign round_bus.err     = range_err[4];
+  assign fifo_bus.err      = range_err[5];
+  assign tap_rd.ack        = tap_ack;
+  assign tap_rd.err        = tap_err;
+  assign sts_rd.ack        = sts_ack;
+  assign sts_rd.err        = sts_err;
 
   // Every unit range answers in the access cycle.
-  assign loop_bus.ready  = 1'b1;
-  assign sts_bus.ready   = 1'b1;
-  assign relay_bus.ready = 1'b1;
-  assign key_bus.ready   = 1'b1;
-  assign round_bus.ready = 1'b1;
-  assign fifo_bus.ready  = 1'b1;
+  assign loop_bus.ready    = 1'b1;
+  assign sts_bus.ready     = 1'b1;
+  assign relay_bus.ready   = 1'b1;
+  assign key_bus.ready     = 1'b1;
+  assign round_bus.ready   = 1'b1;
+  assign fifo_bus.ready    = 1'b1;
 
   eu_regs u_regs (
       .clk      (clk),
@@ -220,34 +220,34 @@ module eu_regs_formal
   // Eighteen configuration words, eight code words and four pattern words
   localparam int unsigned CFG_WORDS = 30;
 
-  logic                 errored_write;
-  logic                 after_errored_write;
-  logic [IRQ_BITS-1:0]  past_irq_status;
-  logic [4:0]           past_sticky;
-  logic                 past_round_rx_start;
-  logic                 past_round_tx_start;
-  logic                 past_round_frame_abort;
-  logic                 past_fifo_ovf;
-  logic                 past_sticky_clear;
-  logic [APB_DATA_W-1:0] past_timer_lo;
-  logic [7:0]           past_timer_hi;
-  logic [IRQ_BITS-1:0]  past_irq_enable;
-  logic [CFG_WORDS-1:0][APB_DATA_W-1:0] past_cfg;
+  logic                                  errored_write;
+  logic                                  after_errored_write;
+  logic [  IRQ_BITS-1:0]                 past_irq_status;
+  logic [           4:0]                 past_sticky;
+  logic                                  past_round_rx_start;
+  logic                                  past_round_tx_start;
+  logic                                  past_round_frame_abort;
+  logic                                  past_fifo_ovf;
+  logic                                  past_sticky_clear;
+  logic [APB_DATA_W-1:0]                 past_timer_lo;
+  logic [           7:0]                 past_timer_hi;
+  logic [  IRQ_BITS-1:0]                 past_irq_enable;
+  logic [ CFG_WORDS-1:0][APB_DATA_W-1:0] past_cfg;
 
   assign errored_write = access && pready && pslverr && pwrite;
 
   always_ff @(posedge clk) begin
-    after_errored_write    <= rst_n && errored_write;
-    past_irq_status        <= u_regs.irq_status;
-    past_sticky            <= u_regs.sticky;
-    past_irq_enable        <= u_regs.irq_enable;
-    past_timer_lo          <= u_regs.timer_lo;
-    past_timer_hi          <= u_regs.timer_hi;
-    past_cfg               <= u_regs.cfg;
-    past_round_rx_start    <= round_rx_start;
-    past_round_tx_start    <= round_tx_start;
+    after_errored_write <= rst_n && errored_write;
+    past_irq_status <= u_regs.irq_status;
+    past_sticky <= u_regs.sticky;
+    past_irq_enable <= u_regs.irq_enable;
+    past_timer_lo <= u_regs.timer_lo;
+    past_timer_hi <= u_regs.timer_hi;
+    past_cfg <= u_regs.cfg;
+    past_round_rx_start <= round_rx_start;
+    past_round_tx_start <= round_tx_start;
     past_round_frame_abort <= round_frame_abort;
-    past_fifo_ovf          <= rst_n && round_fifo_ovf;
+    past_fifo_ovf <= rst_n && round_fifo_ovf;
     past_sticky_clear      <= !rst_n || access && pready && !pslverr && pwrite && paddr == 16'h0014 &&
         pstrb[0] && pwdata[3];
   end
@@ -263,12 +263,14 @@ module eu_regs_formal
     if (initialized && rst_n) begin
       assert (tap_age <= 2'd2 && sts_age <= 2'd2);
       assert (!(tap_rd.req && sts_rd.req));
-      if (u_regs.tap_state == 2'd0) assert (!tap_rd.req && !sts_rd.req && (!window_read || age == '0));
+      if (u_regs.tap_state == 2'd0)
+        assert (!tap_rd.req && !sts_rd.req && (!window_read || age == '0));
       if (u_regs.tap_state == 2'd1) begin
         assert ((tap_rd.req || sts_rd.req) && sts_rd.req == u_regs.tap_sts && window_read);
         assert (age == (sts_rd.req ? 3'(sts_age) : 3'(tap_age)) + 3'd1);
       end
-      if (u_regs.tap_state == 2'd2) assert (!tap_rd.req && !sts_rd.req && window_read && age <= 3'd4);
+      if (u_regs.tap_state == 2'd2)
+        assert (!tap_rd.req && !sts_rd.req && window_read && age <= 3'd4);
       if (u_regs.tap_state == 2'd3) assert (1'b0);
     end
   end

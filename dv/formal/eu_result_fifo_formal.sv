@@ -7,19 +7,19 @@ module eu_result_fifo_formal
     localparam int unsigned LEVEL_W = $clog2(DEPTH + 1),
     localparam int unsigned POS_W   = $clog2(RECORD_LENGTH)
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             push,
-    input apb_data_t [RECORD_LENGTH-1:0]    record,
-    input logic                             pop,
-    input logic                             mark_a,  // the chosen word a enters with this push
-    input logic                             mark_b
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          push,
+    input apb_data_t [RECORD_LENGTH-1:0] record,
+    input logic                          pop,
+    input logic                          mark_a,  // the chosen word a enters with this push
+    input logic                          mark_b
 );
 
-  apb_data_t                 pop_data;
-  logic                      empty;
+  apb_data_t               pop_data;
+  logic                    empty;
   logic      [LEVEL_W-1:0] level;
-  logic                      overflow;
+  logic                    overflow;
 
   eu_result_fifo #(
       .RECORDS(RECORDS)
@@ -46,8 +46,8 @@ module eu_result_fifo_formal
 
   // CHOSEN WORDS
   // Registers without a reset or an initial value hold an arbitrary constant.
-  apb_data_t            data_a;
-  apb_data_t            data_b;
+  apb_data_t             data_a;
+  apb_data_t             data_b;
   logic      [POS_W-1:0] pos_a;
   logic      [POS_W-1:0] pos_b;
 

@@ -4,16 +4,16 @@ module eu_round_record_formal
 #(
     parameter bit ABORTS = 1'b0  // let the round be aborted and check that nothing more is pushed
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input round_cfg_t                       cfg,
-    input logic                             table_clear,
-    input logic                             records_go,
-    input logic                             records_abort,
-    input logic                             commit,
-    input slot_t                            commit_slot,
-    input logic                             req_ready,
-    input logic                             resp_valid
+    input logic       clk,
+    input logic       rst_n,
+    input round_cfg_t cfg,
+    input logic       table_clear,
+    input logic       records_go,
+    input logic       records_abort,
+    input logic       commit,
+    input slot_t      commit_slot,
+    input logic       req_ready,
+    input logic       resp_valid
 );
 
   logic    fifo_push;
@@ -102,10 +102,10 @@ module eu_round_record_formal
 
   assign round_slots = cfg.responder ? ROUND_SLOTS_MAX'(1) << cfg.own_slot :
       ROUND_SLOTS_MAX'((9'd1 << (cfg.slots + 4'd1)) - 9'd1);
-  assign left        = expected & ~seen;
-  assign first_left  = left & -left;
-  assign push_slot   = ROUND_SLOTS_MAX'(1) << fifo_record[0][2:0];
-  assign ranging     = fifo_record[0][4];
+  assign left = expected & ~seen;
+  assign first_left = left & -left;
+  assign push_slot = ROUND_SLOTS_MAX'(1) << fifo_record[0][2:0];
+  assign ranging = fifo_record[0][4];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -14,9 +14,9 @@ module eu_sts_corr_fifo_formal
     input logic                 pair_valid,
     input csample_t [LANES-1:0] pair,
     input logic                 pop,
-    input logic                 mark_a,  // the chosen quad a is this cycle's first write
+    input logic                 mark_a,      // the chosen quad a is this cycle's first write
     input logic                 mark_b,
-    input logic                 second_b  // b is the pair rather than the first quad
+    input logic                 second_b     // b is the pair rather than the first quad
 );
 
   typedef logic [LANES*2*SAMPLE_W-1:0] word_t;

@@ -21,21 +21,21 @@ module eu_tsr_formal
   eu_rx_time_if rx_time ();
   eu_fp_res_if fp ();
 
-  assign csr.tx_start       = tx_start;
-  assign csr.abort          = abort;
-  assign csr.pll_locked     = pll_locked;
-  assign csr.timer_load     = timer_load;
-  assign csr.timer_value    = timer_value;
-  assign csr.frame_cfg      = frame_cfg;
-  assign csr.ts_cfg         = ts_cfg;
-  assign tx.busy            = seq_busy;
-  assign tx.done            = seq_done;
-  assign rx_time.rx_frame   = rx_frame;
-  assign rx_time.boundary   = 1'b0;
+  assign csr.tx_start          = tx_start;
+  assign csr.abort             = abort;
+  assign csr.pll_locked        = pll_locked;
+  assign csr.timer_load        = timer_load;
+  assign csr.timer_value       = timer_value;
+  assign csr.frame_cfg         = frame_cfg;
+  assign csr.ts_cfg            = ts_cfg;
+  assign tx.busy               = seq_busy;
+  assign tx.done               = seq_done;
+  assign rx_time.rx_frame      = rx_frame;
+  assign rx_time.boundary      = 1'b0;
   assign rx_time.boundary_time = '0;
-  assign rx_time.rx_abort   = 1'b0;
-  assign fp.valid           = 1'b0;
-  assign fp.result          = '0;
+  assign rx_time.rx_abort      = 1'b0;
+  assign fp.valid              = 1'b0;
+  assign fp.result             = '0;
 
   eu_tsr u_tsr (
       .clk    (clk),
@@ -112,30 +112,30 @@ module eu_tsr_formal
     MODEL_SEND
   } model_state_e;
 
-  model_state_e model_state;
-  logic [1:0]   model_step;
-  ts_t          model_start;
-  logic         model_stop;
-  logic         model_check;
-  logic         model_late;
-  logic         model_match;
-  logic         model_refused;
-  logic         model_leaves;
-  logic         expect_late;
-  ts_t          frame_chips;
-  ts_t          lead_margin;
+  model_state_e       model_state;
+  logic         [1:0] model_step;
+  ts_t                model_start;
+  logic               model_stop;
+  logic               model_check;
+  logic               model_late;
+  logic               model_match;
+  logic               model_refused;
+  logic               model_leaves;
+  logic               expect_late;
+  ts_t                frame_chips;
+  ts_t                lead_margin;
 
   assign frame_chips = ts_t'(27'(14'(frame_cfg.pre_syms) + 14'(frame_cfg.sfd_len)) *
       27'(frame_cfg.code_len)) << frame_cfg.delta_log2;
   assign lead_margin = model_start - model_counter - {ts_cfg.tx_lead, CYCLE_LSB'(0)};
 
-  assign model_stop    = abort || !pll_locked;
-  assign model_check   = model_state == MODEL_ARMED && model_step == 2'd2;
-  assign model_late    = model_check && lead_margin[TS_W-1];
+  assign model_stop = abort || !pll_locked;
+  assign model_check = model_state == MODEL_ARMED && model_step == 2'd2;
+  assign model_late = model_check && lead_margin[TS_W-1];
   assign model_match   = (model_check || model_state == MODEL_WAIT) && !model_late &&
       model_start[TS_W-1:CYCLE_LSB] == model_counter[TS_W-1:CYCLE_LSB];
   assign model_refused = model_match && rx_frame;
-  assign model_leaves  = model_match && !rx_frame && !model_stop;
+  assign model_leaves = model_match && !rx_frame && !model_stop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -150,7 +150,7 @@ module eu_tsr_formal
           MODEL_IDLE: begin
             if (tx_start) begin
               model_state <= MODEL_ARMED;
-              model_step  <= '0;
+              model_step <= '0;
               model_start <= {ts_cfg.tx_time[TS_W-1:7], 7'd0} - (frame_chips << 7) -
                   ts_t'(TX_PORT_LATENCY * UNITS_PER_CYCLE);
             end
