@@ -431,9 +431,8 @@ bound checkers:
 - ``eu_regs_checker``: the register map (``a_error_exact``,
   ``a_window_request``, ``a_window_ready``, ``a_error_write_no_effect``,
   ``a_error_write_no_command``, ``a_fifo_ovf_sticky``, ``a_sticky_held``,
-  ``a_key_reads_zero``,
-  ``a_zeroize_command``), with ``a_zeroize_clears`` and ``a_key_read_zero``
-  of ``eu_sts_gen_checker`` for the generator side.
+  ``a_key_reads_zero``, ``a_zeroize_command``), with ``a_zeroize_clears``
+  and ``a_key_read_zero`` of ``eu_sts_gen_checker`` for the generator side.
 - ``eu_tsr_checker``: a schedule model (``a_start_on_chip``,
   ``a_start_kept``, ``a_late_or_leaves``).
 - ``eu_round_checker``: the slots of the round (``a_round_record_order``,
