@@ -371,6 +371,14 @@ but they name internal signals and must follow the RTL when it changes.
      - k-induction
      - 6
      - 5 s
+   * - ``tx_seq_port``
+     - ``eu_tx_seq``
+     - the first chip of a frame leaves three cycles after the start pulse,
+       with ``tx_en`` high and lane 0 empty when the start lane is set, and
+       ``tx_en`` rises in no other cycle
+     - k-induction
+     - 6
+     - 1 s
    * - ``round_record``
      - ``eu_round_record``, rounds without an abort
      - one round record per slot of the round (the initiator's M slots, the
@@ -405,9 +413,10 @@ The neighbours' rules that the harnesses assume are:
   unit ranges answer in the access cycle, and a tap unit answers once, one or
   two cycles after it first sees the request (the preamble CIR takes one, the
   STS correlator up to P/4).
-- Timestamp unit: TX_START comes only with a legal (L, δ) pair and TX_BUSY
-  clear, TIMER_LOAD only while TX_BUSY is clear, and the frame configuration,
-  TX_TIME and TX_LEAD are held while TX_BUSY is set, as the lock holds them.
+- Timestamp unit and transmit sequencer: TX_START comes only with a legal
+  (L, δ) pair and TX_BUSY clear, TIMER_LOAD only while TX_BUSY is clear, and
+  the frame configuration, TX_TIME and TX_LEAD are held while TX_BUSY is
+  set, as the lock holds them. The sequencer is started only while idle.
 - Round records: START and the record sequence begin only while the record
   path is idle and never together, an abort never comes with the start of the
   sequence, and the round configuration is held while the path is busy.
@@ -439,10 +448,11 @@ bound checkers:
   ``a_round_records_complete``, ``a_ranging_after_round``,
   ``a_no_push_after_abort``).
 
-The proofs do not cover the three cycles from the start pulse to the first
-chip in the transmit sequencer, which ``make test-txts`` checks, or a bound
-on the time the record path takes, which depends on the ranging engine's
-193 cycles.
+The first half of ``tx_seq_port`` runs in simulation as
+``a_first_chip_latency`` of ``eu_tx_seq_checker``. The rule that ``tx_en``
+rises nowhere else and the empty lane 0 are proved but have no concurrent
+form yet. The proofs do not bound the time the record path takes, which
+depends on the ranging engine's 193 cycles.
 
 Not run yet
 -----------

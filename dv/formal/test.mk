@@ -1,6 +1,6 @@
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_TASKS := result_fifo result_fifo_full sts_corr_fifo sts_corr_fifo_full regs_apb key tsr_tx \
-  round_record round_abort div_small
+FORMAL_TASKS := result_fifo result_fifo_full sts_corr_fifo sts_corr_fifo_full regs_apb key \
+  tsr_tx tx_seq_port round_record round_abort div_small
 
 .PHONY: formal formal-range
 SWEEPS += formal-range
