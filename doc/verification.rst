@@ -321,13 +321,13 @@ but they name internal signals and must follow the RTL when it changes.
        held and ``empty`` is exact
      - k-induction
      - 4
-     - 2 s
+     - 3 s
    * - ``result_fifo_full``
      - ``eu_result_fifo``, 16 records
      - the same at the shipped size
      - k-induction
      - 4
-     - 49 s
+     - 59 s
    * - ``sts_corr_fifo``
      - ``eu_sts_corr_fifo``, 8 quads
      - quads leave in write order, each once, the two quads of a cycle are
@@ -335,13 +335,13 @@ but they name internal signals and must follow the RTL when it changes.
        flag are exact
      - k-induction
      - 4
-     - 3 s
+     - 2 s
    * - ``sts_corr_fifo_full``
      - ``eu_sts_corr_fifo``, 256 quads
      - the same at the shipped size
      - k-induction
      - 4
-     - 9 s
+     - 8 s
    * - ``regs_apb``
      - ``eu_regs``
      - a register transfer completes in its first access cycle, a tap window
@@ -352,7 +352,7 @@ but they name internal signals and must follow the RTL when it changes.
        dropped by the FIFO sets STICKY.FIFO_OVF until a W1C write clears it
      - k-induction
      - 8
-     - 13 s
+     - 16 s
    * - ``key``
      - ``eu_regs`` with ``eu_sts_gen``
      - every read in the key range returns zero, and two cycles after a CTRL
@@ -360,7 +360,7 @@ but they name internal signals and must follow the RTL when it changes.
        buffer and the counter block are zero
      - k-induction
      - 4
-     - 12 s
+     - 11 s
    * - ``tsr_tx``
      - ``eu_tsr``
      - the counter steps by 256 and loads bits 39:8, a delayed TX starts
@@ -370,7 +370,7 @@ but they name internal signals and must follow the RTL when it changes.
        abort or lock loss ends it without a start
      - k-induction
      - 6
-     - 5 s
+     - 3 s
    * - ``tx_seq_port``
      - ``eu_tx_seq``
      - the first chip of a frame leaves three cycles after the start pulse,
@@ -378,7 +378,7 @@ but they name internal signals and must follow the RTL when it changes.
        ``tx_en`` rises in no other cycle
      - k-induction
      - 6
-     - 1 s
+     - 2 s
    * - ``round_record``
      - ``eu_round_record``, rounds without an abort
      - one round record per slot of the round (the initiator's M slots, the
@@ -387,22 +387,22 @@ but they name internal signals and must follow the RTL when it changes.
        last round record
      - k-induction
      - 6
-     - 8 s
+     - 7 s
    * - ``round_abort``
      - ``eu_round_record`` with aborts
      - nothing is pushed after an abort
      - fails at step 5
      - 6
-     - 9 s
+     - 7 s
    * - ``div_small``
      - ``eu_div_iter``, 16/8/8
      - lockstep with long division, as in ``make formal-range``
      - k-induction
      - 60
-     - 73 s
+     - 37 s
 
 The runtimes are those of one ``make formal`` on the shared machine under
-load, 3 minutes 16 seconds in all. ``make formal-range`` keeps the three
+load, 2 minutes 50 seconds in all. ``make formal-range`` keeps the three
 divider tasks of the timestamp unit section as a sweep.
 
 The neighbours' rules that the harnesses assume are:
