@@ -17,7 +17,7 @@ module eu_round_checker
     input logic         [STS_BLOCK_OFFSET_W-1:0] block_offset,
     input logic                                  records_busy,
     input logic                                  records_go,
-    input logic                                  records_abort,
+    input logic                                  record_abort,
     input logic                                  table_clear,
 
     // FRAME UNITS
@@ -165,7 +165,7 @@ module eu_round_checker
       end else if (push && !header[HDR_RANGING]) begin
         seen <= seen | push_slot;
       end
-      if (records_abort) begin
+      if (record_abort) begin
         records_open    <= 1'b0;
         records_stopped <= 1'b1;
       end
@@ -191,41 +191,41 @@ module eu_round_checker
 endmodule
 
 bind eu_round eu_round_checker u_eu_round_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .active       (active),
-    .cfg          (run_cfg),
-    .index        (index),
-    .round_num    (round_num),
-    .rx_start     (round.rx_start),
-    .tx_start     (round.tx_start),
-    .advance      (round.advance),
-    .round_done   (round.round_done),
-    .block_offset (round.block_offset),
-    .records_busy (records_busy),
-    .records_go   (records_go),
-    .records_abort(records_abort),
-    .table_clear  (table_clear),
-    .rx_state     (csr.rx_state),
-    .cir_busy     (csr.cir_busy),
-    .sts_busy     (csr.sts_busy),
-    .relay_busy   (csr.relay_busy),
-    .tx_busy      (csr.tx_busy),
-    .req_valid    (rng.req_valid),
-    .req_ready    (rng.req_ready),
-    .req_ds       (rng.req_ds),
-    .req_ss       (rng.req_ss),
-    .ra           (rng.ra),
-    .rb           (rng.rb),
-    .da           (rng.da),
-    .db           (rng.db),
-    .r            (rng.r),
-    .d            (rng.d),
-    .clock_offset (rng.clock_offset),
-    .resp_valid   (rng.resp_valid),
-    .resp_ready   (rng.resp_ready),
-    .push         (fifo.push),
-    .header       (fifo.record[0]),
-    .pop          (fifo.pop),
-    .empty        (fifo.empty)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .active      (active),
+    .cfg         (run_cfg),
+    .index       (index),
+    .round_num   (round_num),
+    .rx_start    (round.rx_start),
+    .tx_start    (round.tx_start),
+    .advance     (round.advance),
+    .round_done  (round.round_done),
+    .block_offset(round.block_offset),
+    .records_busy(records_busy),
+    .records_go  (records_go),
+    .record_abort(records_abort),
+    .table_clear (table_clear),
+    .rx_state    (csr.rx_state),
+    .cir_busy    (csr.cir_busy),
+    .sts_busy    (csr.sts_busy),
+    .relay_busy  (csr.relay_busy),
+    .tx_busy     (csr.tx_busy),
+    .req_valid   (rng.req_valid),
+    .req_ready   (rng.req_ready),
+    .req_ds      (rng.req_ds),
+    .req_ss      (rng.req_ss),
+    .ra          (rng.ra),
+    .rb          (rng.rb),
+    .da          (rng.da),
+    .db          (rng.db),
+    .r           (rng.r),
+    .d           (rng.d),
+    .clock_offset(rng.clock_offset),
+    .resp_valid  (rng.resp_valid),
+    .resp_ready  (rng.resp_ready),
+    .push        (fifo.push),
+    .header      (fifo.record[0]),
+    .pop         (fifo.pop),
+    .empty       (fifo.empty)
 );
