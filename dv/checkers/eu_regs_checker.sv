@@ -36,13 +36,32 @@ module eu_regs_checker
     input cir_idx_t                    tap_addr,
     input logic                        tap_ack,
     input logic                        tap_err,
+    input logic                        sts_req,
+    input logic                        sts_ack,
+    input logic                        sts_err,
+    input logic                        sts_busy,
+    input logic                        relay_busy,
+    input logic                        loop_err,
+    input logic                        sts_range_err,
+    input logic                        relay_err,
+    input logic                        key_err,
+    input logic                        round_err,
+    input logic                        fifo_err,
+    input logic                        round_active,
+    input logic                        round_rx_start,
+    input logic                        round_tx_start,
+    input logic                        round_abort,
+    input logic                        round_fifo_ovf,
 
     // INTERNAL STATE
-    input logic [CFG_WORDS-1:0][APB_DATA_W-1:0] cfg,
-    input logic [ IRQ_BITS-1:0]                 irq_status,
-    input logic [ IRQ_BITS-1:0]                 irq_enable,
-    input logic [ IRQ_BITS-1:0]                 irq_set,
-    input logic [ IRQ_BITS-1:0]                 irq_clear
+    input logic [ CFG_WORDS-1:0][APB_DATA_W-1:0] cfg,
+    input logic [  IRQ_BITS-1:0]                 irq_status,
+    input logic [  IRQ_BITS-1:0]                 irq_enable,
+    input logic [  IRQ_BITS-1:0]                 irq_set,
+    input logic [  IRQ_BITS-1:0]                 irq_clear,
+    input logic [           4:0]                 sticky,
+    input logic [APB_DATA_W-1:0]                 timer_lo,
+    input logic [           7:0]                 timer_hi
 );
 
   logic access;
@@ -109,6 +128,102 @@ module eu_regs_checker
   assert property (access && !pwrite && paddr == REG_CTRL |-> !pslverr && prdata == '0);
   a_id_reads_block :
   assert property (access && !pwrite && paddr == REG_ID |-> !pslverr && prdata == BLOCK_ID);
+
+  // REGISTER MAP
+  logic map_read_only;
+  logic map_frame_locked;
+  logic map_writable;
+  logic map_window;
+  logic map_range;
+  logic map_locked;
+  logic map_range_err;
+  logic map_tap_err;
+  logic map_error;
+  logic window_read;
+
+  assign map_read_only = paddr == 16'h0000 || paddr == 16'h0008 ||
+      (paddr >= 16'h0180 && paddr <= 16'h01A8);
+  assign map_frame_locked = (paddr >= 16'h0100 && paddr <= 16'h0118) ||
+      (paddr >= 16'h0120 && paddr <= 16'h0134) || (paddr >= 16'h0140 && paddr <= 16'h0150) ||
+      (paddr >= 16'h0200 && paddr <= 16'h022C);
+  assign map_writable = paddr == 16'h0004 || paddr == 16'h000C || paddr == 16'h0010 ||
+      paddr == 16'h0014 || paddr == 16'h0154 || paddr == 16'h0158;
+  assign map_window = (paddr >= 16'h8000 && paddr <= 16'h9FFF) ||
+      (paddr >= 16'hA000 && paddr <= 16'hA7FF);
+  assign map_range = paddr >= 16'h0300 && paddr <= 16'h06FF;
+  assign map_locked = frame_active || sts_busy || relay_busy || round_active;
+  assign window_read = access && map_window && !pwrite && paddr[1:0] == 2'b00;
+
+  always_comb begin
+    map_range_err = fifo_err;
+    if (paddr <= 16'h033F) map_range_err = loop_err;
+    else if (paddr <= 16'h037F) map_range_err = sts_range_err;
+    else if (paddr <= 16'h03FF) map_range_err = relay_err;
+    else if (paddr <= 16'h04FF) map_range_err = round_err;
+    else if (paddr <= 16'h05FF) map_range_err = key_err;
+  end
+
+  // The answer of the tap unit decides the error of a window read.
+  logic tap_answer;
+  logic sts_answer;
+
+  assign tap_answer = tap_req && (tap_ack || tap_err);
+  assign sts_answer = sts_req && (sts_ack || sts_err);
+
+  always_ff @(posedge clk) begin
+    if (tap_answer) map_tap_err <= tap_err;
+    if (sts_answer) map_tap_err <= sts_err;
+  end
+
+  assign map_error = paddr[1:0] != 2'b00 || (map_range ? map_range_err :
+      !(map_read_only || map_frame_locked || map_writable || map_window) ||
+      (pwrite && (map_read_only || map_window)) || (pwrite && map_frame_locked && map_locked) ||
+      (window_read && map_tap_err));
+
+  a_error_exact :
+  assert property (access && pready |-> pslverr == map_error);
+
+  // Window reads complete in the cycle after the tap unit answers.
+  a_window_request :
+  assert property (window_read && !pready && !tap_req && !sts_req |=> tap_req || sts_req);
+  a_window_ready :
+  assert property (window_read && (tap_answer || sts_answer) |=> access && pready);
+
+  // An errored write changes no register and gives no command
+  a_error_write_no_effect :
+  assert property (access && pready && pslverr && pwrite |=> $stable(
+      cfg
+  ) && $stable(
+      irq_enable
+  ) && $stable(
+      {timer_lo, timer_hi}
+  ) && ($past(
+      irq_status
+  ) & ~irq_status) == '0 && ($past(
+      sticky
+  ) & ~sticky) == '0);
+  a_error_write_no_command :
+  assert property (access && pready && pslverr && pwrite |=> rx_start == $past(
+      round_rx_start
+  ) && tx_start == $past(
+      round_tx_start
+  ) && abort == $past(
+      round_abort
+  ) && !zeroize && !timer_load);
+
+  // A dropped record sets STICKY.FIFO_OVF, which only a W1C write clears
+  a_fifo_ovf_sticky :
+  assert property (round_fifo_ovf |=> sticky[STICKY_FIFO_OVF]);
+  a_sticky_held :
+  assert property (sticky[STICKY_FIFO_OVF] && !(access && pready && !pslverr && pwrite &&
+      paddr == REG_STICKY && pstrb[0] && pwdata[STICKY_FIFO_OVF]) |=> sticky[STICKY_FIFO_OVF]);
+
+  // The key range never returns data
+  a_key_reads_zero :
+  assert property (access && !pwrite && paddr >= 16'h0500 && paddr <= 16'h05FF |-> prdata == '0);
+  a_zeroize_command :
+  assert property (access && pready && !pslverr && pwrite && paddr == REG_CTRL && pstrb[0] &&
+      pwdata[CTRL_ZEROIZE] |=> zeroize && abort);
 
   // TAP READ HANDSHAKE
   a_tap_req_held :
@@ -205,9 +320,28 @@ bind eu_regs eu_regs_checker #(
     .tap_addr       (tap_rd.addr),
     .tap_ack        (tap_rd.ack),
     .tap_err        (tap_rd.err),
+    .sts_req        (sts_rd.req),
+    .sts_ack        (sts_rd.ack),
+    .sts_err        (sts_rd.err),
+    .sts_busy       (csr.sts_busy),
+    .relay_busy     (csr.relay_busy),
+    .loop_err       (loop_bus.err),
+    .sts_range_err  (sts_bus.err),
+    .relay_err      (relay_bus.err),
+    .key_err        (key_bus.err),
+    .round_err      (round_bus.err),
+    .fifo_err       (fifo_bus.err),
+    .round_active   (round.active),
+    .round_rx_start (round.rx_start),
+    .round_tx_start (round.tx_start),
+    .round_abort    (round.frame_abort),
+    .round_fifo_ovf (round.fifo_ovf),
     .cfg            (u_cfg.cfg),
     .irq_status     (u_status.irq_status),
     .irq_enable     (u_status.irq_enable),
     .irq_set        (u_status.irq_set),
-    .irq_clear      (u_status.irq_clear)
+    .irq_clear      (u_status.irq_clear),
+    .sticky         (u_status.sticky),
+    .timer_lo       (u_ctrl.timer_lo),
+    .timer_hi       (u_ctrl.timer_hi)
 );
