@@ -391,7 +391,7 @@ but they name internal signals and must follow the RTL when it changes.
    * - ``round_abort``
      - ``eu_round_record`` with aborts
      - nothing is pushed after an abort
-     - fails at step 5
+     - k-induction
      - 6
      - 7 s
    * - ``div_small``
@@ -421,13 +421,12 @@ The neighbours' rules that the harnesses assume are:
   path is idle and never together, an abort never comes with the start of the
   sequence, and the round configuration is held while the path is busy.
 
-``round_abort`` fails on a real fault, listed in the known issues. An abort
-that arrives in a cycle where the record path sits between two records (the
-first cycle of S_RECORDS, or the cycle after a push) does not drop the record
-that the path picks in that cycle, so that record is pushed after the round
-has ended. The lemmas of the round harness are written for rounds without an
-abort, so once the RTL is fixed the abort task may need lemmas of its own to
-close.
+``round_abort`` found that an abort arriving in a cycle where the record path
+sat between two records (the first cycle of S_RECORDS, or the cycle after a
+push) did not drop the record that the path picked in that cycle, so that
+record was pushed after the round had ended. The record path now starts no
+record in an abort cycle, and the harness carries lemmas for the aborted
+state (nothing left to push, any record in hand dropped).
 
 The same properties run in every simulation as concurrent assertions of the
 bound checkers:

@@ -221,7 +221,7 @@ module eu_round_record
     end else begin
       case (record_state)
         R_IDLE: begin
-          if (pick_from != '0) begin
+          if (pick_from != '0 && !records_abort) begin
             current <= pick;
             ranging <= todo == '0;
             dropping <= 1'b0;

@@ -120,7 +120,8 @@ ABORT of ROUND_CMD, CTRL ABORT or ZEROIZE, and a low ``pll_locked`` move any
 state but ``S_IDLE`` and ``S_CLOSE`` to ``S_CLOSE`` with the END code. Only
 ROUND_CMD ABORT needs ``round.frame_abort``, because the other two already
 reach the frame units. An abort during ``S_RECORDS`` lets a ranging request
-in flight finish and drops its record.
+in flight finish and drops its record, clears the slots still to push, and
+starts no record in its own cycle, so nothing is pushed after it.
 
 ACTIVE is high from START to the end of ``S_CLOSE``, which includes the
 record pushes. A round START while the record path still has work (for

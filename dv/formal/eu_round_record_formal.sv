@@ -136,17 +136,24 @@ module eu_round_record_formal
 
   // INDUCTION LEMMAS
   // The record sequence is tied to the slot model so that k-induction closes.
-  // They are written for rounds without an abort.
+  // After an abort the path holds nothing to push and any record in hand is
+  // dropped.
   always_ff @(posedge clk) begin
-    if (initialized && rst_n && !ABORTS) begin
-      assert (u_record.record_state <= 3'd4 && !u_record.dropping && !stopped);
+    if (initialized && rst_n) begin
+      assert (u_record.record_state <= 3'd4);
       assert ((seen & ~expected) == '0);
-      assert (u_record.todo == left);
-      if (!open) assert (left == '0);
-      if (u_record.record_state != 3'd0 && !u_record.ranging) begin
-        assert ((ROUND_SLOTS_MAX'(1) << u_record.current) == first_left);
+      if (stopped) begin
+        assert (!open && u_record.todo == '0 && u_record.pending == '0 && u_record.pushed == '0);
+        assert (u_record.record_state == 3'd0 || u_record.dropping);
+      end else begin
+        assert (u_record.record_state == 3'd0 || !u_record.dropping);
+        assert (u_record.todo == left);
+        if (!open) assert (left == '0);
+        if (u_record.record_state != 3'd0 && !u_record.ranging) begin
+          assert ((ROUND_SLOTS_MAX'(1) << u_record.current) == first_left);
+        end
+        if (u_record.record_state != 3'd0 && u_record.ranging) assert (left == '0);
       end
-      if (u_record.record_state != 3'd0 && u_record.ranging) assert (left == '0);
     end
   end
 
