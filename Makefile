@@ -12,7 +12,7 @@ SWEEPS :=
 LINTS :=
 include $(sort $(wildcard dv/*/test.mk))
 
-.PHONY: all ci lint test elab sweep mutants synth pnr gls-reset clean
+.PHONY: all ci lint test elab sweep mutants synth pnr gls-reset gls-top clean
 all: lint test elab
 
 # The per-landing check that .ci/run calls
@@ -71,22 +71,37 @@ GLS_NETLIST_route = 6_final.v
 GLS_NETLIST = $(PNR_HOME)/results/asap7/$(UNIT)/base/$(GLS_NETLIST_$(GLS_STAGE))
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*.v)
 GLS_HOME = $(PNR_HOME)/gls_$(GLS_STAGE)
+GLS_MACRO_MODELS = $(wildcard $(CURDIR)/dv/gls/fake*.v)
+
+# The block itself is checked on the hierarchical netlist of make synth.
+ifeq ($(UNIT),eu_top)
+GLS_NETLIST = $(CURDIR)/$(GLS_TOP_NETLIST)
+GLS_HOME = $(CURDIR)/$(GLS_TOP_DIR)/reset
+endif
 
 gls-reset:
 	test -n "$(UNIT)" || { echo "make gls-reset needs UNIT=<unit top module>"; exit 1; }
 	test -n "$(GLS_NETLIST_$(GLS_STAGE))" || { echo "GLS_STAGE is synth or route"; exit 1; }
 	test -n "$(GLS_CELLS)" || { echo "no ASAP7 cell models under $(FLOW_HOME)"; exit 1; }
 	mkdir -p $(GLS_HOME)
-	if [ "$(GLS_STAGE)" = synth ]; then cd $(PNR_HOME) && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk UNIT=$(UNIT) WORK_HOME=$(PNR_HOME) synth; fi
+	if [ "$(UNIT)" = eu_top ]; then test "$(GLS_STAGE)" = synth && test -f $(GLS_NETLIST) \
+	  || { echo "no netlist $(GLS_NETLIST), run make synth"; exit 1; }; fi
+	if [ "$(GLS_STAGE)" = synth ] && [ "$(UNIT)" != eu_top ]; then cd $(PNR_HOME) && TMPDIR=/tmp \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk UNIT=$(UNIT) WORK_HOME=$(PNR_HOME) synth; fi
 	test -f $(GLS_NETLIST) || { echo "no netlist $(GLS_NETLIST), run make pnr UNIT=$(UNIT)"; exit 1; }
 	python3 syn/gls_reset.py $(GLS_NETLIST) --top $(UNIT) --case gls_reset.$(UNIT).$(GLS_STAGE) \
 	  > $(GLS_HOME)/gls_reset_tb.v
 	iverilog -g2012 -s gls_reset_tb -o $(GLS_HOME)/gls_reset.vvp $(GLS_HOME)/gls_reset_tb.v \
-	  $(GLS_NETLIST) $(addprefix -l ,$(GLS_CELLS)) > $(GLS_HOME)/build.log 2>&1 \
+	  $(GLS_NETLIST) $(addprefix -l ,$(GLS_CELLS) $(GLS_MACRO_MODELS)) > $(GLS_HOME)/build.log 2>&1 \
 	  || { tail -20 $(GLS_HOME)/build.log; exit 1; }
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test gls-reset \
 	  --run "timeout 600 vvp -n $(GLS_HOME)/gls_reset.vvp"
+
+# One top-level test program on the synthesized netlist of the block in
+# Verilator, after make synth
+gls-top: build-gls-top
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test gls-top \
+	  $(foreach case,$(GLS_TOP_CASES),--run "timeout 3600 $(GLS_TOP_BIN) --seed 1 --case $(case)")
 
 clean:
 	rm -rf $(BUILD)

@@ -13,9 +13,10 @@ CHECK_CYCLES = 32
 # tx.start_lane). Datapath registers are not reset, so these may hold X.
 QUALIFIED_WORDS = {"ts", "lane"}
 
-# Inputs stay at zero except a locked PLL, because an unlocked PLL aborts and
-# clears some of the state that the reset must clear by itself.
-HIGH_INPUTS = {"csr.pll_locked"}
+# Inputs stay at zero except a locked PLL (the unit port csr.pll_locked and the
+# block port pll_lock), because an unlocked PLL aborts and clears some of the
+# state that the reset must clear by itself.
+HIGH_INPUTS = {"csr.pll_locked", "pll_lock"}
 
 
 def ports_of(path, top):

@@ -1,0 +1,44 @@
+include dv/harness/top_model.mk
+
+# NETLIST MODEL
+GLS_TOP_NETLIST = $(BUILD)/synth/results/asap7/eucryptite/base/1_2_yosys.v
+GLS_TOP_DIR := $(BUILD)/gls_top
+GLS_TOP_OBJ := $(GLS_TOP_DIR)/obj
+GLS_TOP_LIB := $(GLS_TOP_OBJ)/libVeu_top.a
+GLS_TOP_MACROS := $(wildcard dv/gls/fake*.v)
+GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_TOP_CELLS = $(foreach group,AO OA SIMPLE INVBUF,$(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_$(group)_RVT_*.v))
+GLS_TOP_CFLAGS ?= -O1
+
+# Verilator has no use for the UDP flops of the cell library, whose inputs
+# are driven only by specify blocks, so the flops come from the flow's plain
+# dff.v instead. gcc gets -O1 because -O2 takes hours on half a million cells.
+$(GLS_TOP_LIB): $(wildcard $(GLS_TOP_NETLIST)) $(GLS_TOP_MACROS)
+	test -f $(GLS_TOP_NETLIST) || { echo "FAIL gls-top: no netlist $(GLS_TOP_NETLIST), run make synth"; exit 1; }
+	test -n "$(GLS_TOP_CELLS)" || { echo "FAIL gls-top: no ASAP7 cell models under $(GLS_CELL_DIR)"; exit 1; }
+	mkdir -p $(GLS_TOP_DIR)
+	$(VERILATOR) $(VFLAGS_COMMON) --cc --build -j 2 --x-assign unique --x-initial unique \
+	  -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
+	  --top-module eu_top --prefix Veu_top -Mdir $(GLS_TOP_OBJ) -CFLAGS "$(GLS_TOP_CFLAGS) -std=c++17" \
+	  --output-split 20000 --output-split-cfuncs 3000 \
+	  $(GLS_TOP_NETLIST) $(GLS_TOP_MACROS) $(GLS_CELL_DIR)/dff.v $(addprefix -v ,$(GLS_TOP_CELLS)) \
+	  > $(GLS_TOP_DIR)/build.log 2>&1 \
+	  || { tail -40 $(GLS_TOP_DIR)/build.log; echo "FAIL gls-top: netlist model build"; exit 1; }
+
+# TEST PROGRAM
+GLS_TOP_BIN := $(GLS_TOP_DIR)/sts_top_test
+GLS_TOP_CPP := dv/sts_top/sts_top_test.cpp $(TOP_MODEL_COMMON_CPP) dv/model/eu_model_sts_frame.cpp
+GLS_TOP_CXX := $(subst -I$(TOP_MODEL_OBJ) ,-I$(GLS_TOP_OBJ) ,$(TOP_MODEL_CXX))
+
+$(GLS_TOP_BIN): $(GLS_TOP_LIB) $(GLS_TOP_CPP) dv/txts/txts_bench.h dv/model/eu_model_sts_frame.h \
+  $(wildcard dv/harness/*.h)
+	$(GLS_TOP_CXX) -DEU_CASES_DIR=\"$(abspath dv/tests/cases)\" -o $@ $(GLS_TOP_CPP) \
+	  $(GLS_TOP_LIB) $(GLS_TOP_OBJ)/libverilated.a -pthread -latomic -lcrypto \
+	  || { echo "FAIL gls-top: build"; exit 1; }
+
+# Register access, an STS frame sent, and an STS frame received with its
+# timestamps and relay verdict
+GLS_TOP_CASES := sts_registers tx_sts_chips known_delay_medium
+
+.PHONY: build-gls-top
+build-gls-top: $(GLS_TOP_BIN)
