@@ -10,10 +10,11 @@ GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_TOP_CELLS = $(foreach group,AO OA SIMPLE INVBUF,$(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_$(group)_RVT_*.v))
 GLS_TOP_CFLAGS ?= -O1
 
-# Verilator has no use for the UDP flops of the cell library, whose inputs
-# are driven only by specify blocks, so the flops come from the flow's plain
-# dff.v instead. gcc gets -O1 because -O2 takes hours on half a million cells.
-$(GLS_TOP_LIB): $(wildcard $(GLS_TOP_NETLIST)) $(GLS_TOP_MACROS)
+# The UDP flops of the cell library take their inputs through nets that only
+# specify blocks drive, which Verilator ignores, so plain flop models replace
+# them (dv/gls/asap7_flops.v and the flow's dff.v). gcc gets -O1 to keep the
+# build of half a million cells short.
+$(GLS_TOP_LIB): $(wildcard $(GLS_TOP_NETLIST)) $(GLS_TOP_MACROS) dv/gls/asap7_flops.v
 	test -f $(GLS_TOP_NETLIST) || { echo "FAIL gls-top: no netlist $(GLS_TOP_NETLIST), run make synth"; exit 1; }
 	test -n "$(GLS_TOP_CELLS)" || { echo "FAIL gls-top: no ASAP7 cell models under $(GLS_CELL_DIR)"; exit 1; }
 	mkdir -p $(GLS_TOP_DIR)
@@ -21,7 +22,8 @@ $(GLS_TOP_LIB): $(wildcard $(GLS_TOP_NETLIST)) $(GLS_TOP_MACROS)
 	  -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
 	  --top-module eu_top --prefix Veu_top -Mdir $(GLS_TOP_OBJ) -CFLAGS "$(GLS_TOP_CFLAGS) -std=c++17" \
 	  --output-split 20000 --output-split-cfuncs 3000 \
-	  $(GLS_TOP_NETLIST) $(GLS_TOP_MACROS) $(GLS_CELL_DIR)/dff.v $(addprefix -v ,$(GLS_TOP_CELLS)) \
+	  $(GLS_TOP_NETLIST) $(GLS_TOP_MACROS) dv/gls/asap7_flops.v $(GLS_CELL_DIR)/dff.v \
+	  $(addprefix -v ,$(GLS_TOP_CELLS)) \
 	  > $(GLS_TOP_DIR)/build.log 2>&1 \
 	  || { tail -40 $(GLS_TOP_DIR)/build.log; echo "FAIL gls-top: netlist model build"; exit 1; }
 
