@@ -10,20 +10,28 @@ GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_TOP_CELLS = $(foreach group,AO OA SIMPLE INVBUF,$(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_$(group)_RVT_*.v))
 GLS_TOP_CFLAGS ?= -O1
 
-# The UDP flops of the cell library take their inputs through nets that only
-# specify blocks drive, which Verilator ignores, so plain flop models replace
-# them (dv/gls/asap7_flops.v and the flow's dff.v). gcc gets -O1 to keep the
-# build of half a million cells short.
-$(GLS_TOP_LIB): $(wildcard $(GLS_TOP_NETLIST)) $(GLS_TOP_MACROS) dv/gls/asap7_flops.v
+# Verilator inlines cell instances in time that grows with the square of
+# their number, which puts half a million cells out of reach. The
+# combinational cells are therefore written as assignments, each the function
+# of the cell's own model, and only flops and macros stay instances. The UDP
+# flops of the library take their inputs through nets that only specify
+# blocks drive, which Verilator ignores, so plain flop models replace them.
+GLS_TOP_ASSIGNED := $(GLS_TOP_DIR)/eu_top_assigned.v
+GLS_TOP_FLOPS := dv/gls/asap7_flops.v
+
+$(GLS_TOP_ASSIGNED): $(wildcard $(GLS_TOP_NETLIST)) syn/gls_cells.py
 	test -f $(GLS_TOP_NETLIST) || { echo "FAIL gls-top: no netlist $(GLS_TOP_NETLIST), run make synth"; exit 1; }
 	test -n "$(GLS_TOP_CELLS)" || { echo "FAIL gls-top: no ASAP7 cell models under $(GLS_CELL_DIR)"; exit 1; }
 	mkdir -p $(GLS_TOP_DIR)
+	python3 syn/gls_cells.py $(GLS_TOP_NETLIST) --cells $(GLS_TOP_CELLS) > $@.part
+	mv $@.part $@
+
+$(GLS_TOP_LIB): $(GLS_TOP_ASSIGNED) $(GLS_TOP_MACROS) $(GLS_TOP_FLOPS)
 	$(VERILATOR) $(VFLAGS_COMMON) --cc --build -j 2 --x-assign unique --x-initial unique \
 	  -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
 	  --top-module eu_top --prefix Veu_top -Mdir $(GLS_TOP_OBJ) -CFLAGS "$(GLS_TOP_CFLAGS) -std=c++17" \
 	  --output-split 20000 --output-split-cfuncs 3000 \
-	  $(GLS_TOP_NETLIST) $(GLS_TOP_MACROS) dv/gls/asap7_flops.v $(GLS_CELL_DIR)/dff.v \
-	  $(addprefix -v ,$(GLS_TOP_CELLS)) \
+	  $(GLS_TOP_ASSIGNED) $(GLS_TOP_MACROS) $(GLS_TOP_FLOPS) $(addprefix -v ,$(GLS_TOP_CELLS)) \
 	  > $(GLS_TOP_DIR)/build.log 2>&1 \
 	  || { tail -40 $(GLS_TOP_DIR)/build.log; echo "FAIL gls-top: netlist model build"; exit 1; }
 

@@ -1,0 +1,111 @@
+#!/usr/bin/env python3
+
+import argparse
+import re
+import sys
+
+MODULE = re.compile(r"^module\s+(\w+)\s*\(", re.M)
+PRIMITIVE = re.compile(r"^\s*(and|or|not|buf)\s*\(([^;]*)\)\s*;", re.M)
+DIRECTION = re.compile(r"^\s*(input|output)\s+([^;]*);", re.M)
+INSTANCE = re.compile(r"^\s*(\w+)\s+(\\\S+|\w+)\s*\($")
+PIN = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
+OPERATOR = {"and": " & ", "or": " | "}
+
+
+def cell_functions(paths):
+    """Expression of every single-output combinational cell, from its model's primitives."""
+    functions = {}
+    for path in paths:
+        with open(path) as models:
+            text = models.read()
+        for block in re.split(r"^endmodule", text, flags=re.M):
+            match = MODULE.search(block)
+            if not match:
+                continue
+            ports = {}
+            for direction, names in DIRECTION.findall(block):
+                for name in names.split(","):
+                    ports[name.strip()] = direction
+            outputs = [name for name, direction in ports.items() if direction == "output"]
+            primitives = PRIMITIVE.findall(block)
+            if len(outputs) != 1 or not primitives or "table" in block:
+                continue
+
+            # Nets are replaced by their drivers in the order the model lists them.
+            nets = {}
+            for kind, terminals in primitives:
+                target, *sources = [terminal.strip() for terminal in terminals.split(",")]
+                terms = [nets.get(source, source) for source in sources]
+                if kind == "not":
+                    nets[target] = f"~{terms[0]}"
+                elif kind == "buf":
+                    nets[target] = terms[0]
+                else:
+                    nets[target] = "(" + OPERATOR[kind].join(terms) + ")"
+            if outputs[0] in nets:
+                inputs = [name for name, direction in ports.items() if direction == "input"]
+                functions[match.group(1)] = (outputs[0], inputs, nets[outputs[0]])
+    return functions
+
+
+def substitute(expression, pins):
+    def pin(match):
+        name = match.group(0)
+        return f"({pins[name]} )" if name in pins else name
+
+    return re.sub(r"\b[A-Za-z]\w*\b", pin, expression)
+
+
+def rewrite(netlist, functions, out):
+    converted = 0
+    attributes = []
+    block = None
+    with open(netlist) as lines:
+        for line in lines:
+            stripped = line.strip()
+            if block is not None:
+                block.append(line)
+                if stripped == ");":
+                    cell = INSTANCE.match(block[0].rstrip("\n")).group(1)
+                    pins = {}
+                    for pin_line in block[1:-1]:
+                        match = PIN.match(pin_line.rstrip("\n"))
+                        pins[match.group(1)] = match.group(2).strip()
+                    output, inputs, expression = functions[cell]
+                    if pins.get(output):
+                        if any(not pins.get(name) for name in inputs):
+                            sys.exit(f"gls_cells: open input on {block[0].strip()}")
+                        out.write(f"  assign {pins[output]} = {substitute(expression, pins)};\n")
+                        converted += 1
+                    block = None
+                continue
+            if stripped.startswith("(*") and stripped.endswith("*)"):
+                attributes.append(line)
+                continue
+            match = INSTANCE.match(line.rstrip("\n"))
+            if match and match.group(1) in functions:
+                attributes = []
+                block = [line]
+                continue
+            out.writelines(attributes)
+            attributes = []
+            out.write(line)
+    return converted
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("netlist")
+    parser.add_argument("--cells", nargs="+", required=True, help="cell model files")
+    args = parser.parse_args()
+
+    functions = cell_functions(args.cells)
+    if not functions:
+        sys.exit("gls_cells: no combinational cell in the models")
+    converted = rewrite(args.netlist, functions, sys.stdout)
+    print(f"gls_cells: {converted} cells written as assignments", file=sys.stderr)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
