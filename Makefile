@@ -101,6 +101,7 @@ gls-reset:
 # Verilator, after make synth
 gls-top: build-gls-top
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test gls-top \
+	  --run "timeout 60 vvp -n $(GLS_CELLS_CHECK)" \
 	  $(foreach case,$(GLS_TOP_CASES),--run "timeout 3600 $(GLS_TOP_BIN) --seed 1 --case $(case)")
 
 clean:

@@ -93,15 +93,51 @@ def rewrite(netlist, functions, out):
     return converted
 
 
+def testbench(functions, case):
+    """Every cell against its written function over all input patterns, in Icarus with the models."""
+    width = max(len(inputs) for _, inputs, _ in functions.values())
+    lines = ["module gls_cells_tb;", f"  reg [{max(width, 1) - 1}:0] value;", "  integer errors = 0;",
+             "  integer pattern;"]
+    checks = []
+    for index, (cell, (output, inputs, expression)) in enumerate(sorted(functions.items())):
+        pins = {name: f"value[{bit}]" for bit, name in enumerate(inputs)}
+        bindings = [f".{name}(value[{bit}])" for bit, name in enumerate(inputs)] + [f".{output}(model_{index})"]
+        lines.append(f"  wire model_{index};")
+        lines.append(f"  wire written_{index} = {substitute(expression, pins)};")
+        lines.append(f"  {cell} cell_{index} ({', '.join(bindings)});")
+        checks.append(f"      if (model_{index} !== written_{index}) begin")
+        checks.append(f"        $display(\"{cell} differs at inputs %b\", value);")
+        checks.append("        errors = errors + 1;")
+        checks.append("      end")
+    lines.append("  initial begin")
+    lines.append(f"    for (pattern = 0; pattern < {1 << width}; pattern = pattern + 1) begin")
+    lines.append("      value = pattern;")
+    lines.append("      #1;")
+    lines += checks
+    lines.append("    end")
+    lines.append(f"    $display(\"{len(functions)} cells over {1 << width} input patterns\");")
+    lines.append(f"    if (errors == 0) $display(\"PASS {case}\");")
+    lines.append(f"    else $display(\"FAIL {case}\");")
+    lines.append("  end")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("netlist")
+    parser.add_argument("netlist", nargs="?")
     parser.add_argument("--cells", nargs="+", required=True, help="cell model files")
+    parser.add_argument("--testbench", metavar="CASE", help="write the check of the functions instead")
     args = parser.parse_args()
 
     functions = cell_functions(args.cells)
     if not functions:
         sys.exit("gls_cells: no combinational cell in the models")
+    if args.testbench:
+        sys.stdout.write(testbench(functions, args.testbench))
+        return 0
+    if not args.netlist:
+        sys.exit("gls_cells: no netlist")
     converted = rewrite(args.netlist, functions, sys.stdout)
     print(f"gls_cells: {converted} cells written as assignments", file=sys.stderr)
     return 0

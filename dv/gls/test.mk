@@ -26,6 +26,16 @@ $(GLS_TOP_ASSIGNED): $(wildcard $(GLS_TOP_NETLIST)) syn/gls_cells.py
 	python3 syn/gls_cells.py $(GLS_TOP_NETLIST) --cells $(GLS_TOP_CELLS) > $@.part
 	mv $@.part $@
 
+# Every written function against its cell model in Icarus, over all inputs
+GLS_CELLS_CHECK := $(GLS_TOP_DIR)/gls_cells.vvp
+
+$(GLS_CELLS_CHECK): syn/gls_cells.py
+	test -n "$(GLS_TOP_CELLS)" || { echo "FAIL gls-top: no ASAP7 cell models under $(GLS_CELL_DIR)"; exit 1; }
+	mkdir -p $(GLS_TOP_DIR)
+	python3 syn/gls_cells.py --cells $(GLS_TOP_CELLS) --testbench gls_cells.functions > $(GLS_TOP_DIR)/gls_cells_tb.v
+	iverilog -g2012 -s gls_cells_tb -o $@ $(GLS_TOP_DIR)/gls_cells_tb.v $(addprefix -l ,$(GLS_TOP_CELLS)) \
+	  > $(GLS_TOP_DIR)/gls_cells.log 2>&1 || { tail -20 $(GLS_TOP_DIR)/gls_cells.log; exit 1; }
+
 $(GLS_TOP_LIB): $(GLS_TOP_ASSIGNED) $(GLS_TOP_MACROS) $(GLS_TOP_FLOPS)
 	$(VERILATOR) $(VFLAGS_COMMON) --cc --build -j 2 --x-assign unique --x-initial unique \
 	  -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
@@ -51,4 +61,4 @@ $(GLS_TOP_BIN): $(GLS_TOP_LIB) $(GLS_TOP_CPP) dv/txts/txts_bench.h dv/model/eu_m
 GLS_TOP_CASES := sts_registers tx_sts_chips known_delay_medium
 
 .PHONY: build-gls-top
-build-gls-top: $(GLS_TOP_BIN)
+build-gls-top: $(GLS_CELLS_CHECK) $(GLS_TOP_BIN)
