@@ -11,6 +11,15 @@ INSTANCE = re.compile(r"^\s*(\w+)\s+(\\\S+|\w+)\s*\($")
 PIN = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
 OPERATOR = {"and": " & ", "or": " | "}
 
+# Rising-edge flops of the library: output pin and whether it is inverted.
+# Their models are UDPs behind specify-driven nets, which Verilator ignores.
+FLOPS = {
+    "DFFHQx4_ASAP7_75t_R": ("Q", False),
+    "DFFHQNx1_ASAP7_75t_R": ("QN", True),
+    "DFFHQNx2_ASAP7_75t_R": ("QN", True),
+    "DFFHQNx3_ASAP7_75t_R": ("QN", True),
+}
+
 
 def cell_functions(paths):
     """Expression of every single-output combinational cell, from its model's primitives."""
@@ -71,11 +80,22 @@ def rewrite(netlist, functions, out):
                     for pin_line in block[1:-1]:
                         match = PIN.match(pin_line.rstrip("\n"))
                         pins[match.group(1)] = match.group(2).strip()
-                    output, inputs, expression = functions[cell]
-                    if pins.get(output):
-                        if any(not pins.get(name) for name in inputs):
-                            sys.exit(f"gls_cells: open input on {block[0].strip()}")
-                        out.write(f"  assign {pins[output]} = {substitute(expression, pins)};\n")
+                    instance = INSTANCE.match(block[0].rstrip("\n")).group(2)
+                    if cell in FLOPS:
+                        output, inverted = FLOPS[cell]
+                        state = "\\flop." + instance.lstrip("\\") + " "
+                        data = ("~" if inverted else "") + f"({pins['D']} )"
+                        out.write(f"  reg {state};\n")
+                        out.write(f"  always @(posedge {pins['CLK']} ) {state} <= {data};\n")
+                        if pins.get(output):
+                            out.write(f"  assign {pins[output]} = {state};\n")
+                        converted += 1
+                    else:
+                        output, inputs, expression = functions[cell]
+                        if pins.get(output):
+                            if any(not pins.get(name) for name in inputs):
+                                sys.exit(f"gls_cells: open input on {block[0].strip()}")
+                            out.write(f"  assign {pins[output]} = {substitute(expression, pins)};\n")
                         converted += 1
                     block = None
                 continue
@@ -83,7 +103,7 @@ def rewrite(netlist, functions, out):
                 attributes.append(line)
                 continue
             match = INSTANCE.match(line.rstrip("\n"))
-            if match and match.group(1) in functions:
+            if match and (match.group(1) in functions or match.group(1) in FLOPS):
                 attributes = []
                 block = [line]
                 continue
@@ -139,7 +159,7 @@ def main():
     if not args.netlist:
         sys.exit("gls_cells: no netlist")
     converted = rewrite(args.netlist, functions, sys.stdout)
-    print(f"gls_cells: {converted} cells written as assignments", file=sys.stderr)
+    print(f"gls_cells: {converted} cells written as assignments and flops", file=sys.stderr)
     return 0
 
 

@@ -10,14 +10,12 @@ GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_TOP_CELLS = $(foreach group,AO OA SIMPLE INVBUF,$(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_$(group)_RVT_*.v))
 GLS_TOP_CFLAGS ?= -O1
 
-# Verilator inlines cell instances in time that grows with the square of
-# their number, which puts half a million cells out of reach. The
-# combinational cells are therefore written as assignments, each the function
-# of the cell's own model, and only flops and macros stay instances. The UDP
-# flops of the library take their inputs through nets that only specify
-# blocks drive, which Verilator ignores, so plain flop models replace them.
+# Verilator takes time that grows with the square of the number of cell
+# instances, which puts half a million cells out of reach. Every cell is
+# therefore written out before the build, a combinational cell as an
+# assignment of its own model's function and a flop as a plain register,
+# and only the macros stay instances.
 GLS_TOP_ASSIGNED := $(GLS_TOP_DIR)/eu_top_assigned.v
-GLS_TOP_FLOPS := dv/gls/asap7_flops.v
 
 $(GLS_TOP_ASSIGNED): $(wildcard $(GLS_TOP_NETLIST)) syn/gls_cells.py
 	test -f $(GLS_TOP_NETLIST) || { echo "FAIL gls-top: no netlist $(GLS_TOP_NETLIST), run make synth"; exit 1; }
@@ -36,12 +34,12 @@ $(GLS_CELLS_CHECK): syn/gls_cells.py
 	iverilog -g2012 -s gls_cells_tb -o $@ $(GLS_TOP_DIR)/gls_cells_tb.v $(addprefix -l ,$(GLS_TOP_CELLS)) \
 	  > $(GLS_TOP_DIR)/gls_cells.log 2>&1 || { tail -20 $(GLS_TOP_DIR)/gls_cells.log; exit 1; }
 
-$(GLS_TOP_LIB): $(GLS_TOP_ASSIGNED) $(GLS_TOP_MACROS) $(GLS_TOP_FLOPS)
+$(GLS_TOP_LIB): $(GLS_TOP_ASSIGNED) $(GLS_TOP_MACROS)
 	$(VERILATOR) $(VFLAGS_COMMON) --cc --build -j 2 --x-assign unique --x-initial unique \
 	  -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
 	  --top-module eu_top --prefix Veu_top -Mdir $(GLS_TOP_OBJ) -CFLAGS "$(GLS_TOP_CFLAGS) -std=c++17" \
 	  --output-split 20000 --output-split-cfuncs 3000 \
-	  $(GLS_TOP_ASSIGNED) $(GLS_TOP_MACROS) $(GLS_TOP_FLOPS) $(addprefix -v ,$(GLS_TOP_CELLS)) \
+	  $(GLS_TOP_ASSIGNED) $(GLS_TOP_MACROS) $(addprefix -v ,$(GLS_TOP_CELLS)) \
 	  > $(GLS_TOP_DIR)/build.log 2>&1 \
 	  || { tail -40 $(GLS_TOP_DIR)/build.log; echo "FAIL gls-top: netlist model build"; exit 1; }
 
