@@ -8,7 +8,7 @@ GLS_TOP_LIB := $(GLS_TOP_OBJ)/libVeu_top.a
 GLS_TOP_MACROS := $(wildcard dv/gls/fake*.v)
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_TOP_CELLS = $(foreach group,AO OA SIMPLE INVBUF,$(wildcard $(GLS_CELL_DIR)/asap7sc7p5t_$(group)_RVT_*.v))
-GLS_TOP_CFLAGS ?= -O1
+GLS_TOP_CFLAGS ?= -O0
 
 # Verilator takes time that grows with the square of the number of cell
 # instances, which puts half a million cells out of reach. Every cell is
@@ -34,11 +34,16 @@ $(GLS_CELLS_CHECK): syn/gls_cells.py
 	iverilog -g2012 -s gls_cells_tb -o $@ $(GLS_TOP_DIR)/gls_cells_tb.v $(addprefix -l ,$(GLS_TOP_CELLS)) \
 	  > $(GLS_TOP_DIR)/gls_cells.log 2>&1 || { tail -20 $(GLS_TOP_DIR)/gls_cells.log; exit 1; }
 
+# By default Verilator joins the generated code into one unit per job, two
+# units of about 300 MB here. Every file is compiled by itself instead, at
+# -O0 and with hashed names, which the test never sees because it uses the
+# ports only.
 $(GLS_TOP_LIB): $(GLS_TOP_ASSIGNED) $(GLS_TOP_MACROS)
 	$(VERILATOR) $(VFLAGS_COMMON) --cc --build -j 2 --x-assign unique --x-initial unique \
 	  -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
 	  --top-module eu_top --prefix Veu_top -Mdir $(GLS_TOP_OBJ) -CFLAGS "$(GLS_TOP_CFLAGS) -std=c++17" \
-	  --output-split 20000 --output-split-cfuncs 3000 \
+	  --output-split 20000 --output-split-cfuncs 3000 --output-groups 64 --protect-ids \
+	  -MAKEFLAGS "OPT_FAST=$(GLS_TOP_CFLAGS) OPT_SLOW=$(GLS_TOP_CFLAGS) OPT_GLOBAL=-O2" \
 	  $(GLS_TOP_ASSIGNED) $(GLS_TOP_MACROS) $(addprefix -v ,$(GLS_TOP_CELLS)) \
 	  > $(GLS_TOP_DIR)/build.log 2>&1 \
 	  || { tail -40 $(GLS_TOP_DIR)/build.log; echo "FAIL gls-top: netlist model build"; exit 1; }
