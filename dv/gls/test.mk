@@ -34,8 +34,8 @@ $(GLS_CELLS_CHECK): syn/gls_cells.py
 	iverilog -g2012 -s gls_cells_tb -o $@ $(GLS_TOP_DIR)/gls_cells_tb.v $(addprefix -l ,$(GLS_TOP_CELLS)) \
 	  > $(GLS_TOP_DIR)/gls_cells.log 2>&1 || { tail -20 $(GLS_TOP_DIR)/gls_cells.log; exit 1; }
 
-# By default Verilator joins the generated code into one unit per job, two
-# units of about 300 MB here. Every file is compiled by itself instead, at
+# By default Verilator joins the generated code into as many units as jobs,
+# each well over 100 MB here. Every file is compiled by itself instead, at
 # -O0 and with hashed names, which the test never sees because it uses the
 # ports only.
 $(GLS_TOP_LIB): $(GLS_TOP_ASSIGNED) $(GLS_TOP_MACROS)
