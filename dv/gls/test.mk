@@ -59,9 +59,9 @@ $(GLS_TOP_BIN): $(GLS_TOP_LIB) $(GLS_TOP_CPP) dv/txts/txts_bench.h dv/model/eu_m
 	  $(GLS_TOP_LIB) $(GLS_TOP_OBJ)/libverilated.a -pthread -latomic -lcrypto \
 	  || { echo "FAIL gls-top: build"; exit 1; }
 
-# Register access, an STS frame sent, and an STS frame received with its
-# timestamps and relay verdict
-GLS_TOP_CASES := sts_registers tx_sts_chips known_delay_medium
+# Register access, an STS frame sent, and STS frames received with their
+# timestamps and relay verdicts, one of them relayed
+GLS_TOP_CASES := sts_registers tx_sts_chips known_delay_medium relay_overlay_20ns
 
 .PHONY: build-gls-top
 build-gls-top: $(GLS_CELLS_CHECK) $(GLS_TOP_BIN)
