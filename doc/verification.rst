@@ -280,6 +280,77 @@ table because its line in the early sums is gone. The table holds 59 rows.
      - 3
      - yes
 
+Netlist simulation
+------------------
+
+The synthesized netlist of the block comes from ``make synth``, which keeps
+the unit hierarchy. Two runs use it, both outside the per-landing check
+because they need the flow and a finished synthesis.
+
+``make gls-top`` builds the netlist into a Verilator library with the same
+ports as the RTL model and links the STS top-level test program against it,
+unchanged. Four of its cases are run:
+
+- ``sts_registers``: reset values, field masks and refused accesses of the
+  STS and relay registers over APB.
+- ``tx_sts_chips``: a (63, 2) frame with an STS is sent, and every chip on
+  ``tx_chip`` is compared with the transmit model.
+- ``known_delay_medium``: a (63, 2) frame with an STS is received over a
+  single path. RX_TS and STS_TS are held against the channel's truth, the STS
+  taps against the correlation model, and the relay verdict must be PASS.
+- ``relay_overlay_20ns``: the same kind of frame with a relay that overlays
+  a copy of the preamble 20 ns early, and the verdict must flag it.
+
+The test reads ports only, so it needs no hierarchy names. The bound checkers
+are not part of the netlist, so no assertion runs here. Verilator starts
+every flop at zero, as in the RTL tests, so this run does not check reset.
+The model takes about 13 minutes to build at ``-j 2`` (Verilator peaks at
+3.7 GB), and the four cases take 3 minutes 20 seconds, about 45 times as
+long as on the RTL model.
+
+Verilator stalls on the cell instances of the whole netlist. Its inlining
+time grows with the square of the number of instances (0.14 s for the 3,231
+cells of ``eu_tsr`` and 4.1 s for the 17,565 of ``eu_loop``). Builds of the
+block with all 485,135 cells as instances and with only its 65,415 flops as
+instances were both stopped in that pass, after 19 and 10 minutes.
+``syn/gls_cells.py`` therefore writes every cell out before the build:
+
+- A combinational cell becomes an assignment of the function that the
+  primitives of its own ASAP7 model form. ``make gls-top`` first checks all
+  167 of these functions against the models in Icarus over every input
+  pattern.
+- A flop becomes a register loaded on the rising clock edge. The library
+  flops are UDPs whose inputs pass through nets that only the specify block
+  drives, and Verilator ignores specify blocks.
+- The RAM macros stay instances of the simulation models in ``dv/gls/``,
+  which give the behaviour of the behavioural models in ``eu_ram_1r1w`` and
+  ``eu_ram_sp``.
+
+``make gls-reset UNIT=eu_top`` runs the same netlist from X in Icarus with the
+library's own cell models, including the UDP flops, and the macro models.
+Reset is held for four cycles with the inputs at zero and ``pll_lock`` high,
+and every output of the block must be known in each of the 32 cycles after
+reset. Every output of ``eu_top`` counts as a control output here, because
+``prdata`` and ``tx_chip`` are specified as zero while they carry nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - netlist
+     - cases
+     - result
+   * - ``gls-top``
+     - synthesized, 485,135 cells
+     - the 167 written cell functions, then ``sts_registers``,
+       ``tx_sts_chips``, ``known_delay_medium`` and ``relay_overlay_20ns``
+     - pass, with the same timestamp errors, first paths and verdicts as
+       the RTL model prints for seed 1
+   * - ``gls-reset UNIT=eu_top``
+     - synthesized, 485,135 cells
+     - 8 outputs over 32 cycles after reset
+     - pass
+
 Not run yet
 -----------
 

@@ -77,6 +77,9 @@ Outside the per-landing check, `make sweep` runs the long sweeps (every legal
 sweep of target 2, the receive-chain checks and the unit sweeps),
 `make formal-range` proves the ranging divider, and `make synth`
 synthesizes the design for ASAP7, times the netlist and counts every unit.
+After it, `make gls-top` runs the netlist of the block through cases of the
+STS top-level test in Verilator, and `make gls-reset UNIT=eu_top` runs it
+from X through reset in Icarus.
 
 `.ci/run` checks that the tools it needs are on the machine and calls `make ci`.
 Verilator, slang, Yosys, eqy and bitwuzla come with the machine image. The
@@ -198,14 +201,20 @@ tx.start_lane).
 | eu_loop | routed | 7 | none | pass | `gls-reset UNIT=eu_loop GLS_STAGE=route` |
 | eu_relay | synthesized | 7 | none | pass | `gls-reset UNIT=eu_relay` |
 | eu_sts_gen | synthesized | 8 | none | pass | `gls-reset UNIT=eu_sts_gen` |
+| eu_top | synthesized | 8 | none | pass | `gls-reset UNIT=eu_top` |
 
 In both units the worst setup path runs straight through the unit, from
 csr.abort to tx.start in eu_tsr and from the register offset to the read data
 in eu_loop, within the fifth of the cycle that the SDC leaves it. A run of
 eu_relay was stopped in global route, after 35 minutes on the shared machine,
-and gives no routed result. No other unit has been laid out, the units are
-not assembled into a layout of the block, and the synthesized netlist of the
-block has not been run through a top-level test.
+and gives no routed result. No other unit has been laid out, and the units
+are not assembled into a layout of the block.
+
+The synthesized netlist of the whole block passes `make gls-top`: four cases
+of the STS top-level test (register access, a frame sent, a benign and a
+relayed frame received) on Verilator, with the same timestamp errors and
+verdicts as on the RTL. How the netlist is prepared for Verilator is
+described in Verification, section Netlist simulation.
 
 Known issues, missing features and missed or unmeasured targets are listed,
 one line and a reason each, in `doc/known_issues.tsv`. The verification plan
