@@ -21,8 +21,9 @@ FLOPS = {
 }
 
 
+# Single-output combinational cells only. Flops, latches and two-output
+# cells have no entry and stay instances.
 def cell_functions(paths):
-    """Expression of every single-output combinational cell, from its model's primitives."""
     functions = {}
     for path in paths:
         with open(path) as models:
@@ -113,8 +114,8 @@ def rewrite(netlist, functions, out):
     return converted
 
 
+# Each cell model against its written function, over all input patterns
 def testbench(functions, case):
-    """Every cell against its written function over all input patterns, in Icarus with the models."""
     width = max(len(inputs) for _, inputs, _ in functions.values())
     lines = ["module gls_cells_tb;", f"  reg [{max(width, 1) - 1}:0] value;", "  integer errors = 0;",
              "  integer pattern;"]
