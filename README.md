@@ -181,7 +181,8 @@ non-negative at the slow (WC) and fast (BC) corners after extraction.
 
 `make gls-reset UNIT=<unit top>` runs the synthesized netlist of the unit in
 Icarus with the ASAP7 cell models of the flow (`GLS_STAGE=route` runs the
-routed netlist instead). The flops start at X, reset is held for four cycles
+routed netlist instead). With `UNIT=eu_top` it takes the netlist of `make
+synth` and the RAM macro models of `dv/gls/`. The flops start at X, reset is held for four cycles
 with the inputs at zero and the PLL locked, and the check fails if an output
 is X in any of the 32 cycles after reset. Only data that a valid or start
 output qualifies may hold X, because datapath registers are not reset. These
