@@ -305,8 +305,8 @@ The test reads ports only, so it needs no hierarchy names. The bound checkers
 are not part of the netlist, so no assertion runs here. Verilator starts
 every flop at zero, as in the RTL tests, so this run does not check reset.
 The model takes about 13 minutes to build at ``-j 2`` (Verilator peaks at
-3.7 GB), and the four cases take 3 minutes 20 seconds, about 45 times as
-long as on the RTL model.
+3.7 GB), and the four cases took 3.5 and 6.5 minutes in two runs on the
+shared machine, 40 to 80 times as long as on the RTL model.
 
 Verilator stalls on the cell instances of the whole netlist. Its inlining
 time grows with the square of the number of instances (0.14 s for the 3,231
