@@ -91,9 +91,12 @@ module eu_fp
 
   // Bound settles at the end of setup, so the window start follows in the first
   // stream cycle, one cycle ahead of the first tap at the classifier.
+  logic search_wrap;  // the preamble window covers the whole CIR
+
   always_ff @(posedge clk) begin
     if (src == CIR_STS || window_base < 0) window_start <= '0;
     else window_start <= CIR_IDX_W'(window_base);
+    search_wrap <= src == CIR_PRE && window_base <= 0;
   end
 
   // PEAK-RELATIVE FLOOR DISTANCE
@@ -252,7 +255,14 @@ module eu_fp
   logic signed [WINDOW_W-1:0] reach;
 
   assign reach = WINDOW_W'(peak) - WINDOW_W'(bound);
-  assign low_limit = reach < $signed(WINDOW_W'(window_start)) ? window_start : CIR_IDX_W'(reach);
+
+  // The peak settles a cycle before the encoder starts, so the limit is
+  // registered and the wrap adds no stage.
+  always_ff @(posedge clk) begin
+    if (search_wrap && reach < 0) low_limit <= CIR_IDX_W'(reach + WINDOW_W'(size));
+    else if (reach < $signed(WINDOW_W'(window_start))) low_limit <= window_start;
+    else low_limit <= CIR_IDX_W'(reach);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) search_start <= 1'b0;
@@ -282,6 +292,8 @@ module eu_fp
       .floor_pass(floor_pass),
       .low_limit (low_limit),
       .peak      (peak),
+      .size      (size),
+      .wrap      (search_wrap),
       .done      (first_done),
       .found     (found),
       .first     (first)

@@ -43,9 +43,10 @@ module eu_fp_nbr
   logic                   rd_accept;
   cir_len_t               span;
 
-  assign rd_valid  = active && issued != COUNT_W'(READS);
+  assign rd_valid = active && issued != COUNT_W'(READS);
   assign rd_accept = rd_valid && rd_ready;
-  assign span      = CIR_LEN_W'(peak) - CIR_LEN_W'(first);
+  assign span = first > peak ? CIR_LEN_W'(peak) + size - CIR_LEN_W'(first) :
+      CIR_LEN_W'(peak) - CIR_LEN_W'(first);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -140,8 +141,12 @@ module eu_fp_nbr
   always_ff @(posedge clk) steps_reg <= steps;
 
   // TOP AND ITS NEIGHBOURS
+  cir_len_t top_sum;
+
+  assign top_sum = CIR_LEN_W'(first_reg) + CIR_LEN_W'(steps_reg);
+
   always_ff @(posedge clk) begin
-    top          <= first_reg + CIR_IDX_W'(steps_reg);
+    top          <= top_sum >= size ? CIR_IDX_W'(top_sum - size) : CIR_IDX_W'(top_sum);
     power_before <= powers[steps_reg];
     power_top    <= powers[steps_reg+1];
     power_after  <= powers[steps_reg+2];

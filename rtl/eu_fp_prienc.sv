@@ -9,6 +9,8 @@ module eu_fp_prienc
     input  logic     [FP_MAP_TAPS-1:0] floor_pass,
     input  cir_idx_t                   low_limit,
     input  cir_idx_t                   peak,
+    input  cir_len_t                   size,
+    input  logic                       wrap,        // search modulo N, only with N up to 256
     output logic                       done,
     output logic                       found,
     output cir_idx_t                   first
@@ -79,35 +81,49 @@ module eu_fp_prienc
   end
 
   // GROUP SELECT
-  logic                       any_candidate;
-  slot_t                      distance;
-  cir_idx_t                   stage2_limit;
-  cir_idx_t                   stage2_peak;
-  logic     [GROUP_SEL_W-1:0] upper_group;
-  logic     [GROUP_SEL_W-1:0] lower_group;
-  slot_t                      slot;
+  // In a wrapped search the slots from N to 255 are empty, so a slot found
+  // below the limit lies 256 - N taps closer to it than the slot count says.
+  logic                          any_candidate;
+  cir_len_t                      distance;
+  cir_len_t                      span;
+  cir_idx_t                      stage2_limit;
+  cir_idx_t                      stage2_peak;
+  logic        [GROUP_SEL_W-1:0] upper_group;
+  logic        [GROUP_SEL_W-1:0] lower_group;
+  slot_t                         slot;
+  slot_t                         slot_distance;
+  logic signed [    CIR_LEN_W:0] peak_distance;
 
   assign upper_group = lowest_group(upper_any);
   assign lower_group = lowest_group(lower_any);
   assign slot = |upper_any ? {upper_group, upper_low[upper_group]} :
       {lower_group, lower_low[lower_group]};
+  assign slot_distance = slot - stage1_limit[SLOT_W-1:0];
+  assign peak_distance = (CIR_LEN_W + 1)'(stage1_peak) - (CIR_LEN_W + 1)'(stage1_limit);
 
   always_ff @(posedge clk) begin
     any_candidate <= |lower_any;
-    distance      <= slot - stage1_limit[SLOT_W-1:0];
-    stage2_limit  <= stage1_limit;
-    stage2_peak   <= stage1_peak;
+    if (wrap && !(|upper_any))
+      distance <= CIR_LEN_W'(slot_distance) + size - CIR_LEN_W'(FP_MAP_TAPS);
+    else distance <= CIR_LEN_W'(slot_distance);
+    span <= peak_distance < 0 ? CIR_LEN_W'(peak_distance) + size : CIR_LEN_W'(peak_distance);
+    stage2_limit <= stage1_limit;
+    stage2_peak <= stage1_peak;
   end
 
   // LIMIT AT THE PEAK
-  // A slot that wrapped past the end of the window lands beyond the peak.
+  // A candidate further from the limit than the peak lies beyond it.
   cir_len_t lowest;
+  logic     in_reach;
 
-  assign lowest = CIR_LEN_W'(stage2_limit) + CIR_LEN_W'(distance);
+  assign lowest   = CIR_LEN_W'(stage2_limit) + distance;
+  assign in_reach = any_candidate && distance <= span;
 
   always_ff @(posedge clk) begin
-    found <= any_candidate && lowest <= CIR_LEN_W'(stage2_peak);
-    first <= any_candidate && lowest <= CIR_LEN_W'(stage2_peak) ? CIR_IDX_W'(lowest) : stage2_peak;
+    found <= in_reach;
+    if (!in_reach) first <= stage2_peak;
+    else if (lowest >= size) first <= CIR_IDX_W'(lowest - size);
+    else first <= CIR_IDX_W'(lowest);
   end
 
 endmodule

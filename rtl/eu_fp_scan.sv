@@ -41,10 +41,14 @@ module eu_fp_scan
   localparam int unsigned CMP_LO_W = CMP_W / 2;
   localparam int unsigned OFFSET_W = CIR_LEN_W + 1;
 
-  // A crossing is dropped when one of the next GUARD_TAPS window taps is more
-  // than 2^sidelobe_shift stronger. Four taps cover the 1.5-chip sidelobe of
-  // a path that sits between two samples.
+  // A crossing is dropped when one of the next three window taps is more than
+  // 2^sidelobe_shift stronger, or the fourth more than 2^(sidelobe_shift + 4).
+  // The 1.5-chip sidelobe always lies three taps before its path top. The
+  // fourth tap only has to catch the 2.5-chip sidelobe, 35 dB down, and the
+  // plain ratio there would drop a genuine path two chips ahead of a stronger
+  // one.
   localparam int unsigned GUARD_TAPS = 4;
+  localparam int unsigned FAR_SHIFT = 4;
   localparam int unsigned RUNS = 3;  // index runs a stream may have
   localparam int unsigned PARKED_RUNS = RUNS - 1;
   localparam int unsigned RUN_W = $clog2(RUNS + 1);
@@ -123,6 +127,26 @@ module eu_fp_scan
     logic signed [DIST_W-1:0] distance;
     distance = DIST_W'(later) - DIST_W'(earlier);
     return (distance >= 1 && distance <= GUARD_SPAN) || (wrap && distance <= limit);
+  endfunction
+
+  // True when tap `later` lies exactly GUARD_TAPS taps after tap `earlier`
+  function automatic logic last_guard(cir_idx_t earlier, cir_idx_t later, logic wrap,
+                                      logic signed [DIST_W-1:0] limit);
+    logic signed [DIST_W-1:0] separation;
+    separation = DIST_W'(later) - DIST_W'(earlier);
+    return separation == GUARD_SPAN || (wrap && separation == limit);
+  endfunction
+
+  // The scaled power of the earlier tap against the last guard tap
+  function automatic scaled_t far_of(scaled_t scaled);
+    scaled_t far;
+    far.big   = scaled.big | (|scaled.value[POWER_W-1:POWER_W-FAR_SHIFT]);
+    far.value = scaled.value << FAR_SHIFT;
+    return far;
+  endfunction
+
+  function automatic scaled_t pick(logic far, scaled_t scaled);
+    return far ? far_of(scaled) : scaled;
   endfunction
 
   // CLASSIFICATION
@@ -354,26 +378,34 @@ module eu_fp_scan
   // GUARD COMPARE
   // Every arriving window tap is compared with the pending taps before it and
   // with the run heads after it. The 57-bit compares finish a cycle later.
-  logic   [ GUARD_TAPS-1:0] recent_ok;
-  order_t                   recent_order[ GUARD_TAPS];
-  logic   [ GUARD_TAPS-1:0] parked_ok   [PARKED_RUNS];
-  order_t                   parked_order[PARKED_RUNS] [GUARD_TAPS];
-  logic   [ GUARD_TAPS-1:0] head_ok     [       RUNS];
-  order_t                   head_order  [       RUNS] [GUARD_TAPS];
-  logic   [PARKED_RUNS-1:0] moved_into;
+  scaled_t                   recent_bar  [ GUARD_TAPS];
+  scaled_t                   parked_bar  [PARKED_RUNS] [GUARD_TAPS];
+  scaled_t                   head_bar    [       RUNS] [GUARD_TAPS];
+  logic    [ GUARD_TAPS-1:0] recent_ok;
+  order_t                    recent_order[ GUARD_TAPS];
+  logic    [ GUARD_TAPS-1:0] parked_ok   [PARKED_RUNS];
+  order_t                    parked_order[PARKED_RUNS] [GUARD_TAPS];
+  logic    [ GUARD_TAPS-1:0] head_ok     [       RUNS];
+  order_t                    head_order  [       RUNS] [GUARD_TAPS];
+  logic    [PARKED_RUNS-1:0] moved_into;
 
-  logic   [ GUARD_TAPS-1:0] recent_near;
-  logic   [ GUARD_TAPS-1:0] parked_near [PARKED_RUNS];
-  logic   [ GUARD_TAPS-1:0] head_near   [       RUNS];
+  logic    [ GUARD_TAPS-1:0] recent_near;
+  logic    [ GUARD_TAPS-1:0] parked_near [PARKED_RUNS];
+  logic    [ GUARD_TAPS-1:0] head_near   [       RUNS];
 
   always_comb begin
     for (int k = 0; k < GUARD_TAPS; k++) begin
       recent_near[k] = follows(recent[k].idx, cmp_idx, cyclic, wrap_limit);
+      recent_bar[k] =
+          pick(last_guard(recent[k].idx, cmp_idx, cyclic, wrap_limit), recent[k].scaled);
       for (int e = 0; e < PARKED_RUNS; e++) begin
         parked_near[e][k] = follows(parked[e][k].idx, cmp_idx, cyclic, wrap_limit);
+        parked_bar[e][k] =
+            pick(last_guard(parked[e][k].idx, cmp_idx, cyclic, wrap_limit), parked[e][k].scaled);
       end
       for (int r = 0; r < RUNS; r++) begin
         head_near[r][k] = follows(cmp_idx, heads[r][k].idx, cyclic, wrap_limit);
+        head_bar[r][k] = pick(last_guard(cmp_idx, heads[r][k].idx, cyclic, wrap_limit), cmp_scaled);
       end
     end
   end
@@ -381,21 +413,21 @@ module eu_fp_scan
   always_ff @(posedge clk) begin
     for (int k = 0; k < GUARD_TAPS; k++) begin
       recent_ok[k] <= guard_on && cmp_valid && cmp_window && recent[k].cand &&
-          !recent[k].scaled.big && recent_near[k];
-      recent_order[k] <= split_compare(cmp_power, recent[k].scaled.value);
+          !recent_bar[k].big && recent_near[k];
+      recent_order[k] <= split_compare(cmp_power, recent_bar[k].value);
     end
     for (int e = 0; e < PARKED_RUNS; e++) begin
       for (int k = 0; k < GUARD_TAPS; k++) begin
         parked_ok[e][k] <= guard_on && cmp_valid && cmp_window && parked[e][k].cand &&
-            !parked[e][k].scaled.big && parked_near[e][k];
-        parked_order[e][k] <= split_compare(cmp_power, parked[e][k].scaled.value);
+            !parked_bar[e][k].big && parked_near[e][k];
+        parked_order[e][k] <= split_compare(cmp_power, parked_bar[e][k].value);
       end
     end
     for (int r = 0; r < RUNS; r++) begin
       for (int k = 0; k < GUARD_TAPS; k++) begin
         head_ok[r][k] <= guard_on && cmp_valid && cmp_cross && heads[r][k].window &&
-            !cmp_scaled.big && head_near[r][k];
-        head_order[r][k] <= split_compare(heads[r][k].power, cmp_scaled.value);
+            !head_bar[r][k].big && head_near[r][k];
+        head_order[r][k] <= split_compare(heads[r][k].power, head_bar[r][k].value);
       end
     end
     for (int e = 0; e < PARKED_RUNS; e++) moved_into[e] <= run_break && runs == RUN_W'(e + 1);

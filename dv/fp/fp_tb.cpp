@@ -655,11 +655,19 @@ void case_guard_edges(const Settings &set) {
   // STS at N = 128 with a strong tap after four weak ones
   FpConfig sts{0, 44, 40, 3, 4};
   add("tail tap outside the guard", CirSource::sts, 128, sts,
-      {{80, {100000, 0}}, {36, {10, 0}}, {37, {10, 0}}, {38, {10, 0}}, {39, {10, 0}}, {40, {100, 0}}}, 36);
+      {{80, {100000, 0}}, {36, {10, 0}}, {37, {10, 0}}, {38, {10, 0}}, {39, {10, 0}}, {40, {1000, 0}}}, 36);
   FpConfig moved = sts;
   moved.tail_start = 100;
   add("window tap inside the guard", CirSource::sts, 128, moved,
-      {{80, {100000, 0}}, {36, {10, 0}}, {37, {10, 0}}, {38, {10, 0}}, {39, {10, 0}}, {40, {100, 0}}}, 40);
+      {{80, {100000, 0}}, {36, {10, 0}}, {37, {10, 0}}, {38, {10, 0}}, {39, {10, 0}}, {40, {1000, 0}}}, 40);
+
+  // The fourth tap needs a ratio of 2^(s + 4)
+  add("fourth tap at 2^(s + 4) keeps the tap", CirSource::pre, 124, pre,
+      {{76, {100000, 0}}, {36, {10, 0}}, {40, {160, 0}}}, 36);
+  add("fourth tap above 2^(s + 4) drops the tap", CirSource::pre, 124, pre,
+      {{76, {100000, 0}}, {36, {10, 0}}, {40, {160, 1}}}, 40);
+  add("third tap above 2^s drops the tap", CirSource::pre, 124, pre,
+      {{76, {100000, 0}}, {36, {10, 0}}, {39, {40, 1}}}, 39);
 
   for (size_t n = 0; n < jobs.size(); n++) jobs[n].truth = 64.0 * want[n];
   case_directed("guard_edges", jobs, set, 71, [](const Job &j, Outcome &out) {
@@ -1107,6 +1115,59 @@ int main(int argc, char **argv) {
       double d = wrap_diff(j.expected.first_path, j.truth, j.job.size, true);
       if (std::fabs(d) > 32 || !j.expected.found)
         out.fail(j.label + ": weak first path missed by " + std::to_string(d / 64) + " samples");
+    });
+  }
+
+  // STRONG REFLECTIONS
+  // A direct path 20 dB below a reflection five samples later at (63, 4). The
+  // reflection's rising edge four taps after the direct path stands more than
+  // 2^4 above it, but the tap three after lies near its null.
+  {
+    Rng rng(141);
+    std::vector<Job> jobs;
+    const double fractions[] = {0.0, 0.2, -0.2, 0.1, -0.1, 0.3};
+    for (int n = 0; n < 6; n++) {
+      const int size = 504;
+      const double amp = 1 << 20;
+      const double ref = size - kD0Samples + fractions[n];
+      const double first = ref - 5.0;
+      Job j = pre_job(size, {{first, std::polar(amp / 10, 0.7 * n)}, {ref, std::polar(amp, 0.3)}}, sigma_for(amp, 45),
+                      255, 32, rng);
+      j.truth = 64 * first;
+      j.label = "(63, 4) direct path 20 dB down 5 samples ahead, phase " + std::to_string(fractions[n]);
+      jobs.push_back(j);
+    }
+    case_directed("reflection_20db_guard_63_4", jobs, easy, 141, [](const Job &j, Outcome &out) {
+      const double d = wrap_diff(j.expected.first_path, j.truth, j.job.size, true);
+      if (std::fabs(d) > 32 || !j.expected.found)
+        out.fail(j.label + ": missed by " + std::to_string(d / 64) + " samples");
+    });
+  }
+
+  // A direct path 20 dB below a reflection 18 samples later at (15, 2). With
+  // the reference path at index 12 the direct path lies at index 54 to 55, after
+  // the peak, and only the wrapped search reaches it.
+  {
+    Rng rng(151);
+    std::vector<Job> jobs;
+    for (int n = 0; n < 6; n++) {
+      const double amp = 1 << 20;
+      const double ref = 12 + rng.uniform() - 0.5;
+      const double first = ref - 18 - rng.uniform() * 0.5;
+      Job j = pre_job(60, {{first, std::polar(amp / 10, 0.9 * n)}, {ref, std::polar(amp, 0.3)}}, sigma_for(amp, 45),
+                      255, 32, rng);
+      j.job.cfg.tail_start = 34;
+      j.job.cfg.tail_log2 = 4;
+      finish_job(j, rng);
+      j.truth = 64 * (first + 60);
+      j.label = "(15, 2) direct path 20 dB down at " + std::to_string(first + 60);
+      jobs.push_back(j);
+    }
+    case_directed("reflection_20db_wrap_15_2", jobs, easy, 151, [](const Job &j, Outcome &out) {
+      const double d = wrap_diff(j.expected.first_path, j.truth, j.job.size, true);
+      if (std::fabs(d) > 32 || !j.expected.found)
+        out.fail(j.label + ": missed by " + std::to_string(d / 64) + " samples");
+      if (j.trace.low <= int(j.expected.peak_idx)) out.fail(j.label + ": search start does not wrap");
     });
   }
 

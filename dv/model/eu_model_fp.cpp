@@ -60,7 +60,42 @@ FpWindow fp_window(const FpJob &job) {
   w.bound = std::min<int>(job.cfg.bound, size - 1);
   if (job.src == CirSource::pre && size > kMapTaps) w.bound = std::min(w.bound, kPreBoundMax);
   w.start = job.src == CirSource::pre ? std::max(0, size - kD0Samples - w.bound) : 0;
+  w.wrap = job.src == CirSource::pre && size - kD0Samples - w.bound <= 0;
   return w;
+}
+
+int FpWindow::guard_extra(int index, int guard, const FpJob &job) const {
+  const int d = guard > index ? guard - index : guard + job.size - index;
+  return d == kGuardTaps ? kGuardFarShift : 0;
+}
+
+int FpWindow::low(int peak, const FpJob &job) const {
+  if (wrap) return (peak - bound + job.size) % job.size;
+  return std::max(start, peak - bound);
+}
+
+int FpWindow::span(int from, int to, const FpJob &job) const {
+  int d = to - from;
+  if (wrap && d < 0) d += job.size;
+  return d;
+}
+
+bool FpWindow::between(int lo, int index, int peak, const FpJob &job) const {
+  const int d = span(lo, index, job);
+  return d >= 0 && d <= span(lo, peak, job);
+}
+
+int FpWindow::search(const std::vector<bool> &map, int peak, const FpJob &job, bool *found) const {
+  const int lo = low(peak, job);
+  const int reach = wrap ? job.size : job.size - lo;
+  for (int d = 0; d < reach; d++) {
+    const int i = (lo + d) % job.size;
+    if (!map[size_t(i)]) continue;
+    *found = d <= span(lo, peak, job);
+    return *found ? i : peak;
+  }
+  *found = false;
+  return peak;
 }
 
 bool FpWindow::in_tail(int index, const FpJob &job) const {
@@ -118,7 +153,7 @@ FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trac
 
   // SIDELOBE GUARD AND MAP
   int shift = int(job.cfg.sidelobe_shift);
-  int low = std::max(w.start, peak - w.bound);
+  int low = w.low(peak, job);
   int crossings = 0, dropped = 0, dropped_below_peak = 0;
   std::vector<bool> map(size, false);
   for (int i = 0; i < size; i++) {
@@ -127,10 +162,10 @@ FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trac
     bool side = false;
     if (shift != 0)
       for (int j : w.guard_taps(i, job))
-        if (u128(p[j]) > (u128(p[i]) << shift)) side = true;
+        if (u128(p[j]) > (u128(p[i]) << (shift + w.guard_extra(i, j, job)))) side = true;
     if (side) {
       dropped++;
-      if (i >= low && i <= peak) dropped_below_peak++;
+      if (w.between(low, i, peak, job)) dropped_below_peak++;
     }
     map[i] = !side;
   }
@@ -148,19 +183,13 @@ FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trac
       if (!map[i] || power_level(p[i]) >= floor_level) continue;
       map[i] = false;
       floored++;
-      if (i >= low && i <= peak) floored_below_peak++;
+      if (w.between(low, i, peak, job)) floored_below_peak++;
     }
   }
 
   // SEARCH
-  int crossing = -1;
-  for (int i = low; i < size; i++)
-    if (map[i]) {
-      crossing = i;
-      break;
-    }
-  bool found = crossing >= 0 && crossing <= peak;
-  int f0 = found ? crossing : peak;
+  bool found = false;
+  int f0 = w.search(map, peak, job, &found);
 
   // WALK
   auto power_at = [&](int index) -> int64_t {
@@ -168,8 +197,7 @@ FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trac
     return int64_t(p[((index % size) + size) % size]);
   };
 
-  int m = f0;
-  while (m < std::min(f0 + 4, peak) && power_at(m + 1) > power_at(m)) m++;
+  int m = w.walk(f0, peak, job, power_at);
 
   // INTERPOLATION
   int64_t e1 = power_at(m) - power_at(m - 1);

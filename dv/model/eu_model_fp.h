@@ -11,6 +11,7 @@ namespace eu {
 enum class CirSource { pre = 0, sts = 1 };
 
 constexpr int kGuardTaps = 4;  // W of the sidelobe guard
+constexpr int kGuardFarShift = 4;  // extra octaves against the last guard tap
 
 constexpr int kMapTaps = 256;                        // crossing map slots
 constexpr int kPreBoundMax = kMapTaps - kD0Samples - 1;  // preamble bound when N > 256
@@ -69,11 +70,37 @@ struct FpWindow {
   int tail_exp = 0;
   int bound = 0;
   int start = 0;
+  bool wrap = false;  // preamble window covers the whole CIR, so the search wraps
   bool in_tail(int index, const FpJob &job) const;
   bool in_window(int index, const FpJob &job) const;
 
   // Window taps among the next kGuardTaps indices
   std::vector<int> guard_taps(int index, const FpJob &job) const;
+
+  // Octaves added to the guard shift for guard tap `guard` of tap `index`
+  int guard_extra(int index, int guard, const FpJob &job) const;
+
+  // Search start lo for a peak at p
+  int low(int peak, const FpJob &job) const;
+
+  // Taps from index `from` up to index `to`, modulo N when the search wraps
+  int span(int from, int to, const FpJob &job) const;
+
+  // Index from lo up to the peak, in search order
+  bool between(int lo, int index, int peak, const FpJob &job) const;
+
+  // First path f0 from the candidate map: the first candidate from lo on, if it
+  // lies no further than the peak, else the peak
+  int search(const std::vector<bool> &map, int peak, const FpJob &job, bool *found) const;
+
+  // Path top m, at most four rises from f0 and never past the peak
+  template <typename Power>
+  int walk(int f0, int peak, const FpJob &job, Power power) const {
+    const int limit = std::min(4, span(f0, peak, job));
+    int steps = 0;
+    while (steps < limit && power(f0 + steps + 1) > power(f0 + steps)) steps++;
+    return (f0 + steps) % job.size;
+  }
 };
 
 FpWindow fp_window(const FpJob &job);

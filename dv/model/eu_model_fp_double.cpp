@@ -48,7 +48,7 @@ FpDoubleResult fp_double_model(const FpJob &job, const std::vector<std::complex<
     bool side = false;
     if (job.cfg.sidelobe_shift != 0)
       for (int j : w.guard_taps(i, job))
-        if (power_of(j) > ratio * power_of(i)) side = true;
+        if (power_of(j) > std::ldexp(ratio, w.guard_extra(i, j, job)) * power_of(i)) side = true;
     if (side) dropped++;
     map[i] = !side;
   }
@@ -66,19 +66,11 @@ FpDoubleResult fp_double_model(const FpJob &job, const std::vector<std::complex<
         }
   }
 
-  int low = std::max(w.start, peak - w.bound);
-  int crossing = -1;
-  for (int i = low; i < size; i++)
-    if (map[i]) {
-      crossing = i;
-      break;
-    }
-  bool found = crossing >= 0 && crossing <= peak;
-  int f0 = found ? crossing : peak;
+  bool found = false;
+  int f0 = w.search(map, peak, job, &found);
 
   // WALK
-  int m = f0;
-  while (m < std::min(f0 + 4, peak) && power_of(m + 1) > power_of(m)) m++;
+  int m = w.walk(f0, peak, job, power_of);
 
   // PARABOLA WITH PULSE CORRECTION
   double left = power_of(m - 1);
