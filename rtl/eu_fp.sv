@@ -99,6 +99,22 @@ module eu_fp
     search_wrap <= src == CIR_PRE && window_base <= 0;
   end
 
+  // TAIL DIFFERENCE LAG
+  // The preamble tail is differenced at 2 delta taps, which must fit eight
+  // taps and half the tail.
+  localparam int unsigned LAG_LOG2_MAX = 3;
+
+  logic [DELTA_LOG2_W:0] lag_full;
+  logic [           1:0] lag_log2;
+
+  assign lag_full = (DELTA_LOG2_W + 1)'(csr.frame_cfg.delta_log2) + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (src == CIR_PRE && lag_full <= (DELTA_LOG2_W + 1)'(LAG_LOG2_MAX) && lag_full < tail_log2)
+      lag_log2 <= 2'(lag_full);
+    else lag_log2 <= '0;
+  end
+
   // PEAK-RELATIVE FLOOR DISTANCE
   // The preamble floor sits margin octaves under the worst code sidelobe. The
   // STS floor sits margin octaves over the mean polarity sidelobe, 1/M of the
@@ -205,6 +221,7 @@ module eu_fp
       .cyclic          (src == CIR_PRE),
       .tail_start      (tail_start),
       .tail_log2       (tail_log2),
+      .lag_log2        (lag_log2),
       .window_start    (window_start),
       .thresh_mult     (cfg.thresh_mult),
       .sidelobe_shift  (cfg.sidelobe_shift),

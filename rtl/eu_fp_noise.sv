@@ -5,8 +5,10 @@ module eu_fp_noise
     input  logic               clk,
     input  logic               clear,
     input  logic               add_valid,
+    input  logic               add_plain,    // lower tail half, plain power
     input  power_t             add_power,
     input  logic   [      3:0] tail_log2,    // already clamped to the CIR size
+    input  logic   [      1:0] lag_log2,     // tail difference lag, 0 for the plain mean
     input  logic   [      7:0] thresh_mult,
     output power_t             noise,
     output logic   [POWER_W:0] threshold
@@ -24,29 +26,85 @@ module eu_fp_noise
   localparam int unsigned PROD_HI_W = PROD_W - PROD_LO_W;
   localparam int unsigned FRAC_BITS = 4;  // thresh_mult is u4.4
 
-  // TAIL SUM
-  // The carry out of the low half joins the high half one cycle later, so the
-  // sum settles one cycle after the last add.
+  // TAIL SUMS
+  // The carry out of the low half joins the high half one cycle later, so a
+  // sum settles one cycle after its last add.
   logic   [SUM_LO_W-1:0] sum_lo;
   logic   [SUM_HI_W-1:0] sum_hi;
   logic                  sum_carry;
   power_t                addend;
+  logic   [SUM_LO_W-1:0] plain_lo;
+  logic   [SUM_HI_W-1:0] plain_hi;
+  logic                  plain_carry;
+  power_t                plain_addend;
 
-  assign addend = add_valid ? add_power : '0;
+  assign addend       = add_valid && !add_plain ? add_power : '0;
+  assign plain_addend = add_valid && add_plain ? add_power : '0;
 
   always_ff @(posedge clk) begin
     if (clear) begin
-      sum_lo    <= '0;
-      sum_hi    <= '0;
-      sum_carry <= 1'b0;
+      sum_lo      <= '0;
+      sum_hi      <= '0;
+      sum_carry   <= 1'b0;
+      plain_lo    <= '0;
+      plain_hi    <= '0;
+      plain_carry <= 1'b0;
     end else begin
       {sum_carry, sum_lo} <= (SUM_LO_W + 1)'(sum_lo) + (SUM_LO_W + 1)'(addend[SUM_LO_W-1:0]);
       sum_hi <= sum_hi + SUM_HI_W'(addend[POWER_W-1:SUM_LO_W]) + SUM_HI_W'(sum_carry);
+      {plain_carry, plain_lo} <= (SUM_LO_W + 1)'(plain_lo) +
+          (SUM_LO_W + 1)'(plain_addend[SUM_LO_W-1:0]);
+      plain_hi <= plain_hi + SUM_HI_W'(plain_addend[POWER_W-1:SUM_LO_W]) + SUM_HI_W'(plain_carry);
     end
   end
 
-  // MEAN BY SHIFT
-  always_ff @(posedge clk) noise <= POWER_W'({sum_hi, sum_lo} >> tail_log2);
+  // MEANS BY SHIFT
+  // The plain sum covers half the tail, so it is shifted one bit less.
+  power_t plain;
+
+  always_ff @(posedge clk) begin
+    noise <= POWER_W'({sum_hi, sum_lo} >> tail_log2);
+    plain <= POWER_W'({plain_hi, plain_lo} >> (tail_log2 - 1'b1));
+  end
+
+  // COPY POWER
+  // The plain mean less the difference mean is the mean power of the code
+  // copies, in two halves with the borrow between them.
+  localparam int unsigned COPY_LO_W = POWER_W / 2;
+  localparam int unsigned COPY_HI_W = POWER_W - COPY_LO_W;
+
+  logic [COPY_LO_W-1:0] copy_lo;
+  logic                 copy_borrow;
+  logic [COPY_HI_W-1:0] plain_top;
+  logic [COPY_HI_W-1:0] noise_top;
+  logic [COPY_LO_W-1:0] copy_lo_late;
+  logic [  COPY_HI_W:0] copy_hi;
+
+  always_ff @(posedge clk) begin
+    {copy_borrow, copy_lo} <= (COPY_LO_W + 1)'(plain[COPY_LO_W-1:0]) -
+        (COPY_LO_W + 1)'(noise[COPY_LO_W-1:0]);
+    plain_top <= plain[POWER_W-1:COPY_LO_W];
+    noise_top <= noise[POWER_W-1:COPY_LO_W];
+    copy_hi <= (COPY_HI_W + 1)'(plain_top) - (COPY_HI_W + 1)'(noise_top) -
+        (COPY_HI_W + 1)'(copy_borrow);
+    copy_lo_late <= copy_lo;
+  end
+
+  // No copy can stand above 2 delta times the mean copy power, and the bar
+  // sits one octave higher for the error of the two means.
+  localparam int unsigned BAR_SHIFT_MAX = 4;
+  localparam int unsigned BAR_W = POWER_W + BAR_SHIFT_MAX;
+
+  logic [BAR_W-1:0] bar_wide;
+  logic [POWER_W:0] copy_bar;
+
+  assign bar_wide = BAR_W'({copy_hi[COPY_HI_W-1:0], copy_lo_late}) << (3'(lag_log2) + 3'd1);
+
+  always_ff @(posedge clk) begin
+    if (lag_log2 == '0 || copy_hi[COPY_HI_W]) copy_bar <= '0;
+    else if (bar_wide[BAR_W-1:POWER_W] != '0) copy_bar <= {1'b1, POWER_W'(0)};
+    else copy_bar <= (POWER_W + 1)'(bar_wide);
+  end
 
   // THRESHOLD PRODUCT
   logic [PP_W-1:0] pp0, pp1, pp2;
@@ -83,9 +141,19 @@ module eu_fp_noise
   assign prod_hi = even_hi + odd_hi + PROD_HI_W'(prod_carry);
   assign product = {prod_hi, prod_lo};
 
+  logic [POWER_W:0] noise_bar;
+
   always_ff @(posedge clk) begin
-    if (product[PROD_W-1:POWER_W+FRAC_BITS] != '0) threshold <= {1'b1, POWER_W'(0)};
-    else threshold <= (POWER_W + 1)'(product >> FRAC_BITS);
+    if (product[PROD_W-1:POWER_W+FRAC_BITS] != '0) noise_bar <= {1'b1, POWER_W'(0)};
+    else noise_bar <= (POWER_W + 1)'(product >> FRAC_BITS);
+  end
+
+  // THRESHOLD
+  // A zero multiple keeps the threshold at zero, so every window tap crosses.
+  always_ff @(posedge clk) begin
+    if (thresh_mult == '0) threshold <= '0;
+    else if (copy_bar > noise_bar) threshold <= copy_bar;
+    else threshold <= noise_bar;
   end
 
 endmodule

@@ -2,41 +2,42 @@
 module eu_fp_scan
   import eu_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        clear,
-    input  cir_len_t                    size,
-    input  logic                        cyclic,
-    input  cir_idx_t                    tail_start,
-    input  logic     [             3:0] tail_log2,
-    input  cir_idx_t                    window_start,
-    input  logic     [             7:0] thresh_mult,
-    input  logic     [             3:0] sidelobe_shift,
-    input  logic                        in_valid,
-    input  cir_idx_t                    in_idx,
-    input  tap_t                        in_tap,
-    input  logic                        in_last,
-    input  logic                        read_valid,        // neighbourhood taps after the stream
-    input  tap_t                        read_tap,
-    input  logic     [   FP_SLOT_W-1:0] read_slot,
-    output logic                        read_power_valid,
-    output power_t                      read_power,
-    output logic     [   FP_SLOT_W-1:0] read_power_slot,
-    output logic                        done,
-    output power_t                      noise,
-    output logic                        peak_valid,
-    output power_t                      peak_power,
-    output cir_idx_t                    peak_idx,
-    output logic     [ FP_MAP_TAPS-1:0] crossings,         // window tap index modulo 256
-    output logic                        level_valid,
-    output logic     [FP_MAP_SEL_W-1:0] level_slot,
-    output logic     [  FP_LEVEL_W-1:0] level,
-    output logic     [  FP_LEVEL_W-1:0] thresh_level
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input cir_len_t size,
+    input logic cyclic,
+    input cir_idx_t tail_start,
+    input logic [3:0] tail_log2,
+    input logic [1:0] lag_log2,  // tail difference lag, 0 for the plain mean
+    input cir_idx_t window_start,
+    input logic [7:0] thresh_mult,
+    input logic [3:0] sidelobe_shift,
+    input logic in_valid,
+    input cir_idx_t in_idx,
+    input tap_t in_tap,
+    input logic in_last,
+    input logic read_valid,  // neighbourhood taps after the stream
+    input tap_t read_tap,
+    input logic [FP_SLOT_W-1:0] read_slot,
+    output logic read_power_valid,
+    output power_t read_power,
+    output logic [FP_SLOT_W-1:0] read_power_slot,
+    output logic done,
+    output power_t noise,
+    output logic peak_valid,
+    output power_t peak_power,
+    output cir_idx_t peak_idx,
+    output logic [FP_MAP_TAPS-1:0] crossings,  // window tap index modulo 256
+    output logic level_valid,
+    output logic [FP_MAP_SEL_W-1:0] level_slot,
+    output logic [FP_LEVEL_W-1:0] level,
+    output logic [FP_LEVEL_W-1:0] thresh_level
 );
 
   // Window taps wait this many cycles after the noise adder, so the threshold
   // already holds the last tail tap when the first window tap is compared.
-  localparam int unsigned THRESH_DELAY = 5;
+  localparam int unsigned THRESH_DELAY = 6;
   localparam int unsigned CMP_W = POWER_W + 1;
   localparam int unsigned CMP_LO_W = CMP_W / 2;
   localparam int unsigned OFFSET_W = CIR_LEN_W + 1;
@@ -65,6 +66,7 @@ module eu_fp_scan
   typedef struct packed {
     cir_idx_t idx;
     logic     tail;
+    logic     lower;   // lower tail half, kept plain while the tail is differenced
     logic     window;
     logic     last;
   } tag_t;
@@ -152,16 +154,72 @@ module eu_fp_scan
   // CLASSIFICATION
   logic signed [OFFSET_W-1:0] tail_offset;
   logic        [OFFSET_W-1:0] tail_distance;
+  logic                       upper_half;
   tag_t                       in_tag;
 
   assign tail_offset   = OFFSET_W'(in_idx) - OFFSET_W'(tail_start);
   assign tail_distance = tail_offset < 0 ? tail_offset + OFFSET_W'(size) : tail_offset;
+  assign upper_half    = tail_distance[tail_log2-1'b1];
 
   always_comb begin
     in_tag.idx    = in_idx;
     in_tag.tail   = (tail_distance >> tail_log2) == '0;
+    in_tag.lower  = in_tag.tail && lag_log2 != '0 && !upper_half;
     in_tag.window = !in_tag.tail && in_idx >= window_start;
     in_tag.last   = in_last;
+  end
+
+  // TAIL DIFFERENCE
+  // The tail arrives first and in index order, so the tap LAG taps back in the
+  // stream is the tap LAG indices back. Code copies repeat every 2 delta taps
+  // when every code sidelobe is equal, so the difference leaves only noise.
+  localparam int unsigned LAG_MAX = 8;
+  localparam int unsigned DIFF_W = TAP_W + 1;
+
+  typedef logic signed [TAP_W-1:0] part_t;
+
+  // The difference saturates to the 28-bit tap range
+  function automatic part_t saturate(logic signed [DIFF_W-1:0] value);
+    if (value[DIFF_W-1] != value[DIFF_W-2])
+      return {value[DIFF_W-1], {(TAP_W - 1) {!value[DIFF_W-1]}}};
+    return part_t'(value);
+  endfunction
+
+  tap_t history        [LAG_MAX];
+  tap_t reference;
+  tap_t difference;
+  logic use_difference;
+  logic staged_valid;
+  tap_t staged_tap;
+  tag_t staged_tag;
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      history[0] <= in_tap;
+      for (int n = 1; n < LAG_MAX; n++) history[n] <= history[n-1];
+    end
+  end
+
+  always_comb begin
+    case (lag_log2)
+      2'd1:    reference = history[1];
+      2'd2:    reference = history[3];
+      default: reference = history[LAG_MAX-1];
+    endcase
+    difference.i = saturate(DIFF_W'(in_tap.i) - DIFF_W'(reference.i));
+    difference.q = saturate(DIFF_W'(in_tap.q) - DIFF_W'(reference.q));
+  end
+
+  assign use_difference = lag_log2 != '0 && in_tag.tail && !in_tag.lower;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) staged_valid <= 1'b0;
+    else staged_valid <= in_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    staged_tap <= use_difference ? difference : in_tap;
+    staged_tag <= in_tag;
   end
 
   // POWER
@@ -180,9 +238,9 @@ module eu_fp_scan
   tag_t       power_tag;
 
   always_comb begin
-    power_in_tag.read = !in_valid;
-    power_in_tag.tap  = in_tag;
-    if (!in_valid) power_in_tag.tap.idx = CIR_IDX_W'(read_slot);
+    power_in_tag.read = !staged_valid;
+    power_in_tag.tap  = staged_tag;
+    if (!staged_valid) power_in_tag.tap.idx = CIR_IDX_W'(read_slot);
   end
 
   eu_fp_power #(
@@ -190,8 +248,8 @@ module eu_fp_scan
   ) u_power (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (in_valid || read_valid),
-      .in_tap   (in_valid ? in_tap : read_tap),
+      .in_valid (staged_valid || read_valid),
+      .in_tap   (staged_valid ? staged_tap : read_tap),
       .in_tag   (power_in_tag),
       .out_valid(power_out_valid),
       .out_power(power),
@@ -211,8 +269,10 @@ module eu_fp_scan
       .clk        (clk),
       .clear      (clear),
       .add_valid  (power_valid && power_tag.tail),
+      .add_plain  (power_tag.lower),
       .add_power  (power),
       .tail_log2  (tail_log2),
+      .lag_log2   (lag_log2),
       .thresh_mult(thresh_mult),
       .noise      (noise),
       .threshold  (threshold)

@@ -56,12 +56,13 @@ module eu_fp_tb
     input  logic signed [TAP_W-1:0] sts_rd_data_q,
 
     // CODE AND STS LAYOUT
-    input logic                             arm,
-    input logic      [  2*CODE_LEN_MAX-1:0] code,
-    input code_len_t                        code_len,
-    input logic      [      STS_SEGS_W-1:0] sts_segs,
-    input logic                             sts_spacing8,
-    input logic      [STS_SEG_KCHIPS_W-1:0] sts_seg_kchips,
+    input logic                               arm,
+    input logic        [  2*CODE_LEN_MAX-1:0] code,
+    input code_len_t                          code_len,
+    input delta_log2_t                        delta_log2,
+    input logic        [      STS_SEGS_W-1:0] sts_segs,
+    input logic                               sts_spacing8,
+    input logic        [STS_SEG_KCHIPS_W-1:0] sts_seg_kchips,
 
     // RESULTS
     output logic     res_valid,
@@ -91,6 +92,7 @@ module eu_fp_tb
   always_comb begin
     csr.frame_cfg = '0;
     csr.frame_cfg.code_len = code_len;
+    csr.frame_cfg.delta_log2 = delta_log2;
     csr.sts_cfg = '0;
     csr.sts_cfg.segs = sts_segs;
     csr.sts_cfg.spacing8 = sts_spacing8;

@@ -247,6 +247,7 @@ class Bench {
     auto mask = [](int64_t v) { return uint32_t(v) & 0x0FFFFFFFu; };
     dut_->arm = arm_;
     dut_->code_len = unsigned(context.code.size());
+    dut_->delta_log2 = unsigned(context.delta_log2);
     for (int w = 0; w < 8; w++) dut_->code[w] = 0;
     for (size_t e = 0; e < context.code.size(); e++) {
       const uint32_t trit = context.code[e] > 0 ? 1u : context.code[e] < 0 ? 3u : 0u;
@@ -418,7 +419,8 @@ class Bench {
         out.fail(text);
       }
       if (seen.src != j.job.src) out.fail("result src differs from the job");
-      if (j.job.context.code != context.code || j.job.context.sts_segs != context.sts_segs ||
+      if (j.job.context.code != context.code || j.job.context.delta_log2 != context.delta_log2 ||
+          j.job.context.sts_segs != context.sts_segs ||
           j.job.context.sts_kchips != context.sts_kchips || j.job.context.sts_spacing8 != context.sts_spacing8)
         out.fail(j.label + ": job modelled with another code or STS layout than the bench drives");
 
@@ -787,6 +789,7 @@ Job floor_pre_job(const std::vector<int> &code, int delta, std::vector<Path> pat
   j.job.size = int(code.size()) * 2 * delta;
   j.job.floor_margin = margin;
   j.job.context.code = code;
+  j.job.context.delta_log2 = delta == 2 ? 1 : delta == 4 ? 2 : delta == 8 ? 3 : delta == 16 ? 4 : 5;
   j.job.cfg = FpConfig{255, 64, 0, 4, shift};  // tail ahead of the window
   j.exact = make_cir(j.job.size, true, with_copies(paths, code, delta), sigma, rng);
   finish_job(j, rng);
@@ -818,7 +821,10 @@ void floor_bench(const std::string &name, std::vector<Job> jobs, const Settings 
   Bench bench(set, seed);
   bench.context = jobs.front().job.context;
   for (auto &j : jobs) {
-    if (j.job.src == CirSource::sts && !bench.context.code.empty()) j.job.context.code = bench.context.code;
+    if (j.job.src == CirSource::sts) {
+      if (!bench.context.code.empty()) j.job.context.code = bench.context.code;
+      j.job.context.delta_log2 = bench.context.delta_log2;
+    }
     if (j.job.src == CirSource::pre) {
       j.job.context.sts_segs = bench.context.sts_segs;
       j.job.context.sts_kchips = bench.context.sts_kchips;
@@ -869,6 +875,13 @@ void case_floor_code_copies(const Settings &set) {
       const unsigned margin = n < 3 ? 2 : 0;
       Job j = floor_pre_job(code, pair.delta, {{ref, std::polar(amp, 0.7 * n)}}, sigma_for(amp, 45), margin, 4, rng);
       j.job.cfg.thresh_mult = 16;  // the tail holds copies too, so a high multiple hides them
+
+      // A tail of four taps is too short to difference, so with the floor off
+      // nothing but the floor could hold the copies back.
+      if (margin == 0) {
+        j.job.cfg.tail_log2 = 2;
+        finish_job(j, rng);
+      }
       j.truth = 64 * ref;
       j.label = "L=" + std::to_string(pair.length) + " delta " + std::to_string(pair.delta) + (margin ? "" : " floor off");
       jobs.push_back(j);
@@ -986,6 +999,7 @@ void case_floor_random(const std::string &name, int frames, const Settings &set,
   const std::vector<int> code = length == 31 ? m_sequence(5) : length == 63 ? m_sequence(6) : table_code(length);
   const int delta = length > 63 ? 2 : 4;
   FpContext context{code, rng.range(1, 4), rng.range(1, 128), rng.chance(0.5)};
+  context.delta_log2 = delta == 2 ? 1 : 2;
   std::vector<Job> jobs;
   for (int f = 0; f < frames; f++) {
     const double amp = std::pow(2.0, 12 + 8 * rng.uniform());
@@ -1144,6 +1158,49 @@ int main(int argc, char **argv) {
     });
   }
 
+  // A direct path 20 dB below two reflections at (31, 2). The m-sequence
+  // leaves copies of the reflections about 30 dB down in every tap, the tail
+  // too, and 15.9 times the plain tail mean stands above the direct path.
+  {
+    Rng rng(161);
+    std::vector<Job> jobs;
+    const std::vector<int> msequence = m_sequence(5);
+    for (int n = 0; n < 6; n++) {
+      const double amp = 1 << 20;
+      const double ref = 124 - kD0Samples + rng.uniform();
+      const double first = ref - 10 - rng.uniform();
+      const double second = ref + 6 + 3 * rng.uniform();
+      Job j = floor_pre_job(msequence, 2,
+                            {{first, std::polar(amp / 10, 0.8 * n)}, {ref, std::polar(amp, 0.3)},
+                             {second, std::polar(amp * 0.8, 1.9 + n)}},
+                            sigma_for(amp, 37), 2, 4, rng);
+      j.job.cfg.tail_log2 = 5;
+      finish_job(j, rng);
+      j.truth = 64 * first;
+      j.label = "(31, 2) direct path 20 dB down " + std::to_string(ref - first) + " samples ahead";
+      jobs.push_back(j);
+    }
+    // The plain tail mean of the same CIRs must miss the direct path in at
+    // least half of them, or the case does not hold the copies it is written for.
+    int plain_misses = 0;
+    for (const Job &j : jobs) {
+      FpJob plain = j.job;
+      plain.context.delta_log2 = 5;
+      const FpResult without = fp_model(plain, j.taps);
+      if (std::fabs(wrap_diff(without.first_path, j.truth, j.job.size, true)) > 32) plain_misses++;
+    }
+    bool first_job = true;
+    floor_bench("reflection_20db_copies_31_2", jobs, easy, 161, [&](const Job &j, Outcome &out) {
+      const double d = wrap_diff(j.expected.first_path, j.truth, j.job.size, true);
+      if (std::fabs(d) > 32 || !j.expected.found)
+        out.fail(j.label + ": missed by " + std::to_string(d / 64) + " samples");
+      if (first_job && plain_misses * 2 < int(jobs.size()))
+        out.fail("the plain tail mean misses the direct path in only " + std::to_string(plain_misses) + " frames");
+      first_job = false;
+    });
+    std::printf("    the plain tail mean misses the direct path in %d of %zu frames\n", plain_misses, jobs.size());
+  }
+
   // A direct path 20 dB below a reflection 18 samples later at (15, 2). With
   // the reference path at index 12 the direct path lies at index 54 to 55, after
   // the peak, and only the wrapped search reaches it.
@@ -1240,10 +1297,10 @@ int main(int argc, char **argv) {
     std::vector<std::string> info;
     for (auto l : bench.latency) {
       info.push_back("tap_last to result " + std::to_string(l) + " cycles");
-      if (l != 84) bench.out.fail("latency " + std::to_string(l) + ", expected 84");
+      if (l != 86) bench.out.fail("latency " + std::to_string(l) + ", expected 86");
     }
     if (bench.latency.size() != jobs.size()) bench.out.fail("missing results");
-    report("latency_84", bench.out, info);
+    report("latency_86", bench.out, info);
   }
 
   // PEAK-RELATIVE FLOOR

@@ -61,7 +61,18 @@ FpWindow fp_window(const FpJob &job) {
   if (job.src == CirSource::pre && size > kMapTaps) w.bound = std::min(w.bound, kPreBoundMax);
   w.start = job.src == CirSource::pre ? std::max(0, size - kD0Samples - w.bound) : 0;
   w.wrap = job.src == CirSource::pre && size - kD0Samples - w.bound <= 0;
+  const int lag = 2 << job.context.delta_log2;
+  if (job.src == CirSource::pre && lag <= kLagMax && 2 * lag <= (1 << w.tail_exp)) w.lag = lag;
   return w;
+}
+
+bool FpWindow::in_noise(int index, const FpJob &job) const {
+  if (!in_tail(index, job)) return false;
+  if (lag == 0) return true;
+  int tail_start = int(job.cfg.tail_start) >= job.size ? 0 : int(job.cfg.tail_start);
+  int d = index - tail_start;
+  if (d < 0) d += job.size;
+  return d >= (1 << (tail_exp - 1));
 }
 
 int FpWindow::guard_extra(int index, int guard, const FpJob &job) const {
@@ -130,13 +141,31 @@ FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trac
   for (int i = 0; i < size; i++) p[i] = uint64_t(power(taps[i]));
 
   // NOISE AND THRESHOLD
-  u128 sum = 0;
-  for (int i = 0; i < size; i++)
-    if (w.in_tail(i, job)) sum += p[i];
+  auto saturate = [](int64_t v) { return std::clamp<int64_t>(v, -(int64_t(1) << 27), (int64_t(1) << 27) - 1); };
+  u128 sum = 0, plain_sum = 0;
+  for (int i = 0; i < size; i++) {
+    if (!w.in_tail(i, job)) continue;
+    if (!w.in_noise(i, job)) {
+      plain_sum += p[i];
+      continue;
+    }
+    if (w.lag == 0) {
+      sum += p[i];
+      continue;
+    }
+    const Cplx &back = taps[size_t((i - w.lag + size) % size)];
+    const Cplx d{saturate(taps[i].i - back.i), saturate(taps[i].q - back.q)};
+    sum += uint64_t(power(d));
+  }
+  const u128 threshold_max = u128(1) << 57;
   u128 noise = sum >> w.tail_exp;
-  u128 threshold = (noise * job.cfg.thresh_mult) >> 4;
-  u128 threshold_max = u128(1) << 57;
-  if (threshold > threshold_max) threshold = threshold_max;
+  u128 threshold = std::min((noise * job.cfg.thresh_mult) >> 4, threshold_max);
+  u128 copy_bar = 0;
+  if (w.lag != 0) {
+    const u128 plain = plain_sum >> (w.tail_exp - 1);
+    if (plain > noise) copy_bar = std::min((plain - noise) * u128(2 * w.lag), threshold_max);
+  }
+  if (job.cfg.thresh_mult != 0) threshold = std::max(threshold, copy_bar);
 
   // PEAK
   int peak = w.start;

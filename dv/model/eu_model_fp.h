@@ -23,6 +23,7 @@ struct FpContext {
   int sts_segs = 0;
   int sts_kchips = 0;
   bool sts_spacing8 = false;
+  int delta_log2 = 1;  // element spacing of the loaded frame
 };
 
 struct FpJob {
@@ -71,7 +72,11 @@ struct FpWindow {
   int bound = 0;
   int start = 0;
   bool wrap = false;  // preamble window covers the whole CIR, so the search wraps
+  int lag = 0;        // tail difference lag in taps, 0 for the plain tail mean
   bool in_tail(int index, const FpJob &job) const;
+
+  // Tail taps whose power or difference power enters the noise sum
+  bool in_noise(int index, const FpJob &job) const;
   bool in_window(int index, const FpJob &job) const;
 
   // Window taps among the next kGuardTaps indices
@@ -119,6 +124,8 @@ struct FpTrace {
   int floor_level = -1;        // level a tap must reach, -1 with the floor open
   std::vector<int> reads;  // addresses of the seven reads
 };
+
+constexpr int kLagMax = 8;  // longest tail difference lag
 
 FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trace = nullptr);
 

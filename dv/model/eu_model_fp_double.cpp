@@ -14,15 +14,22 @@ FpDoubleResult fp_double_model(const FpJob &job, const std::vector<std::complex<
   };
 
   // NOISE AND THRESHOLD
-  double sum = 0;
-  int count = 0;
-  for (int i = 0; i < size; i++)
-    if (w.in_tail(i, job)) {
-      sum += power_of(i);
+  double sum = 0, plain_sum = 0;
+  int count = 0, plain_count = 0;
+  for (int i = 0; i < size; i++) {
+    if (!w.in_tail(i, job)) continue;
+    if (!w.in_noise(i, job)) {
+      plain_sum += power_of(i);
+      plain_count++;
+    } else {
+      sum += w.lag == 0 ? power_of(i) : std::norm(taps[size_t(i)] - taps[size_t((i - w.lag + size) % size)]) / 2;
       count++;
     }
+  }
   double noise = count ? sum / count : 0.0;
   double threshold = noise * job.cfg.thresh_mult / 16.0;
+  if (plain_count && job.cfg.thresh_mult != 0)
+    threshold = std::max(threshold, 2.0 * w.lag * std::max(0.0, plain_sum / plain_count - noise));
 
   // PEAK
   int peak = w.start;
