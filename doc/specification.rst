@@ -144,7 +144,10 @@ SFD symbol is committed with its known pattern value.
 Correlation gives tap ``i`` (0 to N−1) as the sum over code elements ``m`` of
 ``c_m · acc[(i + 2δm) mod N]``. A path whose code starts ``o`` samples after
 the reference path's code start lands at index ``(N − D0 + o) mod N``. The
-reference path is at N−D0, and earlier paths are at lower indices.
+reference path is at N−D0, and earlier paths are at lower indices. A path
+more than N−D0 samples ahead of it wraps to the top of the index range, which
+only happens when the back-search bound reaches past index 0, and the
+first-path search then wraps with it.
 
 Each new detection starts the accumulator empty, even within one RX window,
 so no part of a dropped frame's CIR remains.
@@ -176,8 +179,10 @@ code, so a copy of a path that the code leaves ahead of it is never reported.
 A genuine early path under that floor is lost too, which is the limit of the
 code. At the reset margin the floor lies 21 to 24 dB below the peak for the
 m-sequence of 31 elements, 27 to 30 dB for 63 and 33 to 36 dB for 127, and
-12 to 18 dB for most codes of the code table. The first-path engine section
-gives the rule and every value.
+12 to 18 dB for most codes of the code table. The noise floor is taken from
+tail differences 2δ taps apart, so the copies of an m-sequence do not raise
+the crossing threshold. The first-path engine section gives the rule and
+every value.
 
 A delayed TX is programmed with its RMARKER chip time. Bits 6:0 of the
 programmed time are ignored, so the time is chip-exact. The TX timestamp is

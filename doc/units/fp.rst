@@ -4,7 +4,10 @@ First-path engine
 One engine serves the preamble CIR and the STS CIR. It works on the tap
 stream that a CIR source sends, so it never searches a RAM. While the taps
 pass it forms the noise floor from a tail region, compares every tap of the
-back-search window with the threshold and keeps the peak. A crossing that
+back-search window with the threshold and keeps the peak. For the preamble
+the tail is differenced at the code element spacing, which cancels the code
+copies that an m-sequence leaves in every tap, and the threshold is held
+above the copy power that the difference reveals. A crossing that
 sits just ahead of a much stronger tap is taken as a precursor sidelobe of the
 chip pulse and dropped, and every other crossing sets one bit in a map. The
 engine also keeps the octave of every window tap. When the stream has ended
@@ -51,6 +54,7 @@ We need the following of the stream:
 - every index from 0 to size−1 is sent exactly once, and ``tap_last`` marks
   the final tap
 - every tap of the tail region is sent before any tap outside it
+- the preamble source sends its tail taps in increasing index, modulo N
 - while the sidelobe guard is on (``sidelobe_shift`` not 0), the stream
   falls into at most three runs, where a run is a sequence of taps whose
   indices step up by one, modulo N for both sources
@@ -69,7 +73,10 @@ and then the other taps in increasing index order, which gives at most three
 runs.
 
 The tail rule is needed because the threshold must be known when the first
-window tap reaches the comparator. The engine delays window taps by enough
+window tap reaches the comparator. The tail difference also relies on the
+tail arriving in index order, so that the tap ``g`` handshakes back is tap
+``i − g``. The preamble source gives this, and the STS source does not
+difference its tail. The engine delays window taps by enough
 cycles for the noise sum of the last tail tap to reach the threshold. The
 preamble correlator starts its grid of 32-tap blocks at the tail start and
 streams each block in increasing position, so the other taps of its last tail
@@ -151,6 +158,39 @@ which gives the same integer.
 Noise floor and threshold
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
+A code whose periodic autocorrelation has equal sidelobes at every shift (an
+m-sequence) adds the same copy term to every tap ``i`` of one residue
+``i mod 2δ``, the tail included. The tail mean then holds the copies of every
+path, which can lift the threshold over a weak first path. We therefore
+difference the preamble tail at the lag ``g = 2δ`` (δ from
+``frame_cfg.delta_log2``), where the copies cancel and the noise remains.
+The lag is used when ``g ≤ 8`` and ``g ≤ 2^(k−1)``, which holds for δ of 2
+and 4 with a tail of at least 16 taps. The STS, a larger δ or a shorter tail
+keep the plain mean.
+
+The tail position of tap ``i`` is ``q(i) = (i − tail_start) mod N``. With
+the lag, the lower half of the tail (``q < 2^(k−1)``) is summed as plain
+power and the upper half as differences:
+
+.. code-block:: text
+
+   d(i)  = sat(tap(i) − tap(i − g))                      (I and Q, mod N)
+   sum   = sum of |d(i)|² over the upper tail half       (up to 67 bits)
+   noise = floor(sum / 2^k)                              (57 bits)
+   plain = floor(sum of P(i) over the lower half / 2^(k−1))
+   copy  = max(0, plain − noise)
+   T     = min(max(floor(noise · thresh_mult / 16), copy · 2^(L2 + 1)), 2^57)
+
+Here ``sat`` clamps each part to the 28-bit tap range and ``L2 = log2 g``.
+A difference of two independent noise taps has twice the noise power, so
+``noise`` estimates the noise of one tap, and ``copy`` the mean power of the
+copies. No copy stands above ``g`` times that mean, and the bar of ``2g``
+times it leaves one octave for the error of the two means. For a code whose
+sidelobes differ, the differences hold the copies as well, ``copy`` is close
+to 0 and the threshold is the plain one.
+
+Without the lag:
+
 .. code-block:: text
 
    sum   = sum of P(i) over the tail taps                (up to 67 bits)
@@ -158,9 +198,9 @@ Noise floor and threshold
    T     = min(floor(noise · thresh_mult / 16), 2^57)
 
 ``thresh_mult`` is unsigned with four fraction bits, so 16 stands for 1.0.
-A tap crosses when ``P(i) ≥ T``. With ``thresh_mult = 0`` every window tap
-crosses. The clamp at 2^57 only keeps the comparator 58 bits wide. No power
-reaches it, so a threshold that large means no crossing.
+A tap crosses when ``P(i) ≥ T``. With ``thresh_mult = 0`` the threshold is 0
+and every window tap crosses. The clamp at 2^57 only keeps the comparator 58
+bits wide. No power reaches it, so a threshold that large means no crossing.
 
 Peak
 ~~~~
@@ -173,18 +213,24 @@ Sidelobe guard and crossing map
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The guard of a window tap ``i`` looks at the window taps among the next
-``W = 4`` indices.
+``W = 4`` indices. The fourth tap needs a ratio 16 times larger.
 
 .. code-block:: text
 
    G(i)    = { j : j = i + d, 1 ≤ d ≤ W, j a window tap }
              preamble: i + d taken modulo N
              STS:      i + d ≥ N is no tap
-   side(i) = (s ≠ 0) and P(j) > P(i) · 2^s for some j in G(i)
+   e(d)    = 0 for d from 1 to 3, and 4 for d = 4
+   side(i) = (s ≠ 0) and P(j) > P(i) · 2^(s + e(d)) for some j in G(i)
    cross(i) = i is a window tap and P(i) ≥ T and not side(i)
 
-The compare is exact and strict, so a tap exactly ``2^s`` times stronger
-does not drop ``i``. The map bit of ``i`` is set for every ``i`` with
+The compare is exact and strict, so a tap exactly ``2^(s + e(d))`` times
+stronger does not drop ``i``. The precursor sidelobe of the chip pulse
+always lies three taps before its path top, whatever the sampling phase, and
+stands at least 17.2 dB under it. The tap four after it only has to catch the
+second sidelobe, which lies 30.6 dB or more under the tap four after it. A
+later path's rising edge is often at the fourth tap of a genuine early path,
+which the plain ratio would drop. The map bit of ``i`` is set for every ``i`` with
 ``cross(i)``, and the floor below turns it into ``cand(i)``. Tail taps are
 never in ``G(i)``.
 
@@ -255,16 +301,25 @@ direct path 20 dB below a reflection, which the target-1 channel holds.
 First-path search
 ~~~~~~~~~~~~~~~~~
 
+The preamble CIR is cyclic. When ``N − D0 − b ≤ 0`` the window covers the
+whole CIR, and the search wraps (``wrap = 1``), so that a path more than
+``N − D0`` samples ahead of the reference path, which lands at the top of
+the index range, is still reached. Otherwise the window is one run of
+indices and the search ends at N−1.
+
 .. code-block:: text
 
-   lo    = max(ws, p − b)
-   c     = lowest index i ≥ lo with cand(i)
-   found = (a bit is set at or above lo) and (c ≤ p)
-   f0    = found ? c : p
+   lo     = wrap ? (p − b) mod N : max(ws, p − b)
+   dist(i) = wrap ? (i − lo) mod N : i − lo
+   c      = the candidate with the lowest dist(i) ≥ 0
+   found  = (c exists) and dist(c) ≤ dist(p)
+   f0     = found ? c : p
 
-The search never wraps, because the window ends at N−1. When the peak
-crosses, ``found`` is always 1. When it does not (a high multiple), the
-search starts from the peak itself with ``found = 0``.
+When the peak crosses, ``found`` is always 1. When it does not (a high
+multiple), the search starts from the peak itself with ``found = 0``. With a
+wrapped search every tap more than ``N − b`` after the peak is searched as
+if it lay ahead of it, so the bound must leave room for the late paths of
+the channel.
 
 Walk to the path top
 ~~~~~~~~~~~~~~~~~~~~
@@ -278,8 +333,8 @@ modulo N for both sources. For the STS source a tap whose index lies outside
 .. code-block:: text
 
    m = f0
-   while m < min(f0 + 4, p) and P(m + 1) > P(m):
-       m = m + 1
+   while m ≠ p and m − f0 < 4 and P(m + 1) > P(m):
+       m = (m + 1) mod N
 
 So ``m`` is never beyond the peak and never more than four taps after the
 crossing. ``fp_power`` is ``P(m)``.
@@ -330,7 +385,7 @@ First-path value
 
 ``first_path`` has 10 integer and 6 fraction bits and lies between 0 and
 64·N − 1. ``F`` can only be negative when ``m = 0``. It stays within half a
-sample of the taps ``lo`` to ``p``.
+sample of the taps ``lo`` to ``p`` in search order.
 
 Results
 -------
@@ -361,15 +416,18 @@ Double-precision model
 The double model runs the same steps on a CIR with real (complex double)
 taps:
 
-- ``P(i) = |tap(i)|²`` and ``noise`` is the plain mean of the tail powers
-- the threshold is ``noise · thresh_mult / 16`` and a tap crosses when
+- ``P(i) = |tap(i)|²``, and ``noise`` is the mean of the tail powers, or
+  with the lag the mean of ``|tap(i) − tap(i − g)|² / 2`` over the upper
+  tail half
+- the threshold is ``noise · thresh_mult / 16``, with the lag at least
+  ``2g`` times the lower-half mean less ``noise``, and a tap crosses when
   ``P(i) ≥`` threshold
 - a crossing is dropped when ``s ≠ 0`` and a tap of ``G(i)`` has
-  ``P(j) > 2^s · P(i)``
+  ``P(j) > 2^(s + e(d)) · P(i)``
 - the peak-relative floor follows the integer rule, with ``lev`` taken of
   the double powers
-- ``k``, ``b``, ``ws``, the window, the peak, ``found``, the walk and ``m``
-  follow the integer rules above
+- ``k``, ``g``, ``b``, ``ws``, the window, the peak, ``lo``, ``found``, the
+  walk and ``m`` follow the integer rules above
 - the offset is ``x = (P(m + 1) − P(m − 1)) / (2·(2·P(m) − P(m − 1) −
   P(m + 1)))`` under the same local-maximum condition, else 0
 - the corrected offset in samples is ``h = |x| + |x|·(1/4 − x²)·(α + β·x²)``
@@ -394,8 +452,9 @@ cycle of read latency or of ``rd_ready`` low adds to it.
 
    * - step
      - cycles
-   * - stream pipeline drain (input, power, threshold delay, compare)
-     - 13
+   * - stream pipeline drain (input, tail difference, power, threshold
+       delay, compare)
+     - 15
    * - sidelobe guard compare and drain of pending taps
      - 13
    * - floor level
@@ -415,7 +474,7 @@ cycle of read latency or of ``rd_ready`` low adds to it.
    * - result register
      - 1
    * - total, from the cycle of the ``tap_last`` handshake to ``res.valid``
-     - 84
+     - 86
 
 The preamble job of a frame runs during correlation. The STS job, if it
 arrives while the preamble job runs, follows its result. With a 256-tap STS
@@ -429,29 +488,33 @@ Special cases
 - With ``N = 60`` the reference path sits at index 12, and a reflection
   later than the symbol aliases to a low index. If it lies within the bound
   and crosses, it is the first path. The engine reports it like any other,
-  and the relay checker detects the aliasing from the STS CIR.
+  and the relay checker detects the aliasing from the STS CIR. A direct path
+  more than 12 samples ahead of the reference path lands at the top of the
+  index range and is reached by the wrapped search.
 - A first path 20 dB below a later peak is found as long as it crosses the
   threshold, lies within the bound and is not dropped by the guard. The walk
   stops at its own top, so the later path does not pull the interpolation.
 - The raised-cosine pulse has a precursor sidelobe 18.4 dB below its path,
   1.5 chips (three samples) early. It crosses whenever the path stands more
   than about ``18 + 10·log10(thresh_mult/16)`` dB above the noise. The guard
-  drops it when the path top lies within four taps after it and is more than
-  ``2^s`` times stronger. The second sidelobe, 2.5 chips early and about
-  35 dB down, is dropped the same way for ``s`` up to 7, because the rising
-  edge of the path lies within four taps of it.
+  drops it through the tap three after it, which stands at least 17.2 dB
+  above it at any sampling phase. The second sidelobe, 2.5 chips early and
+  about 35 dB down, is dropped through the rising edge two taps after it for
+  ``s`` up to 4, and through the tap four after it, 30.6 dB or more above
+  it, for ``s`` up to 6.
 - With ``s = 4`` (the reset value) the sidelobe must stay 12.0 dB below the
-  path top to be dropped, which leaves 6.4 dB for the noise on the sidelobe
-  tap. With ``s = 5`` only 3.4 dB are left, and at a peak-to-noise of 25 to
-  30 dB a sidelobe lifted by noise can still pass. With ``s`` of 6 or more
-  the sidelobe is not dropped reliably.
-- A genuine path is not found when a window tap within four taps after it is
-  more than ``2^s`` times stronger. That tap can belong to a later path,
-  whose pulse is 4.4 dB down one sample from its top and 11.6 dB down 1.5
-  samples from it. With ``s`` of 4 or 5, a path 20 dB below a later path is
-  found when the later path lies at least 5.5 samples after it. A closer
-  path can be dropped, and the first path is then reported on the later
-  path.
+  tap three after it to be dropped, which leaves 5.2 dB for the noise on the
+  sidelobe tap. With ``s = 5`` only 2.2 dB are left, and at a peak-to-noise
+  of 25 to 30 dB a sidelobe lifted by noise can still pass. With ``s`` of 6
+  or more the sidelobe is not dropped reliably.
+- A genuine path is not found when one of the three taps after it is more
+  than ``2^s`` times stronger, or the fourth more than ``2^(s+4)`` times.
+  Those taps can belong to a later path, whose pulse is 4.4 dB down one
+  sample from its top and 11.6 dB down 1.5 samples from it. With ``s = 4``
+  and no noise, a path 20 dB below a later path is kept at every sampling
+  and carrier phase when the later path lies at least 5.1 samples after it,
+  and a path 14 dB below one at 4.4 samples. A closer path can be dropped,
+  and the first path is then reported on the later path.
 - A code whose periodic autocorrelation is not ideal leaves a copy of every
   path ``k`` code elements (2δk samples) before and after it. The floor
   drops every copy of the peak path. A genuine path under the floor is lost
@@ -507,6 +570,14 @@ Special cases
   A copy of a weaker, earlier path is not dropped by the floor when it
   stands above it, and a copy that adds in phase to a weak path can lift
   that path over the floor.
+- For an m-sequence the copies of all paths add into every tap, the tail
+  too. The tail difference keeps them out of ``noise``, and the copy bar of
+  ``2g`` times their mean power keeps them under the threshold. A genuine
+  path is then found when it stands above both ``noise · thresh_mult / 16``
+  and that bar. With strong reflections the bar can still stand above a
+  direct path 20 dB down, and with a tail of 16 taps both means rest on 8
+  taps each, so the threshold varies more from frame to frame than with the
+  plain mean of 16.
 - The STS floor has the same limit with ``D = lev(M) − 4`` at reset. With
   2,048 pulses (two segments of 4 kchips at spacing 4) a path is kept down
   to 21.1 dB below the peak. A polarity sidelobe more than 9 dB over its
@@ -527,6 +598,8 @@ Checker
 - a job carries its own source in ``src`` and a size from 1 to 1,024
 - no tap index, read address or peak index reaches ``N``
 - no tail tap follows a tap outside the tail within one stream
+- every preamble tail tap but the first of the stream follows the tap before
+  it by index
 - with ``sidelobe_shift`` not 0, a stream holds at most three index runs
 - ``rd_data_valid`` never comes without an outstanding read
 - one result per accepted job, at most one job in flight, ``job_done`` only

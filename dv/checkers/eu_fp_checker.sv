@@ -122,6 +122,20 @@ module eu_fp_checker
     end
   end
 
+  // PREAMBLE TAIL ORDER
+  // The tail difference takes the tap a lag back in the stream as the tap a
+  // lag back in index, so the preamble tail must come in index order.
+  logic tail_step_violation;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || job_accept[0]) tail_step_violation <= 1'b0;
+    else if (tap_valid[0] && tap_ready[0] && runs_seen[0] != '0 && tap_idx[0] != run_next[0] &&
+             in_tail(
+            flight_tail_start, flight_tail_log2, flight_size, tap_idx[0]
+        ))
+      tail_step_violation <= 1'b1;
+  end
+
   // OUTSTANDING READS
   logic [3:0] outstanding[2];
 
@@ -228,6 +242,9 @@ module eu_fp_checker
   a_arrival_order_sts :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_accept[0] |-> !job_valid[1] || age[1] <= age[0]);
+
+  a_pre_tail_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !tail_step_violation);
 
   a_result_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
