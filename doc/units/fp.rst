@@ -131,6 +131,10 @@ From the job (size ``N``, ``bound``, ``tail_start``, ``tail_log2``,
      - preamble: ``max(0, N − D0 − b)`` with D0 = 48, STS: 0
    * - ``s`` (sidelobe shift)
      - ``sidelobe_shift``, 0 to 15, where 0 turns the guard off
+   * - ``wrap`` (cyclic search)
+     - preamble with ``N − D0 − b ≤ 0``
+   * - ``g`` (tail difference lag)
+     - preamble: ``2δ`` when ``2δ ≤ 8`` and ``2δ ≤ 2^(k−1)``, otherwise none
    * - tail membership of tap ``i``
      - ``d = i − tail_start``, plus ``N`` if negative, and the tap is in
        the tail when ``0 ≤ d < 2^k``
