@@ -1220,6 +1220,21 @@ int main(int argc, char **argv) {
       j.label = "(15, 2) direct path 20 dB down at " + std::to_string(first + 60);
       jobs.push_back(j);
     }
+
+    // The direct path at index 0, so the walk from its rising edge at 59
+    // crosses the end of the CIR.
+    for (int n = 0; n < 2; n++) {
+      const double amp = 1 << 20;
+      const double first = 0.2 * (rng.uniform() - 0.5);
+      Job j = pre_job(60, {{first, std::polar(amp / 10, 0.4 + n)}, {12.0 + first, std::polar(amp, 0.3)}},
+                      sigma_for(amp, 45), 255, 32, rng);
+      j.job.cfg.tail_start = 34;
+      j.job.cfg.tail_log2 = 4;
+      finish_job(j, rng);
+      j.truth = 64 * (first < 0 ? first + 60 : first);
+      j.label = "(15, 2) direct path 20 dB down at " + std::to_string(first) + ", walk across the end";
+      jobs.push_back(j);
+    }
     case_directed("reflection_20db_wrap_15_2", jobs, easy, 151, [](const Job &j, Outcome &out) {
       const double d = wrap_diff(j.expected.first_path, j.truth, j.job.size, true);
       if (std::fabs(d) > 32 || !j.expected.found)
