@@ -146,8 +146,9 @@ Correlation gives tap ``i`` (0 to N−1) as the sum over code elements ``m`` of
 the reference path's code start lands at index ``(N − D0 + o) mod N``. The
 reference path is at N−D0, and earlier paths are at lower indices. A path
 more than N−D0 samples ahead of it wraps to the top of the index range, which
-only happens when the back-search bound reaches past index 0, and the
-first-path search then wraps with it.
+only matters when the back-search bound reaches past index 0. The first-path
+search then wraps with it, and a first path that lies after the peak index
+stands for the index ``f − 64N``, one symbol earlier.
 
 Each new detection starts the accumulator empty, even within one RX window,
 so no part of a dropped frame's CIR remains.
@@ -172,6 +173,9 @@ path's RMARKER is ``T(B) − 64·D0``. The RX timestamp is the RMARKER of the
 preamble first path minus the RX antenna delay:
 
 ``RX_TS = T(B) + f − 64N − RX_ANT_DLY  (mod 2^40)``
+
+When the preamble first path lies after the peak (``f > 64·p + 32``, which
+only a wrapped search gives), ``f − 64N`` takes the place of ``f``.
 
 The preamble first path is held to a floor below the CIR peak that the
 engine derives from the worst periodic-autocorrelation sidelobe of the loaded

@@ -389,7 +389,10 @@ First-path value
 
 ``first_path`` has 10 integer and 6 fraction bits and lies between 0 and
 64·N − 1. ``F`` can only be negative when ``m = 0``. It stays within half a
-sample of the taps ``lo`` to ``p`` in search order.
+sample of the taps ``lo`` to ``p`` in search order. A wrapped first path
+lies after the peak in index, more than half a sample after ``64·p``, and
+stands for a path one symbol earlier. The timestamp unit and the relay
+checker must then take ``first_path − 64·N`` in place of it.
 
 Results
 -------
