@@ -337,7 +337,7 @@ modulo N for both sources. For the STS source a tap whose index lies outside
 .. code-block:: text
 
    m = f0
-   while m ≠ p and m − f0 < 4 and P(m + 1) > P(m):
+   while m ≠ p and (m − f0) mod N < 4 and P(m + 1) > P(m):
        m = (m + 1) mod N
 
 So ``m`` is never beyond the peak and never more than four taps after the
