@@ -453,19 +453,29 @@ module eu_fp_scan
   logic    [ GUARD_TAPS-1:0] parked_near [PARKED_RUNS];
   logic    [ GUARD_TAPS-1:0] head_near   [       RUNS];
 
+  // Slot k lies at least k + 1 taps before or after the arrival, because
+  // every index comes once, so the last slot meets it only as the fourth guard
+  // tap.
+  logic    [ GUARD_TAPS-1:0] recent_far;
+  logic    [ GUARD_TAPS-1:0] parked_far  [PARKED_RUNS];
+  logic    [ GUARD_TAPS-1:0] head_far    [       RUNS];
+
   always_comb begin
     for (int k = 0; k < GUARD_TAPS; k++) begin
       recent_near[k] = follows(recent[k].idx, cmp_idx, cyclic, wrap_limit);
-      recent_bar[k] =
-          pick(last_guard(recent[k].idx, cmp_idx, cyclic, wrap_limit), recent[k].scaled);
+      recent_far[k] = k == GUARD_TAPS - 1 || last_guard(recent[k].idx, cmp_idx, cyclic, wrap_limit);
+      recent_bar[k] = pick(recent_far[k], recent[k].scaled);
       for (int e = 0; e < PARKED_RUNS; e++) begin
         parked_near[e][k] = follows(parked[e][k].idx, cmp_idx, cyclic, wrap_limit);
-        parked_bar[e][k] =
-            pick(last_guard(parked[e][k].idx, cmp_idx, cyclic, wrap_limit), parked[e][k].scaled);
+        parked_far[e][k] = k == GUARD_TAPS - 1 ||
+            last_guard(parked[e][k].idx, cmp_idx, cyclic, wrap_limit);
+        parked_bar[e][k] = pick(parked_far[e][k], parked[e][k].scaled);
       end
       for (int r = 0; r < RUNS; r++) begin
         head_near[r][k] = follows(cmp_idx, heads[r][k].idx, cyclic, wrap_limit);
-        head_bar[r][k] = pick(last_guard(cmp_idx, heads[r][k].idx, cyclic, wrap_limit), cmp_scaled);
+        head_far[r][k] = k == GUARD_TAPS - 1 ||
+            last_guard(cmp_idx, heads[r][k].idx, cyclic, wrap_limit);
+        head_bar[r][k] = pick(head_far[r][k], cmp_scaled);
       end
     end
   end
