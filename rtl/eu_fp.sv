@@ -91,9 +91,28 @@ module eu_fp
 
   // Bound settles at the end of setup, so the window start follows in the first
   // stream cycle, one cycle ahead of the first tap at the classifier.
+  logic search_wrap;  // the preamble window covers the whole CIR
+
   always_ff @(posedge clk) begin
     if (src == CIR_STS || window_base < 0) window_start <= '0;
     else window_start <= CIR_IDX_W'(window_base);
+    search_wrap <= src == CIR_PRE && window_base <= 0;
+  end
+
+  // TAIL DIFFERENCE LAG
+  // The preamble tail is differenced at 2 delta taps, which must fit eight
+  // taps and half the tail.
+  localparam int unsigned LAG_LOG2_MAX = 3;
+
+  logic [DELTA_LOG2_W:0] lag_full;
+  logic [           1:0] lag_log2;
+
+  assign lag_full = (DELTA_LOG2_W + 1)'(csr.frame_cfg.delta_log2) + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (src == CIR_PRE && lag_full <= (DELTA_LOG2_W + 1)'(LAG_LOG2_MAX) && lag_full < tail_log2)
+      lag_log2 <= 2'(lag_full);
+    else lag_log2 <= '0;
   end
 
   // PEAK-RELATIVE FLOOR DISTANCE
@@ -202,6 +221,7 @@ module eu_fp
       .cyclic          (src == CIR_PRE),
       .tail_start      (tail_start),
       .tail_log2       (tail_log2),
+      .lag_log2        (lag_log2),
       .window_start    (window_start),
       .thresh_mult     (cfg.thresh_mult),
       .sidelobe_shift  (cfg.sidelobe_shift),
@@ -252,7 +272,14 @@ module eu_fp
   logic signed [WINDOW_W-1:0] reach;
 
   assign reach = WINDOW_W'(peak) - WINDOW_W'(bound);
-  assign low_limit = reach < $signed(WINDOW_W'(window_start)) ? window_start : CIR_IDX_W'(reach);
+
+  // The peak settles a cycle before the encoder starts, so the limit is
+  // registered and the wrap adds no stage.
+  always_ff @(posedge clk) begin
+    if (search_wrap && reach < 0) low_limit <= CIR_IDX_W'(reach + WINDOW_W'(size));
+    else if (reach < $signed(WINDOW_W'(window_start))) low_limit <= window_start;
+    else low_limit <= CIR_IDX_W'(reach);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) search_start <= 1'b0;
@@ -282,6 +309,8 @@ module eu_fp
       .floor_pass(floor_pass),
       .low_limit (low_limit),
       .peak      (peak),
+      .size      (size),
+      .wrap      (search_wrap),
       .done      (first_done),
       .found     (found),
       .first     (first)

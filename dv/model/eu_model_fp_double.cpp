@@ -14,15 +14,22 @@ FpDoubleResult fp_double_model(const FpJob &job, const std::vector<std::complex<
   };
 
   // NOISE AND THRESHOLD
-  double sum = 0;
-  int count = 0;
-  for (int i = 0; i < size; i++)
-    if (w.in_tail(i, job)) {
-      sum += power_of(i);
+  double sum = 0, plain_sum = 0;
+  int count = 0, plain_count = 0;
+  for (int i = 0; i < size; i++) {
+    if (!w.in_tail(i, job)) continue;
+    if (!w.in_noise(i, job)) {
+      plain_sum += power_of(i);
+      plain_count++;
+    } else {
+      sum += w.lag == 0 ? power_of(i) : std::norm(taps[size_t(i)] - taps[size_t((i - w.lag + size) % size)]) / 2;
       count++;
     }
+  }
   double noise = count ? sum / count : 0.0;
   double threshold = noise * job.cfg.thresh_mult / 16.0;
+  if (plain_count && job.cfg.thresh_mult != 0)
+    threshold = std::max(threshold, 2.0 * w.lag * std::max(0.0, plain_sum / plain_count - noise));
 
   // PEAK
   int peak = w.start;
@@ -48,7 +55,7 @@ FpDoubleResult fp_double_model(const FpJob &job, const std::vector<std::complex<
     bool side = false;
     if (job.cfg.sidelobe_shift != 0)
       for (int j : w.guard_taps(i, job))
-        if (power_of(j) > ratio * power_of(i)) side = true;
+        if (power_of(j) > std::ldexp(ratio, w.guard_extra(i, j, job)) * power_of(i)) side = true;
     if (side) dropped++;
     map[i] = !side;
   }
@@ -66,19 +73,11 @@ FpDoubleResult fp_double_model(const FpJob &job, const std::vector<std::complex<
         }
   }
 
-  int low = std::max(w.start, peak - w.bound);
-  int crossing = -1;
-  for (int i = low; i < size; i++)
-    if (map[i]) {
-      crossing = i;
-      break;
-    }
-  bool found = crossing >= 0 && crossing <= peak;
-  int f0 = found ? crossing : peak;
+  bool found = false;
+  int f0 = w.search(map, peak, job, &found);
 
   // WALK
-  int m = f0;
-  while (m < std::min(f0 + 4, peak) && power_of(m + 1) > power_of(m)) m++;
+  int m = w.walk(f0, peak, job, power_of);
 
   // PARABOLA WITH PULSE CORRECTION
   double left = power_of(m - 1);
