@@ -62,7 +62,9 @@ first-path result then gives
 ``RX_TS = T(B) + f − 64·N − RX_ANT_DLY  (mod 2^40)``
 
 two cycles after the result, with ``f`` the 10.6 first-path index taken as a
-count of time units. A frame dropped before its boundary gives no
+count of time units. A first path after the peak (``f > 64·p + 32`` with
+``p`` the peak index) comes from a wrapped back-search, so ``f − 64·N`` takes
+the place of ``f``. A frame dropped before its boundary gives no
 timestamp. Once the boundary has passed the frame has ended, so ABORT no
 longer affects it: the CIR work completes and the timestamp is written.
 
