@@ -196,9 +196,17 @@ module eu_relay
   ts_t                     ts_base;
   ts_t                     sts_ts;
 
+  // A preamble first path after the peak comes from a wrapped back-search and
+  // stands one symbol earlier.
+  localparam logic [FRAC_W-1:0] HALF_SAMPLE = FRAC_W'(1) << (FRAC_W - 1);
+
+  logic pre_wrapped;
+
+  assign pre_wrapped = pre.first_path > {pre.peak_idx, HALF_SAMPLE};
+
   always_ff @(posedge clk) begin
     if (state == ST_PREP) begin
-      pre_base     <= REF_OFFSET - REL_W'({sym_samples, FRAC_W'(0)});
+      pre_base     <= REF_OFFSET - (REL_W'({sym_samples, FRAC_W'(0)}) << pre_wrapped);
       sts_rel      <= REL_W'(sts.first_path) - REL_W'({lead, FRAC_W'(0)});
       delay_offset <= ts_t'(REF_OFFSET) + ts_t'(csr.ts_cfg.rx_ant_dly);
     end
@@ -388,6 +396,6 @@ module eu_relay
   assign unused_cfg = ^{csr.sts_cfg, facts.sts_sat, rx_time.counter, rx_time.rx_frame,
       csr.ts_cfg.tx_time, csr.ts_cfg.tx_ant_dly, csr.ts_cfg.tx_lead, bus.secure,
       csr.frame_cfg.delta_log2, csr.frame_cfg.sfd_len, csr.frame_cfg.pre_syms, pre.noise,
-      pre.peak_idx, pre.src, sts.src};
+      pre.src, sts.src};
 
 endmodule

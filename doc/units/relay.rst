@@ -79,7 +79,9 @@ All times are counts of time units. With ``f`` the preamble first path
    TS   = T(B) − 64·D0 + STS − RX_ANT_DLY   (mod 2^40)
 
 PRE and STS are the RMARKERs of the two first paths relative to the
-reference RMARKER ``T(B) − 64·D0``.
+reference RMARKER ``T(B) − 64·D0``. A preamble first path after its peak
+(``f > 64·p + 32`` with ``p`` the peak index) comes from a wrapped
+back-search, so PRE takes ``f − 128·N + 64·D0``.
 
 Scaled products
 ~~~~~~~~~~~~~~~

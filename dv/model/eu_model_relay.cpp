@@ -59,7 +59,11 @@ RelayResult relay_model(const RelayFrame &f, const RelayConfig &cfg, RelayTrace 
   for (int v : f.code) t.weight += v != 0;
 
   // Times on the reference scale
-  int64_t pre_rel = f.pre_valid ? int64_t(pre.first_path) - 64 * int64_t(f.sym_samples) + ref : 0;
+  // A preamble first path after the peak was found by a wrapped search and
+  // stands one symbol earlier.
+  bool pre_wrapped = pre.first_path > 64u * pre.peak_idx + 32u;
+  int64_t pre_span = 64 * int64_t(f.sym_samples) * (pre_wrapped ? 2 : 1);
+  int64_t pre_rel = f.pre_valid ? int64_t(pre.first_path) - pre_span + ref : 0;
   int64_t sts_rel = int64_t(sts.first_path) - 64 * int64_t(f.lead);
   uint64_t ts = (f.boundary_time - uint64_t(ref) - f.rx_ant_dly + uint64_t(sts_rel)) & ((uint64_t(1) << 40) - 1);
 
