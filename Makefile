@@ -12,7 +12,7 @@ SWEEPS :=
 LINTS :=
 include $(sort $(wildcard dv/*/test.mk))
 
-.PHONY: all ci lint test elab sweep mutants synth pnr gls-reset clean
+.PHONY: all ci lint test elab sweep mutants coverage synth pnr gls-reset clean
 all: lint test elab
 
 # The per-landing check that .ci/run calls
@@ -38,6 +38,17 @@ MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
 mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
 	  --jobs $(MUTANT_JOBS)
+
+# Line, branch and cover-point coverage of the RTL over the test cases, in a
+# build of its own under $(BUILD)/cov
+coverage:
+	mkdir -p $(COVERAGE_BUILD)
+	find $(COVERAGE_BUILD) -path '*/coverage/*.dat' -delete
+	rm -f $(COVERAGE_DATA)
+	$(MAKE) $(COVERAGE_MAKE_FLAGS) $(COVERAGE_TESTS)
+	verilator_coverage --write $(COVERAGE_DATA) $$(find $(COVERAGE_BUILD) -path '*/coverage/*.dat' | sort)
+	python3 dv/coverage/coverage_report.py --data $(COVERAGE_DATA) --exclusions dv/coverage/exclusions.tsv \
+	  --cover-points doc/verification.rst | tee $(COVERAGE_BUILD)/report.txt
 
 # Synthesis on ASAP7 through the OpenROAD flow, then setup and hold at the slow
 # corner with ideal clocks and no wires and the cells of every unit, outside

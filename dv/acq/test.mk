@@ -10,7 +10,7 @@ TESTS += test-acq
 
 build-acq:
 	mkdir -p $(ACQ_TEST_DIR)
-	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 --assert $(COVERAGE_EXE) --x-assign unique --x-initial unique \
 	  --top-module eu_acq_tb --prefix Veu_acq_tb -Mdir $(ACQ_TEST_DIR)/obj -o ../acq_test \
 	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/harness) -I$(abspath dv/model) -I$(abspath dv/acq) \
 	    -DEU_CASES_DIR=\\\"$(abspath dv/tests/cases)\\\"" \

@@ -94,6 +94,10 @@ module eu_loop_checker
   a_trend_after_level :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(trend_valid) |-> $past(level_step));
 
+  // COVER POINTS
+  c_loop_saturation :
+  cover property (@(posedge clk) disable iff (!rst_n) loop_sat);
+
 endmodule
 
 bind eu_loop eu_loop_checker u_checker (

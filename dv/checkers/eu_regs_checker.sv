@@ -172,6 +172,40 @@ module eu_regs_checker
   c_set_meets_clear :
   cover property ((irq_set & irq_clear) != '0);
 
+  // COVER POINTS
+  logic sfd_missed;  // SFD timeout in the RX window still open
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || rx_start || abort || irq_set[IRQ_RX_TIMEOUT] || irq_set[IRQ_RX_DONE]) begin
+      sfd_missed <= 1'b0;
+    end else if (irq_set[IRQ_SFD_TIMEOUT]) begin
+      sfd_missed <= 1'b1;
+    end
+  end
+
+  c_rx_done :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_set[IRQ_RX_DONE]);
+  c_rx_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_set[IRQ_RX_TIMEOUT]);
+  c_sfd_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_set[IRQ_SFD_TIMEOUT]);
+  c_sfd_timeout_then_frame :
+  cover property (@(posedge clk) disable iff (!rst_n) sfd_missed && irq_set[IRQ_RX_DONE]);
+  c_sample_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_set[IRQ_SAMPLE_GAP]);
+  c_pll_loss_tx :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_set[IRQ_PLL_LOSS] && irq_set[IRQ_TX_DONE]);
+  c_pll_loss_rx :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_set[IRQ_PLL_LOSS] && $past(
+      rx_state != RX_IDLE
+  ));
+  c_saturation :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_set[IRQ_SATURATION]);
+  c_arm_error :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_set[IRQ_ARM_ERROR]);
+  c_apb_error :
+  cover property (@(posedge clk) disable iff (!rst_n) psel && penable && pready && pslverr);
+
 endmodule
 
 bind eu_regs eu_regs_checker #(

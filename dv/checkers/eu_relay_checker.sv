@@ -70,6 +70,24 @@ module eu_relay_checker
   a_read_in_window :
   assert property (rd_req |-> wide_window || rd_addr < STS_TAP_IDX_W'(STS_TAPS_MAX / 2));
 
+  // COVER POINTS
+  c_verdict_pass :
+  cover property (verdict_ready && verdict.pass);
+  c_fail_fp_diff :
+  cover property (verdict_ready && verdict.failed[CHECK_FP_DIFF]);
+  c_fail_peak :
+  cover property (verdict_ready && verdict.failed[CHECK_PEAK]);
+  c_fail_early :
+  cover property (verdict_ready && verdict.failed[CHECK_EARLY]);
+  c_fail_power :
+  cover property (verdict_ready && verdict.failed[CHECK_POWER]);
+  c_no_sts_fp :
+  cover property (verdict_ready && verdict.no_sts_fp);
+  c_low_gain :
+  cover property (verdict_ready && verdict.low_gain);
+  c_aliased :
+  cover property (verdict_ready && verdict.aliased);
+
 endmodule
 
 bind eu_relay eu_relay_checker u_eu_relay_checker (

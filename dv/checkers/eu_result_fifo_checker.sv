@@ -45,6 +45,16 @@ module eu_result_fifo_checker
   a_head_stable :
   assert property (@(posedge clk) disable iff (!rst_n) !empty && !pop |=> $stable(pop_data));
 
+  // COVER POINTS
+  c_fifo_full :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(level) == int'(DEPTH));
+  c_fifo_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) push && !fits);
+  c_fifo_push_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) push && take_pop);
+  c_fifo_empty_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) pop && empty);
+
 endmodule
 
 bind eu_result_fifo eu_result_fifo_checker #(

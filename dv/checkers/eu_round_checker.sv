@@ -14,6 +14,7 @@ module eu_round_checker
     input logic                                  tx_start,
     input logic                                  advance,
     input logic                                  round_done,
+    input round_end_e                            end_code,
     input logic         [STS_BLOCK_OFFSET_W-1:0] block_offset,
     input logic                                  records_busy,
 
@@ -135,6 +136,24 @@ module eu_round_checker
   cover property (push && header[HDR_RANGING]);
   cover property (push && header[HDR_MISSED]);
 
+  // COVER POINTS
+  c_end_done :
+  cover property (round_done && end_code == END_DONE);
+  c_end_cmd_abort :
+  cover property (round_done && end_code == END_CMD_ABORT);
+  c_end_ctrl_abort :
+  cover property (round_done && end_code == END_CTRL_ABORT);
+  c_end_pll_loss :
+  cover property (round_done && end_code == END_PLL_LOSS);
+  c_end_poll_late :
+  cover property (round_done && end_code == END_POLL_LATE);
+  c_end_no_poll :
+  cover property (round_done && end_code == END_NO_POLL);
+  c_record_missed :
+  cover property (push && header[HDR_MISSED]);
+  c_record_ranging :
+  cover property (push && header[HDR_RANGING]);
+
 endmodule
 
 bind eu_round eu_round_checker u_eu_round_checker (
@@ -148,6 +167,7 @@ bind eu_round eu_round_checker u_eu_round_checker (
     .tx_start    (round.tx_start),
     .advance     (round.advance),
     .round_done  (round.round_done),
+    .end_code    (end_code),
     .block_offset(round.block_offset),
     .records_busy(records_busy),
     .rx_state    (csr.rx_state),

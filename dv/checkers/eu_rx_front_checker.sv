@@ -173,6 +173,12 @@ module eu_rx_front_checker
   a_agc_window_spacing :
   assert property (@(posedge clk) code_step |-> code_age + AGE_W'(1) >= window_cycles);
 
+  // COVER POINTS
+  c_slip_skip :
+  cover property (@(posedge clk) disable iff (!rst_n) valid && skip != '0);
+  c_slip_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) valid && lane_valid != '1);
+
 endmodule
 
 bind eu_rx_front eu_rx_front_checker u_checker (

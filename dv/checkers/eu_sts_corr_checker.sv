@@ -229,6 +229,12 @@ module eu_sts_corr_checker
   a_job_after_done :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> !owned);
 
+  // COVER POINTS
+  c_sts_saturation :
+  cover property (@(posedge clk) disable iff (!rst_n) sts_sat);
+  c_sts_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) abort && owned);
+
 endmodule
 
 bind eu_sts_corr eu_sts_corr_checker u_eu_sts_corr_checker (

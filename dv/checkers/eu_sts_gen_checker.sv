@@ -117,6 +117,10 @@ module eu_sts_gen_checker
       (tx_stop && tx_frame || rx_stop && rx_frame) && !tx_start && !rx_start |=>
       !tx_valid && !rx_valid);
 
+  // COVER POINTS
+  c_zeroize_active :
+  cover property (@(posedge clk) disable iff (!rst_n) zeroize && active);
+
 endmodule
 
 bind eu_sts_gen eu_sts_gen_checker u_sts_gen_checker (

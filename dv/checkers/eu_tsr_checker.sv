@@ -58,6 +58,10 @@ module eu_tsr_checker
   a_rx_ts_single :
   assert property (rx_ts_valid |=> !rx_ts_valid);
 
+  // COVER POINTS
+  c_tx_late :
+  cover property (tx_late);
+
 endmodule
 
 bind eu_tsr eu_tsr_checker u_tsr_checker (

@@ -78,6 +78,10 @@ module eu_tx_seq_checker
   a_sts_abort_stops :
   assert property (abort && (sts_running && !sts_stop || sts_start) |=> sts_stop);
 
+  // COVER POINTS
+  c_tx_abort :
+  cover property (abort && busy);
+
 endmodule
 
 bind eu_tx_seq eu_tx_seq_checker u_tx_seq_checker (

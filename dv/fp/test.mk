@@ -7,7 +7,7 @@ FP_BIN := $(FP_BUILD)/Veu_fp_tb
 
 $(FP_BIN): $(FP_RTL) $(FP_CHECKERS) dv/fp/eu_fp_tb.sv $(FP_CPP) $(wildcard dv/model/eu_model_*.h)
 	mkdir -p $(FP_BUILD)
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --build -j 2 --assert $(COVERAGE_EXE) --x-assign unique --x-initial unique \
 	  -Wno-fatal --timescale 1ns/1ps --top-module eu_fp_tb -Mdir $(FP_BUILD) -y rtl \
 	  $(FP_RTL) $(FP_CHECKERS) dv/fp/eu_fp_tb.sv $(abspath $(FP_CPP)) \
 	  -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model)" > $(FP_BUILD)/build.log 2>&1 \

@@ -11,14 +11,14 @@ TOP_MODEL_CXX := g++ -O2 -std=c++17 -DVERILATOR=1 -DVM_COVERAGE=0 -DVM_SC=0 -DVM
   -Idv/harness -Idv/model -Idv/txts -Isw
 TOP_MODEL_COMMON_CPP := dv/harness/eu_apb.cpp dv/harness/eu_channel.cpp dv/harness/eu_frame.cpp \
   dv/harness/eu_sts_frame.cpp dv/model/eu_model_tx.cpp
-TOP_MODEL_LINK := $(TOP_MODEL_LIB) $(TOP_MODEL_OBJ)/libverilated.a -pthread -latomic -lcrypto
+TOP_MODEL_LINK := $(TOP_MODEL_LIB) $(TOP_MODEL_OBJ)/libverilated.a -pthread -latomic -lcrypto $(COVERAGE_LINK)
 
 # The eu_top model is built once as a library and linked into every top-level
 # test program. Large functions are split, because gcc spends over ten
 # minutes and 9 GB on the single largest one otherwise.
 $(TOP_MODEL_LIB): rtl/eu_top.f $(wildcard rtl/*.sv) $(wildcard dv/checkers/*.sv)
 	mkdir -p $(TOP_MODEL_DIR)
-	$(VERILATOR) $(VFLAGS_COMMON) --cc --build -j 2 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) $(VFLAGS_COMMON) --cc --build -j 2 --assert $(COVERAGE_VFLAGS) --x-assign unique --x-initial unique \
 	  --top-module eu_top --prefix Veu_top -Mdir $(TOP_MODEL_OBJ) -CFLAGS "-O2 -std=c++17" \
 	  --output-split-cfuncs 3000 \
 	  -F rtl/eu_top.f $(TOP_MODEL_CHECKERS) > $(TOP_MODEL_DIR)/build.log 2>&1 \

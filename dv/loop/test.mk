@@ -8,7 +8,7 @@ LOOP_BIN := $(LOOP_BUILD)/Veu_loop_tb
 
 $(LOOP_BIN): $(LOOP_RTL) $(LOOP_CHECKERS) dv/loop/eu_loop_tb.sv $(LOOP_CPP) dv/model/eu_model_loop.h
 	mkdir -p $(LOOP_BUILD)
-	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 --assert $(COVERAGE_EXE) --x-assign unique --x-initial unique \
 	  --top-module eu_loop_tb -Mdir $(LOOP_BUILD) $(LOOP_RTL) $(LOOP_CHECKERS) dv/loop/eu_loop_tb.sv \
 	  $(abspath $(LOOP_CPP)) -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model)" > $(LOOP_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(LOOP_BUILD)/build.log; echo "FAIL loop: build"; exit 1; }

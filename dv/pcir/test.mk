@@ -7,7 +7,7 @@ PCIR_BIN := $(PCIR_BUILD)/Veu_pcir_tb
 
 $(PCIR_BIN): $(PCIR_RTL) $(PCIR_CHECKERS) dv/pcir/eu_pcir_tb.sv $(PCIR_CPP) $(wildcard dv/model/eu_model_*.h)
 	mkdir -p $(PCIR_BUILD)
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --build -j 2 --assert $(COVERAGE_EXE) --x-assign unique --x-initial unique \
 	  -Wno-fatal --timescale 1ns/1ps --top-module eu_pcir_tb -Mdir $(PCIR_BUILD) -y rtl \
 	  $(PCIR_RTL) $(PCIR_CHECKERS) dv/pcir/eu_pcir_tb.sv $(abspath $(PCIR_CPP)) \
 	  -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model)" > $(PCIR_BUILD)/build.log 2>&1 \

@@ -8,7 +8,7 @@ RANGE_BIN := $(RANGE_BUILD)/Veu_tsr_range_tb
 $(RANGE_BIN): $(RANGE_RTL) $(RANGE_CHECKERS) dv/range/eu_tsr_range_tb.sv $(RANGE_CPP) \
   dv/model/eu_model_range.h dv/harness/eu_random.h
 	mkdir -p $(RANGE_BUILD)
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --build -j 2 --assert $(COVERAGE_EXE) --x-assign unique --x-initial unique \
 	  -Wno-fatal --timescale 1ns/1ps --top-module eu_tsr_range_tb -Mdir $(RANGE_BUILD) \
 	  $(RANGE_RTL) $(RANGE_CHECKERS) dv/range/eu_tsr_range_tb.sv $(abspath $(RANGE_CPP)) \
 	  -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model) -I$(abspath dv/harness)" \

@@ -7,7 +7,7 @@ TESTS += test-regs
 
 build-regs:
 	mkdir -p $(REGS_BUILD)
-	$(VERILATOR) --cc --exe --build -j 2 --assert $(VFLAGS_COMMON) \
+	$(VERILATOR) --cc --exe --build -j 2 --assert $(COVERAGE_EXE) $(VFLAGS_COMMON) \
 	  --x-assign unique --x-initial unique --top-module eu_regs_tb \
 	  --Mdir $(REGS_BUILD)/obj -CFLAGS "-O1 -I$(CURDIR)/sw" \
 	  -F dv/regs/regs.f dv/checkers/eu_regs_checker.sv dv/regs/eu_regs_tb.sv \

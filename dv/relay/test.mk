@@ -7,7 +7,7 @@ RELAY_BIN := $(RELAY_BUILD)/Veu_relay_tb
 
 $(RELAY_BIN): $(RELAY_RTL) $(RELAY_CHECKERS) dv/relay/eu_relay_tb.sv $(RELAY_CPP) $(wildcard dv/model/eu_model_*.h)
 	mkdir -p $(RELAY_BUILD)
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --build -j 2 --assert $(COVERAGE_EXE) --x-assign unique --x-initial unique \
 	  -Wno-fatal --timescale 1ns/1ps --top-module eu_relay_tb -Mdir $(RELAY_BUILD) -y rtl \
 	  $(RELAY_RTL) $(RELAY_CHECKERS) dv/relay/eu_relay_tb.sv $(abspath $(RELAY_CPP)) \
 	  -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model)" > $(RELAY_BUILD)/build.log 2>&1 \

@@ -6,7 +6,7 @@ RESULT_FIFO_BIN := $(RESULT_FIFO_BUILD)/Veu_result_fifo
 $(RESULT_FIFO_BIN): $(RESULT_FIFO_RTL) $(RESULT_FIFO_CHECKERS) dv/result_fifo/result_fifo_tb.cpp \
   dv/harness/eu_random.h
 	mkdir -p $(RESULT_FIFO_BUILD)
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --build -j 2 --assert $(COVERAGE_EXE) --x-assign unique --x-initial unique \
 	  -Wno-fatal --timescale 1ns/1ps --top-module eu_result_fifo -Mdir $(RESULT_FIFO_BUILD) \
 	  $(RESULT_FIFO_RTL) $(RESULT_FIFO_CHECKERS) $(abspath dv/result_fifo/result_fifo_tb.cpp) \
 	  -CFLAGS "-std=c++17 -O2 -I$(abspath dv/harness)" \

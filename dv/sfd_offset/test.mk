@@ -7,7 +7,7 @@ TESTS += test-sfd-offset
 
 build-sfd-offset:
 	mkdir -p $(SFD_OFFSET_DIR)
-	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 --assert $(COVERAGE_EXE) --x-assign unique --x-initial unique \
 	  --top-module eu_sfd_offset --prefix Veu_sfd_offset -Mdir $(SFD_OFFSET_DIR)/obj -o ../sfd_offset_test \
 	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/harness) -I$(abspath dv/model)" \
 	  rtl/eu_pkg.sv rtl/eu_acq_pkg.sv rtl/eu_ram_1r1w.sv rtl/eu_sfd_offset.sv $(SFD_OFFSET_CPP) \

@@ -8,7 +8,7 @@ STS_CORR_BIN := $(STS_CORR_BUILD)/Veu_sts_corr_tb
 $(STS_CORR_BIN): $(STS_CORR_RTL) $(STS_CORR_CHECKERS) dv/sts_corr/eu_sts_corr_tb.sv $(STS_CORR_CPP) \
   $(wildcard dv/model/eu_model_*.h)
 	mkdir -p $(STS_CORR_BUILD)
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) --cc --exe --build -j 2 --assert $(COVERAGE_EXE) --x-assign unique --x-initial unique \
 	  -Wno-fatal --timescale 1ns/1ps --public-flat-rw --top-module eu_sts_corr_tb \
 	  -Mdir $(STS_CORR_BUILD) -y rtl $(STS_CORR_RTL) $(STS_CORR_CHECKERS) \
 	  dv/sts_corr/eu_sts_corr_tb.sv $(abspath $(STS_CORR_CPP)) \

@@ -7,7 +7,7 @@ STS_GEN_BIN := $(STS_GEN_BUILD)/sts_gen_test
 $(STS_GEN_BIN): $(STS_GEN_RTL) $(STS_GEN_CHECKERS) dv/sts_gen/eu_sts_gen_tb.sv dv/sts_gen/eu_sts_gen_tb.vlt \
   $(STS_GEN_CPP) dv/model/eu_model_tx.h dv/harness/eu_random.h
 	mkdir -p $(STS_GEN_BUILD)
-	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 --assert $(COVERAGE_EXE) --x-assign unique --x-initial unique \
 	  --top-module eu_sts_gen_tb --prefix Veu_sts_gen_tb -Mdir $(STS_GEN_BUILD)/obj -o ../sts_gen_test \
 	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/model) -I$(abspath dv/harness)" -LDFLAGS -lcrypto \
 	  dv/sts_gen/eu_sts_gen_tb.vlt $(STS_GEN_RTL) dv/sts_gen/eu_sts_gen_tb.sv $(STS_GEN_CHECKERS) \

@@ -1,0 +1,14 @@
+COVERAGE_BUILD = $(BUILD)/cov
+COVERAGE_DATA = $(COVERAGE_BUILD)/coverage.dat
+COVERAGE_HOOK := $(CURDIR)/dv/coverage/eu_coverage_hook.cpp
+COVERAGE_WRAP := -Wl,--wrap=_ZN13VerilatedSymsD2Ev
+COVERAGE_OPTIONS := --coverage-line --coverage-user dv/coverage/eu_coverage.vlt
+
+# Test cases run for coverage
+COVERAGE_TESTS = $(TESTS)
+
+# Options of the coverage build, handed to the test makefiles as a sub-make of
+# make coverage. They are empty in every other build.
+COVERAGE_MAKE_FLAGS = BUILD=$(COVERAGE_BUILD) COVERAGE_VFLAGS="$(COVERAGE_OPTIONS)" \
+  COVERAGE_LINK="$(COVERAGE_HOOK) $(COVERAGE_WRAP)" \
+  COVERAGE_EXE="$(COVERAGE_OPTIONS) $(COVERAGE_HOOK) -LDFLAGS $(COVERAGE_WRAP)"
