@@ -16,7 +16,7 @@ include $(sort $(wildcard dv/*/test.mk))
 all: lint test elab
 
 # The per-landing check that .ci/run calls
-ci: lint test elab mutants
+ci: lint test elab mutants coverage
 
 # Units that are built but not yet instantiated add their own lint runs to LINTS.
 lint: $(LINTS)

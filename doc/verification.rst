@@ -280,10 +280,178 @@ table because its line in the early sums is gone. The table holds 59 rows.
      - 3
      - yes
 
+Coverage
+--------
+
+``make coverage`` builds the test programs a second time under
+``$(BUILD)/cov`` with Verilator's line and user coverage
+(``--coverage-line --coverage-user``). ``dv/coverage/eu_coverage.vlt`` turns
+line coverage off in the testbench, checker and model files, so only
+``rtl/`` is counted, while the cover properties of the checkers still count.
+The test makefiles take the options through ``COVERAGE_VFLAGS``,
+``COVERAGE_EXE`` and ``COVERAGE_LINK``, which are empty in every other build.
+
+The counters live in the model, and most test programs drop their model
+after every case. The link therefore wraps the destructor of the model's
+symbol table (``dv/coverage/eu_coverage_hook.cpp``), which adds the counts of
+each model to ``coverage/<program>.<pid>.dat`` beside the program.
+``verilator_coverage`` merges these files into ``$(BUILD)/cov/coverage.dat``.
+
+A line is a source line of a statement block. A branch is an arm of an
+``if``, of a conditional operator or a case item. ``dv/coverage/coverage_report.py``
+counts both per unit and for the whole design and fails when:
+
+- the design is below 90% of its lines or of its branches
+- a cover point of the table below is missing from the data or never hit
+- the data file is missing or empty, or a line of it cannot be parsed
+- an exclusion matches no point, or an excluded point was hit.
+
+Units below 90% are listed but do not fail the target. Every exclusion sits
+in ``dv/coverage/exclusions.tsv`` with its file, line or range and reason.
+They are the default arms of state cases whose enum values all have an arm,
+the default arms of generated tables whose addresses are all listed, an
+empty delay loop of the receive front, the constant functions of the
+register block and the package functions, whose bodies Verilator never
+counts because every call is inlined.
+
+We leave ``test-chain``, ``test-offset``, ``test-loopback`` and ``test-twr``
+out of the run. They are the slowest top-level tests, and the figures and
+every cover point hold without them.
+
+COVERAGE_RESULTS
+
+Cover points
+------------
+
+Each point below is a labelled ``cover property`` in the bound checker of its
+unit. ``make coverage`` fails when one of them is missing from the data or
+never hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - checker
+     - event
+   * - ``c_rx_done``
+     - register block
+     - a frame received (RX_DONE)
+   * - ``c_rx_timeout``
+     - register block
+     - no preamble within the RX window (RX_TIMEOUT)
+   * - ``c_sfd_timeout``
+     - register block
+     - SFD missed after a detection (SFD_TIMEOUT)
+   * - ``c_sfd_timeout_then_frame``
+     - register block
+     - an SFD timeout, then a frame received in the same RX window
+   * - ``c_sample_gap``
+     - register block
+     - ``adc_valid`` low after a detection (SAMPLE_GAP)
+   * - ``c_pll_loss_tx``
+     - register block
+     - PLL lock lost during a TX, with its TX done
+   * - ``c_pll_loss_rx``
+     - register block
+     - PLL lock lost while the receiver is not idle
+   * - ``c_saturation``
+     - register block
+     - accumulator or tap saturation (SATURATION)
+   * - ``c_arm_error``
+     - register block
+     - a refused command (ARM_ERROR)
+   * - ``c_apb_error``
+     - register block
+     - an APB transfer that ends with PSLVERR
+   * - ``c_tx_late``
+     - timestamp unit
+     - a delayed TX refused as late
+   * - ``c_tx_abort``
+     - transmit sequencer
+     - ABORT while a transmission is running
+   * - ``c_slip_skip``
+     - receive front
+     - a cycle with a skipped sample (positive drift)
+   * - ``c_slip_hold``
+     - receive front
+     - a cycle with an invalid lane (negative drift)
+   * - ``c_loop_saturation``
+     - carrier loop
+     - the loop saturates (LOOP_SAT)
+   * - ``c_zeroize_active``
+     - STS generator
+     - ZEROIZE while a sequence is generated
+   * - ``c_sts_saturation``
+     - STS correlator
+     - a saturated STS tap or sum
+   * - ``c_sts_abort``
+     - STS correlator
+     - an abort while the correlator owns the STS
+   * - ``c_verdict_pass``
+     - relay checker
+     - a verdict with PASS
+   * - ``c_fail_fp_diff``
+     - relay checker
+     - the first-path difference check fails
+   * - ``c_fail_peak``
+     - relay checker
+     - the STS peak check fails
+   * - ``c_fail_early``
+     - relay checker
+     - the early-energy check fails
+   * - ``c_fail_power``
+     - relay checker
+     - the power-ratio check fails
+   * - ``c_no_sts_fp``
+     - relay checker
+     - a verdict with NO_STS_FP
+   * - ``c_low_gain``
+     - relay checker
+     - a verdict with LOW_GAIN
+   * - ``c_aliased``
+     - relay checker
+     - a verdict with ALIASED
+   * - ``c_end_done``
+     - round controller
+     - a round ends with END 1 (done)
+   * - ``c_end_cmd_abort``
+     - round controller
+     - a round ends with END 2 (ROUND_CMD abort)
+   * - ``c_end_ctrl_abort``
+     - round controller
+     - a round ends with END 3 (CTRL ABORT or ZEROIZE)
+   * - ``c_end_pll_loss``
+     - round controller
+     - a round ends with END 4 (PLL lock lost)
+   * - ``c_end_poll_late``
+     - round controller
+     - a round ends with END 5 (Poll TX late)
+   * - ``c_end_no_poll``
+     - round controller
+     - a round ends with END 6 (no Poll received)
+   * - ``c_record_missed``
+     - round controller
+     - a record pushed with MISSED set
+   * - ``c_record_ranging``
+     - round controller
+     - a record pushed by a commit after the round (RANGING)
+   * - ``c_fifo_full``
+     - result FIFO
+     - the FIFO holds four records
+   * - ``c_fifo_overflow``
+     - result FIFO
+     - a record dropped by a full FIFO
+   * - ``c_fifo_push_pop``
+     - result FIFO
+     - a push and a pop in the same cycle
+   * - ``c_fifo_empty_pop``
+     - result FIFO
+     - a pop of the empty FIFO
+
 Not run yet
 -----------
 
-Coverage and formal proofs beyond the divider are not built. ``make pnr``
+Formal proofs beyond the divider are not built. ``make pnr``
 and ``make gls-reset`` run one unit at a time outside the per-landing check,
 and only the units named in the README have been run. Targets 2 and 3 are
 missed and stand in the known-issues list with their figures.

@@ -172,6 +172,7 @@ def main():
 
     # EXCLUSIONS
     used = set()
+    reached = set()
 
     def excluded(source, line):
         for rule in exclusions:
@@ -188,6 +189,8 @@ def main():
         source, line, _, kind, comment = point
         if excluded(source, line):
             dropped[source] += 1
+            if count > 0:
+                reached.add((source, line))
             continue
 
         # Statement blocks give the lines, if and ternary arms and case items the branches
@@ -204,6 +207,11 @@ def main():
             print(f"FAIL coverage: exclusion on line {rule[3]} of {args.exclusions} "
                   f"({rule[0]} {rule[1]}-{rule[2]}) matches no point")
             failed = True
+
+    # An excluded point that was hit is reachable after all
+    for source, line in sorted(reached):
+        print(f"FAIL coverage: excluded point {source}:{line} was hit")
+        failed = True
 
     files = sorted(set(line_hits) | set(branches))
     units = defaultdict(lambda: [0, 0, 0, 0])
@@ -226,6 +234,11 @@ def main():
     print(f"{'design':<10} {design[0]:>6}/{design[1]:<6} {line_figure:>6.1f} "
           f"{design[2]:>6}/{design[3]:<6} {branch_figure:>6.1f}")
     print(f"excluded points: {sum(dropped.values())} by {len(exclusions)} rules")
+    low_units = [unit for unit in sorted(units)
+                 if percent(units[unit][0], units[unit][1]) < LINE_TARGET
+                 or percent(units[unit][2], units[unit][3]) < BRANCH_TARGET]
+    if low_units:
+        print("units below 90%: " + ", ".join(low_units))
 
     # FILES UNDER THE TARGET
     below = []

@@ -4,8 +4,10 @@ COVERAGE_HOOK := $(CURDIR)/dv/coverage/eu_coverage_hook.cpp
 COVERAGE_WRAP := -Wl,--wrap=_ZN13VerilatedSymsD2Ev
 COVERAGE_OPTIONS := --coverage-line --coverage-user dv/coverage/eu_coverage.vlt
 
-# Test cases run for coverage
-COVERAGE_TESTS = $(TESTS)
+# The slowest top-level tests are left out. The figures and every cover point
+# hold without them.
+COVERAGE_SKIP := test-chain test-offset test-loopback test-twr
+COVERAGE_TESTS = $(filter-out $(COVERAGE_SKIP),$(TESTS))
 
 # Options of the coverage build, handed to the test makefiles as a sub-make of
 # make coverage. They are empty in every other build.
