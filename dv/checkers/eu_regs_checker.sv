@@ -173,10 +173,14 @@ module eu_regs_checker
   cover property ((irq_set & irq_clear) != '0);
 
   // COVER POINTS
-  logic sfd_missed;  // SFD timeout in the RX window still open
+  logic      sfd_missed;  // SFD timeout in the RX window still open
+  rx_state_e rx_state_q;
 
+  // A window opens on the step from idle to search, which also covers the RX
+  // windows of a round, since those do not pass through RX_START.
   always_ff @(posedge clk) begin
-    if (!rst_n || rx_start || abort || irq_set[IRQ_RX_TIMEOUT] || irq_set[IRQ_RX_DONE]) begin
+    rx_state_q <= rx_state;
+    if (!rst_n || (rx_state == RX_SEARCH && rx_state_q == RX_IDLE) || irq_set[IRQ_RX_DONE]) begin
       sfd_missed <= 1'b0;
     end else if (irq_set[IRQ_SFD_TIMEOUT]) begin
       sfd_missed <= 1'b1;

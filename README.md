@@ -71,6 +71,9 @@ The test command is `make ci`, which runs:
   applied to a copy of the tree and run against the test that must catch it,
   half the cores at a time (the faults are deliberate test bugs and never
   part of the design).
+- `make coverage`: the test cases again in a coverage build of their own
+  under `build/cov`, failing below 90% of the RTL's lines or branches or when
+  a cover point of the test plan is never hit (Verification, Coverage).
 
 Outside the per-landing check, `make sweep` runs the long sweeps (every legal
 (L, δ) in loopback, the 500-frame runs of targets 1 and 3, the clock-offset
