@@ -308,17 +308,93 @@ counts both per unit and for the whole design and fails when:
 
 Units below 90% are listed but do not fail the target. Every exclusion sits
 in ``dv/coverage/exclusions.tsv`` with its file, line or range and reason.
-They are the default arms of state cases whose enum values all have an arm,
-the default arms of generated tables whose addresses are all listed, an
-empty delay loop of the receive front, the constant functions of the
-register block and the package functions, whose bodies Verilator never
-counts because every call is inlined.
+They are:
+
+- the default arms of state cases whose enum values all have an arm
+- the default arms of generated tables whose addresses all have an arm
+- an empty delay loop of the receive front
+- the constant functions of the register block
+- the package functions, which are called only from continuous assignments
+  and whose bodies Verilator does not count.
 
 We leave ``test-chain``, ``test-offset``, ``test-loopback`` and ``test-twr``
 out of the run. They are the slowest top-level tests, and the figures and
-every cover point hold without them.
+every cover point hold without them. ``test-tlm`` is left out too, because it
+takes about 107 s of CPU time per seed in the coverage build against its
+limit of 120 s. With its partial data the figures rose by 0.5% of lines and
+1.1% of branches, mostly in the reciprocal table of acquisition.
 
-COVERAGE_RESULTS
+The figures below come from ``make coverage BUILD=build -j 4`` on an
+eight-core machine shared with other builds. The run took 9 min 46 s and
+14 CPU-minutes with the coverage model already built. An earlier run that
+also built the model, and still held ``test-tlm``, took 19 min 34 s and
+24 CPU-minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - acquisition
+     - 506 of 568 (89.1%)
+     - 259 of 321 (80.7%)
+   * - first-path engine
+     - 429 of 430 (99.8%)
+     - 222 of 227 (97.8%)
+   * - receive front
+     - 640 of 640 (100%)
+     - 241 of 245 (98.4%)
+   * - carrier loop
+     - 111 of 112 (99.1%)
+     - 111 of 112 (99.1%)
+   * - preamble CIR
+     - 395 of 395 (100%)
+     - 171 of 175 (97.7%)
+   * - register block
+     - 215 of 217 (99.1%)
+     - 108 of 108 (100%)
+   * - relay checker
+     - 210 of 210 (100%)
+     - 133 of 133 (100%)
+   * - round controller and result FIFO
+     - 246 of 246 (100%)
+     - 230 of 239 (96.2%)
+   * - frame timer
+     - 358 of 366 (97.8%)
+     - 222 of 223 (99.6%)
+   * - STS correlator
+     - 254 of 254 (100%)
+     - 166 of 167 (99.4%)
+   * - STS generator
+     - 379 of 379 (100%)
+     - 297 of 299 (99.3%)
+   * - timestamp unit and ranging arithmetic
+     - 154 of 154 (100%)
+     - 144 of 145 (99.3%)
+   * - transmit sequencer
+     - 71 of 71 (100%)
+     - 34 of 35 (97.1%)
+   * - top level and wrappers
+     - 4 of 4 (100%)
+     - 10 of 10 (100%)
+   * - design
+     - 3,972 of 4,046 (98.2%)
+     - 2,348 of 2,439 (96.3%)
+
+All 38 cover points are hit. The largest unreached parts are:
+
+- the reciprocal table of acquisition, with 58 of its 115 arms, one per code
+  length, because the tests use only some code lengths
+- the saturation arms of the acquisition chip sums and rake soft values, the
+  derotator output, the first-path floor distance, the preamble CIR
+  accumulator and the lower bound of the loop integrator
+- the clamps of an SFD length programmed outside its range, in SFD detection
+  and in the SFD search per chip offset
+- the refusal of a delayed TX inside an RX frame in the timestamp unit
+  (``rtl/eu_tsr.sv``, the ``rx_frame`` arm of the start), which only
+  ``test-tlm`` and ``test-loopback`` reach. That half of the first row of the
+  error table therefore has no cover point.
 
 Cover points
 ------------
