@@ -311,7 +311,9 @@ in ``dv/coverage/exclusions.tsv`` with its file, line or range and reason.
 They are:
 
 - the default arms of state cases whose enum values all have an arm
-- the default arms of generated tables whose addresses all have an arm
+- the default arms of generated tables whose reachable addresses all have
+  an arm, and of the relay threshold write, which only the six listed words
+  reach
 - an empty delay loop of the receive front
 - the constant functions of the register block
 - the package functions, which are called only from continuous assignments
@@ -321,8 +323,8 @@ We leave ``test-chain``, ``test-offset``, ``test-loopback`` and ``test-twr``
 out of the run. They are the slowest top-level tests, and the figures and
 every cover point hold without them. ``test-tlm`` is left out too, because it
 takes about 107 s of CPU time per seed in the coverage build against its
-limit of 120 s. With its partial data the figures rose by 0.5% of lines and
-1.1% of branches, mostly in the reciprocal table of acquisition.
+limit of 120 s. With its partial data the figures rose by 0.5 points for lines and
+1.1 points for branches, mostly in the reciprocal table of acquisition.
 
 The figures below come from ``make coverage BUILD=build -j 4`` on an
 eight-core machine shared with other builds. The run took 9 min 46 s and
