@@ -321,16 +321,17 @@ They are:
 
 We leave ``test-chain``, ``test-offset``, ``test-loopback`` and ``test-twr``
 out of the run. They are the slowest top-level tests, and the figures and
-every cover point hold without them. ``test-tlm`` is left out too, because it
-takes about 107 s of CPU time per seed in the coverage build against its
-limit of 120 s. With its partial data the figures rose by 0.5 points for lines and
-1.1 points for branches, mostly in the reciprocal table of acquisition.
+every cover point hold without them except a delayed TX inside an RX frame.
+The run therefore adds the one loopback case that starts such a TX
+(``tx_inside_rx``). ``test-tlm`` is left out too, because it takes about
+107 s of CPU time per seed in the coverage build against its limit of 120 s.
+In an earlier run its partial data raised the figures by 0.5 points for
+lines and 1.1 points for branches, mostly in the reciprocal table of
+acquisition.
 
 The figures below come from ``make coverage BUILD=build -j 4`` on an
-eight-core machine shared with other builds. The run took 9 min 46 s and
-14 CPU-minutes with the coverage model already built. An earlier run that
-also built the model, and still held ``test-tlm``, took 19 min 34 s and
-24 CPU-minutes.
+eight-core machine shared with other builds. The run took 11 min 38 s and
+21 CPU-minutes, the build of the coverage model included.
 
 .. list-table::
    :header-rows: 1
@@ -373,7 +374,7 @@ also built the model, and still held ``test-tlm``, took 19 min 34 s and
      - 297 of 299 (99.3%)
    * - timestamp unit and ranging arithmetic
      - 154 of 154 (100%)
-     - 144 of 145 (99.3%)
+     - 145 of 145 (100%)
    * - transmit sequencer
      - 71 of 71 (100%)
      - 34 of 35 (97.1%)
@@ -382,9 +383,9 @@ also built the model, and still held ``test-tlm``, took 19 min 34 s and
      - 10 of 10 (100%)
    * - design
      - 3,972 of 4,046 (98.2%)
-     - 2,348 of 2,439 (96.3%)
+     - 2,349 of 2,439 (96.3%)
 
-All 38 cover points are hit. The largest unreached parts are:
+All 39 cover points are hit. The largest unreached parts are:
 
 - the reciprocal table of acquisition, with 58 of its 115 arms, one per code
   length, because the tests use only some code lengths
@@ -393,10 +394,6 @@ All 38 cover points are hit. The largest unreached parts are:
   accumulator and the lower bound of the loop integrator
 - the clamps of an SFD length programmed outside its range, in SFD detection
   and in the SFD search per chip offset
-- the refusal of a delayed TX inside an RX frame in the timestamp unit
-  (``rtl/eu_tsr.sv``, the ``rx_frame`` arm of the start), which only
-  ``test-tlm`` and ``test-loopback`` reach. That half of the first row of the
-  error table therefore has no cover point.
 
 Cover points
 ------------
@@ -444,6 +441,9 @@ never hit.
    * - ``c_tx_late``
      - timestamp unit
      - a delayed TX refused as late
+   * - ``c_tx_late_in_rx``
+     - timestamp unit
+     - a delayed TX refused as late while an RX frame is received
    * - ``c_tx_abort``
      - transmit sequencer
      - ABORT while a transmission is running

@@ -61,6 +61,8 @@ module eu_tsr_checker
   // COVER POINTS
   c_tx_late :
   cover property (tx_late);
+  c_tx_late_in_rx :
+  cover property (tx_late && $past(rx_frame));
 
 endmodule
 

@@ -8,7 +8,13 @@ COVERAGE_OPTIONS := --coverage-line --coverage-user dv/coverage/eu_coverage.vlt
 # hold without them. test-tlm takes about 107 s of CPU time per seed with the
 # counters in, against its limit of 120 s.
 COVERAGE_SKIP := test-chain test-offset test-loopback test-twr test-tlm
-COVERAGE_TESTS = $(filter-out $(COVERAGE_SKIP),$(TESTS))
+COVERAGE_TESTS = $(filter-out $(COVERAGE_SKIP),$(TESTS)) coverage-loopback
+
+# The one loopback case that starts a delayed TX inside an RX frame
+.PHONY: coverage-loopback
+coverage-loopback: build-loopback
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loopback \
+	  --run "timeout 300 $(LOOPBACK_BIN) --seed 1 --case tx_inside_rx"
 
 # Options of the coverage build, handed to the test makefiles as a sub-make of
 # make coverage. They are empty in every other build.

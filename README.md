@@ -124,7 +124,7 @@ of the block (`test-tlm`).
 | 4,096-symbol preamble at 40 ppm, RX timestamp error | at most 2.54 units | | `sweep-offset` |
 | STS timestamp against the direct path, benign target-1 frames | 782 ps RMS over 499 frames | | `sweep-sts-top` |
 | ranging arithmetic against the bit-exact model | 1,000,000 random requests, no mismatch | bit for bit | `sweep-range` |
-| RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-loopback`, `test-twr` and `test-tlm` left out | 98.2% of lines, 96.3% of branches, 38 of 38 cover points | 90% of lines and of branches, every cover point | `coverage` |
+| RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.2% of lines, 96.3% of branches, 39 of 39 cover points | 90% of lines and of branches, every cover point | `coverage` |
 | divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
 
 Target 3 is missed after two attempts. The second added a peak-relative
