@@ -5,8 +5,8 @@ COVERAGE_WRAP := -Wl,--wrap=_ZN13VerilatedSymsD2Ev
 COVERAGE_OPTIONS := --coverage-line --coverage-user dv/coverage/eu_coverage.vlt
 
 # The slowest top-level tests are left out. The figures and every cover point
-# hold without them. test-tlm takes about 107 s of CPU time per seed with the
-# counters in, against its limit of 120 s.
+# but the TX inside an RX frame hold without them. test-tlm takes about 107 s
+# of CPU time per seed with the counters in, against its limit of 120 s.
 COVERAGE_SKIP := test-chain test-offset test-loopback test-twr test-tlm
 COVERAGE_TESTS = $(filter-out $(COVERAGE_SKIP),$(TESTS)) coverage-loopback
 
