@@ -523,10 +523,255 @@ reset. Every output of ``eu_top`` counts as a control output here, because
      - 8 outputs over 32 cycles after reset
      - pass
 
+Coverage
+--------
+
+``make coverage`` builds the test programs a second time under
+``$(BUILD)/cov`` with Verilator's line and user coverage
+(``--coverage-line --coverage-user``). ``dv/coverage/eu_coverage.vlt`` turns
+line coverage off in the testbench, checker and model files, so only
+``rtl/`` is counted, while the cover properties of the checkers still count.
+The test makefiles take the options through ``COVERAGE_VFLAGS``,
+``COVERAGE_EXE`` and ``COVERAGE_LINK``, which are empty in every other build.
+
+The counters live in the model, and most test programs drop their model
+after every case. The link therefore wraps the destructor of the model's
+symbol table (``dv/coverage/eu_coverage_hook.cpp``), which adds the counts of
+each model to ``coverage/<program>.<pid>.dat`` beside the program.
+``verilator_coverage`` merges these files into ``$(BUILD)/cov/coverage.dat``.
+
+A line is a source line of a statement block. A branch is an arm of an
+``if``, of a conditional operator or a case item. ``dv/coverage/coverage_report.py``
+counts both per unit and for the whole design and fails when:
+
+- the design is below 90% of its lines or of its branches
+- a cover point of the table below is missing from the data or never hit
+- the data file is missing or empty, or a line of it cannot be parsed
+- an exclusion matches no point, or an excluded point was hit.
+
+Units below 90% are listed but do not fail the target. Every exclusion sits
+in ``dv/coverage/exclusions.tsv`` with its file, line or range and reason.
+They are:
+
+- the default arms of state cases whose enum values all have an arm
+- the default arms of generated tables whose reachable addresses all have
+  an arm, and of the relay threshold write, which only the six listed words
+  reach
+- an empty delay loop of the receive front
+- the constant functions of the register block
+- the package functions, which are called only from continuous assignments
+  and whose bodies Verilator does not count.
+
+We leave ``test-chain``, ``test-offset``, ``test-loopback`` and ``test-twr``
+out of the run. They are the slowest top-level tests, and the figures and
+every cover point hold without them except a delayed TX inside an RX frame.
+The run therefore adds the one loopback case that starts such a TX
+(``tx_inside_rx``). ``test-tlm`` is left out too, because it takes about
+107 s of CPU time per seed in the coverage build against its limit of 120 s.
+In an earlier run its partial data raised the figures by 0.5 points for
+lines and 1.1 points for branches, mostly in the reciprocal table of
+acquisition.
+
+The figures below come from ``make coverage BUILD=build -j 4`` on an
+eight-core machine shared with other builds. The run took 11 min 38 s and
+21 CPU-minutes, the build of the coverage model included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - acquisition
+     - 506 of 568 (89.1%)
+     - 259 of 321 (80.7%)
+   * - first-path engine
+     - 429 of 430 (99.8%)
+     - 222 of 227 (97.8%)
+   * - receive front
+     - 640 of 640 (100%)
+     - 241 of 245 (98.4%)
+   * - carrier loop
+     - 111 of 112 (99.1%)
+     - 111 of 112 (99.1%)
+   * - preamble CIR
+     - 395 of 395 (100%)
+     - 171 of 175 (97.7%)
+   * - register block
+     - 215 of 217 (99.1%)
+     - 108 of 108 (100%)
+   * - relay checker
+     - 210 of 210 (100%)
+     - 133 of 133 (100%)
+   * - round controller and result FIFO
+     - 246 of 246 (100%)
+     - 230 of 239 (96.2%)
+   * - frame timer
+     - 358 of 366 (97.8%)
+     - 222 of 223 (99.6%)
+   * - STS correlator
+     - 254 of 254 (100%)
+     - 166 of 167 (99.4%)
+   * - STS generator
+     - 379 of 379 (100%)
+     - 297 of 299 (99.3%)
+   * - timestamp unit and ranging arithmetic
+     - 154 of 154 (100%)
+     - 145 of 145 (100%)
+   * - transmit sequencer
+     - 71 of 71 (100%)
+     - 34 of 35 (97.1%)
+   * - top level and wrappers
+     - 4 of 4 (100%)
+     - 10 of 10 (100%)
+   * - design
+     - 3,972 of 4,046 (98.2%)
+     - 2,349 of 2,439 (96.3%)
+
+All 39 cover points are hit. The largest unreached parts are:
+
+- the reciprocal table of acquisition, with 58 of its 115 arms, one per code
+  length, because the tests use only some code lengths
+- the saturation arms of the acquisition chip sums and rake soft values, the
+  derotator output, the first-path floor distance, the preamble CIR
+  accumulator and the lower bound of the loop integrator
+- the clamps of an SFD length programmed outside its range, in SFD detection
+  and in the SFD search per chip offset
+
+Cover points
+------------
+
+Each point below is a labelled ``cover property`` in the bound checker of its
+unit. ``make coverage`` fails when one of them is missing from the data or
+never hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - checker
+     - event
+   * - ``c_rx_done``
+     - register block
+     - a frame received (RX_DONE)
+   * - ``c_rx_timeout``
+     - register block
+     - no preamble within the RX window (RX_TIMEOUT)
+   * - ``c_sfd_timeout``
+     - register block
+     - SFD missed after a detection (SFD_TIMEOUT)
+   * - ``c_sfd_timeout_then_frame``
+     - register block
+     - an SFD timeout, then a frame received in the same RX window
+   * - ``c_sample_gap``
+     - register block
+     - ``adc_valid`` low after a detection (SAMPLE_GAP)
+   * - ``c_pll_loss_tx``
+     - register block
+     - PLL lock lost during a TX, with its TX done
+   * - ``c_pll_loss_rx``
+     - register block
+     - PLL lock lost while the receiver is not idle
+   * - ``c_saturation``
+     - register block
+     - accumulator or tap saturation (SATURATION)
+   * - ``c_arm_error``
+     - register block
+     - a refused command (ARM_ERROR)
+   * - ``c_apb_error``
+     - register block
+     - an APB transfer that ends with PSLVERR
+   * - ``c_tx_late``
+     - timestamp unit
+     - a delayed TX refused as late
+   * - ``c_tx_late_in_rx``
+     - timestamp unit
+     - a delayed TX refused as late while an RX frame is received
+   * - ``c_tx_abort``
+     - transmit sequencer
+     - ABORT while a transmission is running
+   * - ``c_slip_skip``
+     - receive front
+     - a cycle with a skipped sample (positive drift)
+   * - ``c_slip_hold``
+     - receive front
+     - a cycle with an invalid lane (negative drift)
+   * - ``c_loop_saturation``
+     - carrier loop
+     - the loop saturates (LOOP_SAT)
+   * - ``c_zeroize_active``
+     - STS generator
+     - ZEROIZE while a sequence is generated
+   * - ``c_sts_saturation``
+     - STS correlator
+     - a saturated STS tap or sum
+   * - ``c_sts_abort``
+     - STS correlator
+     - an abort while the correlator owns the STS
+   * - ``c_verdict_pass``
+     - relay checker
+     - a verdict with PASS
+   * - ``c_fail_fp_diff``
+     - relay checker
+     - the first-path difference check fails
+   * - ``c_fail_peak``
+     - relay checker
+     - the STS peak check fails
+   * - ``c_fail_early``
+     - relay checker
+     - the early-energy check fails
+   * - ``c_fail_power``
+     - relay checker
+     - the power-ratio check fails
+   * - ``c_no_sts_fp``
+     - relay checker
+     - a verdict with NO_STS_FP
+   * - ``c_low_gain``
+     - relay checker
+     - a verdict with LOW_GAIN
+   * - ``c_aliased``
+     - relay checker
+     - a verdict with ALIASED
+   * - ``c_end_done``
+     - round controller
+     - a round ends with END 1 (done)
+   * - ``c_end_cmd_abort``
+     - round controller
+     - a round ends with END 2 (ROUND_CMD abort)
+   * - ``c_end_ctrl_abort``
+     - round controller
+     - a round ends with END 3 (CTRL ABORT or ZEROIZE)
+   * - ``c_end_pll_loss``
+     - round controller
+     - a round ends with END 4 (PLL lock lost)
+   * - ``c_end_poll_late``
+     - round controller
+     - a round ends with END 5 (Poll TX late)
+   * - ``c_end_no_poll``
+     - round controller
+     - a round ends with END 6 (no Poll received)
+   * - ``c_record_missed``
+     - round controller
+     - a record pushed with MISSED set
+   * - ``c_record_ranging``
+     - round controller
+     - a record pushed by a commit after the round (RANGING)
+   * - ``c_fifo_full``
+     - result FIFO
+     - the FIFO holds four records
+   * - ``c_fifo_overflow``
+     - result FIFO
+     - a record dropped by a full FIFO
+   * - ``c_fifo_push_pop``
+     - result FIFO
+     - a push and a pop in the same cycle
+   * - ``c_fifo_empty_pop``
+     - result FIFO
+     - a pop of the empty FIFO
+
 Not run yet
 -----------
 
-Coverage is not built. ``make pnr``
-and ``make gls-reset`` run one unit at a time outside the per-landing check,
-and only the units named in the README have been run. Targets 2 and 3 are
+``make pnr`` and ``make gls-reset`` run one unit at a time outside the
+per-landing check, and only the units named in the README have been run. Targets 2 and 3 are
 missed and stand in the known-issues list with their figures.

@@ -119,6 +119,12 @@ module eu_tsr_checker
   a_rx_ts_single :
   assert property (rx_ts_valid |=> !rx_ts_valid);
 
+  // COVER POINTS
+  c_tx_late :
+  cover property (tx_late);
+  c_tx_late_in_rx :
+  cover property (tx_late && $past(rx_frame));
+
 endmodule
 
 bind eu_tsr eu_tsr_checker u_tsr_checker (
