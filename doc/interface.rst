@@ -1334,7 +1334,11 @@ in the specification, section STS window and first path.
        so the RX timestamp is unreliable
    * - 11
      - PASS
-     - every check evaluated, none failed and ALIASED clear
+     - every check evaluated, none failed, ALIASED and SFD_LATE clear
+   * - 12
+     - SFD_LATE
+     - the search per chip offset found the SFD on a path more than
+       FP_DIFF after the preamble first path, a relay reason
 
 Result FIFO
 -----------

@@ -25,6 +25,11 @@ module eu_loop
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
   localparam int unsigned UPDATES_W = 16;
   localparam int unsigned GAIN_STS = 3;
+  localparam int unsigned REF_BLOCKS = 8;  // STS blocks summed for the channel phase
+  localparam int unsigned REF_COUNT_W = $clog2(REF_BLOCKS + 1);
+  localparam int unsigned REF_W = SOFT_W + 4;  // eight blocks and their magnitudes
+  localparam int unsigned REF_MEAN_SHIFT = $clog2(REF_BLOCKS);
+  localparam int unsigned COHERENCE_W = 8;
   localparam logic [ANGLE_W-1:0] HALF_TURN = ANGLE_W'(1) << (ANGLE_W - 1);
   localparam clock_offset_t OFFSET_MAX = {1'b0, {(CLOCK_OFFSET_W - 1) {1'b1}}};
   localparam clock_offset_t OFFSET_MIN = {1'b1, {(CLOCK_OFFSET_W - 1) {1'b0}}};
@@ -33,33 +38,35 @@ module eu_loop
   typedef logic [$clog2(GAIN_SETS)-1:0] gain_set_t;
 
   // REGISTERS
-  logic                        enable;
-  logic                        drift_track;
-  logic                        sts_enable;
-  logic          [SHIFT_W-1:0] kp_shift      [GAIN_SETS];
-  logic          [SHIFT_W-1:0] ki_shift      [GAIN_SETS];
-  sym_cnt_t                    step1;
-  sym_cnt_t                    step2;
-  logic          [       31:0] recip;
-  clock_offset_t               offset_result;
-  nco_freq_t                   freq_result;
-  apb_data_t                   status;
+  logic                            enable;
+  logic                            drift_track;
+  logic                            sts_enable;
+  logic          [COHERENCE_W-1:0] sts_coherence;
+  logic          [    SHIFT_W-1:0] kp_shift      [GAIN_SETS];
+  logic          [    SHIFT_W-1:0] ki_shift      [GAIN_SETS];
+  sym_cnt_t                        step1;
+  sym_cnt_t                        step2;
+  logic          [           31:0] recip;
+  clock_offset_t                   offset_result;
+  nco_freq_t                       freq_result;
+  apb_data_t                       status;
 
   eu_loop_regs u_regs (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .bus         (bus),
-      .enable      (enable),
-      .drift_track (drift_track),
-      .sts_enable  (sts_enable),
-      .kp_shift    (kp_shift),
-      .ki_shift    (ki_shift),
-      .step1       (step1),
-      .step2       (step2),
-      .recip       (recip),
-      .clock_offset(offset_result),
-      .loop_freq   (freq_result),
-      .status      (status)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .bus          (bus),
+      .enable       (enable),
+      .drift_track  (drift_track),
+      .sts_enable   (sts_enable),
+      .sts_coherence(sts_coherence),
+      .kp_shift     (kp_shift),
+      .ki_shift     (ki_shift),
+      .step1        (step1),
+      .step2        (step2),
+      .recip        (recip),
+      .clock_offset (offset_result),
+      .loop_freq    (freq_result),
+      .status       (status)
   );
 
   // TRACKING STATE
@@ -89,13 +96,44 @@ module eu_loop
   logic                      cordic_done;
   logic signed [ANGLE_W-1:0] cordic_angle;
   logic                      take_pre;
+  logic                      sts_offer;
   logic                      take_sts;
+  logic                      take_ref;
   logic                      take;
   gain_set_t                 pre_set;
 
-  assign take_pre = tracking && enable && frame.dec_valid && trit_value(frame.dec) != 2'sd0;
-  assign take_sts = tracking && enable && sts_enable && sts_ref.active && sts_ref.valid;
-  assign take = (take_pre || take_sts) && !cordic_busy && !kill;
+  // STS REFERENCE SUM
+  // The first REF_BLOCKS blocks after a detection are summed, as vectors and
+  // as magnitudes, and the angle of the vector sum becomes the channel phase.
+  // The phase is held only when the vector sum keeps at least STS_COHERENCE
+  // / 256 of the magnitude sum. A reference tap without energy, which is what
+  // an acquired attacker's preamble leaves, gives blocks of random phase, and
+  // the loop then holds through the STS rather than follow the noise.
+  typedef logic signed [REF_W-1:0] ref_t;
+  typedef logic [REF_W-1:0] mag_t;
+
+  logic  [REF_COUNT_W-1:0] ref_count;
+  logic                    ref_add;
+  logic                    ref_issued;
+  logic                    ref_coherent;
+  ref_t                    block_re;
+  ref_t                    block_im;
+  mag_t                    block_abs_re;
+  mag_t                    block_abs_im;
+  ref_t                    ref_re;
+  ref_t                    ref_im;
+  mag_t                    ref_mag;
+  soft_t                   ref_mean_re;
+  soft_t                   ref_mean_im;
+
+  assign ref_mean_re = soft_t'(ref_re >>> REF_MEAN_SHIFT);
+  assign ref_mean_im = soft_t'(ref_im >>> REF_MEAN_SHIFT);
+
+  assign take_pre    = tracking && enable && frame.dec_valid && trit_value(frame.dec) != 2'sd0;
+  assign sts_offer   = tracking && enable && sts_enable && sts_ref.active && sts_ref.valid;
+  assign take_sts    = sts_offer && phase_held;
+  assign take_ref    = ref_count == REF_COUNT_W'(REF_BLOCKS) && !ref_issued;
+  assign take        = (take_pre || take_sts || take_ref) && !cordic_busy && !kill;
 
   always_comb begin
     if (frame.dec_sym < step1) pre_set = gain_set_t'(0);
@@ -109,12 +147,70 @@ module eu_loop
       .clk  (clk),
       .rst_n(rst_n),
       .start(take),
-      .x_in (take_pre ? acq.soft_re : sts_ref.re),
-      .y_in (take_pre ? acq.soft_im : sts_ref.im),
+      .x_in (take_pre ? acq.soft_re : take_ref ? ref_mean_re : sts_ref.re),
+      .y_in (take_pre ? acq.soft_im : take_ref ? ref_mean_im : sts_ref.im),
       .busy (cordic_busy),
       .done (cordic_done),
       .angle(cordic_angle)
   );
+
+  // The magnitude is max + min / 2. The CORDIC takes the mean block, which
+  // has the angle of the sum and fits soft_t.
+  function automatic mag_t magnitude(mag_t a, mag_t b);
+    return a > b ? a + (b >> 1) : b + (a >> 1);
+  endfunction
+
+  function automatic mag_t absolute(ref_t value);
+    return value[REF_W-1] ? mag_t'(-value) : mag_t'(value);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      ref_add    <= 1'b0;
+      ref_count  <= '0;
+      ref_issued <= 1'b0;
+    end else begin
+      ref_add <= sts_offer && !phase_held && ref_count != REF_COUNT_W'(REF_BLOCKS);
+      if (ref_add) ref_count <= ref_count + REF_COUNT_W'(1);
+      if (take && !take_pre && take_ref) ref_issued <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sts_offer) begin
+      block_re     <= ref_t'(sts_ref.re);
+      block_im     <= ref_t'(sts_ref.im);
+      block_abs_re <= absolute(ref_t'(sts_ref.re));
+      block_abs_im <= absolute(ref_t'(sts_ref.im));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      ref_re  <= '0;
+      ref_im  <= '0;
+      ref_mag <= '0;
+    end else if (ref_add) begin
+      ref_re  <= ref_re + block_re;
+      ref_im  <= ref_im + block_im;
+      ref_mag <= ref_mag + magnitude(block_abs_re, block_abs_im);
+    end
+  end
+
+  // The coherence is ready four cycles after the last block is added, long
+  // before the CORDIC gives the angle of the sum.
+  mag_t                         sum_abs_re;
+  mag_t                         sum_abs_im;
+  logic [REF_W+COHERENCE_W-1:0] ref_limit;
+  logic [REF_W+COHERENCE_W-1:0] ref_length;
+
+  always_ff @(posedge clk) begin
+    sum_abs_re   <= absolute(ref_re);
+    sum_abs_im   <= absolute(ref_im);
+    ref_limit    <= ref_mag * sts_coherence;
+    ref_length   <= (REF_W + COHERENCE_W)'(magnitude(sum_abs_re, sum_abs_im)) << COHERENCE_W;
+    ref_coherent <= ref_length >= ref_limit;
+  end
 
   // SAMPLE CONTEXT
   logic      pending;
@@ -139,7 +235,7 @@ module eu_loop
     if (take) begin
       pending_sts     <= !take_pre;
       pending_negate  <= take_pre && frame.dec == TRIT_NEG;
-      pending_capture <= !take_pre && !phase_held;
+      pending_capture <= !take_pre && take_ref;
       pending_set     <= take_pre ? pre_set : gain_set_t'(GAIN_STS);
     end
   end
@@ -157,7 +253,7 @@ module eu_loop
     if (!rst_n || kill) begin
       phase_held <= 1'b0;
     end else if (capture) begin
-      phase_held <= 1'b1;
+      phase_held <= ref_coherent;
     end
   end
 

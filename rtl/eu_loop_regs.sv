@@ -11,8 +11,9 @@ module eu_loop_regs
     output logic                            enable,
     output logic                            drift_track,
     output logic                            sts_enable,
-    output logic              [SHIFT_W-1:0] kp_shift    [GAIN_SETS],
-    output logic              [SHIFT_W-1:0] ki_shift    [GAIN_SETS],
+    output logic              [        7:0] sts_coherence,
+    output logic              [SHIFT_W-1:0] kp_shift     [GAIN_SETS],
+    output logic              [SHIFT_W-1:0] ki_shift     [GAIN_SETS],
     output sym_cnt_t                        step1,
     output sym_cnt_t                        step2,
     output logic              [       31:0] recip,
@@ -37,6 +38,7 @@ module eu_loop_regs
   localparam int unsigned CFG_ENABLE = 0;
   localparam int unsigned CFG_DRIFT_TRACK = 1;
   localparam int unsigned CFG_STS_ENABLE = 2;
+  localparam int unsigned CFG_STS_COHERENCE_LSB = 8;
   localparam int unsigned GAIN_KP_LSB = 0;
   localparam int unsigned GAIN_KI_LSB = 8;
   localparam int unsigned STEP2_LSB = 16;
@@ -46,7 +48,7 @@ module eu_loop_regs
 
   localparam apb_data_t GAIN_MASK = 32'h0000_3F3F;
   localparam apb_data_t MASK[WORDS] = '{
-      32'h0000_0007,
+      32'h0000_FF07,
       GAIN_MASK,
       GAIN_MASK,
       GAIN_MASK,
@@ -55,7 +57,7 @@ module eu_loop_regs
       32'hFFFF_FFFF
   };
   localparam apb_data_t RESET[WORDS] = '{
-      32'h0000_0000,
+      32'h0000_9A00,  // STS coherence 0.6
       32'h0000_0B01,  // KP 1, KI 11
       32'h0000_0E02,  // KP 2, KI 14
       32'h0000_1104,  // KP 4, KI 17
@@ -111,12 +113,13 @@ module eu_loop_regs
   end
 
   // FIELDS
-  assign enable      = words[LOOP_CFG][CFG_ENABLE];
-  assign drift_track = words[LOOP_CFG][CFG_DRIFT_TRACK];
-  assign sts_enable  = words[LOOP_CFG][CFG_STS_ENABLE];
-  assign step1       = words[LOOP_STEP][SYM_CNT_W-1:0];
-  assign step2       = words[LOOP_STEP][STEP2_LSB+:SYM_CNT_W];
-  assign recip       = words[LOOP_RECIP];
+  assign enable        = words[LOOP_CFG][CFG_ENABLE];
+  assign drift_track   = words[LOOP_CFG][CFG_DRIFT_TRACK];
+  assign sts_enable    = words[LOOP_CFG][CFG_STS_ENABLE];
+  assign sts_coherence = words[LOOP_CFG][CFG_STS_COHERENCE_LSB+:8];
+  assign step1         = words[LOOP_STEP][SYM_CNT_W-1:0];
+  assign step2         = words[LOOP_STEP][STEP2_LSB+:SYM_CNT_W];
+  assign recip         = words[LOOP_RECIP];
 
   for (genvar set = 0; set < GAIN_SETS; set++) begin : g_gain
     assign kp_shift[set] = words[int'(LOOP_GAIN0)+set][GAIN_KP_LSB+:SHIFT_W];

@@ -290,7 +290,8 @@ package eu_pkg;
   localparam int unsigned CHECK_POWER = 3;  // preamble-to-STS power ratio outside its band
 
   typedef struct packed {
-    logic pass;  // every check evaluated, none failed, not aliased
+    logic sfd_late;  // SFD found on a path later than the preamble first path
+    logic pass;  // every check evaluated, none failed, not aliased, SFD not late
     logic aliased;  // channel longer than the preamble symbol allows
     logic low_gain;  // some check could not be evaluated for lack of STS gain
     logic no_sts_fp;  // the STS first-path job found no path

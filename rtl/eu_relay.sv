@@ -21,6 +21,7 @@ module eu_relay
   localparam int unsigned IDX_W = STS_TAP_IDX_W + 1;
   localparam int unsigned LIMIT_W = SYM_LEN_W + 2;
   localparam logic signed [REL_W-1:0] REF_OFFSET = UNITS_PER_SAMPLE * D0_SAMPLES;
+  localparam int unsigned CHIP_SHIFT = $clog2(UNITS_PER_CHIP);
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -118,6 +119,8 @@ module eu_relay
   logic       [  ACC_SYMS_W-1:0] acc_syms;
   sym_len_t                      sym_samples;
   logic                          wide_window;
+  logic                          sfd_hit;
+  logic       [SFD_OFFSET_W-1:0] sfd_chips;
   logic                          done_now;
 
   always_ff @(posedge clk) begin
@@ -127,6 +130,16 @@ module eu_relay
       pre_valid <= 1'b1;
     end else if (done_now) begin
       pre_valid <= 1'b0;
+    end
+  end
+
+  // The SFD offset holds until the next detection, so it is still the one of
+  // this frame at sts_done.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sfd_hit <= 1'b0;
+    end else if (state == ST_IDLE && facts.sts_done) begin
+      sfd_hit <= facts.sfd_offset_hit;
     end
   end
 
@@ -146,6 +159,7 @@ module eu_relay
       acc_syms    <= facts.acc_syms;
       sym_samples <= csr.frame_cfg.sym_samples;
       wide_window <= csr.sts_cfg.spacing8;
+      sfd_chips   <= facts.sfd_offset;
     end
   end
 
@@ -185,6 +199,10 @@ module eu_relay
     end
   end
 
+  logic pre_found;
+
+  assign pre_found = pre_valid && pre.found;
+
   // TIMES ON THE REFERENCE SCALE
   // One add per stage. The values of ST_CALC settle in its second cycle, and
   // the state lasts for the whole product sequence.
@@ -192,6 +210,8 @@ module eu_relay
   logic signed [REL_W-1:0] pre_rel;
   logic signed [REL_W-1:0] sts_rel;
   logic signed [  REL_W:0] fp_gap;
+  logic signed [REL_W-1:0] sfd_rel;
+  logic signed [  REL_W:0] sfd_gap;
   ts_t                     delay_offset;
   ts_t                     ts_base;
   ts_t                     sts_ts;
@@ -201,11 +221,13 @@ module eu_relay
       pre_base     <= REF_OFFSET - REL_W'({sym_samples, FRAC_W'(0)});
       sts_rel      <= REL_W'(sts.first_path) - REL_W'({lead, FRAC_W'(0)});
       delay_offset <= ts_t'(REF_OFFSET) + ts_t'(csr.ts_cfg.rx_ant_dly);
+      sfd_rel      <= REL_W'(sfd_chips) <<< CHIP_SHIFT;
     end
     if (state == ST_CALC) begin
       pre_rel <= pre_valid ? REL_W'(pre.first_path) + pre_base : '0;
       ts_base <= boundary_time - delay_offset;
       fp_gap  <= (REL_W + 1)'(sts_rel) - (REL_W + 1)'(pre_rel);
+      sfd_gap <= (REL_W + 1)'(sfd_rel) - (pre_found ? (REL_W + 1)'(pre_rel) : '0);
       sts_ts  <= ts_base + ts_t'(sts_rel);
     end
   end
@@ -314,23 +336,22 @@ module eu_relay
 
   // VERDICT
   relay_verdict_t verdict;
-  logic           pre_found;
   logic           sts_ok;
   logic           scale_ok;
   logic           low_gain;
   scaled_t        a_fp_16;
 
-  assign pre_found = pre_valid && pre.found;
-  assign low_gain  = sts.found && scaled_less(slot[SLOT_PEAK], slot[SLOT_T_GAIN]);
-  assign sts_ok    = sts.found && !low_gain;
-  assign scale_ok  = acc_syms != '0 && weight != '0 && pulses != '0;
-  assign a_fp_16   = scale_shift(slot[SLOT_A_FP], EXP_W'(4));
+  assign low_gain = sts.found && scaled_less(slot[SLOT_PEAK], slot[SLOT_T_GAIN]);
+  assign sts_ok   = sts.found && !low_gain;
+  assign scale_ok = acc_syms != '0 && weight != '0 && pulses != '0;
+  assign a_fp_16  = scale_shift(slot[SLOT_A_FP], EXP_W'(4));
 
   always_comb begin
     verdict = '0;
     verdict.no_sts_fp = !sts.found;
     verdict.low_gain = low_gain;
     verdict.aliased = sts.found && !read_err && alias_hit;
+    verdict.sfd_late = sfd_hit && sfd_gap > $signed((REL_W + 1)'(cfg.fp_diff));
 
     verdict.evaluated[CHECK_FP_DIFF] = sts_ok && pre_found;
     verdict.evaluated[CHECK_PEAK] = sts_ok && pre_found && scale_ok;
@@ -346,7 +367,8 @@ module eu_relay
         scaled_less(slot[SLOT_R_HI], a_fp_16);
     verdict.failed = verdict.failed & verdict.evaluated;
 
-    verdict.pass = (&verdict.evaluated) && !(|verdict.failed) && !verdict.aliased;
+    verdict.pass = (&verdict.evaluated) && !(|verdict.failed) && !verdict.aliased &&
+        !verdict.sfd_late;
   end
 
   // RESULTS

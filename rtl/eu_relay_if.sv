@@ -11,7 +11,12 @@ interface eu_relay_if;
   logic [          STS_PULSES_W-1:0] pulses;  // pulses correlated
   logic                              sts_sat;
 
+  // frame timer, valid from the SFD until the next detection
+  logic                              sfd_offset_hit;  // the search per chip offset found the SFD
+  logic [          SFD_OFFSET_W-1:0] sfd_offset;  // chips from the reference path to that SFD
+
   modport pcir(output acc_syms);
   modport corr(output sts_done, lead, pulses, sts_sat);
-  modport relay(input acc_syms, sts_done, lead, pulses, sts_sat);
+  modport timer(output sfd_offset_hit, sfd_offset);
+  modport relay(input acc_syms, sts_done, lead, pulses, sts_sat, sfd_offset_hit, sfd_offset);
 endinterface

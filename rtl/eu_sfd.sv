@@ -11,6 +11,7 @@ module eu_sfd
            eu_front_ctrl_if.timer front_ctrl,
            eu_csr_if.timer        csr,
            eu_sts_time_if.timer   sts_time,
+           eu_relay_if.timer      relay,
     output logic                  rx_en
 );
 
@@ -200,12 +201,18 @@ module eu_sfd
   assign csr.rx_state = state;
 
   // The offset is held from the SFD until the next detection.
+  logic [SFD_OFFSET_W:0] sfd_found;
+
   always_ff @(posedge clk) begin
     if (!rst_n || set || arm) begin
-      csr.sfd_offset <= '0;
+      sfd_found <= '0;
     end else if (hit && !drop && state == RX_PREAMBLE) begin
-      csr.sfd_offset <= offset_won ? {1'b1, offset_chips} : '0;
+      sfd_found <= offset_won ? {1'b1, offset_chips} : '0;
     end
   end
+
+  assign csr.sfd_offset       = sfd_found;
+  assign relay.sfd_offset_hit = sfd_found[SFD_OFFSET_W];
+  assign relay.sfd_offset     = sfd_found[SFD_OFFSET_W-1:0];
 
 endmodule

@@ -140,6 +140,7 @@ module eu_top
       .front_ctrl(front_ctrl.timer),
       .csr       (csr.timer),
       .sts_time  (sts_time.timer),
+      .relay     (relay_facts.timer),
       .rx_en     (rx_en)
   );
 

@@ -145,7 +145,7 @@ enum eu_round_end {
 #define EU_REG_LOOP_GAIN_STS 0x0310u
 #define EU_REG_LOOP_STEP 0x0314u
 #define EU_REG_LOOP_RECIP 0x0318u
-#define EU_REG_LOOP_CFG_RESET 0x00000000u
+#define EU_REG_LOOP_CFG_RESET 0x00009A00u
 #define EU_REG_LOOP_GAIN0_RESET 0x00000B01u
 #define EU_REG_LOOP_GAIN1_RESET 0x00000E02u
 #define EU_REG_LOOP_GAIN2_RESET 0x00001104u
@@ -155,6 +155,8 @@ enum eu_round_end {
 #define EU_LOOP_CFG_ENABLE (1u << 0)
 #define EU_LOOP_CFG_DRIFT_TRACK (1u << 1)
 #define EU_LOOP_CFG_STS_ENABLE (1u << 2)
+#define EU_LOOP_CFG_STS_COHERENCE_SHIFT 8u
+#define EU_LOOP_CFG_STS_COHERENCE_MASK 0x0000FF00u
 #define EU_LOOP_GAIN_KP_SHIFT 0u
 #define EU_LOOP_GAIN_KP_MASK 0x0000003Fu
 #define EU_LOOP_GAIN_KI_SHIFT 8u
@@ -248,6 +250,7 @@ enum eu_round_end {
 #define EU_VERDICT_LOW_GAIN (1u << 9)
 #define EU_VERDICT_ALIASED (1u << 10)
 #define EU_VERDICT_PASS (1u << 11)
+#define EU_VERDICT_SFD_LATE (1u << 12)
 #define EU_CHECK_FP_DIFF (1u << 0)
 #define EU_CHECK_PEAK (1u << 1)
 #define EU_CHECK_EARLY (1u << 2)

@@ -10,6 +10,8 @@ module eu_loop_checker
     input rx_state_e                state,
     input logic                     sts_active,
     input logic                     take_sts,
+    input soft_t                    sts_re,
+    input soft_t                    sts_im,
     input logic                     busy,
     input logic                     pending,
     input logic                     error_valid,
@@ -33,6 +35,15 @@ module eu_loop_checker
   logic in_flight;
 
   assign in_flight = busy || pending || error_valid || step_valid;
+
+`ifdef EU_LOOP_STS_TRACE
+  // BLOCK TRACE
+  // Prints every STS block sum offered to the loop, for probes of the
+  // reference-tap energy.
+  always @(posedge clk) begin
+    if (rst_n && take_sts) $display("loop_sts_block %0d %0d", sts_re, sts_im);
+  end
+`endif
 
   // LOAD AND CLEAR
   a_load_at_detection :
@@ -105,6 +116,8 @@ bind eu_loop eu_loop_checker u_checker (
     .state      (frame.state),
     .sts_active (sts_ref.active),
     .take_sts   (take_sts),
+    .sts_re     (sts_ref.re),
+    .sts_im     (sts_ref.im),
     .busy       (cordic_busy),
     .pending    (pending),
     .error_valid(error_valid),

@@ -15,7 +15,8 @@ module eu_relay_checker
     input logic           [STS_TAP_IDX_W-1:0] rd_addr,
     input logic                               rd_ack,
     input logic                               rd_err,
-    input logic                               wide_window
+    input logic                               wide_window,
+    input logic                               sfd_hit
 );
 
   default clocking cb @(posedge clk);
@@ -29,7 +30,11 @@ module eu_relay_checker
   assert property (verdict_ready && verdict.pass |-> &verdict.evaluated && !(|verdict.failed));
   a_pass_when_clean :
   assert property (verdict_ready && &verdict.evaluated && !(|verdict.failed) && !verdict.aliased
-      |-> verdict.pass);
+      && !verdict.sfd_late |-> verdict.pass);
+  a_sfd_late_never_passes :
+  assert property (verdict_ready |-> !(verdict.pass && verdict.sfd_late));
+  a_sfd_late_needs_offset :
+  assert property (verdict_ready && verdict.sfd_late |-> sfd_hit);
   a_failed_only_evaluated :
   assert property (verdict_ready |-> (verdict.failed & ~verdict.evaluated) == '0);
   a_no_path_no_checks :
@@ -86,5 +91,6 @@ bind eu_relay eu_relay_checker u_eu_relay_checker (
     .rd_addr      (rd.addr),
     .rd_ack       (rd.ack),
     .rd_err       (rd.err),
-    .wide_window  (wide_window)
+    .wide_window  (wide_window),
+    .sfd_hit      (sfd_hit)
 );

@@ -45,6 +45,11 @@ int64_t sext(uint64_t value, int bits) {
   return int64_t(((value & mask) ^ sign)) - int64_t(sign);
 }
 
+uint32_t cfg_word(const LoopConfig& c) {
+  return uint32_t(c.enable) | uint32_t(c.drift_track) << 1 | uint32_t(c.sts_enable) << 2 |
+         uint32_t(c.sts_coherence) << 8;
+}
+
 uint32_t recip_for(double carrier_hz) {
   return uint32_t(std::llround(kSampleHz * 1e6 / (256.0 * carrier_hz) * 2097152.0));
 }
@@ -143,7 +148,7 @@ class Bench {
   }
 
   void configure(const LoopConfig& c) {
-    write(kLoopCfg, uint32_t(c.enable) | uint32_t(c.drift_track) << 1 | uint32_t(c.sts_enable) << 2);
+    write(kLoopCfg, cfg_word(c));
     for (int set = 0; set < 4; ++set) write(kLoopGain0 + 4 * set, uint32_t(c.kp[set]) | uint32_t(c.ki[set]) << 8);
     write(kLoopStep, uint32_t(c.step1) | uint32_t(c.step2) << 16);
     write(kLoopRecip, c.recip);
@@ -249,7 +254,7 @@ class Bench {
       if (strb >> b & 1) mask |= 0xFFu << (8 * b);
     LoopConfig& c = model_.config();
     uint32_t old = 0;
-    if (offset == kLoopCfg) old = uint32_t(c.enable) | uint32_t(c.drift_track) << 1 | uint32_t(c.sts_enable) << 2;
+    if (offset == kLoopCfg) old = cfg_word(c);
     else if (offset >= kLoopGain0 && offset <= kLoopGainSts) {
       const int set = (offset - kLoopGain0) / 4;
       old = uint32_t(c.kp[set]) | uint32_t(c.ki[set]) << 8;
@@ -260,6 +265,7 @@ class Bench {
       c.enable = word & 1;
       c.drift_track = word >> 1 & 1;
       c.sts_enable = word >> 2 & 1;
+      c.sts_coherence = int(word >> 8 & 0xFF);
     } else if (offset >= kLoopGain0 && offset <= kLoopGainSts) {
       const int set = (offset - kLoopGain0) / 4;
       c.kp[set] = int(word & 0x3F);
@@ -352,8 +358,8 @@ LoopConfig tracking_config() {
 
 bool case_registers(uint64_t seed) {
   Bench b(seed, "registers");
-  const uint32_t resets[] = {0x00000000u, 0x00000B01u, 0x00000E02u, 0x00001104u, 0x00001403u, 0x00200010u, 0x3D090000u};
-  const uint32_t masks[] = {0x7u, 0x3F3Fu, 0x3F3Fu, 0x3F3Fu, 0x3F3Fu, 0x3FFF3FFFu, 0xFFFFFFFFu};
+  const uint32_t resets[] = {0x00009A00u, 0x00000B01u, 0x00000E02u, 0x00001104u, 0x00001403u, 0x00200010u, 0x3D090000u};
+  const uint32_t masks[] = {0xFF07u, 0x3F3Fu, 0x3F3Fu, 0x3F3Fu, 0x3F3Fu, 0x3FFF3FFFu, 0xFFFFFFFFu};
   bool good = true;
   for (int k = 0; k < 7; ++k)
     if (b.read(4 * k) != resets[k]) {
@@ -567,6 +573,57 @@ bool case_sts_hold(uint64_t seed) {
   b.end_frame();
   if (!(b.read(kLoopStatus) & 1)) good = false;
   return report("sts_hold", good && b.good());
+}
+
+// The first eight STS blocks form the channel phase, which is held only when
+// their vector sum keeps STS_COHERENCE/256 of their magnitudes. Blocks at 0
+// and 90 degrees in turn keep 6/8 with the max + min / 2 magnitude, and
+// blocks at 0 and 180 degrees keep nothing. Without a held phase the STS
+// blocks leave the loop alone.
+bool case_sts_coherence(uint64_t seed) {
+  Bench b(seed, "sts_coherence");
+  bool good = true;
+  struct Trial {
+    int coherence;
+    int quarter_turns;  // between alternate blocks
+    bool held;
+  };
+  for (const Trial& trial : {Trial{192, 1, true}, Trial{193, 1, false}, Trial{0, 2, true}, Trial{1, 2, false},
+                             Trial{154, 0, true}, Trial{255, 0, true}}) {
+    LoopConfig c = tracking_config();
+    c.sts_coherence = trial.coherence;
+    b.configure(c);
+    b.restart();
+    b.detect();
+    b.coarse(700);
+    b.run(50);
+    b.in.state = kRxSts;
+    b.in.sts_active = true;
+    const uint32_t updates_before = b.read(kLoopStatus) >> 16;
+    int64_t integrator = 0;
+    for (int block = 0; block < 24; ++block) {
+      const int quarter = block % 2 ? trial.quarter_turns : 0;
+      const int32_t re[] = {1000, 0, -1000, 0};
+      const int32_t im[] = {0, 1000, 0, -1000};
+      b.in.sts_re = re[quarter];
+      b.in.sts_im = im[quarter];
+      b.in.sts_valid = true;
+      b.run(40);
+      if (block == 8) integrator = int64_t(sext(b.dut().integrator, 40));
+    }
+    const uint32_t status = b.read(kLoopStatus);
+    const bool held = status & 4;
+    const uint32_t updates = (status >> 16) - updates_before;
+    const bool still = int64_t(sext(b.dut().integrator, 40)) == integrator;
+    if (held != trial.held || (held ? updates != 16 : updates != 0 || !still)) {
+      std::fprintf(stderr, "sts_coherence: STS_COHERENCE %d, blocks %d quarter turns apart: phase %s, %u updates\n",
+                   trial.coherence, trial.quarter_turns, held ? "held" : "not held", updates);
+      good = false;
+    }
+    b.in.sts_active = false;
+    b.end_frame();
+  }
+  return report("sts_coherence", good && b.good());
 }
 
 // No phase sample, no change, and no update before the coarse load or
@@ -853,6 +910,7 @@ bool case_random(uint64_t seed, int frames) {
     c.enable = chance(0.9);
     c.drift_track = chance(0.7);
     c.sts_enable = chance(0.7);
+    c.sts_coherence = chance(0.3) ? pick(0, 255) : 154;
     for (int set = 0; set < 4; ++set) {
       c.kp[size_t(set)] = chance(0.1) ? pick(0, 63) : pick(0, 8);
       c.ki[size_t(set)] = chance(0.1) ? pick(0, 63) : pick(8, 24);
@@ -882,10 +940,13 @@ bool case_random(uint64_t seed, int frames) {
     }
     if (chance(0.6)) {
       b.in.state = kRxSts;
+      const bool coherent = chance(0.5);
+      const double channel = std::uniform_real_distribution<double>(-0.5, 0.5)(rng);
       for (int segment = 0; segment < pick(1, 4); ++segment) {
         b.in.sts_active = true;
         for (int block = 0; block < pick(1, 30); ++block) {
-          const double turn = std::uniform_real_distribution<double>(-0.5, 0.5)(rng);
+          const double turn = coherent ? channel + std::uniform_real_distribution<double>(-0.15, 0.15)(rng)
+                                       : std::uniform_real_distribution<double>(-0.5, 0.5)(rng);
           b.in.sts_re = int32_t(std::lround(4e5 * std::cos(2 * M_PI * turn)));
           b.in.sts_im = int32_t(std::lround(4e5 * std::sin(2 * M_PI * turn)));
           b.in.sts_valid = true;
@@ -925,6 +986,7 @@ int main(int argc, char** argv) {
   case_detector_accuracy(seed);
   case_sts_hold(seed);
   case_sts_weak_tap(seed);
+  case_sts_coherence(seed);
   case_hold_no_sample(seed);
   case_saturation(seed);
   case_offset_scaling(seed);

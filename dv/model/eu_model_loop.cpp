@@ -12,6 +12,11 @@ constexpr uint32_t kDriftScale = 34360;
 
 int wrap16(int value) { return int(int16_t(uint16_t(unsigned(value) & 0xFFFFu))); }
 
+// STS reference sums: eight soft values and their magnitudes never leave
+// 28 bits, magnitudes are max + min / 2.
+int64_t ref_abs(int64_t value) { return value < 0 ? -value : value; }
+int64_t ref_magnitude(int64_t a, int64_t b) { return a > b ? a + (b >> 1) : b + (a >> 1); }
+
 int64_t sign_extend(int64_t value, int bits) {
   const uint64_t mask = (uint64_t(1) << bits) - 1;
   const uint64_t sign = uint64_t(1) << (bits - 1);
@@ -80,6 +85,12 @@ void LoopModel::reset() {
   drift_live_ = false;
   phase_held_ = false;
   held_phase_ = 0;
+  ref_count_ = 0;
+  ref_add_ = false;
+  ref_issued_ = false;
+  ref_re_ = 0;
+  ref_im_ = 0;
+  ref_mag_ = 0;
   busy_ = 0;
   phase_step_ = 0;
   loop_sat_ = false;
@@ -127,11 +138,14 @@ uint32_t LoopModel::status() const {
 
 void LoopModel::step(const LoopInputs& in) {
   const bool kill = in.restart || in.detect;
+  const bool phase_held_before = phase_held_;
 
   // PHASE SAMPLE
   const bool take_pre = tracking_ && config_.enable && in.dec_valid && in.dec != 0;
-  const bool take_sts = tracking_ && config_.enable && config_.sts_enable && in.sts_active && in.sts_valid;
-  const bool take = (take_pre || take_sts) && busy_ == 0 && !kill;
+  const bool sts_offer = tracking_ && config_.enable && config_.sts_enable && in.sts_active && in.sts_valid;
+  const bool take_sts = sts_offer && phase_held_;
+  const bool take_ref = ref_count_ == kRefBlocks && !ref_issued_;
+  const bool take = (take_pre || take_sts || take_ref) && busy_ == 0 && !kill;
   dropped_ = (take_pre || take_sts) && busy_ != 0 && !kill;
 
   // SAMPLES IN FLIGHT
@@ -169,9 +183,11 @@ void LoopModel::step(const LoopInputs& in) {
     s.age = 1;
     s.sts = !take_pre;
     s.negate = take_pre && in.dec < 0;
-    s.capture = !take_pre && !phase_held_;
+    s.capture = !take_pre && take_ref;
     s.set = take_pre ? (in.dec_sym < config_.step1 ? 0 : in.dec_sym < config_.step2 ? 1 : 2) : kGainSts;
-    s.angle = take_pre ? loop_cordic(in.soft_re, in.soft_im) : loop_cordic(in.sts_re, in.sts_im);
+    s.angle = take_pre   ? loop_cordic(in.soft_re, in.soft_im)
+              : take_ref ? loop_cordic(int32_t(ref_re_ >> 3), int32_t(ref_im_ >> 3))
+                         : loop_cordic(in.sts_re, in.sts_im);
     samples_.push_back(s);
   }
   busy_ = take ? kCordicCycles - 1 : std::max(busy_ - 1, 0);
@@ -205,9 +221,39 @@ void LoopModel::step(const LoopInputs& in) {
     tracking_ = false;
   }
   if (kill) phase_held_ = false;
-  else if (capture) {
-    phase_held_ = true;
-    held_phase_ = capture_angle;
+  else if (capture) phase_held_ = ref_coherent_;
+  if (capture) held_phase_ = capture_angle;
+
+  // STS REFERENCE SUM
+  ref_coherent_ = ref_length_ >= ref_limit_;
+  ref_length_ = ref_magnitude(sum_abs_re_, sum_abs_im_) << 8;
+  ref_limit_ = ref_mag_ * config_.sts_coherence;
+  sum_abs_re_ = ref_abs(ref_re_);
+  sum_abs_im_ = ref_abs(ref_im_);
+  const bool add = ref_add_;
+  const bool held_before = phase_held_before;
+  if (kill) {
+    ref_add_ = false;
+    ref_count_ = 0;
+    ref_issued_ = false;
+    ref_re_ = 0;
+    ref_im_ = 0;
+    ref_mag_ = 0;
+  } else {
+    ref_add_ = sts_offer && !held_before && ref_count_ != kRefBlocks;
+    if (add) {
+      ++ref_count_;
+      ref_re_ += block_re_;
+      ref_im_ += block_im_;
+      ref_mag_ += ref_magnitude(block_abs_re_, block_abs_im_);
+    }
+    if (take && !take_pre && take_ref) ref_issued_ = true;
+  }
+  if (sts_offer) {
+    block_re_ = in.sts_re;
+    block_im_ = in.sts_im;
+    block_abs_re_ = ref_abs(block_re_);
+    block_abs_im_ = ref_abs(block_im_);
   }
 
   // OFFSET SMOOTHING

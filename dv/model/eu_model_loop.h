@@ -11,6 +11,7 @@ struct LoopConfig {
   bool enable = false;
   bool drift_track = false;
   bool sts_enable = false;
+  int sts_coherence = 154;  // u0.8, STS reference sum against its magnitudes
   std::array<int, 4> kp = {1, 2, 4, 3};  // stages 0 to 2, then the STS
   std::array<int, 4> ki = {11, 14, 17, 20};
   int step1 = 16;
@@ -61,6 +62,7 @@ class LoopModel {
   static constexpr int kDrainCycles = 32;
   static constexpr int kSmoothShift = 4;
   static constexpr int kSmoothFrac = 8;
+  static constexpr int kRefBlocks = 8;
   static constexpr int64_t kIntMax = (int64_t(1) << 39) - 1;
   static constexpr int64_t kIntMin = -(int64_t(1) << 39);
 
@@ -103,6 +105,22 @@ class LoopModel {
   bool drift_live_ = false;
   bool phase_held_ = false;
   int held_phase_ = 0;
+  // STS reference sum and its coherence pipeline
+  int ref_count_ = 0;
+  bool ref_add_ = false;
+  bool ref_issued_ = false;
+  int64_t block_re_ = 0;
+  int64_t block_im_ = 0;
+  int64_t block_abs_re_ = 0;
+  int64_t block_abs_im_ = 0;
+  int64_t ref_re_ = 0;
+  int64_t ref_im_ = 0;
+  int64_t ref_mag_ = 0;
+  int64_t sum_abs_re_ = 0;
+  int64_t sum_abs_im_ = 0;
+  int64_t ref_limit_ = 0;
+  int64_t ref_length_ = 0;
+  bool ref_coherent_ = false;
   int busy_ = 0;  // cycles the CORDIC stays busy
   std::vector<Sample> samples_;
   int32_t phase_step_ = 0;

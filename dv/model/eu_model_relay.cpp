@@ -127,11 +127,14 @@ RelayResult relay_model(const RelayFrame &f, const RelayConfig &cfg, RelayTrace 
     if (scaled_less(e_limit, scaled_shift(energy, 4))) failed |= 1u << kCheckEarly;
   }
   bool aliased = sts.found && !t.read_err && t.alias_hit;
+  int64_t sfd_rel = 128 * int64_t(f.sfd_offset);
+  bool sfd_late = f.sfd_offset_hit && sfd_rel - (pre_found ? pre_rel : 0) > int64_t(cfg.fp_diff);
   uint32_t verdict = evaluated | failed << kVerdictFailed;
   if (!sts.found) verdict |= kVerdictNoStsFp;
   if (low_gain) verdict |= kVerdictLowGain;
   if (aliased) verdict |= kVerdictAliased;
-  if (evaluated == 0xF && failed == 0 && !aliased) verdict |= kVerdictPass;
+  if (sfd_late) verdict |= kVerdictSfdLate;
+  if (evaluated == 0xF && failed == 0 && !aliased && !sfd_late) verdict |= kVerdictPass;
 
   out.words[0] = verdict;
   out.words[1] = uint32_t(pre_rel);

@@ -20,6 +20,7 @@ constexpr unsigned kVerdictNoStsFp = 1u << 8;
 constexpr unsigned kVerdictLowGain = 1u << 9;
 constexpr unsigned kVerdictAliased = 1u << 10;
 constexpr unsigned kVerdictPass = 1u << 11;
+constexpr unsigned kVerdictSfdLate = 1u << 12;
 
 enum RelayCheck { kCheckFpDiff = 0, kCheckPeak = 1, kCheckEarly = 2, kCheckPower = 3 };
 
@@ -50,6 +51,8 @@ struct RelayFrame {
   unsigned rx_ant_dly = 0;
   std::vector<Cplx> taps;  // STS taps, the window
   bool taps_err = false;   // every tap read is refused
+  bool sfd_offset_hit = false;  // the search per chip offset found the SFD
+  unsigned sfd_offset = 0;      // chips from the reference path to that SFD
 };
 
 // Value m * 2^e with m in [2^15, 2^16), or zero when m is 0

@@ -11,6 +11,7 @@ constexpr uint32_t kNoStsFp = 1u << 8;
 constexpr uint32_t kLowGain = 1u << 9;
 constexpr uint32_t kAliased = 1u << 10;
 constexpr uint32_t kPass = 1u << 11;
+constexpr uint32_t kSfdLate = 1u << 12;
 constexpr uint64_t kMask40 = (uint64_t(1) << 40) - 1;
 }  // namespace
 
@@ -44,8 +45,8 @@ std::vector<std::complex<double>> sts_correlation(const std::function<std::compl
 bool verdict_consistent(uint32_t word, std::string& why) {
   const uint32_t evaluated = word & kEvaluated;
   const uint32_t failed = (word & kFailed) >> 4;
-  const bool pass_rule = evaluated == kEvaluated && failed == 0 && !(word & kAliased);
-  if (word >> 12) why = "bits 31:12 set";
+  const bool pass_rule = evaluated == kEvaluated && failed == 0 && !(word & (kAliased | kSfdLate));
+  if (word >> 13) why = "bits 31:13 set";
   else if (failed & ~evaluated) why = "a check failed without being evaluated";
   else if (bool(word & kPass) != pass_rule) why = "PASS does not follow EVALUATED, FAILED and ALIASED";
   else if ((word & kLowGain) && evaluated == kEvaluated) why = "LOW_GAIN with every check evaluated";
@@ -73,7 +74,7 @@ bool verdict_expected(uint32_t word, Verdict expected, std::string& why) {
       else return true;
       return false;
     case Verdict::RelayAliased:
-      if (!aliased || !failed || pass) why = "relay with a late echo lacks ALIASED or its relay reason";
+      if (!aliased || !(failed || (word & kSfdLate)) || pass) why = "relay with a late echo lacks ALIASED or its relay reason";
       else return true;
       return false;
     case Verdict::NoSts:
@@ -89,10 +90,10 @@ bool verdict_expected(uint32_t word, Verdict expected, std::string& why) {
 }
 
 std::string verdict_text(uint32_t word) {
-  char text[96];
-  std::snprintf(text, sizeof text, "0x%03x (evaluated %x failed %x%s%s%s%s)", word, word & kEvaluated,
+  char text[128];
+  std::snprintf(text, sizeof text, "0x%03x (evaluated %x failed %x%s%s%s%s%s)", word, word & kEvaluated,
                 (word & kFailed) >> 4, word & kNoStsFp ? " NO_STS_FP" : "", word & kLowGain ? " LOW_GAIN" : "",
-                word & kAliased ? " ALIASED" : "", word & kPass ? " PASS" : "");
+                word & kAliased ? " ALIASED" : "", word & kPass ? " PASS" : "", word & kSfdLate ? " SFD_LATE" : "");
   return text;
 }
 

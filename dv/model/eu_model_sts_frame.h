@@ -53,8 +53,8 @@ bool verdict_consistent(uint32_t word, std::string& why);
 
 bool verdict_expected(uint32_t word, Verdict expected, std::string& why);
 
-// PASS clear and at least one failed check
-inline bool relay_flagged(uint32_t word) { return !(word & (1u << 11)) && (word & 0xF0u) != 0; }
+// PASS clear and at least one relay reason, a failed check or SFD_LATE
+inline bool relay_flagged(uint32_t word) { return !(word & (1u << 11)) && (word & 0x10F0u) != 0; }
 inline bool verdict_pass(uint32_t word) { return (word & (1u << 11)) != 0; }
 
 std::string verdict_text(uint32_t word);

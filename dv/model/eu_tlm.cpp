@@ -118,7 +118,7 @@ const std::vector<Entry>& register_map() {
         {EU_REG_ACQ_EARLY, Kind::live, 0, 0x1FFu, false},
 
         // carrier and timing loop
-        {EU_REG_LOOP_CFG, Kind::rw, EU_REG_LOOP_CFG_RESET, 0x7u, true},
+        {EU_REG_LOOP_CFG, Kind::rw, EU_REG_LOOP_CFG_RESET, 0xFF07u, true},
         {EU_REG_LOOP_GAIN0, Kind::rw, EU_REG_LOOP_GAIN0_RESET, 0x3F3Fu, true},
         {EU_REG_LOOP_GAIN1, Kind::rw, EU_REG_LOOP_GAIN1_RESET, 0x3F3Fu, true},
         {EU_REG_LOOP_GAIN2, Kind::rw, EU_REG_LOOP_GAIN2_RESET, 0x3F3Fu, true},
@@ -142,7 +142,7 @@ const std::vector<Entry>& register_map() {
         {EU_REG_RELAY_POWER, Kind::rw, EU_REG_RELAY_POWER_RESET, 0xFFFFu, true},
         {EU_REG_RELAY_GAIN, Kind::rw, EU_REG_RELAY_GAIN_RESET, 0xFFFFu, true},
         {EU_REG_RELAY_ALIAS, Kind::rw, EU_REG_RELAY_ALIAS_RESET, 0xFFFFu, true},
-        {EU_REG_RELAY_VERDICT, Kind::result, 0, 0xFFFu, false},
+        {EU_REG_RELAY_VERDICT, Kind::result, 0, 0x1FFFu, false},
         {EU_REG_RELAY_PRE_FP, Kind::result, 0, 0xFFFFFFFFu, false},
         {EU_REG_RELAY_STS_FP, Kind::result, 0, 0xFFFFFFFFu, false},
         {EU_REG_STS_FP, Kind::result, 0, 0x83FFFFFFu, false},

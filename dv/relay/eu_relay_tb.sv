@@ -28,6 +28,8 @@ module eu_relay_tb
     input sym_len_t                                 sym_samples,
     input logic                                     spacing8,
     input logic        [                      15:0] rx_ant_dly,
+    input logic                                     sfd_offset_hit,
+    input logic        [          SFD_OFFSET_W-1:0] sfd_offset,
 
     // TAP READS
     output logic                            rd_req,
@@ -81,6 +83,8 @@ module eu_relay_tb
   assign facts.lead = lead;
   assign facts.pulses = pulses;
   assign facts.sts_sat = 1'b0;
+  assign facts.sfd_offset_hit = sfd_offset_hit;
+  assign facts.sfd_offset = sfd_offset;
 
   assign rd_req = rd.req;
   assign rd_addr = rd.addr;

@@ -164,9 +164,14 @@ class Bench {
     dut_->lead = f.lead;
     dut_->pulses = f.pulses;
     dut_->acc_syms = f.acc_syms;
+    dut_->sfd_offset_hit = f.sfd_offset_hit;
+    dut_->sfd_offset = f.sfd_offset;
     bool was_busy = busy();
     cycle();
     dut_->sts_done = 0;
+    // The offset is sampled with sts_done only.
+    dut_->sfd_offset_hit = rng_.chance(0.5);
+    dut_->sfd_offset = unsigned(rng_.range(0, 31));
     if (!was_busy && !busy()) out.fail("relay_busy did not rise after sts_done");
   }
 
@@ -513,7 +518,7 @@ void case_random(const std::string &name, int frames, uint64_t seed) {
   Bench b(seed, 4);
   Rng rng(seed + 3);
   int verdicts[16] = {};
-  int aliased = 0, passes = 0;
+  int aliased = 0, passes = 0, late = 0;
   for (int n = 0; n < frames; n++) {
     RelayConfig cfg;
     if (rng.chance(0.5)) {
@@ -553,6 +558,8 @@ void case_random(const std::string &name, int frames, uint64_t seed) {
     f.pre.found = rng.chance(0.9);
     f.sts.found = rng.chance(0.9);
     f.taps_err = rng.chance(0.05);
+    f.sfd_offset_hit = rng.chance(0.3);
+    f.sfd_offset = unsigned(rng.range(0, 31));
     RunOptions o;
     o.pre_after_done = rng.chance(0.3);
     o.wait = rng.range(0, 120);
@@ -560,13 +567,14 @@ void case_random(const std::string &name, int frames, uint64_t seed) {
     run_frame(b, f, cfg, o, "frame " + std::to_string(n), &model);
     verdicts[(model.verdict() >> 4) & 0xF]++;
     aliased += (model.verdict() & kVerdictAliased) != 0;
+    late += (model.verdict() & kVerdictSfdLate) != 0;
     passes += (model.verdict() & kVerdictPass) != 0;
   }
   std::string spread;
   for (int v = 0; v < 16; v++) spread += std::to_string(verdicts[v]) + (v < 15 ? "/" : "");
   report("relay." + name, b.out,
          {std::to_string(frames) + " frames, " + std::to_string(passes) + " passed, " + std::to_string(aliased) +
-              " aliased, failed-set counts " + spread,
+              " aliased, " + std::to_string(late) + " with SFD_LATE, failed-set counts " + spread,
           "latency up to " + std::to_string(b.max_latency) + " cycles from the STS result"});
 }
 
@@ -697,6 +705,46 @@ int main(int argc, char **argv) {
     s.pre_fp_scale = 0.01;
     case_verdict("reflection_110ns_15_2_r9", s,
                  fails(1u << kCheckFpDiff | 1u << kCheckPower) | kVerdictAliased);
+  }
+  {
+    // Review case C2: the attacker's preamble alone is acquired and the SFD is
+    // found by the search per chip offset on the genuine path, 10 chips later.
+    Shape s = benign;
+    auto late = [](unsigned chips) {
+      return [chips](RelayFrame &f) {
+        f.sfd_offset_hit = true;
+        f.sfd_offset = chips;
+      };
+    };
+    case_verdict("sfd_late_c2", s, kAll | kVerdictSfdLate, RelayConfig{}, late(10));
+    case_verdict("sfd_late_no_sts_fp_c2", s, kVerdictNoStsFp | kVerdictSfdLate, RelayConfig{}, [](RelayFrame &f) {
+      f.sts.found = false;
+      f.sfd_offset_hit = true;
+      f.sfd_offset = 31;
+    });
+
+    // The SFD path is measured from the preamble first path, here two samples
+    // after the reference path, so an SFD path two chips after the reference
+    // path is exactly FP_DIFF late.
+    s.delay = 0;
+    s.pre_shift = 128;
+    case_verdict("sfd_offset_within_fp_diff", s, kAll | kVerdictPass, RelayConfig{}, late(1));
+    case_verdict("sfd_offset_at_fp_diff", s, kAll | kVerdictPass, RelayConfig{}, [](RelayFrame &f) {
+      f.sfd_offset_hit = true;
+      f.sfd_offset = 2;
+      f.pre.first_path = f.pre.first_path - (f.pre.first_path & 63u);
+    });
+    case_verdict("sfd_offset_past_fp_diff", s, kAll | kVerdictSfdLate, RelayConfig{}, [](RelayFrame &f) {
+      f.sfd_offset_hit = true;
+      f.sfd_offset = 2;
+      f.pre.first_path = f.pre.first_path - (f.pre.first_path & 63u) - 1;
+    });
+    case_verdict("sfd_offset_without_preamble", benign, 1u << kCheckEarly | kVerdictSfdLate, RelayConfig{},
+                 [](RelayFrame &f) {
+                   f.pre_valid = false;
+                   f.sfd_offset_hit = true;
+                   f.sfd_offset = 2;
+                 });
   }
   case_registers();
   case_abort();

@@ -35,9 +35,13 @@ constexpr uint64_t kAfterFrameCycles = 16000;  // preamble CIR, STS job, relay a
 constexpr double kStsBoundUnits = 8.0;
 
 // The carrier loop tracks through the STS, with its reciprocal set for the
-// channel model's 8 GHz carrier.
-constexpr uint32_t kLoopCfg = EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK | EU_LOOP_CFG_STS_ENABLE;
+// channel model's 8 GHz carrier. --loop-cfg overrides the configuration.
+uint32_t loop_cfg = EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK | EU_LOOP_CFG_STS_ENABLE |
+                    (EU_REG_LOOP_CFG_RESET & EU_LOOP_CFG_STS_COHERENCE_MASK);
 constexpr uint32_t kLoopRecip8GHz = 0x3CF00000;  // 487.5, u11.21
+
+// Frames of each target run, 500 unless --trials gives a subset
+int target_trials = 500;
 
 constexpr double kMultipathAmplitude = 6.0;
 constexpr double kNominalPnrDb = 34.0;
@@ -577,6 +581,7 @@ struct Outcome {
   double pre_error = 0;  // RX_TS against the truth, units
   double pnr_db = 0;     // preamble CIR peak-to-noise
   int lead = -1;         // window lead taken from the results
+  uint32_t sfd_offset = 0;  // STATUS SFD_BY_OFFSET and SFD_OFFSET
   std::vector<std::string> faults;  // rules of the specification that the results break
   bool healthy = false;
   std::string why;
@@ -647,7 +652,7 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   ts.write(EU_REG_FP_STS_CFG, kThreshMult << EU_FP_PRE_CFG_THRESH_MULT_SHIFT | 4u << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT |
                                   4u << EU_FP_PRE_CFG_FLOOR_MARGIN_SHIFT | kBoundTaps << EU_FP_PRE_CFG_BOUND_SHIFT);
   ts.write(EU_REG_FP_STS_TAIL, uint32_t(sts_tail) << EU_FP_PRE_TAIL_START_SHIFT | 5u << EU_FP_PRE_TAIL_LOG2_SHIFT);
-  ts.write(EU_REG_LOOP_CFG, kLoopCfg);
+  ts.write(EU_REG_LOOP_CFG, loop_cfg);
   ts.write(EU_REG_LOOP_RECIP, kLoopRecip8GHz);
   ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_RELAY_DONE | kRxErrors);
   ts.read_counter();
@@ -742,6 +747,7 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
     const int peak_tap = int((outcome.pre_fp & EU_PRE_FP_PEAK_MASK) >> EU_PRE_FP_PEAK_SHIFT);
     outcome.pnr_db = 10.0 * std::log10(std::max(tap_power(peak_tap), 1.0) / noise_power);
     outcome.early = ts.read(EU_REG_ACQ_EARLY) & 0x1FF;
+    outcome.sfd_offset = (status(ts) & (EU_STATUS_SFD_OFFSET_MASK | EU_STATUS_SFD_BY_OFFSET)) >> EU_STATUS_SFD_OFFSET_SHIFT;
     outcome.verdict = ts.read(EU_REG_RELAY_VERDICT);
     outcome.relay_pre = int32_t(ts.read(EU_REG_RELAY_PRE_FP));
     outcome.relay_sts = int32_t(ts.read(EU_REG_RELAY_STS_FP));
@@ -833,12 +839,14 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   }
 
   outcome.healthy = ts.healthy() && access.errors == 0;
+  std::fflush(stdout);
   std::fprintf(stderr,
                "%s: (%d, %d) %s adv %.1f, verdict %s, RX_TS error %+.1f, STS_TS error %+.1f units, "
-               "RELAY_PRE_FP %d RELAY_STS_FP %d lead %d early %u, pnr %.1f dB%s%s\n",
+               "RELAY_PRE_FP %d RELAY_STS_FP %d lead %d early %u, SFD offset %s, pnr %.1f dB%s%s\n",
                name.c_str(), link.pair.code_len, 1 << link.pair.delta_log2, form_name(link.form), link.advance,
                verdict_text(outcome.verdict).c_str(), outcome.pre_error, outcome.sts_error, outcome.relay_pre,
-               outcome.relay_sts, outcome.lead, outcome.early, outcome.pnr_db, outcome.why.empty() ? "" : ", ", outcome.why.c_str());
+               outcome.relay_sts, outcome.lead, outcome.early,
+               outcome.sfd_offset & 0x20 ? std::to_string(outcome.sfd_offset & 0x1F).c_str() : "none", outcome.pnr_db, outcome.why.empty() ? "" : ", ", outcome.why.c_str());
   for (const std::string& fault : outcome.faults) std::fprintf(stderr, "%s: %s\n", name.c_str(), fault.c_str());
   return outcome;
 }
@@ -1104,6 +1112,23 @@ bool case_relay_short(uint64_t seed, Form form, double advance_ns, const Pair& p
   return expect_frame(outcome, Verdict::Relay, name);
 }
 
+// C2: a relay that replaces the preamble leaves no genuine preamble on the
+// air, so the SFD comes only on the genuine path. The search per chip offset
+// finds it there, and the verdict must carry SFD_LATE.
+bool case_c2(uint64_t seed, double advance_ns, const std::string& name) {
+  Link link = single_path(seed, {63, 1}, relay_layout());
+  link.form = Form::Replace;
+  link.advance = advance_ns * kSamplesPerNs;
+  link.attack_gain = std::polar(1.41, 1.0);
+  const Outcome outcome = run_link(seed, link, name);
+  bool good = expect_frame(outcome, Verdict::Relay, name);
+  if (outcome.relay_done && !(outcome.verdict & EU_VERDICT_SFD_LATE)) {
+    std::fprintf(stderr, "%s: verdict %s without SFD_LATE\n", name.c_str(), verdict_text(outcome.verdict).c_str());
+    good = false;
+  }
+  return good;
+}
+
 // Trial 440 of the relay target run on seed 1, kept as its own frame
 bool case_relay_trial(uint64_t trial_seed, const Pair& pair, double advance_ns, const std::string& name) {
   const Link link = relay_draw(trial_seed, pair, relay_layout(), Form::Overlay, advance_ns);
@@ -1221,8 +1246,8 @@ struct Case {
 std::vector<Case> build_cases(bool sweep) {
   std::vector<Case> cases;
   if (sweep) {
-    cases.push_back({"relay_target", [](uint64_t seed) { return case_relay_target(seed, 500, "relay_target"); }});
-    cases.push_back({"benign_target", [](uint64_t seed) { return case_benign_target(seed, 500, "benign_target"); }});
+    cases.push_back({"relay_target", [](uint64_t seed) { return case_relay_target(seed, target_trials, "relay_target"); }});
+    cases.push_back({"benign_target", [](uint64_t seed) { return case_benign_target(seed, target_trials, "benign_target"); }});
     cases.push_back({"relay_table", [](uint64_t seed) {
                        return case_relay_table(seed, 4, {3.0, 5.0, 10.0, 20.0, 50.0}, "relay_table");
                      }});
@@ -1279,6 +1304,10 @@ std::vector<Case> build_cases(bool sweep) {
   cases.push_back({"inject_10ns", [](uint64_t seed) {
                      return case_relay_short(seed, Form::Inject, 10.0, {63, 1}, "inject_10ns");
                    }});
+  for (double advance_ns : {5.0, 20.0}) {
+    const std::string name = "c2_sfd_late_" + std::to_string(int(advance_ns)) + "ns";
+    cases.push_back({name, [=](uint64_t seed) { return case_c2(seed, advance_ns, name); }});
+  }
   cases.push_back({"relay_trial_100440", [](uint64_t) {
                      return case_relay_trial(100440, {63, 1}, 3.0, "relay_trial_100440");
                    }});
@@ -1292,12 +1321,16 @@ std::vector<Case> build_cases(bool sweep) {
 
 int main(int argc, char** argv) {
   uint64_t seed = 1;
-  std::string only;
+  std::string only;  // case names separated by commas, every case when empty
   bool sweep = false;
+  bool list = false;
   for (int n = 1; n < argc; ++n) {
     if (!std::strcmp(argv[n], "--seed") && n + 1 < argc) seed = std::strtoull(argv[++n], nullptr, 0);
     else if (!std::strcmp(argv[n], "--case") && n + 1 < argc) only = argv[++n];
     else if (!std::strcmp(argv[n], "--sweep")) sweep = true;
+    else if (!std::strcmp(argv[n], "--list")) list = true;
+    else if (!std::strcmp(argv[n], "--trials") && n + 1 < argc) target_trials = std::atoi(argv[++n]);
+    else if (!std::strcmp(argv[n], "--loop-cfg") && n + 1 < argc) loop_cfg = uint32_t(std::strtoul(argv[++n], nullptr, 0));
     else if (argv[n][0] != '+') {
       std::fprintf(stderr, "unknown argument %s\n", argv[n]);
       return 2;
@@ -1307,8 +1340,13 @@ int main(int argc, char** argv) {
 
   int failures = 0;
   int ran = 0;
+  const std::string wanted = "," + only + ",";
   for (const Case& entry : build_cases(sweep)) {
-    if (!only.empty() && only != entry.name) continue;
+    if (list) {
+      std::printf("%s\n", entry.name.c_str());
+      continue;
+    }
+    if (!only.empty() && wanted.find("," + entry.name + ",") == std::string::npos) continue;
     ++ran;
     bool good = false;
     try {
@@ -1321,6 +1359,7 @@ int main(int argc, char** argv) {
     std::fflush(stdout);
     failures += !good;
   }
+  if (list) return 0;
   if (ran == 0) {
     std::printf("FAIL sts_top: no case named %s\n", only.c_str());
     return 1;
