@@ -927,7 +927,7 @@ specification's carrier and timing loop section.
    * - 0x0300
      - LOOP_CFG
      - RW
-     - 0x00000000
+     - 0x00009A00
    * - 0x0304
      - LOOP_GAIN0
      - RW
@@ -990,6 +990,13 @@ specification's carrier and timing loop section.
      - STS_ENABLE
      - 0
      - STS blocks are phase samples
+   * -
+     - 15:8
+     - STS_COHERENCE
+     - 154
+     - least coherence of the sum of the first eight STS blocks, in 1/256
+       steps, for the STS channel phase to be held and later blocks to be
+       phase samples
    * - LOOP_GAIN0 to LOOP_GAIN2, LOOP_GAIN_STS
      - 5:0
      - KP
@@ -1040,7 +1047,7 @@ specification's carrier and timing loop section.
      - 2
      - STS_PHASE
      - 0
-     - the STS channel phase is held
+     - the STS channel phase is held, the STS reference sum was coherent
    * -
      - 3
      - SAT

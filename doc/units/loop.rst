@@ -62,9 +62,10 @@ The loop tracks from the coarse load of acquisition to the next detection or
 restart. In the cycle of ``front_ctrl.coarse_load`` the integrator is loaded
 with the coarse word, and tracking starts in the next cycle. A
 ``frame.detect`` stops tracking until the next coarse load. A restart clears
-the integrator and stops tracking. Both drop every phase sample in flight
-and the held STS channel phase. Restart has priority over the load, and the
-load over an update in the same cycle, which is dropped.
+the integrator and stops tracking. Both drop every phase sample in flight,
+the STS reference sum and the held STS channel phase. Restart has priority
+over the load, and the load over an update in the same cycle, which is
+dropped.
 
 Acquisition gives no soft value before its first channel estimate, which
 comes after the coarse load, so no soft value is lost by waiting for it.
@@ -78,8 +79,9 @@ ENABLE is set, the CORDIC is idle, and one of these holds:
 - ``frame.dec_valid`` with a nonzero decision (preamble and SFD symbol).
   The angle is that of (``soft_re``, ``soft_im``), plus half a turn for a
   decision of −1.
-- ``sts_ref.active`` and ``sts_ref.valid`` with LOOP_CFG STS_ENABLE set (STS
-  block). The angle is that of (``re``, ``im``) minus the held channel phase.
+- ``sts_ref.active`` and ``sts_ref.valid`` with LOOP_CFG STS_ENABLE set and
+  the channel phase held (STS block). The angle is that of (``re``, ``im``)
+  minus the held channel phase.
 
 A decision is used for every symbol because the frame timer cannot tell a
 preamble symbol from an SFD symbol until the SFD is found. A preamble symbol
@@ -90,10 +92,68 @@ value, and acquisition holds the soft value until its next window, so the
 soft value is read in the decision cycle. The preamble wins if both kinds
 come in one cycle.
 
-The first STS block taken after a detection is not a phase sample. Its angle
-is held as the channel phase of the reference path, and every later block is
-measured against it. STS blocks offered while ``sts_ref.active`` is low
-(the gaps) are ignored, so the loop holds there.
+STS blocks offered while ``sts_ref.active`` is low (the gaps) are ignored,
+so the loop holds there.
+
+STS reference sum
+-----------------
+
+The first eight STS blocks offered after a detection (with the loop
+tracking, ENABLE and STS_ENABLE set) are not phase samples. They form the
+channel phase of the reference path. For each of them, in the cycle after it
+is offered, the loop adds the block to a vector sum ``S`` and its magnitude
+to a sum ``A``, with the magnitude of ``(x, y)`` taken as
+``max(|x|, |y|) + floor(min(|x|, |y|) / 2)``. In the cycle after the eighth
+addition the CORDIC takes the mean block ``(floor(S_re / 8), floor(S_im /
+8))`` as soon as it is idle, and its angle is held as the channel phase when
+the sum is coherent:
+
+``256·|S| ≥ STS_COHERENCE·A``
+
+with ``|S|`` the same magnitude of the sum. Only then do the later blocks
+become phase samples, measured against the held phase. Otherwise the phase
+is not held and no STS block updates the loop until the next detection, so
+the integrator and the phase keep what the preamble left. LOOP_STATUS
+STS_PHASE shows which case holds. A block offered while the sum waits for
+the CORDIC is not a phase sample.
+
+The rule is there for a relay that advances the preamble only. When the
+attacker's copy is acquired, the reference tap holds no STS energy and its
+block sums have random phase. Taking them as phase samples made the carrier
+phase wander during the STS, and the STS CIR then gave no first path or too
+little gain for the relay checks. We measured this on the first 60 trials
+of the overlay relays and of the benign frames of ``make sweep-sts-top``
+(the ``make build-sts-top`` program with ``--sweep --trials 60``, seed 1):
+
+.. list-table::
+   :header-rows: 1
+
+   * - STS phase samples
+     - relays flagged
+     - benign frames not passed
+   * - every block, as before
+     - 27 of 57
+     - 6 of 60
+   * - none (STS_ENABLE clear)
+     - 41 of 57
+     - 12 of 60
+   * - coherent reference sum, STS_COHERENCE 154
+     - 42 of 57
+     - 6 of 60
+
+In the first run, 15 of the relays that were not flagged ended with NO_STS_FP
+or LOW_GAIN and RX_TS 3 to 41 ns early, that is with the attacker's path as
+the reference. Their block sums had median magnitudes of 94 to 151 and
+their first eight blocks a coherence ``|S|/A`` of 0.02 to 0.71 (0.47 or less
+in all but one). The 12 relays that passed had the genuine path as the
+reference, with medians of 99 to 394 and a coherence of 0.69 to 1.00. A
+fixed magnitude limit can't separate the two, because the block noise grows
+with the pulses that the 34 dB channel draw spreads its noise over, while
+the coherence does not depend on the level. The reset value 154 (0.6) lies
+between the two groups, and one of the 15 attacker frames lies above it. A
+genuine block sum at the reference tap stays coherent over eight blocks
+(2,048 samples at spacing 8) unless the offset left after the preamble
+turns the phase by a large part of a turn in that time.
 
 A sample offered while the CORDIC is busy is dropped. The CORDIC is free
 again 13 cycles after it took a sample. Symbols are at least 14 cycles apart
@@ -284,8 +344,8 @@ All cycles count from the cycle ``a`` in which a phase sample is taken.
    * - ``a + 1`` to ``a + 12``
      - CORDIC steps 0 to 11, the CORDIC is busy
    * - ``a + 13``
-     - angle ready, phase error formed, channel phase held for a first STS
-       block, a new sample can be taken
+     - angle ready, phase error formed, channel phase held for the STS
+       reference sum when it is coherent, a new sample can be taken
    * - ``a + 14``
      - shifts read, ``p`` and ``q`` formed
    * - ``a + 15``
@@ -361,7 +421,7 @@ range gets PSLVERR.
    * - 0x0300
      - LOOP_CFG
      - RW
-     - 0x00000000
+     - 0x00009A00
    * - 0x0304
      - LOOP_GAIN0
      - RW
@@ -424,6 +484,12 @@ range gets PSLVERR.
      - STS_ENABLE
      - 0
      - STS blocks are phase samples
+   * -
+     - 15:8
+     - STS_COHERENCE
+     - 154
+     - least coherence of the STS reference sum that holds the channel
+       phase, in 1/256 steps, 0 holds it always
    * - LOOP_GAIN0 to LOOP_GAIN2, LOOP_GAIN_STS
      - 5:0
      - KP
@@ -474,7 +540,7 @@ range gets PSLVERR.
      - 2
      - STS_PHASE
      - 0
-     - the STS channel phase is held
+     - the STS channel phase is held, the reference sum was coherent
    * -
      - 3
      - SAT
@@ -505,7 +571,8 @@ above.
 Reset
 -----
 
-``rst_n`` clears the integrator, the tracking state, the held channel phase,
+``rst_n`` clears the integrator, the tracking state, the STS reference sum,
+the held channel phase,
 the phase-sample pipeline, the clock-offset and drift pipelines, the
 smoothing, the frame result and the registers to their reset values. A
 restart or a coarse load also restarts the smoothing. The CORDIC datapath and the
@@ -546,7 +613,11 @@ angle against atan2, the hold in STS gaps and without samples, integrator
 and clock-offset saturation, the clock offset and drift at seven carriers
 from 3.5 to 8 GHz against double arithmetic, the source of the drift word,
 the frame's clock offset after 16 noisy STS blocks (case sts_weak_tap, below),
-the smoothed frame result against the same smoothing in double arithmetic
+the coherence rule of the STS reference sum at and next to its limit, with
+blocks at 0 and 90 degrees in turn (coherence exactly 192/256) and at 0 and
+180 degrees (coherence 0), where the phase must be held and 16 later blocks
+must update the loop or the phase must not be held and the integrator must
+not move (case sts_coherence), the smoothed frame result against the same smoothing in double arithmetic
 over the clock offsets after each update (within 2 LSB), and random
 stimulus.
 
@@ -645,6 +716,8 @@ The bound checker ``eu_loop_checker`` asserts:
 - the integrator changes only with a restart, a coarse load or an update
 - no STS block is taken while ``sts_ref.active`` is low, and the integrator
   holds in a gap with no sample in flight
+- an STS block is a phase sample only with the channel phase held, and the
+  reference sum never counts more than eight blocks
 - a saturating update or the start of a clock-offset clamp pulses
   ``loop_sat``, and ``loop_sat`` never pulses without one of them
 - a saturating update leaves the integrator at a bound

@@ -9,6 +9,9 @@ preamble path ahead of the STS path, as an STS peak weaker than the
 preamble predicts, or as energy ahead of the STS first path. We run four
 checks, each with its own thresholds and its own evaluated and failed bit,
 and an aliasing rule that judges whether the preamble CIR can be trusted.
+When the frame timer found the SFD by its search per chip offset, a fifth
+reason (SFD_LATE) compares the path that carried the SFD with the preamble
+first path.
 
 The unit is built from three modules:
 
@@ -37,7 +40,8 @@ Ports
    * - ``rx_time`` (``eu_rx_time_if.snk``)
      - ``boundary`` and ``boundary_time`` give T(B), ``rx_abort`` drops the job
    * - ``facts`` (``eu_relay_if.relay``)
-     - ``sts_done``, lead ``w``, ``pulses`` and ``acc_syms``
+     - ``sts_done``, lead ``w``, ``pulses`` and ``acc_syms``, and from the
+       frame timer ``sfd_offset_hit`` and ``sfd_offset``
    * - ``rd`` (``eu_sts_rd_if.user``)
      - reads of the STS taps
    * - ``bus`` (``eu_reg_bus_if.unit``)
@@ -55,8 +59,9 @@ previous verdict, so it may come before ``sts_done`` or between
 ``sts_done`` and the STS result.
 
 ``sts_done`` starts a job. The unit samples ``lead``, ``pulses``,
-``acc_syms``, N (``frame_cfg.sym_samples``) and the window size (256 taps
-with ``sts_cfg.spacing8``, else 128), raises ``relay_busy`` and counts the
+``acc_syms``, ``sfd_offset_hit``, ``sfd_offset``, N
+(``frame_cfg.sym_samples``) and the window size (256 taps with
+``sts_cfg.spacing8``, else 128), raises ``relay_busy`` and counts the
 code weight, which is the number of elements among the first L
 (``frame_cfg.code_len``) that are ``01`` or ``11``, four elements a cycle.
 When the STS result arrives the unit forms the reference-scale times, runs
@@ -76,10 +81,14 @@ All times are counts of time units. With ``f`` the preamble first path
    PRE  = f − 64·N + 64·D0         (0 when no preamble result came)
    STS  = g − 64·w
    gap  = STS − PRE
+   SFD  = 128·j
+   late = SFD − (PRE when pre_ok, else 0)
    TS   = T(B) − 64·D0 + STS − RX_ANT_DLY   (mod 2^40)
 
 PRE and STS are the RMARKERs of the two first paths relative to the
-reference RMARKER ``T(B) − 64·D0``.
+reference RMARKER ``T(B) − 64·D0``. ``j`` is ``sfd_offset``, the chip
+offset after the reference path at which the frame timer's search found the
+SFD, so SFD places that path on the same scale to one chip.
 
 Scaled products
 ~~~~~~~~~~~~~~~
@@ -204,7 +213,20 @@ Evaluation
    evaluated[3] = sts_ok and pre_ok and scale_ok
    failed       = evaluated and the rule of each check
    ALIASED      = sts.found and read_ok and a tap after alias_limit crosses
+   SFD_LATE     = sfd_offset_hit and late > FP_DIFF
    PASS         = evaluated = 1111 and failed = 0000 and not ALIASED
+                  and not SFD_LATE
+
+SFD_LATE needs no STS result, so it is judged with NO_STS_FP and LOW_GAIN
+as well. It covers a relay that sends only the preamble, advanced, and
+leaves no genuine preamble on the air (review case C2). Acquisition then
+tracks the attacker's copy, the rake's channel estimate holds no genuine
+path, and the SFD is found only by the search per chip offset, on the
+genuine path. The STS of such a frame may also fail to give a path,
+because the genuine STS lies away from the reference tap (see the loop
+section, STS reference sum). When the rake finds the SFD, ``sfd_offset_hit``
+is low and SFD_LATE stays clear. The search covers offsets up to 31 chips,
+so a genuine path further behind is not seen by this reason.
 
 ALIASED is judged at low gain as well, and it never clears a failed bit. A
 verdict with ALIASED never passes, because a delayed copy of the genuine
@@ -264,7 +286,8 @@ not a multiple of four, gets err.
    * - RELAY_FP_DIFF
      - 15:0
      - FP_DIFF
-     - time units the STS first path may lie after the preamble first path
+     - time units the STS first path, or the path of an SFD found by the
+       search per chip offset, may lie after the preamble first path
    * - RELAY_PEAK
      - 7:0
      - PEAK_FRAC
@@ -316,7 +339,10 @@ separation:
 - FP_DIFF of 128 (two samples, about 60 cm). Both first paths come from
   the same channel and are interpolated to well under a sample at the
   peak-to-noise that MIN_PNR allows, so a benign gap stays far below this.
-  An advance smaller than two samples is not flagged.
+  An advance smaller than two samples is not flagged. The same limit
+  applies to SFD_LATE, where the SFD path is known to one chip, so an SFD
+  path two chips after the reference path is flagged when the preamble
+  first path lies less than two samples after the reference path.
 - PEAK_FRAC of 64 (−6 dB) and a power band of 0.25 to 4 (±6 dB). The
   per-pulse ratio of a benign frame is 1 up to noise and wrong preamble
   decisions,
@@ -384,6 +410,8 @@ Checker
   evaluated, none failed and ALIASED is clear, and no unevaluated check
   fails
 - with NO_STS_FP or LOW_GAIN no check is evaluated
+- SFD_LATE never comes with PASS, PASS comes only with SFD_LATE clear, and
+  SFD_LATE needs an SFD found by the search per chip offset
 - the verdict register takes the verdict with ``relay_done``
 - ``relay_busy`` rises only after ``sts_done``, ``relay_done`` ends a busy
   period and is one cycle long, and a busy period ends only with

@@ -64,6 +64,9 @@ Ports
    * - ``sts_time`` (``eu_sts_time_if.timer``)
      - out
      - STS start, layout, window lead and window positions per lane
+   * - ``relay`` (``eu_relay_if.timer``)
+     - out
+     - ``sfd_offset_hit`` and ``sfd_offset`` for the relay checker
    * - ``rx_en``
      - out
      - receiver enable for the front end
@@ -448,7 +451,10 @@ deadline holds.
 
 ``csr.sfd_offset`` reports where the SFD was found: bit 5 set and the offset
 in bits 4:0 for a hit of the offset search, zero for a rake hit. It holds
-until the next detection or ``rx_start``.
+until the next detection or ``rx_start``. The same two values go to the
+relay checker as ``relay.sfd_offset_hit`` and ``relay.sfd_offset``, which
+turns an SFD found on a path after the preamble first path into a relay
+reason (see the relay section, SFD_LATE).
 
 Frame boundary and T(B)
 -----------------------

@@ -10,8 +10,8 @@ module eu_loop_checker
     input rx_state_e                state,
     input logic                     sts_active,
     input logic                     take_sts,
-    input soft_t                    sts_re,
-    input soft_t                    sts_im,
+    input logic                     phase_held,
+    input logic        [       3:0] ref_count,
     input logic                     busy,
     input logic                     pending,
     input logic                     error_valid,
@@ -36,15 +36,6 @@ module eu_loop_checker
 
   assign in_flight = busy || pending || error_valid || step_valid;
 
-`ifdef EU_LOOP_STS_TRACE
-  // BLOCK TRACE
-  // Prints every STS block sum offered to the loop, for probes of the
-  // reference-tap energy.
-  always @(posedge clk) begin
-    if (rst_n && take_sts) $display("loop_sts_block %0d %0d", sts_re, sts_im);
-  end
-`endif
-
   // LOAD AND CLEAR
   a_load_at_detection :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -64,6 +55,14 @@ module eu_loop_checker
 
   a_no_block_in_gap :
   assert property (@(posedge clk) disable iff (!rst_n) !sts_active |-> !take_sts);
+
+  // The first eight blocks form the channel phase, and only a held phase
+  // lets a block steer.
+  a_block_needs_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) take_sts |-> phase_held);
+
+  a_reference_blocks :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_count <= 4'd8);
 
   a_hold_in_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -116,8 +115,8 @@ bind eu_loop eu_loop_checker u_checker (
     .state      (frame.state),
     .sts_active (sts_ref.active),
     .take_sts   (take_sts),
-    .sts_re     (sts_ref.re),
-    .sts_im     (sts_ref.im),
+    .phase_held (phase_held),
+    .ref_count  (ref_count),
     .busy       (cordic_busy),
     .pending    (pending),
     .error_valid(error_valid),
