@@ -700,8 +700,11 @@ RMS error of 0.164 ppm:
 The unit case sts_weak_tap runs 24 frames per seed at 8 GHz with offsets
 from −20.7 to 40 ppm. An ideal preamble is followed by the 16 blocks of a
 1,024-chip segment at spacing 4, whose angles carry noise of 0.35 of the
-amplitude per rail. The largest clock-offset error is 0.131 ppm (seed 1) and
-0.092 ppm (seed 2), where KI at 14 gave 7.076 ppm (seed 1).
+amplitude per rail. The first eight blocks form the reference sum and the
+other eight are phase samples. The largest clock-offset error is 0.021 ppm
+(seed 1) and 0.017 ppm (seed 2). With every block after the first a phase
+sample it was 0.131 and 0.092 ppm, and with KI at 14 it was 7.076 ppm
+(seed 1).
 
 The unit case target_offset (ideal phase reference, coarse word 0.8 ppm
 off, soft values at 23 dB, 24 frames per seed) misses the 0.2 ppm target
