@@ -226,7 +226,10 @@ genuine path. The STS of such a frame may also fail to give a path,
 because the genuine STS lies away from the reference tap (see the loop
 section, STS reference sum). When the rake finds the SFD, ``sfd_offset_hit``
 is low and SFD_LATE stays clear. The search covers offsets up to 31 chips,
-so a genuine path further behind is not seen by this reason.
+so a genuine path further behind is not seen by this reason. In the frames
+we ran it placed the SFD path up to two chips early (``make test-sts-top``,
+cases c2_sfd_late_5ns and c2_sfd_late_20ns), so an advance of a few
+nanoseconds can go without SFD_LATE and is left to the other checks.
 
 ALIASED is judged at low gain as well, and it never clears a failed bit. A
 verdict with ALIASED never passes, because a delayed copy of the genuine
