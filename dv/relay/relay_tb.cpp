@@ -336,7 +336,11 @@ RelayFrame make_frame(const Shape &s, Rng &rng) {
   f.pre.found = true;
   int64_t pre_fp = 64 * int64_t(s.sym_samples - kD0Samples + s.delay) + frac + int64_t(s.pre_shift);
   f.pre.first_path = unsigned(std::clamp<int64_t>(pre_fp, 0, 64 * int64_t(s.sym_samples) - 1));
-  f.pre.peak_idx = unsigned(s.sym_samples - kD0Samples + s.delay);
+  // The peak never stands before the first path, or the result would read as
+  // a wrapped back-search.
+  int64_t pre_peak = int64_t(s.sym_samples - kD0Samples + s.delay);
+  pre_peak = std::max<int64_t>(pre_peak, (int64_t(f.pre.first_path) - 32 + 63) / 64);
+  f.pre.peak_idx = unsigned(pre_peak);
   f.pre.peak_power = power_of(pre_amp);
   f.pre.fp_power = power_of(pre_amp * std::sqrt(s.pre_fp_scale));
   f.pre.noise = power_of(pre_amp) / 1000;
