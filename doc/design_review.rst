@@ -171,13 +171,16 @@ exist yet.
        verdict.
      - serious
      - SFD correlation per chip offset of the span, the strongest used.
-     - partly fixed. The frame timer searches for the SFD at chip offsets 0
-       to 31 after the reference path (frame timer section, SFD search per
-       chip offset), and ``test-sfd-offset`` holds the search to its model.
-       ``test-sts-top``: ``relay_replace_3ns`` is flagged. In
-       ``relay_replace_20ns`` the SFD is found and a verdict written, but it
-       carries LOW_GAIN because the STS phase is still taken at the
-       reference path, so that case stays listed as a known issue.
+     - The frame timer searches for the SFD at chip offsets 0 to 31 after the
+       reference path (frame timer section, SFD search per chip offset), and
+       ``test-sfd-offset`` holds the search to its model. The offset goes to
+       the relay checker, whose SFD_LATE reason fails a verdict when that
+       path lies later than the preamble first path by more than the
+       first-path threshold (``test-relay``: ``sfd_late_c2`` and its
+       neighbours). ``test-sts-top``: ``relay_replace_3ns``,
+       ``relay_replace_20ns`` and ``c2_sfd_late_20ns`` are flagged.
+       ``c2_sfd_late_5ns`` is flagged by the first-path difference and not by
+       SFD_LATE, and stays listed as a known issue.
    * - C3
      - A slip between RMARKER and the frame boundary shifts the RX
        timestamp by one sample when the phase at RMARKER is combined with
