@@ -1,6 +1,6 @@
 ACQ_TEST_DIR := $(BUILD)/acq
 ACQ_TEST_SEEDS := 1 2
-ACQ_TEST_RTL = rtl/eu_pkg.sv $(wildcard rtl/eu_acq_pkg.sv) $(wildcard rtl/eu_*_if.sv) rtl/eu_ram_1r1w.sv \
+ACQ_TEST_RTL = rtl/eu_pkg.sv $(wildcard rtl/eu_acq_pkg.sv) rtl/eu_regs_pkg.sv $(wildcard rtl/eu_*_if.sv) rtl/eu_ram_1r1w.sv \
   $(filter-out %_if.sv %_pkg.sv,$(wildcard rtl/eu_acq*.sv))
 ACQ_TEST_CPP := $(abspath dv/acq/acq_test.cpp dv/model/eu_model_acq.cpp dv/harness/eu_channel.cpp \
   dv/harness/eu_frame.cpp)

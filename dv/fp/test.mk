@@ -1,5 +1,5 @@
 FP_BUILD := $(BUILD)/fp
-FP_RTL := rtl/eu_pkg.sv $(wildcard rtl/eu_*_if.sv) $(filter-out %_if.sv,$(wildcard rtl/eu_fp*.sv)) rtl/eu_div_iter.sv
+FP_RTL := rtl/eu_pkg.sv rtl/eu_regs_pkg.sv $(wildcard rtl/eu_*_if.sv) $(filter-out %_if.sv,$(wildcard rtl/eu_fp*.sv)) rtl/eu_div_iter.sv
 FP_CHECKERS := dv/checkers/eu_fp_checker.sv
 FP_CPP := dv/fp/fp_tb.cpp dv/model/eu_model_common.cpp dv/model/eu_model_pcir.cpp dv/model/eu_model_fp.cpp \
   dv/model/eu_model_fp_double.cpp

@@ -1,7 +1,7 @@
 include dv/harness/top_model.mk
 
 LOOP_BUILD := $(BUILD)/loop
-LOOP_RTL := rtl/eu_pkg.sv $(wildcard rtl/eu_*_if.sv) $(wildcard rtl/eu_loop*.sv)
+LOOP_RTL := rtl/eu_pkg.sv rtl/eu_regs_pkg.sv $(wildcard rtl/eu_*_if.sv) $(wildcard rtl/eu_loop*.sv)
 LOOP_CHECKERS := $(wildcard dv/checkers/eu_loop_checker.sv)
 LOOP_CPP := dv/loop/loop_test.cpp dv/model/eu_model_loop.cpp
 LOOP_BIN := $(LOOP_BUILD)/Veu_loop_tb

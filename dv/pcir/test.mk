@@ -1,5 +1,5 @@
 PCIR_BUILD := $(BUILD)/pcir
-PCIR_RTL := rtl/eu_pkg.sv $(wildcard rtl/eu_*_if.sv) rtl/eu_ram_1r1w.sv rtl/eu_ram_sp.sv \
+PCIR_RTL := rtl/eu_pkg.sv rtl/eu_regs_pkg.sv $(wildcard rtl/eu_*_if.sv) rtl/eu_ram_1r1w.sv rtl/eu_ram_sp.sv \
   $(wildcard rtl/eu_pcir*.sv)
 PCIR_CHECKERS := dv/checkers/eu_pcir_checker.sv
 PCIR_CPP := dv/pcir/pcir_tb.cpp dv/model/eu_model_common.cpp dv/model/eu_model_pcir.cpp

@@ -1,5 +1,5 @@
 RELAY_BUILD := $(BUILD)/relay
-RELAY_RTL := rtl/eu_pkg.sv rtl/eu_relay_pkg.sv $(wildcard rtl/eu_*_if.sv) rtl/eu_relay_calc.sv \
+RELAY_RTL := rtl/eu_pkg.sv rtl/eu_relay_pkg.sv rtl/eu_regs_pkg.sv $(wildcard rtl/eu_*_if.sv) rtl/eu_relay_calc.sv \
   rtl/eu_relay_scan.sv rtl/eu_relay.sv
 RELAY_CHECKERS := dv/checkers/eu_relay_checker.sv
 RELAY_CPP := dv/relay/relay_tb.cpp dv/model/eu_model_common.cpp dv/model/eu_model_relay.cpp

@@ -1,5 +1,5 @@
 STS_CORR_BUILD := $(BUILD)/sts_corr
-STS_CORR_RTL := rtl/eu_pkg.sv $(wildcard rtl/eu_*_if.sv) rtl/eu_ram_1r1w.sv rtl/eu_sfd_sts.sv \
+STS_CORR_RTL := rtl/eu_pkg.sv rtl/eu_regs_pkg.sv $(wildcard rtl/eu_*_if.sv) rtl/eu_ram_1r1w.sv rtl/eu_sfd_sts.sv \
   $(filter-out %_if.sv,$(wildcard rtl/eu_sts_corr*.sv))
 STS_CORR_CHECKERS := dv/checkers/eu_sts_corr_checker.sv
 STS_CORR_CPP := dv/sts_corr/sts_corr_tb.cpp dv/model/eu_model_common.cpp dv/model/eu_model_sts.cpp

@@ -1,5 +1,5 @@
 STS_GEN_BUILD := $(BUILD)/sts_gen
-STS_GEN_RTL := rtl/eu_pkg.sv $(wildcard rtl/eu_*_if.sv) $(wildcard rtl/eu_sts_aes*.sv) rtl/eu_sts_gen.sv
+STS_GEN_RTL := rtl/eu_pkg.sv rtl/eu_regs_pkg.sv $(wildcard rtl/eu_*_if.sv) $(wildcard rtl/eu_sts_aes*.sv) rtl/eu_sts_gen.sv
 STS_GEN_CHECKERS := dv/checkers/eu_sts_gen_checker.sv
 STS_GEN_CPP := dv/sts_gen/sts_gen_test.cpp
 STS_GEN_BIN := $(STS_GEN_BUILD)/sts_gen_test
