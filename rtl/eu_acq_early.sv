@@ -24,9 +24,14 @@ module eu_acq_early
 );
 
   localparam int unsigned SLOT_W = $clog2(EARLY_SLOTS);
-  localparam int unsigned GROUP_SLOTS = 16;  // slots compared per cycle
+  localparam int unsigned GROUP_SLOTS = 4;  // slots compared per cycle
   localparam int unsigned GROUPS = EARLY_SLOTS / GROUP_SLOTS;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam int unsigned ROW_SLOTS = 2;
+  localparam int unsigned BANKS = GROUP_SLOTS / ROW_SLOTS;
+  localparam int unsigned SCAN_DEPTH = 64;  // register file shape, rows 16 to 63 unused
+  localparam int unsigned SCAN_ADDR_W = $clog2(SCAN_DEPTH);
+  localparam int unsigned SCAN_ROW_W = ROW_SLOTS * EARLY_SUM_W;
   localparam int unsigned RAISED_W = EARLY_SUM_W + 2;
   localparam int unsigned SHARES = CHIP_LANES;
   localparam logic [EARLY_SUM_W-1:0] SUM_MAX = '1;
@@ -34,6 +39,21 @@ module eu_acq_early
 
   function automatic logic [EARLY_SUM_W-1:0] saturate_sum(logic [RAISED_W-1:0] value);
     return (value > RAISED_W'(SUM_MAX)) ? SUM_MAX : EARLY_SUM_W'(value);
+  endfunction
+
+  // The sum is compared without forming its saturated value first, to keep
+  // one adder in the path. A total of two shares above the sum limit passes
+  // only when the level is within reach of the limit.
+  function automatic logic crosses(logic [EARLY_SUM_W-1:0] share_0, logic [EARLY_SUM_W-1:0] share_1,
+                                   logic signed [LEVEL_W-1:0] level);
+    logic [RAISED_W-1:0] total;
+    logic signed [LEVEL_W:0] margin;
+    logic in_reach;
+    total = RAISED_W'(share_0) + RAISED_W'(share_1);
+    margin = $signed((LEVEL_W + 1)'({share_0, 4'h0})) + $signed((LEVEL_W + 1)'({share_1, 4'h0})) -
+        (LEVEL_W + 1)'(level);
+    in_reach = level <= $signed(LEVEL_W'({SUM_MAX, 4'h0}));
+    return margin >= 0 && (total <= RAISED_W'(SUM_MAX) || in_reach);
   endfunction
 
   // ALIGN CLASSES WITH MAGNITUDES
@@ -159,34 +179,53 @@ module eu_acq_early
   end
 
   // SLOT UPDATE LANES
-  // Both chips can land on one slot after a slip, so lane 0 then adds both
-  // magnitudes and lane 1 stays idle. The whole sums are kept in flops for
-  // the scan, which reads 16 of them a cycle, and the lanes never read them.
-  logic [EARLY_SLOTS-1:0][EARLY_SUM_W-1:0] early_sum;  // slot e - 1
-  logic [ CHIP_LANES-1:0]                  write;
-  logic [ CHIP_LANES-1:0][EARLY_SUM_W-1:0] slot_new;
-  logic                                    same_slot;
+  // Both chips can land on one slot after a slip. Lane 0 then stands for both
+  // in the scan bookkeeping and lane 1 stays idle there.
+  logic [CHIP_LANES-1:0] write;
+  logic                  same_slot;
 
   always_comb begin
     same_slot = chip_ok && early_b[0] && early_b[1] && slot[0] == slot[1];
-    write[0] = chip_ok && early_b[0];
-    write[1] = chip_ok && early_b[1] && !same_slot;
-
-    slot_new[0] = saturate_sum(RAISED_W'(share_old[0][0]) + RAISED_W'(share_old[0][1])
-                               + RAISED_W'(mag[0]) + (same_slot ? RAISED_W'(mag[1]) : '0));
-    slot_new[1] =
-        saturate_sum(RAISED_W'(share_old[1][0]) + RAISED_W'(share_old[1][1]) + RAISED_W'(mag[1]));
+    write[0]  = chip_ok && early_b[0];
+    write[1]  = chip_ok && early_b[1] && !same_slot;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
-      early_sum <= '0;
-    end else begin
-      for (int c = 0; c < CHIP_LANES; c++) begin
-        if (write[c]) begin
-          early_sum[slot[c]] <= slot_new[c];
-        end
+  // SCAN COPIES
+  // The scan reads four slots a cycle, so each share has a copy of its own in
+  // two banks of two slots a row. The copies take the same writes as the lane
+  // copies.
+  logic [ SHARES-1:0][     BANKS-1:0]                 scan_write;
+  logic [ SHARES-1:0][     BANKS-1:0][SCAN_ROW_W-1:0] scan_read_data;
+  logic [ SHARES-1:0][SCAN_ROW_W-1:0]                 scan_write_mask;
+  logic                                               scan_read;
+  logic [GROUP_W-1:0]                                 scan_group;
+
+  always_comb begin
+    for (int k = 0; k < SHARES; k++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        scan_write[k][b] = share_write[k] && slot[k][1] == 1'(b);
       end
+      for (int h = 0; h < ROW_SLOTS; h++) begin
+        scan_write_mask[k][h*EARLY_SUM_W+:EARLY_SUM_W] = {EARLY_SUM_W{slot[k][0] == 1'(h)}};
+      end
+    end
+  end
+
+  for (genvar k = 0; k < SHARES; k++) begin : g_scan_share
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      eu_ram_1r1w #(
+          .DEPTH(SCAN_DEPTH),
+          .WIDTH(SCAN_ROW_W)
+      ) u_ram (
+          .clk         (clk),
+          .write_enable(scan_write[k][b]),
+          .write_addr  (SCAN_ADDR_W'(slot[k][SLOT_W-1:2])),
+          .write_data  ({ROW_SLOTS{share_new[k]}}),
+          .write_mask  (scan_write_mask[k]),
+          .read_enable (scan_read),
+          .read_addr   (SCAN_ADDR_W'(scan_group)),
+          .read_data   (scan_read_data[k][b])
+      );
     end
   end
 
@@ -228,48 +267,52 @@ module eu_acq_early
   end
 
   // SCAN CONTROL
+  // A group of four slots is read in one cycle and compared in the next, from
+  // slot 0 up to the group that holds slot E - 1.
+  logic               reading;
+  logic               comparing;
   logic               scanning;
-  logic [GROUP_W-1:0] group;
+  logic [GROUP_W-1:0] group;  // group compared this cycle
+  logic [GROUP_W-1:0] final_group;
+  logic               last_read;
   logic               last_group;
 
-  assign last_group = scanning && group == GROUP_W'(GROUPS - 1);
+  assign final_group = (early_span == '0) ? '0 : GROUP_W'((early_span - 1'b1) >> 2);
+  assign last_read   = reading && scan_group == final_group;
+  assign last_group  = comparing && group == final_group;
+  assign scanning    = reading || comparing;
+  assign scan_read   = reading;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      scanning <= 1'b0;
-      group    <= '0;
-    end else if (level_go) begin
-      scanning <= 1'b1;
-      group    <= '0;
-    end else if (scanning) begin
-      scanning <= !last_group;
-      group    <= group + 1'b1;
+      reading    <= 1'b0;
+      comparing  <= 1'b0;
+      scan_group <= '0;
+      group      <= '0;
+    end else begin
+      comparing <= reading;
+      group     <= scan_group;
+      if (level_go) begin
+        reading    <= 1'b1;
+        scan_group <= '0;
+      end else if (reading) begin
+        reading    <= !last_read;
+        scan_group <= scan_group + 1'b1;
+      end
     end
   end
 
   // SLOTS WRITTEN DURING THE SCAN
   // The scan must see the sums as they stood when it started. A lane that
-  // writes a slot not yet scanned compares the old sum on the way and keeps
+  // writes a slot not yet compared checks the old sum on the way and keeps
   // the result for the scan.
   logic [EARLY_SLOTS-1:0] held;
   logic [EARLY_SLOTS-1:0] held_pass;
-  logic [CHIP_LANES-1:0] old_pass;
-
-  // The old sum is compared without forming its saturated value first, to
-  // keep one adder in the path. A total of two shares above the sum limit
-  // passes only when the level is within reach of the limit.
-  logic level_in_reach;
-
-  assign level_in_reach = level <= $signed(LEVEL_W'({SUM_MAX, 4'h0}));
+  logic [ CHIP_LANES-1:0] old_pass;
 
   always_comb begin
     for (int c = 0; c < CHIP_LANES; c++) begin
-      logic [RAISED_W-1:0] total;
-      logic signed [LEVEL_W:0] margin;
-      total = RAISED_W'(share_old[c][0]) + RAISED_W'(share_old[c][1]);
-      margin = $signed((LEVEL_W + 1)'({share_old[c][0], 4'h0})) +
-          $signed((LEVEL_W + 1)'({share_old[c][1], 4'h0})) - (LEVEL_W + 1)'(level);
-      old_pass[c] = margin >= 0 && (total <= RAISED_W'(SUM_MAX) || level_in_reach);
+      old_pass[c] = crosses(share_old[c][0], share_old[c][1], level);
     end
   end
 
@@ -288,19 +331,33 @@ module eu_acq_early
   end
 
   // GROUP COMPARE
-  logic [GROUP_SLOTS-1:0] passes;
-  logic                   group_hit;
-  logic [    EARLY_W-1:0] group_best;
-  logic [    EARLY_W-1:0] best;
+  logic [     SHARES-1:0][GROUP_SLOTS-1:0] scan_set;  // flags as they stood at the read
+  logic [GROUP_SLOTS-1:0]                  passes;
+  logic                                    group_hit;
+  logic [    EARLY_W-1:0]                  group_best;
+  logic [    EARLY_W-1:0]                  best;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < SHARES; k++) begin
+      for (int n = 0; n < GROUP_SLOTS; n++) begin
+        scan_set[k][n] <= share_set[k][{scan_group, 2'(n)}];
+      end
+    end
+  end
 
   always_comb begin
     group_hit  = 1'b0;
     group_best = '0;
     for (int k = 0; k < GROUP_SLOTS; k++) begin
       logic [SLOT_W-1:0] s;
+      logic [SHARES-1:0][EARLY_SUM_W-1:0] share;
       logic sum_pass;
-      s = {group, (SLOT_W - GROUP_W)'(k)};
-      sum_pass = $signed(LEVEL_W'({early_sum[s], 4'h0})) >= level;
+      s = {group, 2'(k)};
+      for (int h = 0; h < SHARES; h++) begin
+        share[h] = scan_set[h][k] ? scan_read_data[h][k/ROW_SLOTS][(k%ROW_SLOTS)*EARLY_SUM_W+:EARLY_SUM_W]
+                                  : '0;
+      end
+      sum_pass  = crosses(share[0], share[1], level);
       passes[k] = EARLY_W'(s) < early_span && (held[s] ? held_pass[s] : sum_pass);
       if (passes[k]) begin
         group_hit  = 1'b1;
@@ -313,7 +370,7 @@ module eu_acq_early
   always_ff @(posedge clk) begin
     if (!rst_n || start || level_go) begin
       best <= '0;
-    end else if (scanning && group_hit) begin
+    end else if (comparing && group_hit) begin
       best <= group_best;
     end
   end

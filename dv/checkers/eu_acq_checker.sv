@@ -31,12 +31,17 @@ module eu_acq_checker
 );
 
   // A window closed on the last tracked chip gives its soft value up to seven
-  // cycles after the last cycle in track and its early estimate up to thirteen.
+  // cycles after the last cycle in track and its early estimate up to ten
+  // plus one per group of four early offsets.
   localparam int unsigned SOFT_AFTER_TRACK = 7;
-  localparam int unsigned EARLY_AFTER_TRACK = 13;
+  localparam int unsigned EARLY_AFTER_TRACK = 10;
+
+  logic [EARLY_W-1:0] early_groups;
+
+  assign early_groups = (setup.early_span == '0) ? EARLY_W'(1) : EARLY_W'((setup.early_span + 3) >> 2);
 
   // Cycles since the state was last track, less one, saturating
-  logic [3:0] track_age;
+  logic [4:0] track_age;
 
   always_ff @(posedge clk) begin
     if (!rst_n || state == ACQ_TRACK) begin
@@ -108,7 +113,7 @@ module eu_acq_checker
 
   a_early_with_soft :
   assert property (@(posedge clk) disable iff (!rst_n)
-      early_valid |-> state == ACQ_TRACK || 32'(track_age) < EARLY_AFTER_TRACK);
+      early_valid |-> state == ACQ_TRACK || 32'(track_age) < EARLY_AFTER_TRACK + 32'(early_groups));
 
   // WINDOW INVARIANTS
   a_rake_after_clamp :

@@ -250,7 +250,7 @@ void AcqModel::end(const AcqStream& stream, const AcqTimebase& timebase) {
         break;
       }
     AcqEvent event{AcqEventKind::Early};
-    event.cycle = early_close_cycle_ + EARLY_LATENCY;
+    event.cycle = early_close_cycle_ + early_latency();
     event.chips = estimate;
     event.window = window_ - 1;
     events_.push_back(event);

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <deque>
@@ -58,7 +59,7 @@ class AcqModel {
   static constexpr int DETECT_LATENCY = 10;
   static constexpr int SOFT_LATENCY = 8;
   static constexpr int COARSE_LATENCY = 28;
-  static constexpr int EARLY_LATENCY = 14;
+  static constexpr int EARLY_LATENCY = 12;  // plus one cycle per further group of four offsets
   static constexpr int EARLY_SUM_DELAY = 2;  // G_e is taken this many cycles after the close
 
   explicit AcqModel(const AcqConfig& config);
@@ -82,6 +83,7 @@ class AcqModel {
   int ra() const { return ra_; }
   int rb() const { return rb_; }
   int early_span() const { return early_span_; }
+  int early_latency() const { return EARLY_LATENCY + (std::max(early_span_, 1) - 1) / 4; }
   int a_ref() const { return n_samples() - D0 - 2 * delta(); }
   bool tracking() const { return state_ == State::Track; }
   bool detection_due(uint64_t cycle) const { return pending_detect_ && detect_cycle_ == cycle; }
