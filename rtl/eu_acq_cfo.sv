@@ -95,34 +95,51 @@ module eu_acq_cfo
   end
 
   // SYMBOL PAIR PRODUCTS
+  // A pair comes once per symbol, so one multiplier forms its four products
+  // in turn: ii and qq into the real sum, qi and iq into the imaginary one.
+  localparam int unsigned PAIR_STEPS = 4;
+
   near_sum_t                       last;
-  logic signed [CFO_PRODUCT_W-1:0] prod_ii;
-  logic signed [CFO_PRODUCT_W-1:0] prod_qq;
-  logic signed [CFO_PRODUCT_W-1:0] prod_qi;
-  logic signed [CFO_PRODUCT_W-1:0] prod_iq;
-  logic                            pair_go;
+  near_sum_t                       pair_now;
+  near_sum_t                       pair_prev;
+  logic        [   PAIR_STEPS-1:0] pair_step;  // one-hot, product formed this cycle
+  logic        [   PAIR_STEPS-1:0] sum_step;  // one-hot, product added this cycle
   logic                            pair_last;
   logic                            take;
+  logic signed [       NEAR_W-1:0] factor_now;
+  logic signed [       NEAR_W-1:0] factor_prev;
+  logic signed [CFO_PRODUCT_W-1:0] product;
 
   assign take = close && active && window <= WINDOW_W'(cfo_pairs);
 
   always_ff @(posedge clk) begin
     if (take) begin
-      last <= sample;
+      last      <= sample;
+      pair_now  <= sample;
+      pair_prev <= last;
     end
-    prod_ii <= CFO_PRODUCT_W'(sample.i) * CFO_PRODUCT_W'(last.i);
-    prod_qq <= CFO_PRODUCT_W'(sample.q) * CFO_PRODUCT_W'(last.q);
-    prod_qi <= CFO_PRODUCT_W'(sample.q) * CFO_PRODUCT_W'(last.i);
-    prod_iq <= CFO_PRODUCT_W'(sample.i) * CFO_PRODUCT_W'(last.q);
+  end
+
+  always_comb begin
+    factor_now  = pair_step[0] || pair_step[3] ? pair_now.i : pair_now.q;
+    factor_prev = pair_step[0] || pair_step[2] ? pair_prev.i : pair_prev.q;
+  end
+
+  always_ff @(posedge clk) begin
+    product <= CFO_PRODUCT_W'(factor_now) * CFO_PRODUCT_W'(factor_prev);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      pair_go   <= 1'b0;
+      pair_step <= '0;
+      sum_step  <= '0;
       pair_last <= 1'b0;
     end else begin
-      pair_go   <= take && window != '0;
-      pair_last <= take && window == WINDOW_W'(cfo_pairs);
+      pair_step <= {pair_step[PAIR_STEPS-2:0], take && window != '0};
+      sum_step  <= pair_step;
+      if (take) begin
+        pair_last <= window == WINDOW_W'(cfo_pairs);
+      end
     end
   end
 
@@ -137,10 +154,15 @@ module eu_acq_cfo
       sum_im   <= '0;
       angle_go <= 1'b0;
     end else begin
-      angle_go <= pair_go && pair_last;
-      if (pair_go) begin
-        sum_re <= sum_re + CFO_SUM_W'(prod_ii) + CFO_SUM_W'(prod_qq);
-        sum_im <= sum_im + CFO_SUM_W'(prod_qi) - CFO_SUM_W'(prod_iq);
+      angle_go <= sum_step[PAIR_STEPS-1] && pair_last;
+      if (sum_step[0] || sum_step[1]) begin
+        sum_re <= sum_re + CFO_SUM_W'(product);
+      end
+      if (sum_step[2]) begin
+        sum_im <= sum_im + CFO_SUM_W'(product);
+      end
+      if (sum_step[3]) begin
+        sum_im <= sum_im - CFO_SUM_W'(product);
       end
     end
   end

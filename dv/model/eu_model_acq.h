@@ -58,7 +58,7 @@ class AcqModel {
   static constexpr int FILL_CYCLES = 256;
   static constexpr int DETECT_LATENCY = 10;
   static constexpr int SOFT_LATENCY = 8;
-  static constexpr int COARSE_LATENCY = 28;
+  static constexpr int COARSE_LATENCY = 32;
   static constexpr int EARLY_LATENCY = 12;  // plus one cycle per further group of four offsets
   static constexpr int EARLY_SUM_DELAY = 2;  // G_e is taken this many cycles after the close
 
