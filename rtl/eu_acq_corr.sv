@@ -22,6 +22,7 @@ module eu_acq_corr
   localparam int unsigned COUNT_GROUPS = CORR_TAPS / COUNT_GROUP_TAPS;
   localparam int unsigned GROUP_COUNT_W = $clog2(COUNT_GROUP_TAPS + 1);
   localparam int unsigned COUNT_W = $clog2(CORR_TAPS + 1);
+  localparam int unsigned TERM_OFFSET = 2 ** (CHIP_SUM_W - 1);
 
   // DELAY LINE
   // Entry 0 holds the latest chip. Datapath only, so it is not reset.
@@ -35,7 +36,9 @@ module eu_acq_corr
   // Output o belongs to the chip at line[o], so the later chip (line[0]) is lane 1.
   // A zero trit clears the select of its tap. A negative trit takes the ones'
   // complement of its chip, and the count of negative trits added at the
-  // output completes the negation.
+  // output completes the negation. Every term enters the tree with its sign
+  // bit inverted, as an unsigned value 8 too high, so the tree needs no sign
+  // extension. The output takes 8 off for every tap.
   localparam int unsigned SPACINGS = 5;  // delta = 2 to 32
 
   logic [SPACINGS-1:0] pick[CORR_TAPS];
@@ -52,7 +55,7 @@ module eu_acq_corr
     end
   end
 
-  logic signed [CHIP_SUM_W-1:0] term[CHIP_LANES][RAILS][CORR_TAPS];
+  logic [CHIP_SUM_W-1:0] term[CHIP_LANES][RAILS][CORR_TAPS];
 
   for (genvar o = 0; o < CHIP_LANES; o++) begin : g_out
     for (genvar r = 0; r < CORR_TAPS; r++) begin : g_tap
@@ -65,18 +68,19 @@ module eu_acq_corr
         for (int k = 0; k < SPACINGS; k++) begin
           tap = tap | (line[(Pos+(2<<k)*r)%DELAY_CHIPS] & {$bits(chip_t) {pick[r][k]}});
         end
-        term[o][0][r] = tap.i ^ {CHIP_SUM_W{flip[r]}};
-        term[o][1][r] = tap.q ^ {CHIP_SUM_W{flip[r]}};
+        term[o][0][r] = tap.i ^ {!flip[r], {(CHIP_SUM_W - 1) {flip[r]}}};
+        term[o][1][r] = tap.q ^ {!flip[r], {(CHIP_SUM_W - 1) {flip[r]}}};
       end
     end
   end
 
-  // NEGATIVE TRIT COUNT
-  // The code is static while it is used, so the count needs no alignment with the tree.
+  // OUTPUT OFFSET
+  // The count of negative trits less the offset of the terms. The code is
+  // static while it is used, so the offset needs no alignment with the tree.
   logic [GROUP_COUNT_W-1:0] group_count     [COUNT_GROUPS];
   logic [GROUP_COUNT_W-1:0] group_count_next[COUNT_GROUPS];
   logic [      COUNT_W-1:0] count_next;
-  logic [      COUNT_W-1:0] neg_count;
+  logic [       CORR_W-1:0] neg_count;
 
   always_comb begin
     for (int g = 0; g < COUNT_GROUPS; g++) begin
@@ -95,13 +99,13 @@ module eu_acq_corr
 
   always_ff @(posedge clk) begin
     group_count <= group_count_next;
-    neg_count   <= count_next;
+    neg_count   <= CORR_W'(count_next) - CORR_W'(TERM_OFFSET * CORR_TAPS);
   end
 
   // ADDER TREE, TWO LEVELS A STAGE
-  logic signed [LEAF_W-1:0] leaf[CHIP_LANES][RAILS][LEAF_GROUPS];
-  logic signed [ MID_W-1:0] mid [CHIP_LANES][RAILS][ MID_GROUPS];
-  logic signed [ TOP_W-1:0] top [CHIP_LANES][RAILS][ TOP_GROUPS];
+  logic [LEAF_W-1:0] leaf[CHIP_LANES][RAILS][LEAF_GROUPS];
+  logic [ MID_W-1:0] mid [CHIP_LANES][RAILS][ MID_GROUPS];
+  logic [ TOP_W-1:0] top [CHIP_LANES][RAILS][ TOP_GROUPS];
 
   always_ff @(posedge clk) begin
     for (int o = 0; o < CHIP_LANES; o++) begin
