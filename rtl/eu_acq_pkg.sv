@@ -33,8 +33,9 @@ package eu_acq_pkg;
   localparam int unsigned WEIGHT_FRAC_W = 4;
   localparam int unsigned WEIGHT_GEAR_MAX = 4;
   localparam int unsigned UPDATE_COUNT_W = 4;
-  localparam int unsigned PRODUCT_W = CORR_W + WEIGHT_W + 1;
-  localparam int unsigned POWER_PRODUCT_W = 2 * WEIGHT_W + 1;
+  localparam int unsigned RAKE_WEIGHT_W = WEIGHT_W - WEIGHT_FRAC_W;  // integer part of a weight
+  localparam int unsigned PRODUCT_W = CORR_W + RAKE_WEIGHT_W + 1;
+  localparam int unsigned POWER_PRODUCT_W = 2 * RAKE_WEIGHT_W + 1;
   localparam int unsigned TERM_W = 24;  // one offset's share of a soft sum
   localparam int unsigned SOFT_SUM_W = 32;
   localparam int unsigned WINDOW_W = 5;
@@ -71,6 +72,11 @@ package eu_acq_pkg;
     logic signed [WEIGHT_W-1:0] q;
     logic signed [WEIGHT_W-1:0] i;
   } weight_t;
+
+  typedef struct packed {
+    logic signed [RAKE_WEIGHT_W-1:0] q;
+    logic signed [RAKE_WEIGHT_W-1:0] i;
+  } rake_weight_t;
 
   typedef enum logic [1:0] {
     ACQ_IDLE,

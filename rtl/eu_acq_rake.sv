@@ -309,30 +309,40 @@ module eu_acq_rake
   end
 
   // PRODUCTS
+  // The chips are weighed with the integer part of the estimate, floor(H / 16).
   // A square sums only the partial products on and above the diagonal. It
-  // works on m = |H| - 1 for a negative rail, the ones' complement of H, and
+  // works on m = |w| - 1 for a negative rail, the ones' complement of w, and
   // adds 2m + 1 to complete the square.
-  function automatic logic [POWER_PRODUCT_W-1:0] power_of(weight_t w);
+  function automatic logic [POWER_PRODUCT_W-1:0] power_of(rake_weight_t w);
     logic [POWER_PRODUCT_W-1:0] sum;
-    logic [WEIGHT_W-1:0] rail[2];
+    logic [  RAKE_WEIGHT_W-1:0] rail[2];
     rail[0] = w.i;
     rail[1] = w.q;
     sum = '0;
     for (int k = 0; k < 2; k++) begin
       logic negative;
-      logic [WEIGHT_W-2:0] m;
-      negative = rail[k][WEIGHT_W-1];
-      m = rail[k][WEIGHT_W-2:0] ^ {(WEIGHT_W - 1) {negative}};
+      logic [RAKE_WEIGHT_W-2:0] m;
+      negative = rail[k][RAKE_WEIGHT_W-1];
+      m = rail[k][RAKE_WEIGHT_W-2:0] ^ {(RAKE_WEIGHT_W - 1) {negative}};
       sum = sum + (POWER_PRODUCT_W'({m, 1'b1}) & {POWER_PRODUCT_W{negative}});
-      for (int a = 0; a < WEIGHT_W - 1; a++) begin
+      for (int a = 0; a < RAKE_WEIGHT_W - 1; a++) begin
         sum = sum + (POWER_PRODUCT_W'(m[a]) << (2 * a));
-        for (int b = a + 1; b < WEIGHT_W - 1; b++) begin
+        for (int b = a + 1; b < RAKE_WEIGHT_W - 1; b++) begin
           sum = sum + (POWER_PRODUCT_W'(m[a] & m[b]) << (a + b + 1));
         end
       end
     end
     return sum;
   endfunction
+
+  rake_weight_t [CHIP_LANES-1:0] rake_weight;
+
+  always_comb begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      rake_weight[c].i = weight_sel[c].i[WEIGHT_W-1:WEIGHT_FRAC_W];
+      rake_weight[c].q = weight_sel[c].q[WEIGHT_W-1:WEIGHT_FRAC_W];
+    end
+  end
 
   logic signed [      PRODUCT_W-1:0] prod_re   [CHIP_LANES];
   logic signed [      PRODUCT_W-1:0] prod_im   [CHIP_LANES];
@@ -344,11 +354,11 @@ module eu_acq_rake
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CHIP_LANES; c++) begin
-      prod_re[c] <= PRODUCT_W'(y[c].i) * PRODUCT_W'(weight_sel[c].i)
-          + PRODUCT_W'(y[c].q) * PRODUCT_W'(weight_sel[c].q);
-      prod_im[c] <= PRODUCT_W'(y[c].q) * PRODUCT_W'(weight_sel[c].i)
-          - PRODUCT_W'(y[c].i) * PRODUCT_W'(weight_sel[c].q);
-      power[c] <= power_of(weight_sel[c]);
+      prod_re[c] <= PRODUCT_W'(y[c].i) * PRODUCT_W'(rake_weight[c].i)
+          + PRODUCT_W'(y[c].q) * PRODUCT_W'(rake_weight[c].q);
+      prod_im[c] <= PRODUCT_W'(y[c].q) * PRODUCT_W'(rake_weight[c].i)
+          - PRODUCT_W'(y[c].i) * PRODUCT_W'(rake_weight[c].q);
+      power[c] <= power_of(rake_weight[c]);
     end
     window_d <= window;
     sym_d    <= sym_c;
@@ -385,9 +395,9 @@ module eu_acq_rake
     amp_sum = '0;
     for (int c = 0; c < CHIP_LANES; c++) begin
       if (capture_d[c]) begin
-        re_sum  = re_sum + LANESUM_W'(prod_re[c] >>> WEIGHT_FRAC_W);
-        im_sum  = im_sum + LANESUM_W'(prod_im[c] >>> WEIGHT_FRAC_W);
-        amp_sum = amp_sum + LANESUM_W'(power[c] >> (2 * WEIGHT_FRAC_W));
+        re_sum  = re_sum + LANESUM_W'(prod_re[c]);
+        im_sum  = im_sum + LANESUM_W'(prod_im[c]);
+        amp_sum = amp_sum + LANESUM_W'(power[c]);
       end
     end
   end

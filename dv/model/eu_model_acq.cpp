@@ -328,11 +328,11 @@ void AcqModel::track_chip(int, int address, int yi, int yq, int mag, int sym_cou
   const bool in_span = j >= -rb_ && j <= ra_;
   auto capture = [&]() {
     const size_t k = size_t(j + rb_);
-    const int64_t hi = h_i_[k];
-    const int64_t hq = h_q_[k];
-    sum_re_ += (int64_t(yi) * hi + int64_t(yq) * hq) >> 4;
-    sum_im_ += (int64_t(yq) * hi - int64_t(yi) * hq) >> 4;
-    sum_amp_ += (hi * hi + hq * hq) >> 8;
+    const int64_t hi = h_i_[k] >> 4;  // integer part of the weight
+    const int64_t hq = h_q_[k] >> 4;
+    sum_re_ += int64_t(yi) * hi + int64_t(yq) * hq;
+    sum_im_ += int64_t(yq) * hi - int64_t(yi) * hq;
+    sum_amp_ += hi * hi + hq * hq;
     y_i_[k] = yi;
     y_q_[k] = yq;
   };
