@@ -136,8 +136,9 @@ Tracking goes on until the next rise.
 The chips of the rise cycle and later are searched, and the chips of earlier
 cycles are tracked. A window closed by a chip from before the rise therefore
 still gives its soft value and early estimate at the usual latency, up to
-seven and thirteen cycles after the rise, when the state is already search. The
-frame timer takes soft values only in ``RX_PREAMBLE``, so it ignores them.
+seven and ``10 + ceil(E/4)`` cycles after the rise, when the state is already
+search. The frame timer takes soft values only in ``RX_PREAMBLE``, so it
+ignores them.
 The coarse load is the one output that a rise cancels (see Coarse carrier
 offset).
 
@@ -178,7 +179,11 @@ zero, because the delay line is not full yet.
 
 In the adder trees a negative trit adds the ones' complement of its chip,
 and the number of negative trits in the code is added at the output, which
-completes every negation. A zero trit clears the tap select.
+completes every negation. A zero trit clears the tap select. Every term
+enters the tree with its sign bit inverted, that is as an unsigned value 8
+above the signed one, so the tree carries no sign extension. The output
+subtracts 8 for each of the 128 taps together with the count of negative
+trits.
 
 The magnitude approximation used everywhere is
 
@@ -305,12 +310,14 @@ Channel estimate and soft value
 -------------------------------
 
 The channel estimate has one complex weight H_j per offset, 16 bits per rail
-in units of 1/16 of a correlator LSB. It is cleared at detection. Each
-captured chip with output ``y = Y`` and weight ``H = H_j`` contributes
+in units of 1/16 of a correlator LSB. It is cleared at detection. The rake
+weighs a chip with the integer part ``w = floor(H_j / 16)`` of its weight
+(12 bits per rail, an arithmetic shift of each rail). Each captured chip with
+output ``y = Y`` contributes
 
-- ``floor((y_i·H_i + y_q·H_q) / 16)`` to the real sum
-- ``floor((y_q·H_i − y_i·H_q) / 16)`` to the imaginary sum
-- ``floor((H_i² + H_q²) / 256)`` to the amplitude sum
+- ``y_i·w_i + y_q·w_q`` to the real sum
+- ``y_q·w_i − y_i·w_q`` to the imaginary sum
+- ``w_i² + w_q²`` to the amplitude sum
 
 and the window's outputs are the sums saturated to 24 bits signed
 (``soft_re``, ``soft_im``, ``amplitude``). A repeated offset contributes
@@ -423,7 +430,9 @@ the unit sums
 
 ``X + jY = Σ_{w=1}^{C} c_w · conj(c_{w−1})``
 
-exactly (29 bits signed per rail).
+exactly (29 bits signed per rail). A pair comes once per symbol, so one
+13 × 13 multiplier forms its four products in four cycles and one adder per
+rail accumulates them.
 
 We sum three offsets because a slip after detection moves the chip grid by
 one sample against the frame addresses, and the reference path then moves to
@@ -455,7 +464,7 @@ load sets ``F_base`` to F. In any other cycle in which ``frame.state`` is
 within one RX window therefore adds its residual to the word that the front
 already uses, while a new RX starts from zero.
 
-``front_ctrl.coarse_load`` is asserted for one cycle, 28 cycles after the
+``front_ctrl.coarse_load`` is asserted for one cycle, 32 cycles after the
 stream cycle of window C's closing chip, with ``front_ctrl.coarse_freq`` = F.
 A rise of ``search`` before that cycle cancels the load.
 ``coarse_freq`` holds F until the next load, and ``csr.coarse_freq`` is the
@@ -489,32 +498,34 @@ to the reference path.
 
 ``G_0`` and B are taken as they stand after the closing chip's stream cycle
 ``S``. ``G_e`` is taken after stream cycle ``S + 2``, so it can already hold
-a few chips of the next symbol. ``early_valid`` is
-asserted for one cycle, fourteen cycles after ``S``, with ``early_chips`` (0
-to 64). ``early_chips`` and ``csr.early_chips`` hold the latest estimate.
-Both are reset to 0.
+a few chips of the next symbol. ``early_valid`` is asserted for one cycle,
+``11 + ceil(max(E, 1)/4)`` cycles after ``S`` (12 to 27), with
+``early_chips`` (0 to 64). ``early_chips`` and ``csr.early_chips`` hold the
+latest estimate. Both are reset to 0.
 
 The sums are updated by two shared adders, one per chip lane. When both
 chips of a cycle land on the same offset (after a slip), the first adder
-takes both magnitudes. The comparison with T runs over four cycles,
-16 offsets a cycle from e = 1 upwards, starting ten cycles after ``S``.
-Chips of the next symbol keep adding to the store during those cycles. An
-adder that writes an offset not yet compared therefore compares the old sum
-with T on the way and keeps the result for the comparison, so the estimate
-still uses ``G_e`` as it stood after stream cycle ``S + 2``.
+takes both magnitudes. The comparison with T reads four offsets a cycle from
+e = 1 upwards, starting ten cycles after ``S``, and compares them in the
+following cycle. It reads ``ceil(max(E, 1)/4)`` groups. Chips of the next
+symbol keep adding to the store during those cycles. An adder that writes an
+offset not yet compared therefore compares the old sum with T on the way and
+keeps the result for the comparison, so the estimate still uses ``G_e`` as it
+stood after stream cycle ``S + 2``.
 
-The early estimate is not part of the symbol decision. At fourteen cycles
-it meets the deadline of the soft value (see Soft value timing) only when
-``ra ≤ δ − 7``. It is read as a held value that is used only after the SFD,
-so it needs no deadline within the symbol. Windows close at least 14 cycles
-apart, and every comparison ends long before the next one starts.
+The early estimate is not part of the symbol decision and has no deadline
+within the symbol. It is read as a held value that is used only to place the
+STS window, long after the SFD. Because E is below Lδ, the comparison takes
+at most ``Lδ/4 + 2`` cycles, well inside the symbol of Lδ/2 cycles between
+two closes. The checker asserts that no comparison is still running when the
+next one starts.
 
 Storage
 -------
 
-The delay line and the whole early sums are flops. The channel estimate,
-the kept outputs and the shares of the early sums sit in register-file
-macros behind ``eu_ram_1r1w``.
+The delay line is held in flops. The channel estimate, the kept outputs and
+the shares of the early sums sit in register-file macros behind
+``eu_ram_1r1w``. No whole early sum is stored.
 
 .. list-table::
    :header-rows: 1
@@ -536,15 +547,16 @@ macros behind ``eu_ram_1r1w``.
      - 32 rows of two outputs (44 bits)
      - ``fakeregfile_32x46``
      - one masked write by the capturing lane, one row read by the sweep
-   * - early sums
-     - 64 sums of 24 bits
-     - flops
-     - written by both lanes, 16 sums compared
-   * - early sum shares, two copies of each share
+   * - early sum shares, two lane copies of each share
      - 64 shares of 24 bits
      - ``fakeregfile_64x64``, 24 of 64 bits used
      - one read by the lane that owns the copy, one write by the lane that
        owns the share
+   * - early sum shares, scan copy of each share in two banks
+     - 16 rows of two shares (48 bits) per bank
+     - ``fakeregfile_64x64``, rows 16 to 63 unused
+     - one masked write by the lane that owns the share, one row read by the
+       comparison
 
 Notes on the macros:
 
@@ -565,13 +577,18 @@ shares, saturated. Both shares saturate on their own, and because every
 magnitude is positive the saturated total equals the saturated sum. Each lane
 reads both shares of its slot from its own two copies one cycle before the
 magnitude arrives, and a share written in the cycle of the read is passed
-on directly. The lanes then never read the whole sums, which stay in flops
-because the comparison reads 16 of them a cycle.
+on directly.
 
-The lane compares the old sum with T as ``16·(share_0 + share_1) − T ≥ 0``,
-without forming the saturated total first. A total above 2^24 − 1 passes only
-when T is at most ``16·(2^24 − 1)``, which gives the result of the saturated
-sum.
+The comparison reads a third copy of each share. Offset e sits in bank
+``b``, row ``g`` and half ``h`` of that copy, with ``e − 1 = 4g + 2b + h``,
+so one read of both banks of both shares gives the group of four offsets
+compared in the next cycle. The share flags are sampled in the cycle of the
+read.
+
+The lanes and the comparison test a sum against T as
+``16·(share_0 + share_1) − T ≥ 0``, without forming the saturated total
+first. A total above 2^24 − 1 passes only when T is at most
+``16·(2^24 − 1)``, which gives the result of the saturated sum.
 
 Reset
 -----
