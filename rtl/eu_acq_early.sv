@@ -331,11 +331,12 @@ module eu_acq_early
   end
 
   // GROUP COMPARE
-  logic [     SHARES-1:0][GROUP_SLOTS-1:0] scan_set;  // flags as they stood at the read
-  logic [GROUP_SLOTS-1:0]                  passes;
-  logic                                    group_hit;
-  logic [    EARLY_W-1:0]                  group_best;
-  logic [    EARLY_W-1:0]                  best;
+  logic [SHARES-1:0][GROUP_SLOTS-1:0] scan_set;  // flags as they stood at the read
+  logic [SHARES-1:0][GROUP_SLOTS-1:0][EARLY_SUM_W-1:0] group_share;
+  logic [GROUP_SLOTS-1:0] passes;
+  logic group_hit;
+  logic [EARLY_W-1:0] group_best;
+  logic [EARLY_W-1:0] best;
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < SHARES; k++) begin
@@ -346,18 +347,23 @@ module eu_acq_early
   end
 
   always_comb begin
+    for (int k = 0; k < SHARES; k++) begin
+      for (int n = 0; n < GROUP_SLOTS; n++) begin
+        logic [SCAN_ROW_W-1:0] row;
+        row = scan_read_data[k][n/ROW_SLOTS];
+        group_share[k][n] = scan_set[k][n] ? row[(n%ROW_SLOTS)*EARLY_SUM_W+:EARLY_SUM_W] : '0;
+      end
+    end
+  end
+
+  always_comb begin
     group_hit  = 1'b0;
     group_best = '0;
     for (int k = 0; k < GROUP_SLOTS; k++) begin
       logic [SLOT_W-1:0] s;
-      logic [SHARES-1:0][EARLY_SUM_W-1:0] share;
       logic sum_pass;
       s = {group, 2'(k)};
-      for (int h = 0; h < SHARES; h++) begin
-        share[h] = scan_set[h][k] ? scan_read_data[h][k/ROW_SLOTS][(k%ROW_SLOTS)*EARLY_SUM_W+:EARLY_SUM_W]
-                                  : '0;
-      end
-      sum_pass  = crosses(share[0], share[1], level);
+      sum_pass = crosses(group_share[0][k], group_share[1][k], level);
       passes[k] = EARLY_W'(s) < early_span && (held[s] ? held_pass[s] : sum_pass);
       if (passes[k]) begin
         group_hit  = 1'b1;
