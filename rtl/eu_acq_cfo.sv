@@ -97,18 +97,19 @@ module eu_acq_cfo
   // SYMBOL PAIR PRODUCTS
   // A pair comes once per symbol, so one multiplier forms its four products
   // in turn: ii and qq into the real sum, qi and iq into the imaginary one.
+  // The same multiplier later forms the NCO word.
   localparam int unsigned PAIR_STEPS = 4;
 
-  near_sum_t                       last;
-  near_sum_t                       pair_now;
-  near_sum_t                       pair_prev;
-  logic        [   PAIR_STEPS-1:0] pair_step;  // one-hot, product formed this cycle
-  logic        [   PAIR_STEPS-1:0] sum_step;  // one-hot, product added this cycle
-  logic                            pair_last;
-  logic                            take;
-  logic signed [       NEAR_W-1:0] factor_now;
-  logic signed [       NEAR_W-1:0] factor_prev;
-  logic signed [CFO_PRODUCT_W-1:0] product;
+  near_sum_t                        last;
+  near_sum_t                        pair_now;
+  near_sum_t                        pair_prev;
+  logic        [    PAIR_STEPS-1:0] pair_step;  // one-hot, product formed this cycle
+  logic        [    PAIR_STEPS-1:0] sum_step;  // one-hot, product added this cycle
+  logic                             pair_last;
+  logic                             take;
+  logic signed [        NEAR_W-1:0] factor_now;
+  logic signed [        NEAR_W-1:0] factor_prev;
+  logic signed [FREQ_PRODUCT_W-1:0] product;
 
   assign take = close && active && window <= WINDOW_W'(cfo_pairs);
 
@@ -123,10 +124,6 @@ module eu_acq_cfo
   always_comb begin
     factor_now  = pair_step[0] || pair_step[3] ? pair_now.i : pair_now.q;
     factor_prev = pair_step[0] || pair_step[2] ? pair_prev.i : pair_prev.q;
-  end
-
-  always_ff @(posedge clk) begin
-    product <= CFO_PRODUCT_W'(factor_now) * CFO_PRODUCT_W'(factor_prev);
   end
 
   always_ff @(posedge clk) begin
@@ -184,8 +181,9 @@ module eu_acq_cfo
   // NCO WORD THROUGH THE RECIPROCAL OF N
   logic        [       RECIP_W-1:0] recip;
   logic        [       RECIP_W-1:0] recip_q;
-  logic signed [FREQ_PRODUCT_W-1:0] freq_product;
   logic signed [FREQ_PRODUCT_W-1:0] freq_round;
+  logic signed [       ANGLE_W-1:0] factor_a;
+  logic signed [         RECIP_W:0] factor_b;
   nco_freq_t                        residual;
   nco_freq_t                        base;
   logic                             product_go;
@@ -198,12 +196,25 @@ module eu_acq_cfo
   );
 
   assign freq_shift = 5'(12) + 5'(delta_log2);
-  assign freq_round = freq_product + (FREQ_PRODUCT_W'(1) <<< (freq_shift - 1'b1));
+  assign freq_round = product + (FREQ_PRODUCT_W'(1) <<< (freq_shift - 1'b1));
+
+  // SHARED MULTIPLIER
+  // The angle comes at least 17 cycles after the last pair product, and the
+  // pair steps take the multiplier if the two should ever meet.
+  always_comb begin
+    if (|pair_step) begin
+      factor_a = ANGLE_W'(factor_now);
+      factor_b = (RECIP_W + 1)'(factor_prev);
+    end else begin
+      factor_a = angle;
+      factor_b = $signed({1'b0, recip_q});
+    end
+  end
 
   always_ff @(posedge clk) begin
-    recip_q      <= recip;
-    freq_product <= FREQ_PRODUCT_W'(angle) * FREQ_PRODUCT_W'($signed({1'b0, recip_q}));
-    residual     <= NCO_W'(freq_round >>> freq_shift);
+    recip_q  <= recip;
+    product  <= FREQ_PRODUCT_W'(factor_a) * FREQ_PRODUCT_W'(factor_b);
+    residual <= NCO_W'(freq_round >>> freq_shift);
   end
 
   always_ff @(posedge clk) begin

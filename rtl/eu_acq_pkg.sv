@@ -43,7 +43,6 @@ package eu_acq_pkg;
 
   // CARRIER OFFSET
   localparam int unsigned CFO_PAIRS_W = 4;
-  localparam int unsigned CFO_PRODUCT_W = 2 * (CORR_W + 2);  // sums of three outputs
   localparam int unsigned CFO_SUM_W = 29;
   localparam int unsigned CORDIC_W = 30;
   localparam int unsigned CORDIC_STEPS = 16;
