@@ -41,7 +41,7 @@ module eu_acq_early
     return (value > RAISED_W'(SUM_MAX)) ? SUM_MAX : EARLY_SUM_W'(value);
   endfunction
 
-  // The sum is compared without forming its saturated value first, to keep
+  // A sum is compared without forming its saturated value first, to keep
   // one adder in the path. A total of two shares above the sum limit passes
   // only when the level is within reach of the limit.
   function automatic logic crosses(logic [EARLY_SUM_W-1:0] share_0, logic [EARLY_SUM_W-1:0] share_1,
@@ -178,18 +178,6 @@ module eu_acq_early
     end
   end
 
-  // SLOT UPDATE LANES
-  // Both chips can land on one slot after a slip. Lane 0 then stands for both
-  // in the scan bookkeeping and lane 1 stays idle there.
-  logic [CHIP_LANES-1:0] write;
-  logic                  same_slot;
-
-  always_comb begin
-    same_slot = chip_ok && early_b[0] && early_b[1] && slot[0] == slot[1];
-    write[0]  = chip_ok && early_b[0];
-    write[1]  = chip_ok && early_b[1] && !same_slot;
-  end
-
   // SCAN COPIES
   // The scan reads four slots a cycle, so each share has a copy of its own in
   // two banks of two slots a row. The copies take the same writes as the lane
@@ -268,7 +256,8 @@ module eu_acq_early
 
   // SCAN CONTROL
   // A group of four slots is read in one cycle and compared in the next, from
-  // slot 0 up to the group that holds slot E - 1.
+  // slot 0 up to the group that holds slot E - 1. Each group sees the sums as
+  // they stand at its own read.
   logic               reading;
   logic               comparing;
   logic               scanning;
@@ -298,34 +287,6 @@ module eu_acq_early
       end else if (reading) begin
         reading    <= !last_read;
         scan_group <= scan_group + 1'b1;
-      end
-    end
-  end
-
-  // SLOTS WRITTEN DURING THE SCAN
-  // The scan must see the sums as they stood when it started. A lane that
-  // writes a slot not yet compared checks the old sum on the way and keeps
-  // the result for the scan.
-  logic [EARLY_SLOTS-1:0] held;
-  logic [EARLY_SLOTS-1:0] held_pass;
-  logic [ CHIP_LANES-1:0] old_pass;
-
-  always_comb begin
-    for (int c = 0; c < CHIP_LANES; c++) begin
-      old_pass[c] = crosses(share_old[c][0], share_old[c][1], level);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || start || level_go) begin
-      held      <= '0;
-      held_pass <= '0;
-    end else if (scanning) begin
-      for (int c = 0; c < CHIP_LANES; c++) begin
-        if (write[c] && !held[slot[c]]) begin
-          held[slot[c]]      <= 1'b1;
-          held_pass[slot[c]] <= old_pass[c];
-        end
       end
     end
   end
@@ -364,7 +325,7 @@ module eu_acq_early
       logic sum_pass;
       s = {group, 2'(k)};
       sum_pass = crosses(group_share[0][k], group_share[1][k], level);
-      passes[k] = EARLY_W'(s) < early_span && (held[s] ? held_pass[s] : sum_pass);
+      passes[k] = EARLY_W'(s) < early_span && sum_pass;
       if (passes[k]) begin
         group_hit  = 1'b1;
         group_best = EARLY_W'(s) + 1'b1;

@@ -20,14 +20,17 @@ module eu_acq_checker
     input logic                         scan_busy,
 
     // EARLY SUM LANES
-    input logic                                                                   early_start,
-    input logic                                                                   early_ok,
-    input logic        [CHIP_LANES-1:0]                                           early_lane,
-    input logic        [CHIP_LANES-1:0][$clog2(EARLY_SLOTS)-1:0]                  early_slot,
-    input logic        [CHIP_LANES-1:0][              MAG_W-1:0]                  early_mag,
-    input logic        [CHIP_LANES-1:0][         CHIP_LANES-1:0][EARLY_SUM_W-1:0] early_shares,
-    input logic        [CHIP_LANES-1:0]                                           early_old_pass,
-    input logic signed [   LEVEL_W-1:0]                                           early_level
+    input logic                                                            early_start,
+    input logic                                                            early_ok,
+    input logic [CHIP_LANES-1:0]                                           early_lane,
+    input logic [CHIP_LANES-1:0][$clog2(EARLY_SLOTS)-1:0]                  early_slot,
+    input logic [CHIP_LANES-1:0][              MAG_W-1:0]                  early_mag,
+    input logic [CHIP_LANES-1:0][         CHIP_LANES-1:0][EARLY_SUM_W-1:0] early_shares,
+
+    // EARLY SCAN
+    input logic [$clog2(EARLY_SLOTS)-3:0]                       scan_group,
+    input logic                                                 scan_compare,
+    input logic [         CHIP_LANES-1:0][3:0][EARLY_SUM_W-1:0] scan_shares
 );
 
   // A window closed on the last tracked chip gives its soft value up to seven
@@ -180,44 +183,63 @@ module eu_acq_checker
 
   for (genvar c = 0; c < CHIP_LANES; c++) begin : g_early_lane
     logic [EARLY_SUM_W-1:0] share_total;
-    logic                   shadow_pass;
 
     assign share_total = add_saturated(early_shares[c][0], (EARLY_SUM_W + 1)'(early_shares[c][1]));
-    assign shadow_pass = $signed(LEVEL_W'({sum_shadow[early_slot[c]], 4'h0})) >= early_level;
 
     a_early_shares :
     assert property (@(posedge clk) disable iff (!rst_n)
         early_ok && early_lane[c] |-> share_total == sum_shadow[early_slot[c]]);
+  end
 
-    a_early_old_pass :
+  // The comparison must find the totals of its group as the sums stood at
+  // the read.
+  logic [3:0][EARLY_SUM_W-1:0] scan_shadow;
+  logic [$clog2(EARLY_SLOTS)-3:0] scan_group_d;
+
+  always_ff @(posedge clk) begin
+    scan_group_d <= scan_group;
+    for (int n = 0; n < 4; n++) begin
+      scan_shadow[n] <= sum_shadow[{scan_group, 2'(n)}];
+    end
+  end
+
+  for (genvar n = 0; n < 4; n++) begin : g_scan_slot
+    logic [EARLY_SUM_W-1:0] scan_total;
+    logic                   scan_used;
+
+    assign scan_total = add_saturated(scan_shares[0][n], (EARLY_SUM_W + 1)'(scan_shares[1][n]));
+    assign scan_used  = EARLY_W'({scan_group_d, 2'(n)}) < setup.early_span;
+
+    a_scan_total :
     assert property (@(posedge clk) disable iff (!rst_n)
-        scan_busy && early_ok && early_lane[c] |-> early_old_pass[c] == shadow_pass);
+        scan_compare && scan_used |-> scan_total == scan_shadow[n]);
   end
 
 endmodule
 
 bind eu_acq eu_acq_checker u_acq_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .state         (state),
-    .setup         (setup),
-    .detect        (acq.detect),
-    .origin_addr   (acq.origin_addr),
-    .soft_valid    (acq.soft_valid),
-    .soft_sym      (acq.soft_sym),
-    .early_valid   (acq.early_valid),
-    .early_chips   (acq.early_chips),
-    .coarse_load   (front_ctrl.coarse_load),
-    .rake_close    (u_rake.close),
-    .sweep_busy    (u_rake.reading),
-    .scan_start    (u_early.level_go),
-    .scan_busy     (u_early.scanning),
-    .early_start   (u_early.start),
-    .early_ok      (u_early.chip_ok),
-    .early_lane    (u_early.early_b),
-    .early_slot    (u_early.slot),
-    .early_mag     (u_early.mag),
-    .early_shares  (u_early.share_old),
-    .early_old_pass(u_early.old_pass),
-    .early_level   (u_early.level)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .state       (state),
+    .setup       (setup),
+    .detect      (acq.detect),
+    .origin_addr (acq.origin_addr),
+    .soft_valid  (acq.soft_valid),
+    .soft_sym    (acq.soft_sym),
+    .early_valid (acq.early_valid),
+    .early_chips (acq.early_chips),
+    .coarse_load (front_ctrl.coarse_load),
+    .rake_close  (u_rake.close),
+    .sweep_busy  (u_rake.reading),
+    .scan_start  (u_early.level_go),
+    .scan_busy   (u_early.scanning),
+    .early_start (u_early.start),
+    .early_ok    (u_early.chip_ok),
+    .early_lane  (u_early.early_b),
+    .early_slot  (u_early.slot),
+    .early_mag   (u_early.mag),
+    .early_shares(u_early.share_old),
+    .scan_group  (u_early.scan_group),
+    .scan_compare(u_early.comparing),
+    .scan_shares (u_early.group_share)
 );

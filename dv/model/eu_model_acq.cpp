@@ -170,6 +170,7 @@ bool AcqModel::begin(uint64_t cycle, bool search, bool frame_idle, int* origin_a
   coarse_pending_ = false;
   g0_ = 0;
   ge_.assign(size_t(early_span_ + 1), 0);
+  early_ge_.assign(size_t(early_span_ + 1), 0);
   floor_b_ = 0;
   early_pending_ = false;
 
@@ -240,12 +241,19 @@ void AcqModel::end(const AcqStream& stream, const AcqTimebase& timebase) {
   pc_ = (pc_ + 1) % (n_samples() / 4);
 
   // EARLY FIRST PATH
-  if (early_pending_ && cycle_ == early_close_cycle_ + EARLY_SUM_DELAY) {
+  // Group g of four offsets takes its sums after stream cycle S + 2 + g.
+  const int group = int(int64_t(cycle_) - int64_t(early_close_cycle_)) - EARLY_SUM_DELAY;
+  const int groups = (std::max(early_span_, 1) + 3) / 4;
+  if (early_pending_ && group >= 0 && group < groups) {
+    for (int e = 4 * group + 1; e <= std::min(4 * group + 4, early_span_); ++e)
+      early_ge_[size_t(e)] = ge_[size_t(e)];
+  }
+  if (early_pending_ && group == groups - 1) {
     early_pending_ = false;
     const int64_t threshold = early_b_ + ((16 * early_g0_ - early_b_) >> 2);
     int estimate = 0;
     for (int e = early_span_; e >= 1; --e)
-      if (16 * ge_[size_t(e)] >= threshold) {
+      if (16 * early_ge_[size_t(e)] >= threshold) {
         estimate = e;
         break;
       }

@@ -60,7 +60,7 @@ class AcqModel {
   static constexpr int SOFT_LATENCY = 8;
   static constexpr int COARSE_LATENCY = 32;
   static constexpr int EARLY_LATENCY = 12;  // plus one cycle per further group of four offsets
-  static constexpr int EARLY_SUM_DELAY = 2;  // G_e is taken this many cycles after the close
+  static constexpr int EARLY_SUM_DELAY = 2;  // the first group takes G_e this many cycles after the close
 
   explicit AcqModel(const AcqConfig& config);
 
@@ -159,6 +159,7 @@ class AcqModel {
   // early first path
   int64_t g0_ = 0;
   std::vector<int64_t> ge_;
+  std::vector<int64_t> early_ge_;  // G_e as each group of the comparison takes it
   int64_t floor_b_ = 0;
   bool early_pending_ = false;
   uint64_t early_close_cycle_ = 0;
