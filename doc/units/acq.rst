@@ -497,21 +497,23 @@ when none passes or E = 0. T sits a quarter of the way from the noise floor
 to the reference path.
 
 ``G_0`` and B are taken as they stand after the closing chip's stream cycle
-``S``. ``G_e`` is taken after stream cycle ``S + 2``, so it can already hold
-a few chips of the next symbol. ``early_valid`` is asserted for one cycle,
+``S``. The offsets are compared in groups of four, and group ``g`` (offsets
+``4g + 1`` to ``4g + 4``) takes its ``G_e`` as they stand after stream cycle
+``S + 2 + g``, so they can already hold a few chips of the next symbol.
+``early_valid`` is asserted for one cycle,
 ``11 + ceil(max(E, 1)/4)`` cycles after ``S`` (12 to 27), with
 ``early_chips`` (0 to 64). ``early_chips`` and ``csr.early_chips`` hold the
 latest estimate. Both are reset to 0.
 
 The sums are updated by two shared adders, one per chip lane. When both
 chips of a cycle land on the same offset (after a slip), the first adder
-takes both magnitudes. The comparison with T reads four offsets a cycle from
-e = 1 upwards, starting ten cycles after ``S``, and compares them in the
+takes both magnitudes. The comparison with T reads one group a cycle from
+e = 1 upwards, starting ten cycles after ``S``, and compares it in the
 following cycle. It reads ``ceil(max(E, 1)/4)`` groups. Chips of the next
-symbol keep adding to the store during those cycles. An adder that writes an
-offset not yet compared therefore compares the old sum with T on the way and
-keeps the result for the comparison, so the estimate still uses ``G_e`` as it
-stood after stream cycle ``S + 2``.
+symbol keep adding to the sums during those cycles, and each group sees the
+sums of its own read. The few chips that a later group sees in addition lie
+at offsets far ahead of the reference path, where the next symbol's first
+chips arrive, and they move the sums by a fraction of a symbol's energy.
 
 The early estimate is not part of the symbol decision and has no deadline
 within the symbol. It is read as a held value that is used only to place the
