@@ -511,9 +511,8 @@ takes both magnitudes. The comparison with T reads one group a cycle from
 e = 1 upwards, starting ten cycles after ``S``, and compares it in the
 following cycle. It reads ``ceil(max(E, 1)/4)`` groups. Chips of the next
 symbol keep adding to the sums during those cycles, and each group sees the
-sums of its own read. The few chips that a later group sees in addition lie
-at offsets far ahead of the reference path, where the next symbol's first
-chips arrive, and they move the sums by a fraction of a symbol's energy.
+sums of its own read. A later group can therefore count one more chip at
+some of its offsets than an earlier group would have.
 
 The early estimate is not part of the symbol decision and has no deadline
 within the symbol. It is read as a held value that is used only to place the
