@@ -80,7 +80,7 @@ module eu_acq_corr
   logic [GROUP_COUNT_W-1:0] group_count     [COUNT_GROUPS];
   logic [GROUP_COUNT_W-1:0] group_count_next[COUNT_GROUPS];
   logic [      COUNT_W-1:0] count_next;
-  logic [       CORR_W-1:0] neg_count;
+  logic [       CORR_W-1:0] bias;
 
   always_comb begin
     for (int g = 0; g < COUNT_GROUPS; g++) begin
@@ -99,7 +99,7 @@ module eu_acq_corr
 
   always_ff @(posedge clk) begin
     group_count <= group_count_next;
-    neg_count   <= CORR_W'(count_next) - CORR_W'(TERM_OFFSET * CORR_TAPS);
+    bias <= CORR_W'(count_next) - CORR_W'(TERM_OFFSET * CORR_TAPS);
   end
 
   // ADDER TREE, TWO LEVELS A STAGE
@@ -130,8 +130,8 @@ module eu_acq_corr
   always_ff @(posedge clk) begin
     for (int o = 0; o < CHIP_LANES; o++) begin
       if (out_enable) begin
-        y[o].i <= CORR_W'(top[o][0][0]) + CORR_W'(top[o][0][1]) + CORR_W'(neg_count);
-        y[o].q <= CORR_W'(top[o][1][0]) + CORR_W'(top[o][1][1]) + CORR_W'(neg_count);
+        y[o].i <= CORR_W'(top[o][0][0]) + CORR_W'(top[o][0][1]) + bias;
+        y[o].q <= CORR_W'(top[o][1][0]) + CORR_W'(top[o][1][1]) + bias;
       end else begin
         y[o] <= '0;
       end

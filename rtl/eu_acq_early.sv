@@ -43,16 +43,16 @@ module eu_acq_early
 
   // A sum is compared without forming its saturated value first, to keep
   // one adder in the path. A total of two shares above the sum limit passes
-  // only when the level is within reach of the limit.
+  // only when the threshold is within reach of the limit.
   function automatic logic crosses(logic [EARLY_SUM_W-1:0] share_0, logic [EARLY_SUM_W-1:0] share_1,
-                                   logic signed [LEVEL_W-1:0] level);
+                                   logic signed [LEVEL_W-1:0] threshold);
     logic [RAISED_W-1:0] total;
     logic signed [LEVEL_W:0] margin;
     logic in_reach;
     total = RAISED_W'(share_0) + RAISED_W'(share_1);
     margin = $signed((LEVEL_W + 1)'({share_0, 4'h0})) + $signed((LEVEL_W + 1)'({share_1, 4'h0})) -
-        (LEVEL_W + 1)'(level);
-    in_reach = level <= $signed(LEVEL_W'({SUM_MAX, 4'h0}));
+        (LEVEL_W + 1)'(threshold);
+    in_reach = threshold <= $signed(LEVEL_W'({SUM_MAX, 4'h0}));
     return margin >= 0 && (total <= RAISED_W'(SUM_MAX) || in_reach);
   endfunction
 
@@ -260,7 +260,6 @@ module eu_acq_early
   // they stand at its own read.
   logic               reading;
   logic               comparing;
-  logic               scanning;
   logic [GROUP_W-1:0] group;  // group compared this cycle
   logic [GROUP_W-1:0] final_group;
   logic               last_read;
@@ -269,7 +268,6 @@ module eu_acq_early
   assign final_group = (early_span == '0) ? '0 : GROUP_W'((early_span - 1'b1) >> 2);
   assign last_read   = reading && scan_group == final_group;
   assign last_group  = comparing && group == final_group;
-  assign scanning    = reading || comparing;
   assign scan_read   = reading;
 
   always_ff @(posedge clk) begin

@@ -397,7 +397,7 @@ module eu_acq_rake
       if (capture_d[c]) begin
         re_sum  = re_sum + LANESUM_W'(prod_re[c]);
         im_sum  = im_sum + LANESUM_W'(prod_im[c]);
-        amp_sum = amp_sum + LANESUM_W'(power[c]);
+        amp_sum = amp_sum + power[c];
       end
     end
   end

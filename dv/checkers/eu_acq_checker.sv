@@ -232,7 +232,7 @@ bind eu_acq eu_acq_checker u_acq_checker (
     .rake_close  (u_rake.close),
     .sweep_busy  (u_rake.reading),
     .scan_start  (u_early.level_go),
-    .scan_busy   (u_early.scanning),
+    .scan_busy   (u_early.reading || u_early.comparing),
     .early_start (u_early.start),
     .early_ok    (u_early.chip_ok),
     .early_lane  (u_early.early_b),
