@@ -33,43 +33,67 @@ module eu_acq_corr
   end
 
   // TAP SELECTION
-  // Output o belongs to the chip at line[o], so the later chip (line[0]) is lane 1.
-  // A zero trit clears the select of its tap. A negative trit takes the ones'
-  // complement of its chip, and the count of negative trits added at the
-  // output completes the negation. Every term enters the tree with its sign
-  // bit inverted, as an unsigned value 8 too high, so the tree needs no sign
-  // extension. The output takes 8 off for every tap.
+  // Output o belongs to the chip at line[o], so the later chip (line[0]) is
+  // lane 1, and each lane reads every other entry of the line. Term t of a
+  // lane reads the lane's chip t cycles back, or, for an odd t at a spacing
+  // above 2, the chip 127 + t cycles back, which covers every position that
+  // some spacing needs with at most two sources a term. The code trit of
+  // each term is chosen by the spacing and registered, because the code is
+  // static while it is used.
   localparam int unsigned SPACINGS = 5;  // delta = 2 to 32
+  localparam int unsigned HISTORY = DELAY_CHIPS / CHIP_LANES;
+  localparam int unsigned FAR_BASE = CORR_TAPS - 1;
 
-  logic [SPACINGS-1:0] pick[CORR_TAPS];
-  logic                flip[CORR_TAPS];
+  trit_t [CORR_TAPS-1:0] trit;
+  logic  [CORR_TAPS-1:0] near_on;
+  logic  [CORR_TAPS-1:0] far_on;
+  logic  [CORR_TAPS-1:0] flip;
 
-  for (genvar r = 0; r < CORR_TAPS; r++) begin : g_pick
+  for (genvar t = 0; t < CORR_TAPS; t++) begin : g_trit
     always_comb begin
-      logic keep;
-      flip[r] = coef[r] == TRIT_NEG;
-      keep = coef[r] == TRIT_POS || flip[r];
+      trit[t] = TRIT_ZERO;
       for (int k = 0; k < SPACINGS; k++) begin
-        pick[r][k] = keep && delta_log2 == 3'(k + 1) && (2 << k) * r < DELAY_CHIPS;
+        int unsigned cycles;
+        int unsigned back;
+        cycles = 1 << k;
+        back   = (k > 0 && t % 2 == 1) ? FAR_BASE + t : t;
+        if (delta_log2 == 3'(k + 1) && back % cycles == 0 && back / cycles < CORR_TAPS
+            && back < HISTORY) begin
+          trit[t] = coef[back/cycles];
+        end
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < CORR_TAPS; t++) begin
+      logic far;
+      far = delta_log2 > 3'd1 && t % 2 == 1;
+      flip[t]    <= trit[t] == TRIT_NEG;
+      near_on[t] <= (trit[t] == TRIT_POS || trit[t] == TRIT_NEG) && !far;
+      far_on[t]  <= (trit[t] == TRIT_POS || trit[t] == TRIT_NEG) && far;
+    end
+  end
+
+  // A negative trit takes the ones' complement of its chip, and the count of
+  // negative trits added at the output completes the negation. Every term
+  // enters the tree with its sign bit inverted, as an unsigned value 8 too
+  // high, so the tree needs no sign extension. The output takes 8 off for
+  // every term.
   logic [CHIP_SUM_W-1:0] term[CHIP_LANES][RAILS][CORR_TAPS];
 
   for (genvar o = 0; o < CHIP_LANES; o++) begin : g_out
-    for (genvar r = 0; r < CORR_TAPS; r++) begin : g_tap
+    for (genvar t = 0; t < CORR_TAPS; t++) begin : g_tap
       localparam int unsigned Pos = CHIP_LANES - 1 - o;
+      localparam int unsigned Far = (t % 2 == 1) ? FAR_BASE + t : t;
 
       chip_t tap;
 
       always_comb begin
-        tap = '0;
-        for (int k = 0; k < SPACINGS; k++) begin
-          tap = tap | (line[(Pos+(2<<k)*r)%DELAY_CHIPS] & {$bits(chip_t) {pick[r][k]}});
-        end
-        term[o][0][r] = tap.i ^ {!flip[r], {(CHIP_SUM_W - 1) {flip[r]}}};
-        term[o][1][r] = tap.q ^ {!flip[r], {(CHIP_SUM_W - 1) {flip[r]}}};
+        tap = (line[Pos+2*t] & {$bits(chip_t) {near_on[t]}}) |
+            (line[Pos+2*Far] & {$bits(chip_t) {far_on[t]}});
+        term[o][0][t] = tap.i ^ {!flip[t], {(CHIP_SUM_W - 1) {flip[t]}}};
+        term[o][1][t] = tap.q ^ {!flip[t], {(CHIP_SUM_W - 1) {flip[t]}}};
       end
     end
   end
