@@ -177,12 +177,26 @@ chip of stream cycle ``t`` is formed in cycle ``t + 5``.
 The outputs for the chips of the first 256 cycles after reset are forced to
 zero, because the delay line is not full yet.
 
+Each output lane reads every other chip of the line, so it sees a history
+of 256 chips of its own, one per cycle. A code element at spacing δ sits
+``δ/2`` history entries from the next. Each lane has one adder tree of 128
+terms per rail, and term t is wired to at most two history entries:
+
+- entry t, for every even t and for every t at δ = 2
+- entry 127 + t, for an odd t at δ of 4 or more
+
+Every entry that some spacing needs is covered this way, because at δ ≥ 4
+the needed entries below 128 are even and those from 128 up are
+``128 + (multiple of δ/2)``. The code trit of each term depends only on δ
+and the code, so it is chosen once and registered (one cycle after the code
+register), and no chip multiplexer depends on δ.
+
 In the adder trees a negative trit adds the ones' complement of its chip,
 and the number of negative trits in the code is added at the output, which
-completes every negation. A zero trit clears the tap select. Every term
+completes every negation. A zero trit switches the term off. Every term
 enters the tree with its sign bit inverted, that is as an unsigned value 8
 above the signed one, so the tree carries no sign extension. The output
-subtracts 8 for each of the 128 taps together with the count of negative
+subtracts 8 for each of the 128 terms together with the count of negative
 trits.
 
 The magnitude approximation used everywhere is
