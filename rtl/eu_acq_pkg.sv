@@ -33,7 +33,9 @@ package eu_acq_pkg;
   localparam int unsigned WEIGHT_FRAC_W = 4;
   localparam int unsigned WEIGHT_GEAR_MAX = 4;
   localparam int unsigned UPDATE_COUNT_W = 4;
-  localparam int unsigned RAKE_WEIGHT_W = WEIGHT_W - WEIGHT_FRAC_W;  // integer part of a weight
+  // The estimate stays within 16 * 896 in magnitude, so the integer part of
+  // a weight needs 11 bits.
+  localparam int unsigned RAKE_WEIGHT_W = WEIGHT_W - WEIGHT_FRAC_W - 1;
   localparam int unsigned PRODUCT_W = CORR_W + RAKE_WEIGHT_W + 1;
   localparam int unsigned POWER_PRODUCT_W = 2 * RAKE_WEIGHT_W + 1;
   localparam int unsigned TERM_W = 24;  // one offset's share of a soft sum

@@ -339,8 +339,8 @@ module eu_acq_rake
 
   always_comb begin
     for (int c = 0; c < CHIP_LANES; c++) begin
-      rake_weight[c].i = weight_sel[c].i[WEIGHT_W-1:WEIGHT_FRAC_W];
-      rake_weight[c].q = weight_sel[c].q[WEIGHT_W-1:WEIGHT_FRAC_W];
+      rake_weight[c].i = weight_sel[c].i[WEIGHT_W-2:WEIGHT_FRAC_W];
+      rake_weight[c].q = weight_sel[c].q[WEIGHT_W-2:WEIGHT_FRAC_W];
     end
   end
 
@@ -397,7 +397,7 @@ module eu_acq_rake
       if (capture_d[c]) begin
         re_sum  = re_sum + LANESUM_W'(prod_re[c]);
         im_sum  = im_sum + LANESUM_W'(prod_im[c]);
-        amp_sum = amp_sum + power[c];
+        amp_sum = amp_sum + LANESUM_W'(power[c]);
       end
     end
   end

@@ -18,6 +18,8 @@ module eu_acq_checker
     input logic                         sweep_busy,
     input logic                         scan_start,
     input logic                         scan_busy,
+    input logic       [ CHIP_LANES-1:0] rake_capture,
+    input weight_t    [ CHIP_LANES-1:0] rake_weight,
 
     // EARLY SUM LANES
     input logic                                                            early_start,
@@ -132,6 +134,14 @@ module eu_acq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       state == ACQ_TRACK |-> 11'(setup.early_span) < 11'(setup.sym_chips));
 
+  // The rake drops the top bit of every weight.
+  for (genvar c = 0; c < CHIP_LANES; c++) begin : g_rake_weight
+    a_weight_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rake_capture[c] |-> rake_weight[c].i[WEIGHT_W-1] == rake_weight[c].i[WEIGHT_W-2]
+        && rake_weight[c].q[WEIGHT_W-1] == rake_weight[c].q[WEIGHT_W-2]);
+  end
+
   a_no_double_close :
   assert property (@(posedge clk) disable iff (!rst_n) rake_close |=> !rake_close);
 
@@ -233,6 +243,8 @@ bind eu_acq eu_acq_checker u_acq_checker (
     .sweep_busy  (u_rake.reading),
     .scan_start  (u_early.level_go),
     .scan_busy   (u_early.reading || u_early.comparing),
+    .rake_capture(u_rake.capture),
+    .rake_weight (u_rake.weight_sel),
     .early_start (u_early.start),
     .early_ok    (u_early.chip_ok),
     .early_lane  (u_early.early_b),
