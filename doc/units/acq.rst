@@ -325,9 +325,10 @@ Channel estimate and soft value
 
 The channel estimate has one complex weight H_j per offset, 16 bits per rail
 in units of 1/16 of a correlator LSB. It is cleared at detection. The rake
-weighs a chip with the integer part ``w = floor(H_j / 16)`` of its weight
-(12 bits per rail, an arithmetic shift of each rail). Each captured chip with
-output ``y = Y`` contributes
+weighs a chip with the integer part ``w = floor(H_j / 16)`` of its weight,
+an arithmetic shift of each rail. Every update moves a weight towards
+``±16·y_j``, so ``|H_j|`` never exceeds 16·896 and w fits in 11 bits per
+rail. Each captured chip with output ``y = Y`` contributes
 
 - ``y_i·w_i + y_q·w_q`` to the real sum
 - ``y_q·w_i − y_i·w_q`` to the imaginary sum
