@@ -256,13 +256,14 @@ module eu_acq
   );
 
   // RAKE
-  logic                                tracking;
-  logic                                cfo_close;
-  logic  [  WINDOW_W-1:0]              cfo_window;
-  corr_t                               unused_rake_sample;
-  logic  [CHIP_LANES-1:0]              early_hit;
-  logic  [CHIP_LANES-1:0][EARLY_W-1:0] early_offset;
-  logic  [CHIP_LANES-1:0]              ref_hit;
+  logic                               tracking;
+  logic                               cfo_close;
+  logic [  WINDOW_W-1:0]              cfo_window;
+  logic [CHIP_LANES-1:0]              early_hit;
+  logic [CHIP_LANES-1:0][EARLY_W-1:0] early_offset;
+  logic [CHIP_LANES-1:0]              ref_hit;
+  logic [CHIP_LANES-1:0]              near_hit;
+  logic [CHIP_LANES-1:0][        1:0] near_index;
 
   assign tracking = state == ACQ_TRACK;
 
@@ -287,7 +288,8 @@ module eu_acq
       .amplitude   (acq.amplitude),
       .cfo_close   (cfo_close),
       .cfo_window  (cfo_window),
-      .cfo_sample  (unused_rake_sample),
+      .near_hit    (near_hit),
+      .near_index  (near_index),
       .early_hit   (early_hit),
       .early_offset(early_offset),
       .ref_hit     (ref_hit)
@@ -303,9 +305,9 @@ module eu_acq
       .delta_log2 (setup.delta_log2),
       .cfo_pairs  (setup.cfo_pairs),
       .base_clear (frame.state == RX_IDLE),
-      .ref_addr   (setup.ref_addr),
-      .frame      (frame),
       .chip_ok    (tag_pipe[5].track),
+      .near_hit   (near_hit),
+      .near_index (near_index),
       .y          (y),
       .close      (cfo_close),
       .window     (cfo_window),

@@ -11,9 +11,9 @@ module eu_acq_cfo
     input delta_log2_t delta_log2,
     input logic [CFO_PAIRS_W-1:0] cfo_pairs,
     input logic base_clear,  // frame timer idle
-    input sym_addr_t ref_addr,
-    eu_frame_if.snk frame,
     input logic chip_ok,  // tracked stream cycle at the correlator output
+    input logic [CHIP_LANES-1:0] near_hit,  // offset -1, 0 or +1
+    input logic [CHIP_LANES-1:0][1:0] near_index,  // offset + 1
     input corr_t [CHIP_LANES-1:0] y,
     input logic close,
     input logic [WINDOW_W-1:0] window,
@@ -23,49 +23,10 @@ module eu_acq_cfo
 
   localparam int unsigned NEAR_OFFSETS = 3;  // offsets -1, 0 and +1
   localparam int unsigned NEAR_W = CORR_W + 2;
-  localparam int unsigned REL_W = SYM_ADDR_W + 1;
-  localparam int unsigned NEAR_STAGES = 3;  // timebase to correlator output
-
-  typedef struct packed {
-    logic       hit;
-    logic [1:0] index;  // offset + 1
-  } near_t;
-
   typedef struct packed {
     logic signed [NEAR_W-1:0] q;
     logic signed [NEAR_W-1:0] i;
   } near_sum_t;
-
-  // CHIPS NEAR THE REFERENCE PATH
-  // A_ref lies at least 9 below N - 4, so offsets -1 to +1 cover the addresses
-  // A_ref - 2 to A_ref + 3 without a wrap.
-  near_t [CHIP_LANES-1:0] near_in;
-  near_t [CHIP_LANES-1:0] near_pipe[NEAR_STAGES];
-
-  always_comb begin
-    for (int c = 0; c < CHIP_LANES; c++) begin
-      sym_addr_t               chip_addr;
-      logic signed [REL_W-1:0] rel;
-      chip_addr = frame.lane_valid[2*c] ? frame.addr[2*c] : frame.addr[2*c+1] - 1'b1;
-      rel = $signed(REL_W'(chip_addr)) - $signed(REL_W'(ref_addr)) + $signed(REL_W'(2));
-      near_in[c].hit = (frame.lane_valid[2*c] || frame.lane_valid[2*c+1]) && rel >= 0
-          && rel < $signed(REL_W'(2 * NEAR_OFFSETS));
-      near_in[c].index = 2'(rel >>> 1);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int k = 0; k < NEAR_STAGES; k++) begin
-        near_pipe[k] <= '0;
-      end
-    end else begin
-      near_pipe[0] <= near_in;
-      for (int k = 1; k < NEAR_STAGES; k++) begin
-        near_pipe[k] <= near_pipe[k-1];
-      end
-    end
-  end
 
   // KEPT OUTPUTS AND THEIR SUM
   corr_t     [NEAR_OFFSETS-1:0] near_kept;
@@ -76,8 +37,8 @@ module eu_acq_cfo
     near_next = near_kept;
     if (chip_ok) begin
       for (int c = 0; c < CHIP_LANES; c++) begin
-        if (near_pipe[NEAR_STAGES-1][c].hit) begin
-          near_next[near_pipe[NEAR_STAGES-1][c].index] = y[c];
+        if (near_hit[c]) begin
+          near_next[near_index[c]] = y[c];
         end
       end
     end

@@ -33,6 +33,7 @@ module eu_acq_early
   localparam int unsigned SCAN_ADDR_W = $clog2(SCAN_DEPTH);
   localparam int unsigned SCAN_ROW_W = ROW_SLOTS * EARLY_SUM_W;
   localparam int unsigned RAISED_W = EARLY_SUM_W + 2;
+  localparam int unsigned UNITS_W = LEVEL_W - NOISE_FRAC_W;  // ceil(T / 16)
   localparam int unsigned SHARES = CHIP_LANES;
   localparam logic [EARLY_SUM_W-1:0] SUM_MAX = '1;
   localparam logic [FLOOR_W-1:0] FLOOR_MAX = '1;
@@ -41,19 +42,16 @@ module eu_acq_early
     return (value > RAISED_W'(SUM_MAX)) ? SUM_MAX : EARLY_SUM_W'(value);
   endfunction
 
-  // A sum is compared without forming its saturated value first, to keep
-  // one adder in the path. A total of two shares above the sum limit passes
-  // only when the threshold is within reach of the limit.
+  // A sum passes when 16 G >= T, that is G >= ceil(T / 16), so the scan works
+  // in sum units. The saturated total of two shares passes exactly when the
+  // plain total does and ceil(T / 16) is within the sum range, so no lane
+  // forms the saturated total.
   function automatic logic crosses(logic [EARLY_SUM_W-1:0] share_0, logic [EARLY_SUM_W-1:0] share_1,
-                                   logic signed [LEVEL_W-1:0] threshold);
-    logic [RAISED_W-1:0] total;
-    logic signed [LEVEL_W:0] margin;
-    logic in_reach;
-    total = RAISED_W'(share_0) + RAISED_W'(share_1);
-    margin = $signed((LEVEL_W + 1)'({share_0, 4'h0})) + $signed((LEVEL_W + 1)'({share_1, 4'h0})) -
-        (LEVEL_W + 1)'(threshold);
-    in_reach = threshold <= $signed(LEVEL_W'({SUM_MAX, 4'h0}));
-    return margin >= 0 && (total <= RAISED_W'(SUM_MAX) || in_reach);
+                                   logic signed [UNITS_W-1:0] threshold);
+    logic signed [UNITS_W:0] margin;
+    margin = $signed((UNITS_W + 1)'(share_0)) + $signed((UNITS_W + 1)'(share_1)) -
+        (UNITS_W + 1)'(threshold);
+    return margin >= 0;
   endfunction
 
   // ALIGN CLASSES WITH MAGNITUDES
@@ -224,7 +222,8 @@ module eu_acq_early
   logic                      level_go;
   logic signed [LEVEL_W-1:0] level_gap;
   logic        [FLOOR_W-1:0] level_floor;
-  logic signed [LEVEL_W-1:0] level;
+  logic signed [UNITS_W-1:0] level;
+  logic                      level_in_reach;
 
   assign floor_step = (FLOOR_W + 1)'(floor_ahead) + (FLOOR_W + 1)'(mu);
 
@@ -250,9 +249,12 @@ module eu_acq_early
       level_floor <= floor_ahead;
     end
     if (level_go) begin
-      level <= $signed(LEVEL_W'(level_floor)) + (level_gap >>> 2);
+      level <= UNITS_W'(($signed(LEVEL_W'(level_floor)) + (level_gap >>> 2) +
+                         $signed(LEVEL_W'(15))) >>> NOISE_FRAC_W);
     end
   end
+
+  assign level_in_reach = level <= $signed(UNITS_W'(SUM_MAX));
 
   // SCAN CONTROL
   // A group of four slots is read in one cycle and compared in the next, from
@@ -323,7 +325,7 @@ module eu_acq_early
       logic sum_pass;
       s = {group, 2'(k)};
       sum_pass = crosses(group_share[0][k], group_share[1][k], level);
-      passes[k] = EARLY_W'(s) < early_span && sum_pass;
+      passes[k] = EARLY_W'(s) < early_span && level_in_reach && sum_pass;
       if (passes[k]) begin
         group_hit  = 1'b1;
         group_best = EARLY_W'(s) + 1'b1;

@@ -24,10 +24,12 @@ module eu_acq_rake
     output soft_t    soft_im,
     output soft_t    amplitude,
 
-    // TO THE CARRIER OFFSET, one cycle after the correlator output
-    output logic                 cfo_close,
-    output logic  [WINDOW_W-1:0] cfo_window,
-    output corr_t                cfo_sample,
+    // TO THE CARRIER OFFSET, near classes with the correlator output, the
+    // close one cycle later
+    output logic [CHIP_LANES-1:0]      near_hit,
+    output logic [CHIP_LANES-1:0][1:0] near_index,
+    output logic                       cfo_close,
+    output logic [  WINDOW_W-1:0]      cfo_window,
 
     // TO THE EARLY SUMS, with the correlator output
     output logic [CHIP_LANES-1:0]              early_hit,
@@ -57,6 +59,8 @@ module eu_acq_rake
     logic early;
     logic [EARLY_W-1:0] offset;
     logic ref_chip;
+    logic near_ref;  // offset -1, 0 or +1, for the carrier offset
+    logic [1:0] near_index;
   } chip_class_t;
 
   // CHIP ADDRESS AND OFFSET
@@ -115,6 +119,8 @@ module eu_acq_rake
       class_a[c].early = has_addr[c] && u != '0 && u + (CHIP_ADDR_W + 1)'(early_span) >= sym_chips;
       class_a[c].offset = EARLY_W'(sym_chips - u);
       class_a[c].ref_chip = has_addr[c] && u == '0;
+      class_a[c].near_ref = has_addr[c] && (u <= (CHIP_ADDR_W + 1)'(1) || u == sym_chips - 1'b1);
+      class_a[c].near_index = (u == '0) ? 2'd1 : (u == (CHIP_ADDR_W + 1)'(1)) ? 2'd2 : 2'd0;
     end
   end
 
@@ -246,7 +252,6 @@ module eu_acq_rake
   // kept since detection and another names the lane that wrote it last.
   logic  [SPAN_SLOTS-1:0]                   kept_set;
   logic  [SPAN_SLOTS-1:0]                   kept_lane;
-  corr_t                                    kept_centre;
   logic  [CHIP_LANES-1:0][  KEPT_ROW_W-1:0] kept_write_mask;
   corr_t [CHIP_LANES-1:0][UPDATE_LANES-1:0] kept_read_data;
   logic                                     row_go;
@@ -277,15 +282,11 @@ module eu_acq_rake
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      kept_set    <= '0;
-      kept_centre <= '0;
+      kept_set <= '0;
     end else begin
       for (int c = 0; c < CHIP_LANES; c++) begin
         if (capture[c]) begin
           kept_set[class_c[c].slot] <= 1'b1;
-          if (class_c[c].slot == SPAN_IDX_W'(SPAN_CENTRE)) begin
-            kept_centre <= y[c];
-          end
         end
       end
     end
@@ -305,6 +306,8 @@ module eu_acq_rake
       early_hit[c]    = class_c[c].early;
       early_offset[c] = class_c[c].offset;
       ref_hit[c]      = class_c[c].ref_chip;
+      near_hit[c]     = class_c[c].near_ref;
+      near_index[c]   = class_c[c].near_index;
     end
   end
 
@@ -376,7 +379,6 @@ module eu_acq_rake
 
   assign cfo_close  = close_d;
   assign cfo_window = window_d;
-  assign cfo_sample = kept_centre;
 
   // LANE SUMS
   logic signed [LANESUM_W-1:0] re_sum;
