@@ -188,8 +188,8 @@ terms per rail, and term t is wired to at most two history entries:
 Every entry that some spacing needs is covered this way, because at δ ≥ 4
 the needed entries below 128 are even and those from 128 up are
 ``128 + (multiple of δ/2)``. The code trit of each term depends only on δ
-and the code, so it is chosen once and registered (one cycle after the code
-register), and no chip multiplexer depends on δ.
+and the code register, so the choice by δ is made on the trits and no chip
+multiplexer depends on δ.
 
 In the adder trees a negative trit adds the ones' complement of its chip,
 and the number of negative trits in the code is added at the output, which
@@ -434,8 +434,9 @@ Coarse carrier offset
 The pairing keeps its own copies ``r_{−1}``, ``r_0`` and ``r_{+1}`` of the
 last correlator output of a tracked chip at the offsets −1, 0 and +1 (``u`` of
 Lδ − 1, 0 and 1). They are cleared at detection and do not depend on the rake
-span or on whether the rake is armed. When both chips of a cycle land on the
-same offset, chip 1 is kept. Let
+span or on whether the rake is armed. The offsets come from the rake's chip
+classification. When both chips of a cycle land on the same offset, chip 1 is
+kept. Let
 
 ``c_w = r_{−1} + r_0 + r_{+1}``
 
@@ -580,8 +581,7 @@ Notes on the macros:
   flag per offset of the kept outputs and of each early-sum share are
   cleared instead, and an entry without its flag reads as zero.
 - A second flag per offset names the chip lane that kept the output last,
-  and the sweep takes the output from that lane's store. ``y_0`` is also held
-  in a register for the carrier offset.
+  and the sweep takes the output from that lane's store.
 - A read of a row in the cycle of a write to it returns the old row, the
   same as a flop store read in that cycle.
 - A chip lane reads its weight four cycles after the chip's stream cycle, and
@@ -601,10 +601,11 @@ so one read of both banks of both shares gives the group of four offsets
 compared in the next cycle. The share flags are sampled in the cycle of the
 read.
 
-The lanes and the comparison test a sum against T as
-``16·(share_0 + share_1) − T ≥ 0``, without forming the saturated total
-first. A total above 2^24 − 1 passes only when T is at most
-``16·(2^24 − 1)``, which gives the result of the saturated sum.
+The comparison tests ``share_0 + share_1 ≥ ceil(T/16)``, which for whole
+sums is the same as ``16·G_e ≥ T``. It never forms the saturated total,
+because the saturated total passes exactly when the plain total passes and
+``ceil(T/16) ≤ 2^24 − 1``. The rounded threshold and that flag are formed
+once per window.
 
 Reset
 -----
