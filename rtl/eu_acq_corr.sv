@@ -38,8 +38,8 @@ module eu_acq_corr
   // lane reads the lane's chip t cycles back, or, for an odd t at a spacing
   // above 2, the chip 127 + t cycles back, which covers every position that
   // some spacing needs with at most two sources a term. The code trit of
-  // each term depends on the spacing and the code only, so no chip
-  // multiplexer depends on the spacing.
+  // each term is chosen by the spacing and registered, because the code is
+  // static while it is used.
   localparam int unsigned SPACINGS = 5;  // delta = 2 to 32
   localparam int unsigned HISTORY = DELAY_CHIPS / CHIP_LANES;
   localparam int unsigned FAR_BASE = CORR_TAPS - 1;
@@ -65,13 +65,13 @@ module eu_acq_corr
     end
   end
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int t = 0; t < CORR_TAPS; t++) begin
       logic far;
-      far        = delta_log2 > 3'd1 && t % 2 == 1;
-      flip[t]    = trit[t] == TRIT_NEG;
-      near_on[t] = (trit[t] == TRIT_POS || flip[t]) && !far;
-      far_on[t]  = (trit[t] == TRIT_POS || flip[t]) && far;
+      far = delta_log2 > 3'd1 && t % 2 == 1;
+      flip[t]    <= trit[t] == TRIT_NEG;
+      near_on[t] <= (trit[t] == TRIT_POS || trit[t] == TRIT_NEG) && !far;
+      far_on[t]  <= (trit[t] == TRIT_POS || trit[t] == TRIT_NEG) && far;
     end
   end
 

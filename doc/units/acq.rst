@@ -188,8 +188,8 @@ terms per rail, and term t is wired to at most two history entries:
 Every entry that some spacing needs is covered this way, because at δ ≥ 4
 the needed entries below 128 are even and those from 128 up are
 ``128 + (multiple of δ/2)``. The code trit of each term depends only on δ
-and the code register, so the choice by δ is made on the trits and no chip
-multiplexer depends on δ.
+and the code, so it is chosen once and registered (one cycle after the code
+register), and no chip multiplexer depends on δ.
 
 In the adder trees a negative trit adds the ones' complement of its chip,
 and the number of negative trits in the code is added at the output, which
