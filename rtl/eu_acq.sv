@@ -256,43 +256,43 @@ module eu_acq
   );
 
   // RAKE
-  logic                               tracking;
-  logic                               cfo_close;
-  logic [  WINDOW_W-1:0]              cfo_window;
-  logic [CHIP_LANES-1:0]              early_hit;
-  logic [CHIP_LANES-1:0][EARLY_W-1:0] early_offset;
-  logic [CHIP_LANES-1:0]              ref_hit;
-  logic [CHIP_LANES-1:0]              near_hit;
-  logic [CHIP_LANES-1:0][        1:0] near_index;
+  logic                                  tracking;
+  logic                                  cfo_close;
+  logic [  WINDOW_W-1:0]                 cfo_window;
+  logic [CHIP_LANES-1:0]                 early_hit;
+  logic [CHIP_LANES-1:0][SPAN_IDX_W-1:0] early_slot;
+  logic [CHIP_LANES-1:0]                 ref_hit;
+  logic [CHIP_LANES-1:0]                 near_hit;
+  logic [CHIP_LANES-1:0][           1:0] near_index;
 
   assign tracking = state == ACQ_TRACK;
 
   eu_acq_rake u_rake (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (acq.detect),
-      .sym_samples (setup.sym_samples),
-      .sym_chips   (setup.sym_chips),
-      .ref_addr    (setup.ref_addr),
-      .rake_before (setup.rake_before),
-      .rake_after  (setup.rake_after),
-      .early_span  (setup.early_span),
-      .cfo_pairs   (setup.cfo_pairs),
-      .frame       (frame),
-      .chip_ok     (tag_pipe[5].track),
-      .y           (y),
-      .soft_valid  (acq.soft_valid),
-      .soft_sym    (acq.soft_sym),
-      .soft_re     (acq.soft_re),
-      .soft_im     (acq.soft_im),
-      .amplitude   (acq.amplitude),
-      .cfo_close   (cfo_close),
-      .cfo_window  (cfo_window),
-      .near_hit    (near_hit),
-      .near_index  (near_index),
-      .early_hit   (early_hit),
-      .early_offset(early_offset),
-      .ref_hit     (ref_hit)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (acq.detect),
+      .sym_samples(setup.sym_samples),
+      .sym_chips  (setup.sym_chips),
+      .ref_addr   (setup.ref_addr),
+      .rake_before(setup.rake_before),
+      .rake_after (setup.rake_after),
+      .early_span (setup.early_span),
+      .cfo_pairs  (setup.cfo_pairs),
+      .frame      (frame),
+      .chip_ok    (tag_pipe[5].track),
+      .y          (y),
+      .soft_valid (acq.soft_valid),
+      .soft_sym   (acq.soft_sym),
+      .soft_re    (acq.soft_re),
+      .soft_im    (acq.soft_im),
+      .amplitude  (acq.amplitude),
+      .cfo_close  (cfo_close),
+      .cfo_window (cfo_window),
+      .near_hit   (near_hit),
+      .near_index (near_index),
+      .early_hit  (early_hit),
+      .early_slot (early_slot),
+      .ref_hit    (ref_hit)
   );
 
   // COARSE CARRIER OFFSET
@@ -319,19 +319,19 @@ module eu_acq
 
   // EARLY FIRST PATH
   eu_acq_early u_early (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (acq.detect),
-      .early_span  (setup.early_span),
-      .mu          (mu),
-      .early_hit   (early_hit),
-      .early_offset(early_offset),
-      .ref_hit     (ref_hit),
-      .chip_ok     (tag_pipe[TAG_STAGES].track),
-      .mag         (mag),
-      .close       (acq.soft_valid),
-      .early_valid (acq.early_valid),
-      .early_chips (acq.early_chips)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (acq.detect),
+      .early_span (setup.early_span),
+      .mu         (mu),
+      .early_hit  (early_hit),
+      .early_slot (early_slot),
+      .ref_hit    (ref_hit),
+      .chip_ok    (tag_pipe[TAG_STAGES].track),
+      .mag        (mag),
+      .close      (acq.soft_valid),
+      .early_valid(acq.early_valid),
+      .early_chips(acq.early_chips)
   );
 
   assign csr.early_chips = acq.early_chips;

@@ -10,9 +10,9 @@ module eu_acq_early
     input logic [NOISE_W-1:0] mu,
 
     // CHIP CLASSES, with the correlator output
-    input logic [CHIP_LANES-1:0]              early_hit,
-    input logic [CHIP_LANES-1:0][EARLY_W-1:0] early_offset,
-    input logic [CHIP_LANES-1:0]              ref_hit,
+    input logic [CHIP_LANES-1:0]                          early_hit,
+    input logic [CHIP_LANES-1:0][$clog2(EARLY_SLOTS)-1:0] early_slot,  // e - 1
+    input logic [CHIP_LANES-1:0]                          ref_hit,
 
     // MAGNITUDES, two cycles later
     input logic                             chip_ok,
@@ -55,22 +55,20 @@ module eu_acq_early
   endfunction
 
   // ALIGN CLASSES WITH MAGNITUDES
-  logic [CHIP_LANES-1:0]              early_a;
-  logic [CHIP_LANES-1:0][EARLY_W-1:0] offset_a;
-  logic [CHIP_LANES-1:0]              ref_a;
-  logic [CHIP_LANES-1:0]              early_b;
-  logic [CHIP_LANES-1:0][ SLOT_W-1:0] slot;  // e - 1
-  logic [CHIP_LANES-1:0]              ref_b;
+  logic [CHIP_LANES-1:0]             early_a;
+  logic [CHIP_LANES-1:0][SLOT_W-1:0] slot_ahead;
+  logic [CHIP_LANES-1:0]             ref_a;
+  logic [CHIP_LANES-1:0]             early_b;
+  logic [CHIP_LANES-1:0][SLOT_W-1:0] slot;  // e - 1
+  logic [CHIP_LANES-1:0]             ref_b;
 
   always_ff @(posedge clk) begin
-    early_a  <= early_hit;
-    offset_a <= early_offset;
-    ref_a    <= ref_hit;
-    early_b  <= early_a;
-    ref_b    <= ref_a;
-    for (int c = 0; c < CHIP_LANES; c++) begin
-      slot[c] <= SLOT_W'(offset_a[c] - 1'b1);
-    end
+    early_a    <= early_hit;
+    slot_ahead <= early_slot;
+    ref_a      <= ref_hit;
+    early_b    <= early_a;
+    ref_b      <= ref_a;
+    slot       <= slot_ahead;
   end
 
   // REFERENCE SUM
@@ -99,7 +97,6 @@ module eu_acq_early
   // share store takes one write a cycle and sits in a register file. A sum is
   // the saturated total of its two shares. Each lane reads both shares of its
   // slot from its own copies, one cycle ahead of the magnitude.
-  logic [CHIP_LANES-1:0][     SLOT_W-1:0]                  slot_ahead;
   logic [    SHARES-1:0][EARLY_SLOTS-1:0]                  share_set;
   logic [    SHARES-1:0]                                   share_write;
   logic [    SHARES-1:0][EARLY_SUM_W-1:0]                  share_new;
@@ -108,12 +105,6 @@ module eu_acq_early
   logic [CHIP_LANES-1:0][     SHARES-1:0]                  share_bypass;
   logic [    SHARES-1:0][EARLY_SUM_W-1:0]                  share_last;
   logic [CHIP_LANES-1:0][     SHARES-1:0][EARLY_SUM_W-1:0] share_old;
-
-  always_comb begin
-    for (int c = 0; c < CHIP_LANES; c++) begin
-      slot_ahead[c] = SLOT_W'(offset_a[c] - 1'b1);
-    end
-  end
 
   for (genvar c = 0; c < CHIP_LANES; c++) begin : g_reader
     for (genvar k = 0; k < SHARES; k++) begin : g_share

@@ -32,9 +32,9 @@ module eu_acq_rake
     output logic [  WINDOW_W-1:0]      cfo_window,
 
     // TO THE EARLY SUMS, with the correlator output
-    output logic [CHIP_LANES-1:0]              early_hit,
-    output logic [CHIP_LANES-1:0][EARLY_W-1:0] early_offset,
-    output logic [CHIP_LANES-1:0]              ref_hit
+    output logic [CHIP_LANES-1:0]                 early_hit,
+    output logic [CHIP_LANES-1:0][SPAN_IDX_W-1:0] early_slot,  // e - 1
+    output logic [CHIP_LANES-1:0]                 ref_hit
 );
 
   localparam int unsigned ADDR_DIFF_W = SYM_LEN_W + 1;
@@ -57,7 +57,7 @@ module eu_acq_rake
     logic at_end;  // j = rake_after
     logic [SPAN_IDX_W-1:0] slot;
     logic early;
-    logic [EARLY_W-1:0] offset;
+    logic [SPAN_IDX_W-1:0] early_slot;  // e - 1
     logic ref_chip;
     logic near_ref;  // offset -1, 0 or +1, for the carrier offset
     logic [1:0] near_index;
@@ -103,6 +103,19 @@ module eu_acq_rake
   sym_cnt_t                     sym_b;
   sym_cnt_t                     sym_c;
 
+  // Bounds of the classes, from the static configuration
+  logic        [ CHIP_ADDR_W:0] before_from;  // first u of the span ahead of the path
+  logic        [ CHIP_ADDR_W:0] early_from;  // first u of the early span
+  logic        [ CHIP_ADDR_W:0] last_chip;  // L delta - 1
+  logic        [SPAN_IDX_W-1:0] ahead_base;  // slot of u = 0 seen from the next path
+
+  always_ff @(posedge clk) begin
+    before_from <= sym_chips - (CHIP_ADDR_W + 1)'(rake_before);
+    early_from  <= sym_chips - (CHIP_ADDR_W + 1)'(early_span);
+    last_chip   <= sym_chips - 1'b1;
+    ahead_base  <= SPAN_IDX_W'(SPAN_CENTRE) - SPAN_IDX_W'(sym_chips);
+  end
+
   always_comb begin
     for (int c = 0; c < CHIP_LANES; c++) begin
       logic [CHIP_ADDR_W:0] u;
@@ -110,16 +123,15 @@ module eu_acq_rake
       logic early_side;
       u = (CHIP_ADDR_W + 1)'(half_offset[c]);
       late_side = u <= (CHIP_ADDR_W + 1)'(rake_after);
-      early_side = u + (CHIP_ADDR_W + 1)'(rake_before) >= sym_chips;
+      early_side = u >= before_from;
       class_a[c].has = has_addr[c];
       class_a[c].in_span = has_addr[c] && (late_side || early_side);
       class_a[c].at_end = u == (CHIP_ADDR_W + 1)'(rake_after);
-      class_a[c].slot = late_side ? SPAN_IDX_W'(u + (CHIP_ADDR_W + 1)'(SPAN_CENTRE))
-                              : SPAN_IDX_W'(u + (CHIP_ADDR_W + 1)'(SPAN_CENTRE) - sym_chips);
-      class_a[c].early = has_addr[c] && u != '0 && u + (CHIP_ADDR_W + 1)'(early_span) >= sym_chips;
-      class_a[c].offset = EARLY_W'(sym_chips - u);
+      class_a[c].slot = SPAN_IDX_W'(u) + (late_side ? SPAN_IDX_W'(SPAN_CENTRE) : ahead_base);
+      class_a[c].early = has_addr[c] && u != '0 && u >= early_from;
+      class_a[c].early_slot = SPAN_IDX_W'(last_chip - u);
       class_a[c].ref_chip = has_addr[c] && u == '0;
-      class_a[c].near_ref = has_addr[c] && (u <= (CHIP_ADDR_W + 1)'(1) || u == sym_chips - 1'b1);
+      class_a[c].near_ref = has_addr[c] && (u <= (CHIP_ADDR_W + 1)'(1) || u == last_chip);
       class_a[c].near_index = (u == '0) ? 2'd1 : (u == (CHIP_ADDR_W + 1)'(1)) ? 2'd2 : 2'd0;
     end
   end
@@ -303,11 +315,11 @@ module eu_acq_rake
   // EARLY CLASSES
   always_comb begin
     for (int c = 0; c < CHIP_LANES; c++) begin
-      early_hit[c]    = class_c[c].early;
-      early_offset[c] = class_c[c].offset;
-      ref_hit[c]      = class_c[c].ref_chip;
-      near_hit[c]     = class_c[c].near_ref;
-      near_index[c]   = class_c[c].near_index;
+      early_hit[c]  = class_c[c].early;
+      early_slot[c] = class_c[c].early_slot;
+      ref_hit[c]    = class_c[c].ref_chip;
+      near_hit[c]   = class_c[c].near_ref;
+      near_index[c] = class_c[c].near_index;
     end
   end
 
