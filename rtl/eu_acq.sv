@@ -35,6 +35,9 @@ module eu_acq
       code_reversed[2*r+:2] = csr.code[CORR_TAPS-1-r];
     end
 
+    // The correlator registers the trits that it takes from the code, so
+    // the code is not registered here.
+    coef        = code_reversed >> (2 * (CORR_TAPS - int'(csr.frame_cfg.code_len)));
     delta       = SETUP_W'(1) << csr.frame_cfg.delta_log2;
     sym_chips   = SETUP_W'(csr.frame_cfg.sym_samples >> 1);
     after_limit = delta + SETUP_W'(RAKE_AFTER_SLACK);
@@ -66,7 +69,6 @@ module eu_acq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       setup <= '0;
-      coef  <= '0;
     end else begin
       setup.code_len <= csr.frame_cfg.code_len;
       setup.delta_log2 <= csr.frame_cfg.delta_log2;
@@ -82,7 +84,6 @@ module eu_acq
       setup.rake_before <= RAKE_W'(rake_before);
       setup.rake_after <= RAKE_W'(rake_after);
       setup.early_span <= early_span;
-      coef <= code_reversed >> (2 * (CORR_TAPS - int'(csr.frame_cfg.code_len)));
     end
   end
 

@@ -102,9 +102,19 @@ module eu_acq_cfo
   end
 
   // PAIR SUM
+  // One adder serves both sums, because one product arrives a cycle.
   logic signed [CFO_SUM_W-1:0] sum_re;
   logic signed [CFO_SUM_W-1:0] sum_im;
+  logic signed [CFO_SUM_W-1:0] sum_next;
   logic                        angle_go;
+
+  always_comb begin
+    logic signed [CFO_SUM_W-1:0] sum_old;
+    logic                        negate;
+    sum_old  = (sum_step[2] || sum_step[3]) ? sum_im : sum_re;
+    negate   = sum_step[3];
+    sum_next = sum_old + (CFO_SUM_W'(product) ^ {CFO_SUM_W{negate}}) + CFO_SUM_W'(negate);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
@@ -114,13 +124,10 @@ module eu_acq_cfo
     end else begin
       angle_go <= sum_step[PAIR_STEPS-1] && pair_last;
       if (sum_step[0] || sum_step[1]) begin
-        sum_re <= sum_re + CFO_SUM_W'(product);
+        sum_re <= sum_next;
       end
-      if (sum_step[2]) begin
-        sum_im <= sum_im + CFO_SUM_W'(product);
-      end
-      if (sum_step[3]) begin
-        sum_im <= sum_im - CFO_SUM_W'(product);
+      if (sum_step[2] || sum_step[3]) begin
+        sum_im <= sum_next;
       end
     end
   end
