@@ -188,8 +188,8 @@ terms per rail, and term t is wired to at most two history entries:
 Every entry that some spacing needs is covered this way, because at δ ≥ 4
 the needed entries below 128 are even and those from 128 up are
 ``128 + (multiple of δ/2)``. The code trit of each term depends only on δ
-and the code, so it is chosen once and registered (one cycle after the code
-register), and no chip multiplexer depends on δ.
+and the code, so it is chosen once and registered, and no chip multiplexer
+depends on δ.
 
 In the adder trees a negative trit adds the ones' complement of its chip,
 and the number of negative trits in the code is added at the output, which
@@ -447,8 +447,8 @@ the unit sums
 ``X + jY = Σ_{w=1}^{C} c_w · conj(c_{w−1})``
 
 exactly (29 bits signed per rail). A pair comes once per symbol, so one
-13 × 13 multiplier forms its four products in four cycles and one adder per
-rail accumulates them.
+multiplier forms its four products in four cycles and one adder accumulates
+them. The same multiplier later forms the NCO word.
 
 We sum three offsets because a slip after detection moves the chip grid by
 one sample against the frame addresses, and the reference path then moves to
