@@ -233,7 +233,9 @@ module eu_acq
   );
 
   // SEARCH
-  logic [NOISE_W-1:0] mu;
+  logic [         NOISE_W-1:0] mu;
+  logic [         NOISE_W-1:0] test_noise;
+  logic [NOISE_W+THRESH_W-1:0] test_product;
 
   eu_acq_search u_search (
       .clk         (clk),
@@ -244,7 +246,6 @@ module eu_acq
       .sym_samples (setup.sym_samples),
       .sym_chips   (setup.sym_chips),
       .last_pair   (setup.last_pair),
-      .thresh_mult (setup.thresh_mult),
       .confirm_syms(setup.confirm_syms),
       .take        (tag_pipe[TAG_STAGES].search),
       .primed      (tag_pipe[TAG_STAGES].primed),
@@ -253,7 +254,9 @@ module eu_acq
       .pair_next   (pair_next),
       .hit         (hit),
       .origin      (origin),
-      .mu          (mu)
+      .mu          (mu),
+      .test_noise  (test_noise),
+      .test_product(test_product)
   );
 
   // RAKE
@@ -298,22 +301,26 @@ module eu_acq
 
   // COARSE CARRIER OFFSET
   eu_acq_cfo u_cfo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (acq.detect),
-      .active     (tracking && !rise),
-      .code_len   (setup.code_len),
-      .delta_log2 (setup.delta_log2),
-      .cfo_pairs  (setup.cfo_pairs),
-      .base_clear (frame.state == RX_IDLE),
-      .chip_ok    (tag_pipe[5].track),
-      .near_hit   (near_hit),
-      .near_index (near_index),
-      .y          (y),
-      .close      (cfo_close),
-      .window     (cfo_window),
-      .coarse_load(front_ctrl.coarse_load),
-      .coarse_freq(front_ctrl.coarse_freq)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (acq.detect),
+      .active        (tracking && !rise),
+      .code_len      (setup.code_len),
+      .delta_log2    (setup.delta_log2),
+      .cfo_pairs     (setup.cfo_pairs),
+      .base_clear    (frame.state == RX_IDLE),
+      .chip_ok       (tag_pipe[5].track),
+      .near_hit      (near_hit),
+      .near_index    (near_index),
+      .y             (y),
+      .close         (cfo_close),
+      .window        (cfo_window),
+      .coarse_load   (front_ctrl.coarse_load),
+      .coarse_freq   (front_ctrl.coarse_freq),
+      .search_take   (state == ACQ_SEARCH),
+      .search_mult   (setup.thresh_mult),
+      .search_noise  (test_noise),
+      .search_product(test_product)
   );
 
   assign csr.coarse_freq = front_ctrl.coarse_freq;

@@ -18,7 +18,13 @@ module eu_acq_cfo
     input logic close,
     input logic [WINDOW_W-1:0] window,
     output logic coarse_load,
-    output nco_freq_t coarse_freq
+    output nco_freq_t coarse_freq,
+
+    // MULTIPLIER LENT TO THE SEARCH
+    input logic search_take,  // state is search
+    input logic [THRESH_W-1:0] search_mult,
+    input logic [NOISE_W-1:0] search_noise,
+    output logic [NOISE_W+THRESH_W-1:0] search_product
 );
 
   localparam int unsigned NEAR_OFFSETS = 3;  // offsets -1, 0 and +1
@@ -168,16 +174,24 @@ module eu_acq_cfo
 
   // SHARED MULTIPLIER
   // The angle comes at least 17 cycles after the last pair product, and the
-  // pair steps take the multiplier if the two should ever meet.
+  // pair steps take the multiplier if the two should ever meet. During the
+  // search the multiplier forms the detection threshold, and a coarse load
+  // is cancelled there anyway. The last pair steps of a dropped frame end
+  // long before the first window of the search.
   always_comb begin
     if (|pair_step) begin
       factor_a = ANGLE_W'(factor_now);
       factor_b = (RECIP_W + 1)'(factor_prev);
+    end else if (search_take) begin
+      factor_a = ANGLE_W'({1'b0, search_mult});
+      factor_b = (RECIP_W + 1)'({1'b0, search_noise});
     end else begin
       factor_a = angle;
       factor_b = $signed({1'b0, recip_q});
     end
   end
+
+  assign search_product = (NOISE_W + THRESH_W)'(product);
 
   always_ff @(posedge clk) begin
     recip_q  <= recip;

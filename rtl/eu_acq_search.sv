@@ -11,7 +11,6 @@ module eu_acq_search
     input sym_len_t sym_samples,
     input logic [CHIP_ADDR_W:0] sym_chips,
     input logic [PAIR_W-1:0] last_pair,
-    input logic [THRESH_W-1:0] thresh_mult,
     input logic [RUN_W-1:0] confirm_syms,
     input logic take,  // searched stream cycle at the magnitude output
     input logic primed,  // its correlator outputs are not forced to zero
@@ -20,7 +19,11 @@ module eu_acq_search
     input logic [PAIR_W-1:0] pair_next,  // pair count of the next stream cycle
     output logic hit,
     output sym_addr_t origin,
-    output logic [NOISE_W-1:0] mu
+    output logic [NOISE_W-1:0] mu,
+
+    // SHARED MULTIPLIER, one cycle from operand to product
+    output logic [NOISE_W-1:0] test_noise,
+    input logic [NOISE_W+THRESH_W-1:0] test_product  // thresh_mult times test_noise
 );
 
   localparam int unsigned NOISE_DIFF_W = NOISE_W + 2;
@@ -135,8 +138,17 @@ module eu_acq_search
     end
   end
 
+  // The multiplier of the carrier offset forms thresh_mult times the noise
+  // estimate, which it does not need during the search.
+  logic [MAG_W-1:0] eval_peak;
+  logic             eval_settled;
+
+  assign test_noise = noise;
+  assign pass       = eval_settled && TEST_W'({eval_peak, 8'h00}) > test_product;
+
   always_ff @(posedge clk) begin
-    pass          <= settled && TEST_W'({peak, 8'h00}) > TEST_W'(thresh_mult) * TEST_W'(noise);
+    eval_peak     <= peak;
+    eval_settled  <= settled;
     eval_pos      <= peak_pos;
     origin_offset <= SYM_LEN_W'(offset_raw);
     eval_noise    <= noise;
