@@ -448,7 +448,8 @@ the unit sums
 
 exactly (29 bits signed per rail). A pair comes once per symbol, so one
 multiplier forms its four products in four cycles and one adder accumulates
-them. The same multiplier later forms the NCO word.
+them. The same multiplier later forms the NCO word, and during the search it
+forms ``thresh_mult · n`` for the window test.
 
 We sum three offsets because a slip after detection moves the chip grid by
 one sample against the frame addresses, and the reference path then moves to
