@@ -68,7 +68,6 @@ module eu_acq_cfo
   localparam int unsigned PAIR_STEPS = 4;
 
   near_sum_t                        last;
-  near_sum_t                        pair_now;
   near_sum_t                        pair_prev;
   logic        [    PAIR_STEPS-1:0] pair_step;  // one-hot, product formed this cycle
   logic        [    PAIR_STEPS-1:0] sum_step;  // one-hot, product added this cycle
@@ -83,13 +82,12 @@ module eu_acq_cfo
   always_ff @(posedge clk) begin
     if (take) begin
       last      <= sample;
-      pair_now  <= sample;
       pair_prev <= last;
     end
   end
 
   always_comb begin
-    factor_now  = pair_step[0] || pair_step[3] ? pair_now.i : pair_now.q;
+    factor_now  = pair_step[0] || pair_step[3] ? last.i : last.q;
     factor_prev = pair_step[0] || pair_step[2] ? pair_prev.i : pair_prev.q;
   end
 

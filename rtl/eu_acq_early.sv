@@ -95,63 +95,54 @@ module eu_acq_early
   // SHARES
   // Each chip lane adds its magnitudes to its own share of every sum, so a
   // share store takes one write a cycle and sits in a register file. A sum is
-  // the saturated total of its two shares. Each lane reads both shares of its
-  // slot from its own copies, one cycle ahead of the magnitude.
-  logic [    SHARES-1:0][EARLY_SLOTS-1:0]                  share_set;
-  logic [    SHARES-1:0]                                   share_write;
-  logic [    SHARES-1:0][EARLY_SUM_W-1:0]                  share_new;
-  logic [CHIP_LANES-1:0][     SHARES-1:0][EARLY_SUM_W-1:0] share_read;
-  logic [CHIP_LANES-1:0][     SHARES-1:0]                  share_read_set;
-  logic [CHIP_LANES-1:0][     SHARES-1:0]                  share_bypass;
-  logic [    SHARES-1:0][EARLY_SUM_W-1:0]                  share_last;
-  logic [CHIP_LANES-1:0][     SHARES-1:0][EARLY_SUM_W-1:0] share_old;
+  // the saturated total of its two shares. Each lane reads its own share of
+  // its slot one cycle ahead of the magnitude.
+  logic [SHARES-1:0][EARLY_SLOTS-1:0] share_set;
+  logic [SHARES-1:0]                  share_write;
+  logic [SHARES-1:0][EARLY_SUM_W-1:0] share_new;
+  logic [SHARES-1:0][EARLY_SUM_W-1:0] share_read;
+  logic [SHARES-1:0]                  share_read_set;
+  logic [SHARES-1:0]                  share_bypass;
+  logic [SHARES-1:0][EARLY_SUM_W-1:0] share_last;
+  logic [SHARES-1:0][EARLY_SUM_W-1:0] share_old;
 
-  for (genvar c = 0; c < CHIP_LANES; c++) begin : g_reader
-    for (genvar k = 0; k < SHARES; k++) begin : g_share
-      eu_ram_1r1w #(
-          .DEPTH(EARLY_SLOTS),
-          .WIDTH(EARLY_SUM_W)
-      ) u_ram (
-          .clk         (clk),
-          .write_enable(share_write[k]),
-          .write_addr  (slot[k]),
-          .write_data  (share_new[k]),
-          .write_mask  ('1),
-          .read_enable (early_a[c]),
-          .read_addr   (slot_ahead[c]),
-          .read_data   (share_read[c][k])
-      );
-    end
+  for (genvar k = 0; k < SHARES; k++) begin : g_share
+    eu_ram_1r1w #(
+        .DEPTH(EARLY_SLOTS),
+        .WIDTH(EARLY_SUM_W)
+    ) u_ram (
+        .clk         (clk),
+        .write_enable(share_write[k]),
+        .write_addr  (slot[k]),
+        .write_data  (share_new[k]),
+        .write_mask  ('1),
+        .read_enable (early_a[k]),
+        .read_addr   (slot_ahead[k]),
+        .read_data   (share_read[k])
+    );
   end
 
   // A read in the cycle of a write to the same slot returns the old share,
   // so the new share is passed on to the next cycle.
   always_ff @(posedge clk) begin
-    for (int c = 0; c < CHIP_LANES; c++) begin
-      for (int k = 0; k < SHARES; k++) begin
-        share_read_set[c][k] <= !start && share_set[k][slot_ahead[c]];
-        share_bypass[c][k]   <= !start && share_write[k] && slot[k] == slot_ahead[c];
-      end
+    for (int k = 0; k < SHARES; k++) begin
+      share_read_set[k] <= !start && share_set[k][slot_ahead[k]];
+      share_bypass[k]   <= !start && share_write[k] && slot[k] == slot_ahead[k];
     end
     share_last <= share_new;
   end
 
   always_comb begin
-    for (int c = 0; c < CHIP_LANES; c++) begin
-      for (int k = 0; k < SHARES; k++) begin
-        if (share_bypass[c][k]) begin
-          share_old[c][k] = share_last[k];
-        end else if (share_read_set[c][k]) begin
-          share_old[c][k] = share_read[c][k];
-        end else begin
-          share_old[c][k] = '0;
-        end
-      end
-    end
-
     for (int k = 0; k < SHARES; k++) begin
+      if (share_bypass[k]) begin
+        share_old[k] = share_last[k];
+      end else if (share_read_set[k]) begin
+        share_old[k] = share_read[k];
+      end else begin
+        share_old[k] = '0;
+      end
       share_write[k] = chip_ok && early_b[k];
-      share_new[k]   = saturate_sum(RAISED_W'(share_old[k][k]) + RAISED_W'(mag[k]));
+      share_new[k]   = saturate_sum(RAISED_W'(share_old[k]) + RAISED_W'(mag[k]));
     end
   end
 
@@ -168,7 +159,7 @@ module eu_acq_early
   end
 
   // SCAN COPIES
-  // The scan reads four slots a cycle, so each share has a copy of its own in
+  // The scan reads four slots a cycle, so each share has a second copy in
   // two banks of two slots a row. The copies take the same writes as the lane
   // copies.
   logic [ SHARES-1:0][     BANKS-1:0]                 scan_write;

@@ -601,14 +601,14 @@ module eu_acq_rake
       logic signed [WEIGHT_DIFF_W-1:0] step_i;
       logic signed [WEIGHT_DIFF_W-1:0] step_q;
       s = {1'b0, write_row, LANE_IDX_W'(b)};
-      target_i = WEIGHT_DIFF_W'(lane_kept[b].i) <<< WEIGHT_FRAC_W;
-      target_q = WEIGHT_DIFF_W'(lane_kept[b].q) <<< WEIGHT_FRAC_W;
-      if (update_neg) begin
-        target_i = -target_i;
-        target_q = -target_q;
-      end
-      step_i = (target_i - WEIGHT_DIFF_W'(lane_weight[b].i)) >>> update_gear;
-      step_q = (target_q - WEIGHT_DIFF_W'(lane_weight[b].q)) >>> update_gear;
+      // A negative decision inverts the target and adds one with the weight
+      // difference, so no separate negation sits in the path.
+      target_i = (WEIGHT_DIFF_W'(lane_kept[b].i) <<< WEIGHT_FRAC_W) ^ {WEIGHT_DIFF_W{update_neg}};
+      target_q = (WEIGHT_DIFF_W'(lane_kept[b].q) <<< WEIGHT_FRAC_W) ^ {WEIGHT_DIFF_W{update_neg}};
+      step_i = (target_i + $signed(WEIGHT_DIFF_W'(update_neg)) -
+                WEIGHT_DIFF_W'(lane_weight[b].i)) >>> update_gear;
+      step_q = (target_q + $signed(WEIGHT_DIFF_W'(update_neg)) -
+                WEIGHT_DIFF_W'(lane_weight[b].q)) >>> update_gear;
       lane_next[b].i = WEIGHT_W'(WEIGHT_DIFF_W'(lane_weight[b].i) + step_i);
       lane_next[b].q = WEIGHT_W'(WEIGHT_DIFF_W'(lane_weight[b].q) + step_q);
       lane_write[b] = write_go && update_go && s >= span_low && s <= span_high;

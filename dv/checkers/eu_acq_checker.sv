@@ -22,12 +22,12 @@ module eu_acq_checker
     input weight_t    [ CHIP_LANES-1:0] rake_weight,
 
     // EARLY SUM LANES
-    input logic                                                            early_start,
-    input logic                                                            early_ok,
-    input logic [CHIP_LANES-1:0]                                           early_lane,
-    input logic [CHIP_LANES-1:0][$clog2(EARLY_SLOTS)-1:0]                  early_slot,
-    input logic [CHIP_LANES-1:0][              MAG_W-1:0]                  early_mag,
-    input logic [CHIP_LANES-1:0][         CHIP_LANES-1:0][EARLY_SUM_W-1:0] early_shares,
+    input logic                                           early_start,
+    input logic                                           early_ok,
+    input logic [CHIP_LANES-1:0]                          early_lane,
+    input logic [CHIP_LANES-1:0][$clog2(EARLY_SLOTS)-1:0] early_slot,
+    input logic [CHIP_LANES-1:0][              MAG_W-1:0] early_mag,
+    input logic [CHIP_LANES-1:0][        EARLY_SUM_W-1:0] early_shares,
 
     // EARLY SCAN
     input logic [$clog2(EARLY_SLOTS)-3:0]                       scan_group,
@@ -191,14 +191,28 @@ module eu_acq_checker
     end
   end
 
+  // Each lane must read its own share as the plain per-lane sum of its slot.
+  logic [CHIP_LANES-1:0][EARLY_SUM_W-1:0] share_shadow[EARLY_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || early_start) begin
+      for (int s = 0; s < EARLY_SLOTS; s++) begin
+        share_shadow[s] <= '0;
+      end
+    end else if (early_ok) begin
+      for (int c = 0; c < CHIP_LANES; c++) begin
+        if (early_lane[c]) begin
+          share_shadow[early_slot[c]][c] <=
+              add_saturated(share_shadow[early_slot[c]][c], (EARLY_SUM_W + 1)'(early_mag[c]));
+        end
+      end
+    end
+  end
+
   for (genvar c = 0; c < CHIP_LANES; c++) begin : g_early_lane
-    logic [EARLY_SUM_W-1:0] share_total;
-
-    assign share_total = add_saturated(early_shares[c][0], (EARLY_SUM_W + 1)'(early_shares[c][1]));
-
     a_early_shares :
     assert property (@(posedge clk) disable iff (!rst_n)
-        early_ok && early_lane[c] |-> share_total == sum_shadow[early_slot[c]]);
+        early_ok && early_lane[c] |-> early_shares[c] == share_shadow[early_slot[c]][c]);
   end
 
   // The comparison must find the totals of its group as the sums stood at
