@@ -565,11 +565,10 @@ the shares of the early sums sit in register-file macros behind
      - 32 rows of two outputs (44 bits)
      - ``fakeregfile_32x46``
      - one masked write by the capturing lane, one row read by the sweep
-   * - early sum shares, two lane copies of each share
+   * - early sum shares, lane copy of each share
      - 64 shares of 24 bits
      - ``fakeregfile_64x64``, 24 of 64 bits used
-     - one read by the lane that owns the copy, one write by the lane that
-       owns the share
+     - one read and one write by the lane that owns the share
    * - early sum shares, scan copy of each share in two banks
      - 16 rows of two shares (48 bits) per bank
      - ``fakeregfile_64x64``, rows 16 to 63 unused
@@ -592,11 +591,10 @@ Each chip lane adds its magnitudes to its own share of every early sum, so
 a share store takes one write a cycle. The sum is the total of the two
 shares, saturated. Both shares saturate on their own, and because every
 magnitude is positive the saturated total equals the saturated sum. Each lane
-reads both shares of its slot from its own two copies one cycle before the
-magnitude arrives, and a share written in the cycle of the read is passed
-on directly.
+reads its own share of its slot one cycle before the magnitude arrives, and a
+share written in the cycle of the read is passed on directly.
 
-The comparison reads a third copy of each share. Offset e sits in bank
+The comparison reads a second copy of each share. Offset e sits in bank
 ``b``, row ``g`` and half ``h`` of that copy, with ``e − 1 = 4g + 2b + h``,
 so one read of both banks of both shares gives the group of four offsets
 compared in the next cycle. The share flags are sampled in the cycle of the
