@@ -620,8 +620,8 @@ Area
 ----
 
 ``make synth-acq`` maps the unit on ASAP7 with the hierarchy kept, the way
-``make synth`` maps it inside the top, and counts 81,964 cells. The unit is
-over the budget of 60,000 cells (see the known issues).
+``make synth`` maps it inside the top, and counts 59,403 cells (7,611
+flops), below the budget of 60,000 cells.
 
 .. list-table::
    :header-rows: 1
@@ -629,24 +629,28 @@ over the budget of 60,000 cells (see the known issues).
    * - module
      - cells
    * - ``eu_acq_corr``
-     - 28,793
+     - 24,690
    * - ``eu_acq_rake`` (with its five macros)
-     - 19,268
-   * - ``eu_acq_early`` (with its four macros)
-     - 16,190
+     - 15,237
+   * - ``eu_acq_early`` (with its six macros)
+     - 5,250
    * - ``eu_acq_cfo``, ``eu_acq_cordic``, ``eu_acq_recip``
-     - 9,343
+     - 6,795
    * - ``eu_acq`` with ``eu_acq_mag``
-     - 6,185
+     - 5,904
    * - ``eu_acq_search``
-     - 2,185
+     - 1,527
 
-The correlator holds the 512-chip delay line (4,096 flops), the tap choice by
-δ and four adder trees of 128 terms. The rake is mostly its two pairs of
-11 × 16 products and its two pairs of squares per chip lane. A square sums
-only the partial products on and above the diagonal, of ``|H| − 1`` for a
-negative rail, and adds ``2(|H| − 1) + 1`` to complete it. In the early sums,
-the flop store with its two write lanes and the 16-wide comparison is left.
+The correlator holds the 512-chip delay line (4,096 flops) and four adder
+trees of 128 terms. The rake is mostly its two pairs of 11 × 11 products
+and its two squares per chip lane. A square sums only the partial products
+on and above the diagonal, of ``|w| − 1`` for a negative rail, and adds
+``2(|w| − 1) + 1`` to complete it. The code shift by L in ``eu_acq`` takes
+about 2,900 cells.
+
+The margin is small. Between runs of ``make synth-acq`` the count of a
+module moved by up to about 600 cells with no change to its own source, so a
+small change anywhere in the unit can take it over the budget again.
 
 Limits
 ------
