@@ -645,8 +645,7 @@ The correlator holds the 512-chip delay line (4,096 flops) and four adder
 trees of 128 terms. The rake is mostly its two pairs of 11 × 11 products
 and its two squares per chip lane. A square sums only the partial products
 on and above the diagonal, of ``|w| − 1`` for a negative rail, and adds
-``2(|w| − 1) + 1`` to complete it. The code shift by L in ``eu_acq`` takes
-about 2,900 cells.
+``2(|w| − 1) + 1`` to complete it.
 
 The margin is small. Between runs of ``make synth-acq`` the count of a
 module moved by up to about 600 cells with no change to its own source, so a
