@@ -44,8 +44,8 @@ module eu_acq_early
 
   // A sum passes when 16 G >= T, that is G >= ceil(T / 16), so the scan works
   // in sum units. The saturated total of two shares passes exactly when the
-  // plain total does and ceil(T / 16) is within the sum range, so no lane
-  // forms the saturated total.
+  // plain total does and ceil(T / 16) is within the sum range, so the scan
+  // never forms the saturated total.
   function automatic logic crosses(logic [EARLY_SUM_W-1:0] share_0, logic [EARLY_SUM_W-1:0] share_1,
                                    logic signed [UNITS_W-1:0] threshold);
     logic signed [UNITS_W:0] margin;
