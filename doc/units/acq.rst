@@ -138,8 +138,8 @@ cycles are tracked. A window closed by a chip from before the rise therefore
 still gives its soft value and early estimate at the usual latency, up to
 seven and ``10 + ceil(max(E, 1)/4)`` cycles after the rise, when the state is
 already search. The frame timer takes soft values only in ``RX_PREAMBLE``, so
-it ignores them. The coarse load is the one output that a rise cancels (see Coarse carrier
-offset).
+it ignores them. The coarse load is the one output that a rise cancels (see
+Coarse carrier offset).
 
 Chips
 -----
