@@ -35,6 +35,9 @@ module eu_acq
       code_reversed[2*r+:2] = csr.code[CORR_TAPS-1-r];
     end
 
+    // The correlator registers the trits that it takes from the code, so
+    // the code is not registered here.
+    coef        = code_reversed >> (2 * (CORR_TAPS - int'(csr.frame_cfg.code_len)));
     delta       = SETUP_W'(1) << csr.frame_cfg.delta_log2;
     sym_chips   = SETUP_W'(csr.frame_cfg.sym_samples >> 1);
     after_limit = delta + SETUP_W'(RAKE_AFTER_SLACK);
@@ -66,7 +69,6 @@ module eu_acq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       setup <= '0;
-      coef  <= '0;
     end else begin
       setup.code_len <= csr.frame_cfg.code_len;
       setup.delta_log2 <= csr.frame_cfg.delta_log2;
@@ -82,7 +84,6 @@ module eu_acq
       setup.rake_before <= RAKE_W'(rake_before);
       setup.rake_after <= RAKE_W'(rake_after);
       setup.early_span <= early_span;
-      coef <= code_reversed >> (2 * (CORR_TAPS - int'(csr.frame_cfg.code_len)));
     end
   end
 
@@ -232,7 +233,9 @@ module eu_acq
   );
 
   // SEARCH
-  logic [NOISE_W-1:0] mu;
+  logic [         NOISE_W-1:0] mu;
+  logic [         NOISE_W-1:0] test_noise;
+  logic [NOISE_W+THRESH_W-1:0] test_product;
 
   eu_acq_search u_search (
       .clk         (clk),
@@ -243,7 +246,6 @@ module eu_acq
       .sym_samples (setup.sym_samples),
       .sym_chips   (setup.sym_chips),
       .last_pair   (setup.last_pair),
-      .thresh_mult (setup.thresh_mult),
       .confirm_syms(setup.confirm_syms),
       .take        (tag_pipe[TAG_STAGES].search),
       .primed      (tag_pipe[TAG_STAGES].primed),
@@ -252,84 +254,92 @@ module eu_acq
       .pair_next   (pair_next),
       .hit         (hit),
       .origin      (origin),
-      .mu          (mu)
+      .mu          (mu),
+      .test_noise  (test_noise),
+      .test_product(test_product)
   );
 
   // RAKE
-  logic                                tracking;
-  logic                                cfo_close;
-  logic  [  WINDOW_W-1:0]              cfo_window;
-  corr_t                               unused_rake_sample;
-  logic  [CHIP_LANES-1:0]              early_hit;
-  logic  [CHIP_LANES-1:0][EARLY_W-1:0] early_offset;
-  logic  [CHIP_LANES-1:0]              ref_hit;
+  logic                                  tracking;
+  logic                                  cfo_close;
+  logic [  WINDOW_W-1:0]                 cfo_window;
+  logic [CHIP_LANES-1:0]                 early_hit;
+  logic [CHIP_LANES-1:0][SPAN_IDX_W-1:0] early_slot;
+  logic [CHIP_LANES-1:0]                 ref_hit;
+  logic [CHIP_LANES-1:0]                 near_hit;
+  logic [CHIP_LANES-1:0][           1:0] near_index;
 
   assign tracking = state == ACQ_TRACK;
 
   eu_acq_rake u_rake (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (acq.detect),
-      .sym_samples (setup.sym_samples),
-      .sym_chips   (setup.sym_chips),
-      .ref_addr    (setup.ref_addr),
-      .rake_before (setup.rake_before),
-      .rake_after  (setup.rake_after),
-      .early_span  (setup.early_span),
-      .cfo_pairs   (setup.cfo_pairs),
-      .frame       (frame),
-      .chip_ok     (tag_pipe[5].track),
-      .y           (y),
-      .soft_valid  (acq.soft_valid),
-      .soft_sym    (acq.soft_sym),
-      .soft_re     (acq.soft_re),
-      .soft_im     (acq.soft_im),
-      .amplitude   (acq.amplitude),
-      .cfo_close   (cfo_close),
-      .cfo_window  (cfo_window),
-      .cfo_sample  (unused_rake_sample),
-      .early_hit   (early_hit),
-      .early_offset(early_offset),
-      .ref_hit     (ref_hit)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (acq.detect),
+      .sym_samples(setup.sym_samples),
+      .sym_chips  (setup.sym_chips),
+      .ref_addr   (setup.ref_addr),
+      .rake_before(setup.rake_before),
+      .rake_after (setup.rake_after),
+      .early_span (setup.early_span),
+      .cfo_pairs  (setup.cfo_pairs),
+      .frame      (frame),
+      .chip_ok    (tag_pipe[5].track),
+      .y          (y),
+      .soft_valid (acq.soft_valid),
+      .soft_sym   (acq.soft_sym),
+      .soft_re    (acq.soft_re),
+      .soft_im    (acq.soft_im),
+      .amplitude  (acq.amplitude),
+      .cfo_close  (cfo_close),
+      .cfo_window (cfo_window),
+      .near_hit   (near_hit),
+      .near_index (near_index),
+      .early_hit  (early_hit),
+      .early_slot (early_slot),
+      .ref_hit    (ref_hit)
   );
 
   // COARSE CARRIER OFFSET
   eu_acq_cfo u_cfo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (acq.detect),
-      .active     (tracking && !rise),
-      .code_len   (setup.code_len),
-      .delta_log2 (setup.delta_log2),
-      .cfo_pairs  (setup.cfo_pairs),
-      .base_clear (frame.state == RX_IDLE),
-      .ref_addr   (setup.ref_addr),
-      .frame      (frame),
-      .chip_ok    (tag_pipe[5].track),
-      .y          (y),
-      .close      (cfo_close),
-      .window     (cfo_window),
-      .coarse_load(front_ctrl.coarse_load),
-      .coarse_freq(front_ctrl.coarse_freq)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (acq.detect),
+      .active        (tracking && !rise),
+      .code_len      (setup.code_len),
+      .delta_log2    (setup.delta_log2),
+      .cfo_pairs     (setup.cfo_pairs),
+      .base_clear    (frame.state == RX_IDLE),
+      .chip_ok       (tag_pipe[5].track),
+      .near_hit      (near_hit),
+      .near_index    (near_index),
+      .y             (y),
+      .close         (cfo_close),
+      .window        (cfo_window),
+      .coarse_load   (front_ctrl.coarse_load),
+      .coarse_freq   (front_ctrl.coarse_freq),
+      .search_take   (state == ACQ_SEARCH),
+      .search_mult   (setup.thresh_mult),
+      .search_noise  (test_noise),
+      .search_product(test_product)
   );
 
   assign csr.coarse_freq = front_ctrl.coarse_freq;
 
   // EARLY FIRST PATH
   eu_acq_early u_early (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (acq.detect),
-      .early_span  (setup.early_span),
-      .mu          (mu),
-      .early_hit   (early_hit),
-      .early_offset(early_offset),
-      .ref_hit     (ref_hit),
-      .chip_ok     (tag_pipe[TAG_STAGES].track),
-      .mag         (mag),
-      .close       (acq.soft_valid),
-      .early_valid (acq.early_valid),
-      .early_chips (acq.early_chips)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (acq.detect),
+      .early_span (setup.early_span),
+      .mu         (mu),
+      .early_hit  (early_hit),
+      .early_slot (early_slot),
+      .ref_hit    (ref_hit),
+      .chip_ok    (tag_pipe[TAG_STAGES].track),
+      .mag        (mag),
+      .close      (acq.soft_valid),
+      .early_valid(acq.early_valid),
+      .early_chips(acq.early_chips)
   );
 
   assign csr.early_chips = acq.early_chips;

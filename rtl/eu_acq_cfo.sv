@@ -11,61 +11,28 @@ module eu_acq_cfo
     input delta_log2_t delta_log2,
     input logic [CFO_PAIRS_W-1:0] cfo_pairs,
     input logic base_clear,  // frame timer idle
-    input sym_addr_t ref_addr,
-    eu_frame_if.snk frame,
     input logic chip_ok,  // tracked stream cycle at the correlator output
+    input logic [CHIP_LANES-1:0] near_hit,  // offset -1, 0 or +1
+    input logic [CHIP_LANES-1:0][1:0] near_index,  // offset + 1
     input corr_t [CHIP_LANES-1:0] y,
     input logic close,
     input logic [WINDOW_W-1:0] window,
     output logic coarse_load,
-    output nco_freq_t coarse_freq
+    output nco_freq_t coarse_freq,
+
+    // MULTIPLIER LENT TO THE SEARCH
+    input logic search_take,  // state is search
+    input logic [THRESH_W-1:0] search_mult,
+    input logic [NOISE_W-1:0] search_noise,
+    output logic [NOISE_W+THRESH_W-1:0] search_product
 );
 
   localparam int unsigned NEAR_OFFSETS = 3;  // offsets -1, 0 and +1
   localparam int unsigned NEAR_W = CORR_W + 2;
-  localparam int unsigned REL_W = SYM_ADDR_W + 1;
-  localparam int unsigned NEAR_STAGES = 3;  // timebase to correlator output
-
-  typedef struct packed {
-    logic       hit;
-    logic [1:0] index;  // offset + 1
-  } near_t;
-
   typedef struct packed {
     logic signed [NEAR_W-1:0] q;
     logic signed [NEAR_W-1:0] i;
   } near_sum_t;
-
-  // CHIPS NEAR THE REFERENCE PATH
-  // A_ref lies at least 9 below N - 4, so offsets -1 to +1 cover the addresses
-  // A_ref - 2 to A_ref + 3 without a wrap.
-  near_t [CHIP_LANES-1:0] near_in;
-  near_t [CHIP_LANES-1:0] near_pipe[NEAR_STAGES];
-
-  always_comb begin
-    for (int c = 0; c < CHIP_LANES; c++) begin
-      sym_addr_t               chip_addr;
-      logic signed [REL_W-1:0] rel;
-      chip_addr = frame.lane_valid[2*c] ? frame.addr[2*c] : frame.addr[2*c+1] - 1'b1;
-      rel = $signed(REL_W'(chip_addr)) - $signed(REL_W'(ref_addr)) + $signed(REL_W'(2));
-      near_in[c].hit = (frame.lane_valid[2*c] || frame.lane_valid[2*c+1]) && rel >= 0
-          && rel < $signed(REL_W'(2 * NEAR_OFFSETS));
-      near_in[c].index = 2'(rel >>> 1);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int k = 0; k < NEAR_STAGES; k++) begin
-        near_pipe[k] <= '0;
-      end
-    end else begin
-      near_pipe[0] <= near_in;
-      for (int k = 1; k < NEAR_STAGES; k++) begin
-        near_pipe[k] <= near_pipe[k-1];
-      end
-    end
-  end
 
   // KEPT OUTPUTS AND THEIR SUM
   corr_t     [NEAR_OFFSETS-1:0] near_kept;
@@ -76,8 +43,8 @@ module eu_acq_cfo
     near_next = near_kept;
     if (chip_ok) begin
       for (int c = 0; c < CHIP_LANES; c++) begin
-        if (near_pipe[NEAR_STAGES-1][c].hit) begin
-          near_next[near_pipe[NEAR_STAGES-1][c].index] = y[c];
+        if (near_hit[c]) begin
+          near_next[near_index[c]] = y[c];
         end
       end
     end
@@ -95,41 +62,63 @@ module eu_acq_cfo
   end
 
   // SYMBOL PAIR PRODUCTS
-  near_sum_t                       last;
-  logic signed [CFO_PRODUCT_W-1:0] prod_ii;
-  logic signed [CFO_PRODUCT_W-1:0] prod_qq;
-  logic signed [CFO_PRODUCT_W-1:0] prod_qi;
-  logic signed [CFO_PRODUCT_W-1:0] prod_iq;
-  logic                            pair_go;
-  logic                            pair_last;
-  logic                            take;
+  // A pair comes once per symbol, so one multiplier forms its four products
+  // in turn: ii and qq into the real sum, qi and iq into the imaginary one.
+  // The same multiplier later forms the NCO word.
+  localparam int unsigned PAIR_STEPS = 4;
+
+  near_sum_t                        last;
+  near_sum_t                        pair_prev;
+  logic        [    PAIR_STEPS-1:0] pair_step;  // one-hot, product formed this cycle
+  logic        [    PAIR_STEPS-1:0] sum_step;  // one-hot, product added this cycle
+  logic                             pair_last;
+  logic                             take;
+  logic signed [        NEAR_W-1:0] factor_now;
+  logic signed [        NEAR_W-1:0] factor_prev;
+  logic signed [FREQ_PRODUCT_W-1:0] product;
 
   assign take = close && active && window <= WINDOW_W'(cfo_pairs);
 
   always_ff @(posedge clk) begin
     if (take) begin
-      last <= sample;
+      last      <= sample;
+      pair_prev <= last;
     end
-    prod_ii <= CFO_PRODUCT_W'(sample.i) * CFO_PRODUCT_W'(last.i);
-    prod_qq <= CFO_PRODUCT_W'(sample.q) * CFO_PRODUCT_W'(last.q);
-    prod_qi <= CFO_PRODUCT_W'(sample.q) * CFO_PRODUCT_W'(last.i);
-    prod_iq <= CFO_PRODUCT_W'(sample.i) * CFO_PRODUCT_W'(last.q);
+  end
+
+  always_comb begin
+    factor_now  = pair_step[0] || pair_step[3] ? last.i : last.q;
+    factor_prev = pair_step[0] || pair_step[2] ? pair_prev.i : pair_prev.q;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      pair_go   <= 1'b0;
+      pair_step <= '0;
+      sum_step  <= '0;
       pair_last <= 1'b0;
     end else begin
-      pair_go   <= take && window != '0;
-      pair_last <= take && window == WINDOW_W'(cfo_pairs);
+      pair_step <= {pair_step[PAIR_STEPS-2:0], take && window != '0};
+      sum_step  <= pair_step;
+      if (take) begin
+        pair_last <= window == WINDOW_W'(cfo_pairs);
+      end
     end
   end
 
   // PAIR SUM
+  // One adder serves both sums, because one product arrives a cycle.
   logic signed [CFO_SUM_W-1:0] sum_re;
   logic signed [CFO_SUM_W-1:0] sum_im;
+  logic signed [CFO_SUM_W-1:0] sum_next;
   logic                        angle_go;
+
+  always_comb begin
+    logic signed [CFO_SUM_W-1:0] sum_old;
+    logic                        negate;
+    sum_old  = (sum_step[2] || sum_step[3]) ? sum_im : sum_re;
+    negate   = sum_step[3];
+    sum_next = sum_old + (CFO_SUM_W'(product) ^ {CFO_SUM_W{negate}}) + CFO_SUM_W'(negate);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
@@ -137,10 +126,12 @@ module eu_acq_cfo
       sum_im   <= '0;
       angle_go <= 1'b0;
     end else begin
-      angle_go <= pair_go && pair_last;
-      if (pair_go) begin
-        sum_re <= sum_re + CFO_SUM_W'(prod_ii) + CFO_SUM_W'(prod_qq);
-        sum_im <= sum_im + CFO_SUM_W'(prod_qi) - CFO_SUM_W'(prod_iq);
+      angle_go <= sum_step[PAIR_STEPS-1] && pair_last;
+      if (sum_step[0] || sum_step[1]) begin
+        sum_re <= sum_next;
+      end
+      if (sum_step[2] || sum_step[3]) begin
+        sum_im <= sum_next;
       end
     end
   end
@@ -162,8 +153,9 @@ module eu_acq_cfo
   // NCO WORD THROUGH THE RECIPROCAL OF N
   logic        [       RECIP_W-1:0] recip;
   logic        [       RECIP_W-1:0] recip_q;
-  logic signed [FREQ_PRODUCT_W-1:0] freq_product;
   logic signed [FREQ_PRODUCT_W-1:0] freq_round;
+  logic signed [       ANGLE_W-1:0] factor_a;
+  logic signed [         RECIP_W:0] factor_b;
   nco_freq_t                        residual;
   nco_freq_t                        base;
   logic                             product_go;
@@ -176,12 +168,33 @@ module eu_acq_cfo
   );
 
   assign freq_shift = 5'(12) + 5'(delta_log2);
-  assign freq_round = freq_product + (FREQ_PRODUCT_W'(1) <<< (freq_shift - 1'b1));
+  assign freq_round = product + (FREQ_PRODUCT_W'(1) <<< (freq_shift - 1'b1));
+
+  // SHARED MULTIPLIER
+  // The angle comes at least 17 cycles after the last pair product, and the
+  // pair steps take the multiplier if the two should ever meet. During the
+  // search the multiplier forms the detection threshold, and a coarse load
+  // is cancelled there anyway. The last pair steps of a dropped frame end
+  // long before the first window of the search.
+  always_comb begin
+    if (|pair_step) begin
+      factor_a = ANGLE_W'(factor_now);
+      factor_b = (RECIP_W + 1)'(factor_prev);
+    end else if (search_take) begin
+      factor_a = ANGLE_W'({1'b0, search_mult});
+      factor_b = (RECIP_W + 1)'({1'b0, search_noise});
+    end else begin
+      factor_a = angle;
+      factor_b = $signed({1'b0, recip_q});
+    end
+  end
+
+  assign search_product = (NOISE_W + THRESH_W)'(product);
 
   always_ff @(posedge clk) begin
-    recip_q      <= recip;
-    freq_product <= FREQ_PRODUCT_W'(angle) * FREQ_PRODUCT_W'($signed({1'b0, recip_q}));
-    residual     <= NCO_W'(freq_round >>> freq_shift);
+    recip_q  <= recip;
+    product  <= FREQ_PRODUCT_W'(factor_a) * FREQ_PRODUCT_W'(factor_b);
+    residual <= NCO_W'(freq_round >>> freq_shift);
   end
 
   always_ff @(posedge clk) begin

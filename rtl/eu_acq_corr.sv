@@ -22,6 +22,7 @@ module eu_acq_corr
   localparam int unsigned COUNT_GROUPS = CORR_TAPS / COUNT_GROUP_TAPS;
   localparam int unsigned GROUP_COUNT_W = $clog2(COUNT_GROUP_TAPS + 1);
   localparam int unsigned COUNT_W = $clog2(CORR_TAPS + 1);
+  localparam int unsigned TERM_OFFSET = 2 ** (CHIP_SUM_W - 1);
 
   // DELAY LINE
   // Entry 0 holds the latest chip. Datapath only, so it is not reset.
@@ -32,51 +33,78 @@ module eu_acq_corr
   end
 
   // TAP SELECTION
-  // Output o belongs to the chip at line[o], so the later chip (line[0]) is lane 1.
-  // A zero trit clears the select of its tap. A negative trit takes the ones'
-  // complement of its chip, and the count of negative trits added at the
-  // output completes the negation.
+  // Output o belongs to the chip at line[o], so the later chip (line[0]) is
+  // lane 1, and each lane reads every other entry of the line. Term t of a
+  // lane reads the lane's chip t cycles back, or, for an odd t at a spacing
+  // above 2, the chip 127 + t cycles back, which covers every position that
+  // some spacing needs with at most two sources a term. The code trit of
+  // each term is chosen by the spacing and registered, because the code is
+  // static while it is used.
   localparam int unsigned SPACINGS = 5;  // delta = 2 to 32
+  localparam int unsigned HISTORY = DELAY_CHIPS / CHIP_LANES;
+  localparam int unsigned FAR_BASE = CORR_TAPS - 1;
 
-  logic [SPACINGS-1:0] pick[CORR_TAPS];
-  logic                flip[CORR_TAPS];
+  trit_t [CORR_TAPS-1:0] trit;
+  logic  [CORR_TAPS-1:0] near_on;
+  logic  [CORR_TAPS-1:0] far_on;
+  logic  [CORR_TAPS-1:0] flip;
 
-  for (genvar r = 0; r < CORR_TAPS; r++) begin : g_pick
+  for (genvar t = 0; t < CORR_TAPS; t++) begin : g_trit
     always_comb begin
-      logic keep;
-      flip[r] = coef[r] == TRIT_NEG;
-      keep = coef[r] == TRIT_POS || flip[r];
+      trit[t] = TRIT_ZERO;
       for (int k = 0; k < SPACINGS; k++) begin
-        pick[r][k] = keep && delta_log2 == 3'(k + 1) && (2 << k) * r < DELAY_CHIPS;
+        int unsigned cycles;
+        int unsigned back;
+        cycles = 1 << k;
+        back   = (k > 0 && t % 2 == 1) ? FAR_BASE + t : t;
+        if (delta_log2 == 3'(k + 1) && back % cycles == 0 && back / cycles < CORR_TAPS
+            && back < HISTORY) begin
+          trit[t] = coef[back/cycles];
+        end
       end
     end
   end
 
-  logic signed [CHIP_SUM_W-1:0] term[CHIP_LANES][RAILS][CORR_TAPS];
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < CORR_TAPS; t++) begin
+      logic far;
+      far = delta_log2 > 3'd1 && t % 2 == 1;
+      flip[t]    <= trit[t] == TRIT_NEG;
+      near_on[t] <= (trit[t] == TRIT_POS || trit[t] == TRIT_NEG) && !far;
+      far_on[t]  <= (trit[t] == TRIT_POS || trit[t] == TRIT_NEG) && far;
+    end
+  end
+
+  // A negative trit takes the ones' complement of its chip, and the count of
+  // negative trits added at the output completes the negation. Every term
+  // enters the tree with its sign bit inverted, as an unsigned value 8 too
+  // high, so the tree needs no sign extension. The output takes 8 off for
+  // every term.
+  logic [CHIP_SUM_W-1:0] term[CHIP_LANES][RAILS][CORR_TAPS];
 
   for (genvar o = 0; o < CHIP_LANES; o++) begin : g_out
-    for (genvar r = 0; r < CORR_TAPS; r++) begin : g_tap
+    for (genvar t = 0; t < CORR_TAPS; t++) begin : g_tap
       localparam int unsigned Pos = CHIP_LANES - 1 - o;
+      localparam int unsigned Far = (t % 2 == 1) ? FAR_BASE + t : t;
 
       chip_t tap;
 
       always_comb begin
-        tap = '0;
-        for (int k = 0; k < SPACINGS; k++) begin
-          tap = tap | (line[(Pos+(2<<k)*r)%DELAY_CHIPS] & {$bits(chip_t) {pick[r][k]}});
-        end
-        term[o][0][r] = tap.i ^ {CHIP_SUM_W{flip[r]}};
-        term[o][1][r] = tap.q ^ {CHIP_SUM_W{flip[r]}};
+        tap = (line[Pos+2*t] & {$bits(chip_t) {near_on[t]}}) |
+            (line[Pos+2*Far] & {$bits(chip_t) {far_on[t]}});
+        term[o][0][t] = tap.i ^ {!flip[t], {(CHIP_SUM_W - 1) {flip[t]}}};
+        term[o][1][t] = tap.q ^ {!flip[t], {(CHIP_SUM_W - 1) {flip[t]}}};
       end
     end
   end
 
-  // NEGATIVE TRIT COUNT
-  // The code is static while it is used, so the count needs no alignment with the tree.
+  // OUTPUT OFFSET
+  // The count of negative trits less the offset of the terms. The code is
+  // static while it is used, so the offset needs no alignment with the tree.
   logic [GROUP_COUNT_W-1:0] group_count     [COUNT_GROUPS];
   logic [GROUP_COUNT_W-1:0] group_count_next[COUNT_GROUPS];
   logic [      COUNT_W-1:0] count_next;
-  logic [      COUNT_W-1:0] neg_count;
+  logic [       CORR_W-1:0] bias;
 
   always_comb begin
     for (int g = 0; g < COUNT_GROUPS; g++) begin
@@ -95,13 +123,13 @@ module eu_acq_corr
 
   always_ff @(posedge clk) begin
     group_count <= group_count_next;
-    neg_count   <= count_next;
+    bias <= CORR_W'(count_next) - CORR_W'(TERM_OFFSET * CORR_TAPS);
   end
 
   // ADDER TREE, TWO LEVELS A STAGE
-  logic signed [LEAF_W-1:0] leaf[CHIP_LANES][RAILS][LEAF_GROUPS];
-  logic signed [ MID_W-1:0] mid [CHIP_LANES][RAILS][ MID_GROUPS];
-  logic signed [ TOP_W-1:0] top [CHIP_LANES][RAILS][ TOP_GROUPS];
+  logic [LEAF_W-1:0] leaf[CHIP_LANES][RAILS][LEAF_GROUPS];
+  logic [ MID_W-1:0] mid [CHIP_LANES][RAILS][ MID_GROUPS];
+  logic [ TOP_W-1:0] top [CHIP_LANES][RAILS][ TOP_GROUPS];
 
   always_ff @(posedge clk) begin
     for (int o = 0; o < CHIP_LANES; o++) begin
@@ -126,8 +154,8 @@ module eu_acq_corr
   always_ff @(posedge clk) begin
     for (int o = 0; o < CHIP_LANES; o++) begin
       if (out_enable) begin
-        y[o].i <= CORR_W'(top[o][0][0]) + CORR_W'(top[o][0][1]) + CORR_W'(neg_count);
-        y[o].q <= CORR_W'(top[o][1][0]) + CORR_W'(top[o][1][1]) + CORR_W'(neg_count);
+        y[o].i <= CORR_W'(top[o][0][0]) + CORR_W'(top[o][0][1]) + bias;
+        y[o].q <= CORR_W'(top[o][1][0]) + CORR_W'(top[o][1][1]) + bias;
       end else begin
         y[o] <= '0;
       end

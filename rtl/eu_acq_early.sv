@@ -10,9 +10,9 @@ module eu_acq_early
     input logic [NOISE_W-1:0] mu,
 
     // CHIP CLASSES, with the correlator output
-    input logic [CHIP_LANES-1:0]              early_hit,
-    input logic [CHIP_LANES-1:0][EARLY_W-1:0] early_offset,
-    input logic [CHIP_LANES-1:0]              ref_hit,
+    input logic [CHIP_LANES-1:0]                          early_hit,
+    input logic [CHIP_LANES-1:0][$clog2(EARLY_SLOTS)-1:0] early_slot,  // e - 1
+    input logic [CHIP_LANES-1:0]                          ref_hit,
 
     // MAGNITUDES, two cycles later
     input logic                             chip_ok,
@@ -24,10 +24,16 @@ module eu_acq_early
 );
 
   localparam int unsigned SLOT_W = $clog2(EARLY_SLOTS);
-  localparam int unsigned GROUP_SLOTS = 16;  // slots compared per cycle
+  localparam int unsigned GROUP_SLOTS = 4;  // slots compared per cycle
   localparam int unsigned GROUPS = EARLY_SLOTS / GROUP_SLOTS;
   localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam int unsigned ROW_SLOTS = 2;
+  localparam int unsigned BANKS = GROUP_SLOTS / ROW_SLOTS;
+  localparam int unsigned SCAN_DEPTH = 64;  // register file shape, rows 16 to 63 unused
+  localparam int unsigned SCAN_ADDR_W = $clog2(SCAN_DEPTH);
+  localparam int unsigned SCAN_ROW_W = ROW_SLOTS * EARLY_SUM_W;
   localparam int unsigned RAISED_W = EARLY_SUM_W + 2;
+  localparam int unsigned UNITS_W = LEVEL_W - NOISE_FRAC_W;  // ceil(T / 16)
   localparam int unsigned SHARES = CHIP_LANES;
   localparam logic [EARLY_SUM_W-1:0] SUM_MAX = '1;
   localparam logic [FLOOR_W-1:0] FLOOR_MAX = '1;
@@ -36,23 +42,33 @@ module eu_acq_early
     return (value > RAISED_W'(SUM_MAX)) ? SUM_MAX : EARLY_SUM_W'(value);
   endfunction
 
+  // A sum passes when 16 G >= T, that is G >= ceil(T / 16), so the scan works
+  // in sum units. The saturated total of two shares passes exactly when the
+  // plain total does and ceil(T / 16) is within the sum range, so the scan
+  // never forms the saturated total.
+  function automatic logic crosses(logic [EARLY_SUM_W-1:0] share_0, logic [EARLY_SUM_W-1:0] share_1,
+                                   logic signed [UNITS_W-1:0] threshold);
+    logic signed [UNITS_W:0] margin;
+    margin = $signed((UNITS_W + 1)'(share_0)) + $signed((UNITS_W + 1)'(share_1)) -
+        (UNITS_W + 1)'(threshold);
+    return margin >= 0;
+  endfunction
+
   // ALIGN CLASSES WITH MAGNITUDES
-  logic [CHIP_LANES-1:0]              early_a;
-  logic [CHIP_LANES-1:0][EARLY_W-1:0] offset_a;
-  logic [CHIP_LANES-1:0]              ref_a;
-  logic [CHIP_LANES-1:0]              early_b;
-  logic [CHIP_LANES-1:0][ SLOT_W-1:0] slot;  // e - 1
-  logic [CHIP_LANES-1:0]              ref_b;
+  logic [CHIP_LANES-1:0]             early_a;
+  logic [CHIP_LANES-1:0][SLOT_W-1:0] slot_ahead;
+  logic [CHIP_LANES-1:0]             ref_a;
+  logic [CHIP_LANES-1:0]             early_b;
+  logic [CHIP_LANES-1:0][SLOT_W-1:0] slot;  // e - 1
+  logic [CHIP_LANES-1:0]             ref_b;
 
   always_ff @(posedge clk) begin
-    early_a  <= early_hit;
-    offset_a <= early_offset;
-    ref_a    <= ref_hit;
-    early_b  <= early_a;
-    ref_b    <= ref_a;
-    for (int c = 0; c < CHIP_LANES; c++) begin
-      slot[c] <= SLOT_W'(offset_a[c] - 1'b1);
-    end
+    early_a    <= early_hit;
+    slot_ahead <= early_slot;
+    ref_a      <= ref_hit;
+    early_b    <= early_a;
+    ref_b      <= ref_a;
+    slot       <= slot_ahead;
   end
 
   // REFERENCE SUM
@@ -79,70 +95,54 @@ module eu_acq_early
   // SHARES
   // Each chip lane adds its magnitudes to its own share of every sum, so a
   // share store takes one write a cycle and sits in a register file. A sum is
-  // the saturated total of its two shares. Each lane reads both shares of its
-  // slot from its own copies, one cycle ahead of the magnitude.
-  logic [CHIP_LANES-1:0][     SLOT_W-1:0]                  slot_ahead;
-  logic [    SHARES-1:0][EARLY_SLOTS-1:0]                  share_set;
-  logic [    SHARES-1:0]                                   share_write;
-  logic [    SHARES-1:0][EARLY_SUM_W-1:0]                  share_new;
-  logic [CHIP_LANES-1:0][     SHARES-1:0][EARLY_SUM_W-1:0] share_read;
-  logic [CHIP_LANES-1:0][     SHARES-1:0]                  share_read_set;
-  logic [CHIP_LANES-1:0][     SHARES-1:0]                  share_bypass;
-  logic [    SHARES-1:0][EARLY_SUM_W-1:0]                  share_last;
-  logic [CHIP_LANES-1:0][     SHARES-1:0][EARLY_SUM_W-1:0] share_old;
+  // the saturated total of its two shares. Each lane reads its own share of
+  // its slot one cycle ahead of the magnitude.
+  logic [SHARES-1:0][EARLY_SLOTS-1:0] share_set;
+  logic [SHARES-1:0]                  share_write;
+  logic [SHARES-1:0][EARLY_SUM_W-1:0] share_new;
+  logic [SHARES-1:0][EARLY_SUM_W-1:0] share_read;
+  logic [SHARES-1:0]                  share_read_set;
+  logic [SHARES-1:0]                  share_bypass;
+  logic [SHARES-1:0][EARLY_SUM_W-1:0] share_last;
+  logic [SHARES-1:0][EARLY_SUM_W-1:0] share_old;
 
-  always_comb begin
-    for (int c = 0; c < CHIP_LANES; c++) begin
-      slot_ahead[c] = SLOT_W'(offset_a[c] - 1'b1);
-    end
-  end
-
-  for (genvar c = 0; c < CHIP_LANES; c++) begin : g_reader
-    for (genvar k = 0; k < SHARES; k++) begin : g_share
-      eu_ram_1r1w #(
-          .DEPTH(EARLY_SLOTS),
-          .WIDTH(EARLY_SUM_W)
-      ) u_ram (
-          .clk         (clk),
-          .write_enable(share_write[k]),
-          .write_addr  (slot[k]),
-          .write_data  (share_new[k]),
-          .write_mask  ('1),
-          .read_enable (early_a[c]),
-          .read_addr   (slot_ahead[c]),
-          .read_data   (share_read[c][k])
-      );
-    end
+  for (genvar k = 0; k < SHARES; k++) begin : g_share
+    eu_ram_1r1w #(
+        .DEPTH(EARLY_SLOTS),
+        .WIDTH(EARLY_SUM_W)
+    ) u_ram (
+        .clk         (clk),
+        .write_enable(share_write[k]),
+        .write_addr  (slot[k]),
+        .write_data  (share_new[k]),
+        .write_mask  ('1),
+        .read_enable (early_a[k]),
+        .read_addr   (slot_ahead[k]),
+        .read_data   (share_read[k])
+    );
   end
 
   // A read in the cycle of a write to the same slot returns the old share,
   // so the new share is passed on to the next cycle.
   always_ff @(posedge clk) begin
-    for (int c = 0; c < CHIP_LANES; c++) begin
-      for (int k = 0; k < SHARES; k++) begin
-        share_read_set[c][k] <= !start && share_set[k][slot_ahead[c]];
-        share_bypass[c][k]   <= !start && share_write[k] && slot[k] == slot_ahead[c];
-      end
+    for (int k = 0; k < SHARES; k++) begin
+      share_read_set[k] <= !start && share_set[k][slot_ahead[k]];
+      share_bypass[k]   <= !start && share_write[k] && slot[k] == slot_ahead[k];
     end
     share_last <= share_new;
   end
 
   always_comb begin
-    for (int c = 0; c < CHIP_LANES; c++) begin
-      for (int k = 0; k < SHARES; k++) begin
-        if (share_bypass[c][k]) begin
-          share_old[c][k] = share_last[k];
-        end else if (share_read_set[c][k]) begin
-          share_old[c][k] = share_read[c][k];
-        end else begin
-          share_old[c][k] = '0;
-        end
-      end
-    end
-
     for (int k = 0; k < SHARES; k++) begin
+      if (share_bypass[k]) begin
+        share_old[k] = share_last[k];
+      end else if (share_read_set[k]) begin
+        share_old[k] = share_read[k];
+      end else begin
+        share_old[k] = '0;
+      end
       share_write[k] = chip_ok && early_b[k];
-      share_new[k]   = saturate_sum(RAISED_W'(share_old[k][k]) + RAISED_W'(mag[k]));
+      share_new[k]   = saturate_sum(RAISED_W'(share_old[k]) + RAISED_W'(mag[k]));
     end
   end
 
@@ -158,35 +158,42 @@ module eu_acq_early
     end
   end
 
-  // SLOT UPDATE LANES
-  // Both chips can land on one slot after a slip, so lane 0 then adds both
-  // magnitudes and lane 1 stays idle. The whole sums are kept in flops for
-  // the scan, which reads 16 of them a cycle, and the lanes never read them.
-  logic [EARLY_SLOTS-1:0][EARLY_SUM_W-1:0] early_sum;  // slot e - 1
-  logic [ CHIP_LANES-1:0]                  write;
-  logic [ CHIP_LANES-1:0][EARLY_SUM_W-1:0] slot_new;
-  logic                                    same_slot;
+  // SCAN COPIES
+  // The scan reads four slots a cycle, so each share has a second copy in
+  // two banks of two slots a row. The copies take the same writes as the lane
+  // copies.
+  logic [ SHARES-1:0][     BANKS-1:0]                 scan_write;
+  logic [ SHARES-1:0][     BANKS-1:0][SCAN_ROW_W-1:0] scan_read_data;
+  logic [ SHARES-1:0][SCAN_ROW_W-1:0]                 scan_write_mask;
+  logic                                               scan_read;
+  logic [GROUP_W-1:0]                                 scan_group;
 
   always_comb begin
-    same_slot = chip_ok && early_b[0] && early_b[1] && slot[0] == slot[1];
-    write[0] = chip_ok && early_b[0];
-    write[1] = chip_ok && early_b[1] && !same_slot;
-
-    slot_new[0] = saturate_sum(RAISED_W'(share_old[0][0]) + RAISED_W'(share_old[0][1])
-                               + RAISED_W'(mag[0]) + (same_slot ? RAISED_W'(mag[1]) : '0));
-    slot_new[1] =
-        saturate_sum(RAISED_W'(share_old[1][0]) + RAISED_W'(share_old[1][1]) + RAISED_W'(mag[1]));
+    for (int k = 0; k < SHARES; k++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        scan_write[k][b] = share_write[k] && slot[k][1] == 1'(b);
+      end
+      for (int h = 0; h < ROW_SLOTS; h++) begin
+        scan_write_mask[k][h*EARLY_SUM_W+:EARLY_SUM_W] = {EARLY_SUM_W{slot[k][0] == 1'(h)}};
+      end
+    end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
-      early_sum <= '0;
-    end else begin
-      for (int c = 0; c < CHIP_LANES; c++) begin
-        if (write[c]) begin
-          early_sum[slot[c]] <= slot_new[c];
-        end
-      end
+  for (genvar k = 0; k < SHARES; k++) begin : g_scan_share
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      eu_ram_1r1w #(
+          .DEPTH(SCAN_DEPTH),
+          .WIDTH(SCAN_ROW_W)
+      ) u_ram (
+          .clk         (clk),
+          .write_enable(scan_write[k][b]),
+          .write_addr  (SCAN_ADDR_W'(slot[k][SLOT_W-1:2])),
+          .write_data  ({ROW_SLOTS{share_new[k]}}),
+          .write_mask  (scan_write_mask[k]),
+          .read_enable (scan_read),
+          .read_addr   (SCAN_ADDR_W'(scan_group)),
+          .read_data   (scan_read_data[k][b])
+      );
     end
   end
 
@@ -197,7 +204,8 @@ module eu_acq_early
   logic                      level_go;
   logic signed [LEVEL_W-1:0] level_gap;
   logic        [FLOOR_W-1:0] level_floor;
-  logic signed [LEVEL_W-1:0] level;
+  logic signed [UNITS_W-1:0] level;
+  logic                      level_in_reach;
 
   assign floor_step = (FLOOR_W + 1)'(floor_ahead) + (FLOOR_W + 1)'(mu);
 
@@ -223,75 +231,73 @@ module eu_acq_early
       level_floor <= floor_ahead;
     end
     if (level_go) begin
-      level <= $signed(LEVEL_W'(level_floor)) + (level_gap >>> 2);
+      level <= UNITS_W'(($signed(LEVEL_W'(level_floor)) + (level_gap >>> 2) +
+                         $signed(LEVEL_W'(15))) >>> NOISE_FRAC_W);
     end
   end
 
+  assign level_in_reach = level <= $signed(UNITS_W'(SUM_MAX));
+
   // SCAN CONTROL
-  logic               scanning;
-  logic [GROUP_W-1:0] group;
+  // A group of four slots is read in one cycle and compared in the next, from
+  // slot 0 up to the group that holds slot E - 1. Each group sees the sums as
+  // they stand at its own read.
+  logic               reading;
+  logic               comparing;
+  logic [GROUP_W-1:0] group;  // group compared this cycle
+  logic [GROUP_W-1:0] final_group;
+  logic               last_read;
   logic               last_group;
 
-  assign last_group = scanning && group == GROUP_W'(GROUPS - 1);
+  assign final_group = (early_span == '0) ? '0 : GROUP_W'((early_span - 1'b1) >> 2);
+  assign last_read   = reading && scan_group == final_group;
+  assign last_group  = comparing && group == final_group;
+  assign scan_read   = reading;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      scanning <= 1'b0;
-      group    <= '0;
-    end else if (level_go) begin
-      scanning <= 1'b1;
-      group    <= '0;
-    end else if (scanning) begin
-      scanning <= !last_group;
-      group    <= group + 1'b1;
-    end
-  end
-
-  // SLOTS WRITTEN DURING THE SCAN
-  // The scan must see the sums as they stood when it started. A lane that
-  // writes a slot not yet scanned compares the old sum on the way and keeps
-  // the result for the scan.
-  logic [EARLY_SLOTS-1:0] held;
-  logic [EARLY_SLOTS-1:0] held_pass;
-  logic [CHIP_LANES-1:0] old_pass;
-
-  // The old sum is compared without forming its saturated value first, to
-  // keep one adder in the path. A total of two shares above the sum limit
-  // passes only when the level is within reach of the limit.
-  logic level_in_reach;
-
-  assign level_in_reach = level <= $signed(LEVEL_W'({SUM_MAX, 4'h0}));
-
-  always_comb begin
-    for (int c = 0; c < CHIP_LANES; c++) begin
-      logic [RAISED_W-1:0] total;
-      logic signed [LEVEL_W:0] margin;
-      total = RAISED_W'(share_old[c][0]) + RAISED_W'(share_old[c][1]);
-      margin = $signed((LEVEL_W + 1)'({share_old[c][0], 4'h0})) +
-          $signed((LEVEL_W + 1)'({share_old[c][1], 4'h0})) - (LEVEL_W + 1)'(level);
-      old_pass[c] = margin >= 0 && (total <= RAISED_W'(SUM_MAX) || level_in_reach);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || start || level_go) begin
-      held      <= '0;
-      held_pass <= '0;
-    end else if (scanning) begin
-      for (int c = 0; c < CHIP_LANES; c++) begin
-        if (write[c] && !held[slot[c]]) begin
-          held[slot[c]]      <= 1'b1;
-          held_pass[slot[c]] <= old_pass[c];
-        end
+      reading    <= 1'b0;
+      comparing  <= 1'b0;
+      scan_group <= '0;
+      group      <= '0;
+    end else begin
+      comparing <= reading;
+      group     <= scan_group;
+      if (level_go) begin
+        reading    <= 1'b1;
+        scan_group <= '0;
+      end else if (reading) begin
+        reading    <= !last_read;
+        scan_group <= scan_group + 1'b1;
       end
     end
   end
 
   // GROUP COMPARE
+  logic [SHARES-1:0][GROUP_SLOTS-1:0] scan_set;  // flags as they stood at the read
+  logic [SHARES-1:0][GROUP_SLOTS-1:0][EARLY_SUM_W-1:0] group_share;
   logic [GROUP_SLOTS-1:0] passes;
-  logic                   group_hit;
-  logic [    EARLY_W-1:0] group_best;
-  logic [    EARLY_W-1:0] best;
+  logic group_hit;
+  logic [EARLY_W-1:0] group_best;
+  logic [EARLY_W-1:0] best;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < SHARES; k++) begin
+      for (int n = 0; n < GROUP_SLOTS; n++) begin
+        scan_set[k][n] <= share_set[k][{scan_group, 2'(n)}];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < SHARES; k++) begin
+      for (int n = 0; n < GROUP_SLOTS; n++) begin
+        logic [SCAN_ROW_W-1:0] row;
+        row = scan_read_data[k][n/ROW_SLOTS];
+        group_share[k][n] = scan_set[k][n] ? row[(n%ROW_SLOTS)*EARLY_SUM_W+:EARLY_SUM_W] : '0;
+      end
+    end
+  end
 
   always_comb begin
     group_hit  = 1'b0;
@@ -299,9 +305,9 @@ module eu_acq_early
     for (int k = 0; k < GROUP_SLOTS; k++) begin
       logic [SLOT_W-1:0] s;
       logic sum_pass;
-      s = {group, (SLOT_W - GROUP_W)'(k)};
-      sum_pass = $signed(LEVEL_W'({early_sum[s], 4'h0})) >= level;
-      passes[k] = EARLY_W'(s) < early_span && (held[s] ? held_pass[s] : sum_pass);
+      s = {group, 2'(k)};
+      sum_pass = crosses(group_share[0][k], group_share[1][k], level);
+      passes[k] = EARLY_W'(s) < early_span && level_in_reach && sum_pass;
       if (passes[k]) begin
         group_hit  = 1'b1;
         group_best = EARLY_W'(s) + 1'b1;
@@ -313,7 +319,7 @@ module eu_acq_early
   always_ff @(posedge clk) begin
     if (!rst_n || start || level_go) begin
       best <= '0;
-    end else if (scanning && group_hit) begin
+    end else if (comparing && group_hit) begin
       best <= group_best;
     end
   end

@@ -33,8 +33,11 @@ package eu_acq_pkg;
   localparam int unsigned WEIGHT_FRAC_W = 4;
   localparam int unsigned WEIGHT_GEAR_MAX = 4;
   localparam int unsigned UPDATE_COUNT_W = 4;
-  localparam int unsigned PRODUCT_W = CORR_W + WEIGHT_W + 1;
-  localparam int unsigned POWER_PRODUCT_W = 2 * WEIGHT_W + 1;
+  // The estimate stays within 16 * 896 in magnitude, so the integer part of
+  // a weight needs 11 bits.
+  localparam int unsigned RAKE_WEIGHT_W = WEIGHT_W - WEIGHT_FRAC_W - 1;
+  localparam int unsigned PRODUCT_W = CORR_W + RAKE_WEIGHT_W + 1;
+  localparam int unsigned POWER_PRODUCT_W = 2 * RAKE_WEIGHT_W + 1;
   localparam int unsigned TERM_W = 24;  // one offset's share of a soft sum
   localparam int unsigned SOFT_SUM_W = 32;
   localparam int unsigned WINDOW_W = 5;
@@ -42,7 +45,6 @@ package eu_acq_pkg;
 
   // CARRIER OFFSET
   localparam int unsigned CFO_PAIRS_W = 4;
-  localparam int unsigned CFO_PRODUCT_W = 2 * (CORR_W + 2);  // sums of three outputs
   localparam int unsigned CFO_SUM_W = 29;
   localparam int unsigned CORDIC_W = 30;
   localparam int unsigned CORDIC_STEPS = 16;
@@ -71,6 +73,11 @@ package eu_acq_pkg;
     logic signed [WEIGHT_W-1:0] q;
     logic signed [WEIGHT_W-1:0] i;
   } weight_t;
+
+  typedef struct packed {
+    logic signed [RAKE_WEIGHT_W-1:0] q;
+    logic signed [RAKE_WEIGHT_W-1:0] i;
+  } rake_weight_t;
 
   typedef enum logic [1:0] {
     ACQ_IDLE,

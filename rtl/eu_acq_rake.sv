@@ -24,15 +24,17 @@ module eu_acq_rake
     output soft_t    soft_im,
     output soft_t    amplitude,
 
-    // TO THE CARRIER OFFSET, one cycle after the correlator output
-    output logic                 cfo_close,
-    output logic  [WINDOW_W-1:0] cfo_window,
-    output corr_t                cfo_sample,
+    // TO THE CARRIER OFFSET, near classes with the correlator output, the
+    // close one cycle later
+    output logic [CHIP_LANES-1:0]      near_hit,
+    output logic [CHIP_LANES-1:0][1:0] near_index,
+    output logic                       cfo_close,
+    output logic [  WINDOW_W-1:0]      cfo_window,
 
     // TO THE EARLY SUMS, with the correlator output
-    output logic [CHIP_LANES-1:0]              early_hit,
-    output logic [CHIP_LANES-1:0][EARLY_W-1:0] early_offset,
-    output logic [CHIP_LANES-1:0]              ref_hit
+    output logic [CHIP_LANES-1:0]                 early_hit,
+    output logic [CHIP_LANES-1:0][SPAN_IDX_W-1:0] early_slot,  // e - 1
+    output logic [CHIP_LANES-1:0]                 ref_hit
 );
 
   localparam int unsigned ADDR_DIFF_W = SYM_LEN_W + 1;
@@ -55,8 +57,10 @@ module eu_acq_rake
     logic at_end;  // j = rake_after
     logic [SPAN_IDX_W-1:0] slot;
     logic early;
-    logic [EARLY_W-1:0] offset;
+    logic [SPAN_IDX_W-1:0] early_slot;  // e - 1
     logic ref_chip;
+    logic near_ref;  // offset -1, 0 or +1, for the carrier offset
+    logic [1:0] near_index;
   } chip_class_t;
 
   // CHIP ADDRESS AND OFFSET
@@ -99,6 +103,19 @@ module eu_acq_rake
   sym_cnt_t                     sym_b;
   sym_cnt_t                     sym_c;
 
+  // Bounds of the classes, from the static configuration
+  logic        [ CHIP_ADDR_W:0] before_from;  // first u of the span ahead of the path
+  logic        [ CHIP_ADDR_W:0] early_from;  // first u of the early span
+  logic        [ CHIP_ADDR_W:0] last_chip;  // L delta - 1
+  logic        [SPAN_IDX_W-1:0] ahead_base;  // slot of u = 0 seen from the next path
+
+  always_ff @(posedge clk) begin
+    before_from <= sym_chips - (CHIP_ADDR_W + 1)'(rake_before);
+    early_from  <= sym_chips - (CHIP_ADDR_W + 1)'(early_span);
+    last_chip   <= sym_chips - 1'b1;
+    ahead_base  <= SPAN_IDX_W'(SPAN_CENTRE) - SPAN_IDX_W'(sym_chips);
+  end
+
   always_comb begin
     for (int c = 0; c < CHIP_LANES; c++) begin
       logic [CHIP_ADDR_W:0] u;
@@ -106,15 +123,16 @@ module eu_acq_rake
       logic early_side;
       u = (CHIP_ADDR_W + 1)'(half_offset[c]);
       late_side = u <= (CHIP_ADDR_W + 1)'(rake_after);
-      early_side = u + (CHIP_ADDR_W + 1)'(rake_before) >= sym_chips;
+      early_side = u >= before_from;
       class_a[c].has = has_addr[c];
       class_a[c].in_span = has_addr[c] && (late_side || early_side);
       class_a[c].at_end = u == (CHIP_ADDR_W + 1)'(rake_after);
-      class_a[c].slot = late_side ? SPAN_IDX_W'(u + (CHIP_ADDR_W + 1)'(SPAN_CENTRE))
-                              : SPAN_IDX_W'(u + (CHIP_ADDR_W + 1)'(SPAN_CENTRE) - sym_chips);
-      class_a[c].early = has_addr[c] && u != '0 && u + (CHIP_ADDR_W + 1)'(early_span) >= sym_chips;
-      class_a[c].offset = EARLY_W'(sym_chips - u);
+      class_a[c].slot = SPAN_IDX_W'(u) + (late_side ? SPAN_IDX_W'(SPAN_CENTRE) : ahead_base);
+      class_a[c].early = has_addr[c] && u != '0 && u >= early_from;
+      class_a[c].early_slot = SPAN_IDX_W'(last_chip - u);
       class_a[c].ref_chip = has_addr[c] && u == '0;
+      class_a[c].near_ref = has_addr[c] && (u <= (CHIP_ADDR_W + 1)'(1) || u == last_chip);
+      class_a[c].near_index = (u == '0) ? 2'd1 : (u == (CHIP_ADDR_W + 1)'(1)) ? 2'd2 : 2'd0;
     end
   end
 
@@ -246,7 +264,6 @@ module eu_acq_rake
   // kept since detection and another names the lane that wrote it last.
   logic  [SPAN_SLOTS-1:0]                   kept_set;
   logic  [SPAN_SLOTS-1:0]                   kept_lane;
-  corr_t                                    kept_centre;
   logic  [CHIP_LANES-1:0][  KEPT_ROW_W-1:0] kept_write_mask;
   corr_t [CHIP_LANES-1:0][UPDATE_LANES-1:0] kept_read_data;
   logic                                     row_go;
@@ -277,15 +294,11 @@ module eu_acq_rake
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      kept_set    <= '0;
-      kept_centre <= '0;
+      kept_set <= '0;
     end else begin
       for (int c = 0; c < CHIP_LANES; c++) begin
         if (capture[c]) begin
           kept_set[class_c[c].slot] <= 1'b1;
-          if (class_c[c].slot == SPAN_IDX_W'(SPAN_CENTRE)) begin
-            kept_centre <= y[c];
-          end
         end
       end
     end
@@ -302,37 +315,49 @@ module eu_acq_rake
   // EARLY CLASSES
   always_comb begin
     for (int c = 0; c < CHIP_LANES; c++) begin
-      early_hit[c]    = class_c[c].early;
-      early_offset[c] = class_c[c].offset;
-      ref_hit[c]      = class_c[c].ref_chip;
+      early_hit[c]  = class_c[c].early;
+      early_slot[c] = class_c[c].early_slot;
+      ref_hit[c]    = class_c[c].ref_chip;
+      near_hit[c]   = class_c[c].near_ref;
+      near_index[c] = class_c[c].near_index;
     end
   end
 
   // PRODUCTS
+  // The chips are weighed with the integer part of the estimate, floor(H / 16).
   // A square sums only the partial products on and above the diagonal. It
-  // works on m = |H| - 1 for a negative rail, the ones' complement of H, and
+  // works on m = |w| - 1 for a negative rail, the ones' complement of w, and
   // adds 2m + 1 to complete the square.
-  function automatic logic [POWER_PRODUCT_W-1:0] power_of(weight_t w);
+  function automatic logic [POWER_PRODUCT_W-1:0] power_of(rake_weight_t w);
     logic [POWER_PRODUCT_W-1:0] sum;
-    logic [WEIGHT_W-1:0] rail[2];
+    logic [  RAKE_WEIGHT_W-1:0] rail[2];
     rail[0] = w.i;
     rail[1] = w.q;
     sum = '0;
     for (int k = 0; k < 2; k++) begin
       logic negative;
-      logic [WEIGHT_W-2:0] m;
-      negative = rail[k][WEIGHT_W-1];
-      m = rail[k][WEIGHT_W-2:0] ^ {(WEIGHT_W - 1) {negative}};
+      logic [RAKE_WEIGHT_W-2:0] m;
+      negative = rail[k][RAKE_WEIGHT_W-1];
+      m = rail[k][RAKE_WEIGHT_W-2:0] ^ {(RAKE_WEIGHT_W - 1) {negative}};
       sum = sum + (POWER_PRODUCT_W'({m, 1'b1}) & {POWER_PRODUCT_W{negative}});
-      for (int a = 0; a < WEIGHT_W - 1; a++) begin
+      for (int a = 0; a < RAKE_WEIGHT_W - 1; a++) begin
         sum = sum + (POWER_PRODUCT_W'(m[a]) << (2 * a));
-        for (int b = a + 1; b < WEIGHT_W - 1; b++) begin
+        for (int b = a + 1; b < RAKE_WEIGHT_W - 1; b++) begin
           sum = sum + (POWER_PRODUCT_W'(m[a] & m[b]) << (a + b + 1));
         end
       end
     end
     return sum;
   endfunction
+
+  rake_weight_t [CHIP_LANES-1:0] rake_weight;
+
+  always_comb begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      rake_weight[c].i = weight_sel[c].i[WEIGHT_W-2:WEIGHT_FRAC_W];
+      rake_weight[c].q = weight_sel[c].q[WEIGHT_W-2:WEIGHT_FRAC_W];
+    end
+  end
 
   logic signed [      PRODUCT_W-1:0] prod_re   [CHIP_LANES];
   logic signed [      PRODUCT_W-1:0] prod_im   [CHIP_LANES];
@@ -344,11 +369,11 @@ module eu_acq_rake
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CHIP_LANES; c++) begin
-      prod_re[c] <= PRODUCT_W'(y[c].i) * PRODUCT_W'(weight_sel[c].i)
-          + PRODUCT_W'(y[c].q) * PRODUCT_W'(weight_sel[c].q);
-      prod_im[c] <= PRODUCT_W'(y[c].q) * PRODUCT_W'(weight_sel[c].i)
-          - PRODUCT_W'(y[c].i) * PRODUCT_W'(weight_sel[c].q);
-      power[c] <= power_of(weight_sel[c]);
+      prod_re[c] <= PRODUCT_W'(y[c].i) * PRODUCT_W'(rake_weight[c].i)
+          + PRODUCT_W'(y[c].q) * PRODUCT_W'(rake_weight[c].q);
+      prod_im[c] <= PRODUCT_W'(y[c].q) * PRODUCT_W'(rake_weight[c].i)
+          - PRODUCT_W'(y[c].i) * PRODUCT_W'(rake_weight[c].q);
+      power[c] <= power_of(rake_weight[c]);
     end
     window_d <= window;
     sym_d    <= sym_c;
@@ -366,7 +391,6 @@ module eu_acq_rake
 
   assign cfo_close  = close_d;
   assign cfo_window = window_d;
-  assign cfo_sample = kept_centre;
 
   // LANE SUMS
   logic signed [LANESUM_W-1:0] re_sum;
@@ -385,9 +409,9 @@ module eu_acq_rake
     amp_sum = '0;
     for (int c = 0; c < CHIP_LANES; c++) begin
       if (capture_d[c]) begin
-        re_sum  = re_sum + LANESUM_W'(prod_re[c] >>> WEIGHT_FRAC_W);
-        im_sum  = im_sum + LANESUM_W'(prod_im[c] >>> WEIGHT_FRAC_W);
-        amp_sum = amp_sum + LANESUM_W'(power[c] >> (2 * WEIGHT_FRAC_W));
+        re_sum  = re_sum + LANESUM_W'(prod_re[c]);
+        im_sum  = im_sum + LANESUM_W'(prod_im[c]);
+        amp_sum = amp_sum + LANESUM_W'(power[c]);
       end
     end
   end
@@ -577,14 +601,14 @@ module eu_acq_rake
       logic signed [WEIGHT_DIFF_W-1:0] step_i;
       logic signed [WEIGHT_DIFF_W-1:0] step_q;
       s = {1'b0, write_row, LANE_IDX_W'(b)};
-      target_i = WEIGHT_DIFF_W'(lane_kept[b].i) <<< WEIGHT_FRAC_W;
-      target_q = WEIGHT_DIFF_W'(lane_kept[b].q) <<< WEIGHT_FRAC_W;
-      if (update_neg) begin
-        target_i = -target_i;
-        target_q = -target_q;
-      end
-      step_i = (target_i - WEIGHT_DIFF_W'(lane_weight[b].i)) >>> update_gear;
-      step_q = (target_q - WEIGHT_DIFF_W'(lane_weight[b].q)) >>> update_gear;
+      // A negative decision inverts the target and adds one with the weight
+      // difference, so no separate negation sits in the path.
+      target_i = (WEIGHT_DIFF_W'(lane_kept[b].i) <<< WEIGHT_FRAC_W) ^ {WEIGHT_DIFF_W{update_neg}};
+      target_q = (WEIGHT_DIFF_W'(lane_kept[b].q) <<< WEIGHT_FRAC_W) ^ {WEIGHT_DIFF_W{update_neg}};
+      step_i = (target_i + $signed(WEIGHT_DIFF_W'(update_neg)) -
+                WEIGHT_DIFF_W'(lane_weight[b].i)) >>> update_gear;
+      step_q = (target_q + $signed(WEIGHT_DIFF_W'(update_neg)) -
+                WEIGHT_DIFF_W'(lane_weight[b].q)) >>> update_gear;
       lane_next[b].i = WEIGHT_W'(WEIGHT_DIFF_W'(lane_weight[b].i) + step_i);
       lane_next[b].q = WEIGHT_W'(WEIGHT_DIFF_W'(lane_weight[b].q) + step_q);
       lane_write[b] = write_go && update_go && s >= span_low && s <= span_high;

@@ -136,10 +136,10 @@ Tracking goes on until the next rise.
 The chips of the rise cycle and later are searched, and the chips of earlier
 cycles are tracked. A window closed by a chip from before the rise therefore
 still gives its soft value and early estimate at the usual latency, up to
-seven and thirteen cycles after the rise, when the state is already search. The
-frame timer takes soft values only in ``RX_PREAMBLE``, so it ignores them.
-The coarse load is the one output that a rise cancels (see Coarse carrier
-offset).
+seven and ``10 + ceil(max(E, 1)/4)`` cycles after the rise, when the state is
+already search. The frame timer takes soft values only in ``RX_PREAMBLE``, so
+it ignores them. The coarse load is the one output that a rise cancels (see
+Coarse carrier offset).
 
 Chips
 -----
@@ -176,9 +176,27 @@ chip of stream cycle ``t`` is formed in cycle ``t + 5``.
 The outputs for the chips of the first 256 cycles after reset are forced to
 zero, because the delay line is not full yet.
 
+Each output lane reads every other chip of the line, so it sees a history
+of 256 chips of its own, one per cycle. A code element at spacing δ sits
+``δ/2`` history entries from the next. Each lane has one adder tree of 128
+terms per rail, and term t is wired to at most two history entries:
+
+- entry t, for every even t and for every t at δ = 2
+- entry 127 + t, for an odd t at δ of 4 or more
+
+Every entry that some spacing needs is covered this way, because at δ ≥ 4
+the needed entries below 128 are even and those from 128 up are
+``128 + (multiple of δ/2)``. The code trit of each term depends only on δ
+and the code, so it is chosen once and registered, and no chip multiplexer
+depends on δ.
+
 In the adder trees a negative trit adds the ones' complement of its chip,
 and the number of negative trits in the code is added at the output, which
-completes every negation. A zero trit clears the tap select.
+completes every negation. A zero trit switches the term off. Every term
+enters the tree with its sign bit inverted, that is as an unsigned value 8
+above the signed one, so the tree carries no sign extension. The output
+subtracts 8 for each of the 128 terms together with the count of negative
+trits.
 
 The magnitude approximation used everywhere is
 
@@ -305,12 +323,15 @@ Channel estimate and soft value
 -------------------------------
 
 The channel estimate has one complex weight H_j per offset, 16 bits per rail
-in units of 1/16 of a correlator LSB. It is cleared at detection. Each
-captured chip with output ``y = Y`` and weight ``H = H_j`` contributes
+in units of 1/16 of a correlator LSB. It is cleared at detection. The rake
+weighs a chip with the integer part ``w = floor(H_j / 16)`` of its weight,
+an arithmetic shift of each rail. Every update moves a weight towards
+``±16·y_j``, so ``|H_j|`` never exceeds 16·896 and w fits in 11 bits per
+rail. Each captured chip with output ``y = Y`` contributes
 
-- ``floor((y_i·H_i + y_q·H_q) / 16)`` to the real sum
-- ``floor((y_q·H_i − y_i·H_q) / 16)`` to the imaginary sum
-- ``floor((H_i² + H_q²) / 256)`` to the amplitude sum
+- ``y_i·w_i + y_q·w_q`` to the real sum
+- ``y_q·w_i − y_i·w_q`` to the imaginary sum
+- ``w_i² + w_q²`` to the amplitude sum
 
 and the window's outputs are the sums saturated to 24 bits signed
 (``soft_re``, ``soft_im``, ``amplitude``). A repeated offset contributes
@@ -412,8 +433,9 @@ Coarse carrier offset
 The pairing keeps its own copies ``r_{−1}``, ``r_0`` and ``r_{+1}`` of the
 last correlator output of a tracked chip at the offsets −1, 0 and +1 (``u`` of
 Lδ − 1, 0 and 1). They are cleared at detection and do not depend on the rake
-span or on whether the rake is armed. When both chips of a cycle land on the
-same offset, chip 1 is kept. Let
+span or on whether the rake is armed. The offsets come from the rake's chip
+classification. When both chips of a cycle land on the same offset, chip 1 is
+kept. Let
 
 ``c_w = r_{−1} + r_0 + r_{+1}``
 
@@ -423,7 +445,10 @@ the unit sums
 
 ``X + jY = Σ_{w=1}^{C} c_w · conj(c_{w−1})``
 
-exactly (29 bits signed per rail).
+exactly (29 bits signed per rail). A pair comes once per symbol, so one
+multiplier forms its four products in four cycles and one adder accumulates
+them. The same multiplier later forms the NCO word, and during the search it
+forms ``thresh_mult · n`` for the window test.
 
 We sum three offsets because a slip after detection moves the chip grid by
 one sample against the frame addresses, and the reference path then moves to
@@ -455,7 +480,7 @@ load sets ``F_base`` to F. In any other cycle in which ``frame.state`` is
 within one RX window therefore adds its residual to the word that the front
 already uses, while a new RX starts from zero.
 
-``front_ctrl.coarse_load`` is asserted for one cycle, 28 cycles after the
+``front_ctrl.coarse_load`` is asserted for one cycle, 32 cycles after the
 stream cycle of window C's closing chip, with ``front_ctrl.coarse_freq`` = F.
 A rise of ``search`` before that cycle cancels the load.
 ``coarse_freq`` holds F until the next load, and ``csr.coarse_freq`` is the
@@ -488,33 +513,36 @@ when none passes or E = 0. T sits a quarter of the way from the noise floor
 to the reference path.
 
 ``G_0`` and B are taken as they stand after the closing chip's stream cycle
-``S``. ``G_e`` is taken after stream cycle ``S + 2``, so it can already hold
-a few chips of the next symbol. ``early_valid`` is
-asserted for one cycle, fourteen cycles after ``S``, with ``early_chips`` (0
-to 64). ``early_chips`` and ``csr.early_chips`` hold the latest estimate.
-Both are reset to 0.
+``S``. The offsets are compared in groups of four, and group ``g`` (offsets
+``4g + 1`` to ``4g + 4``) takes its ``G_e`` as they stand after stream cycle
+``S + 2 + g``, so they can already hold a few chips of the next symbol.
+``early_valid`` is asserted for one cycle,
+``11 + ceil(max(E, 1)/4)`` cycles after ``S`` (12 to 27), with
+``early_chips`` (0 to 64). ``early_chips`` and ``csr.early_chips`` hold the
+latest estimate. Both are reset to 0.
 
 The sums are updated by two shared adders, one per chip lane. When both
 chips of a cycle land on the same offset (after a slip), the first adder
-takes both magnitudes. The comparison with T runs over four cycles,
-16 offsets a cycle from e = 1 upwards, starting ten cycles after ``S``.
-Chips of the next symbol keep adding to the store during those cycles. An
-adder that writes an offset not yet compared therefore compares the old sum
-with T on the way and keeps the result for the comparison, so the estimate
-still uses ``G_e`` as it stood after stream cycle ``S + 2``.
+takes both magnitudes. The comparison with T reads one group a cycle from
+e = 1 upwards, starting ten cycles after ``S``, and compares it in the
+following cycle. It reads ``ceil(max(E, 1)/4)`` groups. Chips of the next
+symbol keep adding to the sums during those cycles, and each group sees the
+sums of its own read. A later group can therefore count one more chip at
+some of its offsets than an earlier group would have.
 
-The early estimate is not part of the symbol decision. At fourteen cycles
-it meets the deadline of the soft value (see Soft value timing) only when
-``ra ≤ δ − 7``. It is read as a held value that is used only after the SFD,
-so it needs no deadline within the symbol. Windows close at least 14 cycles
-apart, and every comparison ends long before the next one starts.
+The early estimate is not part of the symbol decision and has no deadline
+within the symbol. It is read as a held value that is used only to place the
+STS window, long after the SFD. Because E is below Lδ, the comparison takes
+at most ``Lδ/4 + 2`` cycles, well inside the symbol of Lδ/2 cycles between
+two closes. The checker asserts that no comparison is still running when the
+next one starts.
 
 Storage
 -------
 
-The delay line and the whole early sums are flops. The channel estimate,
-the kept outputs and the shares of the early sums sit in register-file
-macros behind ``eu_ram_1r1w``.
+The delay line is held in flops. The channel estimate, the kept outputs and
+the shares of the early sums sit in register-file macros behind
+``eu_ram_1r1w``. No whole early sum is stored.
 
 .. list-table::
    :header-rows: 1
@@ -536,15 +564,15 @@ macros behind ``eu_ram_1r1w``.
      - 32 rows of two outputs (44 bits)
      - ``fakeregfile_32x46``
      - one masked write by the capturing lane, one row read by the sweep
-   * - early sums
-     - 64 sums of 24 bits
-     - flops
-     - written by both lanes, 16 sums compared
-   * - early sum shares, two copies of each share
+   * - early sum shares, lane copy of each share
      - 64 shares of 24 bits
      - ``fakeregfile_64x64``, 24 of 64 bits used
-     - one read by the lane that owns the copy, one write by the lane that
-       owns the share
+     - one read and one write by the lane that owns the share
+   * - early sum shares, scan copy of each share in two banks
+     - 16 rows of two shares (48 bits) per bank
+     - ``fakeregfile_64x64``, rows 16 to 63 unused
+     - one masked write by the lane that owns the share, one row read by the
+       comparison
 
 Notes on the macros:
 
@@ -552,8 +580,7 @@ Notes on the macros:
   flag per offset of the kept outputs and of each early-sum share are
   cleared instead, and an entry without its flag reads as zero.
 - A second flag per offset names the chip lane that kept the output last,
-  and the sweep takes the output from that lane's store. ``y_0`` is also held
-  in a register for the carrier offset.
+  and the sweep takes the output from that lane's store.
 - A read of a row in the cycle of a write to it returns the old row, the
   same as a flop store read in that cycle.
 - A chip lane reads its weight four cycles after the chip's stream cycle, and
@@ -563,15 +590,20 @@ Each chip lane adds its magnitudes to its own share of every early sum, so
 a share store takes one write a cycle. The sum is the total of the two
 shares, saturated. Both shares saturate on their own, and because every
 magnitude is positive the saturated total equals the saturated sum. Each lane
-reads both shares of its slot from its own two copies one cycle before the
-magnitude arrives, and a share written in the cycle of the read is passed
-on directly. The lanes then never read the whole sums, which stay in flops
-because the comparison reads 16 of them a cycle.
+reads its own share of its slot one cycle before the magnitude arrives, and a
+share written in the cycle of the read is passed on directly.
 
-The lane compares the old sum with T as ``16·(share_0 + share_1) − T ≥ 0``,
-without forming the saturated total first. A total above 2^24 − 1 passes only
-when T is at most ``16·(2^24 − 1)``, which gives the result of the saturated
-sum.
+The comparison reads a second copy of each share. Offset e sits in bank
+``b``, row ``g`` and half ``h`` of that copy, with ``e − 1 = 4g + 2b + h``,
+so one read of both banks of both shares gives the group of four offsets
+compared in the next cycle. The share flags are sampled in the cycle of the
+read.
+
+The comparison tests ``share_0 + share_1 ≥ ceil(T/16)``, which for whole
+sums is the same as ``16·G_e ≥ T``. It never forms the saturated total,
+because the saturated total passes exactly when the plain total passes and
+``ceil(T/16) ≤ 2^24 − 1``. The rounded threshold and that flag are formed
+once per window.
 
 Reset
 -----
@@ -587,8 +619,8 @@ Area
 ----
 
 ``make synth-acq`` maps the unit on ASAP7 with the hierarchy kept, the way
-``make synth`` maps it inside the top, and counts 81,964 cells. The unit is
-over the budget of 60,000 cells (see the known issues).
+``make synth`` maps it inside the top, and counts 59,403 cells (7,611
+flops), below the budget of 60,000 cells.
 
 .. list-table::
    :header-rows: 1
@@ -596,24 +628,27 @@ over the budget of 60,000 cells (see the known issues).
    * - module
      - cells
    * - ``eu_acq_corr``
-     - 28,793
+     - 24,690
    * - ``eu_acq_rake`` (with its five macros)
-     - 19,268
-   * - ``eu_acq_early`` (with its four macros)
-     - 16,190
+     - 15,237
+   * - ``eu_acq_early`` (with its six macros)
+     - 5,250
    * - ``eu_acq_cfo``, ``eu_acq_cordic``, ``eu_acq_recip``
-     - 9,343
+     - 6,795
    * - ``eu_acq`` with ``eu_acq_mag``
-     - 6,185
+     - 5,904
    * - ``eu_acq_search``
-     - 2,185
+     - 1,527
 
-The correlator holds the 512-chip delay line (4,096 flops), the tap choice by
-δ and four adder trees of 128 terms. The rake is mostly its two pairs of
-11 × 16 products and its two pairs of squares per chip lane. A square sums
-only the partial products on and above the diagonal, of ``|H| − 1`` for a
-negative rail, and adds ``2(|H| − 1) + 1`` to complete it. In the early sums,
-the flop store with its two write lanes and the 16-wide comparison is left.
+The correlator holds the 512-chip delay line (4,096 flops) and four adder
+trees of 128 terms. The rake is mostly its two pairs of 11 × 11 products
+and its two squares per chip lane. A square sums only the partial products
+on and above the diagonal, of ``|w| − 1`` for a negative rail, and adds
+``2(|w| − 1) + 1`` to complete it.
+
+The margin is small. Between runs of ``make synth-acq`` the count of a
+module moved by up to about 600 cells with no change to its own source, so a
+small change anywhere in the unit can take it over the budget again.
 
 Limits
 ------

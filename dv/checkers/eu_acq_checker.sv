@@ -18,25 +18,35 @@ module eu_acq_checker
     input logic                         sweep_busy,
     input logic                         scan_start,
     input logic                         scan_busy,
+    input logic       [ CHIP_LANES-1:0] rake_capture,
+    input weight_t    [ CHIP_LANES-1:0] rake_weight,
 
     // EARLY SUM LANES
-    input logic                                                                   early_start,
-    input logic                                                                   early_ok,
-    input logic        [CHIP_LANES-1:0]                                           early_lane,
-    input logic        [CHIP_LANES-1:0][$clog2(EARLY_SLOTS)-1:0]                  early_slot,
-    input logic        [CHIP_LANES-1:0][              MAG_W-1:0]                  early_mag,
-    input logic        [CHIP_LANES-1:0][         CHIP_LANES-1:0][EARLY_SUM_W-1:0] early_shares,
-    input logic        [CHIP_LANES-1:0]                                           early_old_pass,
-    input logic signed [   LEVEL_W-1:0]                                           early_level
+    input logic                                           early_start,
+    input logic                                           early_ok,
+    input logic [CHIP_LANES-1:0]                          early_lane,
+    input logic [CHIP_LANES-1:0][$clog2(EARLY_SLOTS)-1:0] early_slot,
+    input logic [CHIP_LANES-1:0][              MAG_W-1:0] early_mag,
+    input logic [CHIP_LANES-1:0][        EARLY_SUM_W-1:0] early_shares,
+
+    // EARLY SCAN
+    input logic [$clog2(EARLY_SLOTS)-3:0]                       scan_group,
+    input logic                                                 scan_compare,
+    input logic [         CHIP_LANES-1:0][3:0][EARLY_SUM_W-1:0] scan_shares
 );
 
   // A window closed on the last tracked chip gives its soft value up to seven
-  // cycles after the last cycle in track and its early estimate up to thirteen.
+  // cycles after the last cycle in track and its early estimate up to ten
+  // plus one per group of four early offsets.
   localparam int unsigned SOFT_AFTER_TRACK = 7;
-  localparam int unsigned EARLY_AFTER_TRACK = 13;
+  localparam int unsigned EARLY_AFTER_TRACK = 10;
+
+  logic [EARLY_W-1:0] early_groups;
+
+  assign early_groups = (setup.early_span == '0) ? EARLY_W'(1) : EARLY_W'((setup.early_span + 3) >> 2);
 
   // Cycles since the state was last track, less one, saturating
-  logic [3:0] track_age;
+  logic [4:0] track_age;
 
   always_ff @(posedge clk) begin
     if (!rst_n || state == ACQ_TRACK) begin
@@ -108,7 +118,7 @@ module eu_acq_checker
 
   a_early_with_soft :
   assert property (@(posedge clk) disable iff (!rst_n)
-      early_valid |-> state == ACQ_TRACK || 32'(track_age) < EARLY_AFTER_TRACK);
+      early_valid |-> state == ACQ_TRACK || 32'(track_age) < EARLY_AFTER_TRACK + 32'(early_groups));
 
   // WINDOW INVARIANTS
   a_rake_after_clamp :
@@ -123,6 +133,14 @@ module eu_acq_checker
   a_early_below_symbol :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == ACQ_TRACK |-> 11'(setup.early_span) < 11'(setup.sym_chips));
+
+  // The rake drops the top bit of every weight.
+  for (genvar c = 0; c < CHIP_LANES; c++) begin : g_rake_weight
+    a_weight_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rake_capture[c] |-> rake_weight[c].i[WEIGHT_W-1] == rake_weight[c].i[WEIGHT_W-2]
+        && rake_weight[c].q[WEIGHT_W-1] == rake_weight[c].q[WEIGHT_W-2]);
+  end
 
   a_no_double_close :
   assert property (@(posedge clk) disable iff (!rst_n) rake_close |=> !rake_close);
@@ -173,46 +191,81 @@ module eu_acq_checker
     end
   end
 
+  // Each lane must read its own share as the plain per-lane sum of its slot.
+  logic [CHIP_LANES-1:0][EARLY_SUM_W-1:0] share_shadow[EARLY_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || early_start) begin
+      for (int s = 0; s < EARLY_SLOTS; s++) begin
+        share_shadow[s] <= '0;
+      end
+    end else if (early_ok) begin
+      for (int c = 0; c < CHIP_LANES; c++) begin
+        if (early_lane[c]) begin
+          share_shadow[early_slot[c]][c] <=
+              add_saturated(share_shadow[early_slot[c]][c], (EARLY_SUM_W + 1)'(early_mag[c]));
+        end
+      end
+    end
+  end
+
   for (genvar c = 0; c < CHIP_LANES; c++) begin : g_early_lane
-    logic [EARLY_SUM_W-1:0] share_total;
-    logic                   shadow_pass;
-
-    assign share_total = add_saturated(early_shares[c][0], (EARLY_SUM_W + 1)'(early_shares[c][1]));
-    assign shadow_pass = $signed(LEVEL_W'({sum_shadow[early_slot[c]], 4'h0})) >= early_level;
-
     a_early_shares :
     assert property (@(posedge clk) disable iff (!rst_n)
-        early_ok && early_lane[c] |-> share_total == sum_shadow[early_slot[c]]);
+        early_ok && early_lane[c] |-> early_shares[c] == share_shadow[early_slot[c]][c]);
+  end
 
-    a_early_old_pass :
+  // The comparison must find the totals of its group as the sums stood at
+  // the read.
+  logic [3:0][EARLY_SUM_W-1:0] scan_shadow;
+  logic [$clog2(EARLY_SLOTS)-3:0] scan_group_d;
+
+  always_ff @(posedge clk) begin
+    scan_group_d <= scan_group;
+    for (int n = 0; n < 4; n++) begin
+      scan_shadow[n] <= sum_shadow[{scan_group, 2'(n)}];
+    end
+  end
+
+  for (genvar n = 0; n < 4; n++) begin : g_scan_slot
+    logic [EARLY_SUM_W-1:0] scan_total;
+    logic                   scan_used;
+
+    assign scan_total = add_saturated(scan_shares[0][n], (EARLY_SUM_W + 1)'(scan_shares[1][n]));
+    assign scan_used  = EARLY_W'({scan_group_d, 2'(n)}) < setup.early_span;
+
+    a_scan_total :
     assert property (@(posedge clk) disable iff (!rst_n)
-        scan_busy && early_ok && early_lane[c] |-> early_old_pass[c] == shadow_pass);
+        scan_compare && scan_used |-> scan_total == scan_shadow[n]);
   end
 
 endmodule
 
 bind eu_acq eu_acq_checker u_acq_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .state         (state),
-    .setup         (setup),
-    .detect        (acq.detect),
-    .origin_addr   (acq.origin_addr),
-    .soft_valid    (acq.soft_valid),
-    .soft_sym      (acq.soft_sym),
-    .early_valid   (acq.early_valid),
-    .early_chips   (acq.early_chips),
-    .coarse_load   (front_ctrl.coarse_load),
-    .rake_close    (u_rake.close),
-    .sweep_busy    (u_rake.reading),
-    .scan_start    (u_early.level_go),
-    .scan_busy     (u_early.scanning),
-    .early_start   (u_early.start),
-    .early_ok      (u_early.chip_ok),
-    .early_lane    (u_early.early_b),
-    .early_slot    (u_early.slot),
-    .early_mag     (u_early.mag),
-    .early_shares  (u_early.share_old),
-    .early_old_pass(u_early.old_pass),
-    .early_level   (u_early.level)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .state       (state),
+    .setup       (setup),
+    .detect      (acq.detect),
+    .origin_addr (acq.origin_addr),
+    .soft_valid  (acq.soft_valid),
+    .soft_sym    (acq.soft_sym),
+    .early_valid (acq.early_valid),
+    .early_chips (acq.early_chips),
+    .coarse_load (front_ctrl.coarse_load),
+    .rake_close  (u_rake.close),
+    .sweep_busy  (u_rake.reading),
+    .scan_start  (u_early.level_go),
+    .scan_busy   (u_early.reading || u_early.comparing),
+    .rake_capture(u_rake.capture),
+    .rake_weight (u_rake.weight_sel),
+    .early_start (u_early.start),
+    .early_ok    (u_early.chip_ok),
+    .early_lane  (u_early.early_b),
+    .early_slot  (u_early.slot),
+    .early_mag   (u_early.mag),
+    .early_shares(u_early.share_old),
+    .scan_group  (u_early.scan_group),
+    .scan_compare(u_early.comparing),
+    .scan_shares (u_early.group_share)
 );

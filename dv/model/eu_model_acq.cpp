@@ -170,6 +170,7 @@ bool AcqModel::begin(uint64_t cycle, bool search, bool frame_idle, int* origin_a
   coarse_pending_ = false;
   g0_ = 0;
   ge_.assign(size_t(early_span_ + 1), 0);
+  early_ge_.assign(size_t(early_span_ + 1), 0);
   floor_b_ = 0;
   early_pending_ = false;
 
@@ -240,17 +241,24 @@ void AcqModel::end(const AcqStream& stream, const AcqTimebase& timebase) {
   pc_ = (pc_ + 1) % (n_samples() / 4);
 
   // EARLY FIRST PATH
-  if (early_pending_ && cycle_ == early_close_cycle_ + EARLY_SUM_DELAY) {
+  // Group g of four offsets takes its sums after stream cycle S + 2 + g.
+  const int group = int(int64_t(cycle_) - int64_t(early_close_cycle_)) - EARLY_SUM_DELAY;
+  const int groups = (std::max(early_span_, 1) + 3) / 4;
+  if (early_pending_ && group >= 0 && group < groups) {
+    for (int e = 4 * group + 1; e <= std::min(4 * group + 4, early_span_); ++e)
+      early_ge_[size_t(e)] = ge_[size_t(e)];
+  }
+  if (early_pending_ && group == groups - 1) {
     early_pending_ = false;
     const int64_t threshold = early_b_ + ((16 * early_g0_ - early_b_) >> 2);
     int estimate = 0;
     for (int e = early_span_; e >= 1; --e)
-      if (16 * ge_[size_t(e)] >= threshold) {
+      if (16 * early_ge_[size_t(e)] >= threshold) {
         estimate = e;
         break;
       }
     AcqEvent event{AcqEventKind::Early};
-    event.cycle = early_close_cycle_ + EARLY_LATENCY;
+    event.cycle = early_close_cycle_ + early_latency();
     event.chips = estimate;
     event.window = window_ - 1;
     events_.push_back(event);
@@ -328,11 +336,11 @@ void AcqModel::track_chip(int, int address, int yi, int yq, int mag, int sym_cou
   const bool in_span = j >= -rb_ && j <= ra_;
   auto capture = [&]() {
     const size_t k = size_t(j + rb_);
-    const int64_t hi = h_i_[k];
-    const int64_t hq = h_q_[k];
-    sum_re_ += (int64_t(yi) * hi + int64_t(yq) * hq) >> 4;
-    sum_im_ += (int64_t(yq) * hi - int64_t(yi) * hq) >> 4;
-    sum_amp_ += (hi * hi + hq * hq) >> 8;
+    const int64_t hi = h_i_[k] >> 4;  // integer part of the weight
+    const int64_t hq = h_q_[k] >> 4;
+    sum_re_ += int64_t(yi) * hi + int64_t(yq) * hq;
+    sum_im_ += int64_t(yq) * hi - int64_t(yi) * hq;
+    sum_amp_ += hi * hi + hq * hq;
     y_i_[k] = yi;
     y_q_[k] = yq;
   };

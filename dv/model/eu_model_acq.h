@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <deque>
@@ -57,9 +58,9 @@ class AcqModel {
   static constexpr int FILL_CYCLES = 256;
   static constexpr int DETECT_LATENCY = 10;
   static constexpr int SOFT_LATENCY = 8;
-  static constexpr int COARSE_LATENCY = 28;
-  static constexpr int EARLY_LATENCY = 14;
-  static constexpr int EARLY_SUM_DELAY = 2;  // G_e is taken this many cycles after the close
+  static constexpr int COARSE_LATENCY = 32;
+  static constexpr int EARLY_LATENCY = 12;  // plus one cycle per further group of four offsets
+  static constexpr int EARLY_SUM_DELAY = 2;  // the first group takes G_e this many cycles after the close
 
   explicit AcqModel(const AcqConfig& config);
 
@@ -82,6 +83,7 @@ class AcqModel {
   int ra() const { return ra_; }
   int rb() const { return rb_; }
   int early_span() const { return early_span_; }
+  int early_latency() const { return EARLY_LATENCY + (std::max(early_span_, 1) - 1) / 4; }
   int a_ref() const { return n_samples() - D0 - 2 * delta(); }
   bool tracking() const { return state_ == State::Track; }
   bool detection_due(uint64_t cycle) const { return pending_detect_ && detect_cycle_ == cycle; }
@@ -157,6 +159,7 @@ class AcqModel {
   // early first path
   int64_t g0_ = 0;
   std::vector<int64_t> ge_;
+  std::vector<int64_t> early_ge_;  // G_e as each group of the comparison takes it
   int64_t floor_b_ = 0;
   bool early_pending_ = false;
   uint64_t early_close_cycle_ = 0;
