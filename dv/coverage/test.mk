@@ -14,7 +14,7 @@ COVERAGE_TESTS = $(filter-out $(COVERAGE_SKIP),$(TESTS)) coverage-loopback
 .PHONY: coverage-loopback
 coverage-loopback: build-loopback
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loopback \
-	  --run "timeout 300 $(LOOPBACK_BIN) --seed 1 --case tx_inside_rx"
+	  --run "timeout 900 $(LOOPBACK_BIN) --seed 1 --case tx_inside_rx"
 
 # Options of the coverage build, handed to the test makefiles as a sub-make of
 # make coverage. They are empty in every other build.

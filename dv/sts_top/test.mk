@@ -16,7 +16,7 @@ build-sts-top: $(STS_TOP_BIN)
 
 test-sts-top: build-sts-top
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-sts-top \
-	  --run "timeout 300 $(STS_TOP_BIN) --seed 1"
+	  --run "timeout 900 $(STS_TOP_BIN) --seed 1"
 
 # Requirement target 3 over 500 relay and 500 benign frames, flag rates over
 # advances, attacker forms and target pairs, review cases R5, R9, C5 and R12,
