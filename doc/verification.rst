@@ -213,8 +213,16 @@ lanes, coarse-offset pairing, the register-file stores and the correlator
 negation), the preamble CIR (lane carries, chunk loading, marks and the
 commit), the first-path engine (peak-relative floor and code sidelobe) and
 the frame timer (the SFD search per chip offset). The round controller got
-six rows instead of one when it was built. One acquisition row left the
-table because its line in the early sums is gone. The table holds 59 rows.
+six rows instead of one when it was built. Later rework added rows for the
+acquisition's shared early comparison, pair multiplier and correlator terms
+(M61 to M67), the preamble CIR's reached range and pending slots (M70 to
+M75), the SFD offset reason and the loop's STS coherence rule (M80 to M86),
+the first-path engine's wrapped search, guard and tail differences (M90 to
+M97) and the wrapped first path in the timestamp and relay units (M101,
+M102). Rows left the table only where their line is gone: M32, M46, M50 and
+M51 with the old early sums and correlator of acquisition, M58 and M59 with
+the per-word flags of the preamble CIR, and M01 with the register split,
+whose fault moved to its new line as M100. The table holds 83 rows.
 
 .. list-table::
    :header-rows: 1
