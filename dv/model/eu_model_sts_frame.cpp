@@ -15,14 +15,23 @@ constexpr uint32_t kSfdLate = 1u << 12;
 constexpr uint64_t kMask40 = (uint64_t(1) << 40) - 1;
 }  // namespace
 
+// A first path after the peak of the PRE_FP word comes from a wrapped
+// back-search and stands one symbol earlier.
+static int64_t pre_symbols(uint32_t pre_fp_word) {
+  const uint32_t f = pre_fp_word & 0xFFFF;
+  const uint32_t peak = (pre_fp_word >> 16) & 0x3FF;
+  return f > 64 * peak + 32 ? 2 : 1;
+}
+
 int32_t relay_pre_fp(uint32_t first_path, int sym_samples) {
-  return int32_t(first_path & 0xFFFF) - 64 * sym_samples + 64 * kStsD0;
+  return int32_t(int64_t(first_path & 0xFFFF) - pre_symbols(first_path) * 64 * sym_samples + 64 * kStsD0);
 }
 
 int32_t relay_sts_fp(uint32_t first_path, int lead) { return int32_t(first_path & 0xFFFF) - 64 * lead; }
 
 uint64_t reference_from_rx_ts(uint64_t rx_ts, uint32_t rx_ant_dly, uint32_t first_path, int sym_samples) {
-  return (rx_ts + rx_ant_dly - (first_path & 0xFFFF) + 64 * uint64_t(sym_samples) - 64 * uint64_t(kStsD0)) &
+  return (rx_ts + rx_ant_dly - (first_path & 0xFFFF) + uint64_t(pre_symbols(first_path)) * 64 * uint64_t(sym_samples) -
+          64 * uint64_t(kStsD0)) &
          kMask40;
 }
 

@@ -18,7 +18,8 @@ inline int sts_window_lead(int early_chips, int margin, int taps) {
   return 2 * early_chips + margin < taps - 1 ? 2 * early_chips + margin : taps - 1;
 }
 
-// RELAY_PRE_FP from the preamble first path f (10.6): f - 64N + 64 D0
+// RELAY_PRE_FP from the PRE_FP word (f 10.6, peak p): f - 64N + 64 D0, or
+// f - 128N + 64 D0 when f > 64p + 32 (wrapped back-search)
 int32_t relay_pre_fp(uint32_t first_path, int sym_samples);
 
 // RELAY_STS_FP from the STS first path g (8.6): g - 64w
