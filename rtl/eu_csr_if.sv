@@ -83,6 +83,19 @@ interface eu_csr_if;
       input tx_busy, pll_locked, sts_cfg, key_valid, sts_busy, sts_sat, relay_busy, relay_done,
       input loop_sat, sfd_offset
   );
+  // Parts of the register block, each with what it drives
+  modport regs_cfg(
+      output frame_cfg, front_cfg, acq_cfg, sfd_cfg, pcir_cfg, fp_pre_cfg, ts_cfg, code, sfd_pattern
+  );
+  modport regs_ctrl(
+      output rx_start, tx_start, abort, zeroize, timer_load, timer_value,
+      input counter, frame_cfg, key_valid, sfd_cfg, sts_cfg, tx_busy
+  );
+  modport regs_status(
+      input rx_state, rx_evt, coarse_freq, early_chips, agc_code, cir_busy, cir_done, acc_sat,
+      input tap_sat, pre_fp_valid, pre_fp, rx_ts_valid, rx_ts, tx_ts_valid, tx_ts, tx_evt,
+      input tx_busy, pll_locked, key_valid, sts_sat, relay_done, loop_sat, sfd_offset
+  );
   modport sts_regs(output sts_cfg, sts_ctr, fp_sts_cfg);
   modport gen(input sts_ctr, zeroize, output key_valid);
   modport sts_corr(input frame_cfg, sts_cfg, fp_sts_cfg, abort, output sts_busy, sts_sat);

@@ -20,7 +20,7 @@ module eu_regs
 
     output logic irq,
 
-    eu_csr_if.regs     csr,
+    eu_csr_if          csr,
     eu_tap_rd_if.regs  tap_rd,
     eu_sts_rd_if.user  sts_rd,
     eu_reg_bus_if.regs loop_bus,
@@ -29,7 +29,7 @@ module eu_regs
     eu_reg_bus_if.regs key_bus,
     eu_reg_bus_if.regs round_bus,
     eu_reg_bus_if.regs fifo_bus,
-    eu_round_if.regs   round
+    eu_round_if        round
 );
 
   // UNIT RANGES
@@ -170,22 +170,24 @@ module eu_regs
   assign apb.locked = config_locked;
 
   // REGISTER GROUPS
+  // csr and round come in whole and each part takes the modport of what it
+  // drives, so no part has an output port that another part drives.
   logic arm_error;
 
   eu_regs_cfg u_cfg (
       .clk  (clk),
       .rst_n(rst_n),
       .apb  (apb.cfg),
-      .csr  (csr),
-      .round(round)
+      .csr  (csr.regs_cfg),
+      .round(round.regs_cfg)
   );
 
   eu_regs_ctrl u_ctrl (
       .clk      (clk),
       .rst_n    (rst_n),
       .apb      (apb.ctrl),
-      .csr      (csr),
-      .round    (round),
+      .csr      (csr.regs_ctrl),
+      .round    (round.regs_ctrl),
       .arm_error(arm_error)
   );
 
@@ -193,8 +195,8 @@ module eu_regs
       .clk      (clk),
       .rst_n    (rst_n),
       .apb      (apb.status),
-      .csr      (csr),
-      .round    (round),
+      .csr      (csr.regs_status),
+      .round    (round.regs_status),
       .arm_error(arm_error),
       .irq      (irq)
   );

@@ -3,11 +3,11 @@ module eu_regs_cfg
   import eu_pkg::*;
   import eu_regs_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-          eu_regs_apb_if.cfg apb,
-          eu_csr_if.regs     csr,
-          eu_round_if.regs   round
+    input logic                clk,
+    input logic                rst_n,
+          eu_regs_apb_if.cfg   apb,
+          eu_csr_if.regs_cfg   csr,
+          eu_round_if.regs_cfg round
 );
 
   // FIELD POSITIONS

@@ -3,12 +3,12 @@ module eu_regs_ctrl
   import eu_pkg::*;
   import eu_regs_pkg::*;
 (
-    input  logic               clk,
-    input  logic               rst_n,
-           eu_regs_apb_if.ctrl apb,
-           eu_csr_if.regs      csr,
-           eu_round_if.regs    round,
-    output logic               arm_error
+    input  logic                 clk,
+    input  logic                 rst_n,
+           eu_regs_apb_if.ctrl   apb,
+           eu_csr_if.regs_ctrl   csr,
+           eu_round_if.regs_ctrl round,
+    output logic                 arm_error
 );
 
   localparam int unsigned CTRL_BITS = CTRL_TIMER_LOAD + 1;

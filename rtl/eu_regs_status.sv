@@ -3,13 +3,13 @@ module eu_regs_status
   import eu_pkg::*;
   import eu_regs_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
-           eu_regs_apb_if.status apb,
-           eu_csr_if.regs        csr,
-           eu_round_if.regs      round,
-    input  logic                 arm_error,
-    output logic                 irq
+    input  logic                   clk,
+    input  logic                   rst_n,
+           eu_regs_apb_if.status   apb,
+           eu_csr_if.regs_status   csr,
+           eu_round_if.regs_status round,
+    input  logic                   arm_error,
+    output logic                   irq
 );
 
   localparam int unsigned STICKY_BITS = STICKY_LOOP_SAT + 1;

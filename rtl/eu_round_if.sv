@@ -29,5 +29,8 @@ interface eu_round_if;
       input active, rx_start, tx_start, tx_time, frame_abort, arm_error, round_done, record, fifo_ovf,
       output start_ok
   );
+  modport regs_cfg(input active, tx_time);
+  modport regs_ctrl(input active, rx_start, tx_start, frame_abort, output start_ok);
+  modport regs_status(input arm_error, round_done, record, fifo_ovf);
   modport sts(input block_offset, advance);
 endinterface
