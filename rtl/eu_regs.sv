@@ -20,7 +20,7 @@ module eu_regs
 
     output logic irq,
 
-    eu_csr_if          csr,
+    eu_csr_if.regs     csr,
     eu_tap_rd_if.regs  tap_rd,
     eu_sts_rd_if.user  sts_rd,
     eu_reg_bus_if.regs loop_bus,
@@ -29,7 +29,7 @@ module eu_regs
     eu_reg_bus_if.regs key_bus,
     eu_reg_bus_if.regs round_bus,
     eu_reg_bus_if.regs fifo_bus,
-    eu_round_if        round
+    eu_round_if.regs   round
 );
 
   // UNIT RANGES
@@ -170,24 +170,81 @@ module eu_regs
   assign apb.locked = config_locked;
 
   // REGISTER GROUPS
-  // csr and round come in whole and each part takes the modport of what it
-  // drives, so no part has an output port that another part drives.
+  // The parts meet csr and round through local copies, each part through the
+  // modport of what it drives, so a kept module boundary has one driver per
+  // output.
+  eu_csr_if part ();
+  eu_round_if round_part ();
+
+  assign csr.frame_cfg = part.frame_cfg;
+  assign csr.front_cfg = part.front_cfg;
+  assign csr.acq_cfg = part.acq_cfg;
+  assign csr.sfd_cfg = part.sfd_cfg;
+  assign csr.pcir_cfg = part.pcir_cfg;
+  assign csr.fp_pre_cfg = part.fp_pre_cfg;
+  assign csr.ts_cfg = part.ts_cfg;
+  assign csr.code = part.code;
+  assign csr.sfd_pattern = part.sfd_pattern;
+  assign csr.rx_start = part.rx_start;
+  assign csr.tx_start = part.tx_start;
+  assign csr.abort = part.abort;
+  assign csr.zeroize = part.zeroize;
+  assign csr.timer_load = part.timer_load;
+  assign csr.timer_value = part.timer_value;
+
+  assign part.counter = csr.counter;
+  assign part.key_valid = csr.key_valid;
+  assign part.sts_cfg = csr.sts_cfg;
+  assign part.tx_busy = csr.tx_busy;
+  assign part.rx_state = csr.rx_state;
+  assign part.rx_evt = csr.rx_evt;
+  assign part.coarse_freq = csr.coarse_freq;
+  assign part.early_chips = csr.early_chips;
+  assign part.agc_code = csr.agc_code;
+  assign part.cir_busy = csr.cir_busy;
+  assign part.cir_done = csr.cir_done;
+  assign part.acc_sat = csr.acc_sat;
+  assign part.tap_sat = csr.tap_sat;
+  assign part.pre_fp_valid = csr.pre_fp_valid;
+  assign part.pre_fp = csr.pre_fp;
+  assign part.rx_ts_valid = csr.rx_ts_valid;
+  assign part.rx_ts = csr.rx_ts;
+  assign part.tx_ts_valid = csr.tx_ts_valid;
+  assign part.tx_ts = csr.tx_ts;
+  assign part.tx_evt = csr.tx_evt;
+  assign part.pll_locked = csr.pll_locked;
+  assign part.sts_sat = csr.sts_sat;
+  assign part.relay_done = csr.relay_done;
+  assign part.loop_sat = csr.loop_sat;
+  assign part.sfd_offset = csr.sfd_offset;
+
+  assign round.start_ok = round_part.start_ok;
+  assign round_part.active = round.active;
+  assign round_part.rx_start = round.rx_start;
+  assign round_part.tx_start = round.tx_start;
+  assign round_part.tx_time = round.tx_time;
+  assign round_part.frame_abort = round.frame_abort;
+  assign round_part.arm_error = round.arm_error;
+  assign round_part.round_done = round.round_done;
+  assign round_part.record = round.record;
+  assign round_part.fifo_ovf = round.fifo_ovf;
+
   logic arm_error;
 
   eu_regs_cfg u_cfg (
       .clk  (clk),
       .rst_n(rst_n),
       .apb  (apb.cfg),
-      .csr  (csr.regs_cfg),
-      .round(round.regs_cfg)
+      .csr  (part.regs_cfg),
+      .round(round_part.regs_cfg)
   );
 
   eu_regs_ctrl u_ctrl (
       .clk      (clk),
       .rst_n    (rst_n),
       .apb      (apb.ctrl),
-      .csr      (csr.regs_ctrl),
-      .round    (round.regs_ctrl),
+      .csr      (part.regs_ctrl),
+      .round    (round_part.regs_ctrl),
       .arm_error(arm_error)
   );
 
@@ -195,8 +252,8 @@ module eu_regs
       .clk      (clk),
       .rst_n    (rst_n),
       .apb      (apb.status),
-      .csr      (csr.regs_status),
-      .round    (round.regs_status),
+      .csr      (part.regs_status),
+      .round    (round_part.regs_status),
       .arm_error(arm_error),
       .irq      (irq)
   );

@@ -92,7 +92,7 @@ module eu_top
       .pready   (pready),
       .pslverr  (pslverr),
       .irq      (irq),
-      .csr      (csr),
+      .csr      (csr.regs),
       .tap_rd   (tap_rd.regs),
       .sts_rd   (sts_rd.user),
       .loop_bus (loop_bus.regs),
@@ -101,7 +101,7 @@ module eu_top
       .key_bus  (key_bus.regs),
       .round_bus(round_bus.regs),
       .fifo_bus (fifo_bus.regs),
-      .round    (round)
+      .round    (round.regs)
   );
 
   // RECEIVE FRONT

@@ -132,7 +132,7 @@ module eu_regs_tb
       .pready (pready),
       .pslverr(pslverr),
       .irq    (irq),
-      .csr      (csr),
+      .csr      (csr.regs),
       .tap_rd   (tap_rd.regs),
       .sts_rd   (sts_rd.user),
       .loop_bus (loop_bus.regs),
@@ -141,7 +141,7 @@ module eu_regs_tb
       .key_bus  (key_bus.regs),
       .round_bus(round_bus.regs),
       .fifo_bus (fifo_bus.regs),
-      .round    (round)
+      .round    (round.regs)
   );
 
   // CONFIGURATION OUT
