@@ -122,13 +122,13 @@ of the block (`test-tlm`).
 | clock offset, 64-symbol preamble, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 89 of 100 within 0.2 ppm, RMS 0.164 ppm, worst 0.819 ppm at (31, 2) | 0.2 ppm (target 2), missed at short symbols | `sweep-offset` |
 | clock offset at N of 504 samples or more | worst 0.172 ppm | 0.2 ppm | `sweep-offset` |
 | relay flags, preamble copy 3 to 50 ns early | 343 of 475 flagged (72.2%) | 99% (target 3), missed | `sweep-sts-top` |
-| false flags on benign target-1 frames | 22 of 500 not passed (4.4%) | 1% (target 3), missed | `sweep-sts-top` |
+| false flags on benign target-1 frames | 13 of 500 not passed (2.6%) | 1% (target 3), missed | `sweep-sts-top` |
 | round record latency after the Final, (128, 4) with one 1,024-chip STS segment and multipath | 4,394 cycles (responder), worst 4,402 over six rounds | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | round record latency of the initiator, 1, 2 and 8 slots | 105, 199 and 774 cycles | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | first path against the double model, whole receive chain | 503 of 504 within 10 ps | 98% | `sweep-chain` |
 | CIR processing gain against 10log10 of the pulses | within 0.10 dB on all six pairs | 1 dB | `sweep-chain` |
 | 4,096-symbol preamble at 40 ppm, RX timestamp error | at most 2.54 units | | `sweep-offset` |
-| STS timestamp against the direct path, benign target-1 frames | 758 ps RMS over 499 frames | | `sweep-sts-top` |
+| STS timestamp against the direct path, benign target-1 frames | 507 ps RMS over 499 frames | | `sweep-sts-top` |
 | ranging arithmetic against the bit-exact model | 1,000,000 random requests, no mismatch | bit for bit | `sweep-range` |
 | RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.2% of lines, 96.3% of branches, 39 of 39 cover points | 90% of lines and of branches, every cover point | `coverage` |
 | divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
@@ -137,15 +137,17 @@ Target 3 is missed after three attempts. The second added a peak-relative
 floor in the first-path engine and the SFD search per chip offset of review
 case C2, and raised the relay figure from 26.6% to 31.6%. The third passes
 the offset of that search to the relay checker, which flags an SFD found on
-a path after the preamble first path (SFD_LATE), and stops the loop from
+a path after the preamble first path (SFD_LATE), stops the loop from
 following the STS reference tap when the attacker's copy has been acquired
-and the tap holds only noise. It raised the relay figure to 72.2%, with
-SFD_LATE set in 203 of the relay verdicts and the only reason in 31. Of the
-132 relays that are not flagged, 101 pass with RX_TS on the genuine path,
-29 give no verdict and 2 end with LOW_GAIN. In benign frames with the
-direct path far below a reflection the preamble first path can still miss
-the direct path that the STS finds. Each cause is listed in the known
-issues.
+and the tap holds only noise, and finds the direct path under strong
+reflections more often (a wrapped back-search, a wider guard ratio for the
+fourth tap and a tail noise taken from differences). It raised the relay
+figure to 72.2% and lowered the benign frames not passed from 4.2% to 2.6%.
+Of the 132 relays that are not flagged, 100 pass with RX_TS on the genuine
+path and 29 give no verdict. Relays that replace the preamble are flagged
+in 116 of 120 frames. The sweep figures of the third attempt come from the
+cases of `sweep-sts-top` run as four processes of its program on seed 1.
+Each cause is listed in the known issues.
 
 `make synth` maps the design to ASAP7 with the register-file and single-port
 macros, keeping the unit hierarchy, and times the netlist at the slow corner
