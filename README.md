@@ -206,6 +206,8 @@ tx.start_lane).
 |---|---:|---:|---:|---:|---:|---|
 | eu_tsr | 3,110 | 3,837 of 3,837 | 0 | +628 / +720 ps | +7.8 / +9.3 ps | `pnr UNIT=eu_tsr` |
 | eu_loop | 16,657 | 16,799 of 16,799 | 0 | +174 / +509 ps | +53.5 / +27.8 ps | `pnr UNIT=eu_loop` |
+| eu_relay | 19,208 | 22,460 of 22,460 | 0 | +196 / +513 ps | +64.3 / +31.8 ps | `pnr UNIT=eu_relay` |
+| eu_sts_gen | 17,929 | 17,347 of 17,347 | 0 | +551 / +687 ps | +33.9 / +23.6 ps | `pnr UNIT=eu_sts_gen` |
 
 | unit | netlist | outputs checked | qualified data X after reset | result | make target |
 |---|---|---:|---:|---|---|
@@ -219,10 +221,11 @@ tx.start_lane).
 
 In both units the worst setup path runs straight through the unit, from
 csr.abort to tx.start in eu_tsr and from the register offset to the read data
-in eu_loop, within the fifth of the cycle that the SDC leaves it. A run of
-eu_relay was stopped in global route, after 35 minutes on the shared machine,
-and gives no routed result. No other unit has been laid out, and the units
-are not assembled into a layout of the block.
+in eu_loop, within the fifth of the cycle that the SDC leaves it. The eu_relay
+layout was run on the relay checker before its SFD_LATE reason and the
+wrapped first path were added, and has not been repeated since. No other unit
+has been laid out, and the units are not assembled into a layout of the
+block.
 
 The synthesized netlist of the whole block passes `make gls-top`: four cases
 of the STS top-level test (register access, a frame sent, a benign and a
