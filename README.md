@@ -230,7 +230,10 @@ block.
 The synthesized netlist of the whole block passes `make gls-top`: four cases
 of the STS top-level test (register access, a frame sent, a benign and a
 relayed frame received) on Verilator, with the same timestamp errors and
-verdicts as on the RTL. How the netlist is prepared for Verilator is
+verdicts as on the RTL. That netlist, and the `gls-reset UNIT=eu_top` run
+above, are of the design before the area rework of acquisition and the
+preamble CIR, the register split and the changes for target 3, and have not
+been repeated on the current RTL. How the netlist is prepared for Verilator is
 described in Verification, section Netlist simulation.
 
 Known issues, missing features and missed or unmeasured targets are listed,
