@@ -151,33 +151,37 @@ Each cause is listed in the known issues.
 
 `make synth` maps the design to ASAP7 with the register-file and single-port
 macros, keeping the unit hierarchy, and times the netlist at the slow corner
-with ideal clocks and no wires: 485,135 cells and 75,140 um2, and a worst
-setup slack of +1.59 ns at 249.6 MHz, on a port-to-port path from the APB
-address to the read data. It then counts the cells of every unit against the
-budget of 60,000 cells and fails when a unit is over it:
+with ideal clocks and no wires: 460,619 cells and 72,436 um2, and a worst
+setup slack of +0.44 ns at 249.6 MHz, on a path of 3.5 ns from a
+configuration register of acquisition to the write mask of a rake register
+file. It then counts the cells of every unit against the budget of 60,000
+cells and fails when a unit is over it:
 
 | unit | cells | flops | area (um2) |
 |---|---:|---:|---:|
-| eu_acq | 84,880 | 9,261 | 13,403 |
-| eu_fp | 55,544 | 6,976 | 7,556 |
-| eu_loop | 17,565 | 1,198 | 2,194 |
-| eu_pcir | 66,609 | 12,271 | 14,762 |
-| eu_regs | 7,058 | 1,058 | 930 |
-| eu_relay | 20,024 | 2,081 | 2,590 |
-| eu_result_fifo | 21,672 | 4,116 | 3,109 |
-| eu_round | 16,685 | 3,083 | 2,424 |
-| eu_rx_front | 55,253 | 3,046 | 7,022 |
-| eu_sfd | 34,419 | 4,322 | 5,226 |
-| eu_sts_corr | 59,572 | 13,707 | 10,055 |
-| eu_sts_gen | 16,884 | 787 | 1,936 |
-| eu_sts_regs | 2,327 | 289 | 301 |
-| eu_tsr | 3,231 | 307 | 420 |
-| eu_tsr_range | 19,083 | 1,957 | 2,553 |
-| eu_tx_seq | 1,872 | 85 | 199 |
-| eu_top, own cells | 2,457 | 871 | 463 |
+| eu_acq | 60,035 | 7,611 | 10,802 |
+| eu_fp | 66,749 | 7,983 | 8,924 |
+| eu_loop | 21,071 | 1,511 | 2,668 |
+| eu_pcir | 50,076 | 8,180 | 12,532 |
+| eu_regs | 7,835 | 1,058 | 1,013 |
+| eu_relay | 20,297 | 2,149 | 2,637 |
+| eu_result_fifo | 21,672 | 4,116 | 3,108 |
+| eu_round | 16,577 | 3,091 | 2,421 |
+| eu_rx_front | 55,248 | 3,046 | 7,032 |
+| eu_sfd | 34,031 | 4,322 | 5,173 |
+| eu_sts_corr | 60,382 | 13,707 | 10,166 |
+| eu_sts_gen | 17,208 | 787 | 1,970 |
+| eu_sts_regs | 2,330 | 289 | 301 |
+| eu_tsr | 3,368 | 308 | 434 |
+| eu_tsr_range | 19,458 | 1,957 | 2,595 |
+| eu_tx_seq | 1,833 | 85 | 198 |
+| eu_top, own cells | 2,449 | 871 | 462 |
 
-eu_acq and eu_pcir are over the budget, so `make synth` ends with an error
-after writing the table. These are figures before placement.
+eu_fp, eu_sts_corr and eu_acq are over the budget, so `make synth` ends with
+an error after writing the table. eu_acq counts 59,403 cells in the unit
+synthesis of `make synth-acq` and 60,035 here, and eu_sts_corr 60,382 where
+the previous run counted 59,572 on the same RTL. These are figures before
+placement.
 
 We lay the block out unit by unit, because at about 500,000 cells a routed
 run of the whole design does not fit on one machine. `make pnr UNIT=<unit
