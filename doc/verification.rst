@@ -61,7 +61,9 @@ Test targets
        aliasing at N = 60, job limits, both sources in arrival order,
        latency, STS noise alone and STS paths at both ends of the window,
        the peak-relative floor against code copies, STS polarity sidelobes
-       and weak early paths, and the limit of a code
+       and weak early paths, the limit of a code, and direct paths 20 dB
+       below a reflection at (63, 4), (31, 2) and (15, 2) for the fourth
+       guard tap, the differenced tail and the wrapped back-search
    * - ``test-relay``
      - ``eu_relay`` alone
      - every result word against the model, each check failing alone, all
