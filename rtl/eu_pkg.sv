@@ -545,4 +545,10 @@ package eu_pkg;
         seg_kchips <= STS_SEG_KCHIPS_W'(STS_SEG_KCHIPS_MAX) && gap0 >= STS_GAP_W'(STS_GAP0_MIN));
   endfunction
 
+  // A preamble first path more than half a sample after its peak comes from a
+  // wrapped back-search and stands one symbol earlier.
+  function automatic logic first_path_wrapped(fp_idx_t first_path, cir_idx_t peak_idx);
+    return first_path > {peak_idx, FRAC_W'(1) << (FRAC_W - 1)};
+  endfunction
+
 endpackage

@@ -216,13 +216,9 @@ module eu_relay
   ts_t                     ts_base;
   ts_t                     sts_ts;
 
-  // A preamble first path after the peak comes from a wrapped back-search and
-  // stands one symbol earlier.
-  localparam logic [FRAC_W-1:0] HALF_SAMPLE = FRAC_W'(1) << (FRAC_W - 1);
+  logic                    pre_wrapped;
 
-  logic pre_wrapped;
-
-  assign pre_wrapped = pre.first_path > {pre.peak_idx, HALF_SAMPLE};
+  assign pre_wrapped = first_path_wrapped(pre.first_path, pre.peak_idx);
 
   always_ff @(posedge clk) begin
     if (state == ST_PREP) begin

@@ -154,14 +154,10 @@ module eu_tsr
   ts_t  rx_sum;
   ts_t  rx_offset;
 
-  // A first path after the peak comes from a wrapped back-search and stands
-  // for the index one symbol earlier.
-  localparam logic [FRAC_W-1:0] HALF_SAMPLE = FRAC_W'(1) << (FRAC_W - 1);
-
   logic fp_wrapped;
   ts_t  symbol_span;
 
-  assign fp_wrapped = fp.result.first_path > {fp.result.peak_idx, HALF_SAMPLE};
+  assign fp_wrapped = first_path_wrapped(fp.result.first_path, fp.result.peak_idx);
   assign symbol_span = ts_t'({csr.frame_cfg.sym_samples, 6'd0});
   assign rx_offset = ts_t'(fp.result.first_path) - (fp_wrapped ? symbol_span << 1 : symbol_span)
       - ts_t'(csr.ts_cfg.rx_ant_dly);
