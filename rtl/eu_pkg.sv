@@ -285,13 +285,16 @@ package eu_pkg;
   // RELAY VERDICT
   localparam int unsigned RELAY_CHECKS = 4;
   localparam int unsigned CHECK_FP_DIFF = 0;  // preamble first path ahead of the STS first path
-  localparam int unsigned CHECK_PEAK = 1;  // STS peak below what its pulse count predicts
+  localparam int unsigned CHECK_GAIN = 1;  // STS peak and floor against what the preamble and pulse count predict
   localparam int unsigned CHECK_EARLY = 2;  // energy ahead of the STS first path
-  localparam int unsigned CHECK_POWER = 3;  // preamble-to-STS power ratio outside its band
+  localparam int unsigned CHECK_POWER = 3;  // power ratio at the preamble first path's instant
 
   typedef struct packed {
+    logic pre_late;  // preamble first path after the STS first path, a quality bit
+    logic sts_short;  // preamble first path deeper than the STS can confirm
+    logic sfd_missing;  // acquired, but no SFD came
     logic sfd_late;  // SFD found on a path later than the preamble first path
-    logic pass;  // every check evaluated, none failed, not aliased, SFD not late
+    logic pass;  // every check evaluated, none failed, not aliased, SFD not late or missing, STS not short
     logic aliased;  // channel longer than the preamble symbol allows
     logic low_gain;  // some check could not be evaluated for lack of STS gain
     logic no_sts_fp;  // the STS first-path job found no path

@@ -358,12 +358,12 @@ module eu_relay
     verdict.sfd_late = sfd_hit && sfd_gap > $signed((REL_W + 1)'(cfg.fp_diff));
 
     verdict.evaluated[CHECK_FP_DIFF] = sts_ok && pre_found;
-    verdict.evaluated[CHECK_PEAK] = sts_ok && pre_found && scale_ok;
+    verdict.evaluated[CHECK_GAIN] = sts_ok && pre_found && scale_ok;
     verdict.evaluated[CHECK_EARLY] = sts_ok && region_taps != '0 && !read_err;
     verdict.evaluated[CHECK_POWER] = sts_ok && pre_found && scale_ok;
 
     verdict.failed[CHECK_FP_DIFF] = fp_gap > $signed((REL_W + 1)'(cfg.fp_diff));
-    verdict.failed[CHECK_PEAK] =
+    verdict.failed[CHECK_GAIN] =
         scaled_less(scale_shift(slot[SLOT_B_PEAK], EXP_W'(8)), slot[SLOT_R_PEAK]);
     verdict.failed[CHECK_EARLY] =
         scaled_less(slot[SLOT_E_LIMIT], scale_shift(slot[SLOT_ENERGY], EXP_W'(4)));

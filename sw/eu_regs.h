@@ -251,8 +251,11 @@ enum eu_round_end {
 #define EU_VERDICT_ALIASED (1u << 10)
 #define EU_VERDICT_PASS (1u << 11)
 #define EU_VERDICT_SFD_LATE (1u << 12)
+#define EU_VERDICT_SFD_MISSING (1u << 13)
+#define EU_VERDICT_STS_SHORT (1u << 14)
+#define EU_VERDICT_PRE_LATE (1u << 15)
 #define EU_CHECK_FP_DIFF (1u << 0)
-#define EU_CHECK_PEAK (1u << 1)
+#define EU_CHECK_GAIN (1u << 1)
 #define EU_CHECK_EARLY (1u << 2)
 #define EU_CHECK_POWER (1u << 3)
 

@@ -81,7 +81,7 @@ module eu_relay_checker
   c_fail_fp_diff :
   cover property (verdict_ready && verdict.failed[CHECK_FP_DIFF]);
   c_fail_peak :
-  cover property (verdict_ready && verdict.failed[CHECK_PEAK]);
+  cover property (verdict_ready && verdict.failed[CHECK_GAIN]);
   c_fail_early :
   cover property (verdict_ready && verdict.failed[CHECK_EARLY]);
   c_fail_power :
