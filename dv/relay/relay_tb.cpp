@@ -79,7 +79,8 @@ const uint32_t kCfgMask[6] = {0xFFFF, 0xFF, 0xFFFFFFFF, 0xFFFF, 0xFFFF, 0xFFFF};
 // BENCH
 class Bench {
  public:
-  explicit Bench(uint64_t seed, int latency_max = 3) : rng_(seed), latency_max_(latency_max) {
+  explicit Bench(uint64_t seed, int latency_max = 3, int latency_min = 0)
+      : rng_(seed), latency_min_(latency_min), latency_max_(latency_max) {
     ctx_ = std::make_unique<VerilatedContext>();
     dut_ = std::make_unique<Veu_relay_tb>(ctx_.get());
     reset(4);
@@ -252,16 +253,23 @@ class Bench {
     } else if (req) {
       pending_ = true;
       pending_addr_ = addr;
-      countdown_ = rng_.range(0, latency_max_);
+      countdown_ = rng_.range(latency_min_, latency_max_);
     }
   }
 
   int reads = 0;
 
+  // Answer latency of the tap reads, cycles after the request cycle
+  void set_latency(int low, int high) {
+    latency_min_ = low;
+    latency_max_ = high;
+  }
+
  private:
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Veu_relay_tb> dut_;
   Rng rng_;
+  int latency_min_;
   int latency_max_;
   uint64_t cycle_ = 0;
   RelayFrame frame_;
@@ -347,6 +355,97 @@ RelayFrame make_frame(const Shape &s, Rng &rng) {
   return f;
 }
 
+// STS CIR
+// A path at a fractional tap position with the chip pulse spread over its
+// neighbours. Random polarities leave a sidelobe of every path at each whole
+// pulse period, with a mean power of 1/pulses of the path.
+struct StsPath {
+  double at = 0;     // taps
+  double power = 0;  // at the centre of the pulse
+  double phase = 0;  // radians
+};
+
+struct StsCir {
+  int window = 256;
+  int period = 16;  // taps per pulse period, 8 at spacing 4 and 16 at spacing 8
+  unsigned pulses = 8192;
+  double noise = 0;  // per tap
+  bool sidelobes = true;
+  std::vector<StsPath> paths;
+};
+
+double chip_pulse(double offset) {
+  double d = std::fabs(offset);
+  if (d >= 2) return 0;
+  double c = std::cos(M_PI * d / 4);
+  return c * c * (1 - d / 2);
+}
+
+std::vector<Cplx> build_sts_taps(const StsCir &c, Rng &rng) {
+  std::vector<double> re(c.window), im(c.window);
+  double sigma = std::sqrt(c.noise / 2);
+  for (int t = 0; t < c.window; t++) {
+    re[t] = sigma * rng.gauss();
+    im[t] = sigma * rng.gauss();
+  }
+  for (const auto &p : c.paths) {
+    double amp = std::sqrt(p.power);
+    for (int t = int(std::floor(p.at)) - 2; t <= int(std::floor(p.at)) + 3; t++) {
+      if (t < 0 || t >= c.window) continue;
+      double a = amp * chip_pulse(t - p.at);
+      re[t] += a * std::cos(p.phase);
+      im[t] += a * std::sin(p.phase);
+    }
+    if (!c.sidelobes || c.pulses == 0) continue;
+    double side = std::sqrt(p.power / c.pulses / 2);
+    int centre = int(std::lround(p.at));
+    for (int k = -c.window / c.period; k <= c.window / c.period; k++) {
+      int t = centre + k * c.period;
+      if (k == 0 || t < 0 || t >= c.window) continue;
+      re[t] += side * rng.gauss();
+      im[t] += side * rng.gauss();
+    }
+  }
+  std::vector<Cplx> taps(c.window);
+  const int64_t limit = (int64_t(1) << 24) - 1;
+  for (int t = 0; t < c.window; t++) {
+    taps[t].i = std::clamp<int64_t>(std::llround(re[t]), -limit, limit);
+    taps[t].q = std::clamp<int64_t>(std::llround(im[t]), -limit, limit);
+  }
+  return taps;
+}
+
+// THRESHOLD EDGES
+// A knob sets one integer of the frame or of the thresholds. The edge is
+// found on the model alone, by bisection between two values whose verdicts
+// differ in the watched bits, and the bench then runs both sides.
+struct Knob {
+  std::string name;
+  int64_t low = 0, high = 0;
+  std::function<void(int64_t, RelayFrame &, RelayConfig &)> apply;
+};
+
+uint32_t model_verdict(RelayFrame f, RelayConfig c, const Knob &k, int64_t v) {
+  k.apply(v, f, c);
+  return relay_model(f, c).verdict();
+}
+
+// Returns the first value whose watched bits differ from those at low, or
+// low when none of the end points differ.
+int64_t find_edge(const RelayFrame &f, const RelayConfig &c, const Knob &k, uint32_t watch) {
+  uint32_t start = model_verdict(f, c, k, k.low) & watch;
+  if ((model_verdict(f, c, k, k.high) & watch) == start) return k.low;
+  int64_t lo = k.low, hi = k.high;
+  while (hi - lo > 1) {
+    int64_t mid = lo + (hi - lo) / 2;
+    if ((model_verdict(f, c, k, mid) & watch) == start)
+      lo = mid;
+    else
+      hi = mid;
+  }
+  return hi;
+}
+
 struct RunOptions {
   bool pre_after_done = false;  // preamble result between sts_done and the STS result
   int wait = 40;                // cycles from sts_done to the STS result
@@ -374,6 +473,35 @@ void run_frame(Bench &b, const RelayFrame &f, const RelayConfig &cfg, const RunO
     if (words[w] != expected.words[w])
       b.out.fail(label + ": word " + std::to_string(w) + " is " + hex(words[w]) + ", model " + hex(expected.words[w]));
   }
+}
+
+// Runs a knob one step below its edge, at it and one step above, each on
+// the bench against the model, and checks that the model's watched bits
+// change exactly at the edge.
+void case_edge(const std::string &name, const RelayFrame &base, const RelayConfig &cfg, const Knob &knob,
+               uint32_t watch) {
+  Bench b(std::hash<std::string>{}(name), 4);
+  int64_t edge = find_edge(base, cfg, knob, watch);
+  std::vector<std::string> info;
+  uint32_t below = model_verdict(base, cfg, knob, edge - 1) & watch;
+  uint32_t at = model_verdict(base, cfg, knob, edge) & watch;
+  if (edge == knob.low || below == at) {
+    b.out.fail("no edge of " + hex(watch) + " found for " + knob.name + " in " + std::to_string(knob.low) + " to " +
+               std::to_string(knob.high));
+  } else {
+    for (int64_t v = edge - 1; v <= std::min(edge + 1, knob.high); v++) {
+      RelayFrame f = base;
+      RelayConfig c = cfg;
+      knob.apply(v, f, c);
+      b.write_cfg(c);
+      RelayResult model;
+      RunOptions o;
+      o.wait = int(v - edge + 1) * 20 + 5;
+      run_frame(b, f, c, o, knob.name + " " + std::to_string(v), &model);
+      info.push_back(knob.name + " " + std::to_string(v) + ": verdict " + hex(model.verdict()));
+    }
+  }
+  report("relay." + name, b.out, info);
 }
 
 // DIRECTED CASES
@@ -440,6 +568,44 @@ void case_registers() {
   }
   b.write_cfg(defaults);
   report("relay.registers", b.out);
+}
+
+// Accesses and a job start in the first cycle with reset released
+void case_first_cycle() {
+  Bench b(51);
+  Rng rng(52);
+  RelayConfig defaults;
+  b.reset(3);
+  auto r = b.access(false, 0x00);
+  if (r.err || r.rdata != defaults.fp_diff) b.out.fail("read in the first cycle: " + hex(r.rdata));
+  b.reset(3);
+  auto w = b.access(true, 0x00, 0x1234);
+  if (w.err) b.out.fail("write in the first cycle refused");
+  r = b.access(false, 0x00);
+  if (r.rdata != 0x1234) b.out.fail("write in the first cycle lost: " + hex(r.rdata));
+  b.reset(3);
+  r = b.access(false, kResultOffset);
+  if (r.err || r.rdata != 0) b.out.fail("verdict read in the first cycle: " + hex(r.rdata));
+
+  // Job started in the first cycle
+  Shape s;
+  RelayFrame f = make_frame(s, rng);
+  f.pre_valid = false;
+  b.reset(3);
+  b.set_frame(f);
+  b.send_sts_done(f);
+  b.idle(20);
+  b.send_fp(f.sts);
+  RelayResult model = relay_model(f, defaults);
+  if (b.wait_done()) {
+    auto words = b.read_results();
+    // No boundary came since reset, and reset need not clear T(B), so the
+    // timestamp words are left out.
+    for (int n = 0; n < kRelayResultWords; n++)
+      if (words[n] != model.words[n] && n != 7 && n != 8)
+        b.out.fail("word " + std::to_string(n) + " is " + hex(words[n]) + ", model " + hex(model.words[n]));
+  }
+  report("relay.first_cycle_after_reset", b.out);
 }
 
 void case_abort() {
@@ -750,7 +916,22 @@ int main(int argc, char **argv) {
                    f.sfd_offset = 2;
                  });
   }
+  {
+    Rng rng(91);
+    Shape s = benign;
+    s.pre_shift = -300;
+    RelayFrame base = make_frame(s, rng);
+    RelayConfig cfg;
+    case_edge("edge_fp_diff_threshold", base, cfg,
+              Knob{"FP_DIFF", 0, 4000, [](int64_t v, RelayFrame &, RelayConfig &c) { c.fp_diff = unsigned(v); }},
+              0x10);
+    case_edge("edge_sts_peak_power", base, cfg,
+              Knob{"sts peak power", 0, int64_t(base.sts.peak_power),
+                   [](int64_t v, RelayFrame &f, RelayConfig &) { f.sts.peak_power = uint64_t(v); }},
+              0xFFF0);
+  }
   case_registers();
+  case_first_cycle();
   case_abort();
   case_reset();
   case_budget();
