@@ -82,6 +82,8 @@ class Bench {
   explicit Bench(uint64_t seed, int latency_max = 3, int latency_min = 0)
       : rng_(seed), latency_min_(latency_min), latency_max_(latency_max) {
     ctx_ = std::make_unique<VerilatedContext>();
+    // A failed assertion fails the case and the run goes on.
+    ctx_->fatalOnError(false);
     dut_ = std::make_unique<Veu_relay_tb>(ctx_.get());
     reset(4);
   }
@@ -242,6 +244,11 @@ class Bench {
     dut_->clk = 1;
     dut_->eval();
     cycle_++;
+    if (ctx_->gotError()) {
+      out.fail("checker assertion failed at cycle " + std::to_string(cycle_));
+      ctx_->gotError(false);
+      ctx_->gotFinish(false);
+    }
 
     if (!dut_->rst_n) {
       pending_ = false;
@@ -652,7 +659,7 @@ void case_abort() {
   report("relay.abort_mid_job", b.out);
 }
 
-void case_reset() {
+void case_reset(const std::string &name, int reset_cycles) {
   Bench b(31);
   Rng rng(32);
   RelayConfig cfg;
@@ -671,7 +678,7 @@ void case_reset() {
   int reads = b.reads;
   for (int n = 0; n < 400 && b.reads < reads + 10; n++) b.idle(1);
   b.clear_done();
-  b.reset(2);
+  b.reset(reset_cycles);
   if (b.busy()) b.out.fail("busy after reset");
   b.idle(300);
   if (b.done_seen()) b.out.fail("relay_done after reset");
@@ -681,14 +688,37 @@ void case_reset() {
 
   RelayFrame next = make_frame(s, rng);
   run_frame(b, next, RelayConfig{}, RunOptions{}, "frame after reset");
-  report("relay.reset_mid_job", b.out);
+  report("relay." + name, b.out);
 }
 
-void case_random(const std::string &name, int frames, uint64_t seed) {
-  Bench b(seed, 4);
+// Starts a job on a frame and ends it by abort or reset somewhere between
+// sts_done and the verdict.
+void interrupt_job(Bench &b, const RelayFrame &f, Rng &rng, bool by_reset) {
+  b.set_frame(f);
+  b.send_boundary(f.boundary_time);
+  b.send_fp(f.pre);
+  b.send_sts_done(f);
+  b.clear_done();
+  int stop = rng.range(0, 160);
+  int result_at = rng.range(0, 60);
+  for (int n = 0; n < stop && !b.done_seen(); n++) {
+    if (n == result_at) b.send_fp(f.sts);
+    b.idle(1);
+  }
+  if (by_reset)
+    b.reset(rng.range(2, 3));
+  else
+    b.abort_pulse();
+  b.idle(rng.range(0, 12));
+  if (b.busy()) b.idle(40);
+  if (b.busy()) b.out.fail(std::string("relay_busy held after ") + (by_reset ? "reset" : "abort"));
+}
+
+void case_random(const std::string &name, int frames, uint64_t seed, int latency_max = 4) {
+  Bench b(seed, latency_max);
   Rng rng(seed + 3);
   int verdicts[16] = {};
-  int aliased = 0, passes = 0, late = 0;
+  int aliased = 0, passes = 0, late = 0, interrupted = 0;
   for (int n = 0; n < frames; n++) {
     RelayConfig cfg;
     if (rng.chance(0.5)) {
@@ -733,6 +763,13 @@ void case_random(const std::string &name, int frames, uint64_t seed) {
     RunOptions o;
     o.pre_after_done = rng.chance(0.3);
     o.wait = rng.range(0, 120);
+    if (rng.chance(0.06)) {
+      // A fresh preamble result follows, so the interrupted one never counts.
+      interrupt_job(b, f, rng, rng.chance(0.5));
+      b.write_cfg(cfg);
+      f.pre_valid = true;
+      interrupted++;
+    }
     RelayResult model;
     run_frame(b, f, cfg, o, "frame " + std::to_string(n), &model);
     verdicts[(model.verdict() >> 4) & 0xF]++;
@@ -744,7 +781,8 @@ void case_random(const std::string &name, int frames, uint64_t seed) {
   for (int v = 0; v < 16; v++) spread += std::to_string(verdicts[v]) + (v < 15 ? "/" : "");
   report("relay." + name, b.out,
          {std::to_string(frames) + " frames, " + std::to_string(passes) + " passed, " + std::to_string(aliased) +
-              " aliased, " + std::to_string(late) + " with SFD_LATE, failed-set counts " + spread,
+              " aliased, " + std::to_string(late) + " with SFD_LATE, " + std::to_string(interrupted) +
+              " after an interrupted job, failed-set counts " + spread,
           "latency up to " + std::to_string(b.max_latency) + " cycles from the STS result"});
 }
 
@@ -780,7 +818,7 @@ int main(int argc, char **argv) {
     if (std::string(argv[n]) == "--sweep") sweep = true;
 
   if (sweep) {
-    case_random("random_sweep", 3000, 1001);
+    case_random("random_sweep", 3000, 1001, 8);
     std::printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
   }
@@ -933,7 +971,8 @@ int main(int argc, char **argv) {
   case_registers();
   case_first_cycle();
   case_abort();
-  case_reset();
+  case_reset("reset_mid_job", 2);
+  case_reset("reset_one_cycle_mid_job", 1);
   case_budget();
   case_random("random_frames", 150, 77);
 
