@@ -287,81 +287,6 @@ class Bench {
   Access last_;
 };
 
-// SYNTHETIC FRAMES
-struct Shape {
-  int sym_samples = 1024;
-  bool spacing8 = true;
-  int code_len = 31;
-  int zeros = 0;  // code elements set to zero
-  unsigned acc_syms = 200;
-  unsigned pulses = 8192;
-  double amplitude = 24;  // per pulse and sample
-  double snr_db = 35;     // STS peak to noise
-  int lead = 110;
-  int delay = 2;  // first path in samples after the reference
-  double pre_shift = 0;  // preamble first path moved, time units
-  double sts_peak_scale = 1, pre_fp_scale = 1;
-  std::vector<std::pair<int, double>> extra;  // STS taps relative to the first path, power in noise units
-};
-
-uint64_t power_of(double amplitude) { return uint64_t(std::llround(amplitude * amplitude)); }
-
-RelayFrame make_frame(const Shape &s, Rng &rng) {
-  RelayFrame f;
-  f.sym_samples = s.sym_samples;
-  f.spacing8 = s.spacing8;
-  f.code.resize(s.code_len);
-  for (auto &c : f.code) c = rng.chance(0.5) ? 1 : -1;
-  for (int z = 0; z < s.zeros; z++) f.code[rng.range(0, s.code_len - 1)] = 0;
-  unsigned weight = 0;
-  for (int c : f.code) weight += c != 0;
-  f.acc_syms = s.acc_syms;
-  f.pulses = s.pulses;
-  f.lead = s.lead;
-  f.boundary_time = rng.next() & 0xFFFFFFFFFFull;
-  f.rx_ant_dly = unsigned(rng.range(0, 65535));
-
-  int window = s.spacing8 ? 256 : 128;
-  double sts_amp = s.amplitude * s.pulses;
-  double noise = sts_amp * sts_amp / std::pow(10.0, s.snr_db / 10);
-  double sigma = std::sqrt(noise / 2);
-  int first = s.lead + s.delay;
-  int frac = rng.range(0, 63);
-  f.taps.resize(window);
-  for (int t = 0; t < window; t++) {
-    double i = sigma * rng.gauss(), q = sigma * rng.gauss();
-    if (t == first) i += sts_amp;
-    if (t == first + 1) i += sts_amp / 2;
-    for (auto &e : s.extra)
-      if (t == first + e.first) i += std::sqrt(noise * e.second);
-    f.taps[t].i = std::clamp<int64_t>(std::llround(i), -(1 << 24) + 1, (1 << 24) - 1);
-    f.taps[t].q = std::clamp<int64_t>(std::llround(q), -(1 << 24) + 1, (1 << 24) - 1);
-  }
-  f.sts.src = CirSource::sts;
-  f.sts.found = true;
-  f.sts.first_path = unsigned(64 * first + frac);
-  f.sts.peak_idx = unsigned(first);
-  f.sts.peak_power = power_of(sts_amp * s.sts_peak_scale);
-  f.sts.fp_power = power_of(sts_amp);
-  f.sts.noise = uint64_t(noise);
-
-  double pre_amp = s.amplitude * s.acc_syms * weight;
-  f.pre_valid = true;
-  f.pre.src = CirSource::pre;
-  f.pre.found = true;
-  int64_t pre_fp = 64 * int64_t(s.sym_samples - kD0Samples + s.delay) + frac + int64_t(s.pre_shift);
-  f.pre.first_path = unsigned(std::clamp<int64_t>(pre_fp, 0, 64 * int64_t(s.sym_samples) - 1));
-  // The peak never stands before the first path, or the result would read as
-  // a wrapped back-search.
-  int64_t pre_peak = int64_t(s.sym_samples - kD0Samples + s.delay);
-  pre_peak = std::max<int64_t>(pre_peak, (int64_t(f.pre.first_path) - 32 + 63) / 64);
-  f.pre.peak_idx = unsigned(pre_peak);
-  f.pre.peak_power = power_of(pre_amp);
-  f.pre.fp_power = power_of(pre_amp * std::sqrt(s.pre_fp_scale));
-  f.pre.noise = power_of(pre_amp) / 1000;
-  return f;
-}
-
 // STS CIR
 // A path at a fractional tap position with the chip pulse spread over its
 // neighbours. Random polarities leave a sidelobe of every path at each whole
@@ -420,6 +345,77 @@ std::vector<Cplx> build_sts_taps(const StsCir &c, Rng &rng) {
     taps[t].q = std::clamp<int64_t>(std::llround(im[t]), -limit, limit);
   }
   return taps;
+}
+
+// SYNTHETIC FRAMES
+struct Shape {
+  int sym_samples = 1024;
+  bool spacing8 = true;
+  int code_len = 31;
+  int zeros = 0;  // code elements set to zero
+  unsigned acc_syms = 200;
+  unsigned pulses = 8192;
+  double amplitude = 24;  // per pulse and sample
+  double snr_db = 35;     // STS peak to noise
+  int lead = 110;
+  int delay = 2;  // first path in samples after the reference
+  double pre_shift = 0;  // preamble first path moved, time units
+  double sts_peak_scale = 1, pre_fp_scale = 1;
+  std::vector<std::pair<int, double>> extra;  // STS taps relative to the first path, power in noise units
+};
+
+uint64_t power_of(double amplitude) { return uint64_t(std::llround(amplitude * amplitude)); }
+
+RelayFrame make_frame(const Shape &s, Rng &rng) {
+  RelayFrame f;
+  f.sym_samples = s.sym_samples;
+  f.spacing8 = s.spacing8;
+  f.code.resize(s.code_len);
+  for (auto &c : f.code) c = rng.chance(0.5) ? 1 : -1;
+  for (int z = 0; z < s.zeros; z++) f.code[rng.range(0, s.code_len - 1)] = 0;
+  unsigned weight = 0;
+  for (int c : f.code) weight += c != 0;
+  f.acc_syms = s.acc_syms;
+  f.pulses = s.pulses;
+  f.lead = s.lead;
+  f.boundary_time = rng.next() & 0xFFFFFFFFFFull;
+  f.rx_ant_dly = unsigned(rng.range(0, 65535));
+
+  double sts_amp = s.amplitude * s.pulses;
+  double noise = sts_amp * sts_amp / std::pow(10.0, s.snr_db / 10);
+  int first = s.lead + s.delay;
+  int frac = rng.range(0, 63);
+  StsCir cir;
+  cir.window = s.spacing8 ? 256 : 128;
+  cir.period = s.spacing8 ? 16 : 8;
+  cir.pulses = s.pulses;
+  cir.noise = noise;
+  cir.paths.push_back({first + frac / 64.0, sts_amp * sts_amp, 0});
+  for (auto &e : s.extra) cir.paths.push_back({double(first + e.first), noise * e.second, rng.uniform() * 2 * M_PI});
+  f.taps = build_sts_taps(cir, rng);
+  f.sts.src = CirSource::sts;
+  f.sts.found = true;
+  f.sts.first_path = unsigned(64 * first + frac);
+  f.sts.peak_idx = unsigned(first);
+  f.sts.peak_power = power_of(sts_amp * s.sts_peak_scale);
+  f.sts.fp_power = power_of(sts_amp);
+  f.sts.noise = uint64_t(noise);
+
+  double pre_amp = s.amplitude * s.acc_syms * weight;
+  f.pre_valid = true;
+  f.pre.src = CirSource::pre;
+  f.pre.found = true;
+  int64_t pre_fp = 64 * int64_t(s.sym_samples - kD0Samples + s.delay) + frac + int64_t(s.pre_shift);
+  f.pre.first_path = unsigned(std::clamp<int64_t>(pre_fp, 0, 64 * int64_t(s.sym_samples) - 1));
+  // The peak never stands before the first path, or the result would read as
+  // a wrapped back-search.
+  int64_t pre_peak = int64_t(s.sym_samples - kD0Samples + s.delay);
+  pre_peak = std::max<int64_t>(pre_peak, (int64_t(f.pre.first_path) - 32 + 63) / 64);
+  f.pre.peak_idx = unsigned(pre_peak);
+  f.pre.peak_power = power_of(pre_amp);
+  f.pre.fp_power = power_of(pre_amp * std::sqrt(s.pre_fp_scale));
+  f.pre.noise = power_of(pre_amp) / 1000;
+  return f;
 }
 
 // THRESHOLD EDGES
