@@ -447,7 +447,7 @@ bit lets its status bit drive ``irq``.
      - SFD detected
    * - 12
      - RELAY_DONE
-     - relay verdict of a frame with an STS written
+     - relay verdict of an acquired frame written
    * - 13
      - ROUND_DONE
      - a round ended or was aborted
@@ -1222,6 +1222,18 @@ in the specification's relay and integrity checker section.
      - RELAY_ALIAS
      - RW
      - 0x000010FF
+   * - 0x0398
+     - RELAY_SPACE
+     - RW
+     - 0x00FF0184
+   * - 0x039C
+     - RELAY_FLOOR
+     - RW
+     - 0x02000080
+   * - 0x03A0
+     - RELAY_DEPTH
+     - RW
+     - 0x00000020
 
 .. list-table::
    :header-rows: 1
@@ -1234,7 +1246,7 @@ in the specification's relay and integrity checker section.
    * - RELAY_FP_DIFF
      - 15:0
      - FP_DIFF
-     - time units the STS first path may lie after the preamble first path
+     - time units by which one first path may lie ahead of the other
    * - RELAY_PEAK
      - 7:0
      - PEAK_FRAC
@@ -1271,12 +1283,48 @@ in the specification's relay and integrity checker section.
      - 15:8
      - ALIAS_GUARD
      - samples taken off N for the aliasing limit
+   * - RELAY_SPACE
+     - 3:0
+     - SPACE_MARGIN
+     - octaves taken off the pulse-count gain at whole pulse spacings
+   * -
+     - 7:4
+     - SPACE_COUNT
+     - pulse spacings read on each enabled side
+   * -
+     - 8
+     - SPACE_EARLY
+     - read the taps ahead of the preamble instant
+   * -
+     - 9
+     - SPACE_LATE
+     - read the taps after the preamble instant
+   * -
+     - 23:16
+     - SPACE_MULT
+     - level over the predicted STS noise from which a neighbour counts,
+       1/16 steps
+   * - RELAY_FLOOR
+     - 15:0
+     - FLOOR_NOISE
+     - limit of the STS floor over the predicted STS noise, 1/16 steps
+   * -
+     - 31:16
+     - FLOOR_SIDE
+     - limit of the STS floor over the predicted sidelobes, 1/16 steps
+   * - RELAY_DEPTH
+     - 15:0
+     - DEPTH
+     - margin over the STS floor that a confirmed path needs, 1/16 steps
 
 Relay results
 ~~~~~~~~~~~~~
 
-The results of the last frame with an STS are written together when the
-verdict is ready, and RELAY_DONE is set in the same cycle. Times are
+The results of the last frame are written together when the verdict is
+ready, and RELAY_DONE is set in the same cycle. Every frame that acquired a
+preamble gets a verdict. A frame that ends without an STS job (SFD timeout,
+a drop, or a layout without STS) gets the SFD_MISSING or NO_STS_FP verdict,
+with every other result word zero. Times are
 signed counts of time units from the reference path's RMARKER, as defined
 in the specification, section STS window and first path.
 
@@ -1325,16 +1373,17 @@ in the specification, section STS window and first path.
    * - 3:0
      - EVALUATED
      - one bit per check that was evaluated: 0 first-path difference,
-       1 STS peak, 2 early energy, 3 power ratio
+       1 STS gain, 2 early energy, 3 power ratio at the preamble instant
    * - 7:4
      - FAILED
      - one bit per evaluated check that failed, same order
    * - 8
      - NO_STS_FP
-     - the STS first-path job found no path
+     - the STS first-path job found no path, or the frame ended after its
+       SFD without an STS job
    * - 9
      - LOW_GAIN
-     - a check was not evaluated because the STS gain was too low
+     - no check was evaluated because the STS gain was too low
    * - 10
      - ALIASED
      - the STS CIR shows a channel longer than the preamble symbol allows,
@@ -1346,6 +1395,18 @@ in the specification, section STS window and first path.
      - SFD_LATE
      - the search per chip offset found the SFD on a path more than
        FP_DIFF after the preamble first path, a relay reason
+   * - 13
+     - SFD_MISSING
+     - the frame acquired a preamble and ended without an SFD, every other
+       bit clear
+   * - 14
+     - STS_SHORT
+     - the preamble first path lies deeper than the STS can confirm, so
+       checks 0 and 3 were not evaluated and no relay is named by them
+   * - 15
+     - PRE_LATE
+     - the preamble first path lies more than FP_DIFF after the STS first
+       path, a quality bit that does not stop PASS
 
 Result FIFO
 -----------

@@ -1,17 +1,23 @@
 Relay and integrity checker
 ===========================
 
-The relay checker (``eu_relay``) compares the preamble and STS first paths
-of a frame on the reference path's time scale and checks that the STS
-channel agrees with the preamble channel. An attacker can predict and
-advance the preamble but not the STS polarities, so a relay shows up as a
-preamble path ahead of the STS path, as an STS peak weaker than the
-preamble predicts, or as energy ahead of the STS first path. We run four
-checks, each with its own thresholds and its own evaluated and failed bit,
-and an aliasing rule that judges whether the preamble CIR can be trusted.
-When the frame timer found the SFD by its search per chip offset, a fifth
-reason (SFD_LATE) compares the path that carried the SFD with the preamble
-first path.
+The relay checker (``eu_relay``) places the preamble and STS first paths of
+a frame on the reference path's time scale and looks at both CIRs at the
+same instant. A genuine path shows in both CIRs at that instant, with the
+power ratio that the pulse counts predict. An attacker can predict and
+advance the preamble but not the STS polarities, so an advanced preamble
+copy shows in the preamble CIR with nothing coherent at that instant in the
+STS CIR. No check compares the power at one CIR's first path with the power
+at the other's when the two lie at different instants.
+
+We run four checks, each with its own thresholds and its own evaluated and
+failed bit: the first-path difference, the STS gain, the early energy and
+the power ratio at the preamble first path. A depth rule decides whether the
+STS can vouch for the preamble first path at all, an aliasing rule judges
+whether the preamble CIR can be trusted, and SFD_LATE compares the path that
+carried the SFD with the preamble first path when the frame timer found the
+SFD by its search per chip offset. Every frame that acquired a preamble ends
+with a verdict word, also when no SFD came or no STS was received.
 
 The unit is built from three modules:
 
@@ -25,7 +31,8 @@ The unit is built from three modules:
    * - ``eu_relay_calc``
      - one shared 16×16 multiplier that forms every product in scaled form
    * - ``eu_relay_scan``
-     - streaming pass over the STS taps for the early energy and aliasing
+     - reads of the STS taps at the preamble instant, then a streaming pass
+       for the early energy and the aliasing
 
 Ports
 -----
@@ -38,37 +45,95 @@ Ports
    * - ``fp`` (``eu_fp_res_if.snk``)
      - preamble result (``src`` = ``CIR_PRE``) and STS result (``CIR_STS``)
    * - ``rx_time`` (``eu_rx_time_if.snk``)
-     - ``boundary`` and ``boundary_time`` give T(B), ``rx_abort`` drops the job
+     - ``boundary`` and ``boundary_time`` give T(B)
    * - ``facts`` (``eu_relay_if.relay``)
      - ``sts_done``, lead ``w``, ``pulses`` and ``acc_syms``, and from the
-       frame timer ``sfd_offset_hit`` and ``sfd_offset``
+       frame timer ``detect``, ``frame_end``, ``frame_sfd``,
+       ``sfd_offset_hit`` and ``sfd_offset``
    * - ``rd`` (``eu_sts_rd_if.user``)
      - reads of the STS taps
    * - ``bus`` (``eu_reg_bus_if.unit``)
      - the range 0x0380 to 0x03FF
    * - ``csr`` (``eu_csr_if.relay``)
      - ``frame_cfg``, ``sts_cfg.spacing8``, ``ts_cfg.rx_ant_dly``, ``code``,
-       ``relay_busy`` and ``relay_done``
+       ``relay_busy``, ``relay_done`` and ``relay_verdict``
+
+The frame timer drives the three frame signals:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - meaning
+   * - ``detect``
+     - one-cycle pulse with the DETECT event of a new frame
+   * - ``frame_end``
+     - one-cycle pulse when a detected frame ends without an STS job: the
+       SFD timeout, a drop of the frame in the preamble, SFD or STS state
+       (abort command, PLL loss, sample gap), or the end of a frame whose
+       layout has no STS. It comes in the cycle of the matching RX event
+       (SFD_TIMEOUT, the error event or RX_DONE).
+   * - ``frame_sfd``
+     - valid with ``frame_end``, high when that frame's SFD had been found
 
 Operation
 ---------
 
-The unit keeps the last preamble result and the T(B) of the last boundary
-at all times. A preamble result counts for a frame when it arrived after the
-previous verdict, so it may come before ``sts_done`` or between
-``sts_done`` and the STS result.
+Frames with an STS
+~~~~~~~~~~~~~~~~~~
 
-``sts_done`` starts a job. The unit samples ``lead``, ``pulses``,
-``acc_syms``, ``sfd_offset_hit``, ``sfd_offset``, N
-(``frame_cfg.sym_samples``) and the window size (256 taps with
-``sts_cfg.spacing8``, else 128), raises ``relay_busy`` and counts the
-code weight, which is the number of elements among the first L
-(``frame_cfg.code_len``) that are ``01`` or ``11``, four elements a cycle.
-When the STS result arrives the unit forms the reference-scale times, runs
-the products below, makes the tap pass if the STS job found a path, forms
-the scaled energy, and writes every result register in one cycle.
+The unit keeps the last preamble result and the T(B) of the last boundary
+at all times. A preamble result counts for a frame when it arrived after
+the previous verdict and after the frame's ``detect``, so it may come
+before ``sts_done`` or between ``sts_done`` and the STS result. Precisely,
+a flag is set by every preamble result and cleared by ``detect`` and in the
+cycle before every ``relay_done``, and a result in the same cycle as a
+clear sets it.
+
+``sts_done`` in a cycle where the unit is idle and holds no pending frame
+end starts a job. The unit samples ``lead``, ``pulses``, ``acc_syms``,
+``sfd_offset_hit``, ``sfd_offset``, N (``frame_cfg.sym_samples``) and the
+window size W (256 taps with ``sts_cfg.spacing8``, else 128), raises
+``relay_busy`` and counts the code weight, which is the number of elements
+among the first L (``frame_cfg.code_len``) that are ``01`` or ``11``, four
+elements a cycle. When the STS result arrives the unit forms the
+reference-scale times, runs the first group of products, reads the STS taps
+at the preamble instant and makes the tap pass, runs the second group of
+products and writes the verdict and every result register in one cycle.
 ``relay_done`` pulses in that cycle and ``relay_busy`` falls with it.
-Another STS result that arrives while no job waits is ignored.
+An ``sts_done`` while a job runs and an STS result that arrives while no
+job waits are ignored.
+
+Frames without an STS job
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A frame that ends with ``frame_end`` gets its verdict from that event alone:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``frame_sfd``
+     - verdict word
+   * - 0
+     - SFD_MISSING, every other bit clear
+   * - 1
+     - NO_STS_FP, every other bit clear
+
+The SFD-missing verdict is issued at the SFD timeout of the detection, or
+at the drop of the frame before its SFD, whichever ends it. When the RX
+window is still open the search resumes, and a later detection in the same
+window is a new frame that gets its own verdict when it ends. A relay whose
+preamble the loop locked on its own oscillator, or whose advance lies past
+the SFD search span, therefore ends with a verdict that does not pass.
+
+If ``frame_end`` comes in cycle c while the unit is idle, the unit is busy
+in cycle c+1, and ``relay_done`` pulses in cycle c+2 with the verdict and the
+result words. If a job is running, the end is held and issued as if
+``frame_end`` had come in the cycle of that job's ``relay_done``, so the
+second ``relay_done`` follows two cycles later. The unit holds one end at a
+time. The frame timer can't end a second frame while a job runs, because
+an RX is refused while the relay checker is busy.
+Result words other than the verdict are written as zero by these verdicts.
 
 Times
 ~~~~~
@@ -92,6 +157,37 @@ SFD, so SFD places that path on the same scale to one chip. A preamble first
 path after its peak (``f > 64·p + 32`` with ``p`` the peak index) comes from
 a wrapped back-search, so PRE takes ``f − 128·N + 64·D0``.
 
+Preamble instant in the STS CIR
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The STS window starts ``w`` samples ahead of the reference path, so the
+preamble first path lies at ``x = PRE + 64·w`` time units from the first
+STS tap. The first-path engine reports a path as its top tap ``m`` plus a
+vertex offset of at most half a sample, and its first-path power is that of
+the top tap. We invert that placement and take the STS tap nearest the
+instant, which is the tap the engine would have reported for a path there:
+
+.. code-block:: text
+
+   c      = floor((x + 32) / 64)          (x may be negative)
+   P      = W / 16                        (samples per pulse period, 8 or 16)
+   in(t)  = 0 ≤ t ≤ W − 1
+   P_at   = power of tap c when in(c), else 0
+
+At whole pulse spacings from ``c`` the taps hold the polarity sidelobes of
+a genuine path, about ``1/pulses`` of its power, but an incoherent pulse
+train at the instant fills them as much as ``c`` itself. The unit reads up
+to SPACE_COUNT taps on each enabled side:
+
+.. code-block:: text
+
+   early side (SPACE_EARLY = 1):  c − k·P for k = 1 .. SPACE_COUNT
+   late side  (SPACE_LATE = 1):   c + k·P for k = 1 .. SPACE_COUNT
+   P_nb   = the largest power among the taps t of those sets with in(t),
+            0 when there is none
+
+Every power is exact, ``I² + Q²`` of the 25-bit parts in 51 bits.
+
 Scaled products
 ~~~~~~~~~~~~~~~
 
@@ -113,24 +209,52 @@ mantissa:
 
 Each ⊗ truncates, so a scaled product lies at most about 2^−14 below the
 exact one per factor. Because of the truncation the grouping matters, and
-the values are formed exactly as follows:
+the values are formed exactly as follows, in this order:
 
 .. code-block:: text
 
-   Q      = S(acc_syms) ⊗ S(weight)
-   M2     = S(pulses) ⊗ S(pulses)
-   Q2     = Q ⊗ Q
-   A_pk   = S(P_pre_peak) ⊗ M2          B_pk = S(P_sts_peak) ⊗ Q2
-   A_fp   = S(P_pre_fp) ⊗ M2            B_fp = S(P_sts_fp) ⊗ Q2
-   R_pk   = S(PEAK_FRAC) ⊗ A_pk
-   R_lo   = S(POWER_LO) ⊗ B_fp          R_hi = S(POWER_HI) ⊗ B_fp
-   T_gain = S(MIN_PNR) ⊗ S(noise)
-   T_alias = S(ALIAS_MULT) ⊗ S(noise)
-   E_lim  = (S(EARLY_MULT) ⊗ S(noise)) ⊗ S(n)
+   first group, before the reads
+    0  Q      = S(acc_syms) ⊗ S(weight)
+    1  M2     = S(pulses) ⊗ S(pulses)
+    2  Q2     = Q ⊗ Q
+    3  A_pk   = S(P_pre_peak) ⊗ M2
+    4  B_pk   = S(P_sts_peak) ⊗ Q2
+    5  A_fp   = S(P_pre_fp) ⊗ M2
+    6  R_pk   = S(PEAK_FRAC) ⊗ A_pk
+    7  PK     = S(P_sts_peak) ⊗ S(1)
+    8  T_gain = S(MIN_PNR) ⊗ S(noise)
+    9  T_alias = S(ALIAS_MULT) ⊗ S(noise)
+   10  E_mult = S(EARLY_MULT) ⊗ S(noise)
+   11  E_lim  = E_mult ⊗ S(n)
+   12  F_n    = S(noise) ⊗ Q
+   13  N_pre  = S(N_pre_noise) ⊗ S(pulses)
+   14  R_fn   = S(FLOOR_NOISE) ⊗ N_pre
+   15  F_s    = S(noise) ⊗ Q2
+   16  K_pre  = S(P_pre_peak) ⊗ S(pulses)
+   17  R_fs   = S(FLOOR_SIDE) ⊗ K_pre
+   18  D_l    = S(P_pre_fp) ⊗ S(P_sts_peak)
+   19  D_n    = S(noise) ⊗ S(P_pre_peak)
+   20  D_r    = S(DEPTH) ⊗ D_n
+   21  D_m    = S(P_pre_fp) ⊗ S(pulses)
+   22  D_p    = S(DEPTH) ⊗ S(P_pre_peak)
+   23  G_sp   = S(SPACE_MULT) ⊗ N_pre
 
-``noise`` is the STS result's noise floor, ``P`` are the peak and
-first-path powers of the two results (taken as 0 without a preamble result)
-and ``n`` is the number of taps in the early region.
+   second group, after the reads and the pass
+   24  B_at   = S(P_at) ⊗ Q2
+   25  R_lo   = S(POWER_LO) ⊗ B_at
+   26  R_hi   = S(POWER_HI) ⊗ B_at
+   27  AT     = S(P_at) ⊗ S(1)
+   28  NB_g   = S(P_nb) ⊗ Q
+   29  NB_m   = S(P_nb) ⊗ S(pulses)
+   30  EN     = S(E) ⊗ S(1)
+
+``S(1)`` is (32768, −15), so ``S(x) ⊗ S(1)`` equals ``S(x)``. ``noise``
+is the STS result's noise floor, ``N_pre_noise`` the preamble result's
+noise floor, ``P`` are the peak and first-path powers of the two results
+(every preamble value is taken as 0 without a preamble result), ``n`` is the
+number of taps in the early region and ``E`` the energy of the pass. A
+product whose operands are unused still runs, so the sequence never
+changes length.
 
 Per-pulse normalisation
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -139,16 +263,40 @@ A path of amplitude ``a`` per pulse and sample gives an STS tap of
 ``a·pulses``, because every pulse adds one sample with its polarity removed.
 The preamble accumulator holds ``a·acc_syms`` per code element, and the
 cyclic correlation sums L elements weighted by ±1 or 0 with no shift, so
-the preamble tap is ``a·acc_syms·weight`` (a correlation gain of 1). The
-STS peak that the preamble predicts is therefore
+the preamble tap is ``a·acc_syms·weight`` (a correlation gain of 1). With
+``Q = acc_syms·weight`` and ``M = pulses``:
 
-``P_pre · pulses² / (acc_syms · weight)²``
+- the STS power that a preamble power ``P_pre`` predicts is
+  ``P_pre·M²/Q²``, and ``A/B`` is the preamble-to-STS power ratio per pulse
+- the noise of one preamble tap is ``σ²·Q`` and that of one STS tap
+  ``σ²·M``, so the preamble predicts an STS noise of ``N_pre_noise·M/Q``
+- the polarity sidelobes of a path of per-pulse power ``P_pre_peak/Q²``
+  hold about ``P_pre_peak·M/Q²`` per tap
 
-and ``A/B`` above is the preamble-to-STS power ratio per pulse. This holds
-only while the front gain is the same for the preamble and the STS.
+This holds only while the front gain is the same for the preamble and the
+STS.
 
-Tap pass
-~~~~~~~~
+Depth
+~~~~~
+
+The STS noise floor (``noise``) lies above the polarity sidelobes of every
+path, so a path whose STS power falls under it can't be told from them, and
+no path below ``1/pulses`` of the peak can be told from the sidelobes'
+mean. The preamble gives the level of its first path relative to its peak,
+and the STS gives its floor relative to its peak, so the comparison needs
+no gain of either front:
+
+.. code-block:: text
+
+   STS_SHORT = sts_ok and pre_ok and
+               (D_l·2^4 < D_r  or  D_m·2^4 < D_p)
+
+which reads ``P_pre_fp/P_pre_peak < (DEPTH/16)·max(noise/P_sts_peak,
+1/pulses)``. The preamble first path then lies deeper than the STS can
+vouch for.
+
+Tap reads and pass
+~~~~~~~~~~~~~~~~~~
 
 With ``t_fp = floor(g / 64)`` the STS first-path tap:
 
@@ -158,14 +306,21 @@ With ``t_fp = floor(g / 64)`` the STS first-path tap:
    region_lo   = max(0, region_hi − EARLY_LEN)
    alias_limit = t_fp + max(0, N − ALIAS_GUARD)
 
-The pass reads the taps from ``region_lo`` to ``region_hi − 1`` and then
-those from ``alias_limit + 1`` to the last tap of the window, in increasing
-order, one read at a time. No other tap is read, and with N of 512 or more
-the second part is always empty. Each tap's power ``P = I² + Q²`` is
-exact. The energy ``E`` is the exact sum over the region. A tap after
-``alias_limit`` crosses when ``not (S(P)·2^4 < T_alias)``. A read answered
-with ``err`` ends the pass. The pass is skipped when the STS job found no
-path.
+When the STS job found a path, the unit reads, one read at a time and in
+this order:
+
+1. when a preamble result with ``found`` came, the instant taps: ``c`` if
+   ``in(c)``, then the early side for k = 1 up to SPACE_COUNT, then the
+   late side for k = 1 up to SPACE_COUNT, each tap only when the side is
+   enabled and ``in(t)``
+2. the taps from ``region_lo`` to ``region_hi − 1``
+3. the taps from ``alias_limit + 1`` to ``W − 1``
+
+No other tap is read, and with N of 512 or more the third part is always
+empty. The energy ``E`` is the exact sum of the tap powers over the region.
+A tap after ``alias_limit`` crosses when ``not (S(P)·2^4 < T_alias)``. A
+read answered with ``err`` ends every read of the job, and ``read_ok`` is
+then clear. Nothing is read when the STS job found no path.
 
 Checks
 ------
@@ -179,23 +334,46 @@ Checks
      - fails when
    * - 0
      - first-path difference
-     - ``gap > FP_DIFF``
+     - ``gap > FP_DIFF``, the preamble first path lies more than FP_DIFF
+       ahead of the STS first path
    * - 1
-     - STS peak
-     - ``B_pk·2^8 < R_pk``, the STS peak is below PEAK_FRAC/256 of the
-       predicted peak
+     - STS gain
+     - ``peak_low or floor_high``
    * - 2
      - early energy
-     - ``E_lim < S(E)·2^4``, the region holds more than EARLY_MULT/16 times
-       the noise floor per tap
+     - ``E_lim < EN·2^4``, the region holds more than EARLY_MULT/16 times
+       the STS floor per tap
    * - 3
-     - power ratio
-     - ``A_fp·2^4 < R_lo`` or ``R_hi < A_fp·2^4``, the first-path power
-       ratio per pulse is outside POWER_LO/16 to POWER_HI/16
+     - power ratio at the preamble instant
+     - ``band_out or spacing_low``
 
-The peak check uses the peak powers and the power-ratio check the
-first-path powers, so a relay that rebuilds the strongest path but not the
-first one is still caught by the power ratio.
+with
+
+.. code-block:: text
+
+   peak_low     = B_pk·2^8 < R_pk
+   floor_high   = R_fn < F_n·2^4  and  R_fs < F_s·2^4
+   band_out     = A_fp·2^4 < R_lo  or  R_hi < A_fp·2^4
+   nb_counts    = not (NB_g·2^4 < G_sp)
+   spacing_low  = nb_counts and AT·2^SPACE_MARGIN < NB_m
+
+The STS gain check holds the STS peak per pulse to at least PEAK_FRAC/256 of
+the preamble's, and fails the STS floor when it exceeds both FLOOR_NOISE/16
+times the noise that the preamble predicts and FLOOR_SIDE/16 times the
+sidelobes that the preamble's peak predicts. Incoherent pulses injected
+into the STS fill its floor without adding correlation gain, which the
+second part catches.
+
+The power-ratio check compares the preamble first-path power with the STS
+power at the same instant, against the band POWER_LO/16 to POWER_HI/16 per
+pulse. It also fails when the strongest tap at whole pulse spacings from
+the instant stands less than ``pulses/2^SPACE_MARGIN`` below the tap at the
+instant, provided that tap stands above SPACE_MULT/16 times the STS noise
+that the preamble predicts. A neighbour at the noise level says nothing
+about coherence, and at a low signal-to-noise ratio per pulse a genuine
+path stands far less than ``pulses`` above the noise, so only a neighbour
+clearly above the noise counts. An instant outside the window has
+``P_at = 0`` and fails the band.
 
 Evaluation
 ~~~~~~~~~~
@@ -203,35 +381,41 @@ Evaluation
 .. code-block:: text
 
    NO_STS_FP = not sts.found
-   LOW_GAIN  = sts.found and S(P_sts_peak) < T_gain
+   LOW_GAIN  = sts.found and PK < T_gain
    sts_ok    = sts.found and not LOW_GAIN
-   pre_ok    = a preamble result came since the last verdict and pre.found
+   pre_ok    = a preamble result counts for the frame and pre.found
    scale_ok  = acc_syms ≠ 0 and weight ≠ 0 and pulses ≠ 0
-   read_ok   = no tap read was answered with err
 
-   evaluated[0] = sts_ok and pre_ok
+   evaluated[0] = sts_ok and pre_ok and not STS_SHORT
    evaluated[1] = sts_ok and pre_ok and scale_ok
    evaluated[2] = sts_ok and region_hi > region_lo and read_ok
-   evaluated[3] = sts_ok and pre_ok and scale_ok
+   evaluated[3] = sts_ok and pre_ok and scale_ok and not STS_SHORT
+                  and read_ok
    failed       = evaluated and the rule of each check
+   PRE_LATE     = evaluated[0] and −gap > FP_DIFF
    ALIASED      = sts.found and read_ok and a tap after alias_limit crosses
    SFD_LATE     = sfd_offset_hit and late > FP_DIFF
    PASS         = evaluated = 1111 and failed = 0000 and not ALIASED
                   and not SFD_LATE
+
+SFD_MISSING is clear in the verdict of a job. STS_SHORT leaves checks 0 and
+3 unevaluated, so the verdict does not pass, and it sets no failed bit for
+them: the STS was too short for the channel, and no relay is named. PRE_LATE
+is a quality bit. The STS resolved a path ahead of the preamble first path,
+typically a direct path far below a reflection that the preamble threshold
+missed, and the verdict passes when everything else does. The power ratio
+is then judged at the preamble first path, where both CIRs hold the same
+later path.
 
 SFD_LATE needs no STS result, so it is judged with NO_STS_FP and LOW_GAIN
 as well. It covers a relay that sends only the preamble, advanced, and
 leaves no genuine preamble on the air (review case C2). Acquisition then
 tracks the attacker's copy, the rake's channel estimate holds no genuine
 path, and the SFD is found only by the search per chip offset, on the
-genuine path. The STS of such a frame may also fail to give a path,
-because the genuine STS lies away from the reference tap (see the loop
-section, STS reference sum). When the rake finds the SFD, ``sfd_offset_hit``
-is low and SFD_LATE stays clear. The search covers offsets up to 31 chips,
-so a genuine path further behind is not seen by this reason. In the frames
-we ran it placed the SFD path up to two chips early (``make test-sts-top``,
-cases c2_sfd_late_5ns and c2_sfd_late_20ns), so an advance of a few
-nanoseconds can go without SFD_LATE and is left to the other checks.
+genuine path. When the rake finds the SFD, ``sfd_offset_hit`` is low and
+SFD_LATE stays clear. The search covers offsets up to 31 chips, and a
+genuine path further behind leaves the SFD unfound, which ends the frame
+with SFD_MISSING.
 
 ALIASED is judged at low gain as well, and it never clears a failed bit. A
 verdict with ALIASED never passes, because a delayed copy of the genuine
@@ -243,9 +427,9 @@ Registers
 
 The thresholds are RW and reset as below. A write while ``bus.locked`` is
 high gets err and has no effect, and reads are always allowed. Writes honour
-the byte strobes. The results at 0x03C0 to 0x03E0 are read only, and a
-write gets err. Every other address of the range, and any address that is
-not a multiple of four, gets err.
+the byte strobes, and bits outside the fields read as zero. The results at
+0x03C0 to 0x03E0 are read only, and a write gets err. Every other address
+of the range, and any address that is not a multiple of four, gets err.
 
 .. list-table::
    :header-rows: 1
@@ -279,6 +463,18 @@ not a multiple of four, gets err.
      - RELAY_ALIAS
      - RW
      - 0x000010FF
+   * - 0x0398
+     - RELAY_SPACE
+     - RW
+     - 0x00FF0184
+   * - 0x039C
+     - RELAY_FLOOR
+     - RW
+     - 0x02000080
+   * - 0x03A0
+     - RELAY_DEPTH
+     - RW
+     - 0x00000020
 
 .. list-table::
    :header-rows: 1
@@ -291,8 +487,8 @@ not a multiple of four, gets err.
    * - RELAY_FP_DIFF
      - 15:0
      - FP_DIFF
-     - time units the STS first path, or the path of an SFD found by the
-       search per chip offset, may lie after the preamble first path
+     - time units by which one first path may lie ahead of the other, and
+       the SFD path after the preamble first path
    * - RELAY_PEAK
      - 7:0
      - PEAK_FRAC
@@ -308,7 +504,7 @@ not a multiple of four, gets err.
    * -
      - 31:16
      - EARLY_MULT
-     - limit of the mean region power over the noise floor, 1/16 steps
+     - limit of the mean region power over the STS floor, 1/16 steps
    * - RELAY_POWER
      - 7:0
      - POWER_LO
@@ -320,20 +516,57 @@ not a multiple of four, gets err.
    * - RELAY_GAIN
      - 15:0
      - MIN_PNR
-     - lowest STS peak-to-noise power ratio for the checks
+     - lowest STS peak-to-floor power ratio for the checks
    * - RELAY_ALIAS
      - 7:0
      - ALIAS_MULT
-     - aliasing crossing over the noise floor, 1/16 steps
+     - aliasing crossing over the STS floor, 1/16 steps
    * -
      - 15:8
      - ALIAS_GUARD
      - samples taken off N for the aliasing limit
+   * - RELAY_SPACE
+     - 3:0
+     - SPACE_MARGIN
+     - octaves taken off the pulse-count gain at whole pulse spacings
+   * -
+     - 7:4
+     - SPACE_COUNT
+     - pulse spacings read on each enabled side, 0 to 15
+   * -
+     - 8
+     - SPACE_EARLY
+     - read the taps ahead of the instant
+   * -
+     - 9
+     - SPACE_LATE
+     - read the taps after the instant
+   * -
+     - 23:16
+     - SPACE_MULT
+     - level over the predicted STS noise from which a neighbour counts,
+       1/16 steps
+   * - RELAY_FLOOR
+     - 15:0
+     - FLOOR_NOISE
+     - limit of the STS floor over the predicted STS noise, 1/16 steps
+   * -
+     - 31:16
+     - FLOOR_SIDE
+     - limit of the STS floor over the predicted sidelobes, 1/16 steps
+   * - RELAY_DEPTH
+     - 15:0
+     - DEPTH
+     - margin over the STS floor that a confirmed path needs, 1/16 steps
+
+Results
+~~~~~~~
 
 RELAY_PRE_FP and RELAY_STS_FP hold PRE and STS as 32-bit two's complement.
 STS_FP has the PRE_FP layout with ``g``, the STS peak index and the found
 bit, the three powers are the STS result's powers shifted right by 25, and
-STS_TS_LO and STS_TS_HI hold TS.
+STS_TS_LO and STS_TS_HI hold TS. A verdict issued by ``frame_end`` writes
+every result word but the verdict as zero.
 
 Suggested settings
 ------------------
@@ -343,16 +576,15 @@ separation:
 
 - FP_DIFF of 128 (two samples, about 60 cm). Both first paths come from
   the same channel and are interpolated to well under a sample at the
-  peak-to-noise that MIN_PNR allows, so a benign gap stays far below this.
-  An advance smaller than two samples is not flagged. The same limit
-  applies to SFD_LATE, where the SFD path is known to one chip, so an SFD
-  path two chips after the reference path is flagged when the preamble
-  first path lies less than two samples after the reference path.
+  peak-to-floor ratio that MIN_PNR allows, so a benign gap stays far below
+  this. An advance smaller than two samples is not flagged by this check
+  and is left to the power ratio at the preamble instant. The same limit
+  applies to SFD_LATE, where the SFD path is known to one chip, and to
+  PRE_LATE.
 - PEAK_FRAC of 64 (−6 dB) and a power band of 0.25 to 4 (±6 dB). The
   per-pulse ratio of a benign frame is 1 up to noise and wrong preamble
-  decisions,
-  while an attacker who can't predict the STS polarities leaves the STS
-  peak far below the preamble's prediction.
+  decisions, while an attacker who can't predict the STS polarities leaves
+  the STS taps far below the preamble's prediction.
 - EARLY_LEN of 16, EARLY_GUARD of 8 and EARLY_MULT of 4.0. The guard keeps
   the chip pulse's own precursors (1.5 and 2.5 chips ahead) out of the
   region. Sixteen noise taps sum to a chi-square value with 32 degrees of
@@ -363,48 +595,57 @@ separation:
 - ALIAS_MULT of 255 (15.9, 12 dB) and ALIAS_GUARD of 16. A noise tap
   crosses with a probability of about e^−16 (10^−7), so the at most 211
   taps that a pass reads past the limit at N = 60 give a false ALIASED in
-  about 2·10^−5 of the frames. At 8.0 the figure would be 7 %. A 110 ns
-  reflection at (15, 2) (review case R9) lies 110 samples after the first
-  path, beyond the limit of 44, and is flagged when it stands 12 dB above
-  the noise and falls inside the STS window.
+  about 2·10^−5 of the frames. A 110 ns reflection at (15, 2) (review case
+  R9) lies 110 samples after the first path, beyond the limit of 44, and is
+  flagged when it stands 12 dB above the floor and falls inside the STS
+  window.
+- SPACE_MARGIN of 4 octaves, SPACE_COUNT of 8, the early side only and
+  SPACE_MULT of 15.9. The sidelobe of a genuine path at one spacing has a
+  power of ``P_at/pulses`` times a chi-square value with one degree of
+  freedom, which exceeds 16 with a probability of 6·10^−5, so eight taps
+  give about 5·10^−4. A noise tap passes 15.9 times the predicted noise
+  with a probability of about 10^−7. An incoherent pulse train that matches
+  the preamble's prediction at the instant fills each neighbour as much as
+  the instant itself, and the ratio of two such taps exceeds
+  ``pulses/16`` only rarely, so with eight neighbours the train fails the
+  check in nearly every frame. The late side is off because the taps after
+  a genuine first path hold the channel's later paths, and a reflection
+  at a whole spacing stronger than ``16/pulses`` of the first path would
+  fail a benign frame.
+- FLOOR_NOISE of 8.0 and FLOOR_SIDE of 32.0. The STS floor lies above the
+  polarity sidelobes, which the STS first-path job places up to
+  2^FLOOR_MARGIN (16 at reset) above their mean, and a channel spreads its
+  energy over several paths, so a benign floor stays under 32 times the
+  sidelobes that the preamble's peak predicts, or under 8 times the noise
+  when the noise dominates. A check that fails only when both limits are
+  passed keeps either source from failing a benign frame.
+- DEPTH of 2.0 (3 dB). The preamble first path must stand 3 dB above the
+  STS floor, once both are taken relative to their peaks, before the first
+  path is compared with the STS. A path closer to the floor would fail the
+  first-path check whenever noise hides it from the STS threshold.
 
 Timing
 ------
 
-The products take 3 cycles each, 45 before the pass and 3 after it. A read
-costs one cycle plus the latency of the correlator's answer, and the next
-read is presented in the cycle after the answer. ``make test-relay``
-measured:
-
-.. list-table::
-   :header-rows: 1
-
-   * - case
-     - cycles from the STS result to ``relay_done``
-   * - N = 1,024, 16-tap region, answer 1 to 4 cycles after the request
-     - 136 to 148
-   * - STS job without a path, no pass
-     - 75
-   * - longest pass (195 reads), answer 1 cycle after the request
-     - 451
-   * - random frames, answer 1 to 5 cycles after the request
-     - up to 953 (``make sweep-relay``: up to 1,082 over 3,000 frames)
-
-The first row includes frames whose STS result came 5 cycles after
-``sts_done``, which wait for the code weight. The pass dominates at small
-N. The budget of 1,500 cycles after the frame for both first paths, the
-relay checker and ranging therefore holds at N = 60 only when the STS
-correlator answers a read in the cycle after the request.
+Each product takes 3 cycles, 72 for the first group and 21 for the second.
+A read costs one cycle plus the latency of the correlator's answer, and the
+next read is presented in the cycle after the answer. The instant adds at
+most 1 + 2·15 reads, 9 at reset. A verdict from ``frame_end`` takes two
+cycles. The budget of 1,500 cycles after the frame for both first paths,
+the relay checker and ranging holds at N = 60 only when the STS correlator
+answers a read in the cycle after the request, because the pass then reads
+up to 211 taps.
 
 Reset and abort
 ---------------
 
-Reset clears the job, the thresholds (to their reset values), the results
-and the preamble result. ``rx_abort`` while ``relay_busy`` is high drops
-the job without results or ``relay_done``. A read in flight is still
-completed, so ``relay_busy`` falls once its answer has come. The STS result
-must follow every ``sts_done``, because until it comes ``relay_busy`` holds
-the register lock, and only ``rx_abort`` or reset end the wait.
+Reset clears the job, the held frame end, the thresholds (to their reset
+values), the results and the preamble result. A job is never dropped. The
+STS result follows every ``sts_done`` (an abort after the STS accumulation
+no longer affects the STS job), so ``relay_busy``, which holds the register
+lock, always falls with a ``relay_done``. ``rx_abort`` is not used. A frame
+dropped before its STS job reaches the unit as ``frame_end`` and gets its
+verdict from it.
 
 Checker
 -------
@@ -412,14 +653,16 @@ Checker
 ``eu_relay_checker`` is bound to ``eu_relay`` and holds these properties:
 
 - ALIASED never comes with PASS, PASS comes exactly when every check was
-  evaluated, none failed and ALIASED is clear, and no unevaluated check
-  fails
-- with NO_STS_FP or LOW_GAIN no check is evaluated
-- SFD_LATE never comes with PASS, PASS comes only with SFD_LATE clear, and
-  SFD_LATE needs an SFD found by the search per chip offset
+  evaluated, none failed, and ALIASED and SFD_LATE are clear, and no
+  unevaluated check fails
+- with NO_STS_FP or LOW_GAIN no check is evaluated, and STS_SHORT leaves
+  checks 0 and 3 unevaluated
+- SFD_MISSING comes alone, PRE_LATE never comes with a failed first-path
+  check, and SFD_LATE needs an SFD found by the search per chip offset
 - the verdict register takes the verdict with ``relay_done``
-- ``relay_busy`` rises only after ``sts_done``, ``relay_done`` ends a busy
-  period and is one cycle long, and a busy period ends only with
-  ``relay_done`` or after an abort
+- ``relay_busy`` rises only after ``sts_done`` or a frame end, ``relay_done``
+  ends a busy period and is one cycle long, and a busy period ends only with
+  ``relay_done``
+- every ``frame_end`` is followed by a ``relay_done`` of its own
 - a read request and its address are held until ``ack`` or ``err``, reads
   come only while busy and stay inside the window
