@@ -54,6 +54,7 @@ RelayResult relay_model(const RelayFrame &f, const RelayConfig &cfg, RelayTrace 
   const FpResult &sts = f.sts;
   FpResult pre = f.pre;
   if (!f.pre_valid) pre = FpResult{};
+  bool pre_ok = f.pre_valid && pre.found;
 
   // Code weight
   for (int v : f.code) t.weight += v != 0;
@@ -65,79 +66,137 @@ RelayResult relay_model(const RelayFrame &f, const RelayConfig &cfg, RelayTrace 
   int64_t pre_span = 64 * int64_t(f.sym_samples) * (pre_wrapped ? 2 : 1);
   int64_t pre_rel = f.pre_valid ? int64_t(pre.first_path) - pre_span + ref : 0;
   int64_t sts_rel = int64_t(sts.first_path) - 64 * int64_t(f.lead);
+  int64_t gap = sts_rel - pre_rel;
   uint64_t ts = (f.boundary_time - uint64_t(ref) - f.rx_ant_dly + uint64_t(sts_rel)) & ((uint64_t(1) << 40) - 1);
 
-  // Tap pass
+  // Preamble instant in the STS CIR
   int window = f.spacing8 ? kStsTapsMax : kStsTapsMax / 2;
+  int period = window / 16;
+  int64_t x = pre_rel + 64 * int64_t(f.lead);
+  int64_t shifted = x + 32;
+  t.instant = int(shifted >= 0 ? shifted / 64 : -((-shifted + 63) / 64));
+  auto in_window = [&](int64_t tap) { return tap >= 0 && tap < window; };
+
+  // Read order
   int first_tap = int(sts.first_path >> 6);
   t.region_hi = std::max(0, first_tap - int(cfg.early_guard));
   t.region_lo = std::max(0, t.region_hi - int(cfg.early_len));
   int n = int(f.sym_samples);
   t.alias_limit = first_tap + (n > int(cfg.alias_guard) ? n - int(cfg.alias_guard) : 0);
-  Scaled noise = sc(sts.noise);
-  Scaled t_alias = scaled_mul(sc(cfg.alias_mult), noise);
+  enum Use { kAt, kNeighbour, kRegion, kAlias };
+  std::vector<std::pair<int, Use>> plan;
   if (sts.found) {
-    std::vector<int> reads;
-    for (int i = t.region_lo; i < t.region_hi; i++) reads.push_back(i);
-    for (int i = t.alias_limit + 1; i < window; i++) reads.push_back(i);
-    for (int i : reads) {
-      t.reads++;
-      if (f.taps_err) {
-        t.read_err = true;
-        break;
-      }
-      unsigned __int128 p = power(f.taps[i]);
-      if (i < t.region_hi) {
-        t.energy += p;
-      } else if (!scaled_less(scaled_shift(scaled_of(p), 4), t_alias)) {
-        t.alias_hit = true;
-      }
+    if (pre_ok) {
+      if (in_window(t.instant)) plan.push_back({t.instant, kAt});
+      for (unsigned k = 1; cfg.space_early && k <= cfg.space_count; k++)
+        if (in_window(int64_t(t.instant) - int64_t(k) * period)) plan.push_back({t.instant - int(k) * period, kNeighbour});
+      for (unsigned k = 1; cfg.space_late && k <= cfg.space_count; k++)
+        if (in_window(int64_t(t.instant) + int64_t(k) * period)) plan.push_back({t.instant + int(k) * period, kNeighbour});
     }
+    for (int i = t.region_lo; i < t.region_hi; i++) plan.push_back({i, kRegion});
+    for (int i = t.alias_limit + 1; i < window; i++) plan.push_back({i, kAlias});
   }
 
-  // Scaled products
+  // Reads and pass
+  Scaled noise = sc(sts.noise);
+  Scaled t_alias = scaled_mul(sc(cfg.alias_mult), noise);
+  for (auto &[tap, use] : plan) {
+    t.addresses.push_back(tap);
+    bool refused = f.taps_err || t.reads == f.err_read;
+    t.reads++;
+    if (refused) {
+      t.read_err = true;
+      break;
+    }
+    uint64_t p = uint64_t(power(f.taps[tap]));
+    switch (use) {
+      case kAt: t.p_at = p; break;
+      case kNeighbour: t.p_nb = std::max(t.p_nb, p); break;
+      case kRegion: t.energy += p; break;
+      case kAlias:
+        if (!scaled_less(scaled_shift(scaled_of(p), 4), t_alias)) t.alias_hit = true;
+        break;
+    }
+  }
+  bool read_ok = !t.read_err;
+
+  // First group of products
+  const Scaled one = sc(1);
   Scaled q = scaled_mul(sc(f.acc_syms), sc(t.weight));
   Scaled m2 = scaled_mul(sc(f.pulses), sc(f.pulses));
   Scaled q2 = scaled_mul(q, q);
-  Scaled a_peak = scaled_mul(sc(pre.peak_power), m2);
-  Scaled b_peak = scaled_mul(sc(sts.peak_power), q2);
+  Scaled a_pk = scaled_mul(sc(pre.peak_power), m2);
+  Scaled b_pk = scaled_mul(sc(sts.peak_power), q2);
   Scaled a_fp = scaled_mul(sc(pre.fp_power), m2);
-  Scaled b_fp = scaled_mul(sc(sts.fp_power), q2);
-  Scaled r_peak = scaled_mul(sc(cfg.peak_frac), a_peak);
-  Scaled r_lo = scaled_mul(sc(cfg.power_lo), b_fp);
-  Scaled r_hi = scaled_mul(sc(cfg.power_hi), b_fp);
+  Scaled r_pk = scaled_mul(sc(cfg.peak_frac), a_pk);
+  Scaled pk = scaled_mul(sc(sts.peak_power), one);
   Scaled t_gain = scaled_mul(sc(cfg.min_pnr), noise);
-  Scaled e_limit = scaled_mul(scaled_mul(sc(cfg.early_mult), noise), sc(uint64_t(t.region_hi - t.region_lo)));
-  Scaled energy = scaled_of(t.energy);
+  Scaled e_mult = scaled_mul(sc(cfg.early_mult), noise);
+  Scaled e_lim = scaled_mul(e_mult, sc(uint64_t(t.region_hi - t.region_lo)));
+  Scaled f_n = scaled_mul(noise, q);
+  Scaled n_pre = scaled_mul(sc(pre.noise), sc(f.pulses));
+  Scaled r_fn = scaled_mul(sc(cfg.floor_noise), n_pre);
+  Scaled f_s = scaled_mul(noise, q2);
+  Scaled k_pre = scaled_mul(sc(pre.peak_power), sc(f.pulses));
+  Scaled r_fs = scaled_mul(sc(cfg.floor_side), k_pre);
+  Scaled d_l = scaled_mul(sc(pre.fp_power), sc(sts.peak_power));
+  Scaled d_n = scaled_mul(noise, sc(pre.peak_power));
+  Scaled d_r = scaled_mul(sc(cfg.depth), d_n);
+  Scaled d_m = scaled_mul(sc(pre.fp_power), sc(f.pulses));
+  Scaled d_p = scaled_mul(sc(cfg.depth), sc(pre.peak_power));
+  Scaled g_sp = scaled_mul(sc(cfg.space_mult), n_pre);
 
-  // Verdict
-  bool pre_found = f.pre_valid && pre.found;
-  bool low_gain = sts.found && scaled_less(sc(sts.peak_power), t_gain);
+  // Second group
+  Scaled b_at = scaled_mul(sc(t.p_at), q2);
+  Scaled r_lo = scaled_mul(sc(cfg.power_lo), b_at);
+  Scaled r_hi = scaled_mul(sc(cfg.power_hi), b_at);
+  Scaled at = scaled_mul(sc(t.p_at), one);
+  Scaled nb_g = scaled_mul(sc(t.p_nb), q);
+  Scaled nb_m = scaled_mul(sc(t.p_nb), sc(f.pulses));
+  Scaled en = scaled_mul(scaled_of(t.energy), one);
+
+  // Rules
+  bool low_gain = sts.found && scaled_less(pk, t_gain);
   bool sts_ok = sts.found && !low_gain;
   bool scale_ok = f.acc_syms != 0 && t.weight != 0 && f.pulses != 0;
+  bool sts_short = sts_ok && pre_ok &&
+                   (scaled_less(scaled_shift(d_l, 4), d_r) || scaled_less(scaled_shift(d_m, 4), d_p));
+  bool peak_low = scaled_less(scaled_shift(b_pk, 8), r_pk);
+  bool floor_high = scaled_less(r_fn, scaled_shift(f_n, 4)) && scaled_less(r_fs, scaled_shift(f_s, 4));
+  Scaled a16 = scaled_shift(a_fp, 4);
+  bool band_out = scaled_less(a16, r_lo) || scaled_less(r_hi, a16);
+  bool nb_counts = !scaled_less(scaled_shift(nb_g, 4), g_sp);
+  bool spacing_low = nb_counts && scaled_less(scaled_shift(at, int(cfg.space_margin)), nb_m);
+
+  // Verdict
   unsigned evaluated = 0, failed = 0;
-  if (sts_ok && pre_found) {
+  if (sts_ok && pre_ok && !sts_short) {
     evaluated |= 1u << kCheckFpDiff;
-    if (sts_rel - pre_rel > int64_t(cfg.fp_diff)) failed |= 1u << kCheckFpDiff;
+    if (gap > int64_t(cfg.fp_diff)) failed |= 1u << kCheckFpDiff;
   }
-  if (sts_ok && pre_found && scale_ok) {
-    evaluated |= 1u << kCheckPeak | 1u << kCheckPower;
-    if (scaled_less(scaled_shift(b_peak, 8), r_peak)) failed |= 1u << kCheckPeak;
-    Scaled a16 = scaled_shift(a_fp, 4);
-    if (scaled_less(a16, r_lo) || scaled_less(r_hi, a16)) failed |= 1u << kCheckPower;
+  if (sts_ok && pre_ok && scale_ok) {
+    evaluated |= 1u << kCheckGain;
+    if (peak_low || floor_high) failed |= 1u << kCheckGain;
   }
-  if (sts_ok && t.region_hi > t.region_lo && !t.read_err) {
+  if (sts_ok && t.region_hi > t.region_lo && read_ok) {
     evaluated |= 1u << kCheckEarly;
-    if (scaled_less(e_limit, scaled_shift(energy, 4))) failed |= 1u << kCheckEarly;
+    if (scaled_less(e_lim, scaled_shift(en, 4))) failed |= 1u << kCheckEarly;
   }
-  bool aliased = sts.found && !t.read_err && t.alias_hit;
+  if (sts_ok && pre_ok && scale_ok && !sts_short && read_ok) {
+    evaluated |= 1u << kCheckPower;
+    if (band_out || spacing_low) failed |= 1u << kCheckPower;
+  }
+  bool pre_late = (evaluated & 1u << kCheckFpDiff) && -gap > int64_t(cfg.fp_diff);
+  bool aliased = sts.found && read_ok && t.alias_hit;
   int64_t sfd_rel = 128 * int64_t(f.sfd_offset);
-  bool sfd_late = f.sfd_offset_hit && sfd_rel - (pre_found ? pre_rel : 0) > int64_t(cfg.fp_diff);
+  bool sfd_late = f.sfd_offset_hit && sfd_rel - (pre_ok ? pre_rel : 0) > int64_t(cfg.fp_diff);
   uint32_t verdict = evaluated | failed << kVerdictFailed;
   if (!sts.found) verdict |= kVerdictNoStsFp;
   if (low_gain) verdict |= kVerdictLowGain;
   if (aliased) verdict |= kVerdictAliased;
   if (sfd_late) verdict |= kVerdictSfdLate;
+  if (sts_short) verdict |= kVerdictStsShort;
+  if (pre_late) verdict |= kVerdictPreLate;
   if (evaluated == 0xF && failed == 0 && !aliased && !sfd_late) verdict |= kVerdictPass;
 
   out.words[0] = verdict;
@@ -150,6 +209,12 @@ RelayResult relay_model(const RelayFrame &f, const RelayConfig &cfg, RelayTrace 
   out.words[7] = uint32_t(ts);
   out.words[8] = uint32_t(ts >> 32);
   if (trace) *trace = t;
+  return out;
+}
+
+RelayResult relay_frame_end(bool sfd_found) {
+  RelayResult out;
+  out.words[0] = sfd_found ? kVerdictNoStsFp : kVerdictSfdMissing;
   return out;
 }
 

@@ -21,8 +21,11 @@ constexpr unsigned kVerdictLowGain = 1u << 9;
 constexpr unsigned kVerdictAliased = 1u << 10;
 constexpr unsigned kVerdictPass = 1u << 11;
 constexpr unsigned kVerdictSfdLate = 1u << 12;
+constexpr unsigned kVerdictSfdMissing = 1u << 13;
+constexpr unsigned kVerdictStsShort = 1u << 14;
+constexpr unsigned kVerdictPreLate = 1u << 15;
 
-enum RelayCheck { kCheckFpDiff = 0, kCheckPeak = 1, kCheckEarly = 2, kCheckPower = 3 };
+enum RelayCheck { kCheckFpDiff = 0, kCheckGain = 1, kCheckEarly = 2, kCheckPower = 3 };
 
 struct RelayConfig {
   unsigned fp_diff = 128;     // time units
@@ -35,6 +38,14 @@ struct RelayConfig {
   unsigned min_pnr = 100;
   unsigned alias_mult = 255;  // u4.4
   unsigned alias_guard = 16;  // samples
+  unsigned space_margin = 4;  // octaves
+  unsigned space_count = 8;   // pulse spacings per side
+  bool space_early = true;
+  bool space_late = false;
+  unsigned space_mult = 255;   // u4.4
+  unsigned floor_noise = 128;  // u12.4
+  unsigned floor_side = 512;   // u12.4
+  unsigned depth = 32;         // u12.4
 };
 
 struct RelayFrame {
@@ -51,6 +62,7 @@ struct RelayFrame {
   unsigned rx_ant_dly = 0;
   std::vector<Cplx> taps;  // STS taps, the window
   bool taps_err = false;   // every tap read is refused
+  int err_read = -1;       // the read of this place in the job is refused
   bool sfd_offset_hit = false;  // the search per chip offset found the SFD
   unsigned sfd_offset = 0;      // chips from the reference path to that SFD
 };
@@ -67,6 +79,9 @@ Scaled scaled_shift(const Scaled &a, int k);
 bool scaled_less(const Scaled &a, const Scaled &b);
 
 struct RelayTrace {
+  int instant = 0;  // c, the STS tap nearest the preamble first path
+  std::vector<int> addresses;  // every tap read, in order
+  uint64_t p_at = 0, p_nb = 0;
   int region_lo = 0;
   int region_hi = 0;
   int alias_limit = 0;
@@ -83,5 +98,8 @@ struct RelayResult {
 };
 
 RelayResult relay_model(const RelayFrame &frame, const RelayConfig &cfg, RelayTrace *trace = nullptr);
+
+// Verdict of a frame that ends without an STS job, every other word zero
+RelayResult relay_frame_end(bool sfd_found);
 
 }  // namespace eu

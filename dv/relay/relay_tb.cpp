@@ -70,11 +70,17 @@ uint32_t cfg_word(const RelayConfig &c, unsigned offset) {
     case 0x0C: return c.power_lo | c.power_hi << 8;
     case 0x10: return c.min_pnr;
     case 0x14: return c.alias_mult | c.alias_guard << 8;
+    case 0x18:
+      return c.space_margin | c.space_count << 4 | unsigned(c.space_early) << 8 | unsigned(c.space_late) << 9 |
+             c.space_mult << 16;
+    case 0x1C: return c.floor_noise | c.floor_side << 16;
+    case 0x20: return c.depth;
     default: return 0;
   }
 }
 
-const uint32_t kCfgMask[6] = {0xFFFF, 0xFF, 0xFFFFFFFF, 0xFFFF, 0xFFFF, 0xFFFF};
+constexpr unsigned kCfgLast = 0x20;
+const uint32_t kCfgMask[9] = {0xFFFF, 0xFF, 0xFFFFFFFF, 0xFFFF, 0xFFFF, 0xFFFF, 0x00FF03FF, 0xFFFFFFFF, 0xFFFF};
 
 // BENCH
 class Bench {
@@ -121,7 +127,7 @@ class Bench {
   }
 
   void write_cfg(const RelayConfig &c) {
-    for (unsigned offset = 0; offset <= 0x14; offset += 4) {
+    for (unsigned offset = 0; offset <= kCfgLast; offset += 4) {
       Access a = access(true, offset, cfg_word(c, offset));
       if (a.err) out.fail("threshold write refused at " + hex(offset));
     }
@@ -162,7 +168,31 @@ class Bench {
     dut_->boundary_time = rng_.next() & 0xFFFFFFFFFFull;
   }
 
+  void send_detect() {
+    dut_->detect = 1;
+    cycle();
+    dut_->detect = 0;
+  }
+
+  // Frame end without an STS job, returns the cycle of the pulse
+  uint64_t send_frame_end(bool sfd_found) {
+    dut_->frame_end = 1;
+    dut_->frame_sfd = sfd_found;
+    uint64_t at = cycle_;
+    cycle();
+    dut_->frame_end = 0;
+    dut_->frame_sfd = rng_.chance(0.5);
+    return at;
+  }
+
+  void send_detect_with_fp(const FpResult &r) {
+    dut_->detect = 1;
+    send_fp(r);
+    dut_->detect = 0;
+  }
+
   void send_sts_done(const RelayFrame &f) {
+    job_reads_.clear();
     dut_->sts_done = 1;
     dut_->lead = f.lead;
     dut_->pulses = f.pulses;
@@ -190,6 +220,11 @@ class Bench {
   void idle(int cycles) {
     for (int n = 0; n < cycles; n++) cycle();
   }
+
+  uint64_t now() const { return cycle_; }
+  uint64_t done_cycle() const { return done_at_; }
+  uint32_t done_verdict() const { return done_verdict_; }
+  const std::vector<int> &job_reads() const { return job_reads_; }
 
   // Runs until relay_done, returns false on the watchdog.
   bool wait_done(uint64_t limit = kWatchdog) {
@@ -219,10 +254,11 @@ class Bench {
   void cycle() {
     // Tap read answer
     bool answer = pending_ && countdown_ == 0;
-    dut_->rd_ack = answer && !frame_.taps_err;
-    dut_->rd_err = answer && frame_.taps_err;
+    bool refused = frame_.taps_err || int(job_reads_.size()) - 1 == frame_.err_read;
+    dut_->rd_ack = answer && !refused;
+    dut_->rd_err = answer && refused;
     Cplx tap;
-    if (answer && !frame_.taps_err && pending_addr_ < int(frame_.taps.size())) tap = frame_.taps[pending_addr_];
+    if (answer && !refused && pending_addr_ < int(frame_.taps.size())) tap = frame_.taps[pending_addr_];
     dut_->rd_data_i = uint32_t(tap.i) & 0x1FFFFFF;
     dut_->rd_data_q = uint32_t(tap.q) & 0x1FFFFFF;
 
@@ -235,6 +271,8 @@ class Bench {
     if (dut_->relay_done) {
       done_ = true;
       done_count++;
+      done_at_ = cycle_;
+      done_verdict_ = dut_->relay_verdict;
     }
     if (req && pending_ && addr != pending_addr_) out.fail("read address changed before the answer");
     if (req && !busy()) out.fail("tap read while not busy");
@@ -260,6 +298,7 @@ class Bench {
     } else if (req) {
       pending_ = true;
       pending_addr_ = addr;
+      job_reads_.push_back(addr);
       countdown_ = rng_.range(latency_min_, latency_max_);
     }
   }
@@ -284,6 +323,9 @@ class Bench {
   int pending_addr_ = 0;
   int countdown_ = 0;
   bool done_ = false;
+  uint64_t done_at_ = 0;
+  uint32_t done_verdict_ = 0;
+  std::vector<int> job_reads_;  // addresses of the job's reads, in order
   Access last_;
 };
 
@@ -359,6 +401,7 @@ struct Shape {
   double snr_db = 35;     // STS peak to noise
   int lead = 110;
   int delay = 2;  // first path in samples after the reference
+  int frac = -1;         // time units past the first-path tap, random when negative
   double pre_shift = 0;  // preamble first path moved, time units
   double sts_peak_scale = 1, pre_fp_scale = 1;
   std::vector<std::pair<int, double>> extra;  // STS taps relative to the first path, power in noise units
@@ -384,7 +427,7 @@ RelayFrame make_frame(const Shape &s, Rng &rng) {
   double sts_amp = s.amplitude * s.pulses;
   double noise = sts_amp * sts_amp / std::pow(10.0, s.snr_db / 10);
   int first = s.lead + s.delay;
-  int frac = rng.range(0, 63);
+  int frac = s.frac >= 0 ? s.frac : rng.range(0, 63);
   StsCir cir;
   cir.window = s.spacing8 ? 256 : 128;
   cir.period = s.spacing8 ? 16 : 8;
@@ -393,12 +436,15 @@ RelayFrame make_frame(const Shape &s, Rng &rng) {
   cir.paths.push_back({first + frac / 64.0, sts_amp * sts_amp, 0});
   for (auto &e : s.extra) cir.paths.push_back({double(first + e.first), noise * e.second, rng.uniform() * 2 * M_PI});
   f.taps = build_sts_taps(cir, rng);
+
+  // Both engines report the power of the path's top tap.
+  double top = chip_pulse((frac >= 32 ? 1 : 0) - frac / 64.0);
   f.sts.src = CirSource::sts;
   f.sts.found = true;
   f.sts.first_path = unsigned(64 * first + frac);
   f.sts.peak_idx = unsigned(first);
-  f.sts.peak_power = power_of(sts_amp * s.sts_peak_scale);
-  f.sts.fp_power = power_of(sts_amp);
+  f.sts.peak_power = power_of(sts_amp * top * s.sts_peak_scale);
+  f.sts.fp_power = power_of(sts_amp * top);
   f.sts.noise = uint64_t(noise);
 
   double pre_amp = s.amplitude * s.acc_syms * weight;
@@ -412,9 +458,10 @@ RelayFrame make_frame(const Shape &s, Rng &rng) {
   int64_t pre_peak = int64_t(s.sym_samples - kD0Samples + s.delay);
   pre_peak = std::max<int64_t>(pre_peak, (int64_t(f.pre.first_path) - 32 + 63) / 64);
   f.pre.peak_idx = unsigned(pre_peak);
-  f.pre.peak_power = power_of(pre_amp);
-  f.pre.fp_power = power_of(pre_amp * std::sqrt(s.pre_fp_scale));
-  f.pre.noise = power_of(pre_amp) / 1000;
+  f.pre.peak_power = power_of(pre_amp * top);
+  f.pre.fp_power = power_of(pre_amp * top * std::sqrt(s.pre_fp_scale));
+  // Noise per tap is sigma^2 times the sum count of either CIR.
+  f.pre.noise = uint64_t(noise / std::max(1u, s.pulses) * s.acc_syms * weight);
   return f;
 }
 
@@ -452,15 +499,40 @@ int64_t find_edge(const RelayFrame &f, const RelayConfig &c, const Knob &k, uint
 struct RunOptions {
   bool pre_after_done = false;  // preamble result between sts_done and the STS result
   int wait = 40;                // cycles from sts_done to the STS result
+  int abort_at = -1;            // rx_abort this many cycles after the STS result
 };
 
 // Runs one frame and compares every result word with the model.
+void check_reads(Bench &b, const RelayTrace &trace, const std::string &label) {
+  const auto &seen = b.job_reads();
+  if (seen == trace.addresses) return;
+  size_t n = 0;
+  while (n < seen.size() && n < trace.addresses.size() && seen[n] == trace.addresses[n]) n++;
+  b.out.fail(label + ": " + std::to_string(seen.size()) + " tap reads, model " +
+             std::to_string(trace.addresses.size()) + ", first difference at read " + std::to_string(n) + " (tap " +
+             (n < seen.size() ? std::to_string(seen[n]) : "none") + ", model " +
+             (n < trace.addresses.size() ? std::to_string(trace.addresses[n]) : "none") + ")");
+}
+
+void check_words(Bench &b, const RelayResult &expected, const std::string &label) {
+  if (b.done_verdict() != expected.verdict())
+    b.out.fail(label + ": verdict with relay_done " + hex(b.done_verdict()) + ", model " + hex(expected.verdict()));
+  auto words = b.read_results();
+  for (int w = 0; w < kRelayResultWords; w++) {
+    if (words[w] != expected.words[w])
+      b.out.fail(label + ": word " + std::to_string(w) + " is " + hex(words[w]) + ", model " + hex(expected.words[w]));
+  }
+}
+
+// Runs one frame from its detection and compares every result word and
+// every tap read with the model.
 void run_frame(Bench &b, const RelayFrame &f, const RelayConfig &cfg, const RunOptions &o, const std::string &label,
                RelayResult *seen_model = nullptr) {
   RelayTrace trace;
   RelayResult expected = relay_model(f, cfg, &trace);
   if (seen_model) *seen_model = expected;
   b.set_frame(f);
+  b.send_detect();
   b.send_boundary(f.boundary_time);
   b.idle(3);
   if (f.pre_valid && !o.pre_after_done) b.send_fp(f.pre);
@@ -468,14 +540,16 @@ void run_frame(Bench &b, const RelayFrame &f, const RelayConfig &cfg, const RunO
   b.send_sts_done(f);
   if (f.pre_valid && o.pre_after_done) b.send_fp(f.pre);
   b.idle(o.wait);
+  b.clear_done();
+  uint64_t start = b.now();
   b.send_fp(f.sts);
-  if (!b.wait_done()) return;
+  for (int n = 0; n < o.abort_at && !b.done_seen(); n++) b.idle(1);
+  if (o.abort_at >= 0 && !b.done_seen()) b.abort_pulse();
+  if (!b.done_seen() && !b.wait_done()) return;
+  b.max_latency = std::max(b.max_latency, b.done_cycle() - start);
   if (b.busy()) b.out.fail(label + ": relay_busy still high after relay_done");
-  auto words = b.read_results();
-  for (int w = 0; w < kRelayResultWords; w++) {
-    if (words[w] != expected.words[w])
-      b.out.fail(label + ": word " + std::to_string(w) + " is " + hex(words[w]) + ", model " + hex(expected.words[w]));
-  }
+  check_reads(b, trace, label);
+  check_words(b, expected, label);
 }
 
 // Runs a knob one step below its edge, at it and one step above, each on
@@ -534,13 +608,13 @@ uint32_t fails(unsigned checks) { return kAll | checks << kVerdictFailed; }
 void case_registers() {
   Bench b(7);
   RelayConfig defaults;
-  for (unsigned offset = 0; offset <= 0x14; offset += 4) {
+  for (unsigned offset = 0; offset <= kCfgLast; offset += 4) {
     auto a = b.access(false, offset);
     if (a.err || a.rdata != cfg_word(defaults, offset))
       b.out.fail("reset value at " + hex(offset) + " is " + hex(a.rdata));
   }
   Rng rng(8);
-  for (unsigned offset = 0; offset <= 0x14; offset += 4) {
+  for (unsigned offset = 0; offset <= kCfgLast; offset += 4) {
     uint32_t value = uint32_t(rng.next());
     uint32_t mask = kCfgMask[offset / 4];
     auto w = b.access(true, offset, value);
@@ -565,7 +639,7 @@ void case_registers() {
     auto r = b.access(false, offset);
     if (r.err || r.rdata != 0) b.out.fail("result at " + hex(offset) + " after reset: " + hex(r.rdata));
   }
-  for (unsigned offset : {0x18u, 0x3Cu, 0x64u, 0x7Cu, 0x01u, 0x42u}) {
+  for (unsigned offset : {0x24u, 0x3Cu, 0x64u, 0x7Cu, 0x01u, 0x42u}) {
     if (!b.access(false, offset).err) b.out.fail("read of " + hex(offset) + " not refused");
     if (!b.access(true, offset, 1).err) b.out.fail("write of " + hex(offset) + " not refused");
   }
@@ -611,49 +685,6 @@ void case_first_cycle() {
   report("relay.first_cycle_after_reset", b.out);
 }
 
-void case_abort() {
-  Bench b(21);
-  Rng rng(22);
-  RelayConfig cfg;
-  Shape s;
-  s.sym_samples = 64;  // the pass covers the window past the aliasing limit
-  RelayFrame first = make_frame(s, rng);
-  run_frame(b, first, cfg, RunOptions{}, "first frame");
-  auto before = b.read_results();
-  b.clear_done();
-
-  // Abort while waiting for the STS result
-  RelayFrame f = make_frame(s, rng);
-  b.set_frame(f);
-  b.send_boundary(f.boundary_time);
-  b.send_fp(f.pre);
-  b.send_sts_done(f);
-  b.idle(10);
-  b.abort_pulse();
-  b.idle(2);
-  if (b.busy()) b.out.fail("busy after an abort while waiting");
-  b.send_fp(f.sts);  // late result of the dropped frame
-  b.idle(400);
-  if (b.done_seen() || b.busy()) b.out.fail("the dropped frame was checked");
-
-  // Abort in the tap pass
-  b.send_fp(f.pre);
-  b.send_sts_done(f);
-  b.idle(40);
-  b.send_fp(f.sts);
-  int reads = b.reads;
-  for (int n = 0; n < 400 && b.reads < reads + 20; n++) b.idle(1);
-  b.abort_pulse();
-  b.idle(12);
-  if (b.busy()) b.out.fail("busy after an abort in the tap pass");
-  b.idle(400);
-  if (b.done_seen()) b.out.fail("relay_done after an abort");
-  if (b.read_results() != before) b.out.fail("results changed by an aborted frame");
-
-  RelayFrame last = make_frame(s, rng);
-  run_frame(b, last, cfg, RunOptions{}, "frame after the aborts");
-  report("relay.abort_mid_job", b.out);
-}
 
 void case_reset(const std::string &name, int reset_cycles) {
   Bench b(31);
@@ -687,9 +718,344 @@ void case_reset(const std::string &name, int reset_cycles) {
   report("relay." + name, b.out);
 }
 
-// Starts a job on a frame and ends it by abort or reset somewhere between
-// sts_done and the verdict.
-void interrupt_job(Bench &b, const RelayFrame &f, Rng &rng, bool by_reset) {
+// PREAMBLE INSTANT
+// Places the preamble first path x time units after the first STS tap. The
+// peak index N - 1 keeps it clear of the wrapped rule.
+void place_instant(RelayFrame &f, int64_t x) {
+  int64_t pre = x - 64 * int64_t(f.lead);
+  f.pre.first_path = unsigned(pre + 64 * (int64_t(f.sym_samples) - kD0Samples));
+  f.pre.peak_idx = f.sym_samples - 1;
+}
+
+int64_t instant_of(int64_t x) {
+  int64_t shifted = x + 32;
+  return shifted >= 0 ? shifted / 64 : -((-shifted + 63) / 64);
+}
+
+// Instants at the window edges and on both sides of the half-sample rounding
+void case_instant_sweep(const std::string &name, bool spacing8) {
+  Bench b(std::hash<std::string>{}(name), 2);
+  Rng rng(std::hash<std::string>{}(name) + 1);
+  RelayConfig cfg;
+  cfg.space_late = true;
+  b.write_cfg(cfg);
+  Shape s;
+  s.spacing8 = spacing8;
+  s.lead = spacing8 ? 210 : 82;
+  int window = spacing8 ? 256 : 128;
+  std::vector<int64_t> places = {-97, -96, -33, -32, -31, -1, 0, 31, 32, 33, 64 * 9 + 31, 64 * 9 + 32};
+  for (int64_t edge : {64 * int64_t(window - 1), 64 * int64_t(window)})
+    for (int64_t d : {-33, -32, -31, 31, 32}) places.push_back(edge + d);
+  int inside = 0;
+  for (int64_t x : places) {
+    RelayFrame f = make_frame(s, rng);
+    place_instant(f, x);
+    RelayTrace trace;
+    relay_model(f, cfg, &trace);
+    if (trace.instant != instant_of(x)) b.out.fail("model instant " + std::to_string(trace.instant));
+    inside += trace.instant >= 0 && trace.instant < window;
+    run_frame(b, f, cfg, RunOptions{}, "x " + std::to_string(x));
+  }
+  report("relay." + name, b.out,
+         {std::to_string(places.size()) + " instants, " + std::to_string(inside) + " inside the window"});
+}
+
+// DEPTH
+// Review case D1: the shortest STS (256 pulses at spacing 4) and a direct
+// path 18 dB below a reflection 10 samples later. The STS tail mean holds
+// the reflection's polarity sidelobes, 24 dB under it, and the STS first
+// path lands on the reflection because the first-path floor lies 16 times
+// above the sidelobe mean. The verdict must say STS_SHORT and name no relay.
+RelayFrame d1_frame(Rng &rng) {
+  Shape s;
+  s.spacing8 = false;
+  s.lead = 40;
+  s.pulses = 256;
+  s.frac = 0;
+  RelayFrame f = make_frame(s, rng);
+  unsigned weight = 0;
+  for (int c : f.code) weight += c != 0;
+  double q = double(f.acc_syms) * weight;
+  double reflection = double(f.sts.peak_power);
+  double direct = reflection * std::pow(10.0, -1.8);
+  int first = s.lead + s.delay;
+  StsCir cir;
+  cir.window = 128;
+  cir.period = 8;
+  cir.pulses = 256;
+  cir.noise = reflection / 256 / 4;
+  cir.paths = {{double(first), direct, 0}, {double(first + 10), reflection, 1.0}};
+  f.taps = build_sts_taps(cir, rng);
+  f.sts.noise = uint64_t(reflection / 256);
+  f.sts.first_path = unsigned(64 * (first + 10));
+  f.sts.peak_idx = unsigned(first + 10);
+  f.sts.fp_power = f.sts.peak_power;
+  f.pre.fp_power = uint64_t(double(f.pre.peak_power) * std::pow(10.0, -1.8));
+  f.pre.peak_idx += 10;
+  f.pre.noise = uint64_t(double(f.sts.noise) * q / 256);
+  return f;
+}
+
+void case_depth_d1(const std::string &name, const RelayConfig &cfg) {
+  Bench b(std::hash<std::string>{}(name), 3);
+  Rng rng(std::hash<std::string>{}(name) + 1);
+  b.write_cfg(cfg);
+  const uint32_t want = kVerdictStsShort | 1u << kCheckGain | 1u << kCheckEarly;
+  std::vector<std::string> info;
+  for (int n = 0; n < 4; n++) {
+    RelayFrame f = d1_frame(rng);
+    RelayResult model;
+    run_frame(b, f, cfg, RunOptions{}, "frame " + std::to_string(n), &model);
+    if (model.verdict() != want)
+      b.out.fail("frame " + std::to_string(n) + ": verdict " + hex(model.verdict()) + " in the model, D1 needs " +
+                 hex(want));
+  }
+  report("relay." + name, b.out, info);
+}
+
+// SPACING RULE
+// Review case D2: the attacker's copy stands 2 samples early in the preamble,
+// and random-polarity pulses at the same advance fill the STS taps at the
+// instant and at every pulse spacing. The STS first path moves onto the
+// copy, so the first-path difference does not see it.
+RelayFrame incoherent_frame(bool spacing8, Rng &rng, double neighbour_scale = 1) {
+  Shape s;
+  s.spacing8 = spacing8;
+  s.pulses = 4096;
+  s.lead = spacing8 ? 110 : 60;
+  s.frac = 0;
+  RelayFrame f = make_frame(s, rng);
+  int period = spacing8 ? 16 : 8;
+  int window = spacing8 ? 256 : 128;
+  int copy = s.lead + s.delay - 2;
+  unsigned weight = 0;
+  for (int c : f.code) weight += c != 0;
+  double q = double(f.acc_syms) * weight;
+  f.pre.fp_power = f.pre.peak_power / 32;
+  f.pre.first_path -= 128;
+  double predicted = double(f.pre.fp_power) * f.pulses * f.pulses / (q * q);
+  for (int k = -window / period; k <= window / period; k++) {
+    int t = copy + k * period;
+    if (t < 0 || t >= window) continue;
+    double scale = k == 0 ? 1 : neighbour_scale * (0.3 + 0.7 * rng.uniform());
+    double amplitude = std::sqrt(predicted * scale);
+    double phase = rng.uniform() * 2 * M_PI;
+    f.taps[t].i = std::llround(amplitude * std::cos(phase));
+    f.taps[t].q = std::llround(amplitude * std::sin(phase));
+  }
+  f.sts.first_path = unsigned(64 * copy);
+  return f;
+}
+
+// A region clear of every pulse spacing, so that the early energy does not
+// see the pulse train
+RelayConfig spacing_config() {
+  RelayConfig cfg;
+  cfg.early_len = 7;
+  return cfg;
+}
+
+void case_spacing(const std::string &name, bool spacing8) {
+  Bench b(std::hash<std::string>{}(name), 3);
+  Rng rng(std::hash<std::string>{}(name) + 1);
+  RelayConfig cfg = spacing_config();
+  b.write_cfg(cfg);
+  for (int n = 0; n < 4; n++) {
+    RelayFrame f = incoherent_frame(spacing8, rng);
+    RelayResult model;
+    run_frame(b, f, cfg, RunOptions{}, "frame " + std::to_string(n), &model);
+    if (model.verdict() != fails(1u << kCheckPower))
+      b.out.fail("frame " + std::to_string(n) + ": model verdict " + hex(model.verdict()) + ", case built for " +
+                 hex(fails(1u << kCheckPower)));
+  }
+  report("relay." + name, b.out);
+}
+
+// The same frames without the spacing rule pass, which shows that the
+// band alone would let them through.
+void case_spacing_off(const std::string &name, bool spacing8) {
+  Bench b(std::hash<std::string>{}(name), 3);
+  Rng rng(std::hash<std::string>{}(name) + 1);
+  RelayConfig cfg = spacing_config();
+  cfg.space_early = false;
+  b.write_cfg(cfg);
+  RelayFrame f = incoherent_frame(spacing8, rng);
+  RelayResult model;
+  run_frame(b, f, cfg, RunOptions{}, "frame", &model);
+  if (model.verdict() != (kAll | kVerdictPass)) b.out.fail("model verdict " + hex(model.verdict()));
+  report("relay." + name, b.out);
+}
+
+// FRAME END
+// A frame end while idle gives relay_done two cycles later. One that comes
+// during a job is held and gives its relay_done two cycles after the job's.
+void case_frame_end() {
+  Bench b(61, 2);
+  Rng rng(62);
+  RelayConfig cfg;
+  auto expect_end = [&](bool sfd, const std::string &label) {
+    b.clear_done();
+    b.send_detect();
+    b.idle(3);
+    uint64_t at = b.send_frame_end(sfd);
+    if (!b.busy()) b.out.fail(label + ": not busy in the cycle after frame_end");
+    if (!b.wait_done(10)) return;
+    if (b.done_cycle() != at + 2)
+      b.out.fail(label + ": relay_done " + std::to_string(b.done_cycle() - at) + " cycles after frame_end");
+    check_words(b, relay_frame_end(sfd), label);
+  };
+  expect_end(false, "SFD missing");
+  expect_end(true, "no STS job");
+
+  // After a job, so that every word changes
+  Shape s;
+  RelayFrame f = make_frame(s, rng);
+  run_frame(b, f, cfg, RunOptions{}, "job");
+  expect_end(false, "SFD missing after a job");
+
+  // Held during a job
+  for (int at : {0, 1, 30, 60}) {
+    RelayFrame g = make_frame(s, rng);
+    RelayTrace trace;
+    RelayResult model = relay_model(g, cfg, &trace);
+    std::string label = "held " + std::to_string(at);
+    b.set_frame(g);
+    b.send_detect();
+    b.send_boundary(g.boundary_time);
+    b.send_fp(g.pre);
+    b.send_sts_done(g);
+    b.idle(5);
+    b.send_fp(g.sts);
+    b.clear_done();
+    b.idle(at);
+    if (b.done_seen()) {
+      b.out.fail(label + ": job ended before the frame end");
+      continue;
+    }
+    b.send_frame_end(at % 2);
+    if (!b.wait_done()) continue;
+    check_reads(b, trace, label);
+    uint64_t first = b.done_cycle();
+    if (b.done_verdict() != model.verdict()) b.out.fail(label + ": job verdict " + hex(b.done_verdict()));
+    b.clear_done();
+    if (!b.wait_done(10)) continue;
+    if (b.done_cycle() != first + 2)
+      b.out.fail(label + ": held end gave relay_done " + std::to_string(b.done_cycle() - first) +
+                 " cycles after the job's");
+    check_words(b, relay_frame_end(at % 2), label);
+  }
+
+  // An sts_done with a frame end pending is ignored.
+  b.clear_done();
+  RelayFrame g = make_frame(s, rng);
+  b.set_frame(g);
+  b.send_detect();
+  b.send_frame_end(false);
+  b.send_sts_done(g);
+  b.send_fp(g.sts);
+  b.idle(200);
+  if (b.done_count == 0) b.out.fail("no relay_done for the frame end");
+  report("relay.frame_end_verdicts", b.out, {"SFD missing and no STS job, idle and held behind a job"});
+}
+
+// PREAMBLE RESULT FLAG
+// A result before detect does not count, one in the cycle of detect does,
+// and one in the cycle before relay_done counts for the next job.
+void case_pre_flag() {
+  Bench b(71, 1, 1);
+  Rng rng(72);
+  RelayConfig cfg;
+  Shape s;
+
+  RelayFrame f = make_frame(s, rng);
+  b.set_frame(f);
+  b.send_fp(f.pre);
+  b.send_detect();
+  b.send_sts_done(f);
+  b.idle(10);
+  b.send_fp(f.sts);
+  RelayFrame without = f;
+  without.pre_valid = false;
+  if (b.wait_done()) check_words(b, relay_model(without, cfg), "result before detect");
+
+  f = make_frame(s, rng);
+  b.set_frame(f);
+  b.send_detect_with_fp(f.pre);
+  b.send_sts_done(f);
+  b.idle(10);
+  b.send_fp(f.sts);
+  if (b.wait_done()) check_words(b, relay_model(f, cfg), "result with detect");
+
+  // Measure the job, then repeat it with a preamble result of the next frame
+  // one and two cycles before relay_done.
+  RelayFrame next = make_frame(s, rng);
+  for (int before : {1, 2}) {
+    f = make_frame(s, rng);
+    b.set_frame(f);
+    b.send_detect();
+    b.send_fp(f.pre);
+    b.send_sts_done(f);
+    b.idle(10);
+    uint64_t start = b.now();
+    b.send_fp(f.sts);
+    if (!b.wait_done()) break;
+    uint64_t length = b.done_cycle() - start;
+
+    b.send_detect();
+    b.send_fp(f.pre);
+    b.send_sts_done(f);
+    b.idle(10);
+    uint64_t again = b.now();
+    b.send_fp(f.sts);
+    b.clear_done();
+    b.idle(int(length) - 1 - before);
+    b.send_fp(next.pre);
+    if (!b.wait_done()) break;
+    if (b.done_cycle() - again != length) b.out.fail("the repeated job took another length, the case missed its cycle");
+
+    // The next job comes without a detect, so only the flag decides.
+    RelayFrame g = next;
+    g.pre_valid = before == 1;
+    b.set_frame(g);
+    b.send_sts_done(g);
+    b.idle(10);
+    b.send_fp(g.sts);
+    if (b.wait_done()) check_words(b, relay_model(g, cfg), "result " + std::to_string(before) + " before relay_done");
+  }
+  report("relay.preamble_result_flag", b.out);
+}
+
+// An abort has no effect on a job.
+void case_abort_ignored() {
+  Bench b(21, 3);
+  Rng rng(22);
+  RelayConfig cfg;
+  Shape s;
+  s.sym_samples = 64;
+  for (int at : {2, 20, 60}) {
+    RelayFrame f = make_frame(s, rng);
+    RelayTrace trace;
+    RelayResult model = relay_model(f, cfg, &trace);
+    b.set_frame(f);
+    b.send_detect();
+    b.send_boundary(f.boundary_time);
+    b.send_fp(f.pre);
+    b.send_sts_done(f);
+    b.idle(8);
+    b.send_fp(f.sts);
+    b.clear_done();
+    b.idle(at);
+    b.abort_pulse();
+    if (!b.wait_done()) continue;
+    check_reads(b, trace, "abort at " + std::to_string(at));
+    check_words(b, model, "abort at " + std::to_string(at));
+  }
+  report("relay.abort_ignored", b.out);
+}
+
+// Starts a job on a frame and ends it by reset somewhere between sts_done
+// and the verdict.
+void interrupt_job(Bench &b, const RelayFrame &f, Rng &rng) {
   b.set_frame(f);
   b.send_boundary(f.boundary_time);
   b.send_fp(f.pre);
@@ -701,20 +1067,17 @@ void interrupt_job(Bench &b, const RelayFrame &f, Rng &rng, bool by_reset) {
     if (n == result_at) b.send_fp(f.sts);
     b.idle(1);
   }
-  if (by_reset)
-    b.reset(rng.range(2, 3));
-  else
-    b.abort_pulse();
+  b.reset(rng.range(2, 3));
   b.idle(rng.range(0, 12));
   if (b.busy()) b.idle(40);
-  if (b.busy()) b.out.fail(std::string("relay_busy held after ") + (by_reset ? "reset" : "abort"));
+  if (b.busy()) b.out.fail("relay_busy held after reset");
 }
 
 void case_random(const std::string &name, int frames, uint64_t seed, int latency_max = 4) {
   Bench b(seed, latency_max);
   Rng rng(seed + 3);
   int verdicts[16] = {};
-  int aliased = 0, passes = 0, late = 0, interrupted = 0;
+  int aliased = 0, passes = 0, late = 0, interrupted = 0, ends = 0, short_sts = 0, pre_late = 0;
   for (int n = 0; n < frames; n++) {
     RelayConfig cfg;
     if (rng.chance(0.5)) {
@@ -728,6 +1091,14 @@ void case_random(const std::string &name, int frames, uint64_t seed, int latency
       cfg.min_pnr = rng.range(0, 3000);
       cfg.alias_mult = rng.range(0, 255);
       cfg.alias_guard = rng.range(0, 100);
+      cfg.space_margin = rng.range(0, 15);
+      cfg.space_count = rng.range(0, 15);
+      cfg.space_early = rng.chance(0.7);
+      cfg.space_late = rng.chance(0.4);
+      cfg.space_mult = rng.range(0, 255);
+      cfg.floor_noise = rng.range(0, 400);
+      cfg.floor_side = rng.range(0, 2000);
+      cfg.depth = rng.range(0, 200);
     }
     b.write_cfg(cfg);
     Shape s;
@@ -753,15 +1124,26 @@ void case_random(const std::string &name, int frames, uint64_t seed, int latency
     f.pre_valid = rng.chance(0.9);
     f.pre.found = rng.chance(0.9);
     f.sts.found = rng.chance(0.9);
-    f.taps_err = rng.chance(0.05);
+    f.taps_err = rng.chance(0.03);
+    if (rng.chance(0.05)) f.err_read = rng.range(0, 12);
     f.sfd_offset_hit = rng.chance(0.3);
     f.sfd_offset = unsigned(rng.range(0, 31));
     RunOptions o;
     o.pre_after_done = rng.chance(0.3);
     o.wait = rng.range(0, 120);
+    if (rng.chance(0.05)) o.abort_at = rng.range(0, 100);
+    if (rng.chance(0.08)) {
+      bool sfd = rng.chance(0.5);
+      b.send_detect();
+      b.idle(rng.range(0, 5));
+      b.clear_done();
+      b.send_frame_end(sfd);
+      if (b.wait_done(10)) check_words(b, relay_frame_end(sfd), "frame end before frame " + std::to_string(n));
+      ends++;
+    }
     if (rng.chance(0.06)) {
       // A fresh preamble result follows, so the interrupted one never counts.
-      interrupt_job(b, f, rng, rng.chance(0.5));
+      interrupt_job(b, f, rng);
       b.write_cfg(cfg);
       f.pre_valid = true;
       interrupted++;
@@ -772,13 +1154,16 @@ void case_random(const std::string &name, int frames, uint64_t seed, int latency
     aliased += (model.verdict() & kVerdictAliased) != 0;
     late += (model.verdict() & kVerdictSfdLate) != 0;
     passes += (model.verdict() & kVerdictPass) != 0;
+    short_sts += (model.verdict() & kVerdictStsShort) != 0;
+    pre_late += (model.verdict() & kVerdictPreLate) != 0;
   }
   std::string spread;
   for (int v = 0; v < 16; v++) spread += std::to_string(verdicts[v]) + (v < 15 ? "/" : "");
   report("relay." + name, b.out,
          {std::to_string(frames) + " frames, " + std::to_string(passes) + " passed, " + std::to_string(aliased) +
-              " aliased, " + std::to_string(late) + " with SFD_LATE, " + std::to_string(interrupted) +
-              " after an interrupted job, failed-set counts " + spread,
+              " aliased, " + std::to_string(late) + " with SFD_LATE, " + std::to_string(short_sts) +
+              " with STS_SHORT, " + std::to_string(pre_late) + " with PRE_LATE, " + std::to_string(interrupted) +
+              " after a reset mid-job, " + std::to_string(ends) + " frame ends, failed-set counts " + spread,
           "latency up to " + std::to_string(b.max_latency) + " cycles from the STS result"});
 }
 
@@ -829,12 +1214,12 @@ int main(int argc, char **argv) {
   {
     Shape s = benign;
     s.pre_shift = -300;
-    case_verdict("fail_fp_diff", s, fails(1u << kCheckFpDiff));
+    case_verdict("fail_fp_diff", s, fails(1u << kCheckFpDiff | 1u << kCheckPower));
   }
   {
     Shape s = benign;
     s.sts_peak_scale = 1 / std::sqrt(8.0);
-    case_verdict("fail_peak", s, fails(1u << kCheckPeak));
+    case_verdict("fail_gain_peak", s, fails(1u << kCheckGain));
   }
   {
     Shape s = benign;
@@ -869,7 +1254,7 @@ int main(int argc, char **argv) {
   case_verdict("no_sts_fp", benign, kVerdictNoStsFp, RelayConfig{}, [](RelayFrame &f) { f.sts.found = false; });
   case_verdict("no_preamble_result", benign, 1u << kCheckEarly, RelayConfig{},
                [](RelayFrame &f) { f.pre_valid = false; });
-  case_verdict("tap_read_err", benign, 0xB, RelayConfig{}, [](RelayFrame &f) { f.taps_err = true; });
+  case_verdict("tap_read_err", benign, 1u << kCheckFpDiff | 1u << kCheckGain, RelayConfig{}, [](RelayFrame &f) { f.taps_err = true; });
   {
     Shape s = benign;
     s.sym_samples = 64;
@@ -882,11 +1267,11 @@ int main(int argc, char **argv) {
     s.sym_samples = 64;
     s.extra = {{60, 40}};
     s.pre_shift = -300;
-    case_verdict("aliased_with_relay_c5", s, fails(1u << kCheckFpDiff) | kVerdictAliased);
+    case_verdict("aliased_with_relay_c5", s, fails(1u << kCheckFpDiff | 1u << kCheckPower) | kVerdictAliased);
     s.extra = {{60, 40}, {-12, 150}, {-13, 150}};
     s.sts_peak_scale = 1 / std::sqrt(8.0);
     case_verdict("aliased_with_three_reasons_c5", s,
-                 fails(1u << kCheckFpDiff | 1u << kCheckPeak | 1u << kCheckEarly) | kVerdictAliased);
+                 fails(0xF) | kVerdictAliased);
   }
   {
     // Review case R5: benign frames with the 128-tap window at (31, 2) and (15, 2)
@@ -928,10 +1313,9 @@ int main(int argc, char **argv) {
     });
 
     // The SFD path is measured from the preamble first path, here two samples
-    // after the reference path, so an SFD path two chips after the reference
-    // path is exactly FP_DIFF late.
-    s.delay = 0;
-    s.pre_shift = 128;
+    // and a fraction after the reference path. With the fraction taken off,
+    // an SFD path two chips after the reference path is exactly FP_DIFF late.
+    s.frac = 0;
     case_verdict("sfd_offset_within_fp_diff", s, kAll | kVerdictPass, RelayConfig{}, late(1));
     case_verdict("sfd_offset_at_fp_diff", s, kAll | kVerdictPass, RelayConfig{}, [](RelayFrame &f) {
       f.sfd_offset_hit = true;
@@ -951,26 +1335,189 @@ int main(int argc, char **argv) {
                  });
   }
   {
+    // Preamble first path on a reflection 3 samples after the direct path
+    // that the STS resolved
+    Shape s = benign;
+    s.frac = 0;
+    s.extra = {{3, std::pow(10.0, 3.5)}};
+    case_verdict("pre_late_passes", s, kAll | kVerdictPass | kVerdictPreLate, RelayConfig{}, [](RelayFrame &f) {
+      f.pre.first_path += 192;
+      f.pre.peak_idx += 3;
+    });
+  }
+  case_depth_d1("sts_short_direct_18db_d1", RelayConfig{});
+  {
+    RelayConfig deep;
+    deep.depth = 512;
+    case_depth_d1("sts_short_direct_18db_d1_depth_512", deep);
+  }
+  case_verdict("no_sts_fp_with_preamble", benign, kVerdictNoStsFp, RelayConfig{}, [](RelayFrame &f) {
+    f.sts.found = false;
+  });
+  case_verdict("instant_read_err", benign, 1u << kCheckFpDiff | 1u << kCheckGain, RelayConfig{},
+               [](RelayFrame &f) { f.err_read = 0; });
+  case_verdict("region_read_err", benign, 1u << kCheckFpDiff | 1u << kCheckGain, RelayConfig{},
+               [](RelayFrame &f) { f.err_read = 9; });
+  case_instant_sweep("instant_window_128", false);
+  case_instant_sweep("instant_window_256", true);
+  case_spacing("spacing_incoherent_d2_spacing4", false);
+  case_spacing("spacing_incoherent_d2_spacing8", true);
+  case_spacing_off("spacing_off_incoherent_passes_spacing4", false);
+  case_spacing_off("spacing_off_incoherent_passes_spacing8", true);
+  {
+    // The late side sees a benign reflection at one pulse spacing.
+    Shape s = benign;
+    s.frac = 0;
+    s.pulses = 4096;
+    s.extra = {{16, std::pow(10.0, 2.0)}};
+    case_verdict("spacing_late_side_reflection", s, kAll | kVerdictPass);
+    RelayConfig late;
+    late.space_late = true;
+    case_verdict("spacing_late_side_reflection_fails", s, fails(1u << kCheckPower), late);
+  }
+  case_frame_end();
+  case_pre_flag();
+
+  // THRESHOLD EDGES
+  {
     Rng rng(91);
+    RelayConfig cfg;
+    auto cfg_knob = [](const std::string &name, int64_t high, unsigned RelayConfig::*field) {
+      return Knob{name, 0, high, [field](int64_t v, RelayFrame &, RelayConfig &c) { c.*field = unsigned(v); }};
+    };
     Shape s = benign;
     s.pre_shift = -300;
-    RelayFrame base = make_frame(s, rng);
-    RelayConfig cfg;
-    case_edge("edge_fp_diff_threshold", base, cfg,
-              Knob{"FP_DIFF", 0, 4000, [](int64_t v, RelayFrame &, RelayConfig &c) { c.fp_diff = unsigned(v); }},
-              0x10);
-    case_edge("edge_sts_peak_power", base, cfg,
-              Knob{"sts peak power", 0, int64_t(base.sts.peak_power),
+    RelayFrame advanced = make_frame(s, rng);
+    case_edge("edge_fp_diff", advanced, cfg, cfg_knob("FP_DIFF", 4000, &RelayConfig::fp_diff), 1u << 4);
+
+    s = benign;
+    s.frac = 0;
+    s.extra = {{3, std::pow(10.0, 3.5)}};
+    RelayFrame late = make_frame(s, rng);
+    late.pre.first_path += 192;
+    late.pre.peak_idx += 3;
+    case_edge("edge_pre_late", late, cfg, cfg_knob("FP_DIFF", 4000, &RelayConfig::fp_diff), kVerdictPreLate);
+
+    s = benign;
+    s.sts_peak_scale = std::sqrt(0.5);
+    case_edge("edge_peak_frac", make_frame(s, rng), cfg, cfg_knob("PEAK_FRAC", 255, &RelayConfig::peak_frac),
+              1u << (4 + kCheckGain));
+
+    RelayFrame plain = make_frame(benign, rng);
+    RelayConfig side_off = cfg;
+    side_off.floor_side = 0;
+    case_edge("edge_floor_noise", plain, side_off, cfg_knob("FLOOR_NOISE", 65535, &RelayConfig::floor_noise),
+              1u << (4 + kCheckGain));
+    RelayConfig noise_off = cfg;
+    noise_off.floor_noise = 0;
+    case_edge("edge_floor_side", plain, noise_off, cfg_knob("FLOOR_SIDE", 65535, &RelayConfig::floor_side),
+              1u << (4 + kCheckGain));
+    case_edge("edge_early_mult", plain, cfg, cfg_knob("EARLY_MULT", 65535, &RelayConfig::early_mult),
+              1u << (4 + kCheckEarly));
+    case_edge("edge_min_pnr", plain, cfg, cfg_knob("MIN_PNR", 65535, &RelayConfig::min_pnr), kVerdictLowGain);
+    case_edge("edge_sts_peak_power", plain, cfg,
+              Knob{"STS peak power", 0, int64_t(plain.sts.peak_power),
                    [](int64_t v, RelayFrame &f, RelayConfig &) { f.sts.peak_power = uint64_t(v); }},
-              0xFFF0);
+              kVerdictLowGain);
+
+    s = benign;
+    s.pre_fp_scale = 2;
+    case_edge("edge_power_lo", make_frame(s, rng), cfg, cfg_knob("POWER_LO", 255, &RelayConfig::power_lo),
+              1u << (4 + kCheckPower));
+    s.pre_fp_scale = 0.5;
+    case_edge("edge_power_hi", make_frame(s, rng), cfg, cfg_knob("POWER_HI", 255, &RelayConfig::power_hi),
+              1u << (4 + kCheckPower));
+
+    // Instant tap amplitude, one unit either side of the band's upper end
+    RelayTrace trace;
+    relay_model(plain, cfg, &trace);
+    int instant = trace.instant;
+    case_edge("edge_instant_tap", plain, cfg,
+              Knob{"instant tap I", 0, std::llround(std::sqrt(double(plain.sts.fp_power))),
+                   [instant](int64_t v, RelayFrame &f, RelayConfig &) {
+                     f.taps[instant].i = v;
+                     f.taps[instant].q = 0;
+                   }},
+              1u << (4 + kCheckPower));
+
+    // Spacing rule: the strongest neighbour at half the instant's power
+    // fails up to SPACE_MARGIN 10 at 4,096 pulses.
+    RelayConfig spacing = spacing_config();
+    RelayFrame train = incoherent_frame(true, rng, 0);
+    relay_model(train, spacing, &trace);
+    int at = trace.instant;
+    uint64_t p_at = uint64_t(power(train.taps[at]));
+    train.taps[at - 16].i = std::llround(std::sqrt(p_at / 2.0));
+    train.taps[at - 16].q = 0;
+    case_edge("edge_space_margin", train, spacing,
+              cfg_knob("SPACE_MARGIN", 15, &RelayConfig::space_margin), 1u << (4 + kCheckPower));
+    case_edge("edge_space_count", train, spacing, cfg_knob("SPACE_COUNT", 15, &RelayConfig::space_count),
+              1u << (4 + kCheckPower));
+    // The neighbour moved to the last spacing read at reset
+    RelayFrame far = incoherent_frame(true, rng, 0);
+    relay_model(far, spacing, &trace);
+    at = trace.instant;
+    far.taps[at - 16 * 6].i = std::llround(std::sqrt(double(power(far.taps[at])) / 2.0));
+    case_edge("edge_space_count_far", far, spacing, cfg_knob("SPACE_COUNT", 15, &RelayConfig::space_count),
+              1u << (4 + kCheckPower));
+    case_edge("edge_neighbour_tap", train, spacing,
+              Knob{"neighbour tap I", 0, std::llround(std::sqrt(p_at / 2.0)),
+                   [at](int64_t v, RelayFrame &f, RelayConfig &) {
+                     f.taps[at - 16].i = v;
+                     f.taps[at - 16].q = 0;
+                   }},
+              1u << (4 + kCheckPower));
+    // A neighbour 8 times the predicted STS noise counts from SPACE_MULT 128 down.
+    RelayFrame faint = incoherent_frame(true, rng, 0);
+    relay_model(faint, spacing, &trace);
+    at = trace.instant;
+    unsigned weight = 0;
+    for (int c : faint.code) weight += c != 0;
+    double noise = double(faint.pre.noise) * faint.pulses / (double(faint.acc_syms) * weight);
+    faint.taps[at - 16].i = std::llround(std::sqrt(8 * noise));
+    faint.taps[at - 16].q = 0;
+    case_edge("edge_space_mult", faint, spacing, cfg_knob("SPACE_MULT", 255, &RelayConfig::space_mult),
+              1u << (4 + kCheckPower));
+
+    // Depth, by the STS floor and by the pulse count
+    s = benign;
+    s.snr_db = 25;
+    RelayFrame floor_deep = make_frame(s, rng);
+    floor_deep.pre.fp_power = floor_deep.pre.peak_power / 50;
+    case_edge("edge_depth_floor", floor_deep, cfg, cfg_knob("DEPTH", 65535, &RelayConfig::depth), kVerdictStsShort);
+    case_edge("edge_depth_pre_fp_power", floor_deep, cfg,
+              Knob{"preamble first-path power", 0, int64_t(floor_deep.pre.fp_power),
+                   [](int64_t v, RelayFrame &f, RelayConfig &) { f.pre.fp_power = uint64_t(v); }},
+              kVerdictStsShort);
+    s = benign;
+    s.snr_db = 45;
+    s.pulses = 256;
+    RelayFrame few = make_frame(s, rng);
+    few.pre.fp_power = few.pre.peak_power / 50;
+    case_edge("edge_depth_pulses", few, cfg, cfg_knob("DEPTH", 65535, &RelayConfig::depth), kVerdictStsShort);
+
+    s = benign;
+    s.sym_samples = 64;
+    s.extra = {{60, 5}};
+    case_edge("edge_alias_mult", make_frame(s, rng), cfg, cfg_knob("ALIAS_MULT", 255, &RelayConfig::alias_mult),
+              kVerdictAliased);
+    case_edge("edge_alias_guard", make_frame(s, rng), cfg, cfg_knob("ALIAS_GUARD", 64, &RelayConfig::alias_guard),
+              kVerdictAliased);
+
+    RelayFrame sfd = make_frame(benign, rng);
+    sfd.sfd_offset_hit = true;
+    case_edge("edge_sfd_offset", sfd, cfg,
+              Knob{"sfd_offset", 0, 31, [](int64_t v, RelayFrame &f, RelayConfig &) { f.sfd_offset = unsigned(v); }},
+              kVerdictSfdLate);
   }
+
   case_registers();
   case_first_cycle();
-  case_abort();
+  case_abort_ignored();
   case_reset("reset_mid_job", 2);
   case_reset("reset_one_cycle_mid_job", 1);
   case_budget();
-  case_random("random_frames", 150, 77);
+  case_random("random_frames", 300, 77, 5);
 
   std::printf("%d passed, %d failed\n", passed, failed);
   return 0;
