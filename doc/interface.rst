@@ -1217,7 +1217,7 @@ in the specification's relay and integrity checker section.
    * - 0x0390
      - RELAY_GAIN
      - RW
-     - 0x00000064
+     - 0x00000010
    * - 0x0394
      - RELAY_ALIAS
      - RW
@@ -1225,7 +1225,7 @@ in the specification's relay and integrity checker section.
    * - 0x0398
      - RELAY_SPACE
      - RW
-     - 0x00FF0184
+     - 0x00A00184
    * - 0x039C
      - RELAY_FLOOR
      - RW
@@ -1233,7 +1233,7 @@ in the specification's relay and integrity checker section.
    * - 0x03A0
      - RELAY_DEPTH
      - RW
-     - 0x00000020
+     - 0x00000200
 
 .. list-table::
    :header-rows: 1

@@ -23,21 +23,23 @@ module eu_relay
   localparam logic signed [REL_W-1:0] REF_OFFSET = UNITS_PER_SAMPLE * D0_SAMPLES;
   localparam int unsigned CHIP_SHIFT = $clog2(UNITS_PER_CHIP);
 
+  localparam int unsigned POS_W = REL_W - FRAC_W + 2;  // signed STS tap positions
+
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_WAIT,    // for the STS result
     ST_PREP,
     ST_CALC,
     ST_SCAN,
-    ST_ENERGY,
+    ST_FINISH,
     ST_VERDICT
   } state_e;
 
-  state_e state;
-  logic   abort;
-  logic   aborting;  // an abort waits here for the read in flight
-
-  assign abort = rx_time.rx_abort;
+  state_e                               state;
+  logic                                 end_pending;  // a frame end waits for the running job
+  logic                                 end_sfd;
+  logic                                 end_verdict;  // the verdict comes from a frame end
+  logic                                 end_now;
 
   // THRESHOLD REGISTERS
   relay_cfg_t                           cfg;
@@ -51,7 +53,7 @@ module eu_relay
   logic                                 cfg_write;
 
   assign word = bus.offset[2+:$clog2(RELAY_WORDS)];
-  assign cfg_hit = bus.offset[1:0] == 2'b00 && bus.offset <= REG_RANGE_W'(OFS_ALIAS);
+  assign cfg_hit = bus.offset[1:0] == 2'b00 && bus.offset <= REG_RANGE_W'(OFS_CFG_LAST);
   assign result_hit = bus.offset[1:0] == 2'b00 && bus.offset >= REG_RANGE_W'(OFS_RESULTS)
       && bus.offset < REG_RANGE_W'(OFS_RESULTS + 4 * RESULT_WORDS);
 
@@ -69,6 +71,19 @@ module eu_relay
       5'(OFS_POWER / 4):   cfg_word = {16'd0, cfg.power_hi, cfg.power_lo};
       5'(OFS_GAIN / 4):    cfg_word = {16'd0, cfg.min_pnr};
       5'(OFS_ALIAS / 4):   cfg_word = {16'd0, cfg.alias_guard, cfg.alias_mult};
+      5'(OFS_SPACE / 4): begin
+        cfg_word = {
+          8'd0,
+          cfg.space_mult,
+          6'd0,
+          cfg.space_late,
+          cfg.space_early,
+          cfg.space_count,
+          cfg.space_margin
+        };
+      end
+      5'(OFS_FLOOR / 4):   cfg_word = {cfg.floor_side, cfg.floor_noise};
+      5'(OFS_DEPTH / 4):   cfg_word = {16'd0, cfg.depth};
       default:             cfg_word = '0;
     endcase
   end
@@ -97,6 +112,18 @@ module eu_relay
           cfg.alias_mult  <= merged[7:0];
           cfg.alias_guard <= merged[15:8];
         end
+        5'(OFS_SPACE / 4): begin
+          cfg.space_margin <= merged[3:0];
+          cfg.space_count  <= merged[7:4];
+          cfg.space_early  <= merged[8];
+          cfg.space_late   <= merged[9];
+          cfg.space_mult   <= merged[23:16];
+        end
+        5'(OFS_FLOOR / 4): begin
+          cfg.floor_noise <= merged[15:0];
+          cfg.floor_side  <= merged[31:16];
+        end
+        5'(OFS_DEPTH / 4):   cfg.depth <= merged[15:0];
         default: ;
       endcase
     end
@@ -122,14 +149,42 @@ module eu_relay
   logic                          sfd_hit;
   logic       [SFD_OFFSET_W-1:0] sfd_chips;
   logic                          done_now;
+  logic                          job_start;
+
+  assign job_start = state == ST_IDLE && facts.sts_done && !end_now;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pre_valid <= 1'b0;
     end else if (fp.valid && fp.result.src == CIR_PRE) begin
       pre_valid <= 1'b1;
-    end else if (done_now) begin
+    end else if (done_now || facts.detect) begin
       pre_valid <= 1'b0;
+    end
+  end
+
+  // FRAME ENDS WITHOUT AN STS JOB
+  assign end_now = state == ST_IDLE && (facts.frame_end || end_pending);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_pending <= 1'b0;
+      end_sfd     <= 1'b0;
+      end_verdict <= 1'b0;
+    end else begin
+      if (facts.frame_end) begin
+        end_sfd <= facts.frame_sfd;
+      end
+      if (facts.frame_end && state != ST_IDLE) begin
+        end_pending <= 1'b1;
+      end else if (end_now) begin
+        end_pending <= 1'b0;
+      end
+      if (end_now) begin
+        end_verdict <= 1'b1;
+      end else if (state == ST_IDLE) begin
+        end_verdict <= 1'b0;
+      end
     end
   end
 
@@ -138,7 +193,7 @@ module eu_relay
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sfd_hit <= 1'b0;
-    end else if (state == ST_IDLE && facts.sts_done) begin
+    end else if (job_start) begin
       sfd_hit <= facts.sfd_offset_hit;
     end
   end
@@ -153,7 +208,7 @@ module eu_relay
     if (rx_time.boundary) begin
       boundary_time <= rx_time.boundary_time;
     end
-    if (state == ST_IDLE && facts.sts_done) begin
+    if (job_start) begin
       lead        <= facts.lead;
       pulses      <= facts.pulses;
       acc_syms    <= facts.acc_syms;
@@ -186,7 +241,7 @@ module eu_relay
       counting <= 1'b0;
       chunk    <= '0;
       weight   <= '0;
-    end else if (state == ST_IDLE && facts.sts_done) begin
+    end else if (job_start) begin
       counting <= 1'b1;
       chunk    <= '0;
       weight   <= '0;
@@ -215,6 +270,8 @@ module eu_relay
   ts_t                     delay_offset;
   ts_t                     ts_base;
   ts_t                     sts_ts;
+  logic signed [REL_W-1:0] lead_offset;
+  logic signed [POS_W-1:0] at_tap;
 
   logic                    pre_wrapped;
 
@@ -226,6 +283,7 @@ module eu_relay
       sts_rel      <= REL_W'(sts.first_path) - REL_W'({lead, FRAC_W'(0)});
       delay_offset <= ts_t'(REF_OFFSET) + ts_t'(csr.ts_cfg.rx_ant_dly);
       sfd_rel      <= REL_W'(sfd_chips) <<< CHIP_SHIFT;
+      lead_offset  <= REL_W'({lead, FRAC_W'(0)}) + (UNITS_PER_SAMPLE / 2);
     end
     if (state == ST_CALC) begin
       pre_rel <= pre_valid ? REL_W'(pre.first_path) + pre_base : '0;
@@ -233,6 +291,7 @@ module eu_relay
       fp_gap  <= (REL_W + 1)'(sts_rel) - (REL_W + 1)'(pre_rel);
       sfd_gap <= (REL_W + 1)'(sfd_rel) - (pre_found ? (REL_W + 1)'(pre_rel) : '0);
       sts_ts  <= ts_base + ts_t'(sts_rel);
+      at_tap  <= POS_W'(((REL_W + 1)'(pre_rel) + (REL_W + 1)'(lead_offset)) >>> FRAC_W);
     end
   end
 
@@ -266,31 +325,36 @@ module eu_relay
   assign region_taps  = region_hi - region_lo;
   assign alias_on     = alias_limit < LIMIT_W'(window_last);
 
-  // CALCULATIONS AND PASS
+  // CALCULATIONS AND READS
   scaled_t [STEPS-1:0] slot;
   logic                calc_busy;
   logic                scan_busy;
   logic    [RAW_W-1:0] energy;
+  logic    [RAW_W-1:0] at_power;
+  logic    [RAW_W-1:0] nb_power;
   logic                alias_hit;
   logic                read_err;
   logic                scan_start;
+  logic    [IDX_W-1:0] spacing;
 
-  assign scan_start = state == ST_CALC && !calc_busy && sts.found && !abort;
+  assign scan_start = state == ST_CALC && !calc_busy && sts.found;
+  assign spacing    = wide_window ? IDX_W'(STS_TAPS_MAX / 16) : IDX_W'(STS_TAPS_MAX / 32);
 
   eu_relay_calc u_calc (
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (state == ST_PREP && !counting),
-      .finish     (state == ST_SCAN && !scan_busy && !aborting && !abort),
-      .clear      (abort),
+      .finish     (state == ST_SCAN && !scan_busy && !calc_busy),
       .acc_syms   (acc_syms),
       .weight     (weight),
       .pulses     (pulses),
       .pre_peak   (pre_valid ? pre.peak_power : '0),
       .pre_fp     (pre_valid ? pre.fp_power : '0),
       .sts_peak   (sts.peak_power),
-      .sts_fp     (sts.fp_power),
       .noise      (sts.noise),
+      .pre_noise  (pre_valid ? pre.noise : '0),
+      .at_power   (at_power),
+      .nb_power   (nb_power),
       .cfg        (cfg),
       .region_taps(region_taps),
       .energy     (energy),
@@ -298,11 +362,18 @@ module eu_relay
       .busy       (calc_busy)
   );
 
-  eu_relay_scan u_scan (
+  eu_relay_scan #(
+      .POS_W(POS_W)
+  ) u_scan (
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (scan_start),
-      .stop        (abort || aborting),
+      .at_on       (pre_found),
+      .at_tap      (at_tap),
+      .spacing     (spacing),
+      .space_count (cfg.space_count),
+      .space_early (cfg.space_early),
+      .space_late  (cfg.space_late),
       .region_lo   (region_lo),
       .region_hi   (region_hi),
       .alias_lo    (IDX_W'(alias_limit) + 1'b1),
@@ -310,6 +381,8 @@ module eu_relay
       .window_last (window_last),
       .alias_thresh(slot[SLOT_T_ALIAS]),
       .rd          (rd),
+      .at_power    (at_power),
+      .nb_power    (nb_power),
       .energy      (energy),
       .alias_hit   (alias_hit),
       .read_err    (read_err),
@@ -317,21 +390,22 @@ module eu_relay
   );
 
   // SEQUENCE
+  // Without an STS path the reads are skipped, the scan stays idle and the
+  // second group of products runs on zero powers.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state    <= ST_IDLE;
-      aborting <= 1'b0;
-    end else if ((abort && state != ST_IDLE) || aborting) begin
-      aborting <= scan_busy;
-      state    <= scan_busy ? ST_SCAN : ST_IDLE;
+      state <= ST_IDLE;
     end else begin
       case (state)
-        ST_IDLE:    if (facts.sts_done) state <= ST_WAIT;
+        ST_IDLE: begin
+          if (end_now) state <= ST_VERDICT;
+          else if (facts.sts_done) state <= ST_WAIT;
+        end
         ST_WAIT:    if (fp.valid && fp.result.src == CIR_STS) state <= ST_PREP;
         ST_PREP:    if (!counting) state <= ST_CALC;
-        ST_CALC:    if (!calc_busy) state <= sts.found ? ST_SCAN : ST_ENERGY;
-        ST_SCAN:    if (!scan_busy && !calc_busy) state <= ST_ENERGY;
-        ST_ENERGY:  if (!calc_busy) state <= ST_VERDICT;
+        ST_CALC:    if (!calc_busy) state <= ST_SCAN;
+        ST_SCAN:    if (!scan_busy && !calc_busy) state <= ST_FINISH;
+        ST_FINISH:  if (!calc_busy) state <= ST_VERDICT;
         ST_VERDICT: state <= ST_IDLE;
         default:    state <= ST_IDLE;
       endcase
@@ -340,39 +414,74 @@ module eu_relay
 
   // VERDICT
   relay_verdict_t verdict;
+  relay_verdict_t job_verdict;
   logic           sts_ok;
   logic           scale_ok;
   logic           low_gain;
+  logic           sts_short;
+  logic           floor_high;
+  logic           band_out;
+  logic           neighbour_counts;
+  logic           spacing_low;
   scaled_t        a_fp_16;
 
   assign low_gain = sts.found && scaled_less(slot[SLOT_PEAK], slot[SLOT_T_GAIN]);
-  assign sts_ok   = sts.found && !low_gain;
+  assign sts_ok = sts.found && !low_gain;
   assign scale_ok = acc_syms != '0 && weight != '0 && pulses != '0;
-  assign a_fp_16  = scale_shift(slot[SLOT_A_FP], EXP_W'(4));
+  assign a_fp_16 = scale_shift(slot[SLOT_A_FP], EXP_W'(4));
+
+  assign sts_short = sts_ok && pre_found && (scaled_less(
+      scale_shift(slot[SLOT_D_LEVEL], EXP_W'(4)), slot[SLOT_D_LIMIT]
+  ) || scaled_less(
+      scale_shift(slot[SLOT_D_PULSES], EXP_W'(4)), slot[SLOT_D_PEAK]
+  ));
+  assign floor_high = scaled_less(
+      slot[SLOT_R_FLOOR_NOISE], scale_shift(slot[SLOT_F_NOISE], EXP_W'(4))
+  ) && scaled_less(
+      slot[SLOT_R_FLOOR_SIDE], scale_shift(slot[SLOT_F_SIDE], EXP_W'(4))
+  );
+  assign band_out = scaled_less(a_fp_16, slot[SLOT_R_LO]) || scaled_less(slot[SLOT_R_HI], a_fp_16);
+  assign neighbour_counts = !scaled_less(
+      scale_shift(slot[SLOT_NB_GATE], EXP_W'(4)), slot[SLOT_G_SPACE]
+  );
+  assign spacing_low = neighbour_counts && scaled_less(
+      scale_shift(slot[SLOT_AT], EXP_W'(cfg.space_margin)), slot[SLOT_NB_GAIN]
+  );
 
   always_comb begin
-    verdict = '0;
-    verdict.no_sts_fp = !sts.found;
-    verdict.low_gain = low_gain;
-    verdict.aliased = sts.found && !read_err && alias_hit;
-    verdict.sfd_late = sfd_hit && sfd_gap > $signed((REL_W + 1)'(cfg.fp_diff));
+    job_verdict = '0;
+    job_verdict.no_sts_fp = !sts.found;
+    job_verdict.low_gain = low_gain;
+    job_verdict.sts_short = sts_short;
+    job_verdict.aliased = sts.found && !read_err && alias_hit;
+    job_verdict.sfd_late = sfd_hit && sfd_gap > $signed((REL_W + 1)'(cfg.fp_diff));
 
-    verdict.evaluated[CHECK_FP_DIFF] = sts_ok && pre_found;
-    verdict.evaluated[CHECK_GAIN] = sts_ok && pre_found && scale_ok;
-    verdict.evaluated[CHECK_EARLY] = sts_ok && region_taps != '0 && !read_err;
-    verdict.evaluated[CHECK_POWER] = sts_ok && pre_found && scale_ok;
+    job_verdict.evaluated[CHECK_FP_DIFF] = sts_ok && pre_found && !sts_short;
+    job_verdict.evaluated[CHECK_GAIN] = sts_ok && pre_found && scale_ok;
+    job_verdict.evaluated[CHECK_EARLY] = sts_ok && region_taps != '0 && !read_err;
+    job_verdict.evaluated[CHECK_POWER] = sts_ok && pre_found && scale_ok && !sts_short && !read_err;
 
-    verdict.failed[CHECK_FP_DIFF] = fp_gap > $signed((REL_W + 1)'(cfg.fp_diff));
-    verdict.failed[CHECK_GAIN] =
-        scaled_less(scale_shift(slot[SLOT_B_PEAK], EXP_W'(8)), slot[SLOT_R_PEAK]);
-    verdict.failed[CHECK_EARLY] =
+    job_verdict.failed[CHECK_FP_DIFF] = fp_gap > $signed((REL_W + 1)'(cfg.fp_diff));
+    job_verdict.failed[CHECK_GAIN] =
+        scaled_less(scale_shift(slot[SLOT_B_PEAK], EXP_W'(8)), slot[SLOT_R_PEAK]) || floor_high;
+    job_verdict.failed[CHECK_EARLY] =
         scaled_less(slot[SLOT_E_LIMIT], scale_shift(slot[SLOT_ENERGY], EXP_W'(4)));
-    verdict.failed[CHECK_POWER] = scaled_less(a_fp_16, slot[SLOT_R_LO]) ||
-        scaled_less(slot[SLOT_R_HI], a_fp_16);
-    verdict.failed = verdict.failed & verdict.evaluated;
+    job_verdict.failed[CHECK_POWER] = band_out || spacing_low;
+    job_verdict.failed = job_verdict.failed & job_verdict.evaluated;
 
-    verdict.pass = (&verdict.evaluated) && !(|verdict.failed) && !verdict.aliased &&
-        !verdict.sfd_late;
+    job_verdict.pre_late = job_verdict.evaluated[CHECK_FP_DIFF] &&
+        fp_gap < -$signed((REL_W + 1)'(cfg.fp_diff));
+    job_verdict.pass = (&job_verdict.evaluated) && !(|job_verdict.failed) &&
+        !job_verdict.aliased && !job_verdict.sfd_late;
+  end
+
+  always_comb begin
+    verdict = job_verdict;
+    if (end_verdict) begin
+      verdict = '0;
+      verdict.sfd_missing = !end_sfd;
+      verdict.no_sts_fp = end_sfd;
+    end
   end
 
   // RESULTS
@@ -386,7 +495,10 @@ module eu_relay
       csr.relay_done <= 1'b0;
     end else begin
       csr.relay_done <= done_now;
-      if (done_now) begin
+      if (done_now && end_verdict) begin
+        results    <= '0;
+        results[0] <= APB_DATA_W'(verdict);
+      end else if (done_now) begin
         results[0] <= APB_DATA_W'(verdict);
         results[1] <= pre_rel;
         results[2] <= sts_rel;
@@ -406,12 +518,15 @@ module eu_relay
 
   assign result_idx     = 4'(word - 5'(OFS_RESULTS / 4));
   assign result_word    = (result_idx < 4'(RESULT_WORDS)) ? results[result_idx] : '0;
-  assign csr.relay_busy = state != ST_IDLE;
+  // A frame end counts as busy in its own cycle, so the round controller
+  // keeps collecting until its verdict is written.
+  assign csr.relay_busy = state != ST_IDLE || facts.frame_end;
 
   // Only the spacing bit of the STS layout sets the window
   logic unused_cfg;
 
   assign unused_cfg = ^{csr.sts_cfg, facts.sts_sat, rx_time.counter, rx_time.rx_frame,
+      rx_time.rx_abort,
       csr.ts_cfg.tx_time, csr.ts_cfg.tx_ant_dly, csr.ts_cfg.tx_lead, bus.secure,
       csr.frame_cfg.delta_log2, csr.frame_cfg.sfd_len, csr.frame_cfg.pre_syms, pre.noise,
       pre.src, sts.src};

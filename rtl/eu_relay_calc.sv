@@ -5,17 +5,18 @@ module eu_relay_calc
 (
     input  logic                                    clk,
     input  logic                                    rst_n,
-    input  logic                                    start,        // steps up to the energy limit
-    input  logic                                    finish,       // the energy step
-    input  logic                                    clear,
+    input  logic                                    start,        // the group before the reads
+    input  logic                                    finish,       // the group after the reads
     input  logic       [$clog2(ACC_SYMS_MAX+1)-1:0] acc_syms,
     input  logic       [              CODE_IDX_W:0] weight,
     input  logic       [          STS_PULSES_W-1:0] pulses,
     input  power_t                                  pre_peak,
     input  power_t                                  pre_fp,
     input  power_t                                  sts_peak,
-    input  power_t                                  sts_fp,
     input  power_t                                  noise,
+    input  power_t                                  pre_noise,
+    input  logic       [                 RAW_W-1:0] at_power,
+    input  logic       [                 RAW_W-1:0] nb_power,
     input  relay_cfg_t                              cfg,
     input  logic       [           STS_TAP_IDX_W:0] region_taps,
     input  logic       [                 RAW_W-1:0] energy,
@@ -38,7 +39,7 @@ module eu_relay_calc
 
   // SEQUENCE
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n) begin
       running   <= 1'b0;
       step      <= '0;
       phase     <= PHASE_OPERANDS;
@@ -46,8 +47,8 @@ module eu_relay_calc
     end else if (!running) begin
       if (start || finish) begin
         running   <= 1'b1;
-        step      <= start ? STEP_W'(SLOT_Q) : STEP_W'(SLOT_ENERGY);
-        last_step <= start ? STEP_W'(SLOT_E_LIMIT) : STEP_W'(SLOT_ENERGY);
+        step      <= start ? STEP_W'(SLOT_Q) : STEP_W'(SLOT_B_AT);
+        last_step <= start ? STEP_W'(SLOT_FIRST_LAST) : STEP_W'(SLOT_ENERGY);
         phase     <= PHASE_OPERANDS;
       end
     end else begin
@@ -115,25 +116,10 @@ module eu_relay_calc
         b_from_slot = 1'b1;
         b_slot      = STEP_W'(SLOT_M2);
       end
-      SLOT_B_FP: begin
-        a_raw       = RAW_W'(sts_fp);
-        b_from_slot = 1'b1;
-        b_slot      = STEP_W'(SLOT_Q2);
-      end
       SLOT_R_PEAK: begin
         a_raw       = RAW_W'(cfg.peak_frac);
         b_from_slot = 1'b1;
         b_slot      = STEP_W'(SLOT_A_PEAK);
-      end
-      SLOT_R_LO: begin
-        a_raw       = RAW_W'(cfg.power_lo);
-        b_from_slot = 1'b1;
-        b_slot      = STEP_W'(SLOT_B_FP);
-      end
-      SLOT_R_HI: begin
-        a_raw       = RAW_W'(cfg.power_hi);
-        b_from_slot = 1'b1;
-        b_slot      = STEP_W'(SLOT_B_FP);
       end
       SLOT_PEAK: a_raw = RAW_W'(sts_peak);
       SLOT_T_GAIN: begin
@@ -152,6 +138,85 @@ module eu_relay_calc
         a_from_slot = 1'b1;
         a_slot      = STEP_W'(SLOT_E_NOISE);
         b_raw       = RAW_W'(region_taps);
+      end
+      SLOT_F_NOISE: begin
+        a_raw       = RAW_W'(noise);
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_Q);
+      end
+      SLOT_N_PRE: begin
+        a_raw = RAW_W'(pre_noise);
+        b_raw = RAW_W'(pulses);
+      end
+      SLOT_R_FLOOR_NOISE: begin
+        a_raw       = RAW_W'(cfg.floor_noise);
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_N_PRE);
+      end
+      SLOT_F_SIDE: begin
+        a_raw       = RAW_W'(noise);
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_Q2);
+      end
+      SLOT_K_PRE: begin
+        a_raw = RAW_W'(pre_peak);
+        b_raw = RAW_W'(pulses);
+      end
+      SLOT_R_FLOOR_SIDE: begin
+        a_raw       = RAW_W'(cfg.floor_side);
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_K_PRE);
+      end
+      SLOT_D_LEVEL: begin
+        a_raw = RAW_W'(pre_fp);
+        b_raw = RAW_W'(sts_peak);
+      end
+      SLOT_D_NOISE: begin
+        a_raw = RAW_W'(noise);
+        b_raw = RAW_W'(pre_peak);
+      end
+      SLOT_D_LIMIT: begin
+        a_raw       = RAW_W'(cfg.depth);
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_D_NOISE);
+      end
+      SLOT_D_PULSES: begin
+        a_raw = RAW_W'(pre_fp);
+        b_raw = RAW_W'(pulses);
+      end
+      SLOT_D_PEAK: begin
+        a_raw = RAW_W'(cfg.depth);
+        b_raw = RAW_W'(pre_peak);
+      end
+      SLOT_G_SPACE: begin
+        a_raw       = RAW_W'(cfg.space_mult);
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_N_PRE);
+      end
+      SLOT_B_AT: begin
+        a_raw       = at_power;
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_Q2);
+      end
+      SLOT_R_LO: begin
+        a_raw       = RAW_W'(cfg.power_lo);
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_B_AT);
+      end
+      SLOT_R_HI: begin
+        a_raw       = RAW_W'(cfg.power_hi);
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_B_AT);
+      end
+      SLOT_AT:   a_raw = at_power;
+      SLOT_NB_GATE: begin
+        a_raw       = nb_power;
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_Q);
+      end
+      SLOT_NB_GAIN: begin
+        a_raw = nb_power;
+        b_raw = RAW_W'(pulses);
       end
       default:   a_raw = energy;
     endcase
@@ -177,7 +242,7 @@ module eu_relay_calc
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
+    if (!rst_n) begin
       slot <= '0;
     end else if (running && phase == PHASE_ROUND) begin
       slot[step] <= scale_product(product, exp_sum);
@@ -187,6 +252,7 @@ module eu_relay_calc
   // The remaining thresholds are compared outside
   logic unused_cfg;
 
-  assign unused_cfg = ^{cfg.fp_diff, cfg.early_len, cfg.early_guard, cfg.alias_guard};
+  assign unused_cfg = ^{cfg.fp_diff, cfg.early_len, cfg.early_guard, cfg.alias_guard,
+      cfg.space_margin, cfg.space_count, cfg.space_early, cfg.space_late};
 
 endmodule

@@ -15,8 +15,16 @@ interface eu_relay_if;
   logic                              sfd_offset_hit;  // the search per chip offset found the SFD
   logic [          SFD_OFFSET_W-1:0] sfd_offset;  // chips from the reference path to that SFD
 
+  // frame timer, one-cycle pulses
+  logic                              detect;  // a new frame was acquired
+  logic                              frame_end;  // a detected frame ended without an STS job
+  logic                              frame_sfd;  // with frame_end, its SFD had been found
+
   modport pcir(output acc_syms);
   modport corr(output sts_done, lead, pulses, sts_sat);
-  modport timer(output sfd_offset_hit, sfd_offset);
-  modport relay(input acc_syms, sts_done, lead, pulses, sts_sat, sfd_offset_hit, sfd_offset);
+  modport timer(output sfd_offset_hit, sfd_offset, detect, frame_end, frame_sfd);
+  modport relay(
+      input acc_syms, sts_done, lead, pulses, sts_sat, sfd_offset_hit, sfd_offset, detect,
+      frame_end, frame_sfd
+  );
 endinterface

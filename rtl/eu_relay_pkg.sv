@@ -59,24 +59,41 @@ package eu_relay_pkg;
 
   // STEPS
   // Each step multiplies two operands and keeps the result in its own slot.
-  localparam int unsigned STEPS = 16;
-  localparam int unsigned STEP_W = 4;
+  // The first group runs before the tap reads, the second after them.
+  localparam int unsigned STEPS = 31;
+  localparam int unsigned STEP_W = 5;
   localparam int unsigned SLOT_Q = 0;  // acc_syms * weight
   localparam int unsigned SLOT_M2 = 1;  // pulses^2
   localparam int unsigned SLOT_Q2 = 2;
   localparam int unsigned SLOT_A_PEAK = 3;  // preamble peak * pulses^2
   localparam int unsigned SLOT_B_PEAK = 4;  // STS peak * Q^2
   localparam int unsigned SLOT_A_FP = 5;
-  localparam int unsigned SLOT_B_FP = 6;
-  localparam int unsigned SLOT_R_PEAK = 7;
-  localparam int unsigned SLOT_R_LO = 8;
-  localparam int unsigned SLOT_R_HI = 9;
-  localparam int unsigned SLOT_PEAK = 10;
-  localparam int unsigned SLOT_T_GAIN = 11;
-  localparam int unsigned SLOT_T_ALIAS = 12;
-  localparam int unsigned SLOT_E_NOISE = 13;
-  localparam int unsigned SLOT_E_LIMIT = 14;
-  localparam int unsigned SLOT_ENERGY = 15;  // after the tap pass
+  localparam int unsigned SLOT_R_PEAK = 6;
+  localparam int unsigned SLOT_PEAK = 7;
+  localparam int unsigned SLOT_T_GAIN = 8;
+  localparam int unsigned SLOT_T_ALIAS = 9;
+  localparam int unsigned SLOT_E_NOISE = 10;
+  localparam int unsigned SLOT_E_LIMIT = 11;
+  localparam int unsigned SLOT_F_NOISE = 12;  // STS floor * Q
+  localparam int unsigned SLOT_N_PRE = 13;  // preamble noise * pulses
+  localparam int unsigned SLOT_R_FLOOR_NOISE = 14;
+  localparam int unsigned SLOT_F_SIDE = 15;  // STS floor * Q^2
+  localparam int unsigned SLOT_K_PRE = 16;  // preamble peak * pulses
+  localparam int unsigned SLOT_R_FLOOR_SIDE = 17;
+  localparam int unsigned SLOT_D_LEVEL = 18;  // preamble first path * STS peak
+  localparam int unsigned SLOT_D_NOISE = 19;  // STS floor * preamble peak
+  localparam int unsigned SLOT_D_LIMIT = 20;
+  localparam int unsigned SLOT_D_PULSES = 21;  // preamble first path * pulses
+  localparam int unsigned SLOT_D_PEAK = 22;
+  localparam int unsigned SLOT_G_SPACE = 23;
+  localparam int unsigned SLOT_FIRST_LAST = SLOT_G_SPACE;
+  localparam int unsigned SLOT_B_AT = 24;  // STS power at the preamble instant * Q^2
+  localparam int unsigned SLOT_R_LO = 25;
+  localparam int unsigned SLOT_R_HI = 26;
+  localparam int unsigned SLOT_AT = 27;
+  localparam int unsigned SLOT_NB_GATE = 28;  // strongest neighbour * Q
+  localparam int unsigned SLOT_NB_GAIN = 29;  // strongest neighbour * pulses
+  localparam int unsigned SLOT_ENERGY = 30;
 
   // THRESHOLD REGISTERS, offsets in the relay range
   localparam int unsigned RELAY_WORDS = 32;
@@ -86,8 +103,15 @@ package eu_relay_pkg;
   localparam int unsigned OFS_POWER = 'h0C;
   localparam int unsigned OFS_GAIN = 'h10;
   localparam int unsigned OFS_ALIAS = 'h14;
+  localparam int unsigned OFS_SPACE = 'h18;
+  localparam int unsigned OFS_FLOOR = 'h1C;
+  localparam int unsigned OFS_DEPTH = 'h20;
+  localparam int unsigned OFS_CFG_LAST = OFS_DEPTH;
   localparam int unsigned OFS_RESULTS = 'h40;
   localparam int unsigned RESULT_WORDS = 9;
+
+  localparam int unsigned SPACE_COUNT_W = 4;
+  localparam int unsigned SPACE_MARGIN_W = 4;
 
   typedef struct packed {
     logic [15:0] fp_diff;  // time units
@@ -100,6 +124,14 @@ package eu_relay_pkg;
     logic [15:0] min_pnr;
     logic [7:0] alias_mult;  // u4.4
     logic [7:0] alias_guard;  // samples
+    logic [SPACE_MARGIN_W-1:0] space_margin;  // octaves
+    logic [SPACE_COUNT_W-1:0] space_count;  // pulse spacings per side
+    logic space_early;
+    logic space_late;
+    logic [7:0] space_mult;  // u4.4
+    logic [15:0] floor_noise;  // u12.4
+    logic [15:0] floor_side;  // u12.4
+    logic [15:0] depth;  // u12.4
   } relay_cfg_t;
 
   localparam relay_cfg_t RELAY_CFG_RESET = '{
@@ -110,9 +142,17 @@ package eu_relay_pkg;
       early_mult: 16'd64,
       power_lo: 8'd4,
       power_hi: 8'd64,
-      min_pnr: 16'd100,
+      min_pnr: 16'd16,
       alias_mult: 8'd255,
-      alias_guard: 8'd16
+      alias_guard: 8'd16,
+      space_margin: 4'd4,
+      space_count: 4'd8,
+      space_early: 1'b1,
+      space_late: 1'b0,
+      space_mult: 8'd160,
+      floor_noise: 16'd128,
+      floor_side: 16'd512,
+      depth: 16'd512
   };
 
 endpackage

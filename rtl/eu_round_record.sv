@@ -74,6 +74,8 @@ module eu_round_record
   logic                           collecting;
   slot_t                          target;
 
+  logic                           verdict_tail;  // a stopped slot waits for its verdict
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       collecting <= 1'b0;
@@ -83,6 +85,18 @@ module eu_round_record
       target     <= collect_slot;
     end else if (collect_stop || table_clear) begin
       collecting <= 1'b0;
+    end
+  end
+
+  // A frame that ends without an STS job stops the slot in the cycle of its
+  // end, two cycles before the relay checker writes its verdict.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      verdict_tail <= 1'b0;
+    end else if (collect_start || table_clear || csr.relay_done) begin
+      verdict_tail <= 1'b0;
+    end else if (collect_stop && collecting && csr.relay_busy) begin
+      verdict_tail <= 1'b1;
     end
   end
 
@@ -122,6 +136,9 @@ module eu_round_record
         slot_figures[target].verdict_ok <= 1'b1;
         slot_figures[target].verdict    <= relay_verdict_t'(csr.relay_verdict);
       end
+    end else if (verdict_tail && csr.relay_done) begin
+      slot_figures[target].verdict_ok <= 1'b1;
+      slot_figures[target].verdict    <= relay_verdict_t'(csr.relay_verdict);
     end
   end
 

@@ -175,6 +175,8 @@ module eu_sfd
       .agc_freeze  (front_ctrl.agc_freeze),
       .rx_frame    (rx_time.rx_frame),
       .rx_abort    (rx_time.rx_abort),
+      .frame_end   (relay.frame_end),
+      .frame_sfd   (relay.frame_sfd),
       .rx_en       (rx_en)
   );
 
@@ -214,5 +216,6 @@ module eu_sfd
   assign csr.sfd_offset       = sfd_found;
   assign relay.sfd_offset_hit = sfd_found[SFD_OFFSET_W];
   assign relay.sfd_offset     = sfd_found[SFD_OFFSET_W-1:0];
+  assign relay.detect         = csr.rx_evt.detect;
 
 endmodule

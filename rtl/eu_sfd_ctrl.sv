@@ -40,6 +40,8 @@ module eu_sfd_ctrl
     output logic      agc_freeze,
     output logic      rx_frame,
     output logic      rx_abort,
+    output logic      frame_end,
+    output logic      frame_sfd,
     output logic      rx_en
 );
 
@@ -155,6 +157,8 @@ module eu_sfd_ctrl
       agc_freeze  <= 1'b0;
       rx_frame    <= 1'b0;
       rx_abort    <= 1'b0;
+      frame_end   <= 1'b0;
+      frame_sfd   <= 1'b0;
       rx_en       <= 1'b0;
     end else begin
       state              <= state_next;
@@ -171,6 +175,8 @@ module eu_sfd_ctrl
       agc_freeze         <= state_next inside {RX_PREAMBLE, RX_SFD, RX_STS};
       rx_frame           <= state_next inside {RX_PREAMBLE, RX_SFD, RX_STS};
       rx_abort           <= drop;
+      frame_end          <= drop || (finish_now && !sts_enable);
+      frame_sfd          <= state != RX_PREAMBLE;
       rx_en              <= state_next != RX_IDLE;
     end
   end

@@ -90,8 +90,8 @@ a flag is set by every preamble result and cleared by ``detect`` and in the
 cycle before every ``relay_done``, and a result in the same cycle as a
 clear sets it.
 
-``sts_done`` in a cycle where the unit is idle and holds no pending frame
-end starts a job. The unit samples ``lead``, ``pulses``, ``acc_syms``,
+``sts_done`` in a cycle where the unit is idle, holds no frame end and
+sees no ``frame_end`` starts a job. The unit samples ``lead``, ``pulses``, ``acc_syms``,
 ``sfd_offset_hit``, ``sfd_offset``, N (``frame_cfg.sym_samples``) and the
 window size W (256 taps with ``sts_cfg.spacing8``, else 128), raises
 ``relay_busy`` and counts the code weight, which is the number of elements
@@ -126,9 +126,11 @@ window is a new frame that gets its own verdict when it ends. A relay whose
 preamble the loop locked on its own oscillator, or whose advance lies past
 the SFD search span, therefore ends with a verdict that does not pass.
 
-If ``frame_end`` comes in cycle c while the unit is idle, the unit is busy
-in cycle c+1, and ``relay_done`` pulses in cycle c+2 with the verdict and the
-result words. If a job is running, the end is held and issued as if
+If ``frame_end`` comes in cycle c while the unit is idle, ``relay_busy`` is
+high in cycles c and c+1, and ``relay_done`` pulses in cycle c+2 with the
+verdict and the result words. The end counts as busy in its own cycle
+because the round controller stops collecting a slot in that cycle and
+must still see the verdict coming. If a job is running, the end is held and issued as if
 ``frame_end`` had come in the cycle of that job's ``relay_done``, so the
 second ``relay_done`` follows two cycles later. The unit holds one end at a
 time. The frame timer can't end a second frame while a job runs, because
@@ -279,10 +281,11 @@ STS.
 Depth
 ~~~~~
 
-The STS noise floor (``noise``) lies above the polarity sidelobes of every
-path, so a path whose STS power falls under it can't be told from them, and
-no path below ``1/pulses`` of the peak can be told from the sidelobes'
-mean. The preamble gives the level of its first path relative to its peak,
+The STS noise floor (``noise``) holds the mean tail power and the
+polarity sidelobe level of every path in the window, and the STS
+first-path job keeps only taps well above it, so a path whose STS power
+falls near it can't be confirmed, and no path below ``1/pulses`` of the
+peak can be told from the sidelobes' mean. The preamble gives the level of its first path relative to its peak,
 and the STS gives its floor relative to its peak, so the comparison needs
 no gain of either front:
 
@@ -458,7 +461,7 @@ of the range, and any address that is not a multiple of four, gets err.
    * - 0x0390
      - RELAY_GAIN
      - RW
-     - 0x00000064
+     - 0x00000010
    * - 0x0394
      - RELAY_ALIAS
      - RW
@@ -466,7 +469,7 @@ of the range, and any address that is not a multiple of four, gets err.
    * - 0x0398
      - RELAY_SPACE
      - RW
-     - 0x00FF0184
+     - 0x00A00184
    * - 0x039C
      - RELAY_FLOOR
      - RW
@@ -474,7 +477,7 @@ of the range, and any address that is not a multiple of four, gets err.
    * - 0x03A0
      - RELAY_DEPTH
      - RW
-     - 0x00000020
+     - 0x00000200
 
 .. list-table::
    :header-rows: 1
@@ -590,8 +593,12 @@ separation:
   region. Sixteen noise taps sum to a chi-square value with 32 degrees of
   freedom, which exceeds four times its mean with a probability far below
   10^−9.
-- MIN_PNR of 100 (20 dB), below which the STS first path itself is not
-  reliable enough to judge a relay.
+- MIN_PNR of 16 (12 dB). The STS floor holds the polarity sidelobe level
+  of every path in the window, so the STS peak-to-floor ratio never exceeds
+  the pulse count and stays near ``pulses`` divided by the channel's spread
+  of energy over its taps. At the shortest layouts (128 and 256 pulses) a
+  larger limit would leave most frames at low gain. The STS first-path job
+  itself keeps paths only from 2^FLOOR_MARGIN times the floor up.
 - ALIAS_MULT of 255 (15.9, 12 dB) and ALIAS_GUARD of 16. A noise tap
   crosses with a probability of about e^−16 (10^−7), so the at most 211
   taps that a pass reads past the limit at N = 60 give a false ALIASED in
@@ -600,11 +607,11 @@ separation:
   flagged when it stands 12 dB above the floor and falls inside the STS
   window.
 - SPACE_MARGIN of 4 octaves, SPACE_COUNT of 8, the early side only and
-  SPACE_MULT of 15.9. The sidelobe of a genuine path at one spacing has a
+  SPACE_MULT of 10.0. The sidelobe of a genuine path at one spacing has a
   power of ``P_at/pulses`` times a chi-square value with one degree of
   freedom, which exceeds 16 with a probability of 6·10^−5, so eight taps
-  give about 5·10^−4. A noise tap passes 15.9 times the predicted noise
-  with a probability of about 10^−7. An incoherent pulse train that matches
+  give about 5·10^−4. A noise tap passes 10 times the predicted noise
+  with a probability of about 5·10^−5. An incoherent pulse train that matches
   the preamble's prediction at the instant fills each neighbour as much as
   the instant itself, and the ratio of two such taps exceeds
   ``pulses/16`` only rarely, so with eight neighbours the train fails the
@@ -612,17 +619,21 @@ separation:
   a genuine first path hold the channel's later paths, and a reflection
   at a whole spacing stronger than ``16/pulses`` of the first path would
   fail a benign frame.
-- FLOOR_NOISE of 8.0 and FLOOR_SIDE of 32.0. The STS floor lies above the
-  polarity sidelobes, which the STS first-path job places up to
-  2^FLOOR_MARGIN (16 at reset) above their mean, and a channel spreads its
-  energy over several paths, so a benign floor stays under 32 times the
-  sidelobes that the preamble's peak predicts, or under 8 times the noise
-  when the noise dominates. A check that fails only when both limits are
+- FLOOR_NOISE of 8.0 and FLOOR_SIDE of 32.0. The STS floor is the mean
+  tail power plus the sum of the window taps over the threshold divided by
+  ``2^floor(log2 pulses)``, which lies between one and two times that sum
+  over ``pulses``. The sum holds every path of the channel with the taps
+  beside its top, so a benign floor stays under 32 times the sidelobes
+  that the preamble's peak predicts while the channel holds less than
+  about eight times the peak's power in taps over the threshold, and under
+  8 times the noise when the noise dominates. A check that fails only when both limits are
   passed keeps either source from failing a benign frame.
-- DEPTH of 2.0 (3 dB). The preamble first path must stand 3 dB above the
-  STS floor, once both are taken relative to their peaks, before the first
-  path is compared with the STS. A path closer to the floor would fail the
-  first-path check whenever noise hides it from the STS threshold.
+- DEPTH of 32.0 (15 dB). The STS first-path job keeps a path only from
+  ``2^(lev(noise) + FLOOR_MARGIN)`` up, between 8 and 16 times the floor at
+  the reset margin of 4 octaves, so the preamble first path must stand at
+  least 16 times above the floor, and another factor of 2 covers the
+  fading of a weak path between the two CIRs. A path closer to the floor
+  would fail the first-path check whenever the STS floor hides it.
 
 Timing
 ------

@@ -5,7 +5,8 @@ module eu_relay_checker
     input logic                               clk,
     input logic                               rst_n,
     input logic                               sts_done,
-    input logic                               abort,
+    input logic                               frame_end,
+    input logic                               end_verdict,
     input logic                               busy,
     input logic                               done,
     input logic                               verdict_ready,
@@ -42,30 +43,58 @@ module eu_relay_checker
       |-> verdict.evaluated == '0 && !verdict.low_gain && !verdict.aliased);
   a_low_gain_no_checks :
   assert property (verdict_ready && verdict.low_gain |-> verdict.evaluated == '0);
+  a_short_leaves_path_checks :
+  assert property (verdict_ready && verdict.sts_short
+      |-> !verdict.evaluated[CHECK_FP_DIFF] && !verdict.evaluated[CHECK_POWER] && !verdict.pass);
+  relay_verdict_t verdict_rest;  // the verdict without SFD_MISSING
+
+  always_comb begin
+    verdict_rest = verdict;
+    verdict_rest.sfd_missing = 1'b0;
+  end
+
+  a_sfd_missing_alone :
+  assert property (verdict_ready && verdict.sfd_missing |-> verdict_rest == '0);
+  a_pre_late_not_ahead :
+  assert property (verdict_ready && verdict.pre_late |-> !verdict.failed[CHECK_FP_DIFF]);
   a_word_with_done :
   assert property (done |-> verdict_word == APB_DATA_W'($past(verdict)));
 
   // BUSY AND DONE
-  a_busy_starts_with_sts_done :
-  assert property ($rose(busy) |-> $past(sts_done));
-  a_sts_done_starts_busy :
-  assert property (sts_done && !busy && !abort |=> busy);
-  a_done_ends_busy :
-  assert property (done |-> !busy && $past(busy));
-  a_done_single :
-  assert property (done |=> !done);
-  logic abort_seen;  // an abort came in this busy period
+  // Frame ends are counted up at frame_end and down at every relay_done
+  // whose verdict came from one.
+  logic       end_done;
+  logic [1:0] ends_open;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !busy) begin
-      abort_seen <= 1'b0;
-    end else if (abort) begin
-      abort_seen <= 1'b1;
+    if (!rst_n) begin
+      end_done  <= 1'b0;
+      ends_open <= '0;
+    end else begin
+      end_done  <= verdict_ready && end_verdict;
+      ends_open <= ends_open + 2'(frame_end) - 2'(done && end_done);
     end
   end
 
-  a_busy_ends_with_done_or_abort :
-  assert property ($fell(busy) |-> done || abort_seen || $past(abort));
+  a_busy_starts_with_work :
+  assert property ($rose(busy) |-> $past(sts_done) || frame_end || ends_open != '0);
+  a_sts_done_starts_busy :
+  assert property (sts_done && !busy && !frame_end && ends_open == '0 |=> busy);
+  a_frame_end_busy :
+  assert property (frame_end |-> busy);
+  a_done_ends_busy :
+  assert property (done |-> $past(busy) && (!busy || frame_end));
+  a_done_single :
+  assert property (done |=> !done);
+  a_busy_ends_with_done :
+  assert property ($fell(busy) && $past(rst_n) |-> done);
+  a_one_end_held :
+  assert property (ends_open != 2'd3);
+  a_end_gets_verdict :
+  assert property (!busy && !done && !$past(frame_end) |-> ends_open == '0);
+  a_end_verdict_word :
+  assert property (verdict_ready && end_verdict |-> verdict.evaluated == '0 && !verdict.pass
+      && (verdict.sfd_missing != verdict.no_sts_fp));
 
   // TAP READS
   a_read_held :
@@ -92,6 +121,14 @@ module eu_relay_checker
   cover property (verdict_ready && verdict.low_gain);
   c_aliased :
   cover property (verdict_ready && verdict.aliased);
+  c_sts_short :
+  cover property (verdict_ready && verdict.sts_short);
+  c_pre_late_pass :
+  cover property (verdict_ready && verdict.pre_late && verdict.pass);
+  c_sfd_missing :
+  cover property (verdict_ready && verdict.sfd_missing);
+  c_end_while_busy :
+  cover property (frame_end && busy);
 
 endmodule
 
@@ -99,7 +136,8 @@ bind eu_relay eu_relay_checker u_eu_relay_checker (
     .clk          (clk),
     .rst_n        (rst_n),
     .sts_done     (facts.sts_done),
-    .abort        (rx_time.rx_abort),
+    .frame_end    (facts.frame_end),
+    .end_verdict  (end_verdict),
     .busy         (csr.relay_busy),
     .done         (csr.relay_done),
     .verdict_ready(done_now),

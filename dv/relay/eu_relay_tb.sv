@@ -30,6 +30,9 @@ module eu_relay_tb
     input logic        [                      15:0] rx_ant_dly,
     input logic                                     sfd_offset_hit,
     input logic        [          SFD_OFFSET_W-1:0] sfd_offset,
+    input logic                                     detect,
+    input logic                                     frame_end,
+    input logic                                     frame_sfd,
 
     // TAP READS
     output logic                            rd_req,
@@ -85,6 +88,9 @@ module eu_relay_tb
   assign facts.sts_sat = 1'b0;
   assign facts.sfd_offset_hit = sfd_offset_hit;
   assign facts.sfd_offset = sfd_offset;
+  assign facts.detect = detect;
+  assign facts.frame_end = frame_end;
+  assign facts.frame_sfd = frame_sfd;
 
   assign rd_req = rd.req;
   assign rd_addr = rd.addr;
