@@ -35,17 +35,17 @@ struct RelayConfig {
   unsigned early_mult = 64;   // u12.4
   unsigned power_lo = 4;      // u4.4
   unsigned power_hi = 64;     // u4.4
-  unsigned min_pnr = 100;
+  unsigned min_pnr = 16;
   unsigned alias_mult = 255;  // u4.4
   unsigned alias_guard = 16;  // samples
   unsigned space_margin = 4;  // octaves
   unsigned space_count = 8;   // pulse spacings per side
   bool space_early = true;
   bool space_late = false;
-  unsigned space_mult = 255;   // u4.4
+  unsigned space_mult = 160;   // u4.4
   unsigned floor_noise = 128;  // u12.4
   unsigned floor_side = 512;   // u12.4
-  unsigned depth = 32;         // u12.4
+  unsigned depth = 512;        // u12.4
 };
 
 struct RelayFrame {

@@ -202,9 +202,12 @@ class Bench {
     bool was_busy = busy();
     cycle();
     dut_->sts_done = 0;
-    // The offset is sampled with sts_done only.
+    // The facts are sampled with sts_done only.
     dut_->sfd_offset_hit = rng_.chance(0.5);
     dut_->sfd_offset = unsigned(rng_.range(0, 31));
+    dut_->lead = unsigned(rng_.range(0, 255));
+    dut_->pulses = unsigned(rng_.range(0, 131071));
+    dut_->acc_syms = unsigned(rng_.range(0, 4128));
     if (!was_busy && !busy()) out.fail("relay_busy did not rise after sts_done");
   }
 
@@ -215,6 +218,7 @@ class Bench {
   }
 
   bool busy() const { return dut_->relay_busy; }
+  bool busy_in_last_cycle() const { return busy_before_edge_; }
   bool done_seen() const { return done_; }
   void clear_done() { done_ = false; }
   void idle(int cycles) {
@@ -265,6 +269,7 @@ class Bench {
     dut_->clk = 0;
     dut_->eval();
     last_ = {bool(dut_->bus_ready), bool(dut_->bus_err), uint32_t(dut_->bus_rdata)};
+    busy_before_edge_ = dut_->relay_busy;
     if (dut_->bus_sel && !dut_->bus_ready) out.fail("bus access not completed in its cycle");
     bool req = dut_->rd_req;
     int addr = dut_->rd_addr;
@@ -324,6 +329,7 @@ class Bench {
   int countdown_ = 0;
   bool done_ = false;
   uint64_t done_at_ = 0;
+  bool busy_before_edge_ = false;
   uint32_t done_verdict_ = 0;
   std::vector<int> job_reads_;  // addresses of the job's reads, in order
   Access last_;
@@ -898,6 +904,7 @@ void case_frame_end() {
     b.send_detect();
     b.idle(3);
     uint64_t at = b.send_frame_end(sfd);
+    if (!b.busy_in_last_cycle()) b.out.fail(label + ": not busy in the cycle of frame_end");
     if (!b.busy()) b.out.fail(label + ": not busy in the cycle after frame_end");
     if (!b.wait_done(10)) return;
     if (b.done_cycle() != at + 2)
@@ -945,16 +952,19 @@ void case_frame_end() {
     check_words(b, relay_frame_end(at % 2), label);
   }
 
-  // An sts_done with a frame end pending is ignored.
-  b.clear_done();
+  // An sts_done in the cycle after a frame end, while its verdict is
+  // formed, is ignored, and so is the STS result that follows.
   RelayFrame g = make_frame(s, rng);
   b.set_frame(g);
   b.send_detect();
+  int count = b.done_count;
   b.send_frame_end(false);
   b.send_sts_done(g);
   b.send_fp(g.sts);
   b.idle(200);
-  if (b.done_count == 0) b.out.fail("no relay_done for the frame end");
+  if (b.done_count != count + 1)
+    b.out.fail(std::to_string(b.done_count - count) + " relay_done pulses for a frame end and an ignored sts_done");
+  if (b.busy()) b.out.fail("busy after the ignored sts_done");
   report("relay.frame_end_verdicts", b.out, {"SFD missing and no STS job, idle and held behind a job"});
 }
 
@@ -969,6 +979,7 @@ void case_pre_flag() {
 
   RelayFrame f = make_frame(s, rng);
   b.set_frame(f);
+  b.send_boundary(f.boundary_time);
   b.send_fp(f.pre);
   b.send_detect();
   b.send_sts_done(f);
@@ -980,6 +991,7 @@ void case_pre_flag() {
 
   f = make_frame(s, rng);
   b.set_frame(f);
+  b.send_boundary(f.boundary_time);
   b.send_detect_with_fp(f.pre);
   b.send_sts_done(f);
   b.idle(10);
@@ -992,6 +1004,7 @@ void case_pre_flag() {
   for (int before : {1, 2}) {
     f = make_frame(s, rng);
     b.set_frame(f);
+    b.send_boundary(f.boundary_time);
     b.send_detect();
     b.send_fp(f.pre);
     b.send_sts_done(f);
@@ -1016,6 +1029,7 @@ void case_pre_flag() {
     // The next job comes without a detect, so only the flag decides.
     RelayFrame g = next;
     g.pre_valid = before == 1;
+    g.boundary_time = f.boundary_time;
     b.set_frame(g);
     b.send_sts_done(g);
     b.idle(10);
@@ -1223,7 +1237,7 @@ int main(int argc, char **argv) {
   }
   {
     Shape s = benign;
-    s.extra = {{-12, 150}, {-13, 150}, {-14, 150}};
+    s.extra = {{-9, 150}, {-10, 150}, {-11, 150}};
     case_verdict("fail_early", s, fails(1u << kCheckEarly));
   }
   {
@@ -1248,7 +1262,7 @@ int main(int argc, char **argv) {
   }
   {
     Shape s = benign;
-    s.snr_db = 15;
+    s.snr_db = 10;
     case_verdict("low_gain", s, kVerdictLowGain);
   }
   case_verdict("no_sts_fp", benign, kVerdictNoStsFp, RelayConfig{}, [](RelayFrame &f) { f.sts.found = false; });
@@ -1289,7 +1303,8 @@ int main(int argc, char **argv) {
     // preamble CIR folds it 10 samples ahead of the direct path, where it becomes
     // the preamble first path. The verdict must carry ALIASED with the relay reasons.
     s.lead = 10;
-    s.extra = {{110, std::pow(10.0, 1.5)}};
+    s.snr_db = 40;
+    s.extra = {{110, std::pow(10.0, 2.0)}};
     s.pre_shift = -640;
     s.pre_fp_scale = 0.01;
     case_verdict("reflection_110ns_15_2_r9", s,
@@ -1346,11 +1361,6 @@ int main(int argc, char **argv) {
     });
   }
   case_depth_d1("sts_short_direct_18db_d1", RelayConfig{});
-  {
-    RelayConfig deep;
-    deep.depth = 512;
-    case_depth_d1("sts_short_direct_18db_d1_depth_512", deep);
-  }
   case_verdict("no_sts_fp_with_preamble", benign, kVerdictNoStsFp, RelayConfig{}, [](RelayFrame &f) {
     f.sts.found = false;
   });
@@ -1486,7 +1496,7 @@ int main(int argc, char **argv) {
     floor_deep.pre.fp_power = floor_deep.pre.peak_power / 50;
     case_edge("edge_depth_floor", floor_deep, cfg, cfg_knob("DEPTH", 65535, &RelayConfig::depth), kVerdictStsShort);
     case_edge("edge_depth_pre_fp_power", floor_deep, cfg,
-              Knob{"preamble first-path power", 0, int64_t(floor_deep.pre.fp_power),
+              Knob{"preamble first-path power", 0, int64_t(floor_deep.pre.peak_power),
                    [](int64_t v, RelayFrame &f, RelayConfig &) { f.pre.fp_power = uint64_t(v); }},
               kVerdictStsShort);
     s = benign;
