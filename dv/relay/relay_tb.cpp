@@ -191,6 +191,23 @@ class Bench {
     dut_->detect = 0;
   }
 
+  // sts_done with a frame's facts, without starting a new read log
+  void pulse_sts_done(const RelayFrame &f) {
+    dut_->sts_done = 1;
+    dut_->lead = f.lead;
+    dut_->pulses = f.pulses;
+    dut_->acc_syms = f.acc_syms;
+    cycle();
+    dut_->sts_done = 0;
+  }
+
+  void send_frame_end_with_sts_done(bool sfd_found, const RelayFrame &f) {
+    dut_->frame_end = 1;
+    dut_->frame_sfd = sfd_found;
+    pulse_sts_done(f);
+    dut_->frame_end = 0;
+  }
+
   void send_sts_done(const RelayFrame &f) {
     job_reads_.clear();
     dut_->sts_done = 1;
@@ -1039,6 +1056,50 @@ void case_pre_flag() {
   report("relay.preamble_result_flag", b.out);
 }
 
+// An sts_done during a job, or in the cycle of a frame end, starts nothing.
+void case_sts_done_ignored() {
+  Bench b(81, 3);
+  Rng rng(82);
+  RelayConfig cfg;
+  Shape s;
+  RelayFrame f = make_frame(s, rng);
+  RelayFrame other = make_frame(s, rng);
+  RelayTrace trace;
+  RelayResult model = relay_model(f, cfg, &trace);
+  b.set_frame(f);
+  b.send_detect();
+  b.send_boundary(f.boundary_time);
+  b.send_fp(f.pre);
+  b.send_sts_done(f);
+  b.idle(5);
+  b.send_fp(f.sts);
+  b.clear_done();
+  int count = b.done_count;
+  b.idle(20);
+  b.pulse_sts_done(other);
+  b.idle(3);
+  b.send_fp(other.sts);
+  if (b.wait_done()) {
+    check_reads(b, trace, "sts_done during a job");
+    check_words(b, model, "sts_done during a job");
+  }
+  b.idle(300);
+  if (b.done_count != count + 1) b.out.fail("a second relay_done after an sts_done during a job");
+
+  // Frame end and sts_done in one cycle
+  b.send_detect();
+  count = b.done_count;
+  b.clear_done();
+  b.send_frame_end_with_sts_done(true, other);
+  b.idle(3);
+  b.send_fp(other.sts);
+  b.idle(300);
+  if (b.done_count != count + 1) b.out.fail(std::to_string(b.done_count - count) + " relay_done for a frame end with sts_done");
+  check_words(b, relay_frame_end(true), "frame end with sts_done");
+  if (b.busy()) b.out.fail("busy after a frame end with sts_done");
+  report("relay.sts_done_ignored", b.out);
+}
+
 // An abort has no effect on a job.
 void case_abort_ignored() {
   Bench b(21, 3);
@@ -1094,7 +1155,7 @@ void case_random(const std::string &name, int frames, uint64_t seed, int latency
   int aliased = 0, passes = 0, late = 0, interrupted = 0, ends = 0, short_sts = 0, pre_late = 0;
   for (int n = 0; n < frames; n++) {
     RelayConfig cfg;
-    if (rng.chance(0.5)) {
+    if (rng.chance(0.4)) {
       cfg.fp_diff = rng.range(0, 600);
       cfg.peak_frac = rng.range(0, 255);
       cfg.early_len = rng.range(0, 80);
@@ -1129,17 +1190,24 @@ void case_random(const std::string &name, int frames, uint64_t seed, int latency
     s.snr_db = 10 + rng.uniform() * 40;
     s.lead = rng.range(20, s.spacing8 ? 200 : 90);
     s.delay = rng.range(-3, 5);
-    s.pre_shift = rng.range(-500, 200);
-    s.sts_peak_scale = std::pow(10.0, (rng.uniform() - 0.7) * 1.5);
-    s.pre_fp_scale = std::pow(10.0, (rng.uniform() - 0.5) * 2);
-    int extras = rng.range(0, 3);
-    for (int e = 0; e < extras; e++) s.extra.push_back({rng.range(-60, 200), std::pow(10.0, rng.uniform() * 3)});
+    // Benign frames keep both first paths on one path.
+    bool benign = rng.chance(0.4);
+    if (benign) {
+      s.snr_db = 25 + rng.uniform() * 20;
+      s.sym_samples = std::max(s.sym_samples, 128);
+    } else {
+      s.pre_shift = rng.range(-500, 200);
+      s.sts_peak_scale = std::pow(10.0, (rng.uniform() - 0.7) * 1.5);
+      s.pre_fp_scale = std::pow(10.0, (rng.uniform() - 0.5) * 2);
+      int extras = rng.range(0, 3);
+      for (int e = 0; e < extras; e++) s.extra.push_back({rng.range(-60, 200), std::pow(10.0, rng.uniform() * 3)});
+    }
     RelayFrame f = make_frame(s, rng);
-    f.pre_valid = rng.chance(0.9);
-    f.pre.found = rng.chance(0.9);
-    f.sts.found = rng.chance(0.9);
-    f.taps_err = rng.chance(0.03);
-    if (rng.chance(0.05)) f.err_read = rng.range(0, 12);
+    f.pre_valid = benign || rng.chance(0.9);
+    f.pre.found = benign || rng.chance(0.9);
+    f.sts.found = benign || rng.chance(0.9);
+    f.taps_err = !benign && rng.chance(0.03);
+    if (!benign && rng.chance(0.05)) f.err_read = rng.range(0, 12);
     f.sfd_offset_hit = rng.chance(0.3);
     f.sfd_offset = unsigned(rng.range(0, 31));
     RunOptions o;
@@ -1213,7 +1281,7 @@ int main(int argc, char **argv) {
     if (std::string(argv[n]) == "--sweep") sweep = true;
 
   if (sweep) {
-    case_random("random_sweep", 3000, 1001, 8);
+    case_random("random_sweep", 40000, 1001, 8);
     std::printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
   }
@@ -1514,6 +1582,14 @@ int main(int argc, char **argv) {
     case_edge("edge_alias_guard", make_frame(s, rng), cfg, cfg_knob("ALIAS_GUARD", 64, &RelayConfig::alias_guard),
               kVerdictAliased);
 
+    case_edge("edge_early_len", plain, cfg, cfg_knob("EARLY_LEN", 255, &RelayConfig::early_len),
+              1u << kCheckEarly);
+    s = benign;
+    s.extra = {{-9, 150}, {-10, 150}, {-11, 150}};
+    RelayFrame early = make_frame(s, rng);
+    case_edge("edge_early_guard", early, cfg, cfg_knob("EARLY_GUARD", 255, &RelayConfig::early_guard),
+              1u << (4 + kCheckEarly));
+
     RelayFrame sfd = make_frame(benign, rng);
     sfd.sfd_offset_hit = true;
     case_edge("edge_sfd_offset", sfd, cfg,
@@ -1524,6 +1600,7 @@ int main(int argc, char **argv) {
   case_registers();
   case_first_cycle();
   case_abort_ignored();
+  case_sts_done_ignored();
   case_reset("reset_mid_job", 2);
   case_reset("reset_one_cycle_mid_job", 1);
   case_budget();
