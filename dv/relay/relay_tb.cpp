@@ -1128,6 +1128,79 @@ void case_abort_ignored() {
   report("relay.abort_ignored", b.out);
 }
 
+// Values of every bit length up to the field widths, with every threshold
+// drawn over its whole field, for the scaled form
+uint64_t any_bits(Rng &rng, int bits) {
+  int n = rng.range(0, bits);
+  if (rng.chance(0.05)) n = bits;
+  if (n == 0) return 0;
+  uint64_t v = rng.next() & ((n >= 64 ? ~uint64_t(0) : (uint64_t(1) << n) - 1));
+  return v | uint64_t(1) << (n - 1);
+}
+
+void case_extremes(const std::string &name, int frames, uint64_t seed) {
+  Bench b(seed, 2);
+  Rng rng(seed + 1);
+  int passes = 0;
+  for (int n = 0; n < frames; n++) {
+    RelayConfig cfg;
+    cfg.fp_diff = unsigned(any_bits(rng, 16));
+    cfg.peak_frac = unsigned(any_bits(rng, 8));
+    cfg.early_len = unsigned(any_bits(rng, 8));
+    cfg.early_guard = unsigned(any_bits(rng, 8));
+    cfg.early_mult = unsigned(any_bits(rng, 16));
+    cfg.power_lo = unsigned(any_bits(rng, 8));
+    cfg.power_hi = unsigned(any_bits(rng, 8));
+    cfg.min_pnr = unsigned(any_bits(rng, 16));
+    cfg.alias_mult = unsigned(any_bits(rng, 8));
+    cfg.alias_guard = unsigned(any_bits(rng, 8));
+    cfg.space_margin = unsigned(any_bits(rng, 4));
+    cfg.space_count = unsigned(any_bits(rng, 4));
+    cfg.space_early = rng.chance(0.5);
+    cfg.space_late = rng.chance(0.5);
+    cfg.space_mult = unsigned(any_bits(rng, 8));
+    cfg.floor_noise = unsigned(any_bits(rng, 16));
+    cfg.floor_side = unsigned(any_bits(rng, 16));
+    cfg.depth = unsigned(any_bits(rng, 16));
+    b.write_cfg(cfg);
+
+    Shape s;
+    s.sym_samples = rng.chance(0.5) ? 60 : int(any_bits(rng, 10)) + 16;
+    s.spacing8 = rng.chance(0.5);
+    s.code_len = rng.range(1, 127);
+    s.lead = rng.range(0, s.spacing8 ? 255 : 127);
+    RelayFrame f = make_frame(s, rng);
+    f.acc_syms = unsigned(std::min<uint64_t>(any_bits(rng, 13), kAccSymsMax));
+    f.pulses = unsigned(any_bits(rng, 17));
+    for (auto &c : f.code) c = rng.chance(0.1) ? 0 : (rng.chance(0.5) ? 1 : -1);
+    for (FpResult *r : {&f.pre, &f.sts}) {
+      r->peak_power = any_bits(rng, 57);
+      r->fp_power = any_bits(rng, 57);
+      r->noise = any_bits(rng, 57);
+      r->found = rng.chance(0.9);
+    }
+    f.pre.first_path = unsigned(any_bits(rng, 16));
+    f.pre.peak_idx = unsigned(any_bits(rng, 10));
+    f.sts.first_path = unsigned(rng.range(0, 64 * (s.spacing8 ? 256 : 128) - 1));
+    f.sts.peak_idx = unsigned(any_bits(rng, 10));
+    f.lead = unsigned(any_bits(rng, 22));
+    f.sfd_offset_hit = rng.chance(0.5);
+    f.sfd_offset = unsigned(any_bits(rng, 5));
+    const int64_t top = (int64_t(1) << 24) - 1;
+    for (auto &t : f.taps) {
+      int64_t i = int64_t(any_bits(rng, 24)), q = int64_t(any_bits(rng, 24));
+      t.i = rng.chance(0.02) ? -top - 1 : (rng.chance(0.5) ? -i : std::min(i, top));
+      t.q = rng.chance(0.02) ? -top - 1 : (rng.chance(0.5) ? -q : std::min(q, top));
+    }
+    RunOptions o;
+    o.wait = rng.range(0, 60);
+    RelayResult model;
+    run_frame(b, f, cfg, o, "frame " + std::to_string(n), &model);
+    passes += (model.verdict() & kVerdictPass) != 0;
+  }
+  report("relay." + name, b.out, {std::to_string(frames) + " frames, " + std::to_string(passes) + " passed"});
+}
+
 // Starts a job on a frame and ends it by reset somewhere between sts_done
 // and the verdict.
 void interrupt_job(Bench &b, const RelayFrame &f, Rng &rng) {
@@ -1282,6 +1355,7 @@ int main(int argc, char **argv) {
 
   if (sweep) {
     case_random("random_sweep", 40000, 1001, 8);
+    case_extremes("random_field_extremes_sweep", 20000, 2002);
     std::printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
   }
@@ -1605,6 +1679,7 @@ int main(int argc, char **argv) {
   case_reset("reset_one_cycle_mid_job", 1);
   case_budget();
   case_random("random_frames", 300, 77, 5);
+  case_extremes("random_field_extremes", 200, 88);
 
   std::printf("%d passed, %d failed\n", passed, failed);
   return 0;
