@@ -66,13 +66,21 @@ Test targets
        guard tap, the differenced tail and the wrapped back-search
    * - ``test-relay``
      - ``eu_relay`` alone
-     - every result word against the model, each check failing alone, all
-       passing, LOW_GAIN, NO_STS_FP, no preamble result, refused tap reads,
-       aliasing with and without relay reasons (C5), benign frames with the
-       128-tap window (R5), a 110 ns reflection at (15, 2) (R9), register
-       access rules,
-       the longest tap pass, reset and abort in mid-job, random frames with
-       random read latency
+     - every result word, the verdict on the CSR port and every tap read
+       in order against the model, each check failing alone, all passing,
+       every threshold one step below, at and above its edge, LOW_GAIN,
+       NO_STS_FP, STS_SHORT for a direct path 18 dB below a reflection at
+       256 pulses (D1), PRE_LATE, the preamble instant at the window edges
+       and on both sides of the half-sample rounding, random-polarity pulses
+       at an advanced copy at spacings 4 and 8 (D2), SFD_MISSING and
+       NO_STS_FP from frame ends, idle and held behind a job, the
+       preamble-result flag, refused tap reads, aliasing with and without
+       relay reasons (C5), benign frames with the 128-tap window (R5), a
+       110 ns reflection at (15, 2) (R9), register access rules and an
+       access in the first cycle after reset, the longest tap pass,
+       ignored aborts and sts_done pulses, reset in mid-job, random frames
+       with random read latency, and frames with powers of every bit length
+       and thresholds over their whole fields
    * - ``test-sts-gen``
      - ``eu_sts_gen`` alone
      - keystream and polarity bits against OpenSSL's AES-128 over random
