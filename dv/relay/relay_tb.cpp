@@ -961,11 +961,13 @@ void case_frame_end() {
     check_reads(b, trace, label);
     uint64_t first = b.done_cycle();
     if (b.done_verdict() != model.verdict()) b.out.fail(label + ": job verdict " + hex(b.done_verdict()));
+    if (!b.busy()) b.out.fail(label + ": not busy in the cycle after the job's relay_done");
     b.clear_done();
     if (!b.wait_done(10)) continue;
     if (b.done_cycle() != first + 2)
       b.out.fail(label + ": held end gave relay_done " + std::to_string(b.done_cycle() - first) +
                  " cycles after the job's");
+    if (b.busy()) b.out.fail(label + ": busy after the held end's relay_done");
     check_words(b, relay_frame_end(at % 2), label);
   }
 
@@ -982,6 +984,22 @@ void case_frame_end() {
   if (b.done_count != count + 1)
     b.out.fail(std::to_string(b.done_count - count) + " relay_done pulses for a frame end and an ignored sts_done");
   if (b.busy()) b.out.fail("busy after the ignored sts_done");
+  // Reset drops a held frame end together with the job.
+  g = make_frame(s, rng);
+  b.set_frame(g);
+  b.send_detect();
+  b.send_fp(g.pre);
+  b.send_sts_done(g);
+  b.idle(5);
+  b.send_fp(g.sts);
+  b.idle(10);
+  b.send_frame_end(false);
+  b.idle(3);
+  count = b.done_count;
+  b.reset(2);
+  b.idle(300);
+  if (b.done_count != count || b.busy()) b.out.fail("a held frame end survived reset");
+  if (b.read_results()[0] != 0) b.out.fail("verdict not cleared by reset");
   report("relay.frame_end_verdicts", b.out, {"SFD missing and no STS job, idle and held behind a job"});
 }
 
