@@ -71,7 +71,6 @@ module eu_relay_scan
   tap_kind_e                       kind;
 
   assign instant    = phase == SC_AT || phase == SC_EARLY || phase == SC_LATE;
-  assign pos_inside = pos >= 0 && pos <= $signed(POS_W'(window_last));
   assign wanted     = (instant && pos_inside) || phase == SC_REGION || phase == SC_ALIAS;
   assign answer     = rd.req && (rd.ack || rd.err);
   assign step       = wanted ? answer && !rd.err : instant;
@@ -90,16 +89,24 @@ module eu_relay_scan
     end
   end
 
+  // The window test of each new position is registered with it, so the
+  // request leaves a flop.
+  function automatic logic tap_inside(logic signed [POS_W-1:0] at);
+    return at >= 0 && at <= $signed(POS_W'(window_last));
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      phase    <= SC_IDLE;
-      pos      <= '0;
-      spacings <= '0;
-      addr     <= '0;
-      read_err <= 1'b0;
+      phase      <= SC_IDLE;
+      pos        <= '0;
+      pos_inside <= 1'b0;
+      spacings   <= '0;
+      addr       <= '0;
+      read_err   <= 1'b0;
     end else if (start) begin
       read_err <= 1'b0;
-      pos      <= at_tap;
+      pos <= at_tap;
+      pos_inside <= tap_inside(at_tap);
       spacings <= SPACE_COUNT_W'(1);
       if (at_on) begin
         phase <= SC_AT;
@@ -115,10 +122,12 @@ module eu_relay_scan
         SC_AT: begin
           if (early_next) begin
             phase <= SC_EARLY;
-            pos   <= pos - POS_W'(spacing);
+            pos <= pos - POS_W'(spacing);
+            pos_inside <= tap_inside(pos - POS_W'(spacing));
           end else if (late_next) begin
             phase <= SC_LATE;
-            pos   <= pos + POS_W'(spacing);
+            pos <= pos + POS_W'(spacing);
+            pos_inside <= tap_inside(pos + POS_W'(spacing));
           end else begin
             phase <= pass_phase;
             addr  <= pass_addr;
@@ -127,11 +136,13 @@ module eu_relay_scan
         SC_EARLY: begin
           if (spacings != space_count) begin
             spacings <= spacings + 1'b1;
-            pos      <= pos - POS_W'(spacing);
+            pos <= pos - POS_W'(spacing);
+            pos_inside <= tap_inside(pos - POS_W'(spacing));
           end else if (late_next) begin
             phase    <= SC_LATE;
             spacings <= SPACE_COUNT_W'(1);
-            pos      <= at_tap + POS_W'(spacing);
+            pos <= at_tap + POS_W'(spacing);
+            pos_inside <= tap_inside(at_tap + POS_W'(spacing));
           end else begin
             phase <= pass_phase;
             addr  <= pass_addr;
@@ -140,7 +151,8 @@ module eu_relay_scan
         SC_LATE: begin
           if (spacings != space_count) begin
             spacings <= spacings + 1'b1;
-            pos      <= pos + POS_W'(spacing);
+            pos <= pos + POS_W'(spacing);
+            pos_inside <= tap_inside(pos + POS_W'(spacing));
           end else begin
             phase <= pass_phase;
             addr  <= pass_addr;

@@ -130,9 +130,9 @@ If ``frame_end`` comes in cycle c while the unit is idle, ``relay_busy`` is
 high in cycles c and c+1, and ``relay_done`` pulses in cycle c+2 with the
 verdict and the result words. The end counts as busy in its own cycle
 because the round controller stops collecting a slot in that cycle and
-must still see the verdict coming. If a job is running, the end is held and issued as if
-``frame_end`` had come in the cycle of that job's ``relay_done``, so the
-second ``relay_done`` follows two cycles later. The unit holds one end at a
+must still see the verdict coming. If a job is running, the end is held. When that job's
+``relay_done`` pulses in cycle d, ``relay_busy`` is low in cycle d, high in
+cycle d+1, and the second ``relay_done`` pulses in cycle d+2. The unit holds one end at a
 time. The frame timer can't end a second frame while a job runs, because
 an RX is refused while the relay checker is busy.
 Result words other than the verdict are written as zero by these verdicts.
@@ -638,14 +638,19 @@ separation:
 Timing
 ------
 
-Each product takes 3 cycles, 72 for the first group and 21 for the second.
-A read costs one cycle plus the latency of the correlator's answer, and the
-next read is presented in the cycle after the answer. The instant adds at
-most 1 + 2·15 reads, 9 at reset. A verdict from ``frame_end`` takes two
-cycles. The budget of 1,500 cycles after the frame for both first paths,
-the relay checker and ranging holds at N = 60 only when the STS correlator
-answers a read in the cycle after the request, because the pass then reads
-up to 211 taps.
+Each product takes 3 cycles, 72 for the first group and 21 for the second,
+and the code weight takes up to 32 cycles from ``sts_done``. A read costs
+one cycle plus the latency of the correlator's answer, and the next read
+is presented in the cycle after the answer. An instant tap outside the
+window costs one cycle without a read. The instant adds at most 1 + 2·15
+reads, 9 at reset, to the pass. The longest job is therefore at N = 60 with
+the 256-tap window, where the pass reads up to 211 taps past the aliasing
+limit besides the early region, and with an answer one cycle after each
+request it stays near 2·(9 + 16 + 211) + 93 + 10, about 580 cycles. A
+verdict from ``frame_end`` takes two cycles. The budget of 1,500 cycles
+after the frame for both first paths, the relay checker and ranging holds
+at N = 60 only when the STS correlator answers a read in the cycle after
+the request.
 
 Reset and abort
 ---------------
