@@ -88,10 +88,13 @@ RelayResult relay_model(const RelayFrame &f, const RelayConfig &cfg, RelayTrace 
   if (sts.found) {
     if (pre_ok) {
       if (in_window(t.instant)) plan.push_back({t.instant, kAt});
-      for (unsigned k = 1; cfg.space_early && k <= cfg.space_count; k++)
-        if (in_window(int64_t(t.instant) - int64_t(k) * period)) plan.push_back({t.instant - int(k) * period, kNeighbour});
-      for (unsigned k = 1; cfg.space_late && k <= cfg.space_count; k++)
-        if (in_window(int64_t(t.instant) + int64_t(k) * period)) plan.push_back({t.instant + int(k) * period, kNeighbour});
+      for (int side : {-1, 1}) {
+        if (!(side < 0 ? cfg.space_early : cfg.space_late)) continue;
+        for (int k = 1; k <= int(cfg.space_count); k++) {
+          int64_t tap = int64_t(t.instant) + side * k * period;
+          if (in_window(tap)) plan.push_back({int(tap), kNeighbour});
+        }
+      }
     }
     for (int i = t.region_lo; i < t.region_hi; i++) plan.push_back({i, kRegion});
     for (int i = t.alias_limit + 1; i < window; i++) plan.push_back({i, kAlias});

@@ -1112,7 +1112,8 @@ void case_sts_done_ignored() {
   b.idle(3);
   b.send_fp(other.sts);
   b.idle(300);
-  if (b.done_count != count + 1) b.out.fail(std::to_string(b.done_count - count) + " relay_done for a frame end with sts_done");
+  if (b.done_count != count + 1)
+    b.out.fail(std::to_string(b.done_count - count) + " relay_done for a frame end with sts_done");
   check_words(b, relay_frame_end(true), "frame end with sts_done");
   if (b.busy()) b.out.fail("busy after a frame end with sts_done");
   report("relay.sts_done_ignored", b.out);
@@ -1428,7 +1429,8 @@ int main(int argc, char **argv) {
   case_verdict("no_sts_fp", benign, kVerdictNoStsFp, RelayConfig{}, [](RelayFrame &f) { f.sts.found = false; });
   case_verdict("no_preamble_result", benign, 1u << kCheckEarly, RelayConfig{},
                [](RelayFrame &f) { f.pre_valid = false; });
-  case_verdict("tap_read_err", benign, 1u << kCheckFpDiff | 1u << kCheckGain, RelayConfig{}, [](RelayFrame &f) { f.taps_err = true; });
+  case_verdict("tap_read_err", benign, 1u << kCheckFpDiff | 1u << kCheckGain, RelayConfig{},
+               [](RelayFrame &f) { f.taps_err = true; });
   {
     Shape s = benign;
     s.sym_samples = 64;

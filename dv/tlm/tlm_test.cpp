@@ -38,7 +38,7 @@ std::vector<uint16_t> mapped_addresses() {
       EU_REG_FP_STS_TAIL, EU_REG_RELAY_FP_DIFF, EU_REG_RELAY_PEAK,    EU_REG_RELAY_EARLY,   EU_REG_RELAY_POWER,
       EU_REG_RELAY_GAIN, EU_REG_RELAY_ALIAS,   EU_REG_RELAY_VERDICT,  EU_REG_RELAY_PRE_FP,  EU_REG_RELAY_STS_FP,
       EU_REG_STS_FP,     EU_REG_STS_FP_POWER,  EU_REG_STS_PEAK_POWER, EU_REG_STS_NOISE,     EU_REG_STS_TS_LO,
-      EU_REG_STS_TS_HI};
+      EU_REG_STS_TS_HI,  EU_REG_RELAY_SPACE,   EU_REG_RELAY_FLOOR,    EU_REG_RELAY_DEPTH};
   for (unsigned w = 0; w < EU_CODE_WORDS; ++w) list.push_back(uint16_t(EU_REG_CODE(w)));
   for (unsigned w = 0; w < EU_SFD_PATTERN_WORDS; ++w) list.push_back(uint16_t(EU_REG_SFD_PATTERN(w)));
   for (unsigned w = 0; w < EU_STS_CTR_WORDS; ++w) list.push_back(uint16_t(EU_REG_STS_CTR(w)));
@@ -57,7 +57,7 @@ const std::vector<uint16_t>& lockable_addresses() {
     for (uint16_t a = EU_REG_CODE_BASE; a <= EU_REG_SFD_PATTERN(3); a = uint16_t(a + 4)) out.push_back(a);
     for (uint16_t a = EU_REG_LOOP_CFG; a <= EU_REG_LOOP_RECIP; a = uint16_t(a + 4)) out.push_back(a);
     for (uint16_t a = EU_REG_STS_CFG; a <= EU_REG_STS_CTR(3); a = uint16_t(a + 4)) out.push_back(a);
-    for (uint16_t a = EU_REG_RELAY_FP_DIFF; a <= EU_REG_RELAY_ALIAS; a = uint16_t(a + 4)) out.push_back(a);
+    for (uint16_t a = EU_REG_RELAY_FP_DIFF; a <= EU_REG_RELAY_DEPTH; a = uint16_t(a + 4)) out.push_back(a);
     for (unsigned w = 0; w < EU_KEY_WORDS; ++w) out.push_back(uint16_t(EU_REG_KEY(w)));
     out.push_back(EU_REG_ROUND_CFG);
     return out;
