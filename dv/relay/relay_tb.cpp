@@ -841,21 +841,21 @@ void case_depth_d1(const std::string &name, const RelayConfig &cfg) {
 // and random-polarity pulses at the same advance fill the STS taps at the
 // instant and at every pulse spacing. The STS first path moves onto the
 // copy, so the first-path difference does not see it.
-RelayFrame incoherent_frame(bool spacing8, Rng &rng, double neighbour_scale = 1) {
+RelayFrame incoherent_frame(bool spacing8, Rng &rng, double neighbour_scale = 1, int lead = -1, int advance = 2) {
   Shape s;
   s.spacing8 = spacing8;
   s.pulses = 4096;
-  s.lead = spacing8 ? 110 : 60;
+  s.lead = lead >= 0 ? lead : spacing8 ? 110 : 60;
   s.frac = 0;
   RelayFrame f = make_frame(s, rng);
   int period = spacing8 ? 16 : 8;
   int window = spacing8 ? 256 : 128;
-  int copy = s.lead + s.delay - 2;
+  int copy = s.lead + s.delay - advance;
   unsigned weight = 0;
   for (int c : f.code) weight += c != 0;
   double q = double(f.acc_syms) * weight;
   f.pre.fp_power = f.pre.peak_power / 32;
-  f.pre.first_path -= 128;
+  f.pre.first_path -= 64 * advance;
   double predicted = double(f.pre.fp_power) * f.pulses * f.pulses / (q * q);
   for (int k = -window / period; k <= window / period; k++) {
     int t = copy + k * period;
@@ -867,30 +867,57 @@ RelayFrame incoherent_frame(bool spacing8, Rng &rng, double neighbour_scale = 1)
     f.taps[t].q = std::llround(amplitude * std::sin(phase));
   }
   f.sts.first_path = unsigned(64 * copy);
+  // The train fills one tap in every pulse period of the tail as well.
+  f.sts.noise += uint64_t(predicted * neighbour_scale / period);
   return f;
 }
 
 // A region clear of every pulse spacing, so that the early energy does not
-// see the pulse train
+// see the pulse train. The train's share of the tail raises the STS floor
+// so far that the depth rule at reset calls the STS too short, so DEPTH is
+// lowered to 1.0 to leave the judgement to the spacing rule.
 RelayConfig spacing_config() {
   RelayConfig cfg;
   cfg.early_len = 7;
+  cfg.depth = 16;
   return cfg;
 }
 
-void case_spacing(const std::string &name, bool spacing8) {
+void case_spacing(const std::string &name, bool spacing8, bool reset_config = false) {
   Bench b(std::hash<std::string>{}(name), 3);
   Rng rng(std::hash<std::string>{}(name) + 1);
-  RelayConfig cfg = spacing_config();
+  RelayConfig cfg = reset_config ? RelayConfig{} : spacing_config();
+  uint32_t want = reset_config ? kVerdictStsShort | 1u << kCheckGain | 1u << kCheckEarly : fails(1u << kCheckPower);
   b.write_cfg(cfg);
   for (int n = 0; n < 4; n++) {
     RelayFrame f = incoherent_frame(spacing8, rng);
     RelayResult model;
     run_frame(b, f, cfg, RunOptions{}, "frame " + std::to_string(n), &model);
-    if (model.verdict() != fails(1u << kCheckPower))
+    if (model.verdict() != want)
       b.out.fail("frame " + std::to_string(n) + ": model verdict " + hex(model.verdict()) + ", case built for " +
-                 hex(fails(1u << kCheckPower)));
+                 hex(want));
   }
+  report("relay." + name, b.out);
+}
+
+// The same attack with the copy 54 samples ahead of a genuine path at the
+// smallest lead (the window margin of 64 at reset), so that the copy's
+// instant lies less than one pulse period after the window start. No tap at
+// a whole spacing is inside the window, and the spacing rule has nothing to
+// compare, so only the depth rule keeps the frame from passing.
+void case_spacing_window_start(const std::string &name) {
+  Bench b(std::hash<std::string>{}(name), 3);
+  Rng rng(std::hash<std::string>{}(name) + 1);
+  RelayConfig cfg;
+  b.write_cfg(cfg);
+  int passes = 0;
+  for (int n = 0; n < 4; n++) {
+    RelayFrame f = incoherent_frame(true, rng, 1, 64, 54);
+    RelayResult model;
+    run_frame(b, f, cfg, RunOptions{}, "frame " + std::to_string(n), &model);
+    passes += (model.verdict() & kVerdictPass) != 0;
+  }
+  if (passes) b.out.fail(std::to_string(passes) + " of 4 frames pass in the model with the timestamp 54 samples early");
   report("relay." + name, b.out);
 }
 
@@ -1534,6 +1561,9 @@ int main(int argc, char **argv) {
   case_instant_sweep("instant_window_256", true);
   case_spacing("spacing_incoherent_d2_spacing4", false);
   case_spacing("spacing_incoherent_d2_spacing8", true);
+  case_spacing("spacing_incoherent_d2_reset_depth_spacing4", false, true);
+  case_spacing("spacing_incoherent_d2_reset_depth_spacing8", true, true);
+  case_spacing_window_start("spacing_copy_near_window_start_d2");
   case_spacing_off("spacing_off_incoherent_passes_spacing4", false);
   case_spacing_off("spacing_off_incoherent_passes_spacing8", true);
   {
