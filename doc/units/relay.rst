@@ -593,12 +593,12 @@ separation:
   region. Sixteen noise taps sum to a chi-square value with 32 degrees of
   freedom, which exceeds four times its mean with a probability far below
   10^−9.
-- MIN_PNR of 16 (12 dB). The STS floor holds the polarity sidelobe level
-  of every path in the window, so the STS peak-to-floor ratio never exceeds
-  the pulse count and stays near ``pulses`` divided by the channel's spread
-  of energy over its taps. At the shortest layouts (128 and 256 pulses) a
-  larger limit would leave most frames at low gain. The STS first-path job
-  itself keeps paths only from 2^FLOOR_MARGIN times the floor up.
+- MIN_PNR of 16 (12 dB). The STS floor holds a sidelobe level of 2 to 4
+  times the STS peak over the pulse count (first-path engine, STS sidelobe
+  floor), so the STS peak stands at most ``pulses/2`` over it, 64 at the
+  shortest layout of 128 pulses. A larger limit would leave the short
+  layouts at low gain. The STS first-path job itself keeps paths only from
+  2^FLOOR_MARGIN times the floor up.
 - ALIAS_MULT of 255 (15.9, 12 dB) and ALIAS_GUARD of 16. A noise tap
   crosses with a probability of about e^−16 (10^−7), so the at most 211
   taps that a pass reads past the limit at N = 60 give a false ALIASED in
@@ -620,14 +620,15 @@ separation:
   at a whole spacing stronger than ``16/pulses`` of the first path would
   fail a benign frame.
 - FLOOR_NOISE of 8.0 and FLOOR_SIDE of 32.0. The STS floor is the mean
-  tail power plus the sum of the window taps over the threshold divided by
-  ``2^floor(log2 pulses)``, which lies between one and two times that sum
-  over ``pulses``. The sum holds every path of the channel with the taps
-  beside its top, so a benign floor stays under 32 times the sidelobes
-  that the preamble's peak predicts while the channel holds less than
-  about eight times the peak's power in taps over the threshold, and under
-  8 times the noise when the noise dominates. A check that fails only when both limits are
-  passed keeps either source from failing a benign frame.
+  tail power plus a sidelobe level of 2 to 4 times the STS peak over the
+  pulse count. A benign STS peak lies within the power band of the
+  preamble's prediction, up to 4 times above it at reset, so the sidelobe
+  level stays under 16 times the sidelobes that the preamble's peak
+  predicts, and the tail mean stays near the noise that the preamble
+  predicts. The check fails only when both limits are passed, so neither
+  source alone fails a benign frame, and an incoherent pulse train must
+  raise the tail mean by more than 32 times the predicted sidelobes to be
+  caught here. Weaker trains are left to the spacing rule.
 - DEPTH of 32.0 (15 dB). The STS first-path job keeps a path only from
   ``2^(lev(noise) + FLOOR_MARGIN)`` up, between 8 and 16 times the floor at
   the reset margin of 4 octaves, so the preamble first path must stand at
