@@ -657,7 +657,9 @@ Reset and abort
 ---------------
 
 Reset clears the job, the held frame end, the thresholds (to their reset
-values), the results and the preamble result. A job is never dropped. The
+values), the results and the preamble result. T(B) is held from the last
+boundary and is not reset, so TS is undefined for a job before the first
+boundary. A job is never dropped. The
 STS result follows every ``sts_done`` (an abort after the STS accumulation
 no longer affects the STS job), so ``relay_busy``, which holds the register
 lock, always falls with a ``relay_done``. ``rx_abort`` is not used. A frame
