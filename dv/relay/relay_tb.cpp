@@ -691,20 +691,15 @@ void case_first_cycle() {
   Shape s;
   RelayFrame f = make_frame(s, rng);
   f.pre_valid = false;
+  b.send_boundary(f.boundary_time);
+  b.send_fp(f.pre);
   b.reset(3);
   b.set_frame(f);
   b.send_sts_done(f);
   b.idle(20);
   b.send_fp(f.sts);
-  RelayResult model = relay_model(f, defaults);
-  if (b.wait_done()) {
-    auto words = b.read_results();
-    // No boundary came since reset, and reset need not clear T(B), so the
-    // timestamp words are left out.
-    for (int n = 0; n < kRelayResultWords; n++)
-      if (words[n] != model.words[n] && n != 7 && n != 8)
-        b.out.fail("word " + std::to_string(n) + " is " + hex(words[n]) + ", model " + hex(model.words[n]));
-  }
+  // T(B) is held through reset and the preamble result is not.
+  if (b.wait_done()) check_words(b, relay_model(f, defaults), "job in the first cycle");
   report("relay.first_cycle_after_reset", b.out);
 }
 
