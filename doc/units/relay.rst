@@ -91,8 +91,8 @@ cycle before every ``relay_done``, and a result in the same cycle as a
 clear sets it.
 
 ``sts_done`` in a cycle where the unit is idle, holds no frame end and
-sees no ``frame_end`` starts a job. The unit samples ``lead``, ``pulses``, ``acc_syms``,
-``sfd_offset_hit``, ``sfd_offset``, N (``frame_cfg.sym_samples``) and the
+sees no ``frame_end`` starts a job. The unit samples ``lead``, ``pulses``,
+``acc_syms``, ``sfd_offset_hit``, ``sfd_offset``, N (``frame_cfg.sym_samples``) and the
 window size W (256 taps with ``sts_cfg.spacing8``, else 128), raises
 ``relay_busy`` and counts the code weight, which is the number of elements
 among the first L (``frame_cfg.code_len``) that are ``01`` or ``11``, four
@@ -129,12 +129,13 @@ the SFD search span, therefore ends with a verdict that does not pass.
 If ``frame_end`` comes in cycle c while the unit is idle, ``relay_busy`` is
 high in cycles c and c+1, and ``relay_done`` pulses in cycle c+2 with the
 verdict and the result words. The end counts as busy in its own cycle
-because the round controller stops collecting a slot in that cycle and
-must still see the verdict coming. If a job is running, the end is held. When that job's
-``relay_done`` pulses in cycle d, ``relay_busy`` is low in cycle d, high in
-cycle d+1, and the second ``relay_done`` pulses in cycle d+2. The unit holds one end at a
-time. The frame timer can't end a second frame while a job runs, because
-an RX is refused while the relay checker is busy.
+because the round controller stops collecting a slot in that cycle, and the
+round record then keeps the slot open for the verdict. If a job is running,
+the end is held. When that job's ``relay_done`` pulses in cycle d,
+``relay_busy`` is low in cycle d and high in cycle d+1, and the second
+``relay_done`` pulses in cycle d+2. The unit holds one end at a time. The
+frame timer can't end a second frame while a job runs, because an RX is
+refused while the relay checker is busy.
 Result words other than the verdict are written as zero by these verdicts.
 
 Times
