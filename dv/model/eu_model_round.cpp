@@ -140,15 +140,17 @@ Record round_record(const RoundSchedule& schedule, const RoundTrace& trace, int 
       record[5] = frame.pre_fp_power;
     }
     record[6] = frame.pre_noise;
-    if (frame.relay_done) {
-      if (frame.sts_fp & kFoundBit) {
-        header |= kRecordStsFpValid;
-        record[4] |= (frame.sts_fp & kIndexMask) << 16;
-      }
-      header |= kRecordVerdictValid;
-      record[7] = frame.verdict;
-      if (frame.verdict & kAliasedBit) header |= kRecordUnreliable;
+  }
+
+  // A frame that ended before its SFD still has a verdict.
+  if (frame.relay_done) {
+    if (frame.sts_fp & kFoundBit) {
+      header |= kRecordStsFpValid;
+      record[4] |= (frame.sts_fp & kIndexMask) << 16;
     }
+    header |= kRecordVerdictValid;
+    record[7] = frame.verdict;
+    if (frame.verdict & kAliasedBit) header |= kRecordUnreliable;
   }
   record[0] = header;
   return record;

@@ -52,7 +52,7 @@ struct FrameReport {
   uint32_t pre_fp = 0;  // PRE_FP as read
   uint32_t pre_fp_power = 0;
   uint32_t pre_noise = 0;
-  bool relay_done = false;  // frame with an STS whose verdict was written
+  bool relay_done = false;  // the frame's verdict was written
   uint32_t sts_fp = 0;      // STS_FP as read
   uint32_t verdict = 0;
 };

@@ -406,8 +406,9 @@ bool run_pair(const CodeBook& book, uint64_t seed, const Plan& plan, const char*
   const std::vector<Record> round_a = pop_records(a, good);
   const std::vector<Record> round_b = pop_records(b, good);
   pair.align();
+  // A frame without an STS ends with the NO_STS_FP verdict.
   const uint32_t must = EU_RECORD_OFFSET_VALID | EU_RECORD_PRE_FP_VALID | (8u << EU_RECORD_LENGTH_SHIFT) |
-                        (plan.sts ? EU_RECORD_STS_FP_VALID | EU_RECORD_VERDICT_VALID : 0);
+                        EU_RECORD_VERDICT_VALID | (plan.sts ? EU_RECORD_STS_FP_VALID : 0);
   const uint32_t checked = must | EU_RECORD_STS_FP_VALID | EU_RECORD_VERDICT_VALID | EU_RECORD_RESPONDER_MASK | EU_RECORD_MISSED | EU_RECORD_RANGING_MASK |
                            EU_RECORD_SLOT_MASK | EU_RECORD_ROUND_MASK | EU_RECORD_DS_VALID;
   if (round_a.size() != size_t(slots) || round_b.size() != 1) {
@@ -418,11 +419,15 @@ bool run_pair(const CodeBook& book, uint64_t seed, const Plan& plan, const char*
       const uint32_t expected = slot == own_slot ? must | uint32_t(slot)
                                                  : EU_RECORD_MISSED | (8u << EU_RECORD_LENGTH_SHIFT) | uint32_t(slot);
       if ((header & checked) != expected) fail(format_text("initiator slot %d header 0x%08x", slot, header));
+      if (slot == own_slot && !plan.sts && round_a[size_t(slot)].words[7] != EU_VERDICT_NO_STS_FP)
+        fail(format_text("initiator slot %d verdict 0x%08x", slot, round_a[size_t(slot)].words[7]));
       std::fprintf(stderr, "%s: round record %s\n", name, record_text(round_a[size_t(slot)]).c_str());
     }
     const uint32_t header = round_b.front().words[0];
     if ((header & checked) != (must | EU_RECORD_RESPONDER_MASK | uint32_t(own_slot)))
       fail(format_text("responder header 0x%08x", header));
+    if (!plan.sts && round_b.front().words[7] != EU_VERDICT_NO_STS_FP)
+      fail(format_text("responder verdict 0x%08x", round_b.front().words[7]));
     std::fprintf(stderr, "%s: round record %s\n", name, record_text(round_b.front()).c_str());
   }
 

@@ -275,15 +275,37 @@ void RoundRun::handle(int index, int round_index) {
   // the loop keeps tracking through the STS after the preamble CIR
   const bool has_sts = plan_.layout.sts.segs > 0;
   if (events & EU_IRQ_CIR_DONE) run.cir_pending = true;
+
+  // A frame that ended before its SFD gets the SFD_MISSING verdict alone,
+  // and the round takes it into the slot of the RX window open at the time.
+  // The schedule may have moved on by now, so the window is found from the
+  // rise of irq.
+  if ((events & EU_IRQ_RELAY_DONE) && (tw.read(EU_REG_RELAY_VERDICT) & EU_VERDICT_SFD_MISSING)) {
+    FrameReport missing;
+    missing.relay_done = true;
+    missing.verdict = EU_VERDICT_SFD_MISSING;
+    int window = -1;
+    for (const auto& open : run.windows)
+      if (open.first <= run.irq_rise) ++window;
+    if (run.responder) {
+      if (window == 0) run.trace.poll = missing;
+      else if (window == 1) run.trace.final_frame = missing;
+    } else if (window >= 0 && window < schedule.slots) {
+      run.trace.responses[size_t(window)] = missing;
+    }
+  } else if (!has_sts && (events & EU_IRQ_RELAY_DONE)) {
+    run.verdict_pending = true;
+  }
   const bool frame_complete = run.cir_pending && (has_sts ? (events & EU_IRQ_RELAY_DONE) : (events & EU_IRQ_CIR_DONE));
   if (frame_complete) {
     run.cir_pending = false;
     FrameReport frame = read_frame(index, true);
-    if (has_sts) {
+    if (has_sts || run.verdict_pending) {
       frame.relay_done = true;
       frame.sts_fp = tw.read(EU_REG_STS_FP);
       frame.verdict = tw.read(EU_REG_RELAY_VERDICT);
     }
+    run.verdict_pending = false;
     if (run.responder) {
       if (run.rx_frames == 0) run.trace.poll = frame;
       else run.trace.final_frame = frame;
@@ -405,6 +427,8 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
         if (run.windows.empty() || run.windows.back().second + 1 != cycle) run.windows.emplace_back(cycle, cycle);
         else run.windows.back().second = cycle;
       }
+      if (tw.top().irq && !run.irq_high) run.irq_rise = cycle;
+      run.irq_high = tw.top().irq;
       if (run.last_phase && !run.record_irq && tw.top().irq) {
         run.record_irq = true;
         run.record_irq_cycle = tw.node().cycle() - 1;

@@ -100,6 +100,9 @@ struct NodeRun {
   int rx_frames = 0;
   int pending_slot = -1;  // slot of the RX frame just completed
   bool cir_pending = false;
+  bool verdict_pending = false;  // a frame without an STS has its verdict ahead of CIR_DONE
+  bool irq_high = false;
+  uint64_t irq_rise = 0;  // cycle
   uint32_t events = 0;  // every interrupt seen in the round
   std::vector<std::pair<uint64_t, uint64_t>> windows;  // rx_en high, first and last cycle
   int last_index = 0;
