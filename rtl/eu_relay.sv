@@ -419,6 +419,9 @@ module eu_relay
   logic           scale_ok;
   logic           low_gain;
   logic           sts_short;
+  logic           pre_ahead;
+  logic           below_floor;  // preamble first path deeper than the STS floor allows
+  logic           below_sidelobes;
   logic           floor_high;
   logic           band_out;
   logic           neighbour_counts;
@@ -430,11 +433,12 @@ module eu_relay
   assign scale_ok = acc_syms != '0 && weight != '0 && pulses != '0;
   assign a_fp_16 = scale_shift(slot[SLOT_A_FP], EXP_W'(4));
 
-  assign sts_short = sts_ok && pre_found && (scaled_less(
-      scale_shift(slot[SLOT_D_LEVEL], EXP_W'(4)), slot[SLOT_D_LIMIT]
-  ) || scaled_less(
+  assign pre_ahead = fp_gap > $signed((REL_W + 1)'(cfg.fp_diff));
+  assign below_floor = scaled_less(scale_shift(slot[SLOT_D_LEVEL], EXP_W'(4)), slot[SLOT_D_LIMIT]);
+  assign below_sidelobes = scaled_less(
       scale_shift(slot[SLOT_D_PULSES], EXP_W'(4)), slot[SLOT_D_PEAK]
-  ));
+  );
+  assign sts_short = sts_ok && pre_found && pre_ahead && (below_floor || below_sidelobes);
   assign floor_high = scaled_less(
       slot[SLOT_R_FLOOR_NOISE], scale_shift(slot[SLOT_F_NOISE], EXP_W'(4))
   ) && scaled_less(
@@ -461,7 +465,7 @@ module eu_relay
     job_verdict.evaluated[CHECK_EARLY] = sts_ok && region_taps != '0 && !read_err;
     job_verdict.evaluated[CHECK_POWER] = sts_ok && pre_found && scale_ok && !sts_short && !read_err;
 
-    job_verdict.failed[CHECK_FP_DIFF] = fp_gap > $signed((REL_W + 1)'(cfg.fp_diff));
+    job_verdict.failed[CHECK_FP_DIFF] = pre_ahead;
     job_verdict.failed[CHECK_GAIN] =
         scaled_less(scale_shift(slot[SLOT_B_PEAK], EXP_W'(8)), slot[SLOT_R_PEAK]) || floor_high;
     job_verdict.failed[CHECK_EARLY] =

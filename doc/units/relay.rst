@@ -292,12 +292,14 @@ no gain of either front:
 
 .. code-block:: text
 
-   STS_SHORT = sts_ok and pre_ok and
+   STS_SHORT = sts_ok and pre_ok and gap > FP_DIFF and
                (D_l·2^4 < D_r  or  D_m·2^4 < D_p)
 
-which reads ``P_pre_fp/P_pre_peak < (DEPTH/16)·max(noise/P_sts_peak,
-1/pulses)``. The preamble first path then lies deeper than the STS can
-vouch for.
+The last term reads ``P_pre_fp/P_pre_peak < (DEPTH/16)·max(noise/P_sts_peak,
+1/pulses)``: the preamble first path lies deeper than the STS can vouch
+for. The rule applies only when the STS first path lies more than FP_DIFF
+after the preamble first path. A path that the STS found itself needs no
+depth, whatever its level.
 
 Tap reads and pass
 ~~~~~~~~~~~~~~~~~~
