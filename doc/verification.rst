@@ -646,7 +646,13 @@ eight-core machine shared with other builds. The run took 11 min 38 s and
      - 3,972 of 4,046 (98.2%)
      - 2,349 of 2,439 (96.3%)
 
-All 39 cover points are hit. The largest unreached parts are:
+All 39 cover points of that run are hit. The relay checker has been
+redesigned since, and its row above predates the reads at the preamble
+instant. A coverage build of ``make test-relay`` alone, with the options of
+``make coverage``, gave it 324 of 327 lines and 194 of 197 branches, the
+missed points being its three default arms, and hit its four new cover
+points (``c_sts_short``, ``c_pre_late_pass``, ``c_sfd_missing`` and
+``c_end_while_busy``). The largest unreached parts of the whole run are:
 
 - the reciprocal table of acquisition, with 58 of its 115 arms, one per code
   length, because the tests use only some code lengths
@@ -734,7 +740,7 @@ never hit.
      - the first-path difference check fails
    * - ``c_fail_peak``
      - relay checker
-     - the STS peak check fails
+     - the STS gain check fails
    * - ``c_fail_early``
      - relay checker
      - the early-energy check fails
@@ -750,6 +756,18 @@ never hit.
    * - ``c_aliased``
      - relay checker
      - a verdict with ALIASED
+   * - ``c_sts_short``
+     - relay checker
+     - a verdict with STS_SHORT
+   * - ``c_pre_late_pass``
+     - relay checker
+     - a passing verdict with PRE_LATE
+   * - ``c_sfd_missing``
+     - relay checker
+     - a verdict with SFD_MISSING
+   * - ``c_end_while_busy``
+     - relay checker
+     - a frame end while a job runs
    * - ``c_end_done``
      - round controller
      - a round ends with END 1 (done)

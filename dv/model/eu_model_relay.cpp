@@ -162,7 +162,7 @@ RelayResult relay_model(const RelayFrame &f, const RelayConfig &cfg, RelayTrace 
   bool low_gain = sts.found && scaled_less(pk, t_gain);
   bool sts_ok = sts.found && !low_gain;
   bool scale_ok = f.acc_syms != 0 && t.weight != 0 && f.pulses != 0;
-  bool sts_short = sts_ok && pre_ok &&
+  bool sts_short = sts_ok && pre_ok && gap > int64_t(cfg.fp_diff) &&
                    (scaled_less(scaled_shift(d_l, 4), d_r) || scaled_less(scaled_shift(d_m, 4), d_p));
   bool peak_low = scaled_less(scaled_shift(b_pk, 8), r_pk);
   bool floor_high = scaled_less(r_fn, scaled_shift(f_n, 4)) && scaled_less(r_fs, scaled_shift(f_s, 4));

@@ -868,13 +868,10 @@ RelayFrame incoherent_frame(bool spacing8, Rng &rng, double neighbour_scale = 1,
 }
 
 // A region clear of every pulse spacing, so that the early energy does not
-// see the pulse train. The train's share of the tail raises the STS floor
-// so far that the depth rule at reset calls the STS too short, so DEPTH is
-// lowered to 1.0 to leave the judgement to the spacing rule.
+// see the pulse train
 RelayConfig spacing_config() {
   RelayConfig cfg;
   cfg.early_len = 7;
-  cfg.depth = 16;
   return cfg;
 }
 
@@ -882,7 +879,7 @@ void case_spacing(const std::string &name, bool spacing8, bool reset_config = fa
   Bench b(std::hash<std::string>{}(name), 3);
   Rng rng(std::hash<std::string>{}(name) + 1);
   RelayConfig cfg = reset_config ? RelayConfig{} : spacing_config();
-  uint32_t want = reset_config ? kVerdictStsShort | 1u << kCheckGain | 1u << kCheckEarly : fails(1u << kCheckPower);
+  uint32_t want = fails(1u << kCheckPower);
   b.write_cfg(cfg);
   for (int n = 0; n < 4; n++) {
     RelayFrame f = incoherent_frame(spacing8, rng);
@@ -899,7 +896,8 @@ void case_spacing(const std::string &name, bool spacing8, bool reset_config = fa
 // smallest lead (the window margin of 64 at reset), so that the copy's
 // instant lies less than one pulse period after the window start. No tap at
 // a whole spacing is inside the window, and the spacing rule has nothing to
-// compare, so only the depth rule keeps the frame from passing.
+// compare. The STS first path lies on the copy, so the depth rule does not
+// apply either. The requirements forbid a pass with the timestamp advanced.
 void case_spacing_window_start(const std::string &name) {
   Bench b(std::hash<std::string>{}(name), 3);
   Rng rng(std::hash<std::string>{}(name) + 1);
@@ -1556,8 +1554,8 @@ int main(int argc, char **argv) {
   case_instant_sweep("instant_window_256", true);
   case_spacing("spacing_incoherent_d2_spacing4", false);
   case_spacing("spacing_incoherent_d2_spacing8", true);
-  case_spacing("spacing_incoherent_d2_reset_depth_spacing4", false, true);
-  case_spacing("spacing_incoherent_d2_reset_depth_spacing8", true, true);
+  case_spacing("spacing_incoherent_d2_reset_spacing4", false, true);
+  case_spacing("spacing_incoherent_d2_reset_spacing8", true, true);
   case_spacing_window_start("spacing_copy_near_window_start_d2");
   case_spacing_off("spacing_off_incoherent_passes_spacing4", false);
   case_spacing_off("spacing_off_incoherent_passes_spacing8", true);
@@ -1677,8 +1675,11 @@ int main(int argc, char **argv) {
               1u << (4 + kCheckPower));
 
     // Depth, by the STS floor and by the pulse count
+    // The depth rule applies only with the preamble first path more than
+    // FP_DIFF ahead of the STS first path.
     s = benign;
     s.snr_db = 25;
+    s.pre_shift = -200;
     RelayFrame floor_deep = make_frame(s, rng);
     floor_deep.pre.fp_power = floor_deep.pre.peak_power / 50;
     case_edge("edge_depth_floor", floor_deep, cfg, cfg_knob("DEPTH", 65535, &RelayConfig::depth), kVerdictStsShort);
@@ -1686,9 +1687,12 @@ int main(int argc, char **argv) {
               Knob{"preamble first-path power", 0, int64_t(floor_deep.pre.peak_power),
                    [](int64_t v, RelayFrame &f, RelayConfig &) { f.pre.fp_power = uint64_t(v); }},
               kVerdictStsShort);
+    case_edge("edge_depth_gap", floor_deep, cfg, cfg_knob("FP_DIFF", 4000, &RelayConfig::fp_diff),
+              kVerdictStsShort);
     s = benign;
     s.snr_db = 45;
     s.pulses = 256;
+    s.pre_shift = -200;
     RelayFrame few = make_frame(s, rng);
     few.pre.fp_power = few.pre.peak_power / 50;
     case_edge("edge_depth_pulses", few, cfg, cfg_knob("DEPTH", 65535, &RelayConfig::depth), kVerdictStsShort);
