@@ -649,10 +649,10 @@ eight-core machine shared with other builds. The run took 11 min 38 s and
 All 39 cover points of that run are hit. The relay checker has been
 redesigned since, and its row above predates the reads at the preamble
 instant. A coverage build of ``make test-relay`` alone, with the options of
-``make coverage``, gave it 324 of 327 lines and 194 of 197 branches, the
-missed points being its three default arms, and hit its four new cover
-points (``c_sts_short``, ``c_pre_late_pass``, ``c_sfd_missing`` and
-``c_end_while_busy``). The largest unreached parts of the whole run are:
+``make coverage``, gave it 325 of 325 lines and 195 of 195 branches with
+its three default arms excluded, and hit all twelve of its cover points,
+the four new ones (``c_sts_short``, ``c_pre_late_pass``, ``c_sfd_missing``
+and ``c_end_while_busy``) included. The largest unreached parts of the whole run are:
 
 - the reciprocal table of acquisition, with 58 of its 115 arms, one per code
   length, because the tests use only some code lengths
