@@ -56,6 +56,7 @@ module eu_relay_scan
   scan_phase_e                     phase;
   logic signed [        POS_W-1:0] pos;
   logic        [SPACE_COUNT_W-1:0] spacings;
+  logic                            early_inside;  // a tap of the early side lay inside the window
   logic        [  STS_TAP_IDX_W:0] addr;
   logic                            instant;
   logic                            pos_inside;
@@ -97,14 +98,16 @@ module eu_relay_scan
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      phase      <= SC_IDLE;
-      pos        <= '0;
-      pos_inside <= 1'b0;
-      spacings   <= '0;
-      addr       <= '0;
-      read_err   <= 1'b0;
+      phase        <= SC_IDLE;
+      pos          <= '0;
+      pos_inside   <= 1'b0;
+      spacings     <= '0;
+      early_inside <= 1'b0;
+      addr         <= '0;
+      read_err     <= 1'b0;
     end else if (start) begin
       read_err <= 1'b0;
+      early_inside <= 1'b0;
       pos <= at_tap;
       pos_inside <= tap_inside(at_tap);
       spacings <= SPACE_COUNT_W'(1);
@@ -134,11 +137,12 @@ module eu_relay_scan
           end
         end
         SC_EARLY: begin
+          early_inside <= early_inside || pos_inside;
           if (spacings != space_count) begin
             spacings <= spacings + 1'b1;
             pos <= pos - POS_W'(spacing);
             pos_inside <= tap_inside(pos - POS_W'(spacing));
-          end else if (late_next) begin
+          end else if (late_next || !(early_inside || pos_inside)) begin
             phase    <= SC_LATE;
             spacings <= SPACE_COUNT_W'(1);
             pos <= at_tap + POS_W'(spacing);

@@ -185,9 +185,16 @@ to SPACE_COUNT taps on each enabled side:
 .. code-block:: text
 
    early side (SPACE_EARLY = 1):  c − k·P for k = 1 .. SPACE_COUNT
-   late side  (SPACE_LATE = 1):   c + k·P for k = 1 .. SPACE_COUNT
+   late side  (SPACE_LATE = 1, or SPACE_EARLY = 1 and no tap of the
+               early side is inside the window):
+                                  c + k·P for k = 1 .. SPACE_COUNT
    P_nb   = the largest power among the taps t of those sets with in(t),
             0 when there is none
+
+An instant less than one pulse period after the window start has no early
+neighbour, and it is then judged on the late side. A benign first path
+lies near the lead ``w``, several periods into the window, so only an
+instant far ahead of the reference path takes the late side at reset.
 
 Every power is exact, ``I² + Q²`` of the 25-bit parts in 51 bits.
 
@@ -317,8 +324,8 @@ this order:
 
 1. when a preamble result with ``found`` came, the instant taps: ``c`` if
    ``in(c)``, then the early side for k = 1 up to SPACE_COUNT, then the
-   late side for k = 1 up to SPACE_COUNT, each tap only when the side is
-   enabled and ``in(t)``
+   late side for k = 1 up to SPACE_COUNT, each tap only when its side is
+   read and ``in(t)``
 2. the taps from ``region_lo`` to ``region_hi − 1``
 3. the taps from ``alias_limit + 1`` to ``W − 1``
 
