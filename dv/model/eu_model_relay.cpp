@@ -88,8 +88,13 @@ RelayResult relay_model(const RelayFrame &f, const RelayConfig &cfg, RelayTrace 
   if (sts.found) {
     if (pre_ok) {
       if (in_window(t.instant)) plan.push_back({t.instant, kAt});
+      // An instant with no early neighbour in the window is judged on the
+      // late side as well.
+      bool early_inside = false;
+      for (int k = 1; k <= int(cfg.space_count); k++) early_inside |= in_window(int64_t(t.instant) - k * period);
+      bool late = cfg.space_late || (cfg.space_early && !early_inside);
       for (int side : {-1, 1}) {
-        if (!(side < 0 ? cfg.space_early : cfg.space_late)) continue;
+        if (!(side < 0 ? cfg.space_early : late)) continue;
         for (int k = 1; k <= int(cfg.space_count); k++) {
           int64_t tap = int64_t(t.instant) + side * k * period;
           if (in_window(tap)) plan.push_back({int(tap), kNeighbour});

@@ -894,10 +894,11 @@ void case_spacing(const std::string &name, bool spacing8, bool reset_config = fa
 
 // The same attack with the copy 54 samples ahead of a genuine path at the
 // smallest lead (the window margin of 64 at reset), so that the copy's
-// instant lies less than one pulse period after the window start. No tap at
-// a whole spacing is inside the window, and the spacing rule has nothing to
-// compare. The STS first path lies on the copy, so the depth rule does not
-// apply either. The requirements forbid a pass with the timestamp advanced.
+// instant lies less than one pulse period after the window start. No tap
+// ahead of it at a whole spacing is inside the window, so the spacing rule
+// reads the late side. The STS first path lies on the copy, so neither the
+// first-path difference nor the depth rule applies, and the requirements
+// forbid a pass with the timestamp advanced.
 void case_spacing_window_start(const std::string &name) {
   Bench b(std::hash<std::string>{}(name), 3);
   Rng rng(std::hash<std::string>{}(name) + 1);
