@@ -49,7 +49,7 @@ struct RelayConfig {
 };
 
 struct RelayFrame {
-  bool pre_valid = false;  // a preamble result came since the last verdict
+  bool pre_valid = false;  // a preamble result counts for the frame
   FpResult pre;
   FpResult sts;
   uint64_t boundary_time = 0;  // T(B)

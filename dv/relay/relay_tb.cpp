@@ -525,7 +525,6 @@ struct RunOptions {
   int abort_at = -1;            // rx_abort this many cycles after the STS result
 };
 
-// Runs one frame and compares every result word with the model.
 void check_reads(Bench &b, const RelayTrace &trace, const std::string &label) {
   const auto &seen = b.job_reads();
   if (seen == trace.addresses) return;
