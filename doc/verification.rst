@@ -649,7 +649,7 @@ eight-core machine shared with other builds. The run took 11 min 38 s and
 All 39 cover points of that run are hit. The relay checker has been
 redesigned since, and its row above predates the reads at the preamble
 instant. A coverage build of ``make test-relay`` alone, with the options of
-``make coverage``, gave it 325 of 325 lines and 195 of 195 branches with
+``make coverage``, gave it 328 of 328 lines and 195 of 195 branches with
 its three default arms excluded, and hit all twelve of its cover points,
 the four new ones (``c_sts_short``, ``c_pre_late_pass``, ``c_sfd_missing``
 and ``c_end_while_busy``) included. The largest unreached parts of the whole run are:
