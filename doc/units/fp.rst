@@ -7,12 +7,15 @@ pass it forms the noise floor from a tail region, compares every tap of the
 back-search window with the threshold and keeps the peak. For the preamble
 the tail is differenced at the code element spacing, which cancels the code
 copies that an m-sequence leaves in every tap, and the threshold is held
-above the copy power that the difference reveals. A crossing that
+above the copy power that the difference reveals. For the STS the engine
+also sums the power of the window taps that cross, which sets the level of
+the polarity sidelobes that every path leaves. A crossing that
 sits just ahead of a much stronger tap is taken as a precursor sidelobe of the
 chip pulse and dropped, and every other crossing sets one bit in a map. The
 engine also keeps the octave of every window tap. When the stream has ended
 and the peak is known, a peak-relative floor clears the crossings whose octave
-lies too far below the peak, which removes code copies in the preamble CIR and
+lies too far below the peak (preamble) or too close to the noise and
+sidelobe floor (STS), which removes code copies in the preamble CIR and
 polarity sidelobes in the STS CIR. A pipelined priority encoder then picks the
 first path from the map, the engine reads a few neighbouring taps back by
 address and interpolates the path to 1/64 sample, which is one time unit.
@@ -206,6 +209,41 @@ A tap crosses when ``P(i) ≥ T``. With ``thresh_mult = 0`` the threshold is 0
 and every window tap crosses. The clamp at 2^57 only keeps the comparator 58
 bits wide. No power reaches it, so a threshold that large means no crossing.
 
+STS sidelobe floor
+~~~~~~~~~~~~~~~~~~
+
+The random pulse polarities leave a sidelobe of every STS path at each whole
+pulse spacing from it (8 or 16 samples). Its power averages ``1/M`` of the
+path's power for ``M`` pulses, and a sidelobe ahead of the first path must
+neither cross nor raise the early energy that the relay checker measures.
+The tail holds noise only, so the engine adds the sidelobe level of the
+window to it. During the stream it sums the power of every window tap that
+reaches the threshold, before the guard, and after the stream:
+
+.. code-block:: text
+
+   M     = SEGS · SEG_KCHIPS · 1024 / spacing        (pulses)
+   Sw    = sum of P(i) over window taps with P(i) ≥ T (up to 67 bits)
+   side  = floor(Sw / 2^lev(M))
+   noise = floor(sum / 2^k) + side                   (STS result)
+
+``T`` is the threshold above, formed from the tail alone, and ``lev`` is
+defined under Peak-relative floor. ``lev(M)`` is ``floor(log2 M)``, from
+7 to 17. The sum ``noise`` stays below 2^57, because a tap power is
+2^55 at most, an STS job holds at most 256 taps and ``lev(M)`` is at least
+7, so it needs no clamp. With ``thresh_mult = 0`` every window tap enters
+``Sw``.
+
+The sidelobe at a tap collects the paths at whole pulse spacings from it,
+which never hold more power than all crossing taps together. So ``side`` lies
+between ``Sw/M`` and ``2·Sw/M`` and never under the mean sidelobe power of
+any tap. A tap under ``T`` adds at most ``T/M`` to the sidelobes, which is
+why the noise taps are kept out of ``Sw``. The result's ``noise`` is
+therefore the mean power of a tap that holds no path, noise and sidelobes
+together, and the STS floor below is set above it. The threshold ``T``
+itself does not hold ``side``, because ``Sw`` is only known at the end of
+the stream.
+
 Peak
 ~~~~
 
@@ -260,26 +298,41 @@ comes from the source:
              A      = max |R(k)| over k = 1 to L − 1
              spread = largest e with A² · 2^e ≤ R(0)²
              D      = max(0, spread − floor_margin)
-   STS:      M      = SEGS · SEG_KCHIPS · 1024 / spacing   (pulses)
-             D      = max(0, lev(M) − floor_margin)
+   STS:      no distance, the floor follows the noise (see below)
 
 The floor is off when ``floor_margin`` is 0, and for the preamble also when
 ``A = 0`` (an ideal code) or before the first arm. Otherwise:
 
 .. code-block:: text
 
-   F           = min(lev(P(p)) − D, lev(T) + 15)
+   preamble:    F = min(lev(P(p)) − D, lev(T) + 15)
+   STS:         F = min(lev(noise) + floor_margin, lev(P(p)), lev(T) + 15)
    floor_ok(i) = (floor off) or F ≤ lev(T) or lev(P(i)) ≥ F
    cand(i)     = cross(i) and floor_ok(i)
+
+For the STS, ``noise`` is the result's value with the sidelobe term, and
+an empty window gives ``P(p) = 0`` and ``lev(P(p)) = 0``.
 
 A copy ``k`` elements ahead of a path holds ``(R(k)/R(0))²`` of its power,
 which is at most ``2^−spread``, so with a margin of 1 or more it never
 reaches the floor of its own path. We set the reset margin to 2 octaves,
-which leaves at least 3 dB for noise on the copy. For the STS the mean
-polarity sidelobe is ``1/M`` of the peak, and the reset margin of 4 octaves
-puts the floor 9 to 12 dB above that mean. Every tap from ``P(p)·2^−D``
-up is kept and every tap under ``P(p)·2^−(D+1)`` is dropped, so the floor
-lies 3.01·D to 3.01·(D+1) dB below the peak.
+which leaves at least 3 dB for noise on the copy. Every tap from
+``P(p)·2^−D`` up is kept and every tap under ``P(p)·2^−(D+1)`` is dropped,
+so the preamble floor lies 3.01·D to 3.01·(D+1) dB below the peak.
+
+The STS floor keeps every tap from ``2^(lev(noise) + floor_margin)`` up,
+which lies between ``2^(floor_margin − 1)`` and ``2^floor_margin`` times
+``noise``. For one clean path the crossing taps around its top hold 1.4 to
+2.2 times its top power, so at the reset margin of 4 the floor stands at
+least 11 times (10.5 dB) over the mean sidelobe of that path, and about 28
+times in the middle of its range. A sidelobe is a real Gaussian sum, so it
+stands 11 times over its mean with a probability of 9·10^−4 and 28 times
+with 10^−7. The floor also lies at least ``8·noise`` up, so where the
+sidelobes are weaker than the tail noise it stays close to the threshold
+of the reset multiple. A path is confirmed by the STS down to
+``P(p) / (2^floor_margin · noise)`` below the peak. For one clean path at
+the reset margin that is between ``M/70`` and ``M/11``, so 6 to 14 dB at
+256 pulses and 33 to 41 dB at 131,072.
 
 The peak always passes its own floor. The floor never rises more than 15
 octaves above the level of the threshold, because the engine keeps each tap
@@ -415,7 +468,7 @@ Results
    * - ``fp_power``
      - ``P(m)``
    * - ``noise``
-     - ``floor(sum / 2^k)``
+     - preamble: ``floor(sum / 2^k)``, STS: ``floor(sum / 2^k) + side``
 
 Double-precision model
 ----------------------
@@ -431,8 +484,11 @@ taps:
   ``P(i) ≥`` threshold
 - a crossing is dropped when ``s ≠ 0`` and a tap of ``G(i)`` has
   ``P(j) > 2^(s + e(d)) · P(i)``
-- the peak-relative floor follows the integer rule, with ``lev`` taken of
-  the double powers
+- for the STS, ``side`` is the sum of the double powers of the window taps
+  that reach the threshold divided by ``2^lev(M)`` (not by ``M``), and it is
+  added to ``noise`` after the threshold is formed
+- the peak-relative floor and the STS floor follow the integer rules, with
+  ``lev`` taken of the double powers
 - ``k``, ``g``, ``b``, ``ws``, the window, the peak, ``lo``, ``found``, the
   walk and ``m`` follow the integer rules above
 - the offset is ``x = (P(m + 1) − P(m − 1)) / (2·(2·P(m) − P(m − 1) −
@@ -585,11 +641,11 @@ Special cases
   direct path 20 dB down, and with a tail of 16 taps both means rest on 8
   taps each, so the threshold varies more from frame to frame than with the
   plain mean of 16.
-- The STS floor has the same limit with ``D = lev(M) − 4`` at reset. With
-  2,048 pulses (two segments of 4 kchips at spacing 4) a path is kept down
-  to 21.1 dB below the peak. A polarity sidelobe more than 9 dB over its
-  mean can still cross, which happens for a few of the sidelobes of a long
-  window.
+- The STS floor limits how far below the peak a path is confirmed, at
+  about ``10·log10(M) − 15`` dB for a clean channel at the reset margin,
+  and less where many paths add to ``Sw``. With 2,048 pulses (two segments of 4
+  kchips at spacing 4) that is about 18 dB at the reset margin. A weaker
+  direct path is lost, and the first path is reported on a later path.
 - A job with ``thresh_mult`` so high that the peak does not cross gives
   ``found = 0`` and the interpolated peak as the first path.
 - A tail that covers the whole window gives an empty window and an empty
@@ -602,7 +658,8 @@ Checker
 
 - ``job``, ``tap`` and read requests stay steady while their valid is high
   and ready is low
-- a job carries its own source in ``src`` and a size from 1 to 1,024
+- a job carries its own source in ``src`` and a size from 1 to 1,024, and
+  an STS job a size of at most 256
 - no tap index, read address or peak index reaches ``N``
 - no tail tap follows a tap outside the tail within one stream
 - every preamble tail tap but the first of the stream follows the tap before
