@@ -115,10 +115,10 @@ module eu_fp
     else lag_log2 <= '0;
   end
 
-  // PEAK-RELATIVE FLOOR DISTANCE
+  // FLOOR DISTANCE AND PULSE LEVEL
   // The preamble floor sits margin octaves under the worst code sidelobe. The
-  // STS floor sits margin octaves over the mean polarity sidelobe, 1/M of the
-  // peak for M pulses.
+  // STS floor sits margin octaves over the noise, which holds the window sum
+  // over 2^lev(M) for the polarity sidelobes of M pulses.
   localparam int unsigned SPREAD_W = 5;
   localparam int unsigned BLOCKS_W = STS_SEGS_W + STS_SEG_KCHIPS_W;
   localparam int unsigned DISTANCE_W = FP_LEVEL_W + 1;
@@ -127,6 +127,7 @@ module eu_fp
   logic                         code_ideal;
   logic        [  SPREAD_W-1:0] code_spread;
   logic        [  BLOCKS_W-1:0] sts_blocks;
+  logic        [FP_LEVEL_W-1:0] pulses_full;
   logic        [FP_LEVEL_W-1:0] pulses_level;
   logic signed [DISTANCE_W-1:0] distance_full;
   logic                         floor_on;
@@ -149,17 +150,16 @@ module eu_fp
   assign sts_blocks = BLOCKS_W'(csr.sts_cfg.segs) * BLOCKS_W'(csr.sts_cfg.seg_kchips);
 
   always_comb begin
-    pulses_level = '0;
-    for (int b = 0; b < BLOCKS_W; b++) if (sts_blocks[b]) pulses_level = FP_LEVEL_W'(b);
-    pulses_level = pulses_level + (csr.sts_cfg.spacing8 ? FP_LEVEL_W'(7) : FP_LEVEL_W'(8));
+    pulses_full = '0;
+    for (int b = 0; b < BLOCKS_W; b++) if (sts_blocks[b]) pulses_full = FP_LEVEL_W'(b);
+    pulses_full = pulses_full + (csr.sts_cfg.spacing8 ? FP_LEVEL_W'(7) : FP_LEVEL_W'(8));
   end
 
-  assign distance_full = src == CIR_STS ?
-      DISTANCE_W'(pulses_level) - DISTANCE_W'(cfg.floor_margin) :
-      DISTANCE_W'(code_spread) - DISTANCE_W'(cfg.floor_margin);
+  assign distance_full = DISTANCE_W'(code_spread) - DISTANCE_W'(cfg.floor_margin);
 
   always_ff @(posedge clk) begin
     if (state == FP_SETUP) begin
+      pulses_level <= pulses_full;
       floor_on <= cfg.floor_margin != '0 && (src == CIR_STS || (code_valid && !code_ideal));
       floor_distance <= distance_full < 0 ? '0 : FP_LEVEL_W'(distance_full);
     end
@@ -224,6 +224,8 @@ module eu_fp
       .lag_log2        (lag_log2),
       .window_start    (window_start),
       .thresh_mult     (cfg.thresh_mult),
+      .side_on         (src == CIR_STS),
+      .pulses_level    (pulses_level),
       .sidelobe_shift  (cfg.sidelobe_shift),
       .in_valid        (in_valid),
       .in_idx          (in_idx),
@@ -255,7 +257,10 @@ module eu_fp
       .clk         (clk),
       .rst_n       (rst_n),
       .floor_on    (floor_on),
+      .noise_floor (src == CIR_STS),
       .distance    (floor_distance),
+      .margin      (cfg.floor_margin),
+      .noise       (noise),
       .write       (level_valid),
       .write_slot  (level_slot),
       .write_level (level),

@@ -5,7 +5,10 @@ module eu_fp_floor
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      floor_on,
+    input  logic                      noise_floor,   // STS: margin octaves over the noise
     input  logic   [  FP_LEVEL_W-1:0] distance,      // octaves from the peak down to the floor
+    input  logic   [             3:0] margin,
+    input  power_t                    noise,
     input  logic                      write,
     input  logic   [FP_MAP_SEL_W-1:0] write_slot,
     input  logic   [  FP_LEVEL_W-1:0] write_level,
@@ -49,9 +52,19 @@ module eu_fp_floor
   // FLOOR LEVEL
   logic                    open_floor;
   rel_t                    floor_rel;
+  logic signed [GAP_W-1:0] peak_gap;
+  logic signed [GAP_W-1:0] noise_gap;
   logic signed [GAP_W-1:0] floor_gap;
 
-  assign floor_gap = GAP_W'(level_of(peak_power)) - GAP_W'(distance) - GAP_W'(thresh_level);
+  // The STS floor never rises over the peak, so the peak always passes.
+  assign peak_gap  = GAP_W'(level_of(peak_power)) - GAP_W'(thresh_level);
+  assign noise_gap = GAP_W'(level_of(noise)) + GAP_W'(margin) - GAP_W'(thresh_level);
+
+  always_comb begin
+    if (!noise_floor) floor_gap = peak_gap - GAP_W'(distance);
+    else if (noise_gap < peak_gap) floor_gap = noise_gap;
+    else floor_gap = peak_gap;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) done <= 1'b0;

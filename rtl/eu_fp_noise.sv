@@ -2,16 +2,20 @@
 module eu_fp_noise
   import eu_pkg::*;
 (
-    input  logic               clk,
-    input  logic               clear,
-    input  logic               add_valid,
-    input  logic               add_plain,    // lower tail half, plain power
-    input  power_t             add_power,
-    input  logic   [      3:0] tail_log2,    // already clamped to the CIR size
-    input  logic   [      1:0] lag_log2,     // tail difference lag, 0 for the plain mean
-    input  logic   [      7:0] thresh_mult,
-    output power_t             noise,
-    output logic   [POWER_W:0] threshold
+    input  logic                    clk,
+    input  logic                    clear,
+    input  logic                    add_valid,
+    input  logic                    add_plain,     // lower tail half, plain power
+    input  power_t                  add_power,
+    input  logic   [           3:0] tail_log2,     // already clamped to the CIR size
+    input  logic   [           1:0] lag_log2,      // tail difference lag, 0 for the plain mean
+    input  logic   [           7:0] thresh_mult,
+    input  logic                    side_on,       // STS: sum the crossing window taps
+    input  logic   [FP_LEVEL_W-1:0] pulses_level,
+    input  logic                    window_valid,
+    input  power_t                  window_power,
+    output power_t                  result_noise,
+    output logic   [     POWER_W:0] threshold
 );
 
   localparam int unsigned SUM_W = POWER_W + CIR_IDX_W;
@@ -38,8 +42,18 @@ module eu_fp_noise
   logic                  plain_carry;
   power_t                plain_addend;
 
-  assign addend       = add_valid && !add_plain ? add_power : '0;
-  assign plain_addend = add_valid && add_plain ? add_power : '0;
+  // The STS has no plain tail half, so its plain sum collects the window taps
+  // that cross for the sidelobe level.
+  assign addend = add_valid && !add_plain ? add_power : '0;
+
+  always_comb begin
+    plain_addend = '0;
+    if (side_on) begin
+      if (window_valid) plain_addend = window_power;
+    end else if (add_valid && add_plain) begin
+      plain_addend = add_power;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (clear) begin
@@ -59,36 +73,45 @@ module eu_fp_noise
   end
 
   // MEANS BY SHIFT
-  // The plain sum covers half the tail, so it is shifted one bit less.
+  // The plain sum covers half the tail, so it is shifted one bit less. The
+  // window sum of the STS is shifted by the pulse count level, at least 7,
+  // and an STS CIR of at most 256 taps keeps it within 57 bits.
+  power_t noise;
   power_t plain;
 
   always_ff @(posedge clk) begin
     noise <= POWER_W'({sum_hi, sum_lo} >> tail_log2);
-    plain <= POWER_W'({plain_hi, plain_lo} >> (tail_log2 - 1'b1));
+    plain <= POWER_W'({plain_hi, plain_lo} >> (side_on ? 5'(pulses_level) : 5'(tail_log2 - 1'b1)));
   end
 
-  // COPY POWER
+  // COPY POWER AND STS NOISE
   // The plain mean less the difference mean is the mean power of the code
-  // copies, in two halves with the borrow between them.
+  // copies, in two halves with the carry between them. For the STS the same
+  // adder forms the tail mean plus the sidelobe level.
   localparam int unsigned COPY_LO_W = POWER_W / 2;
   localparam int unsigned COPY_HI_W = POWER_W - COPY_LO_W;
 
   logic [COPY_LO_W-1:0] copy_lo;
-  logic                 copy_borrow;
+  logic                 copy_carry;
   logic [COPY_HI_W-1:0] plain_top;
-  logic [COPY_HI_W-1:0] noise_top;
+  logic [  COPY_HI_W:0] noise_top;
   logic [COPY_LO_W-1:0] copy_lo_late;
   logic [  COPY_HI_W:0] copy_hi;
+  logic [COPY_LO_W-1:0] noise_low;
+
+  // The noise is inverted for the copy difference, with the carry in set.
+  assign noise_low = side_on ? noise[COPY_LO_W-1:0] : ~noise[COPY_LO_W-1:0];
 
   always_ff @(posedge clk) begin
-    {copy_borrow, copy_lo} <= (COPY_LO_W + 1)'(plain[COPY_LO_W-1:0]) -
-        (COPY_LO_W + 1)'(noise[COPY_LO_W-1:0]);
+    {copy_carry, copy_lo} <= (COPY_LO_W + 1)'(plain[COPY_LO_W-1:0]) + (COPY_LO_W + 1)'(noise_low) +
+        (COPY_LO_W + 1)'(!side_on);
     plain_top <= plain[POWER_W-1:COPY_LO_W];
-    noise_top <= noise[POWER_W-1:COPY_LO_W];
-    copy_hi <= (COPY_HI_W + 1)'(plain_top) - (COPY_HI_W + 1)'(noise_top) -
-        (COPY_HI_W + 1)'(copy_borrow);
+    noise_top <= side_on ? {1'b0, noise[POWER_W-1:COPY_LO_W]} : ~{1'b0, noise[POWER_W-1:COPY_LO_W]};
+    copy_hi <= (COPY_HI_W + 1)'(plain_top) + noise_top + (COPY_HI_W + 1)'(copy_carry);
     copy_lo_late <= copy_lo;
   end
+
+  assign result_noise = side_on ? {copy_hi[COPY_HI_W-1:0], copy_lo_late} : noise;
 
   // No copy can stand above 2 delta times the mean copy power, and the bar
   // sits one octave higher for the error of the two means.
