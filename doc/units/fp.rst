@@ -8,8 +8,8 @@ back-search window with the threshold and keeps the peak. For the preamble
 the tail is differenced at the code element spacing, which cancels the code
 copies that an m-sequence leaves in every tap, and the threshold is held
 above the copy power that the difference reveals. For the STS the engine
-also sums the power of the window taps that cross, which sets the level of
-the polarity sidelobes that every path leaves. A crossing that
+adds the level of the polarity sidelobes, taken from the peak and the pulse
+count, to the noise after the stream. A crossing that
 sits just ahead of a much stronger tap is taken as a precursor sidelobe of the
 chip pulse and dropped, and every other crossing sets one bit in a map. The
 engine also keeps the octave of every window tap. When the stream has ended
@@ -216,33 +216,28 @@ The random pulse polarities leave a sidelobe of every STS path at each whole
 pulse spacing from it (8 or 16 samples). Its power averages ``1/M`` of the
 path's power for ``M`` pulses, and a sidelobe ahead of the first path must
 neither cross nor raise the early energy that the relay checker measures.
-The tail holds noise only, so the engine adds the sidelobe level of the
-window to it. During the stream it sums the power of every window tap that
-reaches the threshold, before the guard, and after the stream:
+The tail holds noise only, so once the peak is known the engine adds a
+sidelobe level to the tail mean:
 
 .. code-block:: text
 
    M     = SEGS · SEG_KCHIPS · 1024 / spacing        (pulses)
-   Sw    = sum of P(i) over window taps with P(i) ≥ T (up to 67 bits)
-   side  = floor(Sw / 2^lev(M))
+   side  = floor(P(p) / 2^(lev(M) − 1))              (0 for an empty window)
    noise = floor(sum / 2^k) + side                   (STS result)
 
-``T`` is the threshold above, formed from the tail alone, and ``lev`` is
-defined under Peak-relative floor. ``lev(M)`` is ``floor(log2 M)``, from
-7 to 17. The sum ``noise`` stays below 2^57, because a tap power is
-2^55 at most, an STS job holds at most 256 taps and ``lev(M)`` is at least
-7, so it needs no clamp. With ``thresh_mult = 0`` every window tap enters
-``Sw``.
+``lev`` is defined under Peak-relative floor, and ``lev(M)`` is
+``floor(log2 M)``, from 7 to 17. ``side`` lies between ``2·P(p)/M`` and
+``4·P(p)/M``. The threshold ``T`` is formed from the tail alone, because
+the peak is only known at the end of the stream.
 
-The sidelobe at a tap collects the paths at whole pulse spacings from it,
-which never hold more power than all crossing taps together. So ``side`` lies
-between ``Sw/M`` and ``2·Sw/M`` and never under the mean sidelobe power of
-any tap. A tap under ``T`` adds at most ``T/M`` to the sidelobes, which is
-why the noise taps are kept out of ``Sw``. The result's ``noise`` is
-therefore the mean power of a tap that holds no path, noise and sidelobes
-together, and the STS floor below is set above it. The threshold ``T``
-itself does not hold ``side``, because ``Sw`` is only known at the end of
-the stream.
+A tap at whole pulse spacings from several paths collects the sidelobes of
+all of them, and their powers add. The paths of one tap's residue modulo
+the spacing rarely hold more than the peak, so twice the peak covers two
+equal paths on one residue. We do not take the sum of all window taps,
+because a path spread over several taps and residues would lift the floor
+over a weak direct path that no sidelobe reaches. The result's ``noise`` is
+the mean power of a tap that holds no path, noise and sidelobes together,
+and the STS floor below is set above it.
 
 Peak
 ~~~~
@@ -322,17 +317,18 @@ so the preamble floor lies 3.01·D to 3.01·(D+1) dB below the peak.
 
 The STS floor keeps every tap from ``2^(lev(noise) + floor_margin)`` up,
 which lies between ``2^(floor_margin − 1)`` and ``2^floor_margin`` times
-``noise``. For one clean path the crossing taps around its top hold 1.4 to
-2.2 times its top power, so at the reset margin of 4 the floor stands at
-least 11 times (10.5 dB) over the mean sidelobe of that path, and about 28
-times in the middle of its range. A sidelobe is a real Gaussian sum, so it
-stands 11 times over its mean with a probability of 9·10^−4 and 28 times
-with 10^−7. The floor also lies at least ``8·noise`` up, so where the
-sidelobes are weaker than the tail noise it stays close to the threshold
-of the reset multiple. A path is confirmed by the STS down to
-``P(p) / (2^floor_margin · noise)`` below the peak. For one clean path at
-the reset margin that is between ``M/70`` and ``M/11``, so 6 to 14 dB at
-256 pulses and 33 to 41 dB at 131,072.
+``noise``. At the reset margin of 4 the floor therefore stands at least 16
+times (12 dB) over the mean sidelobe of the peak path, and about 32 times
+in the middle of its range. A sidelobe is a real Gaussian sum, so it
+stands 16 times over its mean with a probability of 6·10^−5 and 32 times
+with 10^−8. Two equal paths on one residue leave at least 8 times, with a
+probability of 5·10^−3 per sidelobe. The floor also lies at least
+``8·noise`` up, so where the sidelobes are weaker than the tail noise it
+stays close to the threshold of the reset multiple. A path is confirmed by
+the STS down to ``P(p) / (2^floor_margin · noise)`` below the peak, which
+for a clean channel at the reset margin lies between ``M/64`` and ``M/16``:
+6 to 12 dB at 256 pulses, 21 to 27 dB at 8,192 and 33 to 39 dB at
+131,072. The peak stands at most ``M/2`` over ``noise``.
 
 The peak always passes its own floor. The floor never rises more than 15
 octaves above the level of the threshold, because the engine keeps each tap
@@ -484,9 +480,8 @@ taps:
   ``P(i) ≥`` threshold
 - a crossing is dropped when ``s ≠ 0`` and a tap of ``G(i)`` has
   ``P(j) > 2^(s + e(d)) · P(i)``
-- for the STS, ``side`` is the sum of the double powers of the window taps
-  that reach the threshold divided by ``2^lev(M)`` (not by ``M``), and it is
-  added to ``noise`` after the threshold is formed
+- for the STS, ``side`` is ``P(p) / 2^(lev(M) − 1)`` (not ``2·P(p)/M``),
+  and it is added to ``noise`` after the threshold is formed
 - the peak-relative floor and the STS floor follow the integer rules, with
   ``lev`` taken of the double powers
 - ``k``, ``g``, ``b``, ``ws``, the window, the peak, ``lo``, ``found``, the
@@ -642,10 +637,11 @@ Special cases
   taps each, so the threshold varies more from frame to frame than with the
   plain mean of 16.
 - The STS floor limits how far below the peak a path is confirmed, at
-  about ``10·log10(M) − 15`` dB for a clean channel at the reset margin,
-  and less where many paths add to ``Sw``. With 2,048 pulses (two segments of 4
-  kchips at spacing 4) that is about 18 dB at the reset margin. A weaker
-  direct path is lost, and the first path is reported on a later path.
+  about ``10·log10(M) − 15`` dB for a clean channel at the reset margin.
+  With 2,048 pulses (two segments of 4 kchips at spacing 4) that is about
+  18 dB. A weaker direct path is lost, and the first path is reported on a
+  later path. Three or more strong paths on one residue can still lift a
+  sidelobe over the floor.
 - A job with ``thresh_mult`` so high that the peak does not cross gives
   ``found = 0`` and the interpolated peak as the first path.
 - A tail that covers the whole window gives an empty window and an empty
@@ -658,8 +654,7 @@ Checker
 
 - ``job``, ``tap`` and read requests stay steady while their valid is high
   and ready is low
-- a job carries its own source in ``src`` and a size from 1 to 1,024, and
-  an STS job a size of at most 256
+- a job carries its own source in ``src`` and a size from 1 to 1,024
 - no tap index, read address or peak index reaches ``N``
 - no tail tap follows a tap outside the tail within one stream
 - every preamble tail tap but the first of the stream follows the tap before
