@@ -10,10 +10,9 @@ module eu_fp_noise
     input  logic   [           3:0] tail_log2,     // already clamped to the CIR size
     input  logic   [           1:0] lag_log2,      // tail difference lag, 0 for the plain mean
     input  logic   [           7:0] thresh_mult,
-    input  logic                    side_on,       // STS: sum the crossing window taps
+    input  logic                    side_on,       // STS: add the sidelobe level of the peak
     input  logic   [FP_LEVEL_W-1:0] pulses_level,
-    input  logic                    window_valid,
-    input  power_t                  window_power,
+    input  power_t                  peak_power,    // zero for an empty window
     output power_t                  result_noise,
     output logic   [     POWER_W:0] threshold
 );
@@ -42,18 +41,8 @@ module eu_fp_noise
   logic                  plain_carry;
   power_t                plain_addend;
 
-  // The STS has no plain tail half, so its plain sum collects the window taps
-  // that cross for the sidelobe level.
-  assign addend = add_valid && !add_plain ? add_power : '0;
-
-  always_comb begin
-    plain_addend = '0;
-    if (side_on) begin
-      if (window_valid) plain_addend = window_power;
-    end else if (add_valid && add_plain) begin
-      plain_addend = add_power;
-    end
-  end
+  assign addend       = add_valid && !add_plain ? add_power : '0;
+  assign plain_addend = add_valid && add_plain ? add_power : '0;
 
   always_ff @(posedge clk) begin
     if (clear) begin
@@ -73,15 +62,22 @@ module eu_fp_noise
   end
 
   // MEANS BY SHIFT
-  // The plain sum covers half the tail, so it is shifted one bit less. The
-  // window sum of the STS is shifted by the pulse count level, at least 7,
-  // and an STS CIR of at most 256 taps keeps it within 57 bits.
-  power_t noise;
-  power_t plain;
+  // The plain sum covers half the tail, so it is shifted one bit less. For the
+  // STS the same shifter takes twice the peak power over 2^lev(M), the
+  // sidelobe level.
+  localparam int unsigned SHIFT_W = 5;
+
+  power_t               noise;
+  power_t               plain;
+  logic   [  SUM_W-1:0] shift_in;
+  logic   [SHIFT_W-1:0] shift_by;
+
+  assign shift_in = side_on ? SUM_W'(peak_power) : {plain_hi, plain_lo};
+  assign shift_by = side_on ? SHIFT_W'(pulses_level - 1'b1) : SHIFT_W'(tail_log2 - 1'b1);
 
   always_ff @(posedge clk) begin
     noise <= POWER_W'({sum_hi, sum_lo} >> tail_log2);
-    plain <= POWER_W'({plain_hi, plain_lo} >> (side_on ? 5'(pulses_level) : 5'(tail_log2 - 1'b1)));
+    plain <= POWER_W'(shift_in >> shift_by);
   end
 
   // COPY POWER AND STS NOISE

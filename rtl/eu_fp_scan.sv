@@ -12,7 +12,7 @@ module eu_fp_scan
     input logic [1:0] lag_log2,  // tail difference lag, 0 for the plain mean
     input cir_idx_t window_start,
     input logic [7:0] thresh_mult,
-    input logic side_on,  // STS: add the sidelobe level of the window to the noise
+    input logic side_on,  // STS: add the sidelobe level of the peak to the noise
     input logic [FP_LEVEL_W-1:0] pulses_level,
     input logic [3:0] sidelobe_shift,
     input logic in_valid,
@@ -265,10 +265,7 @@ module eu_fp_scan
   assign read_power_slot  = FP_SLOT_W'(power_out_tag.tap.idx);
 
   // NOISE AND THRESHOLD
-  logic   [POWER_W:0] threshold;
-  logic               cmp_valid;
-  logic               cmp_cross;
-  power_t             cmp_power;
+  logic [POWER_W:0] threshold;
 
   eu_fp_noise u_noise (
       .clk         (clk),
@@ -281,8 +278,7 @@ module eu_fp_scan
       .thresh_mult (thresh_mult),
       .side_on     (side_on),
       .pulses_level(pulses_level),
-      .window_valid(cmp_valid && cmp_cross),
-      .window_power(cmp_power),
+      .peak_power  (peak_valid ? peak_power : '0),
       .result_noise(noise),
       .threshold   (threshold)
   );
@@ -314,13 +310,16 @@ module eu_fp_scan
   // THRESHOLD COMPARE
   logic     [ CMP_W-1:0] compared;
   logic     [WIDE_W-1:0] widened;
+  logic                  cmp_valid;
   logic                  cmp_window;
   logic                  cmp_last;
   cir_idx_t              cmp_idx;
+  power_t                cmp_power;
   scaled_t               cmp_scaled;
   logic                  cmp_hi_gt;
   logic                  cmp_hi_eq;
   logic                  cmp_lo_ge;
+  logic                  cmp_cross;
 
   assign compared = CMP_W'(delayed.power);
   assign widened  = WIDE_W'(delayed.power) << sidelobe_shift;

@@ -181,11 +181,6 @@ module eu_fp_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         job_accept[s] |-> job[s].size != '0 && job[s].size <= CIR_LEN_W'(CIR_TAPS_MAX));
 
-    // The STS noise sum stays within 57 bits only up to 256 window taps.
-    a_sts_job_size :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        job_accept[s] && s == int'(CIR_STS) |-> job[s].size <= CIR_LEN_W'(STS_TAPS_MAX));
-
     a_tap_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
         tap_valid[s] && !tap_ready[s] |=> tap_valid[s] && $stable(
