@@ -322,9 +322,9 @@ times (12 dB) over the mean sidelobe of the peak path, and about 32 times
 in the middle of its range. A sidelobe is a real Gaussian sum, so it
 stands 16 times over its mean with a probability of 6·10^−5 and 32 times
 with 10^−8. Two equal paths on one residue leave at least 8 times, with a
-probability of 5·10^−3 per sidelobe. The floor also lies at least
-``8·noise`` up, so where the sidelobes are weaker than the tail noise it
-stays close to the threshold of the reset multiple. A path is confirmed by
+probability of 5·10^−3 per sidelobe. The floor also lies at least 8
+times over the tail mean, so with a ``thresh_mult`` under 128 (8.0) the
+floor, not the threshold, sets the weakest STS path. A path is confirmed by
 the STS down to ``P(p) / (2^floor_margin · noise)`` below the peak, which
 for a clean channel at the reset margin lies between ``M/64`` and ``M/16``:
 6 to 12 dB at 256 pulses, 21 to 27 dB at 8,192 and 33 to 39 dB at
