@@ -12,6 +12,8 @@ module eu_fp_scan
     input logic [1:0] lag_log2,  // tail difference lag, 0 for the plain mean
     input cir_idx_t window_start,
     input logic [7:0] thresh_mult,
+    input logic side_on,  // STS: add the sidelobe level of the peak to the noise
+    input logic [FP_LEVEL_W-1:0] pulses_level,
     input logic [3:0] sidelobe_shift,
     input logic in_valid,
     input cir_idx_t in_idx,
@@ -266,16 +268,19 @@ module eu_fp_scan
   logic [POWER_W:0] threshold;
 
   eu_fp_noise u_noise (
-      .clk        (clk),
-      .clear      (clear),
-      .add_valid  (power_valid && power_tag.tail),
-      .add_plain  (power_tag.lower),
-      .add_power  (power),
-      .tail_log2  (tail_log2),
-      .lag_log2   (lag_log2),
-      .thresh_mult(thresh_mult),
-      .noise      (noise),
-      .threshold  (threshold)
+      .clk         (clk),
+      .clear       (clear),
+      .add_valid   (power_valid && power_tag.tail),
+      .add_plain   (power_tag.lower),
+      .add_power   (power),
+      .tail_log2   (tail_log2),
+      .lag_log2    (lag_log2),
+      .thresh_mult (thresh_mult),
+      .side_on     (side_on),
+      .pulses_level(pulses_level),
+      .peak_power  (peak_valid ? peak_power : '0),
+      .result_noise(noise),
+      .threshold   (threshold)
   );
 
   // THRESHOLD DELAY
