@@ -13,6 +13,7 @@
 #include "Veu_fp_tb.h"
 #include "eu_model_fp.h"
 #include "eu_model_fp_double.h"
+#include "fp_sts_cir.h"
 #include "verilated.h"
 
 using namespace eu;
@@ -1036,6 +1037,182 @@ void case_floor_random(const std::string &name, int frames, const Settings &set,
   std::printf("    %s: %d of %d frames with a crossing from lo to p under the floor\n", name.c_str(), floored, frames);
 }
 
+// STS CIR OF RANDOM POLARITIES
+// The sidelobes come from the autocorrelation of one draw of M polarities on
+// the slot grid of the layout, so they carry the structure of a real STS.
+struct StsCase {
+  StsShape shape;
+  std::string name;
+};
+
+FpContext sts_context(const StsShape &shape) {
+  FpContext context;
+  context.sts_segs = shape.segs;
+  context.sts_kchips = shape.kchips;
+  context.sts_spacing8 = shape.spacing8;
+  return context;
+}
+
+Job polarity_sts_job(const StsShape &shape, const std::vector<StsPath> &paths, double sigma, Rng &rng) {
+  std::mt19937_64 engine(rng.next());
+  const std::vector<int8_t> polarity = random_polarities(shape.pulses(), engine);
+  Job j;
+  j.job.src = CirSource::sts;
+  j.job.size = shape.taps();
+  j.job.floor_margin = 4;
+  j.job.context = sts_context(shape);
+  j.job.cfg = FpConfig{255, 32, 0, 5, 4};
+  j.exact = sts_cir(shape, polarity_lags(shape, polarity, window_lags(shape)), paths, sigma, engine);
+  finish_job(j, rng);
+  return j;
+}
+
+std::string shape_name(const StsShape &shape) {
+  return std::to_string(shape.segs) + "x" + std::to_string(shape.kchips) + "k_s" + std::to_string(shape.spacing());
+}
+
+// Sigma per part that puts the noise `below_db` under the mean polarity
+// sidelobe of a path with peak `amplitude`
+double sigma_under_sidelobes(const StsShape &shape, double amplitude, double below_db) {
+  return amplitude / std::sqrt(2.0 * double(shape.pulses())) / std::pow(10.0, below_db / 20);
+}
+
+// A clean single path whose polarity sidelobes stand 10 dB over the noise,
+// at the shortest and longest layouts of both spacings. No sidelobe may
+// become the first path.
+void case_sts_polarity_sidelobes(const Settings &set) {
+  const std::vector<StsShape> shapes = {{1, 1, false, 0},   {2, 4, false, 1024}, {1, 64, false, 0},
+                                        {4, 128, false, 0}, {1, 1, true, 0},     {1, 64, true, 0},
+                                        {4, 128, true, 65528}};
+  Rng rng(141);
+  for (const StsShape &shape : shapes) {
+    std::vector<Job> jobs;
+    for (int n = 0; n < 24; n++) {
+      const double amp = 1 << 22;
+      const double tap = 64 + rng.range(0, shape.taps() / 2 - 24) + rng.uniform() - 0.5;
+      Job j = polarity_sts_job(shape, {{tap, std::polar(amp, 1.1 * n)}}, sigma_under_sidelobes(shape, amp, 10), rng);
+      j.truth = 64 * tap;
+      j.label = "M=" + std::to_string(shape.pulses()) + " path at " + std::to_string(tap);
+      jobs.push_back(j);
+    }
+    floor_bench("sts_polarity_sidelobes_" + shape_name(shape), jobs, set, 141, [](const Job &j, Outcome &out) {
+      const double d = j.expected.first_path - j.truth;
+      if (std::fabs(d) > 32 || !j.expected.found)
+        out.fail(j.label + ": first path " + std::to_string(d / 64) + " samples from the path");
+    });
+  }
+}
+
+// A clean single path at the per-tap SNR of the target-1 noise with 8,192
+// pulses, at sampling phases across one sample
+void case_sts_clean_path(const Settings &set) {
+  const StsShape shape{1, 64, true, 0};
+  Rng rng(143);
+  std::vector<Job> jobs;
+  for (int n = 0; n < 8; n++) {
+    const double amp = 6.0 * double(shape.pulses());
+    const double sigma = 5.4 * std::sqrt(double(shape.pulses()));
+    const double tap = 70 + n / 8.0 - 0.5 + 0.1 * rng.uniform();
+    Job j = polarity_sts_job(shape, {{tap, std::polar(amp, 0.8 * n)}}, sigma, rng);
+    j.truth = 64 * tap;
+    j.label = "path at " + std::to_string(tap);
+    jobs.push_back(j);
+  }
+  floor_bench("sts_clean_path", jobs, set, 143, [](const Job &j, Outcome &out) {
+    const double d = j.expected.first_path - j.truth;
+    if (std::fabs(d) > 8 || !j.expected.found) out.fail(j.label + ": first path " + std::to_string(d) + " units from the path");
+  });
+}
+
+// A direct path 20 dB below a reflection 6 to 12 samples later. The STS floor
+// stands 2^floor_margin times over the noise and sidelobe level, so the
+// direct path is kept at long layouts and lost at the shortest.
+void case_sts_weak_direct(const Settings &set) {
+  const std::vector<StsShape> shapes = {{1, 1, false, 0}, {2, 4, false, 1024}, {1, 64, true, 0}, {4, 128, false, 0}};
+  Rng rng(145);
+  for (const StsShape &shape : shapes) {
+    std::vector<Job> jobs;
+    for (int n = 0; n < 4; n++) {
+      const double amp = 1 << 22;
+      const double first = 70 + rng.uniform();
+      const double later = first + 6 + 2 * n + rng.uniform();
+      Job j = polarity_sts_job(shape, {{first, std::polar(amp / 10, 0.4 + n)}, {later, std::polar(amp, 1.3)}},
+                               sigma_for(amp, 45), rng);
+      j.truth = 64 * first;
+      j.label = "M=" + std::to_string(shape.pulses()) + " direct path 20 dB down, " + std::to_string(later - first) +
+                " samples ahead";
+      jobs.push_back(j);
+    }
+    floor_bench("sts_weak_direct_" + shape_name(shape), jobs, set, 145, [](const Job &j, Outcome &out) {
+      // top power of the direct path against the floor an octave either side
+      const int first = int(std::lround(j.truth / 64));
+      double top = 0;
+      for (int i = first - 1; i <= first + 1; i++) top = std::max(top, std::norm(j.exact[size_t(i)]));
+      const double floor = std::ldexp(1.0, j.trace.floor_level);
+      const double d = j.expected.first_path - j.truth;
+      if (j.trace.floor_level < 0 || top >= 2 * floor) {
+        if (std::fabs(d) > 32 || !j.expected.found)
+          out.fail(j.label + ": direct path above the floor missed by " + std::to_string(d / 64) + " samples");
+      } else if (top < floor / 2 && std::fabs(d) <= 32) {
+        out.fail(j.label + ": direct path under the floor reported");
+      }
+    });
+  }
+}
+
+// Target-1 channels on the STS CIR of 8,192 pulses: a direct path and two or
+// three reflections 2 to 30 samples later, each 20 dB below to 20 dB above it,
+// the strongest at amplitude 6 and the noise of a 64-symbol preamble at a
+// nominal 34 dB. We report the error of the first path against the direct
+// path and check the fixed-point engine against the double model.
+void case_sts_target1(const std::string &name, int frames, const Settings &set, uint64_t seed) {
+  const StsShape shape{1, 64, true, 0};
+  const int lengths[] = {31, 63, 127};
+  Rng rng(seed);
+  std::vector<Job> jobs;
+  for (int f = 0; f < frames; f++) {
+    const std::vector<int> code = table_code(lengths[f % 3]);
+    const double nonzero = double(std::count_if(code.begin(), code.end(), [](int c) { return c != 0; }));
+    const double sigma = 6.0 * std::sqrt(64.0 * nonzero / (2.0 * std::pow(10.0, 3.4)));
+    const double pulses = double(shape.pulses());
+    const double first = 64 + 2 * rng.range(0, 16) + rng.uniform() - 0.5;
+    std::vector<StsPath> paths{{first, 1.0}};
+    double strongest = 1.0;
+    for (int r = 2 + rng.range(0, 1); r > 0; r--) {
+      const double gain = std::pow(10.0, (-20 + 40 * rng.uniform()) / 20);
+      paths.push_back({first + 2 + 28 * rng.uniform(), std::polar(gain, 2 * M_PI * rng.uniform())});
+      strongest = std::max(strongest, gain);
+    }
+    const cdouble scale = std::polar(6.0 * pulses / strongest, 2 * M_PI * rng.uniform());
+    for (StsPath &path : paths) path.gain *= scale;
+    Job j = polarity_sts_job(shape, paths, sigma * std::sqrt(pulses), rng);
+    j.truth = 64 * first;
+    j.label = name + " frame " + std::to_string(f);
+    jobs.push_back(j);
+  }
+  int close = 0, late = 0;
+  double square = 0, core_square = 0, sum = 0;
+  floor_bench(name, jobs, set, seed, [&](const Job &j, Outcome &) {
+    const double d = j.reference.first_path - j.truth;
+    if (std::fabs(double(j.expected.first_path) - j.reference.first_path) <= kTenPicoseconds) close++;
+    square += d * d;
+    sum += d;
+    if (std::fabs(d) > 64) late++;
+    else core_square += d * d;
+  });
+  const int core = frames - late;
+  std::printf("    %s: double model against the direct path: mean %.2f units, RMS %.2f units (%.0f ps), %d of %d frames "
+              "more than a sample off, the rest %.2f units RMS (%.0f ps)\n",
+              name.c_str(), sum / frames, std::sqrt(square / frames), 15.65 * std::sqrt(square / frames), late, frames,
+              std::sqrt(core_square / std::max(core, 1)), 15.65 * std::sqrt(core_square / std::max(core, 1)));
+  std::printf("    %s: fixed point within 10 ps of the double model on %d of %d frames\n", name.c_str(), close, frames);
+  if (close * 100 < 98 * frames) {
+    Outcome out;
+    out.fail("fixed point within 10 ps of the double model on fewer than 98% of frames");
+    report(name + "_fixed_vs_double", out);
+  }
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1324,6 +1501,12 @@ int main(int argc, char **argv) {
   case_floor_weak_early_path(easy);
   case_floor_random("floor_random", 60, stress, 131);
 
+  // STS CIR OF RANDOM POLARITIES
+  case_sts_polarity_sidelobes(easy);
+  case_sts_clean_path(easy);
+  case_sts_weak_direct(stress);
+  case_sts_target1("sts_target1", 60, easy, 151);
+
   // SAME-CYCLE OFFERS
   {
     Rng rng(61);
@@ -1348,6 +1531,7 @@ int main(int argc, char **argv) {
     for (uint64_t s = 0; s < 16; s++)
       case_random("sweep_" + std::to_string(s), 250, s & 1, s & 2 ? stress : easy, 1000 + s, true, s & 4 ? 8 : 16);
     for (uint64_t s = 0; s < 8; s++) case_floor_random("sweep_floor_" + std::to_string(s), 200, s & 1 ? stress : easy, 2000 + s);
+    case_sts_target1("sweep_sts_target1", 500, stress, 152);
   }
 
   std::printf("fp: %d passed, %d failed\n", passed, failed);

@@ -5,12 +5,12 @@ FP_CPP := dv/fp/fp_tb.cpp dv/model/eu_model_common.cpp dv/model/eu_model_pcir.cp
   dv/model/eu_model_fp_double.cpp
 FP_BIN := $(FP_BUILD)/Veu_fp_tb
 
-$(FP_BIN): $(FP_RTL) $(FP_CHECKERS) dv/fp/eu_fp_tb.sv $(FP_CPP) $(wildcard dv/model/eu_model_*.h)
+$(FP_BIN): $(FP_RTL) $(FP_CHECKERS) dv/fp/eu_fp_tb.sv $(FP_CPP) $(wildcard dv/model/eu_model_*.h) dv/fp/fp_sts_cir.h
 	mkdir -p $(FP_BUILD)
 	$(VERILATOR) --cc --exe --build -j 2 --assert $(COVERAGE_EXE) --x-assign unique --x-initial unique \
 	  -Wno-fatal --timescale 1ns/1ps --top-module eu_fp_tb -Mdir $(FP_BUILD) -y rtl \
 	  $(FP_RTL) $(FP_CHECKERS) dv/fp/eu_fp_tb.sv $(abspath $(FP_CPP)) \
-	  -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model)" > $(FP_BUILD)/build.log 2>&1 \
+	  -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model) -I$(abspath dv/fp)" > $(FP_BUILD)/build.log 2>&1 \
 	  || { tail -40 $(FP_BUILD)/build.log; exit 1; }
 
 .PHONY: build-fp test-fp sweep-fp
