@@ -36,19 +36,15 @@ CodeSidelobe code_sidelobe(const std::vector<int> &code) {
   return c;
 }
 
+int64_t sts_pulses(const FpContext &context) {
+  return int64_t(context.sts_segs) * context.sts_kchips * (context.sts_spacing8 ? 128 : 256);
+}
+
 int floor_distance(const FpJob &job) {
-  if (job.floor_margin == 0) return -1;
-  int level = 0;
-  if (job.src == CirSource::sts) {
-    const int64_t pulses = int64_t(job.context.sts_segs) * job.context.sts_kchips * (job.context.sts_spacing8 ? 128 : 256);
-    level = power_level(pulses);
-  } else {
-    if (job.context.code.empty()) return -1;
-    const CodeSidelobe c = code_sidelobe(job.context.code);
-    if (c.worst == 0) return -1;
-    level = c.spread;
-  }
-  return std::max(0, level - int(job.floor_margin));
+  if (job.floor_margin == 0 || job.src == CirSource::sts || job.context.code.empty()) return -1;
+  const CodeSidelobe c = code_sidelobe(job.context.code);
+  if (c.worst == 0) return -1;
+  return std::max(0, c.spread - int(job.floor_margin));
 }
 
 FpWindow fp_window(const FpJob &job) {
@@ -180,6 +176,17 @@ FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trac
     }
   }
 
+  // STS SIDELOBE LEVEL
+  // The threshold comes from the tail alone, and the sidelobe term only
+  // enters the reported noise and the STS floor.
+  u128 noise_out = noise;
+  if (job.src == CirSource::sts) {
+    u128 window_sum = 0;
+    for (int i = 0; i < size; i++)
+      if (w.in_window(i, job) && p[i] >= threshold) window_sum += p[i];
+    noise_out = noise + (window_sum >> power_level(uint64_t(sts_pulses(job.context))));
+  }
+
   // SIDELOBE GUARD AND MAP
   int shift = int(job.cfg.sidelobe_shift);
   int low = w.low(peak, job);
@@ -200,13 +207,14 @@ FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trac
   }
 
   // PEAK-RELATIVE FLOOR
-  int distance = floor_distance(job);
+  const int distance = floor_distance(job);
+  const int threshold_level = power_level(threshold);
+  const int peak_level = power_level(any ? peak_power : 0);
   int floored = 0, floored_below_peak = 0, floor_level = -1;
-  if (distance >= 0) {
-    const int threshold_level = power_level(threshold);
-    floor_level = std::min(power_level(any ? peak_power : 0) - distance, threshold_level + kFloorRelMax);
-    if (floor_level <= threshold_level) floor_level = -1;
-  }
+  if (distance >= 0) floor_level = std::min(peak_level - distance, threshold_level + kFloorRelMax);
+  if (job.src == CirSource::sts && job.floor_margin != 0)
+    floor_level = std::min({power_level(noise_out) + int(job.floor_margin), peak_level, threshold_level + kFloorRelMax});
+  if (floor_level <= threshold_level) floor_level = -1;
   if (floor_level >= 0) {
     for (int i = 0; i < size; i++) {
       if (!map[i] || power_level(p[i]) >= floor_level) continue;
@@ -260,7 +268,7 @@ FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trac
   r.peak_idx = unsigned(peak);
   r.peak_power = any ? peak_power : 0;
   r.fp_power = uint64_t(power_at(m));
-  r.noise = uint64_t(noise);
+  r.noise = uint64_t(noise_out);
 
   if (trace) {
     trace->peak = peak;

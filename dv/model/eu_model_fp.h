@@ -20,8 +20,8 @@ constexpr int kFloorRelMax = 15;     // octaves above the threshold level a tap 
 // Facts the engine takes from the register block rather than from the job
 struct FpContext {
   std::vector<int> code;  // loaded preamble code, empty before the first arm
-  int sts_segs = 0;
-  int sts_kchips = 0;
+  int sts_segs = 1;  // smallest legal STS layout unless a job sets one
+  int sts_kchips = 1;
   bool sts_spacing8 = false;
   int delta_log2 = 1;  // element spacing of the loaded frame
 };
@@ -46,7 +46,11 @@ CodeSidelobe code_sidelobe(const std::vector<int> &code);
 // floor(log2 x), 0 for x = 0
 int power_level(unsigned __int128 x);
 
-// Floor distance in octaves below the peak, or -1 when the floor is off
+// STS pulses M of the layout
+int64_t sts_pulses(const FpContext &context);
+
+// Preamble floor distance in octaves below the peak, or -1 when that floor is
+// off. The STS floor follows the noise instead.
 int floor_distance(const FpJob &job);
 
 struct FpResult {

@@ -45,6 +45,15 @@ FpDoubleResult fp_double_model(const FpJob &job, const std::vector<std::complex<
     }
   }
 
+  // STS SIDELOBE LEVEL
+  auto level = [](double x) { return x < 2.0 ? 0 : int(std::floor(std::log2(x))); };
+  if (job.src == CirSource::sts) {
+    double window_sum = 0;
+    for (int i = 0; i < size; i++)
+      if (w.in_window(i, job) && power_of(i) >= threshold) window_sum += power_of(i);
+    noise += std::ldexp(window_sum, -power_level(uint64_t(sts_pulses(job.context))));
+  }
+
   // CROSSINGS WITHOUT SIDELOBES
   double ratio = std::ldexp(1.0, int(job.cfg.sidelobe_shift));
   int dropped = 0;
@@ -60,18 +69,18 @@ FpDoubleResult fp_double_model(const FpJob &job, const std::vector<std::complex<
     map[i] = !side;
   }
 
-  // PEAK-RELATIVE FLOOR, the same octave levels as the integer engine
-  auto level = [](double x) { return x < 2.0 ? 0 : int(std::floor(std::log2(x))); };
+  // PEAK-RELATIVE AND STS FLOOR, the same octave levels as the integer engine
   int distance = floor_distance(job);
-  if (distance >= 0) {
-    int floor_level = std::min(level(any ? peak_power : 0.0) - distance, level(threshold) + kFloorRelMax);
-    if (floor_level > level(threshold))
-      for (int i = 0; i < size; i++)
-        if (map[i] && level(power_of(i)) < floor_level) {
-          map[i] = false;
-          floored++;
-        }
-  }
+  int floor_level = -1;
+  if (distance >= 0) floor_level = std::min(level(any ? peak_power : 0.0) - distance, level(threshold) + kFloorRelMax);
+  if (job.src == CirSource::sts && job.floor_margin != 0)
+    floor_level = std::min({level(noise) + int(job.floor_margin), level(any ? peak_power : 0.0), level(threshold) + kFloorRelMax});
+  if (floor_level > level(threshold))
+    for (int i = 0; i < size; i++)
+      if (map[i] && level(power_of(i)) < floor_level) {
+        map[i] = false;
+        floored++;
+      }
 
   bool found = false;
   int f0 = w.search(map, peak, job, &found);
