@@ -1160,6 +1160,69 @@ void case_sts_weak_direct(const Settings &set) {
   }
 }
 
+// Explicit STS taps at the edges of the sidelobe floor with M = 256. The tail
+// (0 to 31) sets T = 2^20, the peak at 80 sets Sw and so the noise, and the
+// tap at 50 sits on either side of the floor level F.
+void case_sts_floor_edges(const Settings &set) {
+  Rng rng(147);
+  std::vector<Job> jobs;
+  std::vector<int> want;
+  auto add = [&](const std::string &label, FpConfig cfg, unsigned margin, std::vector<std::pair<int, Cplx>> marks,
+                 int f0, Cplx rest = Cplx{1, 0}) {
+    std::vector<Cplx> taps(128, rest);
+    for (int i = 0; i < 32; i++) taps[size_t(i)] = Cplx{1024, 0};
+    for (auto &[index, value] : marks) taps[size_t(index)] = value;
+    Job j = explicit_job(CirSource::sts, 128, cfg, taps, rng);
+    j.job.floor_margin = margin;
+    finish_job(j, rng);
+    j.label = label;
+    jobs.push_back(j);
+    want.push_back(f0);
+  };
+  const FpConfig cfg{16, 40, 0, 5, 4};
+  const Cplx peak40{1 << 20, 0};
+  const Cplx peak30{(1 << 15) + 100, 0};
+
+  // F = min(lev(2^20 + 2^32) + 2, 40, 35) = 34
+  add("tap at 2^F kept", cfg, 2, {{80, peak40}, {50, {1 << 17, 0}}}, 50);
+  add("tap one level under F dropped", cfg, 2, {{80, peak40}, {50, {(1 << 17) - 1, 0}}}, 80);
+
+  // F = min(37, 40, 35) = 35, held by lev(T) + 15
+  add("floor capped at lev(T) + 15", cfg, 5, {{80, peak40}, {50, {196608, 0}}}, 50);
+  add("under the cap dropped", cfg, 5, {{80, peak40}, {50, {185000, 0}}}, 80);
+
+  // F = min(lev(2^20 + 2^23) + 15, 30, 35) = 30, held by the peak level
+  add("floor at the peak level keeps a tap of that level", cfg, 15, {{80, peak30}, {50, {1 << 15, 0}}}, 50);
+  add("floor at the peak level drops a lower tap", cfg, 15, {{80, peak30}, {50, {(1 << 15) - 1, 0}}}, 80);
+
+  // margin 0 turns the floor off
+  add("floor off", cfg, 0, {{80, peak40}, {50, {2048, 0}}}, 50);
+
+  // With a zero multiple every window tap crosses and enters Sw, and the
+  // floor stops at lev(T) + 15 = 15, so the first window tap from lo is kept.
+  FpConfig zero = cfg;
+  zero.thresh_mult = 0;
+  add("zero multiple, every window tap in Sw", zero, 1, {{80, peak40}, {50, {1 << 18, 1 << 17}}}, 40, Cplx{1 << 18, 0});
+
+  for (size_t n = 0; n < jobs.size(); n++) jobs[n].truth = 64.0 * want[n];
+  case_directed("sts_floor_edges", jobs, set, 147, [](const Job &j, Outcome &out) {
+    if (j.trace.crossing != int(j.truth / 64))
+      out.fail(j.label + ": model f0 " + std::to_string(j.trace.crossing) + ", expected " + std::to_string(int(j.truth / 64)) +
+               " (floor level " + std::to_string(j.trace.floor_level) + ")");
+
+    // noise = tail mean + floor(Sw / 2^8), with Sw over the window taps at or above T
+    const uint64_t threshold = j.job.cfg.thresh_mult == 0 ? 0 : uint64_t(1) << 20;
+    unsigned __int128 window_sum = 0;
+    for (int i = 32; i < 128; i++) {
+      const uint64_t power = uint64_t(j.taps[size_t(i)].i * j.taps[size_t(i)].i + j.taps[size_t(i)].q * j.taps[size_t(i)].q);
+      if (power >= threshold) window_sum += power;
+    }
+    const uint64_t noise = (uint64_t(1) << 20) + uint64_t(window_sum >> 8);
+    if (j.expected.noise != noise)
+      out.fail(j.label + ": noise " + std::to_string(j.expected.noise) + ", expected " + std::to_string(noise));
+  });
+}
+
 // Target-1 channels on the STS CIR of 8,192 pulses: a direct path and two or
 // three reflections 2 to 30 samples later, each 20 dB below to 20 dB above it,
 // the strongest at amplitude 6 and the noise of a 64-symbol preamble at a
@@ -1505,6 +1568,7 @@ int main(int argc, char **argv) {
   case_sts_polarity_sidelobes(easy);
   case_sts_clean_path(easy);
   case_sts_weak_direct(stress);
+  case_sts_floor_edges(easy);
   case_sts_target1("sts_target1", 60, easy, 151);
 
   // SAME-CYCLE OFFERS
