@@ -1253,27 +1253,38 @@ void case_sts_target1(const std::string &name, int frames, const Settings &set, 
     j.label = name + " frame " + std::to_string(f);
     jobs.push_back(j);
   }
-  int close = 0, late = 0;
+  int close = 0, late = 0, floored = 0, walked = 0;
   double square = 0, core_square = 0, sum = 0;
   floor_bench(name, jobs, set, seed, [&](const Job &j, Outcome &) {
     const double d = j.reference.first_path - j.truth;
     if (std::fabs(double(j.expected.first_path) - j.reference.first_path) <= kTenPicoseconds) close++;
     square += d * d;
     sum += d;
-    if (std::fabs(d) > 64) late++;
-    else core_square += d * d;
+    if (std::fabs(d) <= 64) {
+      core_square += d * d;
+      return;
+    }
+    late++;
+
+    // why the direct path was missed, from the model's trace
+    const int first = int(std::lround(j.truth / 64));
+    double top = 0;
+    for (int i = first - 1; i <= first + 1; i++) top = std::max(top, std::norm(j.exact[size_t(i)]));
+    if (j.trace.floor_level >= 0 && power_level(uint64_t(top)) < j.trace.floor_level) floored++;
+    else if (std::abs(j.trace.crossing - first) <= 1) walked++;
   });
   const int core = frames - late;
   std::printf("    %s: double model against the direct path: mean %.2f units, RMS %.2f units (%.0f ps), %d of %d frames "
               "more than a sample off, the rest %.2f units RMS (%.0f ps)\n",
               name.c_str(), sum / frames, std::sqrt(square / frames), 15.65 * std::sqrt(square / frames), late, frames,
               std::sqrt(core_square / std::max(core, 1)), 15.65 * std::sqrt(core_square / std::max(core, 1)));
+  std::printf("    %s: of those, %d with the direct path under the floor, %d crossing on it and walking to a later "
+              "top, %d crossing elsewhere (guard or threshold)\n",
+              name.c_str(), floored, walked, late - floored - walked);
   std::printf("    %s: fixed point within 10 ps of the double model on %d of %d frames\n", name.c_str(), close, frames);
-  if (close * 100 < 98 * frames) {
-    Outcome out;
-    out.fail("fixed point within 10 ps of the double model on fewer than 98% of frames");
-    report(name + "_fixed_vs_double", out);
-  }
+  Outcome out;
+  if (close * 100 < 98 * frames) out.fail("fixed point within 10 ps of the double model on fewer than 98% of frames");
+  report(name + "_fixed_vs_double", out);
 }
 
 }  // namespace
