@@ -1040,11 +1040,6 @@ void case_floor_random(const std::string &name, int frames, const Settings &set,
 // STS CIR OF RANDOM POLARITIES
 // The sidelobes come from the autocorrelation of one draw of M polarities on
 // the slot grid of the layout, so they carry the structure of a real STS.
-struct StsCase {
-  StsShape shape;
-  std::string name;
-};
-
 FpContext sts_context(const StsShape &shape) {
   FpContext context;
   context.sts_segs = shape.segs;
@@ -1161,8 +1156,8 @@ void case_sts_weak_direct(const Settings &set) {
 }
 
 // Explicit STS taps at the edges of the sidelobe floor with M = 256. The tail
-// (0 to 31) sets T = 2^20, the peak at 80 sets Sw and so the noise, and the
-// tap at 50 sits on either side of the floor level F.
+// (0 to 31) sets T = 2^20, the peak at 80 sets the sidelobe level P(p)/2^7 and
+// so the noise, and the tap at 50 sits on either side of the floor level F.
 void case_sts_floor_edges(const Settings &set) {
   Rng rng(147);
   std::vector<Job> jobs;
@@ -1183,11 +1178,11 @@ void case_sts_floor_edges(const Settings &set) {
   const Cplx peak40{1 << 20, 0};
   const Cplx peak30{(1 << 15) + 100, 0};
 
-  // F = min(lev(2^20 + 2^32) + 2, 40, 35) = 34
-  add("tap at 2^F kept", cfg, 2, {{80, peak40}, {50, {1 << 17, 0}}}, 50);
-  add("tap one level under F dropped", cfg, 2, {{80, peak40}, {50, {(1 << 17) - 1, 0}}}, 80);
+  // F = min(lev(2^20 + 2^33) + 1, 40, 35) = 34
+  add("tap at 2^F kept", cfg, 1, {{80, peak40}, {50, {1 << 17, 0}}}, 50);
+  add("tap one level under F dropped", cfg, 1, {{80, peak40}, {50, {(1 << 17) - 1, 0}}}, 80);
 
-  // F = min(37, 40, 35) = 35, held by lev(T) + 15
+  // F = min(38, 40, 35) = 35, held by lev(T) + 15
   add("floor capped at lev(T) + 15", cfg, 5, {{80, peak40}, {50, {196608, 0}}}, 50);
   add("under the cap dropped", cfg, 5, {{80, peak40}, {50, {185000, 0}}}, 80);
 
@@ -1198,11 +1193,11 @@ void case_sts_floor_edges(const Settings &set) {
   // margin 0 turns the floor off
   add("floor off", cfg, 0, {{80, peak40}, {50, {2048, 0}}}, 50);
 
-  // With a zero multiple every window tap crosses and enters Sw, and the
-  // floor stops at lev(T) + 15 = 15, so the first window tap from lo is kept.
+  // With a zero multiple every window tap crosses and the floor stops at
+  // lev(T) + 15 = 15, so the first window tap from lo is kept.
   FpConfig zero = cfg;
   zero.thresh_mult = 0;
-  add("zero multiple, every window tap in Sw", zero, 1, {{80, peak40}, {50, {1 << 18, 1 << 17}}}, 40, Cplx{1 << 18, 0});
+  add("zero multiple, floor at lev(T) + 15", zero, 1, {{80, peak40}, {50, {1 << 18, 1 << 17}}}, 40, Cplx{1 << 18, 0});
 
   for (size_t n = 0; n < jobs.size(); n++) jobs[n].truth = 64.0 * want[n];
   case_directed("sts_floor_edges", jobs, set, 147, [](const Job &j, Outcome &out) {
@@ -1210,14 +1205,11 @@ void case_sts_floor_edges(const Settings &set) {
       out.fail(j.label + ": model f0 " + std::to_string(j.trace.crossing) + ", expected " + std::to_string(int(j.truth / 64)) +
                " (floor level " + std::to_string(j.trace.floor_level) + ")");
 
-    // noise = tail mean + floor(Sw / 2^8), with Sw over the window taps at or above T
-    const uint64_t threshold = j.job.cfg.thresh_mult == 0 ? 0 : uint64_t(1) << 20;
-    unsigned __int128 window_sum = 0;
-    for (int i = 32; i < 128; i++) {
-      const uint64_t power = uint64_t(j.taps[size_t(i)].i * j.taps[size_t(i)].i + j.taps[size_t(i)].q * j.taps[size_t(i)].q);
-      if (power >= threshold) window_sum += power;
-    }
-    const uint64_t noise = (uint64_t(1) << 20) + uint64_t(window_sum >> 8);
+    // noise = tail mean + floor(P(p) / 2^7)
+    uint64_t peak = 0;
+    for (int i = 32; i < 128; i++)
+      peak = std::max(peak, uint64_t(j.taps[size_t(i)].i * j.taps[size_t(i)].i + j.taps[size_t(i)].q * j.taps[size_t(i)].q));
+    const uint64_t noise = (uint64_t(1) << 20) + (peak >> 7);
     if (j.expected.noise != noise)
       out.fail(j.label + ": noise " + std::to_string(j.expected.noise) + ", expected " + std::to_string(noise));
   });

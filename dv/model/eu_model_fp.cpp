@@ -181,10 +181,8 @@ FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trac
   // enters the reported noise and the STS floor.
   u128 noise_out = noise;
   if (job.src == CirSource::sts) {
-    u128 window_sum = 0;
-    for (int i = 0; i < size; i++)
-      if (w.in_window(i, job) && p[i] >= threshold) window_sum += p[i];
-    noise_out = noise + (window_sum >> power_level(uint64_t(sts_pulses(job.context))));
+    const int shift = std::max(0, power_level(uint64_t(sts_pulses(job.context))) - 1);
+    noise_out = noise + ((any ? u128(peak_power) : 0) >> shift);
   }
 
   // SIDELOBE GUARD AND MAP

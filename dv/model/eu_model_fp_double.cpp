@@ -47,12 +47,8 @@ FpDoubleResult fp_double_model(const FpJob &job, const std::vector<std::complex<
 
   // STS SIDELOBE LEVEL
   auto level = [](double x) { return x < 2.0 ? 0 : int(std::floor(std::log2(x))); };
-  if (job.src == CirSource::sts) {
-    double window_sum = 0;
-    for (int i = 0; i < size; i++)
-      if (w.in_window(i, job) && power_of(i) >= threshold) window_sum += power_of(i);
-    noise += std::ldexp(window_sum, -power_level(uint64_t(sts_pulses(job.context))));
-  }
+  if (job.src == CirSource::sts)
+    noise += std::ldexp(any ? peak_power : 0.0, 1 - power_level(uint64_t(sts_pulses(job.context))));
 
   // CROSSINGS WITHOUT SIDELOBES
   double ratio = std::ldexp(1.0, int(job.cfg.sidelobe_shift));
