@@ -1098,6 +1098,32 @@ void case_sts_polarity_sidelobes(const Settings &set) {
   }
 }
 
+// Two equal paths one pulse spacing apart, so their sidelobes ahead of the
+// first one add on the same taps, at high peak-to-noise
+void case_sts_paths_on_one_residue(const Settings &set) {
+  const std::vector<StsShape> shapes = {{1, 1, false, 0}, {1, 64, true, 0}, {4, 128, false, 0}};
+  Rng rng(149);
+  for (const StsShape &shape : shapes) {
+    const int period = 2 * shape.spacing();
+    std::vector<Job> jobs;
+    for (int n = 0; n < 24; n++) {
+      const double amp = 1 << 22;
+      const double tap = shape.taps() / 2 + rng.uniform() - 0.5;
+      Job j = polarity_sts_job(shape, {{tap, std::polar(amp, 0.3 * n)}, {tap + period, std::polar(amp, 2.1 + 0.7 * n)}},
+                               sigma_under_sidelobes(shape, amp, 10), rng);
+      j.truth = 64 * tap;
+      j.label = "M=" + std::to_string(shape.pulses()) + " paths at " + std::to_string(tap) + " and " +
+                std::to_string(tap + period);
+      jobs.push_back(j);
+    }
+    floor_bench("sts_paths_on_one_residue_" + shape_name(shape), jobs, set, 149, [](const Job &j, Outcome &out) {
+      const double d = j.expected.first_path - j.truth;
+      if (std::fabs(d) > 32 || !j.expected.found)
+        out.fail(j.label + ": first path " + std::to_string(d / 64) + " samples from the first path");
+    });
+  }
+}
+
 // A clean single path at the per-tap SNR of the target-1 noise with 8,192
 // pulses, at sampling phases across one sample
 void case_sts_clean_path(const Settings &set) {
@@ -1569,6 +1595,7 @@ int main(int argc, char **argv) {
 
   // STS CIR OF RANDOM POLARITIES
   case_sts_polarity_sidelobes(easy);
+  case_sts_paths_on_one_residue(easy);
   case_sts_clean_path(easy);
   case_sts_weak_direct(stress);
   case_sts_floor_edges(easy);
