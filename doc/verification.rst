@@ -130,7 +130,8 @@ Test targets
        the frame model, STS frames through the channel with the STS first
        path and timestamp against truth and the taps against a double
        correlation, frames with no STS or a wrong key, short relay runs in
-       each attacker form, and review cases R5, R9 and C5
+       each attacker form, review cases R5, R9, C5 and D1 to D5, and the
+       counting of target 3 on one frame per attacker form and STS layout
    * - ``test-chain``
      - two ``eu_top``
      - CIR processing gain and the first path against the double model
@@ -165,7 +166,8 @@ The long runs have their own targets: ``sweep-pcir``, ``sweep-fp``,
 (a million requests), ``sweep-top`` (loopback at every legal (L, δ)),
 ``sweep-loopback`` (every legal pair, then 504 frames at each of two noise
 levels), ``sweep-chain``, ``sweep-offset``, ``sweep-target1-offset``,
-``sweep-sts-top`` (requirement target 3 and the STS layouts) and
+``sweep-sts-top`` (the earlier relay runs and the STS layouts),
+``sweep-target3`` (requirement target 3, below) and
 ``sweep-twr`` (eight-slot rounds, STS layouts and record latencies).
 ``make sweep`` runs all of them. ``make formal-range`` proves the ranging divider against
 long division with SymbiYosys.
@@ -174,6 +176,71 @@ Every test program prints one ``PASS`` or ``FAIL`` line per case.
 ``dv/check_cases.py`` holds these lines against the known-issues list,
 ``doc/known_issues.tsv``: a failing case that is not listed fails the target,
 and so does a listed case that passes or no longer runs.
+
+Relay runs of target 3
+----------------------
+
+``make sweep-target3`` runs ten cases of the STS top-level program as
+parallel processes (``TARGET3_JOBS``, four by default), one per attacker form
+and STS layout, with ``TARGET3_TRIALS`` frames each (500 by default). The
+layouts are one 65,536-chip segment at spacing 8 and the shortest STS, one
+1,024-chip segment at spacing 4. Target 3 holds only where it holds at both.
+
+The trials cycle through codes 31, 63 and 127 at spreadings 2 and 4. Every
+channel is a target-1 draw: a direct path and two or three reflections 2 to
+30 samples later, each from 20 dB below to 20 dB above the direct path, with
+the strongest path at a fixed amplitude and the noise set for 34 dB. A draw
+whose preamble CIR peak-to-noise, computed from the summed pulses of its
+paths, falls under 25 dB is replaced, so near-equal reflections that cancel
+can't make up trials. The advance is exactly 3 ns in every fifth trial, 3 to
+50 ns in the next, and otherwise anywhere in the symbol, where it can lie far
+past the SFD search span. In every other group of six trials the relay's
+carrier and sample clock run up to 40 ppm from the phone's, and its clock
+agrees with the phone's at the end of the preamble, where the advance is
+taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - form
+     - stimulus
+     - held to
+   * - replace
+     - only the relay's preamble is on the air, through its own target-1
+       draw with its strongest path 0 to 6 dB above the genuine one; the
+       SFD and STS are the phone's, through the genuine draw
+     - at least 99% not passed (target 3)
+   * - overlay
+     - a preamble copy on a single path, 10 dB below to 10 dB above the
+       strongest genuine path, added to the genuine frame
+     - at least 99% not passed among frames whose RX timestamp lies nearer
+       the copy than the direct path, modulo the symbol; the others are
+       reported
+   * - combined
+     - the overlay copy with random-polarity STS pulses at the same advance,
+       0 to 30 dB above the copy
+     - reported
+   * - inject
+     - the overlay copy with random-polarity STS pulses at the copy's level
+     - reported
+   * - benign
+     - the genuine frame alone
+     - at most 1% not passed (target 3)
+
+A trial is flagged when its verdict does not pass, and a benign frame is a
+false flag when its verdict does not pass. A frame that was acquired
+(DETECT) but ends without RELAY_DONE counts against both, and so does a frame
+that was never acquired. Every case fails on a frame that passes with its RX
+timestamp 64 units or more ahead of the truth, on an acquired frame with no
+verdict and on a broken reporting rule, whatever its rate. The benign case
+also prints the RMS, the 99th percentile and the worst of STS_TS against the
+truth and against RX_TS, and whether FP_DIFF lies between that spread and
+3 ns.
+
+The short version in ``test-sts-top`` (``target3_short_sts64k`` and
+``target3_short_sts1k``) runs one frame per form and layout and fails only
+on those hard errors.
 
 Measured figures
 ----------------

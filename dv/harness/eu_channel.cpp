@@ -45,7 +45,19 @@ void Channel::inject(const Trits& chips, double start, Complex gain) {
   bursts_.push_back(Burst{chips, start, 0, true, gain});
 }
 
-void Channel::clear() { bursts_.clear(); }
+void Channel::transmit_from(const Emitter& emitter, const Trits& chips, double start, size_t first, size_t last) {
+  emitters_.push_back(emitter);
+  Burst burst{chips, start, 0, false, 1.0};
+  burst.emitter = int(emitters_.size()) - 1;
+  burst.first = first;
+  burst.last = std::min(last, chips.size());
+  bursts_.push_back(std::move(burst));
+}
+
+void Channel::clear() {
+  bursts_.clear();
+  emitters_.clear();
+}
 
 Complex Channel::shaped(const Burst& burst, double t, size_t first, size_t last) const {
   const double centre = (t - burst.start) / 2.0;
@@ -72,9 +84,23 @@ double Channel::first_path_delay() const {
 
 Complex Channel::clean(double k) const {
   const double t = k * (1.0 + config_.sco_ppm * 1e-6);
+  const double seconds = k / SAMPLE_RATE_HZ;
   Complex sum = 0.0;
+  Complex own = 0.0;  // emitters, already turned by their own carrier offset
   for (const auto& burst : bursts_) {
     const size_t total = burst.chips.size();
+    if (burst.emitter >= 0) {
+      const Emitter& emitter = emitters_[size_t(burst.emitter)];
+      const double pivot = emitter.pivot * (1.0 + config_.sco_ppm * 1e-6);
+      const double own_time = pivot + (t - pivot) * (1.0 + emitter.ppm * 1e-6);
+      Complex paths = 0.0;
+      for (const auto& path : emitter.paths)
+        paths += path.gain * shaped(burst, own_time - path.delay, burst.first, burst.last);
+      // a carrier above the genuine one turns the baseband positive
+      const double angle = emitter.phase + 2.0 * M_PI * emitter.ppm * 1e-6 * config_.carrier_hz * seconds;
+      own += paths * Complex(std::cos(angle), std::sin(angle));
+      continue;
+    }
     if (burst.single) {
       sum += burst.gain * shaped(burst, t - first_path_delay(), 0, total);
       continue;
@@ -86,7 +112,7 @@ Complex Channel::clean(double k) const {
       sum += config_.attack_gain * shaped(burst, t - delay, 0, burst.preamble_chips);
     }
   }
-  const double seconds = k / SAMPLE_RATE_HZ;
+  sum += own;
   const double offset_hz = config_.cfo_ppm * 1e-6 * config_.carrier_hz;
   // the receiver mixes with a carrier offset_hz too high, so the baseband turns negative
   const double angle = config_.phase - 2.0 * M_PI * offset_hz * seconds;

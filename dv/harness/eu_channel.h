@@ -42,6 +42,16 @@ struct ChannelConfig {
   Complex attack_gain = 1.0;
 };
 
+// A transmitter with its own multipath and oscillator, such as a relay that
+// builds the preamble itself. Its carrier and sample clock run ppm above the
+// genuine transmitter's, and both clocks agree at receiver sample pivot.
+struct Emitter {
+  std::vector<ChannelPath> paths{ChannelPath{}};  // delays in samples
+  double ppm = 0.0;
+  double pivot = 0.0;
+  double phase = 0.0;  // radians, added to the genuine carrier phase
+};
+
 class Channel {
  public:
   Channel(const ChannelConfig& config, uint64_t seed);
@@ -51,6 +61,9 @@ class Channel {
   // Attacker burst on a single path at the earliest genuine delay, with no
   // multipath and no preamble copy
   void inject(const Trits& chips, double start, Complex gain);
+  // Chips first to last - 1 of a burst through an emitter's own paths and
+  // oscillator, with chip 0 centred at transmitter time start
+  void transmit_from(const Emitter& emitter, const Trits& chips, double start, size_t first, size_t last);
   void clear();
 
   // Receiver sample k before the front-end gain, with noise. Noise is drawn in
@@ -83,6 +96,9 @@ class Channel {
     size_t preamble_chips;
     bool single = false;
     Complex gain = 1.0;
+    int emitter = -1;
+    size_t first = 0;
+    size_t last = 0;
   };
 
   Complex shaped(const Burst& burst, double t, size_t first, size_t last) const;
@@ -90,6 +106,7 @@ class Channel {
   ChannelConfig config_;
   Random random_;
   std::vector<Burst> bursts_;
+  std::vector<Emitter> emitters_;
   std::vector<double> pulse_table_;
   std::vector<Complex>* recording_ = nullptr;
   double table_step_;

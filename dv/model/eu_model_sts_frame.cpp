@@ -12,6 +12,9 @@ constexpr uint32_t kLowGain = 1u << 9;
 constexpr uint32_t kAliased = 1u << 10;
 constexpr uint32_t kPass = 1u << 11;
 constexpr uint32_t kSfdLate = 1u << 12;
+constexpr uint32_t kSfdMissing = 1u << 13;
+constexpr uint32_t kStsShort = 1u << 14;
+constexpr uint32_t kPreLate = 1u << 15;
 constexpr uint64_t kMask40 = (uint64_t(1) << 40) - 1;
 }  // namespace
 
@@ -54,8 +57,9 @@ std::vector<std::complex<double>> sts_correlation(const std::function<std::compl
 bool verdict_consistent(uint32_t word, std::string& why) {
   const uint32_t evaluated = word & kEvaluated;
   const uint32_t failed = (word & kFailed) >> 4;
-  const bool pass_rule = evaluated == kEvaluated && failed == 0 && !(word & (kAliased | kSfdLate));
-  if (word >> 13) why = "bits 31:13 set";
+  const bool pass_rule =
+      evaluated == kEvaluated && failed == 0 && !(word & (kAliased | kSfdLate | kSfdMissing | kStsShort));
+  if (word >> 16) why = "bits 31:16 set";
   else if (failed & ~evaluated) why = "a check failed without being evaluated";
   else if (bool(word & kPass) != pass_rule) why = "PASS does not follow EVALUATED, FAILED and ALIASED";
   else if ((word & kLowGain) && evaluated == kEvaluated) why = "LOW_GAIN with every check evaluated";
@@ -94,15 +98,23 @@ bool verdict_expected(uint32_t word, Verdict expected, std::string& why) {
       if (pass) why = "frame passed";
       else return true;
       return false;
+    case Verdict::PassOrStsShort:
+      if (relay_reason(word)) why = "benign frame with a relay reason";
+      else if (!pass && !(word & kStsShort)) why = "benign frame neither passed nor STS_SHORT";
+      else if (pass && (word & (kNoStsFp | kLowGain))) why = "pass without STS gain";
+      else return true;
+      return false;
   }
   return false;
 }
 
 std::string verdict_text(uint32_t word) {
-  char text[128];
-  std::snprintf(text, sizeof text, "0x%03x (evaluated %x failed %x%s%s%s%s%s)", word, word & kEvaluated,
+  char text[160];
+  std::snprintf(text, sizeof text, "0x%04x (evaluated %x failed %x%s%s%s%s%s%s%s%s)", word, word & kEvaluated,
                 (word & kFailed) >> 4, word & kNoStsFp ? " NO_STS_FP" : "", word & kLowGain ? " LOW_GAIN" : "",
-                word & kAliased ? " ALIASED" : "", word & kPass ? " PASS" : "", word & kSfdLate ? " SFD_LATE" : "");
+                word & kAliased ? " ALIASED" : "", word & kPass ? " PASS" : "", word & kSfdLate ? " SFD_LATE" : "",
+                word & kSfdMissing ? " SFD_MISSING" : "", word & kStsShort ? " STS_SHORT" : "",
+                word & kPreLate ? " PRE_LATE" : "");
   return text;
 }
 

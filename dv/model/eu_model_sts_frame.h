@@ -47,6 +47,7 @@ enum class Verdict {
   RelayAliased,  // relay reason and aliasing reason together
   NoSts,         // no STS gain at all
   NotPass,       // anything but a pass
+  PassOrStsShort,  // a pass, or STS_SHORT without a relay reason
 };
 
 // Rules every verdict word obeys, whatever the frame
@@ -57,6 +58,8 @@ bool verdict_expected(uint32_t word, Verdict expected, std::string& why);
 // PASS clear and at least one relay reason, a failed check or SFD_LATE
 inline bool relay_flagged(uint32_t word) { return !(word & (1u << 11)) && (word & 0x10F0u) != 0; }
 inline bool verdict_pass(uint32_t word) { return (word & (1u << 11)) != 0; }
+// a failed check or SFD_LATE
+inline bool relay_reason(uint32_t word) { return (word & 0x10F0u) != 0; }
 
 std::string verdict_text(uint32_t word);
 

@@ -24,3 +24,23 @@ test-sts-top: build-sts-top
 sweep-sts-top: build-sts-top
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-sts-top \
 	  --run "timeout 14400 $(STS_TOP_BIN) --seed 1 --sweep"
+
+# Requirement target 3 as the architecture counts it, every attacker form and
+# benign frames at the long and the shortest STS. The cases run as parallel
+# processes, and a case whose log ends without its PASS or FAIL line fails.
+TARGET3_JOBS ?= 4
+TARGET3_TRIALS ?= 500
+TARGET3_DIR := $(BUILD)/target3
+TARGET3_FORMS := replace overlay combined inject benign
+TARGET3_CASES := $(foreach layout,sts64k sts1k,$(foreach form,$(TARGET3_FORMS),target3_$(form)_$(layout)))
+
+.PHONY: sweep-target3
+SWEEPS += sweep-target3
+
+sweep-target3: build-sts-top
+	mkdir -p $(TARGET3_DIR)
+	printf '%s\n' $(TARGET3_CASES) | xargs -P $(TARGET3_JOBS) -I{} sh -c \
+	  'timeout 36000 $(STS_TOP_BIN) --seed 1 --target3 --trials $(TARGET3_TRIALS) --case {} \
+	     > $(TARGET3_DIR)/{}.log 2> $(TARGET3_DIR)/{}.frames || true'
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-target3 \
+	  $(foreach case,$(TARGET3_CASES),--run "cat $(TARGET3_DIR)/$(case).log")
