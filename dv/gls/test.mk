@@ -50,10 +50,11 @@ $(GLS_TOP_LIB): $(GLS_TOP_ASSIGNED) $(GLS_TOP_MACROS)
 
 # TEST PROGRAM
 GLS_TOP_BIN := $(GLS_TOP_DIR)/sts_top_test
-GLS_TOP_CPP := dv/sts_top/sts_top_test.cpp $(TOP_MODEL_COMMON_CPP) dv/model/eu_model_sts_frame.cpp
+GLS_TOP_CPP := dv/sts_top/sts_top_test.cpp dv/sts_top/sts_top_link.cpp dv/sts_top/sts_top_target3.cpp \
+  $(TOP_MODEL_COMMON_CPP) dv/model/eu_model_sts_frame.cpp
 GLS_TOP_CXX := $(subst -I$(TOP_MODEL_OBJ) ,-I$(GLS_TOP_OBJ) ,$(TOP_MODEL_CXX))
 
-$(GLS_TOP_BIN): $(GLS_TOP_LIB) $(GLS_TOP_CPP) dv/txts/txts_bench.h dv/model/eu_model_sts_frame.h \
+$(GLS_TOP_BIN): $(GLS_TOP_LIB) $(GLS_TOP_CPP) dv/sts_top/sts_top.h dv/txts/txts_bench.h dv/model/eu_model_sts_frame.h \
   $(wildcard dv/harness/*.h)
 	$(GLS_TOP_CXX) -DEU_CASES_DIR=\"$(abspath dv/tests/cases)\" -o $@ $(GLS_TOP_CPP) \
 	  $(GLS_TOP_LIB) $(GLS_TOP_OBJ)/libverilated.a -pthread -latomic -lcrypto \
