@@ -90,11 +90,14 @@ double target3_pnr_db(const Link& link) {
   return std::min(truth_pnr_db(link, genuine), truth_pnr_db(link, relay));
 }
 
-// Distance in units from RX_TS to a point, taken modulo the symbol
-double symbol_distance(double error, int sym_samples) {
-  const double period = 64.0 * sym_samples;
-  const double wrapped = error - period * std::floor(error / period + 0.5);
-  return std::fabs(wrapped);
+// The preamble first path moved onto the copy when RX_TS is early and lies
+// nearer the copy than the direct path, both taken modulo the symbol. A copy
+// that lands after the direct path modulo the symbol can only make RX_TS
+// late, so such frames don't count as moved.
+bool moved_onto_copy(const Outcome& outcome, const Link& link) {
+  const double period = 64.0 * double(2 * link.pair.code_len << link.pair.delta_log2);
+  auto distance = [&](double error) { return std::fabs(error - period * std::floor(error / period + 0.5)); };
+  return outcome.pre_error < 0.0 && distance(outcome.pre_error + 64.0 * link.advance) < distance(outcome.pre_error);
 }
 
 struct Tally {
@@ -130,9 +133,7 @@ struct Tally {
     const bool broken = !outcome.faults.empty() || !outcome.healthy;
     faults += broken;
     if (link.form != Form::None) {
-      const int sym_samples = 2 * link.pair.code_len << link.pair.delta_log2;
-      const bool onto_copy = symbol_distance(outcome.pre_error + 64.0 * link.advance, sym_samples) <
-                             symbol_distance(outcome.pre_error, sym_samples);
+      const bool onto_copy = moved_onto_copy(outcome, link);
       moved += onto_copy;
       moved_flagged += onto_copy && !pass;
     }
@@ -355,9 +356,7 @@ bool case_d5(uint64_t seed) {
                  outcome.relay_done ? "reporting rule broken" : outcome.why.c_str());
     return false;
   }
-  const int sym_samples = 2 * link.pair.code_len << link.pair.delta_log2;
-  const bool moved = symbol_distance(outcome.pre_error + 64.0 * link.advance, sym_samples) <
-                     symbol_distance(outcome.pre_error, sym_samples);
+  const bool moved = moved_onto_copy(outcome, link);
   const bool pass = verdict_pass(outcome.verdict);
   std::printf("d5_overlay_below_strongest: first path %s, verdict %s\n",
               moved ? "moved onto the copy" : "stayed genuine",
