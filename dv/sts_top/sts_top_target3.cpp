@@ -255,9 +255,10 @@ bool case_target3(uint64_t seed, Form form, size_t layout_index, int first, int 
     case Form::Overlay:
       met = tally.moved_flagged * 100 >= 99 * tally.moved;
       std::printf("%s: overlay at %s: %d of %d frames whose first path moved onto the copy flagged (%.1f%%) against "
-                  "at least 99%%, %s; %d frames kept the genuine first path\n",
+                  "at least 99%%, %s; %d frames with a verdict kept the genuine first path\n",
                   name.c_str(), entry.name.c_str(), tally.moved_flagged, tally.moved,
-                  tally.percent(tally.moved_flagged, tally.moved), met ? "met" : "missed", tally.trials - tally.moved);
+                  tally.percent(tally.moved_flagged, tally.moved), met ? "met" : "missed",
+                  tally.trials - tally.moved - tally.no_verdict - tally.not_acquired);
       break;
     case Form::None: {
       const int false_flags = tally.trials - tally.passed;
