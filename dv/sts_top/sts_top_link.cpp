@@ -81,25 +81,28 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   // Its clock agrees with the phone's at the end of the preamble, where the
   // advance is taken. A relay that replaces the preamble leaves only the SFD
   // and STS of the phone on the air.
+  Emitter relay;
+  relay.ppm = link.relay_ppm;
+  relay.pivot = start + 2.0 * double(frame.preamble_chips) + link.delay - link.advance;
   if (link.form != Form::None) {
     Emitter genuine;
     genuine.paths = channel_config.paths;
     const size_t genuine_first = link.form == Form::Replace ? frame.preamble_chips : 0;
     channel.transmit_from(genuine, frame.chips, start, genuine_first, frame.chips.size());
-    Emitter relay;
     relay.paths = {ChannelPath{link.delay - link.advance, link.attack_gain}};
     for (const ChannelPath& echo : link.relay_echoes)
       relay.paths.push_back(ChannelPath{link.delay - link.advance + echo.delay, echo.gain});
-    relay.ppm = link.relay_ppm;
-    relay.pivot = start + 2.0 * double(frame.preamble_chips) + link.delay - link.advance;
     channel.transmit_from(relay, frame.chips, start, 0, frame.preamble_chips);
   } else {
     channel.transmit(frame.chips, start, frame.preamble_chips);
   }
+  // STS pulses from the relay's oscillator on a single path at the advance
   if (link.form == Form::Inject || link.form == Form::Combined) {
     Random pulses(seed * 13 + 17);
+    const Trits chips = injection_chips(frame, link.layout, pulses);
     const Complex gain = link.form == Form::Combined ? link.inject_gain : link.attack_gain;
-    channel.inject(injection_chips(frame, link.layout, pulses), start - link.advance, gain);
+    relay.paths = {ChannelPath{link.delay - link.advance, gain}};
+    channel.transmit_from(relay, chips, start, 0, chips.size());
   }
   const double attach_time = double(ts.counter_at(attach_cycle));
   const double arrival = attach_time + 64.0 * (start + 2.0 * double(frame.rmarker_chip) + link.delay);
