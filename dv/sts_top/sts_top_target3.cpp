@@ -36,9 +36,10 @@ double target3_advance_ns(int trial, const Pair& pair, Random& random) {
 
 // The relay that replaces the preamble gets its own target-1 draw, with its
 // strongest path at the genuine multipath amplitude times 0 to 6 dB. Every
-// other trial gives it an oscillator up to 40 ppm from the phone's. The
-// overlay and combined forms keep the single-path copy of relay_draw; the
-// combined form's pulses arrive 0 to 30 dB above the copy.
+// other group of six trials gives the relay an oscillator up to 40 ppm from
+// the phone's, so that every pair sees both. The overlay and combined forms
+// keep the single-path copy of relay_draw, and the combined form's pulses
+// arrive 0 to 30 dB above the copy.
 Link target3_draw(uint64_t seed, int trial, const Pair& pair, const StsFormat& layout, Form form) {
   Random random(seed * 1000003 + 77);
   const double advance_ns = target3_advance_ns(trial, pair, random);
