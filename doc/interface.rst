@@ -943,7 +943,7 @@ specification's carrier and timing loop section.
    * - 0x0310
      - LOOP_GAIN_STS
      - RW
-     - 0x00001403
+     - 0x00001103
    * - 0x0314
      - LOOP_STEP
      - RW
@@ -952,6 +952,10 @@ specification's carrier and timing loop section.
      - LOOP_RECIP
      - RW
      - 0x3D090000
+   * - 0x031C
+     - LOOP_GAIN_STS1
+     - RW
+     - 0x00001305
    * - 0x0320
      - CLOCK_OFFSET
      - RO
@@ -964,6 +968,14 @@ specification's carrier and timing loop section.
      - LOOP_STATUS
      - RO
      - live
+   * - 0x0330
+     - LOOP_GAIN_STS2
+     - RW
+     - 0x00001808
+   * - 0x0334
+     - LOOP_STS_STEP
+     - RW
+     - 0x01000020
 
 .. list-table::
    :header-rows: 1
@@ -997,7 +1009,8 @@ specification's carrier and timing loop section.
      - least coherence of the sum of the first eight STS blocks, in 1/256
        steps, for the STS channel phase to be held and later blocks to be
        phase samples
-   * - LOOP_GAIN0 to LOOP_GAIN2, LOOP_GAIN_STS
+   * - LOOP_GAIN0 to LOOP_GAIN2, LOOP_GAIN_STS, LOOP_GAIN_STS1,
+       LOOP_GAIN_STS2
      - 5:0
      - KP
      - see above
@@ -1017,6 +1030,16 @@ specification's carrier and timing loop section.
      - STEP2
      - 32
      - first symbol of gain set 2
+   * - LOOP_STS_STEP
+     - 13:0
+     - STEP1
+     - 32
+     - first STS block count of gain set 4
+   * -
+     - 29:16
+     - STEP2
+     - 256
+     - first STS block count of gain set 5
    * - LOOP_RECIP
      - 31:0
      - RECIP
@@ -1054,10 +1077,16 @@ specification's carrier and timing loop section.
      - 0
      - the integrator or the clock offset saturated since the last restart
    * -
-     - 5:4
+     - 6:4
      - SET
      - 0
      - gain set of the last update
+   * -
+     - 7
+     - STS_RESULT
+     - 0
+     - an update of gain set 4 or 5 came since the last restart or coarse
+       load, so the frame's clock offset is taken at the end of the STS
    * -
      - 31:16
      - UPDATES

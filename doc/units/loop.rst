@@ -63,7 +63,8 @@ restart. In the cycle of ``front_ctrl.coarse_load`` the integrator is loaded
 with the coarse word, and tracking starts in the next cycle. A
 ``frame.detect`` stops tracking until the next coarse load. A restart clears
 the integrator and stops tracking. Both drop every phase sample in flight,
-the STS reference sum and the held STS channel phase. Restart has priority
+the STS reference sum and the held STS channel phase, and clear the STS
+block count. Restart has priority
 over the load, and the load over an update in the same cycle, which is
 dropped.
 
@@ -190,8 +191,12 @@ Loop filter
 
 Every phase sample belongs to a gain set g. A symbol with ``dec_sym`` below
 LOOP_STEP STEP1 uses set 0, one below STEP2 set 1, and later symbols set 2.
-``dec_sym`` counts code symbols from the detection. STS blocks use set 3.
-From the set's shifts KP and KI, with ``r(v, k) = v`` for k = 0 and
+``dec_sym`` counts code symbols from the detection. An STS block uses set 3,
+4 or 5 by its count ``b``, the number of STS phase samples taken before it
+since the last detection or restart (saturating at 16,383). Blocks of the
+reference sum and blocks that are not taken do not count. A block with ``b``
+below LOOP_STS_STEP STEP1 uses set 3, one below STEP2 set 4, and later blocks
+set 5. From the set's shifts KP and KI, with ``r(v, k) = v`` for k = 0 and
 ``r(v, k) = floor((v + 2^(k−1)) / 2^k)`` otherwise:
 
 ``p = r(256·e, min(KP, 24))`` (24 bits, 2^-24 turn)
@@ -238,25 +243,37 @@ soft value is measured against an averaged channel estimate:
      - symbol 32 on
    * - 3
      - 3
-     - 20
-     - STS blocks
+     - 17
+     - STS blocks 0 to 31
+   * - 4
+     - 5
+     - 19
+     - STS blocks 32 to 255
+   * - 5
+     - 8
+     - 24
+     - STS block 256 on
 
-For another N we lower KI of sets 0 to 2 by ``log2(508/N)``, rounded.
+For another N we lower KI of sets 0 to 2 by ``log2(508/N)``, rounded. The
+STS sets suit pulse spacing 4, and at spacing 8 we raise their KI by one.
 
 A positive error means that the received phase ran ahead, and both paths
 turn the derotator further, so the loop closes with the front's sign.
 
-The STS set follows other rules. A block comes every 16 pulses (128 samples
-at spacing 4, 256 at spacing 8), and its angle is measured against the held
-channel phase rather than a smoothed estimate. The reference tap can also
-hold little energy. In one frame of ``make sweep-twr`` the block sums were a
-quarter of those of an earlier frame on the same channel, and the angles
-carried tens of degrees of noise. By the time the STS starts the preamble
-has found the offset, so the STS set mainly holds the phase through KP, and
-we set KI to 20. With KI at 14, one block 0.2 turn off moved the integrator
-by 205 NCO units (1.5 ppm at 8 GHz), and a 1,024-chip segment left the
-frame's clock offset 3.5 to 5.2 ppm off (``make sweep-twr``, cases
-latency_128_4_draws and slots8). LOOP_GAIN_STS does not need to follow N.
+The STS sets follow other rules. A block comes every 16 pulses (128 samples
+at spacing 4, 256 at spacing 8), its angle is measured against the held
+channel phase, and a long STS brings thousands of blocks. The sets therefore
+step by the block count rather than by the symbol, so that the integrator
+keeps narrowing over the STS in the way a least-squares fit of the block
+phases would. When the STS starts, the preamble has already found the
+offset, about as well as 30 to 40 blocks would, so set 3 starts gently. Set 4
+and set 5 then lower both gains as the blocks add up. KI follows the block
+spacing in samples, not N, because the integral path acts per sample.
+
+The loop holds through the gaps between STS segments, where no block is
+offered. The integrator keeps its value, so the phase that builds up in a
+gap is the residual offset times the gap, and set 4 or 5 takes it back
+within a few blocks.
 
 Clock offset
 ------------
@@ -355,7 +372,7 @@ All cycles count from the cycle ``a`` in which a phase sample is taken.
    * - ``a + 21``
      - new clock offset
    * - ``a + 22``
-     - first smoothing step (S1) for a sample of set 2 or 3
+     - first smoothing step (S1) for a sample of set 2
    * - ``a + 23``
      - second smoothing step (S2)
    * - ``a + 24``
@@ -383,13 +400,13 @@ busy.
 
 At short symbols the integrator is often still settling at the end of a
 64-symbol preamble, and it moves by a few tenths of a ppm from one symbol to
-the next. We therefore report a double exponential smoothing of the clock
-offset over the updates of gain sets 2 and 3 instead of the last value. Its
-level follows a steady ramp without lag, where a plain average would lag the
-settling integrator and do worse.
+the next. We therefore smooth the clock offset over the updates of gain set 2
+with a double exponential smoothing, whose level follows a steady ramp
+without lag, where a plain average would lag the settling integrator and do
+worse. This is the smoothed preamble estimate.
 
 S1, S2 and the level L are signed values in 2^-24 ppm. For every update of
-set 2 or 3, with ``C`` the clock offset that follows it (cycle ``a + 21``):
+set 2, with ``C`` the clock offset that follows it (cycle ``a + 21``):
 
 - for the first such update since the coarse load ``S1 = 2^8·C`` and then
   ``S2 = S1``
@@ -397,11 +414,41 @@ set 2 or 3, with ``C`` the clock offset that follows it (cycle ``a + 21``):
   ``S2 ← S2 + floor((S1 − S2) / 2^4)`` with the new S1
 - ``L = 2·S1 − S2 + 2^7``
 
-The frame's clock offset is ``clamp(floor(L / 2^8), −2^31, 2^31 − 1)``. If
-no update of set 2 or 3 came since the coarse load (loop disabled, or a frame
-that ends before STEP2), it is ``C`` itself. The smoothing ends in cycle
-``a + 24``, so the copy at ``e + 32`` includes every sample taken up to
-``e + 8``. The smoothing does not feed the drift word or the front.
+Updates of sets 0, 1 and 3 to 5 leave S1, S2 and L unchanged. The smoothing
+ends in cycle ``a + 24`` and does not feed the drift word or the front.
+
+An update of set 4 or 5 (cycle ``a + 15``) sets the flag STS_RESULT from
+the next cycle, and a restart or a coarse load clears it. The frame's clock
+offset, copied in cycle ``e + 32`` with the flags of that cycle, is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - frame's clock offset
+   * - STS_RESULT set
+     - ``C`` in cycle ``e + 32``
+   * - STS_RESULT clear, a level L formed since the coarse load
+     - ``clamp(floor(L / 2^8), −2^31, 2^31 − 1)``
+   * - neither
+     - ``C`` in cycle ``e + 32``
+
+The first row is the offset at the end of the STS. In sets 4 and 5 the
+integrator already averages over hundreds of blocks and changes so slowly
+that an average of its last values would add nothing, so the value is taken
+as it stands.
+
+The second row is the fallback. A frame whose reference sum was not coherent
+has no STS phase samples, and a short STS or one lost early gives fewer
+than STEP1 of them. Set 3 then has moved the integrator by little, from a value
+that is still the raw end of the preamble, so the frame reports the smoothed
+preamble estimate and never the raw integrator. The third row covers a frame
+that ends before STEP2 or a disabled loop, which have no smoothed estimate.
+
+A level formed in cycle ``a + 24`` counts from ``a + 25``, and ``C`` in
+cycle ``e + 32`` follows the updates up to cycle ``e + 26``. The copy
+therefore includes every sample taken up to ``e + 8`` in full, and later
+samples can be left out of the result in part or in whole.
 
 Registers
 ---------
@@ -437,7 +484,7 @@ range gets PSLVERR.
    * - 0x0310
      - LOOP_GAIN_STS
      - RW
-     - 0x00001403
+     - 0x00001103
    * - 0x0314
      - LOOP_STEP
      - RW
@@ -446,6 +493,10 @@ range gets PSLVERR.
      - LOOP_RECIP
      - RW
      - 0x3D090000
+   * - 0x031C
+     - LOOP_GAIN_STS1
+     - RW
+     - 0x00001305
    * - 0x0320
      - CLOCK_OFFSET
      - RO
@@ -458,6 +509,14 @@ range gets PSLVERR.
      - LOOP_STATUS
      - RO
      - live
+   * - 0x0330
+     - LOOP_GAIN_STS2
+     - RW
+     - 0x00001808
+   * - 0x0334
+     - LOOP_STS_STEP
+     - RW
+     - 0x01000020
 
 .. list-table::
    :header-rows: 1
@@ -490,7 +549,8 @@ range gets PSLVERR.
      - 154
      - least coherence of the STS reference sum that holds the channel
        phase, in 1/256 steps, 0 holds it always
-   * - LOOP_GAIN0 to LOOP_GAIN2, LOOP_GAIN_STS
+   * - LOOP_GAIN0 to LOOP_GAIN2, LOOP_GAIN_STS, LOOP_GAIN_STS1,
+       LOOP_GAIN_STS2
      - 5:0
      - KP
      - see above
@@ -510,6 +570,16 @@ range gets PSLVERR.
      - STEP2
      - 32
      - first symbol of gain set 2
+   * - LOOP_STS_STEP
+     - 13:0
+     - STEP1
+     - 32
+     - first STS block count of gain set 4
+   * -
+     - 29:16
+     - STEP2
+     - 256
+     - first STS block count of gain set 5
    * - LOOP_RECIP
      - 31:0
      - RECIP
@@ -519,8 +589,8 @@ range gets PSLVERR.
      - 31:0
      - CLOCK_OFFSET
      - 0
-     - smoothed clock offset of the last frame, signed, 2^-16 ppm,
-       positive when the remote oscillator runs fast against ours
+     - clock offset of the last frame (see Frame result), signed, 2^-16
+       ppm, positive when the remote oscillator runs fast against ours
    * - LOOP_FREQ
      - 31:0
      - LOOP_FREQ
@@ -547,10 +617,16 @@ range gets PSLVERR.
      - 0
      - the integrator or the clock offset saturated since the last restart
    * -
-     - 5:4
+     - 6:4
      - SET
      - 0
      - gain set of the last update
+   * -
+     - 7
+     - STS_RESULT
+     - 0
+     - an update of gain set 4 or 5 came since the last restart or coarse
+       load, so the frame's clock offset is taken at the end of the STS
    * -
      - 31:16
      - UPDATES
@@ -572,10 +648,11 @@ Reset
 -----
 
 ``rst_n`` clears the integrator, the tracking state, the STS reference sum,
-the held channel phase,
-the phase-sample pipeline, the clock-offset and drift pipelines, the
-smoothing, the frame result and the registers to their reset values. A
-restart or a coarse load also restarts the smoothing. The CORDIC datapath and the
+the held channel phase, the STS block count, the phase-sample pipeline, the
+clock-offset and drift pipelines, the smoothing, STS_RESULT, the frame result
+and the registers to their reset values. A restart or a coarse load also
+restarts the smoothing and clears STS_RESULT, and a detection or restart
+clears the STS block count. The CORDIC datapath and the
 phase error registers are not reset, and their valid flags keep them from
 being used.
 
@@ -728,3 +805,9 @@ The bound checker ``eu_loop_checker`` asserts:
 - the drift word stays within ±2^20
 - a restart or a coarse load restarts the smoothing of the frame result,
   and the smoothed value becomes valid only after a level step
+- the STS block count moves only with an STS phase sample, by one, and
+  saturates
+- an STS phase sample uses set 3 below STEP1, set 4 below STEP2 and set 5
+  otherwise, and a preamble sample never uses a set above 2
+- STS_RESULT rises only with an update of set 4 or 5
+- the smoothing steps only with an update of set 2
