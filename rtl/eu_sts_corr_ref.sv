@@ -20,63 +20,175 @@ module eu_sts_corr_ref
 
   localparam int unsigned BLOCK_PULSES = 16;
   localparam int unsigned BLOCK_W = $clog2(BLOCK_PULSES);
+  localparam int unsigned PICK_BLOCKS = 2;  // blocks that choose the tap
+  localparam int unsigned PICK_W = $clog2(PICK_BLOCKS + 1);
+  localparam int unsigned REACH = 2;  // candidates from w - 2 to w + 2
+  localparam int unsigned CANDIDATES = 2 * REACH + 1;
+  localparam int unsigned CAND_W = $clog2(CANDIDATES);
+  localparam int unsigned INDEX_W = STS_TAP_IDX_W + 1;
 
-  // REFERENCE TAP w, row w / P, residue w mod P
-  logic  [3:0] row;
-  logic  [1:0] phase;
-  lane_t       lane;
+  typedef logic [SOFT_W-1:0] mag_t;
 
-  assign row   = spacing8 ? lead[7:4] : lead[6:3];
-  assign phase = spacing8 ? lead[3:2] : {1'b0, lead[2]};
-  assign lane  = lead[1:0];
+  function automatic mag_t absolute(soft_t value);
+    return value[SOFT_W-1] ? mag_t'(-value) : mag_t'(value);
+  endfunction
 
-  // BLOCK SUMS
-  // A block adds 16 samples of at most 128, so the sums can't overflow soft_t.
-  logic                   take;
-  logic                   add_pol;
-  csample_t               sample;
-  soft_t                  sum_re_q;
-  soft_t                  sum_im_q;
-  soft_t                  next_re;
-  soft_t                  next_im;
-  logic     [BLOCK_W-1:0] count_q;
+  // The magnitude is max + min / 2, as in the loop.
+  function automatic mag_t magnitude(soft_t re, soft_t im);
+    mag_t a;
+    mag_t b;
+    a = absolute(re);
+    b = absolute(im);
+    return a > b ? a + (b >> 1) : b + (a >> 1);
+  endfunction
 
-  assign take    = acc_valid && acc_phase == phase && row_valid[row];
-  assign add_pol = row_pol[row];
-  assign sample  = acc_sample[lane];
-  assign next_re = add_pol ? sum_re_q + soft_t'(sample.i) : sum_re_q - soft_t'(sample.i);
-  assign next_im = add_pol ? sum_im_q + soft_t'(sample.q) : sum_im_q - soft_t'(sample.q);
+  // CANDIDATE TAPS w + c - REACH, each in row t / P, phase (t mod P) / 4, lane t mod 4
+  logic  [CANDIDATES-1:0]              cand_ok;
+  logic  [CANDIDATES-1:0][        3:0] cand_row;
+  logic  [CANDIDATES-1:0][        1:0] cand_phase;
+  lane_t [CANDIDATES-1:0]              cand_lane;
+  logic  [CANDIDATES-1:0]              cand_take;
+  logic  [CANDIDATES-1:0]              cand_last;  // last pulse of a block
+  soft_t [CANDIDATES-1:0]              next_re;
+  soft_t [CANDIDATES-1:0]              next_im;
+  soft_t [CANDIDATES-1:0]              sum_re_q;
+  soft_t [CANDIDATES-1:0]              sum_im_q;
+  logic  [CANDIDATES-1:0][BLOCK_W-1:0] count_q;
+  logic  [CANDIDATES-1:0][ PICK_W-1:0] blocks_q;
+  soft_t [CANDIDATES-1:0]              pick_re_q;
+  soft_t [CANDIDATES-1:0]              pick_im_q;
+  logic  [   INDEX_W-1:0]              window_taps;
+
+  assign window_taps = spacing8 ? INDEX_W'(STS_TAPS_MAX) : INDEX_W'(STS_TAPS_MAX / 2);
+
+  for (genvar c = 0; c < CANDIDATES; c++) begin : g_cand
+    logic signed [  INDEX_W:0] tap;
+    logic        [INDEX_W-1:0] index;
+    csample_t                  sample;
+    logic                      pol;
+
+    assign tap = (INDEX_W + 1)'(lead) + (INDEX_W + 1)'(c) - (INDEX_W + 1)'(REACH);
+    assign index = INDEX_W'(tap);
+    assign cand_ok[c] = !tap[INDEX_W] && index < window_taps;
+    assign cand_row[c] = spacing8 ? index[7:4] : index[6:3];
+    assign cand_phase[c] = spacing8 ? index[3:2] : {1'b0, index[2]};
+    assign cand_lane[c] = index[1:0];
+
+    assign cand_take[c] = cand_ok[c] && acc_valid && acc_phase == cand_phase[c] &&
+        row_valid[cand_row[c]];
+    assign cand_last[c] = cand_take[c] && count_q[c] == BLOCK_W'(BLOCK_PULSES - 1);
+    assign sample = acc_sample[cand_lane[c]];
+    assign pol = row_pol[cand_row[c]];
+    assign next_re[c] = pol ? sum_re_q[c] + soft_t'(sample.i) : sum_re_q[c] - soft_t'(sample.i);
+    assign next_im[c] = pol ? sum_im_q[c] + soft_t'(sample.q) : sum_im_q[c] - soft_t'(sample.q);
+
+    // BLOCK SUMS
+    // A block adds 16 samples of at most 128, so the sums can't overflow soft_t.
+    always_ff @(posedge clk) begin
+      if (!rst_n || clear) begin
+        count_q[c]   <= '0;
+        sum_re_q[c]  <= '0;
+        sum_im_q[c]  <= '0;
+        blocks_q[c]  <= '0;
+        pick_re_q[c] <= '0;
+        pick_im_q[c] <= '0;
+      end else if (cand_take[c]) begin
+        count_q[c]  <= count_q[c] + BLOCK_W'(1);
+        sum_re_q[c] <= cand_last[c] ? '0 : next_re[c];
+        sum_im_q[c] <= cand_last[c] ? '0 : next_im[c];
+        if (blocks_q[c] != PICK_W'(PICK_BLOCKS)) begin
+          pick_re_q[c] <= pol ? pick_re_q[c] + soft_t'(sample.i) : pick_re_q[c] - soft_t'(sample.i);
+          pick_im_q[c] <= pol ? pick_im_q[c] + soft_t'(sample.q) : pick_im_q[c] - soft_t'(sample.q);
+          if (cand_last[c]) blocks_q[c] <= blocks_q[c] + PICK_W'(1);
+        end
+      end
+    end
+  end
+
+  // TAP CHOICE
+  // Acquisition places the reference path to a chip, and the rake follows it
+  // a chip either side, so the path can lie up to two samples from w. The
+  // first PICK_BLOCKS blocks of every candidate are summed, and the strongest
+  // sum chooses the reference tap. The scan starts once every valid
+  // candidate has its sum, because higher taps end their blocks later, and
+  // takes one candidate a cycle. A tie goes to the earlier tap.
+  localparam int unsigned SCAN_W = $clog2(CANDIDATES + 1);
+
+  logic              pick_ready;
+  logic              picked;
+  logic              scanning;
+  logic [SCAN_W-1:0] scan;
+  logic [CAND_W-1:0] chosen;
+  mag_t              chosen_mag;
+  mag_t              scan_mag;
+
+  always_comb begin
+    pick_ready = 1'b1;
+    for (int c = 0; c < CANDIDATES; c++) begin
+      if (cand_ok[c] && blocks_q[c] != PICK_W'(PICK_BLOCKS)) pick_ready = 1'b0;
+    end
+  end
+
+  logic [SCAN_W-1:0] scan_index;
+  logic [SCAN_W-1:0] last_index;
+
+  assign scan_index = scan < SCAN_W'(CANDIDATES) ? scan : '0;
+  assign last_index = scan - SCAN_W'(1);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      count_q        <= '0;
-      sum_re_q       <= '0;
-      sum_im_q       <= '0;
-      sts_ref.active <= 1'b0;
-      sts_ref.valid  <= 1'b0;
-    end else if (clear) begin
-      count_q        <= '0;
-      sum_re_q       <= '0;
-      sum_im_q       <= '0;
+    scan_mag <= magnitude(pick_re_q[scan_index], pick_im_q[scan_index]);
+  end
+
+  // The magnitude of candidate k is compared in the cycle after scan = k.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      scanning   <= 1'b0;
+      picked     <= 1'b0;
+      scan       <= '0;
+      chosen     <= CAND_W'(REACH);
+      chosen_mag <= '0;
+    end else if (!picked) begin
+      if (!scanning && pick_ready) begin
+        scanning <= 1'b1;
+        scan     <= SCAN_W'(1);
+      end else if (scanning) begin
+        if (cand_ok[last_index] && (scan == SCAN_W'(1) || scan_mag > chosen_mag)) begin
+          chosen     <= last_index;
+          chosen_mag <= scan_mag;
+        end
+        if (scan == SCAN_W'(CANDIDATES)) begin
+          scanning <= 1'b0;
+          picked   <= 1'b1;
+        end else begin
+          scan <= scan + SCAN_W'(1);
+        end
+      end
+    end
+  end
+
+  // REFERENCE TAP OUTPUT
+  logic [3:0] ref_row;
+  logic [1:0] ref_phase;
+
+  assign ref_row   = cand_row[chosen];
+  assign ref_phase = cand_phase[chosen];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
       sts_ref.active <= 1'b0;
       sts_ref.valid  <= 1'b0;
     end else begin
-      sts_ref.valid <= take && count_q == BLOCK_W'(BLOCK_PULSES - 1);
-      if (acc_valid && acc_phase == phase) begin
-        sts_ref.active <= row_valid[row];
-      end
-      if (take) begin
-        count_q  <= count_q + BLOCK_W'(1);
-        sum_re_q <= (count_q == BLOCK_W'(BLOCK_PULSES - 1)) ? '0 : next_re;
-        sum_im_q <= (count_q == BLOCK_W'(BLOCK_PULSES - 1)) ? '0 : next_im;
+      sts_ref.valid <= picked && cand_last[chosen];
+      if (acc_valid && acc_phase == ref_phase) begin
+        sts_ref.active <= row_valid[ref_row];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take && count_q == BLOCK_W'(BLOCK_PULSES - 1)) begin
-      sts_ref.re <= next_re;
-      sts_ref.im <= next_im;
+    if (picked && cand_last[chosen]) begin
+      sts_ref.re <= next_re[chosen];
+      sts_ref.im <= next_im[chosen];
     end
   end
 

@@ -166,19 +166,47 @@ block the generator must deliver at least one polarity per pulse period
 Reference-tap sums
 ------------------
 
-The reference path sits at tap ``w``, in row ``w / P``, phase
-``(w mod P) / 4`` and lane ``w mod 4``. Each update of that tap with a pulse
-(``pol_n · x(p_n)``) is also added to a block sum. After 16 pulses
-``sts_ref.valid`` pulses with the sum in ``re`` (I) and ``im`` (Q), and the sum
-starts again. A block sum is at most 16·128, so it can't overflow
-``soft_t``.
+The loop takes its STS phase samples from one tap, which must hold the
+reference path that the preamble tracks. The lead ``w`` puts the reference
+RMARKER at tap ``w``, but acquisition places the reference path only to a
+chip, and the rake follows the path a chip either side of it, so the peak of
+the path can lie up to two samples from ``w``. The unit therefore sums five
+candidate taps, ``w − 2`` to ``w + 2``, and chooses the strongest of them
+before it offers any block to the loop. Candidates outside the window (below
+0 or above W − 1) are not used.
+
+Candidate tap ``t`` sits in row ``t / P``, phase ``(t mod P) / 4`` and lane
+``t mod 4``. Each update of that tap with a pulse (``pol_n · x(p_n)``) is
+also added to the candidate's block sum, and after 16 pulses the block ends
+and the sum starts again. The first two blocks of every candidate (32
+pulses) are also added into a choice sum. Once every valid candidate has its
+choice sum, the candidates are scanned in increasing tap order, one a cycle,
+and the one with the largest magnitude ``max(|re|, |im|) + floor(min(|re|,
+|im|) / 2)`` becomes the reference tap, a tie going to the earlier tap. From
+then on, at the end of each block of the chosen tap, ``sts_ref.valid``
+pulses with the block sum in ``re`` (I) and ``im`` (Q). The two choice blocks
+are never offered, so the first block offered is the chosen tap's third. A
+block sum is at most 16·128, so it can't overflow ``soft_t``.
+
+The choice blocks and the later blocks are disjoint, so the choice does not
+bias the coherence that the loop measures on the first eight blocks it
+receives. The chosen tap keeps its place through the STS, because the window
+positions follow every slip of the timebase.
 
 ``sts_ref.active`` is taken at every quad of the reference phase from the
-pulse flag of the reference row. It rises with the first pulse of a segment
-at the reference tap, 15 periods before the segment's first block sum, and
-falls one period after the segment's last block sum, or when accumulation
-ends if that comes first. Between segments with GAP = 0 it stays high. A
-period is P/4 cycles while the sequencer does not wait.
+pulse flag of the reference row, those of tap ``w`` until the choice and of
+the chosen tap after it. It rises with the first pulse of a segment at the
+reference tap, 15 periods before the segment's first block sum, and falls
+one period after the segment's last block sum, or when accumulation ends if
+that comes first. Between segments with GAP = 0 it stays high. A period is
+P/4 cycles while the sequencer does not wait.
+
+In a round of ``make sweep-twr`` (case latency_128_4_draws, seed 2), before
+the choice existed, the sums of tap ``w`` had median magnitudes of 120 to 217
+in three of fifteen frames where the other frames gave 337 to 517. Summed at
+``w − 8`` to ``w + 7``, those frames had their peak one or two samples after
+``w``, with 426 to 485 there, so the tap had missed the path and not lost its
+energy. A frame's lead was 64 or 66 in that run.
 
 End, job and tap stream
 -----------------------
