@@ -12,7 +12,7 @@ module eu_loop
           eu_csr_if.loop        csr
 );
 
-  localparam int unsigned GAIN_SETS = 4;
+  localparam int unsigned GAIN_SETS = 6;
   localparam int unsigned SHIFT_W = 6;
   localparam int unsigned ANGLE_W = 16;
   localparam int unsigned INT_W = NCO_W + 16;  // integrator, 2^-16 NCO unit
@@ -24,7 +24,8 @@ module eu_loop
   localparam int unsigned DRAIN_CYCLES = 32;
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
   localparam int unsigned UPDATES_W = 16;
-  localparam int unsigned GAIN_STS = 3;
+  localparam int unsigned GAIN_STS = 3;  // first of the three STS sets
+  localparam int unsigned GAIN_PRE_LAST = 2;
   localparam int unsigned REF_BLOCKS = 8;  // STS blocks summed for the channel phase
   localparam int unsigned REF_COUNT_W = $clog2(REF_BLOCKS + 1);
   localparam int unsigned REF_W = SOFT_W + 4;  // eight blocks and their magnitudes
@@ -46,6 +47,8 @@ module eu_loop
   logic          [    SHIFT_W-1:0] ki_shift      [GAIN_SETS];
   sym_cnt_t                        step1;
   sym_cnt_t                        step2;
+  sym_cnt_t                        sts_step1;
+  sym_cnt_t                        sts_step2;
   logic          [           31:0] recip;
   clock_offset_t                   offset_result;
   nco_freq_t                       freq_result;
@@ -63,6 +66,8 @@ module eu_loop
       .ki_shift     (ki_shift),
       .step1        (step1),
       .step2        (step2),
+      .sts_step1    (sts_step1),
+      .sts_step2    (sts_step2),
       .recip        (recip),
       .clock_offset (offset_result),
       .loop_freq    (freq_result),
@@ -100,7 +105,10 @@ module eu_loop
   logic                      take_sts;
   logic                      take_ref;
   logic                      take;
+  logic                      take_block;  // STS phase sample
   gain_set_t                 pre_set;
+  gain_set_t                 sts_set;
+  sym_cnt_t                  sts_count;
 
   // STS REFERENCE SUM
   // The first REF_BLOCKS blocks after a detection are summed, as vectors and
@@ -134,11 +142,27 @@ module eu_loop
   assign take_sts    = sts_offer && phase_held;
   assign take_ref    = ref_count == REF_COUNT_W'(REF_BLOCKS) && !ref_issued;
   assign take        = (take_pre || take_sts || take_ref) && !cordic_busy && !kill;
+  assign take_block  = take && !take_pre && !take_ref;
 
   always_comb begin
     if (frame.dec_sym < step1) pre_set = gain_set_t'(0);
     else if (frame.dec_sym < step2) pre_set = gain_set_t'(1);
-    else pre_set = gain_set_t'(2);
+    else pre_set = gain_set_t'(GAIN_PRE_LAST);
+  end
+
+  // STS GAIN STEPS, by the STS phase samples taken since the detection
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      sts_count <= '0;
+    end else if (take_block && sts_count != '1) begin
+      sts_count <= sts_count + sym_cnt_t'(1);
+    end
+  end
+
+  always_comb begin
+    if (sts_count < sts_step1) sts_set = gain_set_t'(GAIN_STS);
+    else if (sts_count < sts_step2) sts_set = gain_set_t'(GAIN_STS + 1);
+    else sts_set = gain_set_t'(GAIN_STS + 2);
   end
 
   // Acquisition holds the soft value until its next window, which is at
@@ -236,7 +260,7 @@ module eu_loop
       pending_sts     <= !take_pre;
       pending_negate  <= take_pre && frame.dec == TRIT_NEG;
       pending_capture <= !take_pre && take_ref;
-      pending_set     <= take_pre ? pre_set : gain_set_t'(GAIN_STS);
+      pending_set     <= take_pre ? pre_set : sts_set;
     end
   end
 
@@ -396,8 +420,8 @@ module eu_loop
 
   // OFFSET SMOOTHING
   // The integrator is still settling and jitters at the end of a short
-  // preamble, so the frame result is a double exponential smoothing of the
-  // clock offset over the updates of gain sets 2 and 3. The level 2*S1 - S2
+  // preamble, so the preamble estimate is a double exponential smoothing of
+  // the clock offset over the updates of gain set 2. The level 2*S1 - S2
   // carries no lag for a steady drift.
   localparam int unsigned SMOOTH_SHIFT = 4;
   localparam int unsigned SMOOTH_FRAC_W = 8;
@@ -432,10 +456,12 @@ module eu_loop
       level_step   <= 1'b0;
       trend_valid  <= 1'b0;
     end else begin
-      trend_delay <= {trend_delay[OFFSET_DELAY-2:0], update && step_set >= gain_set_t'(2)};
+      trend_delay <= {
+        trend_delay[OFFSET_DELAY-2:0], update && step_set == gain_set_t'(GAIN_PRE_LAST)
+      };
       smooth_step <= trend_delay[OFFSET_DELAY-1];
       smooth_seed <= trend_delay[OFFSET_DELAY-1] && smooth_first;
-      level_step  <= smooth_step;
+      level_step <= smooth_step;
       if (trend_delay[OFFSET_DELAY-1]) smooth_first <= 1'b0;
       if (level_step) trend_valid <= 1'b1;
     end
@@ -468,6 +494,19 @@ module eu_loop
     else offset_trend = clock_offset_t'(level >>> SMOOTH_FRAC_W);
   end
 
+  // STS RESULT
+  // Once the STS sets have narrowed past set 3, the integrator beats the
+  // smoothed preamble estimate and is taken as it stands.
+  logic sts_result;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || front_ctrl.restart || front_ctrl.coarse_load) begin
+      sts_result <= 1'b0;
+    end else if (update && step_set > gain_set_t'(GAIN_STS)) begin
+      sts_result <= 1'b1;
+    end
+  end
+
   // FRAME RESULT
   // The last symbols of a frame are still in the phase detector when the
   // frame ends, so the result is taken after the pipeline has drained.
@@ -498,7 +537,7 @@ module eu_loop
       end
       if (!front_ctrl.restart && drain == DRAIN_W'(1)) begin
         result_valid  <= 1'b1;
-        offset_result <= trend_valid ? offset_trend : clock_offset;
+        offset_result <= !sts_result && trend_valid ? offset_trend : clock_offset;
         freq_result   <= front_ctrl.fine_freq;
       end
     end
@@ -530,7 +569,8 @@ module eu_loop
     status[1]     = tracking;
     status[2]     = phase_held;
     status[3]     = frame_sat;
-    status[5:4]   = last_set;
+    status[6:4]   = last_set;
+    status[7]     = sts_result;
     status[31:16] = updates;
   end
 

@@ -124,7 +124,8 @@ block sums have random phase. Taking them as phase samples made the carrier
 phase wander during the STS, and the STS CIR then gave no first path or too
 little gain for the relay checks. We measured this on the first 60 trials
 of the overlay relays and of the benign frames of ``make sweep-sts-top``
-(the ``make build-sts-top`` program with ``--sweep --trials 60``, seed 1):
+(the ``make build-sts-top`` program with ``--sweep --trials 60``, seed 1),
+while the correlator still took its blocks from tap ``w`` alone:
 
 .. list-table::
    :header-rows: 1
@@ -677,6 +678,16 @@ Limits
   Target 2 cannot be met on every frame at (31, 2) with a 64-symbol
   preamble, and the smoothed result is still about 1.8 times that bound (see
   the known issues).
+- The excess over that bound is a fault of the preamble estimator, not a
+  limit. A least-squares fit weighs every symbol, and its integral gain
+  would fall as ``6/n²`` with the symbol count n, two more octaves between
+  symbol 32 and symbol 64. The preamble sets stop narrowing at STEP2, and a
+  proportional-integral filter with fixed gains has, in steady state, about
+  three times the frequency error of the fit at set 2's gains for N = 124
+  (a reasoned figure for an ideal phase reference, not a measurement). The
+  smoothing over set 2 then averages only the last 30 or so updates, and its
+  trend term adds noise of its own. A frame with an STS long enough to
+  reach set 4 no longer depends on it.
 
 Verification
 ------------

@@ -5,6 +5,7 @@ module eu_loop_checker
     input logic                     clk,
     input logic                     rst_n,
     input logic                     restart,
+    input logic                     detect,
     input logic                     coarse_load,
     input nco_freq_t                coarse_freq,
     input rx_state_e                state,
@@ -24,7 +25,17 @@ module eu_loop_checker
     input nco_freq_t                phase_step,
     input logic                     loop_sat,
     input logic                     level_step,
-    input logic                     trend_valid
+    input logic                     trend_valid,
+    input logic                     take,
+    input logic                     take_pre,
+    input logic                     take_block,
+    input sym_cnt_t                 sts_count,
+    input sym_cnt_t                 sts_step1,
+    input sym_cnt_t                 sts_step2,
+    input logic        [       2:0] pending_set,
+    input logic        [       2:0] step_set,
+    input logic                     smooth_in,
+    input logic                     sts_result
 );
 
   localparam int unsigned INT_W = NCO_W + 16;
@@ -104,9 +115,54 @@ module eu_loop_checker
   a_trend_after_level :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(trend_valid) |-> $past(level_step));
 
+  // STS GAIN STEPS
+  logic [2:0] block_set;
+
+  always_comb begin
+    if (sts_count < sts_step1) block_set = 3'd3;
+    else if (sts_count < sts_step2) block_set = 3'd4;
+    else block_set = 3'd5;
+  end
+
+  a_block_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !restart && !detect |=> sts_count == $past(
+      sts_count
+  ) + sym_cnt_t'($past(
+      take_block && sts_count != '1
+  )));
+
+  a_block_count_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) restart || detect |=> sts_count == '0);
+
+  a_block_set :
+  assert property (@(posedge clk) disable iff (!rst_n) take_block |=> pending_set == $past(
+      block_set
+  ));
+
+  a_symbol_set :
+  assert property (@(posedge clk) disable iff (!rst_n) take && take_pre |=> pending_set <= 3'd2);
+
+  a_smoothing_set :
+  assert property (@(posedge clk) disable iff (!rst_n) smooth_in |-> $past(
+      update && step_set == 3'd2
+  ));
+
+  a_sts_result_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      sts_result
+  ) |-> $past(
+      update && step_set >= 3'd4
+  ));
+
+  a_sts_result_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) restart || coarse_load |=> !sts_result);
+
   // COVER POINTS
   c_loop_saturation :
   cover property (@(posedge clk) disable iff (!rst_n) loop_sat);
+
+  c_sts_last_set :
+  cover property (@(posedge clk) disable iff (!rst_n) take_block && block_set == 3'd5);
 
 endmodule
 
@@ -114,6 +170,7 @@ bind eu_loop eu_loop_checker u_checker (
     .clk        (clk),
     .rst_n      (rst_n),
     .restart    (front_ctrl.restart),
+    .detect     (frame.detect),
     .coarse_load(front_ctrl.coarse_load),
     .coarse_freq(front_ctrl.coarse_freq),
     .state      (frame.state),
@@ -133,5 +190,15 @@ bind eu_loop eu_loop_checker u_checker (
     .phase_step (phase_step),
     .loop_sat   (csr.loop_sat),
     .level_step (level_step),
-    .trend_valid(trend_valid)
+    .trend_valid(trend_valid),
+    .take       (take),
+    .take_pre   (take_pre),
+    .take_block (take_block),
+    .sts_count  (sts_count),
+    .sts_step1  (sts_step1),
+    .sts_step2  (sts_step2),
+    .pending_set(pending_set),
+    .step_set   (step_set),
+    .smooth_in  (trend_delay[0]),
+    .sts_result (sts_result)
 );
