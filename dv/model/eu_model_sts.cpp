@@ -55,37 +55,15 @@ StsResult sts_correlate(const StsLayout &layout, const std::vector<Cplx> &sample
     }
   }
 
-  // Reference tap: the strongest of w - 2 to w + 2 over the first two
-  // blocks, a tie going to the earlier tap. Those two blocks are not sums.
-  const int reach = 2;
-  const size_t choice_pulses = 2 * kStsBlockPulses;
-  auto block_sum = [&](size_t first, size_t count, int offset) {
+  for (size_t block = 0; block + kStsBlockPulses <= chips.size(); block += kStsBlockPulses) {
     Cplx sum;
-    for (size_t n = first; n < first + count && n < chips.size(); ++n) {
-      Cplx x = sample(2 * chips[n] + offset);
+    for (size_t n = block; n < block + kStsBlockPulses; ++n) {
+      Cplx x = sample(2 * chips[n]);
       sum.i += polarities[n] * x.i;
       sum.q += polarities[n] * x.q;
     }
-    return sum;
-  };
-  auto magnitude = [](const Cplx &value) {
-    const int64_t a = value.i < 0 ? -int64_t(value.i) : int64_t(value.i);
-    const int64_t b = value.q < 0 ? -int64_t(value.q) : int64_t(value.q);
-    return a > b ? a + b / 2 : b + a / 2;
-  };
-  if (chips.size() < choice_pulses) return result;
-  int chosen = 0;
-  int64_t chosen_magnitude = -1;
-  for (int offset = -reach; offset <= reach; ++offset) {
-    if (lead + offset < 0 || lead + offset > taps - 1) continue;
-    const int64_t m = magnitude(block_sum(0, choice_pulses, offset));
-    if (m > chosen_magnitude) {
-      chosen = offset;
-      chosen_magnitude = m;
-    }
+    result.ref_sums.push_back(sum);
   }
-  for (size_t block = choice_pulses; block + kStsBlockPulses <= chips.size(); block += kStsBlockPulses)
-    result.ref_sums.push_back(block_sum(block, kStsBlockPulses, chosen));
   return result;
 }
 

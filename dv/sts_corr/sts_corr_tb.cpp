@@ -604,23 +604,19 @@ void Bench::check_frame(const Frame &frame) {
   if (ref_sums_ != model_.ref_sums) fail("reference sums", int64_t(ref_sums_.size()));
 
   // Without slips or generator waits a period is P/4 cycles: active rises 15 periods before
-  // the first block sum of a segment and falls one period after the last one. The two blocks
-  // that choose the reference tap are not offered, so the first sum offered is block 2, and
-  // block 0 would have come 32 periods before it.
+  // the first block sum of a segment and falls one period after the last one.
   const bool steady = case_.skip_rate == 0 && case_.invalid_rate == 0 && case_.gen_bubble == 0;
-  if (steady && !ref_cycles_.empty() && ref_cycles_.size() == model_.ref_sums.size()) {
+  if (steady && ref_cycles_.size() == model_.ref_sums.size()) {
     const int64_t quads = sts_spacing(frame.layout) / 2;
     const size_t blocks = size_t(frame.layout.seg_kchips) * 1024 / sts_spacing(frame.layout) / 16;
-    const size_t choice = 2;
     const bool gaps = (frame.layout.gap & ~7) != 0;
     std::vector<int64_t> expected;
     for (int seg = 0; seg < frame.layout.segs; ++seg) {
-      if (seg == 0) expected.push_back(ref_cycles_[0] - int64_t(2 * 16 + 15) * quads);
-      else if (gaps) expected.push_back(ref_cycles_[seg * blocks - choice] - 15 * quads);
+      if (seg == 0 || gaps) expected.push_back(ref_cycles_[seg * blocks] - 15 * quads);
       if (seg == frame.layout.segs - 1) {
         expected.push_back(std::min(ref_cycles_.back() + quads, done_cycle_));
       } else if (gaps) {
-        expected.push_back(ref_cycles_[(seg + 1) * blocks - 1 - choice] + quads);
+        expected.push_back(ref_cycles_[(seg + 1) * blocks - 1] + quads);
       }
     }
     if (active_edges_ != expected) fail("active edges", int64_t(active_edges_.size()));
