@@ -739,7 +739,8 @@ two seeds:
      - 0.74 units
 
 The long preamble drifts by about 83 samples over the frame, and the CIR
-stays sharp with the loop's drift word.
+stays sharp with the loop's drift word. These frames carry no STS, and seed 1
+gave the same figures with the STS gain steps.
 
 ``make sweep-offset`` receives 100 frames of the target-1 channel with
 64-symbol preambles, carriers from 3.5 to 8 GHz and offsets up to ±40 ppm,
@@ -789,10 +790,14 @@ The unit case sts_weak_tap runs 24 frames per seed at 8 GHz with offsets
 from −20.7 to 40 ppm. An ideal preamble is followed by the 16 blocks of a
 1,024-chip segment at spacing 4, whose angles carry noise of 0.35 of the
 amplitude per rail. The first eight blocks form the reference sum and the
-other eight are phase samples. The largest clock-offset error is 0.021 ppm
-(seed 1) and 0.017 ppm (seed 2). With every block after the first a phase
-sample it was 0.131 and 0.092 ppm, and with KI at 14 it was 7.076 ppm
-(seed 1).
+other eight are phase samples of set 3, below STEP1, so the frame reports
+the smoothed preamble estimate. The largest clock-offset error is 0.004 ppm
+on both seeds. Before the STS gain steps, when the STS updates fed the
+smoothing, it was 0.021 ppm (seed 1) and 0.017 ppm (seed 2), and with KI at
+14 for the STS it was 7.076 ppm (seed 1). The cases sts_gain_steps and
+sts_fallback check the set of every STS block against STEP1 and STEP2 and
+the frame's clock offset of an incoherent, a short and a long STS against
+the smoothed preamble estimate and the end of the STS.
 
 The unit case target_offset (ideal phase reference, coarse word 0.8 ppm
 off, soft values at 23 dB, 24 frames per seed) misses the 0.2 ppm target
