@@ -1085,8 +1085,8 @@ specification's carrier and timing loop section.
      - 7
      - STS_RESULT
      - 0
-     - an update of gain set 4 or 5 came since the last restart or coarse
-       load, so the frame's clock offset is taken at the end of the STS
+     - an update of gain set 5 came since the last restart or coarse load,
+       so the frame's clock offset is taken at the end of the STS
    * -
      - 31:16
      - UPDATES

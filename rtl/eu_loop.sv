@@ -495,14 +495,14 @@ module eu_loop
   end
 
   // STS RESULT
-  // Once the STS sets have narrowed past set 3, the integrator beats the
+  // Once the STS has narrowed the loop to set 5, the integrator beats the
   // smoothed preamble estimate and is taken as it stands.
   logic sts_result;
 
   always_ff @(posedge clk) begin
     if (!rst_n || front_ctrl.restart || front_ctrl.coarse_load) begin
       sts_result <= 1'b0;
-    end else if (update && step_set > gain_set_t'(GAIN_STS)) begin
+    end else if (update && step_set == gain_set_t'(GAIN_STS + 2)) begin
       sts_result <= 1'b1;
     end
   end

@@ -418,7 +418,7 @@ set 2, with ``C`` the clock offset that follows it (cycle ``a + 21``):
 Updates of sets 0, 1 and 3 to 5 leave S1, S2 and L unchanged. The smoothing
 ends in cycle ``a + 24`` and does not feed the drift word or the front.
 
-An update of set 4 or 5 (cycle ``a + 15``) sets the flag STS_RESULT from
+An update of set 5 (cycle ``a + 15``) sets the flag STS_RESULT from
 the next cycle, and a restart or a coarse load clears it. The frame's clock
 offset, copied in cycle ``e + 32`` with the flags of that cycle, is:
 
@@ -434,16 +434,20 @@ offset, copied in cycle ``e + 32`` with the flags of that cycle, is:
    * - neither
      - ``C`` in cycle ``e + 32``
 
-The first row is the offset at the end of the STS. In sets 4 and 5 the
-integrator already averages over hundreds of blocks and changes so slowly
-that an average of its last values would add nothing, so the value is taken
-as it stands.
+The first row is the offset at the end of the STS. By set 5 the integrator
+has averaged over hundreds of blocks and changes so slowly that an average
+of its last values would add nothing, so the value is taken as it stands.
+Set 4 does not set the flag. Its integrator still carries much of the raw
+end of the preamble, because the frequency settles over about 128 blocks at
+the gains of sets 3 and 4, and frames that stopped in set 4 read worse than
+the smoothed preamble estimate (``make sweep-target2``, frames 54, 55 and
+91 at (31, 2), 0.25 to 0.47 ppm off, when set 4 still set the flag).
 
 The second row is the fallback. A frame whose reference sum was not coherent
 has no STS phase samples, and a short STS or one lost early gives fewer
-than STEP1 of them. Set 3 then has moved the integrator by little, from a value
-that is still the raw end of the preamble, so the frame reports the smoothed
-preamble estimate and never the raw integrator. The third row covers a frame
+than STEP2 of them. Sets 3 and 4 then have moved the integrator by little,
+from a value that is still the raw end of the preamble, so the frame reports
+the smoothed preamble estimate and never the raw integrator. The third row covers a frame
 that ends before STEP2 or a disabled loop, which have no smoothed estimate.
 
 A level formed in cycle ``a + 24`` counts from ``a + 25``, and ``C`` in
@@ -626,8 +630,8 @@ range gets PSLVERR.
      - 7
      - STS_RESULT
      - 0
-     - an update of gain set 4 or 5 came since the last restart or coarse
-       load, so the frame's clock offset is taken at the end of the STS
+     - an update of gain set 5 came since the last restart or coarse load,
+       so the frame's clock offset is taken at the end of the STS
    * -
      - 31:16
      - UPDATES
@@ -687,7 +691,7 @@ Limits
   (a reasoned figure for an ideal phase reference, not a measurement). The
   smoothing over set 2 then averages only the last 30 or so updates, and its
   trend term adds noise of its own. A frame with an STS long enough to
-  reach set 4 no longer depends on it.
+  reach set 5 no longer depends on it.
 
 Verification
 ------------
@@ -825,5 +829,5 @@ The bound checker ``eu_loop_checker`` asserts:
   saturates
 - an STS phase sample uses set 3 below STEP1, set 4 below STEP2 and set 5
   otherwise, and a preamble sample never uses a set above 2
-- STS_RESULT rises only with an update of set 4 or 5
+- STS_RESULT rises only with an update of set 5
 - the smoothing steps only with an update of set 2

@@ -151,7 +151,7 @@ module eu_loop_checker
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       sts_result
   ) |-> $past(
-      update && step_set >= 3'd4
+      update && step_set == 3'd5
   ));
 
   a_sts_result_clear :
