@@ -257,6 +257,8 @@ soft value is measured against an averaged channel estimate:
 
 For another N we lower KI of sets 0 to 2 by ``log2(508/N)``, rounded. The
 STS sets suit pulse spacing 4, and at spacing 8 we raise their KI by one.
+They were chosen with a block-level simulation of the loop in double
+arithmetic, which is not part of the repository (see the known issues).
 
 A positive error means that the received phase ran ahead, and both paths
 turn the derotator further, so the loop closes with the front's sign.
@@ -267,14 +269,15 @@ channel phase, and a long STS brings thousands of blocks. The sets therefore
 step by the block count rather than by the symbol, so that the integrator
 keeps narrowing over the STS in the way a least-squares fit of the block
 phases would. When the STS starts, the preamble has already found the
-offset, about as well as 30 to 40 blocks would, so set 3 starts gently. Set 4
+offset, roughly as well as a few tens of blocks would, so set 3 starts
+gently. Set 4
 and set 5 then lower both gains as the blocks add up. KI follows the block
 spacing in samples, not N, because the integral path acts per sample.
 
 The loop holds through the gaps between STS segments, where no block is
 offered. The integrator keeps its value, so the phase that builds up in a
-gap is the residual offset times the gap, and set 4 or 5 takes it back
-within a few blocks.
+gap is the residual offset times the gap, and the proportional path takes
+it back in the next blocks.
 
 Clock offset
 ------------
