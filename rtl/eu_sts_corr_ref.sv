@@ -122,8 +122,10 @@ module eu_sts_corr_ref
   mag_t              chosen_mag;
   mag_t              scan_mag;
 
+  // The centre tap always lies in the window during an STS, so its sums also
+  // keep a lead left from before the first STS from starting a choice.
   always_comb begin
-    pick_ready = 1'b1;
+    pick_ready = blocks_q[REACH] == PICK_W'(PICK_BLOCKS);
     for (int c = 0; c < CANDIDATES; c++) begin
       if (cand_ok[c] && blocks_q[c] != PICK_W'(PICK_BLOCKS)) pick_ready = 1'b0;
     end
