@@ -733,21 +733,22 @@ two seeds:
    * - 64-symbol preamble, (127, 4) at ±40, 17 and −3 ppm, (31, 16) at
        40 and −25 ppm, single path
      - 12
-     - 0.039 ppm
-     - 1.08 units
+     - 0.034 ppm
+     - 1.41 units
    * - 64-symbol preamble, (127, 4) at ±40, ±20 and ±5 ppm, 30 dB nominal
        CIR peak-to-noise
      - 12
-     - 0.143 ppm
+     - 0.137 ppm
      - 3.71 units
    * - 4,096-symbol preamble, (127, 4) at 40 ppm
      - 2
-     - 0.009 ppm
+     - 0.012 ppm
      - 0.74 units
 
 The long preamble drifts by about 83 samples over the frame, and the CIR
-stays sharp with the loop's drift word. These frames carry no STS, and seed 1
-gave the same figures with the STS gain steps.
+stays sharp with the loop's drift word. These frames carry no STS. Seed 2
+gave the same lines on the design before the STS gain steps and the
+reference-tap choice, and seed 1 the same lines before and after the choice.
 
 ``make sweep-offset`` receives 100 frames of the target-1 channel with
 64-symbol preambles, carriers from 3.5 to 8 GHz and offsets up to ±40 ppm,
