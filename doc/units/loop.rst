@@ -748,7 +748,7 @@ two seeds:
 The long preamble drifts by about 83 samples over the frame, and the CIR
 stays sharp with the loop's drift word. These frames carry no STS. Seed 2
 gave the same lines on the design before the STS gain steps and the
-reference-tap choice, and seed 1 the same lines before and after the choice.
+reference-tap choice.
 
 ``make sweep-offset`` receives 100 frames of the target-1 channel with
 64-symbol preambles, carriers from 3.5 to 8 GHz and offsets up to ±40 ppm,
