@@ -21,12 +21,16 @@ test-acq: build-acq
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-acq \
 	  $(foreach seed,$(ACQ_TEST_SEEDS),--run "timeout 900 $(ACQ_TEST_DIR)/acq_test --seed $(seed)")
 
-# Cell count of the acquisition unit, mapped to ASAP7 hierarchically the way make
-# synth maps the whole design, outside the per-landing check
+# Cell count and setup timing of the acquisition unit, mapped to ASAP7
+# hierarchically the way make synth maps the whole design and timed at the slow
+# corner with ideal clocks and no wires, outside the per-landing check
 .PHONY: synth-acq
 synth-acq:
 	mkdir -p $(BUILD)/synth_acq
 	cd $(BUILD)/synth_acq && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/dv/acq/synth_config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth_acq synth
+	EU_ROOT=$(CURDIR) EU_NETLIST=$(CURDIR)/$(BUILD)/synth_acq/results/asap7/acq/base/1_2_yosys.v \
+	  sta -no_splash -exit dv/acq/sta.tcl > $(BUILD)/synth_acq/timing.txt
+	grep -E "^(tns|wns)" $(BUILD)/synth_acq/timing.txt
 	python3 syn/unit_report.py --top eu_acq_tb \
 	  $(BUILD)/synth_acq/reports/asap7/acq/base/synth_stat.txt | tee $(BUILD)/synth_acq/units.txt
