@@ -149,7 +149,6 @@ module eu_acq_rake
   logic                                            estimate_write;
   logic    [          ROW_W-1:0]                   estimate_write_row;
   weight_t [   UPDATE_LANES-1:0]                   estimate_write_data;
-  logic    [ ESTIMATE_ROW_W-1:0]                   estimate_write_mask;
   logic    [           ROWS-1:0]                   row_set;
   logic    [ESTIMATE_COPIES-1:0]                   estimate_read;
   logic    [ESTIMATE_COPIES-1:0][       ROW_W-1:0] estimate_read_row;
@@ -165,7 +164,7 @@ module eu_acq_rake
         .write_enable(estimate_write),
         .write_addr  (ESTIMATE_ADDR_W'(estimate_write_row)),
         .write_data  (estimate_write_data),
-        .write_mask  (estimate_write_mask),
+        .write_mask  ('1),
         .read_enable (estimate_read[k]),
         .read_addr   (ESTIMATE_ADDR_W'(estimate_read_row[k])),
         .read_data   (estimate_read_data[k])
@@ -531,17 +530,13 @@ module eu_acq_rake
   // UPDATE SWEEP
   // Rows of UPDATE_LANES offsets go through the lanes in offset order from -rb,
   // one row a cycle, so the next window always finds its weights updated.
-  logic                reading;
-  logic [   ROW_W-1:0] next_row;
-  logic [   ROW_W-1:0] first_row;
-  logic [   ROW_W-1:0] last_row;
-  logic [SPAN_IDX_W:0] span_low;
-  logic [SPAN_IDX_W:0] span_high;
+  logic             reading;
+  logic [ROW_W-1:0] next_row;
+  logic [ROW_W-1:0] first_row;  // row of -rb
+  logic [ROW_W-1:0] last_row;  // row of ra
 
-  assign span_low  = (SPAN_IDX_W + 1)'(SPAN_CENTRE) - (SPAN_IDX_W + 1)'(rake_before);
-  assign span_high = (SPAN_IDX_W + 1)'(SPAN_CENTRE) + (SPAN_IDX_W + 1)'(rake_after);
-  assign first_row = span_low[SPAN_IDX_W-1:LANE_IDX_W];
-  assign last_row  = span_high[SPAN_IDX_W-1:LANE_IDX_W];
+  assign first_row = ROW_W'((SPAN_IDX_W'(SPAN_CENTRE) - SPAN_IDX_W'(rake_before)) >> LANE_IDX_W);
+  assign last_row  = ROW_W'((SPAN_IDX_W'(SPAN_CENTRE) + SPAN_IDX_W'(rake_after)) >> LANE_IDX_W);
   assign row_go    = sweep_start || reading;
   assign row       = sweep_start ? first_row : next_row;
 
@@ -591,16 +586,13 @@ module eu_acq_rake
 
   // LANE UPDATE
   weight_t [UPDATE_LANES-1:0] lane_next;
-  logic    [UPDATE_LANES-1:0] lane_write;
 
   always_comb begin
     for (int b = 0; b < UPDATE_LANES; b++) begin
-      logic [SPAN_IDX_W:0] s;
       logic signed [WEIGHT_DIFF_W-1:0] target_i;
       logic signed [WEIGHT_DIFF_W-1:0] target_q;
       logic signed [WEIGHT_DIFF_W-1:0] step_i;
       logic signed [WEIGHT_DIFF_W-1:0] step_q;
-      s = {1'b0, write_row, LANE_IDX_W'(b)};
       // A negative decision inverts the target and adds one with the weight
       // difference, so no separate negation sits in the path.
       target_i = (WEIGHT_DIFF_W'(lane_kept[b].i) <<< WEIGHT_FRAC_W) ^ {WEIGHT_DIFF_W{update_neg}};
@@ -611,18 +603,14 @@ module eu_acq_rake
                 WEIGHT_DIFF_W'(lane_weight[b].q)) >>> update_gear;
       lane_next[b].i = WEIGHT_W'(WEIGHT_DIFF_W'(lane_weight[b].i) + step_i);
       lane_next[b].q = WEIGHT_W'(WEIGHT_DIFF_W'(lane_weight[b].q) + step_q);
-      lane_write[b] = write_go && update_go && s >= span_low && s <= span_high;
     end
   end
 
-  assign estimate_write      = |lane_write;
+  // Whole rows are written, also where a row holds an offset just outside the
+  // span. No chip reads that weight while the span stands, and a mask there
+  // would fan out from the span compare to every copy.
+  assign estimate_write      = write_go && update_go;
   assign estimate_write_row  = write_row;
   assign estimate_write_data = lane_next;
-
-  always_comb begin
-    for (int b = 0; b < UPDATE_LANES; b++) begin
-      estimate_write_mask[b*$bits(weight_t)+:$bits(weight_t)] = {$bits(weight_t) {lane_write[b]}};
-    end
-  end
 
 endmodule

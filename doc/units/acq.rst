@@ -408,9 +408,8 @@ The estimate is updated by two shared lanes, one row of two offsets a cycle,
 in offset order. Slot ``j + 32`` holds offset j and row r holds slots ``2r``
 and ``2r + 1``. The sweep reads the row that holds −rb in the cycle of
 ``soft_valid`` and writes it one cycle later, then goes on one row a cycle up
-to the row that holds ra. Offsets outside the span are not written. With S the
-stream cycle of the closing chip, the new weight at offset j is visible from
-cycle
+to the row that holds ra. With S the stream cycle of the closing chip, the
+new weight at offset j is visible from cycle
 
 ``S + 10 + floor((j + 32)/2) − floor((32 − rb)/2)``
 
@@ -426,6 +425,13 @@ cycles, and the clamp keeps n at ``Lδ − 13`` or less, so the sweep ends insid
 the symbol of ``Lδ/2`` cycles (10 of 15 cycles at (15, 2), 33 of 38 cycles for
 a full span of 63 offsets). The decision and the soft value latency are
 unchanged by the sweep.
+
+The sweep writes whole rows. Where −rb falls in the second half of a row or
+ra in the first half, the other offset of that row lies just outside the span
+and takes an update too. No chip reads it while the span stands, and
+detection clears the row flags. The rows are written unmasked because a mask
+taken from the span compare fans out to every copy of the estimate and sets
+the slowest path of the unit.
 
 Coarse carrier offset
 ---------------------
@@ -619,7 +625,7 @@ Area
 ----
 
 ``make synth-acq`` maps the unit on ASAP7 with the hierarchy kept, the way
-``make synth`` maps it inside the top, and counts 59,403 cells (7,611
+``make synth`` maps it inside the top, and counts 59,537 cells (7,611
 flops), below the budget of 60,000 cells.
 
 .. list-table::
@@ -628,9 +634,9 @@ flops), below the budget of 60,000 cells.
    * - module
      - cells
    * - ``eu_acq_corr``
-     - 24,690
+     - 24,657
    * - ``eu_acq_rake`` (with its five macros)
-     - 15,237
+     - 15,345
    * - ``eu_acq_early`` (with its six macros)
      - 5,250
    * - ``eu_acq_cfo``, ``eu_acq_cordic``, ``eu_acq_recip``
@@ -638,7 +644,7 @@ flops), below the budget of 60,000 cells.
    * - ``eu_acq`` with ``eu_acq_mag``
      - 5,904
    * - ``eu_acq_search``
-     - 1,527
+     - 1,586
 
 The correlator holds the 512-chip delay line (4,096 flops) and four adder
 trees of 128 terms. The rake is mostly its two pairs of 11 × 11 products
@@ -649,6 +655,19 @@ on and above the diagonal, of ``|w| − 1`` for a negative rail, and adds
 The margin is small. Between runs of ``make synth-acq`` the count of a
 module moved by up to about 600 cells with no change to its own source, so a
 small change anywhere in the unit can take it over the budget again.
+
+Timing
+------
+
+``make synth-acq`` also times the netlist at the slow corner with ideal
+clocks and no wires, under the constraints of the top (4,006 ps clock, 40%
+of the cycle on each side of a port). Every path meets the clock. The worst
+setup path starts at an early scan write mask flop (``scan_write_mask`` in
+``eu_acq_early``) and ends at a share flag (``share_set``), with 1,358 ps of
+slack. Most of its delay is one inverter that drives 51 loads without a
+buffer. The worst path of the rake ends at the power products with 1,978 ps
+of slack. The estimate copies take their rows unmasked (see Soft value
+timing), so no path of the rake ends at a write mask of the estimate.
 
 Limits
 ------
