@@ -20,6 +20,8 @@ module eu_acq_checker
     input logic                         scan_busy,
     input logic       [ CHIP_LANES-1:0] rake_capture,
     input weight_t    [ CHIP_LANES-1:0] rake_weight,
+    input logic                         estimate_write,
+    input logic       [ SPAN_IDX_W-2:0] estimate_row,
 
     // EARLY SUM LANES
     input logic                                           early_start,
@@ -152,6 +154,16 @@ module eu_acq_checker
   a_scan_done :
   assert property (@(posedge clk) disable iff (!rst_n) scan_start |-> !scan_busy);
 
+  // The sweep writes whole rows, so every row it writes must hold an offset
+  // of the span.
+  localparam int unsigned SLOT_SUM_W = SPAN_IDX_W + 1;
+
+  a_sweep_row_in_span :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      estimate_write |-> SLOT_SUM_W'({estimate_row, 1'b1}) + SLOT_SUM_W'(setup.rake_before)
+      >= SLOT_SUM_W'(SPAN_CENTRE) && SLOT_SUM_W'({estimate_row, 1'b0})
+      <= SLOT_SUM_W'(SPAN_CENTRE) + SLOT_SUM_W'(setup.rake_after));
+
   // EARLY SUMS
   // The sums are kept here the plain way, one per offset, and every lane
   // must find the total of its two shares equal to the sum of its slot.
@@ -242,30 +254,32 @@ module eu_acq_checker
 endmodule
 
 bind eu_acq eu_acq_checker u_acq_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .state       (state),
-    .setup       (setup),
-    .detect      (acq.detect),
-    .origin_addr (acq.origin_addr),
-    .soft_valid  (acq.soft_valid),
-    .soft_sym    (acq.soft_sym),
-    .early_valid (acq.early_valid),
-    .early_chips (acq.early_chips),
-    .coarse_load (front_ctrl.coarse_load),
-    .rake_close  (u_rake.close),
-    .sweep_busy  (u_rake.reading),
-    .scan_start  (u_early.level_go),
-    .scan_busy   (u_early.reading || u_early.comparing),
-    .rake_capture(u_rake.capture),
-    .rake_weight (u_rake.weight_sel),
-    .early_start (u_early.start),
-    .early_ok    (u_early.chip_ok),
-    .early_lane  (u_early.early_b),
-    .early_slot  (u_early.slot),
-    .early_mag   (u_early.mag),
-    .early_shares(u_early.share_old),
-    .scan_group  (u_early.scan_group),
-    .scan_compare(u_early.comparing),
-    .scan_shares (u_early.group_share)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .state         (state),
+    .setup         (setup),
+    .detect        (acq.detect),
+    .origin_addr   (acq.origin_addr),
+    .soft_valid    (acq.soft_valid),
+    .soft_sym      (acq.soft_sym),
+    .early_valid   (acq.early_valid),
+    .early_chips   (acq.early_chips),
+    .coarse_load   (front_ctrl.coarse_load),
+    .rake_close    (u_rake.close),
+    .sweep_busy    (u_rake.reading),
+    .scan_start    (u_early.level_go),
+    .scan_busy     (u_early.reading || u_early.comparing),
+    .rake_capture  (u_rake.capture),
+    .rake_weight   (u_rake.weight_sel),
+    .estimate_write(u_rake.estimate_write),
+    .estimate_row  (u_rake.estimate_write_row),
+    .early_start   (u_early.start),
+    .early_ok      (u_early.chip_ok),
+    .early_lane    (u_early.early_b),
+    .early_slot    (u_early.slot),
+    .early_mag     (u_early.mag),
+    .early_shares  (u_early.share_old),
+    .scan_group    (u_early.scan_group),
+    .scan_compare  (u_early.comparing),
+    .scan_shares   (u_early.group_share)
 );
