@@ -4,10 +4,12 @@
 #include <cstdlib>
 #include <cstring>
 #include <functional>
+#include <set>
 #include <string>
 #include <vector>
 
 #include "chain_link.h"
+#include "eu_sts_frame.h"
 
 using namespace eu;
 
@@ -273,6 +275,466 @@ bool case_target1(uint64_t seed, int frames_per_pair, int min_frames, const std:
   return good && total.count >= min_frames && total.rms() * kPicoPerUnit <= kTargetPs;
 }
 
+// WHOLE FRAMES WITH AN STS
+
+// A frame of target 2: the 64-symbol preamble, its SFD and an STS whose
+// layout is drawn per frame. The STS secret is drawn per frame as well.
+struct StsDraw {
+  Pair pair;
+  double ppm = 0;
+  double carrier_hz = 8.0e9;
+  StsFormat layout;
+  bool wrong_key = false;  // the receiver's key differs, so the STS is incoherent
+  bool sts_phase = true;   // LOOP_CFG STS_ENABLE
+};
+
+StsFormat shortest_layout() {
+  StsFormat layout;
+  layout.segs = 1;
+  layout.seg_kchips = 1;
+  layout.gap0 = 256;
+  return layout;
+}
+
+// One 65,536-chip segment at spacing 8, as in the relay runs
+StsFormat relay_layout() {
+  StsFormat layout;
+  layout.segs = 1;
+  layout.spacing8 = true;
+  layout.seg_kchips = 64;
+  layout.gap0 = 256;
+  return layout;
+}
+
+// Segments log-uniform from 1 to 128 kchips, so the mean frame stays near
+// the relay layout in length
+StsFormat draw_layout(Random& random) {
+  StsFormat layout;
+  layout.segs = 1 + int(random.bits(2));
+  layout.spacing8 = random.bits(1);
+  layout.seg_kchips = std::clamp(int(std::lround(std::pow(2.0, random.uniform(0.0, 7.0)))), 1, 128);
+  layout.gap0 = 256 + 8 * uint32_t(random.bits(8));
+  layout.gap = layout.segs > 1 ? 8 * uint32_t(random.bits(10)) : 0;
+  return layout;
+}
+
+std::string layout_name(const StsFormat& layout) {
+  return std::to_string(layout.segs) + "x" + std::to_string(layout.seg_kchips) + "k_s" +
+         std::to_string(layout.spacing());
+}
+
+// Layout classes by the STS chips of all segments together
+const char* layout_class(const StsFormat& layout) {
+  const size_t chips = size_t(layout.segs) * layout.segment_chips();
+  if (chips <= 4096) return "short";
+  if (chips <= 32768) return "middle";
+  return "long";
+}
+
+// PHASE-NOISE BOUND
+
+// Standard deviation in ppm of any unbiased estimate of the carrier offset
+// from the frame's pulses, taken as carrier phase observations at the pulse
+// times (verification notes, clock offset bound). With the pulse energy E
+// after a filter matched to the whole channel, the noise variance s^2 per
+// rail and the pulse times t (samples), var(w) = s^2 / (E sum (t - mean t)^2)
+// in rad/sample. Quantization adds 1/12 LSB^2 per rail. The timing drift of
+// the sample clock, which carries the same offset, adds under 2% and is left
+// out, so the bound is slightly loose.
+double pulse_energy(const ChannelConfig& channel) {
+  Channel shape(channel, 1);
+  double energy = 0;
+  constexpr int kPhases = 8;
+  for (int phase = 0; phase < kPhases; ++phase) {
+    const double fraction = double(phase) / kPhases;
+    for (int n = -40; n <= 120; ++n) {
+      Complex sum = 0;
+      for (const ChannelPath& path : channel.paths)
+        sum += path.gain * shape.pulse((double(n) + fraction - (path.delay - channel.paths[0].delay)) / 2.0);
+      energy += std::norm(sum);
+    }
+  }
+  return channel.amplitude * channel.amplitude * energy / kPhases;
+}
+
+double offset_bound_ppm(const ChannelConfig& channel, const Trits& chips, size_t first, size_t last) {
+  double count = 0, sum = 0, square = 0;
+  for (size_t c = first; c < last; ++c)
+    if (chips[c] != 0) {
+      const double t = 2.0 * double(c - first);
+      count += 1;
+      sum += t;
+      square += t * t;
+    }
+  const double spread = square - sum * sum / std::max(count, 1.0);
+  const double noise = channel.noise_sigma * channel.noise_sigma + 1.0 / 12.0;
+  const double omega = std::sqrt(noise / (pulse_energy(channel) * std::max(spread, 1e-30)));
+  return omega * SAMPLE_RATE_HZ / (2.0 * M_PI * channel.carrier_hz) * 1e6;
+}
+
+// RECEIVER
+
+struct StsResult {
+  bool done = false;
+  double offset_ppm = 0;
+  double ts_error = 0;
+  double bound_ppm = 0;           // whole frame
+  double preamble_bound_ppm = 0;  // preamble and SFD alone
+  uint32_t status = 0;            // LOOP_STATUS
+  uint64_t cycles = 0;
+  std::string why;
+};
+
+StsSecret draw_secret(Random& random) {
+  StsSecret secret;
+  for (auto& word : secret.key) word = random.bits(32);
+  for (auto& word : secret.counter) word = random.bits(32);
+  return secret;
+}
+
+constexpr uint64_t kStsAfterFrameCycles = 20000;  // preamble CIR, STS job and relay checks
+
+// Gain registers of STS sets 3 to 5 (interface, loop registers)
+constexpr uint16_t kStsGainRegs[] = {EU_REG_LOOP_GAIN_STS, 0x031C, 0x0330};
+
+// The STS gains suit spacing 4, and at spacing 8 KI of each STS set is
+// raised by one, as the loop section advises.
+void program_sts_gains(TsBench& ts, const StsFormat& layout) {
+  if (!layout.spacing8) return;
+  for (uint16_t address : kStsGainRegs) {
+    const uint32_t gain = ts.read(address);
+    const uint32_t ki = std::min(((gain & EU_LOOP_GAIN_KI_MASK) >> EU_LOOP_GAIN_KI_SHIFT) + 1, 63u);
+    ts.write(address, (gain & ~EU_LOOP_GAIN_KI_MASK) | ki << EU_LOOP_GAIN_KI_SHIFT);
+  }
+}
+
+StsResult run_sts_frame(uint64_t seed, const StsDraw& draw, const std::string& name) {
+  StsResult result;
+  const TxFrameConfig config = link_frame(draw.pair.code_len, draw.pair.delta_log2, kPreambleSyms);
+  Random random(seed * 7 + 11);
+  const StsSecret secret = draw_secret(random);
+  const Frame frame = build_sts_frame(link_code_book().code(draw.pair.code_len), config.delta(), kPreambleSyms,
+                                      link_code_book().sfd(kLinkSfdLen), draw.layout, secret);
+  Draw channel_draw{draw.pair, draw.ppm, draw.carrier_hz};
+  LinkSetup setup = link_setup(seed, channel_draw, config);
+  setup.fp = link_fp_config(config.sym_samples());
+  result.bound_ppm = offset_bound_ppm(setup.channel, frame.chips, 0, frame.chips.size());
+  result.preamble_bound_ppm = offset_bound_ppm(setup.channel, frame.chips, 0, frame.rmarker_chip);
+
+  Channel channel(setup.channel, seed * 977 + 3);
+  TsBench ts(seed, 2 * kLinkWatchdogCycles, name);
+  ts.reset();
+  ts.write_frame(config, 0);
+  ts.write(EU_REG_STS_CFG, draw.layout.cfg_word());
+  ts.write(EU_REG_STS_GAP, draw.layout.gap_word());
+  StsSecret receiver_secret = secret;
+  if (draw.wrong_key) receiver_secret.key[0] ^= 1;
+  for (unsigned word = 0; word < EU_STS_CTR_WORDS; ++word)
+    ts.write(uint16_t(EU_REG_STS_CTR(word)), receiver_secret.counter[word]);
+  for (unsigned word = 0; word < EU_KEY_WORDS; ++word) ts.write(uint16_t(EU_REG_KEY(word)), receiver_secret.key[word]);
+  ts.write(EU_REG_FRONT_CFG, kFixedGainFrontCfg);
+  ts.write(EU_REG_RX_ANT_DLY, setup.rx_ant_dly);
+  ts.write(EU_REG_SFD_TIMEOUT, setup.sfd_timeout);
+  ts.write(EU_REG_PCIR_CFG, setup.settle_syms << EU_PCIR_CFG_SETTLE_SYMS_SHIFT);
+  ts.write(EU_REG_FP_PRE_CFG, setup.fp.thresh_mult << EU_FP_PRE_CFG_THRESH_MULT_SHIFT |
+                                  setup.fp.sidelobe_shift << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT |
+                                  setup.fp.bound << EU_FP_PRE_CFG_BOUND_SHIFT);
+  ts.write(EU_REG_FP_PRE_TAIL, setup.fp.tail_start << EU_FP_PRE_TAIL_START_SHIFT |
+                                   setup.fp.tail_log2 << EU_FP_PRE_TAIL_LOG2_SHIFT);
+  program_loop(ts, setup.loop, config.sym_samples());
+  program_sts_gains(ts, draw.layout);
+  ts.write(EU_REG_LOOP_CFG, EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK |
+                                (draw.sts_phase ? EU_LOOP_CFG_STS_ENABLE : 0u) |
+                                (EU_REG_LOOP_CFG_RESET & EU_LOOP_CFG_STS_COHERENCE_MASK));
+  ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_RELAY_DONE | kLinkRxErrors);
+  ts.read_counter();
+  const uint64_t attach_cycle = ts.cycle();
+  ts.bench().attach(&channel, int64_t(attach_cycle));
+  ts.clear_irq();
+  const uint64_t arm_cycle = ts.command(EU_CTRL_RX_START);
+
+  const double start = 4.0 * double(int64_t(arm_cycle) + setup.arrival_cycles - int64_t(attach_cycle)) + 0.5;
+  channel.transmit(frame.chips, start, frame.preamble_chips);
+  const double attach_time = double(ts.counter_at(attach_cycle));
+  const double transmitted = 64.0 * (start + 2.0 * double(frame.rmarker_chip) + channel.first_path_delay());
+  const double truth = rx_truth(attach_time + transmitted / (1.0 + setup.channel.sco_ppm * 1e-6), setup.rx_ant_dly);
+  const uint64_t limit = uint64_t(setup.arrival_cycles) + frame.chips.size() / 2 + kStsAfterFrameCycles;
+
+  const bool ended = ts.run_until([&] { return ts.top().irq != 0; }, limit);
+  ts.run(4);
+  result.cycles = ts.cycle() - arm_cycle;
+  const uint32_t events = ts.irq_status();
+  const ApbResult status = ts.apb().read(EU_REG_LOOP_STATUS);
+  const ApbResult offset = ts.apb().read(EU_REG_CLOCK_OFFSET);
+  result.status = status.data;
+  result.offset_ppm = double(int32_t(offset.data)) / kOffsetUnit;
+  result.ts_error = ts_error(ts.read_ts(EU_REG_RX_TS_LO), truth);
+  result.done = ended && (events & EU_IRQ_RELAY_DONE) && !offset.slverr && !status.slverr &&
+                (status.data & EU_LOOP_STATUS_VALID);
+  if (!ended) result.why = "no RELAY_DONE within " + std::to_string(limit) + " cycles";
+  else if (!(events & EU_IRQ_RELAY_DONE)) result.why = "events 0x" + LinkReceiver::hex(events);
+  else if (!(status.data & EU_LOOP_STATUS_VALID)) result.why = "LOOP_STATUS VALID clear after the frame";
+  if (!ts.healthy()) {
+    result.done = false;
+    result.why = "bench errors";
+  }
+  return result;
+}
+
+// TARGET 2 ON WHOLE FRAMES
+
+constexpr double kHardErrorPpm = 2.0;  // ten times the target, a broken loop rather than a miss
+
+// The frame list of the run. Each pair takes its frames in the same order:
+// the first 36 put every grid offset on every layout kind, the rest draw the
+// offset within 40 ppm either way. Every fourth frame has the shortest STS,
+// every fourth the relay layout, and the other two a drawn layout.
+std::vector<StsDraw> target2_draws(uint64_t seed, int frames_per_pair) {
+  std::vector<StsDraw> draws;
+  for (const Pair& pair : kTargetPairs) {
+    Random random(seed * 8117 + uint64_t(pair.code_len) * 13 + uint64_t(pair.delta_log2));
+    for (int n = 0; n < frames_per_pair; ++n) {
+      StsDraw draw;
+      draw.pair = pair;
+      const int kind = n % 4;
+      draw.layout = kind == 0 ? shortest_layout() : kind == 1 ? relay_layout() : draw_layout(random);
+      if (n < 36) {
+        draw.ppm = kGridPpm[size_t(n) % kGridPpm.size()];
+        draw.carrier_hz = kCarriersHz[size_t(n / 9) % kCarriersHz.size()];
+      } else {
+        draw.ppm = random.uniform(-40.0, 40.0);
+        draw.carrier_hz = random.uniform(3.5e9, 8.0e9);
+      }
+      draws.push_back(draw);
+    }
+  }
+  return draws;
+}
+
+// One line per frame, read back by the report
+void print_frame(const std::string& name, size_t index, const StsDraw& draw, const StsResult& result) {
+  std::printf("frame %s %zu pair=%s class=%s layout=%s ppm=%+.4f carrier=%.4f %s error=%+.5f bound=%.5f "
+              "preamble_bound=%.5f status=0x%08x rx_ts=%+.2f cycles=%" PRIu64 "%s%s\n",
+              name.c_str(), index, pair_name(draw.pair).c_str(), layout_class(draw.layout),
+              layout_name(draw.layout).c_str(), draw.ppm, draw.carrier_hz / 1e9, result.done ? "done" : "lost",
+              result.offset_ppm - draw.ppm, result.bound_ppm, result.preamble_bound_ppm, result.status,
+              result.ts_error, result.cycles, result.why.empty() ? "" : " why=", result.why.c_str());
+  std::fflush(stdout);
+}
+
+// A share of the list. The part turns every four frames, so that each part
+// gets every layout kind.
+bool case_target2_part(uint64_t seed, int frames_per_pair, int part, int parts, const std::string& name) {
+  const std::vector<StsDraw> draws = target2_draws(seed, frames_per_pair);
+  int ran = 0;
+  int hard = 0;
+  for (size_t n = 0; n < draws.size(); ++n) {
+    if (int((n + n / 4) % size_t(parts)) != part) continue;
+    const StsResult result = run_sts_frame(seed * 1000 + n, draws[n], name);
+    print_frame(name, n, draws[n], result);
+    ++ran;
+    hard += !result.done || std::fabs(result.offset_ppm - draws[n].ppm) > kHardErrorPpm;
+  }
+  std::printf("part %d of %d: %d frames of %zu\n", part, parts, ran, draws.size());
+  return hard == 0;
+}
+
+// A handful of frames for every landing: the shortest and the relay layout
+// at the two ends of the offset range, and a drawn layout. Only a hard
+// error fails it, the target is held by the full run.
+bool case_target2_short(uint64_t seed, const std::string& name) {
+  std::vector<StsDraw> draws(4);
+  draws[0].pair = Pair{31, 1};
+  draws[0].ppm = -40.0;
+  draws[0].carrier_hz = 3.5e9;
+  draws[0].layout = shortest_layout();
+  draws[1].pair = Pair{127, 2};
+  draws[1].ppm = 40.0;
+  draws[1].carrier_hz = 8.0e9;
+  draws[1].layout = relay_layout();
+  draws[2].pair = Pair{63, 1};
+  draws[2].ppm = 17.3;
+  draws[2].carrier_hz = 6.5e9;
+  draws[2].layout.segs = 2;
+  draws[2].layout.seg_kchips = 3;
+  draws[2].layout.gap0 = 512;
+  draws[2].layout.gap = 1032;
+  draws[3].pair = Pair{31, 2};
+  draws[3].ppm = 1.0;
+  draws[3].carrier_hz = 4.5e9;
+  draws[3].layout = shortest_layout();
+  draws[3].layout.spacing8 = true;
+  int hard = 0;
+  for (size_t n = 0; n < draws.size(); ++n) {
+    const StsResult result = run_sts_frame(seed * 1000 + 900 + n, draws[n], name);
+    print_frame(name, n, draws[n], result);
+    const double error = result.offset_ppm - draws[n].ppm;
+    if (!result.done || std::fabs(error) > kHardErrorPpm) {
+      std::fprintf(stderr, "%s: frame %zu %s, error %+.4f ppm\n", name.c_str(), n,
+                   result.done ? "beyond the hard limit" : result.why.c_str(), error);
+      ++hard;
+    }
+  }
+  return hard == 0;
+}
+
+// Review case D4: a frame whose STS reference sum is not coherent (the
+// receiver's key differs) must report the smoothed preamble estimate, which
+// is what the same frame gives with STS_ENABLE clear.
+bool case_incoherent_sts(uint64_t seed, const Pair& pair, double ppm, double carrier_hz, const std::string& name) {
+  StsDraw draw;
+  draw.pair = pair;
+  draw.ppm = ppm;
+  draw.carrier_hz = carrier_hz;
+  draw.layout = relay_layout();
+  draw.wrong_key = true;
+  StsDraw without = draw;
+  without.sts_phase = false;
+  const StsResult result = run_sts_frame(seed, draw, name);
+  const StsResult reference = run_sts_frame(seed, without, name + " without STS phase samples");
+  print_frame(name, 0, draw, result);
+  print_frame(name, 1, without, reference);
+  bool good = result.done && reference.done;
+  if (!good) std::fprintf(stderr, "%s: %s\n", name.c_str(), (result.done ? reference.why : result.why).c_str());
+  if (result.status & EU_LOOP_STATUS_STS_PHASE) {
+    std::fprintf(stderr, "%s: STS channel phase held with the wrong key\n", name.c_str());
+    good = false;
+  }
+  if (result.offset_ppm != reference.offset_ppm) {
+    std::fprintf(stderr, "%s: CLOCK_OFFSET %+.5f ppm, %+.5f ppm without STS phase samples\n", name.c_str(),
+                 result.offset_ppm, reference.offset_ppm);
+    good = false;
+  }
+  if (std::fabs(result.offset_ppm - ppm) > kOffsetBoundPpm) {
+    std::fprintf(stderr, "%s: error %+.4f ppm, outside 0.2 ppm\n", name.c_str(), result.offset_ppm - ppm);
+    good = false;
+  }
+  return good;
+}
+
+// FRAME REPORT
+
+struct FrameLine {
+  std::string pair, layout_class;
+  double error = 0, bound = 0, preamble_bound = 0;
+  bool done = false;
+};
+
+struct Group {
+  Tally error;
+  double bound_square = 0;
+  double worst_bound = 0;
+  int frames = 0;
+  int within = 0;
+  int lost = 0;
+  void add(const FrameLine& line) {
+    ++frames;
+    if (!line.done) {
+      ++lost;
+      return;
+    }
+    error.add(line.error);
+    within += std::fabs(line.error) <= kOffsetBoundPpm;
+    bound_square += line.bound * line.bound;
+    worst_bound = std::max(worst_bound, line.bound);
+  }
+  double bound_rms() const { return error.count ? std::sqrt(bound_square / error.count) : 0.0; }
+};
+
+// Reply times of the round tests and the SS-TWR ToF error that a clock
+// offset error e gives, e T_reply / 2
+const std::vector<std::pair<const char*, double>> kReplyTimes = {{"300 us", 300e-6}, {"1 ms", 1e-3}};
+
+bool read_frames(const std::string& path, int expected_parts, std::vector<FrameLine>& lines, std::set<int>& parts,
+                 size_t& listed) {
+  FILE* file = std::fopen(path.c_str(), "r");
+  if (!file) {
+    std::fprintf(stderr, "target2 report: cannot read %s\n", path.c_str());
+    return false;
+  }
+  char text[1024];
+  bool good = true;
+  while (std::fgets(text, sizeof text, file)) {
+    int part = 0, parts_seen = 0, ran = 0;
+    size_t total = 0;
+    if (std::sscanf(text, "part %d of %d: %d frames of %zu", &part, &parts_seen, &ran, &total) == 4) {
+      good &= parts_seen == expected_parts;
+      parts.insert(part);
+      listed = total;
+      continue;
+    }
+    if (std::strncmp(text, "frame ", 6)) continue;
+    char pair[16], group[16], state[8];
+    FrameLine line;
+    if (std::sscanf(text, "frame %*s %*zu pair=%15s class=%15s layout=%*s ppm=%*f carrier=%*f %7s error=%lf bound=%lf "
+                    "preamble_bound=%lf",
+                    pair, group, state, &line.error, &line.bound, &line.preamble_bound) != 6) {
+      std::fprintf(stderr, "target2 report: unparsed line in %s: %s", path.c_str(), text);
+      good = false;
+      continue;
+    }
+    line.pair = pair;
+    line.layout_class = group;
+    line.done = !std::strcmp(state, "done");
+    lines.push_back(line);
+  }
+  std::fclose(file);
+  return good;
+}
+
+// Merges the parts of the run and prints every pair and layout class beside
+// its bound. Each group is a case, so a miss is listed by pair and class.
+int target2_report(const std::vector<std::string>& paths, int parts) {
+  std::vector<FrameLine> lines;
+  std::set<int> seen_parts;
+  size_t listed = 0;
+  bool whole = true;
+  for (const std::string& path : paths) whole &= read_frames(path, parts, lines, seen_parts, listed);
+  if (int(seen_parts.size()) != parts || lines.size() != listed || lines.empty()) {
+    std::printf("FAIL offset.target2_run: %zu frame lines from %zu of %d parts, %zu listed\n", lines.size(),
+                seen_parts.size(), parts, listed);
+    return 1;
+  }
+  std::map<std::string, std::map<std::string, Group>> groups;
+  Group total;
+  std::map<std::string, Group> by_class;
+  for (const FrameLine& line : lines) {
+    groups[line.pair][line.layout_class].add(line);
+    by_class[line.layout_class].add(line);
+    total.add(line);
+  }
+  const char* kClasses[] = {"short", "middle", "long"};
+  int failures = 0;
+  std::printf("pair     class   frames within  worst (ppm)  RMS (ppm)  bound RMS  bound worst\n");
+  for (const Pair& pair : kTargetPairs)
+    for (const char* group_name : kClasses) {
+      const Group& group = groups[pair_name(pair)][group_name];
+      std::printf("%-8s %-7s %6d %6d  %+10.4f  %9.4f  %9.4f  %11.4f\n", pair_name(pair).c_str(), group_name,
+                  group.frames, group.within, group.error.worst, group.error.rms(), group.bound_rms(),
+                  group.worst_bound);
+    }
+  for (const char* group_name : kClasses) {
+    const Group& group = by_class[group_name];
+    std::printf("all      %-7s %6d %6d  %+10.4f  %9.4f  %9.4f  %11.4f\n", group_name, group.frames, group.within,
+                group.error.worst, group.error.rms(), group.bound_rms(), group.worst_bound);
+  }
+  std::printf("target 2 over %d frames: %d within 0.2 ppm, %d without a result, worst %+.4f ppm, RMS %.4f ppm, "
+              "phase-noise bound RMS %.4f ppm\n",
+              total.frames, total.within, total.lost, total.error.worst, total.error.rms(), total.bound_rms());
+  for (const auto& [label, reply] : kReplyTimes)
+    std::printf("SS-TWR ToF error from the clock offset at a %s reply: worst %.1f ps, RMS %.1f ps\n", label,
+                std::fabs(total.error.worst) * 1e-6 * reply / 2.0 * 1e12, total.error.rms() * 1e-6 * reply / 2.0 * 1e12);
+  for (const Pair& pair : kTargetPairs)
+    for (const char* group_name : kClasses) {
+      const Group& group = groups[pair_name(pair)][group_name];
+      const bool good = group.frames > 0 && group.lost == 0 && group.within == group.frames;
+      std::printf("%s offset.target2_%s_%s\n", good ? "PASS" : "FAIL", pair_name(pair).c_str(), group_name);
+      failures += !good;
+    }
+  std::printf("%s offset.target2_run\n", whole ? "PASS" : "FAIL");
+  return failures || !whole ? 1 : 0;
+}
+
 // CASE TABLE
 
 struct Case {
@@ -280,10 +742,22 @@ struct Case {
   std::function<bool(uint64_t)> run;
 };
 
-enum class Mode { Short, Sweep, Target1 };
+enum class Mode { Short, Sweep, Target1, Target2 };
+
+// Frames per pair of the target-2 run and the process that runs a share
+int target2_frames = 100;
+int target2_part = 0;
+int target2_parts = 1;
 
 std::vector<Case> build_cases(Mode mode) {
   std::vector<Case> cases;
+  if (mode == Mode::Target2) {
+    cases.push_back({"target2_part" + std::to_string(target2_part), [](uint64_t seed) {
+                       return case_target2_part(seed, target2_frames, target2_part, target2_parts,
+                                                "target2_part" + std::to_string(target2_part));
+                     }});
+    return cases;
+  }
   if (mode == Mode::Target1) {
     cases.push_back({"target1_offset", [](uint64_t seed) { return case_target1(seed, 84, 500, "target1_offset"); }});
     return cases;
@@ -309,6 +783,10 @@ std::vector<Case> build_cases(Mode mode) {
   }
   cases.push_back({"drift_p40_127_4", [](uint64_t seed) { return case_drift(seed, Pair{127, 2}, 40.0, "drift_p40_127_4"); }});
   cases.push_back({"target1_offset_short", [](uint64_t seed) { return case_target1(seed, 2, 1, "target1_offset_short"); }});
+  cases.push_back({"target2_short", [](uint64_t seed) { return case_target2_short(seed, "target2_short"); }});
+  cases.push_back({"incoherent_sts_127_4", [](uint64_t seed) {
+                     return case_incoherent_sts(seed, Pair{127, 2}, -23.0, 6.5e9, "incoherent_sts_127_4");
+                   }});
   return cases;
 }
 
@@ -318,8 +796,19 @@ int main(int argc, char** argv) {
   uint64_t seed = 1;
   std::string only;
   Mode mode = Mode::Short;
+  std::vector<std::string> reports;
   for (int n = 1; n < argc; ++n) {
     if (!std::strcmp(argv[n], "--seed") && n + 1 < argc) seed = std::strtoull(argv[++n], nullptr, 0);
+    else if (!std::strcmp(argv[n], "--target2")) mode = Mode::Target2;
+    else if (!std::strcmp(argv[n], "--frames") && n + 1 < argc) target2_frames = std::atoi(argv[++n]);
+    else if (!std::strcmp(argv[n], "--part") && n + 1 < argc) {
+      if (std::sscanf(argv[++n], "%d/%d", &target2_part, &target2_parts) != 2 || target2_parts < 1 ||
+          target2_part < 0 || target2_part >= target2_parts) {
+        std::fprintf(stderr, "--part takes k/n with 0 <= k < n\n");
+        return 2;
+      }
+    }
+    else if (!std::strcmp(argv[n], "--report") && n + 1 < argc) reports.push_back(argv[++n]);
     else if (!std::strcmp(argv[n], "--case") && n + 1 < argc) only = argv[++n];
     else if (!std::strcmp(argv[n], "--sweep")) mode = Mode::Sweep;
     else if (!std::strcmp(argv[n], "--target1")) mode = Mode::Target1;
@@ -328,6 +817,7 @@ int main(int argc, char** argv) {
       return 2;
     }
   }
+  if (!reports.empty()) return target2_report(reports, int(reports.size()));
   Verilated::commandArgs(argc, argv);
 
   int failures = 0;

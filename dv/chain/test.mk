@@ -33,9 +33,9 @@ $(OFFSET_BIN): $(TOP_MODEL_LIB) $(OFFSET_CPP) $(TOP_MODEL_COMMON_CPP) $(wildcard
 	$(TOP_MODEL_CXX) -DEU_CASES_DIR=\"$(abspath dv/tests/cases)\" -o $@ $(OFFSET_CPP) \
 	  $(TOP_MODEL_COMMON_CPP) $(TOP_MODEL_LINK) || { echo "FAIL offset: build"; exit 1; }
 
-.PHONY: build-offset test-offset sweep-offset sweep-target1-offset
+.PHONY: build-offset test-offset sweep-offset sweep-target1-offset sweep-target2
 TESTS += test-offset
-SWEEPS += sweep-offset sweep-target1-offset
+SWEEPS += sweep-offset sweep-target1-offset sweep-target2
 
 build-offset: $(OFFSET_BIN)
 
@@ -53,3 +53,17 @@ sweep-offset: build-offset
 sweep-target1-offset: build-offset
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-target1-offset \
 	  --run "timeout 3600 $(OFFSET_BIN) --seed 1 --target1"
+
+# Target 2 on 600 whole frames, each with an STS layout drawn per frame, run
+# as TARGET2_PARTS processes whose frame lines are then merged
+TARGET2_PARTS ?= 4
+TARGET2_DIR = $(BUILD)/target2
+
+sweep-target2: build-offset
+	mkdir -p $(TARGET2_DIR)
+	rm -f $(TARGET2_DIR)/part*.txt
+	for part in $$(seq 0 $$(( $(TARGET2_PARTS) - 1 ))); do \
+	  timeout 7200 $(OFFSET_BIN) --seed 1 --target2 --part $$part/$(TARGET2_PARTS) > $(TARGET2_DIR)/part$$part.txt 2>&1 & \
+	done; wait
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-target2 \
+	  --run "$(OFFSET_BIN) $$(for part in $$(seq 0 $$(( $(TARGET2_PARTS) - 1 ))); do echo --report $(TARGET2_DIR)/part$$part.txt; done)"
