@@ -24,6 +24,9 @@ constexpr int kLoopGain0 = 0x04;
 constexpr int kLoopGainSts = 0x10;
 constexpr int kLoopStep = 0x14;
 constexpr int kLoopRecip = 0x18;
+constexpr int kLoopGainSts1 = 0x1C;
+constexpr int kLoopGainSts2 = 0x30;
+constexpr int kLoopStsStep = 0x34;
 constexpr int kClockOffset = 0x20;
 constexpr int kLoopFreq = 0x24;
 constexpr int kLoopStatus = 0x28;
@@ -49,6 +52,16 @@ uint32_t cfg_word(const LoopConfig& c) {
   return uint32_t(c.enable) | uint32_t(c.drift_track) << 1 | uint32_t(c.sts_enable) << 2 |
          uint32_t(c.sts_coherence) << 8;
 }
+
+// Gain set of a gain register, -1 for any other offset
+int gain_set(int offset) {
+  if (offset >= kLoopGain0 && offset <= kLoopGainSts) return (offset - kLoopGain0) / 4;
+  if (offset == kLoopGainSts1) return 4;
+  if (offset == kLoopGainSts2) return 5;
+  return -1;
+}
+
+int gain_offset(int set) { return set < 4 ? kLoopGain0 + 4 * set : set == 4 ? kLoopGainSts1 : kLoopGainSts2; }
 
 uint32_t recip_for(double carrier_hz) {
   return uint32_t(std::llround(kSampleHz * 1e6 / (256.0 * carrier_hz) * 2097152.0));
@@ -149,8 +162,9 @@ class Bench {
 
   void configure(const LoopConfig& c) {
     write(kLoopCfg, cfg_word(c));
-    for (int set = 0; set < 4; ++set) write(kLoopGain0 + 4 * set, uint32_t(c.kp[set]) | uint32_t(c.ki[set]) << 8);
+    for (int set = 0; set < 6; ++set) write(gain_offset(set), uint32_t(c.kp[size_t(set)]) | uint32_t(c.ki[size_t(set)]) << 8);
     write(kLoopStep, uint32_t(c.step1) | uint32_t(c.step2) << 16);
+    write(kLoopStsStep, uint32_t(c.sts_step1) | uint32_t(c.sts_step2) << 16);
     write(kLoopRecip, c.recip);
   }
 
@@ -255,10 +269,11 @@ class Bench {
     LoopConfig& c = model_.config();
     uint32_t old = 0;
     if (offset == kLoopCfg) old = cfg_word(c);
-    else if (offset >= kLoopGain0 && offset <= kLoopGainSts) {
-      const int set = (offset - kLoopGain0) / 4;
+    else if (gain_set(offset) >= 0) {
+      const size_t set = size_t(gain_set(offset));
       old = uint32_t(c.kp[set]) | uint32_t(c.ki[set]) << 8;
     } else if (offset == kLoopStep) old = uint32_t(c.step1) | uint32_t(c.step2) << 16;
+    else if (offset == kLoopStsStep) old = uint32_t(c.sts_step1) | uint32_t(c.sts_step2) << 16;
     else if (offset == kLoopRecip) old = c.recip;
     const uint32_t word = (old & ~mask) | (value & mask);
     if (offset == kLoopCfg) {
@@ -266,13 +281,16 @@ class Bench {
       c.drift_track = word >> 1 & 1;
       c.sts_enable = word >> 2 & 1;
       c.sts_coherence = int(word >> 8 & 0xFF);
-    } else if (offset >= kLoopGain0 && offset <= kLoopGainSts) {
-      const int set = (offset - kLoopGain0) / 4;
+    } else if (gain_set(offset) >= 0) {
+      const size_t set = size_t(gain_set(offset));
       c.kp[set] = int(word & 0x3F);
       c.ki[set] = int(word >> 8 & 0x3F);
     } else if (offset == kLoopStep) {
       c.step1 = int(word & 0x3FFF);
       c.step2 = int(word >> 16 & 0x3FFF);
+    } else if (offset == kLoopStsStep) {
+      c.sts_step1 = int(word & 0x3FFF);
+      c.sts_step2 = int(word >> 16 & 0x3FFF);
     } else if (offset == kLoopRecip) {
       c.recip = word;
     }
@@ -358,17 +376,28 @@ LoopConfig tracking_config() {
 
 bool case_registers(uint64_t seed) {
   Bench b(seed, "registers");
-  const uint32_t resets[] = {0x00009A00u, 0x00000B01u, 0x00000E02u, 0x00001104u, 0x00001403u, 0x00200010u, 0x3D090000u};
-  const uint32_t masks[] = {0xFF07u, 0x3F3Fu, 0x3F3Fu, 0x3F3Fu, 0x3F3Fu, 0x3FFF3FFFu, 0xFFFFFFFFu};
+  struct Field {
+    int offset;
+    uint32_t reset;
+    uint32_t mask;
+  };
+  const Field fields[] = {{kLoopCfg, 0x00009A00u, 0xFF07u},        {kLoopGain0, 0x00000B01u, 0x3F3Fu},
+                          {kLoopGain0 + 4, 0x00000E02u, 0x3F3Fu},  {kLoopGain0 + 8, 0x00001104u, 0x3F3Fu},
+                          {kLoopGainSts, 0x00001103u, 0x3F3Fu},    {kLoopStep, 0x00200010u, 0x3FFF3FFFu},
+                          {kLoopRecip, 0x3D090000u, 0xFFFFFFFFu},  {kLoopGainSts1, 0x00001305u, 0x3F3Fu},
+                          {kLoopGainSts2, 0x00001808u, 0x3F3Fu},   {kLoopStsStep, 0x01000020u, 0x3FFF3FFFu}};
   bool good = true;
-  for (int k = 0; k < 7; ++k)
-    if (b.read(4 * k) != resets[k]) {
-      std::fprintf(stderr, "registers: offset 0x%02X resets to 0x%08X\n", 4 * k, b.read(4 * k));
+  for (const Field& field : fields)
+    if (b.read(field.offset) != field.reset) {
+      std::fprintf(stderr, "registers: offset 0x%02X resets to 0x%08X\n", field.offset, b.read(field.offset));
       good = false;
     }
-  for (int k = 0; k < 7; ++k) {
-    if (b.write(4 * k, 0xFFFFFFFFu)) good = false;
-    if (b.read(4 * k) != masks[k]) good = false;
+  for (const Field& field : fields) {
+    if (b.write(field.offset, 0xFFFFFFFFu)) good = false;
+    if (b.read(field.offset) != field.mask) {
+      std::fprintf(stderr, "registers: offset 0x%02X reads 0x%08X after all ones\n", field.offset, b.read(field.offset));
+      good = false;
+    }
   }
   // A locked write is refused and changes nothing.
   if (!b.access(true, kLoopRecip, 0x12345678u, nullptr, 0xF, true)) good = false;
@@ -380,7 +409,7 @@ bool case_registers(uint64_t seed) {
   for (int offset : {kClockOffset, kLoopFreq, kLoopStatus})
     if (!b.write(offset, 0)) good = false;
   uint32_t value = 0;
-  for (int offset : {0x1C, 0x2C, 0x30, 0x3C, 0x02})
+  for (int offset : {0x2C, 0x38, 0x3C, 0x02})
     if (!b.access(false, offset, 0, &value) || value != 0) good = false;
   if (b.access(false, kLoopStatus, 0, &value, 0xF, true)) good = false;
   return report("registers", good && b.good());
@@ -452,8 +481,8 @@ bool case_gain_steps(uint64_t seed) {
   LoopConfig c = tracking_config();
   c.step1 = 20;
   c.step2 = 23;
-  c.kp = {1, 3, 5, 2};
-  c.ki = {30, 30, 30, 30};
+  c.kp = {1, 3, 5, 2, 2, 2};
+  c.ki = {30, 30, 30, 30, 30, 30};
   b.configure(c);
   b.restart();
   b.detect();
@@ -482,7 +511,7 @@ bool case_gain_steps(uint64_t seed) {
                    stage, (long long)want);
       good = false;
     }
-    if (((b.read(kLoopStatus) >> 4) & 3) != uint32_t(stage)) good = false;
+    if (((b.read(kLoopStatus) >> 4) & 7) != uint32_t(stage)) good = false;
   }
   b.end_frame();
   return report("gain_steps", good && b.good());
@@ -493,8 +522,8 @@ bool case_gain_steps(uint64_t seed) {
 bool case_detector_accuracy(uint64_t seed) {
   Bench b(seed, "detector_accuracy");
   LoopConfig c = tracking_config();
-  c.kp = {0, 0, 0, 0};
-  c.ki = {40, 40, 40, 40};
+  c.kp = {0, 0, 0, 0, 0, 0};
+  c.ki = {40, 40, 40, 40, 40, 40};
   b.configure(c);
   b.restart();
   b.detect();
@@ -660,8 +689,8 @@ bool case_hold_no_sample(uint64_t seed) {
 bool case_saturation(uint64_t seed) {
   Bench b(seed, "saturation");
   LoopConfig c = tracking_config();
-  c.ki = {0, 0, 0, 0};
-  c.kp = {24, 24, 24, 24};
+  c.ki = {0, 0, 0, 0, 0, 0};
+  c.kp = {24, 24, 24, 24, 24, 24};
   b.configure(c);
   b.restart();
   b.detect();
@@ -846,6 +875,184 @@ bool case_sts_weak_tap(uint64_t seed) {
   return report("sts_weak_tap", good && b.good());
 }
 
+// STS blocks take gain sets 3, 4 and 5 by the count of STS phase samples
+// before them. Blocks of the reference sum, blocks offered in a gap and
+// blocks offered while the detector is busy do not count. The first update
+// of set 4 raises STS_RESULT, a coarse load clears it, and a detection
+// clears the count. The integral path is off, so the proportional step
+// shows the set.
+bool case_sts_gain_steps(uint64_t seed) {
+  Bench b(seed, "sts_gain_steps");
+  LoopConfig c = tracking_config();
+  c.kp = {1, 2, 4, 2, 4, 6};
+  c.ki = {40, 40, 40, 40, 40, 40};
+  c.sts_step1 = 5;
+  c.sts_step2 = 9;
+  b.configure(c);
+  bool good = true;
+  auto block = [&](double turn, bool active) {
+    b.in.sts_active = active;
+    b.in.sts_re = int32_t(std::lround(3e5 * std::cos(2 * M_PI * turn)));
+    b.in.sts_im = int32_t(std::lround(3e5 * std::sin(2 * M_PI * turn)));
+    b.in.sts_valid = true;
+  };
+  enum Offer { kTaken, kGap, kBusy };
+  const std::vector<Offer> offers = {kTaken, kTaken, kTaken, kGap, kTaken, kBusy, kTaken, kTaken, kTaken,
+                                     kGap,   kTaken, kTaken, kBusy, kTaken, kTaken, kTaken, kTaken};
+  const double channel = 0.2;
+  const double turn = channel + 1.0 / 64.0;
+  for (int frame = 0; frame < 2; ++frame) {
+    if (frame == 0) b.restart();
+    b.detect();
+    b.coarse(0);
+    b.run(50);
+    b.in.state = kRxSts;
+    for (int n = 0; n < LoopModel::kRefBlocks; ++n) {
+      block(channel, true);
+      b.run(40);
+    }
+    if (!(b.read(kLoopStatus) & 4)) {
+      std::fprintf(stderr, "sts_gain_steps: channel phase not held\n");
+      good = false;
+    }
+    block(channel, true);
+    const int32_t ref_re = b.in.sts_re;
+    const int32_t ref_im = b.in.sts_im;
+    b.in.sts_valid = false;
+    int taken = 0;
+    bool raised = false;
+    for (size_t n = 0; n < offers.size(); ++n) {
+      block(turn, offers[n] != kGap);
+      if (offers[n] == kBusy) {
+        // a taken block, then one 5 cycles later while the detector is busy
+        const int set = 3 + (taken >= c.sts_step1) + (taken >= c.sts_step2);
+        ++taken;
+        raised |= set >= 4;
+        b.run(5);
+        block(turn, true);
+      }
+      const int set = 3 + (taken >= c.sts_step1) + (taken >= c.sts_step2);
+      int64_t step = 0;
+      for (int k = 0; k < 40; ++k) {
+        if (b.dut().phase_step != 0) step = sext(b.dut().phase_step, 24);
+        b.tick();
+      }
+      if (offers[n] != kTaken) {
+        if (step != 0 && offers[n] == kGap) {
+          std::fprintf(stderr, "sts_gain_steps: a block in a gap stepped the phase\n");
+          good = false;
+        }
+        continue;
+      }
+      const int error = int(int16_t(uint16_t(loop_cordic(b.in.sts_re, b.in.sts_im) - loop_cordic(ref_re, ref_im))));
+      const int64_t want = loop_round_shift(int64_t(error) * 256, c.kp[size_t(set)]);
+      ++taken;
+      raised |= set >= 4;
+      const uint32_t status = b.read(kLoopStatus);
+      if (step != want || ((status >> 4) & 7) != uint32_t(set) || bool(status & 0x80) != raised) {
+        std::fprintf(stderr,
+                     "sts_gain_steps: frame %d, block %zu after %d taken: step %lld, set %u, STS_RESULT %d, "
+                     "expected step %lld, set %d, STS_RESULT %d\n",
+                     frame, n, taken - 1, (long long)step, (status >> 4) & 7, int(bool(status & 0x80)),
+                     (long long)want, set, int(raised));
+        good = false;
+      }
+    }
+    b.in.sts_active = false;
+    b.end_frame();
+    if (!(b.read(kLoopStatus) & 0x80)) good = false;
+  }
+  b.coarse(0);
+  b.run(2);
+  if (b.read(kLoopStatus) & 0x80) {
+    std::fprintf(stderr, "sts_gain_steps: STS_RESULT still set after a coarse load\n");
+    good = false;
+  }
+  return report("sts_gain_steps", good && b.good());
+}
+
+// The frame's clock offset after a noisy preamble and an STS. Without an
+// update of set 4 or 5 (reference sum not coherent, or fewer than STEP1 STS
+// phase samples) it is the smoothed preamble estimate, the double smoothing
+// of the clock offsets after the updates of set 2 in double arithmetic.
+// Otherwise it is the clock offset at the end of the STS.
+bool case_sts_fallback(uint64_t seed) {
+  Bench b(seed, "sts_fallback");
+  std::normal_distribution<double> gauss(0.0, 1.0);
+  LoopConfig c = tracking_config();
+  b.configure(c);
+  bool good = true;
+  struct Trial {
+    const char* what;
+    bool coherent;
+    int blocks;  // after the reference sum
+    bool sts_result;
+  };
+  const Trial trials[] = {{"incoherent", false, 300, false}, {"short", true, 20, false}, {"long", true, 300, true}};
+  double worst = 0;
+  for (const Trial& trial : trials)
+    for (double ppm : {23.0, -7.5}) {
+      b.restart();
+      b.detect();
+      const double truth = nco_units(ppm, 7.9872e9);
+      b.coarse(int32_t(std::lround(truth + nco_units(0.6, 7.9872e9))));
+      Plant plant;
+      plant.freq = truth;
+      plant.noise = kSoftNoise;
+      double smooth1 = 0;
+      double smooth2 = 0;
+      int averaged = 0;
+      for (int sym = 13; sym < 72; ++sym) {
+        run_closed(b, plant, sym, 1, 127, &gauss);
+        if (sym < c.step2) continue;
+        const double offset = double(b.model().clock_offset());
+        if (averaged++ == 0) {
+          smooth1 = smooth2 = offset;
+        } else {
+          smooth1 += (offset - smooth1) / 16.0;
+          smooth2 += (smooth1 - smooth2) / 16.0;
+        }
+      }
+      const double preamble_end = double(b.model().clock_offset());
+
+      b.in.state = kRxSts;
+      b.in.sts_active = true;
+      const double channel = std::uniform_real_distribution<double>(-0.5, 0.5)(b.rng());
+      for (int block = 0; block < LoopModel::kRefBlocks + trial.blocks; ++block) {
+        const double turn = trial.coherent ? channel + plant.phase : channel + 0.5 * (block % 2);
+        std::complex<double> value = std::polar(4e5, 2 * M_PI * turn);
+        value += 4e5 * 0.05 * std::complex<double>(gauss(b.rng()), gauss(b.rng()));
+        b.in.sts_re = int32_t(std::lround(value.real()));
+        b.in.sts_im = int32_t(std::lround(value.imag()));
+        b.in.sts_valid = true;
+        for (int n = 0; n < 32; ++n) {
+          plant.advance(b, b.dut());
+          b.tick();
+        }
+      }
+      b.in.sts_active = false;
+      b.end_frame();
+      const double raw = double(b.model().clock_offset());
+      const double result = double(sext(b.read(kClockOffset), 32));
+      const uint32_t status = b.read(kLoopStatus);
+      const double smoothed = 2.0 * smooth1 - smooth2;
+      const double expected = trial.sts_result ? raw : smoothed;
+      const double difference = std::fabs(result - expected);
+      if (!trial.sts_result) worst = std::max(worst, difference);
+      std::printf("sts_fallback: %s STS at %+.1f ppm: CLOCK_OFFSET %+.4f ppm, smoothed preamble %+.4f ppm, preamble "
+                  "end %+.4f ppm, end of STS %+.4f ppm\n",
+                  trial.what, ppm, result / 65536.0, smoothed / 65536.0, preamble_end / 65536.0, raw / 65536.0);
+      if ((trial.sts_result ? difference != 0 : difference > 2.0) || bool(status & 4) != trial.coherent ||
+          bool(status & 0x80) != trial.sts_result) {
+        std::fprintf(stderr, "sts_fallback: %s STS at %+.1f ppm: CLOCK_OFFSET %.0f against %.1f, LOOP_STATUS 0x%08x\n",
+                     trial.what, ppm, result, expected, status);
+        good = false;
+      }
+    }
+  std::printf("sts_fallback: largest difference from the smoothed preamble estimate %.2f LSB\n", worst);
+  return report("sts_fallback", good && b.good());
+}
+
 // The frame result against double smoothing in double arithmetic over the
 // clock offsets that follow the updates of gain set 2, and the raw clock
 // offset when no update of set 2 came
@@ -911,12 +1118,14 @@ bool case_random(uint64_t seed, int frames) {
     c.drift_track = chance(0.7);
     c.sts_enable = chance(0.7);
     c.sts_coherence = chance(0.3) ? pick(0, 255) : 154;
-    for (int set = 0; set < 4; ++set) {
+    for (int set = 0; set < 6; ++set) {
       c.kp[size_t(set)] = chance(0.1) ? pick(0, 63) : pick(0, 8);
       c.ki[size_t(set)] = chance(0.1) ? pick(0, 63) : pick(8, 24);
     }
     c.step1 = pick(0, 40);
     c.step2 = pick(c.step1, 80);
+    c.sts_step1 = chance(0.1) ? pick(0, 16383) : pick(0, 30);
+    c.sts_step2 = chance(0.1) ? pick(0, 16383) : pick(c.sts_step1, 60);
     c.recip = chance(0.1) ? uint32_t(rng()) : recip_for(std::uniform_real_distribution<double>(3.4e9, 8.1e9)(rng));
     b.configure(c);
     b.set_drift_reg(pick(-3000, 3000));
@@ -987,6 +1196,8 @@ int main(int argc, char** argv) {
   case_sts_hold(seed);
   case_sts_weak_tap(seed);
   case_sts_coherence(seed);
+  case_sts_gain_steps(seed);
+  case_sts_fallback(seed);
   case_hold_no_sample(seed);
   case_saturation(seed);
   case_offset_scaling(seed);

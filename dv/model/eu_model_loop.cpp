@@ -7,7 +7,7 @@ namespace eu {
 namespace {
 
 constexpr int kAtan[12] = {8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5};
-constexpr int kGainSts = 3;
+constexpr int kFirstStsSet = 3;
 constexpr uint32_t kDriftScale = 34360;
 
 int wrap16(int value) { return int(int16_t(uint16_t(unsigned(value) & 0xFFFFu))); }
@@ -91,6 +91,8 @@ void LoopModel::reset() {
   ref_re_ = 0;
   ref_im_ = 0;
   ref_mag_ = 0;
+  sts_blocks_ = 0;
+  sts_result_ = false;
   busy_ = 0;
   phase_step_ = 0;
   loop_sat_ = false;
@@ -133,7 +135,8 @@ int32_t LoopModel::drift() const {
 
 uint32_t LoopModel::status() const {
   return uint32_t(result_valid_) | uint32_t(tracking_) << 1 | uint32_t(phase_held_) << 2 |
-         uint32_t(frame_sat_) << 3 | uint32_t(last_set_) << 4 | uint32_t(updates_) << 16;
+         uint32_t(frame_sat_) << 3 | uint32_t(last_set_) << 4 | uint32_t(sts_result_) << 7 |
+         uint32_t(updates_) << 16;
 }
 
 void LoopModel::step(const LoopInputs& in) {
@@ -184,13 +187,18 @@ void LoopModel::step(const LoopInputs& in) {
     s.sts = !take_pre;
     s.negate = take_pre && in.dec < 0;
     s.capture = !take_pre && take_ref;
-    s.set = take_pre ? (in.dec_sym < config_.step1 ? 0 : in.dec_sym < config_.step2 ? 1 : 2) : kGainSts;
+    const int sts_set = kFirstStsSet + (sts_blocks_ >= config_.sts_step1) + (sts_blocks_ >= config_.sts_step2);
+    s.set = take_pre ? (in.dec_sym < config_.step1 ? 0 : in.dec_sym < config_.step2 ? 1 : 2) : sts_set;
     s.angle = take_pre   ? loop_cordic(in.soft_re, in.soft_im)
               : take_ref ? loop_cordic(int32_t(ref_re_ >> 3), int32_t(ref_im_ >> 3))
                          : loop_cordic(in.sts_re, in.sts_im);
     samples_.push_back(s);
   }
   busy_ = take ? kCordicCycles - 1 : std::max(busy_ - 1, 0);
+
+  // STS BLOCK COUNT
+  if (kill) sts_blocks_ = 0;
+  else if (take && !take_pre && !take_ref) sts_blocks_ = std::min(sts_blocks_ + 1, kBlockCountMax);
 
   // INTEGRATOR
   const int64_t sum = integrator_ + done.int_step;
@@ -205,6 +213,9 @@ void LoopModel::step(const LoopInputs& in) {
   else if (update) next = std::clamp(sum, kIntMin, kIntMax);
 
   phase_step_ = update ? done.prop_step : 0;
+  const bool sts_result = sts_result_;
+  if (in.restart || in.coarse_load) sts_result_ = false;
+  else if (update && done.set >= kFirstStsSet + 1) sts_result_ = true;
   loop_sat_ = int_sat || (clamped_now && !offset_clamped_prev_);
   offset_clamped_prev_ = clamped_now;
   if (in.restart) frame_sat_ = false;
@@ -284,14 +295,14 @@ void LoopModel::step(const LoopInputs& in) {
     smooth_seed_ = fresh && smooth_first_;
     smooth_step_ = fresh;
     if (fresh) smooth_first_ = false;
-    trend_delay_ = ((trend_delay_ << 1) | unsigned(update && done.set >= 2)) & ((1u << kOffsetDelay) - 1);
+    trend_delay_ = ((trend_delay_ << 1) | unsigned(update && done.set == 2)) & ((1u << kOffsetDelay) - 1);
   }
 
   // FRAME RESULT
   const bool receiving = in.state == kRxSfd || in.state == kRxSts;
   if (!in.restart && drain_ == 1) {
     result_valid_ = true;
-    offset_result_ = trend_valid ? offset_trend : offset_now;
+    offset_result_ = sts_result ? offset_now : trend_valid ? offset_trend : offset_now;
     freq_result_ = freq_now;
   }
   if (in.restart) drain_ = 0;

@@ -12,10 +12,12 @@ struct LoopConfig {
   bool drift_track = false;
   bool sts_enable = false;
   int sts_coherence = 154;  // u0.8, STS reference sum against its magnitudes
-  std::array<int, 4> kp = {1, 2, 4, 3};  // stages 0 to 2, then the STS
-  std::array<int, 4> ki = {11, 14, 17, 20};
+  std::array<int, 6> kp = {1, 2, 4, 3, 5, 8};  // sets 0 to 2 by symbol, 3 to 5 by STS block
+  std::array<int, 6> ki = {11, 14, 17, 17, 19, 24};
   int step1 = 16;
   int step2 = 32;
+  int sts_step1 = 32;  // LOOP_STS_STEP, in STS phase samples
+  int sts_step2 = 256;
   uint32_t recip = 0x3D090000u;  // u11.21
   int32_t drift = 0;  // DRIFT register
 };
@@ -63,6 +65,7 @@ class LoopModel {
   static constexpr int kSmoothShift = 4;
   static constexpr int kSmoothFrac = 8;
   static constexpr int kRefBlocks = 8;
+  static constexpr int kBlockCountMax = 16383;
   static constexpr int64_t kIntMax = (int64_t(1) << 39) - 1;
   static constexpr int64_t kIntMin = -(int64_t(1) << 39);
 
@@ -80,6 +83,8 @@ class LoopModel {
   int64_t integrator() const { return integrator_; }
   int32_t offset_result() const { return offset_result_; }
   int32_t freq_result() const { return freq_result_; }
+  int sts_blocks() const { return sts_blocks_; }
+  bool sts_result() const { return sts_result_; }
   uint32_t status() const;
   bool sample_dropped() const { return dropped_; }
 
@@ -134,8 +139,10 @@ class LoopModel {
   // Multiplier inputs of the cycles before this one, the last at the back
   std::deque<Product> history_;
   int32_t offset_at(int cycles_ago, bool* clamped) const;
+  int sts_blocks_ = 0;  // STS phase samples since the last detection or restart
+  bool sts_result_ = false;
   // Double exponential smoothing of the clock offset for the frame result
-  unsigned trend_delay_ = 0;  // bit n: an update of set 2 or 3, n + 1 cycles ago
+  unsigned trend_delay_ = 0;  // bit n: an update of set 2, n + 1 cycles ago
   bool smooth_first_ = true;
   bool smooth_step_ = false;
   bool smooth_seed_ = false;
