@@ -123,7 +123,9 @@ void RoundRun::setup() {
     }
     tw.write(EU_REG_LOOP_RECIP, kLoopRecip8GHz);
     if (plan_.loop)
-      tw.write(EU_REG_LOOP_CFG, EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK | (plan_.sts_phase ? EU_LOOP_CFG_STS_ENABLE : 0u));
+      tw.write(EU_REG_LOOP_CFG, EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK |
+                                    (plan_.sts_phase ? EU_LOOP_CFG_STS_ENABLE : 0u) |
+                                    (EU_REG_LOOP_CFG_RESET & EU_LOOP_CFG_STS_COHERENCE_MASK));
 
     // STS
     const StsLayout& sts = layout.sts;
@@ -667,6 +669,15 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
         const double error = int32_t(record[2]) / 64.0 - truth.tof_units - uncorrected;
         const double tolerance = kSsToleranceUnits + reply * kOffsetTargetPpm * 1e-6 / 2.0;
         outcome.ss_error.push_back(error);
+
+        // share of the error that the clock offset error alone gives at this reply
+        if (record[0] & kRecordOffsetValid) {
+          const double offset_error = int32_t(record[3]) / 65536.0 - true_offset;
+          const double caused = reply * offset_error * 1e-6 / 2.0;
+          outcome.offset_tof_error.push_back(caused);
+          std::fprintf(stderr, "%s: slot %d SS-TWR reply %.1f us, offset error %+.4f ppm, ToF error from it %+.2f ps\n",
+                       tw.name().c_str(), slot, reply * kPicoPerUnit * 1e-6, offset_error, caused * kPicoPerUnit);
+        }
         if (std::fabs(error) > tolerance)
           good = tw.fail("slot %d single-sided ToF %+.2f units from the truth, tolerance %.2f", slot, error, tolerance);
       }
@@ -754,6 +765,11 @@ RoundOutcome RoundRun::run(const std::string& name) {
                outcome.ds_error.size(), outcome.ds_error.empty() ? 0.0 : std::sqrt(ds / outcome.ds_error.size()),
                outcome.ds_error.empty() ? 0.0 : std::sqrt(ds / outcome.ds_error.size()) * kPicoPerUnit,
                outcome.ss_error.size());
+  double worst = 0;
+  for (double error : outcome.offset_tof_error) worst = std::max(worst, std::fabs(error));
+  if (!outcome.offset_tof_error.empty())
+    std::printf("%s: SS-TWR ToF error from the clock offset error, worst %.1f ps over %zu results\n", name.c_str(),
+                worst * kPicoPerUnit, outcome.offset_tof_error.size());
   return outcome;
 }
 

@@ -117,6 +117,7 @@ struct RoundOutcome {
   bool good = true;
   std::vector<double> ds_error;  // units, per DS-TWR record
   std::vector<double> ss_error;
+  std::vector<double> offset_tof_error;  // units, clock offset error times half the reply
   std::vector<int64_t> latency;  // per instance, cycles from the last frame's end to its last record
   int64_t ranging_cycles = -1;
 };
