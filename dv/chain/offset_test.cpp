@@ -641,9 +641,10 @@ struct Group {
   double bound_rms() const { return error.count ? std::sqrt(bound_square / error.count) : 0.0; }
 };
 
-// Reply times of the round tests and the SS-TWR ToF error that a clock
-// offset error e gives, e T_reply / 2
-const std::vector<std::pair<const char*, double>> kReplyTimes = {{"300 us", 300e-6}, {"1 ms", 1e-3}};
+// Reply times of the round tests (50 to 208 us in test-twr) and the SS-TWR
+// ToF error that a clock offset error e gives, e T_reply / 2
+const std::vector<std::pair<const char*, double>> kReplyTimes = {{"50 us", 50e-6}, {"100 us", 100e-6},
+                                                                 {"208 us", 208e-6}};
 
 bool read_frames(const std::string& path, int expected_parts, std::vector<FrameLine>& lines, std::set<int>& parts,
                  size_t& listed) {

@@ -66,4 +66,4 @@ sweep-target2: build-offset
 	  timeout 7200 $(OFFSET_BIN) --seed 1 --target2 --part $$part/$(TARGET2_PARTS) > $(TARGET2_DIR)/part$$part.txt 2>&1 & \
 	done; wait
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-target2 \
-	  --run "$(OFFSET_BIN) $$(for part in $$(seq 0 $$(( $(TARGET2_PARTS) - 1 ))); do echo --report $(TARGET2_DIR)/part$$part.txt; done)"
+	  --run "$(OFFSET_BIN) $$(printf -- '--report $(TARGET2_DIR)/part%s.txt ' $$(seq 0 $$(( $(TARGET2_PARTS) - 1 ))))"
