@@ -138,7 +138,9 @@ Test targets
    * - ``test-offset``
      - two ``eu_top``
      - clock offset from one oscillator error at several carriers, a
-       4,096-symbol preamble at 40 ppm, and a short target-1 run with offsets
+       4,096-symbol preamble at 40 ppm, a short target-1 run with offsets,
+       four whole frames with an STS, and a frame whose STS reference sum
+       is not coherent (review case D4)
    * - ``test-tlm``
      - ``eu_top`` in lockstep with the transaction-level model
      - every register, lock and command rule, interrupts, timer, key and
@@ -165,6 +167,7 @@ The long runs have their own targets: ``sweep-pcir``, ``sweep-fp``,
 (a million requests), ``sweep-top`` (loopback at every legal (L, δ)),
 ``sweep-loopback`` (every legal pair, then 504 frames at each of two noise
 levels), ``sweep-chain``, ``sweep-offset``, ``sweep-target1-offset``,
+``sweep-target2`` (requirement target 2 on whole frames with an STS),
 ``sweep-sts-top`` (requirement target 3 and the STS layouts) and
 ``sweep-twr`` (eight-slot rounds, STS layouts and record latencies).
 ``make sweep`` runs all of them. ``make formal-range`` proves the ranging divider against
@@ -183,6 +186,257 @@ make target that measured each. Beyond those, ``make sweep-loopback`` gives
 6.1 ps RMS over 504 single-path frames at 32 to 49 dB and 21.3 ps over 502
 frames at 26 to 36 dB, and ``make sweep-fp`` puts the engine within 10 ps of
 the double model on 3,999 of 4,000 frames on the same integer taps.
+
+Clock offset on whole frames
+----------------------------
+
+``make sweep-target2`` holds requirement target 2 on 600 whole frames of the
+target-1 channel, 100 for each of the six pairs. Every frame carries a
+64-symbol preamble, its SFD and an STS. One frame in four has the shortest
+STS (one 1,024-chip segment at spacing 4), one in four the layout of the
+relay runs (one 65,536-chip segment at spacing 8), and the other two a layout
+drawn over the legal range: 1 to 4 segments of 1 to 128 kchips, log-uniform,
+at spacing 4 or 8, with GAP0 from 256 to 2,296 chips and GAP from 0 to 8,184
+chips. The first 36 frames of a pair put each of the offsets 0, ±1, ±10, ±20
+and ±40 ppm on each of these four kinds, at carriers of 3.5, 4.5, 6.5 and 8
+GHz. The other frames draw the offset within ±40 ppm and the carrier from 3.5
+to 8 GHz. One oscillator error moves the carrier and the sample clock. The
+loop runs with ENABLE, DRIFT_TRACK and STS_ENABLE set and STS_COHERENCE at
+reset. KI of sets 0 to 2 is lowered for N and KI of the STS sets raised by
+one at spacing 8, as the loop section gives them. The frames run as
+``TARGET2_PARTS`` processes (4 by default), each taking every layout kind,
+and take about 43 CPU-minutes in all.
+
+We group the frames by the STS chips of all segments: short up to 4,096,
+middle up to 32,768, long above that. For each pair and class the run prints
+the worst and the RMS error beside the RMS and the largest of the frames'
+bounds, and it reports each pair and class as a case, which passes when every
+frame of the group is within 0.2 ppm. The target holds where it holds on
+every class, and a failing case is a miss for that pair and layout class.
+The run also gives the single-sided ToF error that the offset error causes,
+``e·T_reply/2``, at reply times ``T_reply`` of 50, 100 and 208 µs, which
+span the replies of the rounds in ``make test-twr``.
+
+The bound of a frame is the Cramér-Rao bound on the carrier frequency seen
+through the pulses that the frame offers. Every nonzero chip of the preamble,
+SFD and STS is a pulse at time ``t_k`` in samples. After a filter matched to
+the whole channel each pulse has the energy
+
+``E = A²·Σ_n |Σ_i g_i·p((n − d_i)/2)|²``
+
+with A the amplitude, ``g_i`` and ``d_i`` the gain and delay of path i in
+samples, and p the chip pulse of the channel model, averaged over the
+sampling phase. With the noise variance ``σ²`` per rail plus 1/12 for the
+6-bit quantization, the phase of one pulse has the variance ``σ²/E``, and
+the frequency in radians per sample has
+
+``var(ω) ≥ σ² / (E·Σ_k (t_k − t̄)²)``
+
+so the bound in ppm is ``sqrt(var(ω))·f_s/(2π·f_c)·10^6`` with ``f_s`` =
+998.4 MHz. The drift of the sample clock carries the same offset, but it
+adds information only in the ratio of the squared RMS bandwidth of the
+pulse to the squared carrier, under 1% at 3.5 GHz, and is left out. The
+bound assumes a known channel and known polarities, so no estimate made
+from the frame can have a lower RMS error. The loop measures its phase
+against the rake's averaged channel estimate and starts only after
+acquisition, so it must stay above the bound. The run also prints the bound
+of the preamble and SFD alone.
+
+With the STS gain sets and the frame result of the loop section, the run on
+seed 1 puts 563 of 600 frames within 0.2 ppm, with an RMS error of 0.123 ppm
+and a worst error of +1.030 ppm at (31, 2) with a short STS. The long class
+has 296 of 297 frames within the target, the middle class 105 of 109 and the
+short class 162 of 194:
+
+.. list-table::
+   :header-rows: 1
+
+   * - pair
+     - STS
+     - frames
+     - within 0.2 ppm
+     - worst error (ppm)
+     - RMS error (ppm)
+     - bound, RMS (ppm)
+     - bound, largest (ppm)
+   * - (31, 2)
+     - short
+     - 34
+     - 18
+     - +1.030
+     - 0.392
+     - 0.068
+     - 0.120
+   * - (31, 2)
+     - middle
+     - 19
+     - 17
+     - −0.304
+     - 0.120
+     - 0.017
+     - 0.034
+   * - (31, 2)
+     - long
+     - 47
+     - 47
+     - +0.178
+     - 0.050
+     - 0.003
+     - 0.005
+   * - (31, 4)
+     - short
+     - 33
+     - 25
+     - −0.576
+     - 0.201
+     - 0.038
+     - 0.059
+   * - (31, 4)
+     - middle
+     - 16
+     - 16
+     - +0.166
+     - 0.075
+     - 0.009
+     - 0.021
+   * - (31, 4)
+     - long
+     - 51
+     - 51
+     - +0.080
+     - 0.023
+     - 0.002
+     - 0.004
+   * - (63, 2)
+     - short
+     - 30
+     - 25
+     - −0.392
+     - 0.158
+     - 0.040
+     - 0.067
+   * - (63, 2)
+     - middle
+     - 24
+     - 24
+     - +0.129
+     - 0.061
+     - 0.016
+     - 0.037
+   * - (63, 2)
+     - long
+     - 46
+     - 46
+     - +0.080
+     - 0.022
+     - 0.003
+     - 0.007
+   * - (63, 4)
+     - short
+     - 36
+     - 34
+     - +0.230
+     - 0.095
+     - 0.021
+     - 0.033
+   * - (63, 4)
+     - middle
+     - 8
+     - 7
+     - +0.233
+     - 0.089
+     - 0.011
+     - 0.024
+   * - (63, 4)
+     - long
+     - 56
+     - 56
+     - +0.065
+     - 0.019
+     - 0.003
+     - 0.005
+   * - (127, 2)
+     - short
+     - 33
+     - 33
+     - +0.190
+     - 0.081
+     - 0.022
+     - 0.035
+   * - (127, 2)
+     - middle
+     - 18
+     - 17
+     - +0.217
+     - 0.076
+     - 0.013
+     - 0.025
+   * - (127, 2)
+     - long
+     - 49
+     - 48
+     - −0.211
+     - 0.043
+     - 0.003
+     - 0.006
+   * - (127, 4)
+     - short
+     - 28
+     - 27
+     - −0.241
+     - 0.060
+     - 0.011
+     - 0.017
+   * - (127, 4)
+     - middle
+     - 24
+     - 24
+     - −0.155
+     - 0.072
+     - 0.007
+     - 0.010
+   * - (127, 4)
+     - long
+     - 48
+     - 48
+     - +0.113
+     - 0.035
+     - 0.003
+     - 0.005
+   * - all
+     - short
+     - 194
+     - 162
+     - +1.030
+     - 0.202
+     - 0.039
+     - 0.120
+   * - all
+     - middle
+     - 109
+     - 105
+     - −0.304
+     - 0.083
+     - 0.013
+     - 0.037
+   * - all
+     - long
+     - 297
+     - 296
+     - −0.211
+     - 0.034
+     - 0.003
+     - 0.007
+
+Every pair stays far above its bound, so the misses come from the loop and
+not from the phase noise of the frames. Of the 37 misses, 29 are short STS
+frames whose reference sum was coherent but which gave fewer than STEP1 STS
+phase samples, so they report the smoothed preamble estimate. All of them lie
+at N of 504 or less. Seven are frames of a short or middle STS that reported
+the clock offset at the end of the STS after only a few updates of set 4, and
+one is a long STS at (127, 2) with set 5 that ended 0.211 ppm off at 0 ppm and
+8 GHz. At a reply time of 208 µs the worst offset error gives a single-sided
+ToF error of 107 ps, and the RMS error 12.8 ps.
 
 Mutants
 -------
