@@ -335,12 +335,12 @@ const char* layout_class(const StsFormat& layout) {
 
 // Standard deviation in ppm of any unbiased estimate of the carrier offset
 // from the frame's pulses, taken as carrier phase observations at the pulse
-// times (verification notes, clock offset bound). With the pulse energy E
+// times (Verification, clock offset on whole frames). With the pulse energy E
 // after a filter matched to the whole channel, the noise variance s^2 per
 // rail and the pulse times t (samples), var(w) = s^2 / (E sum (t - mean t)^2)
 // in rad/sample. Quantization adds 1/12 LSB^2 per rail. The timing drift of
-// the sample clock, which carries the same offset, adds under 2% and is left
-// out, so the bound is slightly loose.
+// the sample clock, which carries the same offset, adds under 1% and is left
+// out.
 double pulse_energy(const ChannelConfig& channel) {
   Channel shape(channel, 1);
   double energy = 0;
