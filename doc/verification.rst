@@ -90,9 +90,10 @@ Test targets
    * - ``test-loop``
      - ``eu_loop`` alone, then ``eu_top``
      - bit for bit against the loop model every cycle (steps, ramps, gain
-       steps, hold in gaps, saturation, clock-offset scaling at seven
-       carriers, the smoothed report), then whole frames with the loop
-       driving frequency and drift
+       steps by symbol and by STS block, hold in gaps, the STS coherence
+       rule, saturation, clock-offset scaling at seven carriers, the
+       smoothed report and its use when the STS gives no result), then whole
+       frames with the loop driving frequency and drift
    * - ``test-range``
      - ``eu_tsr_range`` alone
      - DS-TWR and single-sided ToF against the bit-exact model on directed

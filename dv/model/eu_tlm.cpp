@@ -125,9 +125,12 @@ const std::vector<Entry>& register_map() {
         {EU_REG_LOOP_GAIN_STS, Kind::rw, EU_REG_LOOP_GAIN_STS_RESET, 0x3F3Fu, true},
         {EU_REG_LOOP_STEP, Kind::rw, EU_REG_LOOP_STEP_RESET, 0x3FFF3FFFu, true},
         {EU_REG_LOOP_RECIP, Kind::rw, EU_REG_LOOP_RECIP_RESET, 0xFFFFFFFFu, true},
+        {EU_REG_LOOP_GAIN_STS1, Kind::rw, EU_REG_LOOP_GAIN_STS1_RESET, 0x3F3Fu, true},
+        {EU_REG_LOOP_GAIN_STS2, Kind::rw, EU_REG_LOOP_GAIN_STS2_RESET, 0x3F3Fu, true},
+        {EU_REG_LOOP_STS_STEP, Kind::rw, EU_REG_LOOP_STS_STEP_RESET, 0x3FFF3FFFu, true},
         {EU_REG_CLOCK_OFFSET, Kind::result, 0, 0xFFFFFFFFu, false},
         {EU_REG_LOOP_FREQ, Kind::result, 0, 0xFFFFFFFFu, false},
-        {EU_REG_LOOP_STATUS, Kind::live, 0, 0xFFFF003Fu, false},
+        {EU_REG_LOOP_STATUS, Kind::live, 0, 0xFFFF00FFu, false},
 
         // STS
         {EU_REG_STS_CFG, Kind::rw, 0x00400100u, 0x00FFFF17u, true},

@@ -33,7 +33,8 @@ std::vector<uint16_t> mapped_addresses() {
       EU_REG_TIMER_HI,   EU_REG_RX_TS_LO,      EU_REG_RX_TS_HI,       EU_REG_TX_TS_LO,      EU_REG_TX_TS_HI,
       EU_REG_PRE_FP,     EU_REG_PRE_FP_POWER,  EU_REG_PRE_PEAK_POWER, EU_REG_PRE_NOISE,     EU_REG_ACQ_STATUS,
       EU_REG_FRONT_STATUS, EU_REG_ACQ_EARLY,   EU_REG_LOOP_CFG,       EU_REG_LOOP_GAIN0,    EU_REG_LOOP_GAIN1,
-      EU_REG_LOOP_GAIN2, EU_REG_LOOP_GAIN_STS, EU_REG_LOOP_STEP,      EU_REG_LOOP_RECIP,    EU_REG_CLOCK_OFFSET,
+      EU_REG_LOOP_GAIN2, EU_REG_LOOP_GAIN_STS, EU_REG_LOOP_STEP,      EU_REG_LOOP_RECIP,    EU_REG_LOOP_GAIN_STS1,
+      EU_REG_LOOP_GAIN_STS2, EU_REG_LOOP_STS_STEP, EU_REG_CLOCK_OFFSET,
       EU_REG_LOOP_FREQ,  EU_REG_LOOP_STATUS,   EU_REG_STS_CFG,        EU_REG_STS_GAP,       EU_REG_FP_STS_CFG,
       EU_REG_FP_STS_TAIL, EU_REG_RELAY_FP_DIFF, EU_REG_RELAY_PEAK,    EU_REG_RELAY_EARLY,   EU_REG_RELAY_POWER,
       EU_REG_RELAY_GAIN, EU_REG_RELAY_ALIAS,   EU_REG_RELAY_VERDICT,  EU_REG_RELAY_PRE_FP,  EU_REG_RELAY_STS_FP,
@@ -55,7 +56,9 @@ const std::vector<uint16_t>& lockable_addresses() {
     for (uint16_t a = EU_REG_FRAME_CFG; a <= EU_REG_TX_LEAD; a = uint16_t(a + 4))
       if (a != 0x011C && a != 0x0138 && a != 0x013C) out.push_back(a);
     for (uint16_t a = EU_REG_CODE_BASE; a <= EU_REG_SFD_PATTERN(3); a = uint16_t(a + 4)) out.push_back(a);
-    for (uint16_t a = EU_REG_LOOP_CFG; a <= EU_REG_LOOP_RECIP; a = uint16_t(a + 4)) out.push_back(a);
+    for (uint16_t a = EU_REG_LOOP_CFG; a <= EU_REG_LOOP_GAIN_STS1; a = uint16_t(a + 4)) out.push_back(a);
+    out.push_back(EU_REG_LOOP_GAIN_STS2);
+    out.push_back(EU_REG_LOOP_STS_STEP);
     for (uint16_t a = EU_REG_STS_CFG; a <= EU_REG_STS_CTR(3); a = uint16_t(a + 4)) out.push_back(a);
     for (uint16_t a = EU_REG_RELAY_FP_DIFF; a <= EU_REG_RELAY_ALIAS; a = uint16_t(a + 4)) out.push_back(a);
     for (unsigned w = 0; w < EU_KEY_WORDS; ++w) out.push_back(uint16_t(EU_REG_KEY(w)));
