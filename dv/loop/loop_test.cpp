@@ -878,7 +878,7 @@ bool case_sts_weak_tap(uint64_t seed) {
 // STS blocks take gain sets 3, 4 and 5 by the count of STS phase samples
 // before them. Blocks of the reference sum, blocks offered in a gap and
 // blocks offered while the detector is busy do not count. The first update
-// of set 4 raises STS_RESULT, a coarse load clears it, and a detection
+// of set 5 raises STS_RESULT, a coarse load clears it, and a detection
 // clears the count. The integral path is off, so the proportional step
 // shows the set.
 bool case_sts_gain_steps(uint64_t seed) {
@@ -927,7 +927,7 @@ bool case_sts_gain_steps(uint64_t seed) {
         // a taken block, then one 5 cycles later while the detector is busy
         const int set = 3 + (taken >= c.sts_step1) + (taken >= c.sts_step2);
         ++taken;
-        raised |= set >= 4;
+        raised |= set == 5;
         b.run(5);
         block(turn, true);
       }
@@ -947,7 +947,7 @@ bool case_sts_gain_steps(uint64_t seed) {
       const int error = int(int16_t(uint16_t(loop_cordic(b.in.sts_re, b.in.sts_im) - loop_cordic(ref_re, ref_im))));
       const int64_t want = loop_round_shift(int64_t(error) * 256, c.kp[size_t(set)]);
       ++taken;
-      raised |= set >= 4;
+      raised |= set == 5;
       const uint32_t status = b.read(kLoopStatus);
       if (step != want || ((status >> 4) & 7) != uint32_t(set) || bool(status & 0x80) != raised) {
         std::fprintf(stderr,
@@ -972,10 +972,10 @@ bool case_sts_gain_steps(uint64_t seed) {
 }
 
 // The frame's clock offset after a noisy preamble and an STS. Without an
-// update of set 4 or 5 (reference sum not coherent, or fewer than STEP1 STS
-// phase samples) it is the smoothed preamble estimate, the double smoothing
-// of the clock offsets after the updates of set 2 in double arithmetic.
-// Otherwise it is the clock offset at the end of the STS.
+// update of set 5 (reference sum not coherent, or fewer than STEP2 STS phase
+// samples) it is the smoothed preamble estimate, the double smoothing of the
+// clock offsets after the updates of set 2 in double arithmetic. Otherwise
+// it is the clock offset at the end of the STS.
 bool case_sts_fallback(uint64_t seed) {
   Bench b(seed, "sts_fallback");
   std::normal_distribution<double> gauss(0.0, 1.0);
@@ -988,7 +988,10 @@ bool case_sts_fallback(uint64_t seed) {
     int blocks;  // after the reference sum
     bool sts_result;
   };
-  const Trial trials[] = {{"incoherent", false, 300, false}, {"short", true, 20, false}, {"long", true, 300, true}};
+  const Trial trials[] = {{"incoherent", false, 300, false},
+                          {"short", true, 20, false},
+                          {"middle", true, 120, false},
+                          {"long", true, 300, true}};
   double worst = 0;
   for (const Trial& trial : trials)
     for (double ppm : {23.0, -7.5}) {

@@ -215,7 +215,7 @@ void LoopModel::step(const LoopInputs& in) {
   phase_step_ = update ? done.prop_step : 0;
   const bool sts_result = sts_result_;
   if (in.restart || in.coarse_load) sts_result_ = false;
-  else if (update && done.set >= kFirstStsSet + 1) sts_result_ = true;
+  else if (update && done.set == kFirstStsSet + 2) sts_result_ = true;
   loop_sat_ = int_sat || (clamped_now && !offset_clamped_prev_);
   offset_clamped_prev_ = clamped_now;
   if (in.restart) frame_sat_ = false;
