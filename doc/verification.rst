@@ -244,10 +244,10 @@ acquisition, so it must stay above the bound. The run also prints the bound
 of the preamble and SFD alone.
 
 With the STS gain sets and the frame result of the loop section, the run on
-seed 1 puts 563 of 600 frames within 0.2 ppm, with an RMS error of 0.123 ppm
+seed 1 puts 556 of 600 frames within 0.2 ppm, with an RMS error of 0.133 ppm
 and a worst error of +1.030 ppm at (31, 2) with a short STS. The long class
-has 296 of 297 frames within the target, the middle class 105 of 109 and the
-short class 162 of 194:
+has 296 of 297 frames within the target, the middle class 97 of 109 and the
+short class 163 of 194:
 
 .. list-table::
    :header-rows: 1
@@ -265,15 +265,15 @@ short class 162 of 194:
      - 34
      - 18
      - +1.030
-     - 0.392
+     - 0.385
      - 0.068
      - 0.120
    * - (31, 2)
      - middle
      - 19
-     - 17
-     - −0.304
-     - 0.120
+     - 11
+     - +0.721
+     - 0.302
      - 0.017
      - 0.034
    * - (31, 2)
@@ -295,9 +295,9 @@ short class 162 of 194:
    * - (31, 4)
      - middle
      - 16
-     - 16
-     - +0.166
-     - 0.075
+     - 14
+     - −0.398
+     - 0.154
      - 0.009
      - 0.021
    * - (31, 4)
@@ -319,9 +319,9 @@ short class 162 of 194:
    * - (63, 2)
      - middle
      - 24
-     - 24
-     - +0.129
-     - 0.061
+     - 23
+     - −0.203
+     - 0.083
      - 0.016
      - 0.037
    * - (63, 2)
@@ -337,15 +337,15 @@ short class 162 of 194:
      - 36
      - 34
      - +0.230
-     - 0.095
+     - 0.087
      - 0.021
      - 0.033
    * - (63, 4)
      - middle
      - 8
-     - 7
-     - +0.233
-     - 0.089
+     - 8
+     - +0.077
+     - 0.032
      - 0.011
      - 0.024
    * - (63, 4)
@@ -368,8 +368,8 @@ short class 162 of 194:
      - middle
      - 18
      - 17
-     - +0.217
-     - 0.076
+     - −0.377
+     - 0.115
      - 0.013
      - 0.025
    * - (127, 2)
@@ -383,17 +383,17 @@ short class 162 of 194:
    * - (127, 4)
      - short
      - 28
-     - 27
-     - −0.241
-     - 0.060
+     - 28
+     - −0.096
+     - 0.035
      - 0.011
      - 0.017
    * - (127, 4)
      - middle
      - 24
      - 24
-     - −0.155
-     - 0.072
+     - +0.152
+     - 0.047
      - 0.007
      - 0.010
    * - (127, 4)
@@ -407,17 +407,17 @@ short class 162 of 194:
    * - all
      - short
      - 194
-     - 162
+     - 163
      - +1.030
-     - 0.202
+     - 0.199
      - 0.039
      - 0.120
    * - all
      - middle
      - 109
-     - 105
-     - −0.304
-     - 0.083
+     - 97
+     - +0.721
+     - 0.154
      - 0.013
      - 0.037
    * - all
@@ -430,14 +430,15 @@ short class 162 of 194:
      - 0.007
 
 Every pair stays far above its bound, so the misses come from the loop and
-not from the phase noise of the frames. Of the 37 misses, 29 are short STS
-frames whose reference sum was coherent but which gave fewer than STEP1 STS
-phase samples, so they report the smoothed preamble estimate. All of them lie
-at N of 504 or less. Seven are frames of a short or middle STS that reported
-the clock offset at the end of the STS after only a few updates of set 4, and
-one is a long STS at (127, 2) with set 5 that ended 0.211 ppm off at 0 ppm and
-8 GHz. At a reply time of 208 µs the worst offset error gives a single-sided
-ToF error of 107 ps, and the RMS error 12.8 ps.
+not from the phase noise of the frames. Of the 44 misses, 43 are frames with
+fewer than STEP2 STS phase samples (31 with a short STS, 12 with a middle
+one), which report the smoothed preamble estimate, all at N of 504 or less.
+The other is a long STS at (127, 2) that ended 0.211 ppm off after set 5, at
+0 ppm and 8 GHz, against a bound of 0.003 ppm. When set 4 still gave the
+result at the end of the STS, the same run put 563 frames within the target
+(105 of 109 middle, 162 of 194 short). At a reply time of 208 µs the worst
+offset error gives a single-sided ToF error of 107 ps, and the RMS error
+13.8 ps.
 
 Mutants
 -------

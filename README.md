@@ -121,7 +121,7 @@ of the block (`test-tlm`).
 | the same with a carrier and clock offset up to 40 ppm per frame, loop tracking | 55.9 ps over 504 frames | 60 ps (target 1), met | `sweep-target1-offset` |
 | clock offset, 64-symbol preamble, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 89 of 100 within 0.2 ppm, RMS 0.164 ppm, worst 0.819 ppm at (31, 2) | 0.2 ppm (target 2), missed at short symbols | `sweep-offset` |
 | clock offset at N of 504 samples or more | worst 0.172 ppm | 0.2 ppm | `sweep-offset` |
-| clock offset on whole frames, 64-symbol preamble, SFD and an STS layout drawn per frame, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 563 of 600 within 0.2 ppm, RMS 0.123 ppm, worst 1.030 ppm at (31, 2) with a short STS, 296 of 297 with a long STS | 0.2 ppm (target 2), missed with short and middle STS layouts | `sweep-target2` |
+| clock offset on whole frames, 64-symbol preamble, SFD and an STS layout drawn per frame, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 556 of 600 within 0.2 ppm, RMS 0.133 ppm, worst 1.030 ppm at (31, 2) with a short STS, 296 of 297 with a long STS | 0.2 ppm (target 2), missed with short and middle STS layouts | `sweep-target2` |
 | relay flags, preamble copy 3 to 50 ns early | 343 of 475 flagged (72.2%) | 99% (target 3), missed | `sweep-sts-top` |
 | false flags on benign target-1 frames | 13 of 500 not passed (2.6%) | 1% (target 3), missed | `sweep-sts-top` |
 | round record latency after the Final, (128, 4) with one 1,024-chip STS segment and multipath | 4,394 cycles (responder), worst 4,402 over six rounds | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
