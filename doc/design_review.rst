@@ -4,7 +4,10 @@ Design review findings
 The plan was reviewed before any RTL was written, by reviewers who worked
 concrete cases through it. A second reading of the plan against the
 requirements added the cases C1 to C6, and a later change to the
-preamble accumulator added C7. Every finding below holds for the plan
+preamble accumulator added C7. After the first full build missed targets 2
+and 3, the relay checker, the clock-offset rule and the counting of both
+targets were amended, and a reading of the amended plan for failures
+between its parts added D1 to D5. Every finding below holds for the plan
 as it was read, and the fix is part of the specification. The last column
 names the test or run that shows the fix, or says plainly that it does not
 exist yet.
@@ -230,3 +233,68 @@ exist yet.
      - ``test-pcir``: ``double_skip_wrap_L31_d2`` and
        ``double_skip_wrap_L15_d2``, plus the C1 and R6 cases above on the
        new accumulator
+   * - D1
+     - With the shortest STS (256 pulses at spacing 4), a floor that the
+       polarity sidelobes never cross lies about 14 dB under the strongest
+       path. A benign direct path 16 to 20 dB under a reflection is found by
+       the preamble but not by the STS, and the first-path difference flags
+       a relay.
+     - serious
+     - The STS noise of the first-path engine includes the sidelobe level,
+       and the relay checker's depth rule compares the preamble first path
+       with what that floor lets the STS confirm. Below it the checks that
+       need it are not evaluated, STS_SHORT is set, and the verdict does not
+       pass and names no relay.
+     - ``test-relay``: ``sts_short_direct_18db_d1`` and the depth-rule
+       edges. ``test-sts-top``: ``d1_weak_direct_sts1k``.
+       ``sweep-target3`` runs every form at the shortest STS as well.
+   * - D2
+     - A preamble copy 15 dB under the strongest path, 20 ns early, with
+       random-polarity STS pulses at the same advance. The incoherent STS
+       energy at the copy's instant matches the preamble's prediction, so a
+       power-only comparison at that instant passes with RX_TS 20 ns early.
+     - serious
+     - The STS gain check holds the STS peak and floor to what the preamble
+       and the pulse count predict. At the preamble instant the STS tap must
+       stand above its own taps at whole pulse spacings by the gain of its
+       pulse count, on the late side when no early neighbour is inside the
+       window.
+     - ``test-relay``: the spacing-rule cases at spacings 4 and 8 and
+       ``spacing_copy_near_window_start_d2``. ``test-sts-top``:
+       ``d2_combined_127_4``. ``sweep-target3``: the combined form, under
+       the rule that no frame passes with RX_TS advanced.
+   * - D3
+     - A relay on its own oscillator, or with an advance past the SFD search
+       span, leaves an acquired frame with no STS path or no SFD, and the
+       frame ended with no verdict. The harness never sent either.
+     - serious
+     - Every acquired frame ends with a verdict word and RELAY_DONE, with
+       SFD_MISSING when no SFD came and NO_STS_FP when no STS path was
+       found. The harness gives the relay its own oscillator in half of the
+       trials and draws advances across the whole symbol.
+     - ``test-relay``: the frame-end verdicts, idle and behind a job.
+       ``test-sts-top``: ``d3_relay_15ppm`` and ``d3_advance_300ns``.
+       ``test-round`` and ``test-twr`` (``sfd_timeout``): the verdict of a
+       missed slot in the round record. ``sweep-target3``: the replace form.
+   * - D4
+     - Target 2 counted on the long STS alone would pick the layout that
+       passes, and a frame whose STS phase samples fail the coherence rule
+       would report a raw integrator value.
+     - serious
+     - Target 2 is measured over STS layouts drawn per frame, the shortest
+       included, per pair and layout class beside the phase-noise bound.
+       Without an STS result from the last gain set, the frame's offset is
+       the smoothed preamble estimate.
+     - ``sweep-target2`` (600 frames, short version ``target2_short`` in
+       ``test-offset``). ``test-offset``: ``incoherent_sts_127_4``.
+       ``test-loop``: ``sts_fallback``.
+   * - D5
+     - Counting the overlay form by attacker level counts frames whose
+       preamble first path stayed genuine as misses, and leaves out frames
+       at lower levels whose first path did move onto the copy.
+     - serious
+     - The overlay form is held to 99% on every frame whose preamble first
+       path moved onto the copy, at any level, and the other frames are
+       reported.
+     - ``sweep-target3``: the overlay form, counted that way.
+       ``test-sts-top``: ``d5_overlay_below_strongest``.
