@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Run test programs, read their PASS/FAIL lines and hold them against the known-issues list."""
 import argparse
+import os
 import re
+import signal
 import subprocess
 import sys
 
@@ -18,6 +20,31 @@ def known_failures(path, test):
     return cases
 
 
+def run_command(command, known, first_failure):
+    """Run one test command and return its exit code and output.
+
+    With first_failure set, the command is stopped at its first failing case
+    that is not a known issue."""
+    if not first_failure:
+        result = subprocess.run(command, shell=True, text=True, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT)
+        return result.returncode, result.stdout
+    # Line buffering, so that a case line arrives when it is printed
+    process = subprocess.Popen(["stdbuf", "-oL", "-eL", "bash", "-c", command], text=True,
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               start_new_session=True)
+    lines = []
+    for line in process.stdout:
+        lines.append(line)
+        match = CASE_LINE.match(line.strip())
+        if match and match.group(1) == "FAIL" and match.group(2) not in known:
+            os.killpg(process.pid, signal.SIGKILL)
+            lines.append(f"stopped at the first failing case {match.group(2)}\n")
+            break
+    process.stdout.close()
+    return process.wait(), "".join(lines)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--list", required=True)
@@ -25,25 +52,29 @@ def main():
     parser.add_argument("--run", action="append", required=True, help="one test command")
     args = parser.parse_args()
 
+    # The mutant runner sets this, because one failing case is a kill.
+    first_failure = os.environ.get("EU_FIRST_FAILURE") == "1"
+
     known = known_failures(args.list, args.test)
     passed, failed = set(), set()
     problems = []
     for command in args.run:
-        result = subprocess.run(command, shell=True, text=True, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT)
-        sys.stdout.write(result.stdout)
+        returncode, output = run_command(command, known, first_failure)
+        sys.stdout.write(output)
         seen = 0
-        for line in result.stdout.splitlines():
+        for line in output.splitlines():
             match = CASE_LINE.match(line.strip())
             if match:
                 seen += 1
                 (passed if match.group(1) == "PASS" else failed).add(match.group(2))
         if seen == 0:
             problems.append(f"no PASS or FAIL line from: {command}")
-        failing = [l for l in result.stdout.splitlines()
+        failing = [l for l in output.splitlines()
                    if CASE_LINE.match(l.strip()) and l.strip().startswith("FAIL")]
-        if result.returncode != 0 and not failing:
-            problems.append(f"exit code {result.returncode} with no failing case from: {command}")
+        if returncode != 0 and not failing:
+            problems.append(f"exit code {returncode} with no failing case from: {command}")
+        if first_failure and failed - set(known):
+            break
 
     for case in sorted(failed - set(known)):
         problems.append(f"FAIL {case} is not a known issue")
