@@ -110,6 +110,11 @@ def read_points(path, root):
 
 
 def read_exclusions(path, root):
+    """Read the exclusions and find their lines in the sources by text.
+
+    A row names a file, the text of the first excluded line and, for a range,
+    the text of its last line. Text is compared without the indentation, and
+    every line of the file with the first text starts a range."""
     exclusions = []
     with open(path, encoding="utf-8") as table:
         for number, text in enumerate(table, 1):
@@ -119,14 +124,29 @@ def read_exclusions(path, root):
             columns = text.split("\t")
             if number == 1 and columns[0] == "file":
                 continue
-            if len(columns) != 3 or not columns[2].strip():
-                raise ReportError(f"{path} line {number}: need file, line or range, and a reason")
-            match = re.fullmatch(r"(\d+)(?:-(\d+))?", columns[1].strip())
-            if not match:
-                raise ReportError(f"{path} line {number}: bad line or range {columns[1]!r}")
-            low = int(match.group(1))
-            high = int(match.group(2) or low)
-            exclusions.append((repo_path(columns[0].strip(), root), low, high, number))
+            if len(columns) != 4 or not columns[1].strip() or not columns[3].strip():
+                raise ReportError(f"{path} line {number}: need file, first line, last line "
+                                  f"(empty for one line) and a reason")
+            source = repo_path(columns[0].strip(), root)
+            first, last = columns[1].strip(), columns[2].strip()
+            with open(os.path.join(root, source), encoding="utf-8") as handle:
+                lines = [line.strip() for line in handle.read().splitlines()]
+            spans = []
+            for index, line in enumerate(lines):
+                if line != first:
+                    continue
+                end = index
+                if last:
+                    end = next((later for later in range(index, len(lines)) if lines[later] == last),
+                               None)
+                    if end is None:
+                        raise ReportError(f"{path} line {number}: no line {last!r} after "
+                                          f"{source}:{index + 1}")
+                spans.append((index + 1, end + 1))
+            if not spans:
+                raise ReportError(f"{path} line {number}: no line {first!r} in {source}")
+            for low, high in spans:
+                exclusions.append((source, low, high, number))
     return exclusions
 
 
@@ -207,6 +227,7 @@ def main():
             print(f"FAIL coverage: exclusion on line {rule[3]} of {args.exclusions} "
                   f"({rule[0]} {rule[1]}-{rule[2]}) matches no point")
             failed = True
+            used.add(rule[3])
 
     # An excluded point that was hit is reachable after all
     for source, line in sorted(reached):
@@ -233,7 +254,7 @@ def main():
     branch_figure = percent(design[2], design[3])
     print(f"{'design':<10} {design[0]:>6}/{design[1]:<6} {line_figure:>6.1f} "
           f"{design[2]:>6}/{design[3]:<6} {branch_figure:>6.1f}")
-    print(f"excluded points: {sum(dropped.values())} by {len(exclusions)} rules")
+    print(f"excluded points: {sum(dropped.values())} by {len({rule[3] for rule in exclusions})} rules")
     low_units = [unit for unit in sorted(units)
                  if percent(units[unit][0], units[unit][1]) < LINE_TARGET
                  or percent(units[unit][2], units[unit][3]) < BRANCH_TARGET]
