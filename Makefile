@@ -6,6 +6,16 @@ TOP_F := rtl/eu_top.f
 VERILATOR ?= verilator
 VFLAGS_COMMON := --timescale 1ns/1ps -Wno-fatal
 
+# Verilated objects go through ccache when it is installed. The mutant copies
+# share the cache of the tree they were copied from, and most of their files
+# are unchanged, so a mutant build compiles little more than the mutated unit.
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export OBJCACHE
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros
+
 # Unit and top-level tests register themselves in dv/*/test.mk.
 TESTS :=
 SWEEPS :=
@@ -15,8 +25,10 @@ include $(sort $(wildcard dv/*/test.mk))
 .PHONY: all ci lint test elab sweep mutants coverage formal synth pnr gls-reset gls-top clean
 all: lint test elab
 
-# The per-landing check that .ci/run calls
-ci: lint test elab formal mutants coverage
+# The per-landing check that .ci/run calls. The tests of make coverage run
+# once, in the coverage build, and the tests it skips run in the plain build.
+# The mutants come first because they are the longest serial run.
+ci: mutants lint elab formal coverage $(COVERAGE_SKIP)
 
 # Units that are built but not yet instantiated add their own lint runs to LINTS.
 lint: $(LINTS)

@@ -191,7 +191,14 @@ Mutants
 the tree by ``dv/mutants/run_mutants.py`` and run against the test named in
 its row. They are deliberate test bugs and never part of the design. A row
 is killed when its test fails; a build error or a wall-clock time-out counts
-as a failure of the run, not as a kill. ``dv/mutants/draw.py`` draws the
+as a failure of the run, not as a kill. One failing case is enough, so the
+runner stops a test at its first failing case that is not a known issue
+(``EU_FIRST_FAILURE=1`` for ``dv/check_cases.py``). A failing assertion or
+the cycle watchdog of the harness also kills a row. Every copy compiles
+through the object cache of the tree it came from (ccache in
+``$(BUILD)/ccache``), with every Verilated file compiled on its own, so a
+mutant build recompiles only the files that the fault changes, most often
+one file of the ``eu_top`` model. ``dv/mutants/draw.py`` draws the
 lines with ``shuf`` and picks each fault from a fixed operator list. The
 table is committed before any of its rows is run, and later draws only add
 rows.
@@ -536,9 +543,12 @@ reset. Every output of ``eu_top`` counts as a control output here, because
 Coverage
 --------
 
-``make coverage`` builds the test programs a second time under
-``$(BUILD)/cov`` with Verilator's line and user coverage
-(``--coverage-line --coverage-user``). ``dv/coverage/eu_coverage.vlt`` turns
+``make coverage`` builds the test programs under ``$(BUILD)/cov`` with
+Verilator's line and user coverage (``--coverage-line --coverage-user``)
+and runs them with the same cases, assertions and time limits as
+``make test``. In ``make ci`` this run stands in for ``make test`` of the
+tests it covers, and the tests it leaves out run in the plain build, so
+every test runs once. ``dv/coverage/eu_coverage.vlt`` turns
 line coverage off in the testbench, checker and model files, so only
 ``rtl/`` is counted, while the cover properties of the checkers still count.
 The test makefiles take the options through ``COVERAGE_VFLAGS``,
@@ -560,8 +570,12 @@ counts both per unit and for the whole design and fails when:
 - an exclusion matches no point, or an excluded point was hit.
 
 Units below 90% are listed but do not fail the target. Every exclusion sits
-in ``dv/coverage/exclusions.tsv`` with its file, line or range and reason.
-They are:
+in ``dv/coverage/exclusions.tsv`` with its file, the source text of its first
+line, the text of its last line for a range, and its reason. The report finds
+the lines by their text, without the indentation, so an exclusion follows its
+line through edits above it. A range ends at the first line with the last
+text, and every line with the first text starts one. A row whose text is not
+in the file fails the report. They are:
 
 - the default arms of state cases whose enum values all have an arm
 - the default arms of generated tables whose reachable addresses all have

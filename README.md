@@ -63,20 +63,27 @@ The test command is `make ci`, which runs:
 - `make lint`: Verilator `-Wall` and slang on the shipped build
   (`rtl/eu_top.f`) and on the units that are built but not instantiated yet,
   with the waivers and their reasons in `rtl/lint/waivers.vlt`.
-- `make test`: the unit and top-level testbenches registered in
-  `dv/*/test.mk`, with the bound checkers of `dv/checkers/` compiled in.
 - `make elab`: Yosys reads the whole design through slang and fails on a
   latch, a combinational loop, or an undriven or multiply driven net.
 - `make formal`: SymbiYosys proofs by k-induction of the result FIFO, the
   STS sample FIFO, the APB target, the key path, the delayed TX and the round
   records (verification notes, section Formal).
 - `make mutants`: the one-line faults of `dv/mutants/mutants.tsv`, each
-  applied to a copy of the tree and run against the test that must catch it,
-  half the cores at a time (the faults are deliberate test bugs and never
-  part of the design).
-- `make coverage`: the test cases again in a coverage build of their own
-  under `build/cov`, failing below 90% of the RTL's lines or branches or when
-  a cover point of the test plan is never hit (Verification, Coverage).
+  applied to a copy of the tree and run against the test that must catch it
+  until its first failing case, half the cores at a time (the faults are
+  deliberate test bugs and never part of the design).
+- `make coverage`: the test cases in a coverage build of their own under
+  `build/cov`, failing below 90% of the RTL's lines or branches or when a
+  cover point of the test plan is never hit (Verification, Coverage).
+- the tests that `make coverage` leaves out (`test-chain`, `test-offset`,
+  `test-loopback`, `test-twr` and `test-tlm`), in the plain build.
+
+Every test of `make test` thus runs once in `make ci`, either in the coverage
+build or in the plain one, with the same cases, assertions and time limits.
+`make test` runs all of them in the plain build, with the bound checkers of
+`dv/checkers/` compiled in as everywhere. Verilated objects are compiled
+through ccache when it is installed, with the cache in `build/ccache`, which
+the mutant copies share.
 
 Outside the per-landing check, `make sweep` runs the long sweeps (every legal
 (L, δ) in loopback, the 500-frame runs of targets 1 and 3, the clock-offset
@@ -90,7 +97,7 @@ from X through reset in Icarus.
 `.ci/run` checks that the tools it needs are on the machine and calls `make ci`.
 Verilator, slang, Yosys, SymbiYosys, eqy and bitwuzla come with the machine image. The
 OpenSSL development package (`libssl-dev`), whose AES the STS tests use as
-the reference, is installed by `.ci/run` when it is missing.
+the reference, and ccache are installed by `.ci/run` when they are missing.
 
 ## Status
 
