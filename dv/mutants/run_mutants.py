@@ -2,6 +2,7 @@
 """Apply each mutant of the table to a copy of the tree and run the test that must catch it."""
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
@@ -64,16 +65,22 @@ def run_row(root, build, row, proved, timeout):
         if prove_equivalent(root, copy, row, timeout):
             return True, f"{row['id']} proved equivalent by eqy"
         return False, f"{row['id']} FAIL eqy did not prove it equivalent (see {copy}/eqy)"
-    make = ["make", "-C", str(copy), f"BUILD={copy}/build"]
+    # Separate Verilated files, so that the cache serves every file the fault leaves alone
+    verilator = os.environ.get("VERILATOR", "verilator")
+    make = ["make", "-C", str(copy), f"BUILD={copy}/build", f"VERILATOR={verilator} --output-groups 0"]
     build_target = row["test"].replace("test-", "build-", 1)
+
+    # Every copy compiles through one object cache
+    env = dict(os.environ)
+    env.setdefault("CCACHE_DIR", str(build / "ccache"))
     try:
         built = subprocess.run(make + [build_target], capture_output=True, text=True,
-                               timeout=timeout)
+                               timeout=timeout, env=env)
         if built.returncode != 0:
             (copy / "run.log").write_text(built.stdout + built.stderr)
             return False, f"{row['id']} FAIL build error, not a kill (see {copy}/run.log)"
         result = subprocess.run(make + [row["test"]], capture_output=True, text=True,
-                                timeout=timeout)
+                                timeout=timeout, env=dict(env, EU_FIRST_FAILURE="1"))
     except subprocess.TimeoutExpired:
         return False, f"{row['id']} FAIL wall-clock time-out, not a kill"
     log = result.stdout + result.stderr
