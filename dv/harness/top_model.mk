@@ -15,12 +15,14 @@ TOP_MODEL_LINK := $(TOP_MODEL_LIB) $(TOP_MODEL_OBJ)/libverilated.a -pthread -lat
 
 # The eu_top model is built once as a library and linked into every top-level
 # test program. Large functions are split, because gcc spends over ten
-# minutes and 9 GB on the single largest one otherwise.
+# minutes and 9 GB on the single largest one otherwise. Every generated file
+# is compiled on its own, as in the mutant copies, so that the object cache
+# serves them all.
 $(TOP_MODEL_LIB): rtl/eu_top.f $(wildcard rtl/*.sv) $(wildcard dv/checkers/*.sv)
 	mkdir -p $(TOP_MODEL_DIR)
 	$(VERILATOR) $(VFLAGS_COMMON) --cc --build -j 2 --assert $(COVERAGE_VFLAGS) --x-assign unique --x-initial unique \
 	  --top-module eu_top --prefix Veu_top -Mdir $(TOP_MODEL_OBJ) -CFLAGS "-O2 -std=c++17" \
-	  --output-split-cfuncs 3000 \
+	  --output-split-cfuncs 3000 --output-groups 0 \
 	  -F rtl/eu_top.f $(TOP_MODEL_CHECKERS) > $(TOP_MODEL_DIR)/build.log 2>&1 \
 	  || { tail -40 $(TOP_MODEL_DIR)/build.log; echo "FAIL top model: build"; exit 1; }
 endif
