@@ -8,12 +8,15 @@ ACQ_TEST_CPP := $(abspath dv/acq/acq_test.cpp dv/model/eu_model_acq.cpp dv/harne
 .PHONY: build-acq test-acq
 TESTS += test-acq
 
+# A precompiled header holds every -D value, and so the path of the cases,
+# which differs in each mutant copy. The bench is built without one, so that
+# the object cache still serves the files of an unchanged tree.
 build-acq:
 	mkdir -p $(ACQ_TEST_DIR)
 	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 --assert $(COVERAGE_EXE) --x-assign unique --x-initial unique \
 	  --top-module eu_acq_tb --prefix Veu_acq_tb -Mdir $(ACQ_TEST_DIR)/obj -o ../acq_test \
 	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/harness) -I$(abspath dv/model) -I$(abspath dv/acq) \
-	    -DEU_CASES_DIR=\\\"$(abspath dv/tests/cases)\\\"" \
+	    -DEU_CASES_DIR=\\\"$(abspath dv/tests/cases)\\\"" -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW=" \
 	  dv/acq/eu_acq_tb.vlt $(ACQ_TEST_RTL) dv/acq/eu_acq_tb.sv $(wildcard dv/checkers/eu_acq_checker.sv) $(ACQ_TEST_CPP) \
 	  > $(ACQ_TEST_DIR)/build.log 2>&1 || { tail -40 $(ACQ_TEST_DIR)/build.log; echo "FAIL acq: build"; exit 1; }
 
