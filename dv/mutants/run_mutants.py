@@ -11,8 +11,10 @@ import sys
 
 COPY_DIRS = ["rtl", "dv", "sw", "syn", "doc", "Makefile"]
 
-# A kill needs a failing case or a failing assertion, not just a nonzero exit.
-KILL_SIGN = re.compile(r"^(FAIL\b|.*Assertion failed|.*watchdog)", re.MULTILINE | re.IGNORECASE)
+# A kill needs a failing case that is not a known issue, a failing assertion or
+# the cycle watchdog, not just a nonzero exit.
+KILL_SIGN = re.compile(r"^(.*: FAIL \S+ is not a known issue|.*Assertion failed|.*watchdog)",
+                       re.MULTILINE | re.IGNORECASE)
 
 
 def apply(copy, row):
