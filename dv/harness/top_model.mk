@@ -5,7 +5,9 @@ TOP_MODEL_OBJ := $(TOP_MODEL_DIR)/obj
 TOP_MODEL_LIB := $(TOP_MODEL_OBJ)/libVeu_top.a
 TOP_MODEL_ROOT := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 TOP_MODEL_CHECKERS = $(foreach c,$(wildcard dv/checkers/eu_*_checker.sv),$(if $(shell grep -s -x '$(patsubst dv/checkers/%_checker.sv,%,$(c)).sv' rtl/eu_top.f),$(c)))
-TOP_MODEL_CXX := g++ -O2 -std=c++17 -DVERILATOR=1 -DVM_COVERAGE=0 -DVM_SC=0 -DVM_TIMING=0 -DVM_TRACE=0 \
+# Each program is compiled one source at a time through the object cache, so
+# the harness files are compiled once for all programs and mutant copies.
+TOP_MODEL_CXX := python3 dv/harness/cached_cxx.py g++ -O2 -std=c++17 -DVERILATOR=1 -DVM_COVERAGE=0 -DVM_SC=0 -DVM_TIMING=0 -DVM_TRACE=0 \
   -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 -DVM_TRACE_SAIF=0 -DVM_VPI=0 -faligned-new \
   -I$(TOP_MODEL_OBJ) -I$(TOP_MODEL_ROOT)/include -I$(TOP_MODEL_ROOT)/include/vltstd \
   -Idv/harness -Idv/model -Idv/txts -Isw
