@@ -81,9 +81,9 @@ The test command is `make ci`, which runs:
 Every test of `make test` thus runs once in `make ci`, either in the coverage
 build or in the plain one, with the same cases, assertions and time limits.
 `make test` runs all of them in the plain build, with the bound checkers of
-`dv/checkers/` compiled in as everywhere. Verilated objects are compiled
-through ccache when it is installed, with the cache in `build/ccache`, which
-the mutant copies share.
+`dv/checkers/` compiled in as everywhere. The Verilated models and the
+top-level test programs are compiled through ccache when it is installed,
+with the cache in `build/ccache`, which the mutant copies share.
 
 Outside the per-landing check, `make sweep` runs the long sweeps (every legal
 (L, δ) in loopback, the 500-frame runs of targets 1 and 3, the clock-offset
