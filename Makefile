@@ -44,8 +44,9 @@ test: $(TESTS)
 
 sweep: $(SWEEPS)
 
-# Half the cores, because a top-level mutant build takes two of them
-MUTANT_JOBS ?= $(shell echo $$(( $$(nproc) / 2 > 0 ? $$(nproc) / 2 : 1 )))
+# One mutant per core, because the cache leaves a mutant build little more
+# than single-threaded Verilator runs and one file or two to compile
+MUTANT_JOBS ?= $(shell nproc)
 
 mutants:
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \

@@ -2,6 +2,7 @@
 """Apply each mutant of the table to a copy of the tree and run the test that must catch it."""
 import argparse
 import concurrent.futures
+import itertools
 import os
 import pathlib
 import re
@@ -126,11 +127,26 @@ def main():
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
 
+    # The first row of every test runs alone and fills the object cache, so
+    # that the copies running at once after it do not compile the same files.
     build = pathlib.Path(args.build).resolve()
+    first = {}
+    for row in rows:
+        if row not in proved:
+            first.setdefault(row["test"], row)
+    warm = list(first.values())
+    rest = [row for row in rows if row not in warm]
+
+    def run(row):
+        return run_row(root, build, row, row in proved, args.timeout)
+
+    failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        outcomes = pool.map(lambda row: run_row(root, build, row, row in proved, args.timeout), rows)
-        failures = 0
-        for killed, message in outcomes:
+
+        def after_warm():
+            yield from pool.map(run, rest)
+
+        for killed, message in itertools.chain(map(run, warm), after_warm()):
             print(message, flush=True)
             failures += 0 if killed else 1
     print(f"mutants: {len(rows) - failures} of {len(rows)} killed or proved equivalent, "
