@@ -2,6 +2,8 @@
 """Apply each mutant of the table to a copy of the tree and run the test that must catch it."""
 import argparse
 import concurrent.futures
+import itertools
+import os
 import pathlib
 import re
 import shutil
@@ -10,8 +12,10 @@ import sys
 
 COPY_DIRS = ["rtl", "dv", "sw", "syn", "doc", "Makefile"]
 
-# A kill needs a failing case or a failing assertion, not just a nonzero exit.
-KILL_SIGN = re.compile(r"^(FAIL\b|.*Assertion failed|.*watchdog)", re.MULTILINE | re.IGNORECASE)
+# A kill needs a failing case that is not a known issue, a failing assertion or
+# the cycle watchdog, not just a nonzero exit.
+KILL_SIGN = re.compile(r"^(.*: FAIL \S+ is not a known issue|.*Assertion failed|.*watchdog)",
+                       re.MULTILINE | re.IGNORECASE)
 
 
 def apply(copy, row):
@@ -64,16 +68,22 @@ def run_row(root, build, row, proved, timeout):
         if prove_equivalent(root, copy, row, timeout):
             return True, f"{row['id']} proved equivalent by eqy"
         return False, f"{row['id']} FAIL eqy did not prove it equivalent (see {copy}/eqy)"
-    make = ["make", "-C", str(copy), f"BUILD={copy}/build"]
+    # Separate Verilated files, so that the cache serves every file the fault leaves alone
+    verilator = os.environ.get("VERILATOR", "verilator")
+    make = ["make", "-C", str(copy), f"BUILD={copy}/build", f"VERILATOR={verilator} --output-groups 0"]
     build_target = row["test"].replace("test-", "build-", 1)
+
+    # Every copy compiles through one object cache
+    env = dict(os.environ)
+    env.setdefault("CCACHE_DIR", str(build / "ccache"))
     try:
         built = subprocess.run(make + [build_target], capture_output=True, text=True,
-                               timeout=timeout)
+                               timeout=timeout, env=env)
         if built.returncode != 0:
             (copy / "run.log").write_text(built.stdout + built.stderr)
             return False, f"{row['id']} FAIL build error, not a kill (see {copy}/run.log)"
         result = subprocess.run(make + [row["test"]], capture_output=True, text=True,
-                                timeout=timeout)
+                                timeout=timeout, env=dict(env, EU_FIRST_FAILURE="1"))
     except subprocess.TimeoutExpired:
         return False, f"{row['id']} FAIL wall-clock time-out, not a kill"
     log = result.stdout + result.stderr
@@ -117,11 +127,26 @@ def main():
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
 
+    # The first row of every test runs alone and fills the object cache, so
+    # that the copies running at once after it do not compile the same files.
     build = pathlib.Path(args.build).resolve()
+    first = {}
+    for row in rows:
+        if row not in proved:
+            first.setdefault(row["test"], row)
+    warm = list(first.values())
+    rest = [row for row in rows if row not in warm]
+
+    def run(row):
+        return run_row(root, build, row, row in proved, args.timeout)
+
+    failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        outcomes = pool.map(lambda row: run_row(root, build, row, row in proved, args.timeout), rows)
-        failures = 0
-        for killed, message in outcomes:
+
+        def after_warm():
+            yield from pool.map(run, rest)
+
+        for killed, message in itertools.chain(map(run, warm), after_warm()):
             print(message, flush=True)
             failures += 0 if killed else 1
     print(f"mutants: {len(rows) - failures} of {len(rows)} killed or proved equivalent, "
