@@ -44,6 +44,20 @@ test: $(TESTS)
 
 sweep: $(SWEEPS)
 
+# Second seeds of the longest top-level programs, which the per-landing check
+# leaves out to fit two cores. make sweep runs them.
+.PHONY: test-seeds
+SWEEPS += test-seeds
+test-seeds: build-top build-loopback build-loop build-tlm
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-top \
+	  --run "timeout 900 $(TOP_TEST_BIN) --seed 7"
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loopback \
+	  --run "timeout 900 $(LOOPBACK_BIN) --seed 2"
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loop \
+	  --run "timeout 1200 $(LOOP_TOP_BIN) --seed 2"
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-tlm \
+	  --run "timeout 1200 $(TLM_BIN) --seed 2"
+
 # One mutant per core, because the cache leaves a mutant build little more
 # than single-threaded Verilator runs and one file or two to compile
 MUTANT_JOBS ?= $(shell nproc)

@@ -31,5 +31,4 @@ test-loop: build-loop
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loop \
 	  --run "timeout 900 $(LOOP_BIN) --seed 1" \
 	  --run "timeout 900 $(LOOP_BIN) --seed 2" \
-	  --run "timeout 1200 $(LOOP_TOP_BIN) --seed 1" \
-	  --run "timeout 1200 $(LOOP_TOP_BIN) --seed 2"
+	  --run "timeout 1200 $(LOOP_TOP_BIN) --seed 1"

@@ -15,5 +15,4 @@ build-tlm: $(TLM_BIN)
 
 test-tlm: build-tlm
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-tlm \
-	  --run "timeout 1200 $(TLM_BIN) --seed 1" \
-	  --run "timeout 1200 $(TLM_BIN) --seed 2"
+	  --run "timeout 1200 $(TLM_BIN) --seed 1"

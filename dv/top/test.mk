@@ -1,7 +1,7 @@
 include dv/harness/top_model.mk
 
 TOP_TEST_BIN := $(TOP_MODEL_DIR)/top_test
-TOP_TEST_SEEDS := 1 7
+TOP_TEST_SEEDS := 1
 TOP_TEST_CPP := dv/top/top_test.cpp $(wildcard dv/harness/*.cpp)
 
 $(TOP_TEST_BIN): $(TOP_MODEL_LIB) $(TOP_TEST_CPP) $(wildcard dv/harness/*.h)
