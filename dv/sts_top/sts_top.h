@@ -114,15 +114,24 @@ constexpr uint16_t kRelayEarly = EU_REG_RELAY_EARLY;
 constexpr uint16_t kRelayPower = EU_REG_RELAY_POWER;
 constexpr uint16_t kRelayGain = EU_REG_RELAY_GAIN;
 constexpr uint16_t kRelayAlias = EU_REG_RELAY_ALIAS;
+constexpr uint16_t kRelaySpace = EU_REG_RELAY_SPACE;
+constexpr uint16_t kRelayFloor = EU_REG_RELAY_FLOOR;
+constexpr uint16_t kRelayDepth = EU_REG_RELAY_DEPTH;
 
 constexpr int kEarlyGuardTaps = 8;  // EARLY_GUARD of the suggested settings
 
-// The suggested settings of the relay checker, written before every frame.
-// They are written as numbers rather than from the header's reset values, so
-// that a changed reset value shows up in the register case.
+// The suggested settings of the relay checker, which are its reset values,
+// written before every frame. They are written as numbers rather than from
+// the header's reset values, so that a changed reset value shows up in the
+// register case.
 inline const std::vector<std::pair<uint16_t, uint32_t>> kRelaySettings = {
-    {kRelayFpDiff, 0x00000080}, {kRelayPeak, 0x00000040}, {kRelayEarly, 0x00400810},
-    {kRelayPower, 0x00004004},  {kRelayGain, 0x00000064}, {kRelayAlias, 0x000010FF}};
+    {kRelayFpDiff, 0x00000080}, {kRelayPeak, 0x00000040},  {kRelayEarly, 0x00400810},
+    {kRelayPower, 0x00004004},  {kRelayGain, 0x00000010},  {kRelayAlias, 0x000010FF},
+    {kRelaySpace, 0x00A00184},  {kRelayFloor, 0x02000080}, {kRelayDepth, 0x00000200}};
+
+// Result words after the verdict, RELAY_PRE_FP to STS_TS_HI
+constexpr uint16_t kRelayResultFirst = EU_REG_RELAY_PRE_FP;
+constexpr uint16_t kRelayResultLast = EU_REG_STS_TS_HI;
 
 // REGISTER ACCESS
 

@@ -127,10 +127,11 @@ bool case_sts_registers(uint64_t seed) {
     access.expect(address, 0x5A5A5A5Au & mask);
   }
 
-  // relay thresholds
+  // relay thresholds, reset to the suggested settings
   const std::vector<std::pair<uint16_t, uint32_t>> relay_masks = {
-      {kRelayFpDiff, 0x0000FFFF}, {kRelayPeak, 0x000000FF}, {kRelayEarly, 0xFFFFFFFF},
-      {kRelayPower, 0x0000FFFF},  {kRelayGain, 0x0000FFFF}, {kRelayAlias, 0x0000FFFF}};
+      {kRelayFpDiff, 0x0000FFFF}, {kRelayPeak, 0x000000FF},  {kRelayEarly, 0xFFFFFFFF},
+      {kRelayPower, 0x0000FFFF},  {kRelayGain, 0x0000FFFF},  {kRelayAlias, 0x0000FFFF},
+      {kRelaySpace, 0x00FF03FF},  {kRelayFloor, 0xFFFFFFFF}, {kRelayDepth, 0x0000FFFF}};
   for (size_t n = 0; n < relay_masks.size(); ++n) {
     const auto& [address, mask] = relay_masks[n];
     access.expect(address, kRelaySettings[n].second);
@@ -139,11 +140,14 @@ bool case_sts_registers(uint64_t seed) {
     access.write(address, 0xA5A5A5A5u);
     access.expect(address, 0xA5A5A5A5u & mask);
   }
-  for (uint16_t address = 0x0398; address < EU_REG_RELAY_VERDICT; address += 4) {
+  for (uint16_t address = kRelayDepth + 4; address < EU_REG_RELAY_VERDICT; address += 4) {
     access.refused_read(address);
     access.refused_write(address, 1);
   }
-  for (uint16_t address = EU_REG_STS_TS_HI + 4; address <= 0x03FC; address += 4) access.refused_read(address);
+  for (uint16_t address = EU_REG_STS_TS_HI + 4; address <= 0x03FC; address += 4) {
+    access.refused_read(address);
+    access.refused_write(address, 1);
+  }
 
   // results are read only, and undefined addresses of the STS range refuse
   for (uint16_t address = EU_REG_RELAY_VERDICT; address <= EU_REG_STS_TS_HI; address += 4)
@@ -176,7 +180,9 @@ bool case_sts_lock(uint64_t seed) {
       {EU_REG_STS_CTR(0), 0},
       {EU_REG_STS_CTR(2), 0},
       {kRelayFpDiff, 0x00000080},
-      {kRelayAlias, 0x000010FF}};
+      {kRelayAlias, 0x000010FF},
+      {kRelaySpace, 0x00A00184},
+      {kRelayDepth, 0x00000200}};
   for (const auto& [address, value] : registers) {
     access.refused_write(address, 0x01FF3F12);
     access.expect(address, value);
