@@ -62,8 +62,12 @@ bool verdict_consistent(uint32_t word, std::string& why) {
   if (word >> 16) why = "bits 31:16 set";
   else if (failed & ~evaluated) why = "a check failed without being evaluated";
   else if (bool(word & kPass) != pass_rule) why = "PASS does not follow EVALUATED, FAILED and ALIASED";
-  else if ((word & kLowGain) && evaluated == kEvaluated) why = "LOW_GAIN with every check evaluated";
-  else if ((word & kNoStsFp) && (word & kPass)) why = "PASS without an STS first path";
+  else if ((word & kSfdMissing) && word != kSfdMissing) why = "SFD_MISSING with another bit";
+  else if ((word & kNoStsFp) && (word & kLowGain)) why = "NO_STS_FP with LOW_GAIN";
+  else if ((word & (kNoStsFp | kLowGain)) && evaluated) why = "a check evaluated with NO_STS_FP or LOW_GAIN";
+  else if ((word & kStsShort) && (evaluated & 0x9u)) why = "STS_SHORT with check 0 or 3 evaluated";
+  else if ((word & kPreLate) && (!(evaluated & 0x1u) || (failed & 0x1u)))
+    why = "PRE_LATE without an evaluated first-path check or with a failed one";
   else return true;
   return false;
 }
