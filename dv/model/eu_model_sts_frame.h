@@ -53,6 +53,11 @@ enum class Verdict {
 // Rules every verdict word obeys, whatever the frame
 bool verdict_consistent(uint32_t word, std::string& why);
 
+// Verdict of a frame that ends without an STS job: SFD_MISSING when its SFD
+// was not found, NO_STS_FP when it was, every other bit clear. Every result
+// word but the verdict is then zero.
+inline uint32_t frame_end_verdict(bool sfd_found) { return sfd_found ? 1u << 8 : 1u << 13; }
+
 bool verdict_expected(uint32_t word, Verdict expected, std::string& why);
 
 // PASS clear and at least one relay reason, a failed check or SFD_LATE

@@ -248,6 +248,7 @@ struct Link {
 struct Outcome {
   bool acquired = false;  // DETECT seen
   bool relay_done = false;
+  bool frame_end = false;  // verdict from the frame end, no STS job
   bool rx_done = false;
   uint32_t events = 0;
   uint32_t sticky = 0;
@@ -263,7 +264,7 @@ struct Outcome {
   double truth = 0;      // true RMARKER of the direct path less RX_ANT_DLY, units
   double sts_error = 0;  // STS_TS against the truth, units
   double pre_error = 0;  // RX_TS against the truth, units
-  double pnr_db = 0;     // preamble CIR peak-to-noise
+  double pnr_db = 0;     // preamble CIR peak-to-noise, measured only with an STS job
   int lead = -1;         // window lead taken from the results
   uint32_t sfd_offset = 0;  // STATUS SFD_BY_OFFSET and SFD_OFFSET
   std::vector<std::string> faults;  // rules of the specification that the results break

@@ -15,6 +15,31 @@ Trits injection_chips(const Frame& frame, const StsFormat& layout, Random& rando
   return chips;
 }
 
+// Every result word but the verdict is zero after a frame-end verdict.
+void expect_results_zero(TsBench& ts, Outcome& outcome) {
+  for (uint16_t address = kRelayResultFirst; address <= kRelayResultLast; address += 4) {
+    const uint32_t word = ts.read(address);
+    if (word == 0) continue;
+    char text[96];
+    std::snprintf(text, sizeof text, "result word 0x%04x is 0x%08x after a frame-end verdict", address, word);
+    outcome.faults.push_back(text);
+  }
+}
+
+// A frame-end verdict: the word for the SFD state of the frame, and zero
+// result words
+void expect_frame_end(TsBench& ts, Outcome& outcome) {
+  const bool sfd_found = outcome.events & EU_IRQ_SFD_DETECT;
+  const uint32_t expected = frame_end_verdict(sfd_found);
+  if (outcome.verdict != expected) {
+    char text[96];
+    std::snprintf(text, sizeof text, "verdict 0x%04x at the frame end, expected 0x%04x with the SFD %s",
+                  outcome.verdict, expected, sfd_found ? "found" : "not found");
+    outcome.faults.push_back(text);
+  }
+  expect_results_zero(ts, outcome);
+}
+
 }  // namespace
 
 Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
@@ -121,7 +146,11 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
       outcome.why = "receiver never in its STS state";
       return outcome;
     }
+    // The drop ends the frame after its SFD, during the STS accumulation, so
+    // the STS is dropped and the frame gets the NO_STS_FP frame-end verdict.
     ts.run(uint64_t(link.zeroize_in_sts));
+    const uint32_t before = ts.irq_status();
+    if (before & EU_IRQ_RELAY_DONE) outcome.faults.push_back("RELAY_DONE before ZEROIZE");
     ts.command(EU_CTRL_ZEROIZE);
     ts.run(4);
     const uint32_t state = status(ts);
@@ -130,29 +159,50 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
       std::snprintf(text, sizeof text, "STATUS 0x%04x after ZEROIZE in the STS", state);
       outcome.faults.push_back(text);
     }
-    ts.run(frame_cycles + kAfterFrameCycles);
+    ts.run(16);
     outcome.events = ts.irq_status();
-    if (outcome.events & (EU_IRQ_RELAY_DONE | EU_IRQ_RX_DONE))
-      outcome.faults.push_back("frame completed after ZEROIZE");
-    if (ts.irq_status() & EU_IRQ_ARM_ERROR) outcome.faults.push_back("ARM_ERROR after ZEROIZE");
+    outcome.relay_done = outcome.events & EU_IRQ_RELAY_DONE;
+    outcome.frame_end = true;
+    if (!outcome.relay_done) {
+      outcome.why = "no RELAY_DONE by 20 cycles after ZEROIZE";
+    } else {
+      outcome.verdict = ts.read(EU_REG_RELAY_VERDICT);
+      expect_frame_end(ts, outcome);
+    }
+    ts.clear_irq();
+    ts.run(frame_cycles + kAfterFrameCycles);
+    const uint32_t later = ts.irq_status();
+    if (later & (EU_IRQ_RELAY_DONE | EU_IRQ_RX_DONE)) outcome.faults.push_back("RX_DONE or a second RELAY_DONE after ZEROIZE");
+    if ((outcome.events | later) & EU_IRQ_ARM_ERROR) outcome.faults.push_back("ARM_ERROR after ZEROIZE");
     ts.clear_irq();
     if (!start_refused(ts, EU_CTRL_RX_START, "RX_START after ZEROIZE")) outcome.faults.push_back("RX_START taken");
     outcome.healthy = ts.healthy() && access.errors == 0;
     return outcome;
   }
 
-  // A frame with no STS ends at CIR_DONE and never sets RELAY_DONE.
+  // A frame with no STS ends at RX_DONE with the NO_STS_FP frame-end
+  // verdict, and its preamble CIR still finishes.
   if (link.layout.segs == 0) {
     ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE | kRxErrors);
     const bool done = ts.run_until([&] { return ts.top().irq != 0; }, limit);
     ts.run(kAfterFrameCycles);
     outcome.events = ts.irq_status();
+    outcome.acquired = outcome.events & EU_IRQ_DETECT;
     outcome.rx_done = outcome.events & EU_IRQ_RX_DONE;
+    outcome.relay_done = outcome.events & EU_IRQ_RELAY_DONE;
+    outcome.frame_end = true;
     if (!done || !(outcome.events & EU_IRQ_CIR_DONE)) outcome.why = "no CIR_DONE";
-    if (outcome.events & EU_IRQ_RELAY_DONE) outcome.faults.push_back("RELAY_DONE for a frame with no STS");
+    else if (!outcome.rx_done) outcome.why = "no RX_DONE";
+    else if (!outcome.relay_done) outcome.why = "no RELAY_DONE for a frame with no STS";
+    if (outcome.relay_done) {
+      outcome.verdict = ts.read(EU_REG_RELAY_VERDICT);
+      expect_frame_end(ts, outcome);
+    }
     outcome.rx_ts = ts.read_ts(EU_REG_RX_TS_LO);
     outcome.pre_error = ts_error(outcome.rx_ts, outcome.truth);
     outcome.healthy = ts.healthy() && access.errors == 0;
+    std::fprintf(stderr, "%s: events 0x%04x, verdict %s, RX_TS error %+.1f units\n", name.c_str(), outcome.events,
+                 verdict_text(outcome.verdict).c_str(), outcome.pre_error);
     return outcome;
   }
 
@@ -171,7 +221,23 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   else if (!outcome.relay_done) outcome.why = std::string("events ") + events + " without RELAY_DONE";
 
   // RESULTS
-  if (outcome.relay_done) {
+  // A verdict with SFD_MISSING, or after a sample gap or PLL loss, comes
+  // from the frame end and not from an STS job.
+  outcome.frame_end = outcome.relay_done && ((ts.read(EU_REG_RELAY_VERDICT) & EU_VERDICT_SFD_MISSING) ||
+                                             (outcome.events & (EU_IRQ_SAMPLE_GAP | EU_IRQ_PLL_LOSS)));
+  if (outcome.frame_end) {
+    outcome.verdict = ts.read(EU_REG_RELAY_VERDICT);
+    outcome.pre_fp = ts.read(EU_REG_PRE_FP);
+    outcome.rx_ts = ts.read_ts(EU_REG_RX_TS_LO);
+    outcome.pre_error = ts_error(outcome.rx_ts, outcome.truth);
+    outcome.early = ts.read(EU_REG_ACQ_EARLY) & 0x1FF;
+    outcome.sfd_offset = (status(ts) & (EU_STATUS_SFD_OFFSET_MASK | EU_STATUS_SFD_BY_OFFSET)) >> EU_STATUS_SFD_OFFSET_SHIFT;
+    expect_frame_end(ts, outcome);
+    if ((outcome.verdict & EU_VERDICT_SFD_MISSING) &&
+        !(outcome.events & (EU_IRQ_SFD_TIMEOUT | EU_IRQ_SAMPLE_GAP | EU_IRQ_PLL_LOSS)))
+      outcome.faults.push_back("SFD_MISSING without an SFD timeout or a drop");
+    if (outcome.sticky & EU_STICKY_STS_SAT) outcome.faults.push_back("STS_SAT set");
+  } else if (outcome.relay_done) {
     outcome.rx_ts = ts.read_ts(EU_REG_RX_TS_LO);
     outcome.pre_fp = ts.read(EU_REG_PRE_FP);
 
@@ -199,6 +265,8 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
 
     std::string why;
     if (!verdict_consistent(outcome.verdict, why)) outcome.faults.push_back("verdict " + why);
+    if ((outcome.verdict & EU_VERDICT_SFD_LATE) && !(outcome.sfd_offset & 0x20))
+      outcome.faults.push_back("SFD_LATE without an SFD found by the search per chip offset");
     if (outcome.relay_pre != relay_pre_fp(outcome.pre_fp, sym_samples))
       outcome.faults.push_back("RELAY_PRE_FP " + std::to_string(outcome.relay_pre) + ", PRE_FP gives " +
                                std::to_string(relay_pre_fp(outcome.pre_fp, sym_samples)));
@@ -225,7 +293,7 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   }
 
   // STS TAPS
-  if (outcome.relay_done && link.read_taps) {
+  if (outcome.relay_done && !outcome.frame_end && link.read_taps) {
     std::vector<double> power(static_cast<size_t>(taps));
     for (int t = 0; t < taps; ++t) {
       const double i = double(int32_t(ts.read(uint16_t(EU_STS_TAP_I(t)))));

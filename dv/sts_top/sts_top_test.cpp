@@ -362,8 +362,9 @@ struct Rate {
   int faults = 0;     // frames breaking a reporting rule
   int below = 0;      // preamble CIR under 25 dB peak-to-noise, left out
   int advanced = 0;   // passed with RX_TS a sample or more ahead of the truth
+  // A frame-end verdict has no preamble CIR to measure, and counts.
   void add(const Outcome& outcome) {
-    if (outcome.relay_done && outcome.pnr_db < kPnrFloorDb) {
+    if (outcome.relay_done && !outcome.frame_end && outcome.pnr_db < kPnrFloorDb) {
       ++below;
       return;
     }
