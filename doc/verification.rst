@@ -134,12 +134,15 @@ Test targets
        single-path and multipath RMS runs
    * - ``test-sts-top``
      - two ``eu_top``
-     - key access and zeroize, STS registers and lock, TX STS chips against
-       the frame model, STS frames through the channel with the STS first
-       path and timestamp against truth and the taps against a double
-       correlation, frames with no STS or a wrong key, short relay runs in
-       each attacker form, review cases R5, R9, C5 and D1 to D5, and the
-       counting of target 3 on one frame per attacker form and STS layout
+     - key access and zeroize, STS and relay registers and lock, TX STS
+       chips against the frame model, STS frames through the channel with
+       the STS first path and timestamp against truth and the taps against a
+       double correlation, frames with no STS or a wrong key, frames that end
+       without an STS job (no STS in the layout, ZEROIZE in the STS, a relay
+       past the SFD search span) with their frame-end verdict and zero result
+       words, short relay runs in each attacker form, review cases R5, R9, C5
+       and D1 to D5, and the counting of target 3 on one frame per attacker
+       form and STS layout
    * - ``test-chain``
      - two ``eu_top``
      - CIR processing gain and the first path against the double model
