@@ -225,11 +225,9 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   // from the frame end and not from an STS job.
   outcome.frame_end = outcome.relay_done && ((ts.read(EU_REG_RELAY_VERDICT) & EU_VERDICT_SFD_MISSING) ||
                                              (outcome.events & (EU_IRQ_SAMPLE_GAP | EU_IRQ_PLL_LOSS)));
+  // Such a frame has no RX timestamp of its own, so its errors stay zero.
   if (outcome.frame_end) {
     outcome.verdict = ts.read(EU_REG_RELAY_VERDICT);
-    outcome.pre_fp = ts.read(EU_REG_PRE_FP);
-    outcome.rx_ts = ts.read_ts(EU_REG_RX_TS_LO);
-    outcome.pre_error = ts_error(outcome.rx_ts, outcome.truth);
     outcome.early = ts.read(EU_REG_ACQ_EARLY) & 0x1FF;
     outcome.sfd_offset = (status(ts) & (EU_STATUS_SFD_OFFSET_MASK | EU_STATUS_SFD_BY_OFFSET)) >> EU_STATUS_SFD_OFFSET_SHIFT;
     expect_frame_end(ts, outcome);
@@ -348,7 +346,12 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
 
   outcome.healthy = ts.healthy() && access.errors == 0;
   std::fflush(stdout);
-  std::fprintf(stderr,
+  if (outcome.frame_end)
+    std::fprintf(stderr, "%s: (%d, %d) %s adv %.1f ns, relay %+.1f ppm, verdict %s at the frame end, events 0x%04x, early %u\n",
+                 name.c_str(), link.pair.code_len, 1 << link.pair.delta_log2, form_name(link.form),
+                 link.advance / kSamplesPerNs, link.relay_ppm, verdict_text(outcome.verdict).c_str(), outcome.events,
+                 outcome.early);
+  else std::fprintf(stderr,
                "%s: (%d, %d) %s adv %.1f ns, relay %+.1f ppm, verdict %s, RX_TS error %+.1f, STS_TS error %+.1f units, "
                "RELAY_PRE_FP %d RELAY_STS_FP %d lead %d early %u, SFD offset %s, pnr %.1f dB%s%s\n",
                name.c_str(), link.pair.code_len, 1 << link.pair.delta_log2, form_name(link.form),

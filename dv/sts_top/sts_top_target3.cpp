@@ -94,8 +94,10 @@ double target3_pnr_db(const Link& link) {
 // The preamble first path moved onto the copy when RX_TS is early and lies
 // nearer the copy than the direct path, both taken modulo the symbol. A copy
 // that lands after the direct path modulo the symbol can only make RX_TS
-// late, so such frames don't count as moved.
+// late, so such frames don't count as moved. A frame-end verdict comes with
+// no RX_TS and doesn't count either.
 bool moved_onto_copy(const Outcome& outcome, const Link& link) {
+  if (outcome.frame_end) return false;
   const double period = 64.0 * double(2 * link.pair.code_len << link.pair.delta_log2);
   auto distance = [&](double error) { return std::fabs(error - period * std::floor(error / period + 0.5)); };
   return outcome.pre_error < 0.0 && distance(outcome.pre_error + 64.0 * link.advance) < distance(outcome.pre_error);
@@ -111,6 +113,7 @@ struct Tally {
   int relay_reason = 0;
   int sts_short = 0;
   int sfd_missing = 0;
+  int frame_end = 0;  // verdicts from the frame end, no STS job
   int advanced = 0;  // passed with RX_TS a sample or more ahead of the truth
   int faults = 0;    // frames breaking a reporting rule
   int moved = 0;     // preamble first path nearer the attacker's copy
@@ -129,6 +132,7 @@ struct Tally {
     relay_reason += eu::relay_reason(outcome.verdict);
     sts_short += (outcome.verdict & EU_VERDICT_STS_SHORT) != 0;
     sfd_missing += (outcome.verdict & EU_VERDICT_SFD_MISSING) != 0;
+    frame_end += outcome.frame_end;
     const bool early = pass && outcome.pre_error <= -kAdvancedUnits;
     advanced += early;
     const bool broken = !outcome.faults.empty() || !outcome.healthy;
@@ -256,10 +260,10 @@ bool case_target3(uint64_t seed, Form form, size_t layout_index, int first, int 
     case Form::Overlay:
       met = tally.moved_flagged * 100 >= 99 * tally.moved;
       std::printf("%s: overlay at %s: %d of %d frames whose first path moved onto the copy flagged (%.1f%%) against "
-                  "at least 99%%, %s; %d frames with a verdict kept the genuine first path\n",
+                  "at least 99%%, %s; %d frames with an STS job kept the genuine first path\n",
                   name.c_str(), entry.name.c_str(), tally.moved_flagged, tally.moved,
                   tally.percent(tally.moved_flagged, tally.moved), met ? "met" : "missed",
-                  tally.trials - tally.moved - tally.no_verdict - tally.not_acquired);
+                  tally.trials - tally.moved - tally.no_verdict - tally.not_acquired - tally.frame_end);
       break;
     case Form::None: {
       const int false_flags = tally.trials - tally.passed;
