@@ -340,5 +340,8 @@ of zero, four segments, abort and sample-gap ends followed by clean frames,
 back-to-back frames, a full-scale pulse signal, a tap preloaded near its
 limit to force saturation, a slow generator, heavy read contention and the
 longest STS at spacing 4, full scale and +40 ppm without saturation (review
-case R12). ``make sweep-sts-corr`` adds 40 random layouts and the longest STS
+case R12). At both spacings it places a path at each of the five candidate
+taps beside a weaker one, ties two candidates (and breaks the tie by one at
+the later tap), makes a tap strongest only in the two choice blocks, and
+clips the candidates at both window ends. ``make sweep-sts-corr`` adds 40 random layouts and the longest STS
 at spacing 8 and full scale at +40 ppm and at −40 ppm.

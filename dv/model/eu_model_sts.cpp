@@ -1,5 +1,7 @@
 #include "eu_model_sts.h"
 
+#include <algorithm>
+
 namespace eu {
 
 int sts_spacing(const StsLayout &layout) { return layout.spacing8 ? 8 : 4; }
@@ -55,12 +57,39 @@ StsResult sts_correlate(const StsLayout &layout, const std::vector<Cplx> &sample
     }
   }
 
-  for (size_t block = 0; block + kStsBlockPulses <= chips.size(); block += kStsBlockPulses) {
+  // Reference tap: the strongest of w - 2 .. w + 2 over the first two blocks, the earlier on a tie
+  const size_t choice_pulses = 2 * kStsBlockPulses;
+  auto term = [&](size_t n, int t) {
+    Cplx x = sample(2 * chips[n] - lead + t);
+    return Cplx{polarities[n] * x.i, polarities[n] * x.q};
+  };
+  if (chips.size() < choice_pulses) return result;
+  int64_t best = -1;
+  for (int t = lead - 2; t <= lead + 2; ++t) {
+    if (t < 0 || t >= taps) continue;
+    Cplx sum;
+    for (size_t n = 0; n < choice_pulses; ++n) {
+      Cplx x = term(n, t);
+      sum.i += x.i;
+      sum.q += x.q;
+    }
+    const int64_t re = sum.i < 0 ? -sum.i : sum.i;
+    const int64_t im = sum.q < 0 ? -sum.q : sum.q;
+    const int64_t magnitude = std::max(re, im) + std::min(re, im) / 2;
+    if (magnitude > best) {
+      best = magnitude;
+      result.ref_tap = t;
+    }
+  }
+
+  // Offered blocks: the chosen tap's third block onwards
+  for (size_t block = choice_pulses; block + kStsBlockPulses <= chips.size();
+       block += kStsBlockPulses) {
     Cplx sum;
     for (size_t n = block; n < block + kStsBlockPulses; ++n) {
-      Cplx x = sample(2 * chips[n]);
-      sum.i += polarities[n] * x.i;
-      sum.q += polarities[n] * x.q;
+      Cplx x = term(n, result.ref_tap);
+      sum.i += x.i;
+      sum.q += x.q;
     }
     result.ref_sums.push_back(sum);
   }

@@ -35,7 +35,8 @@ int64_t sts_last_position(const StsLayout &layout, int lead);
 
 struct StsResult {
   std::vector<Cplx> taps;  // W taps
-  std::vector<Cplx> ref_sums;  // one per block of 16 pulses
+  int ref_tap = -1;  // chosen reference tap, -1 before the two choice blocks
+  std::vector<Cplx> ref_sums;  // chosen tap, one per block of 16 pulses after the first two
   bool saturated = false;
 };
 

@@ -22,17 +22,30 @@ constexpr int kSampleBits = 8;
 constexpr int kNeighbourReads = 7;
 constexpr int64_t kTapMax = (int64_t(1) << (kStsTapBits - 1)) - 1;
 
+constexpr int kAnyTap = 99;
+
 enum class Signal { kRandom, kPulses };
 enum class Abort { kNone, kAbort, kHaltOnly };
 
+// A path at tap w + offset over pulses [from, to), each pulse pol * (i, q)
+struct Path {
+  int offset = 0;
+  size_t from = 0;
+  size_t to = SIZE_MAX;
+  int i = 127;
+  int q = -127;
+};
+
 struct Frame {
   StsLayout layout;
+  std::vector<Path> paths;  // pulse signal; one full-scale path at tap w when empty
   int early = 0;
   int amplitude = 127;
   Signal signal = Signal::kRandom;
   Abort abort = Abort::kNone;
   int64_t abort_after = 0;  // cycles after the STS start
   bool force_sat = false;
+  int expect_ref_tap = kAnyTap;  // chosen tap minus w, checked on the model
 };
 
 struct Case {
@@ -462,13 +475,18 @@ bool Bench::run_frame(const Frame &frame) {
   forced_ = false;
   boundary_address_ = -1;
 
-  // Pulse signal: every pulse at the reference path, at full scale
+  // Pulse signal: every pulse at the reference path at full scale, or the frame's paths
   signal_.clear();
   if (frame.signal == Signal::kPulses) {
-    signal_.assign(2 * chips.back() + 1, Cplx{});
-    for (size_t n = 0; n < chips.size(); ++n) {
-      signal_[2 * chips[n]] = Cplx{int64_t(pols_[n]) * frame.amplitude,
-                                   -int64_t(pols_[n]) * frame.amplitude};
+    std::vector<Path> paths = frame.paths;
+    if (paths.empty()) paths.push_back(Path{0, 0, SIZE_MAX, frame.amplitude, -frame.amplitude});
+    signal_.assign(2 * chips.back() + 3, Cplx{});
+    for (const Path &path : paths) {
+      for (size_t n = path.from; n < chips.size() && n < path.to; ++n) {
+        Cplx &x = signal_[2 * chips[n] + path.offset];
+        x.i = std::clamp<int64_t>(x.i + int64_t(pols_[n]) * path.i, -128, 127);
+        x.q = std::clamp<int64_t>(x.q + int64_t(pols_[n]) * path.q, -128, 127);
+      }
     }
   }
 
@@ -600,23 +618,33 @@ void Bench::check_frame(const Frame &frame) {
     }
   }
 
-  // Reference sums
+  // Reference sums: the chosen tap's blocks after the two choice blocks
   if (ref_sums_ != model_.ref_sums) fail("reference sums", int64_t(ref_sums_.size()));
+  if (frame.expect_ref_tap != kAnyTap && model_.ref_tap != lead_ + frame.expect_ref_tap) {
+    fail("model reference tap", model_.ref_tap - lead_);
+  }
 
   // Without slips or generator waits a period is P/4 cycles: active rises 15 periods before
-  // the first block sum of a segment and falls one period after the last one.
+  // the first block sum of a segment and falls one period after the last one. The first
+  // segment's first block is at tap w and not offered: its end lies 32 periods and the quad
+  // distance from tap w to the chosen tap before the first offered sum.
   const bool steady = case_.skip_rate == 0 && case_.invalid_rate == 0 && case_.gen_bubble == 0;
-  if (steady && ref_cycles_.size() == model_.ref_sums.size()) {
+  const size_t blocks = size_t(frame.layout.seg_kchips) * 1024 / sts_spacing(frame.layout) / 16;
+  if (steady && ref_cycles_.size() == model_.ref_sums.size() && blocks > 2) {
     const int64_t quads = sts_spacing(frame.layout) / 2;
-    const size_t blocks = size_t(frame.layout.seg_kchips) * 1024 / sts_spacing(frame.layout) / 16;
     const bool gaps = (frame.layout.gap & ~7) != 0;
+    const int64_t shift = 32 * quads + model_.ref_tap / 4 - lead_ / 4;
     std::vector<int64_t> expected;
     for (int seg = 0; seg < frame.layout.segs; ++seg) {
-      if (seg == 0 || gaps) expected.push_back(ref_cycles_[seg * blocks] - 15 * quads);
+      if (seg == 0) {
+        expected.push_back(ref_cycles_[0] - shift - 15 * quads);
+      } else if (gaps) {
+        expected.push_back(ref_cycles_[seg * blocks - 2] - 15 * quads);
+      }
       if (seg == frame.layout.segs - 1) {
         expected.push_back(std::min(ref_cycles_.back() + quads, done_cycle_));
       } else if (gaps) {
-        expected.push_back(ref_cycles_[(seg + 1) * blocks - 1] + quads);
+        expected.push_back(ref_cycles_[(seg + 1) * blocks - 3] + quads);
       }
     }
     if (active_edges_ != expected) fail("active edges", int64_t(active_edges_.size()));
@@ -714,6 +742,55 @@ std::vector<Case> short_cases() {
     Frame frame = frame_of(false, 4, 128, 65528, 65528, 64, 255);
     frame.signal = Signal::kPulses;
     add("sts_corr.longest_full_scale4", {frame}, 40e-6, 0.0, 16);
+  }
+  // Reference-tap choice at each candidate, at both spacings, with a weaker path beside it
+  for (bool spacing8 : {false, true}) {
+    for (int offset = -2; offset <= 2; ++offset) {
+      Frame frame = frame_of(spacing8, 1, 1, 256, 0, 10, 20);
+      frame.signal = Signal::kPulses;
+      const int weaker = (offset + 5) % 5 - 2;
+      frame.paths = {Path{offset, 0, SIZE_MAX, 90, -40}, Path{weaker, 0, SIZE_MAX, 60, 50}};
+      frame.expect_ref_tap = offset;
+      const std::string name = std::string("sts_corr.choice") + (spacing8 ? "8" : "4") + "_" +
+                               (offset < 0 ? "m" : "p") + std::to_string(std::abs(offset));
+      add(name, {frame}, spacing8 ? 0.0 : 0.001, 0.0, uint64_t(30 + offset + (spacing8 ? 10 : 0)));
+    }
+  }
+  // Equal magnitudes: the earlier tap wins; one more at the later tap makes it win
+  for (bool spacing8 : {false, true}) {
+    Frame frame = frame_of(spacing8, 1, 1, 256, 0, 10, 20);
+    frame.signal = Signal::kPulses;
+    frame.paths = {Path{-1, 0, SIZE_MAX, 80, 0}, Path{2, 0, SIZE_MAX, 0, -80},
+                   Path{-2, 0, SIZE_MAX, 40, 40}};
+    frame.expect_ref_tap = -1;
+    add(std::string("sts_corr.choice_tie") + (spacing8 ? "8" : "4"), {frame}, 0, 0,
+        uint64_t(50 + spacing8));
+    frame.paths.push_back(Path{2, 5, 6, 0, -1});
+    frame.expect_ref_tap = 2;
+    add(std::string("sts_corr.choice_tie_broken") + (spacing8 ? "8" : "4"), {frame}, 0, 0,
+        uint64_t(52 + spacing8));
+  }
+  // The choice blocks are not offered: the chosen tap is strong only in them
+  for (bool spacing8 : {false, true}) {
+    Frame frame = frame_of(spacing8, 2, 1, 256, 64, 10, 20);
+    frame.signal = Signal::kPulses;
+    frame.paths = {Path{2, 0, 32, 110, 20}, Path{2, 32, SIZE_MAX, -30, 35},
+                   Path{-2, 16, SIZE_MAX, 100, 100}};
+    frame.expect_ref_tap = 2;
+    add(std::string("sts_corr.choice_blocks_not_offered") + (spacing8 ? "8" : "4"), {frame}, 0, 0,
+        uint64_t(54 + spacing8));
+  }
+  // Candidates clipped at the window ends
+  {
+    Frame first = frame_of(false, 1, 1, 256, 0, 0, 0);
+    first.signal = Signal::kPulses;
+    first.paths = {Path{2, 0, SIZE_MAX, 70, 70}, Path{1, 0, SIZE_MAX, 60, 0}};
+    first.expect_ref_tap = 2;
+    Frame last = frame_of(true, 1, 1, 256, 0, 64, 255);
+    last.signal = Signal::kPulses;
+    last.paths = {Path{-2, 0, SIZE_MAX, -70, 70}, Path{0, 0, SIZE_MAX, 0, 60}};
+    last.expect_ref_tap = -2;
+    add("sts_corr.choice_window_ends", {first, last}, 0, 0, 56);
   }
   {
     Case &c = cases.emplace_back();
