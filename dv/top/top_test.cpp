@@ -452,9 +452,10 @@ LoopbackResult run_loopback(const CodeBook& book, int code_len, int delta_log2, 
   if (!(rx_status & done_bits)) fail("no CIR_DONE or error event");
   rx.run(16);
   rx_status |= read_word(rx, EU_REG_IRQ_STATUS, good);
-  if (!(rx_status & EU_IRQ_CIR_DONE) || (rx_status & ~uint32_t(EU_IRQ_CIR_DONE | EU_IRQ_RX_DONE |
-                                                             EU_IRQ_DETECT | EU_IRQ_SFD_DETECT)))
-    fail(format_text("IRQ_STATUS 0x%03x after the frame", rx_status));
+  // every acquired frame ends with a verdict
+  if (!(rx_status & EU_IRQ_CIR_DONE) || !(rx_status & EU_IRQ_RELAY_DONE) ||
+      (rx_status & ~uint32_t(EU_IRQ_CIR_DONE | EU_IRQ_RX_DONE | EU_IRQ_DETECT | EU_IRQ_SFD_DETECT | EU_IRQ_RELAY_DONE)))
+    fail(format_text("IRQ_STATUS 0x%04x after the frame", rx_status));
   const uint64_t rx_ts = read_time(rx, EU_REG_RX_TS_LO, EU_REG_RX_TS_HI, good);
   result.pre_fp = read_word(rx, EU_REG_PRE_FP, good);
   result.fp_power = read_word(rx, EU_REG_PRE_FP_POWER, good);
@@ -505,7 +506,8 @@ bool case_apb_errors(uint64_t seed) {
   good &= apb.expect_write(EU_REG_ACQ_STATUS, 0x1234, true, "ACQ_STATUS");
   good &= apb.expect_write(EU_TAP_I(3), 0x1234, true, "tap window");
   const uint16_t erroring[] = {0x0002, 0x0101, 0x0030, 0x00FC, 0x0700, 0x7FFC,
-                               EU_REG_LOOP_BASE + 0x1C, EU_REG_STS_BASE + 0x20, EU_REG_RELAY_BASE + 0x18, EU_REG_ROUND_BASE + 0x28,
+                               EU_REG_LOOP_BASE + 0x2C, EU_REG_LOOP_BASE + 0x38, EU_REG_STS_BASE + 0x20,
+                               EU_REG_RELAY_BASE + 0x24, EU_REG_ROUND_BASE + 0x28,
                                EU_REG_KEY_BASE + 0x10, EU_REG_FIFO_BASE, 0xBFFC};
   for (uint16_t address : erroring) {
     const ApbResult read = apb.read(address);
@@ -621,7 +623,8 @@ constexpr int64_t ARM_LEAD = 300;         // cycles from RX_START to the first c
 constexpr uint64_t CIR_LIMIT = 40000;
 constexpr uint32_t STATUS_MASK = EU_STATUS_RX_BUSY | EU_STATUS_TX_BUSY | EU_STATUS_CIR_BUSY | EU_STATUS_LOCKED |
                                  EU_STATUS_RX_STATE_MASK;
-constexpr uint32_t FRAME_EVENTS = EU_IRQ_DETECT | EU_IRQ_SFD_DETECT | EU_IRQ_RX_DONE | EU_IRQ_CIR_DONE;
+constexpr uint32_t FRAME_EVENTS =
+    EU_IRQ_DETECT | EU_IRQ_SFD_DETECT | EU_IRQ_RX_DONE | EU_IRQ_CIR_DONE | EU_IRQ_RELAY_DONE;
 
 uint32_t rx_status(int state, bool cir_busy = false) {
   uint32_t value = cir_busy ? EU_STATUS_CIR_BUSY | EU_STATUS_LOCKED : 0;
@@ -1221,6 +1224,16 @@ class Receiver {
   bool setup_good_ = true;
 };
 
+// verdict of a frame that ended without an STS job
+void expect_end_verdict(Findings& findings, Probe& probe, uint32_t verdict, const std::string& what) {
+  findings.expect_bits(probe.read(EU_REG_RELAY_VERDICT), verdict, what + ": RELAY_VERDICT");
+  const uint32_t results[] = {EU_REG_RELAY_PRE_FP, EU_REG_RELAY_STS_FP, EU_REG_STS_FP, EU_REG_STS_FP_POWER,
+                              EU_REG_STS_PEAK_POWER, EU_REG_STS_NOISE, EU_REG_STS_TS_LO, EU_REG_STS_TS_HI};
+  uint32_t any = 0;
+  for (uint32_t address : results) any |= probe.read(address);
+  findings.expect_bits(any, 0, what + ": relay result words");
+}
+
 struct Timeline {
   uint64_t from = 0;     // first cycle of the traces
   uint64_t arm = 0;      // access cycle of RX_START
@@ -1299,7 +1312,9 @@ bool case_sfd_timeout_open(const CodeBook& book, const LinkSetup& setup, uint64_
   if (timeline.seen < 0) return finish(findings, probe, rx.bench());
   rx.check_sfd_timeout(findings, timeline.detect, timeline.seen, first);
   probe.run(8);
-  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_SFD_TIMEOUT, "IRQ_STATUS after the SFD timeout");
+  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_SFD_TIMEOUT | EU_IRQ_RELAY_DONE,
+                       "IRQ_STATUS after the SFD timeout");
+  expect_end_verdict(findings, probe, EU_VERDICT_SFD_MISSING, "SFD timeout");
   findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, rx_status(EU_RX_SEARCH),
                        "STATUS after the SFD timeout");
   findings.expect(timeline.seen < rx.arrival_cycle(second), "SFD timeout after the second burst arrived");
@@ -1333,7 +1348,9 @@ bool case_sfd_timeout_closed(const CodeBook& book, const LinkSetup& setup, uint6
   probe.run(200);
   expect_span(findings, probe, Pin::RxEn, timeline.from, probe.cycle(), int64_t(timeline.arm) + 2,
               timeline.seen - 1, "closed window");
-  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_SFD_TIMEOUT, "IRQ_STATUS after the SFD timeout");
+  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_SFD_TIMEOUT | EU_IRQ_RELAY_DONE,
+                       "IRQ_STATUS after the SFD timeout");
+  expect_end_verdict(findings, probe, EU_VERDICT_SFD_MISSING, "SFD timeout");
   findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, "STATUS after the SFD timeout");
   probe.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
 
@@ -1382,7 +1399,9 @@ bool case_sfd_timeout_window_edge(const CodeBook& book, const LinkSetup& setup, 
     probe.run(400);
     expect_span(findings, probe, Pin::RxEn, at_f.from, probe.cycle(), int64_t(at_f.arm) + 2, frame_cycle + 1,
                 "window ends in f");
-    findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_SFD_TIMEOUT, "window ends in f: IRQ_STATUS");
+    findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_SFD_TIMEOUT | EU_IRQ_RELAY_DONE,
+                         "window ends in f: IRQ_STATUS");
+    expect_end_verdict(findings, probe, EU_VERDICT_SFD_MISSING, "window ends in f");
     findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, "window ends in f: STATUS");
   });
   same_run(at_f, "window ends in f");
@@ -1398,8 +1417,9 @@ bool case_sfd_timeout_window_edge(const CodeBook& book, const LinkSetup& setup, 
                                 (long long)(after_f.seen - reference.seen)));
     expect_span(findings, probe, Pin::RxEn, after_f.from, probe.cycle(), int64_t(after_f.arm) + 2, frame_cycle + 2,
                 "window ends after f");
-    findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_SFD_TIMEOUT | EU_IRQ_RX_TIMEOUT,
+    findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_SFD_TIMEOUT | EU_IRQ_RX_TIMEOUT | EU_IRQ_RELAY_DONE,
                          "window ends after f: IRQ_STATUS");
+    expect_end_verdict(findings, probe, EU_VERDICT_SFD_MISSING, "window ends after f");
     findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, "window ends after f: STATUS");
   });
   same_run(after_f, "window ends after f");
@@ -1490,8 +1510,13 @@ bool case_abort_preamble(const CodeBook& book, const LinkSetup& setup, uint64_t 
   const uint64_t abort = probe.access();
   probe.run_to(uint64_t(rx.arrival_cycle(first) + 60 * symbol));
   expect_span(findings, probe, Pin::RxEn, from, probe.cycle(), int64_t(arm) + 2, int64_t(abort) + 2, "aborted frame");
-  expect_span(findings, probe, Pin::Irq, enabled, probe.cycle(), NEVER, NEVER, "aborted frame");
-  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), 0, "IRQ_STATUS after the abort");
+  // the drop ends the frame with a verdict, and RELAY_DONE is its only event
+  const int64_t verdict_irq = probe.first_high(Pin::Irq, enabled);
+  findings.expect(verdict_irq > int64_t(abort) && verdict_irq <= int64_t(abort) + 8,
+                  format_text("aborted frame: irq high in cycle %lld, expected 1 to 8 cycles after the abort in %llu",
+                              (long long)verdict_irq, (unsigned long long)abort));
+  findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_RELAY_DONE, "IRQ_STATUS after the abort");
+  expect_end_verdict(findings, probe, EU_VERDICT_SFD_MISSING, "aborted frame");
   findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, "STATUS after the abort");
   findings.expect_bits(probe.read(EU_REG_RX_TS_LO) | probe.read(EU_REG_RX_TS_HI) | probe.read(EU_REG_PRE_FP), 0,
                        "RX_TS and PRE_FP after the abort");
@@ -1554,8 +1579,10 @@ bool case_abort_sfd(const CodeBook& book, const LinkSetup& setup, uint64_t seed,
     probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE);
     if (probe.wait_irq(CIR_LIMIT) < 0) findings.fail("abort at f + 2: no CIR_DONE");
     probe.run(64);
-    findings.expect_bits(probe.read(EU_REG_IRQ_STATUS), EU_IRQ_DETECT | EU_IRQ_SFD_DETECT | EU_IRQ_CIR_DONE,
+    findings.expect_bits(probe.read(EU_REG_IRQ_STATUS),
+                         EU_IRQ_DETECT | EU_IRQ_SFD_DETECT | EU_IRQ_CIR_DONE | EU_IRQ_RELAY_DONE,
                          "abort at f + 2: IRQ_STATUS");
+    expect_end_verdict(findings, probe, EU_VERDICT_NO_STS_FP, "abort at f + 2");
     findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, "abort at f + 2: STATUS");
     findings.expect_bits(probe.read(EU_REG_RX_TS_LO) | probe.read(EU_REG_RX_TS_HI), 0, "abort at f + 2: RX_TS");
     expect_span(findings, probe, Pin::RxEn, from, probe.cycle(), int64_t(arm) + 2, done - 1, "abort at f + 2");
