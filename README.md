@@ -87,8 +87,12 @@ top-level test programs are compiled through ccache when it is installed,
 with the cache in `build/ccache`, which the mutant copies share.
 
 Outside the per-landing check, `make sweep` runs the long sweeps (every legal
-(L, δ) in loopback, the 500-frame runs of targets 1 and 3, the clock-offset
-sweep of target 2, the receive-chain checks and the unit sweeps),
+(L, δ) in loopback, the 500-frame runs of target 1, the relay runs of target
+3 (`sweep-target3`), the clock-offset runs of target 2 (`sweep-offset` and
+`sweep-target2`), the receive-chain checks and the unit sweeps) and
+`test-seeds`, the second seeds of `test-top`, `test-loopback`, `test-tlm`
+and the top-level program of `test-loop`, which the per-landing check leaves
+out to fit two cores,
 `make formal-range` proves the ranging divider, and `make synth`
 synthesizes the design for ASAP7, times the netlist and counts every unit.
 After it, `make gls-top` runs the netlist of the block through cases of the
@@ -111,6 +115,19 @@ and the register block. A frame with an STS goes from the transmit sequencer
 of one instance through the channel model into a second instance and comes
 out as an RX timestamp, a clock offset, an STS timestamp and a relay verdict.
 
+The relay checker looks at both CIRs at the same instant. It reads the STS
+CIR at the preamble first path and at whole pulse spacings from it, holds the
+STS peak and floor to what the preamble and the pulse count predict, and
+decides from the STS floor whether the STS can vouch for the preamble first
+path at all (STS_SHORT). The STS noise of the first-path engine holds the
+level of the polarity sidelobes, so they no longer cross the STS threshold.
+Every frame that acquired a preamble ends with a verdict word, with
+SFD_MISSING or NO_STS_FP when it ends without an STS job. The carrier loop
+keeps narrowing through the STS with gain sets stepped by STS block counts,
+on a reference tap chosen among the five taps around the reference path, and
+a frame without an STS result from the last set reports the smoothed
+preamble estimate.
+
 The round controller (`eu_round`) runs initiator and responder rounds of up
 to eight slots through the same frame units, asks the ranging arithmetic
 (`eu_tsr_range`, DS-TWR and compensated single-sided ToF) for each slot and
@@ -130,33 +147,34 @@ of the block (`test-tlm`).
 | clock offset, 64-symbol preamble, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 89 of 100 within 0.2 ppm, RMS 0.164 ppm, worst 0.819 ppm at (31, 2) | 0.2 ppm (target 2), missed at short symbols | `sweep-offset` |
 | clock offset at N of 504 samples or more | worst 0.172 ppm | 0.2 ppm | `sweep-offset` |
 | clock offset on whole frames, 64-symbol preamble, SFD and an STS layout drawn per frame, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 556 of 600 within 0.2 ppm, RMS 0.133 ppm, worst 1.030 ppm at (31, 2) with a short STS, 296 of 297 with a long STS | 0.2 ppm (target 2), missed with short and middle STS layouts | `sweep-target2` |
-| relay flags, preamble copy 3 to 50 ns early | 343 of 475 flagged (72.2%) | 99% (target 3), missed | `sweep-sts-top` |
-| false flags on benign target-1 frames | 13 of 500 not passed (2.6%) | 1% (target 3), missed | `sweep-sts-top` |
+| single-sided ToF error caused by the clock-offset error of those frames, replies of 50, 100 and 208 us | worst 25.7, 51.5 and 107.1 ps, RMS 3.3, 6.6 and 13.8 ps | | `sweep-target2` |
+| relays that replace the preamble, advances from 3 ns across the symbol, half on their own oscillator, target-1 channel on both links | 500 of 500 flagged with one 65,536-chip STS segment, 498 of 500 with one 1,024-chip segment | 99% (target 3), met at both layouts | `sweep-target3` |
+| overlay copies that moved the preamble first path | 160 of 160 and 161 of 161 flagged | 99%, met at both layouts | `sweep-target3` |
+| frames of any attack form passed with RX_TS a sample or more early | none of 4,000 | none | `sweep-target3` |
+| benign target-1 frames not passed | 10 of 500 (2.0%) with the long STS, 257 of 500 (51.4%) with the shortest, 249 of them STS_SHORT | 1% (target 3), missed at both layouts | `sweep-target3` |
+| STS timestamp against the direct path, benign target-1 frames, long STS | 439 ps RMS over 500 frames | | `sweep-target3` |
 | round record latency after the Final, (128, 4) with one 1,024-chip STS segment and multipath | 4,394 cycles (responder), worst 4,402 over six rounds | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | round record latency of the initiator, 1, 2 and 8 slots | 105, 199 and 774 cycles | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | first path against the double model, whole receive chain | 503 of 504 within 10 ps | 98% | `sweep-chain` |
 | CIR processing gain against 10log10 of the pulses | within 0.10 dB on all six pairs | 1 dB | `sweep-chain` |
 | 4,096-symbol preamble at 40 ppm, RX timestamp error | at most 2.54 units | | `sweep-offset` |
-| STS timestamp against the direct path, benign target-1 frames | 507 ps RMS over 499 frames | | `sweep-sts-top` |
 | ranging arithmetic against the bit-exact model | 1,000,000 random requests, no mismatch | bit for bit | `sweep-range` |
 | RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.2% of lines, 96.3% of branches, 39 of 39 cover points | 90% of lines and of branches, every cover point | `coverage` |
 | divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
 
-Target 3 is missed after three attempts. The second added a peak-relative
-floor in the first-path engine and the SFD search per chip offset of review
-case C2, and raised the relay figure from 26.6% to 31.6%. The third passes
-the offset of that search to the relay checker, which flags an SFD found on
-a path after the preamble first path (SFD_LATE), stops the loop from
-following the STS reference tap when the attacker's copy has been acquired
-and the tap holds only noise, and finds the direct path under strong
-reflections more often (a wrapped back-search, a wider guard ratio for the
-fourth tap and a tail noise taken from differences). It raised the relay
-figure to 72.2% and lowered the benign frames not passed from 4.2% to 2.6%.
-Of the 132 relays that are not flagged, 100 pass with RX_TS on the genuine
-path and 29 give no verdict. Relays that replace the preamble are flagged
-in 116 of 120 frames. The sweep figures of the third attempt come from the
-cases of `sweep-sts-top` run as four processes of its program on seed 1.
-Each cause is listed in the known issues.
+Target 3 is counted as the architecture now defines it, over 500 trials of
+each attack form and 500 benign frames at two STS layouts. The relay checker
+that compares both CIRs at the same instant flags every relay that replaces
+the preamble but two, and lets no attack pass with its timestamp advanced.
+The target is still missed on benign frames. With the long STS, 8 of the 10
+frames not passed carry a relay reason, and they come from reflections 1 to
+1.4 chips after the direct path, which neither first path resolves. With the
+shortest STS, 249 of 257 end with STS_SHORT: 256 pulses leave the polarity
+sidelobes about 24 dB under each path, so the STS can't vouch for a direct
+path far below a reflection (review case D1). The verdict then names no
+relay but does not pass. The earlier relay runs of `sweep-sts-top` have not
+been repeated on the present design. Each cause is listed in the known
+issues.
 
 `make synth` maps the design to ASAP7 with the register-file and single-port
 macros, keeping the unit hierarchy, and times the netlist at the slow corner
@@ -187,10 +205,18 @@ cells and fails when a unit is over it:
 | eu_top, own cells | 2,449 | 871 | 462 |
 
 eu_fp, eu_sts_corr and eu_acq are over the budget, so `make synth` ends with
-an error after writing the table. eu_acq counts 59,403 cells in the unit
-synthesis of `make synth-acq` and 60,035 here, and eu_sts_corr 60,382 where
-the previous run counted 59,572 on the same RTL. These are figures before
+an error after writing the table. eu_sts_corr counted 60,382 where the
+previous run counted 59,572 on the same RTL. These are figures before
 placement.
+
+The table and the slack above are of the design before the same-instant
+relay checker, the STS sidelobe floor, the STS gain sets of the loop and the
+whole-row rake writes. On the present RTL the unit runs count 69,030 cells
+in eu_fp (`make synth-fp`) and 59,537 in eu_acq (`make synth-acq`). The
+acquisition path of 3.5 ns above was one unbuffered inverter driving 96
+write-mask pins of the rake register files. The rake now writes whole rows,
+so that path is gone, and the worst path of acquisition has 1,358 ps of
+slack (`make synth-acq`, which now also times its netlist).
 
 We lay the block out unit by unit, because at about 500,000 cells a routed
 run of the whole design does not fit on one machine. `make pnr UNIT=<unit
