@@ -1,10 +1,4 @@
-set libdir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-foreach f [glob $libdir/*RVT_SS*.lib*] { read_liberty $f }
-read_liberty $libdir/fakeram_256x64.lib
-read_liberty $libdir/fakeregfile_128x64.lib
-read_liberty $libdir/fakeregfile_64x64.lib
-read_liberty $libdir/fakeregfile_32x46.lib
-read_verilog $::env(EU_NETLIST)
+source [file join [file dirname [info script]] ../../syn/sta_read.tcl]
 link_design eu_acq_tb
 read_sdc $::env(EU_ROOT)/syn/eu_top.sdc
 

@@ -1,6 +1,4 @@
-set libdir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-foreach f [glob $libdir/*RVT_SS*.lib*] { read_liberty $f }
-read_verilog $::env(EU_NETLIST)
+source [file join [file dirname [info script]] ../../syn/sta_read.tcl]
 link_design eu_fp_tb
 
 # The flat-port wrapper has no registers on its ports, so only paths between
