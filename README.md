@@ -159,7 +159,7 @@ of the block (`test-tlm`).
 | CIR processing gain against 10log10 of the pulses | within 0.10 dB on all six pairs | 1 dB | `sweep-chain` |
 | 4,096-symbol preamble at 40 ppm, RX timestamp error | at most 2.54 units | | `sweep-offset` |
 | ranging arithmetic against the bit-exact model | 1,000,000 random requests, no mismatch | bit for bit | `sweep-range` |
-| RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.2% of lines, 96.3% of branches, 39 of 39 cover points | 90% of lines and of branches, every cover point | `coverage` |
+| RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.2% of lines, 96.3% of branches, 43 of 43 cover points | 90% of lines and of branches, every cover point | `coverage` |
 | divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
 
 Target 3 is counted as the architecture now defines it, over 500 trials of
@@ -178,45 +178,38 @@ issues.
 
 `make synth` maps the design to ASAP7 with the register-file and single-port
 macros, keeping the unit hierarchy, and times the netlist at the slow corner
-with ideal clocks and no wires: 460,619 cells and 72,436 um2, and a worst
-setup slack of +0.44 ns at 249.6 MHz, on a path of 3.5 ns from a
-configuration register of acquisition to the write mask of a rake register
-file. It then counts the cells of every unit against the budget of 60,000
-cells and fails when a unit is over it:
+with ideal clocks and no wires: 477,030 cells and 74,437 um2, and a worst
+setup slack of +1.26 ns at 249.6 MHz, on the path from the APB address to
+the read data. The 3.5 ns path of the previous run, one unbuffered inverter
+driving 96 write-mask pins of the acquisition rake register files, is gone,
+because the rake now writes whole rows. The run then counts the cells of
+every unit against the budget of 60,000 cells and fails when a unit is over
+it:
 
 | unit | cells | flops | area (um2) |
 |---|---:|---:|---:|
-| eu_acq | 60,035 | 7,611 | 10,802 |
-| eu_fp | 66,749 | 7,983 | 8,924 |
-| eu_loop | 21,071 | 1,511 | 2,668 |
-| eu_pcir | 50,076 | 8,180 | 12,532 |
-| eu_regs | 7,835 | 1,058 | 1,013 |
-| eu_relay | 20,297 | 2,149 | 2,637 |
-| eu_result_fifo | 21,672 | 4,116 | 3,108 |
-| eu_round | 16,577 | 3,091 | 2,421 |
-| eu_rx_front | 55,248 | 3,046 | 7,032 |
-| eu_sfd | 34,031 | 4,322 | 5,173 |
-| eu_sts_corr | 60,382 | 13,707 | 10,166 |
-| eu_sts_gen | 17,208 | 787 | 1,970 |
+| eu_acq | 59,775 | 7,611 | 10,792 |
+| eu_fp | 68,692 | 7,989 | 9,122 |
+| eu_loop | 21,552 | 1,594 | 2,738 |
+| eu_pcir | 50,695 | 8,180 | 12,594 |
+| eu_regs | 7,847 | 1,058 | 1,011 |
+| eu_relay | 26,500 | 2,835 | 3,421 |
+| eu_result_fifo | 21,672 | 4,116 | 3,109 |
+| eu_round | 16,628 | 3,116 | 2,433 |
+| eu_rx_front | 55,536 | 3,046 | 7,055 |
+| eu_sfd | 34,425 | 4,324 | 5,224 |
+| eu_sts_corr | 67,162 | 14,221 | 10,985 |
+| eu_sts_gen | 17,149 | 787 | 1,967 |
 | eu_sts_regs | 2,330 | 289 | 301 |
-| eu_tsr | 3,368 | 308 | 434 |
-| eu_tsr_range | 19,458 | 1,957 | 2,595 |
-| eu_tx_seq | 1,833 | 85 | 198 |
+| eu_tsr | 3,461 | 328 | 450 |
+| eu_tsr_range | 19,319 | 1,957 | 2,578 |
+| eu_tx_seq | 1,838 | 85 | 196 |
 | eu_top, own cells | 2,449 | 871 | 462 |
 
-eu_fp, eu_sts_corr and eu_acq are over the budget, so `make synth` ends with
-an error after writing the table. eu_sts_corr counted 60,382 where the
-previous run counted 59,572 on the same RTL. These are figures before
-placement.
-
-The table and the slack above are of the design before the same-instant
-relay checker, the STS sidelobe floor, the STS gain sets of the loop and the
-whole-row rake writes. On the present RTL the unit runs count 69,030 cells
-in eu_fp (`make synth-fp`) and 59,537 in eu_acq (`make synth-acq`). The
-acquisition path of 3.5 ns above was one unbuffered inverter driving 96
-write-mask pins of the rake register files. The rake now writes whole rows,
-so that path is gone, and the worst path of acquisition has 1,358 ps of
-slack (`make synth-acq`, which now also times its netlist).
+eu_fp and eu_sts_corr are over the budget, so `make synth` ends with an
+error after writing the table. eu_fp grew with the STS sidelobe level of the
+first-path engine, and eu_sts_corr by about 6,800 cells with the choice of
+the reference tap among five taps. These are figures before placement.
 
 We lay the block out unit by unit, because at about 500,000 cells a routed
 run of the whole design does not fit on one machine. `make pnr UNIT=<unit
