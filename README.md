@@ -262,10 +262,11 @@ block.
 The synthesized netlist of the whole block passes `make gls-top`: four cases
 of the STS top-level test (register access, a frame sent, a benign and a
 relayed frame received) on Verilator, with the same timestamp errors and
-verdicts as on the RTL. That netlist, and the `gls-reset UNIT=eu_top` run
-above, are of the design before the area rework of acquisition and the
-preamble CIR, the register split and the changes for target 3, and have not
-been repeated on the current RTL. How the netlist is prepared for Verilator is
+verdicts as on the RTL. That netlist is of the design before the area
+rework of acquisition and the preamble CIR, the register split and the
+changes for target 3, and `gls-top` has not been repeated on the present
+RTL. The `gls-reset UNIT=eu_top` row above was run on the netlist of the
+present `make synth` (8 outputs checked, none X after reset). How the netlist is prepared for Verilator is
 described in Verification, section Netlist simulation.
 
 Known issues, missing features and missed or unmeasured targets are listed,
