@@ -2,12 +2,13 @@
 module eu_fp
   import eu_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-          eu_cir_if.fp    pre,
-          eu_cir_if.fp    sts,
-          eu_fp_res_if.fp res,
-          eu_csr_if.fp    csr
+    input logic            clk,
+    input logic            rst_n,
+          eu_cir_if.fp     pre,
+          eu_cir_if.fp     sts,
+          eu_fp_res_if.fp  res,
+          eu_csr_if.fp     csr,
+          eu_fp_scan_if.fp scan    // stream scan, a unit of its own
 );
 
   typedef enum logic [2:0] {
@@ -213,41 +214,40 @@ module eu_fp
   logic     [  FP_LEVEL_W-1:0] level;
   logic     [  FP_LEVEL_W-1:0] thresh_level;
 
-  eu_fp_scan u_scan (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .clear           (job_accept),
-      .size            (size),
-      .cyclic          (src == CIR_PRE),
-      .tail_start      (tail_start),
-      .tail_log2       (tail_log2),
-      .lag_log2        (lag_log2),
-      .window_start    (window_start),
-      .thresh_mult     (cfg.thresh_mult),
-      .side_on         (src == CIR_STS),
-      .pulses_level    (pulses_level),
-      .sidelobe_shift  (cfg.sidelobe_shift),
-      .in_valid        (in_valid),
-      .in_idx          (in_idx),
-      .in_tap          (in_tap),
-      .in_last         (in_last),
-      .read_valid      (power_request),
-      .read_tap        (rd_data),
-      .read_slot       (power_request_slot),
-      .read_power_valid(read_power_valid),
-      .read_power      (read_power),
-      .read_power_slot (read_power_slot),
-      .done            (scan_done),
-      .noise           (noise),
-      .peak_valid      (peak_valid),
-      .peak_power      (peak_power),
-      .peak_idx        (peak_idx),
-      .crossings       (crossings),
-      .level_valid     (level_valid),
-      .level_slot      (level_slot),
-      .level           (level),
-      .thresh_level    (thresh_level)
-  );
+  // The scan is cleared in the setup cycle rather than at the accept, so no
+  // port of the stream unit follows the job handshake in the same cycle.
+  assign scan.clear          = state == FP_SETUP;
+  assign scan.size           = size;
+  assign scan.cyclic         = src == CIR_PRE;
+  assign scan.tail_start     = tail_start;
+  assign scan.tail_log2      = tail_log2;
+  assign scan.lag_log2       = lag_log2;
+  assign scan.window_start   = window_start;
+  assign scan.thresh_mult    = cfg.thresh_mult;
+  assign scan.side_on        = src == CIR_STS;
+  assign scan.pulses_level   = pulses_level;
+  assign scan.sidelobe_shift = cfg.sidelobe_shift;
+  assign scan.in_valid       = in_valid;
+  assign scan.in_idx         = in_idx;
+  assign scan.in_tap         = in_tap;
+  assign scan.in_last        = in_last;
+  assign scan.read_valid     = power_request;
+  assign scan.read_tap       = rd_data;
+  assign scan.read_slot      = power_request_slot;
+
+  assign read_power_valid    = scan.read_power_valid;
+  assign read_power          = scan.read_power;
+  assign read_power_slot     = scan.read_power_slot;
+  assign scan_done           = scan.done;
+  assign noise               = scan.noise;
+  assign peak_valid          = scan.peak_valid;
+  assign peak_power          = scan.peak_power;
+  assign peak_idx            = scan.peak_idx;
+  assign crossings           = scan.crossings;
+  assign level_valid         = scan.level_valid;
+  assign level_slot          = scan.level_slot;
+  assign level               = scan.level;
+  assign thresh_level        = scan.thresh_level;
 
   // FLOOR
   logic                   floor_done;

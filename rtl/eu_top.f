@@ -6,6 +6,7 @@ eu_frame_if.sv
 eu_acq_if.sv
 eu_cir_if.sv
 eu_fp_res_if.sv
+eu_fp_scan_if.sv
 eu_rx_time_if.sv
 eu_tx_if.sv
 eu_tap_rd_if.sv
@@ -66,6 +67,7 @@ eu_fp_power.sv
 eu_fp_arb.sv
 eu_fp_noise.sv
 eu_fp_scan.sv
+eu_fp_stream.sv
 eu_fp_peak.sv
 eu_fp_prienc.sv
 eu_fp_floor.sv

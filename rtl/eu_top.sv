@@ -44,6 +44,7 @@ module eu_top
   eu_cir_if pre_cir ();
   eu_cir_if sts_cir ();
   eu_fp_res_if fp_res ();
+  eu_fp_scan_if fp_scan ();
   eu_rx_time_if rx_time ();
   eu_tx_if tx ();
   eu_sts_rd_if sts_rd ();
@@ -174,7 +175,14 @@ module eu_top
       .pre  (pre_cir.fp),
       .sts  (sts_cir.fp),
       .res  (fp_res.fp),
-      .csr  (csr.fp)
+      .csr  (csr.fp),
+      .scan (fp_scan.fp)
+  );
+
+  eu_fp_stream u_fp_stream (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .scan (fp_scan.scan)
   );
 
   // STS CORRELATOR

@@ -19,6 +19,15 @@ sidelobe floor (STS), which removes code copies in the preamble CIR and
 polarity sidelobes in the STS CIR. A pipelined priority encoder then picks the
 first path from the map, the engine reads a few neighbouring taps back by
 address and interpolates the path to 1/64 sample, which is one time unit.
+The walk from the crossing to the path top is taken back when it climbed
+over an earlier path that merges into a stronger one.
+
+The engine is placed as two units of the block, joined by ``eu_fp_scan_if``.
+``eu_fp_stream`` holds the stream scan (power, tail noise and threshold,
+peak, sidelobe guard and crossing map) and squares the neighbourhood taps.
+``eu_fp`` holds the job control, the code sidelobe, the floor, the priority
+encoder, the neighbourhood reads and the fit. The split changes no result
+and no cycle.
 
 All comparisons use exact squared magnitudes. The only divide is done by an
 iterative divider (``eu_div_iter``), which the ranging engine can reuse.

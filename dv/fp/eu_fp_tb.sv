@@ -87,6 +87,7 @@ module eu_fp_tb
   eu_cir_if sts ();
   eu_fp_res_if res ();
   eu_csr_if csr ();
+  eu_fp_scan_if scan ();
 
   // CODE AND STS LAYOUT
   always_comb begin
@@ -181,7 +182,14 @@ module eu_fp_tb
       .pre  (pre.fp),
       .sts  (sts.fp),
       .res  (res.fp),
-      .csr  (csr.fp)
+      .csr  (csr.fp),
+      .scan (scan.fp)
+  );
+
+  eu_fp_stream u_fp_stream (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .scan (scan.scan)
   );
 
 endmodule
