@@ -27,14 +27,21 @@ module eu_sts_corr_ref
   localparam int unsigned CAND_W = $clog2(CANDIDATES);
   localparam int unsigned INDEX_W = STS_TAP_IDX_W + 1;
 
-  typedef logic [SOFT_W-1:0] mag_t;
+  // A block adds 16 samples of at most 128 and the choice adds two blocks, so
+  // the sums are held narrow and widened to soft_t at the output.
+  localparam int unsigned BLOCK_SUM_W = SAMPLE_W + BLOCK_W + 1;
+  localparam int unsigned PICK_SUM_W = BLOCK_SUM_W + 1;
 
-  function automatic mag_t absolute(soft_t value);
-    return value[SOFT_W-1] ? mag_t'(-value) : mag_t'(value);
+  typedef logic signed [BLOCK_SUM_W-1:0] block_sum_t;
+  typedef logic signed [PICK_SUM_W-1:0] pick_sum_t;
+  typedef logic [PICK_SUM_W-1:0] mag_t;
+
+  function automatic mag_t absolute(pick_sum_t value);
+    return value[PICK_SUM_W-1] ? mag_t'(-value) : mag_t'(value);
   endfunction
 
   // The magnitude is max + min / 2, as in the loop.
-  function automatic mag_t magnitude(soft_t re, soft_t im);
+  function automatic mag_t magnitude(pick_sum_t re, pick_sum_t im);
     mag_t a;
     mag_t b;
     a = absolute(re);
@@ -43,21 +50,21 @@ module eu_sts_corr_ref
   endfunction
 
   // CANDIDATE TAPS w + c - REACH, each in row t / P, phase (t mod P) / 4, lane t mod 4
-  logic  [CANDIDATES-1:0]              cand_ok;
-  logic  [CANDIDATES-1:0][        3:0] cand_row;
-  logic  [CANDIDATES-1:0][        1:0] cand_phase;
-  lane_t [CANDIDATES-1:0]              cand_lane;
-  logic  [CANDIDATES-1:0]              cand_take;
-  logic  [CANDIDATES-1:0]              cand_last;  // last pulse of a block
-  soft_t [CANDIDATES-1:0]              next_re;
-  soft_t [CANDIDATES-1:0]              next_im;
-  soft_t [CANDIDATES-1:0]              sum_re_q;
-  soft_t [CANDIDATES-1:0]              sum_im_q;
-  logic  [CANDIDATES-1:0][BLOCK_W-1:0] count_q;
-  logic  [CANDIDATES-1:0][ PICK_W-1:0] blocks_q;
-  soft_t [CANDIDATES-1:0]              pick_re_q;
-  soft_t [CANDIDATES-1:0]              pick_im_q;
-  logic  [   INDEX_W-1:0]              window_taps;
+  logic       [CANDIDATES-1:0]              cand_ok;
+  logic       [CANDIDATES-1:0][        3:0] cand_row;
+  logic       [CANDIDATES-1:0][        1:0] cand_phase;
+  lane_t      [CANDIDATES-1:0]              cand_lane;
+  logic       [CANDIDATES-1:0]              cand_take;
+  logic       [CANDIDATES-1:0]              cand_last;  // last pulse of a block
+  block_sum_t [CANDIDATES-1:0]              next_re;
+  block_sum_t [CANDIDATES-1:0]              next_im;
+  block_sum_t [CANDIDATES-1:0]              sum_re_q;
+  block_sum_t [CANDIDATES-1:0]              sum_im_q;
+  logic       [CANDIDATES-1:0][BLOCK_W-1:0] count_q;
+  logic       [CANDIDATES-1:0][ PICK_W-1:0] blocks_q;
+  pick_sum_t  [CANDIDATES-1:0]              pick_re_q;
+  pick_sum_t  [CANDIDATES-1:0]              pick_im_q;
+  logic       [   INDEX_W-1:0]              window_taps;
 
   assign window_taps = spacing8 ? INDEX_W'(STS_TAPS_MAX) : INDEX_W'(STS_TAPS_MAX / 2);
 
@@ -79,11 +86,12 @@ module eu_sts_corr_ref
     assign cand_last[c] = cand_take[c] && count_q[c] == BLOCK_W'(BLOCK_PULSES - 1);
     assign sample = acc_sample[cand_lane[c]];
     assign pol = row_pol[cand_row[c]];
-    assign next_re[c] = pol ? sum_re_q[c] + soft_t'(sample.i) : sum_re_q[c] - soft_t'(sample.i);
-    assign next_im[c] = pol ? sum_im_q[c] + soft_t'(sample.q) : sum_im_q[c] - soft_t'(sample.q);
+    assign next_re[c] = pol ? sum_re_q[c] + BLOCK_SUM_W'(sample.i) :
+        sum_re_q[c] - BLOCK_SUM_W'(sample.i);
+    assign next_im[c] = pol ? sum_im_q[c] + BLOCK_SUM_W'(sample.q) :
+        sum_im_q[c] - BLOCK_SUM_W'(sample.q);
 
     // BLOCK SUMS
-    // A block adds 16 samples of at most 128, so the sums can't overflow soft_t.
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
         count_q[c]   <= '0;
@@ -97,8 +105,10 @@ module eu_sts_corr_ref
         sum_re_q[c] <= cand_last[c] ? '0 : next_re[c];
         sum_im_q[c] <= cand_last[c] ? '0 : next_im[c];
         if (blocks_q[c] != PICK_W'(PICK_BLOCKS)) begin
-          pick_re_q[c] <= pol ? pick_re_q[c] + soft_t'(sample.i) : pick_re_q[c] - soft_t'(sample.i);
-          pick_im_q[c] <= pol ? pick_im_q[c] + soft_t'(sample.q) : pick_im_q[c] - soft_t'(sample.q);
+          pick_re_q[c] <= pol ? pick_re_q[c] + PICK_SUM_W'(sample.i) :
+              pick_re_q[c] - PICK_SUM_W'(sample.i);
+          pick_im_q[c] <= pol ? pick_im_q[c] + PICK_SUM_W'(sample.q) :
+              pick_im_q[c] - PICK_SUM_W'(sample.q);
           if (cand_last[c]) blocks_q[c] <= blocks_q[c] + PICK_W'(1);
         end
       end
@@ -189,8 +199,8 @@ module eu_sts_corr_ref
 
   always_ff @(posedge clk) begin
     if (picked && cand_last[chosen]) begin
-      sts_ref.re <= next_re[chosen];
-      sts_ref.im <= next_im[chosen];
+      sts_ref.re <= SOFT_W'($signed(next_re[chosen]));
+      sts_ref.im <= SOFT_W'($signed(next_im[chosen]));
     end
   end
 

@@ -186,7 +186,9 @@ and the one with the largest magnitude ``max(|re|, |im|) + floor(min(|re|,
 then on, at the end of each block of the chosen tap, ``sts_ref.valid``
 pulses with the block sum in ``re`` (I) and ``im`` (Q). The two choice blocks
 are never offered, so the first block offered is the chosen tap's third. A
-block sum is at most 16·128, so it can't overflow ``soft_t``.
+block sum is at most 16·128 in magnitude and a choice sum 32·128, so they are
+held in 13 and 14 bits and the block sum is sign-extended to ``soft_t`` at the
+output.
 
 The choice blocks and the later blocks are disjoint, so the choice does not
 bias the coherence that the loop measures on the first eight blocks it
