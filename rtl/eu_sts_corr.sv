@@ -13,7 +13,8 @@ module eu_sts_corr
     eu_sts_rd_if.corr   relay_rd,
     eu_sts_ref_if.corr  sts_ref,
     eu_relay_if.corr    relay,
-    eu_csr_if.sts_corr  csr
+    eu_csr_if.sts_corr  csr,
+    eu_sts_ring_if.corr ring
 );
 
   typedef enum logic [2:0] {
@@ -198,25 +199,20 @@ module eu_sts_corr
       .pulses    (pulses)
   );
 
-  // TAPS
-
+  // TAP RINGS
   logic     [      3:0] head_row;
   sts_tap_t [LANES-1:0] head_taps;
 
-  eu_sts_corr_acc u_acc (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .spacing8  (spacing8_q),
-      .clearing  (clearing),
-      .acc_valid (acc_valid),
-      .acc_sample(acc_sample),
-      .row_valid (row_valid),
-      .row_pol   (row_pol),
-      .ring_phase(ring_phase),
-      .sat       (sat),
-      .head_row  (head_row),
-      .head_taps (head_taps)
-  );
+  assign ring.spacing8   = spacing8_q;
+  assign ring.clearing   = clearing;
+  assign ring.acc_valid  = acc_valid;
+  assign ring.acc_sample = acc_sample;
+  assign ring.row_valid  = row_valid;
+  assign ring.row_pol    = row_pol;
+  assign ring.head_row   = head_row;
+  assign ring_phase      = ring.ring_phase;
+  assign sat             = ring.sat;
+  assign head_taps       = ring.head_taps;
 
   // REFERENCE-TAP SUMS
   eu_sts_corr_ref u_ref (

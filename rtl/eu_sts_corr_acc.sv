@@ -4,20 +4,8 @@ module eu_sts_corr_acc
 (
     input logic clk,
     input logic rst_n,
-    input logic spacing8,
 
-    // ACCUMULATE, at the ring head
-    input  logic                           clearing,    // one ring turn writes zero
-    input  logic                           acc_valid,
-    input  csample_t [          LANES-1:0] acc_sample,
-    input  logic     [STS_LANES/LANES-1:0] row_valid,   // row k sees a pulse this period
-    input  logic     [STS_LANES/LANES-1:0] row_pol,
-    output logic     [                1:0] ring_phase,  // phase held at the ring heads
-    output logic                           sat,
-
-    // HEADS OF ONE ROW
-    input  logic     [      3:0] head_row,
-    output sts_tap_t [LANES-1:0] head_taps
+    eu_sts_ring_if.ring ring
 );
 
   localparam int unsigned ROWS = STS_LANES / LANES;  // 16 pulses overlap a sample
@@ -78,11 +66,13 @@ module eu_sts_corr_acc
   endfunction
 
   // RING PHASE
+  logic [1:0] ring_phase;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ring_phase <= '0;
     end else begin
-      ring_phase <= (ring_phase >= (spacing8 ? 2'd3 : 2'd1)) ? '0 : ring_phase + 2'd1;
+      ring_phase <= (ring_phase >= (ring.spacing8 ? 2'd3 : 2'd1)) ? '0 : ring_phase + 2'd1;
     end
   end
 
@@ -96,8 +86,8 @@ module eu_sts_corr_acc
 
   always_comb begin
     for (int k = 0; k < ROWS; k++) begin
-      row_plus[k]   = acc_valid && row_valid[k] && row_pol[k];
-      row_negate[k] = acc_valid && row_valid[k] && !row_pol[k];
+      row_plus[k]   = ring.acc_valid && ring.row_valid[k] && ring.row_pol[k];
+      row_negate[k] = ring.acc_valid && ring.row_valid[k] && !ring.row_pol[k];
     end
   end
 
@@ -116,8 +106,8 @@ module eu_sts_corr_acc
       logic    over_i;
       logic    over_q;
 
-      assign addend_i = operand(acc_sample[l].i, row_plus[k], row_negate[k]);
-      assign addend_q = operand(acc_sample[l].q, row_plus[k], row_negate[k]);
+      assign addend_i = operand(ring.acc_sample[l].i, row_plus[k], row_negate[k]);
+      assign addend_q = operand(ring.acc_sample[l].q, row_plus[k], row_negate[k]);
 
       always_comb begin
         lane_next[k][l].i = lane_add(taps[k][0][l].i, addend_i, row_negate[k], over_i);
@@ -137,8 +127,8 @@ module eu_sts_corr_acc
   logic take_ring;
   logic take_lane;
 
-  assign take_ring = spacing8 && !clearing;
-  assign take_lane = !spacing8 && !clearing;
+  assign take_ring = ring.spacing8 && !ring.clearing;
+  assign take_lane = !ring.spacing8 && !ring.clearing;
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < ROWS; k++) begin
@@ -152,19 +142,24 @@ module eu_sts_corr_acc
     end
   end
 
+  logic sat;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sat <= 1'b0;
     end else begin
-      sat <= acc_valid && !clearing && (|lane_sat);
+      sat <= ring.acc_valid && !ring.clearing && (|lane_sat);
     end
   end
 
   // HEADS OF ONE ROW
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      head_taps[l] = taps[head_row][0][l];
+      ring.head_taps[l] = taps[ring.head_row][0][l];
     end
   end
+
+  assign ring.ring_phase = ring_phase;
+  assign ring.sat        = sat;
 
 endmodule

@@ -15,6 +15,7 @@ eu_sts_ref_if.sv
 eu_sts_rd_if.sv
 eu_relay_if.sv
 eu_sts_time_if.sv
+eu_sts_ring_if.sv
 eu_csr_if.sv
 eu_range_if.sv
 eu_round_if.sv

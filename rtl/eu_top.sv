@@ -57,6 +57,7 @@ module eu_top
   eu_sts_rd_if relay_rd ();
   eu_sts_ref_if sts_ref ();
   eu_sts_time_if sts_time ();
+  eu_sts_ring_if sts_ring ();
   eu_reg_bus_if round_bus ();
   eu_reg_bus_if fifo_bus ();
   eu_round_if round ();
@@ -189,7 +190,15 @@ module eu_top
       .relay_rd(relay_rd.corr),
       .sts_ref (sts_ref.corr),
       .relay   (relay_facts.corr),
-      .csr     (csr.sts_corr)
+      .csr     (csr.sts_corr),
+      .ring    (sts_ring.corr)
+  );
+
+  // STS TAP RINGS
+  eu_sts_corr_acc u_sts_corr_acc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ring (sts_ring.ring)
   );
 
   // TIMESTAMPS

@@ -6,8 +6,11 @@ the receive stream over a window of W taps placed ahead of the reference
 path. Window positions come from the frame timer, polarities from the STS
 generator. After the last window position the taps stream into the
 first-path engine as the STS job, and they stay readable over APB and by the
-relay checker until the next STS starts. The unit is built from seven
-modules:
+relay checker until the next STS starts. The correlator is two units of
+``eu_top``, because together they are over the cell budget of a unit. The tap
+rings with their accumulate lanes (``eu_sts_corr_acc``) are a unit of their
+own, joined to ``eu_sts_corr`` by ``eu_sts_ring_if``. The two units are built
+from seven modules:
 
 .. list-table::
    :header-rows: 1
@@ -62,6 +65,16 @@ Ports
    * - ``csr`` (``eu_csr_if.sts_corr``)
      - in, status out
      - ``fp_sts_cfg``, ``abort``, ``sts_busy``, ``sts_sat``
+   * - ``ring`` (``eu_sts_ring_if.corr``)
+     - out, ``ring_phase``, ``sat`` and ``head_taps`` in
+     - accumulate terms to the tap rings, reads of the ring heads
+
+``eu_sts_corr_acc`` has ``clk``, ``rst_n`` and ``ring``
+(``eu_sts_ring_if.ring``). Every signal that it takes from ``eu_sts_corr``
+leaves a flop there, except ``clearing`` and ``head_row``, which are decoded
+from one. ``ring_phase`` and ``sat`` leave flops of the rings. ``head_taps``
+is the row choice of ``head_row`` and returns in the same cycle into the
+answer register of the tap read, so that path crosses the boundary twice.
 
 Tap layout
 ----------
@@ -289,15 +302,51 @@ no longer affects the job, which runs to ``job_done``.
 Area
 ----
 
-The unit with the STS timing of the frame timer maps to 59,700 cells on
-ASAP7 before placement (``make synth-sts-corr``), against the budget of
-60,000. Of these, 13,915 are flops (12,800 in the taps), 3,900 are buffers
-and two are the register-file macros of the FIFO. Most of the rest are the
-128 lane adders and the spacing choice at the second ring position. The
-margin is 300 cells, so any addition to the lanes or the tap read needs a
-saving elsewhere. The count moves by a few hundred cells with the way the
-same logic is written. The same lanes with each operand formed inside the
-adder function mapped to 59,273 cells.
+``make synth-sts-corr`` maps both units with the STS timing of the frame
+timer on ASAP7, keeping the hierarchy the way ``make synth`` maps the top,
+and counts each unit against the budget of 60,000 cells:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit and module
+     - cells
+     - flops
+   * - ``eu_sts_corr_acc``
+     - 52,838
+     - 12,803
+   * - ``eu_sts_corr``, all modules
+     - 11,666
+     - 1,166
+   * - of which ``eu_sts_corr_ref``
+     - 5,566
+     -
+   * - of which ``eu_sts_corr_rd``
+     - 2,251
+     -
+   * - of which ``eu_sts_corr_align``
+     - 1,739
+     -
+   * - of which ``eu_sts_corr_seq``
+     - 1,180
+     -
+   * - of which ``eu_sts_corr`` itself and the FIFO macros
+     - 930
+     -
+
+As one unit the correlator mapped to 68,109 cells in the same flow, of which
+the tap rings took 52,838 and the reference-tap sums 8,998. The rings are
+almost all of it and are already written for area, so we made them a unit
+of their own. The count of a module moves by up to about 200 cells between
+runs with no change to its source (``eu_sts_corr_rd`` gave 2,424, 2,311 and
+2,251).
+
+Of the rings, 12,803 cells are flops (12,800 in the taps), about 3,300 are
+buffers, and most of the rest are the 128 lane adders and the spacing choice
+at the second ring position. The count moves by a few hundred cells with the
+way the same logic is written. Before the reference-tap choice, a flat
+mapping of the single unit with the timer gave 59,700 cells, and 59,273 with
+each operand formed inside the adder function.
 
 After the lane adders, the spacing choice at the second ring position is
 the largest block of logic, with one AND-OR per tap bit and its buffer
@@ -307,6 +356,13 @@ partial sums, which would change the saturation behaviour, so we keep it.
 A version that held every tap flop with a multiplexer, read each tap
 through a 4:1 choice per lane and used plain additions mapped to 90,027
 cells in the same flow.
+
+``make synth-sts-corr`` also times the netlist at the slow corner with ideal
+clocks and no wires, under the constraints of the top (4,006 ps clock, 40%
+of the cycle on each side of a port). Every path meets the clock. The worst
+path runs from the ``tap_ready`` input to the ``rd_ready`` output through
+the read arbitration, with 2,197 ps of slack, and the worst path between
+flops ends at a choice sum of the reference taps, with 2,920 ps.
 
 Checker
 -------

@@ -1,4 +1,4 @@
-// STS timing of the frame timer and the STS correlator with flat ports for the unit testbench.
+// STS timing of the frame timer, the STS correlator and its tap rings with flat ports for the unit testbench.
 module eu_sts_corr_tb
   import eu_pkg::*;
 (
@@ -98,6 +98,7 @@ module eu_sts_corr_tb
   eu_sts_ref_if sts_ref ();
   eu_relay_if relay ();
   eu_csr_if csr ();
+  eu_sts_ring_if ring ();
 
   sts_cfg_t sts_cfg;
 
@@ -176,7 +177,14 @@ module eu_sts_corr_tb
       .relay_rd(relay_rd.corr),
       .sts_ref (sts_ref.corr),
       .relay   (relay.corr),
-      .csr     (csr.sts_corr)
+      .csr     (csr.sts_corr),
+      .ring    (ring.corr)
+  );
+
+  eu_sts_corr_acc u_acc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ring (ring.ring)
   );
 
   // POLARITY SOURCE

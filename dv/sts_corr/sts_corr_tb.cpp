@@ -538,9 +538,9 @@ bool Bench::run_frame(const Frame &frame) {
       const int period = frame.layout.spacing8 ? 16 : 8;
       const int residue = lead_ % period;
       const int row = lead_ / period;
-      auto &taps = root->eu_sts_corr_tb__DOT__u_corr__DOT__u_acc__DOT__taps;
+      auto &taps = root->eu_sts_corr_tb__DOT__u_acc__DOT__taps;
       const int turn = frame.layout.spacing8 ? 4 : 2;
-      const int head = int(root->eu_sts_corr_tb__DOT__u_corr__DOT__u_acc__DOT__ring_phase);
+      const int head = int(root->eu_sts_corr_tb__DOT__u_acc__DOT__ring_phase);
       const int slot = (residue / 4 - head + turn) % turn;
       const int base = ((row * 4 + slot) * kLanes + residue % 4) * 2 * kStsTapBits;
       const int64_t high = kTapMax - 1000;

@@ -29,11 +29,17 @@ sweep-sts-corr: build-sts-corr
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-sts-corr \
 	  --run "timeout 3600 $(STS_CORR_BIN) --sweep"
 
-# Cell count of the STS correlator with the STS timing of the frame timer, mapped
-# to ASAP7 the way make synth maps the whole design, outside the per-landing check
+# Cell count and setup timing of the STS correlator and its tap rings with the
+# STS timing of the frame timer, mapped to ASAP7 hierarchically the way make
+# synth maps the whole design and timed at the slow corner with ideal clocks and
+# no wires, outside the per-landing check
 .PHONY: synth-sts-corr
 synth-sts-corr:
 	mkdir -p $(BUILD)/synth_sts_corr
 	cd $(BUILD)/synth_sts_corr && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/dv/sts_corr/synth_config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth_sts_corr synth
-	grep -m1 -E "cells$$" $(BUILD)/synth_sts_corr/reports/asap7/sts_corr/base/synth_stat.txt
+	EU_ROOT=$(CURDIR) EU_NETLIST=$(CURDIR)/$(BUILD)/synth_sts_corr/results/asap7/sts_corr/base/1_2_yosys.v \
+	  sta -no_splash -exit dv/sts_corr/sta.tcl > $(BUILD)/synth_sts_corr/timing.txt
+	grep -E "^(tns|wns)" $(BUILD)/synth_sts_corr/timing.txt
+	python3 syn/unit_report.py --top eu_sts_corr_tb \
+	  $(BUILD)/synth_sts_corr/reports/asap7/sts_corr/base/synth_stat.txt | tee $(BUILD)/synth_sts_corr/units.txt
