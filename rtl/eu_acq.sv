@@ -5,39 +5,29 @@ module eu_acq
 (
     input logic                clk,
     input logic                rst_n,
-          eu_stream_if.snk     stream,
           eu_frame_if.snk      frame,
           eu_acq_if.acq        acq,
           eu_front_ctrl_if.acq front_ctrl,
-          eu_csr_if.acq        csr
+          eu_csr_if.acq        csr,
+          eu_acq_corr_if.acq   corr
 );
 
   localparam int unsigned TAG_STAGES = 7;  // stream cycle to magnitude output
-  localparam int unsigned CODE_BITS = 2 * CORR_TAPS;
   localparam int unsigned SETUP_W = CHIP_ADDR_W + 2;
 
   // SETUP
-  acq_setup_t                  setup;
-  trit_t       [CORR_TAPS-1:0] coef;
-  logic        [CODE_BITS-1:0] code_reversed;
-  logic        [  SETUP_W-1:0] delta;
-  logic        [  SETUP_W-1:0] sym_chips;
-  logic        [  SETUP_W-1:0] after_limit;
-  logic        [  SETUP_W-1:0] rake_after;
-  logic signed [    SETUP_W:0] before_limit;
-  logic        [  SETUP_W-1:0] rake_before;
-  logic        [  SETUP_W-1:0] guard;
-  logic signed [    SETUP_W:0] early_room;
-  logic        [  EARLY_W-1:0] early_span;
+  acq_setup_t                setup;
+  logic        [SETUP_W-1:0] delta;
+  logic        [SETUP_W-1:0] sym_chips;
+  logic        [SETUP_W-1:0] after_limit;
+  logic        [SETUP_W-1:0] rake_after;
+  logic signed [  SETUP_W:0] before_limit;
+  logic        [SETUP_W-1:0] rake_before;
+  logic        [SETUP_W-1:0] guard;
+  logic signed [  SETUP_W:0] early_room;
+  logic        [EARLY_W-1:0] early_span;
 
   always_comb begin
-    for (int r = 0; r < CORR_TAPS; r++) begin
-      code_reversed[2*r+:2] = csr.code[CORR_TAPS-1-r];
-    end
-
-    // The correlator registers the trits that it takes from the code, so
-    // the code is not registered here.
-    coef        = code_reversed >> (2 * (CORR_TAPS - int'(csr.frame_cfg.code_len)));
     delta       = SETUP_W'(1) << csr.frame_cfg.delta_log2;
     sym_chips   = SETUP_W'(csr.frame_cfg.sym_samples >> 1);
     after_limit = delta + SETUP_W'(RAKE_AFTER_SLACK);
@@ -175,53 +165,17 @@ module eu_acq
     end
   end
 
-  // CHIP SUMS
-  chip_t [CHIP_LANES-1:0] chip;
-
-  function automatic logic signed [CHIP_SUM_W-1:0] requantize(
-      logic signed [CHIP_RAIL_SUM_W-1:0] rail_sum, logic [2:0] shift);
-    logic signed [CHIP_RAIL_SUM_W-1:0] rounded;
-    rounded = rail_sum;
-    if (shift != '0) begin
-      rounded = rounded + (CHIP_RAIL_SUM_W'(1) <<< (shift - 1'b1));
-    end
-    rounded = rounded >>> shift;
-    if (rounded > $signed(CHIP_RAIL_SUM_W'(CHIP_MAX))) begin
-      return CHIP_SUM_W'(CHIP_MAX);
-    end else if (rounded < -$signed(CHIP_RAIL_SUM_W'(CHIP_MAX))) begin
-      return -CHIP_SUM_W'(CHIP_MAX);
-    end
-    return CHIP_SUM_W'(rounded);
-  endfunction
-
-  always_comb begin
-    for (int c = 0; c < CHIP_LANES; c++) begin
-      logic signed [CHIP_RAIL_SUM_W-1:0] sum_i;
-      logic signed [CHIP_RAIL_SUM_W-1:0] sum_q;
-      sum_i = '0;
-      sum_q = '0;
-      for (int l = 2 * c; l < 2 * c + 2; l++) begin
-        if (stream.valid && stream.lane_valid[l]) begin
-          sum_i = sum_i + CHIP_RAIL_SUM_W'(stream.sample[l].i);
-          sum_q = sum_q + CHIP_RAIL_SUM_W'(stream.sample[l].q);
-        end
-      end
-      chip[c].i = requantize(sum_i, setup.chip_shift);
-      chip[c].q = requantize(sum_q, setup.chip_shift);
-    end
-  end
-
   // CORRELATOR
+  // The correlator registers the trits that it takes from the code, so the
+  // code is passed on unregistered.
   corr_t [CHIP_LANES-1:0] y;
 
-  eu_acq_corr u_corr (
-      .clk       (clk),
-      .chip      (chip),
-      .coef      (coef),
-      .delta_log2(setup.delta_log2),
-      .out_enable(tag_pipe[4].primed),
-      .y         (y)
-  );
+  assign corr.code       = csr.code;
+  assign corr.code_len   = csr.frame_cfg.code_len;
+  assign corr.delta_log2 = setup.delta_log2;
+  assign corr.chip_shift = setup.chip_shift;
+  assign corr.out_enable = tag_pipe[4].primed;
+  assign y               = corr.y;
 
   // MAGNITUDES
   logic [CHIP_LANES-1:0][MAG_W-1:0] mag;

@@ -1,14 +1,11 @@
-// Chip delay line and ternary correlator, two complex outputs a cycle.
+// Chip sums, chip delay line and ternary correlator, two complex outputs a cycle.
 module eu_acq_corr
   import eu_pkg::*;
   import eu_acq_pkg::*;
 (
-    input  logic                         clk,
-    input  chip_t       [CHIP_LANES-1:0] chip,        // chip 0 is the earlier one
-    input  trit_t       [ CORR_TAPS-1:0] coef,        // tap r weighs the chip r delta older
-    input  delta_log2_t                  delta_log2,
-    input  logic                         out_enable,  // zero the outputs leaving next
-    output corr_t       [CHIP_LANES-1:0] y
+    input logic               clk,
+          eu_stream_if.snk    stream,
+          eu_acq_corr_if.corr corr
 );
 
   localparam int unsigned RAILS = 2;
@@ -23,6 +20,58 @@ module eu_acq_corr
   localparam int unsigned GROUP_COUNT_W = $clog2(COUNT_GROUP_TAPS + 1);
   localparam int unsigned COUNT_W = $clog2(CORR_TAPS + 1);
   localparam int unsigned TERM_OFFSET = 2 ** (CHIP_SUM_W - 1);
+  localparam int unsigned CODE_BITS = 2 * CORR_TAPS;
+
+  // CHIP SUMS
+  chip_t [CHIP_LANES-1:0] chip;
+
+  function automatic logic signed [CHIP_SUM_W-1:0] requantize(
+      logic signed [CHIP_RAIL_SUM_W-1:0] rail_sum, logic [2:0] shift);
+    logic signed [CHIP_RAIL_SUM_W-1:0] rounded;
+    rounded = rail_sum;
+    if (shift != '0) begin
+      rounded = rounded + (CHIP_RAIL_SUM_W'(1) <<< (shift - 1'b1));
+    end
+    rounded = rounded >>> shift;
+    if (rounded > $signed(CHIP_RAIL_SUM_W'(CHIP_MAX))) begin
+      return CHIP_SUM_W'(CHIP_MAX);
+    end else if (rounded < -$signed(CHIP_RAIL_SUM_W'(CHIP_MAX))) begin
+      return -CHIP_SUM_W'(CHIP_MAX);
+    end
+    return CHIP_SUM_W'(rounded);
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      logic signed [CHIP_RAIL_SUM_W-1:0] sum_i;
+      logic signed [CHIP_RAIL_SUM_W-1:0] sum_q;
+      sum_i = '0;
+      sum_q = '0;
+      for (int l = 2 * c; l < 2 * c + 2; l++) begin
+        if (stream.valid && stream.lane_valid[l]) begin
+          sum_i = sum_i + CHIP_RAIL_SUM_W'(stream.sample[l].i);
+          sum_q = sum_q + CHIP_RAIL_SUM_W'(stream.sample[l].q);
+        end
+      end
+      chip[c].i = requantize(sum_i, corr.chip_shift);
+      chip[c].q = requantize(sum_q, corr.chip_shift);
+    end
+  end
+
+  // CODE
+  // Tap r weighs the chip r delta older with trit L - 1 - r of the code.
+  trit_t       [CORR_TAPS-1:0] coef;
+  logic        [CODE_BITS-1:0] code_reversed;
+  delta_log2_t                 delta_log2;
+
+  always_comb begin
+    for (int r = 0; r < CORR_TAPS; r++) begin
+      code_reversed[2*r+:2] = corr.code[CORR_TAPS-1-r];
+    end
+    coef = code_reversed >> (2 * (CORR_TAPS - int'(corr.code_len)));
+  end
+
+  assign delta_log2 = corr.delta_log2;
 
   // DELAY LINE
   // Entry 0 holds the latest chip. Datapath only, so it is not reset.
@@ -151,9 +200,11 @@ module eu_acq_corr
   end
 
   // OUTPUT
+  corr_t [CHIP_LANES-1:0] y;
+
   always_ff @(posedge clk) begin
     for (int o = 0; o < CHIP_LANES; o++) begin
-      if (out_enable) begin
+      if (corr.out_enable) begin
         y[o].i <= CORR_W'(top[o][0][0]) + CORR_W'(top[o][0][1]) + bias;
         y[o].q <= CORR_W'(top[o][1][0]) + CORR_W'(top[o][1][1]) + bias;
       end else begin
@@ -161,5 +212,7 @@ module eu_acq_corr
       end
     end
   end
+
+  assign corr.y = y;
 
 endmodule

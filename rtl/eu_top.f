@@ -4,6 +4,7 @@ eu_stream_if.sv
 eu_front_ctrl_if.sv
 eu_frame_if.sv
 eu_acq_if.sv
+eu_acq_corr_if.sv
 eu_cir_if.sv
 eu_fp_res_if.sv
 eu_rx_time_if.sv

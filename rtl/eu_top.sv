@@ -41,6 +41,7 @@ module eu_top
   eu_front_ctrl_if front_ctrl ();
   eu_frame_if frame ();
   eu_acq_if acq ();
+  eu_acq_corr_if acq_corr ();
   eu_cir_if pre_cir ();
   eu_cir_if sts_cir ();
   eu_fp_res_if fp_res ();
@@ -123,11 +124,18 @@ module eu_top
   eu_acq u_acq (
       .clk       (clk),
       .rst_n     (rst_n),
-      .stream    (stream.snk),
       .frame     (frame.snk),
       .acq       (acq.acq),
       .front_ctrl(front_ctrl.acq),
-      .csr       (csr.acq)
+      .csr       (csr.acq),
+      .corr      (acq_corr.acq)
+  );
+
+  // ACQUISITION CORRELATOR
+  eu_acq_corr u_acq_corr (
+      .clk   (clk),
+      .stream(stream.snk),
+      .corr  (acq_corr.corr)
   );
 
   // SFD DETECTOR AND FRAME TIMER

@@ -7,6 +7,11 @@ After detection it measures the coarse carrier offset, keeps a channel
 estimate over a span of chip offsets around the reference path, and gives
 one rake soft value per code symbol and a running early first-path estimate.
 
+Acquisition is two units of ``eu_top``. The correlator (``eu_acq_corr``),
+with the chip sums, the code alignment, the delay line and the adder trees,
+is a unit of its own, joined to ``eu_acq`` by ``eu_acq_corr_if``, because the
+whole was at the cell budget of a unit.
+
 We count cycles by the stream cycle that an input is seen in. Stream cycle
 ``t`` carries lanes 0 to 3 of the receive stream, and the frame timebase shows
 the same samples in cycle ``t + 2`` (TIMEBASE_LATENCY). Every latency below is
@@ -18,9 +23,9 @@ measured from the stream cycle that carries the chip concerned.
    * - module
      - job
    * - ``eu_acq``
-     - state, configuration clamps, chip sums, delay line fill
+     - state, configuration clamps, delay line fill
    * - ``eu_acq_corr``
-     - 512-chip delay line and ternary correlator
+     - chip sums, code alignment, 512-chip delay line and ternary correlator
    * - ``eu_acq_mag``
      - magnitude approximation for both chip lanes
    * - ``eu_acq_search``
@@ -46,9 +51,6 @@ Ports
    * - port
      - direction
      - use
-   * - ``stream`` (``eu_stream_if.snk``)
-     - in
-     - ``valid``, ``sample``, ``lane_valid``
    * - ``frame`` (``eu_frame_if.snk``)
      - in
      - ``addr``, ``lane_valid``, ``sym_count``, ``state``
@@ -62,6 +64,18 @@ Ports
    * - ``csr`` (``eu_csr_if.acq``)
      - in, status out
      - ``frame_cfg``, ``acq_cfg``, ``code``, ``coarse_freq``, ``early_chips``
+   * - ``corr`` (``eu_acq_corr_if.acq``)
+     - out, ``y`` in
+     - code and its length, spacing, chip shift and output enable to the
+       correlator, its two outputs back
+
+``eu_acq_corr`` has ``clk``, ``stream`` (``eu_stream_if.snk``, with
+``valid``, ``sample`` and ``lane_valid`` used) and ``corr``
+(``eu_acq_corr_if.corr``). The spacing, the chip shift and the output enable
+leave flops of ``eu_acq``. The code and its length pass through ``eu_acq``
+from the register block without a register, as before the split, because
+the correlator registers the trits that it takes from them and the code is
+static while it is used. ``y`` leaves flops of the correlator.
 
 Configuration
 -------------
@@ -624,44 +638,49 @@ cycles and a detection have passed.
 Area
 ----
 
-``make synth-acq`` maps the unit on ASAP7 with the hierarchy kept, the way
-``make synth`` maps it inside the top, and counts 59,537 cells (7,611
-flops), below the budget of 60,000 cells.
+``make synth-acq`` maps both units on ASAP7 with the hierarchy kept, the way
+``make synth`` maps them inside the top, and counts each against the budget
+of 60,000 cells: 31,011 cells (2,015 flops) in ``eu_acq`` and 28,985 cells
+(5,596 flops) in ``eu_acq_corr``.
 
 .. list-table::
    :header-rows: 1
 
-   * - module
+   * - unit and module
      - cells
    * - ``eu_acq_corr``
-     - 24,657
+     - 28,985
    * - ``eu_acq_rake`` (with its five macros)
-     - 15,345
+     - 15,414
    * - ``eu_acq_early`` (with its six macros)
      - 5,250
    * - ``eu_acq_cfo``, ``eu_acq_cordic``, ``eu_acq_recip``
-     - 6,795
+     - 7,149
    * - ``eu_acq`` with ``eu_acq_mag``
-     - 5,904
+     - 1,548
    * - ``eu_acq_search``
-     - 1,586
+     - 1,650
 
-The correlator holds the 512-chip delay line (4,096 flops) and four adder
-trees of 128 terms. The rake is mostly its two pairs of 11 × 11 products
-and its two squares per chip lane. A square sums only the partial products
-on and above the diagonal, of ``|w| − 1`` for a negative rail, and adds
-``2(|w| − 1) + 1`` to complete it.
+As one unit, acquisition mapped to 59,537 cells in the same flow, at the
+budget. The correlator was 24,657 of them, and the chip sums and the code
+alignment that moved with it about 4,300. The correlator holds the 512-chip
+delay line (4,096 flops) and four adder trees of 128 terms. The code
+alignment shifts the reversed code by the code length, a shifter of 128
+trits. The rake is mostly its two pairs of 11 × 11 products and its two
+squares per chip lane. A square sums only the partial products on and above
+the diagonal, of ``|w| − 1`` for a negative rail, and adds ``2(|w| − 1) + 1``
+to complete it.
 
-The margin is small. Between runs of ``make synth-acq`` the count of a
-module moved by up to about 600 cells with no change to its own source, so a
-small change anywhere in the unit can take it over the budget again.
+Between runs of ``make synth-acq`` the count of a module moved by up to
+about 600 cells with no change to its own source (the carrier-offset modules
+gave 6,795 and 7,149).
 
 Timing
 ------
 
-``make synth-acq`` also times the netlist at the slow corner with ideal
-clocks and no wires, under the constraints of the top (4,006 ps clock, 40%
-of the cycle on each side of a port). Every path meets the clock. The worst
+``make synth-acq`` also times the netlist of both units at the slow corner
+with ideal clocks and no wires, under the constraints of the top (4,006 ps
+clock, 40% of the cycle on each side of a port). Every path meets the clock. The worst
 setup path starts at an early scan write mask flop (``scan_write_mask`` in
 ``eu_acq_early``) and ends at a share flag (``share_set``), with 1,358 ps of
 slack. Most of its delay is one inverter that drives 51 loads without a

@@ -1,4 +1,4 @@
-// Acquisition unit with its interfaces opened out into flat ports for the C++ testbench.
+// Acquisition unit and its correlator with their interfaces opened out into flat ports for the C++ testbench.
 module eu_acq_tb
   import eu_pkg::*;
 (
@@ -65,6 +65,7 @@ module eu_acq_tb
   eu_acq_if acq ();
   eu_front_ctrl_if front_ctrl ();
   eu_csr_if csr ();
+  eu_acq_corr_if corr ();
 
   // STREAM AND TIMEBASE
   assign stream.valid = stream_valid;
@@ -141,11 +142,17 @@ module eu_acq_tb
   eu_acq u_acq (
       .clk       (clk),
       .rst_n     (rst_n),
-      .stream    (stream.snk),
       .frame     (frame.snk),
       .acq       (acq.acq),
       .front_ctrl(front_ctrl.acq),
-      .csr       (csr.acq)
+      .csr       (csr.acq),
+      .corr      (corr.acq)
+  );
+
+  eu_acq_corr u_corr (
+      .clk   (clk),
+      .stream(stream.snk),
+      .corr  (corr.corr)
   );
 
   // RESULTS
