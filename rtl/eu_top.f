@@ -4,6 +4,7 @@ eu_stream_if.sv
 eu_front_ctrl_if.sv
 eu_frame_if.sv
 eu_acq_if.sv
+eu_acq_corr_if.sv
 eu_cir_if.sv
 eu_fp_res_if.sv
 eu_fp_scan_if.sv
@@ -16,6 +17,7 @@ eu_sts_ref_if.sv
 eu_sts_rd_if.sv
 eu_relay_if.sv
 eu_sts_time_if.sv
+eu_sts_ring_if.sv
 eu_csr_if.sv
 eu_range_if.sv
 eu_round_if.sv

@@ -41,6 +41,7 @@ module eu_top
   eu_front_ctrl_if front_ctrl ();
   eu_frame_if frame ();
   eu_acq_if acq ();
+  eu_acq_corr_if acq_corr ();
   eu_cir_if pre_cir ();
   eu_cir_if sts_cir ();
   eu_fp_res_if fp_res ();
@@ -58,6 +59,7 @@ module eu_top
   eu_sts_rd_if relay_rd ();
   eu_sts_ref_if sts_ref ();
   eu_sts_time_if sts_time ();
+  eu_sts_ring_if sts_ring ();
   eu_reg_bus_if round_bus ();
   eu_reg_bus_if fifo_bus ();
   eu_round_if round ();
@@ -123,11 +125,18 @@ module eu_top
   eu_acq u_acq (
       .clk       (clk),
       .rst_n     (rst_n),
-      .stream    (stream.snk),
       .frame     (frame.snk),
       .acq       (acq.acq),
       .front_ctrl(front_ctrl.acq),
-      .csr       (csr.acq)
+      .csr       (csr.acq),
+      .corr      (acq_corr.acq)
+  );
+
+  // ACQUISITION CORRELATOR
+  eu_acq_corr u_acq_corr (
+      .clk   (clk),
+      .stream(stream.snk),
+      .corr  (acq_corr.corr)
   );
 
   // SFD DETECTOR AND FRAME TIMER
@@ -197,7 +206,15 @@ module eu_top
       .relay_rd(relay_rd.corr),
       .sts_ref (sts_ref.corr),
       .relay   (relay_facts.corr),
-      .csr     (csr.sts_corr)
+      .csr     (csr.sts_corr),
+      .ring    (sts_ring.corr)
+  );
+
+  // STS TAP RINGS
+  eu_sts_corr_acc u_sts_corr_acc (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ring (sts_ring.ring)
   );
 
   // TIMESTAMPS
