@@ -47,6 +47,7 @@ module eu_sfd_offset
   localparam int unsigned RAM_DEPTH = 128;
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned STAMP_W = 5;  // symbol of the last capture, modulo 32
+  localparam int unsigned STRENGTH_W = ABS_W + 2;  // |y| + |z|, both rails
 
   typedef logic signed [SCORE_W-1:0] score_t;
 
@@ -58,6 +59,8 @@ module eu_sfd_offset
   typedef entry_t [HISTORY-1:0] history_t;
 
   typedef logic [STAMP_W-1:0] stamp_t;
+
+  typedef logic [STRENGTH_W-1:0] strength_t;
 
   typedef struct packed {
     stamp_t   stamp;
@@ -417,7 +420,17 @@ module eu_sfd_offset
   logic        [CHIP_LANES-1:0] prod_seen;
   stamp_t      [CHIP_LANES-1:0] prod_gap;
   history_t    [CHIP_LANES-1:0] prod_history;
+  strength_t   [CHIP_LANES-1:0] prod_now;
+  strength_t   [CHIP_LANES-1:0] prod_before;
   logic                         prod_close;
+
+  function automatic strength_t rail_sum(corr_t value);
+    logic [ABS_W-1:0] mag_i;
+    logic [ABS_W-1:0] mag_q;
+    mag_i = ABS_W'(value.i[CORR_W-1] ? -value.i : value.i);
+    mag_q = ABS_W'(value.q[CORR_W-1] ? -value.q : value.q);
+    return STRENGTH_W'(mag_i) + STRENGTH_W'(mag_q);
+  endfunction
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CHIP_LANES; c++) begin
@@ -425,6 +438,8 @@ module eu_sfd_offset
       prod_q[c]       <= (2 * CORR_W)'(fetch_y[c].q) * (2 * CORR_W)'(fetch_record[c].y.q);
       prod_gap[c]     <= STAMP_W'(window_sym_q) - fetch_record[c].stamp;
       prod_history[c] <= fetch_record[c].history;
+      prod_now[c]     <= rail_sum(fetch_y[c]);
+      prod_before[c]  <= rail_sum(fetch_record[c].y);
     end
     prod_y    <= fetch_y;
     prod_seen <= fetch_seen;
@@ -441,17 +456,21 @@ module eu_sfd_offset
   end
 
   // DIFFERENTIAL VALUE
-  logic signed [    DIFF_W-1:0] diff_value   [CHIP_LANES];
+  logic signed [    DIFF_W-1:0] diff_value    [CHIP_LANES];
   lane_tag_t   [CHIP_LANES-1:0] diff_tag;
   corr_t       [CHIP_LANES-1:0] diff_y;
   logic        [CHIP_LANES-1:0] diff_seen;
   stamp_t      [CHIP_LANES-1:0] diff_gap;
   history_t    [CHIP_LANES-1:0] diff_history;
+  strength_t   [CHIP_LANES-1:0] diff_strength;
   logic                         diff_close;
 
+  // The record's output counts only when the offset was captured since the
+  // last clear, because the record itself is never cleared.
   always_ff @(posedge clk) begin
     for (int c = 0; c < CHIP_LANES; c++) begin
-      diff_value[c] <= DIFF_W'(prod_i[c]) + DIFF_W'(prod_q[c]);
+      diff_value[c]    <= DIFF_W'(prod_i[c]) + DIFF_W'(prod_q[c]);
+      diff_strength[c] <= prod_now[c] + (prod_seen[c] ? prod_before[c] : '0);
     end
     diff_y       <= prod_y;
     diff_seen    <= prod_seen;
@@ -476,6 +495,7 @@ module eu_sfd_offset
   history_t  [CHIP_LANES-1:0] new_history;
   history_t  [CHIP_LANES-1:0] score_history;
   lane_tag_t [CHIP_LANES-1:0] score_tag;
+  strength_t [CHIP_LANES-1:0] score_strength;
   logic                       score_close;
 
   always_comb begin
@@ -518,7 +538,8 @@ module eu_sfd_offset
   end
 
   always_ff @(posedge clk) begin
-    score_history <= new_history;
+    score_history  <= new_history;
+    score_strength <= diff_strength;
   end
 
   always_ff @(posedge clk) begin
@@ -537,6 +558,7 @@ module eu_sfd_offset
   // pass on its few valid entries.
   score_t    [CHIP_LANES-1:0] score;
   score_t    [CHIP_LANES-1:0] best_score;
+  strength_t [CHIP_LANES-1:0] best_strength;
   lane_tag_t [CHIP_LANES-1:0] best_tag;
   logic                       best_close;
 
@@ -556,7 +578,8 @@ module eu_sfd_offset
   end
 
   always_ff @(posedge clk) begin
-    best_score <= score;
+    best_score    <= score;
+    best_strength <= score_strength;
   end
 
   always_ff @(posedge clk) begin
@@ -570,24 +593,32 @@ module eu_sfd_offset
   end
 
   // BEST OFFSET OF THE WINDOW
-  // The highest score wins, and the earlier offset wins a tie.
-  logic                      found_q;
-  score_t                    top_q;
-  logic   [SFD_OFFSET_W-1:0] top_offset_q;
-  logic                      found_next;
-  score_t                    top_next;
-  logic   [SFD_OFFSET_W-1:0] top_offset_next;
+  // The highest score wins, then the larger strength, then the earlier
+  // offset. The precursors of a strong path score as fully as the path
+  // itself, so without the strength the search placed the path up to two
+  // chips early.
+  logic                         found_q;
+  score_t                       top_q;
+  strength_t                    top_strength_q;
+  logic      [SFD_OFFSET_W-1:0] top_offset_q;
+  logic                         found_next;
+  score_t                       top_next;
+  strength_t                    top_strength_next;
+  logic      [SFD_OFFSET_W-1:0] top_offset_next;
 
   always_comb begin
-    found_next      = found_q;
-    top_next        = top_q;
-    top_offset_next = top_offset_q;
+    found_next        = found_q;
+    top_next          = top_q;
+    top_strength_next = top_strength_q;
+    top_offset_next   = top_offset_q;
     for (int c = 0; c < CHIP_LANES; c++) begin
       if (best_tag[c].valid && thresh_q != '0 && best_score[c] >= thresh_q &&
-          (!found_next || best_score[c] > top_next)) begin
-        found_next      = 1'b1;
-        top_next        = best_score[c];
-        top_offset_next = best_tag[c].offset;
+          (!found_next || best_score[c] > top_next ||
+           (best_score[c] == top_next && best_strength[c] > top_strength_next))) begin
+        found_next        = 1'b1;
+        top_next          = best_score[c];
+        top_strength_next = best_strength[c];
+        top_offset_next   = best_tag[c].offset;
       end
     end
   end
@@ -601,8 +632,9 @@ module eu_sfd_offset
   end
 
   always_ff @(posedge clk) begin
-    top_q        <= top_next;
-    top_offset_q <= top_offset_next;
+    top_q          <= top_next;
+    top_strength_q <= top_strength_next;
+    top_offset_q   <= top_offset_next;
   end
 
   always_ff @(posedge clk) begin

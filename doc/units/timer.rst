@@ -378,6 +378,8 @@ symbol ``k``, with ``g = (k − stamp) mod 32``:
 - the new entry at place 0 is valid when ``j`` was captured since the last
   clear, ``g = 1`` and ``|d| > λ``, and negative when ``d < 0``, with
   ``λ = 2·(μ >> 4)²``
+- the strength is ``s = |y_i| + |y_q| + |z_i| + |z_q|``, with ``z`` taken
+  as 0 when ``j`` was not captured since the last clear
 - the record then holds ``y``, the new history and ``k`` modulo 32
 
 The level λ keeps noise offsets out of the score.
@@ -401,7 +403,11 @@ over the places ``a`` where the pattern is nonzero. An empty entry counts
 against the offset. A code sidelobe a few chips after a path carries energy
 only where the SFD changes sign, and without that rule its few valid entries
 would pass the threshold one symbol early at short codes. The best offset of a window is the processed offset with
-the highest score of at least θ, and the earlier offset wins a tie. When θ is
+the highest score of at least θ. Among equal scores the larger strength ``s``
+wins, and among equal scores and strengths the earlier offset. The
+precursors of a strong path, one and two chips ahead of it, stand above λ
+in every SFD symbol and score as fully as the path, so a tie taken by the
+earlier offset alone placed the path up to two chips early. When θ is
 above 0, ``offset_en`` is set and some offset passed, the search reports a
 hit for symbol ``k`` with the best offset, 12 cycles after the stream cycle of
 the closing chip.
