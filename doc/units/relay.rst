@@ -248,19 +248,22 @@ the values are formed exactly as follows, in this order:
    21  D_m    = S(P_pre_fp) ⊗ S(pulses)
    22  D_p    = S(DEPTH) ⊗ S(P_pre_peak)
    23  G_sp   = S(SPACE_MULT) ⊗ N_pre
+   24  V_fp   = S(P_sts_fp) ⊗ S(1)
+   25  V_n    = S(DEPTH) ⊗ S(noise)
 
    second group, after the reads and the pass
-   24  B_at   = S(P_at) ⊗ Q2
-   25  R_lo   = S(POWER_LO) ⊗ B_at
-   26  R_hi   = S(POWER_HI) ⊗ B_at
-   27  AT     = S(P_at) ⊗ S(1)
-   28  NB_g   = S(P_nb) ⊗ Q
-   29  NB_m   = S(P_nb) ⊗ S(pulses)
-   30  EN     = S(E) ⊗ S(1)
+   26  B_at   = S(P_at) ⊗ Q2
+   27  R_lo   = S(POWER_LO) ⊗ B_at
+   28  R_hi   = S(POWER_HI) ⊗ B_at
+   29  AT     = S(P_at) ⊗ S(1)
+   30  NB_g   = S(P_nb) ⊗ Q
+   31  NB_m   = S(P_nb) ⊗ S(pulses)
+   32  EN     = S(E) ⊗ S(1)
 
 ``S(1)`` is (32768, −15), so ``S(x) ⊗ S(1)`` equals ``S(x)``. ``noise``
 is the STS result's noise floor, ``N_pre_noise`` the preamble result's
 noise floor, ``P`` are the peak and first-path powers of the two results
+(``P_sts_fp`` the STS first-path power)
 (every preamble value is taken as 0 without a preamble result), ``n`` is the
 number of taps in the early region and ``E`` the energy of the pass. A
 product whose operands are unused still runs, so the sequence never
@@ -299,14 +302,14 @@ no gain of either front:
 
 .. code-block:: text
 
-   STS_SHORT = sts_ok and pre_ok and gap > FP_DIFF and
+   STS_SHORT = sts_ok and pre_ok and ahead and
                (D_l·2^4 < D_r  or  D_m·2^4 < D_p)
 
 The last term reads ``P_pre_fp/P_pre_peak < (DEPTH/16)·max(noise/P_sts_peak,
 1/pulses)``: the preamble first path lies deeper than the STS can vouch
-for. The rule applies only when the STS first path lies more than FP_DIFF
-after the preamble first path. A path that the STS found itself needs no
-depth, whatever its level.
+for. The rule applies only when the preamble first path lies ahead
+(``ahead``, see Checks). A path that the STS found itself, or vouches for at
+the preamble instant, needs no depth, whatever its level.
 
 Tap reads and pass
 ~~~~~~~~~~~~~~~~~~
@@ -347,8 +350,9 @@ Checks
      - fails when
    * - 0
      - first-path difference
-     - ``gap > FP_DIFF``, the preamble first path lies more than FP_DIFF
-       ahead of the STS first path
+     - ``ahead``, the preamble first path lies more than FP_DIFF ahead of
+       the STS first path and the STS does not vouch for it at the preamble
+       instant
    * - 1
      - STS gain
      - ``peak_low or floor_high``
@@ -364,11 +368,27 @@ with
 
 .. code-block:: text
 
+   vouched      = read_ok and P_at ≠ 0 and not (AT·2^VOUCH < V_fp)
+                  and not (AT·2^4 < V_n)
+   ahead        = gap > FP_DIFF and not vouched
    peak_low     = B_pk·2^8 < R_pk
    floor_high   = R_fn < F_n·2^4  and  R_fs < F_s·2^4
    band_out     = A_fp·2^4 < R_lo  or  R_hi < A_fp·2^4
    nb_counts    = not (NB_g·2^4 < G_sp)
    spacing_low  = nb_counts and AT·2^SPACE_MARGIN < NB_m
+
+VOUCH is fixed at 5 octaves. The STS vouches for the preamble first path
+when the STS tap at the preamble instant stands no more than 2^5 below the
+STS first-path power and at least DEPTH/16 times above the STS floor. Two
+paths 1 to 1.4 chips apart are not resolved alike by the first-path rules
+of the two CIRs, so a benign preamble first path on the direct path can lie
+2 to 3 samples ahead of an STS first path that took the reflection, with
+the direct path plain in the STS CIR at the preamble instant. An advanced
+preamble puts the instant at least 1.5 chips ahead of the genuine paths,
+where the STS CIR holds only their precursors. The precursor of the
+raised-cosine chip pulse (roll-off 0.5) peaks at about −18 dB near 1.3
+chips and is under −19 dB from 1.5 chips on, which leaves 3 to 4 dB to the
+vouching level at 2^−5 (−15 dB).
 
 The STS gain check holds the STS peak per pulse to at least PEAK_FRAC/256 of
 the preamble's, and fails the STS floor when it exceeds both FLOOR_NOISE/16
@@ -410,6 +430,10 @@ Evaluation
    SFD_LATE     = sfd_offset_hit and late > FP_DIFF
    PASS         = evaluated = 1111 and failed = 0000 and not ALIASED
                   and not SFD_LATE
+
+``P_at`` is that of the tap reads, so without a preamble result or with the
+instant outside the window it is 0, and nothing is vouched then or after a
+read answered with ``err``. PRE_LATE keeps the plain ``gap``.
 
 SFD_MISSING is clear in the verdict of a job. STS_SHORT leaves checks 0 and
 3 unevaluated, so the verdict does not pass, and it sets no failed bit for
@@ -587,13 +611,19 @@ Suggested settings
 The reset values are the settings we suggest for the benign-versus-relay
 separation:
 
-- FP_DIFF of 128 (two samples, about 60 cm). Both first paths come from
-  the same channel and are interpolated to well under a sample at the
-  peak-to-floor ratio that MIN_PNR allows, so a benign gap stays far below
-  this. An advance smaller than two samples is not flagged by this check
-  and is left to the power ratio at the preamble instant. The same limit
-  applies to SFD_LATE, where the SFD path is known to one chip, and to
-  PRE_LATE.
+- FP_DIFF of 128 (two samples, about 60 cm). A relay advance of 3 ns
+  (192 units) puts the preamble first path at least that far ahead of the
+  STS first path when both CIRs hold the same genuine path. A benign gap
+  does not stay under it, because a direct path 1 to 1.4 chips ahead of a
+  stronger reflection is taken by one CIR's first-path rule and not by the
+  other's (make sweep-target3 measured STS minus preamble first paths of up
+  to 240 units at the 99th percentile of benign frames). Such a gap passes
+  only when the STS vouches for the preamble first path at its instant, and
+  an advance of 3 ns or more leaves at the instant only precursors, which
+  stay under the vouching level. An advance smaller than two samples is not
+  flagged by this check and is left to the power ratio at the preamble
+  instant. The same limit applies to SFD_LATE, where the SFD path is known
+  to one chip, and to PRE_LATE.
 - PEAK_FRAC of 64 (−6 dB) and a power band of 0.25 to 4 (±6 dB). The
   per-pulse ratio of a benign frame is 1 up to noise and wrong preamble
   decisions, while an attacker who can't predict the STS polarities leaves
@@ -649,19 +679,62 @@ separation:
 Timing
 ------
 
-Each product takes 3 cycles, 72 for the first group and 21 for the second,
-and the code weight takes up to 32 cycles from ``sts_done``. A read costs
-one cycle plus the latency of the correlator's answer, and the next read
-is presented in the cycle after the answer. An instant tap outside the
-window costs one cycle without a read. The instant adds at most 1 + 2·15
-reads, 9 at reset, to the pass. The longest job is therefore at N = 60 with
-the 256-tap window, where the pass reads up to 211 taps past the aliasing
-limit besides the early region, and with an answer one cycle after each
-request it stays near 2·(9 + 16 + 211) + 93 + 10, about 580 cycles. A
-verdict from ``frame_end`` takes two cycles. The budget of 1,500 cycles
-after the frame for both first paths, the relay checker and ranging holds
-at N = 60 only when the STS correlator answers a read in the cycle after
-the request.
+Each product takes 3 cycles, 78 for the first group and 21 for the second,
+and the code weight takes up to 32 cycles from ``sts_done``, which the STS
+first-path job always outlasts. A read is presented until its answer, and
+the next read is presented in the cycle after the answer, so a read whose
+answer comes ``a`` cycles after the request costs ``a + 1`` cycles. An
+instant tap outside the window costs one cycle without a read. With the
+STS result in cycle r, ``n_o`` such taps and reads of answer times ``a_k``,
+``relay_done`` pulses no later than
+
+.. code-block:: text
+
+   r + 112 + n_o + Σ (a_k + 1)
+
+and without an STS path, when nothing is read, in cycle r + 104.
+
+The instant costs at most 1 + 2·SPACE_COUNT reads or outside taps (17 at
+reset, 31 at most). The early region and the aliasing pass never read the
+STS first-path tap and never read a tap twice, so together they read at most
+W − 1 taps, and the early region at most EARLY_LEN. With N of 512 or more
+the aliasing pass is empty. The STS correlator answers a read 1 cycle after
+the request when the tap lies in its group register and up to P/4 cycles
+after it otherwise (see the STS correlator, Reads), provided that no APB tap
+read is in flight. The instant taps lie a whole period apart and miss the
+group every time, and the passes run in increasing index and miss once
+every four taps, so a pass of ``n`` taps misses at most ``n/4 + 1`` times.
+With P = 16 (W = 256) a miss costs at most 5 cycles and a hit 2, and the
+job is bounded as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - reads
+     - bound from the STS result
+   * - N ≥ 512, reset settings
+     - 17 instant, 16 early
+     - 112 + 17·5 + (5·5 + 11·2) = 244 cycles
+   * - N = 60, reset settings
+     - 17 instant, 211 in the passes
+     - 112 + 17·5 + (54·5 + 157·2) = 781 cycles
+   * - N = 60, every register at its most
+     - 31 instant, 255 in the passes
+     - 112 + 31·5 + (66·5 + 189·2) = 975 cycles
+
+An APB read of the STS taps during the job can take the correlator ahead of
+the next relay read and add up to P/4 + 1 cycles to it, so firmware that
+reads the tap window while ``relay_busy`` is high lengthens the job. The
+bench of the unit answers 1 to 9 cycles after the request at random, and
+``make sweep-relay`` measured up to 1,735 cycles with those answers.
+
+The budget of 1,500 cycles after the frame holds both first paths (about
+400 cycles after the preamble stream with a 256-tap STS, see the first-path
+engine), the relay job and ranging (193 cycles). That leaves about 900
+cycles to the relay job. The job stays within it for N of 512 or more and at
+N = 60 with the reset settings, but not at N = 60 with every register at
+its most (975 cycles) or with APB tap reads during the job.
 
 Reset and abort
 ---------------
