@@ -351,6 +351,7 @@ module eu_relay
       .pre_peak   (pre_valid ? pre.peak_power : '0),
       .pre_fp     (pre_valid ? pre.fp_power : '0),
       .sts_peak   (sts.peak_power),
+      .sts_fp     (sts.fp_power),
       .noise      (sts.noise),
       .pre_noise  (pre_valid ? pre.noise : '0),
       .at_power   (at_power),
@@ -419,6 +420,8 @@ module eu_relay
   logic           scale_ok;
   logic           low_gain;
   logic           sts_short;
+  logic           gap_over;
+  logic           vouched;  // the STS shows the preamble first path at its instant
   logic           pre_ahead;
   logic           below_floor;  // preamble first path deeper than the STS floor allows
   logic           below_sidelobes;
@@ -433,7 +436,13 @@ module eu_relay
   assign scale_ok = acc_syms != '0 && weight != '0 && pulses != '0;
   assign a_fp_16 = scale_shift(slot[SLOT_A_FP], EXP_W'(4));
 
-  assign pre_ahead = fp_gap > $signed((REL_W + 1)'(cfg.fp_diff));
+  assign gap_over = fp_gap > $signed((REL_W + 1)'(cfg.fp_diff));
+  assign vouched = !read_err && at_power != '0 && !scaled_less(
+      scale_shift(slot[SLOT_AT], EXP_W'(VOUCH_OCTAVES)), slot[SLOT_V_FP]
+  ) && !scaled_less(
+      scale_shift(slot[SLOT_AT], EXP_W'(4)), slot[SLOT_V_NOISE]
+  );
+  assign pre_ahead = gap_over && !vouched;
   assign below_floor = scaled_less(scale_shift(slot[SLOT_D_LEVEL], EXP_W'(4)), slot[SLOT_D_LIMIT]);
   assign below_sidelobes = scaled_less(
       scale_shift(slot[SLOT_D_PULSES], EXP_W'(4)), slot[SLOT_D_PEAK]

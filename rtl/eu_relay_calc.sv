@@ -13,6 +13,7 @@ module eu_relay_calc
     input  power_t                                  pre_peak,
     input  power_t                                  pre_fp,
     input  power_t                                  sts_peak,
+    input  power_t                                  sts_fp,
     input  power_t                                  noise,
     input  power_t                                  pre_noise,
     input  logic       [                 RAW_W-1:0] at_power,
@@ -192,6 +193,11 @@ module eu_relay_calc
         a_raw       = RAW_W'(cfg.space_mult);
         b_from_slot = 1'b1;
         b_slot      = STEP_W'(SLOT_N_PRE);
+      end
+      SLOT_V_FP: a_raw = RAW_W'(sts_fp);
+      SLOT_V_NOISE: begin
+        a_raw = RAW_W'(cfg.depth);
+        b_raw = RAW_W'(noise);
       end
       SLOT_B_AT: begin
         a_raw       = at_power;

@@ -60,8 +60,8 @@ package eu_relay_pkg;
   // STEPS
   // Each step multiplies two operands and keeps the result in its own slot.
   // The first group runs before the tap reads, the second after them.
-  localparam int unsigned STEPS = 31;
-  localparam int unsigned STEP_W = 5;
+  localparam int unsigned STEPS = 33;
+  localparam int unsigned STEP_W = 6;
   localparam int unsigned SLOT_Q = 0;  // acc_syms * weight
   localparam int unsigned SLOT_M2 = 1;  // pulses^2
   localparam int unsigned SLOT_Q2 = 2;
@@ -86,14 +86,21 @@ package eu_relay_pkg;
   localparam int unsigned SLOT_D_PULSES = 21;  // preamble first path * pulses
   localparam int unsigned SLOT_D_PEAK = 22;
   localparam int unsigned SLOT_G_SPACE = 23;
-  localparam int unsigned SLOT_FIRST_LAST = SLOT_G_SPACE;
-  localparam int unsigned SLOT_B_AT = 24;  // STS power at the preamble instant * Q^2
-  localparam int unsigned SLOT_R_LO = 25;
-  localparam int unsigned SLOT_R_HI = 26;
-  localparam int unsigned SLOT_AT = 27;
-  localparam int unsigned SLOT_NB_GATE = 28;  // strongest neighbour * Q
-  localparam int unsigned SLOT_NB_GAIN = 29;  // strongest neighbour * pulses
-  localparam int unsigned SLOT_ENERGY = 30;
+  localparam int unsigned SLOT_V_FP = 24;  // STS first path
+  localparam int unsigned SLOT_V_NOISE = 25;  // DEPTH * STS floor
+  localparam int unsigned SLOT_FIRST_LAST = SLOT_V_NOISE;
+  localparam int unsigned SLOT_B_AT = 26;  // STS power at the preamble instant * Q^2
+  localparam int unsigned SLOT_R_LO = 27;
+  localparam int unsigned SLOT_R_HI = 28;
+  localparam int unsigned SLOT_AT = 29;
+  localparam int unsigned SLOT_NB_GATE = 30;  // strongest neighbour * Q
+  localparam int unsigned SLOT_NB_GAIN = 31;  // strongest neighbour * pulses
+  localparam int unsigned SLOT_ENERGY = 32;
+
+  // The STS vouches for a preamble first path whose instant tap stands at
+  // most this many octaves under the STS first path. The chip pulse's
+  // precursor 1.5 chips ahead lies about 19 dB under the path.
+  localparam int unsigned VOUCH_OCTAVES = 5;
 
   // THRESHOLD REGISTERS, offsets in the relay range
   localparam int unsigned RELAY_WORDS = 32;

@@ -692,7 +692,7 @@ STS result in cycle r, ``n_o`` such taps and reads of answer times ``a_k``,
 
    r + 112 + n_o + Σ (a_k + 1)
 
-and without an STS path, when nothing is read, in cycle r + 104.
+and without an STS path, when nothing is read, in cycle r + 105.
 
 The instant costs at most 1 + 2·SPACE_COUNT reads or outside taps (17 at
 reset, 31 at most). The early region and the aliasing pass never read the
