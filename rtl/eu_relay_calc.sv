@@ -26,6 +26,7 @@ module eu_relay_calc
 );
 
   typedef enum logic [1:0] {
+    PHASE_SELECT,
     PHASE_OPERANDS,
     PHASE_PRODUCT,
     PHASE_ROUND
@@ -43,21 +44,22 @@ module eu_relay_calc
     if (!rst_n) begin
       running   <= 1'b0;
       step      <= '0;
-      phase     <= PHASE_OPERANDS;
+      phase     <= PHASE_SELECT;
       last_step <= '0;
     end else if (!running) begin
       if (start || finish) begin
         running   <= 1'b1;
         step      <= start ? STEP_W'(SLOT_Q) : STEP_W'(SLOT_B_AT);
         last_step <= start ? STEP_W'(SLOT_FIRST_LAST) : STEP_W'(SLOT_ENERGY);
-        phase     <= PHASE_OPERANDS;
+        phase     <= PHASE_SELECT;
       end
     end else begin
       case (phase)
+        PHASE_SELECT:   phase <= PHASE_OPERANDS;
         PHASE_OPERANDS: phase <= PHASE_PRODUCT;
         PHASE_PRODUCT:  phase <= PHASE_ROUND;
         default: begin
-          phase <= PHASE_OPERANDS;
+          phase <= PHASE_SELECT;
           if (step == last_step) begin
             running <= 1'b0;
           end else begin
@@ -77,8 +79,12 @@ module eu_relay_calc
   logic                 b_from_slot;
   logic    [STEP_W-1:0] a_slot;
   logic    [STEP_W-1:0] b_slot;
-  scaled_t              a_next;
-  scaled_t              b_next;
+  logic    [ RAW_W-1:0] a_raw_q;
+  logic    [ RAW_W-1:0] b_raw_q;
+  logic                 a_from_slot_q;
+  logic                 b_from_slot_q;
+  scaled_t              a_slot_q;
+  scaled_t              b_slot_q;
 
   always_comb begin
     a_raw       = '0;
@@ -226,8 +232,19 @@ module eu_relay_calc
       end
       default:   a_raw = energy;
     endcase
-    a_next = a_from_slot ? slot[a_slot] : scale_raw(a_raw);
-    b_next = b_from_slot ? slot[b_slot] : scale_raw(b_raw);
+  end
+
+  // The operands are picked in one cycle and normalized in the next, so the
+  // wide multiplexer and the 64-bit normalizer sit in separate stages.
+  always_ff @(posedge clk) begin
+    if (running && phase == PHASE_SELECT) begin
+      a_raw_q       <= a_raw;
+      b_raw_q       <= b_raw;
+      a_from_slot_q <= a_from_slot;
+      b_from_slot_q <= b_from_slot;
+      a_slot_q      <= slot[a_slot];
+      b_slot_q      <= slot[b_slot];
+    end
   end
 
   // MULTIPLY AND ROUND
@@ -238,8 +255,8 @@ module eu_relay_calc
 
   always_ff @(posedge clk) begin
     if (running && phase == PHASE_OPERANDS) begin
-      a_q <= a_next;
-      b_q <= b_next;
+      a_q <= a_from_slot_q ? a_slot_q : scale_raw(a_raw_q);
+      b_q <= b_from_slot_q ? b_slot_q : scale_raw(b_raw_q);
     end
     if (running && phase == PHASE_PRODUCT) begin
       product <= a_q.m * b_q.m;

@@ -90,27 +90,62 @@ module eu_relay_scan
     end
   end
 
+  // NEXT POSITION
   // The window test of each new position is registered with it, so the
   // request leaves a flop.
+  logic signed [POS_W-1:0] pos_next;
+  logic                    pos_load;
+
   function automatic logic tap_inside(logic signed [POS_W-1:0] at);
     return at >= 0 && at <= $signed(POS_W'(window_last));
   endfunction
 
+  always_comb begin
+    pos_load = 1'b0;
+    pos_next = pos;
+    if (start) begin
+      pos_load = 1'b1;
+      pos_next = at_tap;
+    end else if (!(answer && rd.err) && step) begin
+      case (phase)
+        SC_AT: begin
+          pos_load = early_next || late_next;
+          pos_next = early_next ? pos - POS_W'(spacing) : pos + POS_W'(spacing);
+        end
+        SC_EARLY: begin
+          pos_load = 1'b1;
+          pos_next = (spacings != space_count) ? pos - POS_W'(spacing) : at_tap + POS_W'(spacing);
+        end
+        SC_LATE: begin
+          pos_load = spacings != space_count;
+          pos_next = pos + POS_W'(spacing);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pos        <= '0;
+      pos_inside <= 1'b0;
+    end else if (pos_load) begin
+      pos        <= pos_next;
+      pos_inside <= tap_inside(pos_next);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phase        <= SC_IDLE;
-      pos          <= '0;
-      pos_inside   <= 1'b0;
       spacings     <= '0;
       early_inside <= 1'b0;
       addr         <= '0;
       read_err     <= 1'b0;
     end else if (start) begin
-      read_err <= 1'b0;
+      read_err     <= 1'b0;
       early_inside <= 1'b0;
-      pos <= at_tap;
-      pos_inside <= tap_inside(at_tap);
-      spacings <= SPACE_COUNT_W'(1);
+      spacings     <= SPACE_COUNT_W'(1);
       if (at_on) begin
         phase <= SC_AT;
       end else begin
@@ -125,12 +160,8 @@ module eu_relay_scan
         SC_AT: begin
           if (early_next) begin
             phase <= SC_EARLY;
-            pos <= pos - POS_W'(spacing);
-            pos_inside <= tap_inside(pos - POS_W'(spacing));
           end else if (late_next) begin
             phase <= SC_LATE;
-            pos <= pos + POS_W'(spacing);
-            pos_inside <= tap_inside(pos + POS_W'(spacing));
           end else begin
             phase <= pass_phase;
             addr  <= pass_addr;
@@ -140,13 +171,9 @@ module eu_relay_scan
           early_inside <= early_inside || pos_inside;
           if (spacings != space_count) begin
             spacings <= spacings + 1'b1;
-            pos <= pos - POS_W'(spacing);
-            pos_inside <= tap_inside(pos - POS_W'(spacing));
           end else if (late_next || !(early_inside || pos_inside)) begin
             phase    <= SC_LATE;
             spacings <= SPACE_COUNT_W'(1);
-            pos <= at_tap + POS_W'(spacing);
-            pos_inside <= tap_inside(at_tap + POS_W'(spacing));
           end else begin
             phase <= pass_phase;
             addr  <= pass_addr;
@@ -155,8 +182,6 @@ module eu_relay_scan
         SC_LATE: begin
           if (spacings != space_count) begin
             spacings <= spacings + 1'b1;
-            pos <= pos + POS_W'(spacing);
-            pos_inside <= tap_inside(pos + POS_W'(spacing));
           end else begin
             phase <= pass_phase;
             addr  <= pass_addr;

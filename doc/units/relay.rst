@@ -616,8 +616,9 @@ separation:
   STS first path when both CIRs hold the same genuine path. A benign gap
   does not stay under it, because a direct path 1 to 1.4 chips ahead of a
   stronger reflection is taken by one CIR's first-path rule and not by the
-  other's (make sweep-target3 measured STS minus preamble first paths of up
-  to 240 units at the 99th percentile of benign frames). Such a gap passes
+  other's (make sweep-target3 measured a spread of STS_TS against RX_TS of
+  240 units at the 99th percentile of benign frames at one 65,536-chip
+  segment, with the first-path engines of that run). Such a gap passes
   only when the STS vouches for the preamble first path at its instant, and
   an advance of 3 ns or more leaves at the instant only precursors, which
   stay under the vouching level. An advance smaller than two samples is not
@@ -679,7 +680,7 @@ separation:
 Timing
 ------
 
-Each product takes 3 cycles, 78 for the first group and 21 for the second,
+Each product takes 4 cycles, 104 for the first group and 28 for the second,
 and the code weight takes up to 32 cycles from ``sts_done``, which the STS
 first-path job always outlasts. A read is presented until its answer, and
 the next read is presented in the cycle after the answer, so a read whose
@@ -690,9 +691,9 @@ STS result in cycle r, ``n_o`` such taps and reads of answer times ``a_k``,
 
 .. code-block:: text
 
-   r + 112 + n_o + Σ (a_k + 1)
+   r + 145 + n_o + Σ (a_k + 1)
 
-and without an STS path, when nothing is read, in cycle r + 105.
+and without an STS path, when nothing is read, in cycle r + 138.
 
 The instant costs at most 1 + 2·SPACE_COUNT reads or outside taps (17 at
 reset, 31 at most). The early region and the aliasing pass never read the
@@ -715,13 +716,13 @@ job is bounded as follows:
      - bound from the STS result
    * - N ≥ 512, reset settings
      - 17 instant, 16 early
-     - 112 + 17·5 + (5·5 + 11·2) = 244 cycles
+     - 145 + 17·5 + (5·5 + 11·2) = 277 cycles
    * - N = 60, reset settings
      - 17 instant, 211 in the passes
-     - 112 + 17·5 + (54·5 + 157·2) = 781 cycles
+     - 145 + 17·5 + (54·5 + 157·2) = 814 cycles
    * - N = 60, every register at its most
      - 31 instant, 255 in the passes
-     - 112 + 31·5 + (66·5 + 189·2) = 975 cycles
+     - 145 + 31·5 + (66·5 + 189·2) = 1,008 cycles
 
 An APB read of the STS taps during the job can take the correlator ahead of
 the next relay read and add up to P/4 + 1 cycles to it, so firmware that
@@ -734,7 +735,7 @@ The budget of 1,500 cycles after the frame holds both first paths (about
 engine), the relay job and ranging (193 cycles). That leaves about 900
 cycles to the relay job. The job stays within it for N of 512 or more and at
 N = 60 with the reset settings, but not at N = 60 with every register at
-its most (975 cycles) or with APB tap reads during the job.
+its most (1,008 cycles) or with APB tap reads during the job.
 
 Reset and abort
 ---------------
@@ -761,6 +762,8 @@ Checker
   checks 0 and 3 unevaluated
 - SFD_MISSING comes alone, PRE_LATE never comes with a failed first-path
   check, and SFD_LATE needs an SFD found by the search per chip offset
+- a failed first-path check needs a gap over FP_DIFF that the STS did not
+  vouch for, and a vouched instant never gives STS_SHORT
 - the verdict register takes the verdict with ``relay_done``
 - ``relay_busy`` rises only after ``sts_done`` or a frame end, ``relay_done``
   ends a busy period and is one cycle long, and a busy period ends only with

@@ -17,7 +17,9 @@ module eu_relay_checker
     input logic                               rd_ack,
     input logic                               rd_err,
     input logic                               wide_window,
-    input logic                               sfd_hit
+    input logic                               sfd_hit,
+    input logic                               gap_over,
+    input logic                               vouched
 );
 
   default clocking cb @(posedge clk);
@@ -57,6 +59,10 @@ module eu_relay_checker
   assert property (verdict_ready && verdict.sfd_missing |-> verdict_rest == '0);
   a_pre_late_not_ahead :
   assert property (verdict_ready && verdict.pre_late |-> !verdict.failed[CHECK_FP_DIFF]);
+  a_fp_diff_needs_gap :
+  assert property (verdict_ready && verdict.failed[CHECK_FP_DIFF] |-> gap_over && !vouched);
+  a_vouched_not_short :
+  assert property (verdict_ready && vouched |-> !verdict.sts_short);
   a_word_with_done :
   assert property (done |-> verdict_word == APB_DATA_W'($past(verdict)));
 
@@ -148,5 +154,7 @@ bind eu_relay eu_relay_checker u_eu_relay_checker (
     .rd_ack       (rd.ack),
     .rd_err       (rd.err),
     .wide_window  (wide_window),
-    .sfd_hit      (sfd_hit)
+    .sfd_hit      (sfd_hit),
+    .gap_over     (gap_over),
+    .vouched      (vouched)
 );
