@@ -369,7 +369,7 @@ with
 .. code-block:: text
 
    vouched      = read_ok and P_at ≠ 0 and not (AT·2^VOUCH < V_fp)
-                  and not (AT·2^4 < V_n)
+                  and not (AT·2^6 < V_n)
    ahead        = gap > FP_DIFF and not vouched
    peak_low     = B_pk·2^8 < R_pk
    floor_high   = R_fn < F_n·2^4  and  R_fs < F_s·2^4
@@ -379,7 +379,14 @@ with
 
 VOUCH is fixed at 5 octaves. The STS vouches for the preamble first path
 when the STS tap at the preamble instant stands no more than 2^5 below the
-STS first-path power and at least DEPTH/16 times above the STS floor. Two
+STS first-path power and at least DEPTH/64 times (8 at reset) above the STS
+floor. The floor of a long STS is set by the polarity sidelobes of its
+strongest path, 2 to 4 times its power over the pulse count, so at 8,192
+pulses a direct path 19 dB under the strongest path stands only 14 to 17 dB
+over the floor, and the 15 dB that the depth rule asks of a path would
+often refuse it. A polarity sidelobe
+passes 8 times the floor, which is at least 16 times its mean, with a
+probability of about 6·10^−5. Two
 paths 1 to 1.4 chips apart are not resolved alike by the first-path rules
 of the two CIRs, so a benign preamble first path on the direct path can lie
 2 to 3 samples ahead of an STS first path that took the reflection, with
