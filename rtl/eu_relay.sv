@@ -440,7 +440,7 @@ module eu_relay
   assign vouched = !read_err && at_power != '0 && !scaled_less(
       scale_shift(slot[SLOT_AT], EXP_W'(VOUCH_OCTAVES)), slot[SLOT_V_FP]
   ) && !scaled_less(
-      scale_shift(slot[SLOT_AT], EXP_W'(4)), slot[SLOT_V_NOISE]
+      scale_shift(slot[SLOT_AT], EXP_W'(6)), slot[SLOT_V_NOISE]
   );
   assign pre_ahead = gap_over && !vouched;
   assign below_floor = scaled_less(scale_shift(slot[SLOT_D_LEVEL], EXP_W'(4)), slot[SLOT_D_LIMIT]);
