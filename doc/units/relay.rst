@@ -263,8 +263,8 @@ the values are formed exactly as follows, in this order:
 ``S(1)`` is (32768, −15), so ``S(x) ⊗ S(1)`` equals ``S(x)``. ``noise``
 is the STS result's noise floor, ``N_pre_noise`` the preamble result's
 noise floor, ``P`` are the peak and first-path powers of the two results
-(``P_sts_fp`` the STS first-path power)
-(every preamble value is taken as 0 without a preamble result), ``n`` is the
+(``P_sts_fp`` is the STS first-path power, and every preamble value is taken
+as 0 without a preamble result), ``n`` is the
 number of taps in the early region and ``E`` the energy of the pass. A
 product whose operands are unused still runs, so the sequence never
 changes length.
@@ -377,25 +377,27 @@ with
    nb_counts    = not (NB_g·2^4 < G_sp)
    spacing_low  = nb_counts and AT·2^SPACE_MARGIN < NB_m
 
-VOUCH is fixed at 5 octaves. The STS vouches for the preamble first path
-when the STS tap at the preamble instant stands no more than 2^5 below the
-STS first-path power and at least DEPTH/64 times (8 at reset) above the STS
-floor. The floor of a long STS is set by the polarity sidelobes of its
-strongest path, 2 to 4 times its power over the pulse count, so at 8,192
-pulses a direct path 19 dB under the strongest path stands only 14 to 17 dB
-over the floor, and the 15 dB that the depth rule asks of a path would
-often refuse it. A polarity sidelobe
-passes 8 times the floor, which is at least 16 times its mean, with a
-probability of about 6·10^−5. Two
-paths 1 to 1.4 chips apart are not resolved alike by the first-path rules
-of the two CIRs, so a benign preamble first path on the direct path can lie
-2 to 3 samples ahead of an STS first path that took the reflection, with
-the direct path plain in the STS CIR at the preamble instant. An advanced
-preamble puts the instant at least 1.5 chips ahead of the genuine paths,
-where the STS CIR holds only their precursors. The precursor of the
-raised-cosine chip pulse (roll-off 0.5) peaks at about −18 dB near 1.3
-chips and is under −19 dB from 1.5 chips on, which leaves 3 to 4 dB to the
-vouching level at 2^−5 (−15 dB).
+Two paths 1 to 1.4 chips apart are not resolved alike by the first-path
+rules of the two CIRs, so a benign preamble first path on the direct path
+can lie 2 to 3 samples ahead of an STS first path that took the reflection,
+while the direct path stands plainly in the STS CIR at the preamble
+instant. The STS then vouches for the preamble first path: the STS tap at
+the instant stands no more than 2^VOUCH below the STS first-path power and
+at least DEPTH/64 times (8 at reset) above the STS floor. VOUCH is fixed at
+5 octaves.
+
+An advance of the preamble puts the instant at least 1.5 chips ahead of the
+genuine paths, where the STS CIR holds only their precursors. The precursor
+of the raised-cosine chip pulse (roll-off 0.5) peaks at about −18 dB near
+1.3 chips and stays under −19 dB from 1.5 chips on, which leaves 3 to 4 dB
+to the vouching level of 2^−5 (−15 dB).
+
+The floor of a long STS follows the polarity sidelobes of its strongest
+path, 2 to 4 times its power over the pulse count. At 8,192 pulses a direct
+path 19 dB under the strongest path therefore stands only 14 to 17 dB over
+the floor, and the DEPTH/16 that the depth rule asks would often refuse it.
+A polarity sidelobe passes 8 times the floor, at least 16 times its mean,
+with a probability of about 6·10^−5.
 
 The STS gain check holds the STS peak per pulse to at least PEAK_FRAC/256 of
 the preamble's, and fails the STS floor when it exceeds both FLOOR_NOISE/16
