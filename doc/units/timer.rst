@@ -428,7 +428,8 @@ the closing chip.
        used in each
    * - cells
      - 9,260 including the two macros, 1,773 um2 (``make synth-sfd-offset``,
-       before placement)
+       before placement, measured before the strength was added and not
+       run since)
 
 A detection, a drop, an abort and ``rx_start`` mark every offset as not
 captured, close the open window and drop the chips in the pipeline. The
