@@ -405,9 +405,10 @@ only where the SFD changes sign, and without that rule its few valid entries
 would pass the threshold one symbol early at short codes. The best offset of a window is the processed offset with
 the highest score of at least θ. Among equal scores the larger strength ``s``
 wins, and among equal scores and strengths the earlier offset. The
-precursors of a strong path, one and two chips ahead of it, stand above λ
-in every SFD symbol and score as fully as the path, so a tie taken by the
-earlier offset alone placed the path up to two chips early. When θ is
+precursors of a strong path, one and two chips ahead of it, can stand above
+λ in every SFD symbol and then score as fully as the path. With the earlier
+offset alone taking the tie, the search placed a path up to two chips early
+(``make test-sts-top``, cases c2_sfd_late_5ns and c2_sfd_late_20ns). When θ is
 above 0, ``offset_en`` is set and some offset passed, the search reports a
 hit for symbol ``k`` with the best offset, 12 cycles after the stream cycle of
 the closing chip.
