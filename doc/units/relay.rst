@@ -384,13 +384,19 @@ while the direct path stands plainly in the STS CIR at the preamble
 instant. The STS then vouches for the preamble first path: the STS tap at
 the instant stands no more than 2^VOUCH below the STS first-path power and
 at least DEPTH/64 times (8 at reset) above the STS floor. VOUCH is fixed at
-5 octaves.
+3 octaves.
 
-An advance of the preamble puts the instant at least 1.5 chips ahead of the
-genuine paths, where the STS CIR holds only their precursors. The precursor
-of the raised-cosine chip pulse (roll-off 0.5) peaks at about −18 dB near
-1.3 chips and stays under −19 dB from 1.5 chips on, which leaves 3 to 4 dB
-to the vouching level of 2^−5 (−15 dB).
+An advance of the preamble of two samples or more puts the instant at least
+two samples ahead of the genuine paths, but the instant is rounded to the
+nearest tap, so the tap read can lie only 1.5 samples ahead of a genuine
+path. There the raised-cosine chip pulse (roll-off 0.5) is on its rising
+edge at about −11.6 dB, and the top tap of the STS first path can lie up to
+1 dB under the path, which leaves about 1.6 dB to the vouching level of
+2^−3 (−9 dB). From 2 to 3 samples ahead the pulse stays under −18 dB. A
+level of 2^−5 was tried first and vouched for a benign preamble first path
+2.1 samples ahead of the direct path on that rising edge, which then passed
+with RX_TS 135 units early. A benign direct path more than 9 dB under the
+reflection that the STS took is therefore not vouched for.
 
 The floor of a long STS follows the polarity sidelobes of its strongest
 path, 2 to 4 times its power over the pulse count. At 8,192 pulses a direct
