@@ -98,9 +98,10 @@ package eu_relay_pkg;
   localparam int unsigned SLOT_ENERGY = 32;
 
   // The STS vouches for a preamble first path whose instant tap stands at
-  // most this many octaves under the STS first path. The chip pulse's
-  // precursor 1.5 chips ahead lies about 19 dB under the path.
-  localparam int unsigned VOUCH_OCTAVES = 5;
+  // most this many octaves under the STS first path. The rounded instant of
+  // a two-sample advance can sit on the pulse's rising edge, about 11.6 dB
+  // under the path.
+  localparam int unsigned VOUCH_OCTAVES = 3;
 
   // THRESHOLD REGISTERS, offsets in the relay range
   localparam int unsigned RELAY_WORDS = 32;
