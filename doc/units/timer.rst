@@ -378,6 +378,8 @@ symbol ``k``, with ``g = (k − stamp) mod 32``:
 - the new entry at place 0 is valid when ``j`` was captured since the last
   clear, ``g = 1`` and ``|d| > λ``, and negative when ``d < 0``, with
   ``λ = 2·(μ >> 4)²``
+- the strength is ``s = |y_i| + |y_q| + |z_i| + |z_q|``, with ``z`` taken
+  as 0 when ``j`` was not captured since the last clear
 - the record then holds ``y``, the new history and ``k`` modulo 32
 
 The level λ keeps noise offsets out of the score.
@@ -401,7 +403,12 @@ over the places ``a`` where the pattern is nonzero. An empty entry counts
 against the offset. A code sidelobe a few chips after a path carries energy
 only where the SFD changes sign, and without that rule its few valid entries
 would pass the threshold one symbol early at short codes. The best offset of a window is the processed offset with
-the highest score of at least θ, and the earlier offset wins a tie. When θ is
+the highest score of at least θ. Among equal scores the larger strength ``s``
+wins, and among equal scores and strengths the earlier offset. The
+precursors of a strong path, one and two chips ahead of it, can stand above
+λ in every SFD symbol and then score as fully as the path. With the earlier
+offset alone taking the tie, the search placed a path up to two chips early
+(``make test-sts-top``, cases c2_sfd_late_5ns and c2_sfd_late_20ns). When θ is
 above 0, ``offset_en`` is set and some offset passed, the search reports a
 hit for symbol ``k`` with the best offset, 12 cycles after the stream cycle of
 the closing chip.
@@ -422,7 +429,8 @@ the closing chip.
        used in each
    * - cells
      - 9,260 including the two macros, 1,773 um2 (``make synth-sfd-offset``,
-       before placement)
+       before placement, measured before the strength was added and not
+       run since)
 
 A detection, a drop, an abort and ``rx_start`` mark every offset as not
 captured, close the open window and drop the chips in the pipeline. The
