@@ -975,7 +975,7 @@ specification's carrier and timing loop section.
    * - 0x0334
      - LOOP_STS_STEP
      - RW
-     - 0x01000020
+     - 0x02000040
 
 .. list-table::
    :header-rows: 1
@@ -1033,12 +1033,12 @@ specification's carrier and timing loop section.
    * - LOOP_STS_STEP
      - 13:0
      - STEP1
-     - 32
-     - first STS block count of gain set 4
+     - 64
+     - first STS block count of gain set 4, gear 0
    * -
      - 29:16
      - STEP2
-     - 256
+     - 512
      - first STS block count of gain set 5
    * - LOOP_RECIP
      - 31:0
@@ -1085,8 +1085,9 @@ specification's carrier and timing loop section.
      - 7
      - STS_RESULT
      - 0
-     - an update of gain set 5 came since the last restart or coarse load,
-       so the frame's clock offset is taken at the end of the STS
+     - an STS phase sample updated the loop since the last restart or
+       coarse load, so the frame's clock offset is taken at the end of the
+       STS
    * -
      - 31:16
      - UPDATES

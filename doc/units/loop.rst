@@ -101,8 +101,10 @@ STS reference sum
 
 The first eight STS blocks offered after a detection (with the loop
 tracking, ENABLE and STS_ENABLE set) are not phase samples. They form the
-channel phase of the reference path. For each of them, in the cycle after it
-is offered, the loop adds the block to a vector sum ``S`` and its magnitude
+channel phase of the reference path. A block offered in cycle ``t`` is
+accepted when fewer than eight blocks were accepted in the cycles before
+``t``, so a block offered in the cycle after the eighth is not added. For each
+accepted block, in the cycle after it is offered, the loop adds the block to a vector sum ``S`` and its magnitude
 to a sum ``A``, with the magnitude of ``(x, y)`` taken as
 ``max(|x|, |y|) + floor(min(|x|, |y|) / 2)``. In the cycle after the eighth
 addition the CORDIC takes the mean block ``(floor(S_re / 8), floor(S_im /
@@ -197,7 +199,15 @@ LOOP_STEP STEP1 uses set 0, one below STEP2 set 1, and later symbols set 2.
 since the last detection or restart (saturating at 16,383). Blocks of the
 reference sum and blocks that are not taken do not count. A block with ``b``
 below LOOP_STS_STEP STEP1 uses set 3, one below STEP2 set 4, and later blocks
-set 5. From the set's shifts KP and KI, with ``r(v, k) = v`` for k = 0 and
+set 5. Sets 0 to 3 and 5 use the shifts of their registers. Set 4 adds a gear
+``j = λ(b) − λ(STEP1)`` to them, with ``λ(x) = floor(log2(x))`` for x ≥ 1 and
+``λ(0) = 0``:
+
+``KP = KP4 + j``, ``KI = KI4 + 2·j``
+
+so both paths narrow by one step with every doubling of the count. The set
+and the gear are those of ``b`` in the cycle in which the block is taken.
+From the shifts KP and KI, with ``r(v, k) = v`` for k = 0 and
 ``r(v, k) = floor((v + 2^(k−1)) / 2^k)`` otherwise:
 
 ``p = r(256·e, min(KP, 24))`` (24 bits, 2^-24 turn)
@@ -245,15 +255,15 @@ soft value is measured against an averaged channel estimate:
    * - 3
      - 3
      - 17
-     - STS blocks 0 to 31
+     - STS blocks 0 to 63
    * - 4
-     - 5
-     - 19
-     - STS blocks 32 to 255
+     - 5 + j
+     - 19 + 2·j
+     - STS blocks 64 to 511, j = 0 to 2
    * - 5
      - 8
      - 24
-     - STS block 256 on
+     - STS block 512 on
 
 For another N we lower KI of sets 0 to 2 by ``log2(508/N)``, rounded. The
 STS sets suit pulse spacing 4, and at spacing 8 we raise their KI by one.
@@ -268,11 +278,16 @@ at spacing 4, 256 at spacing 8), its angle is measured against the held
 channel phase, and a long STS brings thousands of blocks. The sets therefore
 step by the block count rather than by the symbol, so that the integrator
 keeps narrowing over the STS in the way a least-squares fit of the block
-phases would. When the STS starts, the preamble has already found the
-offset, roughly as well as a few tens of blocks would, so set 3 starts
-gently. Set 4
-and set 5 then lower both gains as the blocks add up. KI follows the block
-spacing in samples, not N, because the integral path acts per sample.
+phases would. Such a fit over n blocks has a phase gain of about 4/n and a
+frequency gain of about 6/n² per block, so KP should rise by one and KI by
+two with every doubling of n, which is what the gear of set 4 does. When the
+STS starts, the preamble has already found the offset, roughly as well as
+some tens of blocks would, while the held channel phase rests on eight
+blocks only. Set 3 therefore corrects the phase briskly and the frequency
+gently, and set 4 takes over where the STS blocks outweigh the preamble.
+Set 5 ends the narrowing, so that a long STS keeps following the offset
+over its last thousands of blocks. KI follows the block spacing in samples,
+not N, because the integral path acts per sample.
 
 The loop holds through the gaps between STS segments, where no block is
 offered. The integrator keeps its value, so the phase that builds up in a
@@ -372,15 +387,14 @@ All cycles count from the cycle ``a`` in which a phase sample is taken.
    * - ``a + 15``
      - integrator update
    * - ``a + 16``
-     - new ``fine_freq`` and ``phase_step`` at the front
+     - new ``fine_freq`` and ``phase_step`` at the front, first smoothing
+       step (S1) for a sample of set 2
+   * - ``a + 17``
+     - second smoothing step (S2)
+   * - ``a + 18``
+     - level L formed
    * - ``a + 21``
      - new clock offset
-   * - ``a + 22``
-     - first smoothing step (S1) for a sample of set 2
-   * - ``a + 23``
-     - second smoothing step (S2)
-   * - ``a + 24``
-     - new level L
    * - ``a + 25``
      - new drift word
 
@@ -404,59 +418,78 @@ busy.
 
 At short symbols the integrator is often still settling at the end of a
 64-symbol preamble, and it moves by a few tenths of a ppm from one symbol to
-the next. We therefore smooth the clock offset over the updates of gain set 2
+the next. We therefore smooth the integrator over the updates of gain set 2
 with a double exponential smoothing, whose level follows a steady ramp
 without lag, where a plain average would lag the settling integrator and do
 worse. This is the smoothed preamble estimate.
 
-S1, S2 and the level L are signed values in 2^-24 ppm. For every update of
-set 2, with ``C`` the clock offset that follows it (cycle ``a + 21``):
+S1, S2 and the level L are signed 42-bit values in 2^-16 NCO unit, like I.
+For every update of set 2 (cycle ``a + 15``), with ``I`` the integrator
+after it:
 
-- for the first such update since the coarse load ``S1 = 2^8·C`` and then
-  ``S2 = S1``
-- for every later one ``S1 ← S1 + floor((2^8·C − S1) / 2^4)`` and then
-  ``S2 ← S2 + floor((S1 − S2) / 2^4)`` with the new S1
-- ``L = 2·S1 − S2 + 2^7``
+- for the first such update since the coarse load ``S1 = I`` (cycle
+  ``a + 16``) and then ``S2 = S1`` (cycle ``a + 17``)
+- for every later one ``S1 ← S1 + floor((I − S1) / 2^4)`` (cycle ``a + 16``)
+  and then ``S2 ← S2 + floor((S1 − S2) / 2^4)`` with the new S1 (cycle
+  ``a + 17``)
+- ``L = 2·S1 − S2`` (cycle ``a + 18``)
 
-Updates of sets 0, 1 and 3 to 5 leave S1, S2 and L unchanged. The smoothing
-ends in cycle ``a + 24`` and does not feed the drift word or the front.
+Updates of sets 0, 1 and 3 to 5 leave S1, S2 and L unchanged. A level
+formed in cycle ``a + 18`` counts from ``a + 19``, and a restart or a coarse
+load discards it.
 
-An update of set 5 (cycle ``a + 15``) sets the flag STS_RESULT from
+The loop hands the smoothed preamble estimate on in a level load,
+``I ← clamp(L, −2^39, 2^39 − 1)``, which comes when a level has been formed
+since the coarse load and either
+
+- the channel phase of the STS becomes held, in the cycle in which the
+  coherent reference sum is captured (``a + 13`` of its CORDIC sample), or
+- the frame ends with STS_RESULT clear, in cycle ``e + 26``.
+
+A restart or a coarse load in the same cycle has priority over the level
+load, and the level load over an update in the same cycle, which is dropped.
+A level load sends no phase step, leaves the smoothing as it is and is not
+reported as a saturation. The first load starts the STS from the smoothed
+estimate rather than from the raw end of the preamble, which is up to a few
+tenths of a ppm further off at short symbols. The second gives a frame
+without STS phase samples the smoothed estimate as its integrator.
+
+An update of set 3, 4 or 5 (cycle ``a + 15``) sets the flag STS_RESULT from
 the next cycle, and a restart or a coarse load clears it. The frame's clock
-offset, copied in cycle ``e + 32`` with the flags of that cycle, is:
+offset is ``C`` in cycle ``e + 32``, so it is:
 
 .. list-table::
    :header-rows: 1
 
    * - case
      - frame's clock offset
-   * - STS_RESULT set
-     - ``C`` in cycle ``e + 32``
-   * - STS_RESULT clear, a level L formed since the coarse load
-     - ``clamp(floor(L / 2^8), −2^31, 2^31 − 1)``
+   * - STS phase samples updated the loop
+     - the loop at the end of the STS, started from the smoothed preamble
+       estimate
+   * - no STS phase sample, a level formed since the coarse load
+     - the smoothed preamble estimate
    * - neither
-     - ``C`` in cycle ``e + 32``
+     - the integrator as it stands
 
-The first row is the offset at the end of the STS. By set 5 the integrator
-has averaged over hundreds of blocks and changes so slowly that an average
-of its last values would add nothing, so the value is taken as it stands.
-Set 4 does not set the flag. Its integrator still carries much of the raw
-end of the preamble, because the frequency settles over about 128 blocks at
-the gains of sets 3 and 4, and frames that stopped in set 4 read worse than
-the smoothed preamble estimate (``make sweep-target2``, frames 54, 55 and
-91 at (31, 2), 0.25 to 0.47 ppm off, when set 4 still set the flag).
+The first row covers every STS whose reference sum was coherent, however
+short. The gain schedule of sets 3 to 5 weighs the blocks as a
+least-squares fit with the preamble estimate as its prior would, so the
+integrator at the end of the STS is already the fitted offset and is taken
+as it stands. Averaging its last values would only add the lag of the
+average.
 
 The second row is the fallback. A frame whose reference sum was not coherent
-has no STS phase samples, and a short STS or one lost early gives fewer
-than STEP2 of them. Sets 3 and 4 then have moved the integrator by little,
-from a value that is still the raw end of the preamble, so the frame reports
-the smoothed preamble estimate and never the raw integrator. The third row covers a frame
-that ends before STEP2 or a disabled loop, which have no smoothed estimate.
+has no STS phase samples, so the frame reports the smoothed preamble
+estimate and never the raw integrator. The third row covers a frame that
+ends before STEP2 of the preamble or a disabled loop, which have no smoothed
+estimate.
 
-A level formed in cycle ``a + 24`` counts from ``a + 25``, and ``C`` in
-cycle ``e + 32`` follows the updates up to cycle ``e + 26``. The copy
-therefore includes every sample taken up to ``e + 8`` in full, and later
-samples can be left out of the result in part or in whole.
+``C`` in cycle ``e + 32`` follows the integrator up to cycle ``e + 26``,
+including a level load in that cycle. The copy therefore includes every
+sample taken up to ``e + 7`` in full, and later samples can be left out of
+the result in part or in whole. ``fine_freq``, and with it LOOP_FREQ, the
+derotator and the drift word, follows the level loads like any other change
+of the integrator.
 
 Registers
 ---------
@@ -524,7 +557,7 @@ range gets PSLVERR.
    * - 0x0334
      - LOOP_STS_STEP
      - RW
-     - 0x01000020
+     - 0x02000040
 
 .. list-table::
    :header-rows: 1
@@ -581,12 +614,12 @@ range gets PSLVERR.
    * - LOOP_STS_STEP
      - 13:0
      - STEP1
-     - 32
-     - first STS block count of gain set 4
+     - 64
+     - first STS block count of gain set 4, gear 0
    * -
      - 29:16
      - STEP2
-     - 256
+     - 512
      - first STS block count of gain set 5
    * - LOOP_RECIP
      - 31:0
@@ -633,8 +666,9 @@ range gets PSLVERR.
      - 7
      - STS_RESULT
      - 0
-     - an update of gain set 5 came since the last restart or coarse load,
-       so the frame's clock offset is taken at the end of the STS
+     - an STS phase sample updated the loop since the last restart or
+       coarse load, so the frame's clock offset is taken at the end of the
+       STS
    * -
      - 31:16
      - UPDATES
@@ -646,9 +680,9 @@ Saturation
 
 Every clamp sets the STICKY bit LOOP_SAT through ``csr.loop_sat``, which
 pulses once per saturating integrator update and once at the start of a
-clock-offset clamp. The clamp of the frame's smoothed clock offset is not
-reported, because the level can only pass the range when C is within one
-trend step of its own clamp. The interpolator phase and the NCO phase wrap by design
+clock-offset clamp. The clamp of a level load is not reported, because the
+level can only pass the range when the integrator is within one trend step
+of its own clamp. The interpolator phase and the NCO phase wrap by design
 and are not accumulators of the loop. The drift word is bounded as given
 above.
 
@@ -693,8 +727,8 @@ Limits
   three times the frequency error of the fit at set 2's gains for N = 124
   (a reasoned figure for an ideal phase reference, not a measurement). The
   smoothing over set 2 then averages only the last 30 or so updates, and its
-  trend term adds noise of its own. A frame with an STS long enough to
-  reach set 5 no longer depends on it.
+  trend term adds noise of its own. A frame with a coherent STS starts its
+  STS from this estimate, and a frame without one reports it.
 
 Verification
 ------------
@@ -833,5 +867,9 @@ The bound checker ``eu_loop_checker`` asserts:
   saturates
 - an STS phase sample uses set 3 below STEP1, set 4 below STEP2 and set 5
   otherwise, and a preamble sample never uses a set above 2
-- STS_RESULT rises only with an update of set 5
+- STS_RESULT rises only with an update of set 3, 4 or 5
 - the smoothing steps only with an update of set 2
+- the integrator takes the level only in a level load, and a level load
+  comes only with a held channel phase or at the end of a frame
+- no more than eight blocks are accepted into the reference sum, also when
+  blocks come in consecutive cycles

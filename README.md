@@ -123,10 +123,10 @@ path at all (STS_SHORT). The STS noise of the first-path engine holds the
 level of the polarity sidelobes, so they no longer cross the STS threshold.
 Every frame that acquired a preamble ends with a verdict word, with
 SFD_MISSING or NO_STS_FP when it ends without an STS job. The carrier loop
-keeps narrowing through the STS with gain sets stepped by STS block counts,
-on a reference tap chosen among the five taps around the reference path, and
-a frame without an STS result from the last set reports the smoothed
-preamble estimate.
+starts the STS from the smoothed preamble estimate and keeps narrowing
+through it with gains stepped by STS block counts, on a reference tap chosen
+among the five taps around the reference path. A frame without coherent STS
+phase samples reports the smoothed preamble estimate.
 
 The round controller (`eu_round`) runs initiator and responder rounds of up
 to eight slots through the same frame units, asks the ranging arithmetic
