@@ -23,6 +23,7 @@ module eu_loop
   localparam int unsigned PROP_SHIFT_MAX = NCO_W;
   localparam int unsigned DRAIN_CYCLES = 32;
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
+  localparam int unsigned END_LOAD_DRAIN = 7;  // cycle e + 26
   localparam int unsigned UPDATES_W = 16;
   localparam int unsigned GAIN_STS = 3;  // first of the three STS sets
   localparam int unsigned GAIN_PRE_LAST = 2;
@@ -32,11 +33,13 @@ module eu_loop
   localparam int unsigned REF_MEAN_SHIFT = $clog2(REF_BLOCKS);
   localparam int unsigned COHERENCE_W = 8;
   localparam logic [ANGLE_W-1:0] HALF_TURN = ANGLE_W'(1) << (ANGLE_W - 1);
-  localparam clock_offset_t OFFSET_MAX = {1'b0, {(CLOCK_OFFSET_W - 1) {1'b1}}};
-  localparam clock_offset_t OFFSET_MIN = {1'b1, {(CLOCK_OFFSET_W - 1) {1'b0}}};
+
+  localparam int unsigned GEAR_W = $clog2(SYM_CNT_W);
+  localparam int unsigned EFF_SHIFT_W = SHIFT_W + 1;  // register shift plus twice the gear
 
   typedef logic signed [INT_W-1:0] integrator_t;
   typedef logic [$clog2(GAIN_SETS)-1:0] gain_set_t;
+  typedef logic [GEAR_W-1:0] gear_t;
 
   // REGISTERS
   logic                            enable;
@@ -108,6 +111,7 @@ module eu_loop
   logic                      take_block;  // STS phase sample
   gain_set_t                 pre_set;
   gain_set_t                 sts_set;
+  gear_t                     sts_gear;
   sym_cnt_t                  sts_count;
 
   // STS REFERENCE SUM
@@ -121,6 +125,7 @@ module eu_loop
   typedef logic [REF_W-1:0] mag_t;
 
   logic  [REF_COUNT_W-1:0] ref_count;
+  logic  [  REF_COUNT_W:0] ref_accepted;  // added and pending blocks
   logic                    ref_add;
   logic                    ref_issued;
   logic                    ref_coherent;
@@ -134,15 +139,16 @@ module eu_loop
   soft_t                   ref_mean_re;
   soft_t                   ref_mean_im;
 
-  assign ref_mean_re = soft_t'(ref_re >>> REF_MEAN_SHIFT);
-  assign ref_mean_im = soft_t'(ref_im >>> REF_MEAN_SHIFT);
+  assign ref_accepted = (REF_COUNT_W + 1)'(ref_count) + (REF_COUNT_W + 1)'(ref_add);
+  assign ref_mean_re  = soft_t'(ref_re >>> REF_MEAN_SHIFT);
+  assign ref_mean_im  = soft_t'(ref_im >>> REF_MEAN_SHIFT);
 
-  assign take_pre    = tracking && enable && frame.dec_valid && trit_value(frame.dec) != 2'sd0;
-  assign sts_offer   = tracking && enable && sts_enable && sts_ref.active && sts_ref.valid;
-  assign take_sts    = sts_offer && phase_held;
-  assign take_ref    = ref_count == REF_COUNT_W'(REF_BLOCKS) && !ref_issued;
-  assign take        = (take_pre || take_sts || take_ref) && !cordic_busy && !kill;
-  assign take_block  = take && !take_pre && !take_ref;
+  assign take_pre     = tracking && enable && frame.dec_valid && trit_value(frame.dec) != 2'sd0;
+  assign sts_offer    = tracking && enable && sts_enable && sts_ref.active && sts_ref.valid;
+  assign take_sts     = sts_offer && phase_held;
+  assign take_ref     = ref_count == REF_COUNT_W'(REF_BLOCKS) && !ref_issued;
+  assign take         = (take_pre || take_sts || take_ref) && !cordic_busy && !kill;
+  assign take_block   = take && !take_pre && !take_ref;
 
   always_comb begin
     if (frame.dec_sym < step1) pre_set = gain_set_t'(0);
@@ -164,6 +170,22 @@ module eu_loop
     else if (sts_count < sts_step2) sts_set = gain_set_t'(GAIN_STS + 1);
     else sts_set = gain_set_t'(GAIN_STS + 2);
   end
+
+  // Set 4 narrows by one gear with every doubling of the block count
+  function automatic gear_t floor_log2(sym_cnt_t value);
+    gear_t result;
+    result = '0;
+    for (int bit_index = 1; bit_index < SYM_CNT_W; bit_index++) begin
+      if (value[bit_index]) result = gear_t'(bit_index);
+    end
+    return result;
+  endfunction
+
+  assign sts_gear = sts_set == gain_set_t'(GAIN_STS + 1) ? floor_log2(
+      sts_count
+  ) - floor_log2(
+      sts_step1
+  ) : '0;
 
   // Acquisition holds the soft value until its next window, which is at
   // least 8 cycles after the decision, so it is read with the decision.
@@ -194,7 +216,7 @@ module eu_loop
       ref_count  <= '0;
       ref_issued <= 1'b0;
     end else begin
-      ref_add <= sts_offer && !phase_held && ref_count != REF_COUNT_W'(REF_BLOCKS);
+      ref_add <= sts_offer && !phase_held && ref_accepted < (REF_COUNT_W + 1)'(REF_BLOCKS);
       if (ref_add) ref_count <= ref_count + REF_COUNT_W'(1);
       if (take && !take_pre && take_ref) ref_issued <= 1'b1;
     end
@@ -242,6 +264,7 @@ module eu_loop
   logic      pending_negate;
   logic      pending_capture;
   gain_set_t pending_set;
+  gear_t     pending_gear;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -261,17 +284,22 @@ module eu_loop
       pending_negate  <= take_pre && frame.dec == TRIT_NEG;
       pending_capture <= !take_pre && take_ref;
       pending_set     <= take_pre ? pre_set : sts_set;
+      pending_gear    <= take_pre ? '0 : sts_gear;
     end
   end
 
   // PHASE ERROR
-  logic                      capture;
-  logic                      error_valid;
-  logic signed [ANGLE_W-1:0] phase_error;
-  logic signed [ANGLE_W-1:0] held_phase;
-  gain_set_t                 error_set;
+  logic                          capture;
+  logic                          error_valid;
+  logic signed [    ANGLE_W-1:0] phase_error;
+  logic signed [    ANGLE_W-1:0] held_phase;
+  gain_set_t                     error_set;
+  logic        [EFF_SHIFT_W-1:0] error_kp;
+  logic        [EFF_SHIFT_W-1:0] error_ki;
+  logic                          hold_load;  // coherent reference sum captured
 
-  assign capture = pending && cordic_done && !kill && pending_capture;
+  assign capture   = pending && cordic_done && !kill && pending_capture;
+  assign hold_load = capture && ref_coherent;
 
   always_ff @(posedge clk) begin
     if (!rst_n || kill) begin
@@ -299,6 +327,8 @@ module eu_loop
     if (pending && cordic_done) begin
       phase_error <= pending_sts ? cordic_angle - offset : cordic_angle + offset;
       error_set   <= pending_set;
+      error_kp    <= EFF_SHIFT_W'(kp_shift[pending_set]) + EFF_SHIFT_W'(pending_gear);
+      error_ki    <= EFF_SHIFT_W'(ki_shift[pending_set]) + (EFF_SHIFT_W'(pending_gear) << 1);
     end
   end
 
@@ -313,10 +343,9 @@ module eu_loop
   logic signed [    INT_W:0] int_scaled;
   logic signed [    NCO_W:0] prop_scaled;
 
-  assign ki = ki_shift[error_set] > SHIFT_W'(INT_SHIFT_MAX) ? SHIFT_W'(INT_SHIFT_MAX) :
-      ki_shift[error_set];
-  assign kp = kp_shift[error_set] > SHIFT_W'(PROP_SHIFT_MAX) ? SHIFT_W'(PROP_SHIFT_MAX) :
-      kp_shift[error_set];
+  assign ki = error_ki > EFF_SHIFT_W'(INT_SHIFT_MAX) ? SHIFT_W'(INT_SHIFT_MAX) : SHIFT_W'(error_ki);
+  assign kp = error_kp > EFF_SHIFT_W'(PROP_SHIFT_MAX) ? SHIFT_W'(PROP_SHIFT_MAX) :
+      SHIFT_W'(error_kp);
 
   always_comb begin
     int_scaled  = (INT_W + 1)'(phase_error) <<< INT_STEP_SHIFT;
@@ -344,21 +373,42 @@ module eu_loop
   // INTEGRATOR
   localparam integrator_t INT_MAX = {1'b0, {(INT_W - 1) {1'b1}}};
   localparam integrator_t INT_MIN = {1'b1, {(INT_W - 1) {1'b0}}};
+  localparam int unsigned SMOOTH_W = INT_W + 2;
+
+  typedef logic signed [SMOOTH_W-1:0] smooth_t;
 
   integrator_t           integrator;
   logic signed [INT_W:0] int_sum;
   logic                  int_sat;
   logic                  update;
+  logic                  level_load;
+  logic                  end_load;
+  logic                  trend_valid;
+  logic                  sts_result;
+  smooth_t               level;
+  integrator_t           level_clamped;
 
-  assign update  = step_valid && !kill && !front_ctrl.coarse_load;
+  // The smoothed preamble estimate replaces the integrator when the STS
+  // phase is held and at the end of a frame without STS phase samples.
+  assign level_load = trend_valid && (hold_load || end_load) && !front_ctrl.restart &&
+      !front_ctrl.coarse_load;
+  assign update = step_valid && !kill && !front_ctrl.coarse_load && !level_load;
   assign int_sum = (INT_W + 1)'(integrator) + (INT_W + 1)'(int_step);
   assign int_sat = int_sum > (INT_W + 1)'(INT_MAX) || int_sum < (INT_W + 1)'(INT_MIN);
+
+  always_comb begin
+    if (level > smooth_t'(INT_MAX)) level_clamped = INT_MAX;
+    else if (level < smooth_t'(INT_MIN)) level_clamped = INT_MIN;
+    else level_clamped = integrator_t'(level);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || front_ctrl.restart) begin
       integrator <= '0;
     end else if (front_ctrl.coarse_load) begin
       integrator <= integrator_t'(front_ctrl.coarse_freq) <<< INT_FRAC_W;
+    end else if (level_load) begin
+      integrator <= level_clamped;
     end else if (update) begin
       if (int_sum > (INT_W + 1)'(INT_MAX)) integrator <= INT_MAX;
       else if (int_sum < (INT_W + 1)'(INT_MIN)) integrator <= INT_MIN;
@@ -421,48 +471,32 @@ module eu_loop
   // OFFSET SMOOTHING
   // The integrator is still settling and jitters at the end of a short
   // preamble, so the preamble estimate is a double exponential smoothing of
-  // the clock offset over the updates of gain set 2. The level 2*S1 - S2
+  // the integrator over the updates of gain set 2. The level 2*S1 - S2
   // carries no lag for a steady drift.
   localparam int unsigned SMOOTH_SHIFT = 4;
-  localparam int unsigned SMOOTH_FRAC_W = 8;
-  localparam int unsigned SMOOTH_W = CLOCK_OFFSET_W + SMOOTH_FRAC_W + 2;
-  localparam int unsigned OFFSET_DELAY = 6;  // update to new clock offset
 
-  typedef logic signed [SMOOTH_W-1:0] smooth_t;
-
-  localparam smooth_t LEVEL_MAX = smooth_t'(OFFSET_MAX) <<< SMOOTH_FRAC_W;
-  localparam smooth_t LEVEL_MIN = smooth_t'(OFFSET_MIN) <<< SMOOTH_FRAC_W;
-
-  logic          [OFFSET_DELAY-1:0] trend_delay;
-  logic                             smooth_first;
-  logic                             smooth_step;
-  logic                             smooth_seed;
-  logic                             level_step;
-  logic                             trend_valid;
-  smooth_t                          offset_scaled;
-  smooth_t                          smooth1;
-  smooth_t                          smooth2;
-  smooth_t                          level;
-  clock_offset_t                    offset_trend;
-
-  assign offset_scaled = smooth_t'(clock_offset) <<< SMOOTH_FRAC_W;
+  logic    smooth_in;
+  logic    smooth_first;
+  logic    smooth_step;
+  logic    smooth_seed;
+  logic    level_step;
+  smooth_t smooth1;
+  smooth_t smooth2;
 
   always_ff @(posedge clk) begin
     if (!rst_n || front_ctrl.restart || front_ctrl.coarse_load) begin
-      trend_delay  <= '0;
+      smooth_in    <= 1'b0;
       smooth_first <= 1'b1;
       smooth_step  <= 1'b0;
       smooth_seed  <= 1'b0;
       level_step   <= 1'b0;
       trend_valid  <= 1'b0;
     end else begin
-      trend_delay <= {
-        trend_delay[OFFSET_DELAY-2:0], update && step_set == gain_set_t'(GAIN_PRE_LAST)
-      };
-      smooth_step <= trend_delay[OFFSET_DELAY-1];
-      smooth_seed <= trend_delay[OFFSET_DELAY-1] && smooth_first;
-      level_step <= smooth_step;
-      if (trend_delay[OFFSET_DELAY-1]) smooth_first <= 1'b0;
+      smooth_in   <= update && step_set == gain_set_t'(GAIN_PRE_LAST);
+      smooth_step <= smooth_in;
+      smooth_seed <= smooth_in && smooth_first;
+      level_step  <= smooth_step;
+      if (smooth_in) smooth_first <= 1'b0;
       if (level_step) trend_valid <= 1'b1;
     end
   end
@@ -473,36 +507,23 @@ module eu_loop
       smooth2 <= '0;
       level   <= '0;
     end else begin
-      if (trend_delay[OFFSET_DELAY-1]) begin
-        smooth1 <= smooth_first ? offset_scaled :
-            smooth1 + ((offset_scaled - smooth1) >>> SMOOTH_SHIFT);
+      if (smooth_in) begin
+        smooth1 <= smooth_first ? smooth_t'(integrator) :
+            smooth1 + ((smooth_t'(integrator) - smooth1) >>> SMOOTH_SHIFT);
       end
       if (smooth_step) begin
         smooth2 <= smooth_seed ? smooth1 : smooth2 + ((smooth1 - smooth2) >>> SMOOTH_SHIFT);
       end
-      if (level_step) begin
-        level <= (smooth1 <<< 1) - smooth2 + (smooth_t'(1) <<< (SMOOTH_FRAC_W - 1));
-      end
+      if (level_step) level <= (smooth1 <<< 1) - smooth2;
     end
   end
 
-  // The level can overshoot the clock-offset range by the trend, so it is
-  // clamped once more.
-  always_comb begin
-    if (level > LEVEL_MAX) offset_trend = OFFSET_MAX;
-    else if (level < LEVEL_MIN) offset_trend = OFFSET_MIN;
-    else offset_trend = clock_offset_t'(level >>> SMOOTH_FRAC_W);
-  end
-
   // STS RESULT
-  // Once the STS has narrowed the loop to set 5, the integrator beats the
-  // smoothed preamble estimate and is taken as it stands.
-  logic sts_result;
-
+  // Any STS update makes the end of the STS the frame's clock offset.
   always_ff @(posedge clk) begin
     if (!rst_n || front_ctrl.restart || front_ctrl.coarse_load) begin
       sts_result <= 1'b0;
-    end else if (update && step_set == gain_set_t'(GAIN_STS + 2)) begin
+    end else if (update && step_set >= gain_set_t'(GAIN_STS)) begin
       sts_result <= 1'b1;
     end
   end
@@ -518,6 +539,7 @@ module eu_loop
   gain_set_t                 last_set;
 
   assign receiving = frame.state == RX_SFD || frame.state == RX_STS;
+  assign end_load  = drain == DRAIN_W'(END_LOAD_DRAIN) && !sts_result;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -537,7 +559,7 @@ module eu_loop
       end
       if (!front_ctrl.restart && drain == DRAIN_W'(1)) begin
         result_valid  <= 1'b1;
-        offset_result <= !sts_result && trend_valid ? offset_trend : clock_offset;
+        offset_result <= clock_offset;
         freq_result   <= front_ctrl.fine_freq;
       end
     end

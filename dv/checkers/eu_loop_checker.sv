@@ -35,7 +35,13 @@ module eu_loop_checker
     input logic        [       2:0] pending_set,
     input logic        [       2:0] step_set,
     input logic                     smooth_in,
-    input logic                     sts_result
+    input logic                     sts_result,
+    input logic        [       4:0] ref_accepted,
+    input logic        [       3:0] pending_gear,
+    input logic                     level_load,
+    input logic                     hold_load,
+    input logic        [       5:0] drain,
+    input logic signed [NCO_W+17:0] level
 );
 
   localparam int unsigned INT_W = NCO_W + 16;
@@ -60,8 +66,28 @@ module eu_loop_checker
   // HOLD
   a_change_has_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !restart && !coarse_load && !update |=> $stable(
+      !restart && !coarse_load && !update && !level_load |=> $stable(
       integrator
+  ));
+
+  // LEVEL LOAD
+  a_level_load_instant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      level_load |-> trend_valid && (hold_load || (drain == 6'd7 && !sts_result)));
+
+  a_level_load_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) level_load |-> !update);
+
+  function automatic logic signed [INT_W-1:0] level_bound(logic signed [INT_W+1:0] value);
+    if (value > (INT_W + 2)'(INT_MAX)) return INT_MAX;
+    if (value < (INT_W + 2)'(INT_MIN)) return INT_MIN;
+    return value[INT_W-1:0];
+  endfunction
+
+  a_level_load_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      level_load && !restart && !coarse_load |=> integrator == level_bound(
+      $past(level)
   ));
 
   a_no_block_in_gap :
@@ -74,6 +100,9 @@ module eu_loop_checker
 
   a_reference_blocks :
   assert property (@(posedge clk) disable iff (!rst_n) ref_count <= 4'd8);
+
+  a_reference_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_accepted <= 5'd8);
 
   a_hold_in_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -139,6 +168,12 @@ module eu_loop_checker
       block_set
   ));
 
+  a_block_gear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_block && block_set == 3'd4 |=> pending_gear == 4'($past(
+      $clog2(32'(sts_count) + 1) - $clog2(32'(sts_step1 == '0 ? 1 : sts_step1) + 1)
+  )));
+
   a_symbol_set :
   assert property (@(posedge clk) disable iff (!rst_n) take && take_pre |=> pending_set <= 3'd2);
 
@@ -151,7 +186,7 @@ module eu_loop_checker
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       sts_result
   ) |-> $past(
-      update && step_set == 3'd5
+      update && step_set >= 3'd3
   ));
 
   a_sts_result_clear :
@@ -167,38 +202,44 @@ module eu_loop_checker
 endmodule
 
 bind eu_loop eu_loop_checker u_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .restart    (front_ctrl.restart),
-    .detect     (frame.detect),
-    .coarse_load(front_ctrl.coarse_load),
-    .coarse_freq(front_ctrl.coarse_freq),
-    .state      (frame.state),
-    .sts_active (sts_ref.active),
-    .take_sts   (take_sts),
-    .phase_held (phase_held),
-    .ref_count  (ref_count),
-    .busy       (cordic_busy),
-    .pending    (pending),
-    .error_valid(error_valid),
-    .step_valid (step_valid),
-    .update     (update),
-    .int_sat    (int_sat),
-    .integrator (integrator),
-    .offset_sat (offset_sat),
-    .loop_drift (loop_drift),
-    .phase_step (phase_step),
-    .loop_sat   (csr.loop_sat),
-    .level_step (level_step),
-    .trend_valid(trend_valid),
-    .take       (take),
-    .take_pre   (take_pre),
-    .take_block (take_block),
-    .sts_count  (sts_count),
-    .sts_step1  (sts_step1),
-    .sts_step2  (sts_step2),
-    .pending_set(pending_set),
-    .step_set   (step_set),
-    .smooth_in  (trend_delay[0]),
-    .sts_result (sts_result)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .restart     (front_ctrl.restart),
+    .detect      (frame.detect),
+    .coarse_load (front_ctrl.coarse_load),
+    .coarse_freq (front_ctrl.coarse_freq),
+    .state       (frame.state),
+    .sts_active  (sts_ref.active),
+    .take_sts    (take_sts),
+    .phase_held  (phase_held),
+    .ref_count   (ref_count),
+    .busy        (cordic_busy),
+    .pending     (pending),
+    .error_valid (error_valid),
+    .step_valid  (step_valid),
+    .update      (update),
+    .int_sat     (int_sat),
+    .integrator  (integrator),
+    .offset_sat  (offset_sat),
+    .loop_drift  (loop_drift),
+    .phase_step  (phase_step),
+    .loop_sat    (csr.loop_sat),
+    .level_step  (level_step),
+    .trend_valid (trend_valid),
+    .take        (take),
+    .take_pre    (take_pre),
+    .take_block  (take_block),
+    .sts_count   (sts_count),
+    .sts_step1   (sts_step1),
+    .sts_step2   (sts_step2),
+    .pending_set (pending_set),
+    .step_set    (step_set),
+    .smooth_in   (smooth_in),
+    .sts_result  (sts_result),
+    .ref_accepted(ref_accepted),
+    .pending_gear(pending_gear),
+    .level_load  (level_load),
+    .hold_load   (hold_load),
+    .drain       (drain),
+    .level       (level)
 );
