@@ -145,9 +145,14 @@ module eu_sfd_sts
   assign lead_max  = cfg_q.spacing8 ? LEAD_W'(STS_TAPS_MAX - 1) : LEAD_W'(STS_TAPS_MAX / 2 - 1);
 
   always_ff @(posedge clk) begin
-    if (begin_sts) begin
+    if (!rst_n) begin
+      lead_q <= '0;
+    end else if (begin_sts) begin
       lead_q <= STS_TAP_IDX_W'((lead_full > lead_max) ? lead_max : lead_full);
     end
+  end
+
+  always_ff @(posedge clk) begin
     if (setup_q) begin
       to_first_q <= distance_t'({gap0, 1'b0}) - distance_t'(lead_q) - distance_t'(pos_q) -
           distance_t'(steps);
