@@ -955,7 +955,7 @@ specification's carrier and timing loop section.
    * - 0x031C
      - LOOP_GAIN_STS1
      - RW
-     - 0x00001305
+     - 0x00001104
    * - 0x0320
      - CLOCK_OFFSET
      - RO
@@ -975,7 +975,7 @@ specification's carrier and timing loop section.
    * - 0x0334
      - LOOP_STS_STEP
      - RW
-     - 0x02000040
+     - 0x04000040
 
 .. list-table::
    :header-rows: 1
@@ -1038,7 +1038,7 @@ specification's carrier and timing loop section.
    * -
      - 29:16
      - STEP2
-     - 512
+     - 1,024
      - first STS block count of gain set 5
    * - LOOP_RECIP
      - 31:0

@@ -93,9 +93,9 @@ module eu_loop_regs
       32'h0000_1103,  // KP 3, KI 17
       32'h0020_0010,  // 16 and 32 symbols
       32'h3D09_0000,  // 488.28125, the 7,987.2 MHz carrier
-      32'h0000_1305,  // KP 5, KI 19
+      32'h0000_1104,  // KP 4, KI 17, plus the gear
       32'h0000_1808,  // KP 8, KI 24
-      32'h0100_0020  // 32 and 256 STS blocks
+      32'h0400_0040  // 64 and 1,024 STS blocks
   };
 
   // DECODE

@@ -257,13 +257,13 @@ soft value is measured against an averaged channel estimate:
      - 17
      - STS blocks 0 to 63
    * - 4
-     - 5 + j
-     - 19 + 2·j
-     - STS blocks 64 to 511, j = 0 to 2
+     - 4 + j
+     - 17 + 2·j
+     - STS blocks 64 to 1,023, j = 0 to 3
    * - 5
      - 8
      - 24
-     - STS block 512 on
+     - STS block 1,024 on
 
 For another N we lower KI of sets 0 to 2 by ``log2(508/N)``, rounded. The
 STS sets suit pulse spacing 4, and at spacing 8 we raise their KI by one.
@@ -280,13 +280,14 @@ step by the block count rather than by the symbol, so that the integrator
 keeps narrowing over the STS in the way a least-squares fit of the block
 phases would. Such a fit over n blocks has a phase gain of about 4/n and a
 frequency gain of about 6/n² per block, so KP should rise by one and KI by
-two with every doubling of n, which is what the gear of set 4 does. When the
-STS starts, the preamble has already found the offset, roughly as well as
-some tens of blocks would, while the held channel phase rests on eight
-blocks only. Set 3 therefore corrects the phase briskly and the frequency
-gently, and set 4 takes over where the STS blocks outweigh the preamble.
-Set 5 ends the narrowing, so that a long STS keeps following the offset
-over its last thousands of blocks. KI follows the block spacing in samples,
+two with every doubling of n, which is what the gear of set 4 does. Its
+reset gains are those of a fit over the STS blocks alone, rounded toward
+the narrower shift. The block phases at the reference tap are noisy, and
+over the first few tens of blocks such a fit is far worse than the
+preamble estimate. Set 3 therefore corrects the
+phase briskly and the frequency gently, so that the STS moves the preamble
+estimate by little until set 4 takes over. Set 5 ends the narrowing, so
+that a long STS keeps following the offset over its last blocks. KI follows the block spacing in samples,
 not N, because the integral path acts per sample.
 
 The loop holds through the gaps between STS segments, where no block is
@@ -537,7 +538,7 @@ range gets PSLVERR.
    * - 0x031C
      - LOOP_GAIN_STS1
      - RW
-     - 0x00001305
+     - 0x00001104
    * - 0x0320
      - CLOCK_OFFSET
      - RO
@@ -557,7 +558,7 @@ range gets PSLVERR.
    * - 0x0334
      - LOOP_STS_STEP
      - RW
-     - 0x02000040
+     - 0x04000040
 
 .. list-table::
    :header-rows: 1
@@ -619,7 +620,7 @@ range gets PSLVERR.
    * -
      - 29:16
      - STEP2
-     - 512
+     - 1,024
      - first STS block count of gain set 5
    * - LOOP_RECIP
      - 31:0
