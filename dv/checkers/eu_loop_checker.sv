@@ -168,10 +168,15 @@ module eu_loop_checker
       block_set
   ));
 
+  // floor(log2(x)), and zero for zero
+  function automatic int unsigned octave(sym_cnt_t value);
+    return value == '0 ? 0 : $clog2(32'(value) + 1) - 1;
+  endfunction
+
   a_block_gear :
   assert property (@(posedge clk) disable iff (!rst_n)
       take_block && block_set == 3'd4 |=> pending_gear == 4'($past(
-      $clog2(32'(sts_count) + 1) - $clog2(32'(sts_step1 == '0 ? 1 : sts_step1) + 1)
+      octave(sts_count) - octave(sts_step1)
   )));
 
   a_symbol_set :
