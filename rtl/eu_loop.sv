@@ -181,11 +181,11 @@ module eu_loop
     return result;
   endfunction
 
-  assign sts_gear = sts_set == gain_set_t'(GAIN_STS + 1) ? floor_log2(
-      sts_count
-  ) - floor_log2(
-      sts_step1
-  ) : '0;
+  always_comb begin
+    sts_gear = '0;
+    if (sts_set == gain_set_t'(GAIN_STS + 1))
+      sts_gear = floor_log2(sts_count) - floor_log2(sts_step1);
+  end
 
   // Acquisition holds the soft value until its next window, which is at
   // least 8 cycles after the decision, so it is read with the decision.
