@@ -943,7 +943,7 @@ specification's carrier and timing loop section.
    * - 0x0310
      - LOOP_GAIN_STS
      - RW
-     - 0x00001103
+     - 0x00002803
    * - 0x0314
      - LOOP_STEP
      - RW

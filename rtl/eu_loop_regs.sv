@@ -90,7 +90,7 @@ module eu_loop_regs
       32'h0000_0B01,  // KP 1, KI 11
       32'h0000_0E02,  // KP 2, KI 14
       32'h0000_1104,  // KP 4, KI 17
-      32'h0000_1103,  // KP 3, KI 17
+      32'h0000_2803,  // KP 3, integral path off
       32'h0020_0010,  // 16 and 32 symbols
       32'h3D09_0000,  // 488.28125, the 7,987.2 MHz carrier
       32'h0000_1104,  // KP 4, KI 17, plus the gear

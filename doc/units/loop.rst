@@ -254,7 +254,7 @@ soft value is measured against an averaged channel estimate:
      - symbol 32 on
    * - 3
      - 3
-     - 17
+     - 40 (off)
      - STS blocks 0 to 63
    * - 4
      - 4 + j
@@ -284,9 +284,12 @@ two with every doubling of n, which is what the gear of set 4 does. Its
 reset gains are those of a fit over the STS blocks alone, rounded toward
 the narrower shift. The block phases at the reference tap are noisy, and
 over the first few tens of blocks such a fit is far worse than the
-preamble estimate. Set 3 therefore corrects the
-phase briskly and the frequency gently, so that the STS moves the preamble
-estimate by little until set 4 takes over. Set 5 ends the narrowing, so
+preamble estimate. The held channel phase also rests on eight noisy
+blocks, so every early sample carries its error, and an integral path would
+turn that error into a frequency step before the proportional path has
+taken it out. Set 3 therefore corrects the phase only and leaves the
+smoothed preamble estimate in the integrator, and set 4 opens the integral
+path from block 64. Set 5 ends the narrowing, so
 that a long STS keeps following the offset over its last blocks. KI follows the block spacing in samples,
 not N, because the integral path acts per sample.
 
@@ -526,7 +529,7 @@ range gets PSLVERR.
    * - 0x0310
      - LOOP_GAIN_STS
      - RW
-     - 0x00001103
+     - 0x00002803
    * - 0x0314
      - LOOP_STEP
      - RW
@@ -833,14 +836,16 @@ The unit case sts_weak_tap runs 24 frames per seed at 8 GHz with offsets
 from −20.7 to 40 ppm. An ideal preamble is followed by the 16 blocks of a
 1,024-chip segment at spacing 4, whose angles carry noise of 0.35 of the
 amplitude per rail. The first eight blocks form the reference sum and the
-other eight are phase samples of set 3, below STEP1, so the frame reports
-the smoothed preamble estimate. The largest clock-offset error is 0.004 ppm
-on both seeds. Before the STS gain steps, when the STS updates fed the
-smoothing, it was 0.021 ppm (seed 1) and 0.017 ppm (seed 2), and with KI at
-14 for the STS it was 7.076 ppm (seed 1). The cases sts_gain_steps and
-sts_fallback check the set of every STS block against STEP1 and STEP2 and
-the frame's clock offset of an incoherent, a short and a long STS against
-the smoothed preamble estimate and the end of the STS.
+other eight are phase samples of set 3, so the frame reports the loop at the
+end of the STS. The largest clock-offset error is 0.279 ppm (seed 1) and
+0.249 ppm (seed 2), against 0.004 ppm when such a frame reported the
+smoothed preamble estimate. The held channel phase rests on eight noisy
+blocks, every later sample carries its error, and set 3 integrates it
+before the proportional path has taken it out. The case is listed as a
+known issue. The cases sts_gear, ninth_block and level_load check the set
+and gear of every STS block, that a block right after the eighth stays out
+of the reference sum, and the level loads at the held phase and at the end
+of a frame.
 
 The unit case target_offset (ideal phase reference, coarse word 0.8 ppm
 off, soft values at 23 dB, 24 frames per seed) misses the 0.2 ppm target
