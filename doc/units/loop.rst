@@ -836,16 +836,15 @@ The unit case sts_weak_tap runs 24 frames per seed at 8 GHz with offsets
 from −20.7 to 40 ppm. An ideal preamble is followed by the 16 blocks of a
 1,024-chip segment at spacing 4, whose angles carry noise of 0.35 of the
 amplitude per rail. The first eight blocks form the reference sum and the
-other eight are phase samples of set 3, so the frame reports the loop at the
-end of the STS. The largest clock-offset error is 0.279 ppm (seed 1) and
-0.249 ppm (seed 2), against 0.004 ppm when such a frame reported the
-smoothed preamble estimate. The held channel phase rests on eight noisy
-blocks, every later sample carries its error, and set 3 integrates it
-before the proportional path has taken it out. The case is listed as a
-known issue. The cases sts_gear, ninth_block and level_load check the set
-and gear of every STS block, that a block right after the eighth stays out
-of the reference sum, and the level loads at the held phase and at the end
-of a frame.
+other eight are phase samples of set 3, which move the phase only, so the
+frame reports the smoothed preamble estimate loaded at the held phase. The
+largest clock-offset error is 0.004 ppm on both seeds. With the integral
+path of set 3 at KI 17 it was 0.279 ppm (seed 1) and 0.249 ppm (seed 2),
+because every sample carried the error of the held phase and the integral
+path turned it into a frequency step. The cases sts_gear, ninth_block and
+level_load check the set and gear of every STS block, that a block right
+after the eighth stays out of the reference sum, and the level loads at the
+held phase and at the end of a frame.
 
 The unit case target_offset (ideal phase reference, coarse word 0.8 ppm
 off, soft values at 23 dB, 24 frames per seed) misses the 0.2 ppm target
