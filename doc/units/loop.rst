@@ -454,8 +454,8 @@ A restart or a coarse load in the same cycle has priority over the level
 load, and the level load over an update in the same cycle, which is dropped.
 A level load sends no phase step, leaves the smoothing as it is and is not
 reported as a saturation. The first load starts the STS from the smoothed
-estimate rather than from the raw end of the preamble, which is up to a few
-tenths of a ppm further off at short symbols. The second gives a frame
+estimate rather than from the raw end of the preamble, which at short
+symbols still moves from one symbol to the next. The second gives a frame
 without STS phase samples the smoothed estimate as its integrator.
 
 An update of set 3, 4 or 5 (cycle ``a + 15``) sets the flag STS_RESULT from
@@ -476,11 +476,12 @@ offset is ``C`` in cycle ``e + 32``, so it is:
      - the integrator as it stands
 
 The first row covers every STS whose reference sum was coherent, however
-short. The gain schedule of sets 3 to 5 weighs the blocks as a
-least-squares fit with the preamble estimate as its prior would, so the
-integrator at the end of the STS is already the fitted offset and is taken
-as it stands. Averaging its last values would only add the lag of the
-average.
+short. From block 64 the gain schedule of sets 4 and 5 weighs the blocks
+much as a least-squares fit would, so the integrator at the end of the STS
+is already the fitted offset and is taken as it stands. Averaging its last
+values would only add the lag of the average. An STS of fewer than 64
+phase samples moves only the phase, so its frame reports the smoothed
+preamble estimate that was loaded at the held phase.
 
 The second row is the fallback. A frame whose reference sum was not coherent
 has no STS phase samples, so the frame reports the smoothed preamble
