@@ -372,6 +372,32 @@ LoopConfig tracking_config() {
   return c;
 }
 
+// Double exponential smoothing of the integrator after the updates of set 2,
+// in double arithmetic
+struct Smoother {
+  double first = 0;
+  double second = 0;
+  int steps = 0;
+  void add(double value) {
+    if (steps++ == 0) {
+      first = second = value;
+      return;
+    }
+    first += (value - first) / 16.0;
+    second += (first - second) / 16.0;
+  }
+  double level() const { return 2.0 * first - second; }
+};
+
+// Clock offset in 2^-16 ppm of an integrator in 2^-16 NCO unit
+double offset_of(double integrator, uint32_t recip) { return integrator / 256.0 * double(recip) / 536870912.0; }
+
+int floor_log2(int value) {
+  int bits = 0;
+  while (value >= 2 << bits) ++bits;
+  return value < 1 ? 0 : bits;
+}
+
 // CASES
 
 bool case_registers(uint64_t seed) {
@@ -385,7 +411,7 @@ bool case_registers(uint64_t seed) {
                           {kLoopGain0 + 4, 0x00000E02u, 0x3F3Fu},  {kLoopGain0 + 8, 0x00001104u, 0x3F3Fu},
                           {kLoopGainSts, 0x00001103u, 0x3F3Fu},    {kLoopStep, 0x00200010u, 0x3FFF3FFFu},
                           {kLoopRecip, 0x3D090000u, 0xFFFFFFFFu},  {kLoopGainSts1, 0x00001305u, 0x3F3Fu},
-                          {kLoopGainSts2, 0x00001808u, 0x3F3Fu},   {kLoopStsStep, 0x01000020u, 0x3FFF3FFFu}};
+                          {kLoopGainSts2, 0x00001808u, 0x3F3Fu},   {kLoopStsStep, 0x02000040u, 0x3FFF3FFFu}};
   bool good = true;
   for (const Field& field : fields)
     if (b.read(field.offset) != field.reset) {
@@ -876,18 +902,24 @@ bool case_sts_weak_tap(uint64_t seed) {
 }
 
 // STS blocks take gain sets 3, 4 and 5 by the count of STS phase samples
-// before them. Blocks of the reference sum, blocks offered in a gap and
-// blocks offered while the detector is busy do not count. The first update
-// of set 5 raises STS_RESULT, a coarse load clears it, and a detection
-// clears the count. The integral path is off, so the proportional step
-// shows the set.
+// before them, and set 4 adds its gear. Blocks of the reference sum, blocks
+// offered in a gap and blocks offered while the detector is busy do not
+// count. The first STS update raises STS_RESULT, a coarse load clears it,
+// and a detection clears the count. The integral path is off, so the
+// proportional step shows the set and the gear.
 bool case_sts_gain_steps(uint64_t seed) {
   Bench b(seed, "sts_gain_steps");
   LoopConfig c = tracking_config();
-  c.kp = {1, 2, 4, 2, 4, 6};
+  c.kp = {1, 2, 4, 2, 3, 9};
   c.ki = {40, 40, 40, 40, 40, 40};
-  c.sts_step1 = 5;
-  c.sts_step2 = 9;
+  c.sts_step1 = 3;
+  c.sts_step2 = 12;
+  auto set_of = [&](int count) { return count < c.sts_step1 ? 3 : count < c.sts_step2 ? 4 : 5; };
+  auto kp_of = [&](int count) {
+    const int set = set_of(count);
+    const int gear = set == 4 ? floor_log2(count) - floor_log2(c.sts_step1) : 0;
+    return std::min(c.kp[size_t(set)] + gear, 24);
+  };
   b.configure(c);
   bool good = true;
   auto block = [&](double turn, bool active) {
@@ -925,13 +957,12 @@ bool case_sts_gain_steps(uint64_t seed) {
       block(turn, offers[n] != kGap);
       if (offers[n] == kBusy) {
         // a taken block, then one 5 cycles later while the detector is busy
-        const int set = 3 + (taken >= c.sts_step1) + (taken >= c.sts_step2);
         ++taken;
-        raised |= set == 5;
+        raised = true;
         b.run(5);
         block(turn, true);
       }
-      const int set = 3 + (taken >= c.sts_step1) + (taken >= c.sts_step2);
+      const int set = set_of(taken);
       int64_t step = 0;
       for (int k = 0; k < 40; ++k) {
         if (b.dut().phase_step != 0) step = sext(b.dut().phase_step, 24);
@@ -945,9 +976,9 @@ bool case_sts_gain_steps(uint64_t seed) {
         continue;
       }
       const int error = int(int16_t(uint16_t(loop_cordic(b.in.sts_re, b.in.sts_im) - loop_cordic(ref_re, ref_im))));
-      const int64_t want = loop_round_shift(int64_t(error) * 256, c.kp[size_t(set)]);
+      const int64_t want = loop_round_shift(int64_t(error) * 256, kp_of(taken));
       ++taken;
-      raised |= set == 5;
+      raised = true;
       const uint32_t status = b.read(kLoopStatus);
       if (step != want || ((status >> 4) & 7) != uint32_t(set) || bool(status & 0x80) != raised) {
         std::fprintf(stderr,
@@ -971,11 +1002,13 @@ bool case_sts_gain_steps(uint64_t seed) {
   return report("sts_gain_steps", good && b.good());
 }
 
-// The frame's clock offset after a noisy preamble and an STS. Without an
-// update of set 5 (reference sum not coherent, or fewer than STEP2 STS phase
-// samples) it is the smoothed preamble estimate, the double smoothing of the
-// clock offsets after the updates of set 2 in double arithmetic. Otherwise
-// it is the clock offset at the end of the STS.
+// The frame's clock offset after a noisy preamble and an STS. The coherent
+// reference sum loads the smoothed preamble estimate into the integrator
+// when the channel phase becomes held, and every STS with phase samples
+// reports the loop at the end of the STS, however short. Without coherent
+// STS samples the frame-end level load makes the result the smoothed
+// preamble estimate. The smoothing is redone in double arithmetic over the
+// integrator after each update of set 2.
 bool case_sts_fallback(uint64_t seed) {
   Bench b(seed, "sts_fallback");
   std::normal_distribution<double> gauss(0.0, 1.0);
@@ -986,13 +1019,10 @@ bool case_sts_fallback(uint64_t seed) {
     const char* what;
     bool coherent;
     int blocks;  // after the reference sum
-    bool sts_result;
   };
-  const Trial trials[] = {{"incoherent", false, 300, false},
-                          {"short", true, 20, false},
-                          {"middle", true, 120, false},
-                          {"long", true, 300, true}};
-  double worst = 0;
+  const Trial trials[] = {{"incoherent", false, 300}, {"short", true, 20}, {"middle", true, 120}, {"long", true, 600}};
+  double worst_fallback = 0;
+  double worst_load = 0;
   for (const Trial& trial : trials)
     for (double ppm : {23.0, -7.5}) {
       b.restart();
@@ -1002,26 +1032,19 @@ bool case_sts_fallback(uint64_t seed) {
       Plant plant;
       plant.freq = truth;
       plant.noise = kSoftNoise;
-      double smooth1 = 0;
-      double smooth2 = 0;
-      int averaged = 0;
+      Smoother smoother;
       for (int sym = 13; sym < 72; ++sym) {
         run_closed(b, plant, sym, 1, 127, &gauss);
-        if (sym < c.step2) continue;
-        const double offset = double(b.model().clock_offset());
-        if (averaged++ == 0) {
-          smooth1 = smooth2 = offset;
-        } else {
-          smooth1 += (offset - smooth1) / 16.0;
-          smooth2 += (smooth1 - smooth2) / 16.0;
-        }
+        if (sym >= c.step2) smoother.add(double(sext(b.dut().integrator, 40)));
       }
-      const double preamble_end = double(b.model().clock_offset());
+      const double preamble_end = double(sext(b.dut().clock_offset, 32));
 
       b.in.state = kRxSts;
       b.in.sts_active = true;
       const double channel = std::uniform_real_distribution<double>(-0.5, 0.5)(b.rng());
+      double loaded = 0;
       for (int block = 0; block < LoopModel::kRefBlocks + trial.blocks; ++block) {
+        if (block == LoopModel::kRefBlocks) loaded = double(sext(b.dut().integrator, 40));
         const double turn = trial.coherent ? channel + plant.phase : channel + 0.5 * (block % 2);
         std::complex<double> value = std::polar(4e5, 2 * M_PI * turn);
         value += 4e5 * 0.05 * std::complex<double>(gauss(b.rng()), gauss(b.rng()));
@@ -1034,36 +1057,49 @@ bool case_sts_fallback(uint64_t seed) {
         }
       }
       b.in.sts_active = false;
+      const double sts_end = double(sext(b.dut().clock_offset, 32));
       b.end_frame();
       const double raw = double(b.model().clock_offset());
       const double result = double(sext(b.read(kClockOffset), 32));
       const uint32_t status = b.read(kLoopStatus);
-      const double smoothed = 2.0 * smooth1 - smooth2;
-      const double expected = trial.sts_result ? raw : smoothed;
-      const double difference = std::fabs(result - expected);
-      if (!trial.sts_result) worst = std::max(worst, difference);
+      const double smoothed = offset_of(smoother.level(), c.recip);
       std::printf("sts_fallback: %s STS at %+.1f ppm: CLOCK_OFFSET %+.4f ppm, smoothed preamble %+.4f ppm, preamble "
                   "end %+.4f ppm, end of STS %+.4f ppm\n",
-                  trial.what, ppm, result / 65536.0, smoothed / 65536.0, preamble_end / 65536.0, raw / 65536.0);
-      if ((trial.sts_result ? difference != 0 : difference > 2.0) || bool(status & 4) != trial.coherent ||
-          bool(status & 0x80) != trial.sts_result) {
-        std::fprintf(stderr, "sts_fallback: %s STS at %+.1f ppm: CLOCK_OFFSET %.0f against %.1f, LOOP_STATUS 0x%08x\n",
-                     trial.what, ppm, result, expected, status);
+                  trial.what, ppm, result / 65536.0 - ppm, smoothed / 65536.0 - ppm, preamble_end / 65536.0 - ppm,
+                  sts_end / 65536.0 - ppm);
+      bool right = bool(status & 4) == trial.coherent && bool(status & 0x80) == trial.coherent;
+      if (trial.coherent) {
+        // integrator loaded with the level when the channel phase was held
+        const double load_error = std::fabs(loaded - smoother.level());
+        worst_load = std::max(worst_load, load_error);
+        right = right && result == raw && load_error <= 64.0;
+      } else {
+        worst_fallback = std::max(worst_fallback, std::fabs(result - smoothed));
+        right = right && std::fabs(result - smoothed) <= 2.0;
+      }
+      if (!right) {
+        std::fprintf(stderr,
+                     "sts_fallback: %s STS at %+.1f ppm: CLOCK_OFFSET %.0f, end of STS %.0f, smoothed %.1f, integrator "
+                     "%.0f at the ninth block against a level of %.1f, LOOP_STATUS 0x%08x\n",
+                     trial.what, ppm, result, raw, smoothed, loaded, smoother.level(), status);
         good = false;
       }
     }
-  std::printf("sts_fallback: largest difference from the smoothed preamble estimate %.2f LSB\n", worst);
+  std::printf("sts_fallback: largest difference from the smoothed preamble estimate %.2f LSB, of the loaded "
+              "integrator from the level %.1f LSB\n",
+              worst_fallback, worst_load);
   return report("sts_fallback", good && b.good());
 }
 
-// The frame result against double smoothing in double arithmetic over the
-// clock offsets that follow the updates of gain set 2, and the raw clock
-// offset when no update of set 2 came
-bool case_offset_trend(uint64_t seed) {
-  Bench b(seed, "offset_trend");
+// The frame result of a frame without an STS against the double smoothing of
+// the integrator over the updates of gain set 2, and the raw clock offset
+// when no update of set 2 came. At N = 124 KI is lowered by two.
+bool case_offset_trend(uint64_t seed, int cycles_per_symbol, const std::string& name) {
+  Bench b(seed, name);
   std::normal_distribution<double> gauss(0.0, 1.0);
   LoopConfig c = tracking_config();
-  b.configure(c);
+  const int scale = int(std::lround(std::log2(508.0 / (4.0 * cycles_per_symbol))));
+  for (int set = 0; set < 3; ++set) c.ki[size_t(set)] -= scale;
   bool good = true;
   double worst = 0;
   for (double ppm : {35.0, -12.0, 0.4}) {
@@ -1077,34 +1113,211 @@ bool case_offset_trend(uint64_t seed) {
       Plant plant;
       plant.freq = truth;
       plant.noise = kSoftNoise;
-      double smooth1 = 0;
-      double smooth2 = 0;
-      int averaged = 0;
+      Smoother smoother;
       for (int sym = 13; sym < 72; ++sym) {
-        run_closed(b, plant, sym, 1, 127, &gauss);
-        if (sym < step2) continue;
-        const double offset = double(sext(b.dut().clock_offset, 32));
-        if (averaged++ == 0) {
-          smooth1 = smooth2 = offset;
-        } else {
-          smooth1 += (offset - smooth1) / 16.0;
-          smooth2 += (smooth1 - smooth2) / 16.0;
-        }
+        run_closed(b, plant, sym, 1, cycles_per_symbol, &gauss);
+        if (sym >= step2) smoother.add(double(sext(b.dut().integrator, 40)));
       }
       const double raw = double(sext(b.dut().clock_offset, 32));
       b.end_frame();
       const double result = double(sext(b.read(kClockOffset), 32));
-      const double expected = averaged ? 2.0 * smooth1 - smooth2 : raw;
+      const double expected = smoother.steps ? offset_of(smoother.level(), c.recip) : raw;
       worst = std::max(worst, std::fabs(result - expected));
-      if (std::fabs(result - expected) > 2.0) {
-        std::fprintf(stderr, "offset_trend: %+.1f ppm, STEP2 %d, CLOCK_OFFSET %.0f against %.1f\n", ppm, step2, result,
-                     expected);
+      if (std::fabs(result - expected) > 2.0 || (b.read(kLoopStatus) & 0x80)) {
+        std::fprintf(stderr, "%s: %+.1f ppm, STEP2 %d, CLOCK_OFFSET %.0f against %.1f\n", name.c_str(), ppm, step2,
+                     result, expected);
+        good = false;
+      }
+      if (smoother.steps)
+        std::printf("%s: %+.1f ppm, error %+.4f ppm, raw end of the preamble %+.4f ppm\n", name.c_str(), ppm,
+                    result / 65536.0 - ppm, raw / 65536.0 - ppm);
+    }
+  }
+  std::printf("%s: 6 frames, largest difference %.2f LSB\n", name.c_str(), worst);
+  return report(name, good && b.good());
+}
+
+// Set 4 narrows with every doubling of the STS block count b: KP4 + j and
+// KI4 + 2j with j = floor(log2 b) - floor(log2 STEP1), each limited to 24 and
+// 40 after the addition. The blocks keep one angle against the held channel
+// phase, so every update shows its shifts in the phase step and the
+// integrator step.
+bool case_sts_gear(uint64_t seed) {
+  Bench b(seed, "sts_gear");
+  bool good = true;
+  struct Trial {
+    int kp4, ki4, step1, step2;
+  };
+  for (const Trial& trial : {Trial{20, 18, 2, 40}, Trial{22, 36, 5, 40}, Trial{4, 14, 0, 30}}) {
+    LoopConfig c = tracking_config();
+    c.kp = {24, 24, 24, 10, trial.kp4, 6};
+    c.ki = {40, 40, 40, 30, trial.ki4, 20};
+    c.sts_step1 = trial.step1;
+    c.sts_step2 = trial.step2;
+    b.configure(c);
+    b.restart();
+    b.detect();
+    b.coarse(0);
+    b.run(50);
+    b.in.state = kRxSts;
+    b.in.sts_active = true;
+    auto block = [&](double turn) {
+      b.in.sts_re = int32_t(std::lround(3e5 * std::cos(2 * M_PI * turn)));
+      b.in.sts_im = int32_t(std::lround(3e5 * std::sin(2 * M_PI * turn)));
+      b.in.sts_valid = true;
+    };
+    const double channel = -0.3;
+    for (int n = 0; n < LoopModel::kRefBlocks; ++n) {
+      block(channel);
+      b.run(40);
+    }
+    block(channel);
+    const int reference = loop_cordic(b.in.sts_re, b.in.sts_im);
+    b.in.sts_valid = false;
+    for (int count = 0; count < trial.step2 + 3; ++count) {
+      block(channel + 1.0 / 128.0);
+      const int error = int(int16_t(uint16_t(loop_cordic(b.in.sts_re, b.in.sts_im) - reference)));
+      const int64_t before = sext(b.dut().integrator, 40);
+      int64_t step = 0;
+      for (int k = 0; k < 40; ++k) {
+        if (b.dut().phase_step != 0) step = sext(b.dut().phase_step, 24);
+        b.tick();
+      }
+      const int64_t moved = sext(b.dut().integrator, 40) - before;
+      const int set = count < trial.step1 ? 3 : count < trial.step2 ? 4 : 5;
+      const int gear = set == 4 ? floor_log2(count) - floor_log2(trial.step1) : 0;
+      const int kp = std::min(c.kp[size_t(set)] + gear, 24);
+      const int ki = std::min(c.ki[size_t(set)] + 2 * gear, 40);
+      const int64_t want_step = loop_round_shift(int64_t(error) * 256, kp);
+      const int64_t want_moved = loop_round_shift(int64_t(error) * (int64_t(1) << 24), ki);
+      if (step != want_step || moved != want_moved) {
+        std::fprintf(stderr,
+                     "sts_gear: STEP1 %d, block count %d (set %d, gear %d): phase step %lld, integrator step %lld, "
+                     "expected %lld and %lld\n",
+                     trial.step1, count, set, gear, (long long)step, (long long)moved, (long long)want_step,
+                     (long long)want_moved);
         good = false;
       }
     }
+    b.in.sts_active = false;
+    b.end_frame();
   }
-  std::printf("offset_trend: 6 frames, largest difference %.2f LSB\n", worst);
-  return report("offset_trend", good && b.good());
+  return report("sts_gear", good && b.good());
+}
+
+// The reference sum takes exactly eight blocks. A block offered in the cycle
+// after the eighth, also at the end of a run of blocks in consecutive
+// cycles, is not added, so the held channel phase is that of the eight. The
+// ninth block here would turn the mean by about 75 degrees.
+bool case_ninth_block(uint64_t seed) {
+  Bench b(seed, "ninth_block");
+  bool good = true;
+  for (int spacing : {40, 1, 2}) {
+    LoopConfig c = tracking_config();
+    c.kp = {24, 24, 24, 0, 0, 0};
+    c.ki = {40, 40, 40, 40, 40, 40};
+    b.configure(c);
+    b.restart();
+    b.detect();
+    b.coarse(0);
+    b.run(50);
+    b.in.state = kRxSts;
+    b.in.sts_active = true;
+    for (int n = 0; n < LoopModel::kRefBlocks + 1; ++n) {
+      const bool ninth = n == LoopModel::kRefBlocks;
+      b.in.sts_re = ninth ? 0 : 1000;
+      b.in.sts_im = ninth ? 30000 : 0;
+      b.in.sts_valid = true;
+      b.run(ninth ? 40 : n + 1 == LoopModel::kRefBlocks ? 1 : spacing);
+    }
+    const bool held = b.read(kLoopStatus) & 4;
+    b.in.sts_re = int32_t(std::lround(1000 * std::cos(2 * M_PI / 64)));
+    b.in.sts_im = int32_t(std::lround(1000 * std::sin(2 * M_PI / 64)));
+    b.in.sts_valid = true;
+    const int error = int(int16_t(uint16_t(loop_cordic(b.in.sts_re, b.in.sts_im) - loop_cordic(1000, 0))));
+    int64_t step = 0;
+    for (int k = 0; k < 40; ++k) {
+      if (b.dut().phase_step != 0) step = sext(b.dut().phase_step, 24);
+      b.tick();
+    }
+    if (!held || step != int64_t(error) * 256) {
+      std::fprintf(stderr, "ninth_block: blocks %d cycles apart: phase %s, step %lld against %lld\n", spacing,
+                   held ? "held" : "not held", (long long)step, (long long)error * 256);
+      good = false;
+    }
+    b.in.sts_active = false;
+    b.end_frame();
+  }
+  return report("ninth_block", good && b.good());
+}
+
+// The frame-end level load in cycle e + 26 of a frame without STS phase
+// samples. An update due in the same cycle is dropped with its phase step
+// and does not count, and a coarse load or a restart in that cycle wins.
+bool case_level_load(uint64_t seed) {
+  Bench b(seed, "level_load");
+  std::normal_distribution<double> gauss(0.0, 1.0);
+  LoopConfig c = tracking_config();
+  b.configure(c);
+  bool good = true;
+  enum Kind { kPlain, kUpdate, kCoarse, kRestart };
+  const char* names[] = {"alone", "with an update", "with a coarse load", "with a restart"};
+  for (int kind = kPlain; kind <= kRestart; ++kind) {
+    b.restart();
+    b.detect();
+    const double truth = nco_units(-31.0, 7.9872e9);
+    b.coarse(int32_t(std::lround(truth + nco_units(0.5, 7.9872e9))));
+    Plant plant;
+    plant.freq = truth;
+    plant.noise = kSoftNoise;
+    Smoother smoother;
+    for (int sym = 13; sym < 72; ++sym) {
+      run_closed(b, plant, sym, 1, 127, &gauss);
+      if (sym >= c.step2) smoother.add(double(sext(b.dut().integrator, 40)));
+    }
+    const uint32_t updates = b.read(kLoopStatus) >> 16;
+    b.in.state = kRxSfd;
+    b.tick();
+    b.in.state = kRxIdle;
+    bool stepped = false;
+    for (int k = 0; k <= 26; ++k) {
+      if (kind == kUpdate && k == 11) {
+        b.in.soft_re = 0;
+        b.in.soft_im = 800000;
+        b.in.dec_valid = true;
+        b.in.dec_sym = 80;
+        b.in.dec = 1;
+      }
+      if (kind == kCoarse && k == 26) {
+        b.in.coarse_load = true;
+        b.in.coarse_freq = 1234;
+      }
+      if (kind == kRestart && k == 26) b.in.restart = true;
+      b.tick();
+      stepped |= b.dut().phase_step != 0;
+    }
+    const double integrator = double(sext(b.dut().integrator, 40));
+    b.run(10);
+    const uint32_t status = b.read(kLoopStatus);
+    const double result = double(sext(b.read(kClockOffset), 32));
+    bool right = !stepped;
+    if (kind == kPlain || kind == kUpdate) {
+      right = right && std::fabs(integrator - smoother.level()) <= 64.0 &&
+              std::fabs(result - offset_of(smoother.level(), c.recip)) <= 2.0 && (status >> 16) == updates;
+    } else if (kind == kCoarse) {
+      right = right && integrator == 1234.0 * 65536.0 && result == std::floor(offset_of(1234.0 * 65536.0, c.recip) + 0.5);
+    } else {
+      right = right && integrator == 0.0;
+    }
+    if (!right) {
+      std::fprintf(stderr,
+                   "level_load: %s: integrator %.0f against a level of %.1f, CLOCK_OFFSET %.0f, %u updates after %u, "
+                   "phase step %s\n",
+                   names[kind], integrator, smoother.level(), result, status >> 16, updates, stepped ? "seen" : "none");
+      good = false;
+    }
+  }
+  return report("level_load", good && b.good());
 }
 
 // Random stimulus against the model, bit for bit
@@ -1128,7 +1341,7 @@ bool case_random(uint64_t seed, int frames) {
     c.step1 = pick(0, 40);
     c.step2 = pick(c.step1, 80);
     c.sts_step1 = chance(0.1) ? pick(0, 16383) : pick(0, 30);
-    c.sts_step2 = chance(0.1) ? pick(0, 16383) : pick(c.sts_step1, 60);
+    c.sts_step2 = chance(0.1) ? pick(0, 16383) : chance(0.1) ? pick(0, 30) : pick(std::min(c.sts_step1, 60), 60);
     c.recip = chance(0.1) ? uint32_t(rng()) : recip_for(std::uniform_real_distribution<double>(3.4e9, 8.1e9)(rng));
     b.configure(c);
     b.set_drift_reg(pick(-3000, 3000));
@@ -1162,9 +1375,9 @@ bool case_random(uint64_t seed, int frames) {
           b.in.sts_re = int32_t(std::lround(4e5 * std::cos(2 * M_PI * turn)));
           b.in.sts_im = int32_t(std::lround(4e5 * std::sin(2 * M_PI * turn)));
           b.in.sts_valid = true;
-          // Blocks come at least 32 cycles apart, and a block in the cycle
-          // after another would add a ninth block to the reference sum.
-          b.run(chance(0.05) ? pick(2, 14) : pick(14, 64));
+          // Blocks come at least 32 cycles apart in a frame, closer ones
+          // test the reference sum and the busy detector.
+          b.run(chance(0.05) ? pick(1, 14) : pick(14, 64));
         }
         b.in.sts_active = false;
         for (int block = 0; block < pick(0, 5); ++block) {
@@ -1203,12 +1416,16 @@ int main(int argc, char** argv) {
   case_sts_coherence(seed);
   case_sts_gain_steps(seed);
   case_sts_fallback(seed);
+  case_sts_gear(seed);
+  case_ninth_block(seed);
+  case_level_load(seed);
   case_hold_no_sample(seed);
   case_saturation(seed);
   case_offset_scaling(seed);
   case_drift_source(seed);
   case_target_offset(seed);
-  case_offset_trend(seed);
+  case_offset_trend(seed, 127, "offset_trend");
+  case_offset_trend(seed, 31, "offset_trend_124");
   case_random(seed * 100 + 1, 40);
   case_random(seed * 100 + 2, 40);
   return 0;

@@ -17,6 +17,16 @@ int wrap16(int value) { return int(int16_t(uint16_t(unsigned(value) & 0xFFFFu)))
 int64_t ref_abs(int64_t value) { return value < 0 ? -value : value; }
 int64_t ref_magnitude(int64_t a, int64_t b) { return a > b ? a + (b >> 1) : b + (a >> 1); }
 
+// floor(log2(x)) of the gear of set 4, 0 for 0
+int gear_log2(int value) {
+  int bits = 0;
+  while (value > 1) {
+    value >>= 1;
+    ++bits;
+  }
+  return bits;
+}
+
 int64_t sign_extend(int64_t value, int bits) {
   const uint64_t mask = (uint64_t(1) << bits) - 1;
   const uint64_t sign = uint64_t(1) << (bits - 1);
@@ -99,12 +109,13 @@ void LoopModel::reset() {
   frame_sat_ = false;
   offset_clamped_prev_ = false;
   history_.assign(kOffsetCycles + kDriftCycles, Product{0, config_.recip});
-  trend_delay_ = 0;
-  smooth_first_ = true;
-  smooth_step_ = false;
-  smooth_seed_ = false;
+  smooth1_step_ = false;
+  smooth2_step_ = false;
   level_step_ = false;
-  trend_valid_ = false;
+  smooth_first_ = true;
+  smooth_seed_ = false;
+  level_valid_ = false;
+  level_loaded_ = false;
   smooth1_ = 0;
   smooth2_ = 0;
   level_ = 0;
@@ -152,7 +163,7 @@ void LoopModel::step(const LoopInputs& in) {
   dropped_ = (take_pre || take_sts) && busy_ != 0 && !kill;
 
   // SAMPLES IN FLIGHT
-  bool update = false;
+  bool update_due = false;
   bool capture = false;
   int capture_angle = 0;
   Sample done;
@@ -163,20 +174,29 @@ void LoopModel::step(const LoopInputs& in) {
     } else if (s.age == kCordicCycles) {
       s.error = s.sts ? wrap16(s.angle - held_phase_) : wrap16(s.angle + (s.negate ? 32768 : 0));
     } else if (s.age == kCordicCycles + 1) {
-      const int ki = std::min(config_.ki[size_t(s.set)], 40);
-      const int kp = std::min(config_.kp[size_t(s.set)], 24);
+      const int ki = std::min(config_.ki[size_t(s.set)] + 2 * s.gear, 40);
+      const int kp = std::min(config_.kp[size_t(s.set)] + s.gear, 24);
       s.int_step = loop_round_shift(int64_t(s.error) * (int64_t(1) << 24), ki);
       s.prop_step = int32_t(loop_round_shift(int64_t(s.error) * 256, kp));
     } else if (s.age == kCordicCycles + 2) {
-      update = !in.coarse_load;
+      update_due = true;
       done = s;
     }
   }
   if (kill) {
     samples_.clear();
     capture = false;
-    update = false;
+    update_due = false;
   }
+
+  // LEVEL LOAD
+  // A restart or coarse load wins over the level load, which wins over an
+  // update in the same cycle.
+  const bool capture_load = capture && ref_coherent_;
+  const bool end_load = drain_ == kLevelLoadDrain && !sts_result_;
+  const bool level_load = level_valid_ && (capture_load || end_load) && !in.restart && !in.coarse_load;
+  const bool update = update_due && !in.coarse_load && !level_load;
+  level_loaded_ = level_load;
   samples_.erase(std::remove_if(samples_.begin(), samples_.end(),
                                 [](const Sample& s) { return s.age >= kCordicCycles + 2 || (s.capture && s.age >= kCordicCycles); }),
                  samples_.end());
@@ -187,8 +207,11 @@ void LoopModel::step(const LoopInputs& in) {
     s.sts = !take_pre;
     s.negate = take_pre && in.dec < 0;
     s.capture = !take_pre && take_ref;
-    const int sts_set = kFirstStsSet + (sts_blocks_ >= config_.sts_step1) + (sts_blocks_ >= config_.sts_step2);
+    const int sts_set = sts_blocks_ < config_.sts_step1   ? kFirstStsSet
+                        : sts_blocks_ < config_.sts_step2 ? kFirstStsSet + 1
+                                                          : kFirstStsSet + 2;
     s.set = take_pre ? (in.dec_sym < config_.step1 ? 0 : in.dec_sym < config_.step2 ? 1 : 2) : sts_set;
+    if (s.set == kFirstStsSet + 1) s.gear = gear_log2(sts_blocks_) - gear_log2(config_.sts_step1);
     s.angle = take_pre   ? loop_cordic(in.soft_re, in.soft_im)
               : take_ref ? loop_cordic(int32_t(ref_re_ >> 3), int32_t(ref_im_ >> 3))
                          : loop_cordic(in.sts_re, in.sts_im);
@@ -210,12 +233,12 @@ void LoopModel::step(const LoopInputs& in) {
   int64_t next = integrator_;
   if (in.restart) next = 0;
   else if (in.coarse_load) next = int64_t(sign_extend(in.coarse_freq, 24)) * 65536;
+  else if (level_load) next = std::clamp(level_, kIntMin, kIntMax);
   else if (update) next = std::clamp(sum, kIntMin, kIntMax);
 
   phase_step_ = update ? done.prop_step : 0;
-  const bool sts_result = sts_result_;
   if (in.restart || in.coarse_load) sts_result_ = false;
-  else if (update && done.set == kFirstStsSet + 2) sts_result_ = true;
+  else if (update && done.set >= kFirstStsSet) sts_result_ = true;
   loop_sat_ = int_sat || (clamped_now && !offset_clamped_prev_);
   offset_clamped_prev_ = clamped_now;
   if (in.restart) frame_sat_ = false;
@@ -251,7 +274,8 @@ void LoopModel::step(const LoopInputs& in) {
     ref_im_ = 0;
     ref_mag_ = 0;
   } else {
-    ref_add_ = sts_offer && !held_before && ref_count_ != kRefBlocks;
+    // A block in the cycle after the eighth is not a ninth.
+    ref_add_ = sts_offer && !held_before && ref_count_ + int(add) < kRefBlocks;
     if (add) {
       ++ref_count_;
       ref_re_ += block_re_;
@@ -267,42 +291,33 @@ void LoopModel::step(const LoopInputs& in) {
     block_abs_im_ = ref_abs(block_im_);
   }
 
-  // OFFSET SMOOTHING
-  constexpr int kOffsetDelay = kOffsetCycles + 1;  // update to new clock offset
-  const int64_t level_max = int64_t(INT32_MAX) * (int64_t(1) << kSmoothFrac);
-  const int64_t level_min = int64_t(INT32_MIN) * (int64_t(1) << kSmoothFrac);
-  const int32_t offset_trend = level_ > level_max   ? INT32_MAX
-                               : level_ < level_min ? INT32_MIN
-                                                    : int32_t(level_ >> kSmoothFrac);
-  const bool fresh = (trend_delay_ >> (kOffsetDelay - 1)) & 1u;
-  const int64_t scaled = int64_t(offset_now) * (int64_t(1) << kSmoothFrac);
+  // INTEGRATOR SMOOTHING
   const int64_t smooth1 = smooth1_;
   const int64_t smooth2 = smooth2_;
-  if (level_step_) level_ = 2 * smooth1 - smooth2 + (int64_t(1) << (kSmoothFrac - 1));
-  if (smooth_step_) smooth2_ = smooth_seed_ ? smooth1 : smooth2 + ((smooth1 - smooth2) >> kSmoothShift);
-  if (fresh) smooth1_ = smooth_first_ ? scaled : smooth1 + ((scaled - smooth1) >> kSmoothShift);
-  const bool trend_valid = trend_valid_;
+  if (level_step_) level_ = 2 * smooth1 - smooth2;
+  if (smooth2_step_) smooth2_ = smooth_seed_ ? smooth1 : smooth2 + ((smooth1 - smooth2) >> kSmoothShift);
+  if (smooth1_step_) smooth1_ = smooth_first_ ? integrator_ : smooth1 + ((integrator_ - smooth1) >> kSmoothShift);
   if (in.restart || in.coarse_load) {
-    trend_delay_ = 0;
-    smooth_first_ = true;
-    smooth_step_ = false;
-    smooth_seed_ = false;
+    smooth1_step_ = false;
+    smooth2_step_ = false;
     level_step_ = false;
-    trend_valid_ = false;
+    smooth_first_ = true;
+    smooth_seed_ = false;
+    level_valid_ = false;
   } else {
-    if (level_step_) trend_valid_ = true;
-    level_step_ = smooth_step_;
-    smooth_seed_ = fresh && smooth_first_;
-    smooth_step_ = fresh;
-    if (fresh) smooth_first_ = false;
-    trend_delay_ = ((trend_delay_ << 1) | unsigned(update && done.set == 2)) & ((1u << kOffsetDelay) - 1);
+    if (level_step_) level_valid_ = true;
+    level_step_ = smooth2_step_;
+    smooth_seed_ = smooth1_step_ && smooth_first_;
+    smooth2_step_ = smooth1_step_;
+    if (smooth1_step_) smooth_first_ = false;
+    smooth1_step_ = update && done.set == 2;
   }
 
   // FRAME RESULT
   const bool receiving = in.state == kRxSfd || in.state == kRxSts;
   if (!in.restart && drain_ == 1) {
     result_valid_ = true;
-    offset_result_ = sts_result ? offset_now : trend_valid ? offset_trend : offset_now;
+    offset_result_ = offset_now;
     freq_result_ = freq_now;
   }
   if (in.restart) drain_ = 0;

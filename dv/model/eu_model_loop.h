@@ -16,8 +16,8 @@ struct LoopConfig {
   std::array<int, 6> ki = {11, 14, 17, 17, 19, 24};
   int step1 = 16;
   int step2 = 32;
-  int sts_step1 = 32;  // LOOP_STS_STEP, in STS phase samples
-  int sts_step2 = 256;
+  int sts_step1 = 64;  // LOOP_STS_STEP, in STS phase samples
+  int sts_step2 = 512;
   uint32_t recip = 0x3D090000u;  // u11.21
   int32_t drift = 0;  // DRIFT register
 };
@@ -63,7 +63,7 @@ class LoopModel {
   static constexpr int kDriftCycles = 4;  // clock offset to drift word
   static constexpr int kDrainCycles = 32;
   static constexpr int kSmoothShift = 4;
-  static constexpr int kSmoothFrac = 8;
+  static constexpr int kLevelLoadDrain = 7;  // frame-end level load in cycle e + 26
   static constexpr int kRefBlocks = 8;
   static constexpr int kBlockCountMax = 16383;
   static constexpr int64_t kIntMax = (int64_t(1) << 39) - 1;
@@ -87,6 +87,9 @@ class LoopModel {
   bool sts_result() const { return sts_result_; }
   uint32_t status() const;
   bool sample_dropped() const { return dropped_; }
+  bool level_valid() const { return level_valid_; }
+  int64_t level() const { return level_; }
+  bool level_loaded() const { return level_loaded_; }
 
   // Advance over one clock edge with the inputs of the cycle before it
   void step(const LoopInputs& in);
@@ -98,6 +101,7 @@ class LoopModel {
     bool negate = false;
     bool capture = false;
     int set = 0;
+    int gear = 0;  // added to the shifts of set 4
     int angle = 0;
     int error = 0;
     int64_t int_step = 0;
@@ -141,13 +145,14 @@ class LoopModel {
   int32_t offset_at(int cycles_ago, bool* clamped) const;
   int sts_blocks_ = 0;  // STS phase samples since the last detection or restart
   bool sts_result_ = false;
-  // Double exponential smoothing of the clock offset for the frame result
-  unsigned trend_delay_ = 0;  // bit n: an update of set 2, n + 1 cycles ago
-  bool smooth_first_ = true;
-  bool smooth_step_ = false;
-  bool smooth_seed_ = false;
+  // Double exponential smoothing of the integrator over the updates of set 2
+  bool smooth1_step_ = false;
+  bool smooth2_step_ = false;
   bool level_step_ = false;
-  bool trend_valid_ = false;
+  bool smooth_first_ = true;
+  bool smooth_seed_ = false;
+  bool level_valid_ = false;
+  bool level_loaded_ = false;  // level load at the last edge
   int64_t smooth1_ = 0;
   int64_t smooth2_ = 0;
   int64_t level_ = 0;
