@@ -122,10 +122,17 @@ void RoundRun::setup() {
       tw.write(address, (gain & ~EU_LOOP_GAIN_KI_MASK) | uint32_t(ki) << EU_LOOP_GAIN_KI_SHIFT);
     }
     tw.write(EU_REG_LOOP_RECIP, kLoopRecip8GHz);
-    if (plan_.loop)
-      tw.write(EU_REG_LOOP_CFG, EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK |
-                                    (plan_.sts_phase ? EU_LOOP_CFG_STS_ENABLE : 0u) |
-                                    (EU_REG_LOOP_CFG_RESET & EU_LOOP_CFG_STS_COHERENCE_MASK));
+    if (plan_.loop) {
+      const uint32_t loop_cfg = EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK |
+                                (plan_.sts_phase ? EU_LOOP_CFG_STS_ENABLE : 0u) |
+                                (EU_REG_LOOP_CFG_RESET & EU_LOOP_CFG_STS_COHERENCE_MASK);
+      tw.write(EU_REG_LOOP_CFG, loop_cfg);
+
+      // STS phase samples only behind the coherence rule
+      if (plan_.sts_phase && !(loop_cfg & EU_LOOP_CFG_STS_COHERENCE_MASK))
+        tw.fail("LOOP_CFG 0x%08x takes STS phase samples without the coherence rule", loop_cfg);
+      tw.expect(EU_REG_LOOP_CFG, loop_cfg, 0xFFFFFFFFu, "LOOP_CFG with the STS coherence rule");
+    }
 
     // STS
     const StsLayout& sts = layout.sts;
@@ -197,8 +204,12 @@ FrameReport RoundRun::read_frame(int index, bool received) {
   frame.pre_fp = tw.read(EU_REG_PRE_FP);
   frame.pre_fp_power = tw.read(EU_REG_PRE_FP_POWER);
   frame.pre_noise = tw.read(EU_REG_PRE_NOISE);
-  frame.offset_valid = tw.read(EU_REG_LOOP_STATUS) & EU_LOOP_STATUS_VALID;
+  const uint32_t status = tw.read(EU_REG_LOOP_STATUS);
+  frame.offset_valid = status & EU_LOOP_STATUS_VALID;
   frame.clock_offset = int32_t(tw.read(EU_REG_CLOCK_OFFSET));
+  ++offset_frames_;
+  sts_phase_frames_ += (status & EU_LOOP_STATUS_STS_PHASE) != 0;
+  sts_result_frames_ += (status & EU_LOOP_STATUS_STS_RESULT) != 0;
   return frame;
 }
 
@@ -789,6 +800,9 @@ RoundOutcome RoundRun::run(const std::string& name) {
                outcome.ds_error.size(), outcome.ds_error.empty() ? 0.0 : std::sqrt(ds / outcome.ds_error.size()),
                outcome.ds_error.empty() ? 0.0 : std::sqrt(ds / outcome.ds_error.size()) * kPicoPerUnit,
                outcome.ss_error.size());
+  if (plan_.loop)
+    std::printf("%s: %d frames received, STS channel phase held in %d, clock offset from the end of the STS in %d\n",
+                name.c_str(), offset_frames_, sts_phase_frames_, sts_result_frames_);
   double worst = 0;
   for (double error : outcome.offset_tof_error) worst = std::max(worst, std::fabs(error));
   if (!outcome.offset_tof_error.empty())

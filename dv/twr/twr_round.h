@@ -161,6 +161,9 @@ class RoundRun {
   CounterBlock counter_{};
   Random random_;
   uint64_t blocks_ = 0;
+  int offset_frames_ = 0;      // received frames, with LOOP_STATUS read
+  int sts_phase_frames_ = 0;   // STS_PHASE set
+  int sts_result_frames_ = 0;  // STS_RESULT set
   std::array<uint32_t, 4> odd_bits_{};  // below a cycle in RESP_OFFSET, SLOT_SPACING, FINAL_OFFSET, ROUND_TIME
 };
 
