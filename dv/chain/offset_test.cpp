@@ -91,10 +91,13 @@ LinkSetup link_setup(uint64_t seed, const Draw& draw, const TxFrameConfig& frame
   return setup;
 }
 
+double offset_bound_ppm(const ChannelConfig& channel, const Trits& chips, size_t first, size_t last);
+
 struct OffsetResult {
   bool done = false;
   bool read = false;  // CLOCK_OFFSET read with LOOP_STATUS VALID set
   double offset_ppm = 0;
+  double bound_ppm = 0;  // phase-noise bound of the preamble and SFD
   double ts_error = 0;  // units
   double pnr_db = 0;
   double peak_power = 0;
@@ -111,6 +114,7 @@ OffsetResult run_frame(uint64_t seed, const Draw& draw, const std::string& name)
     result.why = why;
     return result;
   }
+  result.bound_ppm = offset_bound_ppm(setup.channel, burst->chips, 0, burst->chips.size());
   LinkReceiver rx(seed, setup, name);
   rx.start(frame);
   const LinkOutcome outcome = rx.run(*burst);
@@ -174,18 +178,26 @@ bool case_offset_sweep(uint64_t seed, int random_frames, const std::string& name
   }
   Tally tally;
   std::map<std::string, Tally> by_pair;
+  std::map<std::string, Tally> bound_by_pair;
   int within = 0;
   int failed = 0;
   for (size_t n = 0; n < draws.size(); ++n) {
     Tally single;
-    failed += !check_offset(run_frame(seed * 1000 + n, draws[n], name), draws[n], name, &single, &within);
+    const OffsetResult result = run_frame(seed * 1000 + n, draws[n], name);
+    failed += !check_offset(result, draws[n], name, &single, &within);
     if (single.count == 0) continue;
     tally.add(single.sum);
     by_pair[pair_name(draws[n].pair)].add(single.sum);
+    bound_by_pair[pair_name(draws[n].pair)].add(result.bound_ppm);
   }
-  for (const auto& [pair, errors] : by_pair)
-    std::printf("%s: (%s) %d frames, worst error %+.4f ppm, RMS %.4f ppm\n", name.c_str(), pair.c_str(), errors.count,
-                errors.worst, errors.rms());
+  // Every frame reports the smoothed preamble estimate, so the ratio is that
+  // of the preamble estimator.
+  for (const auto& [pair, errors] : by_pair) {
+    const double bound = bound_by_pair[pair].rms();
+    std::printf("%s: (%s) %d frames, worst error %+.4f ppm, RMS %.4f ppm, bound RMS %.4f ppm, ratio %.2f\n",
+                name.c_str(), pair.c_str(), errors.count, errors.worst, errors.rms(), bound,
+                bound > 0 ? errors.rms() / bound : 0.0);
+  }
   std::printf("%s: %zu frames, %d within 0.2 ppm, %d measured, worst error %+.4f ppm, RMS %.4f ppm, "
               "mean %+.4f ppm\n",
               name.c_str(), draws.size(), within, tally.count, tally.worst, tally.rms(), tally.mean());
@@ -617,28 +629,50 @@ bool case_incoherent_sts(uint64_t seed, const Pair& pair, double ppm, double car
 struct FrameLine {
   std::string pair, layout_class;
   double error = 0, bound = 0, preamble_bound = 0;
+  uint32_t status = 0;  // LOOP_STATUS
   bool done = false;
+  std::string text;
+  // Without STS_RESULT the frame reports the smoothed preamble estimate.
+  bool preamble_estimate() const { return !(status & EU_LOOP_STATUS_STS_RESULT); }
 };
 
 struct Group {
   Tally error;
-  double bound_square = 0;
+  Tally bound;
   double worst_bound = 0;
+  Tally preamble_error;  // frames that report the preamble estimate
+  Tally preamble_bound;
   int frames = 0;
   int within = 0;
   int lost = 0;
+  std::string worst_text;  // frame line of the worst error
   void add(const FrameLine& line) {
     ++frames;
     if (!line.done) {
       ++lost;
+      worst_text = line.text;
       return;
     }
+    if (!lost && (error.count == 0 || std::fabs(line.error) > std::fabs(error.worst))) worst_text = line.text;
     error.add(line.error);
     within += std::fabs(line.error) <= kOffsetBoundPpm;
-    bound_square += line.bound * line.bound;
+    bound.add(line.bound);
     worst_bound = std::max(worst_bound, line.bound);
+    if (line.preamble_estimate()) {
+      preamble_error.add(line.error);
+      preamble_bound.add(line.preamble_bound);
+    }
   }
-  double bound_rms() const { return error.count ? std::sqrt(bound_square / error.count) : 0.0; }
+  static double ratio(const Tally& measured, const Tally& limit) {
+    return limit.rms() > 0 ? measured.rms() / limit.rms() : 0.0;
+  }
+  // One table row from the frames column on
+  void print(const char* pair, const char* group_name) const {
+    std::printf("%-8s %-7s %6d %6d  %+10.4f  %9.4f  %9.4f  %11.4f  %5.2f  %5d  %9.4f  %9.4f  %5.2f\n", pair,
+                group_name, frames, within, error.worst, error.rms(), bound.rms(), worst_bound, ratio(error, bound),
+                preamble_error.count, preamble_error.rms(), preamble_bound.rms(),
+                ratio(preamble_error, preamble_bound));
+  }
 };
 
 // Reply times of the round tests (50 to 208 us in test-twr) and the SS-TWR
@@ -668,14 +702,15 @@ bool read_frames(const std::string& path, int expected_parts, std::vector<FrameL
     char pair[16], group[16], state[8];
     FrameLine line;
     if (std::sscanf(text, "frame %*s %*zu pair=%15s class=%15s layout=%*s ppm=%*f carrier=%*f %7s error=%lf bound=%lf "
-                    "preamble_bound=%lf",
-                    pair, group, state, &line.error, &line.bound, &line.preamble_bound) != 6) {
+                    "preamble_bound=%lf status=%x",
+                    pair, group, state, &line.error, &line.bound, &line.preamble_bound, &line.status) != 7) {
       std::fprintf(stderr, "target2 report: unparsed line in %s: %s", path.c_str(), text);
       good = false;
       continue;
     }
     line.pair = pair;
     line.layout_class = group;
+    line.text = text;
     line.done = !std::strcmp(state, "done");
     lines.push_back(line);
   }
@@ -706,22 +741,22 @@ int target2_report(const std::vector<std::string>& paths, int parts) {
   }
   const char* kClasses[] = {"short", "middle", "long"};
   int failures = 0;
-  std::printf("pair     class   frames within  worst (ppm)  RMS (ppm)  bound RMS  bound worst\n");
+  std::map<std::string, Group> by_pair;
+  for (const FrameLine& line : lines) by_pair[line.pair].add(line);
+  // Bounds and ratios are RMS over the group. The last four columns cover
+  // the frames that report the smoothed preamble estimate, against the bound
+  // of their preamble and SFD.
+  std::printf("pair     class   frames within  worst (ppm)  RMS (ppm)  bound RMS  bound worst  ratio  "
+              "pre n  pre RMS    pre bound  ratio\n");
   for (const Pair& pair : kTargetPairs)
-    for (const char* group_name : kClasses) {
-      const Group& group = groups[pair_name(pair)][group_name];
-      std::printf("%-8s %-7s %6d %6d  %+10.4f  %9.4f  %9.4f  %11.4f\n", pair_name(pair).c_str(), group_name,
-                  group.frames, group.within, group.error.worst, group.error.rms(), group.bound_rms(),
-                  group.worst_bound);
-    }
-  for (const char* group_name : kClasses) {
-    const Group& group = by_class[group_name];
-    std::printf("all      %-7s %6d %6d  %+10.4f  %9.4f  %9.4f  %11.4f\n", group_name, group.frames, group.within,
-                group.error.worst, group.error.rms(), group.bound_rms(), group.worst_bound);
-  }
+    for (const char* group_name : kClasses) groups[pair_name(pair)][group_name].print(pair_name(pair).c_str(), group_name);
+  for (const Pair& pair : kTargetPairs) by_pair[pair_name(pair)].print(pair_name(pair).c_str(), "all");
+  for (const char* group_name : kClasses) by_class[group_name].print("all", group_name);
+  total.print("all", "all");
   std::printf("target 2 over %d frames: %d within 0.2 ppm, %d without a result, worst %+.4f ppm, RMS %.4f ppm, "
-              "phase-noise bound RMS %.4f ppm\n",
-              total.frames, total.within, total.lost, total.error.worst, total.error.rms(), total.bound_rms());
+              "phase-noise bound RMS %.4f ppm, %d frames report the preamble estimate\n",
+              total.frames, total.within, total.lost, total.error.worst, total.error.rms(), total.bound.rms(),
+              total.preamble_error.count);
   for (const auto& [label, reply] : kReplyTimes)
     std::printf("SS-TWR ToF error from the clock offset at a %s reply: worst %.1f ps, RMS %.1f ps\n", label,
                 std::fabs(total.error.worst) * 1e-6 * reply / 2.0 * 1e12, total.error.rms() * 1e-6 * reply / 2.0 * 1e12);
@@ -729,6 +764,8 @@ int target2_report(const std::vector<std::string>& paths, int parts) {
     for (const char* group_name : kClasses) {
       const Group& group = groups[pair_name(pair)][group_name];
       const bool good = group.frames > 0 && group.lost == 0 && group.within == group.frames;
+      if (!good && !group.worst_text.empty()) std::printf("worst of %s %s: %s", pair_name(pair).c_str(), group_name,
+                                                          group.worst_text.c_str());
       std::printf("%s offset.target2_%s_%s\n", good ? "PASS" : "FAIL", pair_name(pair).c_str(), group_name);
       failures += !good;
     }
