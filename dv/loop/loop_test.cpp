@@ -77,6 +77,8 @@ class Bench {
     ctx_ = std::make_unique<VerilatedContext>();
     ctx_->randReset(2);
     ctx_->randSeed(int(seed & 0x7FFFFFFF));
+    // A failed assertion fails this case and leaves the later cases to run.
+    ctx_->fatalOnError(false);
     dut_ = std::make_unique<Veu_loop_tb>(ctx_.get());
     reset();
   }
@@ -87,7 +89,7 @@ class Bench {
   Veu_loop_tb& dut() { return *dut_; }
   std::mt19937_64& rng() { return rng_; }
   uint64_t cycle() const { return cycle_; }
-  bool good() const { return errors_ == 0 && !expired_; }
+  bool good() const { return errors_ == 0 && !expired_ && !ctx_->gotError(); }
 
   void fail(const std::string& what) {
     if (errors_++ < 8) std::fprintf(stderr, "%s: cycle %llu: %s\n", name_.c_str(), (unsigned long long)cycle_, what.c_str());
