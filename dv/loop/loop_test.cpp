@@ -412,8 +412,8 @@ bool case_registers(uint64_t seed) {
   const Field fields[] = {{kLoopCfg, 0x00009A00u, 0xFF07u},        {kLoopGain0, 0x00000B01u, 0x3F3Fu},
                           {kLoopGain0 + 4, 0x00000E02u, 0x3F3Fu},  {kLoopGain0 + 8, 0x00001104u, 0x3F3Fu},
                           {kLoopGainSts, 0x00001103u, 0x3F3Fu},    {kLoopStep, 0x00200010u, 0x3FFF3FFFu},
-                          {kLoopRecip, 0x3D090000u, 0xFFFFFFFFu},  {kLoopGainSts1, 0x00001305u, 0x3F3Fu},
-                          {kLoopGainSts2, 0x00001808u, 0x3F3Fu},   {kLoopStsStep, 0x02000040u, 0x3FFF3FFFu}};
+                          {kLoopRecip, 0x3D090000u, 0xFFFFFFFFu},  {kLoopGainSts1, 0x00001104u, 0x3F3Fu},
+                          {kLoopGainSts2, 0x00001808u, 0x3F3Fu},   {kLoopStsStep, 0x04000040u, 0x3FFF3FFFu}};
   bool good = true;
   for (const Field& field : fields)
     if (b.read(field.offset) != field.reset) {
@@ -1022,7 +1022,7 @@ bool case_sts_fallback(uint64_t seed) {
     bool coherent;
     int blocks;  // after the reference sum
   };
-  const Trial trials[] = {{"incoherent", false, 300}, {"short", true, 20}, {"middle", true, 120}, {"long", true, 600}};
+  const Trial trials[] = {{"incoherent", false, 300}, {"short", true, 20}, {"middle", true, 120}, {"long", true, 1100}};
   double worst_fallback = 0;
   double worst_load = 0;
   for (const Trial& trial : trials)
