@@ -151,7 +151,7 @@ Test targets
    * - ``test-offset``
      - two ``eu_top``
      - clock offset from one oscillator error at several carriers, a
-       4,096-symbol preamble at 40 ppm, a short target-1 run with offsets,
+       512-symbol preamble at 40 ppm, a short target-1 run with offsets,
        four whole frames with an STS, and a frame whose STS reference sum
        is not coherent (review case D4)
    * - ``test-tlm``

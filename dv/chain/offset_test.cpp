@@ -23,6 +23,7 @@ constexpr double kAmplitude = 6.0;
 constexpr double kNominalPnrDb = 34.0;
 constexpr int kPreambleSyms = 64;
 constexpr int kLongPreambleSyms = 4096;
+constexpr int kShortDriftSyms = 512;  // about 10 samples of drift at 40 ppm
 
 // A single path with little noise must meet the 60 ps target on its own, so
 // 4 units (62.6 ps) bounds the RX timestamp of a drift case.
@@ -208,8 +209,8 @@ bool case_offset_sweep(uint64_t seed, int random_frames, const std::string& name
 
 // A 4,096-symbol preamble at 40 ppm drifts by about 83 samples. The same
 // frame without an offset gives the peak power that the CIR must keep.
-bool case_drift(uint64_t seed, const Pair& pair, double ppm, const std::string& name) {
-  Draw draw{pair, ppm, 6.5e9, kLongPreambleSyms, false};
+bool case_drift(uint64_t seed, const Pair& pair, double ppm, int pre_syms, const std::string& name) {
+  Draw draw{pair, ppm, 6.5e9, pre_syms, false};
   Draw still = draw;
   still.ppm = 0.0;
   const OffsetResult reference = run_frame(seed, still, name + " without offset");
@@ -805,7 +806,7 @@ std::vector<Case> build_cases(Mode mode) {
     for (const Pair& pair : {Pair{31, 2}, Pair{63, 2}, Pair{127, 2}})
       for (double ppm : {40.0, -40.0}) {
         const std::string name = "drift_" + ppm_name(ppm) + "_" + pair_name(pair);
-        cases.push_back({name, [=](uint64_t seed) { return case_drift(seed, pair, ppm, name); }});
+        cases.push_back({name, [=](uint64_t seed) { return case_drift(seed, pair, ppm, kLongPreambleSyms, name); }});
       }
     return cases;
   }
@@ -819,7 +820,11 @@ std::vector<Case> build_cases(Mode mode) {
                              pair_name(draw.pair);
     cases.push_back({name, [=](uint64_t seed) { return case_offset(seed, draw, name); }});
   }
-  cases.push_back({"drift_p40_127_4", [](uint64_t seed) { return case_drift(seed, Pair{127, 2}, 40.0, "drift_p40_127_4"); }});
+  // The 4,096-symbol preambles run in the sweep and in the loop's top-level
+  // program, so the short run keeps the drift case to 512 symbols.
+  cases.push_back({"drift_p40_127_4_512", [](uint64_t seed) {
+                     return case_drift(seed, Pair{127, 2}, 40.0, kShortDriftSyms, "drift_p40_127_4_512");
+                   }});
   cases.push_back({"target1_offset_short", [](uint64_t seed) { return case_target1(seed, 2, 1, "target1_offset_short"); }});
   cases.push_back({"target2_short", [](uint64_t seed) { return case_target2_short(seed, "target2_short"); }});
   cases.push_back({"incoherent_sts_127_4", [](uint64_t seed) {
