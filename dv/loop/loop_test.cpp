@@ -411,7 +411,7 @@ bool case_registers(uint64_t seed) {
   };
   const Field fields[] = {{kLoopCfg, 0x00009A00u, 0xFF07u},        {kLoopGain0, 0x00000B01u, 0x3F3Fu},
                           {kLoopGain0 + 4, 0x00000E02u, 0x3F3Fu},  {kLoopGain0 + 8, 0x00001104u, 0x3F3Fu},
-                          {kLoopGainSts, 0x00001103u, 0x3F3Fu},    {kLoopStep, 0x00200010u, 0x3FFF3FFFu},
+                          {kLoopGainSts, 0x00002803u, 0x3F3Fu},    {kLoopStep, 0x00200010u, 0x3FFF3FFFu},
                           {kLoopRecip, 0x3D090000u, 0xFFFFFFFFu},  {kLoopGainSts1, 0x00001104u, 0x3F3Fu},
                           {kLoopGainSts2, 0x00001808u, 0x3F3Fu},   {kLoopStsStep, 0x04000040u, 0x3FFF3FFFu}};
   bool good = true;

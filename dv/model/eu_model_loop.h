@@ -13,7 +13,7 @@ struct LoopConfig {
   bool sts_enable = false;
   int sts_coherence = 154;  // u0.8, STS reference sum against its magnitudes
   std::array<int, 6> kp = {1, 2, 4, 3, 4, 8};  // sets 0 to 2 by symbol, 3 to 5 by STS block
-  std::array<int, 6> ki = {11, 14, 17, 17, 17, 24};
+  std::array<int, 6> ki = {11, 14, 17, 40, 17, 24};
   int step1 = 16;
   int step2 = 32;
   int sts_step1 = 64;  // LOOP_STS_STEP, in STS phase samples
