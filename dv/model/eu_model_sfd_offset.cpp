@@ -64,6 +64,8 @@ void SfdOffsetModel::step(uint64_t cycle, const SfdOffsetTimebase& timebase,
     const size_t j = size_t(u);
     const int gap = (window_sym_ - stamp_[j]) & (STAMPS - 1);
     const int64_t d = int64_t(y[size_t(c)][0]) * last_y_[j][0] + int64_t(y[size_t(c)][1]) * last_y_[j][1];
+    const int strength = std::abs(y[size_t(c)][0]) + std::abs(y[size_t(c)][1]) +
+                         (seen_[j] ? std::abs(last_y_[j][0]) + std::abs(last_y_[j][1]) : 0);
     std::array<Entry, HISTORY> moved{};
     if (seen_[j] && gap != 0 && gap < HISTORY)
       for (int a = gap; a < HISTORY; ++a) moved[size_t(a)] = history_[j][size_t(a - gap)];
@@ -79,9 +81,13 @@ void SfdOffsetModel::step(uint64_t cycle, const SfdOffsetTimebase& timebase,
     for (int a = 0; a < HISTORY; ++a)
       if (pattern_[size_t(a)].valid)
         score += moved[size_t(a)].valid && moved[size_t(a)].negative == pattern_[size_t(a)].negative ? 1 : -1;
-    if (threshold_ > 0 && score >= threshold_ && (!found_ || score > top_)) {
+    // A tie of scores goes to the stronger offset, because the precursors of
+    // a strong path score as fully as the path itself.
+    if (threshold_ > 0 && score >= threshold_ &&
+        (!found_ || score > top_ || (score == top_ && strength > top_strength_))) {
       found_ = true;
       top_ = score;
+      top_strength_ = strength;
       top_offset_ = u;
     }
   }

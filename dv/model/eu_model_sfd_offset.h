@@ -72,6 +72,7 @@ class SfdOffsetModel {
   int window_sym_ = 0;
   bool found_ = false;
   int top_ = 0;
+  int top_strength_ = 0;
   int top_offset_ = 0;
   std::array<std::array<int, 2>, OFFSETS> last_y_{};
   std::array<bool, OFFSETS> seen_{};

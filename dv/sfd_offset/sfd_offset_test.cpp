@@ -34,6 +34,7 @@ struct Path {
   bool preamble = true;
   bool sfd = true;
   bool edge = false;  // a code sidelobe: (s_k - s_{k+1}) / 2 instead of s_k
+  double phase = -1.0;  // radians, 0.3 per chip offset when negative
 };
 
 struct Case {
@@ -181,7 +182,7 @@ bool run_case(const Case& spec, uint64_t seed) {
             return 0;
           };
           const double symbol = path.edge ? 0.5 * (sent(k) - sent(k + 1)) : double(sent(k));
-          const double angle = 2.0 * M_PI * spec.turn * k + 0.3 * path.offset;
+          const double angle = 2.0 * M_PI * spec.turn * k + (path.phase < 0.0 ? 0.3 * path.offset : path.phase);
           re += path.amplitude * symbol * std::cos(angle);
           im += path.amplitude * symbol * std::sin(angle);
         }
@@ -346,6 +347,33 @@ std::vector<Case> build_cases() {
     c.paths = {{0, 300, true, false}, {10, 200, false, true}};
     c.fraction = 0;
     c.expect_offset = kNoHit;
+    cases.push_back(c);
+  }
+
+  // SCORE TIES
+  // Precursors one and two chips ahead of a strong genuine path score as
+  // fully as the path, and the larger strength wins the tie.
+  {
+    Case c;
+    c.name = "tie_precursors_L63_d2";
+    c.code_len = 63;
+    c.paths = {{0, 300, true, false}, {8, 60, false, true}, {9, 110, false, true}, {10, 400, false, true}};
+    c.expect_offset = 10;
+    cases.push_back(c);
+  }
+  // Equal scores and equal strengths go to the earlier offset, one unit
+  // more on the later offset moves the hit there.
+  {
+    Case c;
+    c.name = "tie_equal_strength_L31_d2";
+    c.paths = {{0, 300, true, false}, {5, 200, false, true, false, 0.4}, {12, 200, false, true, false, 0.4}};
+    c.sigma = 0.0;
+    c.turn = 0.0;
+    c.expect_offset = 5;
+    cases.push_back(c);
+    c.name = "tie_later_stronger_by_one_L31_d2";
+    c.paths[2].amplitude = 201.0;
+    c.expect_offset = 12;
     cases.push_back(c);
   }
   return cases;
