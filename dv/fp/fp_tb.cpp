@@ -679,6 +679,63 @@ void case_guard_edges(const Settings &set) {
   });
 }
 
+// Explicit taps at the edges of the walk and its take-back, with every
+// window tap crossing and the crossing at the first window tap.
+void case_walk_edges(const Settings &set) {
+  Rng rng(73);
+  std::vector<Job> jobs;
+  std::vector<int> want;  // expected m per job
+
+  auto add = [&](const std::string &label, CirSource src, FpConfig cfg, std::vector<int64_t> rise, int top) {
+    const int size = src == CirSource::pre ? 124 : 128;
+    std::vector<Cplx> taps(size, Cplx{1, 0});
+    taps[80] = Cplx{100000, 0};
+    for (size_t n = 0; n < rise.size(); n++) taps[36 + n] = Cplx{rise[n], 0};
+    Job j = explicit_job(src, size, cfg, taps, rng);
+    j.label = label;
+    jobs.push_back(j);
+    want.push_back(top);
+  };
+  auto nudge = [&](int tap) {
+    jobs.back().taps[tap].q = 1;
+    jobs.back().exact[tap] += cdouble(0, 1);
+    jobs.back().expected = fp_model(jobs.back().job, jobs.back().taps, &jobs.back().trace);
+    jobs.back().reference = fp_double_model(jobs.back().job, jobs.back().exact);
+  };
+
+  // Preamble at N = 124 with the window from 36, the guard at 2^5 so that it
+  // keeps tap 36, and the peak at 80
+  FpConfig pre{0, 44, 0, 4, 5};
+  add("one rise is never taken back", CirSource::pre, pre, {100, 400}, 37);
+  add("two rises, a quarter exactly stays", CirSource::pre, pre, {100, 141, 200}, 38);
+  add("two rises, above a quarter goes back", CirSource::pre, pre, {100, 141, 200}, 36);
+  nudge(36);
+  add("three rises, a quarter two back exactly stays", CirSource::pre, pre, {90, 200, 300, 400}, 39);
+  add("three rises, a sixteenth exactly stays", CirSource::pre, pre, {100, 200, 300, 400}, 39);
+  add("three rises, above a sixteenth goes back three", CirSource::pre, pre, {100, 200, 300, 400}, 36);
+  nudge(36);
+  add("three rises, above a quarter goes back two first", CirSource::pre, pre, {150, 201, 300, 400}, 37);
+  add("four rises, three back from the limit", CirSource::pre, pre, {100, 150, 200, 300, 500}, 37);
+
+  // The same rule on the STS CIR, with the tail after the peak
+  FpConfig sts{0, 44, 100, 3, 5};
+  add("STS, two rises, a quarter exactly stays", CirSource::sts, sts, {100, 141, 200}, 38);
+  add("STS, two rises, above a quarter goes back", CirSource::sts, sts, {100, 141, 200}, 36);
+  nudge(36);
+  add("STS, three rises, above a sixteenth goes back three", CirSource::sts, sts, {100, 200, 300, 400}, 36);
+  nudge(36);
+
+  for (size_t n = 0; n < jobs.size(); n++) jobs[n].truth = 64.0 * want[n];
+  case_directed("walk_take_back_edges", jobs, set, 73, [](const Job &j, Outcome &out) {
+    if (j.trace.crossing != 36) out.fail(j.label + ": model f0 " + std::to_string(j.trace.crossing) + ", expected 36");
+    if (j.trace.top != int(j.truth / 64))
+      out.fail(j.label + ": model m " + std::to_string(j.trace.top) + ", expected " + std::to_string(int(j.truth / 64)));
+    if (j.reference.top != int(j.truth / 64))
+      out.fail(j.label + ": double model m " + std::to_string(j.reference.top) + ", expected " +
+               std::to_string(int(j.truth / 64)));
+  });
+}
+
 // Job fields outside their natural range, as the engine limits them.
 void case_job_limits(const Settings &set) {
   Rng rng(91);
@@ -1330,6 +1387,7 @@ int main(int argc, char **argv) {
   // JOB LIMITS AND SIDELOBE GUARD
   case_job_limits(easy);
   case_guard_edges(easy);
+  case_walk_edges(easy);
   case_sts_edges(easy);
   {
     Rng rng(81);
