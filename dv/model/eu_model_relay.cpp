@@ -88,6 +88,7 @@ RelayResult relay_model(const RelayFrame &f, const RelayConfig &cfg, RelayTrace 
   if (sts.found) {
     if (pre_ok) {
       if (in_window(t.instant)) plan.push_back({t.instant, kAt});
+      else t.outside++;
       // An instant with no early neighbour in the window is judged on the
       // late side as well.
       bool early_inside = false;
@@ -98,6 +99,7 @@ RelayResult relay_model(const RelayFrame &f, const RelayConfig &cfg, RelayTrace 
         for (int k = 1; k <= int(cfg.space_count); k++) {
           int64_t tap = int64_t(t.instant) + side * k * period;
           if (in_window(tap)) plan.push_back({int(tap), kNeighbour});
+          else t.outside++;
         }
       }
     }
@@ -153,6 +155,8 @@ RelayResult relay_model(const RelayFrame &f, const RelayConfig &cfg, RelayTrace 
   Scaled d_m = scaled_mul(sc(pre.fp_power), sc(f.pulses));
   Scaled d_p = scaled_mul(sc(cfg.depth), sc(pre.peak_power));
   Scaled g_sp = scaled_mul(sc(cfg.space_mult), n_pre);
+  Scaled v_fp = scaled_mul(sc(sts.fp_power), one);
+  Scaled v_n = scaled_mul(sc(cfg.depth), noise);
 
   // Second group
   Scaled b_at = scaled_mul(sc(t.p_at), q2);
@@ -167,7 +171,12 @@ RelayResult relay_model(const RelayFrame &f, const RelayConfig &cfg, RelayTrace 
   bool low_gain = sts.found && scaled_less(pk, t_gain);
   bool sts_ok = sts.found && !low_gain;
   bool scale_ok = f.acc_syms != 0 && t.weight != 0 && f.pulses != 0;
-  bool sts_short = sts_ok && pre_ok && gap > int64_t(cfg.fp_diff) &&
+  // The STS vouches for a preamble first path ahead of its own when the tap
+  // at the preamble instant stands near the STS first path and over the floor.
+  bool vouched = read_ok && t.p_at != 0 && !scaled_less(scaled_shift(at, kVouchOctaves), v_fp) &&
+                 !scaled_less(scaled_shift(at, 4), v_n);
+  bool ahead = gap > int64_t(cfg.fp_diff) && !vouched;
+  bool sts_short = sts_ok && pre_ok && ahead &&
                    (scaled_less(scaled_shift(d_l, 4), d_r) || scaled_less(scaled_shift(d_m, 4), d_p));
   bool peak_low = scaled_less(scaled_shift(b_pk, 8), r_pk);
   bool floor_high = scaled_less(r_fn, scaled_shift(f_n, 4)) && scaled_less(r_fs, scaled_shift(f_s, 4));
@@ -180,7 +189,7 @@ RelayResult relay_model(const RelayFrame &f, const RelayConfig &cfg, RelayTrace 
   unsigned evaluated = 0, failed = 0;
   if (sts_ok && pre_ok && !sts_short) {
     evaluated |= 1u << kCheckFpDiff;
-    if (gap > int64_t(cfg.fp_diff)) failed |= 1u << kCheckFpDiff;
+    if (ahead) failed |= 1u << kCheckFpDiff;
   }
   if (sts_ok && pre_ok && scale_ok) {
     evaluated |= 1u << kCheckGain;
@@ -216,6 +225,7 @@ RelayResult relay_model(const RelayFrame &f, const RelayConfig &cfg, RelayTrace 
   out.words[6] = uint32_t(sts.noise >> 25);
   out.words[7] = uint32_t(ts);
   out.words[8] = uint32_t(ts >> 32);
+  t.vouched = vouched;
   if (trace) *trace = t;
   return out;
 }

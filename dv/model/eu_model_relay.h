@@ -25,6 +25,8 @@ constexpr unsigned kVerdictSfdMissing = 1u << 13;
 constexpr unsigned kVerdictStsShort = 1u << 14;
 constexpr unsigned kVerdictPreLate = 1u << 15;
 
+constexpr int kVouchOctaves = 5;  // VOUCH, fixed
+
 enum RelayCheck { kCheckFpDiff = 0, kCheckGain = 1, kCheckEarly = 2, kCheckPower = 3 };
 
 struct RelayConfig {
@@ -90,6 +92,8 @@ struct RelayTrace {
   bool alias_hit = false;
   bool read_err = false;
   unsigned weight = 0;
+  int outside = 0;  // instant taps outside the window, one cycle each
+  bool vouched = false;
 };
 
 struct RelayResult {

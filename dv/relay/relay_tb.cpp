@@ -210,6 +210,7 @@ class Bench {
 
   void send_sts_done(const RelayFrame &f) {
     job_reads_.clear();
+    job_cost_ = 0;
     dut_->sts_done = 1;
     dut_->lead = f.lead;
     dut_->pulses = f.pulses;
@@ -246,6 +247,8 @@ class Bench {
   uint64_t done_cycle() const { return done_at_; }
   uint32_t done_verdict() const { return done_verdict_; }
   const std::vector<int> &job_reads() const { return job_reads_; }
+  // Cycles the job's reads cost, each its answer time after the request plus one
+  uint64_t job_cost() const { return job_cost_; }
 
   // Runs until relay_done, returns false on the watchdog.
   bool wait_done(uint64_t limit = kWatchdog) {
@@ -315,10 +318,12 @@ class Bench {
     } else if (answer) {
       pending_ = false;
       reads++;
+      job_cost_ += cycle_ - request_cycle_;
     } else if (pending_) {
       countdown_--;
     } else if (req) {
       pending_ = true;
+      request_cycle_ = cycle_ - 1;
       pending_addr_ = addr;
       job_reads_.push_back(addr);
       countdown_ = rng_.range(latency_min_, latency_max_);
@@ -349,6 +354,8 @@ class Bench {
   bool busy_before_edge_ = false;
   uint32_t done_verdict_ = 0;
   std::vector<int> job_reads_;  // addresses of the job's reads, in order
+  uint64_t job_cost_ = 0;
+  uint64_t request_cycle_ = 0;
   Access last_;
 };
 
@@ -568,7 +575,14 @@ void run_frame(Bench &b, const RelayFrame &f, const RelayConfig &cfg, const RunO
   for (int n = 0; n < o.abort_at && !b.done_seen(); n++) b.idle(1);
   if (o.abort_at >= 0 && !b.done_seen()) b.abort_pulse();
   if (!b.done_seen() && !b.wait_done()) return;
-  b.max_latency = std::max(b.max_latency, b.done_cycle() - start);
+  const uint64_t latency = b.done_cycle() - start;
+  b.max_latency = std::max(b.max_latency, latency);
+
+  // Job bound from the STS result, once the code weight is counted
+  const uint64_t bound = f.sts.found ? 112 + uint64_t(trace.outside) + b.job_cost() : 105;
+  if (o.wait >= 32 && latency > bound)
+    b.out.fail(label + ": relay_done " + std::to_string(latency) + " cycles after the STS result, bound " +
+               std::to_string(bound));
   if (b.busy()) b.out.fail(label + ": relay_busy still high after relay_done");
   check_reads(b, trace, label);
   check_words(b, expected, label);
@@ -828,6 +842,53 @@ void case_depth_d1(const std::string &name, const RelayConfig &cfg) {
                  hex(want));
   }
   report("relay." + name, b.out, info);
+}
+
+// VOUCHING
+// A benign direct path whose STS first path took a reflection two samples
+// later, as two paths 1 chip apart are resolved differently by the two
+// first-path rules. The preamble first path lies on the direct path, 138
+// units ahead of the STS first path, and the STS CIR holds the direct path
+// at the preamble instant, sts_db under the reflection. The preamble sees
+// it pre_db under its peak.
+RelayFrame vouch_frame(Rng &rng, double sts_db, double pre_db) {
+  Shape s;
+  s.frac = 0;
+  RelayFrame f = make_frame(s, rng);
+  double reflection = double(f.sts.peak_power);
+  int first = s.lead + s.delay;
+  StsCir cir;
+  cir.pulses = f.pulses;
+  cir.noise = double(f.sts.noise);
+  cir.paths = {{double(first), reflection * std::pow(10.0, -sts_db / 10), 0.4}, {double(first + 2), reflection, 1.9}};
+  f.taps = build_sts_taps(cir, rng);
+  f.sts.first_path = unsigned(64 * (first + 2) + 10);
+  f.sts.peak_idx = unsigned(first + 2);
+  f.sts.fp_power = f.sts.peak_power;
+  f.pre.fp_power = uint64_t(double(f.pre.peak_power) * std::pow(10.0, -pre_db / 10));
+  f.pre.peak_idx += 2;
+  return f;
+}
+
+void case_vouch(const std::string &name, double sts_db, uint32_t verdict, std::function<void(RelayFrame &)> edit = nullptr) {
+  Bench b(std::hash<std::string>{}(name), 3);
+  Rng rng(std::hash<std::string>{}(name) + 1);
+  RelayConfig cfg;
+  b.write_cfg(cfg);
+  for (int n = 0; n < 4; n++) {
+    RelayFrame f = vouch_frame(rng, sts_db, sts_db);
+    if (edit) edit(f);
+    RelayResult model;
+    RelayTrace trace;
+    relay_model(f, cfg, &trace);
+    RunOptions o;
+    o.wait = 40 + 10 * n;
+    run_frame(b, f, cfg, o, "frame " + std::to_string(n), &model);
+    if (model.verdict() != verdict)
+      b.out.fail("frame " + std::to_string(n) + ": model verdict " + hex(model.verdict()) + ", case built for " +
+                 hex(verdict) + (trace.vouched ? ", vouched" : ", not vouched"));
+  }
+  report("relay." + name, b.out);
 }
 
 // SPACING RULE
@@ -1543,6 +1604,10 @@ int main(int argc, char **argv) {
     });
   }
   case_depth_d1("sts_short_direct_18db_d1", RelayConfig{});
+  case_vouch("vouch_direct_8db_below_reflection", 8, kAll | kVerdictPass);
+  case_vouch("vouch_direct_18db_below_reflection_fails", 18, fails(1u << kCheckFpDiff));
+  case_vouch("vouch_needs_the_instant_read", 8, 1u << kCheckFpDiff | 1u << kCheckGain | 1u << (4 + kCheckFpDiff),
+             [](RelayFrame &f) { f.err_read = 0; });
   case_verdict("no_sts_fp_with_preamble", benign, kVerdictNoStsFp, RelayConfig{}, [](RelayFrame &f) {
     f.sts.found = false;
   });
@@ -1712,6 +1777,22 @@ int main(int argc, char **argv) {
     RelayFrame early = make_frame(s, rng);
     case_edge("edge_early_guard", early, cfg, cfg_knob("EARLY_GUARD", 255, &RelayConfig::early_guard),
               1u << (4 + kCheckEarly));
+
+    // Vouching: the instant tap against the STS first-path power, and DEPTH
+    // against the STS floor with the direct path 10 dB under the reflection
+    // in the STS and 8 dB in the preamble, so that the depth rule stays off
+    RelayFrame vouch = vouch_frame(rng, 8, 8);
+    relay_model(vouch, cfg, &trace);
+    int vouch_at = trace.instant;
+    case_edge("edge_vouch_instant_tap", vouch, cfg,
+              Knob{"instant tap I", 0, std::llround(std::sqrt(double(vouch.sts.fp_power))),
+                   [vouch_at](int64_t v, RelayFrame &f, RelayConfig &) {
+                     f.taps[vouch_at].i = v;
+                     f.taps[vouch_at].q = 0;
+                   }},
+              1u << (4 + kCheckFpDiff));
+    case_edge("edge_vouch_depth", vouch_frame(rng, 10, 8), cfg, cfg_knob("DEPTH", 6500, &RelayConfig::depth),
+              1u << (4 + kCheckFpDiff));
 
     RelayFrame sfd = make_frame(benign, rng);
     sfd.sfd_offset_hit = true;
