@@ -42,8 +42,10 @@ inline uint32_t loop_cfg = EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK | EU_LOO
                     (EU_REG_LOOP_CFG_RESET & EU_LOOP_CFG_STS_COHERENCE_MASK);
 constexpr uint32_t kLoopRecip8GHz = 0x3CF00000;  // 487.5, u11.21
 
-// Frames of each target run, 500 unless --trials gives a subset
+// Frames of each target run, 500 unless --trials gives a subset, from
+// trial --first on
 inline int target_trials = 500;
+inline int target_first = 0;
 
 constexpr double kMultipathAmplitude = 6.0;
 constexpr double kNominalPnrDb = 34.0;

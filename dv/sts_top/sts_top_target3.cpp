@@ -103,6 +103,22 @@ bool moved_onto_copy(const Outcome& outcome, const Link& link) {
   return outcome.pre_error < 0.0 && distance(outcome.pre_error + 64.0 * link.advance) < distance(outcome.pre_error);
 }
 
+// The channel of a trial, enough to rebuild it as a directed case
+std::string draw_text(const Link& link) {
+  std::string text;
+  char part[96];
+  std::snprintf(part, sizeof part, "direct path at %.3f samples, phase %.3f, amplitude %.3f, noise %.3f, reflections",
+                link.delay, link.phase, link.amplitude, link.noise_sigma);
+  text += part;
+  for (const ChannelPath& echo : link.echoes) {
+    std::snprintf(part, sizeof part, " %+.1f dB at +%.2f", 20.0 * std::log10(std::abs(echo.gain)), echo.delay);
+    text += part;
+  }
+  std::snprintf(part, sizeof part, ", truth peak-to-noise %.1f dB", target3_pnr_db(link));
+  text += part;
+  return text;
+}
+
 struct Tally {
   int trials = 0;
   int redrawn = 0;       // channel draws under 25 dB peak-to-noise, drawn again
@@ -228,16 +244,13 @@ bool case_target3(uint64_t seed, Form form, size_t layout_index, int first, int 
                    : outcome.faults.empty() && outcome.healthy ? "passed with RX_TS advanced"
                                                                : "reporting rule broken");
     }
-    if (!outcome.acquired) {
-      std::string paths;
-      for (const ChannelPath& echo : link.echoes) {
-        char text[48];
-        std::snprintf(text, sizeof text, " %+.1f dB at %.1f", 20.0 * std::log10(std::abs(echo.gain)), echo.delay);
-        paths += text;
-      }
-      std::fprintf(stderr, "%s: trial %d (seed %" PRIu64 ") not acquired, amplitude %.2f noise %.2f, reflections%s\n",
-                   name.c_str(), n, trial_seed, link.amplitude, link.noise_sigma, paths.c_str());
-    }
+    if (!outcome.acquired)
+      std::fprintf(stderr, "%s: trial %d (seed %" PRIu64 ") not acquired, %s\n", name.c_str(), n, trial_seed,
+                   draw_text(link).c_str());
+    else if (outcome.relay_done && verdict_pass(outcome.verdict) != (form == Form::None))
+      std::fprintf(stderr, "%s: trial %d (seed %" PRIu64 ") (%d, %d) %s, %s\n", name.c_str(), n, trial_seed,
+                   pair.code_len, 1 << pair.delta_log2, form == Form::None ? "not passed" : "passed",
+                   draw_text(link).c_str());
     if (form == Form::None && outcome.relay_done && (outcome.sts_fp & EU_PRE_FP_FOUND_MASK)) {
       sts_truth.values.push_back(outcome.sts_error);
       sts_rx.values.push_back(outcome.sts_error - outcome.pre_error);
@@ -389,7 +402,7 @@ void add_target3_cases(std::vector<Case>& cases, bool full) {
       for (Form form : kTarget3Forms) {
         const std::string name = target3_name(form, layout);
         cases.push_back({name, [=](uint64_t seed) {
-                           return case_target3(seed, form, layout, 0, target_trials, false, name);
+                           return case_target3(seed, form, layout, target_first, target_trials, false, name);
                          }});
       }
     return;
