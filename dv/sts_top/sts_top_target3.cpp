@@ -413,16 +413,20 @@ void add_target3_cases(std::vector<Case>& cases, bool full) {
   cases.push_back({"d3_advance_300ns", case_d3_far});
   cases.push_back({"d5_overlay_below_strongest", case_d5});
 
-  // The counting of target 3 on one frame per form and layout. The trials
-  // are picked so that the pairs, the advance classes and the relay
-  // oscillator draws all appear.
+  // The counting of target 3 on a few frames per form: one at the long
+  // layout and three at the shortest, which costs a third as much. The
+  // trials are picked so that every pair, the three advance classes and
+  // both relay oscillator draws appear.
+  const std::vector<std::vector<std::vector<int>>> short_trials = {
+      {{8}, {7}, {15}, {4}, {3}},
+      {{9, 20, 13}, {8, 26, 33}, {16, 0, 7}, {5, 1, 20}, {4, 13, 26}}};
   for (size_t layout = 0; layout < target3_layouts().size(); ++layout) {
     const std::string name = "target3_short_" + target3_layouts()[layout].name;
+    const std::vector<std::vector<int>> trials = short_trials[layout];
     cases.push_back({name, [=](uint64_t seed) {
-                       const int trials[] = {8, 7, 15, 4, 3};
                        bool good = true;
                        for (size_t n = 0; n < kTarget3Forms.size(); ++n)
-                         good &= case_target3(seed, kTarget3Forms[n], layout, trials[n] + int(layout), 1, true, name);
+                         for (int trial : trials[n]) good &= case_target3(seed, kTarget3Forms[n], layout, trial, 1, true, name);
                        return good;
                      }});
   }
