@@ -174,7 +174,7 @@ RelayResult relay_model(const RelayFrame &f, const RelayConfig &cfg, RelayTrace 
   // The STS vouches for a preamble first path ahead of its own when the tap
   // at the preamble instant stands near the STS first path and over the floor.
   bool vouched = read_ok && t.p_at != 0 && !scaled_less(scaled_shift(at, kVouchOctaves), v_fp) &&
-                 !scaled_less(scaled_shift(at, 4), v_n);
+                 !scaled_less(scaled_shift(at, 6), v_n);
   bool ahead = gap > int64_t(cfg.fp_diff) && !vouched;
   bool sts_short = sts_ok && pre_ok && ahead &&
                    (scaled_less(scaled_shift(d_l, 4), d_r) || scaled_less(scaled_shift(d_m, 4), d_p));

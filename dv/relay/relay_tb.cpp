@@ -1780,7 +1780,7 @@ int main(int argc, char **argv) {
 
     // Vouching: the instant tap against the STS first-path power, and DEPTH
     // against the STS floor with the direct path 10 dB under the reflection
-    // in the STS and 8 dB in the preamble, so that the depth rule stays off
+    // in the STS and 2 dB in the preamble, so that the depth rule stays off
     RelayFrame vouch = vouch_frame(rng, 8, 8);
     relay_model(vouch, cfg, &trace);
     int vouch_at = trace.instant;
@@ -1791,7 +1791,7 @@ int main(int argc, char **argv) {
                      f.taps[vouch_at].q = 0;
                    }},
               1u << (4 + kCheckFpDiff));
-    case_edge("edge_vouch_depth", vouch_frame(rng, 10, 8), cfg, cfg_knob("DEPTH", 6500, &RelayConfig::depth),
+    case_edge("edge_vouch_depth", vouch_frame(rng, 10, 2), cfg, cfg_knob("DEPTH", 30000, &RelayConfig::depth),
               1u << (4 + kCheckFpDiff));
 
     RelayFrame sfd = make_frame(benign, rng);
