@@ -47,6 +47,11 @@ constexpr uint32_t kLoopRecip8GHz = 0x3CF00000;  // 487.5, u11.21
 inline int target_trials = 500;
 inline int target_first = 0;
 
+// With --instant every frame with an STS job prints the STS taps at the
+// preamble instant and at whole pulse spacings from it, and the powers
+// behind the relay checks
+inline bool print_instant = false;
+
 constexpr double kMultipathAmplitude = 6.0;
 constexpr double kNominalPnrDb = 34.0;
 constexpr double kPnrFloorDb = 25.0;

@@ -290,6 +290,31 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
     if (outcome.sticky & EU_STICKY_STS_SAT) outcome.faults.push_back("STS_SAT set");
   }
 
+  // TAPS AT THE PREAMBLE INSTANT
+  if (print_instant && outcome.relay_done && !outcome.frame_end && outcome.lead >= 0) {
+    auto sts_power = [&](int tap) -> uint64_t {
+      if (tap < 0 || tap >= taps) return 0;
+      const int64_t i = int32_t(ts.read(uint16_t(EU_STS_TAP_I(tap))));
+      const int64_t q = int32_t(ts.read(uint16_t(EU_STS_TAP_Q(tap))));
+      return uint64_t(i * i + q * q);
+    };
+    const int64_t x = int64_t(outcome.relay_pre) + 64 * int64_t(outcome.lead);
+    const int64_t shifted = x + 32;
+    const int instant = int(shifted >= 0 ? shifted / 64 : -((-shifted + 63) / 64));
+    const int period = taps / 16;
+    std::string text = "instant tap " + std::to_string(instant) + " power " + std::to_string(sts_power(instant));
+    for (int side : {-1, 1}) {
+      text += side < 0 ? ", early side" : ", late side";
+      for (int k = 1; k <= 8; ++k) text += " " + std::to_string(sts_power(instant + side * k * period));
+    }
+    const int sts_tap = int((outcome.sts_fp & 0xFFFF) >> 6);
+    text += ", STS first-path tap " + std::to_string(sts_tap) + " power " + std::to_string(sts_power(sts_tap));
+    std::fprintf(stderr, "%s: %s; powers >> 25: PRE_FP %u PRE_PEAK %u PRE_NOISE %u STS_FP %u STS_PEAK %u STS_NOISE %u\n",
+                 name.c_str(), text.c_str(), ts.read(EU_REG_PRE_FP_POWER), ts.read(EU_REG_PRE_PEAK_POWER),
+                 ts.read(EU_REG_PRE_NOISE), ts.read(EU_REG_STS_FP_POWER), ts.read(EU_REG_STS_PEAK_POWER),
+                 ts.read(EU_REG_STS_NOISE));
+  }
+
   // STS TAPS
   if (outcome.relay_done && !outcome.frame_end && link.read_taps) {
     std::vector<double> power(static_cast<size_t>(taps));

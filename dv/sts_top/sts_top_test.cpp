@@ -745,6 +745,7 @@ int main(int argc, char** argv) {
     else if (!std::strcmp(argv[n], "--list")) list = true;
     else if (!std::strcmp(argv[n], "--trials") && n + 1 < argc) target_trials = std::atoi(argv[++n]);
     else if (!std::strcmp(argv[n], "--first") && n + 1 < argc) target_first = std::atoi(argv[++n]);
+    else if (!std::strcmp(argv[n], "--instant")) print_instant = true;
     else if (!std::strcmp(argv[n], "--loop-cfg") && n + 1 < argc) loop_cfg = uint32_t(std::strtoul(argv[++n], nullptr, 0));
     else if (argv[n][0] != '+') {
       std::fprintf(stderr, "unknown argument %s\n", argv[n]);
