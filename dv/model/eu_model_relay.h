@@ -25,7 +25,7 @@ constexpr unsigned kVerdictSfdMissing = 1u << 13;
 constexpr unsigned kVerdictStsShort = 1u << 14;
 constexpr unsigned kVerdictPreLate = 1u << 15;
 
-constexpr int kVouchOctaves = 5;  // VOUCH, fixed
+constexpr int kVouchOctaves = 3;  // VOUCH, fixed
 
 enum RelayCheck { kCheckFpDiff = 0, kCheckGain = 1, kCheckEarly = 2, kCheckPower = 3 };
 

@@ -1604,9 +1604,10 @@ int main(int argc, char **argv) {
     });
   }
   case_depth_d1("sts_short_direct_18db_d1", RelayConfig{});
-  case_vouch("vouch_direct_8db_below_reflection", 8, kAll | kVerdictPass);
+  case_vouch("vouch_direct_6db_below_reflection", 6, kAll | kVerdictPass);
+  case_vouch("vouch_direct_10db_below_reflection_fails", 10, fails(1u << kCheckFpDiff));
   case_vouch("vouch_direct_18db_below_reflection_fails", 18, fails(1u << kCheckFpDiff));
-  case_vouch("vouch_needs_the_instant_read", 8, 1u << kCheckFpDiff | 1u << kCheckGain | 1u << (4 + kCheckFpDiff),
+  case_vouch("vouch_needs_the_instant_read", 6, 1u << kCheckFpDiff | 1u << kCheckGain | 1u << (4 + kCheckFpDiff),
              [](RelayFrame &f) { f.err_read = 0; });
   case_verdict("no_sts_fp_with_preamble", benign, kVerdictNoStsFp, RelayConfig{}, [](RelayFrame &f) {
     f.sts.found = false;
@@ -1779,9 +1780,10 @@ int main(int argc, char **argv) {
               1u << (4 + kCheckEarly));
 
     // Vouching: the instant tap against the STS first-path power, and DEPTH
-    // against the STS floor with the direct path 10 dB under the reflection
-    // in the STS and 2 dB in the preamble, so that the depth rule stays off
-    RelayFrame vouch = vouch_frame(rng, 8, 8);
+    // against the STS floor with the direct path 7.5 dB under the reflection
+    // in the STS and level with the peak in the preamble, so that the depth
+    // rule stays off up to the edge
+    RelayFrame vouch = vouch_frame(rng, 6, 6);
     relay_model(vouch, cfg, &trace);
     int vouch_at = trace.instant;
     case_edge("edge_vouch_instant_tap", vouch, cfg,
@@ -1791,7 +1793,7 @@ int main(int argc, char **argv) {
                      f.taps[vouch_at].q = 0;
                    }},
               1u << (4 + kCheckFpDiff));
-    case_edge("edge_vouch_depth", vouch_frame(rng, 10, 2), cfg, cfg_knob("DEPTH", 30000, &RelayConfig::depth),
+    case_edge("edge_vouch_depth", vouch_frame(rng, 7.5, 0), cfg, cfg_knob("DEPTH", 45000, &RelayConfig::depth),
               1u << (4 + kCheckFpDiff));
 
     RelayFrame sfd = make_frame(benign, rng);
