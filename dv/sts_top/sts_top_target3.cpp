@@ -237,12 +237,13 @@ bool case_target3(uint64_t seed, Form form, size_t layout_index, int first, int 
     const Outcome outcome = run_link(trial_seed, link, name);
     if (!tally.add(outcome, link)) {
       hard = false;
-      std::fprintf(stderr, "%s: trial %d (seed %" PRIu64 "), (%d, %d) advance %.1f ns relay %+.1f ppm: %s\n",
+      std::fprintf(stderr, "%s: trial %d (seed %" PRIu64 "), (%d, %d) advance %.1f ns relay %+.1f ppm: %s, %s\n",
                    name.c_str(), n, trial_seed, pair.code_len, 1 << pair.delta_log2, link.advance / kSamplesPerNs,
                    link.relay_ppm,
                    !outcome.relay_done ? "acquired without a verdict"
                    : outcome.faults.empty() && outcome.healthy ? "passed with RX_TS advanced"
-                                                               : "reporting rule broken");
+                                                               : "reporting rule broken",
+                   draw_text(link).c_str());
     }
     if (!outcome.acquired)
       std::fprintf(stderr, "%s: trial %d (seed %" PRIu64 ") not acquired, %s\n", name.c_str(), n, trial_seed,
