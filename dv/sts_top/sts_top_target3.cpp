@@ -103,6 +103,22 @@ bool moved_onto_copy(const Outcome& outcome, const Link& link) {
   return outcome.pre_error < 0.0 && distance(outcome.pre_error + 64.0 * link.advance) < distance(outcome.pre_error);
 }
 
+// The channel of a trial, enough to rebuild it as a directed case
+std::string draw_text(const Link& link) {
+  std::string text;
+  char part[96];
+  std::snprintf(part, sizeof part, "direct path at %.3f samples, phase %.3f, amplitude %.3f, noise %.3f, reflections",
+                link.delay, link.phase, link.amplitude, link.noise_sigma);
+  text += part;
+  for (const ChannelPath& echo : link.echoes) {
+    std::snprintf(part, sizeof part, " %+.1f dB at +%.2f", 20.0 * std::log10(std::abs(echo.gain)), echo.delay);
+    text += part;
+  }
+  std::snprintf(part, sizeof part, ", truth peak-to-noise %.1f dB", target3_pnr_db(link));
+  text += part;
+  return text;
+}
+
 struct Tally {
   int trials = 0;
   int redrawn = 0;       // channel draws under 25 dB peak-to-noise, drawn again
@@ -221,23 +237,21 @@ bool case_target3(uint64_t seed, Form form, size_t layout_index, int first, int 
     const Outcome outcome = run_link(trial_seed, link, name);
     if (!tally.add(outcome, link)) {
       hard = false;
-      std::fprintf(stderr, "%s: trial %d (seed %" PRIu64 "), (%d, %d) advance %.1f ns relay %+.1f ppm: %s\n",
+      std::fprintf(stderr, "%s: trial %d (seed %" PRIu64 "), (%d, %d) advance %.1f ns relay %+.1f ppm: %s, %s\n",
                    name.c_str(), n, trial_seed, pair.code_len, 1 << pair.delta_log2, link.advance / kSamplesPerNs,
                    link.relay_ppm,
                    !outcome.relay_done ? "acquired without a verdict"
                    : outcome.faults.empty() && outcome.healthy ? "passed with RX_TS advanced"
-                                                               : "reporting rule broken");
+                                                               : "reporting rule broken",
+                   draw_text(link).c_str());
     }
-    if (!outcome.acquired) {
-      std::string paths;
-      for (const ChannelPath& echo : link.echoes) {
-        char text[48];
-        std::snprintf(text, sizeof text, " %+.1f dB at %.1f", 20.0 * std::log10(std::abs(echo.gain)), echo.delay);
-        paths += text;
-      }
-      std::fprintf(stderr, "%s: trial %d (seed %" PRIu64 ") not acquired, amplitude %.2f noise %.2f, reflections%s\n",
-                   name.c_str(), n, trial_seed, link.amplitude, link.noise_sigma, paths.c_str());
-    }
+    if (!outcome.acquired)
+      std::fprintf(stderr, "%s: trial %d (seed %" PRIu64 ") not acquired, %s\n", name.c_str(), n, trial_seed,
+                   draw_text(link).c_str());
+    else if (outcome.relay_done && verdict_pass(outcome.verdict) != (form == Form::None))
+      std::fprintf(stderr, "%s: trial %d (seed %" PRIu64 ") (%d, %d) %s, %s\n", name.c_str(), n, trial_seed,
+                   pair.code_len, 1 << pair.delta_log2, form == Form::None ? "not passed" : "passed",
+                   draw_text(link).c_str());
     if (form == Form::None && outcome.relay_done && (outcome.sts_fp & EU_PRE_FP_FOUND_MASK)) {
       sts_truth.values.push_back(outcome.sts_error);
       sts_rx.values.push_back(outcome.sts_error - outcome.pre_error);
@@ -389,7 +403,7 @@ void add_target3_cases(std::vector<Case>& cases, bool full) {
       for (Form form : kTarget3Forms) {
         const std::string name = target3_name(form, layout);
         cases.push_back({name, [=](uint64_t seed) {
-                           return case_target3(seed, form, layout, 0, target_trials, false, name);
+                           return case_target3(seed, form, layout, target_first, target_trials, false, name);
                          }});
       }
     return;
@@ -400,16 +414,20 @@ void add_target3_cases(std::vector<Case>& cases, bool full) {
   cases.push_back({"d3_advance_300ns", case_d3_far});
   cases.push_back({"d5_overlay_below_strongest", case_d5});
 
-  // The counting of target 3 on one frame per form and layout. The trials
-  // are picked so that the pairs, the advance classes and the relay
-  // oscillator draws all appear.
+  // The counting of target 3 on a few frames per form: one at the long
+  // layout and three at the shortest, which costs a third as much. The
+  // trials are picked so that every pair, the three advance classes and
+  // both relay oscillator draws appear.
+  const std::vector<std::vector<std::vector<int>>> short_trials = {
+      {{8}, {7}, {15}, {4}, {3}},
+      {{9, 20, 13}, {8, 26, 33}, {16, 0, 7}, {5, 1, 20}, {4, 13, 26}}};
   for (size_t layout = 0; layout < target3_layouts().size(); ++layout) {
     const std::string name = "target3_short_" + target3_layouts()[layout].name;
+    const std::vector<std::vector<int>> trials = short_trials[layout];
     cases.push_back({name, [=](uint64_t seed) {
-                       const int trials[] = {8, 7, 15, 4, 3};
                        bool good = true;
                        for (size_t n = 0; n < kTarget3Forms.size(); ++n)
-                         good &= case_target3(seed, kTarget3Forms[n], layout, trials[n] + int(layout), 1, true, name);
+                         for (int trial : trials[n]) good &= case_target3(seed, kTarget3Forms[n], layout, trial, 1, true, name);
                        return good;
                      }});
   }
