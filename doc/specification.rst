@@ -444,3 +444,47 @@ END 1, for a slot whose local intervals are held and whose round record has
 been pushed, starts a ranging computation. It pushes a record with RANGING
 set and every ToF that the values now allow, no later than 2,000 cycles after
 the commit.
+
+Timing budgets
+--------------
+
+Every unit is laid out on its own, so a path between two units is timed in
+two halves, one in each unit. Each half gets a share of the 4.0 ns cycle at
+the unit's ports, and the two shares and an allowance for the route between
+the units add up to one cycle. A path that meets the budgets of both units
+then meets the clock in the assembled block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - share
+     - percent of the cycle
+     - spent on
+   * - output
+     - 30
+     - the driving unit, from the clock edge to its port: a flop and a small
+       multiplexer
+   * - route
+     - 10
+     - the wire between the units and the clock skew between them
+   * - input
+     - 60
+     - the receiving unit, from its port to its flops, setup included
+
+A unit is timed with an input delay of 40% of the cycle on every input (the
+driver's share and the route) and an output delay of 70% on every output
+(the route and the receiver's share). At the block pins a fifth of the cycle
+stays outside, so a block input arrives at 20% of the cycle and a block
+output must be valid at 80%. The route allowance applies between a pin and
+its unit too.
+
+A port that is combinational from the unit's inputs can't meet the output
+share, because its inputs arrive at 40% of the cycle. Such a port has an
+output share of its own, larger by the time that the unit may spend between
+input and output. Each input that it drives has a smaller input share, so
+that every connection still fits in one cycle. These ports are listed with
+their shares and reasons in the budget table of the synthesis scripts. An
+input with an input share of its own is listed in the same way.
+
+For the minimum delay, a unit output must hold its value for 20 ps after the
+clock edge, and a unit input is timed as changing no earlier than that.

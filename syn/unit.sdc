@@ -1,39 +1,46 @@
 set clk_period 4000
 create_clock -name core_clock -period $clk_period [get_ports clk]
 
+# Every boundary port gets the share of the cycle that syn/budgets.tcl gives
+# it, and the neighbour's share and the route allowance make up the external
+# delay.
+source [file join $::env(EU_ROOT) syn budgets.tcl]
+set unit [current_design]
+
+proc external_delay {share} {
+  expr {$::clk_period * (100 - $share) / 100.0}
+}
+
+proc port_base {port} {
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} base
+  return $base
+}
+
+# The earliest change at a boundary is 20 ps after the edge on both sides. A
+# unit output must hold that long, and a unit input is assumed to hold that
+# long, so the two hold budgets meet.
+set hold_margin 20
+
 # INPUTS
-# A boundary-crossing path has logic on both sides, so inputs and outputs
-# each take 40% of the cycle (the neighbour's flop, its output logic and the
-# route across the top). A path straight through a unit keeps the other
-# fifth. The earliest change is a bare flop output, one clock-to-Q (about
-# 35 ps at the fast corner) after the edge.
-set in_max [expr {$clk_period * 0.4}]
-set in_min 35
-
-# rst_n comes straight from the block pin, where a fifth of the cycle is
-# spent, and then crosses the die on the buffered reset tree, which gets
-# another 600 ps. It arrives no earlier than the 20 ps minimum of the pin.
-set reset_max [expr {$clk_period * 0.35}]
-set reset_min 20
-
-# Units see pll_lock only after the synchronizer in eu_top, so every input
-# other than clk and rst_n is synchronous data.
-set reset_ports [get_ports rst_n]
-set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] $reset_ports]
-
-set_input_delay -max $in_max -clock core_clock $data_inputs
-set_input_delay -min $in_min -clock core_clock $data_inputs
-set_input_delay -max $reset_max -clock core_clock $reset_ports
-set_input_delay -min $reset_min -clock core_clock $reset_ports
+foreach port [all_inputs -no_clocks] {
+  set share [port_budget $unit [port_base $port] input]
+  set_input_delay -max [external_delay $share] -clock core_clock $port
+  set_input_delay -min $hold_margin -clock core_clock $port
+}
 
 # OUTPUTS
-# The receiving unit takes its 40% for its input logic, its setup and the route.
-set out_max [expr {$clk_period * 0.4}]
+foreach port [all_outputs] {
+  set share [port_budget $unit [port_base $port] output]
+  set_output_delay -max [external_delay $share] -clock core_clock $port
+  set_output_delay -min [expr {-$hold_margin}] -clock core_clock $port
+}
 
-# A port can feed a flop of the neighbour directly. That flop sees the clock
-# through a tree like ours and needs a few ps of hold at the fast corner, so
-# the port must hold for 20 ps after the edge.
-set out_min -20
-
-set_output_delay -max $out_max -clock core_clock [all_outputs]
-set_output_delay -min $out_min -clock core_clock [all_outputs]
+# Every row of the unit must match a port, so that a renamed port can't lose
+# its budget.
+set port_names [lmap port [concat [all_inputs] [all_outputs]] {port_base $port}]
+foreach row $port_budgets {
+  lassign $row row_unit pattern
+  if {$row_unit eq $unit && [llength [lsearch -glob -all $port_names $pattern]] == 0} {
+    error "syn/budgets.tsv lists $pattern, which $unit does not have"
+  }
+}
