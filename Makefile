@@ -22,7 +22,7 @@ SWEEPS :=
 LINTS :=
 include $(sort $(wildcard dv/*/test.mk))
 
-.PHONY: all ci lint test elab sweep mutants coverage formal synth pnr gls-reset gls-top clean
+.PHONY: all ci lint test elab sweep mutants coverage formal synth compose pnr gls-reset gls-top clean
 all: lint test elab
 
 # The per-landing check that .ci/run calls. The tests of make coverage run
@@ -89,6 +89,18 @@ synth:
 	grep -E "^(tns|wns)" $(BUILD)/synth/timing.txt
 	python3 syn/unit_report.py $(BUILD)/synth/reports/asap7/eucryptite/base/synth_stat.txt \
 	  | tee $(BUILD)/synth/units.txt
+
+# Unit timing budgets over every connection in eu_top, on the netlist of make
+# synth with ideal clocks and the route allowance as a wire delay
+COMPOSE_HOME = $(BUILD)/compose
+
+compose:
+	test -f $(GLS_TOP_NETLIST) || { echo "no netlist $(GLS_TOP_NETLIST), run make synth"; exit 1; }
+	mkdir -p $(COMPOSE_HOME)
+	EU_ROOT=$(CURDIR) EU_NETLIST=$(CURDIR)/$(GLS_TOP_NETLIST) COMPOSE_DIR=$(CURDIR)/$(COMPOSE_HOME) \
+	  sta -no_splash -exit syn/compose.tcl > $(COMPOSE_HOME)/sta.log 2>&1 \
+	  || { grep -E "^(compose|Error)" $(COMPOSE_HOME)/sta.log; exit 1; }
+	grep "^compose" $(COMPOSE_HOME)/sta.log
 
 # Layout of one unit through the OpenROAD flow to detailed route and the final
 # reports, then the routing, DRC and slack checks, outside the per-landing check

@@ -217,12 +217,27 @@ top>` takes the unit with its interface ports as the top through the stock
 OpenROAD flow to detailed route and the final reports. Every unit uses the
 same config (`syn/pnr.mk`, which adds the unit settings to `syn/config.mk`)
 and the same SDC (`syn/unit.sdc`). The SDC puts a 4.0 ns clock on clk and
-gives every other port its own minimum and maximum delay, with 40% of the
-cycle on each side of a unit boundary. rst_n is left out of the timing repair
-before placement, where its net is still unbuffered, and is timed from
-placement on. `syn/pnr_check.py` then fails unless every net is routed, the
-detailed router ends with no violation, and setup and hold slack are
-non-negative at the slow (WC) and fast (BC) corners after extraction.
+gives every other port its own minimum and maximum delay from the timing
+budgets of the specification: 30% of the cycle for a unit output, 60% for a
+unit input and 10% for the route between them. Ports that are combinational
+from the unit's inputs take their own shares from `syn/budgets.tsv`, which
+`syn/budgets.tcl` reads for the SDC and for `make compose`. rst_n is left
+out of the timing repair before placement, where its net is still
+unbuffered, and is timed from placement on. `syn/pnr_check.py` then fails
+unless every net is routed, the detailed router ends with no violation, and
+setup and hold slack are non-negative at the slow (WC) and fast (BC) corners
+after extraction.
+
+The units are not assembled into a layout of the block on these machines.
+The budgets stand in for that assembly: `make compose` times the netlist of
+`make synth` with ideal clocks and the route allowance as a wire delay on
+every connection between two units, and fails when a driver's output
+arrives after its share, when a receiver needs more than its share from its
+port to its flops, or when the shares of a connection add up to more than
+one cycle. It also finds every unit output that is combinational from the
+unit's inputs and fails when its share leaves no time for the path through
+the unit. Clock skew between the units is not modelled and must come out of
+the route allowance.
 
 `make gls-reset UNIT=<unit top>` runs the synthesized netlist of the unit in
 Icarus with the ASAP7 cell models of the flow (`GLS_STAGE=route` runs the
