@@ -3,6 +3,8 @@
 import argparse
 import os
 import re
+import resource
+import shlex
 import signal
 import subprocess
 import sys
@@ -20,7 +22,7 @@ def known_failures(path, test):
     return cases
 
 
-def run_command(command, known, first_failure):
+def run_command(command, known, first_failure, wanted):
     """Run one test command and return its exit code and output.
 
     With first_failure set, the command is stopped at its first failing case
@@ -37,7 +39,7 @@ def run_command(command, known, first_failure):
     for line in process.stdout:
         lines.append(line)
         match = CASE_LINE.match(line.strip())
-        if match and match.group(1) == "FAIL" and match.group(2) not in known:
+        if match and match.group(1) == "FAIL" and match.group(2) not in known and wanted(match.group(2)):
             os.killpg(process.pid, signal.SIGKILL)
             lines.append(f"stopped at the first failing case {match.group(2)}\n")
             break
@@ -52,33 +54,46 @@ def main():
     parser.add_argument("--run", action="append", required=True, help="one test command")
     args = parser.parse_args()
 
-    # The mutant runner sets this, because one failing case is a kill.
+    # The mutant runner sets these, because one failing case is a kill.
     first_failure = os.environ.get("EU_FIRST_FAILURE") == "1"
+    only = os.environ.get("EU_CASE", "")
+
+    # One case alone is handed to every command with --case, and the lines of
+    # other cases, such as a program's complaint that it has no such case,
+    # are not counted. The case must then have run somewhere.
+    def wanted(case):
+        return not only or case == only or case.endswith("." + only)
 
     known = known_failures(args.list, args.test)
     passed, failed = set(), set()
     problems = []
     for command in args.run:
-        returncode, output = run_command(command, known, first_failure)
+        if only:
+            command += f" --case {shlex.quote(only)}"
+        returncode, output = run_command(command, known, first_failure, wanted)
         sys.stdout.write(output)
         seen = 0
+        failing = 0
         for line in output.splitlines():
             match = CASE_LINE.match(line.strip())
-            if match:
+            if match and wanted(match.group(2)):
                 seen += 1
+                failing += match.group(1) == "FAIL"
                 (passed if match.group(1) == "PASS" else failed).add(match.group(2))
-        if seen == 0:
+        if seen == 0 and not only:
             problems.append(f"no PASS or FAIL line from: {command}")
-        failing = [l for l in output.splitlines()
-                   if CASE_LINE.match(l.strip()) and l.strip().startswith("FAIL")]
         if returncode != 0 and not failing:
             problems.append(f"exit code {returncode} with no failing case from: {command}")
         if first_failure and failed - set(known):
             break
+    if only and not passed | failed:
+        problems.append(f"case {only} did not run")
 
     for case in sorted(failed - set(known)):
         problems.append(f"FAIL {case} is not a known issue")
     for case in sorted(set(known) - failed):
+        if only:
+            break
         if case in passed:
             problems.append(f"XPASS {case} passes but is listed as a known issue; take it off the list")
         else:
@@ -90,6 +105,8 @@ def main():
         print(f"{args.test}: {problem}")
     print(f"{args.test}: {len(passed - failed)} passed, {len(failed & set(known))} known issues, "
           f"{len(problems)} problems")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"{args.test}: {usage.ru_utime + usage.ru_stime:.1f} s of CPU time")
     return 1 if problems else 0
 
 
