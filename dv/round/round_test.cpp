@@ -779,8 +779,10 @@ bool case_sts_counter(const CodeBook& book, uint64_t seed) {
 
 int main(int argc, char** argv) {
   uint64_t seed = 1;
+  std::string only;
   for (int n = 1; n < argc; ++n) {
     if (!std::strcmp(argv[n], "--seed") && n + 1 < argc) seed = std::strtoull(argv[++n], nullptr, 0);
+    else if (!std::strcmp(argv[n], "--case") && n + 1 < argc) only = argv[++n];
     else if (argv[n][0] != '+') {
       std::fprintf(stderr, "unknown argument %s\n", argv[n]);
       return 2;
@@ -801,7 +803,10 @@ int main(int argc, char** argv) {
                         {"end_codes", case_end_codes},
                         {"sts_counter", case_sts_counter}};
   int failures = 0;
+  int ran = 0;
   for (const Case& entry : cases) {
+    if (!only.empty() && only != entry.name) continue;
+    ran++;
     bool good = false;
     try {
       good = entry.run(book, seed);
@@ -812,6 +817,10 @@ int main(int argc, char** argv) {
     std::printf("%s round.%s seed=%llu\n", good ? "PASS" : "FAIL", entry.name, static_cast<unsigned long long>(seed));
     std::fflush(stdout);
     failures += !good;
+  }
+  if (ran == 0) {
+    std::printf("FAIL round: no case named %s\n", only.c_str());
+    return 1;
   }
   return failures ? 1 : 0;
 }
