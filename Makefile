@@ -59,16 +59,21 @@ test-seeds: build-top build-loopback build-loop build-tlm
 	  --run "timeout 1200 $(TLM_BIN) --seed 2"
 
 # One mutant per core, because the cache leaves a mutant build little more
-# than single-threaded Verilator runs and one file or two to compile
+# than single-threaded Verilator runs and one file or two to compile. The
+# copies are coverage builds, so the coverage models fill the cache for them.
 MUTANT_JOBS ?= $(shell nproc)
 
-mutants:
+mutants: coverage-build
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
-	  --jobs $(MUTANT_JOBS)
+	  --jobs $(MUTANT_JOBS) --make-flags '$(COVERAGE_MAKE_FLAGS)'
 
 # Line, branch and cover-point coverage of the RTL over the test cases, in a
 # build of its own under $(BUILD)/cov
-coverage:
+.PHONY: coverage-build
+coverage-build:
+	$(MAKE) $(COVERAGE_MAKE_FLAGS) $(COVERAGE_BUILDS)
+
+coverage: coverage-build
 	mkdir -p $(COVERAGE_BUILD)
 	find $(COVERAGE_BUILD) -path '*/coverage/*.dat' -delete
 	rm -f $(COVERAGE_DATA)
