@@ -528,11 +528,27 @@ is killed when its test fails; a build error or a wall-clock time-out counts
 as a failure of the run, not as a kill. One failing case is enough, so the
 runner stops a test at its first failing case that is not a known issue
 (``EU_FIRST_FAILURE=1`` for ``dv/check_cases.py``). A failing assertion or
-the cycle watchdog of the harness also kills a row. Every copy compiles
-through the object cache of the tree it came from (ccache in
-``$(BUILD)/ccache``), with every Verilated file compiled on its own, so a
-mutant build recompiles only the files that the fault changes, most often
-one file of the ``eu_top`` model. ``dv/mutants/draw.py`` draws the
+the cycle watchdog of the harness also kills a row.
+
+The ``case`` column names the case that killed the row when its whole test
+last ran, and the runner runs that case alone (``EU_CASE`` for
+``dv/check_cases.py``, which hands ``--case`` to every program of the test
+and counts only that case). When the named case does not kill the row, the
+whole test is run before the row is reported, so a change to a test can
+slow a row down but never turn a kill into a survivor. An empty column
+runs the whole test. ``run_mutants.py --find-cases`` runs every whole test
+again, keeps a case only where it kills the row on its own, and writes the
+column.
+
+The copies are built like the coverage models (``make coverage-build``, on
+which ``make mutants`` depends), and every copy compiles through the object
+cache of the tree it came from (ccache in ``$(BUILD)/ccache``). Every
+Verilated file is compiled on its own and split at about 3,000 statements,
+so a mutant build recompiles only the few files that the fault changes.
+The runner first builds the unchanged tree for every test at once, which
+costs little when the coverage models are already in the cache, and starts
+the rows of the ``eu_top`` model first because they take longest. It prints
+the CPU time of each row's build and test. ``dv/mutants/draw.py`` draws the
 lines with ``shuf`` and picks each fault from a fixed operator list. The
 table is committed before any of its rows is run, and later draws only add
 rows.

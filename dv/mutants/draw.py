@@ -70,7 +70,7 @@ def main():
             old, new = next((o, n) for o, n in ops if o in code and not (o == "!" and "!=" in code))
             mutated = code.replace(old, new, 1) + text[len(code):]
             added.append("\t".join([f"M{next_id:02d}", args.unit, kind, path, number,
-                                    text.strip(), mutated.strip(), args.test, ""]))
+                                    text.strip(), mutated.strip(), args.test, "", ""]))
             next_id += 1
     table.write_text("\n".join(rows + added) + "\n")
     print("\n".join(added))

@@ -2,13 +2,17 @@
 """Apply each mutant of the table to a copy of the tree and run the test that must catch it."""
 import argparse
 import concurrent.futures
-import itertools
+import contextlib
 import os
 import pathlib
 import re
+import shlex
 import shutil
+import signal
 import subprocess
 import sys
+import tempfile
+import threading
 
 COPY_DIRS = ["rtl", "dv", "sw", "syn", "doc", "Makefile"]
 
@@ -16,6 +20,8 @@ COPY_DIRS = ["rtl", "dv", "sw", "syn", "doc", "Makefile"]
 # the cycle watchdog, not just a nonzero exit.
 KILL_SIGN = re.compile(r"^(.*: FAIL \S+ is not a known issue|.*Assertion failed|.*watchdog)",
                        re.MULTILINE | re.IGNORECASE)
+SPLIT = "--output-groups 0 --output-split 3000 --output-split-cfuncs 3000"
+STOPPED = re.compile(r"^stopped at the first failing case (\S+)", re.MULTILINE)
 
 
 def apply(copy, row):
@@ -51,9 +57,7 @@ def prove_equivalent(root, copy, row, timeout):
     return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
 
-def run_row(root, build, row, proved, timeout):
-    """Run one mutant and return whether it was killed or proved, with its report line."""
-    copy = build / row["id"]
+def copy_tree(root, copy):
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
     for name in COPY_DIRS:
@@ -62,38 +66,115 @@ def run_row(root, build, row, proved, timeout):
             shutil.copytree(source, copy / name)
         elif source.exists():
             shutil.copy2(source, copy / name)
+
+
+def make_command(root, copy, flags, jobs=1):
+    """Make in the copy, with the given flags or else small Verilated files of their own."""
+    if not flags:
+        verilator = os.environ.get("VERILATOR", "verilator")
+        flags = f"VERILATOR='{verilator} {SPLIT}'"
+    # A build folder at the same depth in the copy, so that the cache, which
+    # reads paths relative to the tree, serves the copy as it served the tree
+    args = shlex.split(flags.replace(str(root), str(copy)))
+    folder = next((arg.split("=", 1)[1] for arg in args if arg.startswith("BUILD=")), "build")
+    folder = folder if os.path.isabs(folder) else str(copy / folder)
+    return ["make", "-C", str(copy), f"-j{jobs}"] + args + [f"BUILD={folder}"]
+
+
+def build_target(test):
+    return test.replace("test-", "build-", 1)
+
+
+def first_failing_case(log):
+    match = STOPPED.search(log)
+    if not match:
+        return ""
+    name = match.group(1)
+    return name.split(".", 1)[1] if "." in name else name
+
+
+def run(command, env, timeout, spent):
+    """Run a command and return its exit code and output, adding its CPU seconds to spent."""
+    with tempfile.TemporaryFile("w+") as output:
+        process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT, text=True,
+                                   env=env, start_new_session=True)
+        expired = []
+
+        def stop():
+            expired.append(True)
+            with contextlib.suppress(ProcessLookupError):
+                os.killpg(process.pid, signal.SIGKILL)
+
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+        spent.append(usage.ru_utime + usage.ru_stime)
+        output.seek(0)
+        log = output.read()
+    if expired:
+        raise subprocess.TimeoutExpired(command, timeout)
+    return process.returncode, log
+
+
+def run_test(make, row, env, case, timeout, spent):
+    """Run the row's test, or its one named case, and return whether it killed the row, with the log."""
+    env = dict(env, EU_FIRST_FAILURE="1")
+    if case:
+        env["EU_CASE"] = case
+    returncode, log = run(make + [row["test"]], env, timeout, spent)
+    return returncode != 0 and bool(KILL_SIGN.search(log)), returncode, log
+
+
+def run_row(root, build, row, proved, flags, timeout, find_case):
+    """Run one mutant and return whether it was killed or proved, with its report line."""
+    copy = build / row["id"]
+    copy_tree(root, copy)
     if not apply(copy, row):
-        return False, f"{row['id']} FAIL line {row['file']}:{row['line']} no longer holds the old text"
+        return False, f"{row['id']} FAIL line {row['file']}:{row['line']} no longer holds the old text", ""
     if proved:
         if prove_equivalent(root, copy, row, timeout):
-            return True, f"{row['id']} proved equivalent by eqy"
-        return False, f"{row['id']} FAIL eqy did not prove it equivalent (see {copy}/eqy)"
-    # Separate Verilated files, so that the cache serves every file the fault leaves alone
-    verilator = os.environ.get("VERILATOR", "verilator")
-    make = ["make", "-C", str(copy), f"BUILD={copy}/build", f"VERILATOR={verilator} --output-groups 0"]
-    build_target = row["test"].replace("test-", "build-", 1)
+            return True, f"{row['id']} proved equivalent by eqy", ""
+        return False, f"{row['id']} FAIL eqy did not prove it equivalent (see {copy}/eqy)", ""
+    make = make_command(root, copy, flags)
 
     # Every copy compiles through one object cache
     env = dict(os.environ)
     env.setdefault("CCACHE_DIR", str(build / "ccache"))
+    built, tested = [], []
     try:
-        built = subprocess.run(make + [build_target], capture_output=True, text=True,
-                               timeout=timeout, env=env)
-        if built.returncode != 0:
-            (copy / "run.log").write_text(built.stdout + built.stderr)
-            return False, f"{row['id']} FAIL build error, not a kill (see {copy}/run.log)"
-        result = subprocess.run(make + [row["test"]], capture_output=True, text=True,
-                                timeout=timeout, env=dict(env, EU_FIRST_FAILURE="1"))
+        returncode, log = run(make + [build_target(row["test"])], env, timeout, built)
+        if returncode != 0:
+            (copy / "run.log").write_text(log)
+            return False, f"{row['id']} FAIL build error, not a kill (see {copy}/run.log)", ""
+
+        # The named case first. When it no longer kills the row, as after a
+        # change to the test, the whole test decides.
+        case = "" if find_case else row.get("case", "")
+        killed, returncode, log = run_test(make, row, env, case, timeout, tested) if case else (False, 0, "")
+        whole = not killed
+        if whole:
+            killed, returncode, log = run_test(make, row, env, "", timeout, tested)
+        found = ""
+        if killed and find_case:
+            found = first_failing_case(log)
+            if found and not run_test(make, row, env, found, timeout, tested)[0]:
+                found = ""
     except subprocess.TimeoutExpired:
-        return False, f"{row['id']} FAIL wall-clock time-out, not a kill"
-    log = result.stdout + result.stderr
+        return False, f"{row['id']} FAIL wall-clock time-out, not a kill", ""
     (copy / "run.log").write_text(log)
-    if result.returncode == 0:
-        return False, f"{row['id']} SURVIVED {row['unit']} {row['file']}:{row['line']}"
-    if not KILL_SIGN.search(log):
-        return False, f"{row['id']} FAIL the test stopped without a failing case (see {copy}/run.log)"
+    cpu = f"({sum(built):.0f} s to build, {sum(tested):.0f} s to test, CPU)"
+    if returncode == 0:
+        return False, f"{row['id']} SURVIVED {row['unit']} {row['file']}:{row['line']} {cpu}", ""
+    if not killed:
+        return False, f"{row['id']} FAIL the test stopped without a failing case (see {copy}/run.log)", ""
     shutil.rmtree(copy / "build", ignore_errors=True)
-    return True, f"{row['id']} killed by {row['test']}"
+    if find_case:
+        return True, f"{row['id']} killed by {row['test']} case {found or '-'} {cpu}", found
+    if case and whole:
+        return True, f"{row['id']} killed by {row['test']}, not by its case {case} {cpu}", ""
+    return True, f"{row['id']} killed by {row['test']}" + (f" case {case}" if case else "") + f" {cpu}", ""
 
 
 def main():
@@ -103,6 +184,9 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default="", help="comma-separated ids, all rows when empty")
     parser.add_argument("--jobs", type=int, default=1, help="mutants run at once")
+    parser.add_argument("--make-flags", default="", help="variables for make in the copies")
+    parser.add_argument("--find-cases", action="store_true",
+                        help="run the whole tests and write the first killing case of each row")
     args = parser.parse_args()
 
     root = pathlib.Path.cwd()
@@ -127,28 +211,55 @@ def main():
     if args.only:
         rows = [row for row in rows if row["id"] in args.only.split(",")]
 
-    # The first row of every test runs alone and fills the object cache, so
-    # that the copies running at once after it do not compile the same files.
     build = pathlib.Path(args.build).resolve()
-    first = {}
-    for row in rows:
-        if row not in proved:
-            first.setdefault(row["test"], row)
-    warm = list(first.values())
-    rest = [row for row in rows if row not in warm]
+    env = dict(os.environ)
+    env.setdefault("CCACHE_DIR", str(build / "ccache"))
+    tests = list(dict.fromkeys(row["test"] for row in rows if row not in proved))
 
-    def run(row):
-        return run_row(root, build, row, row in proved, args.timeout)
+    # The unchanged tree is built first, every test at once, to fill the
+    # object cache for the copies.
+    base = build / "base"
+    copy_tree(root, base)
+    top_model = {}
+    for test in tests:
+        dry = subprocess.run(make_command(root, base, args.make_flags) + ["-n", build_target(test)],
+                             capture_output=True, text=True, env=env)
+        top_model[test] = "--top-module eu_top" in dry.stdout
+    tests.sort(key=lambda test: not top_model[test])
+    spent = []
+    returncode, log = run(make_command(root, base, args.make_flags, max(1, args.jobs)) +
+                          [build_target(test) for test in tests], env, 3600, spent)
+    (base / "build.log").write_text(log)
+    if returncode != 0:
+        print(f"mutants: FAIL the unchanged tree does not build (see {base}/build.log)")
+        return 1
+    print(f"mutants: unchanged tree built with {spent[0]:.0f} s of CPU time", flush=True)
+
+    # The rows of the top-level model take longest, so they start first.
+    rows.sort(key=lambda row: (row in proved, not top_model.get(row["test"], False)))
+
+    def mutate(row):
+        return run_row(root, build, row, row in proved, args.make_flags, args.timeout, args.find_cases)
 
     failures = 0
+    found = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-
-        def after_warm():
-            yield from pool.map(run, rest)
-
-        for killed, message in itertools.chain(map(run, warm), after_warm()):
+        for row, (killed, message, case) in zip(rows, pool.map(mutate, rows)):
             print(message, flush=True)
             failures += 0 if killed else 1
+            if args.find_cases and killed and row not in proved:
+                found[row["id"]] = case
+
+    # The cases found go into the table, in the column named case.
+    if args.find_cases:
+        column = header.index("case")
+        lines = [text[0]]
+        for line in text[1:]:
+            fields = line.split("\t")
+            if fields and fields[0] in found:
+                fields[column] = found[fields[0]]
+            lines.append("\t".join(fields))
+        pathlib.Path(args.table).write_text("\n".join(lines) + "\n")
     print(f"mutants: {len(rows) - failures} of {len(rows)} killed or proved equivalent, "
           f"{len(waived)} waived")
     return 1 if failures else 0

@@ -69,10 +69,10 @@ The test command is `make ci`, which runs:
   STS sample FIFO, the APB target, the key path, the delayed TX and the round
   records (verification notes, section Formal).
 - `make mutants`: the one-line faults of `dv/mutants/mutants.tsv`, each
-  applied to a copy of the tree and run against the test that must catch it
-  until its first failing case, one per core after the first row of each
-  test has filled the object cache (the faults are deliberate test bugs and
-  never part of the design).
+  applied to a copy of the tree, built like the coverage models and run
+  against the case of its test that kills it, or against the whole test
+  until its first failing case when that case no longer does, one per core
+  (the faults are deliberate test bugs and never part of the design).
 - `make coverage`: the test cases in a coverage build of their own under
   `build/cov`, failing below 90% of the RTL's lines or branches or when a
   cover point of the test plan is never hit (Verification, Coverage).
