@@ -70,8 +70,9 @@ mutants: coverage-build
 # Line, branch and cover-point coverage of the RTL over the test cases, in a
 # build of its own under $(BUILD)/cov
 .PHONY: coverage-build
+# The eu_top model comes first, because it is the longest build.
 coverage-build:
-	$(MAKE) $(COVERAGE_MAKE_FLAGS) $(COVERAGE_BUILDS)
+	$(MAKE) $(COVERAGE_MAKE_FLAGS) $(COVERAGE_BUILD)/top_model/obj/libVeu_top.a $(COVERAGE_BUILDS)
 
 coverage: coverage-build
 	mkdir -p $(COVERAGE_BUILD)
