@@ -15,6 +15,11 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 export CCACHE_NOHASHDIR := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros
+# Python sets LC_CTYPE for its children when it starts in the C locale, as
+# under an empty environment, and ccache hashes the locale. It is kept from
+# doing so, or the compiles that the mutant runner starts would miss every
+# object that make compiled.
+export PYTHONCOERCECLOCALE := 0
 
 # Unit and top-level tests register themselves in dv/*/test.mk.
 TESTS :=
