@@ -84,6 +84,11 @@ def main():
             problems.append(f"no PASS or FAIL line from: {command}")
         if returncode != 0 and not failing:
             problems.append(f"exit code {returncode} with no failing case from: {command}")
+            # A failing assertion is enough for the mutant runner. With one
+            # named case, a program that lacks it also exits nonzero, so the
+            # next program must still run.
+            if first_failure and not only:
+                break
         if first_failure and failed - set(known):
             break
     if only and not passed | failed:
