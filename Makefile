@@ -15,6 +15,11 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR := $(CURDIR)
 export CCACHE_NOHASHDIR := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros
+# Python sets LC_CTYPE for its children when it starts in the C locale, as
+# under an empty environment, and ccache hashes the locale. It is kept from
+# doing so, or the compiles that the mutant runner starts would miss every
+# object that make compiled.
+export PYTHONCOERCECLOCALE := 0
 
 # Unit and top-level tests register themselves in dv/*/test.mk.
 TESTS :=
@@ -59,16 +64,22 @@ test-seeds: build-top build-loopback build-loop build-tlm
 	  --run "timeout 1200 $(TLM_BIN) --seed 2"
 
 # One mutant per core, because the cache leaves a mutant build little more
-# than single-threaded Verilator runs and one file or two to compile
+# than single-threaded Verilator runs and one file or two to compile. The
+# copies are coverage builds, so the coverage models fill the cache for them.
 MUTANT_JOBS ?= $(shell nproc)
 
-mutants:
+mutants: coverage-build
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
-	  --jobs $(MUTANT_JOBS)
+	  --jobs $(MUTANT_JOBS) --make-flags '$(COVERAGE_MAKE_FLAGS)'
 
 # Line, branch and cover-point coverage of the RTL over the test cases, in a
 # build of its own under $(BUILD)/cov
-coverage:
+.PHONY: coverage-build
+# The eu_top model comes first, because it is the longest build.
+coverage-build:
+	$(MAKE) $(COVERAGE_MAKE_FLAGS) $(COVERAGE_BUILD)/top_model/obj/libVeu_top.a $(COVERAGE_BUILDS)
+
+coverage: coverage-build
 	mkdir -p $(COVERAGE_BUILD)
 	find $(COVERAGE_BUILD) -path '*/coverage/*.dat' -delete
 	rm -f $(COVERAGE_DATA)

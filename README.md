@@ -69,10 +69,10 @@ The test command is `make ci`, which runs:
   STS sample FIFO, the APB target, the key path, the delayed TX and the round
   records (verification notes, section Formal).
 - `make mutants`: the one-line faults of `dv/mutants/mutants.tsv`, each
-  applied to a copy of the tree and run against the test that must catch it
-  until its first failing case, one per core after the first row of each
-  test has filled the object cache (the faults are deliberate test bugs and
-  never part of the design).
+  applied to a copy of the tree, built like the coverage models and run
+  against the case of its test that kills it, or against the whole test
+  until its first failing case when that case no longer does, one per core
+  (the faults are deliberate test bugs and never part of the design).
 - `make coverage`: the test cases in a coverage build of their own under
   `build/cov`, failing below 90% of the RTL's lines or branches or when a
   cover point of the test plan is never hit (Verification, Coverage).
@@ -84,7 +84,12 @@ build or in the plain one, with the same cases, assertions and time limits.
 `make test` runs all of them in the plain build, with the bound checkers of
 `dv/checkers/` compiled in as everywhere. The Verilated models and the
 top-level test programs are compiled through ccache when it is installed,
-with the cache in `build/ccache`, which the mutant copies share.
+with the cache in `build/ccache`, which the mutant copies share. The copies
+are built like the coverage models, so `make mutants` starts after
+`make coverage-build`, and a copy recompiles only the Verilated files that
+its fault changes. A fault that changes the structure of a unit inlined into
+`eu_top` can still shift the split of the files and recompile most of the
+model. Each mutant row and each test prints the CPU time it took.
 
 Outside the per-landing check, `make sweep` runs the long sweeps (every legal
 (L, δ) in loopback, the 500-frame runs of target 1, the relay runs of target
