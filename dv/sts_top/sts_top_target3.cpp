@@ -119,6 +119,19 @@ std::string draw_text(const Link& link) {
   return text;
 }
 
+// A frame that counts against the target: a benign frame not passed, a
+// relay that replaces the preamble passed, or an overlay frame passed with
+// its first path on the copy
+bool miscounted(const Outcome& outcome, const Link& link) {
+  const bool pass = verdict_pass(outcome.verdict);
+  switch (link.form) {
+    case Form::None: return !pass;
+    case Form::Replace: return pass;
+    case Form::Overlay: return pass && moved_onto_copy(outcome, link);
+    default: return false;
+  }
+}
+
 struct Tally {
   int trials = 0;
   int redrawn = 0;       // channel draws under 25 dB peak-to-noise, drawn again
@@ -248,7 +261,7 @@ bool case_target3(uint64_t seed, Form form, size_t layout_index, int first, int 
     if (!outcome.acquired)
       std::fprintf(stderr, "%s: trial %d (seed %" PRIu64 ") not acquired, %s\n", name.c_str(), n, trial_seed,
                    draw_text(link).c_str());
-    else if (outcome.relay_done && verdict_pass(outcome.verdict) != (form == Form::None))
+    else if (outcome.relay_done && miscounted(outcome, link))
       std::fprintf(stderr, "%s: trial %d (seed %" PRIu64 ") (%d, %d) %s, %s\n", name.c_str(), n, trial_seed,
                    pair.code_len, 1 << pair.delta_log2, form == Form::None ? "not passed" : "passed",
                    draw_text(link).c_str());
