@@ -633,8 +633,13 @@ struct FrameLine {
   uint32_t status = 0;  // LOOP_STATUS
   bool done = false;
   std::string text;
-  // Without STS_RESULT the frame reports the smoothed preamble estimate.
-  bool preamble_estimate() const { return !(status & EU_LOOP_STATUS_STS_RESULT); }
+  // Without STS_RESULT the frame reports the smoothed preamble estimate, and
+  // so it does when its last update was of set 3, whose reset gains have no
+  // integral path and leave the loaded level in the integrator.
+  bool preamble_estimate() const {
+    const uint32_t last_set = (status & EU_LOOP_STATUS_SET_MASK) >> EU_LOOP_STATUS_SET_SHIFT;
+    return !(status & EU_LOOP_STATUS_STS_RESULT) || last_set == 3;
+  }
 };
 
 struct Group {
