@@ -454,8 +454,8 @@ A restart or a coarse load in the same cycle has priority over the level
 load, and the level load over an update in the same cycle, which is dropped.
 A level load sends no phase step, leaves the smoothing as it is and is not
 reported as a saturation. The first load starts the STS from the smoothed
-estimate rather than from the raw end of the preamble, which is up to a few
-tenths of a ppm further off at short symbols. The second gives a frame
+estimate rather than from the raw end of the preamble, which at short
+symbols still moves from one symbol to the next. The second gives a frame
 without STS phase samples the smoothed estimate as its integrator.
 
 An update of set 3, 4 or 5 (cycle ``a + 15``) sets the flag STS_RESULT from
@@ -476,11 +476,12 @@ offset is ``C`` in cycle ``e + 32``, so it is:
      - the integrator as it stands
 
 The first row covers every STS whose reference sum was coherent, however
-short. The gain schedule of sets 3 to 5 weighs the blocks as a
-least-squares fit with the preamble estimate as its prior would, so the
-integrator at the end of the STS is already the fitted offset and is taken
-as it stands. Averaging its last values would only add the lag of the
-average.
+short. From block 64 the gain schedule of sets 4 and 5 weighs the blocks
+much as a least-squares fit would, so the integrator at the end of the STS
+is already the fitted offset and is taken as it stands. Averaging its last
+values would only add the lag of the average. An STS of fewer than 64
+phase samples moves only the phase, so its frame reports the smoothed
+preamble estimate that was loaded at the held phase.
 
 The second row is the fallback. A frame whose reference sum was not coherent
 has no STS phase samples, so the frame reports the smoothed preamble
@@ -836,16 +837,15 @@ The unit case sts_weak_tap runs 24 frames per seed at 8 GHz with offsets
 from −20.7 to 40 ppm. An ideal preamble is followed by the 16 blocks of a
 1,024-chip segment at spacing 4, whose angles carry noise of 0.35 of the
 amplitude per rail. The first eight blocks form the reference sum and the
-other eight are phase samples of set 3, so the frame reports the loop at the
-end of the STS. The largest clock-offset error is 0.279 ppm (seed 1) and
-0.249 ppm (seed 2), against 0.004 ppm when such a frame reported the
-smoothed preamble estimate. The held channel phase rests on eight noisy
-blocks, every later sample carries its error, and set 3 integrates it
-before the proportional path has taken it out. The case is listed as a
-known issue. The cases sts_gear, ninth_block and level_load check the set
-and gear of every STS block, that a block right after the eighth stays out
-of the reference sum, and the level loads at the held phase and at the end
-of a frame.
+other eight are phase samples of set 3, which move the phase only, so the
+frame reports the smoothed preamble estimate loaded at the held phase. The
+largest clock-offset error is 0.004 ppm on both seeds. With the integral
+path of set 3 at KI 17 it was 0.279 ppm (seed 1) and 0.249 ppm (seed 2),
+because every sample carried the error of the held phase and the integral
+path turned it into a frequency step. The cases sts_gear, ninth_block and
+level_load check the set and gear of every STS block, that a block right
+after the eighth stays out of the reference sum, and the level loads at the
+held phase and at the end of a frame.
 
 The unit case target_offset (ideal phase reference, coarse word 0.8 ppm
 off, soft values at 23 dB, 24 frames per seed) misses the 0.2 ppm target
