@@ -30,6 +30,17 @@ if {[dict size $units] == 0} {
   error "no unit instances in eu_top"
 }
 
+# A unit that synthesis flattened leaves its parts at the top, named after
+# the unit's instance, and its ports can't be found. The synchronizer of
+# pll_lock belongs to the top and is not a unit.
+set top_wrappers {u_pll_sync}
+foreach cell [get_cells *] {
+  if {[regexp {^(u_[A-Za-z0-9_]+)\.} [get_full_name $cell] -> flattened]
+      && $flattened ni $top_wrappers} {
+    error "unit $flattened was flattened by synthesis, so its ports can't be checked"
+  }
+}
+
 proc owner {pin_name} {
   set first [lindex [split $pin_name /] 0]
   if {[dict exists $::units $first] && [string first / $pin_name] > 0} {
@@ -171,11 +182,16 @@ puts $sdf "   )\n  )\n )\n)"
 close $sdf
 read_sdf $sdf_path
 
+# Unconstrained pins report infinite times, which are left out.
+proc finite {value} {
+  expr {[string is double -strict $value] && abs($value) < 1e30}
+}
+
 proc worst_arrival {pin} {
   set worst ""
   foreach edge {rise fall} {
     set arrival [get_property $pin arrival_max_$edge]
-    if {[string is double -strict $arrival] && ($worst eq "" || $arrival > $worst)} {
+    if {[finite $arrival] && ($worst eq "" || $arrival > $worst)} {
       set worst $arrival
     }
   }
@@ -188,7 +204,7 @@ proc earliest_required {pins} {
     foreach edge {rise fall} {
       set arrival [get_property $pin arrival_max_$edge]
       set slack [get_property $pin slack_max_$edge]
-      if {![string is double -strict $arrival] || ![string is double -strict $slack]} {
+      if {![finite $arrival] || ![finite $slack]} {
         continue
       }
       set required [expr {$arrival + $slack}]

@@ -9,6 +9,12 @@ export SDC_FILE = $(EU_ROOT)/syn/eu_top.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
+
+# Every unit keeps its hierarchy, so that make compose finds its ports. The
+# slang frontend names each module after its instance.
+EU_UNITS = regs rx_front acq sfd loop pcir fp sts_corr tsr relay tx_seq sts_gen sts_regs round \
+  tsr_range result_fifo
+export SYNTH_KEEP_MODULES = $(foreach unit,$(EU_UNITS),eu_$(unit)$$eu_top.u_$(unit))
 export ADDER_MAP_FILE :=
 
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x64.lef $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \

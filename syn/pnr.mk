@@ -5,6 +5,7 @@ export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 export SDC_FILE = $(EU_ROOT)/syn/unit.sdc
 export SYNTH_HIERARCHICAL = 0
+export SYNTH_KEEP_MODULES =
 
 # Unit tops keep their interface ports, which the netlist names csr.abort and so on.
 export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
