@@ -20,19 +20,19 @@ set budget_table [open $budget_file r]
 gets $budget_table
 while {[gets $budget_table line] >= 0} {
   set fields [split $line "\t"]
-  if {[llength $fields] != 4 || ![string is integer -strict [lindex $fields 2]]
-      || [string trim [lindex $fields 3]] eq ""} {
+  if {[llength $fields] != 5 || [lindex $fields 2] ni {input output}
+      || ![string is integer -strict [lindex $fields 3]] || [string trim [lindex $fields 4]] eq ""} {
     close $budget_table
     error "unparsed line in $budget_file: $line"
   }
-  lappend port_budgets [lrange $fields 0 2]
+  lappend port_budgets [lrange $fields 0 3]
 }
 close $budget_table
 
 proc port_budget {unit port direction} {
   foreach row $::port_budgets {
-    lassign $row row_unit pattern share
-    if {$row_unit eq $unit && [string match $pattern $port]} {
+    lassign $row row_unit pattern row_direction share
+    if {$row_unit eq $unit && $row_direction eq $direction && [string match $pattern $port]} {
       return $share
     }
   }

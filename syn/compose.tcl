@@ -76,15 +76,16 @@ proc sdf_name {pin} {
 set unit_ports [dict create]
 foreach {instance module} $units {
   foreach pin [get_pins $instance/*] {
-    dict lappend unit_ports $module \
-      [base_name [string range [get_full_name $pin] [string length $instance/] end]]
+    set port [base_name [string range [get_full_name $pin] [string length $instance/] end]]
+    dict lappend unit_ports "$module [get_property $pin direction]" $port
   }
 }
 foreach row $port_budgets {
-  lassign $row module pattern
-  if {![dict exists $unit_ports $module]
-      || [llength [lsearch -glob -all [dict get $unit_ports $module] $pattern]] == 0} {
-    error "syn/budgets.tsv lists $module $pattern, which the block does not have"
+  lassign $row module pattern direction
+  set key "$module $direction"
+  if {![dict exists $unit_ports $key]
+      || [llength [lsearch -glob -all [dict get $unit_ports $key] $pattern]] == 0} {
+    error "syn/budgets.tsv lists $module $direction $pattern, which the block does not have"
   }
 }
 
@@ -120,7 +121,7 @@ foreach {instance module} $units {
       } elseif {[sta::Pin_is_top_level_port $connected]} {
         if {$direction eq "input"} {
           set driver $connected
-          set driver_port [list eu_top $name]
+          set driver_port [list eu_top [base_name $name]]
         } else {
           lappend pin_loads $connected
         }
@@ -136,7 +137,8 @@ foreach {instance module} $units {
     if {$direction eq "output"} {
       lappend output_drivers [list $instance $module $base $driver]
       foreach load $pin_loads {
-        lappend connections [list $module $base $driver eu_top [get_full_name $load] [list $load]]
+        lappend connections [list $module $base $driver eu_top [base_name [get_full_name $load]] \
+          [list $load]]
       }
       continue
     }

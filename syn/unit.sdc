@@ -37,10 +37,13 @@ foreach port [all_outputs] {
 
 # Every row of the unit must match a port, so that a renamed port can't lose
 # its budget.
-set port_names [lmap port [concat [all_inputs] [all_outputs]] {port_base $port}]
 foreach row $port_budgets {
-  lassign $row row_unit pattern
-  if {$row_unit eq $unit && [llength [lsearch -glob -all $port_names $pattern]] == 0} {
-    error "syn/budgets.tsv lists $pattern, which $unit does not have"
+  lassign $row row_unit pattern direction
+  if {$row_unit ne $unit} {
+    continue
+  }
+  set ports [expr {$direction eq "input" ? [all_inputs] : [all_outputs]}]
+  if {[llength [lsearch -glob -all [lmap port $ports {port_base $port}] $pattern]] == 0} {
+    error "syn/budgets.tsv lists $direction $pattern, which $unit does not have"
   }
 }
