@@ -30,6 +30,17 @@ if {[dict size $units] == 0} {
   error "no unit instances in eu_top"
 }
 
+# A unit that synthesis flattened leaves its parts at the top, named after
+# the unit's instance, and its ports can't be found. The synchronizer of
+# pll_lock belongs to the top and is not a unit.
+set top_wrappers {u_pll_sync}
+foreach cell [get_cells *] {
+  if {[regexp {^(u_[A-Za-z0-9_]+)\.} [get_full_name $cell] -> flattened]
+      && $flattened ni $top_wrappers} {
+    error "unit $flattened was flattened by synthesis, so its ports can't be checked"
+  }
+}
+
 proc owner {pin_name} {
   set first [lindex [split $pin_name /] 0]
   if {[dict exists $::units $first] && [string first / $pin_name] > 0} {
@@ -65,15 +76,16 @@ proc sdf_name {pin} {
 set unit_ports [dict create]
 foreach {instance module} $units {
   foreach pin [get_pins $instance/*] {
-    dict lappend unit_ports $module \
-      [base_name [string range [get_full_name $pin] [string length $instance/] end]]
+    set port [base_name [string range [get_full_name $pin] [string length $instance/] end]]
+    dict lappend unit_ports "$module [get_property $pin direction]" $port
   }
 }
 foreach row $port_budgets {
-  lassign $row module pattern
-  if {![dict exists $unit_ports $module]
-      || [llength [lsearch -glob -all [dict get $unit_ports $module] $pattern]] == 0} {
-    error "syn/budgets.tsv lists $module $pattern, which the block does not have"
+  lassign $row module pattern direction
+  set key "$module $direction"
+  if {![dict exists $unit_ports $key]
+      || [llength [lsearch -glob -all [dict get $unit_ports $key] $pattern]] == 0} {
+    error "syn/budgets.tsv lists $module $direction $pattern, which the block does not have"
   }
 }
 
@@ -109,7 +121,7 @@ foreach {instance module} $units {
       } elseif {[sta::Pin_is_top_level_port $connected]} {
         if {$direction eq "input"} {
           set driver $connected
-          set driver_port [list eu_top $name]
+          set driver_port [list eu_top [base_name $name]]
         } else {
           lappend pin_loads $connected
         }
@@ -125,7 +137,8 @@ foreach {instance module} $units {
     if {$direction eq "output"} {
       lappend output_drivers [list $instance $module $base $driver]
       foreach load $pin_loads {
-        lappend connections [list $module $base $driver eu_top [get_full_name $load] [list $load]]
+        lappend connections [list $module $base $driver eu_top [base_name [get_full_name $load]] \
+          [list $load]]
       }
       continue
     }
@@ -171,11 +184,16 @@ puts $sdf "   )\n  )\n )\n)"
 close $sdf
 read_sdf $sdf_path
 
+# Unconstrained pins report infinite times, which are left out.
+proc finite {value} {
+  expr {[string is double -strict $value] && abs($value) < 1e30}
+}
+
 proc worst_arrival {pin} {
   set worst ""
   foreach edge {rise fall} {
     set arrival [get_property $pin arrival_max_$edge]
-    if {[string is double -strict $arrival] && ($worst eq "" || $arrival > $worst)} {
+    if {[finite $arrival] && ($worst eq "" || $arrival > $worst)} {
       set worst $arrival
     }
   }
@@ -188,7 +206,7 @@ proc earliest_required {pins} {
     foreach edge {rise fall} {
       set arrival [get_property $pin arrival_max_$edge]
       set slack [get_property $pin slack_max_$edge]
-      if {![string is double -strict $arrival] || ![string is double -strict $slack]} {
+      if {![finite $arrival] || ![finite $slack]} {
         continue
       }
       set required [expr {$arrival + $slack}]
