@@ -36,9 +36,10 @@ Units
      - ``eu_rx_front``
      - DC removal, AGC loop, fractional timing interpolator, derotator
    * - acquisition
-     - ``eu_acq``
-     - preamble search, detection, coarse carrier offset, rake soft values,
-       early first-path estimate
+     - ``eu_acq_corr``, ``eu_acq``
+     - chip sums and sliding correlation (``eu_acq_corr``), preamble search,
+       detection, coarse carrier offset, rake soft values, early first-path
+       estimate
    * - carrier and timing loop
      - ``eu_loop``
      - second-order loop, clock offset, drift phase
@@ -50,11 +51,13 @@ Units
      - frame timebase, SFD detection, frame boundary, timeouts, receive
        state
    * - STS generator and correlator
-     - ``eu_sts_gen``, ``eu_sts_corr``
-     - AES-128 counter mode, 256-tap STS CIR
+     - ``eu_sts_gen``, ``eu_sts_corr``, ``eu_sts_corr_acc``
+     - AES-128 counter mode, STS timing and readout, reference tap, the
+       256-tap rings with their 64 lanes (``eu_sts_corr_acc``)
    * - first-path engine
-     - ``eu_fp``
-     - noise floor, threshold, peak-relative floor, peak, back-search,
+     - ``eu_fp_stream``, ``eu_fp``
+     - tap power, noise floor, peak and crossing map as the taps stream
+       (``eu_fp_stream``), threshold, peak-relative floor, back-search,
        interpolation
    * - timestamp and ranging
      - ``eu_tsr``
@@ -71,6 +74,9 @@ Units
        interrupt
 
 Units are joined by SystemVerilog interfaces declared next to ``eu_pkg``.
+Acquisition, the STS correlator and the first-path engine are each two units
+of ``eu_top``, so that every unit stays under the budget of 60,000 cells
+after mapping.
 The receive datapath is a fixed-rate stream with no backpressure. Work after
 the frame (correlation, first path, ranging) runs as jobs with valid/ready
 handshakes.

@@ -544,10 +544,13 @@ The copies are built like the coverage models (``make coverage-build``, on
 which ``make mutants`` depends), and every copy compiles through the object
 cache of the tree it came from (ccache in ``$(BUILD)/ccache``). Every
 Verilated file is compiled on its own and split at about 3,000 statements,
-so a mutant build recompiles only the few files that the fault changes. A
-fault that adds or removes logic in a unit inlined into ``eu_top`` shifts
-the split of the files that follow, and such a row recompiles most of the
-model (M84 and M85 of the loop, about 13 CPU-minutes each).
+so a mutant build recompiles only the few files that the fault changes.
+The coverage configuration keeps every unit of ``eu_top`` out of line
+(``no_inline`` in ``dv/coverage/eu_coverage.vlt``), because the code of an
+inlined unit lands in the root's files, and a fault that adds or removes
+logic there shifts the split of every file after it. A row in the loop
+recompiled most of the ``eu_top`` model (about 13 CPU-minutes) before, and
+only the loop's own files and the symbol table after.
 The runner first builds the unchanged tree for every test at once, which
 costs little when the coverage models are already in the cache, and starts
 the rows of the ``eu_top`` model first because they take longest. It prints

@@ -87,9 +87,8 @@ top-level test programs are compiled through ccache when it is installed,
 with the cache in `build/ccache`, which the mutant copies share. The copies
 are built like the coverage models, so `make mutants` starts after
 `make coverage-build`, and a copy recompiles only the Verilated files that
-its fault changes. A fault that changes the structure of a unit inlined into
-`eu_top` can still shift the split of the files and recompile most of the
-model. Each mutant row and each test prints the CPU time it took.
+its fault changes, because the coverage models keep the units of `eu_top`
+out of line. Each mutant row and each test prints the CPU time it took.
 
 Outside the per-landing check, `make sweep` runs the long sweeps (every legal
 (L, δ) in loopback, the 500-frame runs of target 1, the relay runs of target
