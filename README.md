@@ -210,10 +210,25 @@ it:
 | eu_tx_seq | 1,838 | 85 | 196 |
 | eu_top, own cells | 2,449 | 871 | 462 |
 
-eu_fp and eu_sts_corr are over the budget, so `make synth` ends with an
-error after writing the table. eu_fp grew with the STS sidelobe level of the
-first-path engine, and eu_sts_corr by about 6,800 cells with the choice of
-the reference tap among five taps. These are figures before placement.
+In that run eu_fp and eu_sts_corr were over the budget, so `make synth`
+ended with an error after writing the table. Since then the first-path
+engine, the STS correlator and acquisition have each been split into two
+units of `eu_top` at a natural boundary, and `make synth` has not been run
+on the split design. Their unit synthesis targets, which keep the same
+hierarchy, count:
+
+| unit | cells | flops | make target |
+|---|---:|---:|---|
+| eu_fp_stream (tap power, noise, peak, guard, crossing map) | 39,682 | | `synth-fp` |
+| eu_fp (threshold, back-search, neighbours, interpolation) | 29,271 | | `synth-fp` |
+| eu_sts_corr_acc (tap rings and 64 lanes) | 52,838 | 12,803 | `synth-sts-corr` |
+| eu_sts_corr (timing, polarity buffer, FIFO, readout, reference tap) | 11,666 | 1,166 | `synth-sts-corr` |
+| eu_acq_corr (chip sums, delay line, correlator) | 28,985 | 5,596 | `synth-acq` |
+| eu_acq (search, detection, carrier offset, rake, early estimate) | 31,011 | 2,015 | `synth-acq` |
+
+The same unchanged source moved by 100 to 600 cells between runs of these
+targets. Every path of the three targets meets 4.0 ns at the slow corner
+with ideal clocks. These are figures before placement.
 
 We lay the block out unit by unit, because at about 500,000 cells a routed
 run of the whole design does not fit on one machine. `make pnr UNIT=<unit
