@@ -217,14 +217,15 @@ units of `eu_top` at a natural boundary, and `make synth` has not been run
 on the split design. Their unit synthesis targets, which keep the same
 hierarchy, count:
 
-| unit | cells | flops | make target |
-|---|---:|---:|---|
-| eu_fp_stream (tap power, noise, peak, guard, crossing map) | 39,682 | | `synth-fp` |
-| eu_fp (threshold, back-search, neighbours, interpolation) | 29,271 | | `synth-fp` |
-| eu_sts_corr_acc (tap rings and 64 lanes) | 52,838 | 12,803 | `synth-sts-corr` |
-| eu_sts_corr (timing, polarity buffer, FIFO, readout, reference tap) | 11,666 | 1,166 | `synth-sts-corr` |
-| eu_acq_corr (chip sums, delay line, correlator) | 28,985 | 5,596 | `synth-acq` |
-| eu_acq (search, detection, carrier offset, rake, early estimate) | 31,011 | 2,015 | `synth-acq` |
+| unit | cells | make target |
+|---|---:|---|
+| eu_fp_stream (tap power, noise, peak, guard, crossing map) | 39,682 | `synth-fp` |
+| eu_fp (threshold, back-search, neighbours, interpolation) | 29,271 | `synth-fp` |
+| eu_sts_corr_acc (tap rings and 64 lanes) | 52,838 | `synth-sts-corr` |
+| eu_sts_corr (timing, polarity buffer, FIFO, readout, reference tap) | 11,666 | `synth-sts-corr` |
+| eu_acq_corr (chip sums, delay line, correlator) | 28,985 | `synth-acq` |
+| eu_acq (search, detection, carrier offset, rake, early estimate) | 31,011 | `synth-acq` |
+
 
 The same unchanged source moved by 100 to 600 cells between runs of these
 targets. Every path of the three targets meets 4.0 ns at the slow corner
