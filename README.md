@@ -226,7 +226,6 @@ hierarchy, count:
 | eu_acq_corr (chip sums, delay line, correlator) | 28,985 | `synth-acq` |
 | eu_acq (search, detection, carrier offset, rake, early estimate) | 31,011 | `synth-acq` |
 
-
 The same unchanged source moved by 100 to 600 cells between runs of these
 targets. Every path of the three targets meets 4.0 ns at the slow corner
 with ideal clocks. These are figures before placement.
