@@ -123,9 +123,16 @@ The relay checker looks at both CIRs at the same instant. It reads the STS
 CIR at the preamble first path and at whole pulse spacings from it, holds the
 STS peak and floor to what the preamble and the pulse count predict, and
 decides from the STS floor whether the STS can vouch for the preamble first
-path at all (STS_SHORT). The STS noise of the first-path engine holds the
-level of the polarity sidelobes, so they no longer cross the STS threshold.
-Every frame that acquired a preamble ends with a verdict word, with
+path at all (STS_SHORT). A first-path difference over FP_DIFF is not held
+against the frame when the STS tap at the preamble instant stands within a
+factor of 8 of the STS first path's power, because close reflections can
+put the two first paths on different pulses of one genuine cluster. The STS
+noise of the first-path engine holds the level of the polarity sidelobes, so
+they no longer cross the STS threshold, and both first paths walk back from
+a top to an earlier tap that stands above a pulse's own rising edge. The
+SFD search per chip offset breaks a tie of scores by signal strength, so
+the precursors of a strong path no longer place the SFD path early. Every
+frame that acquired a preamble ends with a verdict word, with
 SFD_MISSING or NO_STS_FP when it ends without an STS job. The carrier loop
 starts the STS from the smoothed preamble estimate and keeps narrowing
 through it with gains stepped by STS block counts, on a reference tap chosen
