@@ -283,8 +283,9 @@ exist yet.
      - serious
      - Target 2 is measured over STS layouts drawn per frame, the shortest
        included, per pair and layout class beside the phase-noise bound.
-       Without an STS result from the last gain set, the frame's offset is
-       the smoothed preamble estimate.
+       Without coherent STS phase samples, the smoothed preamble estimate is
+       loaded into the integrator at the end of the frame and becomes the
+       frame's offset.
      - ``sweep-target2`` (600 frames, short version ``target2_short`` in
        ``test-offset``). ``test-offset``: ``incoherent_sts_127_4``.
        ``test-loop``: ``sts_fallback``.
