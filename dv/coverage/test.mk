@@ -25,6 +25,6 @@ COVERAGE_BUILDS = $(patsubst test-%,build-%,$(filter test-%,$(COVERAGE_TESTS))) 
 
 # Options of the coverage build, handed to the test makefiles as a sub-make of
 # make coverage. They are empty in every other build.
-COVERAGE_MAKE_FLAGS = BUILD=$(COVERAGE_BUILD) COVERAGE_VFLAGS="$(COVERAGE_OPTIONS)" \
+COVERAGE_MAKE_FLAGS = BUILD=$(COVERAGE_BUILD) COVERAGE_VFLAGS="$(COVERAGE_OPTIONS) dv/coverage/eu_top_units.vlt" \
   COVERAGE_LINK="$(COVERAGE_HOOK) $(COVERAGE_WRAP)" \
   COVERAGE_EXE="$(COVERAGE_OPTIONS) $(COVERAGE_HOOK) -LDFLAGS $(COVERAGE_WRAP)"
