@@ -31,16 +31,6 @@ module eu_fp_nbr
   localparam int unsigned COUNT_W = $clog2(READS + 1);
   localparam int unsigned STEP_W = $clog2(WALK_MAX + 1);
   localparam int unsigned LO_W = POWER_W / 2;
-  localparam int unsigned BACK_NEAR = 2;  // taps before the top, first take-back
-  localparam int unsigned BACK_FAR = 3;  // taps before the top, second take-back
-  localparam int unsigned NEAR_SHIFT = 2;
-  localparam int unsigned FAR_SHIFT = 4;
-  localparam int unsigned NEAR_CASES = WALK_MAX - BACK_NEAR + 1;
-  localparam int unsigned FAR_CASES = WALK_MAX - BACK_FAR + 1;
-  localparam int unsigned BACK_W = POWER_W + FAR_SHIFT;
-  localparam int unsigned BACK_LO_W = BACK_W / 2;
-
-  typedef logic [BACK_W-1:0] back_t;
 
   // READ ISSUE
   logic                   active;
@@ -120,74 +110,20 @@ module eu_fp_nbr
     end
   end
 
-  // TAKE-BACK COMPARES
-  // Case c covers a climb of c + BACK_NEAR (BACK_FAR) steps, whose top sits in
-  // slot c + BACK_NEAR + 1 (BACK_FAR + 1).
-  logic  [NEAR_CASES-1:0] near_hi_gt;
-  logic  [NEAR_CASES-1:0] near_hi_eq;
-  logic  [NEAR_CASES-1:0] near_lo_gt;
-  logic  [ FAR_CASES-1:0] far_hi_gt;
-  logic  [ FAR_CASES-1:0] far_hi_eq;
-  logic  [ FAR_CASES-1:0] far_lo_gt;
-  back_t                  near_edge  [NEAR_CASES];
-  back_t                  near_top   [NEAR_CASES];
-  back_t                  far_edge   [ FAR_CASES];
-  back_t                  far_top    [ FAR_CASES];
-
-  always_comb begin
-    for (int c = 0; c < NEAR_CASES; c++) begin
-      near_edge[c] = back_t'(powers[c+1]) << NEAR_SHIFT;
-      near_top[c]  = back_t'(powers[c+BACK_NEAR+1]);
-    end
-    for (int c = 0; c < FAR_CASES; c++) begin
-      far_edge[c] = back_t'(powers[c+1]) << FAR_SHIFT;
-      far_top[c]  = back_t'(powers[c+BACK_FAR+1]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NEAR_CASES; c++) begin
-      near_hi_gt[c] <= near_edge[c][BACK_W-1:BACK_LO_W] > near_top[c][BACK_W-1:BACK_LO_W];
-      near_hi_eq[c] <= near_edge[c][BACK_W-1:BACK_LO_W] == near_top[c][BACK_W-1:BACK_LO_W];
-      near_lo_gt[c] <= near_edge[c][BACK_LO_W-1:0] > near_top[c][BACK_LO_W-1:0];
-    end
-    for (int c = 0; c < FAR_CASES; c++) begin
-      far_hi_gt[c] <= far_edge[c][BACK_W-1:BACK_LO_W] > far_top[c][BACK_W-1:BACK_LO_W];
-      far_hi_eq[c] <= far_edge[c][BACK_W-1:BACK_LO_W] == far_top[c][BACK_W-1:BACK_LO_W];
-      far_lo_gt[c] <= far_edge[c][BACK_LO_W-1:0] > far_top[c][BACK_LO_W-1:0];
-    end
-  end
-
   // WALK LENGTH
-  // A tap two or three before the top that holds more than the rising edge of
-  // the top's own pulse can is the top of an earlier path, and the walk goes
-  // back to it.
-  logic [  WALK_MAX-1:0] rises;
-  logic [NEAR_CASES-1:0] near_back;
-  logic [ FAR_CASES-1:0] far_back;
-  logic [    STEP_W-1:0] climb;
-  logic [    STEP_W-1:0] steps;
-  logic [    STEP_W-1:0] steps_reg;
-  logic                  steps_valid;
+  logic [WALK_MAX-1:0] rises;
+  logic [  STEP_W-1:0] steps;
+  logic [  STEP_W-1:0] steps_reg;
+  logic                steps_valid;
 
-  assign rises     = rise_hi_gt | (rise_hi_eq & rise_lo_gt);
-  assign near_back = near_hi_gt | (near_hi_eq & near_lo_gt);
-  assign far_back  = far_hi_gt | (far_hi_eq & far_lo_gt);
+  assign rises = rise_hi_gt | (rise_hi_eq & rise_lo_gt);
 
   always_comb begin
-    climb = '0;
+    steps = '0;
     for (int s = WALK_MAX - 1; s >= 0; s--) begin
-      if (!rises[s] || STEP_W'(s) >= walk_limit) climb = STEP_W'(s);
+      if (!rises[s] || STEP_W'(s) >= walk_limit) steps = STEP_W'(s);
     end
-    if (&rises && walk_limit == STEP_W'(WALK_MAX)) climb = STEP_W'(WALK_MAX);
-
-    steps = climb;
-    for (int c = FAR_CASES - 1; c >= 0; c--) begin
-      if (climb == STEP_W'(c + BACK_FAR) && far_back[c]) steps = STEP_W'(c);
-    end
-    for (int c = NEAR_CASES - 1; c >= 0; c--) begin
-      if (climb == STEP_W'(c + BACK_NEAR) && near_back[c]) steps = STEP_W'(c);
-    end
+    if (&rises && walk_limit == STEP_W'(WALK_MAX)) steps = STEP_W'(WALK_MAX);
   end
 
   always_ff @(posedge clk) begin

@@ -19,8 +19,6 @@ sidelobe floor (STS), which removes code copies in the preamble CIR and
 polarity sidelobes in the STS CIR. A pipelined priority encoder then picks the
 first path from the map, the engine reads a few neighbouring taps back by
 address and interpolates the path to 1/64 sample, which is one time unit.
-The walk from the crossing to the path top is taken back when it climbed
-over an earlier path that merges into a stronger one.
 
 The engine is placed as two units of the block, joined by ``eu_fp_scan_if``.
 ``eu_fp_stream`` holds the stream scan (power, tail noise and threshold,
@@ -394,30 +392,12 @@ modulo N for both sources. For the STS source a tap whose index lies outside
 
 .. code-block:: text
 
-   t = f0
-   while t ≠ p and (t − f0) mod N < 4 and P(t + 1) > P(t):
-       t = (t + 1) mod N
-   w = (t − f0) mod N
-   if w ≥ 2 and 4 · P(t − 2) > P(t):
-       m = (t − 2) mod N
-   else if w ≥ 3 and 16 · P(t − 3) > P(t):
-       m = (t − 3) mod N
-   else:
-       m = t
+   m = f0
+   while m ≠ p and (m − f0) mod N < 4 and P(m + 1) > P(m):
+       m = (m + 1) mod N
 
-So ``m`` is never beyond the peak, never before the crossing and never more
-than four taps after it. ``fp_power`` is ``P(m)``. The products are exact
-(59 and 61 bits) and the compares strict.
-
-The climb from ``f0`` to ``t`` can pass over the top of an earlier path
-that merges into the rising edge of a stronger one, so the walk is taken
-back when a tap it passed holds more than the rising edge of the pulse at
-``t`` can. At any sampling phase the pulse two taps before its top tap
-stands at least 10.6 dB under it, and three taps before at least 17.2 dB
-under it (that tap lies beyond the first zero of the pulse). The factors of
-4 (6.0 dB) and 16 (12.0 dB) leave 4.6 and 5.2 dB for the noise on those
-taps, the latter the margin of the sidelobe guard. The tap one before ``t`` is
-never taken back, because the pulse there can hold as much as its top.
+So ``m`` is never beyond the peak and never more than four taps after the
+crossing. ``fp_power`` is ``P(m)``.
 
 Interpolation
 ~~~~~~~~~~~~~
@@ -451,9 +431,8 @@ offsets.
 bits). ``floor(−23675 · S / 4096)`` is an arithmetic shift of a negative
 product. The corrected offset is rounded to the nearest unit with halves
 away from zero. The fit is skipped when ``m`` is not a local maximum of
-power, which happens when the walk stopped at its limit on a rising edge,
-when it was taken back to a tap below its right neighbour or when the
-crossing tap lies below its left neighbour.
+power, which happens when the walk stopped at its limit on a rising edge or
+when the crossing tap lies below its left neighbour.
 
 First-path value
 ~~~~~~~~~~~~~~~~
@@ -579,14 +558,7 @@ Special cases
   index range and is reached by the wrapped search.
 - A first path 20 dB below a later peak is found as long as it crosses the
   threshold, lies within the bound and is not dropped by the guard. The walk
-  stops at its own top when a dip separates it from the later path, so the
-  later path does not pull the interpolation. When the first path merges
-  into the rising edge of a later path two or three samples after it, the
-  walk is taken back to it only while it stands less than 6 dB (two taps)
-  or 12 dB (three taps) under the tap the climb reached, and the fit is then
-  skipped, which leaves up to half a sample of error. A weaker first path
-  that close can't be told from the later path's own rising edge by power
-  alone, and the first path is then reported on the later path.
+  stops at its own top, so the later path does not pull the interpolation.
 - The raised-cosine pulse has a precursor sidelobe 18.4 dB below its path,
   1.5 chips (three samples) early. It crosses whenever the path stands more
   than about ``18 + 10·log10(thresh_mult/16)`` dB above the noise. The guard

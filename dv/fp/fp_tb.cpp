@@ -5,7 +5,6 @@
 #include <complex>
 #include <cstdio>
 #include <deque>
-#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -680,99 +679,6 @@ void case_guard_edges(const Settings &set) {
   });
 }
 
-// Explicit taps at the edges of the walk and its take-back, with every
-// window tap crossing, so that the crossing is the search start lo.
-void case_walk_edges(const Settings &set) {
-  Rng rng(73);
-  std::vector<Job> jobs;
-  std::vector<std::pair<int, int>> want;  // expected f0 and m per job
-
-  // Marks at `first` on, the peak at 80 unless a mark is stronger
-  auto add = [&](const std::string &label, CirSource src, FpConfig cfg, int first, std::vector<Cplx> rise, int f0,
-                 int top) {
-    const int size = src == CirSource::pre ? 124 : 128;
-    std::vector<Cplx> taps(size, Cplx{1, 0});
-    taps[80] = Cplx{100000, 0};
-    for (size_t n = 0; n < rise.size(); n++) taps[(first + int(n)) % size] = rise[n];
-    Job j = explicit_job(src, size, cfg, taps, rng);
-    j.label = label;
-    jobs.push_back(j);
-    want.push_back({f0, top});
-  };
-  auto real = [](std::vector<int64_t> values) {
-    std::vector<Cplx> taps;
-    for (int64_t v : values) taps.push_back(Cplx{v, 0});
-    return taps;
-  };
-
-  // Preamble at N = 124 with the window from 36, the guard at 2^5 so that it
-  // keeps tap 36, and the peak at 80
-  FpConfig pre{0, 44, 0, 4, 5};
-  add("one rise is never taken back", CirSource::pre, pre, 36, real({100, 400}), 36, 37);
-  add("two rises, a quarter exactly stays", CirSource::pre, pre, 36, real({100, 141, 200}), 36, 38);
-  add("two rises, above a quarter goes back", CirSource::pre, pre, 36, {{100, 1}, {141, 0}, {200, 0}}, 36, 36);
-  add("three rises, a quarter two back exactly stays", CirSource::pre, pre, 36, real({90, 200, 300, 400}), 36, 39);
-  add("three rises, a sixteenth exactly stays", CirSource::pre, pre, 36, real({100, 200, 300, 400}), 36, 39);
-  add("three rises, above a sixteenth goes back three", CirSource::pre, pre, 36,
-      {{100, 1}, {200, 0}, {300, 0}, {400, 0}}, 36, 36);
-  add("three rises, above a quarter goes back two first", CirSource::pre, pre, 36, real({150, 201, 300, 400}), 36, 37);
-  add("four rises, three back from the limit", CirSource::pre, pre, 36, real({100, 150, 200, 300, 500}), 36, 37);
-
-  // The climb stopped by the peak two taps after the crossing, with a second
-  // tap of the same power at 80 that loses the peak to the lower index
-  add("climb stopped at the peak, a quarter exactly stays", CirSource::pre, pre, 36, real({50000, 70000, 100000}), 36,
-      38);
-  add("climb stopped at the peak, above a quarter goes back", CirSource::pre, pre, 36,
-      {{50000, 1}, {70000, 0}, {100000, 0}}, 36, 36);
-
-  // An earlier path whose top lies one tap before a stronger top: the climb
-  // passes it, and the take-back lands on its rising edge
-  add("take-back onto the rising edge of an earlier path", CirSource::pre, pre, 36, real({110, 150, 200}), 36, 36);
-
-  // A search that wraps: N - D0 - bound <= 0 and lo = (80 - bound) mod N = 122,
-  // so the climb and the take-back cross from N - 1 to 0
-  FpConfig wrap{0, 82, 30, 3, 5};
-  add("wrapped climb, a quarter exactly stays", CirSource::pre, wrap, 122, real({100, 141, 200}), 122, 0);
-  add("wrapped climb, above a quarter goes back across N - 1", CirSource::pre, wrap, 122,
-      {{100, 1}, {141, 0}, {200, 0}}, 122, 122);
-  add("wrapped climb, above a sixteenth goes back three", CirSource::pre, wrap, 122,
-      {{100, 1}, {200, 0}, {300, 0}, {400, 0}}, 122, 122);
-
-  // The same rule on the STS CIR, with the tail after the peak
-  FpConfig sts{0, 44, 100, 3, 5};
-  add("STS, two rises, a quarter exactly stays", CirSource::sts, sts, 36, real({100, 141, 200}), 36, 38);
-  add("STS, two rises, above a quarter goes back", CirSource::sts, sts, 36, {{100, 1}, {141, 0}, {200, 0}}, 36, 36);
-  add("STS, three rises, above a sixteenth goes back three", CirSource::sts, sts, 36,
-      {{100, 1}, {200, 0}, {300, 0}, {400, 0}}, 36, 36);
-
-  // The STS crossing at tap 0, where the tap before it counts as power 0
-  FpConfig sts_low{0, 84, 100, 3, 5};
-  add("STS at tap 0, a quarter exactly stays", CirSource::sts, sts_low, 0, real({100, 141, 200}), 0, 2);
-  add("STS at tap 0, above a quarter goes back to tap 0", CirSource::sts, sts_low, 0, {{100, 1}, {141, 0}, {200, 0}},
-      0, 0);
-
-  std::map<std::string, int> crossing;
-  for (size_t n = 0; n < jobs.size(); n++) {
-    jobs[n].truth = 64.0 * want[n].second;
-    crossing[jobs[n].label] = want[n].first;
-  }
-  case_directed("walk_take_back_edges", jobs, set, 73, [crossing](const Job &j, Outcome &out) {
-    const int top = int(j.truth / 64);
-    if (j.trace.crossing != crossing.at(j.label))
-      out.fail(j.label + ": model f0 " + std::to_string(j.trace.crossing) + ", expected " +
-               std::to_string(crossing.at(j.label)));
-    const int size = j.job.size;
-    if (j.trace.top != top) out.fail(j.label + ": model m " + std::to_string(j.trace.top) + ", expected " + std::to_string(top));
-    if (j.reference.top != top)
-      out.fail(j.label + ": double model m " + std::to_string(j.reference.top) + ", expected " + std::to_string(top));
-    // A top taken back below its right neighbour is reported without a fit.
-    const int64_t right = power(j.taps[(top + 1) % size]);
-    if (power(j.taps[top]) < right && j.expected.first_path != unsigned(64 * top))
-      out.fail(j.label + ": first path " + std::to_string(j.expected.first_path) + " on a rising edge, expected " +
-               std::to_string(64 * top));
-  });
-}
-
 // Job fields outside their natural range, as the engine limits them.
 void case_job_limits(const Settings &set) {
   Rng rng(91);
@@ -1424,7 +1330,6 @@ int main(int argc, char **argv) {
   // JOB LIMITS AND SIDELOBE GUARD
   case_job_limits(easy);
   case_guard_edges(easy);
-  case_walk_edges(easy);
   case_sts_edges(easy);
   {
     Rng rng(81);

@@ -102,17 +102,12 @@ struct FpWindow {
   // lies no further than the peak, else the peak
   int search(const std::vector<bool> &map, int peak, const FpJob &job, bool *found) const;
 
-  // Path top m, at most four rises from f0 and never past the peak. The climb
-  // is taken back two or three taps when a passed tap holds more than the
-  // rising edge of the pulse at the top can.
+  // Path top m, at most four rises from f0 and never past the peak
   template <typename Power>
   int walk(int f0, int peak, const FpJob &job, Power power) const {
     const int limit = std::min(4, span(f0, peak, job));
     int steps = 0;
     while (steps < limit && power(f0 + steps + 1) > power(f0 + steps)) steps++;
-    const int top = f0 + steps;
-    if (steps >= 2 && 4 * power(top - 2) > power(top)) steps -= 2;
-    else if (steps >= 3 && 16 * power(top - 3) > power(top)) steps -= 3;
     return (f0 + steps) % job.size;
   }
 };

@@ -128,9 +128,7 @@ against the frame when the STS tap at the preamble instant stands within a
 factor of 8 of the STS first path's power, because close reflections can
 put the two first paths on different pulses of one genuine cluster. The STS
 noise of the first-path engine holds the level of the polarity sidelobes, so
-they no longer cross the STS threshold, and both first paths walk back from
-a top to an earlier tap that stands above a pulse's own rising edge. The
-SFD search per chip offset breaks a tie of scores by signal strength, so
+they no longer cross the STS threshold. The SFD search per chip offset breaks a tie of scores by signal strength, so
 the precursors of a strong path no longer place the SFD path early. Every
 frame that acquired a preamble ends with a verdict word, with
 SFD_MISSING or NO_STS_FP when it ends without an STS job. The carrier loop
@@ -233,8 +231,9 @@ hierarchy, count:
 | eu_acq_corr (chip sums, delay line, correlator) | 28,985 | `synth-acq` |
 | eu_acq (search, detection, carrier offset, rake, early estimate) | 31,011 | `synth-acq` |
 
-The same unchanged source moved by 100 to 600 cells between runs of these
-targets. Every path of the three targets meets 4.0 ns at the slow corner
+The eu_fp count includes five compares of a walk rule that has since been
+removed. The same unchanged source moved by 100 to 600 cells between runs of
+these targets. Every path of the three targets meets 4.0 ns at the slow corner
 with ideal clocks. These are figures before placement.
 
 We lay the block out unit by unit, because at about 500,000 cells a routed
