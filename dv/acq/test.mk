@@ -32,8 +32,8 @@ synth-acq:
 	mkdir -p $(BUILD)/synth_acq
 	cd $(BUILD)/synth_acq && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/dv/acq/synth_config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth_acq synth
-	EU_ROOT=$(CURDIR) EU_NETLIST=$(CURDIR)/$(BUILD)/synth_acq/results/asap7/acq/base/1_2_yosys.v \
-	  sta -no_splash -exit dv/acq/sta.tcl > $(BUILD)/synth_acq/timing.txt
+	EU_ROOT=$(CURDIR) EU_TOP=eu_acq_tb EU_NETLIST=$(CURDIR)/$(BUILD)/synth_acq/results/asap7/acq/base/1_2_yosys.v \
+	  sta -no_splash -exit syn/unit_sta.tcl > $(BUILD)/synth_acq/timing.txt
 	grep -E "^(tns|wns)" $(BUILD)/synth_acq/timing.txt
 	python3 syn/unit_report.py --top eu_acq_tb \
 	  $(BUILD)/synth_acq/reports/asap7/acq/base/synth_stat.txt | tee $(BUILD)/synth_acq/units.txt

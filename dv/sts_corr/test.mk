@@ -38,8 +38,8 @@ synth-sts-corr:
 	mkdir -p $(BUILD)/synth_sts_corr
 	cd $(BUILD)/synth_sts_corr && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/dv/sts_corr/synth_config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth_sts_corr synth
-	EU_ROOT=$(CURDIR) EU_NETLIST=$(CURDIR)/$(BUILD)/synth_sts_corr/results/asap7/sts_corr/base/1_2_yosys.v \
-	  sta -no_splash -exit dv/sts_corr/sta.tcl > $(BUILD)/synth_sts_corr/timing.txt
+	EU_ROOT=$(CURDIR) EU_TOP=eu_sts_corr_tb EU_NETLIST=$(CURDIR)/$(BUILD)/synth_sts_corr/results/asap7/sts_corr/base/1_2_yosys.v \
+	  sta -no_splash -exit syn/unit_sta.tcl > $(BUILD)/synth_sts_corr/timing.txt
 	grep -E "^(tns|wns)" $(BUILD)/synth_sts_corr/timing.txt
 	python3 syn/unit_report.py --top eu_sts_corr_tb \
 	  $(BUILD)/synth_sts_corr/reports/asap7/sts_corr/base/synth_stat.txt | tee $(BUILD)/synth_sts_corr/units.txt

@@ -1,5 +1,5 @@
-source [file join [file dirname [info script]] ../../syn/sta_read.tcl]
-link_design eu_acq_tb
+source [file join [file dirname [info script]] sta_read.tcl]
+link_design $::env(EU_TOP)
 read_sdc $::env(EU_ROOT)/syn/eu_top.sdc
 
 # ALL PATHS
