@@ -284,13 +284,17 @@ loop runs with ENABLE, DRIFT_TRACK and STS_ENABLE set and STS_COHERENCE at
 reset. KI of sets 0 to 2 is lowered for N and KI of the STS sets raised by
 one at spacing 8, as the loop section gives them. The frames run as
 ``TARGET2_PARTS`` processes (4 by default), each taking every layout kind,
-and take about 43 CPU-minutes in all.
+and take about 22 CPU-minutes in all.
 
 We group the frames by the STS chips of all segments: short up to 4,096,
-middle up to 32,768, long above that. For each pair and class the run prints
-the worst and the RMS error beside the RMS and the largest of the frames'
-bounds, and it reports each pair and class as a case, which passes when every
-frame of the group is within 0.2 ppm. The target holds where it holds on
+middle up to 32,768, long above that. For each pair and class, for each
+pair, for each class and for the whole run it prints the worst and the RMS
+error beside the RMS and the largest of the frames' bounds and the ratio of
+the RMS error to the RMS bound. It gives the same ratio for the frames of the
+group that report the smoothed preamble estimate (STS_RESULT clear, or a last
+update of set 3, which has no integral path at reset), against the bound of
+their preamble and SFD. Each pair and class is a case, which passes when
+every frame of the group is within 0.2 ppm. The target holds where it holds on
 every class, and a failing case is a miss for that pair and layout class.
 The run also gives the single-sided ToF error that the offset error causes,
 ``e·T_reply/2``, at reply times ``T_reply`` of 50, 100 and 208 µs, which
@@ -321,11 +325,13 @@ against the rake's averaged channel estimate and starts only after
 acquisition, so it must stay above the bound. The run also prints the bound
 of the preamble and SFD alone.
 
-With the STS gain sets and the frame result of the loop section, the run on
-seed 1 puts 556 of 600 frames within 0.2 ppm, with an RMS error of 0.133 ppm
-and a worst error of +1.030 ppm at (31, 2) with a short STS. The long class
-has 296 of 297 frames within the target, the middle class 97 of 109 and the
-short class 163 of 194:
+The loop of the loop section loads the smoothed preamble estimate into the
+integrator when the STS channel phase is held, corrects only the phase in
+set 3 and reports the loop at the end of every coherent STS. With it the run
+on seed 1 puts 550 of 600 frames within 0.2 ppm, with an RMS error of 0.139
+ppm and a worst error of +1.030 ppm at (31, 2) with a short STS. The long
+class has 297 of 297 frames within the target, the middle class 90 of 109
+and the short class 163 of 194:
 
 .. list-table::
    :header-rows: 1
@@ -338,6 +344,7 @@ short class 163 of 194:
      - RMS error (ppm)
      - bound, RMS (ppm)
      - bound, largest (ppm)
+     - RMS error over RMS bound
    * - (31, 2)
      - short
      - 34
@@ -346,22 +353,25 @@ short class 163 of 194:
      - 0.385
      - 0.068
      - 0.120
+     - 5.6
    * - (31, 2)
      - middle
      - 19
-     - 11
-     - +0.721
-     - 0.302
+     - 13
+     - +0.668
+     - 0.249
      - 0.017
      - 0.034
+     - 15.2
    * - (31, 2)
      - long
      - 47
      - 47
-     - +0.178
-     - 0.050
+     - +0.073
+     - 0.022
      - 0.003
      - 0.005
+     - 8.6
    * - (31, 4)
      - short
      - 33
@@ -370,22 +380,25 @@ short class 163 of 194:
      - 0.201
      - 0.038
      - 0.059
+     - 5.3
    * - (31, 4)
      - middle
      - 16
-     - 14
-     - −0.398
-     - 0.154
+     - 15
+     - −0.278
+     - 0.096
      - 0.009
      - 0.021
+     - 10.3
    * - (31, 4)
      - long
      - 51
      - 51
-     - +0.080
-     - 0.023
+     - +0.042
+     - 0.013
      - 0.002
      - 0.004
+     - 5.7
    * - (63, 2)
      - short
      - 30
@@ -394,22 +407,25 @@ short class 163 of 194:
      - 0.158
      - 0.040
      - 0.067
+     - 3.9
    * - (63, 2)
      - middle
      - 24
-     - 23
-     - −0.203
-     - 0.083
+     - 21
+     - −0.275
+     - 0.108
      - 0.016
      - 0.037
+     - 6.6
    * - (63, 2)
      - long
      - 46
      - 46
-     - +0.080
-     - 0.022
+     - +0.038
+     - 0.013
      - 0.003
      - 0.007
+     - 4.5
    * - (63, 4)
      - short
      - 36
@@ -418,22 +434,25 @@ short class 163 of 194:
      - 0.087
      - 0.021
      - 0.033
+     - 4.2
    * - (63, 4)
      - middle
      - 8
      - 8
-     - +0.077
-     - 0.032
+     - +0.145
+     - 0.091
      - 0.011
      - 0.024
+     - 8.2
    * - (63, 4)
      - long
      - 56
      - 56
-     - +0.065
-     - 0.019
+     - +0.042
+     - 0.013
      - 0.003
      - 0.005
+     - 5.1
    * - (127, 2)
      - short
      - 33
@@ -442,22 +461,25 @@ short class 163 of 194:
      - 0.081
      - 0.022
      - 0.035
+     - 3.6
    * - (127, 2)
      - middle
      - 18
-     - 17
-     - −0.377
-     - 0.115
+     - 16
+     - −0.938
+     - 0.266
      - 0.013
      - 0.025
+     - 20.1
    * - (127, 2)
      - long
      - 49
-     - 48
-     - −0.211
-     - 0.043
+     - 49
+     - +0.067
+     - 0.021
      - 0.003
      - 0.006
+     - 7.0
    * - (127, 4)
      - short
      - 28
@@ -466,22 +488,25 @@ short class 163 of 194:
      - 0.035
      - 0.011
      - 0.017
+     - 3.3
    * - (127, 4)
      - middle
      - 24
-     - 24
-     - +0.152
-     - 0.047
+     - 17
+     - −0.457
+     - 0.198
      - 0.007
      - 0.010
+     - 28.5
    * - (127, 4)
      - long
      - 48
      - 48
-     - +0.113
-     - 0.035
+     - +0.099
+     - 0.024
      - 0.003
      - 0.005
+     - 8.7
    * - all
      - short
      - 194
@@ -490,33 +515,39 @@ short class 163 of 194:
      - 0.199
      - 0.039
      - 0.120
+     - 5.1
    * - all
      - middle
      - 109
-     - 97
-     - +0.721
-     - 0.154
+     - 90
+     - −0.938
+     - 0.189
      - 0.013
      - 0.037
+     - 14.6
    * - all
      - long
      - 297
-     - 296
-     - −0.211
-     - 0.034
+     - 297
+     - +0.099
+     - 0.018
      - 0.003
      - 0.007
+     - 6.8
 
 Every pair stays far above its bound, so the misses come from the loop and
-not from the phase noise of the frames. Of the 44 misses, 43 are frames with
-fewer than STEP2 STS phase samples (31 with a short STS, 12 with a middle
-one), which report the smoothed preamble estimate, all at N of 504 or less.
-The other is a long STS at (127, 2) that ended 0.211 ppm off after set 5, at
-0 ppm and 8 GHz, against a bound of 0.003 ppm. When set 4 still gave the
-result at the end of the STS, the same run put 563 frames within the target
-(105 of 109 middle, 162 of 194 short). At a reply time of 208 µs the worst
-offset error gives a single-sided ToF error of 107 ps, and the RMS error
-13.8 ps.
+not from the phase noise of the frames. A short STS gives fewer than 64
+phase samples and set 3 has no integral path, so every frame with a short
+STS reports the smoothed preamble estimate. These 194 frames have an RMS
+error of 0.199 ppm, 4.05 times the 0.049 ppm bound of their preamble and
+SFD, and all 31 short misses are at N of 504 or less. 16 of the 19 middle
+misses end in set 4 after 64 to about 220 STS phase samples, further off
+than the preamble estimate they started from. At (127, 4) the middle class
+has 17 of 24 frames within the target, where the design before, which
+reported the smoothed preamble estimate below STEP2, had 24 of 24. That
+design put 556 of 600 frames within the target (296 of 297 long, 97 of 109
+middle and 163 of 194 short). At a reply time of 208 µs the worst offset
+error gives a single-sided ToF error of 107 ps, and the RMS error 14.5 ps.
 
 Mutants
 -------

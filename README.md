@@ -151,8 +151,8 @@ of the block (`test-tlm`).
 | the same with a carrier and clock offset up to 40 ppm per frame, loop tracking | 55.9 ps over 504 frames | 60 ps (target 1), met | `sweep-target1-offset` |
 | clock offset, 64-symbol preamble, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 83 of 100 within 0.2 ppm, RMS 0.165 ppm, worst 0.570 ppm at (31, 2), 2.4 to 4.8 times the phase-noise bound per pair | 0.2 ppm (target 2), missed at short symbols | `sweep-offset` |
 | clock offset at N of 504 samples or more | worst 0.151 ppm | 0.2 ppm | `sweep-offset` |
-| clock offset on whole frames, 64-symbol preamble, SFD and an STS layout drawn per frame, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 556 of 600 within 0.2 ppm, RMS 0.133 ppm, worst 1.030 ppm at (31, 2) with a short STS, 296 of 297 with a long STS | 0.2 ppm (target 2), missed with short and middle STS layouts | `sweep-target2` |
-| single-sided ToF error caused by the clock-offset error of those frames, replies of 50, 100 and 208 us | worst 25.7, 51.5 and 107.1 ps, RMS 3.3, 6.6 and 13.8 ps | | `sweep-target2` |
+| clock offset on whole frames, 64-symbol preamble, SFD and an STS layout drawn per frame, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 550 of 600 within 0.2 ppm, RMS 0.139 ppm, worst 1.030 ppm at (31, 2) with a short STS. 297 of 297 with a long STS, 90 of 109 middle and 163 of 194 short, at 5.1 to 14.6 times the phase-noise bound per class | 0.2 ppm (target 2), missed with short and middle STS layouts (second attempt) | `sweep-target2` |
+| single-sided ToF error caused by the clock-offset error of those frames, replies of 50, 100 and 208 us | worst 25.7, 51.5 and 107.1 ps, RMS 3.5, 7.0 and 14.5 ps | | `sweep-target2` |
 | relays that replace the preamble, advances from 3 ns across the symbol, half on their own oscillator, target-1 channel on both links | 500 of 500 flagged with one 65,536-chip STS segment, 498 of 500 with one 1,024-chip segment | 99% (target 3), met at both layouts | `sweep-target3` |
 | overlay copies that moved the preamble first path | 160 of 160 and 161 of 161 flagged | 99%, met at both layouts | `sweep-target3` |
 | frames of any attack form passed with RX_TS a sample or more early | none of 4,000 | none | `sweep-target3` |
