@@ -172,6 +172,17 @@ of the block (`test-tlm`).
 | RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.2% of lines, 96.3% of branches, 43 of 43 cover points | 90% of lines and of branches, every cover point | `coverage` |
 | divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
 
+Target 2 is missed after its second attempt, which starts the STS from the
+smoothed preamble estimate, takes every frame with coherent STS phase
+samples from the loop at the end of the STS, and steps the STS gains by
+block count. Every long STS is within 0.2 ppm, but a short STS reports the
+smoothed preamble estimate, which stays 3 to 5 times over the phase-noise
+bound at N of 504 samples or less, and a middle STS ends in gain set 4 over
+too few samples. The target-2 figures were measured on the design before the
+walk take-back was removed from the first-path engine, which the loop does
+not read. Each miss is listed per pair and layout class with its bound in
+the known issues.
+
 Target 3 is counted as the architecture defines it, over 500 trials of each
 attack form and 500 benign frames at two STS layouts, one 65,536-chip
 segment at spacing 8 and one 1,024-chip segment at spacing 4. The figures
