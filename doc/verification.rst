@@ -576,12 +576,12 @@ which ``make mutants`` depends), and every copy compiles through the object
 cache of the tree it came from (ccache in ``$(BUILD)/ccache``). Every
 Verilated file is compiled on its own and split at about 3,000 statements,
 so a mutant build recompiles only the few files that the fault changes.
-The coverage configuration keeps every unit of ``eu_top`` out of line
-(``no_inline`` in ``dv/coverage/eu_coverage.vlt``), because the code of an
-inlined unit lands in the root's files, and a fault that adds or removes
-logic there shifts the split of every file after it. A row in the loop
-recompiled most of the ``eu_top`` model (about 13 CPU-minutes) before, and
-only the loop's own files and the symbol table after.
+The coverage configuration of the ``eu_top`` model keeps every unit out of
+line (``dv/coverage/eu_top_units.vlt``), so that a fault changes only its
+unit's generated files. A fault that adds or removes a member of the unit's
+class still changes the unit's header, which every file includes through
+the symbol table, so such a row recompiles the whole model (M84 and M85 of
+the loop, about 13 CPU-minutes each).
 The runner first builds the unchanged tree for every test at once, which
 costs little when the coverage models are already in the cache, and starts
 the rows of the ``eu_top`` model first because they take longest. It prints

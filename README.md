@@ -87,8 +87,9 @@ top-level test programs are compiled through ccache when it is installed,
 with the cache in `build/ccache`, which the mutant copies share. The copies
 are built like the coverage models, so `make mutants` starts after
 `make coverage-build`, and a copy recompiles only the Verilated files that
-its fault changes, because the coverage models keep the units of `eu_top`
-out of line. Each mutant row and each test prints the CPU time it took.
+its fault changes, unless the fault adds or removes a member of a unit's
+generated class, whose header every file includes. Each mutant row and each
+test prints the CPU time it took.
 
 Outside the per-landing check, `make sweep` runs the long sweeps (every legal
 (L, δ) in loopback, the 500-frame runs of target 1, the relay runs of target
