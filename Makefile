@@ -21,7 +21,10 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros
 # object that make compiled.
 export PYTHONCOERCECLOCALE := 0
 
-# Unit and top-level tests register themselves in dv/*/test.mk.
+# Unit and top-level tests register themselves in dv/*/test.mk. Their
+# wall-clock limits only catch a hang: make runs more jobs than cores and the
+# mutant copies build beside the tests, so a program can get a third of a core,
+# and each limit is about three times what a loaded two-core run needs.
 TESTS :=
 SWEEPS :=
 LINTS :=
@@ -55,13 +58,13 @@ sweep: $(SWEEPS)
 SWEEPS += test-seeds
 test-seeds: build-top build-loopback build-loop build-tlm
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-top \
-	  --run "timeout 900 $(TOP_TEST_BIN) --seed 7"
+	  --run "timeout 2700 $(TOP_TEST_BIN) --seed 7"
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loopback \
-	  --run "timeout 900 $(LOOPBACK_BIN) --seed 2"
+	  --run "timeout 2700 $(LOOPBACK_BIN) --seed 2"
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loop \
-	  --run "timeout 1200 $(LOOP_TOP_BIN) --seed 2"
+	  --run "timeout 3600 $(LOOP_TOP_BIN) --seed 2"
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-tlm \
-	  --run "timeout 1200 $(TLM_BIN) --seed 2"
+	  --run "timeout 3600 $(TLM_BIN) --seed 2"
 
 # One mutant per core, because the cache leaves a mutant build little more
 # than single-threaded Verilator runs and one file or two to compile. The

@@ -978,7 +978,7 @@ out of the run. They are the slowest top-level tests, and the figures and
 every cover point hold without them except a delayed TX inside an RX frame.
 The run therefore adds the one loopback case that starts such a TX
 (``tx_inside_rx``). ``test-tlm`` is left out too, because it takes about
-107 s of CPU time per seed in the coverage build against its limit of 120 s.
+107 s of CPU time per seed in the coverage build.
 In an earlier run its partial data raised the figures by 0.5 points for
 lines and 1.1 points for branches, mostly in the reciprocal table of
 acquisition.

@@ -22,7 +22,7 @@ build-acq:
 
 test-acq: build-acq
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-acq \
-	  $(foreach seed,$(ACQ_TEST_SEEDS),--run "timeout 900 $(ACQ_TEST_DIR)/acq_test --seed $(seed)")
+	  $(foreach seed,$(ACQ_TEST_SEEDS),--run "timeout 2700 $(ACQ_TEST_DIR)/acq_test --seed $(seed)")
 
 # Cell count and setup timing of the acquisition unit, mapped to ASAP7
 # hierarchically the way make synth maps the whole design and timed at the slow

@@ -17,7 +17,7 @@ build-chain: $(CHAIN_BIN)
 
 test-chain: build-chain
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-chain \
-	  --run "timeout 900 $(CHAIN_BIN) --seed 1"
+	  --run "timeout 2700 $(CHAIN_BIN) --seed 1"
 
 # Processing gain over 8 frames a pair and the first path against the double
 # model over 504 frames of the target-1 channel
@@ -41,7 +41,7 @@ build-offset: $(OFFSET_BIN)
 
 test-offset: build-offset
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-offset \
-	  --run "timeout 900 $(OFFSET_BIN) --seed 1"
+	  --run "timeout 2700 $(OFFSET_BIN) --seed 1"
 
 # Clock offset over the grid of offsets and carriers and 64 random draws, and
 # 4,096-symbol preambles at 40 ppm either way

@@ -10,7 +10,7 @@ COVERAGE_OPTIONS := --coverage-line --coverage-user dv/coverage/eu_coverage.vlt 
 
 # The slowest top-level tests are left out. The figures and every cover point
 # but the TX inside an RX frame hold without them. test-tlm takes about 107 s
-# of CPU time per seed with the counters in, against its limit of 120 s.
+# of CPU time per seed with the counters in.
 COVERAGE_SKIP := test-chain test-offset test-loopback test-twr test-tlm
 COVERAGE_TESTS = $(filter-out $(COVERAGE_SKIP),$(TESTS)) coverage-loopback
 
@@ -18,7 +18,7 @@ COVERAGE_TESTS = $(filter-out $(COVERAGE_SKIP),$(TESTS)) coverage-loopback
 .PHONY: coverage-loopback
 coverage-loopback: build-loopback
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loopback \
-	  --run "timeout 900 $(LOOPBACK_BIN) --seed 1 --case tx_inside_rx"
+	  --run "timeout 2700 $(LOOPBACK_BIN) --seed 1 --case tx_inside_rx"
 
 # The models of the covered tests, which the mutants reuse
 COVERAGE_BUILDS = $(patsubst test-%,build-%,$(filter test-%,$(COVERAGE_TESTS))) build-loopback

@@ -20,7 +20,7 @@ SWEEPS += sweep-fp
 build-fp: $(FP_BIN)
 
 test-fp: build-fp
-	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-fp --run "timeout 1200 $(FP_BIN)"
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-fp --run "timeout 3600 $(FP_BIN)"
 
 sweep-fp: build-fp
 	$(FP_BIN) --sweep

@@ -29,6 +29,6 @@ build-loop: $(LOOP_BIN) $(LOOP_TOP_BIN)
 
 test-loop: build-loop
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loop \
-	  --run "timeout 900 $(LOOP_BIN) --seed 1" \
-	  --run "timeout 900 $(LOOP_BIN) --seed 2" \
-	  --run "timeout 1200 $(LOOP_TOP_BIN) --seed 1"
+	  --run "timeout 2700 $(LOOP_BIN) --seed 1" \
+	  --run "timeout 2700 $(LOOP_BIN) --seed 2" \
+	  --run "timeout 3600 $(LOOP_TOP_BIN) --seed 1"

@@ -15,7 +15,7 @@ build-loopback: $(LOOPBACK_BIN)
 
 test-loopback: build-loopback
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loopback \
-	  --run "timeout 900 $(LOOPBACK_BIN) --seed 1"
+	  --run "timeout 2700 $(LOOPBACK_BIN) --seed 1"
 
 # Known delay at every legal (L, delta) pair, the RMS error over 504 frames at
 # each of two noise levels and with two or three reflections, and the

@@ -181,7 +181,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", required=True)
     parser.add_argument("--build", required=True)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=2700)
     parser.add_argument("--only", default="", help="comma-separated ids, all rows when empty")
     parser.add_argument("--jobs", type=int, default=1, help="mutants run at once")
     parser.add_argument("--make-flags", default="", help="variables for make in the copies")

@@ -20,7 +20,7 @@ SWEEPS += sweep-pcir
 build-pcir: $(PCIR_BIN)
 
 test-pcir: build-pcir
-	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-pcir --run "timeout 1200 $(PCIR_BIN)"
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-pcir --run "timeout 3600 $(PCIR_BIN)"
 
 sweep-pcir: build-pcir
 	$(PCIR_BIN) --sweep

@@ -22,7 +22,7 @@ build-range: $(RANGE_BIN)
 
 test-range: build-range
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-range \
-	  --run "timeout 120 $(RANGE_BIN) --seed 1 --vectors 100000"
+	  --run "timeout 360 $(RANGE_BIN) --seed 1 --vectors 100000"
 
 sweep-range: build-range
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-range \

@@ -1,6 +1,6 @@
 REGS_BUILD := $(BUILD)/regs
 REGS_SIM := $(REGS_BUILD)/obj/Veu_regs_tb
-REGS_RUN := timeout 900 $(REGS_SIM)
+REGS_RUN := timeout 2700 $(REGS_SIM)
 
 TESTS += test-regs
 .PHONY: build-regs test-regs

@@ -20,7 +20,7 @@ SWEEPS += sweep-relay
 build-relay: $(RELAY_BIN)
 
 test-relay: build-relay
-	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-relay --run "timeout 900 $(RELAY_BIN)"
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-relay --run "timeout 2700 $(RELAY_BIN)"
 
 sweep-relay: build-relay
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-relay --run "timeout 1800 $(RELAY_BIN) --sweep"

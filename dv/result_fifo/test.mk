@@ -19,4 +19,4 @@ build-result-fifo: $(RESULT_FIFO_BIN)
 
 test-result-fifo: build-result-fifo
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-result-fifo \
-	  --run "timeout 120 $(RESULT_FIFO_BIN) --seed 1"
+	  --run "timeout 360 $(RESULT_FIFO_BIN) --seed 1"

@@ -16,4 +16,4 @@ build-round: $(ROUND_TEST_BIN)
 # missed Response, an abort with the counter advance, and the END codes
 test-round: build-round
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-round \
-	  $(foreach seed,1 2,--run "timeout 900 $(ROUND_TEST_BIN) --seed $(seed)")
+	  $(foreach seed,1 2,--run "timeout 2700 $(ROUND_TEST_BIN) --seed $(seed)")

@@ -15,7 +15,7 @@ build-sfd-offset:
 
 test-sfd-offset: build-sfd-offset
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-sfd-offset \
-	  $(foreach seed,$(SFD_OFFSET_SEEDS),--run "timeout 900 $(SFD_OFFSET_DIR)/sfd_offset_test --seed $(seed)")
+	  $(foreach seed,$(SFD_OFFSET_SEEDS),--run "timeout 2700 $(SFD_OFFSET_DIR)/sfd_offset_test --seed $(seed)")
 
 # Cell count of the search on its own, outside the per-landing check
 .PHONY: synth-sfd-offset

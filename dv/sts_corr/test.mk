@@ -23,7 +23,7 @@ build-sts-corr: $(STS_CORR_BIN)
 
 test-sts-corr: build-sts-corr
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-sts-corr \
-	  --run "timeout 1200 $(STS_CORR_BIN)"
+	  --run "timeout 3600 $(STS_CORR_BIN)"
 
 sweep-sts-corr: build-sts-corr
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-sts-corr \

@@ -22,8 +22,8 @@ build-sts-gen: $(STS_GEN_BIN)
 
 test-sts-gen: build-sts-gen
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-sts-gen \
-	  --run "timeout 900 $(STS_GEN_BIN) --seed 1" \
-	  --run "timeout 900 $(STS_GEN_BIN) --seed 2"
+	  --run "timeout 2700 $(STS_GEN_BIN) --seed 1" \
+	  --run "timeout 2700 $(STS_GEN_BIN) --seed 2"
 
 # Frames of 1,024 blocks at full rate and 20 seeds of every case
 sweep-sts-gen: build-sts-gen

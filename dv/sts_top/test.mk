@@ -17,7 +17,7 @@ build-sts-top: $(STS_TOP_BIN)
 
 test-sts-top: build-sts-top
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-sts-top \
-	  --run "timeout 900 $(STS_TOP_BIN) --seed 1"
+	  --run "timeout 2700 $(STS_TOP_BIN) --seed 1"
 
 # The earlier relay runs over 500 overlay relays and 500 benign frames, flag
 # rates over advances, attacker forms and target pairs, review cases R5, R9,

@@ -15,4 +15,4 @@ build-tlm: $(TLM_BIN)
 
 test-tlm: build-tlm
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-tlm \
-	  --run "timeout 1200 $(TLM_BIN) --seed 1"
+	  --run "timeout 3600 $(TLM_BIN) --seed 1"

@@ -16,7 +16,7 @@ build-top: $(TOP_TEST_BIN)
 
 test-top: build-top
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-top \
-	  $(foreach seed,$(TOP_TEST_SEEDS),--run "timeout 900 $(TOP_TEST_BIN) --seed $(seed)")
+	  $(foreach seed,$(TOP_TEST_SEEDS),--run "timeout 2700 $(TOP_TEST_BIN) --seed $(seed)")
 
 # Known-delay loopback at every legal (L, delta) pair
 sweep-top: build-top

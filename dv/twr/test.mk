@@ -17,7 +17,7 @@ build-twr: $(TWR_BIN)
 # Whole DS-TWR rounds between instances on one air interface
 test-twr: build-twr
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-twr \
-	  --run "timeout 1200 $(TWR_BIN) --seed 1"
+	  --run "timeout 3600 $(TWR_BIN) --seed 1"
 
 # Repeated two-slot rounds 40 ppm apart, an eight-slot round of nine
 # instances, further STS layouts and the record latency at (128, 4) over

@@ -14,5 +14,5 @@ build-txts: $(TXTS_BIN)
 
 test-txts: build-txts
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-txts \
-	  --run "timeout 900 $(TXTS_BIN) --seed 1" \
-	  --run "timeout 900 $(TXTS_BIN) --seed 5"
+	  --run "timeout 2700 $(TXTS_BIN) --seed 1" \
+	  --run "timeout 2700 $(TXTS_BIN) --seed 5"
