@@ -160,10 +160,10 @@ of the block (`test-tlm`).
 | single-sided ToF error caused by the clock-offset error of those frames, replies of 50, 100 and 208 us | worst 25.7, 51.5 and 107.1 ps, RMS 3.5, 7.0 and 14.5 ps | | `sweep-target2` |
 | relays that replace the preamble, advances from 3 ns across the symbol, half on their own oscillator, target-1 channel on both links | 500 of 500 flagged with one 65,536-chip STS segment, 498 of 500 with one 1,024-chip segment | 99% (target 3), met at both layouts | `sweep-target3` |
 | overlay copies that moved the preamble first path | 160 of 160 and 161 of 161 flagged | 99%, met at both layouts | `sweep-target3` |
-| frames passed with RX_TS a sample or more early | 1 of 4,000 attack frames (an overlay frame whose first path stayed off the copy), 2 of 1,000 benign frames, all with the long STS | none, missed | `sweep-target3` |
-| benign target-1 frames not passed | 8 of 500 (1.6%) with the long STS, 240 of 500 (48.0%) with the shortest, 232 of them STS_SHORT | 1% (target 3), missed at both layouts | `sweep-target3` |
-| STS timestamp against the direct path, benign target-1 frames, long STS | 415 ps RMS over 500 frames, 99th percentile 167.7 units | | `sweep-target3` |
-| STS timestamp against RX_TS, the same frames | RMS 80.8 units, 99th percentile 308.0 units, worst -916.0 units | under FP_DIFF (128 units), missed | `sweep-target3` |
+| frames of any attack form passed with RX_TS a sample or more early | none of 4,000, and no benign frame either | none, met | `sweep-target3` |
+| benign target-1 frames not passed | 8 of 500 (1.6%) with the long STS, 239 of 500 (47.8%) with the shortest, 231 of them STS_SHORT | 1% (target 3), missed at both layouts | `sweep-target3` |
+| STS timestamp against the direct path, benign target-1 frames, long STS | 439 ps RMS over 500 frames (28.1 units), 99th percentile 176.1 units, worst +201.8 units | | `sweep-target3` |
+| STS timestamp against RX_TS, the same frames | RMS 80.2 units, 99th percentile 240.0 units, worst -916.0 units | under FP_DIFF (128 units), missed | `sweep-target3` |
 | round record latency after the Final, (128, 4) with one 1,024-chip STS segment and multipath | 4,394 cycles (responder), worst 4,402 over six rounds | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | round record latency of the initiator, 1, 2 and 8 slots | 105, 199 and 774 cycles | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | first path against the double model, whole receive chain | 503 of 504 within 10 ps | 98% | `sweep-chain` |
@@ -188,27 +188,26 @@ Target 3 is counted as the architecture defines it, over 500 trials of each
 attack form and 500 benign frames at two STS layouts, one 65,536-chip
 segment at spacing 8 and one 1,024-chip segment at spacing 4. The figures
 above are of the second attempt, which added vouching at the preamble
-instant to the relay checker, the walk take-back to the first-path engine
-and the strength rule to the SFD search per chip offset. Relays that
-replace the preamble are flagged in 500 of 500 and 498 of 500 trials, and
-every overlay frame whose first path moved onto the copy is flagged. The
-target is still missed on benign frames at both layouts:
+instant to the relay checker and the strength rule to the SFD search per
+chip offset. A walk take-back in the first-path engine was tried in the
+same attempt and taken out, because it let one overlay and two benign
+frames pass with RX_TS 71 to 92 units early. Relays that replace the
+preamble are flagged in 500 of 500 and 498 of 500 trials, every overlay
+frame whose first path moved onto the copy is flagged, no frame of any form
+passes with RX_TS advanced, and every acquired frame ends with a verdict.
+The target is still missed on benign frames at both layouts:
 
 - With the long STS, 8 of 500 are not passed. Five fail the power ratio at
-  the preamble instant, four of them with both first paths on one path. One
-  fails the first-path difference with the STS first path on a reflection
-  2.8 samples after a direct path 10 dB under it, and two end with
-  STS_SHORT because the preamble first path lies 2 to 3 samples ahead of
-  the direct path.
-- With the shortest STS, 232 of the 240 end with STS_SHORT: 256 pulses
+  the preamble instant, four of them with both first paths on one path and
+  one with the preamble first path on a reflection 12 samples after the
+  direct path that the STS found. One fails the first-path difference with
+  the STS first path on a reflection 2.8 samples after the direct path, and
+  two end with STS_SHORT because the preamble first path lies 2 to 3
+  samples ahead of the direct path at (31, 2).
+- With the shortest STS, 231 of the 239 end with STS_SHORT: 256 pulses
   leave the polarity sidelobes about 24 dB under each path, so the STS
   can't vouch for a direct path far below a reflection (review case D1).
   The verdict then names no relay but does not pass.
-- Two benign frames and one overlay frame pass with RX_TS 71 to 92 units
-  early, with the preamble first path 1.1 to 1.4 samples ahead of the
-  direct path and the gap to the STS first path under FP_DIFF, so no relay
-  rule can see it. The two benign frames passed with RX_TS within a sample
-  before the second attempt.
 
 The directed review cases D1, D2, both of D3 and D5 pass in `test-sts-top`
 on the same design, D2 with STS_SHORT rather than a relay reason. The
