@@ -484,7 +484,10 @@ output share of its own, larger by the time that the unit may spend between
 input and output. Each input that it drives has a smaller input share, so
 that every connection still fits in one cycle. These ports are listed with
 their shares and reasons in the budget table of the synthesis scripts. An
-input with an input share of its own is listed in the same way.
+input with an input share of its own is listed in the same way. ``rst_n``
+reaches every unit at 35% of the cycle, after the fifth at the block pin and
+600 ps of reset tree, so an output that is held low during reset is
+combinational from an input in this sense.
 
 For the minimum delay, a unit output must hold its value for 20 ps after the
 clock edge, and a unit input is timed as changing no earlier than that.

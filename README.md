@@ -95,9 +95,10 @@ and the top-level program of `test-loop`, which the per-landing check leaves
 out to fit two cores,
 `make formal-range` proves the ranging divider, and `make synth`
 synthesizes the design for ASAP7, times the netlist and counts every unit.
-After it, `make gls-top` runs the netlist of the block through cases of the
-STS top-level test in Verilator, and `make gls-reset UNIT=eu_top` runs it
-from X through reset in Icarus.
+After it, `make compose` checks the timing budgets of every connection
+between two units on that netlist, `make gls-top` runs the netlist of the
+block through cases of the STS top-level test in Verilator, and `make
+gls-reset UNIT=eu_top` runs it from X through reset in Icarus.
 
 `.ci/run` checks that the tools it needs are on the machine and calls `make ci`.
 Verilator, slang, Yosys, SymbiYosys, eqy and bitwuzla come with the machine image. The
