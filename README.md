@@ -240,6 +240,32 @@ unit's inputs and fails when its share leaves no time for the path through
 the unit. Clock skew between the units is not modelled and must come out of
 the route allowance.
 
+The check fails on the present design. It was run on the netlist of the
+previous `make synth`, in which eu_rx_front, eu_sfd and eu_pcir were
+flattened into the top, with the check's stop on flattened units lifted, so
+the ports of those three units were not checked and their parts showed up
+as units of their own. Of the 434 port pairs between the other units and
+the block pins, 48 break the rule, and every one lies on the register path:
+
+- The APB read is combinational from the block pins back to the block pins.
+  eu_regs decodes the access into `*_bus.sel` from paddr, psel and penable
+  (1.93 ns), the units answer with `bus.rdata` and `bus.err` from it
+  (2.29 to 2.53 ns at eu_regs), and prdata leaves eu_regs at 3.15 ns. The
+  shares of this chain, with two block pins and four route allowances, add
+  up to 120% of the cycle, and paddr needs 3.15 ns from its eu_regs port to
+  a flop against 2.80 ns.
+- The unit busy flags go into `*_bus.locked` and from there into the read
+  error, so eu_regs needs about 2.51 ns from csr.tx_busy, csr.sts_busy and
+  csr.relay_busy to its flops. csr.relay_busy is itself combinational from
+  the frame end of eu_sfd.
+- csr.ts_cfg is combinational in eu_regs (the TX time of the round merged
+  in), and eu_tsr needs 2.29 ns from it to its flops against its 1.60 ns.
+
+Every other connection meets its shares, and the 82 unit outputs that are
+combinational from their inputs have budgets that leave time for the path
+through the unit. A run on the netlist with every unit kept has not
+finished.
+
 `make gls-reset UNIT=<unit top>` runs the synthesized netlist of the unit in
 Icarus with the ASAP7 cell models of the flow (`GLS_STAGE=route` runs the
 routed netlist instead). With `UNIT=eu_top` it takes the netlist of `make
@@ -250,12 +276,28 @@ output qualifies may hold X, because datapath registers are not reset. These
 are named in `syn/gls_reset.py` by the last word of the port (timestamps and
 tx.start_lane).
 
+The layouts below were run under the composing budgets, one unit at a time
+on two cores shared with other work. The cells column counts the unit's own
+synthesis.
+
 | unit | cells after synthesis | routed nets | router DRC violations | setup slack WC / BC | hold slack WC / BC | make target |
 |---|---:|---:|---:|---:|---:|---|
-| eu_tsr | 3,110 | 3,837 of 3,837 | 0 | +628 / +720 ps | +7.8 / +9.3 ps | `pnr UNIT=eu_tsr` |
-| eu_loop | 16,657 | 16,799 of 16,799 | 0 | +174 / +509 ps | +53.5 / +27.8 ps | `pnr UNIT=eu_loop` |
-| eu_relay | 19,208 | 22,460 of 22,460 | 0 | +196 / +513 ps | +64.3 / +31.8 ps | `pnr UNIT=eu_relay` |
-| eu_sts_gen | 17,929 | 17,347 of 17,347 | 0 | +551 / +687 ps | +33.9 / +23.6 ps | `pnr UNIT=eu_sts_gen` |
+| eu_tx_seq | 1,848 | 2,648 of 2,648 | 0 | +232.5 / +325.5 ps | +7.6 / +9.0 ps | `pnr UNIT=eu_tx_seq` |
+| eu_sts_regs | STS_REGS_ROW |
+| eu_tsr | TSR_ROW |
+| eu_regs | REGS_ROW |
+| eu_sts_gen | STS_GEN_ROW |
+| eu_round | ROUND_ROW |
+| eu_tsr_range | 17,464 | stopped in detailed route | 4,424 after the first pass | +793 ps at WC after global route | +22.3 ps at WC after global route | `pnr UNIT=eu_tsr_range` |
+| eu_result_fifo | RESULT_FIFO_ROW |
+| eu_loop | not laid out under these budgets | | | | | |
+| eu_relay | not laid out under these budgets | | | | | |
+| eu_sfd | not laid out | | | | | |
+| eu_rx_front | not laid out | | | | | |
+| eu_pcir | not laid out | | | | | |
+| eu_acq | not laid out | | | | | |
+| eu_sts_corr | not laid out | | | | | |
+| eu_fp | not laid out | | | | | |
 
 | unit | netlist | outputs checked | qualified data X after reset | result | make target |
 |---|---|---:|---:|---|---|
@@ -266,14 +308,17 @@ tx.start_lane).
 | eu_relay | synthesized | 7 | none | pass | `gls-reset UNIT=eu_relay` |
 | eu_sts_gen | synthesized | 8 | none | pass | `gls-reset UNIT=eu_sts_gen` |
 | eu_top | synthesized | 8 | none | pass | `gls-reset UNIT=eu_top` |
+| eu_tx_seq | routed | 7 | none | pass | `gls-reset UNIT=eu_tx_seq GLS_STAGE=route` |
 
-In both units the worst setup path runs straight through the unit, from
-csr.abort to tx.start in eu_tsr and from the register offset to the read data
-in eu_loop, within the fifth of the cycle that the SDC leaves it. The eu_relay
-layout was run on the relay checker before its SFD_LATE reason and the
-wrapped first path were added, and has not been repeated since. No other unit
-has been laid out, and the units are not assembled into a layout of the
-block.
+eu_tsr_range was stopped in detailed route after an hour, with 4,424
+violations left after the first pass, because the session ended. It counts
+as the unit's first attempt. eu_loop and eu_relay were laid out earlier
+under the SDC with 40% of the cycle on each side of a boundary (every net
+routed, no router DRC violation, setup slack +174 and +196 ps at WC), which
+does not compose, and have not been repeated. The eu_relay run also
+predates its SFD_LATE reason. The other six units have more cells than a
+layout on these machines can take. The units are not assembled into a
+layout of the block, and `make compose` stands in for that assembly.
 
 The synthesized netlist of the whole block passes `make gls-top`: four cases
 of the STS top-level test (register access, a frame sent, a benign and a
