@@ -283,13 +283,13 @@ synthesis.
 | unit | cells after synthesis | routed nets | router DRC violations | setup slack WC / BC | hold slack WC / BC | make target |
 |---|---:|---:|---:|---:|---:|---|
 | eu_tx_seq | 1,848 | 2,648 of 2,648 | 0 | +232.5 / +325.5 ps | +7.6 / +9.0 ps | `pnr UNIT=eu_tx_seq` |
-| eu_sts_regs | STS_REGS_ROW |
-| eu_tsr | TSR_ROW |
-| eu_regs | REGS_ROW |
-| eu_sts_gen | STS_GEN_ROW |
-| eu_round | ROUND_ROW |
+| eu_sts_regs | not laid out | | | | | |
+| eu_tsr | not laid out | | | | | |
+| eu_regs | not laid out | | | | | |
+| eu_sts_gen | not laid out | | | | | |
+| eu_round | not laid out | | | | | |
 | eu_tsr_range | 17,464 | stopped in detailed route | 4,424 after the first pass | +793 ps at WC after global route | +22.3 ps at WC after global route | `pnr UNIT=eu_tsr_range` |
-| eu_result_fifo | RESULT_FIFO_ROW |
+| eu_result_fifo | not laid out | | | | | |
 | eu_loop | not laid out under these budgets | | | | | |
 | eu_relay | not laid out under these budgets | | | | | |
 | eu_sfd | not laid out | | | | | |
