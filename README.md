@@ -316,9 +316,12 @@ as the unit's first attempt. eu_loop and eu_relay were laid out earlier
 under the SDC with 40% of the cycle on each side of a boundary (every net
 routed, no router DRC violation, setup slack +174 and +196 ps at WC), which
 does not compose, and have not been repeated. The eu_relay run also
-predates its SFD_LATE reason. The other six units have more cells than a
-layout on these machines can take. The units are not assembled into a
-layout of the block, and `make compose` stands in for that assembly.
+predates its SFD_LATE reason. The units marked not laid out under 25,000
+cells were not reached in the time of the run, and the six larger units
+(eu_sfd, eu_rx_front, eu_pcir, eu_acq, eu_sts_corr, eu_fp) need more memory
+than a layout on these shared machines can have. The units are not
+assembled into a layout of the block, and `make compose` stands in for that
+assembly.
 
 The synthesized netlist of the whole block passes `make gls-top`: four cases
 of the STS top-level test (register access, a frame sent, a benign and a
