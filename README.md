@@ -263,8 +263,9 @@ the block pins, 48 break the rule, and every one lies on the register path:
 
 Every other connection meets its shares, and the 82 unit outputs that are
 combinational from their inputs have budgets that leave time for the path
-through the unit. A run on the netlist with every unit kept has not
-finished.
+through the unit. `make synth` now keeps every unit by name, but its run
+with that setting was stopped in technology mapping for lack of time, so the
+check has not been run on such a netlist.
 
 `make gls-reset UNIT=<unit top>` runs the synthesized netlist of the unit in
 Icarus with the ASAP7 cell models of the flow (`GLS_STAGE=route` runs the
