@@ -284,7 +284,7 @@ synthesis.
 | unit | cells after synthesis | routed nets | router DRC violations | setup slack WC / BC | hold slack WC / BC | make target |
 |---|---:|---:|---:|---:|---:|---|
 | eu_tx_seq | 1,848 | 2,648 of 2,648 | 0 | +232.5 / +325.5 ps | +7.6 / +9.0 ps | `pnr UNIT=eu_tx_seq` |
-| eu_sts_regs | not laid out | | | | | |
+| eu_sts_regs | 2,351 | 2,583 of 2,583 | 0 | +25.6 / +225.9 ps | +0.7 / +4.5 ps | `pnr UNIT=eu_sts_regs` |
 | eu_tsr | not laid out | | | | | |
 | eu_regs | not laid out | | | | | |
 | eu_sts_gen | not laid out | | | | | |
@@ -310,6 +310,7 @@ synthesis.
 | eu_sts_gen | synthesized | 8 | none | pass | `gls-reset UNIT=eu_sts_gen` |
 | eu_top | synthesized | 8 | none | pass | `gls-reset UNIT=eu_top` |
 | eu_tx_seq | routed | 7 | none | pass | `gls-reset UNIT=eu_tx_seq GLS_STAGE=route` |
+| eu_sts_regs | routed | 6 | none | pass | `gls-reset UNIT=eu_sts_regs GLS_STAGE=route` |
 
 eu_tsr_range was stopped in detailed route after an hour, with 4,424
 violations left after the first pass, because the session ended. It counts
