@@ -285,7 +285,7 @@ synthesis.
 |---|---:|---:|---:|---:|---:|---|
 | eu_tx_seq | 1,848 | 2,648 of 2,648 | 0 | +232.5 / +325.5 ps | +7.6 / +9.0 ps | `pnr UNIT=eu_tx_seq` |
 | eu_sts_regs | 2,351 | 2,583 of 2,583 | 0 | +25.6 / +225.9 ps | +0.7 / +4.5 ps | `pnr UNIT=eu_sts_regs` |
-| eu_tsr | not laid out | | | | | |
+| eu_tsr | 3,520 | 4,295 of 4,295 | 0 | +24.8 / +232.1 ps | +11.2 / +9.8 ps | `pnr UNIT=eu_tsr` |
 | eu_regs | not laid out | | | | | |
 | eu_sts_gen | not laid out | | | | | |
 | eu_round | not laid out | | | | | |
@@ -303,7 +303,7 @@ synthesis.
 | unit | netlist | outputs checked | qualified data X after reset | result | make target |
 |---|---|---:|---:|---|---|
 | eu_tsr | synthesized | 8 | 2 of 3 | pass | `gls-reset UNIT=eu_tsr` |
-| eu_tsr | routed | 8 | 2 of 3 | pass | `gls-reset UNIT=eu_tsr GLS_STAGE=route` |
+| eu_tsr | routed | 9 | 2 of 3 | pass | `gls-reset UNIT=eu_tsr GLS_STAGE=route` |
 | eu_loop | synthesized | 7 | none | pass | `gls-reset UNIT=eu_loop` |
 | eu_loop | routed | 7 | none | pass | `gls-reset UNIT=eu_loop GLS_STAGE=route` |
 | eu_relay | synthesized | 7 | none | pass | `gls-reset UNIT=eu_relay` |
