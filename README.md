@@ -350,8 +350,11 @@ synthesis.
 | eu_sfd | not laid out | | | | | |
 | eu_rx_front | not laid out | | | | | |
 | eu_pcir | not laid out | | | | | |
+| eu_acq_corr | not laid out | | | | | |
 | eu_acq | not laid out | | | | | |
+| eu_sts_corr_acc | not laid out | | | | | |
 | eu_sts_corr | not laid out | | | | | |
+| eu_fp_stream | not laid out | | | | | |
 | eu_fp | not laid out | | | | | |
 
 | unit | netlist | outputs checked | qualified data X after reset | result | make target |
