@@ -12,8 +12,8 @@ export SYNTH_HIERARCHICAL = 1
 
 # Every unit keeps its hierarchy, so that make compose finds its ports. The
 # slang frontend names each module after its instance.
-EU_UNITS = regs rx_front acq sfd loop pcir fp sts_corr tsr relay tx_seq sts_gen sts_regs round \
-  tsr_range result_fifo
+EU_UNITS = regs rx_front acq acq_corr sfd loop pcir fp fp_stream sts_corr sts_corr_acc tsr relay tx_seq sts_gen \
+  sts_regs round tsr_range result_fifo
 export SYNTH_KEEP_MODULES = $(foreach unit,$(EU_UNITS),eu_$(unit)$$eu_top.u_$(unit))
 export ADDER_MAP_FILE :=
 
