@@ -1646,6 +1646,14 @@ int main(int argc, char **argv) {
     auto cfg_knob = [](const std::string &name, int64_t high, unsigned RelayConfig::*field) {
       return Knob{name, 0, high, [field](int64_t v, RelayFrame &, RelayConfig &c) { c.*field = unsigned(v); }};
     };
+    // The STS tap at the preamble instant, real, up to the STS first-path amplitude
+    auto instant_knob = [](const RelayFrame &frame, int instant) {
+      return Knob{"instant tap I", 0, std::llround(std::sqrt(double(frame.sts.fp_power))),
+                  [instant](int64_t v, RelayFrame &f, RelayConfig &) {
+                    f.taps[instant].i = v;
+                    f.taps[instant].q = 0;
+                  }};
+    };
     Shape s = benign;
     s.pre_shift = -300;
     RelayFrame advanced = make_frame(s, rng);
@@ -1693,13 +1701,7 @@ int main(int argc, char **argv) {
     RelayTrace trace;
     relay_model(plain, cfg, &trace);
     int instant = trace.instant;
-    case_edge("edge_instant_tap", plain, cfg,
-              Knob{"instant tap I", 0, std::llround(std::sqrt(double(plain.sts.fp_power))),
-                   [instant](int64_t v, RelayFrame &f, RelayConfig &) {
-                     f.taps[instant].i = v;
-                     f.taps[instant].q = 0;
-                   }},
-              1u << (4 + kCheckPower));
+    case_edge("edge_instant_tap", plain, cfg, instant_knob(plain, instant), 1u << (4 + kCheckPower));
 
     // Spacing rule: the strongest neighbour at half the instant's power
     // fails up to SPACE_MARGIN 10 at 4,096 pulses.
@@ -1786,13 +1788,7 @@ int main(int argc, char **argv) {
     RelayFrame vouch = vouch_frame(rng, 6, 6);
     relay_model(vouch, cfg, &trace);
     int vouch_at = trace.instant;
-    case_edge("edge_vouch_instant_tap", vouch, cfg,
-              Knob{"instant tap I", 0, std::llround(std::sqrt(double(vouch.sts.fp_power))),
-                   [vouch_at](int64_t v, RelayFrame &f, RelayConfig &) {
-                     f.taps[vouch_at].i = v;
-                     f.taps[vouch_at].q = 0;
-                   }},
-              1u << (4 + kCheckFpDiff));
+    case_edge("edge_vouch_instant_tap", vouch, cfg, instant_knob(vouch, vouch_at), 1u << (4 + kCheckFpDiff));
     case_edge("edge_vouch_depth", vouch_frame(rng, 7.5, 0), cfg, cfg_knob("DEPTH", 45000, &RelayConfig::depth),
               1u << (4 + kCheckFpDiff));
 
