@@ -61,15 +61,17 @@ proc net_pins {pin} {
   return $pins
 }
 
-# Block pins keep their bit index. Other names are escaped, because the flow
-# writes instance names with dots and brackets in them.
+# Pins keep their bit index, as on the RAM macros. The instance path is
+# escaped, because the flow writes instance names with dots and brackets in
+# them.
 proc sdf_name {pin} {
   set name [get_full_name $pin]
   if {[sta::Pin_is_top_level_port $pin]} {
     return $name
   }
-  regsub -all {([^A-Za-z0-9_/])} $name {\\\1} escaped
-  return $escaped
+  regexp {^(.*)/([^/]+)$} $name -> path port
+  regsub -all {([^A-Za-z0-9_/])} $path {\\\1} escaped
+  return $escaped/$port
 }
 
 # Every row of the budget table must match a port of a unit in the block.
@@ -182,7 +184,15 @@ foreach connection $connections {
 }
 puts $sdf "   )\n  )\n )\n)"
 close $sdf
+
+# A wire delay that does not land would leave its connection without the
+# route allowance, so every warning of the reader stops the check.
+sta::redirect_string_begin
 read_sdf $sdf_path
+set sdf_messages [sta::redirect_string_end]
+if {[regexp {(Warning|Error)[^\n]*} $sdf_messages message]} {
+  error "route delays not annotated: $message"
+}
 
 # Unconstrained pins report infinite times, which are left out.
 proc finite {value} {
