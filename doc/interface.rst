@@ -93,9 +93,8 @@ and time of the Eucryptite-UWB specification.
    * - ``pready``
      - out
      - 1
-     - combinational from the APB inputs and internal flops. High in the
-       first access cycle for registers, after the tap answer for the tap
-       window, and low in reset.
+     - from a flop and ``rst_n``. High in the second access cycle at the
+       earliest (see APB transfers) and low in reset.
    * - ``pslverr``
      - out
      - 1
@@ -126,9 +125,52 @@ Signed fields are two's complement.
 APB transfers
 -------------
 
-Every register answers with zero wait states, so ``pready`` is high in the
-first access cycle. We drive ``pslverr`` only in that completing cycle, and
-an errored transfer has no effect and returns ``prdata`` of zero.
+The register block samples the setup phase of every transfer into flops and
+answers from flops, so every register takes one wait state. ``pready``,
+``pslverr`` and ``prdata`` leave flops and are held low while ``rst_n`` is
+low. The access that the block passes on to a unit range leaves flops too.
+A transfer runs as follows, where the setup cycle is the cycle in which
+``psel`` is high and ``penable`` low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - cycle
+     - what happens
+   * - setup
+     - The block samples ``paddr``, ``pwrite``, ``pwdata``, ``pstrb`` and
+       ``pprot``, decodes the address and samples the lock and busy state.
+   * - first access
+     - ``pready`` is low. The register or unit range is read, a unit range
+       sees its access and answers, and a write takes effect at the rising
+       edge at the end of this cycle.
+   * - second access
+     - ``pready`` is high with ``pslverr`` and ``prdata`` for every register
+       and unit range. A written register holds its new value from this
+       cycle on, and a CTRL command pulses in this cycle.
+
+A read returns the state of the first access cycle. The lock and the busy
+state are those of the setup cycle, and they decide every check of the
+transfer: the PSLVERR of a locked write, the lock that a unit range applies,
+the checks of RX_START, TX_START and TIMER_LOAD (see Commands) and the
+check of a round START. A unit sees its access from the first access cycle
+until the cycle in which it answers, and every unit present now answers at
+once. An access therefore reaches its unit exactly once, and a read of
+FIFO_DATA pops one word.
+
+A read of a tap window raises its tap request in the second access cycle.
+``pready`` rises in the cycle after the tap answer (ack or error), so such a
+read takes at least two wait states.
+
+The master must hold ``psel``, ``penable`` and the transfer fields until
+``pready``, as APB4 requires. The block does not look at ``penable``. It
+takes the first cycle with ``psel`` high after reset or after a completing
+cycle as the setup cycle. A transfer whose setup phase fell in the last
+reset cycle is therefore taken in the first cycle after reset, and its
+``pready`` rises in its third access cycle. We drive ``pslverr`` only in the
+completing cycle, and an errored transfer has no effect and returns
+``prdata`` of zero.
 
 A transfer gets PSLVERR when:
 
@@ -817,12 +859,21 @@ FRAME_CFG through TX_LEAD, CODE0 to CODE7 and SFD_PATTERN0 to
 SFD_PATTERN3 are locked while a frame is active. A write to any of them then
 gets PSLVERR and changes nothing. Reads still work. IRQ_ENABLE, the W1C
 registers, CTRL and the timer staging registers are never locked. The state
-that decides the lock is the one in the access cycle of the write.
+that decides the lock is the one in the setup cycle of the write.
 
 While a round is active, every register that a frame locks stays locked,
 also between the frames of the round, and so do the round registers
 ROUND_CFG to RX_LEAD. ROUND_CFG is also locked while a frame is active. The
 remote-value registers, REMOTE_COMMIT and ROUND_CMD are never locked.
+
+The lock rises only through an APB write, so the lock of the setup cycle is
+also the lock of the cycle in which the write takes effect. A frame starts
+with an RX_START or TX_START pulse, which comes from CTRL or, while a round
+is already active, from the round controller. A round starts with a
+ROUND_CMD write. The busy flags that follow a frame hand over to each other
+with no idle cycle between them. Every unit shows the new state in the
+cycle after the pulse or the write, and that cycle is no later than the
+setup cycle of the next transfer.
 
 Interrupts
 ----------
@@ -1610,7 +1661,10 @@ pending tap request is dropped. RAM contents are not reset. ``tx_en`` is
 low and the ADC stream is ignored.
 
 While ``rst_n`` is low ``pready`` is low, so no transfer completes and a
-transfer in progress is abandoned without effect. The master must start
-again with a setup phase. The first cycle after reset accepts a transfer
-like any other, including an access phase whose setup phase fell in the last
-reset cycle.
+transfer in progress is abandoned. A write whose first access cycle ended
+before ``rst_n`` fell has taken effect, and the reset clears it with every
+other register. The master must
+start again with a setup phase. The first cycle after reset with ``psel``
+high is taken as the setup cycle of a transfer, also when it is the access
+phase of a transfer whose setup phase fell in the last reset cycle (see APB
+transfers).
