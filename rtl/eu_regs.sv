@@ -60,114 +60,169 @@ module eu_regs
       csr.relay_busy;
   assign config_locked = frame_active || round.active;
 
-  // ADDRESS DECODE
-  logic      access;
-  reg_sel_e  sel;
-  logic      read_only;
-  logic      access_error;
-  logic      window_sel;  // a tap window, answered after a read
-  logic      range_sel;  // a unit range, answered by its unit
-  logic      reg_write;
-  logic      reg_read;
-  apb_data_t byte_mask;
+  // TRANSFER STATE
+  // A transfer is taken in the first cycle with psel high that is neither in
+  // its access phase nor its completing cycle. This is its setup cycle, or
+  // the first access cycle when the setup phase fell in reset.
+  logic start;
+  logic pending;  // from the first access cycle until the answer
+  logic done;  // the completing cycle
+  logic answer;
 
-  assign access = rst_n && psel && penable;
+  assign start = psel && !pending && !done;
+
+  // ADDRESS DECODE
+  reg_sel_e setup_sel;
+  logic     setup_read_only;
+  logic     setup_error;
 
   always_comb begin
     case (paddr)
-      REG_ID: sel = SEL_ID;
-      REG_CTRL: sel = SEL_CTRL;
-      REG_STATUS: sel = SEL_STATUS;
-      REG_IRQ_STATUS: sel = SEL_IRQ_STATUS;
-      REG_IRQ_ENABLE: sel = SEL_IRQ_ENABLE;
-      REG_STICKY: sel = SEL_STICKY;
-      REG_TIMER_LO: sel = SEL_TIMER_LO;
-      REG_TIMER_HI: sel = SEL_TIMER_HI;
-      REG_RX_TS_LO: sel = SEL_RX_TS_LO;
-      REG_RX_TS_HI: sel = SEL_RX_TS_HI;
-      REG_TX_TS_LO: sel = SEL_TX_TS_LO;
-      REG_TX_TS_HI: sel = SEL_TX_TS_HI;
-      REG_PRE_FP: sel = SEL_PRE_FP;
-      REG_PRE_FP_POWER: sel = SEL_PRE_FP_POWER;
-      REG_PRE_PEAK_POWER: sel = SEL_PRE_PEAK_POWER;
-      REG_PRE_NOISE: sel = SEL_PRE_NOISE;
-      REG_ACQ_STATUS: sel = SEL_ACQ_STATUS;
-      REG_ACQ_EARLY: sel = SEL_ACQ_EARLY;
-      REG_FRONT_STATUS: sel = SEL_FRONT_STATUS;
+      REG_ID: setup_sel = SEL_ID;
+      REG_CTRL: setup_sel = SEL_CTRL;
+      REG_STATUS: setup_sel = SEL_STATUS;
+      REG_IRQ_STATUS: setup_sel = SEL_IRQ_STATUS;
+      REG_IRQ_ENABLE: setup_sel = SEL_IRQ_ENABLE;
+      REG_STICKY: setup_sel = SEL_STICKY;
+      REG_TIMER_LO: setup_sel = SEL_TIMER_LO;
+      REG_TIMER_HI: setup_sel = SEL_TIMER_HI;
+      REG_RX_TS_LO: setup_sel = SEL_RX_TS_LO;
+      REG_RX_TS_HI: setup_sel = SEL_RX_TS_HI;
+      REG_TX_TS_LO: setup_sel = SEL_TX_TS_LO;
+      REG_TX_TS_HI: setup_sel = SEL_TX_TS_HI;
+      REG_PRE_FP: setup_sel = SEL_PRE_FP;
+      REG_PRE_FP_POWER: setup_sel = SEL_PRE_FP_POWER;
+      REG_PRE_PEAK_POWER: setup_sel = SEL_PRE_PEAK_POWER;
+      REG_PRE_NOISE: setup_sel = SEL_PRE_NOISE;
+      REG_ACQ_STATUS: setup_sel = SEL_ACQ_STATUS;
+      REG_ACQ_EARLY: setup_sel = SEL_ACQ_EARLY;
+      REG_FRONT_STATUS: setup_sel = SEL_FRONT_STATUS;
       default: begin
         if (apb.cfg_hit) begin
-          sel = SEL_CFG;
+          setup_sel = SEL_CFG;
         end else if (paddr[1:0] != 2'b00) begin
-          sel = SEL_NONE;
+          setup_sel = SEL_NONE;
         end else if (paddr >= TAP_WINDOW_BASE && paddr <= TAP_WINDOW_END) begin
-          sel = SEL_TAP;
+          setup_sel = SEL_TAP;
         end else if (paddr >= STS_TAP_WINDOW_BASE && paddr <= STS_TAP_WINDOW_END) begin
-          sel = SEL_STS_TAP;
+          setup_sel = SEL_STS_TAP;
         end else if (paddr[APB_ADDR_W-1:LOOP_RANGE_LSB] == REG_LOOP_BASE[APB_ADDR_W-1:LOOP_RANGE_LSB])
         begin
-          sel = SEL_LOOP;
+          setup_sel = SEL_LOOP;
         end else if (paddr[APB_ADDR_W-1:STS_RANGE_LSB] == REG_STS_BASE[APB_ADDR_W-1:STS_RANGE_LSB])
         begin
-          sel = SEL_STS;
+          setup_sel = SEL_STS;
         end else if (paddr[APB_ADDR_W-1:RELAY_RANGE_LSB] ==
                      REG_RELAY_BASE[APB_ADDR_W-1:RELAY_RANGE_LSB]) begin
-          sel = SEL_RELAY;
+          setup_sel = SEL_RELAY;
         end else if (paddr[APB_ADDR_W-1:KEY_RANGE_LSB] == REG_KEY_BASE[APB_ADDR_W-1:KEY_RANGE_LSB])
         begin
-          sel = SEL_KEY;
+          setup_sel = SEL_KEY;
         end else if (paddr[APB_ADDR_W-1:ROUND_RANGE_LSB] ==
                      REG_ROUND_BASE[APB_ADDR_W-1:ROUND_RANGE_LSB]) begin
-          sel = SEL_ROUND;
+          setup_sel = SEL_ROUND;
         end else if (paddr[APB_ADDR_W-1:FIFO_RANGE_LSB] == REG_FIFO_BASE[APB_ADDR_W-1:FIFO_RANGE_LSB])
         begin
-          sel = SEL_FIFO;
+          setup_sel = SEL_FIFO;
         end else begin
-          sel = SEL_NONE;
+          setup_sel = SEL_NONE;
         end
       end
     endcase
   end
 
   always_comb begin
-    case (sel)
+    case (setup_sel)
       SEL_CTRL, SEL_IRQ_STATUS, SEL_IRQ_ENABLE, SEL_STICKY, SEL_CFG, SEL_TIMER_LO, SEL_TIMER_HI,
           SEL_LOOP, SEL_STS, SEL_RELAY, SEL_KEY, SEL_ROUND, SEL_FIFO:
-      read_only = 1'b0;
-      default: read_only = 1'b1;
+      setup_read_only = 1'b0;
+      default: setup_read_only = 1'b1;
     endcase
   end
 
-  assign window_sel = sel == SEL_TAP || sel == SEL_STS_TAP;
-  assign range_sel = sel == SEL_LOOP || sel == SEL_STS || sel == SEL_RELAY || sel == SEL_KEY ||
-      sel == SEL_ROUND || sel == SEL_FIFO;
-
   // Every mapped address is word aligned, so the exact compares above also
   // reject paddr[1:0] != 0.
-  assign access_error = sel == SEL_NONE || (pwrite && read_only) ||
-      (pwrite && sel == SEL_CFG && config_locked);
-  assign reg_write = access && pwrite && !access_error && !range_sel;
-  assign reg_read = access && !pwrite && !access_error && !window_sel && !range_sel;
+  assign setup_error = setup_sel == SEL_NONE || (pwrite && setup_read_only) ||
+      (pwrite && setup_sel == SEL_CFG && config_locked);
 
-  always_comb begin
-    for (int unsigned b = 0; b < APB_STRB_W; b++) begin
-      byte_mask[8*b+:8] = {8{pstrb[b]}};
+  // SETUP PHASE
+  logic                       write;
+  apb_addr_t                  addr;
+  apb_data_t                  wdata;
+  logic      [APB_STRB_W-1:0] strb;
+  logic                       secure;
+  reg_sel_e                   sel;
+  logic                       access_error;
+  logic                       window_sel;  // a tap window, answered after a read
+  logic                       range_sel;  // a unit range, answered by its unit
+  logic                       frame_active_setup;
+  logic                       tx_busy_setup;
+  logic                       round_active_setup;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write <= 1'b0;
+      sel <= SEL_NONE;
+      access_error <= 1'b0;
+      window_sel <= 1'b0;
+      range_sel <= 1'b0;
+      frame_active_setup <= 1'b0;
+      tx_busy_setup <= 1'b0;
+      round_active_setup <= 1'b0;
+    end else if (start) begin
+      write <= pwrite;
+      sel <= setup_sel;
+      access_error <= setup_error;
+      window_sel <= setup_sel == SEL_TAP || setup_sel == SEL_STS_TAP;
+      range_sel <= setup_sel inside {SEL_LOOP, SEL_STS, SEL_RELAY, SEL_KEY, SEL_ROUND, SEL_FIFO};
+      frame_active_setup <= frame_active;
+      tx_busy_setup <= csr.tx_busy;
+      round_active_setup <= round.active;
     end
   end
 
-  // DECODED ACCESS
-  assign apb.access = access;
-  assign apb.write = pwrite;
-  assign apb.addr = paddr;
-  assign apb.wdata = pwdata;
-  assign apb.strb = pstrb;
-  assign apb.secure = !pprot[1];
+  always_ff @(posedge clk) begin
+    if (start) begin
+      addr   <= paddr;
+      wdata  <= pwdata;
+      strb   <= pstrb;
+      secure <= !pprot[1];
+    end
+  end
+
+  // LOCAL ACCESS
+  logic      reg_write;
+  logic      reg_read;
+  apb_data_t byte_mask;
+
+  assign reg_write = pending && write && !access_error && !range_sel;
+  assign reg_read  = pending && !write && !access_error && !window_sel && !range_sel;
+
+  always_comb begin
+    for (int unsigned b = 0; b < APB_STRB_W; b++) begin
+      byte_mask[8*b+:8] = {8{strb[b]}};
+    end
+  end
+
+  assign apb.start = start;
+  assign apb.setup_addr = paddr;
+  assign apb.setup_sel = setup_sel;
+  assign apb.access = pending;
+  assign apb.write = write;
+  assign apb.addr = addr;
+  assign apb.wdata = wdata;
+  assign apb.strb = strb;
+  assign apb.secure = secure;
   assign apb.sel = sel;
   assign apb.reg_write = reg_write;
   assign apb.reg_read = reg_read;
   assign apb.byte_mask = byte_mask;
-  assign apb.write_bits = pwdata & byte_mask;
-  assign apb.frame_active = frame_active;
-  assign apb.locked = config_locked;
+  assign apb.write_bits = wdata & byte_mask;
+  assign apb.frame_active = frame_active_setup;
+  assign apb.tx_busy = tx_busy_setup;
+  assign apb.round_active = round_active_setup;
+  assign apb.locked = frame_active_setup || round_active_setup;
+  assign apb.locked_now = config_locked;
 
   // REGISTER GROUPS
   // The parts meet csr and round through local copies, each part through the
@@ -277,6 +332,8 @@ module eu_regs
       .SEL (SEL_LOOP),
       .BASE(REG_LOOP_BASE)
   ) u_loop_range (
+      .clk  (clk),
+      .rst_n(rst_n),
       .apb  (apb.range),
       .bus  (loop_bus),
       .ready(range_ready[RANGE_LOOP]),
@@ -288,6 +345,8 @@ module eu_regs
       .SEL (SEL_STS),
       .BASE(REG_STS_BASE)
   ) u_sts_range (
+      .clk  (clk),
+      .rst_n(rst_n),
       .apb  (apb.range),
       .bus  (sts_bus),
       .ready(range_ready[RANGE_STS]),
@@ -299,6 +358,8 @@ module eu_regs
       .SEL (SEL_RELAY),
       .BASE(REG_RELAY_BASE)
   ) u_relay_range (
+      .clk  (clk),
+      .rst_n(rst_n),
       .apb  (apb.range),
       .bus  (relay_bus),
       .ready(range_ready[RANGE_RELAY]),
@@ -310,6 +371,8 @@ module eu_regs
       .SEL (SEL_KEY),
       .BASE(REG_KEY_BASE)
   ) u_key_range (
+      .clk  (clk),
+      .rst_n(rst_n),
       .apb  (apb.range),
       .bus  (key_bus),
       .ready(range_ready[RANGE_KEY]),
@@ -322,6 +385,8 @@ module eu_regs
       .BASE           (REG_ROUND_BASE),
       .FRAME_LOCK_ONLY(1'b1)
   ) u_round_range (
+      .clk  (clk),
+      .rst_n(rst_n),
       .apb  (apb.range),
       .bus  (round_bus),
       .ready(range_ready[RANGE_ROUND]),
@@ -334,6 +399,8 @@ module eu_regs
       .BASE           (REG_FIFO_BASE),
       .FRAME_LOCK_ONLY(1'b1)
   ) u_fifo_range (
+      .clk  (clk),
+      .rst_n(rst_n),
       .apb  (apb.range),
       .bus  (fifo_bus),
       .ready(range_ready[RANGE_FIFO]),
@@ -352,19 +419,49 @@ module eu_regs
   end
 
   // APB RESPONSE
+  // The answer of the access is taken into flops, so pready, pslverr and
+  // prdata leave flops. They are gated with rst_n to stay low in reset.
+  logic      answer_error;
+  logic      error_q;
+  apb_data_t read_q;
+
   always_comb begin
-    if (range_sel) begin
-      pready = access && |range_ready;
+    if (access_error) begin
+      answer = 1'b1;
+    end else if (range_sel) begin
+      answer = |range_ready;
+    end else if (window_sel) begin
+      answer = apb.tap_done;
     end else begin
-      pready = access && (pwrite || !window_sel || apb.tap_done);
+      answer = 1'b1;
     end
-    pslverr = pready && (access_error || (window_sel && apb.tap_err) || (range_sel && |range_err));
-    prdata  = (pready && !pwrite && !pslverr) ? read_word : '0;
   end
 
+  assign answer_error = access_error || (window_sel && apb.tap_err) || (range_sel && |range_err);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending <= 1'b0;
+      done    <= 1'b0;
+      error_q <= 1'b0;
+      read_q  <= '0;
+    end else begin
+      pending <= start || (pending && !answer);
+      done    <= pending && answer;
+      error_q <= pending && answer && answer_error;
+      read_q  <= (pending && answer && !write && !answer_error) ? read_word : '0;
+    end
+  end
+
+  assign pready  = rst_n && done;
+  assign pslverr = rst_n && error_q;
+  assign prdata  = rst_n ? read_q : '0;
+
   // UNUSED
+  // penable is left out, because psel alone tells the setup cycle apart once
+  // the block knows where it is in the transfer.
   logic unused_inputs;
 
-  assign unused_inputs = ^{pprot[2], pprot[0]};
+  assign unused_inputs = ^{penable, pprot[2], pprot[0]};
 
 endmodule

@@ -141,15 +141,26 @@ module eu_regs_cfg
   localparam cfg_word_table_t CFG_RESET = cfg_resets();
 
   // DECODE
+  // The word is decoded from the pins in the setup cycle and held for the
+  // access phase.
+  logic [CFG_WORDS-1:0] setup_hit;
   logic [CFG_WORDS-1:0] cfg_hit;
 
   always_comb begin
     for (int unsigned k = 0; k < CFG_WORDS; k++) begin
-      cfg_hit[k] = apb.addr == CFG_ADDR[k];
+      setup_hit[k] = apb.setup_addr == CFG_ADDR[k];
     end
   end
 
-  assign apb.cfg_hit = |cfg_hit;
+  assign apb.cfg_hit = |setup_hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_hit <= '0;
+    end else if (apb.start) begin
+      cfg_hit <= setup_hit;
+    end
+  end
 
   // WORDS
   cfg_word_table_t cfg;
@@ -235,11 +246,29 @@ module eu_regs_cfg
     csr.fp_pre_cfg.tail_start = cfg[CFG_FP_PRE_TAIL][FP_TAIL_START_LSB+:CIR_IDX_W];
     csr.fp_pre_cfg.tail_log2 = cfg[CFG_FP_PRE_TAIL][FP_TAIL_LOG2_LSB+:4];
 
-    csr.ts_cfg.tx_time = round.active ? round.tx_time :
-        {cfg[CFG_TX_TIME_HI][TS_HI_W-1:0], cfg[CFG_TX_TIME_LO]};
-    csr.ts_cfg.tx_ant_dly = cfg[CFG_TX_ANT_DLY][15:0];
-    csr.ts_cfg.rx_ant_dly = cfg[CFG_RX_ANT_DLY][15:0];
-    csr.ts_cfg.tx_lead = cfg[CFG_TX_LEAD][15:0];
+  end
+
+  // TIMESTAMP FIELDS
+  // Registered so that the timestamp unit and the relay checker take them
+  // from a flop. The copy is one cycle behind the words and the round, which
+  // is earlier than any start that can use it.
+  localparam ts_cfg_t TS_CFG_RESET = '{
+      tx_time: {CFG_RESET[CFG_TX_TIME_HI][TS_HI_W-1:0], CFG_RESET[CFG_TX_TIME_LO]},
+      tx_ant_dly: CFG_RESET[CFG_TX_ANT_DLY][15:0],
+      rx_ant_dly: CFG_RESET[CFG_RX_ANT_DLY][15:0],
+      tx_lead: CFG_RESET[CFG_TX_LEAD][15:0]
+  };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      csr.ts_cfg <= TS_CFG_RESET;
+    end else begin
+      csr.ts_cfg.tx_time <= round.active ? round.tx_time :
+          {cfg[CFG_TX_TIME_HI][TS_HI_W-1:0], cfg[CFG_TX_TIME_LO]};
+      csr.ts_cfg.tx_ant_dly <= cfg[CFG_TX_ANT_DLY][15:0];
+      csr.ts_cfg.rx_ant_dly <= cfg[CFG_RX_ANT_DLY][15:0];
+      csr.ts_cfg.tx_lead <= cfg[CFG_TX_LEAD][15:0];
+    end
   end
 
   // Element j sits in word j/16 at bits 2(j%16)+1:2(j%16), which is the packed

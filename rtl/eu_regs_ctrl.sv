@@ -14,25 +14,43 @@ module eu_regs_ctrl
   localparam int unsigned CTRL_BITS = CTRL_TIMER_LOAD + 1;
   localparam int unsigned TS_HI_W = TS_W - APB_DATA_W;
 
+  // START CHECKS
+  // The frame and STS settings and the key change only by register writes and
+  // commands, which take effect at least two cycles before the first access
+  // cycle of the next transfer, so the checks can be registered.
+  logic pair_ok;
+  logic sts_ok;
+  logic start_legal;  // the frame settings allow a start
+  logic window_set;
+
+  assign pair_ok = pair_legal(csr.frame_cfg.code_len, csr.frame_cfg.delta_log2);
+  assign sts_ok = sts_legal(
+      csr.sts_cfg.segs, csr.sts_cfg.seg_kchips, csr.sts_cfg.gap0
+  ) && (csr.sts_cfg.segs == '0 || csr.key_valid);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_legal <= 1'b0;
+      window_set  <= 1'b0;
+    end else begin
+      start_legal <= pair_ok && sts_ok;
+      window_set  <= csr.sfd_cfg.rx_window != '0;
+    end
+  end
+
   // COMMANDS
   logic [CTRL_BITS-1:0] command;
   logic                 ctrl_write;
   logic                 abort_request;
-  logic                 pair_ok;
-  logic                 sts_ok;
   logic                 rx_allowed;
   logic                 tx_allowed;
 
   assign ctrl_write = apb.reg_write && apb.sel == SEL_CTRL;
   assign command = ctrl_write ? apb.write_bits[CTRL_BITS-1:0] : '0;
   assign abort_request = command[CTRL_ABORT] || command[CTRL_ZEROIZE];
-  assign pair_ok = pair_legal(csr.frame_cfg.code_len, csr.frame_cfg.delta_log2);
-  assign sts_ok = sts_legal(
-      csr.sts_cfg.segs, csr.sts_cfg.seg_kchips, csr.sts_cfg.gap0
-  ) && (csr.sts_cfg.segs == '0 || csr.key_valid);
-  assign rx_allowed = pair_ok && sts_ok && !apb.frame_active && !round.active;
-  assign tx_allowed = pair_ok && sts_ok && !csr.tx_busy && !round.active;
-  assign round.start_ok = pair_ok && sts_ok && !apb.frame_active && csr.sfd_cfg.rx_window != '0;
+  assign rx_allowed = start_legal && !apb.frame_active && !apb.round_active;
+  assign tx_allowed = start_legal && !apb.tx_busy && !apb.round_active;
+  assign round.start_ok = start_legal && window_set && !apb.frame_active;
 
   // A start that shares its write with ABORT or ZEROIZE is dropped without an
   // arm error, because the abort is what the write asked for.
@@ -96,6 +114,6 @@ module eu_regs_ctrl
   logic unused_inputs;
 
   assign unused_inputs = ^{csr.sts_cfg.spacing8, csr.sts_cfg.gap, csr.sts_cfg.margin,
-      unused_timer_lo};
+      csr.tx_busy, round.active, unused_timer_lo};
 
 endmodule

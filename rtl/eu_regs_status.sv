@@ -117,7 +117,7 @@ module eu_regs_status
     status_word[STATUS_TX_BUSY] = csr.tx_busy;
     status_word[STATUS_CIR_BUSY] = csr.cir_busy;
     status_word[STATUS_PLL_LOCKED] = csr.pll_locked;
-    status_word[STATUS_LOCKED] = apb.locked;
+    status_word[STATUS_LOCKED] = apb.locked_now;
     status_word[STATUS_KEY_VALID] = csr.key_valid;
     status_word[STATUS_RX_STATE+:3] = csr.rx_state;
     status_word[STATUS_SFD_OFFSET+:SFD_OFFSET_W+1] = csr.sfd_offset;

@@ -13,10 +13,9 @@ module eu_regs_tap
   localparam int unsigned TAP_HALF_LSB = 2;  // I word, then Q word
   localparam int unsigned TAP_IDX_LSB = 3;
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     TAP_IDLE,
-    TAP_WAIT,
-    TAP_DONE
+    TAP_WAIT
   } tap_state_e;
 
   // One sequence serves both windows, so at most one tap read is in flight.
@@ -24,11 +23,10 @@ module eu_regs_tap
   logic       window_sel;
   logic       tap_sts;  // the read goes to the STS taps
   logic       tap_q_half;
-  apb_data_t  tap_word;
-  logic       tap_error;
   logic       tap_start;
   logic       tap_answer;
   logic       tap_answer_err;
+  apb_data_t  tap_word;
 
   assign window_sel = apb.sel == SEL_TAP || apb.sel == SEL_STS_TAP;
   assign tap_start = apb.access && !apb.write && window_sel && tap_state == TAP_IDLE;
@@ -44,8 +42,6 @@ module eu_regs_tap
       sts_rd.addr <= '0;
       tap_sts <= 1'b0;
       tap_q_half <= 1'b0;
-      tap_word <= '0;
-      tap_error <= 1'b0;
     end else begin
       case (tap_state)
         TAP_IDLE: begin
@@ -61,28 +57,30 @@ module eu_regs_tap
         end
         TAP_WAIT: begin
           if (tap_answer) begin
-            tap_state  <= TAP_DONE;
+            tap_state  <= TAP_IDLE;
             tap_rd.req <= 1'b0;
             sts_rd.req <= 1'b0;
-            tap_error  <= tap_answer_err;
-            if (tap_answer_err) begin
-              tap_word <= '0;
-            end else if (tap_sts) begin
-              tap_word <= tap_q_half ? APB_DATA_W'(sts_rd.data.q) : APB_DATA_W'(sts_rd.data.i);
-            end else begin
-              tap_word <= tap_q_half ? APB_DATA_W'(tap_rd.data.q) : APB_DATA_W'(tap_rd.data.i);
-            end
           end
         end
-        TAP_DONE: tap_state <= TAP_IDLE;
-        default:  tap_state <= TAP_IDLE;
+        default: tap_state <= TAP_IDLE;
       endcase
     end
   end
 
   // RESPONSE
-  assign apb.tap_done  = tap_state == TAP_DONE;
-  assign apb.tap_err   = tap_error;
-  assign apb.tap_rdata = window_sel ? tap_word : '0;
+  // The register block takes the word into its read data flops in the answer cycle.
+  always_comb begin
+    if (tap_state != TAP_WAIT || !tap_answer || tap_answer_err) begin
+      tap_word = '0;
+    end else if (tap_sts) begin
+      tap_word = tap_q_half ? APB_DATA_W'(sts_rd.data.q) : APB_DATA_W'(sts_rd.data.i);
+    end else begin
+      tap_word = tap_q_half ? APB_DATA_W'(tap_rd.data.q) : APB_DATA_W'(tap_rd.data.i);
+    end
+  end
+
+  assign apb.tap_done  = tap_state == TAP_WAIT && tap_answer;
+  assign apb.tap_err   = tap_answer_err;
+  assign apb.tap_rdata = tap_word;
 
 endmodule
