@@ -47,6 +47,7 @@ module eu_regs_checker
     input logic                        key_err,
     input logic                        round_err,
     input logic                        fifo_err,
+    input logic                        range_answer,     // a unit range answers in this cycle
     input logic                        round_active,
     input logic                        round_rx_start,
     input logic                        round_tx_start,
@@ -86,6 +87,37 @@ module eu_regs_checker
   assign frame_active = rx_state != RX_IDLE || tx_busy || cir_busy;
   assign expected_samples = WIDE_W'(code_len) << ({1'b0, delta_log2} + 4'd1);
 
+  // TRANSFER PHASES
+  // The block takes the setup phase into flops, so a transfer completes in its
+  // second access cycle at the earliest, or in its third when its setup phase
+  // fell in reset and the block took its first access cycle as the setup.
+  localparam int unsigned AGE_W = 8;
+
+  logic             was_reset;
+  logic [AGE_W-1:0] age;  // access cycles before this one
+  logic             late_q;
+  logic             late;
+  logic [AGE_W-1:0] first_age;
+  logic             first_access;  // the cycle in which the block reads or writes
+  logic             setup;  // the cycle whose lock and busy state the transfer uses
+
+  always_ff @(posedge clk) begin
+    was_reset <= !rst_n;
+    if (!rst_n || !access || pready) begin
+      age <= '0;
+    end else if (age != '1) begin
+      age <= age + 1'b1;
+    end
+    if (access && age == '0) begin
+      late_q <= was_reset;
+    end
+  end
+
+  assign late = age == '0 ? was_reset : late_q;
+  assign first_age = late ? AGE_W'(1) : AGE_W'(0);
+  assign first_access = access && age == first_age;
+  assign setup = (psel && !penable) || (access && age == '0 && was_reset);
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -116,18 +148,21 @@ module eu_regs_checker
   assert property (pslverr |-> access && pready);
   a_error_reads_zero :
   assert property (pslverr |-> prdata == '0);
-  a_registers_zero_wait :
-  assert property (access && !tap_read |-> pready);
+  a_registers_one_wait :
+  assert property (access && !tap_read |-> pready == (age == first_age + 1'b1));
+  a_no_early_ready :
+  assert property (access && age <= first_age |-> !pready);
   a_unaligned_error :
   assert property (access && pready && paddr[1:0] != 2'b00 |-> pslverr);
   a_tap_write_error :
-  assert property (access && pwrite && tap_window |-> pslverr);
+  assert property (access && pready && pwrite && tap_window |-> pslverr);
   a_reserved_error :
   assert property (access && pready && reserved |-> pslverr);
   a_ctrl_reads_zero :
   assert property (access && !pwrite && paddr == REG_CTRL |-> !pslverr && prdata == '0);
   a_id_reads_block :
-  assert property (access && !pwrite && paddr == REG_ID |-> !pslverr && prdata == BLOCK_ID);
+  assert property (access && pready && !pwrite && paddr == REG_ID |-> !pslverr &&
+      prdata == BLOCK_ID);
 
   // REGISTER MAP
   logic map_read_only;
@@ -151,16 +186,32 @@ module eu_regs_checker
   assign map_window = (paddr >= 16'h8000 && paddr <= 16'h9FFF) ||
       (paddr >= 16'hA000 && paddr <= 16'hA7FF);
   assign map_range = paddr >= 16'h0300 && paddr <= 16'h06FF;
-  assign map_locked = frame_active || sts_busy || relay_busy || round_active;
   assign window_read = access && map_window && !pwrite && paddr[1:0] == 2'b00;
 
+  // The lock of the setup cycle
+  logic setup_frame_active;
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      setup_frame_active <= frame_active;
+      map_locked <= frame_active || sts_busy || relay_busy || round_active;
+    end
+  end
+
+  // The error of a unit range is the one of its answer cycle.
+  logic unit_err;
+
   always_comb begin
-    map_range_err = fifo_err;
-    if (paddr <= 16'h033F) map_range_err = loop_err;
-    else if (paddr <= 16'h037F) map_range_err = sts_range_err;
-    else if (paddr <= 16'h03FF) map_range_err = relay_err;
-    else if (paddr <= 16'h04FF) map_range_err = round_err;
-    else if (paddr <= 16'h05FF) map_range_err = key_err;
+    unit_err = fifo_err;
+    if (paddr <= 16'h033F) unit_err = loop_err;
+    else if (paddr <= 16'h037F) unit_err = sts_range_err;
+    else if (paddr <= 16'h03FF) unit_err = relay_err;
+    else if (paddr <= 16'h04FF) unit_err = round_err;
+    else if (paddr <= 16'h05FF) unit_err = key_err;
+  end
+
+  always_ff @(posedge clk) begin
+    if (range_answer) map_range_err <= unit_err;
   end
 
   // The answer of the tap unit decides the error of a window read.
@@ -185,13 +236,14 @@ module eu_regs_checker
 
   // Window reads complete in the cycle after the tap unit answers.
   a_window_request :
-  assert property (window_read && !pready && !tap_req && !sts_req |=> tap_req || sts_req);
+  assert property (window_read && age == first_age |=> tap_req || sts_req);
   a_window_ready :
   assert property (window_read && (tap_answer || sts_answer) |=> access && pready);
 
-  // An errored write changes no register and gives no command
+  // An errored write changes no register and gives no command. Its first
+  // access cycle is the one before the completing cycle.
   a_error_write_no_effect :
-  assert property (access && pready && pslverr && pwrite |=> $stable(
+  assert property (access && pready && pslverr && pwrite |-> $stable(
       cfg
   ) && $stable(
       irq_enable
@@ -203,7 +255,7 @@ module eu_regs_checker
       sticky
   ) & ~sticky) == '0);
   a_error_write_no_command :
-  assert property (access && pready && pslverr && pwrite |=> rx_start == $past(
+  assert property (access && pready && pslverr && pwrite |-> rx_start == $past(
       round_rx_start
   ) && tx_start == $past(
       round_tx_start
@@ -215,15 +267,15 @@ module eu_regs_checker
   a_fifo_ovf_sticky :
   assert property (round_fifo_ovf |=> sticky[STICKY_FIFO_OVF]);
   a_sticky_held :
-  assert property (sticky[STICKY_FIFO_OVF] && !(access && pready && !pslverr && pwrite &&
-      paddr == REG_STICKY && pstrb[0] && pwdata[STICKY_FIFO_OVF]) |=> sticky[STICKY_FIFO_OVF]);
+  assert property (sticky[STICKY_FIFO_OVF] && !(first_access && pwrite && paddr == REG_STICKY &&
+      pstrb[0] && pwdata[STICKY_FIFO_OVF]) |=> sticky[STICKY_FIFO_OVF]);
 
   // The key range never returns data
   a_key_reads_zero :
   assert property (access && !pwrite && paddr >= 16'h0500 && paddr <= 16'h05FF |-> prdata == '0);
   a_zeroize_command :
   assert property (access && pready && !pslverr && pwrite && paddr == REG_CTRL && pstrb[0] &&
-      pwdata[CTRL_ZEROIZE] |=> zeroize && abort);
+      pwdata[CTRL_ZEROIZE] |-> zeroize && abort);
 
   // TAP READ HANDSHAKE
   a_tap_req_held :
@@ -237,9 +289,11 @@ module eu_regs_checker
 
   // LOCK
   a_locked_write_error :
-  assert property (access && pwrite && frame_active && frame_cfg_addr |-> pslverr);
+  assert property (access && pready && pwrite && setup_frame_active && frame_cfg_addr |-> pslverr);
   a_locked_write_no_effect :
-  assert property (access && pwrite && frame_active && frame_cfg_addr |=> $stable(cfg));
+  assert property (access && pready && pwrite && setup_frame_active && frame_cfg_addr |-> $stable(
+      cfg
+  ));
   a_config_only_by_write :
   assert property (!(access && pwrite) |=> $stable(cfg));
 
@@ -258,16 +312,22 @@ module eu_regs_checker
   assert property (rx_start |-> pair_legal(
       code_len, delta_log2
   ) && 32'(sym_samples) == 32'(expected_samples) && !abort);
+  // A command pulses two cycles after the setup cycle whose busy state it
+  // was checked against.
   a_rx_start_idle :
-  assert property (rx_start |-> $past(!frame_active));
+  assert property (rx_start && !$past(round_rx_start) |-> $past(!frame_active, 2));
+  a_round_rx_start_idle :
+  assert property (rx_start && $past(round_rx_start) |-> $past(!frame_active));
   a_tx_start_legal :
   assert property (tx_start |-> pair_legal(
       code_len, delta_log2
   ) && 32'(sym_samples) == 32'(expected_samples) && !abort);
   a_tx_start_free :
-  assert property (tx_start |-> $past(!tx_busy));
+  assert property (tx_start && !$past(round_tx_start) |-> $past(!tx_busy, 2));
+  a_round_tx_start_free :
+  assert property (tx_start && $past(round_tx_start) |-> $past(!tx_busy));
   a_timer_load_idle :
-  assert property (timer_load |-> $past(!frame_active) && timer_value_low == '0);
+  assert property (timer_load |-> $past(!frame_active, 2) && timer_value_low == '0);
   a_zeroize_aborts :
   assert property (zeroize |-> abort);
 
@@ -369,6 +429,7 @@ bind eu_regs eu_regs_checker #(
     .key_err        (key_bus.err),
     .round_err      (round_bus.err),
     .fifo_err       (fifo_bus.err),
+    .range_answer   (|range_ready),
     .round_active   (round.active),
     .round_rx_start (round.rx_start),
     .round_tx_start (round.tx_start),

@@ -10,6 +10,7 @@ module eu_regs_range_checker
     input logic                               penable,
     input logic                               pready,
     input logic                               pslverr,
+    input logic                               start,            // the block takes a setup phase
     input logic                               frame_active,
     input logic                               round_active,
     input logic [RANGES-1:0]                  sel,
@@ -20,6 +21,17 @@ module eu_regs_range_checker
     input logic [RANGES-1:0][REG_RANGE_W-1:0] offset,
     input logic [RANGES-1:0][REG_RANGE_W-1:0] last              // highest offset of the range
 );
+
+  // LOCK OF THE SETUP CYCLE
+  logic setup_frame_active;
+  logic setup_round_active;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      setup_frame_active <= frame_active;
+      setup_round_active <= round_active;
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -35,12 +47,19 @@ module eu_regs_range_checker
   for (genvar r = 0; r < RANGES; r++) begin : g_range
     a_offset_in_range :
     assert property (sel[r] |-> offset[r] <= last[r]);
+    a_no_ready_while_selected :
+    assert property (sel[r] |-> !pready);
     a_unit_answers :
-    assert property (sel[r] |-> pready == ready[r] && (pslverr == (ready[r] && err[r])));
+    assert property (sel[r] && ready[r] |=> pready && pslverr == $past(err[r]));
+    a_waits_for_unit :
+    assert property (sel[r] && !ready[r] |=> !pready);
     a_held_until_ready :
     assert property (sel[r] && !ready[r] |=> sel[r] && $stable(offset[r]));
+    a_seen_once :
+    assert property (sel[r] && ready[r] |=> !sel[r]);
     a_lock :
-    assert property (locked[r] == (frame_active || (!frame_lock_only[r] && round_active)));
+    assert property (sel[r] |-> locked[r] == (setup_frame_active ||
+        (!frame_lock_only[r] && setup_round_active)));
   end
 
   // COVERAGE
@@ -56,6 +75,7 @@ bind eu_regs eu_regs_range_checker u_range_checker (
     .penable(penable),
     .pready(pready),
     .pslverr(pslverr),
+    .start(start),
     .frame_active(frame_active),
     .round_active(round.active),
     .sel({fifo_bus.sel, round_bus.sel, key_bus.sel, relay_bus.sel, sts_bus.sel, loop_bus.sel}),

@@ -37,11 +37,11 @@ module eu_regs_tap_checker
   a_sts_req_held :
   assert property (sts_req && !(sts_ack || sts_err) |=> sts_req && $stable(sts_addr));
   a_sts_req_drops :
-  assert property (sts_req && (sts_ack || sts_err) |=> !sts_req && done);
+  assert property (sts_req && (sts_ack || sts_err) |-> done ##1 !sts_req);
 
   // ANSWER
-  a_done_after_answer :
-  assert property ($rose(done) |-> $past(waiting && (tap_ack || tap_err || sts_ack || sts_err)));
+  a_done_on_answer :
+  assert property (done |-> waiting && (tap_req ? tap_ack || tap_err : sts_ack || sts_err));
   a_done_one_cycle :
   assert property (done |=> !done && !waiting);
   a_error_word_zero :
@@ -49,7 +49,7 @@ module eu_regs_tap_checker
 
   // COVERAGE
   c_sts_read :
-  cover property (sts_req ##1 !sts_req && done && !error);
+  cover property (sts_req && done && !error);
   c_tap_error :
   cover property (tap_req && tap_err);
 

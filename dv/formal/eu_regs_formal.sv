@@ -111,33 +111,66 @@ module eu_regs_formal
   end
 
   // APB MASTER
+  // An access phase follows a setup phase, except right after reset, where
+  // the setup phase may have fallen in the last reset cycle.
   logic access;
+  logic was_reset;
   logic held_psel;
   logic held_penable;
   logic held_pwrite;
   logic held_ready;
   logic [APB_ADDR_W-1:0] held_paddr;
+  logic [APB_DATA_W-1:0] held_pwdata;
+  logic [APB_STRB_W-1:0] held_pstrb;
+  logic [2:0] held_pprot;
+  logic held_fields;
 
   assign access = psel && penable;
+  assign held_fields = pwrite == held_pwrite && paddr == held_paddr && pwdata == held_pwdata &&
+      pstrb == held_pstrb && pprot == held_pprot;
 
   always_ff @(posedge clk) begin
+    was_reset    <= !rst_n;
     held_psel    <= psel && rst_n;
     held_penable <= penable;
     held_pwrite  <= pwrite;
     held_paddr   <= paddr;
+    held_pwdata  <= pwdata;
+    held_pstrb   <= pstrb;
+    held_pprot   <= pprot;
     held_ready   <= pready;
   end
 
   always_comb begin
     if (penable) assume (psel);
-    if (initialized && held_psel && !held_penable) begin
-      assume (psel && penable && pwrite == held_pwrite && paddr == held_paddr);
-    end
+    if (initialized && !held_psel && !was_reset) assume (!penable);
+    if (initialized && held_psel && !held_penable) assume (psel && penable && held_fields);
     if (initialized && held_psel && held_penable && !held_ready) begin
-      assume (psel && penable && pwrite == held_pwrite && paddr == held_paddr);
+      assume (psel && penable && held_fields);
     end
     if (initialized && held_psel && held_penable && held_ready) assume (!penable);
   end
+
+  // TRANSFER PHASES
+  // The block takes the first access cycle as its setup cycle when the setup
+  // phase fell in reset, and the transfer is one cycle later then.
+  logic [2:0] age;
+  logic late_q;
+  logic late;
+  logic [2:0] first_age;
+  logic first_access;
+  logic setup;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !access || pready) age <= '0;
+    else age <= age + 1'b1;
+    if (access && age == '0) late_q <= was_reset;
+  end
+
+  assign late = age == '0 ? was_reset : late_q;
+  assign first_age = late ? 3'd1 : 3'd0;
+  assign first_access = access && age == first_age;
+  assign setup = rst_n && ((psel && !penable) || (access && age == '0 && was_reset));
 
   // TAP UNITS
   // A tap unit answers once, one or two cycles after it first sees the request.
@@ -181,17 +214,38 @@ module eu_regs_formal
   assign window = (paddr >= 16'h8000 && paddr <= 16'h9FFF) ||
       (paddr >= 16'hA000 && paddr <= 16'hA7FF);
   assign unit_range = paddr >= 16'h0300 && paddr <= 16'h06FF;
-  assign locked = rx_state != RX_IDLE || tx_busy || cir_busy || sts_busy || relay_busy ||
-      round_active;
+  // The lock and busy state of the setup cycle
+  logic setup_frame_active;
+  logic setup_round_active;
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      setup_frame_active <= rx_state != RX_IDLE || tx_busy || cir_busy || sts_busy || relay_busy;
+      setup_round_active <= round_active;
+    end
+  end
+
+  assign locked = setup_frame_active || setup_round_active;
+
+  // The error of a unit range is the one of the cycle in which it is selected.
+  logic unit_error_now;
+  logic unit_selected;
 
   always_comb begin
-    unit_error = 1'b0;
-    if (paddr >= 16'h0300 && paddr <= 16'h033F) unit_error = range_err[0];
-    else if (paddr >= 16'h0340 && paddr <= 16'h037F) unit_error = range_err[1];
-    else if (paddr >= 16'h0380 && paddr <= 16'h03FF) unit_error = range_err[2];
-    else if (paddr >= 16'h0400 && paddr <= 16'h04FF) unit_error = range_err[4];
-    else if (paddr >= 16'h0500 && paddr <= 16'h05FF) unit_error = range_err[3];
-    else if (paddr >= 16'h0600 && paddr <= 16'h06FF) unit_error = range_err[5];
+    unit_error_now = 1'b0;
+    if (paddr >= 16'h0300 && paddr <= 16'h033F) unit_error_now = range_err[0];
+    else if (paddr >= 16'h0340 && paddr <= 16'h037F) unit_error_now = range_err[1];
+    else if (paddr >= 16'h0380 && paddr <= 16'h03FF) unit_error_now = range_err[2];
+    else if (paddr >= 16'h0400 && paddr <= 16'h04FF) unit_error_now = range_err[4];
+    else if (paddr >= 16'h0500 && paddr <= 16'h05FF) unit_error_now = range_err[3];
+    else if (paddr >= 16'h0600 && paddr <= 16'h06FF) unit_error_now = range_err[5];
+  end
+
+  assign unit_selected = loop_bus.sel || sts_bus.sel || relay_bus.sel || key_bus.sel ||
+      round_bus.sel || fifo_bus.sel;
+
+  always_ff @(posedge clk) begin
+    if (unit_selected) unit_error <= unit_error_now;
   end
 
   // The tap answer is the one registered for this transfer.
@@ -208,20 +262,11 @@ module eu_regs_formal
       !(read_only || frame_locked || writable || window) ||
       (pwrite && (read_only || window)) || (pwrite && frame_locked && locked) || tap_error);
 
-  // TRANSFER AGE
-  logic [2:0] age;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !access || pready) age <= '0;
-    else age <= age + 1'b1;
-  end
-
   // STATE BEFORE AN ERRORED WRITE
   // Eighteen configuration words, eight code words and four pattern words
   localparam int unsigned CFG_WORDS = 30;
 
   logic                                  errored_write;
-  logic                                  after_errored_write;
   logic [  IRQ_BITS-1:0]                 past_irq_status;
   logic [           4:0]                 past_sticky;
   logic                                  past_round_rx_start;
@@ -237,7 +282,6 @@ module eu_regs_formal
   assign errored_write = access && pready && pslverr && pwrite;
 
   always_ff @(posedge clk) begin
-    after_errored_write <= rst_n && errored_write;
     past_irq_status <= u_regs.u_status.irq_status;
     past_sticky <= u_regs.u_status.sticky;
     past_irq_enable <= u_regs.u_status.irq_enable;
@@ -248,30 +292,39 @@ module eu_regs_formal
     past_round_tx_start <= round_tx_start;
     past_round_frame_abort <= round_frame_abort;
     past_fifo_ovf <= rst_n && round_fifo_ovf;
-    past_sticky_clear      <= !rst_n || access && pready && !pslverr && pwrite && paddr == 16'h0014 &&
-        pstrb[0] && pwdata[3];
+    past_sticky_clear <= !rst_n || first_access && pwrite && paddr == 16'h0014 && pstrb[0] &&
+        pwdata[3];
   end
 
   // INDUCTION LEMMAS
-  // The tap sequence is tied to the transfer it serves so that k-induction
-  // closes.
+  // The tap sequence and the transfer state of the block are tied to the
+  // transfer they serve so that k-induction closes.
   logic window_read;
+  logic held_transfer;  // the block holds a taken transfer
 
-  assign window_read = access && window && !pwrite && aligned;
+  assign window_read   = access && window && !pwrite && aligned;
+  assign held_transfer = u_regs.pending || u_regs.done;
 
   always_ff @(posedge clk) begin
     if (initialized && rst_n) begin
       assert (tap_age <= 2'd2 && sts_age <= 2'd2);
       assert (!(tap_rd.req && sts_rd.req));
-      if (u_regs.u_tap.tap_state == 2'd0)
-        assert (!tap_rd.req && !sts_rd.req && (!window_read || age == '0));
-      if (u_regs.u_tap.tap_state == 2'd1) begin
+      if (u_regs.u_tap.tap_state == 1'b0)
+        assert (!tap_rd.req && !sts_rd.req && (!window_read || age <= first_age || pready));
+      if (u_regs.u_tap.tap_state == 1'b1) begin
         assert ((tap_rd.req || sts_rd.req) && sts_rd.req == u_regs.u_tap.tap_sts && window_read);
-        assert (age == (sts_rd.req ? 3'(sts_age) : 3'(tap_age)) + 3'd1);
+        assert (age == (sts_rd.req ? 3'(sts_age) : 3'(tap_age)) + first_age + 3'd1);
+        assert (u_regs.pending && !pready);
       end
-      if (u_regs.u_tap.tap_state == 2'd2)
-        assert (!tap_rd.req && !sts_rd.req && window_read && age <= 3'd4);
-      if (u_regs.u_tap.tap_state == 2'd3) assert (1'b0);
+      assert (u_regs.pending == (access && !pready && age >= first_age));
+      if (held_transfer) begin
+        assert (u_regs.addr == paddr && u_regs.write == pwrite && u_regs.sel == u_regs.setup_sel);
+        assert (u_regs.wdata == pwdata && u_regs.strb == pstrb && u_regs.secure == !pprot[1]);
+        assert (u_regs.frame_active_setup == setup_frame_active);
+        assert (u_regs.round_active_setup == setup_round_active);
+        assert (u_regs.u_cfg.cfg_hit == u_regs.u_cfg.setup_hit);
+      end
+      assert (unit_selected == (u_regs.pending && u_regs.range_sel));
     end
   end
 
@@ -279,8 +332,9 @@ module eu_regs_formal
   always_ff @(posedge clk) begin
     if (initialized && rst_n) begin
       // Completion
-      if (access && !(window && !pwrite)) assert (pready);
-      if (access) assert (age <= 3'd4);
+      if (access && !window_read) assert (pready == (age == first_age + 3'd1));
+      if (access) assert (age <= 3'd5);
+      if (pready) assert (access && age > first_age);
 
       // Error cases
       if (access && pready) assert (pslverr == expect_error);
@@ -291,7 +345,7 @@ module eu_regs_formal
       if (past_sticky[3] && !past_sticky_clear) assert (u_regs.u_status.sticky[3]);
 
       // An errored write changes nothing
-      if (after_errored_write) begin
+      if (errored_write) begin
         assert (u_regs.u_cfg.cfg == past_cfg);
         assert (u_regs.u_status.irq_enable == past_irq_enable);
         assert (u_regs.u_ctrl.timer_lo == past_timer_lo && u_regs.u_ctrl.timer_hi == past_timer_hi);
