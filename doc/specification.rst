@@ -495,5 +495,18 @@ reaches every unit at 35% of the cycle, after the fifth at the block pin and
 600 ps of reset tree, so an output that is held low during reset is
 combinational from an input in this sense.
 
+The register path starts and ends in the flops of the register block. The
+block samples the APB setup phase into flops, so the access that a unit
+range sees in the first access cycle leaves flops. The unit answers
+combinationally from that access, which its output share of 70% covers, and
+the block takes the answer into flops with an input share of 20%. ``pready``,
+``pslverr`` and ``prdata`` leave those flops gated with ``rst_n``, which gives
+them an output share of 45%, like every output held low during reset. The
+lock and busy state that a transfer uses are sampled in its setup cycle, so
+the busy flags of the units only reach flops in the register block. The
+busy flag of the relay checker is still combinational from the frame end of
+the frame timer, because it must rise in the cycle of that end, and it keeps
+its own shares.
+
 For the minimum delay, a unit output must hold its value for 20 ps after the
 clock edge, and a unit input is timed as changing no earlier than that.
