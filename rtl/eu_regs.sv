@@ -204,6 +204,7 @@ module eu_regs
     end
   end
 
+  // GROUP AND RANGE ACCESS
   assign apb.start = start;
   assign apb.setup_addr = paddr;
   assign apb.setup_sel = setup_sel;
