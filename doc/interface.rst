@@ -167,8 +167,9 @@ The master must hold ``psel``, ``penable`` and the transfer fields until
 ``pready``, as APB4 requires. The block does not look at ``penable``. It
 takes the first cycle with ``psel`` high after reset or after a completing
 cycle as the setup cycle. A transfer whose setup phase fell in the last
-reset cycle is therefore taken in the first cycle after reset, and its
-``pready`` rises in its third access cycle. We drive ``pslverr`` only in the
+reset cycle is therefore taken in the first cycle after reset, every step
+of the table above comes one cycle later, and its ``pready`` rises in its
+third access cycle. We drive ``pslverr`` only in the
 completing cycle, and an errored transfer has no effect and returns
 ``prdata`` of zero.
 
