@@ -62,7 +62,6 @@ module eu_regs_tap
             sts_rd.req <= 1'b0;
           end
         end
-        default: tap_state <= TAP_IDLE;
       endcase
     end
   end
