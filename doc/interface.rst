@@ -1648,7 +1648,7 @@ Where requests meet
    * - TIMER_LOAD during a scheduled TX
      - refused with ARM_ERROR while anything is busy
    * - reset in the middle of a transfer
-     - the transfer is abandoned with no effect and never completes
+     - the transfer never completes (see Reset)
    * - two CTRL commands in one write
      - each follows its own rule, except that ABORT and ZEROIZE drop the
        starts
