@@ -190,30 +190,7 @@ module eu_fp
     in_last <= src == CIR_STS ? sts.tap_last : pre.tap_last;
   end
 
-  // READ DATA
-  logic rd_data_valid;
-  tap_t rd_data;
-
-  assign rd_data_valid = src == CIR_STS ? sts.rd_data_valid : pre.rd_data_valid;
-  assign rd_data = src == CIR_STS ? sts.rd_data : pre.rd_data;
-
   // SCAN
-  logic                        power_request;
-  logic     [   FP_SLOT_W-1:0] power_request_slot;
-  logic                        read_power_valid;
-  power_t                      read_power;
-  logic     [   FP_SLOT_W-1:0] read_power_slot;
-  logic                        scan_done;
-  power_t                      noise;
-  logic                        peak_valid;
-  power_t                      peak_power;
-  cir_idx_t                    peak_idx;
-  logic     [ FP_MAP_TAPS-1:0] crossings;
-  logic                        level_valid;
-  logic     [FP_MAP_SEL_W-1:0] level_slot;
-  logic     [  FP_LEVEL_W-1:0] level;
-  logic     [  FP_LEVEL_W-1:0] thresh_level;
-
   // The scan is cleared in the setup cycle rather than at the accept, so no
   // port of the stream unit follows the job handshake in the same cycle.
   assign scan.clear          = state == FP_SETUP;
@@ -231,23 +208,7 @@ module eu_fp
   assign scan.in_idx         = in_idx;
   assign scan.in_tap         = in_tap;
   assign scan.in_last        = in_last;
-  assign scan.read_valid     = power_request;
-  assign scan.read_tap       = rd_data;
-  assign scan.read_slot      = power_request_slot;
-
-  assign read_power_valid    = scan.read_power_valid;
-  assign read_power          = scan.read_power;
-  assign read_power_slot     = scan.read_power_slot;
-  assign scan_done           = scan.done;
-  assign noise               = scan.noise;
-  assign peak_valid          = scan.peak_valid;
-  assign peak_power          = scan.peak_power;
-  assign peak_idx            = scan.peak_idx;
-  assign crossings           = scan.crossings;
-  assign level_valid         = scan.level_valid;
-  assign level_slot          = scan.level_slot;
-  assign level               = scan.level;
-  assign thresh_level        = scan.thresh_level;
+  assign scan.read_tap       = src == CIR_STS ? sts.rd_data : pre.rd_data;
 
   // FLOOR
   logic                   floor_done;
@@ -260,13 +221,13 @@ module eu_fp
       .noise_floor (src == CIR_STS),
       .distance    (floor_distance),
       .margin      (cfg.floor_margin),
-      .noise       (noise),
-      .write       (level_valid),
-      .write_slot  (level_slot),
-      .write_level (level),
-      .thresh_level(thresh_level),
-      .check       (scan_done),
-      .peak_power  (peak_valid ? peak_power : '0),
+      .noise       (scan.noise),
+      .write       (scan.level_valid),
+      .write_slot  (scan.level_slot),
+      .write_level (scan.level),
+      .thresh_level(scan.thresh_level),
+      .check       (scan.done),
+      .peak_power  (scan.peak_valid ? scan.peak_power : '0),
       .done        (floor_done),
       .pass        (floor_pass)
   );
@@ -292,12 +253,12 @@ module eu_fp
   end
 
   always_ff @(posedge clk) begin
-    if (scan_done) begin
-      peak                  <= peak_valid ? peak_idx : window_start;
+    if (scan.done) begin
+      peak                  <= scan.peak_valid ? scan.peak_idx : window_start;
       res.result.src        <= src;
-      res.result.peak_idx   <= peak_valid ? peak_idx : window_start;
-      res.result.peak_power <= peak_valid ? peak_power : '0;
-      res.result.noise      <= noise;
+      res.result.peak_idx   <= scan.peak_valid ? scan.peak_idx : window_start;
+      res.result.peak_power <= scan.peak_valid ? scan.peak_power : '0;
+      res.result.noise      <= scan.noise;
     end
   end
 
@@ -310,7 +271,7 @@ module eu_fp
       .clk       (clk),
       .rst_n     (rst_n),
       .start     (search_start),
-      .crossings (crossings),
+      .crossings (scan.crossings),
       .floor_pass(floor_pass),
       .low_limit (low_limit),
       .peak      (peak),
@@ -325,6 +286,7 @@ module eu_fp
   logic     rd_valid;
   logic     rd_ready;
   cir_idx_t rd_addr;
+  logic     rd_data_valid;
   logic     top_done;
   cir_idx_t top;
   power_t   power_before;
@@ -336,6 +298,7 @@ module eu_fp
   assign pre.rd_addr = rd_addr;
   assign sts.rd_addr = rd_addr;
   assign rd_ready = src == CIR_STS ? sts.rd_ready : pre.rd_ready;
+  assign rd_data_valid = src == CIR_STS ? sts.rd_data_valid : pre.rd_data_valid;
 
   eu_fp_nbr u_nbr (
       .clk               (clk),
@@ -349,11 +312,11 @@ module eu_fp
       .rd_ready          (rd_ready),
       .rd_addr           (rd_addr),
       .rd_data_valid     (rd_data_valid),
-      .power_request     (power_request),
-      .power_request_slot(power_request_slot),
-      .slot_valid        (read_power_valid),
-      .slot_power        (read_power),
-      .slot              (read_power_slot),
+      .power_request     (scan.read_valid),
+      .power_request_slot(scan.read_slot),
+      .slot_valid        (scan.read_power_valid),
+      .slot_power        (scan.read_power),
+      .slot              (scan.read_power_slot),
       .done              (top_done),
       .top               (top),
       .power_before      (power_before),
