@@ -168,21 +168,18 @@ module eu_acq
   // CORRELATOR
   // The correlator registers the trits that it takes from the code, so the
   // code is passed on unregistered.
-  corr_t [CHIP_LANES-1:0] y;
-
   assign corr.code       = csr.code;
   assign corr.code_len   = csr.frame_cfg.code_len;
   assign corr.delta_log2 = setup.delta_log2;
   assign corr.chip_shift = setup.chip_shift;
   assign corr.out_enable = tag_pipe[4].primed;
-  assign y               = corr.y;
 
   // MAGNITUDES
   logic [CHIP_LANES-1:0][MAG_W-1:0] mag;
 
   eu_acq_mag u_mag (
       .clk(clk),
-      .y  (y),
+      .y  (corr.y),
       .mag(mag)
   );
 
@@ -238,7 +235,7 @@ module eu_acq
       .cfo_pairs  (setup.cfo_pairs),
       .frame      (frame),
       .chip_ok    (tag_pipe[5].track),
-      .y          (y),
+      .y          (corr.y),
       .soft_valid (acq.soft_valid),
       .soft_sym   (acq.soft_sym),
       .soft_re    (acq.soft_re),
@@ -266,7 +263,7 @@ module eu_acq
       .chip_ok       (tag_pipe[5].track),
       .near_hit      (near_hit),
       .near_index    (near_index),
-      .y             (y),
+      .y             (corr.y),
       .close         (cfo_close),
       .window        (cfo_window),
       .coarse_load   (front_ctrl.coarse_load),
@@ -300,7 +297,7 @@ module eu_acq
 
   // OUTPUTS FOR THE SFD SEARCH
   always_ff @(posedge clk) begin
-    acq.corr_y <= y;
+    acq.corr_y <= corr.y;
   end
 
   assign acq.noise = mu;

@@ -60,9 +60,8 @@ module eu_acq_corr
 
   // CODE
   // Tap r weighs the chip r delta older with trit L - 1 - r of the code.
-  trit_t       [CORR_TAPS-1:0] coef;
-  logic        [CODE_BITS-1:0] code_reversed;
-  delta_log2_t                 delta_log2;
+  trit_t [CORR_TAPS-1:0] coef;
+  logic  [CODE_BITS-1:0] code_reversed;
 
   always_comb begin
     for (int r = 0; r < CORR_TAPS; r++) begin
@@ -70,8 +69,6 @@ module eu_acq_corr
     end
     coef = code_reversed >> (2 * (CORR_TAPS - int'(corr.code_len)));
   end
-
-  assign delta_log2 = corr.delta_log2;
 
   // DELAY LINE
   // Entry 0 holds the latest chip. Datapath only, so it is not reset.
@@ -89,7 +86,7 @@ module eu_acq_corr
   // some spacing needs with at most two sources a term. The code trit of
   // each term is chosen by the spacing and registered, because the code is
   // static while it is used.
-  localparam int unsigned SPACINGS = 5;  // delta = 2 to 32
+  localparam int unsigned SPACINGS = DELTA_LOG2_MAX - DELTA_LOG2_MIN + 1;  // delta = 2 to 32
   localparam int unsigned HISTORY = DELAY_CHIPS / CHIP_LANES;
   localparam int unsigned FAR_BASE = CORR_TAPS - 1;
 
@@ -106,8 +103,8 @@ module eu_acq_corr
         int unsigned back;
         cycles = 1 << k;
         back   = (k > 0 && t % 2 == 1) ? FAR_BASE + t : t;
-        if (delta_log2 == 3'(k + 1) && back % cycles == 0 && back / cycles < CORR_TAPS
-            && back < HISTORY) begin
+        if (corr.delta_log2 == DELTA_LOG2_W'(k + DELTA_LOG2_MIN) && back % cycles == 0
+            && back / cycles < CORR_TAPS && back < HISTORY) begin
           trit[t] = coef[back/cycles];
         end
       end
@@ -117,7 +114,7 @@ module eu_acq_corr
   always_ff @(posedge clk) begin
     for (int t = 0; t < CORR_TAPS; t++) begin
       logic far;
-      far = delta_log2 > 3'd1 && t % 2 == 1;
+      far = corr.delta_log2 > DELTA_LOG2_W'(DELTA_LOG2_MIN) && t % 2 == 1;
       flip[t]    <= trit[t] == TRIT_NEG;
       near_on[t] <= (trit[t] == TRIT_POS || trit[t] == TRIT_NEG) && !far;
       far_on[t]  <= (trit[t] == TRIT_POS || trit[t] == TRIT_NEG) && far;

@@ -2,17 +2,15 @@
 interface eu_acq_corr_if;
   import eu_pkg::*;
 
-  localparam int unsigned CORR_BITS = 22;  // {q, i}, 11 bits each
-
   // SETUP
-  code_table_t                                 code;
-  code_len_t                                   code_len;
-  delta_log2_t                                 delta_log2;
-  logic        [           2:0]                chip_shift;
-  logic                                        out_enable;  // zero the outputs leaving next
+  code_table_t                  code;
+  code_len_t                    code_len;
+  delta_log2_t                  delta_log2;
+  logic        [           2:0] chip_shift;
+  logic                         out_enable;  // zero the outputs leaving next
 
   // OUTPUTS
-  logic        [CHIP_LANES-1:0][CORR_BITS-1:0] y;  // stream cycle t in cycle t + 5
+  corr_t       [CHIP_LANES-1:0] y;  // stream cycle t in cycle t + 5
 
   modport acq(output code, code_len, delta_log2, chip_shift, out_enable, input y);
   modport corr(input code, code_len, delta_log2, chip_shift, out_enable, output y);

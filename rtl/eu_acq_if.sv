@@ -21,10 +21,9 @@ interface eu_acq_if;
   logic [CHIP_ADDR_W-1:0] early_chips;  // chips ahead of the reference path
 
   // CORRELATOR OUTPUTS FOR THE SFD SEARCH
-  localparam int unsigned CORR_BITS = 22;  // {q, i}, 11 bits each
   localparam int unsigned NOISE_BITS = 15;  // u11.4
-  logic [CHIP_LANES-1:0][CORR_BITS-1:0] corr_y;  // stream cycle t in cycle t + 6
-  logic [NOISE_BITS-1:0] noise;  // held from detection
+  corr_t [CHIP_LANES-1:0] corr_y;  // stream cycle t in cycle t + 6
+  logic  [NOISE_BITS-1:0] noise;  // held from detection
 
   modport acq(
       input search,

@@ -7,7 +7,6 @@ package eu_acq_pkg;
   localparam int unsigned CHIP_RAIL_SUM_W = SAMPLE_W + 2;
   localparam int unsigned DELAY_CHIPS = SYM_CHIPS_MAX;
   localparam int unsigned CORR_TAPS = CODE_LEN_MAX;
-  localparam int unsigned CORR_W = 11;  // |Y| <= 128 * 7 per rail
   localparam int unsigned ABS_W = CORR_W - 1;
   localparam int unsigned MAG_W = 11;  // max + min/2 <= 1,344
   localparam int unsigned FILL_CYCLES = DELAY_CHIPS / CHIP_LANES;
@@ -63,11 +62,6 @@ package eu_acq_pkg;
     logic signed [CHIP_SUM_W-1:0] q;
     logic signed [CHIP_SUM_W-1:0] i;
   } chip_t;
-
-  typedef struct packed {
-    logic signed [CORR_W-1:0] q;
-    logic signed [CORR_W-1:0] i;
-  } corr_t;
 
   typedef struct packed {
     logic signed [WEIGHT_W-1:0] q;

@@ -18,7 +18,7 @@ module eu_fp_code_sidelobe
   localparam int unsigned SLICE_W = 32;  // code elements multiplied per cycle
   localparam int unsigned SLICES = CODE_LEN_MAX / SLICE_W;
   localparam int unsigned SLICE_SEL_W = $clog2(SLICES);
-  localparam int unsigned CORR_W = CODE_IDX_W + 2;  // R(k) from -128 to 128
+  localparam int unsigned AUTOCORR_W = CODE_IDX_W + 2;  // R(k) from -128 to 128
   localparam int unsigned PART_W = $clog2(SLICE_W) + 2;
   localparam int unsigned COUNT_W = $clog2(SLICE_W) + 1;
   localparam int unsigned MAG_W = CODE_IDX_W + 1;
@@ -184,12 +184,12 @@ module eu_fp_code_sidelobe
   end
 
   // CORRELATION
-  logic signed [CORR_W-1:0] corr;
-  logic                     corr_valid;
-  logic                     corr_zero;
-  logic signed [CORR_W-1:0] total;
+  logic signed [AUTOCORR_W-1:0] corr;
+  logic                         corr_valid;
+  logic                         corr_zero;
+  logic signed [AUTOCORR_W-1:0] total;
 
-  assign total = (part_first ? CORR_W'(0) : corr) + CORR_W'(part);
+  assign total = (part_first ? AUTOCORR_W'(0) : corr) + AUTOCORR_W'(part);
 
   always_ff @(posedge clk) begin
     if (!rst_n) corr_valid <= 1'b0;

@@ -23,7 +23,7 @@ module eu_fp_interp
   localparam int unsigned NUM_W = POWER_W + X_FRAC - 1;
   localparam int unsigned SQ_W = 11;
   localparam int unsigned PROD_W = 2 * X_W;
-  localparam int unsigned CORR_W = 10;
+  localparam int unsigned CORRECTION_W = 10;
   localparam int unsigned V_W = 16;
   localparam int unsigned U_W = FRAC_W + 1;
   localparam int unsigned F_W = FP_IDX_W + 2;
@@ -142,15 +142,15 @@ module eu_fp_interp
   logic [SQ_W-1:0] margin;
   logic signed [V_W+SQ_W:0] bent;
   logic [V_W-1:0] weight;
-  logic [CORR_W-1:0] cubic;
-  logic [CORR_W-1:0] correction;
+  logic [CORRECTION_W-1:0] cubic;
+  logic [CORRECTION_W-1:0] correction;
   logic [PROD_W-1:0] x_squared;
   logic [PROD_W-1:0] x_margin;
-  logic [CORR_W+V_W-1:0] cubic_weight;
+  logic [CORRECTION_W+V_W-1:0] cubic_weight;
 
   assign x_squared = PROD_W'(quotient) * PROD_W'(quotient);
   assign x_margin = PROD_W'(x2) * PROD_W'(margin);
-  assign cubic_weight = (CORR_W + V_W)'(cubic) * (CORR_W + V_W)'(weight);
+  assign cubic_weight = (CORRECTION_W + V_W)'(cubic) * (CORRECTION_W + V_W)'(weight);
 
   always_ff @(posedge clk) begin
     x1         <= quotient;
@@ -160,9 +160,9 @@ module eu_fp_interp
     bent       <= CORR_B * $signed({1'b0, square});
     x3         <= x2;
     weight     <= CORR_A + V_W'(bent >>> X_FRAC);
-    cubic      <= CORR_W'(x_margin >> X_FRAC);
+    cubic      <= CORRECTION_W'(x_margin >> X_FRAC);
     x4         <= x3;
-    correction <= CORR_W'(cubic_weight >> X_FRAC);
+    correction <= CORRECTION_W'(cubic_weight >> X_FRAC);
   end
 
   // ROUNDING TO ONE UNIT

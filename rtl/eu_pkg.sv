@@ -28,6 +28,7 @@ package eu_pkg;
   localparam int unsigned SAMPLE_W = 8;
   localparam int signed SAMPLE_MAX = 127;
   localparam int unsigned CHIP_SUM_W = 4;  // requantized chip sums in acquisition
+  localparam int unsigned CORR_W = 11;  // acquisition correlator output, |Y| <= 128 * 7 per rail
 
   typedef logic signed [ADC_W-1:0] adc_t;
   typedef logic signed [SAMPLE_W-1:0] sample_t;
@@ -35,6 +36,11 @@ package eu_pkg;
     sample_t q;
     sample_t i;
   } csample_t;
+
+  typedef struct packed {
+    logic signed [CORR_W-1:0] q;
+    logic signed [CORR_W-1:0] i;
+  } corr_t;
 
   // A ternary element is its own value in two's complement; 2'b10 is never loaded
   // and reads as zero.
