@@ -103,6 +103,8 @@ package eu_pkg;
   localparam int unsigned STS_TAP_IDX_W = 8;
   localparam int unsigned STS_TAP_W = 25;
   localparam int unsigned STS_LANES = 64;  // complex accumulate lanes
+  localparam int unsigned STS_ROWS = STS_LANES / LANES;  // 16 pulses overlap a sample
+  localparam int unsigned STS_ROW_W = $clog2(STS_ROWS);
   localparam int unsigned AES_BLOCK_W = 128;
   localparam int unsigned AES_KEY_W = 128;
   localparam int unsigned KEY_WORDS = AES_KEY_W / 32;

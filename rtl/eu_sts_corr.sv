@@ -26,19 +26,17 @@ module eu_sts_corr
   } corr_state_e;
 
   // CONTROL
-  corr_state_e       state_q;
-  logic              start;
-  logic              abort;
-  logic              acc_done;
-  logic              seq_idle;
-  logic              fifo_empty;
-  logic              flushed;
-  logic              sat;
-  logic              sat_seen_q;
-  logic              quad_valid;
-  logic              clear;
-  logic              spacing8_q;  // layout of the taps held
-  logic        [1:0] ring_phase;
+  corr_state_e state_q;
+  logic        start;
+  logic        abort;
+  logic        acc_done;
+  logic        seq_idle;
+  logic        fifo_empty;
+  logic        flushed;
+  logic        sat_seen_q;
+  logic        quad_valid;
+  logic        clear;
+  logic        spacing8_q;  // layout of the taps held
 
   assign start = sts_time.start;
   assign clear = state_q == CORR_IDLE && start;
@@ -167,12 +165,12 @@ module eu_sts_corr
   );
 
   // SEQUENCER
-  logic                           acc_valid;
-  logic     [                1:0] acc_phase;
-  csample_t [          LANES-1:0] acc_sample;
-  logic     [STS_LANES/LANES-1:0] row_valid;
-  logic     [STS_LANES/LANES-1:0] row_pol;
-  logic     [   STS_PULSES_W-1:0] pulses;
+  logic                        acc_valid;
+  logic     [             1:0] acc_phase;
+  csample_t [       LANES-1:0] acc_sample;
+  logic     [    STS_ROWS-1:0] row_valid;
+  logic     [    STS_ROWS-1:0] row_pol;
+  logic     [STS_PULSES_W-1:0] pulses;
 
   eu_sts_corr_seq u_seq (
       .clk       (clk),
@@ -185,7 +183,7 @@ module eu_sts_corr
       .fifo_empty(fifo_empty || state_q != CORR_RUN || clearing),
       .fifo_quad (pop_quad),
       .pop       (pop),
-      .ring_phase(ring_phase),
+      .ring_phase(ring.ring_phase),
       .run       (state_q == CORR_RUN),
       .pol_valid (sts.valid),
       .pol       (sts.pol),
@@ -200,19 +198,12 @@ module eu_sts_corr
   );
 
   // TAP RINGS
-  logic     [      3:0] head_row;
-  sts_tap_t [LANES-1:0] head_taps;
-
   assign ring.spacing8   = spacing8_q;
   assign ring.clearing   = clearing;
   assign ring.acc_valid  = acc_valid;
   assign ring.acc_sample = acc_sample;
   assign ring.row_valid  = row_valid;
   assign ring.row_pol    = row_pol;
-  assign ring.head_row   = head_row;
-  assign ring_phase      = ring.ring_phase;
-  assign sat             = ring.sat;
-  assign head_taps       = ring.head_taps;
 
   // REFERENCE-TAP SUMS
   eu_sts_corr_ref u_ref (
@@ -235,7 +226,7 @@ module eu_sts_corr
       .rst_n         (rst_n),
       .owned         (state_q == CORR_RUN),
       .spacing8      (spacing8_q),
-      .ring_phase    (ring_phase),
+      .ring_phase    (ring.ring_phase),
       .stream_start  (state_q == CORR_JOB && cir.job_ready),
       .tail_start    (csr.fp_sts_cfg.tail_start),
       .tail_log2     (csr.fp_sts_cfg.tail_log2),
@@ -251,8 +242,8 @@ module eu_sts_corr
       .nbr_data      (cir.rd_data),
       .apb_rd        (apb_rd),
       .relay_rd      (relay_rd),
-      .head_row      (head_row),
-      .head_taps     (head_taps)
+      .head_row      (ring.head_row),
+      .head_taps     (ring.head_taps)
   );
 
   // JOB
@@ -269,11 +260,11 @@ module eu_sts_corr
       csr.sts_busy   <= 1'b0;
       relay.sts_done <= 1'b0;
     end else begin
-      csr.sts_sat    <= sat && !sat_seen_q && state_q == CORR_RUN;
+      csr.sts_sat    <= ring.sat && !sat_seen_q && state_q == CORR_RUN;
       relay.sts_done <= acc_done;
       if (clear) begin
         sat_seen_q <= 1'b0;
-      end else if (sat && state_q == CORR_RUN) begin
+      end else if (ring.sat && state_q == CORR_RUN) begin
         sat_seen_q <= 1'b1;
       end
       if (clear) begin
@@ -288,7 +279,7 @@ module eu_sts_corr
     if (acc_done) begin
       relay.lead    <= STS_POS_W'(sts_time.lead);
       relay.pulses  <= pulses;
-      relay.sts_sat <= sat_seen_q || sat;
+      relay.sts_sat <= sat_seen_q || ring.sat;
     end
   end
 

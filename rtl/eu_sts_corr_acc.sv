@@ -8,7 +8,6 @@ module eu_sts_corr_acc
     eu_sts_ring_if.ring ring
 );
 
-  localparam int unsigned ROWS = STS_LANES / LANES;  // 16 pulses overlap a sample
   localparam int unsigned PHASES = 4;  // quads per pulse period at spacing 8
   localparam int unsigned ADDEND_W = SAMPLE_W + 1;
 
@@ -77,15 +76,15 @@ module eu_sts_corr_acc
   end
 
   // TAPS, ring position j of row k and lane l holds residue 4*(ring_phase + j) + l
-  sts_tap_t [ROWS-1:0][PHASES-1:0][LANES-1:0] taps;
+  sts_tap_t [STS_ROWS-1:0][PHASES-1:0][LANES-1:0] taps;
 
   // ROW CONTROL
   // A negated sample is added as its complement with a carry in.
-  logic [ROWS-1:0] row_plus;
-  logic [ROWS-1:0] row_negate;
+  logic [STS_ROWS-1:0] row_plus;
+  logic [STS_ROWS-1:0] row_negate;
 
   always_comb begin
-    for (int k = 0; k < ROWS; k++) begin
+    for (int k = 0; k < STS_ROWS; k++) begin
       row_plus[k]   = ring.acc_valid && ring.row_valid[k] && ring.row_pol[k];
       row_negate[k] = ring.acc_valid && ring.row_valid[k] && !ring.row_pol[k];
     end
@@ -96,10 +95,10 @@ module eu_sts_corr_acc
   endfunction
 
   // LANE SUMS
-  sts_tap_t [      ROWS-1:0][LANES-1:0] lane_next;
-  logic     [ROWS*LANES-1:0]            lane_sat;
+  sts_tap_t [      STS_ROWS-1:0][LANES-1:0] lane_next;
+  logic     [STS_ROWS*LANES-1:0]            lane_sat;
 
-  for (genvar k = 0; k < ROWS; k++) begin : g_row
+  for (genvar k = 0; k < STS_ROWS; k++) begin : g_row
     for (genvar l = 0; l < LANES; l++) begin : g_lane
       addend_t addend_i;
       addend_t addend_q;
@@ -131,7 +130,7 @@ module eu_sts_corr_acc
   assign take_lane = !ring.spacing8 && !ring.clearing;
 
   always_ff @(posedge clk) begin
-    for (int k = 0; k < ROWS; k++) begin
+    for (int k = 0; k < STS_ROWS; k++) begin
       for (int l = 0; l < LANES; l++) begin
         taps[k][0][l] <= taps[k][1][l];
         taps[k][1][l] <= (taps[k][2][l] & {2 * STS_TAP_W{take_ring}}) |

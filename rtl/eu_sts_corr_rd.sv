@@ -30,8 +30,8 @@ module eu_sts_corr_rd
     eu_sts_rd_if.corr relay_rd,
 
     // RING HEADS
-    output logic     [      3:0] head_row,
-    input  sts_tap_t [LANES-1:0] head_taps
+    output logic     [STS_ROW_W-1:0] head_row,
+    input  sts_tap_t [    LANES-1:0] head_taps
 );
 
   localparam int unsigned IDX_W = STS_TAP_IDX_W + 1;  // counts up to W
@@ -107,7 +107,7 @@ module eu_sts_corr_rd
   logic   [STS_TAP_IDX_W-1:0] tap_q;
   idx_t                       request_index_q;
   logic                       last_q;
-  logic   [              3:0] row;
+  logic   [    STS_ROW_W-1:0] row;
   logic   [              1:0] phase;
   lane_t                      lane;
   logic                       hit;
@@ -123,10 +123,10 @@ module eu_sts_corr_rd
   assign head_row = row;
 
   // GROUP OF FOUR TAPS
-  logic                 group_valid_q;
-  logic     [      3:0] group_row_q;
-  logic     [      1:0] group_phase_q;
-  sts_tap_t [LANES-1:0] group_q;
+  logic                     group_valid_q;
+  logic     [STS_ROW_W-1:0] group_row_q;
+  logic     [          1:0] group_phase_q;
+  sts_tap_t [    LANES-1:0] group_q;
 
   assign hit    = group_valid_q && group_row_q == row && group_phase_q == phase;
   assign outside = idx_t'(tap_q) >= taps;

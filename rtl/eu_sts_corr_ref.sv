@@ -9,11 +9,11 @@ module eu_sts_corr_ref
     input logic [STS_TAP_IDX_W-1:0] lead,
 
     // ACCUMULATE STAGE
-    input logic                           acc_valid,
-    input logic     [                1:0] acc_phase,
-    input csample_t [          LANES-1:0] acc_sample,
-    input logic     [STS_LANES/LANES-1:0] row_valid,
-    input logic     [STS_LANES/LANES-1:0] row_pol,
+    input logic                    acc_valid,
+    input logic     [         1:0] acc_phase,
+    input csample_t [   LANES-1:0] acc_sample,
+    input logic     [STS_ROWS-1:0] row_valid,
+    input logic     [STS_ROWS-1:0] row_pol,
 
     eu_sts_ref_if.corr sts_ref
 );
@@ -50,21 +50,21 @@ module eu_sts_corr_ref
   endfunction
 
   // CANDIDATE TAPS w + c - REACH, each in row t / P, phase (t mod P) / 4, lane t mod 4
-  logic       [CANDIDATES-1:0]              cand_ok;
-  logic       [CANDIDATES-1:0][        3:0] cand_row;
-  logic       [CANDIDATES-1:0][        1:0] cand_phase;
-  lane_t      [CANDIDATES-1:0]              cand_lane;
-  logic       [CANDIDATES-1:0]              cand_take;
-  logic       [CANDIDATES-1:0]              cand_last;  // last pulse of a block
-  block_sum_t [CANDIDATES-1:0]              next_re;
-  block_sum_t [CANDIDATES-1:0]              next_im;
-  block_sum_t [CANDIDATES-1:0]              sum_re_q;
-  block_sum_t [CANDIDATES-1:0]              sum_im_q;
-  logic       [CANDIDATES-1:0][BLOCK_W-1:0] count_q;
-  logic       [CANDIDATES-1:0][ PICK_W-1:0] blocks_q;
-  pick_sum_t  [CANDIDATES-1:0]              pick_re_q;
-  pick_sum_t  [CANDIDATES-1:0]              pick_im_q;
-  logic       [   INDEX_W-1:0]              window_taps;
+  logic       [CANDIDATES-1:0]                cand_ok;
+  logic       [CANDIDATES-1:0][STS_ROW_W-1:0] cand_row;
+  logic       [CANDIDATES-1:0][          1:0] cand_phase;
+  lane_t      [CANDIDATES-1:0]                cand_lane;
+  logic       [CANDIDATES-1:0]                cand_take;
+  logic       [CANDIDATES-1:0]                cand_last;  // last pulse of a block
+  block_sum_t [CANDIDATES-1:0]                next_re;
+  block_sum_t [CANDIDATES-1:0]                next_im;
+  block_sum_t [CANDIDATES-1:0]                sum_re_q;
+  block_sum_t [CANDIDATES-1:0]                sum_im_q;
+  logic       [CANDIDATES-1:0][  BLOCK_W-1:0] count_q;
+  logic       [CANDIDATES-1:0][   PICK_W-1:0] blocks_q;
+  pick_sum_t  [CANDIDATES-1:0]                pick_re_q;
+  pick_sum_t  [CANDIDATES-1:0]                pick_im_q;
+  logic       [   INDEX_W-1:0]                window_taps;
 
   assign window_taps = spacing8 ? INDEX_W'(STS_TAPS_MAX) : INDEX_W'(STS_TAPS_MAX / 2);
 
@@ -179,7 +179,7 @@ module eu_sts_corr_ref
   end
 
   // REFERENCE TAP OUTPUT
-  logic [3:0] ref_row;
+  logic [STS_ROW_W-1:0] ref_row;
   logic [1:0] ref_phase;
 
   assign ref_row   = cand_row[chosen];

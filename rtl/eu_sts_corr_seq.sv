@@ -25,18 +25,17 @@ module eu_sts_corr_seq
     output logic pol_ready,
 
     // ACCUMULATE
-    output logic                           acc_valid,
-    output logic     [                1:0] acc_phase,
-    output csample_t [          LANES-1:0] acc_sample,
-    output logic     [STS_LANES/LANES-1:0] row_valid,
-    output logic     [STS_LANES/LANES-1:0] row_pol,
+    output logic                    acc_valid,
+    output logic     [         1:0] acc_phase,
+    output csample_t [   LANES-1:0] acc_sample,
+    output logic     [STS_ROWS-1:0] row_valid,
+    output logic     [STS_ROWS-1:0] row_pol,
 
     // STATUS
     output logic                    idle,   // no quad in flight
     output logic [STS_PULSES_W-1:0] pulses
 );
 
-  localparam int unsigned ROWS = STS_LANES / LANES;
   localparam int unsigned SLOT_W = STS_SEG_KCHIPS_W + 8;
 
   typedef enum logic [1:0] {
@@ -201,8 +200,8 @@ module eu_sts_corr_seq
       row_valid <= '0;
       row_pol   <= '0;
     end else if (s1_valid && s1_enter) begin
-      row_valid <= {row_valid[ROWS-2:0], s1_pulse};
-      row_pol   <= {row_pol[ROWS-2:0], s1_pulse && s1_pol};
+      row_valid <= {row_valid[STS_ROWS-2:0], s1_pulse};
+      row_pol   <= {row_pol[STS_ROWS-2:0], s1_pulse && s1_pol};
     end
   end
 
