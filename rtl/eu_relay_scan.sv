@@ -67,6 +67,8 @@ module eu_relay_scan
   logic                            window_end;
   logic                            early_next;
   logic                            late_next;
+  logic                            side_last;
+  logic                            early_to_late;
   scan_phase_e                     pass_phase;
   logic        [  STS_TAP_IDX_W:0] pass_addr;
   tap_kind_e                       kind;
@@ -89,6 +91,12 @@ module eu_relay_scan
       pass_addr  = alias_lo;
     end
   end
+
+  // SIDE END
+  // The late side also follows when no tap of the early side lay inside the
+  // window.
+  assign side_last     = spacings == space_count;
+  assign early_to_late = late_next || !(early_inside || pos_inside);
 
   // NEXT POSITION
   // The window test of each new position is registered with it, so the
@@ -113,11 +121,11 @@ module eu_relay_scan
           pos_next = early_next ? pos - POS_W'(spacing) : pos + POS_W'(spacing);
         end
         SC_EARLY: begin
-          pos_load = 1'b1;
-          pos_next = (spacings != space_count) ? pos - POS_W'(spacing) : at_tap + POS_W'(spacing);
+          pos_load = !side_last || early_to_late;
+          pos_next = side_last ? at_tap + POS_W'(spacing) : pos - POS_W'(spacing);
         end
         SC_LATE: begin
-          pos_load = spacings != space_count;
+          pos_load = !side_last;
           pos_next = pos + POS_W'(spacing);
         end
         default: ;
@@ -169,9 +177,9 @@ module eu_relay_scan
         end
         SC_EARLY: begin
           early_inside <= early_inside || pos_inside;
-          if (spacings != space_count) begin
+          if (!side_last) begin
             spacings <= spacings + 1'b1;
-          end else if (late_next || !(early_inside || pos_inside)) begin
+          end else if (early_to_late) begin
             phase    <= SC_LATE;
             spacings <= SPACE_COUNT_W'(1);
           end else begin
@@ -180,7 +188,7 @@ module eu_relay_scan
           end
         end
         SC_LATE: begin
-          if (spacings != space_count) begin
+          if (!side_last) begin
             spacings <= spacings + 1'b1;
           end else begin
             phase <= pass_phase;
