@@ -123,6 +123,7 @@ module eu_fp
   localparam int unsigned SPREAD_W = 5;
   localparam int unsigned BLOCKS_W = STS_SEGS_W + STS_SEG_KCHIPS_W;
   localparam int unsigned DISTANCE_W = FP_LEVEL_W + 1;
+  localparam int unsigned BLOCK_PULSES_LOG2 = 8;  // pulses of a 1,024-chip block at spacing 4
 
   logic                         code_valid;
   logic                         code_ideal;
@@ -153,7 +154,8 @@ module eu_fp
   always_comb begin
     pulses_full = '0;
     for (int b = 0; b < BLOCKS_W; b++) if (sts_blocks[b]) pulses_full = FP_LEVEL_W'(b);
-    pulses_full = pulses_full + (csr.sts_cfg.spacing8 ? FP_LEVEL_W'(7) : FP_LEVEL_W'(8));
+    pulses_full = pulses_full + (csr.sts_cfg.spacing8 ? FP_LEVEL_W'(BLOCK_PULSES_LOG2 - 1) :
+        FP_LEVEL_W'(BLOCK_PULSES_LOG2));
   end
 
   assign distance_full = DISTANCE_W'(code_spread) - DISTANCE_W'(cfg.floor_margin);
