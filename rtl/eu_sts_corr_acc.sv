@@ -71,7 +71,8 @@ module eu_sts_corr_acc
     if (!rst_n) begin
       ring_phase <= '0;
     end else begin
-      ring_phase <= (ring_phase >= (ring.spacing8 ? 2'd3 : 2'd1)) ? '0 : ring_phase + 2'd1;
+      ring_phase <= (ring_phase >= (ring.spacing8 ? 2'(PHASES - 1) : 2'(PHASES / 2 - 1))) ? '0 :
+          ring_phase + 2'd1;
     end
   end
 
