@@ -12,7 +12,8 @@ module eu_acq
           eu_acq_corr_if.acq   corr
 );
 
-  localparam int unsigned TAG_STAGES = 7;  // stream cycle to magnitude output
+  localparam int unsigned CORR_STAGES = 5;  // stream cycle to correlator output
+  localparam int unsigned TAG_STAGES = CORR_STAGES + 2;  // stream cycle to magnitude output
   localparam int unsigned SETUP_W = CHIP_ADDR_W + 2;
 
   // SETUP
@@ -172,7 +173,7 @@ module eu_acq
   assign corr.code_len   = csr.frame_cfg.code_len;
   assign corr.delta_log2 = setup.delta_log2;
   assign corr.chip_shift = setup.chip_shift;
-  assign corr.out_enable = tag_pipe[4].primed;
+  assign corr.out_enable = tag_pipe[CORR_STAGES-1].primed;
 
   // MAGNITUDES
   logic [CHIP_LANES-1:0][MAG_W-1:0] mag;
@@ -234,7 +235,7 @@ module eu_acq
       .early_span (setup.early_span),
       .cfo_pairs  (setup.cfo_pairs),
       .frame      (frame),
-      .chip_ok    (tag_pipe[5].track),
+      .chip_ok    (tag_pipe[CORR_STAGES].track),
       .y          (corr.y),
       .soft_valid (acq.soft_valid),
       .soft_sym   (acq.soft_sym),
@@ -260,7 +261,7 @@ module eu_acq
       .delta_log2    (setup.delta_log2),
       .cfo_pairs     (setup.cfo_pairs),
       .base_clear    (frame.state == RX_IDLE),
-      .chip_ok       (tag_pipe[5].track),
+      .chip_ok       (tag_pipe[CORR_STAGES].track),
       .near_hit      (near_hit),
       .near_index    (near_index),
       .y             (corr.y),
