@@ -153,9 +153,11 @@ module eu_sts_corr_acc
   end
 
   // HEADS OF ONE ROW
-  always_comb begin
+  // The row choice is registered, so that no path returns to the read engine
+  // in the cycle it leaves.
+  always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
-      ring.head_taps[l] = taps[ring.head_row][0][l];
+      ring.head_taps[l] <= taps[ring.head_row][0][l];
     end
   end
 

@@ -111,6 +111,7 @@ module eu_sts_corr_rd
   logic   [              1:0] phase;
   lane_t                      lane;
   logic                       hit;
+  logic                       head_seen_q;  // the heads held the request's phase a cycle ago
   logic                       outside;  // index at or past W, answered with zero
   logic                       capture;
   logic                       done;
@@ -130,9 +131,19 @@ module eu_sts_corr_rd
 
   assign hit    = group_valid_q && group_row_q == row && group_phase_q == phase;
   assign outside = idx_t'(tap_q) >= taps;
-  assign capture = pending_q && !outside && !hit && ring_phase == phase;
-  assign done   = pending_q && (outside || hit || ring_phase == phase);
+  assign capture = pending_q && !outside && !hit && head_seen_q;
+  assign done   = pending_q && (outside || hit || head_seen_q);
   assign accept = !pending_q || done;
+
+  // The ring heads arrive a cycle after the row leaves, so a request is served
+  // in the cycle after its phase was at the heads.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_seen_q <= 1'b0;
+    end else begin
+      head_seen_q <= pending_q && !done && ring_phase == phase;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

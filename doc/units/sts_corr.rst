@@ -72,9 +72,10 @@ Ports
 ``eu_sts_corr_acc`` has ``clk``, ``rst_n`` and ``ring``
 (``eu_sts_ring_if.ring``). Every signal that it takes from ``eu_sts_corr``
 leaves a flop there, except ``clearing`` and ``head_row``, which are decoded
-from one. ``ring_phase`` and ``sat`` leave flops of the rings. ``head_taps``
-is the row choice of ``head_row`` and returns in the same cycle into the
-answer register of the tap read, so that path crosses the boundary twice.
+from one. ``ring_phase``, ``sat`` and ``head_taps`` leave flops of the rings.
+``head_taps`` holds the heads of the row that ``head_row`` chose in the cycle
+before, so a tap read crosses the boundary once in each direction, each time
+from a flop.
 
 Tap layout
 ----------
@@ -246,10 +247,10 @@ One read engine serves the stream, the engine's neighbourhood reads, the
 relay and APB, one request at a time. Tap ``t`` sits in row ``t / P``, phase
 ``(t mod P) / 4`` and sample lane ``t mod 4``. The engine keeps the four taps
 of one row and phase in a group register. A request that hits the group is
-served at once. Otherwise it waits until its phase is at the ring heads and
-then loads the four heads of its row into the group register, which takes
-up to P/4 − 1 cycles. The answer leaves one cycle after the request is
-served. An index of W or more is answered with zero. The group register is
+served at once. Otherwise it waits until its phase is at the ring heads.
+The rings register the four heads of its row in that cycle, and the engine
+loads them into the group register in the next one, so a group load takes
+one to P/4 cycles. The answer leaves one cycle after the request is served. An index of W or more is answered with zero. The group register is
 emptied while the correlator owns the taps.
 
 .. list-table::
@@ -340,6 +341,10 @@ almost all of it and are already written for area, so we made them a unit
 of their own. The count of a module moves by up to about 200 cells between
 runs with no change to its source (``eu_sts_corr_rd`` gave 2,424, 2,311 and
 2,251).
+
+These counts and the timing below were taken before the rings registered
+their heads for the tap read, which adds 200 flops to ``eu_sts_corr_acc``.
+``make synth-sts-corr`` has not been run since that change.
 
 Of the rings, 12,803 cells are flops (12,800 in the taps), about 3,300 are
 buffers, and most of the rest are the 128 lane adders and the spacing choice
