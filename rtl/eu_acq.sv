@@ -167,10 +167,13 @@ module eu_acq
   end
 
   // CORRELATOR
-  // The correlator registers the trits that it takes from the code, so the
-  // code is passed on unregistered.
-  assign corr.code       = csr.code;
-  assign corr.code_len   = csr.frame_cfg.code_len;
+  // The code is registered here, so that its path from the register block
+  // ends in this unit. It is static while it is used.
+  always_ff @(posedge clk) begin
+    corr.code <= csr.code;
+  end
+
+  assign corr.code_len   = setup.code_len;
   assign corr.delta_log2 = setup.delta_log2;
   assign corr.chip_shift = setup.chip_shift;
   assign corr.out_enable = tag_pipe[CORR_STAGES-1].primed;

@@ -71,11 +71,10 @@ Ports
 
 ``eu_acq_corr`` has ``clk``, ``stream`` (``eu_stream_if.snk``, with
 ``valid``, ``sample`` and ``lane_valid`` used) and ``corr``
-(``eu_acq_corr_if.corr``). The spacing, the chip shift and the output enable
-leave flops of ``eu_acq``. The code and its length pass through ``eu_acq``
-from the register block without a register, as before the split, because
-the correlator registers the trits that it takes from them and the code is
-static while it is used. ``y`` leaves flops of the correlator.
+(``eu_acq_corr_if.corr``). The code, its length, the spacing, the chip shift
+and the output enable leave flops of ``eu_acq``. The code reaches the
+correlator one cycle after the register block, which does not matter because
+the code is static while it is used. ``y`` leaves flops of the correlator.
 
 Configuration
 -------------
@@ -674,6 +673,10 @@ to complete it.
 Between runs of ``make synth-acq`` the count of a module moved by up to
 about 600 cells with no change to its own source (the carrier-offset modules
 gave 6,795 and 7,149).
+
+These counts and the timing below were taken before ``eu_acq`` registered the
+code for the correlator, which adds 256 flops to it. ``make synth-acq`` has
+not been run since that change.
 
 Timing
 ------
