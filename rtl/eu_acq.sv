@@ -12,7 +12,8 @@ module eu_acq
           eu_acq_corr_if.acq   corr
 );
 
-  localparam int unsigned TAG_STAGES = 7;  // stream cycle to magnitude output
+  localparam int unsigned CORR_STAGES = 5;  // stream cycle to correlator output
+  localparam int unsigned TAG_STAGES = CORR_STAGES + 2;  // stream cycle to magnitude output
   localparam int unsigned SETUP_W = CHIP_ADDR_W + 2;
 
   // SETUP
@@ -166,23 +167,23 @@ module eu_acq
   end
 
   // CORRELATOR
-  // The correlator registers the trits that it takes from the code, so the
-  // code is passed on unregistered.
-  corr_t [CHIP_LANES-1:0] y;
+  // The code is registered here, so that its path from the register block
+  // ends in this unit. It is static while it is used.
+  always_ff @(posedge clk) begin
+    corr.code <= csr.code;
+  end
 
-  assign corr.code       = csr.code;
-  assign corr.code_len   = csr.frame_cfg.code_len;
+  assign corr.code_len   = setup.code_len;
   assign corr.delta_log2 = setup.delta_log2;
   assign corr.chip_shift = setup.chip_shift;
-  assign corr.out_enable = tag_pipe[4].primed;
-  assign y               = corr.y;
+  assign corr.out_enable = tag_pipe[CORR_STAGES-1].primed;
 
   // MAGNITUDES
   logic [CHIP_LANES-1:0][MAG_W-1:0] mag;
 
   eu_acq_mag u_mag (
       .clk(clk),
-      .y  (y),
+      .y  (corr.y),
       .mag(mag)
   );
 
@@ -237,8 +238,8 @@ module eu_acq
       .early_span (setup.early_span),
       .cfo_pairs  (setup.cfo_pairs),
       .frame      (frame),
-      .chip_ok    (tag_pipe[5].track),
-      .y          (y),
+      .chip_ok    (tag_pipe[CORR_STAGES].track),
+      .y          (corr.y),
       .soft_valid (acq.soft_valid),
       .soft_sym   (acq.soft_sym),
       .soft_re    (acq.soft_re),
@@ -263,10 +264,10 @@ module eu_acq
       .delta_log2    (setup.delta_log2),
       .cfo_pairs     (setup.cfo_pairs),
       .base_clear    (frame.state == RX_IDLE),
-      .chip_ok       (tag_pipe[5].track),
+      .chip_ok       (tag_pipe[CORR_STAGES].track),
       .near_hit      (near_hit),
       .near_index    (near_index),
-      .y             (y),
+      .y             (corr.y),
       .close         (cfo_close),
       .window        (cfo_window),
       .coarse_load   (front_ctrl.coarse_load),
@@ -300,7 +301,7 @@ module eu_acq
 
   // OUTPUTS FOR THE SFD SEARCH
   always_ff @(posedge clk) begin
-    acq.corr_y <= y;
+    acq.corr_y <= corr.y;
   end
 
   assign acq.noise = mu;

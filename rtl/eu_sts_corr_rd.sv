@@ -30,8 +30,8 @@ module eu_sts_corr_rd
     eu_sts_rd_if.corr relay_rd,
 
     // RING HEADS
-    output logic     [      3:0] head_row,
-    input  sts_tap_t [LANES-1:0] head_taps
+    output logic     [STS_ROW_W-1:0] head_row,
+    input  sts_tap_t [    LANES-1:0] head_taps
 );
 
   localparam int unsigned IDX_W = STS_TAP_IDX_W + 1;  // counts up to W
@@ -107,10 +107,11 @@ module eu_sts_corr_rd
   logic   [STS_TAP_IDX_W-1:0] tap_q;
   idx_t                       request_index_q;
   logic                       last_q;
-  logic   [              3:0] row;
+  logic   [    STS_ROW_W-1:0] row;
   logic   [              1:0] phase;
   lane_t                      lane;
   logic                       hit;
+  logic                       head_seen_q;  // the heads held the request's phase a cycle ago
   logic                       outside;  // index at or past W, answered with zero
   logic                       capture;
   logic                       done;
@@ -123,16 +124,26 @@ module eu_sts_corr_rd
   assign head_row = row;
 
   // GROUP OF FOUR TAPS
-  logic                 group_valid_q;
-  logic     [      3:0] group_row_q;
-  logic     [      1:0] group_phase_q;
-  sts_tap_t [LANES-1:0] group_q;
+  logic                     group_valid_q;
+  logic     [STS_ROW_W-1:0] group_row_q;
+  logic     [          1:0] group_phase_q;
+  sts_tap_t [    LANES-1:0] group_q;
 
   assign hit    = group_valid_q && group_row_q == row && group_phase_q == phase;
   assign outside = idx_t'(tap_q) >= taps;
-  assign capture = pending_q && !outside && !hit && ring_phase == phase;
-  assign done   = pending_q && (outside || hit || ring_phase == phase);
+  assign capture = pending_q && !outside && !hit && head_seen_q;
+  assign done   = pending_q && (outside || hit || head_seen_q);
   assign accept = !pending_q || done;
+
+  // The ring heads arrive a cycle after the row leaves, so a request is served
+  // in the cycle after its phase was at the heads.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_seen_q <= 1'b0;
+    end else begin
+      head_seen_q <= pending_q && !done && ring_phase == phase;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
