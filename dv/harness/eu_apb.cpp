@@ -30,6 +30,12 @@ ApbResult ApbDriver::transfer(bool write, uint16_t address, uint32_t data, uint8
   *pins_.pwdata = write ? data : 0;
   *pins_.pstrb = write ? strobe : 0;  // APB4 requires PSTRB low on reads
   *pins_.pprot = prot & 7;
+  eval_();
+  if (*pins_.pready || *pins_.pslverr || *pins_.prdata) {
+    ++errors_;
+    std::fprintf(stderr, "apb: pready %d pslverr %d prdata 0x%08x in the setup phase at 0x%04x\n",
+                 int(*pins_.pready), int(*pins_.pslverr), *pins_.prdata, address);
+  }
   tick_();
 
   // ACCESS PHASE
@@ -37,6 +43,11 @@ ApbResult ApbDriver::transfer(bool write, uint16_t address, uint32_t data, uint8
   for (;;) {
     eval_();
     if (*pins_.pready) break;
+    if (*pins_.pslverr || *pins_.prdata) {
+      ++errors_;
+      std::fprintf(stderr, "apb: pslverr %d prdata 0x%08x with pready low at 0x%04x\n", int(*pins_.pslverr),
+                   *pins_.prdata, address);
+    }
     if (++result.waits > max_wait_) {
       result.timeout = true;
       ++errors_;
@@ -47,6 +58,12 @@ ApbResult ApbDriver::transfer(bool write, uint16_t address, uint32_t data, uint8
   }
   result.data = *pins_.prdata;
   result.slverr = *pins_.pslverr;
+  if (!result.timeout && result.waits < min_wait_) {
+    result.early = true;
+    ++errors_;
+    std::fprintf(stderr, "apb: %s 0x%04x completed after %d wait states, at least %d\n", write ? "write" : "read",
+                 address, result.waits, min_wait_);
+  }
   tick_();
   idle();
   ++transfers_;
@@ -62,7 +79,7 @@ ApbResult ApbDriver::write(uint16_t address, uint32_t data, uint8_t strobe, uint
 bool ApbDriver::expect_read(uint16_t address, uint32_t expected, uint32_t mask,
                             const std::string& what) {
   const ApbResult result = read(address);
-  const bool good = !result.timeout && !result.slverr && ((result.data ^ expected) & mask) == 0;
+  const bool good = !result.timeout && !result.early && !result.slverr && ((result.data ^ expected) & mask) == 0;
   if (!good) {
     ++errors_;
     std::fprintf(stderr, "apb: %s read 0x%04x got 0x%08x%s expected 0x%08x mask 0x%08x\n",
@@ -75,7 +92,7 @@ bool ApbDriver::expect_read(uint16_t address, uint32_t expected, uint32_t mask,
 bool ApbDriver::expect_write(uint16_t address, uint32_t data, bool slverr, const std::string& what,
                              uint8_t strobe, uint8_t prot) {
   const ApbResult result = write(address, data, strobe, prot);
-  const bool good = !result.timeout && result.slverr == slverr;
+  const bool good = !result.timeout && !result.early && result.slverr == slverr;
   if (!good) {
     ++errors_;
     std::fprintf(stderr, "apb: %s write 0x%04x PSLVERR %d expected %d\n", what.c_str(), address,

@@ -8,6 +8,10 @@
 
 namespace eu {
 
+// Wait states of a register or unit-range transfer. A tap window read takes
+// at least one more.
+constexpr int kRegisterWaits = 1;
+
 struct ApbPins {
   uint8_t* psel;
   uint8_t* penable;
@@ -26,6 +30,7 @@ struct ApbResult {
   bool slverr = false;
   int waits = 0;      // cycles with pready low in the access phase
   bool timeout = false;
+  bool early = false;  // pready came before the documented wait states
 };
 
 // APB4 requester. eval settles the combinational outputs without a clock edge,
@@ -44,6 +49,7 @@ class ApbDriver {
     max_gap_ = max_gap;
   }
   void set_max_wait(int cycles) { max_wait_ = cycles; }
+  void set_min_wait(int cycles) { min_wait_ = cycles; }
 
   // checks against a value, counting and reporting mismatches
   bool expect_read(uint16_t address, uint32_t expected, uint32_t mask, const std::string& what);
@@ -61,6 +67,7 @@ class ApbDriver {
   std::function<void()> tick_;
   Random* random_ = nullptr;
   int max_gap_ = 0;
+  int min_wait_ = kRegisterWaits;
   int max_wait_ = 64;
   int errors_ = 0;
   uint64_t transfers_ = 0;
