@@ -17,7 +17,7 @@ constexpr int kTapMaxWaits = 64;
 
 // Cycle bounds of events whose latency the interface does not fix. Each is
 // counted from the cycle that the unit documents for its trigger.
-constexpr uint64_t kArmErrorLast = 3;     // after the CTRL access
+constexpr uint64_t kArmErrorLast = 3;     // after the first access cycle of the CTRL write
 constexpr uint64_t kLateFirst = 1;        // after the late check
 constexpr uint64_t kLateLast = 3;
 constexpr uint64_t kDoneFirst = 1;        // after the last chip
@@ -231,8 +231,9 @@ void TlmModel::reset_registers() {
   irq_one_ = 0;
   irq_x_ = 0;
   windows_.clear();
-  pending_command_ = 0;
   pulse_now_ = 0;
+  sample_ = Sample{};
+  answer_ = TlmAnswer{};
   tx_ = Tx{};
   rx_ = Rx{};
   counter_ = 0;
@@ -398,7 +399,7 @@ bool TlmModel::settled(int ahead) const {
   for (const Window& window : windows_)
     if (overlaps(window.first, window.last)) return false;
   if (!pll_sync_[0] || !pll_sync_[1]) return false;
-  if (pending_command_ || pulse_now_) return false;
+  if (pulse_now_) return false;
   return true;
 }
 
@@ -455,7 +456,7 @@ TlmAnswer TlmModel::answer(const TlmTransfer& transfer) const {
       answer.slverr = true;
       return answer;
     }
-    answer.min_waits = 2;
+    answer.min_waits = kRegisterWaits + 1;
     answer.shape = tap_pre ? TlmShape::tap28 : TlmShape::tap25;
     answer.data.known = 0;
     // The correlator can own the RAM only while a frame is received.
@@ -471,11 +472,8 @@ TlmAnswer TlmModel::answer(const TlmTransfer& transfer) const {
     TlmAnswer answer;
     answer.data.value = 0;
     if (transfer.write) {
-      bool locked = false;
-      if (!locked_known(locked))
-        answer.slverr_known = false;
-      else
-        answer.slverr = locked;
+      answer.slverr_known = sample_.locked_known;
+      answer.slverr = sample_.locked_known && sample_.locked;
     }
     return answer;
   }
@@ -499,11 +497,8 @@ TlmAnswer TlmModel::answer(const TlmTransfer& transfer) const {
         break;
     }
     if (entry->lockable) {
-      bool locked = false;
-      if (!locked_known(locked))
-        answer.slverr_known = false;
-      else
-        answer.slverr = locked;
+      answer.slverr_known = sample_.locked_known;
+      answer.slverr = sample_.locked_known && sample_.locked;
     }
     return answer;
   }
@@ -565,15 +560,30 @@ void TlmModel::write_register(uint16_t address, uint32_t data, uint32_t lanes) {
   word = ((word & ~lanes) | (data & lanes)) & entry->mask;
 }
 
+void TlmModel::setup(const TlmTransfer&) {
+  sample_.locked_known = locked_known(sample_.locked);
+  sample_.busy_known = busy_known(sample_.busy);
+  sample_.tx_busy_known = tx_busy_known(sample_.tx_busy);
+}
+
+TlmAnswer TlmModel::access(const TlmTransfer& transfer) {
+  answer_ = answer(transfer);
+  access_cycle_ = now_;
+  access_counter_ = counter_;
+  return answer_;
+}
+
+// The write took effect at the edge that ended the first access cycle. Only
+// the command pulses and the W1C clears show when, and both are placed by
+// that cycle here.
 void TlmModel::complete(const TlmTransfer& transfer, bool slverr_seen) {
-  const TlmAnswer expected = answer(transfer);
-  const bool refused = expected.slverr_known ? expected.slverr : slverr_seen;
+  const bool refused = answer_.slverr_known ? answer_.slverr : slverr_seen;
   if (refused) return;
   const uint16_t address = transfer.address;
   const uint32_t lanes = lane_mask(transfer.strobe);
 
   if (!transfer.write) {
-    if (address == EU_REG_TIMER_LO) timer_snapshot_ = uint32_t(counter_ >> 32) & 0xFF;
+    if (address == EU_REG_TIMER_LO) timer_snapshot_ = uint32_t(access_counter_ >> 32) & 0xFF;
     return;
   }
 
@@ -598,8 +608,8 @@ void TlmModel::complete(const TlmTransfer& transfer, bool slverr_seen) {
       std::vector<Window> open;
       for (Window window : windows_) {
         const uint32_t hit = window.mask & clear;
-        if (hit && window.last <= now_) continue;
-        if (hit && window.first <= now_) {
+        if (hit && window.last <= access_cycle_) continue;
+        if (hit && window.first <= access_cycle_) {
           irq_x_ |= hit;
           window.maybe = true;
         }
@@ -637,16 +647,14 @@ void TlmModel::complete(const TlmTransfer& transfer, bool slverr_seen) {
 
 // COMMANDS
 
-// Called in the access cycle of a CTRL write. The decisions use the state of
-// this cycle, and the accepted commands pulse in the next one.
+// Called in the completing cycle of a CTRL write, where the accepted commands
+// pulse. The decisions use the busy state of the setup cycle.
 void TlmModel::command(uint32_t bits) {
   const bool abort = bits & (EU_CTRL_ABORT | EU_CTRL_ZEROIZE);
-  bool busy = false;
-  const bool busy_is_known = busy_known(busy);
-  bool tx_busy = false;
-  const bool tx_busy_is_known = tx_busy_known(tx_busy);
-  if ((!busy_is_known && (bits & (EU_CTRL_RX_START | EU_CTRL_TIMER_LOAD))) ||
-      (!tx_busy_is_known && (bits & EU_CTRL_TX_START)))
+  const bool busy = sample_.busy;
+  const bool tx_busy = sample_.tx_busy;
+  if ((!sample_.busy_known && (bits & (EU_CTRL_RX_START | EU_CTRL_TIMER_LOAD))) ||
+      (!sample_.tx_busy_known && (bits & EU_CTRL_TX_START)))
     undecided_ = true;
   const bool legal = pair_legal(reg(EU_REG_FRAME_CFG));
   bool arm_error = false;
@@ -670,19 +678,19 @@ void TlmModel::command(uint32_t bits) {
     else
       arm_error = true;
   }
-  if (arm_error) raise(EU_IRQ_ARM_ERROR, now_ + 1, now_ + kArmErrorLast);
-  pending_command_ = pulse;
+  if (arm_error) raise(EU_IRQ_ARM_ERROR, access_cycle_ + 1, access_cycle_ + kArmErrorLast);
+  pulse_now_ |= pulse;
 }
 
 // The model follows no round, so an accepted START leaves it behind the
 // block and is flagged. ABORT of an idle round does nothing.
 void TlmModel::round_command(uint32_t bits) {
   if (!(bits & EU_ROUND_CMD_START) || (bits & EU_ROUND_CMD_ABORT)) return;
-  bool busy = false;
-  if (!busy_known(busy)) undecided_ = true;
-  const bool refuse = busy || !pair_legal(reg(EU_REG_FRAME_CFG)) || reg(EU_REG_RX_WINDOW) == 0 || !sts_ready();
+  if (!sample_.busy_known) undecided_ = true;
+  const bool refuse =
+      sample_.busy || !pair_legal(reg(EU_REG_FRAME_CFG)) || reg(EU_REG_RX_WINDOW) == 0 || !sts_ready();
   if (refuse)
-    raise(EU_IRQ_ARM_ERROR, now_ + 1, now_ + kArmErrorLast);
+    raise(EU_IRQ_ARM_ERROR, access_cycle_ + 1, access_cycle_ + kArmErrorLast);
   else
     undecided_ = true;
 }
@@ -900,8 +908,6 @@ void TlmModel::step(bool rst_n, bool pll_lock) {
   pll_sync_[1] = pll_sync_[0];
   pll_sync_[0] = pll_lock;
 
-  pulse_now_ = pending_command_;
-  pending_command_ = 0;
   ++now_;
 
   // SETTLED WINDOWS

@@ -4,6 +4,7 @@
 #include <cstdint>
 #include <vector>
 
+#include "eu_apb.h"
 #include "eu_sts_frame.h"
 
 namespace eu {
@@ -30,9 +31,10 @@ struct TlmTransfer {
   uint8_t prot = 0;
 };
 
+// Wait states count from the first access cycle that the block takes.
 struct TlmAnswer {
-  int min_waits = 0;  // access cycles with pready low, at least
-  int max_waits = 0;  // and at most
+  int min_waits = kRegisterWaits;  // access cycles with pready low, at least
+  int max_waits = kRegisterWaits;  // and at most
   TlmWord data;
   TlmShape shape = TlmShape::exact;
   bool slverr = false;
@@ -78,10 +80,19 @@ class TlmModel {
 
   // PORTS AND APB
   TlmPorts ports() const;
-  TlmAnswer answer(const TlmTransfer& transfer) const;
-  // The access completes in the current cycle. slverr_seen settles an answer
-  // the model could not decide, so that later state follows the same branch.
+
+  // A transfer is followed in the cycles that the block takes as its setup
+  // cycle, its first access cycle and its completing cycle. The setup cycle
+  // samples the lock and busy state, the first access cycle gives the answer
+  // and is where a write takes effect, and the completing cycle carries the
+  // command pulses. slverr_seen settles an answer the model could not decide,
+  // so that later state follows the same branch.
+  void setup(const TlmTransfer& transfer);
+  TlmAnswer access(const TlmTransfer& transfer);
   void complete(const TlmTransfer& transfer, bool slverr_seen);
+
+  // the answer in the current cycle, with the lock of the last setup cycle
+  TlmAnswer answer(const TlmTransfer& transfer) const;
 
   // Nothing the model keeps open touches busy, lock or key state in cycles
   // now to now + ahead, so a command or a locked write has one outcome.
@@ -190,9 +201,21 @@ class TlmModel {
   uint32_t irq_x_ = 0;  // bits that stay unknown until their next clear
   std::vector<Window> windows_;
 
-  // a command written in the current cycle pulses in the next one
-  uint32_t pending_command_ = 0;
-  uint32_t pulse_now_ = 0;
+  // TRANSFER IN PROGRESS
+  struct Sample {
+    bool locked = false;
+    bool locked_known = true;
+    bool busy = false;
+    bool busy_known = true;
+    bool tx_busy = false;
+    bool tx_busy_known = true;
+  };
+  Sample sample_;  // lock and busy of the setup cycle
+  TlmAnswer answer_;
+  uint64_t access_cycle_ = 0;
+  uint64_t access_counter_ = 0;
+
+  uint32_t pulse_now_ = 0;  // command pulses of the current cycle
   Tx tx_;
   Rx rx_;
   TlmStats stats_;

@@ -15,9 +15,13 @@ struct ApbSeen {
   bool done = false;
   uint32_t data = 0;
   bool slverr = false;
-  int waits = 0;
-  uint64_t cycle = 0;  // access cycle in which pready was high
+  int waits = 0;              // access cycles with pready low, as the master counts them
+  uint64_t first_access = 0;  // the block's first access cycle, where a write takes effect
+  uint64_t cycle = 0;         // access cycle in which pready was high
 };
+
+// A register transfer from its setup cycle to its completing cycle
+constexpr uint64_t kTransferCycles = 2 + kRegisterWaits;
 
 // eu_top and the transaction-level model clocked together. Every cycle the
 // ports are held against the model, and every completed access against the
@@ -86,8 +90,9 @@ class Lockstep {
     top().adc_valid = adc_valid_;
     bench_.eval();
     check_ports();
+    check_response();
     if (monitor_) monitor_();
-    if (top().psel && top().penable) access();
+    follow();
     bench_.tick();
     if (!assertion_seen_ && bench_.assertion_failed()) {
       assertion_seen_ = true;
@@ -138,9 +143,11 @@ class Lockstep {
     return transfer(TlmTransfer{true, address, data, strobe, prot});
   }
 
-  // Reset falls into a transfer in its setup phase (phase 0) or access phase
-  // (phase 1). With chained set, the next transfer's setup phase is driven in
-  // the last reset cycle and its access phase is the first cycle after reset.
+  // Reset falls into a transfer in its setup phase (phase 0), its first
+  // access cycle (phase 1) or its second access cycle (phase 2), after the
+  // write took effect. With chained set, the next transfer's setup phase is
+  // driven in the last reset cycle and its access phase starts in the first
+  // cycle after reset.
   ApbSeen reset_during(const TlmTransfer& lost, int phase, int hold, const TlmTransfer* chained) {
     current_ = lost;
     seen_ = ApbSeen{};
@@ -156,6 +163,10 @@ class Lockstep {
       top().penable = 1;
       abandoned_ = false;
       if (seen_.done) fail("transfer completed in its setup phase");
+    }
+    if (phase >= 2) {
+      clock();
+      if (seen_.done) fail("transfer completed in its first access cycle");
     }
     rst_n_ = false;
     for (int n = 0; n < hold; ++n) {
@@ -195,6 +206,39 @@ class Lockstep {
     top().pstrb = 0;
   }
 
+  // pready, pslverr and prdata only in a completing cycle
+  void check_response() {
+    const bool ready = top().pready;
+    if (!ready && top().prdata) fail("prdata 0x%08x with pready low", top().prdata);
+    if (!ready && top().pslverr) fail("pslverr with pready low");
+    if (!ready) return;
+    if (!rst_n_)
+      fail("pready high in reset");
+    else if (!top().psel || !top().penable)
+      fail("pready high with psel %d penable %d", int(top().psel), int(top().penable));
+    else if (phase_ != Phase::access)
+      fail("pready high in the cycle the block takes as its setup cycle");
+  }
+
+  // The block takes the first cycle with psel high after reset or after a
+  // completing cycle as the setup cycle, whatever penable shows.
+  void follow() {
+    if (!rst_n_) {
+      phase_ = Phase::idle;
+      return;
+    }
+    if (top().psel && top().penable && !top().pready) ++seen_.waits;
+    if (phase_ == Phase::idle) {
+      if (!top().psel) return;
+      model_.setup(current_);
+      phase_ = Phase::access;
+      block_waits_ = 0;
+      seen_.first_access = model_.cycle() + 1;
+      return;
+    }
+    if (top().psel && top().penable) access();
+  }
+
   void check_ports() {
     // The first cycle of a reset still shows the flops of the cycle before.
     if (!rst_n_ && !edge_in_reset_) return;
@@ -221,31 +265,26 @@ class Lockstep {
   }
 
   void access() {
-    if (!rst_n_) {
-      if (top().pready) fail("pready high in reset");
-      return;
-    }
-    if (!top().pready) {
-      if (top().prdata) fail("prdata 0x%08x with pready low", top().prdata);
-      if (top().pslverr) fail("pslverr with pready low");
-    }
-    const TlmAnswer expected = model_.answer(current_);
+    if (model_.cycle() == seen_.first_access) answer_ = model_.access(current_);
+    const TlmAnswer& expected = answer_;
     const char* kind = current_.write ? "write" : "read";
     if (!top().pready) {
-      if (++seen_.waits > expected.max_waits) {
-        fail("%s 0x%04x: pready low for %d cycles, at most %d", kind, current_.address, seen_.waits,
+      if (++block_waits_ > expected.max_waits) {
+        fail("%s 0x%04x: pready low for %d cycles, at most %d", kind, current_.address, block_waits_,
              expected.max_waits);
         abandoned_ = true;
+        phase_ = Phase::idle;
       }
       return;
     }
+    phase_ = Phase::idle;
     seen_.done = true;
     ++transfers_;
     seen_.data = top().prdata;
     seen_.slverr = top().pslverr;
     seen_.cycle = model_.cycle();
-    if (seen_.waits < expected.min_waits)
-      fail("%s 0x%04x: %d wait states, at least %d", kind, current_.address, seen_.waits, expected.min_waits);
+    if (block_waits_ < expected.min_waits)
+      fail("%s 0x%04x: %d wait states, at least %d", kind, current_.address, block_waits_, expected.min_waits);
     if (expected.slverr_known && seen_.slverr != expected.slverr)
       fail("%s 0x%04x data 0x%08x strobe 0x%x prot %d: PSLVERR %d, model %d", kind, current_.address, current_.data,
            unsigned(current_.strobe), int(current_.prot), int(seen_.slverr), int(expected.slverr));
@@ -306,6 +345,10 @@ class Lockstep {
   bool pll_ = true;
   bool adc_valid_ = true;
   bool abandoned_ = false;
+  enum class Phase { idle, access };
+  Phase phase_ = Phase::idle;  // the block's view of the current cycle
+  int block_waits_ = 0;
+  TlmAnswer answer_;
   TlmTransfer current_;
   ApbSeen seen_;
   std::function<void(const ApbSeen&, const TlmTransfer&)> tap_monitor_;

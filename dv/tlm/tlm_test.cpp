@@ -22,6 +22,15 @@ constexpr int kResetCycles = 4;
 constexpr uint64_t kTimeMask = (uint64_t(1) << 40) - 1;
 constexpr uint32_t kCommandBits = 0x1F;
 
+// From the setup cycle of the first of three back-to-back writes (TX_TIME_LO,
+// TX_TIME_HI and CTRL) to the late check, which comes three cycles after the
+// TX_START pulse in the completing cycle of the CTRL write.
+constexpr uint64_t kLateCheckCycles = 3 * kTransferCycles - 1 + 3;
+
+// A TIMER_LO read returns the counter of its first access cycle, this many
+// cycles before the cycle that follows the read.
+constexpr uint64_t kTimerReadAge = kRegisterWaits + 1;
+
 // ADDRESSES
 std::vector<uint16_t> mapped_addresses() {
   std::vector<uint16_t> list = {
@@ -206,7 +215,7 @@ class Traffic {
   enum class When { future, boundary, late, past, never, wrap };
 
   // The TX_TIME writes and TX_START go out back to back, so the late check
-  // falls exactly nine cycles after the first of them.
+  // falls exactly kLateCheckCycles after the first of them.
   void schedule(When when) {
     TlmModel& model = bench_.model();
     bench_.settle(4);
@@ -224,7 +233,7 @@ class Traffic {
     bench_.write(EU_REG_TX_ANT_DLY, random_.bits(16));
     bench_.settle(12);
 
-    const uint64_t check_counter = model.counter() + 9 * 256;
+    const uint64_t check_counter = model.counter() + kLateCheckCycles * 256;
     const int64_t lead = int64_t(model.reg(EU_REG_TX_LEAD) & 0xFFFF);
     int64_t offset = 0;
     switch (when) {
@@ -252,7 +261,7 @@ class Traffic {
     bench_.write(EU_REG_TX_TIME_LO, uint32_t(time));
     bench_.write(EU_REG_TX_TIME_HI, uint32_t(time >> 32) & 0xFF);
     bench_.write(EU_REG_CTRL, EU_CTRL_TX_START | (random_.chance(0.1) ? EU_CTRL_TIMER_LOAD : 0u));
-    if (bench_.cycle() != first + 6)
+    if (bench_.cycle() != first + 3 * kTransferCycles)
       bench_.fail("TX_START took %llu cycles", (unsigned long long)(bench_.cycle() - first));
   }
 
@@ -460,7 +469,7 @@ struct TxWindow {
 TxWindow arm_future(Lockstep& bench, int64_t lead_cycles, int lane, uint32_t extra = 0) {
   TlmModel& model = bench.model();
   bench.settle(12);
-  const uint64_t check_counter = model.counter() + 9 * 256;
+  const uint64_t check_counter = model.counter() + kLateCheckCycles * 256;
   const uint64_t lead = model.reg(EU_REG_TX_LEAD) & 0xFFFF;
   const uint64_t start = (check_counter + 256 * lead + 256 * uint64_t(lead_cycles) + 128 * uint64_t(lane)) & kTimeMask;
   const uint64_t rmarker = (start + 768 + 128 * model.span_chips()) & kTimeMask;
@@ -673,7 +682,7 @@ bool case_round_start_refused(uint64_t seed) {
 // the first run finds from irq, so the clear can be placed around it.
 bool case_meet_event_and_clear(uint64_t seed) {
   constexpr uint32_t kWindow = 60;
-  int64_t visible = -1;  // cycles from the RX_START access to irq high
+  int64_t visible = -1;  // cycles from the first access cycle of RX_START to irq high
   bool good = true;
   for (int offset = -3; offset <= 2; ++offset) {
     Lockstep bench(seed, false, "meet_event_and_clear");
@@ -682,17 +691,19 @@ bool case_meet_event_and_clear(uint64_t seed) {
     bench.write(EU_REG_RX_WINDOW, kWindow);
     const ApbSeen arm = bench.write(EU_REG_CTRL, EU_CTRL_RX_START);
     if (offset == -3) {
-      while (!bench.top().irq && bench.cycle() < arm.cycle + 200) bench.idle(1);
-      visible = int64_t(bench.cycle() - arm.cycle);
+      while (!bench.top().irq && bench.cycle() < arm.first_access + 200) bench.idle(1);
+      visible = int64_t(bench.cycle() - arm.first_access);
       if (!bench.top().irq) bench.fail("no RX timeout");
       good &= bench.healthy();
       continue;
     }
-    // The clear's access lands offset cycles after the cycle of the event pulse.
-    const uint64_t access = arm.cycle + uint64_t(visible - 1 + offset);
+    // The clear's first access cycle lands offset cycles after the cycle of
+    // the event pulse.
+    const uint64_t access = arm.first_access + uint64_t(visible - 1 + offset);
     while (bench.cycle() + 1 < access) bench.idle(1);
     const ApbSeen clear = bench.write(EU_REG_IRQ_STATUS, EU_IRQ_RX_TIMEOUT);
-    if (clear.cycle != access) bench.fail("clear landed in cycle %llu", (unsigned long long)clear.cycle);
+    if (clear.first_access != access)
+      bench.fail("clear landed in cycle %llu", (unsigned long long)clear.first_access);
     bench.idle(4);
     const bool set = bench.read(EU_REG_IRQ_STATUS).data & EU_IRQ_RX_TIMEOUT;
     const bool expected = offset <= 0;
@@ -745,11 +756,12 @@ bool case_meet_timer_load_in_tx(uint64_t seed) {
 }
 
 // Where requests meet: reset in the middle of a transfer, then an access in
-// the first cycle after reset
+// the first cycle after reset. The block takes that cycle as the setup cycle,
+// so the access completes in its third access cycle.
 bool case_meet_reset_in_transfer(uint64_t seed) {
   Lockstep bench(seed, false, "meet_reset_in_transfer");
   bench.reset(kResetCycles);
-  for (int phase = 0; phase < 2; ++phase)
+  for (int phase = 0; phase < 3; ++phase)
     for (int hold = 1; hold <= 3; ++hold)
       for (int chained = 0; chained < 3; ++chained) {
         bench.write(EU_REG_IRQ_ENABLE, 0x0AAA);
@@ -759,7 +771,8 @@ bool case_meet_reset_in_transfer(uint64_t seed) {
         const TlmTransfer* next = chained == 0 ? nullptr : chained == 1 ? &next_read : &next_write;
         const ApbSeen seen = bench.reset_during(lost, phase, hold, next);
         if (next && !seen.done) bench.fail("no answer in the first cycle after reset");
-        if (next && seen.waits) bench.fail("%d wait states in the first cycle after reset", seen.waits);
+        if (next && seen.waits != kRegisterWaits + 1)
+          bench.fail("%d wait states for an access phase in the first cycle after reset", seen.waits);
         bench.read(EU_REG_FRAME_CFG);
         bench.read(EU_REG_IRQ_ENABLE);
       }
@@ -839,7 +852,7 @@ bool tx_boundary(uint64_t seed, const char* name, const std::vector<int>& passes
       bench.write(EU_REG_TX_LEAD, lead_zero ? 0u : uint32_t(1 + (chips + 3) * 7));
       TlmModel& model = bench.model();
       bench.settle(12);
-      const uint64_t check_counter = model.counter() + 9 * 256;
+      const uint64_t check_counter = model.counter() + kLateCheckCycles * 256;
       const uint64_t lead = model.reg(EU_REG_TX_LEAD) & 0xFFFF;
       const uint64_t start = (check_counter + 256 * lead + uint64_t(128 * chips)) & kTimeMask;
       const uint64_t rmarker = (start + 768 + 128 * model.span_chips()) & kTimeMask;
@@ -1072,7 +1085,7 @@ bool case_meet_tap_read_correlation(uint64_t seed) {
   bool good = true;
   receiver.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE);
   const uint32_t low = apb.read(EU_REG_TIMER_LO).data;
-  const uint32_t counter = low + 256;  // the cycle after the read, where the channel starts
+  const uint32_t counter = low + 256 * kTimerReadAge;  // the cycle after the read, where the channel starts
   receiver.send(300);
   receiver.write(EU_REG_CTRL, EU_CTRL_RX_START);
 
@@ -1157,7 +1170,7 @@ bool case_meet_tx_in_rx_frame(uint64_t seed) {
 
   // counter of the current cycle, from a TIMER_LO read
   const uint32_t low = apb.read(EU_REG_TIMER_LO).data;
-  const uint64_t read_cycle = bench.cycle() - 1;
+  const uint64_t read_cycle = bench.cycle() - kTimerReadAge;
   const uint32_t high = apb.read(EU_REG_TIMER_HI).data;
   const uint64_t counter = ((uint64_t(high & 0xFF) << 32 | low) + 256 * (bench.cycle() - read_cycle)) & kTimeMask;
 
