@@ -91,6 +91,18 @@ const RegSpec* find_reg(uint32_t addr) {
   return nullptr;
 }
 
+// Unit ranges in the order of the testbench's range ports
+struct UnitRange {
+  const char* name;
+  uint32_t first;
+  uint32_t last;
+};
+const UnitRange kUnitRanges[] = {
+    {"loop", 0x0300, 0x033F}, {"STS", 0x0340, 0x037F},   {"relay", 0x0380, 0x03FF},
+    {"key", 0x0500, 0x05FF},  {"round", 0x0400, 0x04FF}, {"FIFO", 0x0600, 0x06FF},
+};
+constexpr uint32_t kAllRanges = 0x3F;
+
 // Reserved ranges as documented: first and last byte address
 const std::vector<std::pair<uint32_t, uint32_t>> kReserved = {
     {0x0300, 0x033F}, {0x0340, 0x037F}, {0x0380, 0x03FF}, {0x0400, 0x04FF},
@@ -115,6 +127,7 @@ bool pair_legal_ref(unsigned code_len, unsigned delta_log2) {
 
 // SIMULATION
 const uint64_t kWatchdogCycles = 5000000;
+constexpr int kRegisterWaits = 1;  // wait states of a register or unit-range transfer
 
 std::unique_ptr<VerilatedContext> context;
 std::unique_ptr<Veu_regs_tb> top;
@@ -164,6 +177,8 @@ struct TapModel {
   uint32_t addr = 0;
   bool acked = false;
   int requests = 0;
+  uint64_t request_cycle = 0;  // cycle in which the last request was first seen
+  uint64_t answer_cycle = 0;   // cycle that carried its answer
   int32_t ram_i[1024];
   int32_t ram_q[1024];
 
@@ -194,6 +209,7 @@ struct TapModel {
       busy = true;
       wait = latency;
       addr = top->tap_addr;
+      request_cycle = cycle_count;
       ++requests;
     } else if (top->tap_addr != addr) {
       fail("tap addr changed while req held");
@@ -204,6 +220,7 @@ struct TapModel {
     }
     busy = false;
     acked = true;
+    answer_cycle = cycle_count;
     top->tap_ack = !(refuse && refuse_without_ack);
     top->tap_err = refuse;
     top->tap_data_i = static_cast<uint32_t>(ram_i[addr]) & 0x0FFFFFFF;
@@ -253,8 +270,17 @@ Monitor monitor;
 
 void settle() { top->eval(); }
 
+// pready only in an access phase, pslverr only with pready, prdata zero
+// without it
+void check_response() {
+  if (top->pready && !(top->rst_n && top->psel && top->penable)) fail("pready outside an access phase");
+  if (top->pslverr && !top->pready) fail("pslverr without pready");
+  if (top->prdata && !top->pready) fail("prdata 0x%08x without pready", top->prdata);
+}
+
 void step() {
   settle();
+  check_response();
   if (top->rst_n) monitor.sample();
   top->clk = 1;
   top->eval();
@@ -313,6 +339,8 @@ void quiet_inputs() {
   top->tap_err = 0;
   top->tap_data_i = 0;
   top->tap_data_q = 0;
+  top->range_err = kAllRanges;
+  top->range_rdata = 0;
 }
 
 void reset_block(int cycles = 4) {
@@ -332,11 +360,17 @@ struct ApbResult {
   uint32_t data = 0;
   bool error = false;
   int waits = 0;
+  uint64_t setup_cycle = 0;
+  uint64_t done_cycle = 0;  // cycle with pready high
 };
 
-using Hook = std::function<void(bool)>;
+// Called at the start of every cycle of a transfer with its index (0 for the
+// setup cycle, 1 for the first access cycle and so on), and with -1 in the
+// cycle after it.
+using Hook = std::function<void(int)>;
 
 ApbResult apb(bool write, uint32_t addr, uint32_t wdata, uint8_t strb, const Hook& hook) {
+  ApbResult result;
   top->psel = 1;
   top->penable = 0;
   top->pwrite = write;
@@ -344,19 +378,22 @@ ApbResult apb(bool write, uint32_t addr, uint32_t wdata, uint8_t strb, const Hoo
   top->pwdata = write ? wdata : 0;
   top->pstrb = write ? strb : 0;
   top->pprot = static_cast<uint8_t>(rng() & 7);
+  result.setup_cycle = cycle_count;
+  if (hook) hook(0);
+  settle();
+  if (top->pready) fail("pready in the setup cycle of %s", hex(addr).c_str());
   step();
   top->penable = 1;
-  if (hook) hook(true);
-  ApbResult result;
-  for (;;) {
+  for (int index = 1;; ++index) {
+    if (hook) hook(index);
     settle();
     if (top->pready) {
       result.data = top->prdata;
       result.error = top->pslverr;
+      result.done_cycle = cycle_count;
       step();
       break;
     }
-    if (top->pslverr) fail("pslverr without pready");
     ++result.waits;
     step();
     if (result.waits > 2000) {
@@ -364,12 +401,18 @@ ApbResult apb(bool write, uint32_t addr, uint32_t wdata, uint8_t strb, const Hoo
       break;
     }
   }
-  if (hook) hook(false);
+  if (result.waits < kRegisterWaits) fail("%s completed after %d wait states", hex(addr).c_str(), result.waits);
+  if (hook) hook(-1);
   top->psel = 0;
   top->penable = 0;
   top->pwrite = 0;
   top->pstrb = 0;
   return result;
+}
+
+// Drives an input in exactly one cycle of a transfer, given by its index.
+Hook in_cycle(int index, const std::function<void(bool)>& drive) {
+  return [index, drive](int now) { drive(now == index); };
 }
 
 ApbResult apb_write(uint32_t addr, uint32_t data, uint8_t strb = 0xF, const Hook& hook = nullptr) {
@@ -383,12 +426,13 @@ ApbResult apb_read(uint32_t addr, const Hook& hook = nullptr) {
 void write_ok(uint32_t addr, uint32_t data, uint8_t strb = 0xF) {
   ApbResult r = apb_write(addr, data, strb);
   if (r.error) fail("write to %s got PSLVERR", hex(addr).c_str());
-  if (r.waits) fail("write to %s took wait states", hex(addr).c_str());
+  if (r.waits > kRegisterWaits) fail("write to %s took %d wait states", hex(addr).c_str(), r.waits);
 }
 
 uint32_t read_ok(uint32_t addr) {
   ApbResult r = apb_read(addr);
   if (r.error) fail("read of %s got PSLVERR", hex(addr).c_str());
+  if (r.waits > kRegisterWaits) fail("read of %s took %d wait states", hex(addr).c_str(), r.waits);
   return r.data;
 }
 
@@ -778,10 +822,20 @@ void case_lock() {
   EXPECT_EQ(read_ok(EU_REG_PRE_LEN), 100, "write after unlock");
   write_ok(EU_REG_PRE_LEN, 64);
 
-  // Lock taking effect in the access cycle itself
-  ApbResult w = apb_write(EU_REG_PRE_LEN, 77, 0xF, [](bool on) { top->cir_busy = on; });
-  EXPECT(w.error, "lock raised in the access cycle");
-  EXPECT_EQ(read_ok(EU_REG_PRE_LEN), 64, "lock raised in the access cycle, no effect");
+  // The lock of the setup cycle decides, whatever it does in the access phase.
+  const auto busy = [](bool on) { top->cir_busy = on; };
+  ApbResult w = apb_write(EU_REG_PRE_LEN, 77, 0xF, in_cycle(0, busy));
+  EXPECT(w.error, "lock in the setup cycle alone");
+  EXPECT_EQ(read_ok(EU_REG_PRE_LEN), 64, "lock in the setup cycle alone, no effect");
+  w = apb_write(EU_REG_PRE_LEN, 78, 0xF, [](int index) { top->cir_busy = index >= 1; });
+  top->cir_busy = 0;
+  EXPECT(!w.error, "lock raised in the first access cycle");
+  EXPECT_EQ(read_ok(EU_REG_PRE_LEN), 78, "lock raised in the first access cycle, write done");
+  top->cir_busy = 1;
+  w = apb_write(EU_REG_PRE_LEN, 79, 0xF, [](int index) { top->cir_busy = index <= 0; });
+  EXPECT(w.error, "lock falling after the setup cycle");
+  EXPECT_EQ(read_ok(EU_REG_PRE_LEN), 78, "lock falling after the setup cycle, no effect");
+  write_ok(EU_REG_PRE_LEN, 64);
 }
 
 void case_status() {
@@ -842,15 +896,20 @@ void case_w1c() {
     write_ok(EU_REG_IRQ_STATUS, ~e.irq_bit);
     EXPECT_EQ(irq_status(), e.irq_bit, std::string("W1C of other bits ") + e.name);
 
-    // Set wins over a clear in the same cycle
-    ApbResult w = apb_write(EU_REG_IRQ_STATUS, e.irq_bit, 0xF, e.drive);
-    EXPECT(!w.error, "W1C write");
-    EXPECT_EQ(irq_status(), e.irq_bit, std::string("set wins ") + e.name);
-    if (e.sticky_bit) {
-      apb_write(EU_REG_STICKY, e.sticky_bit, 0xF, e.drive);
-      EXPECT_EQ(read_ok(EU_REG_STICKY), e.sticky_bit, std::string("sticky set wins ") + e.name);
-      write_ok(EU_REG_STICKY, e.sticky_bit);
-      EXPECT_EQ(read_ok(EU_REG_STICKY), 0, std::string("sticky cleared ") + e.name);
+    // The clear lands at the edge that ends the first access cycle. An event
+    // in that cycle wins, and one in the setup cycle is cleared.
+    for (int index = 0; index <= 2; ++index) {
+      const std::string when = " with the event in transfer cycle " + std::to_string(index);
+      ApbResult w = apb_write(EU_REG_IRQ_STATUS, e.irq_bit, 0xF, in_cycle(index, e.drive));
+      EXPECT(!w.error, "W1C write");
+      EXPECT_EQ(irq_status(), index == 0 ? 0 : e.irq_bit, std::string("clear of ") + e.name + when);
+      if (e.sticky_bit) {
+        apb_write(EU_REG_STICKY, e.sticky_bit, 0xF, in_cycle(index, e.drive));
+        EXPECT_EQ(read_ok(EU_REG_STICKY), index == 0 ? 0 : e.sticky_bit, std::string("sticky clear ") + e.name + when);
+        write_ok(EU_REG_STICKY, e.sticky_bit);
+        EXPECT_EQ(read_ok(EU_REG_STICKY), 0, std::string("sticky cleared ") + e.name);
+      }
+      pulse_input(e.drive);
     }
     write_ok(EU_REG_IRQ_STATUS, e.irq_bit);
     EXPECT_EQ(irq_status(), 0, std::string("cleared ") + e.name);
@@ -986,13 +1045,25 @@ void case_commands() {
   top->tx_busy = 0;
   write_ok(EU_REG_IRQ_STATUS, EU_IRQ_ARM_ERROR);
 
-  // Busy raised in the access cycle of the CTRL write
+  // The busy state of the setup cycle decides, and the pulse comes in the
+  // completing cycle.
   monitor.clear();
-  apb_write(EU_REG_CTRL, EU_CTRL_RX_START, 0xF, [](bool on) { top->cir_busy = on; });
+  ApbResult w = apb_write(EU_REG_CTRL, EU_CTRL_RX_START, 0xF, [](int index) { top->cir_busy = index >= 1; });
+  top->cir_busy = 0;
   idle_cycles(1);
-  EXPECT(monitor.rx_start.empty(), "busy in the access cycle refuses");
-  EXPECT_EQ(irq_status(), EU_IRQ_ARM_ERROR, "busy in the access cycle, arm error");
+  EXPECT_EQ(monitor.rx_start.size(), 1, "busy raised in the first access cycle, start accepted");
+  if (monitor.rx_start.size() == 1) EXPECT_EQ(monitor.rx_start[0].cycle, w.done_cycle, "pulse in the completing cycle");
+  EXPECT_EQ(irq_status(), 0, "busy raised in the first access cycle, no arm error");
+  monitor.clear();
+  apb_write(EU_REG_CTRL, EU_CTRL_RX_START, 0xF, in_cycle(0, [](bool on) { top->cir_busy = on; }));
+  idle_cycles(1);
+  EXPECT(monitor.rx_start.empty(), "busy in the setup cycle refuses");
+  EXPECT_EQ(irq_status(), EU_IRQ_ARM_ERROR, "busy in the setup cycle, arm error");
   write_ok(EU_REG_IRQ_STATUS, EU_IRQ_ARM_ERROR);
+  monitor.clear();
+  w = apb_write(EU_REG_CTRL, EU_CTRL_ABORT);
+  EXPECT_EQ(monitor.abort.size(), 1, "abort pulses once");
+  if (monitor.abort.size() == 1) EXPECT_EQ(monitor.abort[0].cycle, w.done_cycle, "abort in the completing cycle");
   monitor.clear();
 }
 
@@ -1104,13 +1175,10 @@ void case_timer() {
   EXPECT_EQ(read_ok(EU_REG_TIMER_LO), 0, "TIMER_LO reads the new counter");
   EXPECT_EQ(read_ok(EU_REG_TIMER_HI), 0xAB, "new snapshot");
 
-  // Snapshot taken in the access cycle of the TIMER_LO read
-  top->counter = 0x0100000000ull;
-  ApbResult r = apb_read(EU_REG_TIMER_LO, [](bool on) {
-    if (on) top->counter = 0x05FFFFFF00ull;
-    else top->counter = 0x0600000000ull;
-  });
-  EXPECT_EQ(r.data, 0xFFFFFF00, "TIMER_LO in the access cycle");
+  // Value and snapshot from the first access cycle of the TIMER_LO read
+  static const uint64_t counters[] = {0x0100000000ull, 0x05FFFFFF00ull, 0x0600000000ull, 0x0700000100ull};
+  ApbResult r = apb_read(EU_REG_TIMER_LO, [](int index) { top->counter = counters[index < 0 || index > 2 ? 3 : index]; });
+  EXPECT_EQ(r.data, 0xFFFFFF00, "TIMER_LO from the first access cycle");
   EXPECT_EQ(read_ok(EU_REG_TIMER_HI), 0x05, "snapshot from the same cycle");
   top->counter = 0;
 }
@@ -1160,6 +1228,13 @@ void case_results() {
   reset_block();
 }
 
+// The request rises in the second access cycle, and pready follows the
+// answer by one cycle.
+void check_tap_timing(const ApbResult& r, const std::string& what) {
+  EXPECT_EQ(tap.request_cycle, r.setup_cycle + 2, what + ": tap request in the second access cycle");
+  EXPECT_EQ(r.done_cycle, tap.answer_cycle + 1, what + ": pready in the cycle after the tap answer");
+}
+
 int32_t sign28(uint32_t value) {
   value &= 0x0FFFFFFF;
   return (value & 0x08000000) ? static_cast<int32_t>(value | 0xF0000000) : static_cast<int32_t>(value);
@@ -1180,7 +1255,9 @@ void case_tap_reads() {
     for (unsigned t : taps) {
       const int before = tap.requests;
       ApbResult ri = apb_read(EU_TAP_I(t));
+      check_tap_timing(ri, "tap I " + std::to_string(t));
       ApbResult rq = apb_read(EU_TAP_Q(t));
+      check_tap_timing(rq, "tap Q " + std::to_string(t));
       EXPECT(!ri.error && !rq.error, "tap read error");
       EXPECT_EQ(ri.data, static_cast<uint32_t>(tap.ram_i[t]), "tap I " + std::to_string(t));
       EXPECT_EQ(rq.data, static_cast<uint32_t>(tap.ram_q[t]), "tap Q " + std::to_string(t));
@@ -1196,6 +1273,7 @@ void case_tap_reads() {
     tap.refuse_without_ack = without_ack;
     tap.latency = 2;
     ApbResult r = apb_read(EU_TAP_I(10));
+    check_tap_timing(r, "refused tap read");
     EXPECT(r.error, "tap_rd.err gives PSLVERR");
     EXPECT_EQ(r.data, 0, "refused tap read returns zero");
   }
@@ -1205,13 +1283,15 @@ void case_tap_reads() {
   EXPECT(!r.error, "tap read after a refusal");
   EXPECT_EQ(r.data, static_cast<uint32_t>(tap.ram_q[10]), "tap read after a refusal data");
 
-  // Register access right after a tap read stays zero wait
+  // Register access right after a tap read keeps its single wait state
   ApbResult id = apb_read(EU_REG_ID);
-  EXPECT(id.waits == 0 && id.data == EU_BLOCK_ID, "register read after a tap read");
+  EXPECT(id.waits == kRegisterWaits && id.data == EU_BLOCK_ID, "register read after a tap read");
 }
 
 void case_reset_first_access() {
-  // Setup phase in the last reset cycle, access in the first cycle after
+  // Setup phase in the last reset cycle, access from the first cycle after.
+  // The block takes that cycle as its setup cycle, so pready comes in the
+  // third access cycle.
   quiet_inputs();
   top->rst_n = 0;
   idle_cycles(3);
@@ -1226,9 +1306,15 @@ void case_reset_first_access() {
   step();
   top->rst_n = 1;
   top->penable = 1;
-  settle();
-  EXPECT(top->pready && !top->pslverr, "first cycle after reset completes the access");
-  step();
+  for (int access = 1; access <= kRegisterWaits + 2; ++access) {
+    settle();
+    const bool last = access == kRegisterWaits + 2;
+    const bool ready = top->pready;
+    EXPECT(ready == last, "pready in access cycle " + std::to_string(access) + " after reset");
+    if (ready) EXPECT(!top->pslverr, "write from the last reset cycle accepted");
+    step();
+    if (ready) break;
+  }
   top->psel = 0;
   top->penable = 0;
   EXPECT_EQ(read_ok(EU_REG_IRQ_ENABLE), 0x3C, "write in the first cycle after reset");
@@ -1243,7 +1329,7 @@ void case_reset_first_access() {
   // Setup in the first cycle after reset
   reset_block();
   ApbResult r = apb_read(EU_REG_FRAME_CFG);
-  EXPECT(!r.error && r.waits == 0 && r.data == 0x0008021F, "read starting in the first cycle");
+  EXPECT(!r.error && r.waits == kRegisterWaits && r.data == 0x0008021F, "read starting in the first cycle");
 
   // Tap read starting in the first cycle after reset
   reset_block();
@@ -1292,6 +1378,48 @@ void case_reset_mid_transfer() {
   idle_cycles(2);
   EXPECT(monitor.rx_start.empty() && monitor.abort.empty(), "abandoned command had no effect");
 
+  // Reset in the second access cycle, after the write took effect
+  write_ok(EU_REG_IRQ_ENABLE, 0x1);
+  top->psel = 1;
+  top->pwrite = 1;
+  top->paddr = EU_REG_RX_WINDOW;
+  top->pwdata = 0x0BADCAFE;
+  top->pstrb = 0xF;
+  step();
+  top->penable = 1;
+  settle();
+  EXPECT(!top->pready, "pready low in the first access cycle");
+  step();
+  top->rst_n = 0;
+  settle();
+  EXPECT(!top->pready, "pready low when reset meets the second access cycle");
+  EXPECT_EQ(top->rx_window, 0x0BADCAFE, "write taken at the end of the first access cycle");
+  step();
+  quiet_inputs();
+  top->rst_n = 0;
+  idle_cycles(2);
+  top->rst_n = 1;
+  EXPECT_EQ(read_ok(EU_REG_RX_WINDOW), 0, "reset clears the write");
+  EXPECT_EQ(read_ok(EU_REG_IRQ_ENABLE), 0, "reset value of IRQ_ENABLE");
+
+  monitor.clear();
+  top->psel = 1;
+  top->pwrite = 1;
+  top->paddr = EU_REG_CTRL;
+  top->pwdata = EU_CTRL_RX_START | EU_CTRL_ABORT;
+  top->pstrb = 0xF;
+  step();
+  top->penable = 1;
+  step();
+  top->rst_n = 0;
+  step();
+  quiet_inputs();
+  top->rst_n = 0;
+  idle_cycles(2);
+  top->rst_n = 1;
+  idle_cycles(2);
+  EXPECT(monitor.rx_start.empty() && monitor.abort.empty(), "command met by reset in its completing cycle");
+
   // Tap read abandoned while the request is held
   tap.latency = 50;
   top->psel = 1;
@@ -1331,6 +1459,84 @@ void case_reset_mid_transfer() {
   step();
   top->rst_n = 1;
   check_all_reset_values("after mid-transfer reset");
+}
+
+// A write and a read to each unit range. The unit sees the access in the
+// first access cycle alone, with the lock of the setup cycle, and its answer
+// comes back in the second access cycle.
+void case_unit_ranges() {
+  struct Seen {
+    int cycles = 0;
+    int index = -1;
+    bool write = false;
+    uint32_t offset = 0;
+    uint32_t wdata = 0;
+    uint32_t strb = 0;
+    bool secure = false;
+    bool locked = false;
+    uint8_t prot = 0;
+  };
+  for (int range = 0; range < 6; ++range) {
+    const UnitRange& unit = kUnitRanges[range];
+    const uint32_t size = unit.last - unit.first + 1;
+    for (int trial = 0; trial < 6; ++trial) {
+      const bool write = trial & 1;
+      const bool error = trial >= 4;
+      const bool lock = trial == 2 || trial == 3;
+      const uint32_t addr = unit.first + 4 * (rng() % (size / 4));
+      const uint32_t data = rng();
+      const uint32_t answer = rng() | 1;
+      const uint8_t strb = static_cast<uint8_t>(write ? 1 + rng() % 15 : 0);
+      Seen seen;
+      top->range_err = error ? kAllRanges : kAllRanges & ~(1u << range);
+      top->range_rdata = answer;
+      const ApbResult r = apb(write, addr, data, strb, [&](int index) {
+        top->cir_busy = lock && index == 0;
+        if (index < 0) return;
+        if (index == 0 && range == 3) top->pprot &= 5;  // key range, secure only
+        settle();
+        if (top->range_sel & ~(1u << range)) fail("%s access selects range bits 0x%02x", hex(addr).c_str(), top->range_sel);
+        if (!(top->range_sel >> range & 1)) return;
+        if (seen.cycles++ == 0) seen.index = index;
+        seen.write = top->range_write;
+        seen.offset = top->range_offset;
+        seen.wdata = top->range_wdata;
+        seen.strb = top->range_strb;
+        seen.secure = top->range_secure;
+        seen.locked = top->range_locked;
+        seen.prot = top->pprot;
+      });
+      const std::string what = std::string(unit.name) + (write ? " write " : " read ") + hex(addr);
+      EXPECT_EQ(r.waits, kRegisterWaits, what + " wait states");
+      EXPECT_EQ(seen.cycles, 1, what + " cycles with the range selected");
+      EXPECT_EQ(seen.index, 1, what + " selected in the first access cycle");
+      EXPECT_EQ(seen.write, write, what + " direction");
+      EXPECT_EQ(seen.offset % size, addr - unit.first, what + " offset");
+      if (write) {
+        EXPECT_EQ(seen.wdata, data, what + " data");
+        EXPECT_EQ(seen.strb, strb, what + " strobes");
+      }
+      EXPECT_EQ(seen.locked, lock, what + " lock of the setup cycle");
+      EXPECT_EQ(seen.secure, !(seen.prot & 2), what + " secure");
+      EXPECT_EQ(r.error, error, what + " PSLVERR");
+      EXPECT_EQ(r.data, write || error ? 0 : answer, what + " prdata");
+    }
+  }
+  top->cir_busy = 0;
+  top->range_err = kAllRanges;
+  top->range_rdata = 0;
+
+  // Back to back, every range in turn with no idle cycle between
+  for (int pass = 0; pass < 2; ++pass)
+    for (int range = 0; range < 6; ++range) {
+      top->range_err = kAllRanges & ~(1u << range);
+      top->range_rdata = 0xA5000000u | uint32_t(range);
+      const ApbResult r = apb(pass == 0, kUnitRanges[range].first, 0x1234, 0xF, nullptr);
+      EXPECT(!r.error && r.waits == kRegisterWaits, std::string("back-to-back access to ") + kUnitRanges[range].name);
+      if (pass == 1) EXPECT_EQ(r.data, 0xA5000000u | uint32_t(range), std::string("back-to-back read of ") + kUnitRanges[range].name);
+    }
+  top->range_err = kAllRanges;
+  top->range_rdata = 0;
 }
 
 // Independent model of the register file for random traffic
@@ -1481,6 +1687,7 @@ int main(int argc, char** argv) {
       {"tap_reads", case_tap_reads},
       {"reset_first_access", case_reset_first_access},
       {"reset_mid_transfer", case_reset_mid_transfer},
+      {"unit_ranges", case_unit_ranges},
       {"random_traffic", case_random_traffic},
   };
   int failures = 0;

@@ -98,6 +98,16 @@ module eu_regs_tb
     input logic                 tx_ts_valid,
     input logic [     TS_W-1:0] tx_ts,
 
+    // UNIT RANGES, bit 0 to 5 for loop, STS, relay, key, round and FIFO
+    output logic [             5:0] range_sel,
+    output logic                    range_write,
+    output logic [ REG_RANGE_W-1:0] range_offset,
+    output logic [  APB_DATA_W-1:0] range_wdata,
+    output logic [  APB_STRB_W-1:0] range_strb,
+    output logic                    range_secure,
+    output logic                    range_locked,
+    input  logic [             5:0] range_err,
+    input  logic [  APB_DATA_W-1:0] range_rdata,
     // TAP READ
     output logic                 tap_req,
     output logic [CIR_IDX_W-1:0] tap_addr,
@@ -219,26 +229,88 @@ module eu_regs_tb
   assign csr.tx_ts_valid = tx_ts_valid;
   assign csr.tx_ts = tx_ts;
 
-  // Unit ranges and the STS taps are tested at the top level with their
-  // units, so here they answer as absent units do.
+  // The unit ranges answer at once, as every unit present now does, with the
+  // error and data the harness drives. The fields of the selected range are
+  // brought out alone.
+  assign range_sel = {fifo_bus.sel, round_bus.sel, key_bus.sel, relay_bus.sel, sts_bus.sel, loop_bus.sel};
+  always_comb begin
+    range_write  = 1'b0;
+    range_offset = '0;
+    range_wdata  = '0;
+    range_strb   = '0;
+    range_secure = 1'b0;
+    range_locked = 1'b0;
+    unique case (1'b1)
+      loop_bus.sel: begin
+        range_write  = loop_bus.write;
+        range_offset = loop_bus.offset;
+        range_wdata  = loop_bus.wdata;
+        range_strb   = loop_bus.strb;
+        range_secure = loop_bus.secure;
+        range_locked = loop_bus.locked;
+      end
+      sts_bus.sel: begin
+        range_write  = sts_bus.write;
+        range_offset = sts_bus.offset;
+        range_wdata  = sts_bus.wdata;
+        range_strb   = sts_bus.strb;
+        range_secure = sts_bus.secure;
+        range_locked = sts_bus.locked;
+      end
+      relay_bus.sel: begin
+        range_write  = relay_bus.write;
+        range_offset = relay_bus.offset;
+        range_wdata  = relay_bus.wdata;
+        range_strb   = relay_bus.strb;
+        range_secure = relay_bus.secure;
+        range_locked = relay_bus.locked;
+      end
+      key_bus.sel: begin
+        range_write  = key_bus.write;
+        range_offset = key_bus.offset;
+        range_wdata  = key_bus.wdata;
+        range_strb   = key_bus.strb;
+        range_secure = key_bus.secure;
+        range_locked = key_bus.locked;
+      end
+      round_bus.sel: begin
+        range_write  = round_bus.write;
+        range_offset = round_bus.offset;
+        range_wdata  = round_bus.wdata;
+        range_strb   = round_bus.strb;
+        range_secure = round_bus.secure;
+        range_locked = round_bus.locked;
+      end
+      fifo_bus.sel: begin
+        range_write  = fifo_bus.write;
+        range_offset = fifo_bus.offset;
+        range_wdata  = fifo_bus.wdata;
+        range_strb   = fifo_bus.strb;
+        range_secure = fifo_bus.secure;
+        range_locked = fifo_bus.locked;
+      end
+      default: ;
+    endcase
+  end
+
   assign loop_bus.ready = 1'b1;
-  assign loop_bus.err = 1'b1;
-  assign loop_bus.rdata = '0;
+  assign loop_bus.err = range_err[0];
+  assign loop_bus.rdata = range_rdata;
   assign sts_bus.ready = 1'b1;
-  assign sts_bus.err = 1'b1;
-  assign sts_bus.rdata = '0;
+  assign sts_bus.err = range_err[1];
+  assign sts_bus.rdata = range_rdata;
   assign relay_bus.ready = 1'b1;
-  assign relay_bus.err = 1'b1;
-  assign relay_bus.rdata = '0;
+  assign relay_bus.err = range_err[2];
+  assign relay_bus.rdata = range_rdata;
   assign key_bus.ready = 1'b1;
-  assign key_bus.err = 1'b1;
-  assign key_bus.rdata = '0;
+  assign key_bus.err = range_err[3];
+  assign key_bus.rdata = range_rdata;
   assign round_bus.ready = 1'b1;
-  assign round_bus.err = 1'b1;
-  assign round_bus.rdata = '0;
+  assign round_bus.err = range_err[4];
+  assign round_bus.rdata = range_rdata;
   assign fifo_bus.ready = 1'b1;
-  assign fifo_bus.err = 1'b1;
-  assign fifo_bus.rdata = '0;
+  assign fifo_bus.err = range_err[5];
+  assign fifo_bus.rdata = range_rdata;
   assign round.active = 1'b0;
   assign round.rx_start = 1'b0;
   assign round.tx_start = 1'b0;
@@ -248,6 +320,7 @@ module eu_regs_tb
   assign round.round_done = 1'b0;
   assign round.record = 1'b0;
   assign round.fifo_ovf = 1'b0;
+  // STS taps, answered as by an absent unit
   assign sts_rd.ack = 1'b0;
   assign sts_rd.err = 1'b1;
   assign sts_rd.data = '0;
