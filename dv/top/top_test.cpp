@@ -110,7 +110,7 @@ bool case_reset_values(uint64_t seed) {
   bench.reset(RESET_CYCLES);
   bool good = check_quiet_outputs(bench, "after reset");
   good &= check_reset_values(bench, "after reset");
-  return good && bench.healthy();
+  return good && bench.healthy() && bench.apb().errors() == 0;
 }
 
 bool case_pready_in_reset(uint64_t seed) {
@@ -140,7 +140,7 @@ bool case_pready_in_reset(uint64_t seed) {
   top.rst_n = 1;
   bench.tick();
   good &= check_reset_values(bench, "after reset with traffic");
-  return good && bench.healthy();
+  return good && bench.healthy() && bench.apb().errors() == 0;
 }
 
 bool case_first_cycle_access(uint64_t seed) {
@@ -153,7 +153,7 @@ bool case_first_cycle_access(uint64_t seed) {
   bench.reset(RESET_CYCLES);
   good &= bench.apb().expect_write(EU_REG_IRQ_ENABLE, IRQ_ENABLE_MASK, false, "first cycle");
   good &= bench.apb().expect_read(EU_REG_IRQ_ENABLE, IRQ_ENABLE_MASK, 0xFFFFFFFF, "first cycle");
-  return good && bench.healthy();
+  return good && bench.healthy() && bench.apb().errors() == 0;
 }
 
 bool case_reset_mid_traffic(uint64_t seed) {
@@ -195,7 +195,7 @@ bool case_reset_mid_traffic(uint64_t seed) {
     good &= check_reset_values(bench, "after mid-traffic reset");
     good &= check_quiet_outputs(bench, "after mid-traffic reset");
   }
-  return good && bench.healthy();
+  return good && bench.healthy() && bench.apb().errors() == 0;
 }
 
 bool case_random_initial_state(uint64_t seed) {
@@ -208,7 +208,7 @@ bool case_random_initial_state(uint64_t seed) {
     good &= check_reset_values(bench, "random initial state");
     bench.run(200);
     good &= check_quiet_outputs(bench, "random initial state, idle");
-    good &= bench.healthy();
+    good &= bench.healthy() && bench.apb().errors() == 0;
   }
   return good;
 }
@@ -276,10 +276,10 @@ void configure_frame(TopBench& bench, int code_len, int delta_log2, const Trits&
 }
 
 // The counter reads zero in some cycle c0 after reset and steps by 256 a
-// cycle. A TIMER_LO read gives the counter of its access cycle.
+// cycle. A TIMER_LO read gives the counter of its first access cycle.
 int64_t counter_origin(TopBench& bench, bool& good) {
   const uint32_t counter = read_word(bench, EU_REG_TIMER_LO, good);
-  const int64_t access_cycle = int64_t(bench.cycle()) - 1;
+  const int64_t access_cycle = int64_t(bench.cycle()) - 1 - kRegisterWaits;
   return access_cycle - int64_t(counter / 256);
 }
 
@@ -532,7 +532,7 @@ bool case_apb_errors(uint64_t seed) {
 
   // CTRL reads as zero without an error
   good &= apb.expect_read(EU_REG_CTRL, 0, 0xFFFFFFFF, "CTRL");
-  return good && bench.healthy();
+  return good && bench.healthy() && bench.apb().errors() == 0;
 }
 
 bool case_apb_strobes(uint64_t seed) {
@@ -569,11 +569,12 @@ bool case_apb_strobes(uint64_t seed) {
   good &= apb.expect_write(EU_REG_CTRL, EU_CTRL_RX_START, false, "RX_START unstrobed", 0xE);
   bench.run(4);
   good &= apb.expect_read(EU_REG_STATUS, 0, EU_STATUS_RX_BUSY, "STATUS after unstrobed start");
-  return good && bench.healthy();
+  return good && bench.healthy() && bench.apb().errors() == 0;
 }
 
-// The setup phase falls in the last reset cycle and the access phase in the
-// first cycle after it.
+// The setup phase falls in the last reset cycle and the access phase starts
+// in the first cycle after it. The block takes that cycle as the setup cycle,
+// so pready comes in the third access cycle.
 bool case_setup_in_reset(uint64_t seed) {
   TopBench bench(seed, false, WATCHDOG_CYCLES);
   auto& top = bench.top();
@@ -588,13 +589,19 @@ bool case_setup_in_reset(uint64_t seed) {
   bench.tick();
   top.rst_n = 1;
   top.penable = 1;
-  bench.eval();
-  if (!top.pready || top.pslverr || top.prdata != EU_BLOCK_ID) {
-    std::fprintf(stderr, "access after setup in reset: pready %d pslverr %d prdata 0x%08x\n", top.pready,
-                 top.pslverr, top.prdata);
-    good = false;
+  for (int access = 1; access <= kRegisterWaits + 2; ++access) {
+    bench.eval();
+    const bool last = access == kRegisterWaits + 2;
+    const bool ready = top.pready;
+    if (ready != last || (!ready && (top.pslverr || top.prdata)) ||
+        (ready && (top.pslverr || top.prdata != EU_BLOCK_ID))) {
+      std::fprintf(stderr, "access %d after setup in reset: pready %d pslverr %d prdata 0x%08x\n", access, top.pready,
+                   top.pslverr, top.prdata);
+      good = false;
+    }
+    bench.tick();
+    if (ready) break;
   }
-  bench.tick();
   bench.apb().idle();
 
   // front-end gain code and its live register
@@ -606,7 +613,7 @@ bool case_setup_in_reset(uint64_t seed) {
   }
   good &= bench.apb().expect_read(EU_REG_FRONT_STATUS, agc_init, 0xFFFFFFFF, "FRONT_STATUS");
   good &= bench.apb().expect_read(EU_REG_STATUS, EU_STATUS_PLL_LOCKED, 0xFFFFFFFF, "STATUS, PLL locked");
-  return good && bench.healthy();
+  return good && bench.healthy() && bench.apb().errors() == 0;
 }
 
 // RECEIVE ERROR PATHS
@@ -674,6 +681,8 @@ class Probe {
   explicit Probe(TopBench& bench) : bench_(bench) {}
 
   uint64_t cycle() const { return bench_.cycle(); }
+  // first access cycle of the last transfer, whose state a read returns and
+  // at whose end a write takes effect
   uint64_t access() const { return access_; }
   int errors() const { return errors_; }
 
@@ -722,6 +731,10 @@ class Probe {
     for (;;) {
       bench_.eval();
       if (top.pready) break;
+      if (top.pslverr || top.prdata) {
+        std::fprintf(stderr, "probe: pslverr %d prdata 0x%08x with pready low\n", top.pslverr, top.prdata);
+        ++errors_;
+      }
       if (++result.waits > 64) {
         result.timeout = true;
         break;
@@ -730,15 +743,16 @@ class Probe {
     }
     result.data = top.prdata;
     result.slverr = top.pslverr;
-    access_ = bench_.cycle();
+    result.early = result.waits < kRegisterWaits;
+    access_ = bench_.cycle() - uint64_t(result.waits);
     step();
     top.psel = 0;
     top.penable = 0;
     top.pwrite = 0;
     top.pstrb = 0;
-    if (result.slverr || result.timeout) {
+    if (result.slverr || result.timeout || result.early) {
       std::fprintf(stderr, "probe: %s 0x%04x %s\n", write ? "write" : "read", address,
-                   result.timeout ? "timed out" : "got PSLVERR");
+                   result.timeout ? "timed out" : result.early ? "completed early" : "got PSLVERR");
       ++errors_;
     }
     return result;
@@ -838,8 +852,8 @@ struct NoiseBench {
 
 enum class Watch { Irq, PollBefore, PollAt };
 
-// The start pulse comes in the cycle after the write and window cycle 1 one
-// cycle later. RX_TIMEOUT pulses in the cycle after window cycle W and is
+// The start pulse comes in the cycle after the first access cycle of the
+// write, which completes it, and window cycle 1 one cycle later. RX_TIMEOUT pulses in the cycle after window cycle W and is
 // readable in IRQ_STATUS one cycle after that.
 void expect_window_timeout(Findings& findings, Probe& probe, uint32_t window, Watch watch, const std::string& what) {
   probe.write(EU_REG_IRQ_ENABLE, watch == Watch::Irq ? EU_IRQ_ALL : 0);
