@@ -490,6 +490,181 @@ void write_frame(Lockstep& bench, uint32_t frame_cfg, uint32_t pre_syms, uint64_
 
 uint32_t read_value(Lockstep& bench, uint16_t address) { return bench.read(address).data; }
 
+// REGISTERED TRANSFERS
+
+struct RangeProbe {
+  const char* name;
+  uint16_t write;  // a register the range defines
+  uint16_t read;   // one it answers to reads
+  uint16_t last;   // last word of the range
+};
+
+const RangeProbe kRangeProbes[] = {
+    {"loop", EU_REG_LOOP_GAIN0, EU_REG_LOOP_STATUS, 0x033C},
+    {"STS", EU_REG_STS_GAP, EU_REG_STS_CFG, 0x037C},
+    {"relay", EU_REG_RELAY_PEAK, EU_REG_RELAY_VERDICT, 0x03FC},
+    {"round", EU_REG_ROUND_NUM, EU_REG_ROUND_STATUS, 0x04FC},
+    {"key", uint16_t(EU_REG_KEY(1)), uint16_t(EU_REG_KEY(2)), 0x05FC},
+    {"FIFO", EU_REG_FIFO_LEVEL, EU_REG_FIFO_LEVEL, 0x06FC},
+};
+
+// A write and a read to each unit range and to the block's own registers,
+// each with its single wait state, then the same back to back with no idle
+// cycle, where every read follows the write before it.
+bool case_apb_unit_ranges(uint64_t seed) {
+  Lockstep bench(seed, false, "apb_unit_ranges");
+  bench.reset(kResetCycles);
+  Random& random = bench.random();
+  auto expect_waits = [&](const ApbSeen& seen, uint16_t address, int waits) {
+    if (seen.waits != waits) bench.fail("0x%04x: %d wait states, expected %d", address, seen.waits, waits);
+  };
+  for (const RangeProbe& range : kRangeProbes) {
+    for (int gap = 0; gap <= 2; gap += 2) {
+      const uint32_t value = random_value(random, range.write);
+      expect_waits(bench.transfer(TlmTransfer{true, range.write, value, 0xF, 0}, gap), range.write, kRegisterWaits);
+      expect_waits(bench.transfer(TlmTransfer{false, range.write, 0, 0, 0}, gap), range.write, kRegisterWaits);
+      expect_waits(bench.transfer(TlmTransfer{false, range.read, 0, 0, 0}, gap), range.read, kRegisterWaits);
+      expect_waits(bench.transfer(TlmTransfer{true, range.last, value, 0xF, 0}, gap), range.last, kRegisterWaits);
+      expect_waits(bench.transfer(TlmTransfer{false, range.last, 0, 0, 0}, gap), range.last, kRegisterWaits);
+    }
+  }
+  static const uint16_t own[] = {EU_REG_ID, EU_REG_IRQ_ENABLE, EU_REG_FRAME_CFG, EU_REG_TIMER_LO, EU_REG_CODE(3)};
+  for (uint16_t address : own) {
+    bench.write(address, random_value(random, address));
+    expect_waits(bench.read(address), address, kRegisterWaits);
+  }
+  for (uint16_t window : {EU_TAP_WINDOW_BASE, EU_STS_TAP_WINDOW_BASE}) {
+    const uint16_t address = uint16_t(window + 4 * random.range(0, 255));
+    const ApbSeen seen = bench.read(address);
+    if (seen.waits < kRegisterWaits + 1) bench.fail("tap read 0x%04x: %d wait states", address, seen.waits);
+  }
+
+  // BACK TO BACK
+  for (int round = 0; round < 64; ++round) {
+    const RangeProbe& range = kRangeProbes[size_t(random.range(0, 5))];
+    const uint16_t address = random.chance(0.8) ? range.write : uint16_t(random.bits(16) & 0x07FC);
+    bench.write(address, random_value(random, address), random_strobe(random));
+    bench.read(address);
+    bench.read(range.read);
+  }
+  return bench.healthy();
+}
+
+// Every transfer kind as the first one after reset, with its setup cycle
+// either the first cycle after reset or the last reset cycle.
+bool case_apb_first_cycle(uint64_t seed) {
+  Lockstep bench(seed, false, "apb_first_cycle");
+  bench.reset(kResetCycles);
+  Random& random = bench.random();
+  std::vector<TlmTransfer> firsts;
+  for (const RangeProbe& range : kRangeProbes) {
+    firsts.push_back(TlmTransfer{true, range.write, random_value(random, range.write), 0xF, 0});
+    firsts.push_back(TlmTransfer{false, range.read, 0, 0, 0});
+  }
+  firsts.push_back(TlmTransfer{true, EU_REG_FRAME_CFG, 0x00040120, 0xF, 0});
+  firsts.push_back(TlmTransfer{true, EU_REG_CTRL, EU_CTRL_RX_START, 0xF, 0});
+  firsts.push_back(TlmTransfer{false, EU_REG_TIMER_LO, 0, 0, 0});
+  firsts.push_back(TlmTransfer{false, EU_REG_FIFO_DATA, 0, 0, 0});
+  firsts.push_back(TlmTransfer{false, uint16_t(EU_TAP_WINDOW_BASE + 0x40), 0, 0, 0});
+  for (const TlmTransfer& first : firsts) {
+    bench.reset(kResetCycles);
+    const ApbSeen direct = bench.transfer(first);
+    if (!direct.done) bench.fail("0x%04x: no answer to a setup cycle right after reset", first.address);
+    bench.read(EU_REG_STATUS);
+    const TlmTransfer lost{true, EU_REG_IRQ_ENABLE, random.bits(32), 0xF, 0};
+    const ApbSeen chained = bench.reset_during(lost, int(random.range(0, 2)), int(random.range(1, 3)), &first);
+    if (!chained.done) bench.fail("0x%04x: no answer to a setup phase in the last reset cycle", first.address);
+    bench.read(EU_REG_STATUS);
+    bench.read(first.address);
+  }
+  return bench.healthy();
+}
+
+// A frame start locks the next transfer. The write before CTRL is accepted
+// and the write right after it is refused, for RX_START and TX_START.
+bool case_apb_lock_at_start(uint64_t seed) {
+  Lockstep bench(seed, false, "apb_lock_at_start");
+  bench.reset(kResetCycles);
+  Random& random = bench.random();
+  write_frame(bench, 0x0004011F, 16, seed);
+  bench.write(EU_REG_IRQ_ENABLE, EU_IRQ_ALL);
+  for (int run = 0; run < 8; ++run) {
+    const uint16_t address = lockable_addresses()[size_t(random.range(0, int64_t(lockable_addresses().size()) - 1))];
+    const bool transmit = run & 1;
+    bench.settle(8);
+    if (transmit) {
+      const uint64_t rmarker = (bench.model().counter() + 256 * 3000 + 128 * bench.model().span_chips()) & kTimeMask;
+      bench.write(EU_REG_TX_TIME_LO, uint32_t(rmarker));
+      bench.write(EU_REG_TX_TIME_HI, uint32_t(rmarker >> 32) & 0xFF);
+    } else {
+      bench.write(EU_REG_RX_WINDOW, 0);
+    }
+    if (bench.write(address, bench.model().reg(address)).slverr)
+      bench.fail("write to 0x%04x right before the start refused", address);
+    bench.write(EU_REG_CTRL, transmit ? EU_CTRL_TX_START : EU_CTRL_RX_START);
+    if (!bench.write(address, random.bits(32)).slverr)
+      bench.fail("write to 0x%04x right after %s accepted", address, transmit ? "TX_START" : "RX_START");
+    if (!(bench.read(EU_REG_STATUS).data & EU_STATUS_LOCKED)) bench.fail("STATUS.LOCKED clear after the start");
+    bench.write(EU_REG_CTRL, EU_CTRL_ABORT);
+    bench.idle(12);
+    bench.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+  }
+  return bench.healthy();
+}
+
+// Back-to-back writes to one locked register run across the end of a frame.
+// The lock falls once, so the writes are refused up to some point and
+// accepted from there on, and the register holds the last accepted value.
+// The frame lengths vary so that the end meets every cycle of a transfer.
+bool case_apb_lock_at_end(uint64_t seed) {
+  Lockstep bench(seed, false, "apb_lock_at_end");
+  bench.reset(kResetCycles);
+  Random& random = bench.random();
+  write_frame(bench, 0x0004011F, 16, seed);
+  int crossings = 0;
+  for (int run = 0; run < 12; ++run) {
+    const int kind = run % 3;  // TX end, RX timeout, ABORT
+    bench.write(EU_REG_PRE_LEN, uint32_t(16 + run / 3));
+    uint64_t end = 0;
+    if (kind == 0) {
+      const TxWindow frame = arm_future(bench, 20 + run, run & 1);
+      end = frame.last;
+    } else {
+      bench.settle(8);
+      bench.write(EU_REG_RX_WINDOW, uint32_t(kind == 1 ? 100 + run : 0));
+      bench.write(EU_REG_CTRL, EU_CTRL_RX_START);
+      end = bench.cycle() + 100 + uint64_t(run);
+    }
+    while (bench.cycle() + 40 < end) bench.idle(1);
+    if (kind == 2) {
+      bench.idle(uint64_t(run % kTransferCycles));
+      bench.write(EU_REG_CTRL, EU_CTRL_ABORT);
+    }
+    uint32_t last_accepted = bench.model().reg(EU_REG_TX_LEAD);
+    bool accepted = false;
+    bool refused = false;
+    for (int n = 0; n < 40; ++n) {
+      const uint32_t value = uint32_t(random.range(1, 90));
+      const ApbSeen seen = bench.write(EU_REG_TX_LEAD, value);
+      if (seen.slverr) {
+        refused = true;
+        if (accepted) bench.fail("TX_LEAD refused again after the frame end");
+      } else {
+        accepted = true;
+        last_accepted = value;
+      }
+    }
+    if (!accepted) bench.fail("TX_LEAD never accepted after the frame end");
+    crossings += refused && accepted;
+    const uint32_t held = bench.read(EU_REG_TX_LEAD).data;
+    if (held != last_accepted) bench.fail("TX_LEAD 0x%08x, last accepted 0x%08x", held, last_accepted);
+    bench.settle(8);
+    bench.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+  }
+  if (crossings < 6) bench.fail("only %d runs crossed the frame end", crossings);
+  return bench.healthy();
+}
+
 // Where requests meet: a configuration write during a frame
 bool case_meet_config_write_in_frame(uint64_t seed) {
   Lockstep bench(seed, false, "meet_config_write_in_frame");
@@ -1530,6 +1705,78 @@ bool case_round_fifo_overflow(uint64_t seed) {
   return good && bench.healthy();
 }
 
+// Two idle rounds of three slots fill the FIFO with six MISSED records. Each
+// read of FIFO_DATA pops exactly one word, whether the reads come back to
+// back, with idle cycles between them or between FIFO_LEVEL reads, so the
+// level falls by one per pop and every eighth word is a header.
+bool case_fifo_pop_once(uint64_t seed) {
+  const char* name = "fifo_pop_once";
+  TopBench bench(seed, false, 4000000);
+  bench.watchdog().arm(4000000, name);
+  Random random(seed * 41 + 3);
+  ApbDriver& apb = bench.apb();
+  bool good = true;
+  auto fail = [&](const char* format, auto... values) {
+    std::fprintf(stderr, "%s: cycle %llu: ", name, (unsigned long long)bench.cycle());
+    std::fprintf(stderr, format, values...);
+    std::fprintf(stderr, "\n");
+    good = false;
+  };
+  bench.top().adc_valid = 1;
+  bench.reset(kResetCycles);
+  bench.run(4);
+
+  apb.write(EU_REG_FRAME_CFG, 0x0004011F);
+  apb.write(EU_REG_PRE_LEN, 16);
+  apb.write(EU_REG_RX_WINDOW, 300);
+  apb.write(EU_REG_RESP_OFFSET, 256 * 3000);
+  apb.write(EU_REG_SLOT_SPACING, 256 * 1000);
+  apb.write(EU_REG_RX_LEAD, 256 * 200);
+  apb.write(EU_REG_ROUND_CFG, 2);
+  apb.write(EU_REG_FINAL_OFFSET, 256 * 7000);
+  const uint32_t first_round = random.bits(8);
+  apb.write(EU_REG_ROUND_NUM, first_round);
+  for (int round = 0; round < 2; ++round) {
+    const uint64_t now = uint64_t(apb.read(EU_REG_TIMER_LO).data) | uint64_t(apb.read(EU_REG_TIMER_HI).data) << 32;
+    const uint64_t round_time = (now + 256 * 4000) & kTimeMask;
+    apb.write(EU_REG_ROUND_TIME_LO, uint32_t(round_time));
+    apb.write(EU_REG_ROUND_TIME_HI, uint32_t(round_time >> 32) & 0xFF);
+    apb.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_START);
+    // The round locks the next transfer.
+    if (!apb.write(EU_REG_ROUND_CFG, 2).slverr) fail("ROUND_CFG accepted right after START");
+    uint32_t status = EU_ROUND_STATUS_ACTIVE;
+    for (int n = 0; n < 4000 && (status & EU_ROUND_STATUS_ACTIVE); ++n) {
+      bench.run(20);
+      status = apb.read(EU_REG_ROUND_STATUS).data;
+    }
+    if ((status & EU_ROUND_STATUS_END_MASK) >> EU_ROUND_STATUS_END_SHIFT != EU_ROUND_END_DONE)
+      fail("round %d: ROUND_STATUS 0x%08x", round, status);
+  }
+
+  constexpr uint32_t kWords = 2 * 3 * 8;
+  uint32_t level = apb.read(EU_REG_FIFO_LEVEL).data;
+  if (level != kWords) fail("FIFO_LEVEL %u, expected %u", level, kWords);
+  for (uint32_t word = 0; word < kWords && good; ++word) {
+    const int pattern = int(word % 4);  // back to back, idle gap, level between, level and gap
+    if (pattern == 1 || pattern == 3) bench.run(uint64_t(random.range(1, 5)));
+    const ApbResult pop = apb.read(EU_REG_FIFO_DATA);
+    const uint32_t record = word / 8;
+    const uint32_t header = (record % 3) | 1u << 5 | ((first_round + record / 3) & 0xFF) << 8 | 8u << 28;
+    const uint32_t expected = word % 8 ? 0 : header;
+    if (pop.slverr || pop.data != expected)
+      fail("word %u: 0x%08x%s, expected 0x%08x", word, pop.data, pop.slverr ? " PSLVERR" : "", expected);
+    if (pattern >= 2) {
+      level = apb.read(EU_REG_FIFO_LEVEL).data;
+      if (level != kWords - word - 1) fail("FIFO_LEVEL %u after %u pops", level, word + 1);
+    }
+  }
+  const ApbResult empty = apb.read(EU_REG_FIFO_DATA);
+  if (!empty.slverr || empty.data) fail("pop of the empty FIFO: 0x%08x PSLVERR %d", empty.data, int(empty.slverr));
+  if (apb.read(EU_REG_FIFO_LEVEL).data) fail("FIFO_LEVEL not zero after the empty pop");
+  std::fprintf(stderr, "%s: %u words popped\n", name, kWords);
+  return good && bench.healthy() && apb.errors() == 0;
+}
+
 struct Case {
   std::string name;
   std::function<bool(uint64_t)> run;
@@ -1570,6 +1817,11 @@ std::vector<Case> build_cases() {
       {"meet_tx_in_rx_frame", case_meet_tx_in_rx_frame},
       {"front_window_change", case_front_window_change},
       {"reset_one_cycle_in_search", case_reset_one_cycle_in_search},
+      {"apb_unit_ranges", case_apb_unit_ranges},
+      {"apb_first_cycle", case_apb_first_cycle},
+      {"apb_lock_at_start", case_apb_lock_at_start},
+      {"apb_lock_at_end", case_apb_lock_at_end},
+      {"fifo_pop_once", case_fifo_pop_once},
   };
 }
 
