@@ -32,7 +32,12 @@ Test targets
        for every (L, δ), interrupt level, timer snapshot, tap reads with
        wait states, an access in the first cycle after reset, reset in
        mid-transfer, random traffic from random initial state, and the C
-       header against the documented table
+       header against the documented table. Every register transfer must
+       take exactly one wait state, and the lock, busy, W1C and timer cases
+       drive their inputs in single cycles of a transfer, so that the setup
+       cycle decides and the first access cycle is read and written. Each
+       unit range must see its access once, in the first access cycle, with
+       the lock of the setup cycle
    * - ``test-acq``
      - ``eu_acq`` alone
      - detection and origin, coarse carrier offset over ±40 ppm at 8 GHz
@@ -161,7 +166,12 @@ Test targets
        idle channel, resets in mid-traffic and from random state, one
        case per row of "Where requests meet", the round and FIFO registers,
        round START refusals, and rounds on an idle channel with their END
-       codes, records and FIFO overflow
+       codes, records and FIFO overflow. The APB cases (``apb_*``) cover a
+       write and a read to each unit range, back to back and with gaps,
+       every transfer kind first after reset, writes that meet a frame start
+       or end, and ``fifo_pop_once`` pops a FIFO of six records one word per
+       read. In every cycle ``pready`` may be high only in a completing
+       cycle, and ``pslverr`` and ``prdata`` only with it
    * - ``test-round``
      - two ``eu_top``
      - one-slot rounds in both roles, (128, 4) with an STS in every frame, a
