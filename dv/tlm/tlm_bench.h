@@ -265,7 +265,10 @@ class Lockstep {
   }
 
   void access() {
-    if (model_.cycle() == seen_.first_access) answer_ = model_.access(current_);
+    if (model_.cycle() == seen_.first_access) {
+      answer_ = model_.access(current_);
+      agc_at_access_ = top().agc_code;
+    }
     const TlmAnswer& expected = answer_;
     const char* kind = current_.write ? "write" : "read";
     if (!top().pready) {
@@ -314,8 +317,9 @@ class Lockstep {
         if (((data >> 24) + 1) & 0xFE) fail("read 0x%04x: 0x%08x is not a 25-bit tap", address, data);
         break;
       case TlmShape::agc:
-        if ((data & 0x3F) != top().agc_code)
-          fail("FRONT_STATUS 0x%02x, agc_code port 0x%02x", data & 0x3F, unsigned(top().agc_code));
+        if ((data & 0x3F) != agc_at_access_)
+          fail("FRONT_STATUS 0x%02x, agc_code port 0x%02x in the first access cycle", data & 0x3F,
+               unsigned(agc_at_access_));
         break;
     }
   }
@@ -349,6 +353,7 @@ class Lockstep {
   Phase phase_ = Phase::idle;  // the block's view of the current cycle
   int block_waits_ = 0;
   TlmAnswer answer_;
+  uint8_t agc_at_access_ = 0;
   TlmTransfer current_;
   ApbSeen seen_;
   std::function<void(const ApbSeen&, const TlmTransfer&)> tap_monitor_;
