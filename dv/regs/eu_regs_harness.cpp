@@ -832,7 +832,8 @@ void case_lock() {
   EXPECT(!w.error, "lock raised in the first access cycle");
   EXPECT_EQ(read_ok(EU_REG_PRE_LEN), 78, "lock raised in the first access cycle, write done");
   top->cir_busy = 1;
-  w = apb_write(EU_REG_PRE_LEN, 79, 0xF, [](int index) { top->cir_busy = index <= 0; });
+  idle_cycles(2);
+  w = apb_write(EU_REG_PRE_LEN, 79, 0xF, [](int index) { top->cir_busy = index == 0; });
   EXPECT(w.error, "lock falling after the setup cycle");
   EXPECT_EQ(read_ok(EU_REG_PRE_LEN), 78, "lock falling after the setup cycle, no effect");
   write_ok(EU_REG_PRE_LEN, 64);
@@ -1485,7 +1486,7 @@ void case_unit_ranges() {
       const bool lock = trial == 2 || trial == 3;
       const uint32_t addr = unit.first + 4 * (rng() % (size / 4));
       const uint32_t data = rng();
-      const uint32_t answer = rng() | 1;
+      const uint32_t answer = range == 3 ? 0 : rng() | 1;  // the key unit returns no data
       const uint8_t strb = static_cast<uint8_t>(write ? 1 + rng() % 15 : 0);
       Seen seen;
       top->range_err = error ? kAllRanges : kAllRanges & ~(1u << range);
@@ -1530,10 +1531,12 @@ void case_unit_ranges() {
   for (int pass = 0; pass < 2; ++pass)
     for (int range = 0; range < 6; ++range) {
       top->range_err = kAllRanges & ~(1u << range);
-      top->range_rdata = 0xA5000000u | uint32_t(range);
-      const ApbResult r = apb(pass == 0, kUnitRanges[range].first, 0x1234, 0xF, nullptr);
+      const uint32_t answer = range == 3 ? 0 : 0xA5000000u | uint32_t(range);
+      top->range_rdata = answer;
+      const ApbResult r = apb(pass == 0, kUnitRanges[range].first, 0x1234, 0xF,
+                              [](int index) { if (index == 0) top->pprot &= 5; });
       EXPECT(!r.error && r.waits == kRegisterWaits, std::string("back-to-back access to ") + kUnitRanges[range].name);
-      if (pass == 1) EXPECT_EQ(r.data, 0xA5000000u | uint32_t(range), std::string("back-to-back read of ") + kUnitRanges[range].name);
+      if (pass == 1) EXPECT_EQ(r.data, answer, std::string("back-to-back read of ") + kUnitRanges[range].name);
     }
   top->range_err = kAllRanges;
   top->range_rdata = 0;

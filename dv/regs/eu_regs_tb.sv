@@ -240,7 +240,7 @@ module eu_regs_tb
     range_strb   = '0;
     range_secure = 1'b0;
     range_locked = 1'b0;
-    unique case (1'b1)
+    case (1'b1)
       loop_bus.sel: begin
         range_write  = loop_bus.write;
         range_offset = loop_bus.offset;
