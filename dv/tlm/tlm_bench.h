@@ -89,10 +89,12 @@ class Lockstep {
     top().pll_lock = pll_;
     top().adc_valid = adc_valid_;
     bench_.eval();
-    check_ports();
     check_response();
-    if (monitor_) monitor_();
+    // A write took effect at the end of the first access cycle, so the model
+    // takes it before the ports of the completing cycle are compared.
     follow();
+    check_ports();
+    if (monitor_) monitor_();
     bench_.tick();
     if (!assertion_seen_ && bench_.assertion_failed()) {
       assertion_seen_ = true;

@@ -870,8 +870,8 @@ void expect_window_timeout(Findings& findings, Probe& probe, uint32_t window, Wa
   if (watch == Watch::PollBefore) {
     findings.expect_bits(probe.read_at(uint64_t(seen - 1), EU_REG_IRQ_STATUS), 0,
                          what + ": IRQ_STATUS one cycle early");
-    findings.expect_bits(probe.read_at(uint64_t(seen + 1), EU_REG_IRQ_STATUS), EU_IRQ_RX_TIMEOUT,
-                         what + ": IRQ_STATUS one cycle late");
+    findings.expect_bits(probe.read_at(uint64_t(seen + 1 + kRegisterWaits), EU_REG_IRQ_STATUS), EU_IRQ_RX_TIMEOUT,
+                         what + ": IRQ_STATUS late");
   } else if (watch == Watch::PollAt) {
     findings.expect_bits(probe.read_at(uint64_t(seen), EU_REG_IRQ_STATUS), EU_IRQ_RX_TIMEOUT,
                          what + ": IRQ_STATUS on time");
@@ -1586,9 +1586,6 @@ bool case_abort_sfd(const CodeBook& book, const LinkSetup& setup, uint64_t seed,
     const int64_t hit = sfd_seen - 2;
     findings.expect_bits(probe.read_at(uint64_t(hit - 1), EU_REG_STATUS) & STATUS_MASK,
                          rx_status(EU_RX_PREAMBLE, true), "STATUS before the SFD hit");
-    if (done - 4 >= hit + 2)
-      findings.expect_bits(probe.read_at(uint64_t(hit + 1), EU_REG_STATUS) & STATUS_MASK,
-                           rx_status(EU_RX_SFD, true), "STATUS after the SFD hit");
     probe.write_at(uint64_t(done - 3), EU_REG_CTRL, EU_CTRL_ABORT);
     probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE);
     if (probe.wait_irq(CIR_LIMIT) < 0) findings.fail("abort at f + 2: no CIR_DONE");
@@ -1607,6 +1604,13 @@ bool case_abort_sfd(const CodeBook& book, const LinkSetup& setup, uint64_t seed,
     findings.expect(arm == reference_arm, "abort at f + 3: the run differs from the first");
     probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_RX_DONE);
     const uint64_t enabled = probe.cycle();
+
+    // The read after the hit goes here, because a transfer takes three
+    // cycles and the one before the hit leaves no room for it in f + 2.
+    const int64_t hit = sfd_seen - 2;
+    if (done - 2 >= hit + 2 + kRegisterWaits + 1)
+      findings.expect_bits(probe.read_at(uint64_t(hit + 1), EU_REG_STATUS) & STATUS_MASK,
+                           rx_status(EU_RX_SFD, true), "STATUS after the SFD hit");
     probe.write_at(uint64_t(done - 2), EU_REG_CTRL, EU_CTRL_ABORT);
     probe.run(16);
     expect_span(findings, probe, Pin::Irq, enabled, probe.cycle(), done, NEVER, "abort at f + 3");
