@@ -56,7 +56,7 @@ class TopBench {
   uint64_t cycle() const { return cycle_; }
   bool hung() const { return watchdog_.expired(); }
   bool assertion_failed() const { return context_->gotError(); }
-  bool healthy() const { return !hung() && !assertion_failed(); }
+  bool healthy() const { return !hung() && !assertion_failed() && apb_->errors() == 0; }
 
   void attach(Channel* channel, int64_t first_cycle) {
     channel_ = channel;

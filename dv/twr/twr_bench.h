@@ -79,6 +79,10 @@ class TwrNode {
   int errors() const { return errors_; }
   bool healthy() {
     if (node().hung()) fail("watchdog expired");
+    if (node().apb().errors() > apb_errors_) {
+      fail("%d APB protocol errors", node().apb().errors() - apb_errors_);
+      apb_errors_ = node().apb().errors();
+    }
     if (node().assertion_failed() && !assertion_reported_) {
       assertion_reported_ = true;
       fail("assertion failed");
@@ -133,7 +137,7 @@ class TwrNode {
   }
   void calibrate() {
     const uint32_t low = read(EU_REG_TIMER_LO);
-    const uint64_t access_cycle = node().cycle() - 1;
+    const uint64_t access_cycle = node().cycle() - 1 - kRegisterWaits;
     const uint32_t high = read(EU_REG_TIMER_HI);
     counter_base_ = ts_wrap((uint64_t(high & 0xFF) << 32) | low);
     cycle_base_ = access_cycle;
@@ -154,6 +158,7 @@ class TwrNode {
   int index_;
   int errors_ = 0;
   bool assertion_reported_ = false;
+  int apb_errors_ = 0;
   uint64_t counter_base_ = 0;
   uint64_t cycle_base_ = 0;
 };

@@ -367,7 +367,7 @@ void RoundRun::finish(int index) {
       const ApbResult level = tw.access(false, kFifoLevel);
       if (level.slverr || level.timeout) break;
       if ((level.data & 0x1FF) >= uint32_t(8 * expected)) {
-        run.last_push_cycle = tw.node().cycle() - 1;
+        run.last_push_cycle = tw.node().cycle() - 1 - kRegisterWaits;
         break;
       }
     }
@@ -744,7 +744,7 @@ bool RoundRun::one_round(int round_index, RoundOutcome& outcome) {
       initiator.write(EU_REG_IRQ_STATUS, kIrqRecord);
       run.record_irq = false;
       commit(0, slot, round, true, round_interval, true, reply);
-      const uint64_t commit_cycle = initiator.node().cycle() - 1;
+      const uint64_t commit_cycle = initiator.node().cycle() - 1 - kRegisterWaits;
       if (!initiator.run_until([&] { return run.record_irq; }, 4 * kRangingLimitCycles)) {
         good = initiator.fail("slot %d: no ranging record after the commit (R16)", slot);
         continue;

@@ -91,11 +91,13 @@ class TsBench {
   }
   // Cycle in which the last transfer completed
   uint64_t last_access_cycle() const { return bench_.cycle() - 1; }
+  // first access cycle of the last transfer, whose state a read returns
+  uint64_t last_read_cycle() const { return bench_.cycle() - 1 - kRegisterWaits; }
 
   // COUNTER
   uint64_t read_counter() {
     const uint32_t low = read(EU_REG_TIMER_LO);
-    const uint64_t access = last_access_cycle();
+    const uint64_t access = last_read_cycle();
     const uint32_t high = read(EU_REG_TIMER_HI);
     counter_base_ = ts_wrap((uint64_t(high & 0xFF) << 32) | low);
     cycle_base_ = access;
@@ -160,10 +162,11 @@ class TsBench {
     write(EU_REG_TX_TIME_HI, uint32_t(time >> 32) & 0xFF);
   }
 
-  // Returns the cycle in which the command pulse reaches the units.
+  // Returns the cycle in which the command pulse reaches the units, the
+  // completing cycle of the write.
   uint64_t command(uint32_t bits) {
     write(EU_REG_CTRL, bits);
-    return bench_.cycle();
+    return last_access_cycle();
   }
 
   uint64_t read_ts(uint16_t low_address) {

@@ -206,8 +206,9 @@ bool case_late_boundary(uint64_t seed) {
     const uint64_t old_ts = ts.read_ts(EU_REG_TX_TS_LO);
     ts.read_counter();
 
-    // TX_TIME_LO, TX_TIME_HI and CTRL take two cycles each
-    const uint64_t pulse = ts.cycle() + 6;
+    // TX_TIME_LO, TX_TIME_HI and CTRL take 2 + kRegisterWaits cycles each,
+    // and the pulse comes in the completing cycle of CTRL.
+    const uint64_t pulse = ts.cycle() + 3 * (2 + kRegisterWaits) - 1;
     const uint64_t check = ts.counter_at(pulse + kTxLateCheckCycles);
     const uint64_t start = ts_wrap(check + kUnitsPerCycle * config.tx_lead + uint64_t(margin));
     const uint64_t first = ts_wrap(start + kUnitsPerCycle * kTxPortLatency);
@@ -243,7 +244,7 @@ bool case_timer_load(uint64_t seed) {
   ts.write(EU_REG_TIMER_HI, uint32_t(value >> 32));
   const uint64_t pulse = ts.command(EU_CTRL_TIMER_LOAD);
   const uint32_t low = ts.read(EU_REG_TIMER_LO);
-  const uint64_t access = ts.last_access_cycle();
+  const uint64_t access = ts.last_read_cycle();
   const uint32_t high = ts.read(EU_REG_TIMER_HI);
   const uint64_t seen = (uint64_t(high) << 32) | low;
   const uint64_t expected = ts_wrap((value & kCycleTimeMask) + kUnitsPerCycle * (access - pulse - 1));
@@ -266,7 +267,7 @@ bool case_timer_load(uint64_t seed) {
   ts.command(EU_CTRL_TIMER_LOAD);
   ts.run(4);
   const uint32_t after_low = ts.read(EU_REG_TIMER_LO);
-  const uint64_t after_access = ts.last_access_cycle();
+  const uint64_t after_access = ts.last_read_cycle();
   if (after_low != uint32_t(ts.counter_at(after_access)))
     good = ts.fail("counter moved by a refused load: 0x%08x, expected 0x%08x", after_low,
                    uint32_t(ts.counter_at(after_access)));
@@ -458,7 +459,7 @@ bool case_reset_mid_tx(uint64_t seed) {
   if (ts.read(EU_REG_STATUS) & EU_STATUS_TX_BUSY) good = ts.fail("TX_BUSY after reset");
 
   const uint32_t low = ts.read(EU_REG_TIMER_LO);
-  const uint64_t expected = kUnitsPerCycle * (ts.last_access_cycle() - released);
+  const uint64_t expected = kUnitsPerCycle * (ts.last_read_cycle() - released);
   if (low != uint32_t(expected))
     good = ts.fail("counter 0x%08x after reset, expected 0x%08x", low, uint32_t(expected));
 
