@@ -58,11 +58,11 @@ ApbResult ApbDriver::transfer(bool write, uint16_t address, uint32_t data, uint8
   }
   result.data = *pins_.prdata;
   result.slverr = *pins_.pslverr;
-  if (!result.timeout && result.waits < min_wait_) {
+  if (!result.timeout && result.waits < kRegisterWaits) {
     result.early = true;
     ++errors_;
     std::fprintf(stderr, "apb: %s 0x%04x completed after %d wait states, at least %d\n", write ? "write" : "read",
-                 address, result.waits, min_wait_);
+                 address, result.waits, kRegisterWaits);
   }
   tick_();
   idle();

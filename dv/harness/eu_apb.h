@@ -49,7 +49,6 @@ class ApbDriver {
     max_gap_ = max_gap;
   }
   void set_max_wait(int cycles) { max_wait_ = cycles; }
-  void set_min_wait(int cycles) { min_wait_ = cycles; }
 
   // checks against a value, counting and reporting mismatches
   bool expect_read(uint16_t address, uint32_t expected, uint32_t mask, const std::string& what);
@@ -67,7 +66,6 @@ class ApbDriver {
   std::function<void()> tick_;
   Random* random_ = nullptr;
   int max_gap_ = 0;
-  int min_wait_ = kRegisterWaits;
   int max_wait_ = 64;
   int errors_ = 0;
   uint64_t transfers_ = 0;
