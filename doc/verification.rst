@@ -758,8 +758,9 @@ but they name internal signals and must follow the RTL when it changes.
      - 8 s
    * - ``regs_apb``
      - ``eu_regs``
-     - a register transfer completes in its first access cycle, a tap window
-       read within four wait states, PSLVERR is set exactly in the cases of
+     - a register transfer completes in its second access cycle (in its
+       third when the setup phase fell in the last reset cycle), a tap window
+       read within five wait states, PSLVERR is set exactly in the cases of
        the APB transfers table (a unit range returns its unit's error), it
        comes only with PREADY and zero PRDATA, an errored write changes
        no register, clears no W1C bit and gives no command, and a record
@@ -824,7 +825,7 @@ The neighbours' rules that the harnesses assume are:
 - STS sample FIFO: the second quad of a cycle comes only with the first, and
   a quad is popped only while one is held.
 - Register block: the APB master keeps a transfer stable until PREADY, the
-  unit ranges answer in the access cycle, and a tap unit answers once, one or
+  unit ranges answer in the first access cycle, and a tap unit answers once, one or
   two cycles after it first sees the request (the preamble CIR takes one, the
   STS correlator up to P/4).
 - Timestamp unit and transmit sequencer: TX_START comes only with a legal
