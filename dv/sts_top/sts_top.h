@@ -30,6 +30,7 @@ constexpr unsigned kBoundTaps = 32;
 constexpr int kSfdLen = 16;
 constexpr int kPreSyms = 64;
 constexpr int64_t kArrivalCycles = 400;
+constexpr int64_t kChannelLead = 6;  // cycles from the channel's first sample to the RX_START pulse
 constexpr uint64_t kAfterFrameCycles = 16000;  // preamble CIR, STS job, relay and ranging
 
 // A clean single path gives the STS first path within two preamble-style

@@ -94,11 +94,17 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   ts.write(EU_REG_LOOP_RECIP, kLoopRecip8GHz);
   ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_RELAY_DONE | (kRxErrors & ~EU_IRQ_SFD_TIMEOUT));
   ts.read_counter();
-  const uint64_t attach_cycle = ts.cycle();
-  ts.bench().attach(&channel, int64_t(attach_cycle));
   ts.clear_irq();
   ts.write(EU_REG_STICKY, 0x1F);
+
+  // The channel starts a fixed number of cycles ahead of the RX_START pulse,
+  // so the noise that meets the frame does not depend on the APB timing.
+  const uint64_t attach_cycle = ts.cycle();
+  ts.bench().attach(&channel, int64_t(attach_cycle));
+  ts.run(uint64_t(kChannelLead - 1 - kRegisterWaits));
   const uint64_t arm_cycle = ts.command(EU_CTRL_RX_START);
+  if (arm_cycle != attach_cycle + uint64_t(kChannelLead))
+    ts.fail("RX_START pulse %" PRIu64 " cycles after the channel start", arm_cycle - attach_cycle);
 
   // SEND
   const double start = 4.0 * double(int64_t(arm_cycle) + kArrivalCycles - int64_t(attach_cycle)) + 0.5;
