@@ -493,19 +493,18 @@ uint32_t read_value(Lockstep& bench, uint16_t address) { return bench.read(addre
 // REGISTERED TRANSFERS
 
 struct RangeProbe {
-  const char* name;
   uint16_t write;  // a register the range defines
   uint16_t read;   // one it answers to reads
   uint16_t last;   // last word of the range
 };
 
 const RangeProbe kRangeProbes[] = {
-    {"loop", EU_REG_LOOP_GAIN0, EU_REG_LOOP_STATUS, 0x033C},
-    {"STS", EU_REG_STS_GAP, EU_REG_STS_CFG, 0x037C},
-    {"relay", EU_REG_RELAY_PEAK, EU_REG_RELAY_VERDICT, 0x03FC},
-    {"round", EU_REG_ROUND_NUM, EU_REG_ROUND_STATUS, 0x04FC},
-    {"key", uint16_t(EU_REG_KEY(1)), uint16_t(EU_REG_KEY(2)), 0x05FC},
-    {"FIFO", EU_REG_FIFO_LEVEL, EU_REG_FIFO_LEVEL, 0x06FC},
+    {EU_REG_LOOP_GAIN0, EU_REG_LOOP_STATUS, 0x033C},                // loop
+    {EU_REG_STS_GAP, EU_REG_STS_CFG, 0x037C},                       // STS
+    {EU_REG_RELAY_PEAK, EU_REG_RELAY_VERDICT, 0x03FC},              // relay
+    {EU_REG_ROUND_NUM, EU_REG_ROUND_STATUS, 0x04FC},                // round
+    {uint16_t(EU_REG_KEY(1)), uint16_t(EU_REG_KEY(2)), 0x05FC},     // key
+    {EU_REG_FIFO_LEVEL, EU_REG_FIFO_LEVEL, 0x06FC},                 // FIFO
 };
 
 // A write and a read to each unit range and to the block's own registers,
