@@ -626,7 +626,9 @@ constexpr int64_t NEVER = INT64_MAX;
 constexpr double NOISE_SIGMA = 3.0;       // LSB per rail at the reference gain
 constexpr uint32_t LARGE_WINDOW = 100003;
 constexpr uint64_t OPEN_STRETCH = 150000;
-constexpr int64_t ARM_LEAD = 300;         // cycles from RX_START to the first chip
+constexpr int64_t ARM_LEAD = 300;         // cycles from the arm cycle to the first chip
+constexpr int64_t ARM_PULSE = 6;          // and to the RX_START pulse
+constexpr int64_t ARM_WRITES = 3;         // IRQ_ENABLE, RX_WINDOW and CTRL
 constexpr uint64_t CIR_LIMIT = 40000;
 constexpr uint32_t STATUS_MASK = EU_STATUS_RX_BUSY | EU_STATUS_TX_BUSY | EU_STATUS_CIR_BUSY | EU_STATUS_LOCKED |
                                  EU_STATUS_RX_STATE_MASK;
@@ -703,6 +705,13 @@ class Probe {
   }
 
   void run(uint64_t cycles) { run_to(bench_.cycle() + cycles); }
+
+  // Starts the arming writes so that the RX_START pulse comes ARM_PULSE
+  // cycles after cycle, which keeps a frame placed against cycle at the same
+  // distance from the pulse whatever a transfer takes.
+  void run_to_arm(int64_t cycle) {
+    run_to(uint64_t(cycle + ARM_PULSE + 1 - ARM_WRITES * (2 + kRegisterWaits)));
+  }
 
   // first irq cycle within the limit, or -1
   int64_t wait_irq(uint64_t cycles) {
@@ -1319,7 +1328,7 @@ bool case_sfd_timeout_open(const CodeBook& book, const LinkSetup& setup, uint64_
   const int64_t arm_cycle = int64_t(probe.cycle()) + 64;
   const Burst first = rx.send(arm_cycle + ARM_LEAD, true);
   const Burst second = rx.send(arm_cycle + ARM_LEAD + (rx.sfd_timeout() + 32) * rx.symbol(), false);
-  probe.run_to(uint64_t(arm_cycle));
+  probe.run_to_arm(arm_cycle);
 
   const Timeline timeline =
       detect_then_wait(rx, findings, 0, EU_IRQ_SFD_TIMEOUT, uint64_t((rx.sfd_timeout() + 4) * rx.symbol()));
@@ -1349,7 +1358,7 @@ bool case_sfd_timeout_closed(const CodeBook& book, const LinkSetup& setup, uint6
   const int64_t arm_cycle = int64_t(probe.cycle()) + 64;
   const Burst first = rx.send(arm_cycle + ARM_LEAD, true);
   const Burst second = rx.send(arm_cycle + ARM_LEAD + (rx.sfd_timeout() + 32) * rx.symbol(), false);
-  probe.run_to(uint64_t(arm_cycle));
+  probe.run_to_arm(arm_cycle);
 
   const uint32_t window = uint32_t(ARM_LEAD + 40 * rx.symbol());
   const Timeline timeline =
@@ -1368,7 +1377,7 @@ bool case_sfd_timeout_closed(const CodeBook& book, const LinkSetup& setup, uint6
   findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, "STATUS after the SFD timeout");
   probe.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
 
-  probe.run_to(uint64_t(rx.arrival_cycle(second) - ARM_LEAD));
+  probe.run_to_arm(rx.arrival_cycle(second) - ARM_LEAD);
   probe.write(EU_REG_IRQ_ENABLE, 0);
   const uint64_t from = probe.cycle();
   const uint64_t arm = rx.arm(0);
@@ -1389,7 +1398,7 @@ bool case_sfd_timeout_window_edge(const CodeBook& book, const LinkSetup& setup, 
     Receiver rx(link, seed);
     const int64_t arm_cycle = int64_t(rx.probe().cycle()) + 64;
     const Burst first = rx.send(arm_cycle + ARM_LEAD, true);
-    rx.probe().run_to(uint64_t(arm_cycle));
+    rx.probe().run_to_arm(arm_cycle);
     timeline = detect_then_wait(rx, findings, window, enable, uint64_t((rx.sfd_timeout() + 4) * rx.symbol()), poll);
     if (timeline.seen >= 0) after(rx, first);
     good &= rx.setup_good() && finish(findings, rx.probe(), rx.bench());
@@ -1453,7 +1462,7 @@ bool case_detect_window_edge(const CodeBook& book, const LinkSetup& setup, uint6
     Probe& probe = rx.probe();
     const int64_t arm_cycle = int64_t(probe.cycle()) + 64;
     const Burst burst = rx.send(arm_cycle + ARM_LEAD, false);
-    probe.run_to(uint64_t(arm_cycle));
+    probe.run_to_arm(arm_cycle);
     probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_DETECT | EU_IRQ_RX_TIMEOUT);
     const uint64_t from = probe.cycle();
     const uint64_t arm = rx.arm(window);
@@ -1505,7 +1514,7 @@ bool case_abort_preamble(const CodeBook& book, const LinkSetup& setup, uint64_t 
   const int64_t arm_cycle = int64_t(probe.cycle()) + 64;
   const Burst first = rx.send(arm_cycle + ARM_LEAD, false);
   const Burst second = rx.send(arm_cycle + ARM_LEAD + 80 * symbol, false);
-  probe.run_to(uint64_t(arm_cycle));
+  probe.run_to_arm(arm_cycle);
 
   probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_DETECT);
   uint64_t from = probe.cycle();
@@ -1535,7 +1544,7 @@ bool case_abort_preamble(const CodeBook& book, const LinkSetup& setup, uint64_t 
   findings.expect_bits(probe.read(EU_REG_RX_TS_LO) | probe.read(EU_REG_RX_TS_HI) | probe.read(EU_REG_PRE_FP), 0,
                        "RX_TS and PRE_FP after the abort");
 
-  probe.run_to(uint64_t(rx.arrival_cycle(second) - ARM_LEAD));
+  probe.run_to_arm(rx.arrival_cycle(second) - ARM_LEAD);
   probe.write(EU_REG_IRQ_ENABLE, 0);
   from = probe.cycle();
   arm = rx.arm(0);
@@ -1558,7 +1567,7 @@ bool case_abort_sfd(const CodeBook& book, const LinkSetup& setup, uint64_t seed,
     Receiver rx(link, seed);
     const int64_t arm_cycle = int64_t(rx.probe().cycle()) + 64;
     const Burst burst = rx.send(arm_cycle + ARM_LEAD, false);
-    rx.probe().run_to(uint64_t(arm_cycle));
+    rx.probe().run_to_arm(arm_cycle);
     rx.probe().write(EU_REG_IRQ_ENABLE, 0);
     const uint64_t from = rx.probe().cycle();
     const uint64_t arm = rx.arm(0);
@@ -1634,7 +1643,7 @@ bool case_rx_start_busy_frame(const CodeBook& book, const LinkSetup& setup, uint
   const int64_t symbol = rx.symbol();
   const int64_t arm_cycle = int64_t(probe.cycle()) + 64;
   const Burst burst = rx.send(arm_cycle + ARM_LEAD, false);
-  probe.run_to(uint64_t(arm_cycle));
+  probe.run_to_arm(arm_cycle);
 
   probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_DETECT);
   const uint64_t from = probe.cycle();
