@@ -110,7 +110,7 @@ bool case_reset_values(uint64_t seed) {
   bench.reset(RESET_CYCLES);
   bool good = check_quiet_outputs(bench, "after reset");
   good &= check_reset_values(bench, "after reset");
-  return good && bench.healthy();
+  return good && bench.healthy() && bench.apb().errors() == 0;
 }
 
 bool case_pready_in_reset(uint64_t seed) {
@@ -140,7 +140,7 @@ bool case_pready_in_reset(uint64_t seed) {
   top.rst_n = 1;
   bench.tick();
   good &= check_reset_values(bench, "after reset with traffic");
-  return good && bench.healthy();
+  return good && bench.healthy() && bench.apb().errors() == 0;
 }
 
 bool case_first_cycle_access(uint64_t seed) {
@@ -153,7 +153,7 @@ bool case_first_cycle_access(uint64_t seed) {
   bench.reset(RESET_CYCLES);
   good &= bench.apb().expect_write(EU_REG_IRQ_ENABLE, IRQ_ENABLE_MASK, false, "first cycle");
   good &= bench.apb().expect_read(EU_REG_IRQ_ENABLE, IRQ_ENABLE_MASK, 0xFFFFFFFF, "first cycle");
-  return good && bench.healthy();
+  return good && bench.healthy() && bench.apb().errors() == 0;
 }
 
 bool case_reset_mid_traffic(uint64_t seed) {
@@ -195,7 +195,7 @@ bool case_reset_mid_traffic(uint64_t seed) {
     good &= check_reset_values(bench, "after mid-traffic reset");
     good &= check_quiet_outputs(bench, "after mid-traffic reset");
   }
-  return good && bench.healthy();
+  return good && bench.healthy() && bench.apb().errors() == 0;
 }
 
 bool case_random_initial_state(uint64_t seed) {
@@ -208,7 +208,7 @@ bool case_random_initial_state(uint64_t seed) {
     good &= check_reset_values(bench, "random initial state");
     bench.run(200);
     good &= check_quiet_outputs(bench, "random initial state, idle");
-    good &= bench.healthy();
+    good &= bench.healthy() && bench.apb().errors() == 0;
   }
   return good;
 }
@@ -276,10 +276,10 @@ void configure_frame(TopBench& bench, int code_len, int delta_log2, const Trits&
 }
 
 // The counter reads zero in some cycle c0 after reset and steps by 256 a
-// cycle. A TIMER_LO read gives the counter of its access cycle.
+// cycle. A TIMER_LO read gives the counter of its first access cycle.
 int64_t counter_origin(TopBench& bench, bool& good) {
   const uint32_t counter = read_word(bench, EU_REG_TIMER_LO, good);
-  const int64_t access_cycle = int64_t(bench.cycle()) - 1;
+  const int64_t access_cycle = int64_t(bench.cycle()) - 1 - kRegisterWaits;
   return access_cycle - int64_t(counter / 256);
 }
 
@@ -532,7 +532,7 @@ bool case_apb_errors(uint64_t seed) {
 
   // CTRL reads as zero without an error
   good &= apb.expect_read(EU_REG_CTRL, 0, 0xFFFFFFFF, "CTRL");
-  return good && bench.healthy();
+  return good && bench.healthy() && bench.apb().errors() == 0;
 }
 
 bool case_apb_strobes(uint64_t seed) {
@@ -569,11 +569,12 @@ bool case_apb_strobes(uint64_t seed) {
   good &= apb.expect_write(EU_REG_CTRL, EU_CTRL_RX_START, false, "RX_START unstrobed", 0xE);
   bench.run(4);
   good &= apb.expect_read(EU_REG_STATUS, 0, EU_STATUS_RX_BUSY, "STATUS after unstrobed start");
-  return good && bench.healthy();
+  return good && bench.healthy() && bench.apb().errors() == 0;
 }
 
-// The setup phase falls in the last reset cycle and the access phase in the
-// first cycle after it.
+// The setup phase falls in the last reset cycle and the access phase starts
+// in the first cycle after it. The block takes that cycle as the setup cycle,
+// so pready comes in the third access cycle.
 bool case_setup_in_reset(uint64_t seed) {
   TopBench bench(seed, false, WATCHDOG_CYCLES);
   auto& top = bench.top();
@@ -588,13 +589,19 @@ bool case_setup_in_reset(uint64_t seed) {
   bench.tick();
   top.rst_n = 1;
   top.penable = 1;
-  bench.eval();
-  if (!top.pready || top.pslverr || top.prdata != EU_BLOCK_ID) {
-    std::fprintf(stderr, "access after setup in reset: pready %d pslverr %d prdata 0x%08x\n", top.pready,
-                 top.pslverr, top.prdata);
-    good = false;
+  for (int access = 1; access <= kRegisterWaits + 2; ++access) {
+    bench.eval();
+    const bool last = access == kRegisterWaits + 2;
+    const bool ready = top.pready;
+    if (ready != last || (!ready && (top.pslverr || top.prdata)) ||
+        (ready && (top.pslverr || top.prdata != EU_BLOCK_ID))) {
+      std::fprintf(stderr, "access %d after setup in reset: pready %d pslverr %d prdata 0x%08x\n", access, top.pready,
+                   top.pslverr, top.prdata);
+      good = false;
+    }
+    bench.tick();
+    if (ready) break;
   }
-  bench.tick();
   bench.apb().idle();
 
   // front-end gain code and its live register
@@ -606,7 +613,7 @@ bool case_setup_in_reset(uint64_t seed) {
   }
   good &= bench.apb().expect_read(EU_REG_FRONT_STATUS, agc_init, 0xFFFFFFFF, "FRONT_STATUS");
   good &= bench.apb().expect_read(EU_REG_STATUS, EU_STATUS_PLL_LOCKED, 0xFFFFFFFF, "STATUS, PLL locked");
-  return good && bench.healthy();
+  return good && bench.healthy() && bench.apb().errors() == 0;
 }
 
 // RECEIVE ERROR PATHS
@@ -619,7 +626,9 @@ constexpr int64_t NEVER = INT64_MAX;
 constexpr double NOISE_SIGMA = 3.0;       // LSB per rail at the reference gain
 constexpr uint32_t LARGE_WINDOW = 100003;
 constexpr uint64_t OPEN_STRETCH = 150000;
-constexpr int64_t ARM_LEAD = 300;         // cycles from RX_START to the first chip
+constexpr int64_t ARM_LEAD = 300;         // cycles from the arm cycle to the first chip
+constexpr int64_t ARM_PULSE = 6;          // and to the RX_START pulse
+constexpr int64_t ARM_WRITES = 3;         // IRQ_ENABLE, RX_WINDOW and CTRL
 constexpr uint64_t CIR_LIMIT = 40000;
 constexpr uint32_t STATUS_MASK = EU_STATUS_RX_BUSY | EU_STATUS_TX_BUSY | EU_STATUS_CIR_BUSY | EU_STATUS_LOCKED |
                                  EU_STATUS_RX_STATE_MASK;
@@ -674,6 +683,8 @@ class Probe {
   explicit Probe(TopBench& bench) : bench_(bench) {}
 
   uint64_t cycle() const { return bench_.cycle(); }
+  // first access cycle of the last transfer, whose state a read returns and
+  // at whose end a write takes effect
   uint64_t access() const { return access_; }
   int errors() const { return errors_; }
 
@@ -694,6 +705,13 @@ class Probe {
   }
 
   void run(uint64_t cycles) { run_to(bench_.cycle() + cycles); }
+
+  // Starts the arming writes so that the RX_START pulse comes ARM_PULSE
+  // cycles after cycle, which keeps a frame placed against cycle at the same
+  // distance from the pulse whatever a transfer takes.
+  void run_to_arm(int64_t cycle) {
+    run_to(uint64_t(cycle + ARM_PULSE + 1 - ARM_WRITES * (2 + kRegisterWaits)));
+  }
 
   // first irq cycle within the limit, or -1
   int64_t wait_irq(uint64_t cycles) {
@@ -722,6 +740,10 @@ class Probe {
     for (;;) {
       bench_.eval();
       if (top.pready) break;
+      if (top.pslverr || top.prdata) {
+        std::fprintf(stderr, "probe: pslverr %d prdata 0x%08x with pready low\n", top.pslverr, top.prdata);
+        ++errors_;
+      }
       if (++result.waits > 64) {
         result.timeout = true;
         break;
@@ -730,15 +752,16 @@ class Probe {
     }
     result.data = top.prdata;
     result.slverr = top.pslverr;
-    access_ = bench_.cycle();
+    result.early = result.waits < kRegisterWaits;
+    access_ = bench_.cycle() - uint64_t(result.waits);
     step();
     top.psel = 0;
     top.penable = 0;
     top.pwrite = 0;
     top.pstrb = 0;
-    if (result.slverr || result.timeout) {
+    if (result.slverr || result.timeout || result.early) {
       std::fprintf(stderr, "probe: %s 0x%04x %s\n", write ? "write" : "read", address,
-                   result.timeout ? "timed out" : "got PSLVERR");
+                   result.timeout ? "timed out" : result.early ? "completed early" : "got PSLVERR");
       ++errors_;
     }
     return result;
@@ -838,8 +861,8 @@ struct NoiseBench {
 
 enum class Watch { Irq, PollBefore, PollAt };
 
-// The start pulse comes in the cycle after the write and window cycle 1 one
-// cycle later. RX_TIMEOUT pulses in the cycle after window cycle W and is
+// The start pulse comes in the cycle after the first access cycle of the
+// write, which completes it, and window cycle 1 one cycle later. RX_TIMEOUT pulses in the cycle after window cycle W and is
 // readable in IRQ_STATUS one cycle after that.
 void expect_window_timeout(Findings& findings, Probe& probe, uint32_t window, Watch watch, const std::string& what) {
   probe.write(EU_REG_IRQ_ENABLE, watch == Watch::Irq ? EU_IRQ_ALL : 0);
@@ -856,8 +879,8 @@ void expect_window_timeout(Findings& findings, Probe& probe, uint32_t window, Wa
   if (watch == Watch::PollBefore) {
     findings.expect_bits(probe.read_at(uint64_t(seen - 1), EU_REG_IRQ_STATUS), 0,
                          what + ": IRQ_STATUS one cycle early");
-    findings.expect_bits(probe.read_at(uint64_t(seen + 1), EU_REG_IRQ_STATUS), EU_IRQ_RX_TIMEOUT,
-                         what + ": IRQ_STATUS one cycle late");
+    findings.expect_bits(probe.read_at(uint64_t(seen + 1 + kRegisterWaits), EU_REG_IRQ_STATUS), EU_IRQ_RX_TIMEOUT,
+                         what + ": IRQ_STATUS late");
   } else if (watch == Watch::PollAt) {
     findings.expect_bits(probe.read_at(uint64_t(seen), EU_REG_IRQ_STATUS), EU_IRQ_RX_TIMEOUT,
                          what + ": IRQ_STATUS on time");
@@ -1305,7 +1328,7 @@ bool case_sfd_timeout_open(const CodeBook& book, const LinkSetup& setup, uint64_
   const int64_t arm_cycle = int64_t(probe.cycle()) + 64;
   const Burst first = rx.send(arm_cycle + ARM_LEAD, true);
   const Burst second = rx.send(arm_cycle + ARM_LEAD + (rx.sfd_timeout() + 32) * rx.symbol(), false);
-  probe.run_to(uint64_t(arm_cycle));
+  probe.run_to_arm(arm_cycle);
 
   const Timeline timeline =
       detect_then_wait(rx, findings, 0, EU_IRQ_SFD_TIMEOUT, uint64_t((rx.sfd_timeout() + 4) * rx.symbol()));
@@ -1335,7 +1358,7 @@ bool case_sfd_timeout_closed(const CodeBook& book, const LinkSetup& setup, uint6
   const int64_t arm_cycle = int64_t(probe.cycle()) + 64;
   const Burst first = rx.send(arm_cycle + ARM_LEAD, true);
   const Burst second = rx.send(arm_cycle + ARM_LEAD + (rx.sfd_timeout() + 32) * rx.symbol(), false);
-  probe.run_to(uint64_t(arm_cycle));
+  probe.run_to_arm(arm_cycle);
 
   const uint32_t window = uint32_t(ARM_LEAD + 40 * rx.symbol());
   const Timeline timeline =
@@ -1354,7 +1377,7 @@ bool case_sfd_timeout_closed(const CodeBook& book, const LinkSetup& setup, uint6
   findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, "STATUS after the SFD timeout");
   probe.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
 
-  probe.run_to(uint64_t(rx.arrival_cycle(second) - ARM_LEAD));
+  probe.run_to_arm(rx.arrival_cycle(second) - ARM_LEAD);
   probe.write(EU_REG_IRQ_ENABLE, 0);
   const uint64_t from = probe.cycle();
   const uint64_t arm = rx.arm(0);
@@ -1375,7 +1398,7 @@ bool case_sfd_timeout_window_edge(const CodeBook& book, const LinkSetup& setup, 
     Receiver rx(link, seed);
     const int64_t arm_cycle = int64_t(rx.probe().cycle()) + 64;
     const Burst first = rx.send(arm_cycle + ARM_LEAD, true);
-    rx.probe().run_to(uint64_t(arm_cycle));
+    rx.probe().run_to_arm(arm_cycle);
     timeline = detect_then_wait(rx, findings, window, enable, uint64_t((rx.sfd_timeout() + 4) * rx.symbol()), poll);
     if (timeline.seen >= 0) after(rx, first);
     good &= rx.setup_good() && finish(findings, rx.probe(), rx.bench());
@@ -1439,7 +1462,7 @@ bool case_detect_window_edge(const CodeBook& book, const LinkSetup& setup, uint6
     Probe& probe = rx.probe();
     const int64_t arm_cycle = int64_t(probe.cycle()) + 64;
     const Burst burst = rx.send(arm_cycle + ARM_LEAD, false);
-    probe.run_to(uint64_t(arm_cycle));
+    probe.run_to_arm(arm_cycle);
     probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_DETECT | EU_IRQ_RX_TIMEOUT);
     const uint64_t from = probe.cycle();
     const uint64_t arm = rx.arm(window);
@@ -1491,7 +1514,7 @@ bool case_abort_preamble(const CodeBook& book, const LinkSetup& setup, uint64_t 
   const int64_t arm_cycle = int64_t(probe.cycle()) + 64;
   const Burst first = rx.send(arm_cycle + ARM_LEAD, false);
   const Burst second = rx.send(arm_cycle + ARM_LEAD + 80 * symbol, false);
-  probe.run_to(uint64_t(arm_cycle));
+  probe.run_to_arm(arm_cycle);
 
   probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_DETECT);
   uint64_t from = probe.cycle();
@@ -1521,7 +1544,7 @@ bool case_abort_preamble(const CodeBook& book, const LinkSetup& setup, uint64_t 
   findings.expect_bits(probe.read(EU_REG_RX_TS_LO) | probe.read(EU_REG_RX_TS_HI) | probe.read(EU_REG_PRE_FP), 0,
                        "RX_TS and PRE_FP after the abort");
 
-  probe.run_to(uint64_t(rx.arrival_cycle(second) - ARM_LEAD));
+  probe.run_to_arm(rx.arrival_cycle(second) - ARM_LEAD);
   probe.write(EU_REG_IRQ_ENABLE, 0);
   from = probe.cycle();
   arm = rx.arm(0);
@@ -1544,7 +1567,7 @@ bool case_abort_sfd(const CodeBook& book, const LinkSetup& setup, uint64_t seed,
     Receiver rx(link, seed);
     const int64_t arm_cycle = int64_t(rx.probe().cycle()) + 64;
     const Burst burst = rx.send(arm_cycle + ARM_LEAD, false);
-    rx.probe().run_to(uint64_t(arm_cycle));
+    rx.probe().run_to_arm(arm_cycle);
     rx.probe().write(EU_REG_IRQ_ENABLE, 0);
     const uint64_t from = rx.probe().cycle();
     const uint64_t arm = rx.arm(0);
@@ -1572,9 +1595,6 @@ bool case_abort_sfd(const CodeBook& book, const LinkSetup& setup, uint64_t seed,
     const int64_t hit = sfd_seen - 2;
     findings.expect_bits(probe.read_at(uint64_t(hit - 1), EU_REG_STATUS) & STATUS_MASK,
                          rx_status(EU_RX_PREAMBLE, true), "STATUS before the SFD hit");
-    if (done - 4 >= hit + 2)
-      findings.expect_bits(probe.read_at(uint64_t(hit + 1), EU_REG_STATUS) & STATUS_MASK,
-                           rx_status(EU_RX_SFD, true), "STATUS after the SFD hit");
     probe.write_at(uint64_t(done - 3), EU_REG_CTRL, EU_CTRL_ABORT);
     probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE);
     if (probe.wait_irq(CIR_LIMIT) < 0) findings.fail("abort at f + 2: no CIR_DONE");
@@ -1593,6 +1613,13 @@ bool case_abort_sfd(const CodeBook& book, const LinkSetup& setup, uint64_t seed,
     findings.expect(arm == reference_arm, "abort at f + 3: the run differs from the first");
     probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_RX_DONE);
     const uint64_t enabled = probe.cycle();
+
+    // The read after the hit goes here, because a transfer takes three
+    // cycles and the one before the hit leaves no room for it in f + 2.
+    const int64_t hit = sfd_seen - 2;
+    if (done - 2 >= hit + 2 + kRegisterWaits + 1)
+      findings.expect_bits(probe.read_at(uint64_t(hit + 1), EU_REG_STATUS) & STATUS_MASK,
+                           rx_status(EU_RX_SFD, true), "STATUS after the SFD hit");
     probe.write_at(uint64_t(done - 2), EU_REG_CTRL, EU_CTRL_ABORT);
     probe.run(16);
     expect_span(findings, probe, Pin::Irq, enabled, probe.cycle(), done, NEVER, "abort at f + 3");
@@ -1616,7 +1643,7 @@ bool case_rx_start_busy_frame(const CodeBook& book, const LinkSetup& setup, uint
   const int64_t symbol = rx.symbol();
   const int64_t arm_cycle = int64_t(probe.cycle()) + 64;
   const Burst burst = rx.send(arm_cycle + ARM_LEAD, false);
-  probe.run_to(uint64_t(arm_cycle));
+  probe.run_to_arm(arm_cycle);
 
   probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_DETECT);
   const uint64_t from = probe.cycle();
