@@ -68,12 +68,13 @@ test-seeds: build-top build-loopback build-loop build-tlm
 
 # One mutant per core, because the cache leaves a mutant build little more
 # than single-threaded Verilator runs and one file or two to compile. The
-# copies are coverage builds, so the coverage models fill the cache for them.
+# copies are coverage builds, so the coverage models fill the cache for them
+# and the runner does not build the unchanged tree again.
 MUTANT_JOBS ?= $(shell nproc)
 
 mutants: coverage-build
 	python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --build $(BUILD)/mutants \
-	  --jobs $(MUTANT_JOBS) --make-flags '$(COVERAGE_MAKE_FLAGS)'
+	  --jobs $(MUTANT_JOBS) --make-flags '$(COVERAGE_MAKE_FLAGS)' --cache-filled
 
 # Line, branch and cover-point coverage of the RTL over the test cases, in a
 # build of its own under $(BUILD)/cov

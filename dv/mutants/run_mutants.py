@@ -20,6 +20,23 @@ COPY_DIRS = ["rtl", "dv", "sw", "syn", "doc", "Makefile"]
 # the cycle watchdog, not just a nonzero exit.
 KILL_SIGN = re.compile(r"^(.*: FAIL \S+ is not a known issue|.*Assertion failed|.*watchdog)",
                        re.MULTILINE | re.IGNORECASE)
+# A program that check_cases stops at its first failing case is killed with its
+# own process group, and its parent with it, so nothing reaps it but the next
+# subreaper up. Every command therefore runs under this small parent, which is
+# a subreaper and waits for every process left to it, so that their CPU time
+# reaches the runner.
+REAPER = """
+import ctypes, os, subprocess, sys
+ctypes.CDLL(None).prctl(36, 1, 0, 0, 0)
+command = subprocess.Popen(sys.argv[1:])
+status = command.wait()
+while True:
+    try:
+        os.wait()
+    except ChildProcessError:
+        break
+sys.exit(status if status >= 0 else 128 - status)
+"""
 SPLIT = "--output-groups 0 --output-split 3000 --output-split-cfuncs 3000"
 STOPPED = re.compile(r"^stopped at the first failing case (\S+)", re.MULTILINE)
 
@@ -85,6 +102,42 @@ def build_target(test):
     return test.replace("test-", "build-", 1)
 
 
+def program_of(command):
+    """The program of one test command, past a leading timeout."""
+    words = shlex.split(command)
+    if len(words) > 2 and words[0] == "timeout":
+        words = words[2:]
+    return words[0] if words else ""
+
+
+def test_steps(make, test, env):
+    """Split a test into its commands, each with the make target that builds its program.
+
+    A test whose commands run more than one program that make builds as a file
+    of its own is returned as one check per command, in the test's order, so
+    that a row builds a program only when its test reaches it. Every other test
+    is one step of its whole build target."""
+    whole = [(build_target(test), None)]
+    dry = subprocess.run(make + ["-n", "-o", build_target(test), test], capture_output=True,
+                         text=True, env=env)
+    lines = [line for line in dry.stdout.replace("\\\n", " ").splitlines()
+             if line.startswith("python3 dv/check_cases.py ")]
+    if dry.returncode != 0 or len(lines) != 1:
+        return whole
+    words = shlex.split(lines[0])
+    options = dict(zip(words[2::2], words[3::2]))
+    commands = [value for option, value in zip(words[2::2], words[3::2]) if option == "--run"]
+    programs = [program_of(command) for command in commands]
+    if len(set(programs)) < 2 or options.get("--test") != test:
+        return whole
+    for program in set(programs):
+        dry = subprocess.run(make + ["-n", "-B", program], capture_output=True, text=True, env=env)
+        if dry.returncode != 0 or "Nothing to be done" in dry.stdout:
+            return whole
+    check = ["python3", "dv/check_cases.py", "--list", options["--list"], "--test", test]
+    return [(program, check + ["--run", command]) for program, command in zip(programs, commands)]
+
+
 def first_failing_case(log):
     match = STOPPED.search(log)
     if not match:
@@ -93,11 +146,11 @@ def first_failing_case(log):
     return name.split(".", 1)[1] if "." in name else name
 
 
-def run(command, env, timeout, spent):
+def run(command, env, timeout, spent, cwd=None):
     """Run a command and return its exit code and output, adding its CPU seconds to spent."""
     with tempfile.TemporaryFile("w+") as output:
-        process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT, text=True,
-                                   env=env, start_new_session=True)
+        process = subprocess.Popen([sys.executable, "-c", REAPER] + command, stdout=output, stderr=subprocess.STDOUT, text=True,
+                                   env=env, cwd=cwd, start_new_session=True)
         expired = []
 
         def stop():
@@ -118,12 +171,20 @@ def run(command, env, timeout, spent):
     return process.returncode, log
 
 
-def run_test(make, row, env, case, timeout, spent):
-    """Run the row's test, or its one named case, and return whether it killed the row, with the log."""
+class BuildError(Exception):
+    pass
+
+
+def run_test(make, row, env, case, timeout, spent, copy, check=None):
+    """Run the row's test, or one check of it, or its one named case, and return whether it
+    killed the row, with the log."""
     env = dict(env, EU_FIRST_FAILURE="1")
     if case:
         env["EU_CASE"] = case
-    returncode, log = run(make + [row["test"]], env, timeout, spent)
+
+    # The programs are built by then, so make must not build a phony target again.
+    command = check or make + ["-o", build_target(row["test"]), row["test"]]
+    returncode, log = run(command, env, timeout, spent, copy)
     return returncode != 0 and bool(KILL_SIGN.search(log)), returncode, log
 
 
@@ -143,24 +204,38 @@ def run_row(root, build, row, proved, flags, timeout, find_case):
     env = dict(os.environ)
     env.setdefault("CCACHE_DIR", str(build / "ccache"))
     built, tested = [], []
-    try:
-        returncode, log = run(make + [build_target(row["test"])], env, timeout, built)
-        if returncode != 0:
-            (copy / "run.log").write_text(log)
-            return False, f"{row['id']} FAIL build error, not a kill (see {copy}/run.log)", ""
+    ready = set()
 
-        # The named case first. When it no longer kills the row, as after a
-        # change to the test, the whole test decides.
+    def build_once(target):
+        if target not in ready:
+            returncode, log = run(make + [target], env, timeout, built)
+            if returncode != 0:
+                raise BuildError(log)
+            ready.add(target)
+
+    try:
+        # The named case first, one program after the other in the order of
+        # the test. When it no longer kills the row, as after a change to the
+        # test, the whole test decides.
         case = "" if find_case else row.get("case", "")
-        killed, returncode, log = run_test(make, row, env, case, timeout, tested) if case else (False, 0, "")
+        killed, returncode, log = False, 0, ""
+        for target, check in test_steps(make, row["test"], env) if case else []:
+            build_once(target)
+            killed, returncode, log = run_test(make, row, env, case, timeout, tested, copy, check)
+            if killed:
+                break
         whole = not killed
         if whole:
-            killed, returncode, log = run_test(make, row, env, "", timeout, tested)
+            build_once(build_target(row["test"]))
+            killed, returncode, log = run_test(make, row, env, "", timeout, tested, copy)
         found = ""
         if killed and find_case:
             found = first_failing_case(log)
-            if found and not run_test(make, row, env, found, timeout, tested)[0]:
+            if found and not run_test(make, row, env, found, timeout, tested, copy)[0]:
                 found = ""
+    except BuildError as error:
+        (copy / "run.log").write_text(str(error))
+        return False, f"{row['id']} FAIL build error, not a kill (see {copy}/run.log)", ""
     except subprocess.TimeoutExpired:
         return False, f"{row['id']} FAIL wall-clock time-out, not a kill", ""
     (copy / "run.log").write_text(log)
@@ -185,6 +260,9 @@ def main():
     parser.add_argument("--only", default="", help="comma-separated ids, all rows when empty")
     parser.add_argument("--jobs", type=int, default=1, help="mutants run at once")
     parser.add_argument("--make-flags", default="", help="variables for make in the copies")
+    parser.add_argument("--cache-filled", action="store_true",
+                        help="the coverage build has filled the object cache, so the unchanged "
+                        "tree is not built again")
     parser.add_argument("--find-cases", action="store_true",
                         help="run the whole tests and write the first killing case of each row")
     args = parser.parse_args()
@@ -216,24 +294,28 @@ def main():
     env.setdefault("CCACHE_DIR", str(build / "ccache"))
     tests = list(dict.fromkeys(row["test"] for row in rows if row not in proved))
 
-    # The unchanged tree is built first, every test at once, to fill the
-    # object cache for the copies.
-    base = build / "base"
-    copy_tree(root, base)
+    # A row needs the eu_top model when the first program of its test does.
+    make = make_command(root, root, args.make_flags)
     top_model = {}
     for test in tests:
-        dry = subprocess.run(make_command(root, base, args.make_flags) + ["-n", build_target(test)],
-                             capture_output=True, text=True, env=env)
+        first = test_steps(make, test, env)[0][0]
+        dry = subprocess.run(make + ["-n", "-B", first], capture_output=True, text=True, env=env)
         top_model[test] = "--top-module eu_top" in dry.stdout
     tests.sort(key=lambda test: not top_model[test])
-    spent = []
-    returncode, log = run(make_command(root, base, args.make_flags, max(1, args.jobs)) +
-                          [build_target(test) for test in tests], env, 3600, spent)
-    (base / "build.log").write_text(log)
-    if returncode != 0:
-        print(f"mutants: FAIL the unchanged tree does not build (see {base}/build.log)")
-        return 1
-    print(f"mutants: unchanged tree built with {spent[0]:.0f} s of CPU time", flush=True)
+
+    # Without the coverage build before it, the unchanged tree is built first,
+    # every test at once, to fill the object cache for the copies.
+    if not args.cache_filled:
+        base = build / "base"
+        copy_tree(root, base)
+        spent = []
+        returncode, log = run(make_command(root, base, args.make_flags, max(1, args.jobs)) +
+                              [build_target(test) for test in tests], env, 3600, spent)
+        (base / "build.log").write_text(log)
+        if returncode != 0:
+            print(f"mutants: FAIL the unchanged tree does not build (see {base}/build.log)")
+            return 1
+        print(f"mutants: unchanged tree built with {spent[0]:.0f} s of CPU time", flush=True)
 
     # The rows of the top-level model take longest, so they start first.
     rows.sort(key=lambda row: (row in proved, not top_model.get(row["test"], False)))
