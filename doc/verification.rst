@@ -549,6 +549,59 @@ design put 556 of 600 frames within the target (296 of 297 long, 97 of 109
 middle and 163 of 194 short). At a reply time of 208 µs the worst offset
 error gives a single-sided ToF error of 107 ps, and the RMS error 14.5 ps.
 
+Per-landing check
+-----------------
+
+``make ci`` is the check that ``.ci/run`` calls on every landing. The mutant
+rows start first, because they are the longest serial run, and lint,
+elaboration, the proofs, the coverage run and the tests that the coverage run
+leaves out run beside them. Every test of ``make test`` runs once in it with
+the same cases, assertions and limits. The sweeps, the second seeds of
+``test-seeds``, ``make formal-range`` and the netlist runs stay outside it
+and are listed in the README under Building and testing.
+
+The check must finish within 60 minutes on a two-core machine with an empty
+cache and HOME, and we aim at 45. We timed its parts one after the other on
+two cores of the shared machine (``taskset -c 0,1``), in a fresh clone with
+an empty ccache folder and HOME. The CPU figure of ``make mutants`` is the
+busy time of the two cores, and the others come from ``time``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - make target
+     - wall
+     - CPU
+   * - coverage models
+     - ``make coverage-build``
+     - 12 min 19 s
+     - 23.8 min
+   * - mutant rows, after the coverage models
+     - ``make mutants``
+     - 37 min 6 s
+     - 73.9 min
+   * - lint, elaboration, proofs, coverage run and the tests it leaves out
+     - ``make lint elab formal coverage test-chain test-offset``
+       ``test-loopback test-twr test-tlm``
+     - 13 min 53 s
+     - 27.6 min
+
+M85 still ran its whole test in that run and built the ``eu_top`` model for
+it (597 CPU-seconds). Its case is named now, and a later run of the row alone
+took 6 s, so ``make mutants`` needs about 64 CPU-minutes and the whole check
+about 115. On two cores that is about 58 minutes, within the limit but far
+from the aim. The whole of ``.ci/run`` has not been run since these changes.
+
+Most of the mutant time goes into builds, and the tests take 91 CPU-seconds
+of the 4,009 that the rows printed. The acquisition bench takes 1,173
+CPU-seconds for its 16 rows. Every copy verilates the bench again (about
+10 CPU-seconds) and recompiles most of its root class, in which the
+acquisition units are inlined, and M47, M48, M63 and M66 recompile all of it
+(130 to 190 each). M102 of the timestamp unit recompiles the whole ``eu_top``
+model (701). The other 16 ``eu_top`` rows take 23 to 63 each, 621 in all,
+and the rows of the other unit benches 4 to 58 each.
+
 Mutants
 -------
 
@@ -578,14 +631,29 @@ Verilated file is compiled on its own and split at about 3,000 statements,
 so a mutant build recompiles only the few files that the fault changes.
 The coverage configuration of the ``eu_top`` model keeps every unit out of
 line (``dv/coverage/eu_top_units.vlt``), so that a fault changes only its
-unit's generated files. A fault that adds or removes a member of the unit's
-class still changes the unit's header, which every file includes through
-the symbol table, so such a row recompiles the whole model (M84 and M85 of
-the loop, about 13 CPU-minutes each).
-The runner first builds the unchanged tree for every test at once, which
-costs little when the coverage models are already in the cache, and starts
-the rows of the ``eu_top`` model first because they take longest. It prints
-the CPU time of each row's build and test. ``dv/mutants/draw.py`` draws the
+unit's generated files. A fault that adds or removes a member or a coverage
+point of the unit's class still changes the unit's header, which every file
+includes through the symbol table, so such a row recompiles the whole model.
+In the ``eu_top`` model that costs about 700 CPU-seconds (M102 of the
+timestamp unit), in the acquisition bench 130 to 190 (M47, M48, M63, M66).
+
+A test that runs more than one program is taken one program at a time. The
+runner builds a program only when the named case reaches it, in the order of
+the test, and runs the case through ``dv/check_cases.py`` with that program
+alone. ``test-loop`` runs the loop unit bench before its ``eu_top`` program,
+and the unit bench holds the cases of every loop row, so these rows never
+build the ``eu_top`` model. M84 and M85 change members of the loop's class
+and took about 600 CPU-seconds each when they did. Every program is built
+once per row, and make is told not to build a phony build target again when
+the test runs.
+
+Under ``make mutants`` the runner does not build the unchanged tree, because
+``make coverage-build`` has filled the cache (``--cache-filled``). Run on its
+own, it builds the unchanged tree first, every test at once. It starts the
+rows of the ``eu_top`` model first because they take longest, and prints the
+CPU time of each row's build and test. Every command of a row runs under a
+small parent that is a subreaper, so the figure includes a program that
+``dv/check_cases.py`` stopped at its first failing case. ``dv/mutants/draw.py`` draws the
 lines with ``shuf`` and picks each fault from a fixed operator list. The
 table is committed before any of its rows is run, and later draws only add
 rows.
@@ -618,7 +686,7 @@ M97) and the wrapped first path in the timestamp and relay units (M101,
 M102). Rows left the table only where their line is gone: M32, M46, M50 and
 M51 with the old early sums and correlator of acquisition, M58 and M59 with
 the per-word flags of the preamble CIR, and M01 with the register split,
-whose fault moved to its new line as M100. The table holds 83 rows.
+whose fault moved to its new line as M100. The table holds 89 rows.
 
 .. list-table::
    :header-rows: 1

@@ -72,7 +72,10 @@ The test command is `make ci`, which runs:
   applied to a copy of the tree, built like the coverage models and run
   against the case of its test that kills it, or against the whole test
   until its first failing case when that case no longer does, one per core
-  (the faults are deliberate test bugs and never part of the design).
+  (the faults are deliberate test bugs and never part of the design). A
+  copy builds the programs of its test one at a time, in the order the test
+  runs them, so a row that the loop unit bench kills never builds the
+  `eu_top` model.
 - `make coverage`: the test cases in a coverage build of their own under
   `build/cov`, failing below 90% of the RTL's lines or branches or when a
   cover point of the test plan is never hit (Verification, Coverage).
@@ -86,10 +89,12 @@ build or in the plain one, with the same cases, assertions and time limits.
 top-level test programs are compiled through ccache when it is installed,
 with the cache in `build/ccache`, which the mutant copies share. The copies
 are built like the coverage models, so `make mutants` starts after
-`make coverage-build`, and a copy recompiles only the Verilated files that
-its fault changes, unless the fault adds or removes a member of a unit's
-generated class, whose header every file includes. Each mutant row and each
-test prints the CPU time it took.
+`make coverage-build` and does not build the unchanged tree again. A copy
+recompiles only the Verilated files that its fault changes, unless the fault
+adds or removes a member or a coverage point of a unit's generated class,
+whose header every file includes through the symbol table. Each mutant row
+and each test prints the CPU time it took, and a row's figure includes the
+program that was stopped at its first failing case.
 
 Outside the per-landing check, `make sweep` runs the long sweeps (every legal
 (L, δ) in loopback, the 500-frame runs of target 1, the relay runs of target
