@@ -8,6 +8,10 @@
 
 namespace eu {
 
+// Wait states of a register or unit-range transfer. A tap window read takes
+// at least one more.
+constexpr int kRegisterWaits = 1;
+
 struct ApbPins {
   uint8_t* psel;
   uint8_t* penable;
@@ -26,6 +30,7 @@ struct ApbResult {
   bool slverr = false;
   int waits = 0;      // cycles with pready low in the access phase
   bool timeout = false;
+  bool early = false;  // pready came before the documented wait states
 };
 
 // APB4 requester. eval settles the combinational outputs without a clock edge,
