@@ -27,6 +27,7 @@ constexpr uint32_t kLinkRxErrors = EU_IRQ_RX_TIMEOUT | EU_IRQ_SFD_TIMEOUT | EU_I
 constexpr uint32_t kFixedGainFrontCfg = 0x20100608;  // AGC off at code 32, other fields at reset
 constexpr int kLinkSfdLen = 16;
 constexpr uint64_t kCirCycles = 12000;
+constexpr int64_t kChannelLead = 4;  // cycles from the channel's first sample to the RX_START pulse
 
 // Settle symbols above the first soft value that the rake can give (window
 // CFO_PAIRS + 6 at the reset CFO_PAIRS), so every weight comes from the
@@ -249,12 +250,18 @@ class LinkReceiver {
     if (setup_.loop.enable) program_loop(ts_, setup_.loop, frame.sym_samples());
     ts_.write(EU_REG_IRQ_ENABLE, EU_IRQ_DETECT | kLinkRxErrors);
     ts_.read_counter();
+    ts_.clear_irq();
+
+    // The channel starts a fixed number of cycles ahead of the RX_START pulse,
+    // so the noise that meets the frame does not depend on the APB timing.
     attach_cycle_ = ts_.cycle();
     recorded_.clear();
     channel_->record(setup_.record ? &recorded_ : nullptr);
     ts_.bench().attach(channel_.get(), int64_t(attach_cycle_));
-    ts_.clear_irq();
+    ts_.run(uint64_t(kChannelLead - 1 - kRegisterWaits));
     arm_cycle_ = ts_.command(EU_CTRL_RX_START);
+    if (arm_cycle_ != attach_cycle_ + uint64_t(kChannelLead))
+      ts_.fail("RX_START pulse %" PRIu64 " cycles after the channel start", arm_cycle_ - attach_cycle_);
   }
 
   // The burst's first chip reaches the antenna the given number of cycles

@@ -461,10 +461,15 @@ StsResult run_sts_frame(uint64_t seed, const StsDraw& draw, const std::string& n
                                 (EU_REG_LOOP_CFG_RESET & EU_LOOP_CFG_STS_COHERENCE_MASK));
   ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_RELAY_DONE | kLinkRxErrors);
   ts.read_counter();
+  ts.clear_irq();
+
+  // CHANNEL START
   const uint64_t attach_cycle = ts.cycle();
   ts.bench().attach(&channel, int64_t(attach_cycle));
-  ts.clear_irq();
+  ts.run(uint64_t(kChannelLead - 1 - kRegisterWaits));
   const uint64_t arm_cycle = ts.command(EU_CTRL_RX_START);
+  if (arm_cycle != attach_cycle + uint64_t(kChannelLead))
+    ts.fail("RX_START pulse %" PRIu64 " cycles after the channel start", arm_cycle - attach_cycle);
 
   const double start = 4.0 * double(int64_t(arm_cycle) + setup.arrival_cycles - int64_t(attach_cycle)) + 0.5;
   channel.transmit(frame.chips, start, frame.preamble_chips);
