@@ -22,6 +22,7 @@ constexpr uint32_t kFrontCfgFixedGain = 0x20100608;
 constexpr uint32_t kRxErrors = EU_IRQ_RX_TIMEOUT | EU_IRQ_SFD_TIMEOUT | EU_IRQ_SAMPLE_GAP | EU_IRQ_PLL_LOSS;
 constexpr int kD0 = 48;
 constexpr double kTargetPpm = 0.2;
+constexpr int64_t kChannelLead = 4;  // cycles from the channel's first sample to the RX_START pulse
 
 // Loop registers
 constexpr uint16_t kLoopCfg = EU_REG_LOOP_CFG;
@@ -149,10 +150,16 @@ Outcome receive(uint64_t seed, const Link& link, const std::string& name) {
   rx.write(kLoopCfg, link.track ? kEnable | kDriftTrack : 0);
   rx.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE | kRxErrors);
   rx.read_counter();
+  rx.clear_irq();
+
+  // The channel starts a fixed number of cycles ahead of the RX_START pulse,
+  // so the noise that meets the frame does not depend on the APB timing.
   const uint64_t attach = rx.cycle();
   rx.bench().attach(&air, int64_t(attach));
-  rx.clear_irq();
+  rx.run(uint64_t(kChannelLead - 1 - kRegisterWaits));
   const uint64_t arm = rx.command(EU_CTRL_RX_START);
+  if (arm != attach + uint64_t(kChannelLead))
+    rx.fail("RX_START pulse %" PRIu64 " cycles after the channel start", arm - attach);
 
   const int64_t after_arm = 400;
   const double start = 4.0 * double(int64_t(arm) + after_arm - int64_t(attach)) + 0.5;
