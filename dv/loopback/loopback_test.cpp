@@ -28,6 +28,7 @@ constexpr uint32_t kFrontCfgFixedGain = 0x20100608;  // AGC off at code 32, othe
 constexpr unsigned kThreshMult = 0xFF;               // 15.9, the largest multiple
 constexpr unsigned kBoundTaps = 32;
 constexpr unsigned kSidelobeShiftReset = 4;
+constexpr int64_t kChannelLead = 4;  // cycles from the channel's first sample to the RX_START pulse
 constexpr int kGuardTaps = 4;  // taps after a crossing that the guard looks at
 
 // A single path with little noise must meet the 60 ps RMS target on its own,
@@ -234,8 +235,6 @@ class Receiver {
     ts_.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE | kRxErrors);
     if (options_.load_counter) ts_.load_counter(options_.counter_value);
     ts_.read_counter();
-    attach_cycle_ = ts_.cycle();
-    ts_.bench().attach(channel_.get(), int64_t(attach_cycle_));
   }
 
   // The tail sits half a symbol from the reference path at N - D0, where a
@@ -254,9 +253,21 @@ class Receiver {
                                       uint32_t(tail_log2_) << EU_FP_PRE_TAIL_LOG2_SHIFT);
   }
 
-  void arm() {
+  // The first arm starts the channel a fixed number of cycles ahead of the
+  // RX_START pulse, so the noise that meets the frame does not depend on the
+  // APB timing. A later arm keeps the running channel.
+  void arm(int64_t lead = kChannelLead) {
     ts_.clear_irq();
+    const bool first = !attached_;
+    if (first) {
+      attach_cycle_ = ts_.cycle();
+      ts_.bench().attach(channel_.get(), int64_t(attach_cycle_));
+      attached_ = true;
+      ts_.run(uint64_t(lead - 1 - kRegisterWaits));
+    }
     arm_cycle_ = ts_.command(EU_CTRL_RX_START);
+    if (first && arm_cycle_ != attach_cycle_ + uint64_t(lead))
+      ts_.fail("RX_START pulse %" PRIu64 " cycles after the channel start", arm_cycle_ - attach_cycle_);
   }
 
   // Put a captured burst on the air so that its first chip reaches the
@@ -355,6 +366,7 @@ class Receiver {
   int tail_log2_ = 0;
   uint64_t attach_cycle_ = 0;
   uint64_t arm_cycle_ = 0;
+  bool attached_ = false;
 };
 
 constexpr uint64_t kCirCycles = 12000;  // correlation and first path after B
@@ -603,6 +615,10 @@ bool case_sfd_missed(uint64_t seed) {
 
 enum class Upset { SampleGap, PllLoss, TxInside };
 
+// The TX-inside case starts its channel further ahead of the pulse than the
+// others, which keeps the noise draws of its seeds unchanged.
+constexpr int64_t kTxInsideLead = 14;
+
 // Something happens after detection. The frame is dropped with its own event,
 // or for a TX inside the frame the TX is refused and the frame completes. A
 // clean frame follows in every case.
@@ -627,11 +643,12 @@ bool case_upset(uint64_t seed, Upset upset, const char* name) {
   if (upset == Upset::TxInside) {
     ts.write(EU_REG_TX_ANT_DLY, 0);
     ts.read_counter();
-    const uint64_t middle = uint64_t(options.arrival_cycles) + rx.frame_cycles(burst) / 2 + 20;
-    const uint64_t first = ts_wrap((ts.counter_at(ts.cycle()) & kCycleTimeMask) + kUnitsPerCycle * middle);
+    const uint64_t pulse = ts.cycle() + 3 * (2 + kRegisterWaits) + kTxInsideLead;  // TX_TIME and IRQ_STATUS writes
+    const uint64_t middle = uint64_t(options.arrival_cycles) + rx.frame_cycles(burst) / 2 + 12;
+    const uint64_t first = ts_wrap((ts.counter_at(pulse) & kCycleTimeMask) + kUnitsPerCycle * middle);
     ts.write_tx_time(ts_wrap(first + kUnitsPerChip * tx_schedule(frame).span_chips));
   }
-  rx.arm();
+  rx.arm(upset == Upset::TxInside ? kTxInsideLead : kChannelLead);
   const double expected = rx.send(burst, options.arrival_cycles);
 
   ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_DETECT);
