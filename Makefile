@@ -119,12 +119,13 @@ compose:
 # Layout of one unit through the OpenROAD flow to detailed route and the final
 # reports, then the routing, DRC and slack checks, outside the per-landing check
 PNR_HOME = $(CURDIR)/$(BUILD)/pnr/$(UNIT)
+PNR_CORES ?= 2
 
 pnr:
 	test -n "$(UNIT)" || { echo "make pnr needs UNIT=<unit top module>"; exit 1; }
 	mkdir -p $(PNR_HOME)
 	cd $(PNR_HOME) && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk \
-	  UNIT=$(UNIT) WORK_HOME=$(PNR_HOME) NUM_CORES=2 finish
+	  UNIT=$(UNIT) WORK_HOME=$(PNR_HOME) NUM_CORES=$(PNR_CORES) finish
 	python3 syn/pnr_check.py --unit $(UNIT) $(PNR_HOME) | tee $(PNR_HOME)/check.txt
 
 # Reset of the unit netlist in Icarus from X with the ASAP7 cell models, after
