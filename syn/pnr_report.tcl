@@ -25,3 +25,13 @@ foreach net [[ord::get_db_block] getNets] {
 puts $out "nets $signal_nets"
 puts $out "unrouted $unrouted_nets"
 close $out
+
+# WORST PATHS
+set paths [file join $::env(REPORTS_DIR) 6_unit_paths.rpt]
+file delete -force $paths
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    report_checks -corner $corner -path_delay $delay -group_path_count 3 \
+      -fields {fanout cap slew input_pins} -digits 1 >> $paths
+  }
+}
