@@ -51,6 +51,16 @@ def router_violations(log_text, log_path, drc_path):
     return violations
 
 
+def worst_path(paths_text, check, corner):
+    delay = "max" if check == "setup" else "min"
+    for block in paths_text.split("Startpoint: ")[1:]:
+        if f"Path Type: {delay}\n" in block and f"Corner: {corner}\n" in block:
+            start = block.split()[0]
+            end = re.search(r"^Endpoint: (\S+)", block, re.MULTILINE)
+            return f"{start} to {end.group(1) if end else '?'}"
+    return None
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("work", type=Path, help="WORK_HOME of the flow run")
@@ -77,6 +87,15 @@ def main():
 
     for name, value, passed in results:
         print(f"{'PASS' if passed else 'FAIL'} {args.unit} {name}: {value}")
+
+    # Failing slack names its worst path from the report of the final stage.
+    paths_path = reports / "6_unit_paths.rpt"
+    paths_text = paths_path.read_text() if paths_path.is_file() else ""
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            if figures[(check, corner)] < 0:
+                path = worst_path(paths_text, check, corner)
+                print(f"  worst {check} path {corner}: {path or f'not found in {paths_path}'}")
     return 0 if all(passed for _, _, passed in results) else 1
 
 
