@@ -188,8 +188,11 @@ close $sdf
 # A wire delay that does not land would leave its connection without the
 # route allowance, so every warning of the reader stops the check.
 sta::redirect_string_begin
-read_sdf $sdf_path
+set sdf_failed [catch {read_sdf $sdf_path} sdf_error]
 set sdf_messages [sta::redirect_string_end]
+if {$sdf_failed} {
+  error "route delays not read: $sdf_error"
+}
 if {[regexp {(Warning|Error)[^\n]*} $sdf_messages message]} {
   error "route delays not annotated: $message"
 }
