@@ -152,7 +152,8 @@ between two to nine instances joined through the channel model (`test-twr`),
 and the records are checked bit for bit against the transaction-level round
 model and against the channel's true distance. Every register, command,
 lock and interrupt rule runs in lockstep against the transaction-level model
-of the block (`test-tlm`).
+of the block (`test-tlm`). The register block takes the APB setup phase into
+flops and answers from flops, so every transfer has one wait state.
 
 ## Measured results
 
@@ -221,72 +222,58 @@ earlier relay runs of `sweep-sts-top` have not been repeated on the present
 design. Each cause is listed in the known issues.
 
 `make synth` maps the design to ASAP7 with the register-file and single-port
-macros, keeping the unit hierarchy, and times the netlist at the slow corner
-with ideal clocks and no wires: 477,030 cells and 74,437 um2, and a worst
-setup slack of +1.26 ns at 249.6 MHz, on the path from the APB address to
-the read data. The 3.5 ns path of the previous run, one unbuffered inverter
-driving 96 write-mask pins of the acquisition rake register files, is gone,
-because the rake now writes whole rows. The run then counts the cells of
-every unit against the budget of 60,000 cells and fails when a unit is over
-it:
+macros, keeping every unit of `eu_top` as a module of its own, and times the
+netlist at the slow corner with ideal clocks and no wires. It gives 454,057
+cells and 72,133 um2, a worst setup slack of +1.32 ns at 249.6 MHz and a worst
+hold slack of +2.6 ps (an ADC input into the first register of the receive
+front). The worst setup path is the early-sum scan mask of acquisition, one
+inverter driving 51 flops, which placement buffers. The run then counts the
+cells of every unit against the budget of 60,000 cells and fails when a unit
+is over it. Every unit is under it:
 
 | unit | cells | flops | area (um2) |
 |---|---:|---:|---:|
-| eu_acq | 59,775 | 7,611 | 10,792 |
-| eu_fp | 68,692 | 7,989 | 9,122 |
-| eu_loop | 21,552 | 1,594 | 2,738 |
-| eu_pcir | 50,695 | 8,180 | 12,594 |
-| eu_regs | 7,847 | 1,058 | 1,011 |
-| eu_relay | 26,500 | 2,835 | 3,421 |
-| eu_result_fifo | 21,672 | 4,116 | 3,109 |
-| eu_round | 16,628 | 3,116 | 2,433 |
-| eu_rx_front | 55,536 | 3,046 | 7,055 |
-| eu_sfd | 34,425 | 4,324 | 5,224 |
-| eu_sts_corr | 67,162 | 14,221 | 10,985 |
-| eu_sts_gen | 17,149 | 787 | 1,967 |
+| eu_acq | 27,658 | 2,271 | 5,797 |
+| eu_acq_corr | 29,413 | 5,596 | 4,813 |
+| eu_fp | 26,957 | 3,445 | 3,551 |
+| eu_fp_stream | 35,231 | 4,438 | 4,873 |
+| eu_loop | 20,617 | 1,609 | 2,636 |
+| eu_pcir | 50,432 | 8,512 | 12,658 |
+| eu_regs | 7,636 | 1,259 | 1,031 |
+| eu_relay | 25,945 | 3,088 | 3,425 |
+| eu_result_fifo | 21,630 | 4,116 | 3,026 |
+| eu_round | 16,684 | 3,116 | 2,423 |
+| eu_rx_front | 50,558 | 3,346 | 6,530 |
+| eu_sfd | 34,343 | 4,617 | 5,303 |
+| eu_sts_corr | 11,466 | 1,167 | 1,993 |
+| eu_sts_corr_acc | 52,198 | 13,003 | 8,627 |
+| eu_sts_gen | 18,055 | 947 | 2,082 |
 | eu_sts_regs | 2,330 | 289 | 301 |
 | eu_tsr | 3,461 | 328 | 450 |
-| eu_tsr_range | 19,319 | 1,957 | 2,578 |
-| eu_tx_seq | 1,838 | 85 | 196 |
-| eu_top, own cells | 2,449 | 871 | 462 |
+| eu_tsr_range | 17,625 | 1,947 | 2,421 |
+| eu_tx_seq | 1,814 | 85 | 193 |
+| eu_top, own cells | 4 | 2 | 1 |
 
-In that run eu_fp and eu_sts_corr were over the budget, so `make synth`
-ended with an error after writing the table. Since then the first-path
-engine, the STS correlator and acquisition have each been split into two
-units of `eu_top` at a natural boundary, and `make synth` has not been run
-on the split design. Their unit synthesis targets, which keep the same
-hierarchy, count:
+The same source moves by a few hundred cells between runs of the flow. These
+are figures before placement.
 
-| unit | cells | make target |
-|---|---:|---|
-| eu_fp_stream (tap power, noise, peak, guard, crossing map) | 39,682 | `synth-fp` |
-| eu_fp (threshold, back-search, neighbours, interpolation) | 29,271 | `synth-fp` |
-| eu_sts_corr_acc (tap rings and 64 lanes) | 52,838 | `synth-sts-corr` |
-| eu_sts_corr (timing, polarity buffer, FIFO, readout, reference tap) | 11,666 | `synth-sts-corr` |
-| eu_acq_corr (chip sums, delay line, correlator) | 28,985 | `synth-acq` |
-| eu_acq (search, detection, carrier offset, rake, early estimate) | 31,011 | `synth-acq` |
-
-The eu_fp count includes five compares of a walk rule that has since been
-removed. The same unchanged source moved by 100 to 600 cells between runs of
-these targets. Every path of the three targets meets 4.0 ns at the slow corner
-with ideal clocks. These are figures before placement.
-
-We lay the block out unit by unit, because at about 500,000 cells a routed
+We lay the block out unit by unit, because at about 450,000 cells a routed
 run of the whole design does not fit on one machine. `make pnr UNIT=<unit
 top>` takes the unit with its interface ports as the top through the stock
-OpenROAD flow to detailed route and the final reports. Every unit uses the
-same config (`syn/pnr.mk`, which adds the unit settings to `syn/config.mk`)
-and the same SDC (`syn/unit.sdc`). The SDC puts a 4.0 ns clock on clk and
-gives every other port its own minimum and maximum delay from the timing
-budgets of the specification: 30% of the cycle for a unit output, 60% for a
-unit input and 10% for the route between them. Ports that are combinational
-from the unit's inputs take their own shares from `syn/budgets.tsv`, which
+OpenROAD flow to detailed route and the final reports, on `PNR_CORES`
+threads (2 unless set). Every unit uses the same config (`syn/pnr.mk`, which
+adds the unit settings to `syn/config.mk`) and the same SDC
+(`syn/unit.sdc`). The SDC puts a 4.0 ns clock on clk and gives every other
+port its own minimum and maximum delay from the timing budgets of the
+specification: 30% of the cycle for a unit output, 60% for a unit input and
+10% for the route between them. Ports that are combinational from the
+unit's inputs take their own shares from `syn/budgets.tsv`, which
 `syn/budgets.tcl` reads for the SDC and for `make compose`. rst_n is left
 out of the timing repair before placement, where its net is still
 unbuffered, and is timed from placement on. `syn/pnr_check.py` then fails
 unless every net is routed, the detailed router ends with no violation, and
 setup and hold slack are non-negative at the slow (WC) and fast (BC) corners
-after extraction.
+after extraction, and it names the worst path of a failing slack.
 
 The units are not assembled into a layout of the block on these machines.
 The budgets stand in for that assembly: `make compose` times the netlist of
@@ -299,58 +286,41 @@ unit's inputs and fails when its share leaves no time for the path through
 the unit. Clock skew between the units is not modelled and must come out of
 the route allowance.
 
-The check fails on the present design. It was run on the netlist of the
-previous `make synth`, in which eu_rx_front, eu_sfd and eu_pcir were
-flattened into the top, with the check's stop on flattened units lifted, so
-the ports of those three units were not checked and their parts showed up
-as units of their own. Of the 434 port pairs between the other units and
-the block pins, 48 break the rule, and every one lies on the register path:
-
-- The APB read is combinational from the block pins back to the block pins.
-  eu_regs decodes the access into `*_bus.sel` from paddr, psel and penable
-  (1.93 ns), the units answer with `bus.rdata` and `bus.err` from it
-  (2.29 to 2.53 ns at eu_regs), and prdata leaves eu_regs at 3.15 ns. The
-  shares of this chain, with two block pins and four route allowances, add
-  up to 120% of the cycle, and paddr needs 3.15 ns from its eu_regs port to
-  a flop against 2.80 ns.
-- The unit busy flags go into `*_bus.locked` and from there into the read
-  error, so eu_regs needs about 2.51 ns from csr.tx_busy, csr.sts_busy and
-  csr.relay_busy to its flops. csr.relay_busy is itself combinational from
-  the frame end of eu_sfd.
-- csr.ts_cfg is combinational in eu_regs (the TX time of the round merged
-  in), and eu_tsr needs 2.29 ns from it to its flops against its 1.60 ns.
-
-Every other connection meets its shares, and the 82 unit outputs that are
-combinational from their inputs have budgets that leave time for the path
-through the unit. `make synth` now keeps every unit by name, but its run
-with that setting was stopped in technology mapping for lack of time, so the
-check has not been run on such a netlist.
+On the netlist above, `make compose` passes. All 375 port pairs between the
+units and the block pins (7,240 connected bits) meet their shares, and the
+41 unit outputs that are combinational from their inputs have budgets that
+leave time for the path through the unit. The tightest connections are the
+preamble taps from eu_pcir into eu_fp (137 ps left of the driver's share),
+the delayed TX start from eu_tsr into eu_sfd (185 ps left of the receiver's)
+and the STS ready of eu_tx_seq into eu_sts_gen (196 ps). The register path
+meets its shares because eu_regs takes the APB setup phase into flops and
+answers from flops after one wait state (Interface, section APB transfers).
 
 `make gls-reset UNIT=<unit top>` runs the synthesized netlist of the unit in
 Icarus with the ASAP7 cell models of the flow (`GLS_STAGE=route` runs the
 routed netlist instead). With `UNIT=eu_top` it takes the netlist of `make
-synth` and the RAM macro models of `dv/gls/`. The flops start at X, reset is held for four cycles
-with the inputs at zero and the PLL locked, and the check fails if an output
-is X in any of the 32 cycles after reset. Only data that a valid or start
-output qualifies may hold X, because datapath registers are not reset. These
-are named in `syn/gls_reset.py` by the last word of the port (timestamps and
-tx.start_lane).
+synth` and the RAM macro models of `dv/gls/`. The flops start at X, reset is
+held for four cycles with the inputs at zero and the PLL locked, and the
+check fails if an output is X in any of the 32 cycles after reset. Only data
+that a valid or start output qualifies may hold X, because datapath
+registers are not reset. These are named in `syn/gls_reset.py` by the last
+word of the port (timestamps and tx.start_lane).
 
 The layouts below were run under the composing budgets, one unit at a time
-on two cores shared with other work. The cells column counts the unit's own
-synthesis.
+on four cores of the machine (`PNR_CORES=4`). The cells column counts the
+unit's own synthesis.
 
 | unit | cells after synthesis | routed nets | router DRC violations | setup slack WC / BC | hold slack WC / BC | make target |
 |---|---:|---:|---:|---:|---:|---|
 | eu_tx_seq | 1,848 | 2,648 of 2,648 | 0 | +232.5 / +325.5 ps | +7.6 / +9.0 ps | `pnr UNIT=eu_tx_seq` |
 | eu_sts_regs | 2,351 | 2,583 of 2,583 | 0 | +25.6 / +225.9 ps | +0.7 / +4.5 ps | `pnr UNIT=eu_sts_regs` |
-| eu_tsr | 3,520 | 4,295 of 4,295 | 0 | +24.8 / +232.1 ps | +11.2 / +9.8 ps | `pnr UNIT=eu_tsr` |
+| eu_tsr | 3,520 | 4,309 of 4,309 | 0 | +30.5 / +234.8 ps | +10.8 / +9.5 ps | `pnr UNIT=eu_tsr` |
+| eu_tsr_range | 17,464 | 19,947 of 19,947 | 0 | +820.6 / +1,015.6 ps | +52.3 / +27.6 ps | `pnr UNIT=eu_tsr_range` |
+| eu_sts_gen | 17,929 | 17,590 of 17,590 | 0 | +148.8 / +286.2 ps | +36.5 / +19.7 ps | `pnr UNIT=eu_sts_gen` |
+| eu_loop | 20,617 | stopped in global route | | -241 ps at WC after placement | | `pnr UNIT=eu_loop` |
+| eu_round | 16,684 | stopped in clock-tree synthesis | | | -98 ps after 3,536 hold buffers | `pnr UNIT=eu_round` |
 | eu_regs | not laid out | | | | | |
-| eu_sts_gen | not laid out | | | | | |
-| eu_round | not laid out | | | | | |
-| eu_tsr_range | 17,464 | stopped in detailed route | 4,424 after the first pass | +793 ps at WC after global route | +22.3 ps at WC after global route | `pnr UNIT=eu_tsr_range` |
 | eu_result_fifo | not laid out | | | | | |
-| eu_loop | not laid out under these budgets | | | | | |
 | eu_relay | not laid out under these budgets | | | | | |
 | eu_sfd | not laid out | | | | | |
 | eu_rx_front | not laid out | | | | | |
@@ -366,36 +336,41 @@ synthesis.
 |---|---|---:|---:|---|---|
 | eu_tsr | synthesized | 8 | 2 of 3 | pass | `gls-reset UNIT=eu_tsr` |
 | eu_tsr | routed | 9 | 2 of 3 | pass | `gls-reset UNIT=eu_tsr GLS_STAGE=route` |
+| eu_tsr_range | routed | 9 | none | pass | `gls-reset UNIT=eu_tsr_range GLS_STAGE=route` |
+| eu_sts_gen | routed | 8 | none | pass | `gls-reset UNIT=eu_sts_gen GLS_STAGE=route` |
 | eu_loop | synthesized | 7 | none | pass | `gls-reset UNIT=eu_loop` |
-| eu_loop | routed | 7 | none | pass | `gls-reset UNIT=eu_loop GLS_STAGE=route` |
 | eu_relay | synthesized | 7 | none | pass | `gls-reset UNIT=eu_relay` |
-| eu_sts_gen | synthesized | 8 | none | pass | `gls-reset UNIT=eu_sts_gen` |
 | eu_top | synthesized | 8 | none | pass | `gls-reset UNIT=eu_top` |
 | eu_tx_seq | routed | 7 | none | pass | `gls-reset UNIT=eu_tx_seq GLS_STAGE=route` |
 | eu_sts_regs | routed | 6 | none | pass | `gls-reset UNIT=eu_sts_regs GLS_STAGE=route` |
 
-eu_tsr_range was stopped in detailed route after an hour, with 4,424
-violations left after the first pass, because the session ended. It counts
-as the unit's first attempt. eu_loop and eu_relay were laid out earlier
-under the SDC with 40% of the cycle on each side of a boundary (every net
-routed, no router DRC violation, setup slack +174 and +196 ps at WC), which
-does not compose, and have not been repeated. The eu_relay run also
-predates its SFD_LATE reason. The units marked not laid out under 25,000
-cells were not reached in the time of the run, and the six larger units
-(eu_sfd, eu_rx_front, eu_pcir, eu_acq, eu_sts_corr, eu_fp) need more memory
-than a layout on these shared machines can have. The units are not
+eu_tsr_range passed on its second attempt, after the first stopped in
+detailed route for lack of time. eu_tsr was laid out again after its delayed
+TX start into eu_sfd got an output share of 50%. The first attempt at
+eu_loop ran under the earlier budgets, which gave its register bus inputs
+40% of the cycle, and failed setup before routing on the read answer from
+the access offset to `bus.rdata` (-241 ps after placement), so it was
+stopped in global route. The register bus now leaves flops in eu_regs, and
+that path has 1.2 ns through the unit. The first attempt at eu_round stopped
+in clock-tree synthesis, because the hold repair reached its cap of 3,536
+buffers with -98 ps left on the inputs that go straight to flops. We read
+the cause as the hold budget: unit inputs are timed from the ideal clock
+edge with 20 ps of hold, while the unit's 3,116 flops sit behind its clock
+tree. The hold budget must
+allow for the clock tree inside the receiving unit (known issues). The other
+units were not reached in the time of the run, and the largest need up to
+18 GB of memory each. The synthesized-netlist rows of eu_loop
+and eu_relay are of earlier versions of those units. The units are not
 assembled into a layout of the block, and `make compose` stands in for that
 assembly.
 
-The synthesized netlist of the whole block passes `make gls-top`: four cases
-of the STS top-level test (register access, a frame sent, a benign and a
-relayed frame received) on Verilator, with the same timestamp errors and
-verdicts as on the RTL. That netlist is of the design before the area
-rework of acquisition and the preamble CIR, the register split and the
-changes for target 3, and `gls-top` has not been repeated on the present
-RTL. The `gls-reset UNIT=eu_top` row above was run on the netlist of the
-present `make synth` (8 outputs checked, none X after reset). How the netlist is prepared for Verilator is
-described in Verification, section Netlist simulation.
+The synthesized netlist of the whole block passes `make gls-top`: the check
+of the cell functions and four cases of the STS top-level test (register
+access, a frame sent, a benign and a relayed frame received) on Verilator,
+with the same verdicts as on the RTL. The `gls-reset UNIT=eu_top` row above
+and this run are of the netlist of the present `make synth`. How the
+netlist is prepared for Verilator is described in Verification, section
+Netlist simulation.
 
 Known issues, missing features and missed or unmeasured targets are listed,
 one line and a reason each, in `doc/known_issues.tsv`. The verification plan
