@@ -205,8 +205,9 @@ void configure(TopBench& bench, const Trits& code, const Trits& sfd, bool respon
 }
 
 int64_t counter_origin(TopBench& bench, bool& good) {
+  // The read returns the counter of its first access cycle.
   const uint32_t counter = read_word(bench, EU_REG_TIMER_LO, good);
-  return int64_t(bench.cycle()) - 1 - int64_t(counter / 256);
+  return int64_t(bench.cycle()) - 1 - kRegisterWaits - int64_t(counter / 256);
 }
 
 struct Record {
