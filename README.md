@@ -180,6 +180,12 @@ flops and answers from flops, so every transfer has one wait state.
 | RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.2% of lines, 96.3% of branches, 43 of 43 cover points | 90% of lines and of branches, every cover point | `coverage` |
 | divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
 
+The sweeps of the table were run before the register block took the APB
+setup phase into flops, and before the STS tap read and the acquisition code
+got a register at their unit boundaries. These changes add cycles of latency
+and keep every stimulus at its distance from the RX start, and `make test`
+passes on them, but the sweeps have not been run again since.
+
 Target 2 is missed after its second attempt, which starts the STS from the
 smoothed preamble estimate, takes every frame with coherent STS phase
 samples from the loop at the end of the STS, and steps the STS gains by
