@@ -61,7 +61,7 @@ test-seeds: build-top build-loopback build-loop build-tlm
 	  --run "timeout 2700 $(TOP_TEST_BIN) --seed 7"
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loopback \
 	  --run "timeout 2700 $(LOOPBACK_BIN) --seed 2"
-	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loop \
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loop --part \
 	  --run "timeout 3600 $(LOOP_TOP_BIN) --seed 2"
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-tlm \
 	  --run "timeout 3600 $(TLM_BIN) --seed 2"

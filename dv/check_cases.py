@@ -52,6 +52,8 @@ def main():
     parser.add_argument("--list", required=True)
     parser.add_argument("--test", required=True)
     parser.add_argument("--run", action="append", required=True, help="one test command")
+    parser.add_argument("--part", action="store_true",
+                        help="the commands are only part of the test, so a listed case may not run")
     args = parser.parse_args()
 
     # The mutant runner sets these, because one failing case is a kill.
@@ -101,7 +103,7 @@ def main():
             break
         if case in passed:
             problems.append(f"XPASS {case} passes but is listed as a known issue; take it off the list")
-        else:
+        elif not args.part:
             problems.append(f"listed case {case} did not run")
     for case in sorted(failed & set(known)):
         print(f"KNOWN {case}: {known[case]}")
