@@ -8,10 +8,11 @@ PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?(\\\
 RESET_CYCLES = 4
 CHECK_CYCLES = 32
 
-# Every output must be known after reset except data that a valid or start
-# output qualifies, named here by the last word of the port name (csr.rx_ts,
-# tx.start_lane). Datapath registers are not reset, so these may hold X.
-QUALIFIED_WORDS = {"ts", "lane"}
+# Every output must be known after reset except data that a valid, start or
+# select output qualifies, named here by the last word of the port name
+# (csr.rx_ts, tx.start_lane, and the access fields that bus.sel of a unit
+# range qualifies). Datapath registers are not reset, so these may hold X.
+QUALIFIED_WORDS = {"ts", "lane", "wdata", "strb", "secure"}
 
 # Inputs stay at zero except a locked PLL (the unit port csr.pll_locked and the
 # block port pll_lock), because an unlocked PLL aborts and clears some of the

@@ -321,11 +321,11 @@ unit's own synthesis.
 | eu_tx_seq | 1,848 | 2,648 of 2,648 | 0 | +232.5 / +325.5 ps | +7.6 / +9.0 ps | `pnr UNIT=eu_tx_seq` |
 | eu_sts_regs | 2,351 | 2,583 of 2,583 | 0 | +25.6 / +225.9 ps | +0.7 / +4.5 ps | `pnr UNIT=eu_sts_regs` |
 | eu_tsr | 3,520 | 4,309 of 4,309 | 0 | +30.5 / +234.8 ps | +10.8 / +9.5 ps | `pnr UNIT=eu_tsr` |
+| eu_regs | 7,716 | 10,765 of 10,765 | 0 | +94.6 / +231.3 ps | +33.8 / +17.6 ps | `pnr UNIT=eu_regs` |
 | eu_tsr_range | 17,464 | 19,947 of 19,947 | 0 | +820.6 / +1,015.6 ps | +52.3 / +27.6 ps | `pnr UNIT=eu_tsr_range` |
 | eu_sts_gen | 17,929 | 17,590 of 17,590 | 0 | +148.8 / +286.2 ps | +36.5 / +19.7 ps | `pnr UNIT=eu_sts_gen` |
 | eu_loop | 20,617 | stopped in global route | | -241 ps at WC after placement | | `pnr UNIT=eu_loop` |
 | eu_round | 16,684 | stopped in clock-tree synthesis | | | -98 ps after 3,536 hold buffers | `pnr UNIT=eu_round` |
-| eu_regs | not laid out | | | | | |
 | eu_result_fifo | not laid out | | | | | |
 | eu_relay | not laid out under these budgets | | | | | |
 | eu_sfd | not laid out | | | | | |
@@ -342,6 +342,7 @@ unit's own synthesis.
 |---|---|---:|---:|---|---|
 | eu_tsr | synthesized | 8 | 2 of 3 | pass | `gls-reset UNIT=eu_tsr` |
 | eu_tsr | routed | 9 | 2 of 3 | pass | `gls-reset UNIT=eu_tsr GLS_STAGE=route` |
+| eu_regs | routed | 48 | 18 of 18 | pass | `gls-reset UNIT=eu_regs GLS_STAGE=route` |
 | eu_tsr_range | routed | 9 | none | pass | `gls-reset UNIT=eu_tsr_range GLS_STAGE=route` |
 | eu_sts_gen | routed | 8 | none | pass | `gls-reset UNIT=eu_sts_gen GLS_STAGE=route` |
 | eu_loop | synthesized | 7 | none | pass | `gls-reset UNIT=eu_loop` |
@@ -351,7 +352,10 @@ unit's own synthesis.
 | eu_sts_regs | routed | 6 | none | pass | `gls-reset UNIT=eu_sts_regs GLS_STAGE=route` |
 
 eu_tsr_range passed on its second attempt, after the first stopped in
-detailed route for lack of time. eu_tsr was laid out again after its delayed
+detailed route for lack of time. eu_regs carries the registered APB path.
+Its routed netlist leaves the access fields of each unit range (wdata, strb
+and secure, which the range select qualifies) at X after reset, as datapath
+registers may. eu_tsr was laid out again after its delayed
 TX start into eu_sfd got an output share of 50%. The first attempt at
 eu_loop ran under the earlier budgets, which gave its register bus inputs
 40% of the cycle, and failed setup before routing on the read answer from
