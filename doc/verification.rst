@@ -600,8 +600,11 @@ busy time of the two cores, and the others come from ``time``.
 M85 still ran its whole test in that run and built the ``eu_top`` model for
 it (597 CPU-seconds). Its case is named now, and a later run of the row alone
 took 6 s, so ``make mutants`` needs about 64 CPU-minutes and the whole check
-about 115. On two cores that is about 58 minutes, within the limit but far
-from the aim. The whole of ``.ci/run`` has not been run since these changes.
+about 115. A whole ``bash .ci/run`` of the landed tree, in a fresh clone on
+two cores (``taskset -c 0,1``) with an empty cache and HOME, then took 49 min
+0 s and 98 CPU-minutes, with every check passed and 87 of 87 mutant rows
+killed or proved equivalent. That is within the limit of 60 minutes, not yet
+the aim of 45.
 
 Most of the mutant time goes into builds, and the tests take 91 CPU-seconds
 of the 4,009 that the rows printed. The acquisition bench takes 1,173

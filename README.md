@@ -94,7 +94,10 @@ recompiles only the Verilated files that its fault changes, unless the fault
 adds or removes a member or a coverage point of a unit's generated class,
 whose header every file includes through the symbol table. Each mutant row
 and each test prints the CPU time it took, and a row's figure includes the
-program that was stopped at its first failing case.
+program that was stopped at its first failing case. A whole `bash .ci/run`
+of a fresh clone on two cores, with an empty cache and HOME, took 49 minutes
+and 98 CPU-minutes, against the limit of 60 minutes (Verification, section
+Per-landing check).
 
 Outside the per-landing check, `make sweep` runs the long sweeps (every legal
 (L, δ) in loopback, the 500-frame runs of target 1, the relay runs of target
