@@ -1638,6 +1638,35 @@ bool case_round_idle_pll_loss(uint64_t seed) { return round_case(seed, RoundEnd:
 bool case_round_idle_poll_late(uint64_t seed) { return round_case(seed, RoundEnd::poll_late, "round_idle_poll_late"); }
 bool case_round_idle_no_poll(uint64_t seed) { return round_case(seed, RoundEnd::no_poll, "round_idle_no_poll"); }
 
+// IDLE ROUNDS
+// Initiator rounds on an idle channel, where every Response is missed.
+void configure_idle_rounds(ApbDriver& apb) {
+  apb.write(EU_REG_FRAME_CFG, 0x0004011F);
+  apb.write(EU_REG_PRE_LEN, 16);
+  apb.write(EU_REG_RX_WINDOW, 300);
+  apb.write(EU_REG_RESP_OFFSET, 256 * 3000);
+  apb.write(EU_REG_SLOT_SPACING, 256 * 1000);
+  apb.write(EU_REG_RX_LEAD, 256 * 200);
+}
+
+void start_idle_round(ApbDriver& apb) {
+  const uint64_t now = uint64_t(apb.read(EU_REG_TIMER_LO).data) | uint64_t(apb.read(EU_REG_TIMER_HI).data) << 32;
+  const uint64_t round_time = (now + 256 * 4000) & kTimeMask;
+  apb.write(EU_REG_ROUND_TIME_LO, uint32_t(round_time));
+  apb.write(EU_REG_ROUND_TIME_HI, uint32_t(round_time >> 32) & 0xFF);
+  apb.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_START);
+}
+
+// ROUND_STATUS once the round has ended, or after 80,000 cycles
+uint32_t wait_round_end(TopBench& bench, ApbDriver& apb) {
+  uint32_t status = EU_ROUND_STATUS_ACTIVE;
+  for (int n = 0; n < 4000 && (status & EU_ROUND_STATUS_ACTIVE); ++n) {
+    bench.run(20);
+    status = apb.read(EU_REG_ROUND_STATUS).data;
+  }
+  return status;
+}
+
 // Three idle rounds without a pop: two of eight slots fill the FIFO, and the
 // record of the third finds no room, so it is dropped with FIFO_OVF.
 bool case_round_fifo_overflow(uint64_t seed) {
@@ -1657,13 +1686,8 @@ bool case_round_fifo_overflow(uint64_t seed) {
   bench.reset(kResetCycles);
   bench.run(4);
 
-  apb.write(EU_REG_FRAME_CFG, 0x0004011F);
-  apb.write(EU_REG_PRE_LEN, 16);
+  configure_idle_rounds(apb);
   for (unsigned w = 0; w < EU_CODE_WORDS; ++w) apb.write(uint16_t(EU_REG_CODE(w)), random.bits(32));
-  apb.write(EU_REG_RX_WINDOW, 300);
-  apb.write(EU_REG_RESP_OFFSET, 256 * 3000);
-  apb.write(EU_REG_SLOT_SPACING, 256 * 1000);
-  apb.write(EU_REG_RX_LEAD, 256 * 200);
   const uint32_t first_round = random.bits(8);
   apb.write(EU_REG_ROUND_NUM, first_round);
 
@@ -1671,16 +1695,8 @@ bool case_round_fifo_overflow(uint64_t seed) {
   for (uint32_t slot_count : slots) {
     apb.write(EU_REG_ROUND_CFG, slot_count - 1);
     apb.write(EU_REG_FINAL_OFFSET, 256 * 3000 + slot_count * 256 * 1000 + 256 * 1000);
-    const uint64_t now = uint64_t(apb.read(EU_REG_TIMER_LO).data) | uint64_t(apb.read(EU_REG_TIMER_HI).data) << 32;
-    const uint64_t round_time = (now + 256 * 4000) & kTimeMask;
-    apb.write(EU_REG_ROUND_TIME_LO, uint32_t(round_time));
-    apb.write(EU_REG_ROUND_TIME_HI, uint32_t(round_time >> 32) & 0xFF);
-    apb.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_START);
-    uint32_t status = EU_ROUND_STATUS_ACTIVE;
-    for (int n = 0; n < 4000 && (status & EU_ROUND_STATUS_ACTIVE); ++n) {
-      bench.run(20);
-      status = apb.read(EU_REG_ROUND_STATUS).data;
-    }
+    start_idle_round(apb);
+    const uint32_t status = wait_round_end(bench, apb);
     const uint32_t end = (status & EU_ROUND_STATUS_END_MASK) >> EU_ROUND_STATUS_END_SHIFT;
     if (end != EU_ROUND_END_DONE) fail("round of %u slots: ROUND_STATUS 0x%08x", slot_count, status);
   }
@@ -1725,29 +1741,16 @@ bool case_fifo_pop_once(uint64_t seed) {
   bench.reset(kResetCycles);
   bench.run(4);
 
-  apb.write(EU_REG_FRAME_CFG, 0x0004011F);
-  apb.write(EU_REG_PRE_LEN, 16);
-  apb.write(EU_REG_RX_WINDOW, 300);
-  apb.write(EU_REG_RESP_OFFSET, 256 * 3000);
-  apb.write(EU_REG_SLOT_SPACING, 256 * 1000);
-  apb.write(EU_REG_RX_LEAD, 256 * 200);
+  configure_idle_rounds(apb);
   apb.write(EU_REG_ROUND_CFG, 2);
   apb.write(EU_REG_FINAL_OFFSET, 256 * 7000);
   const uint32_t first_round = random.bits(8);
   apb.write(EU_REG_ROUND_NUM, first_round);
   for (int round = 0; round < 2; ++round) {
-    const uint64_t now = uint64_t(apb.read(EU_REG_TIMER_LO).data) | uint64_t(apb.read(EU_REG_TIMER_HI).data) << 32;
-    const uint64_t round_time = (now + 256 * 4000) & kTimeMask;
-    apb.write(EU_REG_ROUND_TIME_LO, uint32_t(round_time));
-    apb.write(EU_REG_ROUND_TIME_HI, uint32_t(round_time >> 32) & 0xFF);
-    apb.write(EU_REG_ROUND_CMD, EU_ROUND_CMD_START);
+    start_idle_round(apb);
     // The round locks the next transfer.
     if (!apb.write(EU_REG_ROUND_CFG, 2).slverr) fail("ROUND_CFG accepted right after START");
-    uint32_t status = EU_ROUND_STATUS_ACTIVE;
-    for (int n = 0; n < 4000 && (status & EU_ROUND_STATUS_ACTIVE); ++n) {
-      bench.run(20);
-      status = apb.read(EU_REG_ROUND_STATUS).data;
-    }
+    const uint32_t status = wait_round_end(bench, apb);
     if ((status & EU_ROUND_STATUS_END_MASK) >> EU_ROUND_STATUS_END_SHIFT != EU_ROUND_END_DONE)
       fail("round %d: ROUND_STATUS 0x%08x", round, status);
   }
