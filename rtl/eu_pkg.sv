@@ -171,6 +171,16 @@ package eu_pkg;
   typedef logic signed [DRIFT_W-1:0] drift_t;
   typedef logic signed [SOFT_W-1:0] soft_t;
 
+  // FRAME FIT
+  localparam int unsigned FIT_TIME_W = 21;  // cycles from the fit's clear, longest legal frame
+  localparam int unsigned FIT_PHASE_W = 32;  // unwrapped carrier phase, 2^-16 turn
+  localparam int unsigned FIT_WEIGHT_W = 12;  // energy of a phase sample, scale fixed per part
+  localparam int unsigned FIT_PARTS = 2;  // preamble and SFD, STS
+
+  typedef logic [FIT_TIME_W-1:0] fit_time_t;
+  typedef logic signed [FIT_PHASE_W-1:0] fit_phase_t;
+  typedef logic [FIT_WEIGHT_W-1:0] fit_weight_t;
+
   // RANGING
   localparam int unsigned TOF_W = 32;  // ToF words, signed, 2^-6 time unit
   typedef logic signed [TOF_W-1:0] tof_t;
