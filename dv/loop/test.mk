@@ -3,10 +3,10 @@ include dv/harness/top_model.mk
 LOOP_BUILD := $(BUILD)/loop
 LOOP_RTL := rtl/eu_pkg.sv rtl/eu_regs_pkg.sv $(wildcard rtl/eu_*_if.sv) $(wildcard rtl/eu_loop*.sv)
 LOOP_CHECKERS := $(wildcard dv/checkers/eu_loop_checker.sv)
-LOOP_CPP := dv/loop/loop_test.cpp dv/model/eu_model_loop.cpp
+LOOP_CPP := dv/loop/loop_test.cpp dv/model/eu_model_loop.cpp dv/model/eu_model_loop_fit.cpp
 LOOP_BIN := $(LOOP_BUILD)/Veu_loop_tb
 
-$(LOOP_BIN): $(LOOP_RTL) $(LOOP_CHECKERS) dv/loop/eu_loop_tb.sv $(LOOP_CPP) dv/model/eu_model_loop.h
+$(LOOP_BIN): $(LOOP_RTL) $(LOOP_CHECKERS) dv/loop/eu_loop_tb.sv $(LOOP_CPP) dv/model/eu_model_loop.h dv/model/eu_model_loop_fit.h
 	mkdir -p $(LOOP_BUILD)
 	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 --assert $(COVERAGE_EXE) --x-assign unique --x-initial unique \
 	  --top-module eu_loop_tb -Mdir $(LOOP_BUILD) $(LOOP_RTL) $(LOOP_CHECKERS) dv/loop/eu_loop_tb.sv \
