@@ -5,6 +5,7 @@
 #include <cstring>
 #include <functional>
 #include <set>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -28,6 +29,10 @@ constexpr int kShortDriftSyms = 512;  // about 10 samples of drift at 40 ppm
 // A single path with little noise must meet the 60 ps target on its own, so
 // 4 units (62.6 ps) bounds the RX timestamp of a drift case.
 constexpr double kDriftTsBoundUnits = 4.0;
+
+// Every frame's RX_TS must land within two samples of the truth, whatever
+// its clock offset.
+constexpr double kRxTsLimitUnits = 128.0;
 
 // The loop keeps the grid on the path to a fraction of a sample, which costs
 // well under 1 dB of peak power against the frame without an offset.
@@ -94,10 +99,31 @@ LinkSetup link_setup(uint64_t seed, const Draw& draw, const TxFrameConfig& frame
 
 double offset_bound_ppm(const ChannelConfig& channel, const Trits& chips, size_t first, size_t last);
 
+// TRUTH
+
+// The clock offset is e = f_remote/f_local - 1. The channel runs the
+// transmitter's time at 1 + sco_ppm 1e-6 per receiver sample and turns the
+// baseband by -cfo_ppm 1e-6 f_c per receiver second, that is by e f_c / f_s
+// per sample, so both give e = sco_ppm 1e-6 with no further term. A channel
+// whose two offsets disagree has no single truth and is refused.
+double offset_truth_ppm(const ChannelConfig& channel) {
+  if (channel.cfo_ppm != -channel.sco_ppm)
+    throw std::runtime_error("carrier offset " + std::to_string(-channel.cfo_ppm) + " ppm and sample clock offset " +
+                             std::to_string(channel.sco_ppm) + " ppm differ");
+  return channel.sco_ppm;
+}
+
+bool rx_ts_within(const std::string& name, double error_units) {
+  if (std::fabs(error_units) <= kRxTsLimitUnits) return true;
+  std::fprintf(stderr, "%s: RX_TS error %+.2f units, beyond %.0f\n", name.c_str(), error_units, kRxTsLimitUnits);
+  return false;
+}
+
 struct OffsetResult {
   bool done = false;
   bool read = false;  // CLOCK_OFFSET read with LOOP_STATUS VALID set
   double offset_ppm = 0;
+  double truth_ppm = 0;
   double bound_ppm = 0;  // phase-noise bound of the preamble and SFD
   double ts_error = 0;  // units
   double pnr_db = 0;
@@ -116,6 +142,7 @@ OffsetResult run_frame(uint64_t seed, const Draw& draw, const std::string& name)
     return result;
   }
   result.bound_ppm = offset_bound_ppm(setup.channel, burst->chips, 0, burst->chips.size());
+  result.truth_ppm = offset_truth_ppm(setup.channel);
   LinkReceiver rx(seed, setup, name);
   rx.start(frame);
   const LinkOutcome outcome = rx.run(*burst);
@@ -150,14 +177,15 @@ bool check_offset(const OffsetResult& result, const Draw& draw, const std::strin
                  pair_name(draw.pair).c_str(), result.why.c_str());
     return false;
   }
-  const double error = result.offset_ppm - draw.ppm;
+  const double error = result.offset_ppm - result.truth_ppm;
   const bool good = std::fabs(error) <= kOffsetBoundPpm;
+  const bool timed = rx_ts_within(name, result.ts_error);
   if (tally) tally->add(error);
   if (within) *within += good;
   std::fprintf(stderr, "%s: %+.3f ppm at %.2f GHz (%s), CLOCK_OFFSET %+.4f ppm, error %+.4f ppm, RX_TS error %+.2f units%s\n",
                name.c_str(), draw.ppm, draw.carrier_hz / 1e9, pair_name(draw.pair).c_str(), result.offset_ppm, error,
                result.ts_error, good ? "" : ", outside 0.2 ppm");
-  return good;
+  return good && timed;
 }
 
 bool case_offset(uint64_t seed, const Draw& draw, const std::string& name) {
@@ -267,6 +295,9 @@ bool case_target1(uint64_t seed, int frames_per_pair, int min_frames, const std:
         good = false;
         continue;
       }
+      char label[96];
+      std::snprintf(label, sizeof label, "%s: (%s) frame %d", name.c_str(), pair_name(pair).c_str(), n);
+      good &= rx_ts_within(label, result.ts_error);
       if (result.pnr_db < kTargetPnrDb) {
         ++below;
         continue;
@@ -299,6 +330,7 @@ struct StsDraw {
   StsFormat layout;
   bool wrong_key = false;  // the receiver's key differs, so the STS is incoherent
   bool sts_phase = true;   // LOOP_CFG STS_ENABLE
+  std::vector<ChannelPath> paths;  // replaces the drawn paths, delays after the drawn first path
 };
 
 StsFormat shortest_layout() {
@@ -385,13 +417,26 @@ double offset_bound_ppm(const ChannelConfig& channel, const Trits& chips, size_t
   return omega * SAMPLE_RATE_HZ / (2.0 * M_PI * channel.carrier_hz) * 1e6;
 }
 
+// The same bound when the preamble and SFD and the STS each have a phase of
+// their own, as in a fit with an intercept per part
+double split_bound_ppm(const ChannelConfig& channel, const Trits& chips, size_t split) {
+  const double first = offset_bound_ppm(channel, chips, 0, split);
+  const double second = offset_bound_ppm(channel, chips, split, chips.size());
+  bool pulses = false;
+  for (size_t c = split; c < chips.size(); ++c) pulses |= chips[c] != 0;
+  if (!pulses) return first;
+  return 1.0 / std::sqrt(1.0 / (first * first) + 1.0 / (second * second));
+}
+
 // RECEIVER
 
 struct StsResult {
   bool done = false;
   double offset_ppm = 0;
   double ts_error = 0;
+  double truth_ppm = 0;
   double bound_ppm = 0;           // whole frame
+  double split_bound_ppm = 0;     // whole frame, preamble and STS each with its own phase
   double preamble_bound_ppm = 0;  // preamble and SFD alone
   uint32_t status = 0;            // LOOP_STATUS
   uint64_t cycles = 0;
@@ -431,7 +476,14 @@ StsResult run_sts_frame(uint64_t seed, const StsDraw& draw, const std::string& n
   Draw channel_draw{draw.pair, draw.ppm, draw.carrier_hz};
   LinkSetup setup = link_setup(seed, channel_draw, config);
   setup.fp = link_fp_config(config.sym_samples());
+  if (!draw.paths.empty()) {
+    const double first = setup.channel.paths[0].delay;
+    setup.channel.paths = draw.paths;
+    for (ChannelPath& path : setup.channel.paths) path.delay += first;
+  }
+  result.truth_ppm = offset_truth_ppm(setup.channel);
   result.bound_ppm = offset_bound_ppm(setup.channel, frame.chips, 0, frame.chips.size());
+  result.split_bound_ppm = split_bound_ppm(setup.channel, frame.chips, frame.rmarker_chip);
   result.preamble_bound_ppm = offset_bound_ppm(setup.channel, frame.chips, 0, frame.rmarker_chip);
 
   Channel channel(setup.channel, seed * 977 + 3);
@@ -532,11 +584,12 @@ std::vector<StsDraw> target2_draws(uint64_t seed, int frames_per_pair) {
 // One line per frame, read back by the report
 void print_frame(const std::string& name, size_t index, const StsDraw& draw, const StsResult& result) {
   std::printf("frame %s %zu pair=%s class=%s layout=%s ppm=%+.4f carrier=%.4f %s error=%+.5f bound=%.5f "
-              "preamble_bound=%.5f status=0x%08x rx_ts=%+.2f cycles=%" PRIu64 "%s%s\n",
+              "preamble_bound=%.5f split_bound=%.5f status=0x%08x rx_ts=%+.2f cycles=%" PRIu64 "%s%s\n",
               name.c_str(), index, pair_name(draw.pair).c_str(), layout_class(draw.layout),
-              layout_name(draw.layout).c_str(), draw.ppm, draw.carrier_hz / 1e9, result.done ? "done" : "lost",
-              result.offset_ppm - draw.ppm, result.bound_ppm, result.preamble_bound_ppm, result.status,
-              result.ts_error, result.cycles, result.why.empty() ? "" : " why=", result.why.c_str());
+              layout_name(draw.layout).c_str(), result.truth_ppm, draw.carrier_hz / 1e9,
+              result.done ? "done" : "lost", result.offset_ppm - result.truth_ppm, result.bound_ppm,
+              result.preamble_bound_ppm, result.split_bound_ppm, result.status, result.ts_error, result.cycles,
+              result.why.empty() ? "" : " why=", result.why.c_str());
   std::fflush(stdout);
 }
 
@@ -551,7 +604,7 @@ bool case_target2_part(uint64_t seed, int frames_per_pair, int part, int parts, 
     const StsResult result = run_sts_frame(seed * 1000 + n, draws[n], name);
     print_frame(name, n, draws[n], result);
     ++ran;
-    hard += !result.done || std::fabs(result.offset_ppm - draws[n].ppm) > kHardErrorPpm;
+    hard += !result.done || std::fabs(result.offset_ppm - result.truth_ppm) > kHardErrorPpm;
   }
   std::printf("part %d of %d: %d frames of %zu\n", part, parts, ran, draws.size());
   return hard == 0;
@@ -586,12 +639,13 @@ bool case_target2_short(uint64_t seed, const std::string& name) {
   for (size_t n = 0; n < draws.size(); ++n) {
     const StsResult result = run_sts_frame(seed * 1000 + 900 + n, draws[n], name);
     print_frame(name, n, draws[n], result);
-    const double error = result.offset_ppm - draws[n].ppm;
+    const double error = result.offset_ppm - result.truth_ppm;
     if (!result.done || std::fabs(error) > kHardErrorPpm) {
       std::fprintf(stderr, "%s: frame %zu %s, error %+.4f ppm\n", name.c_str(), n,
                    result.done ? "beyond the hard limit" : result.why.c_str(), error);
       ++hard;
     }
+    hard += !rx_ts_within(name + " frame " + std::to_string(n), result.ts_error);
   }
   return hard == 0;
 }
@@ -623,39 +677,90 @@ bool case_incoherent_sts(uint64_t seed, const Pair& pair, double ppm, double car
                  result.offset_ppm, reference.offset_ppm);
     good = false;
   }
-  if (std::fabs(result.offset_ppm - ppm) > kOffsetBoundPpm) {
-    std::fprintf(stderr, "%s: error %+.4f ppm, outside 0.2 ppm\n", name.c_str(), result.offset_ppm - ppm);
+  if (std::fabs(result.offset_ppm - result.truth_ppm) > kOffsetBoundPpm) {
+    std::fprintf(stderr, "%s: error %+.4f ppm, outside 0.2 ppm\n", name.c_str(), result.offset_ppm - result.truth_ppm);
     good = false;
   }
+  good &= rx_ts_within(name, result.ts_error);
+  good &= rx_ts_within(name + " without STS phase samples", reference.ts_error);
   return good;
+}
+
+// Review case D7: the strongest tap, which the STS correlator takes as its
+// reference, carries another phase than the channel that the rake combines.
+// Three later paths, each weaker than the first but together stronger, turn
+// the combined phase by about 1.5 rad, and the offset must still meet the
+// truth.
+bool case_tap_phase(uint64_t seed, const std::string& name) {
+  StsDraw draw;
+  draw.pair = Pair{63, 2};
+  draw.ppm = 17.0;
+  draw.carrier_hz = 6.5e9;
+  draw.layout = relay_layout();
+  const Complex turned = std::polar(0.8, 2.0);
+  draw.paths = {ChannelPath{0.0, 1.0}, ChannelPath{4.0, turned}, ChannelPath{8.0, turned}, ChannelPath{12.0, turned}};
+
+  // Taps at whole samples, the rake's weights taken as their magnitudes
+  ChannelConfig shape_config;
+  Channel shape(shape_config, 1);
+  Complex reference = 0, combined = 0;
+  for (int n = -16; n <= 32; ++n) {
+    Complex tap = 0;
+    for (const ChannelPath& path : draw.paths) tap += path.gain * shape.pulse((double(n) - path.delay) / 2.0);
+    if (std::abs(tap) > std::abs(reference)) reference = tap;
+    combined += tap * std::abs(tap);
+  }
+  const double step = std::arg(reference / combined);
+  std::fprintf(stderr, "%s: reference tap %+.3f rad from the combined phase\n", name.c_str(), step);
+  bool good = std::fabs(step) > 1.0;
+  if (!good) std::fprintf(stderr, "%s: the channel does not turn the combined phase by 1 rad\n", name.c_str());
+
+  const StsResult result = run_sts_frame(seed, draw, name);
+  print_frame(name, 0, draw, result);
+  if (!result.done) {
+    std::fprintf(stderr, "%s: %s\n", name.c_str(), result.why.c_str());
+    return false;
+  }
+  const double error = result.offset_ppm - result.truth_ppm;
+  if (std::fabs(error) > kOffsetBoundPpm) {
+    std::fprintf(stderr, "%s: error %+.4f ppm, outside 0.2 ppm\n", name.c_str(), error);
+    good = false;
+  }
+  if (!(result.status & EU_LOOP_STATUS_STS_PHASE)) {
+    std::fprintf(stderr, "%s: no STS phase samples\n", name.c_str());
+    good = false;
+  }
+  return good && rx_ts_within(name, result.ts_error);
 }
 
 // FRAME REPORT
 
+// LSB of CLOCK_OFFSET in ppm, whose rounding adds q^2/12 to the bound
+constexpr double kOffsetLsbPpm = 1.0 / kOffsetUnit;
+constexpr double kBoundFactor = 1.5;
+
 struct FrameLine {
   std::string pair, layout_class;
-  double error = 0, bound = 0, preamble_bound = 0;
+  double error = 0, bound = 0, preamble_bound = 0, split_bound = 0, rx_ts = 0;
   uint32_t status = 0;  // LOOP_STATUS
   bool done = false;
   std::string text;
-  // Without STS_RESULT the frame reports the smoothed preamble estimate, and
-  // so it does when its last update was of set 3, whose reset gains have no
-  // integral path and leave the loaded level in the integrator.
-  bool preamble_estimate() const {
-    const uint32_t last_set = (status & EU_LOOP_STATUS_SET_MASK) >> EU_LOOP_STATUS_SET_SHIFT;
-    return !(status & EU_LOOP_STATUS_STS_RESULT) || last_set == 3;
-  }
+  bool sts_samples() const { return status & EU_LOOP_STATUS_STS_PHASE; }
+  // A frame whose STS gave no phase sample is held to the bound of its
+  // preamble and SFD.
+  double rule_bound() const { return sts_samples() ? bound : preamble_bound; }
 };
 
 struct Group {
   Tally error;
   Tally bound;
+  Tally rule_bound;
+  Tally split_bound;
   double worst_bound = 0;
-  Tally preamble_error;  // frames that report the preamble estimate
-  Tally preamble_bound;
   int frames = 0;
   int within = 0;
   int lost = 0;
+  int without_sts = 0;  // frames without STS phase samples
   std::string worst_text;  // frame line of the worst error
   void add(const FrameLine& line) {
     ++frames;
@@ -668,21 +773,28 @@ struct Group {
     error.add(line.error);
     within += std::fabs(line.error) <= kOffsetBoundPpm;
     bound.add(line.bound);
+    rule_bound.add(line.rule_bound());
+    split_bound.add(line.split_bound);
     worst_bound = std::max(worst_bound, line.bound);
-    if (line.preamble_estimate()) {
-      preamble_error.add(line.error);
-      preamble_bound.add(line.preamble_bound);
-    }
+    without_sts += !line.sts_samples();
   }
+  // 1.5 sqrt(mean(bound^2) + q^2/12), with the STS in the bound where the
+  // frame has STS phase samples
+  double limit() const {
+    const double square = rule_bound.rms() * rule_bound.rms();
+    return kBoundFactor * std::sqrt(square + kOffsetLsbPpm * kOffsetLsbPpm / 12.0);
+  }
+  bool target_met() const { return frames > 0 && lost == 0 && within == frames; }
+  bool bound_met() const { return frames > 0 && lost == 0 && error.rms() <= limit(); }
   static double ratio(const Tally& measured, const Tally& limit) {
     return limit.rms() > 0 ? measured.rms() / limit.rms() : 0.0;
   }
   // One table row from the frames column on
   void print(const char* pair, const char* group_name) const {
-    std::printf("%-8s %-7s %6d %6d  %+10.4f  %9.4f  %9.4f  %11.4f  %5.2f  %5d  %9.4f  %9.4f  %5.2f\n", pair,
-                group_name, frames, within, error.worst, error.rms(), bound.rms(), worst_bound, ratio(error, bound),
-                preamble_error.count, preamble_error.rms(), preamble_bound.rms(),
-                ratio(preamble_error, preamble_bound));
+    std::printf("%-8s %-7s %6d %6d  %+10.4f  %9.4f  %9.4f  %11.4f  %6.2f  %9.4f  %-4s  %9.4f  %6.2f  %5d\n", pair,
+                group_name, frames, within, error.worst, error.rms(), rule_bound.rms(), worst_bound,
+                ratio(error, rule_bound), limit(), bound_met() ? "met" : "miss", split_bound.rms(),
+                ratio(error, split_bound), without_sts);
   }
 };
 
@@ -713,8 +825,9 @@ bool read_frames(const std::string& path, int expected_parts, std::vector<FrameL
     char pair[16], group[16], state[8];
     FrameLine line;
     if (std::sscanf(text, "frame %*s %*zu pair=%15s class=%15s layout=%*s ppm=%*f carrier=%*f %7s error=%lf bound=%lf "
-                    "preamble_bound=%lf status=%x",
-                    pair, group, state, &line.error, &line.bound, &line.preamble_bound, &line.status) != 7) {
+                    "preamble_bound=%lf split_bound=%lf status=%x rx_ts=%lf",
+                    pair, group, state, &line.error, &line.bound, &line.preamble_bound, &line.split_bound,
+                    &line.status, &line.rx_ts) != 9) {
       std::fprintf(stderr, "target2 report: unparsed line in %s: %s", path.c_str(), text);
       good = false;
       continue;
@@ -730,7 +843,8 @@ bool read_frames(const std::string& path, int expected_parts, std::vector<FrameL
 }
 
 // Merges the parts of the run and prints every pair and layout class beside
-// its bound. Each group is a case, so a miss is listed by pair and class.
+// its bound. Each group gives two cases, the target of 0.2 ppm on every frame
+// and the rule against the bound, so a miss is listed by pair and class.
 int target2_report(const std::vector<std::string>& paths, int parts) {
   std::vector<FrameLine> lines;
   std::set<int> seen_parts;
@@ -745,43 +859,50 @@ int target2_report(const std::vector<std::string>& paths, int parts) {
   std::map<std::string, std::map<std::string, Group>> groups;
   Group total;
   std::map<std::string, Group> by_class;
+  std::map<std::string, Group> by_pair;
+  int late = 0;
   for (const FrameLine& line : lines) {
     groups[line.pair][line.layout_class].add(line);
     by_class[line.layout_class].add(line);
+    by_pair[line.pair].add(line);
     total.add(line);
+    if (line.done && std::fabs(line.rx_ts) > kRxTsLimitUnits) {
+      ++late;
+      std::printf("RX_TS beyond %.0f units: %s", kRxTsLimitUnits, line.text.c_str());
+    }
   }
   const char* kClasses[] = {"short", "middle", "long"};
   int failures = 0;
-  std::map<std::string, Group> by_pair;
-  for (const FrameLine& line : lines) by_pair[line.pair].add(line);
-  // Bounds and ratios are RMS over the group. The last four columns cover
-  // the frames that report the smoothed preamble estimate, against the bound
-  // of their preamble and SFD.
-  std::printf("pair     class   frames within  worst (ppm)  RMS (ppm)  bound RMS  bound worst  ratio  "
-              "pre n  pre RMS    pre bound  ratio\n");
+  // The bound is RMS over the group, of the whole frame where it has STS
+  // phase samples and of its preamble and SFD otherwise. The limit is the
+  // rule of the bound, and the split bound gives each part its own phase.
+  std::printf("pair     class   frames within  worst (ppm)  RMS (ppm)  bound RMS  bound worst   ratio      limit  rule  "
+              "split RMS   ratio  no STS\n");
   for (const Pair& pair : kTargetPairs)
     for (const char* group_name : kClasses) groups[pair_name(pair)][group_name].print(pair_name(pair).c_str(), group_name);
   for (const Pair& pair : kTargetPairs) by_pair[pair_name(pair)].print(pair_name(pair).c_str(), "all");
   for (const char* group_name : kClasses) by_class[group_name].print("all", group_name);
   total.print("all", "all");
   std::printf("target 2 over %d frames: %d within 0.2 ppm, %d without a result, worst %+.4f ppm, RMS %.4f ppm, "
-              "phase-noise bound RMS %.4f ppm, %d frames report the preamble estimate\n",
-              total.frames, total.within, total.lost, total.error.worst, total.error.rms(), total.bound.rms(),
-              total.preamble_error.count);
+              "phase-noise bound RMS %.4f ppm, %d frames without STS phase samples, %d with RX_TS beyond %.0f units\n",
+              total.frames, total.within, total.lost, total.error.worst, total.error.rms(), total.rule_bound.rms(),
+              total.without_sts, late, kRxTsLimitUnits);
   for (const auto& [label, reply] : kReplyTimes)
     std::printf("SS-TWR ToF error from the clock offset at a %s reply: worst %.1f ps, RMS %.1f ps\n", label,
                 std::fabs(total.error.worst) * 1e-6 * reply / 2.0 * 1e12, total.error.rms() * 1e-6 * reply / 2.0 * 1e12);
   for (const Pair& pair : kTargetPairs)
     for (const char* group_name : kClasses) {
       const Group& group = groups[pair_name(pair)][group_name];
-      const bool good = group.frames > 0 && group.lost == 0 && group.within == group.frames;
-      if (!good && !group.worst_text.empty()) std::printf("worst of %s %s: %s", pair_name(pair).c_str(), group_name,
-                                                          group.worst_text.c_str());
-      std::printf("%s offset.target2_%s_%s\n", good ? "PASS" : "FAIL", pair_name(pair).c_str(), group_name);
-      failures += !good;
+      const std::string label = pair_name(pair) + "_" + group_name;
+      if (!group.target_met() && !group.worst_text.empty())
+        std::printf("worst of %s %s: %s", pair_name(pair).c_str(), group_name, group.worst_text.c_str());
+      std::printf("%s offset.target2_%s\n", group.target_met() ? "PASS" : "FAIL", label.c_str());
+      std::printf("%s offset.target2_bound_%s\n", group.bound_met() ? "PASS" : "FAIL", label.c_str());
+      failures += !group.target_met() + !group.bound_met();
     }
+  std::printf("%s offset.target2_rx_ts\n", late == 0 ? "PASS" : "FAIL");
   std::printf("%s offset.target2_run\n", whole ? "PASS" : "FAIL");
-  return failures || !whole ? 1 : 0;
+  return failures || late || !whole ? 1 : 0;
 }
 
 // CASE TABLE
@@ -840,6 +961,7 @@ std::vector<Case> build_cases(Mode mode) {
   cases.push_back({"incoherent_sts_127_4", [](uint64_t seed) {
                      return case_incoherent_sts(seed, Pair{127, 2}, -23.0, 6.5e9, "incoherent_sts_127_4");
                    }});
+  cases.push_back({"tap_phase_63_4", [](uint64_t seed) { return case_tap_phase(seed, "tap_phase_63_4"); }});
   return cases;
 }
 
