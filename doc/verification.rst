@@ -157,8 +157,11 @@ Test targets
      - two ``eu_top``
      - clock offset from one oscillator error at several carriers, a
        512-symbol preamble at 40 ppm, a short target-1 run with offsets,
-       four whole frames with an STS, and a frame whose STS reference sum
-       is not coherent (review case D4)
+       four whole frames with an STS, a frame whose STS reference sum
+       is not coherent (review case D4), and a multipath frame whose
+       strongest tap is turned by more than 1 rad against the combined
+       channel (review case D7). Every frame's RX_TS must lie within two
+       samples of the truth
    * - ``test-tlm``
      - ``eu_top`` in lockstep with the transaction-level model
      - every register, lock and command rule, interrupts, timer, key and
@@ -298,17 +301,37 @@ and take about 22 CPU-minutes in all.
 
 We group the frames by the STS chips of all segments: short up to 4,096,
 middle up to 32,768, long above that. For each pair and class, for each
-pair, for each class and for the whole run it prints the worst and the RMS
-error beside the RMS and the largest of the frames' bounds and the ratio of
-the RMS error to the RMS bound. It gives the same ratio for the frames of the
-group that report the smoothed preamble estimate (STS_RESULT clear, or a last
-update of set 3, which has no integral path at reset), against the bound of
-their preamble and SFD. Each pair and class is a case, which passes when
-every frame of the group is within 0.2 ppm. The target holds where it holds on
-every class, and a failing case is a miss for that pair and layout class.
-The run also gives the single-sided ToF error that the offset error causes,
-``e·T_reply/2``, at reply times ``T_reply`` of 50, 100 and 208 µs, which
-span the replies of the rounds in ``make test-twr``.
+pair, for each class and for the whole run the report prints:
+
+- the frames and those within 0.2 ppm
+- the worst and the RMS error
+- the RMS and the largest of the frames' bounds, and the ratio of the RMS
+  error to the RMS bound
+- the limit of the architecture's rule, ``1.5·sqrt(mean(B²) + q²/12)`` with
+  ``B`` the bound of each frame and ``q`` = 2^-16 ppm the LSB of
+  CLOCK_OFFSET, and whether the RMS error meets it
+- the RMS of the bound with an own phase for the preamble and SFD and for
+  the STS, which a fit with an intercept per part can reach at best, and
+  the ratio of the RMS error to it
+- the frames without STS phase samples (LOOP_STATUS STS_PHASE clear).
+
+A frame is held to the bound of the whole frame when it has STS phase
+samples, and to the bound of its preamble and SFD otherwise. Each pair and
+class gives two cases. ``offset.target2_<pair>_<class>`` passes when every
+frame of the group is within 0.2 ppm, and ``offset.target2_bound_<pair>_<class>``
+when the RMS error meets the limit of the rule. The target holds where it
+holds on every class, and a failing case is a miss for that pair and layout
+class. ``offset.target2_rx_ts`` fails when a frame's RX_TS is more than two
+samples (128 units) from the truth. The run also gives the single-sided ToF
+error that the offset error causes, ``e·T_reply/2``, at reply times
+``T_reply`` of 50, 100 and 208 µs, which span the replies of the rounds in
+``make test-twr``.
+
+The truth of every offset case is the channel's own. The channel runs the
+transmitter's time at ``1 + ε`` per receiver sample and turns the baseband
+by ``ε·f_c/f_s`` turn per receiver sample, so both follow the definition
+``ε = f_remote/f_local − 1`` with no further term, and a channel whose two
+offsets differ is refused.
 
 The bound of a frame is the Cramér-Rao bound on the carrier frequency seen
 through the pulses that the frame offers. Every nonzero chip of the preamble,
