@@ -105,8 +105,17 @@ Test targets
      - bit for bit against the loop model every cycle (steps, ramps, gain
        steps by symbol and by STS block, hold in gaps, the STS coherence
        rule, saturation, clock-offset scaling at seven carriers, the
-       smoothed report and its use when the STS gives no result), then whole
-       frames with the loop driving frequency and drift
+       smoothed report and its use when the STS gives no result, the frame
+       fit with the preamble and the STS at phase-noise variances 10 and 100
+       times apart (review case D6), a phase step between the parts (D7) and
+       the clock offset at ±40 ppm against its definition (D9)), then whole
+       frames with the loop driving frequency and drift. In the fit cases
+       the model's fit must also lie within 1 LSB and 2^-24 of a double
+       least-squares fit of the model's own samples, and the result within
+       half a deviation and 4 LSB of an oracle fit that weighs every sample
+       by its true phase variance. The cycle of the fit's done is taken
+       from the design, because the Frame fit section bounds it to 700
+       cycles without fixing it, and the model holds that bound
    * - ``test-range``
      - ``eu_tsr_range`` alone
      - DS-TWR and single-sided ToF against the bit-exact model on directed

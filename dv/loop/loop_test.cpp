@@ -50,7 +50,7 @@ int64_t sext(uint64_t value, int bits) {
 
 uint32_t cfg_word(const LoopConfig& c) {
   return uint32_t(c.enable) | uint32_t(c.drift_track) << 1 | uint32_t(c.sts_enable) << 2 |
-         uint32_t(c.sts_coherence) << 8;
+         uint32_t(c.gain_auto) << 3 | uint32_t(c.sts_coherence) << 8;
 }
 
 // Gain set of a gain register, -1 for any other offset
@@ -116,6 +116,7 @@ class Bench {
     dut_->clk = 0;
     dut_->eval();
     compare();
+    in.fit_done = dut_->fit_done;
     const bool dropped = dut_->dropped;
     dut_->clk = 1;
     dut_->eval();
@@ -128,7 +129,7 @@ class Bench {
       expired_ = true;
       std::fprintf(stderr, "%s: watchdog passed %llu cycles\n", name_.c_str(), (unsigned long long)kWatchdogCycles);
     }
-    in.restart = in.coarse_load = in.detect = in.dec_valid = in.sts_valid = false;
+    in.restart = in.coarse_load = in.detect = in.dec_valid = in.sts_valid = in.fit_done = false;
     bus_sel_ = false;
   }
 
@@ -163,6 +164,9 @@ class Bench {
   }
 
   void configure(const LoopConfig& c) {
+    model_.config().sym_samples = c.sym_samples;
+    model_.config().spacing8 = c.spacing8;
+    model_.config().settle_syms = c.settle_syms;
     write(kLoopCfg, cfg_word(c));
     for (int set = 0; set < 6; ++set) write(gain_offset(set), uint32_t(c.kp[size_t(set)]) | uint32_t(c.ki[size_t(set)]) << 8);
     write(kLoopStep, uint32_t(c.step1) | uint32_t(c.step2) << 16);
@@ -197,11 +201,19 @@ class Bench {
     run(cycles - 1);
   }
 
+  // Ends the frame and waits for its result, at most 733 cycles after the
+  // end and then four more
   void end_frame() {
     in.state = kRxSfd;
     tick();
     in.state = kRxIdle;
-    run(LoopModel::kDrainCycles + 4);
+    const int limit = LoopModel::kSolveDelay + LoopFitModel::kSolveCyclesMax + LoopModel::kCopyDelay + 2;
+    for (int n = 0; n < limit && !model_.result_copied(); ++n) tick();
+    run(4);
+    if (model_.fit_protocol_errors() > fit_errors_) {
+      fit_errors_ = model_.fit_protocol_errors();
+      fail("the fit's done came without a solve or later than 700 cycles after it");
+    }
   }
 
   int drops() const { return drops_; }
@@ -238,6 +250,11 @@ class Bench {
     dut_->bus_strb = bus_strb_;
     dut_->bus_locked = bus_locked_;
     dut_->drift_reg = uint32_t(drift_reg_) & 0xFFFFFF;
+    dut_->amplitude = uint32_t(in.amplitude) & 0xFFFFFF;
+    dut_->frozen = in.frozen;
+    dut_->sym_samples = uint32_t(model_.config().sym_samples);
+    dut_->spacing8 = model_.config().spacing8;
+    dut_->settle_syms = uint32_t(model_.config().settle_syms);
   }
 
   void compare() {
@@ -282,6 +299,7 @@ class Bench {
       c.enable = word & 1;
       c.drift_track = word >> 1 & 1;
       c.sts_enable = word >> 2 & 1;
+      c.gain_auto = word >> 3 & 1;
       c.sts_coherence = int(word >> 8 & 0xFF);
     } else if (gain_set(offset) >= 0) {
       const size_t set = size_t(gain_set(offset));
@@ -308,6 +326,7 @@ class Bench {
   bool expired_ = false;
   int drops_ = 0;
   int sat_pulses_ = 0;
+  int fit_errors_ = 0;
   int32_t drift_reg_ = 0;
   bool bus_sel_ = false;
   bool bus_write_ = false;
@@ -409,7 +428,7 @@ bool case_registers(uint64_t seed) {
     uint32_t reset;
     uint32_t mask;
   };
-  const Field fields[] = {{kLoopCfg, 0x00009A00u, 0xFF07u},        {kLoopGain0, 0x00000B01u, 0x3F3Fu},
+  const Field fields[] = {{kLoopCfg, 0x00009A08u, 0xFF0Fu},        {kLoopGain0, 0x00000B01u, 0x3F3Fu},
                           {kLoopGain0 + 4, 0x00000E02u, 0x3F3Fu},  {kLoopGain0 + 8, 0x00001104u, 0x3F3Fu},
                           {kLoopGainSts, 0x00002803u, 0x3F3Fu},    {kLoopStep, 0x00200010u, 0x3FFF3FFFu},
                           {kLoopRecip, 0x3D090000u, 0xFFFFFFFFu},  {kLoopGainSts1, 0x00001104u, 0x3F3Fu},
@@ -1336,6 +1355,10 @@ bool case_random(uint64_t seed, int frames) {
     c.drift_track = chance(0.7);
     c.sts_enable = chance(0.7);
     c.sts_coherence = chance(0.3) ? pick(0, 255) : 154;
+    c.gain_auto = chance(0.7);
+    const int lengths[] = {60, 124, 252, 508, 1016, 1524};
+    c.sym_samples = lengths[pick(0, 5)];
+    c.spacing8 = chance(0.5);
     for (int set = 0; set < 6; ++set) {
       c.kp[size_t(set)] = chance(0.1) ? pick(0, 63) : pick(0, 8);
       c.ki[size_t(set)] = chance(0.1) ? pick(0, 63) : pick(8, 24);
@@ -1360,6 +1383,9 @@ bool case_random(uint64_t seed, int frames) {
       const double amplitude = chance(0.05) ? 8388607.0 : std::uniform_real_distribution<double>(0.0, 5e6)(rng);
       const double turn = std::uniform_real_distribution<double>(-0.5, 0.5)(rng);
       b.in.state = sym + 1 == symbols ? kRxSfd : kRxPreamble;
+      b.in.frozen = sym > 8 && chance(0.95);
+      b.in.amplitude = chance(0.05) ? pick(0, 40)
+                                        : int32_t(std::min(amplitude * std::uniform_real_distribution<double>(0.5, 2.0)(rng), 8388607.0));
       b.symbol(sym, int32_t(std::clamp(amplitude * std::cos(2 * M_PI * turn), -8388608.0, 8388607.0)),
                int32_t(std::clamp(amplitude * std::sin(2 * M_PI * turn), -8388608.0, 8388607.0)), dec,
                chance(0.05) ? pick(1, 14) : period);
@@ -1399,6 +1425,284 @@ bool case_random(uint64_t seed, int frames) {
   return report(name, b.good());
 }
 
+// FRAME FIT
+
+// A frame of the fit cases: preamble and SFD symbols, then STS blocks, each
+// value measured on the stream its lag before the decision or block. The
+// bench keeps the residual phase of every cycle to present the lagged one.
+struct FitFrame {
+  double ppm = 0;
+  double carrier_hz = 7.9872e9;
+  double coarse_ppm = 0.5;  // left after the coarse load
+  int sym_samples = 508;
+  int first_sym = 13;  // first soft value, the SFD's 8 symbols end at 72
+  int settle_syms = 8;  // the estimate is frozen after this symbol
+  double soft_amplitude = 262144.0;
+  double soft_noise = 0.05;  // per rail against the amplitude
+  int sts_blocks = 0;  // after the reference sum
+  int block_cycles = 32;
+  double block_amplitude = 4e5;
+  double block_noise = 0.05;
+  double sts_step = 0;  // turns added to every STS block after the reference sum
+};
+
+// What the bench itself presented for each fit sample, for an oracle fit
+// with the true phase variance of each sample
+struct FitRecord {
+  int part = 0;
+  double time = 0;  // cycles since the coarse load
+  double phase = 0;  // turns, presented angle plus the own phase of its cycle
+  double variance = 0;  // turns squared
+};
+
+struct FitRun {
+  std::vector<FitRecord> records;
+  double truth = 0;  // 2^-40 turn per sample
+};
+
+// Oracle weighted least squares: one slope, an intercept per part, each
+// sample weighted by its true inverse phase variance. Also gives the
+// standard deviation of that slope.
+struct Oracle {
+  bool valid = false;
+  double result = 0;  // 2^-40 turn per sample
+  double sigma = 0;
+};
+
+Oracle oracle_fit(const std::vector<FitRecord>& records, bool one_intercept = false) {
+  Oracle fit;
+  double w[2] = {0, 0}, wt[2] = {0, 0}, wp[2] = {0, 0};
+  for (const FitRecord& r : records) {
+    const size_t k = one_intercept ? 0 : size_t(r.part);
+    w[k] += 1.0 / r.variance;
+    wt[k] += r.time / r.variance;
+    wp[k] += r.phase / r.variance;
+  }
+  double spread = 0, cross = 0;
+  for (const FitRecord& r : records) {
+    const size_t k = one_intercept ? 0 : size_t(r.part);
+    const double dt = r.time - wt[k] / w[k];
+    spread += dt * dt / r.variance;
+    cross += dt * (r.phase - wp[k] / w[k]) / r.variance;
+  }
+  fit.valid = spread > 0;
+  if (!fit.valid) return fit;
+  // turns per cycle to 2^-40 turn per sample
+  const double scale = std::ldexp(1.0, 40) / 4.0;
+  fit.result = cross / spread * scale;
+  fit.sigma = std::sqrt(1.0 / spread) * scale;
+  return fit;
+}
+
+LoopConfig fit_config(const FitFrame& frame) {
+  LoopConfig c = tracking_config();
+  c.sym_samples = frame.sym_samples;
+  c.recip = recip_for(frame.carrier_hz);
+  return c;
+}
+
+FitRun run_fit_frame(Bench& b, const FitFrame& frame, std::normal_distribution<double>& gauss) {
+  FitRun run;
+  const double truth = nco_units(frame.ppm, frame.carrier_hz);
+  run.truth = truth * 65536.0;
+  b.restart();
+  b.detect();
+  b.coarse(int32_t(std::lround(truth + nco_units(frame.coarse_ppm, frame.carrier_hz))));
+
+  // residual phase of every cycle since the coarse load, and the own phase
+  std::vector<double> residual = {std::uniform_real_distribution<double>(-0.5, 0.5)(b.rng())};
+  std::vector<double> own = {0.0};
+  auto advance = [&] {
+    const double fine = double(sext(b.dut().fine_freq, 24));
+    const double step = double(sext(b.dut().phase_step, 24));
+    double next = residual.back() + 4.0 * (truth - fine) / kTurn - step / kTurn;
+    next -= std::floor(next + 0.5);
+    residual.push_back(next);
+    own.push_back(own.back() + (4.0 * fine + step) / kTurn);
+    b.tick();
+  };
+  auto present = [&](int part, int lag, double amplitude, double noise, double extra, bool keep) {
+    const size_t at = residual.size() - 1 >= size_t(lag) ? residual.size() - 1 - size_t(lag) : 0;
+    const std::complex<double> value =
+        std::polar(amplitude, 2 * M_PI * (residual[at] + extra)) +
+        amplitude * noise * std::complex<double>(gauss(b.rng()), gauss(b.rng()));
+    if (keep && residual.size() - 1 >= size_t(lag)) {
+      FitRecord record;
+      record.part = part;
+      record.time = double(at);
+      // unwrapped against the residual the value was made from
+      const std::complex<double> turned = value * std::polar(1.0, -2 * M_PI * (residual[at] + extra));
+      record.phase = own[at] + residual[at] + extra + std::arg(turned) / (2 * M_PI);
+      record.variance = noise * noise / (4.0 * M_PI * M_PI);
+      run.records.push_back(record);
+    }
+    return value;
+  };
+
+  const int cycles = frame.sym_samples / 4;
+  const int pre_lag = LoopModel::kFitLagBase + frame.sym_samples / 8;
+  b.in.amplitude = int32_t(frame.soft_amplitude);
+  for (int sym = frame.first_sym; sym < 72; ++sym) {
+    b.in.state = sym >= 64 ? kRxSfd : kRxPreamble;
+    b.in.frozen = sym > frame.settle_syms;
+    const std::complex<double> value = present(0, pre_lag, frame.soft_amplitude, frame.soft_noise, 0.0, b.in.frozen);
+    b.in.soft_re = int32_t(std::lround(value.real()));
+    b.in.soft_im = int32_t(std::lround(value.imag()));
+    b.in.dec_valid = true;
+    b.in.dec_sym = sym;
+    b.in.dec = 1;
+    for (int n = 0; n < cycles; ++n) advance();
+  }
+  b.in.frozen = false;
+
+  if (frame.sts_blocks > 0) {
+    b.in.state = kRxSts;
+    b.in.sts_active = true;
+    const double channel = std::uniform_real_distribution<double>(-0.5, 0.5)(b.rng());
+    const int sts_lag = frame.block_cycles == 32 ? LoopModel::kStsLag4 : LoopModel::kStsLag8;
+    for (int block = 0; block < LoopModel::kRefBlocks + frame.sts_blocks; ++block) {
+      const bool sample = block >= LoopModel::kRefBlocks;
+      const std::complex<double> value = present(1, sts_lag, frame.block_amplitude, frame.block_noise,
+                                                 channel + (sample ? frame.sts_step : 0.0), sample);
+      b.in.sts_re = int32_t(std::lround(value.real()));
+      b.in.sts_im = int32_t(std::lround(value.imag()));
+      b.in.sts_valid = true;
+      for (int n = 0; n < frame.block_cycles; ++n) advance();
+    }
+    b.in.sts_active = false;
+  }
+  b.end_frame();
+  return run;
+}
+
+// The model's fit against the double fit of the model's own samples, within
+// the truncation that the Frame fit section allows
+bool fit_matches_reference(const std::string& name, const LoopModel& model) {
+  const FitReference reference = fit_reference(model.fit_samples());
+  const LoopFitModel& fit = model.fit();
+  const double tolerance = 1.0 + std::ldexp(std::fabs(reference.result), -24);
+  if (fit.result_valid() != reference.valid || std::fabs(double(fit.result()) - reference.result) > tolerance) {
+    std::fprintf(stderr, "%s: fit result %lld (valid %d), double fit %.1f (valid %d) of %zu samples\n", name.c_str(),
+                 (long long)fit.result(), int(fit.result_valid()), reference.result, int(reference.valid),
+                 model.fit_samples().size());
+    return false;
+  }
+  return true;
+}
+
+// Review case D6: the preamble and the STS at phase-noise variances 10 and
+// 100 times apart, with block energies on their own scale. The result must
+// match the model, the model's fit its double fit, and the result the oracle
+// fit with the true variances within half its deviation plus 4 LSB, because
+// the fit measures each part's noise from its own samples. It must also lie
+// within four deviations of the truth.
+bool case_fit_weights(uint64_t seed) {
+  const std::string name = "fit_weights";
+  Bench b(seed, name);
+  std::normal_distribution<double> gauss(0.0, 1.0);
+  bool good = true;
+  double worst_oracle = 0, worst_truth = 0;
+  int frames = 0;
+  for (double ratio : {10.0, 100.0})
+    for (bool sts_noisier : {true, false})
+      for (double ppm : {-17.3, 31.0}) {
+        FitFrame frame;
+        frame.ppm = ppm;
+        frame.sts_blocks = 400;
+        frame.soft_noise = sts_noisier ? 0.04 : 0.04 * std::sqrt(ratio);
+        frame.block_noise = sts_noisier ? 0.04 * std::sqrt(ratio) : 0.04;
+        frame.block_amplitude = sts_noisier ? 9e5 : 1.5e5;
+        b.configure(fit_config(frame));
+        const FitRun run = run_fit_frame(b, frame, gauss);
+        const Oracle oracle = oracle_fit(run.records);
+        const double result = double(b.model().fit().result());
+        const double from_oracle = std::fabs(result - oracle.result) / oracle.sigma;
+        const double from_truth = std::fabs(result - run.truth) / oracle.sigma;
+        worst_oracle = std::max(worst_oracle, from_oracle);
+        worst_truth = std::max(worst_truth, from_truth);
+        ++frames;
+        good &= fit_matches_reference(name, b.model());
+        const bool loaded = (b.read(kLoopStatus) & 0x100) != 0;
+        if (!loaded || std::fabs(result - oracle.result) > 0.5 * oracle.sigma + 4.0 || from_truth > 4.0) {
+          std::fprintf(stderr,
+                       "%s: variance ratio %.0f, STS %s, %+.1f ppm: fit %.0f, oracle %.0f, truth %.0f, deviation %.0f, "
+                       "FIT %d\n",
+                       name.c_str(), ratio, sts_noisier ? "noisier" : "cleaner", ppm, result, oracle.result, run.truth,
+                       oracle.sigma, int(loaded));
+          good = false;
+        }
+      }
+  std::printf("%s: %d frames, fit at most %.2f deviations from the oracle and %.2f from the truth\n", name.c_str(),
+              frames, worst_oracle, worst_truth);
+  return report(name, good && b.good());
+}
+
+// Review case D7: the STS blocks carry a phase step against the preamble
+// after the reference sum. Each part has its own intercept, so the slope
+// stays within four deviations of the truth, where one intercept would be
+// pulled off.
+bool case_fit_phase_step(uint64_t seed) {
+  const std::string name = "fit_phase_step";
+  Bench b(seed, name);
+  std::normal_distribution<double> gauss(0.0, 1.0);
+  bool good = true;
+  for (double step : {0.08, -0.2, 0.45}) {
+    FitFrame frame;
+    frame.ppm = 12.5;
+    frame.sts_blocks = 120;
+    frame.sts_step = step;
+    b.configure(fit_config(frame));
+    const FitRun run = run_fit_frame(b, frame, gauss);
+    const Oracle oracle = oracle_fit(run.records);
+    const Oracle single = oracle_fit(run.records, true);
+    const double result = double(b.model().fit().result());
+    good &= fit_matches_reference(name, b.model());
+    std::printf("%s: step %+.2f turn, fit %+.2f deviations from the truth, one intercept %+.2f\n", name.c_str(), step,
+                (result - run.truth) / oracle.sigma, (single.result - run.truth) / oracle.sigma);
+    if (std::fabs(result - run.truth) > 4.0 * oracle.sigma || !(b.read(kLoopStatus) & 0x100)) {
+      std::fprintf(stderr, "%s: step %+.2f turn: fit %.0f, truth %.0f, deviation %.0f\n", name.c_str(), step, result,
+                   run.truth, oracle.sigma);
+      good = false;
+    }
+  }
+  return report(name, good && b.good());
+}
+
+// Review case D9: at 40 ppm either way the clock offset is
+// e = f_remote/f_local - 1 to every order. The plant turns the phase by
+// exactly e f_c / f_s per sample, CLOCK_OFFSET must match the model bit for
+// bit and lie within 16 LSB of e, while e/(1 + e) lies 105 LSB away at
+// 40 ppm.
+bool case_offset_definition(uint64_t seed) {
+  const std::string name = "offset_definition";
+  Bench b(seed, name);
+  std::normal_distribution<double> gauss(0.0, 1.0);
+  bool good = true;
+  double worst = 0;
+  for (double carrier : {7.9872e9, 3.9936e9})
+    for (double ppm : {40.0, -40.0}) {
+      FitFrame frame;
+      frame.ppm = ppm;
+      frame.carrier_hz = carrier;
+      frame.soft_noise = 0.002;
+      frame.block_noise = 0.002;
+      frame.sts_blocks = 1500;
+      b.configure(fit_config(frame));
+      run_fit_frame(b, frame, gauss);
+      good &= fit_matches_reference(name, b.model());
+      const double offset = double(sext(b.read(kClockOffset), 32));
+      const double exact = ppm * 65536.0;
+      const double e = ppm * 1e-6;
+      const double inverse = e / (1.0 + e) * 1e6 * 65536.0;
+      worst = std::max(worst, std::fabs(offset - exact));
+      std::printf("%s: %.4f GHz %+.0f ppm: CLOCK_OFFSET %+.0f LSB from e, %+.0f LSB from e/(1 + e)\n", name.c_str(),
+                  carrier / 1e9, ppm, offset - exact, offset - inverse);
+      if (std::fabs(offset - exact) > 16.0 || offset != double(b.model().offset_result())) good = false;
+    }
+  std::printf("%s: CLOCK_OFFSET within %.0f LSB of the definition\n", name.c_str(), worst);
+  return report(name, good && b.good());
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1428,6 +1732,9 @@ int main(int argc, char** argv) {
   case_target_offset(seed);
   case_offset_trend(seed, 127, "offset_trend");
   case_offset_trend(seed, 31, "offset_trend_124");
+  case_fit_weights(seed);
+  case_fit_phase_step(seed);
+  case_offset_definition(seed);
   case_random(seed * 100 + 1, 40);
   case_random(seed * 100 + 2, 40);
   return 0;

@@ -67,6 +67,14 @@ int loop_cordic(int32_t x_in, int32_t y_in) {
   return wrap16(z);
 }
 
+int loop_ki_offset(const LoopConfig& config, int set) {
+  if (set >= kFirstStsSet) return config.spacing8 ? 1 : 0;
+  // round(log2(508 / N)) over the legal symbol lengths
+  int lower = config.sym_samples >= 719 ? -1 : 0;
+  for (int bound : {359, 179, 89, 44, 22}) lower += config.sym_samples <= bound;
+  return -lower;
+}
+
 int64_t loop_round_shift(int64_t value, int shift) {
   if (shift == 0) return value;
   return (value + (int64_t(1) << (shift - 1))) >> shift;
@@ -121,6 +129,21 @@ void LoopModel::reset() {
   level_ = 0;
   was_receiving_ = false;
   drain_ = 0;
+  fit_pending_.clear();
+  fit_samples_.clear();
+  fit_.clear();
+  own_phase_ = 0;
+  phase_history_.fill(0);
+  cycle_ = 0;
+  fit_count_ = 0;
+  solving_ = false;
+  solve_cycles_ = 0;
+  copy_ = 0;
+  copied_ = false;
+  fit_loaded_ = false;
+  fit_flag_ = false;
+  fit_sat_ = false;
+  fit_protocol_errors_ = 0;
   result_valid_ = false;
   offset_result_ = 0;
   freq_result_ = 0;
@@ -147,12 +170,21 @@ int32_t LoopModel::drift() const {
 uint32_t LoopModel::status() const {
   return uint32_t(result_valid_) | uint32_t(tracking_) << 1 | uint32_t(phase_held_) << 2 |
          uint32_t(frame_sat_) << 3 | uint32_t(last_set_) << 4 | uint32_t(sts_result_) << 7 |
-         uint32_t(updates_) << 16;
+         uint32_t(fit_flag_) << 8 | uint32_t(solving_) << 9 | uint32_t(updates_) << 16;
+}
+
+int LoopModel::fit_lag(int part) const {
+  if (part == 1) return config_.spacing8 ? kStsLag8 : kStsLag4;
+  return kFitLagBase + config_.sym_samples / 8;
 }
 
 void LoopModel::step(const LoopInputs& in) {
   const bool kill = in.restart || in.detect;
+  const bool clear = in.restart || in.coarse_load;  // also the fit's clear
   const bool phase_held_before = phase_held_;
+  const int32_t fine_out = fine_freq();
+  const int32_t step_out = phase_step_;
+  phase_history_[cycle_ % kPhaseHistory] = uint32_t(uint64_t(own_phase_) >> 8);
 
   // PHASE SAMPLE
   const bool take_pre = tracking_ && config_.enable && in.dec_valid && in.dec != 0;
@@ -174,7 +206,9 @@ void LoopModel::step(const LoopInputs& in) {
     } else if (s.age == kCordicCycles) {
       s.error = s.sts ? wrap16(s.angle - held_phase_) : wrap16(s.angle + (s.negate ? 32768 : 0));
     } else if (s.age == kCordicCycles + 1) {
-      const int ki = std::min(config_.ki[size_t(s.set)] + 2 * s.gear, 40);
+      int ki = config_.ki[size_t(s.set)];
+      if (config_.gain_auto) ki = std::max(ki + loop_ki_offset(config_, s.set), 0);
+      ki = std::min(ki + 2 * s.gear, 40);
       const int kp = std::min(config_.kp[size_t(s.set)] + s.gear, 24);
       s.int_step = loop_round_shift(int64_t(s.error) * (int64_t(1) << 24), ki);
       s.prop_step = int32_t(loop_round_shift(int64_t(s.error) * 256, kp));
@@ -192,15 +226,22 @@ void LoopModel::step(const LoopInputs& in) {
   // LEVEL LOAD
   // A restart or coarse load wins over the level load, which wins over an
   // update in the same cycle.
+  // The fit load at the fit's done wins over both.
+  if (in.fit_done && !solving_) ++fit_protocol_errors_;
+  const bool fit_done = in.fit_done && solving_ && !clear;
+  const bool fit_load = fit_done && fit_.result_valid();
   const bool capture_load = capture && ref_coherent_;
-  const bool end_load = drain_ == kLevelLoadDrain && !sts_result_;
-  const bool level_load = level_valid_ && (capture_load || end_load) && !in.restart && !in.coarse_load;
-  const bool update = update_due && !in.coarse_load && !level_load;
+  const bool end_load = fit_done && !fit_.result_valid() && !sts_result_;
+  const bool level_load = !fit_load && level_valid_ && (capture_load || end_load) && !clear;
+  const bool update = update_due && !in.coarse_load && !level_load && !fit_load;
   level_loaded_ = level_load;
+  fit_loaded_ = fit_load;
   samples_.erase(std::remove_if(samples_.begin(), samples_.end(),
                                 [](const Sample& s) { return s.age >= kCordicCycles + 2 || (s.capture && s.age >= kCordicCycles); }),
                  samples_.end());
   for (Sample& s : samples_) ++s.age;
+  bool created = false;
+  FitPending fit_created;
   if (take) {
     Sample s;
     s.age = 1;
@@ -216,8 +257,56 @@ void LoopModel::step(const LoopInputs& in) {
               : take_ref ? loop_cordic(int32_t(ref_re_ >> 3), int32_t(ref_im_ >> 3))
                          : loop_cordic(in.sts_re, in.sts_im);
     samples_.push_back(s);
+
+    // FIT SAMPLE
+    // Preamble symbols against the frozen estimate and STS phase samples,
+    // each standing for the cycle its lag before
+    const bool fit_pre = take_pre && in.frozen;
+    const bool fit_sts = !take_pre && !take_ref;
+    const int part = fit_pre ? 0 : 1;
+    const int lag = fit_lag(part);
+    if ((fit_pre || fit_sts) && fit_count_ >= lag && lag < kPhaseHistory) {
+      created = true;
+      FitPending& f = fit_created;
+      f.age = 1;
+      f.sts = s.sts;
+      f.negate = s.negate;
+      f.angle = s.angle;
+      f.sample.part = part;
+      f.sample.time = uint32_t(fit_count_ - lag);
+      f.base = phase_history_[(cycle_ + kPhaseHistory - uint64_t(lag)) % kPhaseHistory];
+      const int64_t x = ref_abs(fit_pre ? in.soft_re : in.sts_re);
+      const int64_t y = ref_abs(fit_pre ? in.soft_im : in.sts_im);
+      const int64_t scale = fit_pre ? std::max<int64_t>(in.amplitude, 0) : ref_mag_ >> 3;
+      const int shift = std::max(gear_log2(int(std::min<int64_t>(scale, INT32_MAX))) - 4, 0);
+      const int64_t level = std::min<int64_t>(ref_magnitude(x, y) >> shift, 63);
+      f.sample.weight = uint32_t(level * level);
+    }
   }
   busy_ = take ? kCordicCycles - 1 : std::max(busy_ - 1, 0);
+
+  // FIT SAMPLES IN FLIGHT
+  // A detection or restart drops a fit sample up to a + 13 and a coarse load
+  // up to a + 14, which differs from the update of the loop.
+  bool offered = false;
+  FitSample offer;
+  for (FitPending& f : fit_pending_) {
+    if (f.age == kCordicCycles)
+      f.sample.error = f.sts ? wrap16(f.angle - held_phase_) : wrap16(f.angle + (f.negate ? 32768 : 0));
+    if (f.age == kFitOfferAge) {
+      offered = true;
+      offer = f.sample;
+      offer.phase = int64_t(int32_t(f.base + uint32_t(f.sample.error)));
+    }
+  }
+  fit_pending_.erase(std::remove_if(fit_pending_.begin(), fit_pending_.end(),
+                                    [&](const FitPending& f) {
+                                      return f.age >= kFitOfferAge || (kill && f.age <= kCordicCycles) ||
+                                             (in.coarse_load && f.age < kFitOfferAge);
+                                    }),
+                     fit_pending_.end());
+  for (FitPending& f : fit_pending_) ++f.age;
+  if (created) fit_pending_.push_back(fit_created);
 
   // STS BLOCK COUNT
   if (kill) sts_blocks_ = 0;
@@ -233,16 +322,18 @@ void LoopModel::step(const LoopInputs& in) {
   int64_t next = integrator_;
   if (in.restart) next = 0;
   else if (in.coarse_load) next = int64_t(sign_extend(in.coarse_freq, 24)) * 65536;
+  else if (fit_load) next = fit_.result();
   else if (level_load) next = std::clamp(level_, kIntMin, kIntMax);
   else if (update) next = std::clamp(sum, kIntMin, kIntMax);
 
   phase_step_ = update ? done.prop_step : 0;
   if (in.restart || in.coarse_load) sts_result_ = false;
   else if (update && done.set >= kFirstStsSet) sts_result_ = true;
-  loop_sat_ = int_sat || (clamped_now && !offset_clamped_prev_);
+  const bool fit_sat = fit_sat_ || (fit_done && fit_.sat());
+  loop_sat_ = int_sat || (clamped_now && !offset_clamped_prev_) || fit_sat;
   offset_clamped_prev_ = clamped_now;
   if (in.restart) frame_sat_ = false;
-  else if (int_sat || clamped_now) frame_sat_ = true;
+  else if (int_sat || clamped_now || fit_sat) frame_sat_ = true;
 
   // TRACKING STATE
   if (in.restart) {
@@ -313,17 +404,55 @@ void LoopModel::step(const LoopInputs& in) {
     smooth1_step_ = update && done.set == 2;
   }
 
+  // FRAME FIT
+  // Offers of this cycle are in a solve of this cycle, and the fit takes
+  // none while it solves.
+  fit_sat_ = false;
+  if (offered && !clear && !solving_) {
+    if (fit_.add(offer)) fit_samples_.push_back(offer);
+    fit_sat_ = fit_.full_drop();
+  }
+  const bool solve = drain_ == 1 && !clear;
+  if (solving_ && ++solve_cycles_ > LoopFitModel::kSolveCyclesMax && solve_cycles_ == LoopFitModel::kSolveCyclesMax + 1)
+    ++fit_protocol_errors_;
+  if (fit_done) solving_ = false;
+  if (solve) {
+    fit_.solve();
+    solving_ = true;
+    solve_cycles_ = 0;
+  }
+  if (clear) {
+    fit_.clear();
+    fit_samples_.clear();
+    solving_ = false;
+    fit_flag_ = false;
+  } else if (fit_load) {
+    fit_flag_ = true;
+  }
+
   // FRAME RESULT
   const bool receiving = in.state == kRxSfd || in.state == kRxSts;
-  if (!in.restart && drain_ == 1) {
+  copied_ = !in.restart && copy_ == 1;
+  if (copied_) {
     result_valid_ = true;
     offset_result_ = offset_now;
     freq_result_ = freq_now;
   }
-  if (in.restart) drain_ = 0;
-  else if (was_receiving_ && !receiving) drain_ = kDrainCycles;
-  else if (drain_ > 0) --drain_;
+  if (in.restart) {
+    drain_ = 0;
+    copy_ = 0;
+  } else {
+    if (was_receiving_ && !receiving) drain_ = kSolveDelay;
+    else if (drain_ > 0) --drain_;
+    if (fit_done) copy_ = kCopyDelay;
+    else if (copy_ > 0) --copy_;
+  }
   was_receiving_ = receiving;
+
+  // OWN PHASE
+  own_phase_ = clear ? 0 : sign_extend(own_phase_ + 4 * int64_t(fine_out) + step_out, 40);
+  fit_count_ = clear ? 0 : std::min(fit_count_ + 1, kFitTimeMax);
+  ++cycle_;
 
   if (in.detect || in.restart) {
     updates_ = 0;
