@@ -642,7 +642,8 @@ pattern, is locked while a frame is active.
      - 7:0
      - SETTLE_SYMS
      - 8
-     -
+     - symbols before the preamble CIR accumulates, and the last symbol that
+       updates the rake channel estimate
    * - SFD_CFG
      - 7:0
      - DETECT_FRAC

@@ -75,6 +75,7 @@ module eu_acq
       setup.rake_before <= RAKE_W'(rake_before);
       setup.rake_after <= RAKE_W'(rake_after);
       setup.early_span <= early_span;
+      setup.settle_syms <= csr.pcir_cfg.settle_syms;
     end
   end
 
@@ -237,6 +238,7 @@ module eu_acq
       .rake_after (setup.rake_after),
       .early_span (setup.early_span),
       .cfo_pairs  (setup.cfo_pairs),
+      .settle_syms(setup.settle_syms),
       .frame      (frame),
       .chip_ok    (tag_pipe[CORR_STAGES].track),
       .y          (corr.y),

@@ -102,6 +102,7 @@ package eu_acq_pkg;
     logic [RAKE_W-1:0] rake_before;
     logic [RAKE_W-1:0] rake_after;
     logic [EARLY_W-1:0] early_span;
+    logic [7:0] settle_syms;  // last code symbol that updates the channel estimate
   } acq_setup_t;
 
 endpackage

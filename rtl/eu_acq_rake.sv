@@ -13,6 +13,7 @@ module eu_acq_rake
     input logic [RAKE_W-1:0] rake_after,
     input logic [EARLY_W-1:0] early_span,
     input logic [CFO_PAIRS_W-1:0] cfo_pairs,
+    input logic [7:0] settle_syms,  // the estimate freezes after this symbol
     eu_frame_if.snk frame,
     input logic chip_ok,  // tracked stream cycle at the correlator output
     input corr_t [CHIP_LANES-1:0] y,
@@ -499,7 +500,13 @@ module eu_acq_rake
   logic                       sweep_start;
   soft_t                      dead_zone;
 
-  assign update_on   = soft_window >= WINDOW_W'(cfo_pairs) + WINDOW_W'(HOLD_WINDOWS);
+  // The estimate freezes when the preamble CIR starts to accumulate, so that
+  // later soft values share one reference that does not follow the carrier
+  // phase. The first update is still made after it if none came before.
+  logic                       frozen;
+
+  assign frozen      = soft_sym > SYM_CNT_W'(settle_syms) && updates != '0;
+  assign update_on   = soft_window >= WINDOW_W'(cfo_pairs) + WINDOW_W'(HOLD_WINDOWS) && !frozen;
   assign sweep_start = soft_valid && update_on;
   assign dead_zone   = amplitude >>> 2;
 

@@ -113,7 +113,7 @@ interface eu_csr_if;
       input tx_ts_valid, tx_ts, tx_evt, tx_busy, pll_locked
   );
   modport front(input frame_cfg, front_cfg, output agc_code);
-  modport acq(input frame_cfg, acq_cfg, code, output coarse_freq, early_chips);
+  modport acq(input frame_cfg, acq_cfg, pcir_cfg, code, output coarse_freq, early_chips);
   modport timer(
       input frame_cfg, sfd_cfg, sfd_pattern, sts_cfg, rx_start, abort, pll_locked,
       output rx_state, rx_evt, sfd_offset

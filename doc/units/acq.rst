@@ -63,7 +63,8 @@ Ports
      - ``coarse_load``, ``coarse_freq``
    * - ``csr`` (``eu_csr_if.acq``)
      - in, status out
-     - ``frame_cfg``, ``acq_cfg``, ``code``, ``coarse_freq``, ``early_chips``
+     - ``frame_cfg``, ``acq_cfg``, ``pcir_cfg``, ``code``, ``coarse_freq``,
+       ``early_chips``
    * - ``corr`` (``eu_acq_corr_if.acq``)
      - out, ``y`` in
      - code and its length, spacing, chip shift and output enable to the
@@ -105,6 +106,9 @@ high or a frame is tracked. The register block locks it during RX.
      - rake span in chips, clamped as below
    * - ``acq_cfg.fp_guard``
      - delay-spread guard in chips, 0 is taken as 1
+   * - ``pcir_cfg.settle_syms`` (S)
+     - last code symbol whose window updates the channel estimate, the same
+       count after which the preamble CIR accumulates
 
 The clamped values are
 
@@ -373,6 +377,18 @@ offset ``−rb ≤ j ≤ ra``,
 and then increments ``v`` (saturating at 15). The first update loads
 ``16·y_j``, and later ones average with a time constant of 16 symbols. Until
 the first update every soft value and amplitude is 0.
+
+Freeze. A window of code symbol ``k > S`` makes no update once ``v ≥ 1``,
+with S = ``pcir_cfg.settle_syms``. The estimate is therefore frozen from the
+symbol in which the preamble CIR starts to accumulate, and every later soft
+value of the preamble and the SFD is measured against the same weights. The
+carrier loop needs this for its frame fit, because an estimate that follows
+the carrier phase would take part of the phase out of the soft values it
+measures. When no update has been made by symbol S (``cfo_pairs + 5``
+windows reach past S), the first update is still made after it and the
+estimate freezes from the next window on, so the reference then rests on a
+single symbol. This is the case at the reset values (S = 8, ``cfo_pairs``
+= 8), where we expect firmware to raise S.
 
 Soft value timing
 -----------------

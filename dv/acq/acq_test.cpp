@@ -197,6 +197,7 @@ void AcqBench::drive_config() {
   dut.thresh_mult = config.thresh_mult;
   dut.confirm_syms = config.confirm_syms;
   dut.cfo_pairs = config.cfo_pairs;
+  dut.settle_syms = config.settle_syms;
   dut.rake_before = config.rake_before;
   dut.rake_after = config.rake_after;
   dut.fp_guard = config.fp_guard;

@@ -39,6 +39,7 @@ module eu_acq_tb
     input logic [               7:0] thresh_mult,
     input logic [               3:0] confirm_syms,
     input logic [               3:0] cfo_pairs,
+    input logic [               7:0] settle_syms,
     input logic [               4:0] rake_before,
     input logic [               4:0] rake_after,
     input logic [               5:0] fp_guard,
@@ -99,6 +100,7 @@ module eu_acq_tb
   assign csr.acq_cfg.thresh_mult = thresh_mult;
   assign csr.acq_cfg.confirm_syms = confirm_syms;
   assign csr.acq_cfg.cfo_pairs = cfo_pairs;
+  assign csr.pcir_cfg.settle_syms = settle_syms;
   assign csr.acq_cfg.rake_before = rake_before;
   assign csr.acq_cfg.rake_after = rake_after;
   assign csr.acq_cfg.fp_guard = fp_guard;
@@ -107,7 +109,6 @@ module eu_acq_tb
   // Fields that other units would drive are tied off.
   assign csr.front_cfg = '0;
   assign csr.sfd_cfg = '0;
-  assign csr.pcir_cfg = '0;
   assign csr.fp_pre_cfg = '0;
   assign csr.ts_cfg = '0;
   assign csr.sfd_pattern = '0;

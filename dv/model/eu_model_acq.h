@@ -19,6 +19,7 @@ struct AcqConfig {
   int rake_before = 2;
   int rake_after = 4;
   int fp_guard = 16;
+  int settle_syms = 8;  // PCIR_CFG SETTLE, the estimate freezes after it
 };
 
 struct AcqStream {
