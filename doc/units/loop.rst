@@ -24,6 +24,8 @@ interpolator onto the transmitter's sample grid.
      - iterative vectoring CORDIC, one step a cycle
    * - ``eu_loop_scale``
      - clock offset and drift word, in 16-bit product blocks
+   * - ``eu_loop_fit``
+     - frame fit, sums of the phase samples and the least-squares slope
    * - ``eu_loop_regs``
      - configuration and result registers
 
@@ -495,6 +497,214 @@ sample taken up to ``e + 7`` in full, and later samples can be left out of
 the result in part or in whole. ``fine_freq``, and with it LOOP_FREQ, the
 derotator and the drift word, follows the level loads like any other change
 of the integrator.
+
+Frame fit
+---------
+
+The frame fit (``eu_loop_fit``) gives the frame's clock offset as the
+weighted least-squares slope of the carrier phase over the whole frame. It
+runs beside the loop, which keeps tracking the carrier as before. The loop
+hands it one fit sample per phase sample, and at the end of the frame it
+solves for the slope, which the loop loads into the integrator. The fit
+keeps two parts, the preamble with the SFD symbols (part 0) and the STS
+blocks (part 1), and gives each its own intercept, so a phase step between
+the two references or a constant latency per part does not bias the slope.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - use
+   * - ``clear``
+     - in
+     - pulse, all sums, counts and the result to zero, aborts a solve
+   * - ``in_valid``
+     - in
+     - one fit sample, at least 13 cycles after the one before
+   * - ``in_part``
+     - in
+     - 0 for a preamble or SFD symbol, 1 for an STS block
+   * - ``in_time``
+     - in
+     - ``t``, ``fit_time_t``, cycles since the clear
+   * - ``in_phase``
+     - in
+     - ``p``, ``fit_phase_t``, unwrapped carrier phase in 2^-16 turn
+   * - ``in_weight``
+     - in
+     - ``w``, ``fit_weight_t``, energy of the sample on a scale fixed per
+       part
+   * - ``in_err``
+     - in
+     - ``e``, signed 16 bits, angle error of the sample in 2^-16 turn
+   * - ``solve``
+     - in
+     - pulse at the end of the frame
+   * - ``busy``
+     - out
+     - the solve runs
+   * - ``done``
+     - out
+     - one-cycle pulse at the end of the solve
+   * - ``result_valid``
+     - out
+     - with ``done``, held: ``result`` is a fitted slope
+   * - ``result``
+     - out
+     - signed 40 bits, slope in 2^-40 turn per sample
+   * - ``sat``
+     - out
+     - pulse for a dropped sample of a full part or a clamped result
+
+Sums
+~~~~
+
+A sample offered with ``in_valid`` in cycle ``a`` is taken unless ``clear``
+is high in that cycle, the solve is busy, or its weight is zero. A sample of
+weight zero is ignored, because it carries neither energy nor a phase. For
+the part ``k`` of the sample the fit keeps the count ``n_k`` of samples
+taken and six exact sums:
+
+.. list-table::
+   :header-rows: 1
+
+   * - sum
+     - adds
+     - width
+     - bound
+   * - ``n_k``
+     - 1
+     - 14, unsigned
+     - at most 16,383
+   * - ``W_k``
+     - ``w``
+     - 26, unsigned
+     - ``16,383·4,095 < 2^26``
+   * - ``T_k``
+     - ``w·t``
+     - 47, unsigned
+     - ``W_k·(2^21 − 1)``
+   * - ``Q_k``
+     - ``w·t²``
+     - 68, unsigned
+     - ``W_k·(2^21 − 1)²``
+   * - ``P_k``
+     - ``w·p``
+     - 58, signed
+     - ``W_k·2^31``
+   * - ``R_k``
+     - ``w·t·p``
+     - 79, signed
+     - ``W_k·(2^21 − 1)·2^31``
+   * - ``V_k``
+     - ``w·e²``
+     - 56, unsigned
+     - ``W_k·2^30``
+
+Every bound follows from the count limit and the input widths, so no sum can
+overflow. A sample that finds ``n_k`` at 16,383 is not added, its part keeps
+its sums, and ``sat`` pulses in cycle ``a + 1``. The longest legal frame has
+4,160 preamble and SFD symbols and 8,192 STS blocks, so the limit is only
+reached by a stimulus outside the frame format. Its 1.46 million cycles also
+fit the 21 bits of ``t``.
+
+Samples are offered with the time since the last clear, unwrapped phase and
+angle error that the loop measured. ``in_weight`` is the sample's energy,
+and the noise of each part is measured from its own samples: the expected
+``w·e²`` is about half the noise variance of the part whatever the energy,
+so ``n_k / V_k`` is the inverse noise variance of the part per unit of
+weight and ``w·n_k / V_k`` is the sample's energy over its own noise
+variance. The scales of the two parts' energies may differ.
+
+Solve
+~~~~~
+
+A ``solve`` pulse in cycle ``s`` starts the solve when the fit is not busy.
+Every sample offered in cycle ``s`` or before is included, and the solve
+waits for the last of them to land. The solve uses the following integer
+steps, in which every quantity not marked otherwise is exact. For an integer
+``x > 0`` let ``λ(x)`` be its bit length (``floor(log2 x) + 1``) and define
+a 32-bit mantissa and its exponent
+
+``μ(x) = floor(x·2^(32 − λ(x)))``, ``ε(x) = λ(x) − 32``
+
+so that ``2^31 ≤ μ(x) < 2^32`` and ``x ≥ μ(x)·2^ε(x)``. The product
+``x·2^(32 − λ(x))`` is exact when ``λ(x) ≤ 32``. For zero, ``μ(0) = 0`` and
+``ε(0) = −256``.
+
+1. For each part, the cross sums
+
+   ``N_k = W_k·R_k − T_k·P_k`` (106 bits, signed)
+
+   ``D_k = W_k·Q_k − T_k²`` (94 bits, never negative)
+
+   and the noise weight ``U_k = max(V_k, n_k)·W_k`` (82 bits). The floor
+   ``n_k`` keeps a noise-free part from a zero noise estimate.
+2. Part ``k`` contributes when ``n_k ≥ 3`` and ``D_k > 0``. When no part
+   contributes, ``result`` is 0 and ``result_valid`` is 0.
+3. The part factors are ``h_0 = n_0·U_1`` and ``h_1 = n_1·U_0`` when both
+   parts contribute, and ``h_k = 1`` for the one part that contributes
+   otherwise. ``h_k`` is below 2^96.
+4. For each contributing part, with ``σ_k`` the sign of ``N_k`` (+1 for
+   zero), the numerator and denominator terms
+
+   ``α_k = μ(|N_k|)·μ(h_k)``, ``x_k = ε(|N_k|) + ε(h_k)``
+
+   ``β_k = μ(D_k)·μ(h_k)``, ``y_k = ε(D_k) + ε(h_k)``
+
+   are products of two mantissas, below 2^64.
+5. With ``X`` the largest ``x_k`` and ``Y`` the largest ``y_k`` over the
+   contributing parts, the terms are aligned and added:
+
+   ``A = Σ_k σ_k·floor(α_k / 2^(X − x_k))``
+
+   ``B = Σ_k floor(β_k / 2^(Y − y_k))``
+
+   with the sums over the contributing parts. ``B`` is positive.
+6. When ``A = 0``, ``result`` is 0 and ``result_valid`` is 1. Otherwise the
+   quotient and its shift are
+
+   ``q = floor(μ(|A|)·2^32 / μ(B))`` (33 bits)
+
+   ``s = ε(|A|) + X − ε(B) − Y − 10``
+
+   and the magnitude is ``m = q·2^s`` for ``s ≥ 0`` and
+   ``m = floor((q + 2^(−s−1)) / 2^(−s))`` for ``s < 0``.
+7. ``result = clamp(σ·m, −2^39, 2^39 − 1)`` with ``σ`` the sign of ``A``,
+   and ``result_valid`` is 1. A clamp pulses ``sat`` in the cycle of
+   ``done``.
+
+Step 3 scales both parts by the common factor ``U_0·U_1``, so with both
+parts the slope is
+
+``b = [Σ_k (n_k/U_k)·N_k] / [Σ_k (n_k/U_k)·D_k]``
+
+that is, each part's normal equations weighted by ``n_k / V_k`` and divided
+by ``W_k``. With one part it is ``b = N_k / D_k``, the weighted
+least-squares slope of that part. ``b`` is in 2^-16 turn per cycle, and
+``result = b·2^22`` in 2^-40 turn per sample because a cycle holds four
+samples. The rounding in step 6 is to nearest with ties away from zero, and
+the mantissas of steps 4 to 6 are truncated. The truncations leave a
+relative error of at most about 2^-28 in each part's term, far below the
+2^-20 of 0.0004 ppm at 40 ppm. When the two parts' terms cancel, the error
+is at most about 2^-30 of the larger part's own slope, which is a third of
+an integrator LSB for a part slope of 40 ppm at 8 GHz.
+
+Timing
+~~~~~~
+
+A sample taken in cycle ``a`` is in the sums from cycle ``a + 12``, and the
+next sample can come in cycle ``a + 13``. ``busy`` is high from ``s + 1``
+to the cycle of ``done``, and ``done`` comes at most 700 cycles after
+``s``. From ``s + 1`` ``result`` and ``result_valid`` are 0, and in the
+cycle of ``done`` they take the new values, which hold until the next clear
+or solve. A ``solve`` while busy is ignored.
+
+A ``clear`` in cycle ``c`` sets every count, sum, ``result`` and
+``result_valid`` to zero from ``c + 1``, drops a sample offered in cycle
+``c`` or still being added, and aborts a solve, which then gives no
+``done``. A clear has priority over a solve in the same cycle.
 
 Registers
 ---------
