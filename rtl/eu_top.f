@@ -58,6 +58,8 @@ eu_sfd_offset.sv
 eu_sfd.sv
 eu_loop_cordic.sv
 eu_loop_scale.sv
+eu_loop_fit_acc.sv
+eu_loop_fit.sv
 eu_loop_regs.sv
 eu_loop.sv
 eu_pcir_acc.sv

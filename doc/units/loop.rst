@@ -538,9 +538,10 @@ the two references or a constant latency per part does not bias the slope.
    * - ``in_err``
      - in
      - ``e``, signed 16 bits, angle error of the sample in 2^-16 turn
-   * - ``solve``
+   * - ``solve_req``
      - in
-     - pulse at the end of the frame
+     - pulse at the end of the frame (``solve`` is a keyword of the
+       language)
    * - ``busy``
      - out
      - the solve runs
@@ -561,8 +562,11 @@ Sums
 ~~~~
 
 A sample offered with ``in_valid`` in cycle ``a`` is taken unless ``clear``
-is high in that cycle, the solve is busy, or its weight is zero. A sample of
-weight zero is ignored, because it carries neither energy nor a phase. For
+is high in that cycle, the solve is busy, the sample before it is still
+being added (taken in ``a − 10`` or later), or its weight is zero. A sample
+of weight zero is ignored, because it carries neither energy nor a phase.
+The bound checker fails on a sample offered while the solve is busy or
+the sample before is being added. For
 the part ``k`` of the sample the fit keeps the count ``n_k`` of samples
 taken and six exact sums:
 
@@ -620,7 +624,8 @@ variance. The scales of the two parts' energies may differ.
 Solve
 ~~~~~
 
-A ``solve`` pulse in cycle ``s`` starts the solve when the fit is not busy.
+A ``solve_req`` pulse in cycle ``s`` starts the solve when the fit is not
+busy.
 Every sample offered in cycle ``s`` or before is included, and the solve
 waits for the last of them to land. The solve uses the following integer
 steps, in which every quantity not marked otherwise is exact. For an integer
@@ -691,15 +696,53 @@ relative error of at most about 2^-28 in each part's term, far below the
 is at most about 2^-30 of the larger part's own slope, which is a third of
 an integrator LSB for a part slope of 40 ppm at 8 GHz.
 
+Hardware
+~~~~~~~~
+
+Two 17×17 signed multipliers serve both the samples and the solve. The
+products of a sample (``w·t``, ``e²``, ``w·p``, then ``w·t`` times ``t`` and
+``p`` and ``w`` times ``e²``) are formed from 16-bit blocks of the operands,
+two blocks a cycle in cycles ``a + 1`` to ``a + 10``, and each is added into
+its sum in the next cycle. The sums, and the product register of the solve,
+are kept in 16-bit blocks with a two-bit carry each that moves up one block
+per cycle, so no add is wider than one block. The solve runs a fixed
+program, so its length does not depend on the data: every product is formed
+block by block, then the carries settle for 10 cycles before a value is
+read, and a normalisation takes two cycles. The one divider (``eu_div_iter``)
+settles a quotient bit every two cycles.
+
 Timing
 ~~~~~~
 
-A sample taken in cycle ``a`` is in the sums from cycle ``a + 12``, and the
-next sample can come in cycle ``a + 13``. ``busy`` is high from ``s + 1``
-to the cycle of ``done``, and ``done`` comes at most 700 cycles after
-``s``. From ``s + 1`` ``result`` and ``result_valid`` are 0, and in the
-cycle of ``done`` they take the new values, which hold until the next clear
-or solve. A ``solve`` while busy is ignored.
+All cycles of the solve count from the cycle ``s`` of ``solve_req``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycles
+     - step
+   * - ``s + 1`` to ``s + 20``
+     - wait for the last sample's products to settle
+   * - ``s + 21`` to ``s + 176``
+     - ``N_k``, ``D_k`` and ``U_k`` of part 0, then of part 1
+   * - ``s + 177`` to ``s + 208``
+     - ``h_0`` and ``h_1``
+   * - ``s + 209`` to ``s + 265``
+     - ``α_k`` and ``β_k``, alignment
+   * - ``s + 266`` to ``s + 311``
+     - ``A`` and ``B``
+   * - ``s + 312`` to ``s + 379``
+     - division
+   * - ``s + 380`` and ``s + 381``
+     - rounding and clamp
+   * - ``s + 382``
+     - ``done``, ``result`` and ``result_valid``
+
+``busy`` is high from ``s + 1`` to ``s + 381``, and ``done`` comes in cycle
+``s + 382`` for every stimulus, within the limit of 700 cycles. From
+``s + 1`` ``result`` and ``result_valid`` are 0, and in the cycle of
+``done`` they take the new values, which hold until the next clear or solve.
+A ``solve_req`` while busy is ignored.
 
 A ``clear`` in cycle ``c`` sets every count, sum, ``result`` and
 ``result_valid`` to zero from ``c + 1``, drops a sample offered in cycle

@@ -1,0 +1,117 @@
+// Sample intake, solve sequencing and result invariants of the frame fit.
+module eu_loop_fit_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       clear,
+    input logic       in_valid,
+    input logic       solve_req,
+    input logic       busy,
+    input logic       done,
+    input logic       result_valid,
+    input logic       sat,
+    input logic [3:0] sample_step,
+    input logic       full_drop,
+    input logic       clamp,
+    input logic       finish,
+    input logic       solve_mul,
+    input logic       acc_read,
+    input logic       acc_settled,
+    input logic       sums_read,
+    input logic       sums_settled
+);
+
+  localparam int unsigned SOLVE_CYCLES_MAX = 700;
+
+  // SAMPLE INTAKE
+  a_no_sample_while_solving :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !clear |-> !busy);
+
+  a_no_sample_while_adding :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !clear |-> sample_step == '0);
+
+  a_lanes_not_shared :
+  assert property (@(posedge clk) disable iff (!rst_n) solve_mul |-> sample_step == '0);
+
+  // SETTLED OPERANDS
+  a_sums_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) sums_read |-> sums_settled);
+
+  a_product_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_read |-> acc_settled);
+
+  // SOLVE
+  logic [9:0] solve_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || !busy) solve_cycles <= '0;
+    else solve_cycles <= solve_cycles + 1'b1;
+  end
+
+  a_solve_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> solve_cycles < 10'(SOLVE_CYCLES_MAX));
+
+  a_done_after_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(busy) && !busy);
+
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
+
+  a_busy_ends_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(busy) |-> done || $past(clear));
+
+  a_no_done_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> !done);
+
+  a_solve_starts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      solve_req && !busy && !clear |=> busy && !result_valid);
+
+  // RESULT
+  a_valid_changes_with_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+      result_valid
+  ) |-> done || $past(
+      clear
+  ) || $past(
+      solve_req
+  ));
+
+  a_sat_has_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) sat |-> $past(
+      full_drop
+  ) || $past(
+      finish && clamp
+  ));
+
+  // COVER POINTS
+  c_clamped_result :
+  cover property (@(posedge clk) disable iff (!rst_n) done && sat);
+
+  c_clear_aborts :
+  cover property (@(posedge clk) disable iff (!rst_n) busy && clear);
+
+  c_full_part :
+  cover property (@(posedge clk) disable iff (!rst_n) full_drop);
+
+endmodule
+
+bind eu_loop_fit eu_loop_fit_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .clear(clear),
+    .in_valid(in_valid),
+    .solve_req(solve_req),
+    .busy(busy),
+    .done(done),
+    .result_valid(result_valid),
+    .sat(sat),
+    .sample_step(sample_step),
+    .full_drop(full_drop),
+    .clamp(clamp),
+    .finish(finish),
+    .solve_mul(busy && op.kind == OP_MUL),
+    .acc_read(busy && (op.kind == OP_STORE || (op.kind inside {OP_NORM, OP_ABS} && timer == '0))),
+    .acc_settled(acc_settled),
+    .sums_read(busy && op.kind == OP_MUL && pc <= PC_PARTS_END),
+    .sums_settled(sums_settled)
+);

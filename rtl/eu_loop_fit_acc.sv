@@ -1,0 +1,68 @@
+// Carry-deferred accumulator of 16-bit blocks that adds two shifted partial products a cycle.
+module eu_loop_fit_acc #(
+    parameter int unsigned BLOCKS = 7
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        clear,
+    input  logic                        invert,         // one's complement of the settled value
+    input  logic                        increment,      // adds one at block 0
+    input  logic                        add_valid [2],
+    input  logic        [          2:0] add_column[2],
+    input  logic signed [         33:0] add_value [2],
+    output logic        [16*BLOCKS-1:0] value,
+    output logic                        settled
+);
+
+  localparam int unsigned BLOCK_W = 16;
+  localparam int unsigned CARRY_W = 2;
+  localparam int unsigned DIGIT_W = BLOCK_W + CARRY_W;
+  localparam int unsigned VALUE_W = BLOCK_W * BLOCKS;
+  localparam int unsigned WIDE_W = BLOCK_W * (BLOCKS + 3);
+
+  // Each block keeps the carry of its last add in two bits above its 16 and
+  // passes it up in the next cycle, so no add is wider than one block. The
+  // value is exact once every carry has moved up and out of the top block.
+  logic [DIGIT_W-1:0] digit[BLOCKS];
+
+  // SHIFTED INPUTS
+  logic [VALUE_W-1:0] addend[2];
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      logic [WIDE_W-1:0] wide;
+      wide = WIDE_W'(add_value[lane]);
+      wide = wide << (BLOCK_W * add_column[lane]);
+      addend[lane] = add_valid[lane] ? wide[VALUE_W-1:0] : '0;
+    end
+  end
+
+  // BLOCK UPDATE
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      for (int b = 0; b < BLOCKS; b++) digit[b] <= '0;
+    end else if (invert) begin
+      for (int b = 0; b < BLOCKS; b++) digit[b] <= {CARRY_W'(0), ~digit[b][BLOCK_W-1:0]};
+    end else begin
+      for (int b = 0; b < BLOCKS; b++) begin
+        logic [DIGIT_W-1:0] carry_in;
+        logic [DIGIT_W-1:0] sum;
+        carry_in = b == 0 ? DIGIT_W'(increment) : DIGIT_W'(digit[b-1][DIGIT_W-1:BLOCK_W]);
+        sum = DIGIT_W'(digit[b][BLOCK_W-1:0]) + carry_in + DIGIT_W'(addend[0][b*BLOCK_W+:BLOCK_W]) +
+            DIGIT_W'(addend[1][b*BLOCK_W+:BLOCK_W]);
+        // The top block's carry leaves the value, which is kept modulo 2^(16*BLOCKS)
+        digit[b] <= b == BLOCKS - 1 ? DIGIT_W'(sum[BLOCK_W-1:0]) : sum;
+      end
+    end
+  end
+
+  // SETTLED VALUE
+  always_comb begin
+    settled = 1'b1;
+    for (int b = 0; b < BLOCKS; b++) begin
+      value[b*BLOCK_W+:BLOCK_W] = digit[b][BLOCK_W-1:0];
+      if (digit[b][DIGIT_W-1:BLOCK_W] != '0) settled = 1'b0;
+    end
+  end
+
+endmodule
