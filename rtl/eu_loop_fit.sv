@@ -447,6 +447,14 @@ module eu_loop_fit
     return top_signed ? signed_block(block) : unsigned_block(block);
   endfunction
 
+  function automatic void set_lane(input logic lane, input operand_t a, input operand_t b,
+                                   input target_e target, input logic [2:0] column);
+    lane_a[lane] = a;
+    lane_b[lane] = b;
+    lane_target[lane] = target;
+    lane_column[lane] = column;
+  endfunction
+
   always_comb begin
     logic [2:0] index_a;
     index_a = '0;
@@ -473,72 +481,44 @@ module eu_loop_fit
       lane_valid[1] = sample_step != '0;
       case (sample_step)
         STEP_W'(1): begin
-          {lane_a[0], lane_b[0], lane_target[0], lane_column[0]} = {smp_w, smp_t[0], TGT_T, 3'd0};
-          {lane_a[1], lane_b[1], lane_target[1], lane_column[1]} = {smp_w, smp_t[1], TGT_T, 3'd1};
+          set_lane(0, smp_w, smp_t[0], TGT_T, 3'd0);
+          set_lane(1, smp_w, smp_t[1], TGT_T, 3'd1);
         end
         STEP_W'(2): begin
-          {lane_a[0], lane_b[0], lane_target[0], lane_column[0]} = {
-            signed_block(smp_err), signed_block(smp_err), TGT_NONE, 3'd0
-          };
-          {lane_a[1], lane_b[1], lane_target[1], lane_column[1]} = {smp_w, smp_p[0], TGT_P, 3'd0};
+          set_lane(0, signed_block(smp_err), signed_block(smp_err), TGT_NONE, 3'd0);
+          set_lane(1, smp_w, smp_p[0], TGT_P, 3'd0);
         end
         STEP_W'(3): begin
-          {lane_a[0], lane_b[0], lane_target[0], lane_column[0]} = {
-            smp_u[0], smp_t[0], TGT_Q, 3'd0
-          };
-          {lane_a[1], lane_b[1], lane_target[1], lane_column[1]} = {smp_w, smp_p[1], TGT_P, 3'd1};
+          set_lane(0, smp_w, smp_p[1], TGT_P, 3'd1);
+          set_lane(1, smp_w, operand_t'(1), TGT_W, 3'd0);
         end
         STEP_W'(4): begin
-          {lane_a[0], lane_b[0], lane_target[0], lane_column[0]} = {
-            smp_u[0], smp_t[1], TGT_Q, 3'd1
-          };
-          {lane_a[1], lane_b[1], lane_target[1], lane_column[1]} = {
-            smp_u[1], smp_t[0], TGT_Q, 3'd1
-          };
+          set_lane(0, smp_u[0], smp_t[0], TGT_Q, 3'd0);
+          set_lane(1, smp_u[0], smp_t[1], TGT_Q, 3'd1);
         end
         STEP_W'(5): begin
-          {lane_a[0], lane_b[0], lane_target[0], lane_column[0]} = {
-            smp_u[1], smp_t[1], TGT_Q, 3'd2
-          };
-          {lane_a[1], lane_b[1], lane_target[1], lane_column[1]} = {
-            smp_u[2], smp_t[0], TGT_Q, 3'd2
-          };
+          set_lane(0, smp_u[1], smp_t[0], TGT_Q, 3'd1);
+          set_lane(1, smp_u[1], smp_t[1], TGT_Q, 3'd2);
         end
         STEP_W'(6): begin
-          {lane_a[0], lane_b[0], lane_target[0], lane_column[0]} = {
-            smp_u[2], smp_t[1], TGT_Q, 3'd3
-          };
-          {lane_a[1], lane_b[1], lane_target[1], lane_column[1]} = {smp_w, smp_e2[0], TGT_V, 3'd0};
+          set_lane(0, smp_u[2], smp_t[0], TGT_Q, 3'd2);
+          set_lane(1, smp_u[2], smp_t[1], TGT_Q, 3'd3);
         end
         STEP_W'(7): begin
-          {lane_a[0], lane_b[0], lane_target[0], lane_column[0]} = {smp_w, smp_e2[1], TGT_V, 3'd1};
-          {lane_a[1], lane_b[1], lane_target[1], lane_column[1]} = {
-            smp_u[0], smp_p[0], TGT_R, 3'd0
-          };
+          set_lane(0, smp_w, smp_e2[0], TGT_V, 3'd0);
+          set_lane(1, smp_w, smp_e2[1], TGT_V, 3'd1);
         end
         STEP_W'(8): begin
-          {lane_a[0], lane_b[0], lane_target[0], lane_column[0]} = {
-            smp_u[0], smp_p[1], TGT_R, 3'd1
-          };
-          {lane_a[1], lane_b[1], lane_target[1], lane_column[1]} = {
-            smp_u[1], smp_p[0], TGT_R, 3'd1
-          };
+          set_lane(0, smp_u[0], smp_p[0], TGT_R, 3'd0);
+          set_lane(1, smp_u[0], smp_p[1], TGT_R, 3'd1);
         end
         STEP_W'(9): begin
-          {lane_a[0], lane_b[0], lane_target[0], lane_column[0]} = {
-            smp_u[1], smp_p[1], TGT_R, 3'd2
-          };
-          {lane_a[1], lane_b[1], lane_target[1], lane_column[1]} = {
-            smp_u[2], smp_p[0], TGT_R, 3'd2
-          };
+          set_lane(0, smp_u[1], smp_p[0], TGT_R, 3'd1);
+          set_lane(1, smp_u[1], smp_p[1], TGT_R, 3'd2);
         end
         STEP_W'(10): begin
-          {lane_a[0], lane_b[0], lane_target[0], lane_column[0]} = {
-            smp_u[2], smp_p[1], TGT_R, 3'd3
-          };
-          {lane_a[1], lane_b[1], lane_target[1], lane_column[1]} = {
-            smp_w, operand_t'(1), TGT_W, 3'd0
-          };
+          set_lane(0, smp_u[2], smp_p[0], TGT_R, 3'd2);
+          set_lane(1, smp_u[2], smp_p[1], TGT_R, 3'd3);
         end
         default: begin
           lane_valid[0] = 1'b0;
@@ -548,29 +528,47 @@ module eu_loop_fit
     end
   end
 
+  // Operands are registered ahead of the multiply, so the operand select and
+  // the negation of the solve take a stage of their own.
+  operand_t       oper_a     [2];
+  operand_t       oper_b     [2];
+  logic           oper_valid [2];
+  target_e        oper_target[2];
+  logic     [2:0] oper_column[2];
+  logic           oper_part;
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      prod_valid[0] <= 1'b0;
-      prod_valid[1] <= 1'b0;
+      for (int lane = 0; lane < 2; lane++) begin
+        oper_valid[lane] <= 1'b0;
+        prod_valid[lane] <= 1'b0;
+      end
     end else begin
-      prod_valid[0] <= lane_valid[0];
-      prod_valid[1] <= lane_valid[1];
+      for (int lane = 0; lane < 2; lane++) begin
+        oper_valid[lane] <= lane_valid[lane];
+        prod_valid[lane] <= oper_valid[lane];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
-      product[lane]     <= lane_a[lane] * lane_b[lane];
-      prod_target[lane] <= lane_target[lane];
-      prod_column[lane] <= lane_column[lane];
+      oper_a[lane]      <= lane_a[lane];
+      oper_b[lane]      <= lane_b[lane];
+      oper_target[lane] <= lane_target[lane];
+      oper_column[lane] <= lane_column[lane];
+      product[lane]     <= oper_a[lane] * oper_b[lane];
+      prod_target[lane] <= oper_target[lane];
+      prod_column[lane] <= oper_column[lane];
     end
-    prod_part <= smp_part;
+    oper_part <= smp_part;
+    prod_part <= oper_part;
   end
 
   // Products of the first two steps
   always_ff @(posedge clk) begin
-    if (sample_step == STEP_W'(2)) weighted_time <= 33'(product[0]) + {product[1][16:0], 16'h0000};
-    if (sample_step == STEP_W'(3)) err_square <= 31'(product[0]);
+    if (sample_step == STEP_W'(3)) weighted_time <= 33'(product[0]) + {product[1][16:0], 16'h0000};
+    if (sample_step == STEP_W'(4)) err_square <= 31'(product[0]);
   end
 
   // SUMS
@@ -897,8 +895,13 @@ module eu_loop_fit
   logic        [  INT_W-1:0] magnitude;
   logic                      over;
 
-  assign result_shift = SHIFT_W'(exp_a) + SHIFT_W'(align_x) - SHIFT_W'(exp_b) -
-      SHIFT_W'(align_y) - SHIFT_W'(RESULT_SHIFT);
+  // The shift is formed while the divider runs, to keep it out of the rounding stage
+  always_ff @(posedge clk) begin
+    if (busy && op.kind == OP_DIV) begin
+      result_shift <= SHIFT_W'(exp_a) + SHIFT_W'(align_x) - SHIFT_W'(exp_b) - SHIFT_W'(align_y) -
+          SHIFT_W'(RESULT_SHIFT);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (busy && op.kind == OP_ROUND) begin

@@ -27,3 +27,11 @@ LINTS += lint-loop-fit
 lint-loop-fit:
 	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt $(LOOP_FIT_RTL) --top-module eu_loop_fit
 	slang $(LOOP_FIT_RTL) --top eu_loop_fit -Wextra --error-limit=50 -q
+
+# Cell count of the fit on its own, outside the per-landing check
+.PHONY: synth-loop-fit
+synth-loop-fit:
+	mkdir -p $(BUILD)/synth_loop_fit
+	cd $(BUILD)/synth_loop_fit && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/dv/loop_fit/synth_config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth_loop_fit synth
+	grep -m1 -E "cells$$" $(BUILD)/synth_loop_fit/reports/asap7/loop_fit/base/synth_stat.txt

@@ -1,0 +1,13 @@
+export PLATFORM = asap7
+export DESIGN_NAME = eu_loop_fit
+export DESIGN_NICKNAME = loop_fit
+export EU_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+export VERILOG_FILES = $(addprefix $(EU_ROOT)/rtl/,eu_pkg.sv eu_div_iter.sv eu_loop_fit_acc.sv eu_loop_fit.sv)
+export SDC_FILE = $(EU_ROOT)/syn/eu_top.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES)
