@@ -107,6 +107,13 @@ Test targets
        rule, saturation, clock-offset scaling at seven carriers, the
        smoothed report and its use when the STS gives no result), then whole
        frames with the loop driving frequency and drift
+   * - ``test-loop-fit``
+     - ``eu_loop_fit`` alone
+     - every solve bit for bit against the frame fit model and within 1 LSB
+       and 2^-24 of a long double least-squares fit (one part, two parts
+       with a phase step, weights 100 times apart, the longest frame at full
+       weight, the count limit, clamped results, clear during a solve, no
+       contributing part, random sets)
    * - ``test-range``
      - ``eu_tsr_range`` alone
      - DS-TWR and single-sided ToF against the bit-exact model on directed
@@ -1221,6 +1228,15 @@ never hit.
    * - ``c_loop_saturation``
      - carrier loop
      - the loop saturates (LOOP_SAT)
+   * - ``c_clamped_result``
+     - frame fit
+     - a fitted slope clamped to 40 bits
+   * - ``c_clear_aborts``
+     - frame fit
+     - a clear while the solve runs
+   * - ``c_full_part``
+     - frame fit
+     - a sample dropped because its part is full
    * - ``c_zeroize_active``
      - STS generator
      - ZEROIZE while a sequence is generated

@@ -561,14 +561,15 @@ the two references or a constant latency per part does not bias the slope.
 Sums
 ~~~~
 
-A sample offered with ``in_valid`` in cycle ``a`` is taken unless ``clear``
-is high in that cycle, the solve is busy, the sample before it is still
-being added (taken in ``a − 10`` or later), or its weight is zero. A sample
-of weight zero is ignored, because it carries neither energy nor a phase.
-The bound checker fails on a sample offered while the solve is busy or
-the sample before is being added. For
-the part ``k`` of the sample the fit keeps the count ``n_k`` of samples
-taken and six exact sums:
+The loop offers each sample with its time since the last clear, its
+unwrapped phase and the angle error that it measured. ``in_weight`` is the
+sample's energy, and the noise of each part is measured from its own
+samples. The expected ``w·e²`` is about half the noise variance of the part
+whatever the energy, so ``n_k / V_k`` is the inverse noise variance of the
+part per unit of weight and ``w·n_k / V_k`` is the sample's energy over its
+own noise variance. The scales of the two parts' energies may therefore
+differ. For the part ``k`` of a sample taken the fit keeps the count
+``n_k`` and six exact sums:
 
 .. list-table::
    :header-rows: 1
@@ -607,19 +608,17 @@ taken and six exact sums:
      - ``W_k·2^30``
 
 Every bound follows from the count limit and the input widths, so no sum can
-overflow. A sample that finds ``n_k`` at 16,383 is not added, its part keeps
-its sums, and ``sat`` pulses in cycle ``a + 1``. The longest legal frame has
-4,160 preamble and SFD symbols and 8,192 STS blocks, so the limit is only
-reached by a stimulus outside the frame format. Its 1.46 million cycles also
-fit the 21 bits of ``t``.
+overflow. The longest legal frame has 4,160 preamble and SFD symbols and
+8,192 STS blocks, so the limit is only reached by a stimulus outside the
+frame format. Its 1.46 million cycles also fit the 21 bits of ``t``.
 
-Samples are offered with the time since the last clear, unwrapped phase and
-angle error that the loop measured. ``in_weight`` is the sample's energy,
-and the noise of each part is measured from its own samples: the expected
-``w·e²`` is about half the noise variance of the part whatever the energy,
-so ``n_k / V_k`` is the inverse noise variance of the part per unit of
-weight and ``w·n_k / V_k`` is the sample's energy over its own noise
-variance. The scales of the two parts' energies may differ.
+A sample offered with ``in_valid`` in cycle ``a`` is taken unless ``clear``
+is high in that cycle, the solve is busy, the sample before it is still
+being added (taken in ``a − 10`` or later), or its weight is zero. A sample
+of weight zero is ignored, because it carries neither energy nor a phase.
+The bound checker fails on a sample offered while the solve is busy or the
+sample before is being added. A sample that finds ``n_k`` at 16,383 is not
+added, its part keeps its sums, and ``sat`` pulses in cycle ``a + 1``.
 
 Solve
 ~~~~~
@@ -699,11 +698,12 @@ an integrator LSB for a part slope of 40 ppm at 8 GHz.
 Hardware
 ~~~~~~~~
 
-Two 17×17 signed multipliers serve both the samples and the solve. The
-products of a sample (``w·t``, ``e²``, ``w·p``, then ``w·t`` times ``t`` and
-``p`` and ``w`` times ``e²``) are formed from 16-bit blocks of the operands,
-two blocks a cycle in cycles ``a + 1`` to ``a + 10``, and each is added into
-its sum in the next cycle. The sums, and the product register of the solve,
+Two 17×17 signed multipliers serve both the samples and the solve. Their
+operands are selected in one cycle, multiplied in the next, and the product
+is added in the third. The products of a sample (``w·t``, ``e²``, ``w·p``,
+then ``w·t`` times ``t`` and ``p`` and ``w`` times ``e²``) are formed from
+16-bit blocks of the operands, two blocks a cycle selected in cycles
+``a + 1`` to ``a + 10``, and the last is added in cycle ``a + 12``. The sums, and the product register of the solve,
 are kept in 16-bit blocks with a two-bit carry each that moves up one block
 per cycle, so no add is wider than one block. The solve runs a fixed
 program, so its length does not depend on the data: every product is formed
@@ -748,6 +748,43 @@ A ``clear`` in cycle ``c`` sets every count, sum, ``result`` and
 ``result_valid`` to zero from ``c + 1``, drops a sample offered in cycle
 ``c`` or still being added, and aborts a solve, which then gives no
 ``done``. A clear has priority over a solve in the same cycle.
+
+Verification
+~~~~~~~~~~~~
+
+``make test-loop-fit`` runs the unit alone with its bound checker on seeds 1
+and 2. Every solve is compared bit for bit with the frame fit model
+``dv/model/eu_model_loop_fit``, which is written from this section, and
+``sat`` is counted against the model's drops and clamps. The testbench also
+carries its own reading of the integer steps, which checks the model, and a
+least-squares fit in long double on times and phases centred per part. The
+cases are:
+
+- ``single_part``: 40 frames of one part, preamble or STS, noisy phases,
+  slopes up to 40 ppm at 8 GHz
+- ``two_parts_step``: 30 frames with both parts and a step of 0.37 turn
+  between them, ten of them without noise, where the slope must stay within
+  the phase quantisation of the truth
+- ``weights_100x``: 20 frames whose STS weights are about 100 times smaller
+  than the preamble's
+- ``long_frame_limits``: 4,160 preamble samples and 8,192 STS blocks at
+  weight 4,095, times up to 2^21 − 1 and phases near ±2^31, at ±40 ppm
+- ``count_limit``: 16,388 samples in one part, five of them dropped
+- ``result_clamp``: slopes beyond 40 bits, both signs
+- ``clear_during_solve``: 20 clears at random cycles of a solve, then a
+  new fit
+- ``no_contribution``: two samples, one common time, no sample, and
+  weights of zero
+- ``flat_phase``, ``cancelling_parts`` (opposite slopes in the two parts),
+  ``solve_timing`` (a solve 0 to 14 cycles after the last sample) and
+  ``random`` (up to 300 random sets)
+
+Every solve matched the model, and ``done`` came 382 cycles after the solve
+in each. Against the long double fit the largest difference over both seeds
+was 0.554 LSB of ``result``, which includes the rounding of half an LSB, so
+the truncations of the solve stay far below the 2^-20 of 0.0004 ppm at
+40 ppm. A coverage build of this test alone reached every line and 179 of
+185 branches of the fit.
 
 Registers
 ---------

@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Veu_loop_fit.h"
+#include "eu_model_loop_fit.h"
 #include "verilated.h"
 
 namespace {
@@ -353,10 +354,33 @@ void check_set(Bench& bench, const std::vector<Sample>& samples, int spacing, in
   Sums sums[2];
   int drops = 0;
   for (const Sample& s : samples) add_expected(sums, s, drops);
-  const Expected expect = spec_solve(sums);
+  const Expected own = spec_solve(sums);
+
+  // Expected values come from the loop model. The bench's own reading of the
+  // specification's steps only checks the model.
+  eu::LoopFitModel model;
+  int model_drops = 0;
+  for (const Sample& s : samples) {
+    model.add(s.part, s.time, s.phase, s.weight, s.error);
+    model_drops += model.full_drop();
+  }
+  model.solve();
+  Expected expect;
+  expect.valid = model.result_valid();
+  expect.result = model.result();
+  expect.clamped = model.sat();
+  char line[512];
+  if (own.valid != expect.valid || own.result != expect.result || own.clamped != expect.clamped ||
+      model_drops != drops) {
+    std::snprintf(line, sizeof line,
+                  "%s: model gives %d %" PRId64 " clamp %d drops %d, the bench's reading of the steps %d %" PRId64
+                  " clamp %d drops %d",
+                  label.c_str(), int(expect.valid), expect.result, int(expect.clamped), model_drops, int(own.valid),
+                  own.result, int(own.clamped), drops);
+    out.faults.push_back(line);
+  }
   bench.reset_sat();
   const int cycles = bench.run(samples, spacing, solve_gap);
-  char line[512];
   if (cycles < 0) {
     out.faults.push_back(label + ": no done within " + std::to_string(kSolveLimit) + " cycles");
     return;

@@ -1,15 +1,15 @@
 LOOP_FIT_BUILD := $(BUILD)/loop_fit
 LOOP_FIT_RTL := rtl/eu_pkg.sv rtl/eu_div_iter.sv rtl/eu_loop_fit_acc.sv rtl/eu_loop_fit.sv
 LOOP_FIT_CHECKERS := dv/checkers/eu_loop_fit_checker.sv
-LOOP_FIT_CPP := dv/loop_fit/loop_fit_test.cpp
+LOOP_FIT_CPP := dv/loop_fit/loop_fit_test.cpp dv/model/eu_model_loop_fit.cpp
 LOOP_FIT_BIN := $(LOOP_FIT_BUILD)/loop_fit_test
 LOOP_FIT_SEEDS := 1 2
 
-$(LOOP_FIT_BIN): $(LOOP_FIT_RTL) $(LOOP_FIT_CHECKERS) $(LOOP_FIT_CPP)
+$(LOOP_FIT_BIN): $(LOOP_FIT_RTL) $(LOOP_FIT_CHECKERS) $(LOOP_FIT_CPP) dv/model/eu_model_loop_fit.h
 	mkdir -p $(LOOP_FIT_BUILD)
 	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 --assert $(COVERAGE_EXE) --x-assign unique --x-initial unique \
 	  --top-module eu_loop_fit --prefix Veu_loop_fit -Mdir $(LOOP_FIT_BUILD)/obj -o ../loop_fit_test \
-	  -CFLAGS "-O2 -std=c++17" $(LOOP_FIT_RTL) $(LOOP_FIT_CHECKERS) $(abspath $(LOOP_FIT_CPP)) \
+	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/model)" $(LOOP_FIT_RTL) $(LOOP_FIT_CHECKERS) $(abspath $(LOOP_FIT_CPP)) \
 	  > $(LOOP_FIT_BUILD)/build.log 2>&1 || { tail -40 $(LOOP_FIT_BUILD)/build.log; echo "FAIL loop_fit: build"; exit 1; }
 
 .PHONY: build-loop-fit test-loop-fit lint-loop-fit
