@@ -624,10 +624,9 @@ Solve
 ~~~~~
 
 A ``solve_req`` pulse in cycle ``s`` starts the solve when the fit is not
-busy.
-Every sample offered in cycle ``s`` or before is included, and the solve
-waits for the last of them to land. The solve uses the following integer
-steps, in which every quantity not marked otherwise is exact. For an integer
+busy. Every sample offered in cycle ``s`` or before is included, and the
+solve waits for the last of them to land. The solve uses the following
+integer steps, in which every quantity not marked otherwise is exact. For an integer
 ``x > 0`` let ``λ(x)`` be its bit length (``floor(log2 x) + 1``) and define
 a 32-bit mantissa and its exponent
 
@@ -703,13 +702,14 @@ operands are selected in one cycle, multiplied in the next, and the product
 is added in the third. The products of a sample (``w·t``, ``e²``, ``w·p``,
 then ``w·t`` times ``t`` and ``p`` and ``w`` times ``e²``) are formed from
 16-bit blocks of the operands, two blocks a cycle selected in cycles
-``a + 1`` to ``a + 10``, and the last is added in cycle ``a + 12``. The sums, and the product register of the solve,
-are kept in 16-bit blocks with a two-bit carry each that moves up one block
-per cycle, so no add is wider than one block. The solve runs a fixed
-program, so its length does not depend on the data: every product is formed
-block by block, then the carries settle for 10 cycles before a value is
-read, and a normalisation takes two cycles. The one divider (``eu_div_iter``)
-settles a quotient bit every two cycles.
+``a + 1`` to ``a + 10``, and the last is added in cycle ``a + 12``. The
+sums, and the product register of the solve, are kept in 16-bit blocks with
+a two-bit carry each that moves up one block per cycle, so no add is wider
+than one block. The solve runs a fixed program whose length does not depend
+on the data. Every product is formed block by block, the carries then
+settle for 10 cycles before the value is read, and a normalisation takes
+two cycles. The one divider (``eu_div_iter``) settles a quotient bit every
+two cycles.
 
 Timing
 ~~~~~~

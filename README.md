@@ -145,7 +145,10 @@ SFD_MISSING or NO_STS_FP when it ends without an STS job. The carrier loop
 starts the STS from the smoothed preamble estimate and keeps narrowing
 through it with gains stepped by STS block counts, on a reference tap chosen
 among the five taps around the reference path. A frame without coherent STS
-phase samples reports the smoothed preamble estimate.
+phase samples reports the smoothed preamble estimate. The frame fit
+(`eu_loop_fit`), which solves for the weighted least-squares slope of the
+carrier phase over the whole frame, is built and checked on its own against
+its model (`test-loop-fit`) and is not instantiated in the loop yet.
 
 The round controller (`eu_round`) runs initiator and responder rounds of up
 to eight slots through the same frame units, asks the ranging arithmetic
