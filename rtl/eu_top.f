@@ -59,6 +59,7 @@ eu_sfd.sv
 eu_loop_cordic.sv
 eu_loop_scale.sv
 eu_loop_fit_acc.sv
+eu_loop_fit_solve.sv
 eu_loop_fit.sv
 eu_loop_regs.sv
 eu_loop.sv

@@ -26,6 +26,10 @@ interpolator onto the transmitter's sample grid.
      - clock offset and drift word, in 16-bit product blocks
    * - ``eu_loop_fit``
      - frame fit, sums of the phase samples and the least-squares slope
+   * - ``eu_loop_fit_solve``
+     - program of the fit's solve, normalisation, division and rounding
+   * - ``eu_loop_fit_acc``
+     - sum in 16-bit blocks with carries deferred by a cycle
    * - ``eu_loop_regs``
      - configuration and result registers
 

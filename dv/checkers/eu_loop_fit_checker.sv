@@ -11,8 +11,7 @@ module eu_loop_fit_checker (
     input logic       sat,
     input logic [3:0] sample_step,
     input logic       full_drop,
-    input logic       clamp,
-    input logic       finish,
+    input logic       clamped,
     input logic       solve_mul,
     input logic       acc_read,
     input logic       acc_settled,
@@ -77,11 +76,7 @@ module eu_loop_fit_checker (
   ));
 
   a_sat_has_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) sat |-> $past(
-      full_drop
-  ) || $past(
-      finish && clamp
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) sat |-> $past(full_drop || clamped));
 
   // COVER POINTS
   c_clamped_result :
@@ -96,22 +91,21 @@ module eu_loop_fit_checker (
 endmodule
 
 bind eu_loop_fit eu_loop_fit_checker u_checker (
-    .clk(clk),
-    .rst_n(rst_n),
-    .clear(clear),
-    .in_valid(in_valid),
-    .solve_req(solve_req),
-    .busy(busy),
-    .done(done),
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear       (clear),
+    .in_valid    (in_valid),
+    .solve_req   (solve_req),
+    .busy        (busy),
+    .done        (done),
     .result_valid(result_valid),
-    .sat(sat),
-    .sample_step(sample_step),
-    .full_drop(full_drop),
-    .clamp(clamp),
-    .finish(finish),
-    .solve_mul(busy && op.kind == OP_MUL),
-    .acc_read(busy && (op.kind == OP_STORE || (op.kind inside {OP_NORM, OP_ABS} && timer == '0))),
-    .acc_settled(acc_settled),
-    .sums_read(busy && op.kind == OP_MUL && pc <= PC_PARTS_END),
+    .sat         (sat),
+    .sample_step (sample_step),
+    .full_drop   (full_drop),
+    .clamped     (solve_clamped),
+    .solve_mul   (multiplying),
+    .acc_read    (u_solve.acc_read),
+    .acc_settled (u_solve.acc_settled),
+    .sums_read   (u_solve.sums_read),
     .sums_settled(sums_settled)
 );

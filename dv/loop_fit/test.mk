@@ -1,5 +1,5 @@
 LOOP_FIT_BUILD := $(BUILD)/loop_fit
-LOOP_FIT_RTL := rtl/eu_pkg.sv rtl/eu_div_iter.sv rtl/eu_loop_fit_acc.sv rtl/eu_loop_fit.sv
+LOOP_FIT_RTL := rtl/eu_pkg.sv rtl/eu_div_iter.sv rtl/eu_loop_fit_acc.sv rtl/eu_loop_fit_solve.sv rtl/eu_loop_fit.sv
 LOOP_FIT_CHECKERS := dv/checkers/eu_loop_fit_checker.sv
 LOOP_FIT_CPP := dv/loop_fit/loop_fit_test.cpp dv/model/eu_model_loop_fit.cpp
 LOOP_FIT_BIN := $(LOOP_FIT_BUILD)/loop_fit_test
