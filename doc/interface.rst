@@ -980,7 +980,7 @@ specification's carrier and timing loop section.
    * - 0x0300
      - LOOP_CFG
      - RW
-     - 0x00009A00
+     - 0x00009A08
    * - 0x0304
      - LOOP_GAIN0
      - RW
@@ -1055,6 +1055,13 @@ specification's carrier and timing loop section.
      - STS_ENABLE
      - 0
      - STS blocks are phase samples
+   * -
+     - 3
+     - GAIN_AUTO
+     - 1
+     - the hardware adds the offsets of the frame configuration to the KI
+       of every gain set (see Loop filter), otherwise the registers alone
+       set the shifts
    * -
      - 15:8
      - STS_COHERENCE
@@ -1139,8 +1146,18 @@ specification's carrier and timing loop section.
      - STS_RESULT
      - 0
      - an STS phase sample updated the loop since the last restart or
-       coarse load, so the frame's clock offset is taken at the end of the
-       STS
+       coarse load
+   * -
+     - 8
+     - FIT
+     - 0
+     - the frame's clock offset is the slope of the frame fit, loaded since
+       the last restart or coarse load
+   * -
+     - 9
+     - SOLVING
+     - 0
+     - the frame fit is solving, and the frame's result is not yet copied
    * -
      - 31:16
      - UPDATES

@@ -5,6 +5,9 @@ interface eu_acq_if;
   // frame timer to acquisition
   logic search;  // search for a preamble while high
 
+  // carrier loop to acquisition
+  logic estimate_freeze;  // the loop tracks the carrier, so the channel estimate may freeze
+
   // DETECTION
   logic detect;
   sym_addr_t origin_addr;  // frame address of lane 0 of the stream cycle seen with detect
@@ -15,6 +18,7 @@ interface eu_acq_if;
   soft_t soft_re;
   soft_t soft_im;
   soft_t amplitude;  // running symbol amplitude
+  logic frozen;  // this and later soft values share the final channel estimate
 
   // EARLY FIRST PATH
   logic early_valid;
@@ -26,9 +30,9 @@ interface eu_acq_if;
   logic  [NOISE_BITS-1:0] noise;  // held from detection
 
   modport acq(
-      input search,
+      input search, estimate_freeze,
       output detect, origin_addr, soft_valid, soft_sym, soft_re, soft_im,
-              amplitude, early_valid, early_chips, corr_y, noise
+              amplitude, frozen, early_valid, early_chips, corr_y, noise
   );
   modport timer(
       output search,
@@ -36,7 +40,8 @@ interface eu_acq_if;
                 amplitude, early_valid, early_chips, corr_y, noise
   );
   modport snk(
-      input detect, origin_addr, soft_valid, soft_sym, soft_re, soft_im, amplitude,
+      output estimate_freeze,
+      input detect, origin_addr, soft_valid, soft_sym, soft_re, soft_im, amplitude, frozen,
               early_valid, early_chips
   );
 endinterface

@@ -14,6 +14,7 @@ module eu_acq_rake
     input logic [EARLY_W-1:0] early_span,
     input logic [CFO_PAIRS_W-1:0] cfo_pairs,
     input logic [7:0] settle_syms,  // the estimate freezes after this symbol
+    input logic freeze_enable,  // the carrier loop tracks
     eu_frame_if.snk frame,
     input logic chip_ok,  // tracked stream cycle at the correlator output
     input corr_t [CHIP_LANES-1:0] y,
@@ -24,6 +25,7 @@ module eu_acq_rake
     output soft_t    soft_re,
     output soft_t    soft_im,
     output soft_t    amplitude,
+    output logic     frozen,      // later soft values share the final estimate
 
     // TO THE CARRIER OFFSET, near classes with the correlator output, the
     // close one cycle later
@@ -502,13 +504,26 @@ module eu_acq_rake
 
   // The estimate freezes when the preamble CIR starts to accumulate, so that
   // later soft values share one reference that does not follow the carrier
-  // phase. The first update is still made after it if none came before.
-  logic                       frozen;
+  // phase. It first takes FREEZE_UPDATES updates, which bring it to its full
+  // averaging. Without the loop the estimate must keep following the carrier
+  // phase, so it never freezes then.
+  localparam int unsigned FREEZE_UPDATES = 4;
 
-  assign frozen      = soft_sym > SYM_CNT_W'(settle_syms) && updates != '0;
-  assign update_on   = soft_window >= WINDOW_W'(cfo_pairs) + WINDOW_W'(HOLD_WINDOWS) && !frozen;
+  logic freeze;
+
+  assign freeze = freeze_enable && soft_sym > SYM_CNT_W'(settle_syms) &&
+      updates >= UPDATE_COUNT_W'(FREEZE_UPDATES);
+  assign update_on = soft_window >= WINDOW_W'(cfo_pairs) + WINDOW_W'(HOLD_WINDOWS) && !freeze;
   assign sweep_start = soft_valid && update_on;
-  assign dead_zone   = amplitude >>> 2;
+  assign dead_zone = amplitude >>> 2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      frozen <= 1'b0;
+    end else if (soft_valid && freeze) begin
+      frozen <= 1'b1;
+    end
+  end
 
   // The decision holds for the whole sweep and changes only at the next soft value.
   always_ff @(posedge clk) begin

@@ -66,6 +66,7 @@ interface eu_csr_if;
 
   // CARRIER AND TIMING LOOP STATUS
   logic                           loop_sat;  // one pulse per saturation
+  logic                           loop_busy;  // a frame's result is not yet copied
 
   // CLOCKING
   logic                           pll_locked;
@@ -104,12 +105,12 @@ interface eu_csr_if;
       output relay_busy, relay_done, relay_verdict
   );
   modport loop(
-      input frame_cfg, front_cfg, abort,
-      output loop_sat, clock_offset_valid, clock_offset
+      input frame_cfg, front_cfg, sts_cfg, abort,
+      output loop_sat, clock_offset_valid, clock_offset, loop_busy
   );
   modport round(
       input sts_cfg, abort, rx_state, rx_evt, cir_busy, sts_busy, relay_busy, relay_done,
-      input relay_verdict, clock_offset_valid, clock_offset, counter, rx_ts_valid, rx_ts,
+      input relay_verdict, clock_offset_valid, clock_offset, loop_busy, counter, rx_ts_valid, rx_ts,
       input tx_ts_valid, tx_ts, tx_evt, tx_busy, pll_locked
   );
   modport front(input frame_cfg, front_cfg, output agc_code);

@@ -21,9 +21,6 @@ module eu_loop
   localparam int unsigned PROP_STEP_SHIFT = NCO_W - ANGLE_W;  // 2^-16 turn to 2^-24 turn
   localparam int unsigned INT_SHIFT_MAX = INT_W;
   localparam int unsigned PROP_SHIFT_MAX = NCO_W;
-  localparam int unsigned DRAIN_CYCLES = 32;
-  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
-  localparam int unsigned END_LOAD_DRAIN = 7;  // cycle e + 26
   localparam int unsigned UPDATES_W = 16;
   localparam int unsigned GAIN_STS = 3;  // first of the three STS sets
   localparam int unsigned GAIN_PRE_LAST = 2;
@@ -45,6 +42,7 @@ module eu_loop
   logic                            enable;
   logic                            drift_track;
   logic                            sts_enable;
+  logic                            gain_auto;
   logic          [COHERENCE_W-1:0] sts_coherence;
   logic          [    SHIFT_W-1:0] kp_shift      [GAIN_SETS];
   logic          [    SHIFT_W-1:0] ki_shift      [GAIN_SETS];
@@ -64,6 +62,7 @@ module eu_loop
       .enable       (enable),
       .drift_track  (drift_track),
       .sts_enable   (sts_enable),
+      .gain_auto    (gain_auto),
       .sts_coherence(sts_coherence),
       .kp_shift     (kp_shift),
       .ki_shift     (ki_shift),
@@ -109,6 +108,7 @@ module eu_loop
   logic                      take_ref;
   logic                      take;
   logic                      take_block;  // STS phase sample
+  logic                      take_fit;  // a sample of the frame fit
   gain_set_t                 pre_set;
   gain_set_t                 sts_set;
   gear_t                     sts_gear;
@@ -140,15 +140,16 @@ module eu_loop
   soft_t                   ref_mean_im;
 
   assign ref_accepted = (REF_COUNT_W + 1)'(ref_count) + (REF_COUNT_W + 1)'(ref_add);
-  assign ref_mean_re  = soft_t'(ref_re >>> REF_MEAN_SHIFT);
-  assign ref_mean_im  = soft_t'(ref_im >>> REF_MEAN_SHIFT);
+  assign ref_mean_re = soft_t'(ref_re >>> REF_MEAN_SHIFT);
+  assign ref_mean_im = soft_t'(ref_im >>> REF_MEAN_SHIFT);
 
-  assign take_pre     = tracking && enable && frame.dec_valid && trit_value(frame.dec) != 2'sd0;
-  assign sts_offer    = tracking && enable && sts_enable && sts_ref.active && sts_ref.valid;
-  assign take_sts     = sts_offer && phase_held;
-  assign take_ref     = ref_count == REF_COUNT_W'(REF_BLOCKS) && !ref_issued;
-  assign take         = (take_pre || take_sts || take_ref) && !cordic_busy && !kill;
-  assign take_block   = take && !take_pre && !take_ref;
+  assign take_pre = tracking && enable && frame.dec_valid && trit_value(frame.dec) != 2'sd0;
+  assign sts_offer = tracking && enable && sts_enable && sts_ref.active && sts_ref.valid;
+  assign take_sts = sts_offer && phase_held;
+  assign take_ref = ref_count == REF_COUNT_W'(REF_BLOCKS) && !ref_issued;
+  assign take = (take_pre || take_sts || take_ref) && !cordic_busy && !kill;
+  assign take_block = take && !take_pre && !take_ref;
+  assign take_fit = take_pre ? acq.frozen : take_block;
 
   always_comb begin
     if (frame.dec_sym < step1) pre_set = gain_set_t'(0);
@@ -321,14 +322,31 @@ module eu_loop
     end
   end
 
+  logic [EFF_SHIFT_W-1:0] pending_kp;
+  logic [EFF_SHIFT_W-1:0] pending_ki;
+
+  eu_loop_gain u_gain (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .gain_auto  (gain_auto),
+      .sym_samples(csr.frame_cfg.sym_samples),
+      .spacing8   (csr.sts_cfg.spacing8),
+      .kp_shift   (kp_shift),
+      .ki_shift   (ki_shift),
+      .set        (pending_set),
+      .gear       (pending_gear),
+      .kp         (pending_kp),
+      .ki         (pending_ki)
+  );
+
   always_ff @(posedge clk) begin
     logic [ANGLE_W-1:0] offset;
     offset = pending_sts ? held_phase : pending_negate ? HALF_TURN : '0;
     if (pending && cordic_done) begin
       phase_error <= pending_sts ? cordic_angle - offset : cordic_angle + offset;
       error_set   <= pending_set;
-      error_kp    <= EFF_SHIFT_W'(kp_shift[pending_set]) + EFF_SHIFT_W'(pending_gear);
-      error_ki    <= EFF_SHIFT_W'(ki_shift[pending_set]) + (EFF_SHIFT_W'(pending_gear) << 1);
+      error_kp    <= pending_kp;
+      error_ki    <= pending_ki;
     end
   end
 
@@ -383,6 +401,9 @@ module eu_loop
   logic                  update;
   logic                  level_load;
   logic                  end_load;
+  logic                  fit_load;
+  integrator_t           fit_result;
+  logic                  fit_sat;
   logic                  trend_valid;
   logic                  sts_result;
   smooth_t               level;
@@ -391,8 +412,8 @@ module eu_loop
   // The smoothed preamble estimate replaces the integrator when the STS
   // phase is held and at the end of a frame without STS phase samples.
   assign level_load = trend_valid && (hold_load || end_load) && !front_ctrl.restart &&
-      !front_ctrl.coarse_load;
-  assign update = step_valid && !kill && !front_ctrl.coarse_load && !level_load;
+      !front_ctrl.coarse_load && !fit_load;
+  assign update = step_valid && !kill && !front_ctrl.coarse_load && !level_load && !fit_load;
   assign int_sum = (INT_W + 1)'(integrator) + (INT_W + 1)'(int_step);
   assign int_sat = int_sum > (INT_W + 1)'(INT_MAX) || int_sum < (INT_W + 1)'(INT_MIN);
 
@@ -407,6 +428,8 @@ module eu_loop
       integrator <= '0;
     end else if (front_ctrl.coarse_load) begin
       integrator <= integrator_t'(front_ctrl.coarse_freq) <<< INT_FRAC_W;
+    end else if (fit_load) begin
+      integrator <= fit_result;
     end else if (level_load) begin
       integrator <= level_clamped;
     end else if (update) begin
@@ -444,6 +467,7 @@ module eu_loop
   );
 
   assign front_ctrl.fine_freq  = nco_freq_t'(integrator >>> INT_FRAC_W);
+  assign acq.estimate_freeze   = enable;
   assign front_ctrl.phase_step = phase_step;
   assign front_ctrl.drift      = drift_live && drift_track ? loop_drift : csr.front_cfg.drift;
 
@@ -456,67 +480,28 @@ module eu_loop
       csr.loop_sat    <= 1'b0;
     end else begin
       offset_sat_seen <= offset_sat;
-      csr.loop_sat    <= (update && int_sat) || (offset_sat && !offset_sat_seen);
+      csr.loop_sat    <= (update && int_sat) || (offset_sat && !offset_sat_seen) || fit_sat;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || front_ctrl.restart) begin
       frame_sat <= 1'b0;
-    end else if ((update && int_sat) || offset_sat) begin
+    end else if ((update && int_sat) || offset_sat || fit_sat) begin
       frame_sat <= 1'b1;
     end
   end
 
   // OFFSET SMOOTHING
-  // The integrator is still settling and jitters at the end of a short
-  // preamble, so the preamble estimate is a double exponential smoothing of
-  // the integrator over the updates of gain set 2. The level 2*S1 - S2
-  // carries no lag for a steady drift.
-  localparam int unsigned SMOOTH_SHIFT = 4;
-
-  logic    smooth_in;
-  logic    smooth_first;
-  logic    smooth_step;
-  logic    smooth_seed;
-  logic    level_step;
-  smooth_t smooth1;
-  smooth_t smooth2;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || front_ctrl.restart || front_ctrl.coarse_load) begin
-      smooth_in    <= 1'b0;
-      smooth_first <= 1'b1;
-      smooth_step  <= 1'b0;
-      smooth_seed  <= 1'b0;
-      level_step   <= 1'b0;
-      trend_valid  <= 1'b0;
-    end else begin
-      smooth_in   <= update && step_set == gain_set_t'(GAIN_PRE_LAST);
-      smooth_step <= smooth_in;
-      smooth_seed <= smooth_in && smooth_first;
-      level_step  <= smooth_step;
-      if (smooth_in) smooth_first <= 1'b0;
-      if (level_step) trend_valid <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      smooth1 <= '0;
-      smooth2 <= '0;
-      level   <= '0;
-    end else begin
-      if (smooth_in) begin
-        smooth1 <= smooth_first ? smooth_t'(integrator) :
-            smooth1 + ((smooth_t'(integrator) - smooth1) >>> SMOOTH_SHIFT);
-      end
-      if (smooth_step) begin
-        smooth2 <= smooth_seed ? smooth1 : smooth2 + ((smooth1 - smooth2) >>> SMOOTH_SHIFT);
-      end
-      if (level_step) level <= (smooth1 <<< 1) - smooth2;
-    end
-  end
+  eu_loop_smooth u_smooth (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (front_ctrl.restart || front_ctrl.coarse_load),
+      .step       (update && step_set == gain_set_t'(GAIN_PRE_LAST)),
+      .integrator (integrator),
+      .trend_valid(trend_valid),
+      .level      (level)
+  );
 
   // STS RESULT
   // Any STS update makes the end of the STS the frame's clock offset.
@@ -529,41 +514,47 @@ module eu_loop
   end
 
   // FRAME RESULT
-  // The last symbols of a frame are still in the phase detector when the
-  // frame ends, so the result is taken after the pipeline has drained.
-  logic                      receiving;
-  logic                      was_receiving;
-  logic      [  DRAIN_W-1:0] drain;
   logic                      result_valid;
+  logic                      fit_used;
+  logic                      solving;
   logic      [UPDATES_W-1:0] updates;
   gain_set_t                 last_set;
 
-  assign receiving = frame.state == RX_SFD || frame.state == RX_STS;
-  assign end_load  = drain == DRAIN_W'(END_LOAD_DRAIN) && !sts_result;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      was_receiving <= 1'b0;
-      drain         <= '0;
-      result_valid  <= 1'b0;
-      offset_result <= '0;
-      freq_result   <= '0;
-    end else begin
-      was_receiving <= receiving;
-      if (front_ctrl.restart) begin
-        drain <= '0;
-      end else if (was_receiving && !receiving) begin
-        drain <= DRAIN_W'(DRAIN_CYCLES);
-      end else if (drain != '0) begin
-        drain <= drain - DRAIN_W'(1);
-      end
-      if (!front_ctrl.restart && drain == DRAIN_W'(1)) begin
-        result_valid  <= 1'b1;
-        offset_result <= clock_offset;
-        freq_result   <= front_ctrl.fine_freq;
-      end
-    end
-  end
+  eu_loop_frame u_frame (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .restart           (front_ctrl.restart),
+      .coarse_load       (front_ctrl.coarse_load),
+      .receiving         (frame.state == RX_SFD || frame.state == RX_STS),
+      .sts_result        (sts_result),
+      .fine_freq         (front_ctrl.fine_freq),
+      .phase_step        (phase_step),
+      .sym_samples       (csr.frame_cfg.sym_samples),
+      .spacing8          (csr.sts_cfg.spacing8),
+      .take              (take),
+      .take_fit          (take_fit),
+      .take_part         (!take_pre),
+      .soft_re           (acq.soft_re),
+      .soft_im           (acq.soft_im),
+      .amplitude         (acq.amplitude),
+      .block_re          (sts_ref.re),
+      .block_im          (sts_ref.im),
+      .ref_mag           (ref_mag),
+      .error_valid       (error_valid),
+      .phase_error       (phase_error),
+      .fit_load          (fit_load),
+      .fit_result        (fit_result),
+      .end_load          (end_load),
+      .fit_sat           (fit_sat),
+      .fit_used          (fit_used),
+      .solving           (solving),
+      .busy              (csr.loop_busy),
+      .clock_offset      (clock_offset),
+      .offset_result     (offset_result),
+      .freq_result       (freq_result),
+      .result_valid      (result_valid),
+      .clock_offset_valid(csr.clock_offset_valid)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || frame.detect || front_ctrl.restart) begin
@@ -572,14 +563,6 @@ module eu_loop
     end else if (update) begin
       if (updates != '1) updates <= updates + UPDATES_W'(1);
       last_set <= step_set;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      csr.clock_offset_valid <= 1'b0;
-    end else begin
-      csr.clock_offset_valid <= !front_ctrl.restart && drain == DRAIN_W'(1);
     end
   end
 
@@ -593,6 +576,8 @@ module eu_loop
     status[3]     = frame_sat;
     status[6:4]   = last_set;
     status[7]     = sts_result;
+    status[8]     = fit_used;
+    status[9]     = solving;
     status[31:16] = updates;
   end
 

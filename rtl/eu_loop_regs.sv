@@ -11,6 +11,7 @@ module eu_loop_regs
     output logic                            enable,
     output logic                            drift_track,
     output logic                            sts_enable,
+    output logic                            gain_auto,
     output logic              [        7:0] sts_coherence,
     output logic              [SHIFT_W-1:0] kp_shift     [GAIN_SETS],
     output logic              [SHIFT_W-1:0] ki_shift     [GAIN_SETS],
@@ -42,6 +43,7 @@ module eu_loop_regs
   localparam int unsigned CFG_ENABLE = 0;
   localparam int unsigned CFG_DRIFT_TRACK = 1;
   localparam int unsigned CFG_STS_ENABLE = 2;
+  localparam int unsigned CFG_GAIN_AUTO = 3;
   localparam int unsigned CFG_STS_COHERENCE_LSB = 8;
   localparam int unsigned GAIN_KP_LSB = 0;
   localparam int unsigned GAIN_KI_LSB = 8;
@@ -74,7 +76,7 @@ module eu_loop_regs
   localparam apb_data_t GAIN_MASK = 32'h0000_3F3F;
   localparam apb_data_t STEP_MASK = 32'h3FFF_3FFF;
   localparam apb_data_t MASK[WORDS] = '{
-      32'h0000_FF07,
+      32'h0000_FF0F,
       GAIN_MASK,
       GAIN_MASK,
       GAIN_MASK,
@@ -86,7 +88,7 @@ module eu_loop_regs
       STEP_MASK
   };
   localparam apb_data_t RESET[WORDS] = '{
-      32'h0000_9A00,  // STS coherence 0.6
+      32'h0000_9A08,  // STS coherence 0.6, gain offsets of the configuration
       32'h0000_0B01,  // KP 1, KI 11
       32'h0000_0E02,  // KP 2, KI 14
       32'h0000_1104,  // KP 4, KI 17
@@ -155,6 +157,7 @@ module eu_loop_regs
   assign enable        = words[LOOP_CFG][CFG_ENABLE];
   assign drift_track   = words[LOOP_CFG][CFG_DRIFT_TRACK];
   assign sts_enable    = words[LOOP_CFG][CFG_STS_ENABLE];
+  assign gain_auto     = words[LOOP_CFG][CFG_GAIN_AUTO];
   assign sts_coherence = words[LOOP_CFG][CFG_STS_COHERENCE_LSB+:8];
   assign step1         = words[LOOP_STEP][SYM_CNT_W-1:0];
   assign step2         = words[LOOP_STEP][STEP2_LSB+:SYM_CNT_W];

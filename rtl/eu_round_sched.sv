@@ -87,7 +87,7 @@ module eu_round_sched
   assign index_slot = cfg.responder ? cfg.own_slot : slot_t'(index - round_index_t'(1));
   assign record_frame = cfg.responder ? index == final_index : index != '0;
   assign work_busy = csr.cir_busy || csr.sts_busy || csr.relay_busy || csr.rx_state != RX_IDLE ||
-      csr.tx_busy;
+      csr.tx_busy || csr.loop_busy;
 
   // TIME COMPARES
   ts_t  plan_time;  // TX RMARKER or expected RX RMARKER of the frame in progress

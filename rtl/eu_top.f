@@ -62,6 +62,10 @@ eu_loop_fit_acc.sv
 eu_loop_fit_solve.sv
 eu_loop_fit.sv
 eu_loop_regs.sv
+eu_loop_gain.sv
+eu_loop_smooth.sv
+eu_loop_feed.sv
+eu_loop_frame.sv
 eu_loop.sv
 eu_pcir_acc.sv
 eu_pcir_corr.sv

@@ -55,9 +55,10 @@ Ports
      - in
      - ``addr``, ``lane_valid``, ``sym_count``, ``state``
    * - ``acq`` (``eu_acq_if.acq``)
-     - ``search`` in, rest out
-     - detection, origin, soft values, early first path, correlator outputs
-       and noise estimate for the SFD search per chip offset
+     - ``search``, ``estimate_freeze`` in, rest out
+     - detection, origin, soft values and ``frozen``, early first path,
+       correlator outputs and noise estimate for the SFD search per chip
+       offset
    * - ``front_ctrl`` (``eu_front_ctrl_if.acq``)
      - out
      - ``coarse_load``, ``coarse_freq``
@@ -378,17 +379,27 @@ and then increments ``v`` (saturating at 15). The first update loads
 ``16·y_j``, and later ones average with a time constant of 16 symbols. Until
 the first update every soft value and amplitude is 0.
 
-Freeze. A window of code symbol ``k > S`` makes no update once ``v ≥ 1``,
-with S = ``pcir_cfg.settle_syms``. The estimate is therefore frozen from the
-symbol in which the preamble CIR starts to accumulate, and every later soft
-value of the preamble and the SFD is measured against the same weights. The
-carrier loop needs this for its frame fit, because an estimate that follows
-the carrier phase would take part of the phase out of the soft values it
-measures. When no update has been made by symbol S (``cfo_pairs + 5``
-windows reach past S), the first update is still made after it and the
-estimate freezes from the next window on, so the reference then rests on a
-single symbol. This is the case at the reset values (S = 8, ``cfo_pairs``
-= 8), where we expect firmware to raise S.
+Freeze. While the carrier loop tracks (``acq.estimate_freeze``, which is
+LOOP_CFG ENABLE), a window of code symbol ``k > S`` makes no update once
+``v ≥ 4``, with S = ``pcir_cfg.settle_syms``. From then on the estimate no
+longer changes, and every later soft value of the preamble and the SFD is
+measured against the same weights. The loop needs this for its frame fit,
+because an estimate that follows the carrier phase would take part of the
+phase out of the soft values it measures. The estimate freezes in the
+symbol in which the preamble CIR starts to accumulate when four updates
+have been made by then, and otherwise after the fourth update, which brings
+the update to its final gain of 1/16. Without the loop nothing else keeps
+the soft values on the estimate's phase, so the estimate then keeps
+following the carrier as before. We measured this on ``make test-top``
+case abort_preamble_L31_d2, which runs with the loop disabled: a freeze
+there left the second frame without RX_DONE, and the case passes with the
+freeze tied to ENABLE.
+
+``acq.frozen`` rises one cycle after ``soft_valid`` of the first window that
+makes no update because of the freeze, so it is high when the frame timer
+decides that window's symbol, and it holds until the next detection. The
+soft value of that window and of every later one is measured against the
+frozen estimate.
 
 Soft value timing
 -----------------

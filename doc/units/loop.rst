@@ -10,7 +10,10 @@ frequency word for the derotator of the receive front. The integrator is the
 carrier offset in NCO units. Multiplied by the programmed carrier reciprocal
 it gives the clock offset in ppm, with the sign and scale fixed by the
 hardware, and the clock offset in turn gives the drift word that moves the
-interpolator onto the transmitter's sample grid.
+interpolator onto the transmitter's sample grid. The frame's clock offset
+comes from a weighted least-squares fit of the carrier phase over the whole
+frame, which runs beside the loop and is loaded into the integrator at the
+end of the frame.
 
 .. list-table::
    :header-rows: 1
@@ -18,8 +21,15 @@ interpolator onto the transmitter's sample grid.
    * - module
      - job
    * - ``eu_loop``
-     - tracking state, phase samples, phase error, gains, integrator,
-       clock-offset smoothing, frame result
+     - tracking state, phase samples, phase error, integrator
+   * - ``eu_loop_gain``
+     - shifts of a phase sample with the offsets of the configuration
+   * - ``eu_loop_smooth``
+     - smoothed preamble estimate
+   * - ``eu_loop_frame``
+     - frame result, solve of the frame fit, loads and copy
+   * - ``eu_loop_feed``
+     - fit samples, own phase and its history
    * - ``eu_loop_cordic``
      - iterative vectoring CORDIC, one step a cycle
    * - ``eu_loop_scale``
@@ -44,7 +54,7 @@ Ports
      - use
    * - ``acq`` (``eu_acq_if.snk``)
      - in
-     - ``soft_re``, ``soft_im``
+     - ``soft_re``, ``soft_im``, ``amplitude``, ``frozen``
    * - ``frame`` (``eu_frame_if.snk``)
      - in
      - ``detect``, ``state``, ``dec_valid``, ``dec_sym``, ``dec``
@@ -58,8 +68,11 @@ Ports
      - in, response out
      - registers 0x0300 to 0x033F
    * - ``csr`` (``eu_csr_if.loop``)
-     - ``front_cfg`` in, ``loop_sat`` out
-     - DRIFT register, saturation pulse
+     - ``frame_cfg``, ``sts_cfg``, ``front_cfg`` in, rest out
+     - N, STS spacing, DRIFT register, ``loop_sat``, ``clock_offset``,
+       ``clock_offset_valid``, ``loop_busy`` (from the end of a frame
+       until its result is copied, which holds the round controller's
+       record)
 
 Tracking
 --------
@@ -195,6 +208,83 @@ values from losing their angle to the shifts.
 The phase error ``e`` is the angle with the decision's half turn or the
 held channel phase applied, taken modulo 2^16 as a signed 16-bit value.
 
+Fit samples
+-----------
+
+Every phase sample that measures the carrier against a fixed reference is
+also a sample of the frame fit. A phase sample taken in cycle ``a`` is a fit
+sample when it is
+
+- a preamble or SFD sample (part 0) taken with ``acq.frozen`` high, that is
+  a symbol measured against the frozen rake channel estimate, or
+- an STS phase sample (part 1), which exists only with the channel phase
+  held, so an STS whose reference sum was not coherent gives none and the
+  fit rests on the preamble and SFD alone.
+
+Samples of the STS reference sum are not fit samples. The rake estimate and
+the held channel phase are two references, and the fit gives each part its
+own intercept, so the phase step between them does not bias the slope.
+
+The loop integrates the phase that it commands itself. Its own phase ``Φ``
+is 40 bits signed in 2^-24 turn and wraps modulo 2^40. A restart or a
+coarse load in cycle ``c`` sets ``Φ = 0`` from ``c + 1``, and in every other
+cycle
+
+``Φ ← Φ + 4·fine_freq + phase_step``
+
+with ``fine_freq`` and ``phase_step`` as they stand on ``front_ctrl`` in
+that cycle. This is the part of the derotator's phase for port cycle ``c``
+that goes beyond NCO_FREQ. The loop keeps ``floor(Φ / 2^8)`` modulo 2^32 of
+each of the last 256 cycles.
+
+The count ``n`` of cycles since the last restart or coarse load is 0 in
+the cycle after it and saturates at ``2^21 − 1``. Each part has a lag ``g``
+from the sample to the stream it was measured on, and the sample stands
+for cycle ``a − g``:
+
+- part 0: ``g = 23 + floor(N / 8)``, the 12 cycles from the port to the
+  stream, the 11 from the closing chip of the rake window to the decision,
+  and half the symbol over which the correlator output of the reference
+  chip is formed
+- part 1: ``g = 32`` at STS pulse spacing 4 and ``g = 48`` at spacing 8,
+  16 cycles from the port to the block sum and half the 16 pulses of the
+  block
+
+The lags are rounded, and because a lag is the same for every sample of a
+part it moves only that part's intercept. A sample with ``n < g`` in cycle
+``a`` is not a fit sample. For the others, with ``e`` the phase error of the
+sample (see Phase detector):
+
+.. list-table::
+   :header-rows: 1
+
+   * - fit input
+     - value
+   * - ``in_time``
+     - ``t = n − g``, with ``n`` of cycle ``a``
+   * - ``in_phase``
+     - ``p = floor(Φ / 2^8) + e`` modulo 2^32, with ``Φ`` of cycle ``a − g``
+   * - ``in_err``
+     - ``e``
+   * - ``in_weight``
+     - ``w = min(floor(m / 2^s), 63)²``
+
+Here ``m = max(|x|, |y|) + floor(min(|x|, |y|) / 2)`` of the values the
+sample was taken from (``soft_re`` and ``soft_im`` or the STS block),
+``s = max(λ(r) − 4, 0)`` and ``λ(x) = floor(log2(x))`` for x ≥ 1 and
+``λ(0) = 0``. The scale ``r`` is ``amplitude`` of the soft value for part 0,
+which is fixed once the estimate is frozen, and ``floor(A / 8)`` for part 1,
+the mean magnitude of the eight blocks of the reference sum. A sample at
+full strength therefore weighs 256 to 1,024 in both parts, and a weak one
+can weigh zero, which the fit ignores. The fit measures the noise of each
+part from ``w·e²`` and scales the parts against each other from it.
+
+The fit sample is offered in cycle ``a + 15``, two cycles after the phase
+error is formed. A detection or restart in any cycle from ``a + 1`` to
+``a + 13``, or a coarse load from ``a + 1`` to ``a + 14``, drops it. The
+fit's clear is the restart or the coarse load, so the fit holds the samples
+since the last of them.
+
 Loop filter
 -----------
 
@@ -271,10 +361,24 @@ soft value is measured against an averaged channel estimate:
      - 24
      - STS block 1,024 on
 
-For another N we lower KI of sets 0 to 2 by ``log2(508/N)``, rounded. The
-STS sets suit pulse spacing 4, and at spacing 8 we raise their KI by one.
-They were chosen with a block-level simulation of the loop in double
-arithmetic, which is not part of the repository (see the known issues).
+The registers hold the shifts of this reference setup, N = 508 with STS
+pulses every 4 chips, and with LOOP_CFG GAIN_AUTO set the hardware adds the
+offset of the frame configuration to KI, so every legal setup runs at the
+reset values:
+
+- sets 0 to 2: ``KI − o(N)`` with ``o(N) = round(log2(508/N))``, that is
+  the number of bounds 359, 179, 89, 44 and 22 that N does not exceed,
+  minus one for N ≥ 719
+- sets 3 to 5: ``KI + 1`` when STS_CFG SPACING8 is set
+
+A KI that the offset takes below zero is held at zero, and the limit of 40
+applies after the offset, so set 3 keeps its integral path off at spacing 8.
+KP has no offset. N is ``frame_cfg.sym_samples`` and the spacing that of
+``sts_cfg``, both read through the cycle before they are used, and the
+block of 16 pulses is fixed. With GAIN_AUTO clear the registers alone set
+the shifts, as before the offsets existed. The STS sets were chosen with a
+block-level simulation of the loop in double arithmetic, which is not part
+of the repository (see the known issues).
 
 A positive error means that the received phase ran ahead, and both paths
 turn the derotator further, so the loop closes with the front's sign.
@@ -306,6 +410,19 @@ it back in the next blocks.
 
 Clock offset
 ------------
+
+The clock offset of a frame is
+
+``ε = f_remote / f_local − 1``
+
+the rate of the remote oscillator over ours, minus one. The carrier and the
+sample clock of each side come from its own oscillator, so the received
+carrier, measured against our own clock, runs ``ε·f_c`` fast, and its phase
+advances by exactly ``ε·f_c / f_s`` turn per local sample, with f_s =
+998.4 MS/s. The integrator is that advance in 2^-40 turn per sample, so
+``ε = I·2^-40·f_s / f_c`` holds to every order, and ``C = I·R·2^-37``
+before its rounding has no second-order term. Note that ``f_local / f_remote − 1``, the offset seen
+from the remote side, differs from ε by ``ε²`` (0.0016 ppm at 40 ppm).
 
 The clock offset follows the integrator continuously:
 
@@ -395,7 +512,7 @@ All cycles count from the cycle ``a`` in which a phase sample is taken.
    * - ``a + 14``
      - shifts read, ``p`` and ``q`` formed
    * - ``a + 15``
-     - integrator update
+     - integrator update, fit sample offered to the fit
    * - ``a + 16``
      - new ``fine_freq`` and ``phase_step`` at the front, first smoothing
        step (S1) for a sample of set 2
@@ -417,21 +534,69 @@ drops the sample, and so does a coarse load in cycle ``a + 15``.
 Frame result
 ------------
 
+The frame's clock offset is the slope of the frame fit (see Frame fit),
+loaded into the integrator at the end of the frame. The PI loop tracks the
+carrier through the frame as before, and its integrator is only a fallback
+for a frame that the fit can't solve.
+
 When ``frame.state`` leaves ``RX_SFD`` or ``RX_STS`` (in cycle ``e``, the
-first cycle in another state), the loop waits until the phase samples of the
-last symbols have landed. In cycle ``e + 32`` it copies the frame's clock
-offset to CLOCK_OFFSET and ``fine_freq`` to LOOP_FREQ and sets LOOP_STATUS
-VALID. The values hold until the next frame's result. A restart in cycles
-``e`` to ``e + 32`` cancels the copy. A restart cannot come that early after
-a frame whose SFD was found, because RX_START is refused while the CIR is
-busy.
+first cycle in another state), the loop waits until the fit samples of the
+last symbols have been offered. In cycle ``e + 26`` it pulses ``solve_req``
+of the fit, unless a restart or a coarse load comes in that cycle. A restart
+in cycles ``e`` to ``e + 25`` cancels the solve. The fit includes every fit
+sample offered in cycle ``e + 26`` or before, which is every phase sample
+taken up to cycle ``e + 11``.
+
+In the cycle ``d`` of the fit's ``done``, without a restart or a coarse load
+in that cycle, one of these happens:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - action in cycle ``d``
+     - frame's clock offset
+   * - ``result_valid``
+     - fit load, ``I ← result``
+     - the fitted slope
+   * - no valid result, STS_RESULT clear, a level formed since the coarse
+       load
+     - level load, ``I ← clamp(L, −2^39, 2^39 − 1)``
+     - the smoothed preamble estimate
+   * - no valid result, STS_RESULT set
+     - none
+     - the loop at the end of the STS
+   * - no valid result, no level
+     - none
+     - the integrator as it stands
+
+The fit load is a level load of the result. It sends no phase step, leaves
+the smoothing as it is, has priority over a level load and over an update
+in the same cycle, which is dropped, and is not itself reported as a
+saturation (the fit pulses its own ``sat`` for a clamped result). In cycle
+``d + 6`` the loop copies ``C`` to CLOCK_OFFSET and ``fine_freq`` to
+LOOP_FREQ, and from ``d + 7`` LOOP_STATUS VALID is set and
+``csr.clock_offset_valid`` has pulsed for one cycle, which is what the round
+controller records. ``C`` in cycle ``d + 6`` follows the integrator of cycle
+``d + 1``, that is after the load. The values hold until the next frame's
+result. LOOP_STATUS FIT is set from ``d + 1`` after a fit load and cleared
+by a restart or a coarse load, and SOLVING shows the fit's ``busy``.
+
+A restart in any cycle from ``e`` to ``d + 6`` cancels the copy, and a
+restart or a coarse load while the fit solves aborts the solve (the fit's
+clear), so no ``done`` and no copy follow. A restart cannot come that early
+after a frame whose SFD was found, because RX_START is refused while the CIR
+is busy. The fit gives ``done`` at most 700 cycles after ``solve_req``, so
+the copy comes at most 733 cycles after ``e``. Every consumer of the frame's
+clock offset (CLOCK_OFFSET, LOOP_STATUS VALID and the round controller's
+record, which takes ``csr.clock_offset_valid``) waits for it.
 
 At short symbols the integrator is often still settling at the end of a
 64-symbol preamble, and it moves by a few tenths of a ppm from one symbol to
-the next. We therefore smooth the integrator over the updates of gain set 2
-with a double exponential smoothing, whose level follows a steady ramp
-without lag, where a plain average would lag the settling integrator and do
-worse. This is the smoothed preamble estimate.
+the next. The fallback therefore smooths the integrator over the updates of
+gain set 2 with a double exponential smoothing, whose level follows a steady
+ramp without lag, where a plain average would lag the settling integrator
+and do worse. This is the smoothed preamble estimate.
 
 S1, S2 and the level L are signed 42-bit values in 2^-16 NCO unit, like I.
 For every update of set 2 (cycle ``a + 15``), with ``I`` the integrator
@@ -454,7 +619,8 @@ since the coarse load and either
 
 - the channel phase of the STS becomes held, in the cycle in which the
   coherent reference sum is captured (``a + 13`` of its CORDIC sample), or
-- the frame ends with STS_RESULT clear, in cycle ``e + 26``.
+- the fit gives no valid result at the end of a frame with STS_RESULT
+  clear, in the cycle of the fit's ``done``.
 
 A restart or a coarse load in the same cycle has priority over the level
 load, and the level load over an update in the same cycle, which is dropped.
@@ -462,45 +628,19 @@ A level load sends no phase step, leaves the smoothing as it is and is not
 reported as a saturation. The first load starts the STS from the smoothed
 estimate rather than from the raw end of the preamble, which at short
 symbols still moves from one symbol to the next. The second gives a frame
-without STS phase samples the smoothed estimate as its integrator.
+that the fit can't solve and that has no STS phase samples the smoothed
+estimate as its integrator.
 
 An update of set 3, 4 or 5 (cycle ``a + 15``) sets the flag STS_RESULT from
-the next cycle, and a restart or a coarse load clears it. The frame's clock
-offset is ``C`` in cycle ``e + 32``, so it is:
+the next cycle, and a restart or a coarse load clears it.
 
-.. list-table::
-   :header-rows: 1
-
-   * - case
-     - frame's clock offset
-   * - STS phase samples updated the loop
-     - the loop at the end of the STS, started from the smoothed preamble
-       estimate
-   * - no STS phase sample, a level formed since the coarse load
-     - the smoothed preamble estimate
-   * - neither
-     - the integrator as it stands
-
-The first row covers every STS whose reference sum was coherent, however
-short. From block 64 the gain schedule of sets 4 and 5 weighs the blocks
-much as a least-squares fit would, so the integrator at the end of the STS
-is already the fitted offset and is taken as it stands. Averaging its last
-values would only add the lag of the average. An STS of fewer than 64
-phase samples moves only the phase, so its frame reports the smoothed
-preamble estimate that was loaded at the held phase.
-
-The second row is the fallback. A frame whose reference sum was not coherent
-has no STS phase samples, so the frame reports the smoothed preamble
-estimate and never the raw integrator. The third row covers a frame that
-ends before STEP2 of the preamble or a disabled loop, which have no smoothed
-estimate.
-
-``C`` in cycle ``e + 32`` follows the integrator up to cycle ``e + 26``,
-including a level load in that cycle. The copy therefore includes every
-sample taken up to ``e + 7`` in full, and later samples can be left out of
-the result in part or in whole. ``fine_freq``, and with it LOOP_FREQ, the
-derotator and the drift word, follows the level loads like any other change
-of the integrator.
+The fit has a valid result whenever one of its parts holds three samples
+with a spread of times, which every frame whose preamble reaches the
+freeze of the rake estimate gives. The fallback rows cover a frame that
+ends earlier and a disabled loop. ``fine_freq``, and with it LOOP_FREQ, the
+derotator and the drift word, follows the fit load and the level loads
+like any other change of the integrator, so the drift word after the frame
+follows the fitted offset.
 
 Frame fit
 ---------
@@ -808,7 +948,7 @@ range gets PSLVERR.
    * - 0x0300
      - LOOP_CFG
      - RW
-     - 0x00009A00
+     - 0x00009A08
    * - 0x0304
      - LOOP_GAIN0
      - RW
@@ -883,6 +1023,13 @@ range gets PSLVERR.
      - STS_ENABLE
      - 0
      - STS blocks are phase samples
+   * -
+     - 3
+     - GAIN_AUTO
+     - 1
+     - the hardware adds the offsets of the frame configuration to the KI
+       of every gain set (see Loop filter), otherwise the registers alone
+       set the shifts
    * -
      - 15:8
      - STS_COHERENCE
@@ -966,8 +1113,18 @@ range gets PSLVERR.
      - STS_RESULT
      - 0
      - an STS phase sample updated the loop since the last restart or
-       coarse load, so the frame's clock offset is taken at the end of the
-       STS
+       coarse load
+   * -
+     - 8
+     - FIT
+     - 0
+     - the frame's clock offset is the slope of the frame fit, loaded since
+       the last restart or coarse load
+   * -
+     - 9
+     - SOLVING
+     - 0
+     - the frame fit is solving, and the frame's result is not yet copied
    * -
      - 31:16
      - UPDATES
@@ -978,8 +1135,8 @@ Saturation
 ----------
 
 Every clamp sets the STICKY bit LOOP_SAT through ``csr.loop_sat``, which
-pulses once per saturating integrator update and once at the start of a
-clock-offset clamp. The clamp of a level load is not reported, because the
+pulses once per saturating integrator update, once at the start of a
+clock-offset clamp and once for every ``sat`` pulse of the frame fit. The clamp of a level load is not reported, because the
 level can only pass the range when the integrator is within one trend step
 of its own clamp. The interpolator phase and the NCO phase wrap by design
 and are not accumulators of the loop. The drift word is bounded as given
@@ -993,9 +1150,14 @@ the held channel phase, the STS block count, the phase-sample pipeline, the
 clock-offset and drift pipelines, the smoothing, STS_RESULT, the frame result
 and the registers to their reset values. A restart or a coarse load also
 restarts the smoothing and clears STS_RESULT, and a detection or restart
-clears the STS block count. The CORDIC datapath and the
-phase error registers are not reset, and their valid flags keep them from
-being used.
+clears the STS block count. ``rst_n`` also clears the own phase, the cycle
+count of the fit samples, the solve and copy state and FIT, and a restart
+or a coarse load clears the first two and the fit. The CORDIC datapath,
+the phase error registers, the phase history and the context of a fit
+sample are not reset, and their valid flags keep them from being used. A
+history entry is read only for a sample whose lag lies after the last
+clear, and every entry of the last 256 cycles has been written since the
+reset.
 
 Limits
 ------
@@ -1003,10 +1165,10 @@ Limits
 - A resumed search within one RX window loads acquisition's own coarse word
   (its base plus the new residual), so the refinement that the loop made
   during the dropped frame is lost.
-- The rake soft value is measured against a channel estimate that averages
-  over 16 symbols, so part of a phase step comes back in the next soft
-  values while the estimate follows. The reset gains are set for that
-  reference, and with an ideal phase reference and a coarse word 0.8 ppm
+- Until the freeze, the rake soft value is measured against a channel
+  estimate that averages over 16 symbols, so part of a phase step comes
+  back in the next soft values while the estimate follows. The reset gains
+  are set for that reference, and with an ideal phase reference and a coarse word 0.8 ppm
   off they converge too slowly for a 64-symbol preamble (see the known
   issues).
 - At short symbols the clock offset is limited by the phase noise of the

@@ -62,7 +62,8 @@ compare and late rule to it as to any delayed TX.
 
 The arm rules of CTRL are not applied to the round's own starts. Instead we
 start an RX only when the receive state is idle, no TX is armed and the CIR,
-STS and relay work of the previous frame is done, and we arm a TX only after
+STS and relay work and the carrier loop's frame result (``csr.loop_busy``)
+of the previous frame are done, and we arm a TX only after
 the previous TX has finished. The register block checks the rules of a round
 START (pair, STS layout and key, RX_WINDOW, nothing busy) and gives the
 result on ``round.start_ok``.

@@ -198,6 +198,7 @@ void AcqBench::drive_config() {
   dut.confirm_syms = config.confirm_syms;
   dut.cfo_pairs = config.cfo_pairs;
   dut.settle_syms = config.settle_syms;
+  dut.estimate_freeze = config.estimate_freeze;
   dut.rake_before = config.rake_before;
   dut.rake_after = config.rake_after;
   dut.fp_guard = config.fp_guard;

@@ -40,6 +40,7 @@ module eu_acq_tb
     input logic [               3:0] confirm_syms,
     input logic [               3:0] cfo_pairs,
     input logic [               7:0] settle_syms,
+    input logic                      estimate_freeze,
     input logic [               4:0] rake_before,
     input logic [               4:0] rake_after,
     input logic [               5:0] fp_guard,
@@ -101,6 +102,7 @@ module eu_acq_tb
   assign csr.acq_cfg.confirm_syms = confirm_syms;
   assign csr.acq_cfg.cfo_pairs = cfo_pairs;
   assign csr.pcir_cfg.settle_syms = settle_syms;
+  assign acq.estimate_freeze = estimate_freeze;
   assign csr.acq_cfg.rake_before = rake_before;
   assign csr.acq_cfg.rake_after = rake_after;
   assign csr.acq_cfg.fp_guard = fp_guard;

@@ -40,7 +40,15 @@ module eu_loop_checker
     input logic        [       3:0] pending_gear,
     input logic                     level_load,
     input logic                     hold_load,
-    input logic        [       5:0] drain,
+    input logic                     end_load,
+    input logic                     fit_load,
+    input logic signed [NCO_W+15:0] fit_result,
+    input logic                     fit_sat,
+    input logic                     fit_solve,
+    input logic                     fit_done,
+    input logic                     fit_clear,
+    input logic                     fit_offer,
+    input logic                     result_copy,
     input logic signed [NCO_W+17:0] level
 );
 
@@ -66,14 +74,82 @@ module eu_loop_checker
   // HOLD
   a_change_has_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !restart && !coarse_load && !update && !level_load |=> $stable(
+      !restart && !coarse_load && !update && !level_load && !fit_load |=> $stable(
       integrator
   ));
 
   // LEVEL LOAD
   a_level_load_instant :
   assert property (@(posedge clk) disable iff (!rst_n)
-      level_load |-> trend_valid && (hold_load || (drain == 6'd7 && !sts_result)));
+      level_load |-> trend_valid && (hold_load || end_load) && !fit_load);
+
+  // FIT LOAD
+  a_fit_load_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fit_load && !restart && !coarse_load |=> integrator == $past(
+      fit_result
+  ));
+
+  // The fit ends its solve within 700 cycles unless a clear aborts it, and
+  // the frame's result is copied only after a solve.
+  localparam int unsigned SOLVE_LIMIT = 700;
+
+  logic        solving;
+  int unsigned solve_cycles;
+  logic        solved;
+  int unsigned since_offer;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || fit_clear) begin
+      solving      <= 1'b0;
+      solve_cycles <= 0;
+    end else if (fit_solve) begin
+      solving      <= 1'b1;
+      solve_cycles <= 0;
+    end else if (fit_done) begin
+      solving <= 1'b0;
+    end else if (solving) begin
+      solve_cycles <= solve_cycles + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || restart) begin
+      solved <= 1'b0;
+    end else if (fit_done) begin
+      solved <= 1'b1;
+    end else if (result_copy) begin
+      solved <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_offer <= 13;
+    end else if (fit_offer) begin
+      since_offer <= 1;
+    end else if (since_offer < 13) begin
+      since_offer <= since_offer + 1;
+    end
+  end
+
+  a_solve_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) solving |-> solve_cycles < SOLVE_LIMIT);
+
+  a_done_after_solve :
+  assert property (@(posedge clk) disable iff (!rst_n) fit_done |-> solving);
+
+  a_copy_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) result_copy |-> solved);
+
+  a_offer_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) fit_offer |-> since_offer >= 13);
+
+  c_fit_load :
+  cover property (@(posedge clk) disable iff (!rst_n) fit_load);
+
+  a_end_load_without_fit :
+  assert property (@(posedge clk) disable iff (!rst_n) end_load |-> !fit_load && !sts_result);
 
   a_level_load_wins :
   assert property (@(posedge clk) disable iff (!rst_n) level_load |-> !update);
@@ -129,6 +205,8 @@ module eu_loop_checker
       update && int_sat
   ) || $past(
       $rose(offset_sat)
+  ) || $past(
+      fit_sat
   ));
 
   // The clock offset is clamped at 32 bits, which keeps the drift word far
@@ -229,7 +307,7 @@ bind eu_loop eu_loop_checker u_checker (
     .loop_drift  (loop_drift),
     .phase_step  (phase_step),
     .loop_sat    (csr.loop_sat),
-    .level_step  (level_step),
+    .level_step  (u_smooth.level_step),
     .trend_valid (trend_valid),
     .take        (take),
     .take_pre    (take_pre),
@@ -239,12 +317,20 @@ bind eu_loop eu_loop_checker u_checker (
     .sts_step2   (sts_step2),
     .pending_set (pending_set),
     .step_set    (step_set),
-    .smooth_in   (smooth_in),
+    .smooth_in   (u_smooth.smooth_in),
     .sts_result  (sts_result),
     .ref_accepted(ref_accepted),
     .pending_gear(pending_gear),
     .level_load  (level_load),
     .hold_load   (hold_load),
-    .drain       (drain),
+    .end_load    (end_load),
+    .fit_load    (fit_load),
+    .fit_result  (fit_result),
+    .fit_sat     (fit_sat),
+    .fit_solve   (u_frame.solve_req),
+    .fit_done    (u_frame.fit_done),
+    .fit_clear   (u_frame.clear),
+    .fit_offer   (u_frame.sample_valid),
+    .result_copy (csr.clock_offset_valid),
     .level       (level)
 );

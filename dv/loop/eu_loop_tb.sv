@@ -34,6 +34,8 @@ module eu_loop_tb
     output logic                        bus_err,
     output apb_data_t                   bus_rdata,
     input  drift_t                      drift_reg,
+    input  sym_len_t                    sym_samples,
+    input  logic                        spacing8,
 
     // OUTPUTS
     output nco_freq_t            fine_freq,
@@ -61,6 +63,7 @@ module eu_loop_tb
   assign acq.soft_re            = soft_re;
   assign acq.soft_im            = soft_im;
   assign acq.amplitude          = '0;
+  assign acq.frozen             = 1'b0;
   assign acq.early_valid        = 1'b0;
   assign acq.early_chips        = '0;
 
@@ -95,7 +98,8 @@ module eu_loop_tb
   assign bus.secure             = 1'b1;
   assign bus.locked             = bus_locked;
 
-  assign csr.frame_cfg          = '0;
+  assign csr.frame_cfg          = '{sym_samples: sym_samples, default: '0};
+  assign csr.sts_cfg            = '{spacing8: spacing8, default: '0};
   assign csr.front_cfg          = '{drift: drift_reg, default: '0};
   assign csr.abort              = 1'b0;
 

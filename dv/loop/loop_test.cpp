@@ -238,6 +238,9 @@ class Bench {
     dut_->bus_strb = bus_strb_;
     dut_->bus_locked = bus_locked_;
     dut_->drift_reg = uint32_t(drift_reg_) & 0xFFFFFF;
+    // the reference setup of the register gains, where the hardware adds no offset
+    dut_->sym_samples = 508;
+    dut_->spacing8 = 0;
   }
 
   void compare() {

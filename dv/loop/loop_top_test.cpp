@@ -26,12 +26,12 @@ constexpr int64_t kChannelLead = 4;  // cycles from the channel's first sample t
 
 // Loop registers
 constexpr uint16_t kLoopCfg = EU_REG_LOOP_CFG;
-constexpr uint16_t kLoopGain0 = EU_REG_LOOP_GAIN0;
 constexpr uint16_t kLoopRecip = EU_REG_LOOP_RECIP;
 constexpr uint16_t kClockOffset = EU_REG_CLOCK_OFFSET;
 constexpr uint16_t kLoopStatus = EU_REG_LOOP_STATUS;
 constexpr uint32_t kEnable = EU_LOOP_CFG_ENABLE;
 constexpr uint32_t kDriftTrack = EU_LOOP_CFG_DRIFT_TRACK;
+constexpr uint32_t kGainAuto = EU_LOOP_CFG_GAIN_AUTO;
 
 // A single path with little noise, so the CIR alone must hold the timestamp.
 constexpr double kBoundUnits = 4.0;
@@ -89,7 +89,6 @@ struct Link {
   int code_len = 127;
   int delta_log2 = 2;
   double remote_ppm = 0;  // remote oscillator against ours, carrier and sample clock alike
-  int ki_offset = 0;  // added to every preamble KI for symbols other than 508 samples
   int pre_syms = 64;
   double amplitude = 10.0;
   double pnr_db = 0;  // nominal CIR peak-to-noise, zero for a fixed noise sigma
@@ -143,11 +142,7 @@ Outcome receive(uint64_t seed, const Link& link, const std::string& name) {
   rx.write(EU_REG_FP_PRE_TAIL, uint32_t(tail_start) << EU_FP_PRE_TAIL_START_SHIFT |
                                    uint32_t(tail_log2) << EU_FP_PRE_TAIL_LOG2_SHIFT);
   rx.write(kLoopRecip, kRecip8Ghz);
-  for (int set = 0; set < 3; ++set) {
-    const uint32_t gain = rx.read(uint16_t(kLoopGain0 + 4 * set));
-    rx.write(uint16_t(kLoopGain0 + 4 * set), gain + (uint32_t(link.ki_offset) << 8));
-  }
-  rx.write(kLoopCfg, link.track ? kEnable | kDriftTrack : 0);
+  rx.write(kLoopCfg, link.track ? kEnable | kDriftTrack | kGainAuto : kGainAuto);
   rx.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE | kRxErrors);
   rx.read_counter();
   rx.clear_irq();
@@ -212,7 +207,6 @@ int main(int argc, char** argv) {
     Link link;
     link.code_len = 31;
     link.delta_log2 = 4;
-    link.ki_offset = 1;
     link.remote_ppm = ppm;
     // An m-sequence at (31, 16) leaves a copy of the path one element ahead,
     // which crosses the first-path threshold above about 42 dB, so the noise

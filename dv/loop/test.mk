@@ -1,8 +1,8 @@
 include dv/harness/top_model.mk
 
 LOOP_BUILD := $(BUILD)/loop
-LOOP_RTL := rtl/eu_pkg.sv rtl/eu_regs_pkg.sv $(wildcard rtl/eu_*_if.sv) $(wildcard rtl/eu_loop*.sv)
-LOOP_CHECKERS := $(wildcard dv/checkers/eu_loop_checker.sv)
+LOOP_RTL := rtl/eu_pkg.sv rtl/eu_regs_pkg.sv $(wildcard rtl/eu_*_if.sv) rtl/eu_ram_1r1w.sv rtl/eu_div_iter.sv $(wildcard rtl/eu_loop*.sv)
+LOOP_CHECKERS := $(wildcard dv/checkers/eu_loop_checker.sv dv/checkers/eu_loop_fit_checker.sv)
 LOOP_CPP := dv/loop/loop_test.cpp dv/model/eu_model_loop.cpp dv/model/eu_model_loop_fit.cpp
 LOOP_BIN := $(LOOP_BUILD)/Veu_loop_tb
 

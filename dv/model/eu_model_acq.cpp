@@ -392,7 +392,7 @@ void AcqModel::close_window(int sym_count) {
   const int pairs = std::max(config_.cfo_pairs, 1);
 
   // CHANNEL ESTIMATE UPDATE
-  const bool frozen = sym_count > config_.settle_syms && updates_ > 0;
+  const bool frozen = config_.estimate_freeze && sym_count > config_.settle_syms && updates_ >= 4;
   if (w >= pairs + 5 && !frozen) {
     int decision = 1;
     if (updates_ > 0) {

@@ -19,7 +19,8 @@ struct AcqConfig {
   int rake_before = 2;
   int rake_after = 4;
   int fp_guard = 16;
-  int settle_syms = 8;  // PCIR_CFG SETTLE, the estimate freezes after it
+  int settle_syms = 8;          // PCIR_CFG SETTLE, the estimate freezes after it
+  bool estimate_freeze = true;  // the carrier loop tracks
 };
 
 struct AcqStream {

@@ -113,17 +113,10 @@ void RoundRun::setup() {
     tw.write(EU_REG_FP_STS_CFG, 0xFFu | 4u << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT | 32u << EU_FP_PRE_CFG_BOUND_SHIFT);
     tw.write(EU_REG_FP_STS_TAIL, 5u << EU_FP_PRE_TAIL_LOG2_SHIFT);
 
-    // loop gains lowered for short symbols
-    const int lower = int(std::lround(std::log2(double(kGainSymSamples) / samples)));
-    for (int set = 0; set < 3; ++set) {
-      const uint16_t address = uint16_t(EU_REG_LOOP_GAIN0 + 4 * set);
-      const uint32_t gain = tw.read(address);
-      const int ki = std::max(0, int((gain & EU_LOOP_GAIN_KI_MASK) >> EU_LOOP_GAIN_KI_SHIFT) - lower);
-      tw.write(address, (gain & ~EU_LOOP_GAIN_KI_MASK) | uint32_t(ki) << EU_LOOP_GAIN_KI_SHIFT);
-    }
     tw.write(EU_REG_LOOP_RECIP, kLoopRecip8GHz);
     if (plan_.loop) {
-      const uint32_t loop_cfg = EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK |
+      // gains from the reset registers with the offsets of the configuration
+      const uint32_t loop_cfg = EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK | EU_LOOP_CFG_GAIN_AUTO |
                                 (plan_.sts_phase ? EU_LOOP_CFG_STS_ENABLE : 0u) |
                                 (EU_REG_LOOP_CFG_RESET & EU_LOOP_CFG_STS_COHERENCE_MASK);
       tw.write(EU_REG_LOOP_CFG, loop_cfg);

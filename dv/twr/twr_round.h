@@ -18,7 +18,6 @@ constexpr double kPicoPerUnit = 15.65;
 constexpr double kSpeedOfLight = 299792458.0;
 constexpr uint32_t kFixedGainFrontCfg = 0x20100608;  // AGC off at code 32, other fields at reset
 constexpr uint32_t kLoopRecip8GHz = 0x3CF00000;       // 487.5, u11.21
-constexpr int kGainSymSamples = 508;                  // symbol length the reset loop gains suit
 constexpr uint32_t kAntennaDelay = 768;               // units, also the modelled chain delay
 constexpr uint32_t kRecordLimitCycles = 6000;         // target 4
 constexpr uint32_t kRangingLimitCycles = 2000;

@@ -144,11 +144,15 @@ frame that acquired a preamble ends with a verdict word, with
 SFD_MISSING or NO_STS_FP when it ends without an STS job. The carrier loop
 starts the STS from the smoothed preamble estimate and keeps narrowing
 through it with gains stepped by STS block counts, on a reference tap chosen
-among the five taps around the reference path. A frame without coherent STS
-phase samples reports the smoothed preamble estimate. The frame fit
-(`eu_loop_fit`), which solves for the weighted least-squares slope of the
-carrier phase over the whole frame, is built and checked on its own against
-its model (`test-loop-fit`) and is not instantiated in the loop yet.
+among the five taps around the reference path. The frame's clock offset is
+the weighted least-squares slope of the carrier phase over the preamble and
+SFD symbols measured against the frozen rake channel estimate and over the
+STS blocks, each part with its own intercept. The frame fit (`eu_loop_fit`)
+solves for it at the end of the frame, and the loop loads it into the
+integrator before the result is copied. The loop's gains follow the symbol
+length and the STS pulse spacing in hardware. The fit in the loop has not
+been through the offset sweeps yet, so the figures below are of the design
+before it.
 
 The round controller (`eu_round`) runs initiator and responder rounds of up
 to eight slots through the same frame units, asks the ranging arithmetic
