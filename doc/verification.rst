@@ -116,6 +116,13 @@ Test targets
        by its true phase variance. The cycle of the fit's done is taken
        from the design, because the Frame fit section bounds it to 700
        cycles without fixing it, and the model holds that bound
+   * - ``test-loop-fit``
+     - ``eu_loop_fit`` alone
+     - every solve bit for bit against the frame fit model and within 1 LSB
+       and 2^-24 of a long double least-squares fit (one part, two parts
+       with a phase step, weights 100 times apart, the longest frame at full
+       weight, the count limit, clamped results, clear during a solve, no
+       contributing part, random sets)
    * - ``test-range``
      - ``eu_tsr_range`` alone
      - DS-TWR and single-sided ToF against the bit-exact model on directed
@@ -1230,6 +1237,15 @@ never hit.
    * - ``c_loop_saturation``
      - carrier loop
      - the loop saturates (LOOP_SAT)
+   * - ``c_clamped_result``
+     - frame fit
+     - a fitted slope clamped to 40 bits
+   * - ``c_clear_aborts``
+     - frame fit
+     - a clear while the solve runs
+   * - ``c_full_part``
+     - frame fit
+     - a sample dropped because its part is full
    * - ``c_zeroize_active``
      - STS generator
      - ZEROIZE while a sequence is generated

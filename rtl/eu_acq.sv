@@ -75,6 +75,7 @@ module eu_acq
       setup.rake_before <= RAKE_W'(rake_before);
       setup.rake_after <= RAKE_W'(rake_after);
       setup.early_span <= early_span;
+      setup.settle_syms <= csr.pcir_cfg.settle_syms;
     end
   end
 
@@ -227,31 +228,34 @@ module eu_acq
   assign tracking = state == ACQ_TRACK;
 
   eu_acq_rake u_rake (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (acq.detect),
-      .sym_samples(setup.sym_samples),
-      .sym_chips  (setup.sym_chips),
-      .ref_addr   (setup.ref_addr),
-      .rake_before(setup.rake_before),
-      .rake_after (setup.rake_after),
-      .early_span (setup.early_span),
-      .cfo_pairs  (setup.cfo_pairs),
-      .frame      (frame),
-      .chip_ok    (tag_pipe[CORR_STAGES].track),
-      .y          (corr.y),
-      .soft_valid (acq.soft_valid),
-      .soft_sym   (acq.soft_sym),
-      .soft_re    (acq.soft_re),
-      .soft_im    (acq.soft_im),
-      .amplitude  (acq.amplitude),
-      .cfo_close  (cfo_close),
-      .cfo_window (cfo_window),
-      .near_hit   (near_hit),
-      .near_index (near_index),
-      .early_hit  (early_hit),
-      .early_slot (early_slot),
-      .ref_hit    (ref_hit)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (acq.detect),
+      .sym_samples  (setup.sym_samples),
+      .sym_chips    (setup.sym_chips),
+      .ref_addr     (setup.ref_addr),
+      .rake_before  (setup.rake_before),
+      .rake_after   (setup.rake_after),
+      .early_span   (setup.early_span),
+      .cfo_pairs    (setup.cfo_pairs),
+      .settle_syms  (setup.settle_syms),
+      .freeze_enable(acq.estimate_freeze),
+      .frame        (frame),
+      .chip_ok      (tag_pipe[CORR_STAGES].track),
+      .y            (corr.y),
+      .soft_valid   (acq.soft_valid),
+      .soft_sym     (acq.soft_sym),
+      .soft_re      (acq.soft_re),
+      .soft_im      (acq.soft_im),
+      .amplitude    (acq.amplitude),
+      .frozen       (acq.frozen),
+      .cfo_close    (cfo_close),
+      .cfo_window   (cfo_window),
+      .near_hit     (near_hit),
+      .near_index   (near_index),
+      .early_hit    (early_hit),
+      .early_slot   (early_slot),
+      .ref_hit      (ref_hit)
   );
 
   // COARSE CARRIER OFFSET

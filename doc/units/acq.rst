@@ -55,15 +55,17 @@ Ports
      - in
      - ``addr``, ``lane_valid``, ``sym_count``, ``state``
    * - ``acq`` (``eu_acq_if.acq``)
-     - ``search`` in, rest out
-     - detection, origin, soft values, early first path, correlator outputs
-       and noise estimate for the SFD search per chip offset
+     - ``search``, ``estimate_freeze`` in, rest out
+     - detection, origin, soft values and ``frozen``, early first path,
+       correlator outputs and noise estimate for the SFD search per chip
+       offset
    * - ``front_ctrl`` (``eu_front_ctrl_if.acq``)
      - out
      - ``coarse_load``, ``coarse_freq``
    * - ``csr`` (``eu_csr_if.acq``)
      - in, status out
-     - ``frame_cfg``, ``acq_cfg``, ``code``, ``coarse_freq``, ``early_chips``
+     - ``frame_cfg``, ``acq_cfg``, ``pcir_cfg``, ``code``, ``coarse_freq``,
+       ``early_chips``
    * - ``corr`` (``eu_acq_corr_if.acq``)
      - out, ``y`` in
      - code and its length, spacing, chip shift and output enable to the
@@ -105,6 +107,9 @@ high or a frame is tracked. The register block locks it during RX.
      - rake span in chips, clamped as below
    * - ``acq_cfg.fp_guard``
      - delay-spread guard in chips, 0 is taken as 1
+   * - ``pcir_cfg.settle_syms`` (S)
+     - last code symbol whose window updates the channel estimate, the same
+       count after which the preamble CIR accumulates
 
 The clamped values are
 
@@ -373,6 +378,28 @@ offset ``−rb ≤ j ≤ ra``,
 and then increments ``v`` (saturating at 15). The first update loads
 ``16·y_j``, and later ones average with a time constant of 16 symbols. Until
 the first update every soft value and amplitude is 0.
+
+Freeze. While the carrier loop tracks (``acq.estimate_freeze``, which is
+LOOP_CFG ENABLE), a window of code symbol ``k > S`` makes no update once
+``v ≥ 4``, with S = ``pcir_cfg.settle_syms``. From then on the estimate no
+longer changes, and every later soft value of the preamble and the SFD is
+measured against the same weights. The loop needs this for its frame fit,
+because an estimate that follows the carrier phase would take part of the
+phase out of the soft values it measures. The estimate freezes in the
+symbol in which the preamble CIR starts to accumulate when four updates
+have been made by then, and otherwise after the fourth update, which brings
+the update to its final gain of 1/16. Without the loop nothing else keeps
+the soft values on the estimate's phase, so the estimate then keeps
+following the carrier as before. We measured this on ``make test-top``
+case abort_preamble_L31_d2, which runs with the loop disabled: a freeze
+there left the second frame without RX_DONE, and the case passes with the
+freeze tied to ENABLE.
+
+``acq.frozen`` rises one cycle after ``soft_valid`` of the first window that
+makes no update because of the freeze, so it is high when the frame timer
+decides that window's symbol, and it holds until the next detection. The
+soft value of that window and of every later one is measured against the
+frozen estimate.
 
 Soft value timing
 -----------------

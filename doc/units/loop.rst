@@ -10,7 +10,10 @@ frequency word for the derotator of the receive front. The integrator is the
 carrier offset in NCO units. Multiplied by the programmed carrier reciprocal
 it gives the clock offset in ppm, with the sign and scale fixed by the
 hardware, and the clock offset in turn gives the drift word that moves the
-interpolator onto the transmitter's sample grid.
+interpolator onto the transmitter's sample grid. The frame's clock offset
+comes from a weighted least-squares fit of the carrier phase over the whole
+frame, which runs beside the loop and is loaded into the integrator at the
+end of the frame.
 
 .. list-table::
    :header-rows: 1
@@ -18,12 +21,25 @@ interpolator onto the transmitter's sample grid.
    * - module
      - job
    * - ``eu_loop``
-     - tracking state, phase samples, phase error, gains, integrator,
-       clock-offset smoothing, frame result
+     - tracking state, phase samples, phase error, integrator
+   * - ``eu_loop_gain``
+     - shifts of a phase sample with the offsets of the configuration
+   * - ``eu_loop_smooth``
+     - smoothed preamble estimate
+   * - ``eu_loop_frame``
+     - frame result, solve of the frame fit, loads and copy
+   * - ``eu_loop_feed``
+     - fit samples, own phase and its history
    * - ``eu_loop_cordic``
      - iterative vectoring CORDIC, one step a cycle
    * - ``eu_loop_scale``
      - clock offset and drift word, in 16-bit product blocks
+   * - ``eu_loop_fit``
+     - frame fit, sums of the phase samples and the least-squares slope
+   * - ``eu_loop_fit_solve``
+     - program of the fit's solve, normalisation, division and rounding
+   * - ``eu_loop_fit_acc``
+     - sum in 16-bit blocks with carries deferred by a cycle
    * - ``eu_loop_regs``
      - configuration and result registers
 
@@ -38,7 +54,7 @@ Ports
      - use
    * - ``acq`` (``eu_acq_if.snk``)
      - in
-     - ``soft_re``, ``soft_im``
+     - ``soft_re``, ``soft_im``, ``amplitude``, ``frozen``
    * - ``frame`` (``eu_frame_if.snk``)
      - in
      - ``detect``, ``state``, ``dec_valid``, ``dec_sym``, ``dec``
@@ -52,8 +68,11 @@ Ports
      - in, response out
      - registers 0x0300 to 0x033F
    * - ``csr`` (``eu_csr_if.loop``)
-     - ``front_cfg`` in, ``loop_sat`` out
-     - DRIFT register, saturation pulse
+     - ``frame_cfg``, ``sts_cfg``, ``front_cfg`` in, rest out
+     - N, STS spacing, DRIFT register, ``loop_sat``, ``clock_offset``,
+       ``clock_offset_valid``, ``loop_busy`` (from the end of a frame
+       until its result is copied, which holds the round controller's
+       record)
 
 Tracking
 --------
@@ -189,6 +208,83 @@ values from losing their angle to the shifts.
 The phase error ``e`` is the angle with the decision's half turn or the
 held channel phase applied, taken modulo 2^16 as a signed 16-bit value.
 
+Fit samples
+-----------
+
+Every phase sample that measures the carrier against a fixed reference is
+also a sample of the frame fit. A phase sample taken in cycle ``a`` is a fit
+sample when it is
+
+- a preamble or SFD sample (part 0) taken with ``acq.frozen`` high, that is
+  a symbol measured against the frozen rake channel estimate, or
+- an STS phase sample (part 1), which exists only with the channel phase
+  held, so an STS whose reference sum was not coherent gives none and the
+  fit rests on the preamble and SFD alone.
+
+Samples of the STS reference sum are not fit samples. The rake estimate and
+the held channel phase are two references, and the fit gives each part its
+own intercept, so the phase step between them does not bias the slope.
+
+The loop integrates the phase that it commands itself. Its own phase ``Φ``
+is 40 bits signed in 2^-24 turn and wraps modulo 2^40. A restart or a
+coarse load in cycle ``c`` sets ``Φ = 0`` from ``c + 1``, and in every other
+cycle
+
+``Φ ← Φ + 4·fine_freq + phase_step``
+
+with ``fine_freq`` and ``phase_step`` as they stand on ``front_ctrl`` in
+that cycle. This is the part of the derotator's phase for port cycle ``c``
+that goes beyond NCO_FREQ. The loop keeps ``floor(Φ / 2^8)`` modulo 2^32 of
+each of the last 256 cycles.
+
+The count ``n`` of cycles since the last restart or coarse load is 0 in
+the cycle after it and saturates at ``2^21 − 1``. Each part has a lag ``g``
+from the sample to the stream it was measured on, and the sample stands
+for cycle ``a − g``:
+
+- part 0: ``g = 23 + floor(N / 8)``, the 12 cycles from the port to the
+  stream, the 11 from the closing chip of the rake window to the decision,
+  and half the symbol over which the correlator output of the reference
+  chip is formed
+- part 1: ``g = 32`` at STS pulse spacing 4 and ``g = 48`` at spacing 8,
+  16 cycles from the port to the block sum and half the 16 pulses of the
+  block
+
+The lags are rounded, and because a lag is the same for every sample of a
+part it moves only that part's intercept. A sample with ``n < g`` in cycle
+``a`` is not a fit sample. For the others, with ``e`` the phase error of the
+sample (see Phase detector):
+
+.. list-table::
+   :header-rows: 1
+
+   * - fit input
+     - value
+   * - ``in_time``
+     - ``t = n − g``, with ``n`` of cycle ``a``
+   * - ``in_phase``
+     - ``p = floor(Φ / 2^8) + e`` modulo 2^32, with ``Φ`` of cycle ``a − g``
+   * - ``in_err``
+     - ``e``
+   * - ``in_weight``
+     - ``w = min(floor(m / 2^s), 63)²``
+
+Here ``m = max(|x|, |y|) + floor(min(|x|, |y|) / 2)`` of the values the
+sample was taken from (``soft_re`` and ``soft_im`` or the STS block),
+``s = max(λ(r) − 4, 0)`` and ``λ(x) = floor(log2(x))`` for x ≥ 1 and
+``λ(0) = 0``. The scale ``r`` is ``amplitude`` of the soft value for part 0,
+which is fixed once the estimate is frozen, and ``floor(A / 8)`` for part 1,
+the mean magnitude of the eight blocks of the reference sum. A sample at
+full strength therefore weighs 256 to 1,024 in both parts, and a weak one
+can weigh zero, which the fit ignores. The fit measures the noise of each
+part from ``w·e²`` and scales the parts against each other from it.
+
+The fit sample is offered in cycle ``a + 15``, two cycles after the phase
+error is formed. A detection or restart in any cycle from ``a + 1`` to
+``a + 13``, or a coarse load from ``a + 1`` to ``a + 14``, drops it. The
+fit's clear is the restart or the coarse load, so the fit holds the samples
+since the last of them.
+
 Loop filter
 -----------
 
@@ -265,10 +361,24 @@ soft value is measured against an averaged channel estimate:
      - 24
      - STS block 1,024 on
 
-For another N we lower KI of sets 0 to 2 by ``log2(508/N)``, rounded. The
-STS sets suit pulse spacing 4, and at spacing 8 we raise their KI by one.
-They were chosen with a block-level simulation of the loop in double
-arithmetic, which is not part of the repository (see the known issues).
+The registers hold the shifts of this reference setup, N = 508 with STS
+pulses every 4 chips, and with LOOP_CFG GAIN_AUTO set the hardware adds the
+offset of the frame configuration to KI, so every legal setup runs at the
+reset values:
+
+- sets 0 to 2: ``KI − o(N)`` with ``o(N) = round(log2(508/N))``, that is
+  the number of bounds 359, 179, 89, 44 and 22 that N does not exceed,
+  minus one for N ≥ 719
+- sets 3 to 5: ``KI + 1`` when STS_CFG SPACING8 is set
+
+A KI that the offset takes below zero is held at zero, and the limit of 40
+applies after the offset, so set 3 keeps its integral path off at spacing 8.
+KP has no offset. N is ``frame_cfg.sym_samples`` and the spacing that of
+``sts_cfg``, both read through the cycle before they are used, and the
+block of 16 pulses is fixed. With GAIN_AUTO clear the registers alone set
+the shifts, as before the offsets existed. The STS sets were chosen with a
+block-level simulation of the loop in double arithmetic, which is not part
+of the repository (see the known issues).
 
 A positive error means that the received phase ran ahead, and both paths
 turn the derotator further, so the loop closes with the front's sign.
@@ -300,6 +410,19 @@ it back in the next blocks.
 
 Clock offset
 ------------
+
+The clock offset of a frame is
+
+``ε = f_remote / f_local − 1``
+
+the rate of the remote oscillator over ours, minus one. The carrier and the
+sample clock of each side come from its own oscillator, so the received
+carrier, measured against our own clock, runs ``ε·f_c`` fast, and its phase
+advances by exactly ``ε·f_c / f_s`` turn per local sample, with f_s =
+998.4 MS/s. The integrator is that advance in 2^-40 turn per sample, so
+``ε = I·2^-40·f_s / f_c`` holds to every order, and ``C = I·R·2^-37``
+before its rounding has no second-order term. Note that ``f_local / f_remote − 1``, the offset seen
+from the remote side, differs from ε by ``ε²`` (0.0016 ppm at 40 ppm).
 
 The clock offset follows the integrator continuously:
 
@@ -389,7 +512,7 @@ All cycles count from the cycle ``a`` in which a phase sample is taken.
    * - ``a + 14``
      - shifts read, ``p`` and ``q`` formed
    * - ``a + 15``
-     - integrator update
+     - integrator update, fit sample offered to the fit
    * - ``a + 16``
      - new ``fine_freq`` and ``phase_step`` at the front, first smoothing
        step (S1) for a sample of set 2
@@ -411,21 +534,69 @@ drops the sample, and so does a coarse load in cycle ``a + 15``.
 Frame result
 ------------
 
+The frame's clock offset is the slope of the frame fit (see Frame fit),
+loaded into the integrator at the end of the frame. The PI loop tracks the
+carrier through the frame as before, and its integrator is only a fallback
+for a frame that the fit can't solve.
+
 When ``frame.state`` leaves ``RX_SFD`` or ``RX_STS`` (in cycle ``e``, the
-first cycle in another state), the loop waits until the phase samples of the
-last symbols have landed. In cycle ``e + 32`` it copies the frame's clock
-offset to CLOCK_OFFSET and ``fine_freq`` to LOOP_FREQ and sets LOOP_STATUS
-VALID. The values hold until the next frame's result. A restart in cycles
-``e`` to ``e + 32`` cancels the copy. A restart cannot come that early after
-a frame whose SFD was found, because RX_START is refused while the CIR is
-busy.
+first cycle in another state), the loop waits until the fit samples of the
+last symbols have been offered. In cycle ``e + 26`` it pulses ``solve_req``
+of the fit, unless a restart or a coarse load comes in that cycle. A restart
+in cycles ``e`` to ``e + 25`` cancels the solve. The fit includes every fit
+sample offered in cycle ``e + 26`` or before, which is every phase sample
+taken up to cycle ``e + 11``.
+
+In the cycle ``d`` of the fit's ``done``, without a restart or a coarse load
+in that cycle, one of these happens:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - action in cycle ``d``
+     - frame's clock offset
+   * - ``result_valid``
+     - fit load, ``I ← result``
+     - the fitted slope
+   * - no valid result, STS_RESULT clear, a level formed since the coarse
+       load
+     - level load, ``I ← clamp(L, −2^39, 2^39 − 1)``
+     - the smoothed preamble estimate
+   * - no valid result, STS_RESULT set
+     - none
+     - the loop at the end of the STS
+   * - no valid result, no level
+     - none
+     - the integrator as it stands
+
+The fit load is a level load of the result. It sends no phase step, leaves
+the smoothing as it is, has priority over a level load and over an update
+in the same cycle, which is dropped, and is not itself reported as a
+saturation (the fit pulses its own ``sat`` for a clamped result). In cycle
+``d + 6`` the loop copies ``C`` to CLOCK_OFFSET and ``fine_freq`` to
+LOOP_FREQ, and from ``d + 7`` LOOP_STATUS VALID is set and
+``csr.clock_offset_valid`` has pulsed for one cycle, which is what the round
+controller records. ``C`` in cycle ``d + 6`` follows the integrator of cycle
+``d + 1``, that is after the load. The values hold until the next frame's
+result. LOOP_STATUS FIT is set from ``d + 1`` after a fit load and cleared
+by a restart or a coarse load, and SOLVING shows the fit's ``busy``.
+
+A restart in any cycle from ``e`` to ``d + 6`` cancels the copy, and a
+restart or a coarse load while the fit solves aborts the solve (the fit's
+clear), so no ``done`` and no copy follow. A restart cannot come that early
+after a frame whose SFD was found, because RX_START is refused while the CIR
+is busy. The fit gives ``done`` at most 700 cycles after ``solve_req``, so
+the copy comes at most 733 cycles after ``e``. Every consumer of the frame's
+clock offset (CLOCK_OFFSET, LOOP_STATUS VALID and the round controller's
+record, which takes ``csr.clock_offset_valid``) waits for it.
 
 At short symbols the integrator is often still settling at the end of a
 64-symbol preamble, and it moves by a few tenths of a ppm from one symbol to
-the next. We therefore smooth the integrator over the updates of gain set 2
-with a double exponential smoothing, whose level follows a steady ramp
-without lag, where a plain average would lag the settling integrator and do
-worse. This is the smoothed preamble estimate.
+the next. The fallback therefore smooths the integrator over the updates of
+gain set 2 with a double exponential smoothing, whose level follows a steady
+ramp without lag, where a plain average would lag the settling integrator
+and do worse. This is the smoothed preamble estimate.
 
 S1, S2 and the level L are signed 42-bit values in 2^-16 NCO unit, like I.
 For every update of set 2 (cycle ``a + 15``), with ``I`` the integrator
@@ -448,7 +619,8 @@ since the coarse load and either
 
 - the channel phase of the STS becomes held, in the cycle in which the
   coherent reference sum is captured (``a + 13`` of its CORDIC sample), or
-- the frame ends with STS_RESULT clear, in cycle ``e + 26``.
+- the fit gives no valid result at the end of a frame with STS_RESULT
+  clear, in the cycle of the fit's ``done``.
 
 A restart or a coarse load in the same cycle has priority over the level
 load, and the level load over an update in the same cycle, which is dropped.
@@ -456,45 +628,307 @@ A level load sends no phase step, leaves the smoothing as it is and is not
 reported as a saturation. The first load starts the STS from the smoothed
 estimate rather than from the raw end of the preamble, which at short
 symbols still moves from one symbol to the next. The second gives a frame
-without STS phase samples the smoothed estimate as its integrator.
+that the fit can't solve and that has no STS phase samples the smoothed
+estimate as its integrator.
 
 An update of set 3, 4 or 5 (cycle ``a + 15``) sets the flag STS_RESULT from
-the next cycle, and a restart or a coarse load clears it. The frame's clock
-offset is ``C`` in cycle ``e + 32``, so it is:
+the next cycle, and a restart or a coarse load clears it.
+
+The fit has a valid result whenever one of its parts holds three samples
+with a spread of times, which every frame whose preamble reaches the
+freeze of the rake estimate gives. The fallback rows cover a frame that
+ends earlier and a disabled loop. ``fine_freq``, and with it LOOP_FREQ, the
+derotator and the drift word, follows the fit load and the level loads
+like any other change of the integrator, so the drift word after the frame
+follows the fitted offset.
+
+Frame fit
+---------
+
+The frame fit (``eu_loop_fit``) gives the frame's clock offset as the
+weighted least-squares slope of the carrier phase over the whole frame. It
+runs beside the loop, which keeps tracking the carrier as before. The loop
+hands it one fit sample per phase sample, and at the end of the frame it
+solves for the slope, which the loop loads into the integrator. The fit
+keeps two parts, the preamble with the SFD symbols (part 0) and the STS
+blocks (part 1), and gives each its own intercept, so a phase step between
+the two references or a constant latency per part does not bias the slope.
 
 .. list-table::
    :header-rows: 1
 
-   * - case
-     - frame's clock offset
-   * - STS phase samples updated the loop
-     - the loop at the end of the STS, started from the smoothed preamble
-       estimate
-   * - no STS phase sample, a level formed since the coarse load
-     - the smoothed preamble estimate
-   * - neither
-     - the integrator as it stands
+   * - port
+     - direction
+     - use
+   * - ``clear``
+     - in
+     - pulse, all sums, counts and the result to zero, aborts a solve
+   * - ``in_valid``
+     - in
+     - one fit sample, at least 13 cycles after the one before
+   * - ``in_part``
+     - in
+     - 0 for a preamble or SFD symbol, 1 for an STS block
+   * - ``in_time``
+     - in
+     - ``t``, ``fit_time_t``, cycles since the clear
+   * - ``in_phase``
+     - in
+     - ``p``, ``fit_phase_t``, unwrapped carrier phase in 2^-16 turn
+   * - ``in_weight``
+     - in
+     - ``w``, ``fit_weight_t``, energy of the sample on a scale fixed per
+       part
+   * - ``in_err``
+     - in
+     - ``e``, signed 16 bits, angle error of the sample in 2^-16 turn
+   * - ``solve_req``
+     - in
+     - pulse at the end of the frame (``solve`` is a keyword of the
+       language)
+   * - ``busy``
+     - out
+     - the solve runs
+   * - ``done``
+     - out
+     - one-cycle pulse at the end of the solve
+   * - ``result_valid``
+     - out
+     - with ``done``, held: ``result`` is a fitted slope
+   * - ``result``
+     - out
+     - signed 40 bits, slope in 2^-40 turn per sample
+   * - ``sat``
+     - out
+     - pulse for a dropped sample of a full part or a clamped result
 
-The first row covers every STS whose reference sum was coherent, however
-short. From block 64 the gain schedule of sets 4 and 5 weighs the blocks
-much as a least-squares fit would, so the integrator at the end of the STS
-is already the fitted offset and is taken as it stands. Averaging its last
-values would only add the lag of the average. An STS of fewer than 64
-phase samples moves only the phase, so its frame reports the smoothed
-preamble estimate that was loaded at the held phase.
+Sums
+~~~~
 
-The second row is the fallback. A frame whose reference sum was not coherent
-has no STS phase samples, so the frame reports the smoothed preamble
-estimate and never the raw integrator. The third row covers a frame that
-ends before STEP2 of the preamble or a disabled loop, which have no smoothed
-estimate.
+The loop offers each sample with its time since the last clear, its
+unwrapped phase and the angle error that it measured. ``in_weight`` is the
+sample's energy, and the noise of each part is measured from its own
+samples. The expected ``w·e²`` is about half the noise variance of the part
+whatever the energy, so ``n_k / V_k`` is the inverse noise variance of the
+part per unit of weight and ``w·n_k / V_k`` is the sample's energy over its
+own noise variance. The scales of the two parts' energies may therefore
+differ. For the part ``k`` of a sample taken the fit keeps the count
+``n_k`` and six exact sums:
 
-``C`` in cycle ``e + 32`` follows the integrator up to cycle ``e + 26``,
-including a level load in that cycle. The copy therefore includes every
-sample taken up to ``e + 7`` in full, and later samples can be left out of
-the result in part or in whole. ``fine_freq``, and with it LOOP_FREQ, the
-derotator and the drift word, follows the level loads like any other change
-of the integrator.
+.. list-table::
+   :header-rows: 1
+
+   * - sum
+     - adds
+     - width
+     - bound
+   * - ``n_k``
+     - 1
+     - 14, unsigned
+     - at most 16,383
+   * - ``W_k``
+     - ``w``
+     - 26, unsigned
+     - ``16,383·4,095 < 2^26``
+   * - ``T_k``
+     - ``w·t``
+     - 47, unsigned
+     - ``W_k·(2^21 − 1)``
+   * - ``Q_k``
+     - ``w·t²``
+     - 68, unsigned
+     - ``W_k·(2^21 − 1)²``
+   * - ``P_k``
+     - ``w·p``
+     - 58, signed
+     - ``W_k·2^31``
+   * - ``R_k``
+     - ``w·t·p``
+     - 79, signed
+     - ``W_k·(2^21 − 1)·2^31``
+   * - ``V_k``
+     - ``w·e²``
+     - 56, unsigned
+     - ``W_k·2^30``
+
+Every bound follows from the count limit and the input widths, so no sum can
+overflow. The longest legal frame has 4,160 preamble and SFD symbols and
+8,192 STS blocks, so the limit is only reached by a stimulus outside the
+frame format. Its 1.46 million cycles also fit the 21 bits of ``t``.
+
+A sample offered with ``in_valid`` in cycle ``a`` is taken unless ``clear``
+is high in that cycle, the solve is busy, the sample before it is still
+being added (taken in ``a − 10`` or later), or its weight is zero. A sample
+of weight zero is ignored, because it carries neither energy nor a phase.
+The bound checker fails on a sample offered while the solve is busy or the
+sample before is being added. A sample that finds ``n_k`` at 16,383 is not
+added, its part keeps its sums, and ``sat`` pulses in cycle ``a + 1``.
+
+Solve
+~~~~~
+
+A ``solve_req`` pulse in cycle ``s`` starts the solve when the fit is not
+busy. Every sample offered in cycle ``s`` or before is included, and the
+solve waits for the last of them to land. The solve uses the following
+integer steps, in which every quantity not marked otherwise is exact. For an integer
+``x > 0`` let ``λ(x)`` be its bit length (``floor(log2 x) + 1``) and define
+a 32-bit mantissa and its exponent
+
+``μ(x) = floor(x·2^(32 − λ(x)))``, ``ε(x) = λ(x) − 32``
+
+so that ``2^31 ≤ μ(x) < 2^32`` and ``x ≥ μ(x)·2^ε(x)``. The product
+``x·2^(32 − λ(x))`` is exact when ``λ(x) ≤ 32``. For zero, ``μ(0) = 0`` and
+``ε(0) = −256``.
+
+1. For each part, the cross sums
+
+   ``N_k = W_k·R_k − T_k·P_k`` (106 bits, signed)
+
+   ``D_k = W_k·Q_k − T_k²`` (94 bits, never negative)
+
+   and the noise weight ``U_k = max(V_k, n_k)·W_k`` (82 bits). The floor
+   ``n_k`` keeps a noise-free part from a zero noise estimate.
+2. Part ``k`` contributes when ``n_k ≥ 3`` and ``D_k > 0``. When no part
+   contributes, ``result`` is 0 and ``result_valid`` is 0.
+3. The part factors are ``h_0 = n_0·U_1`` and ``h_1 = n_1·U_0`` when both
+   parts contribute, and ``h_k = 1`` for the one part that contributes
+   otherwise. ``h_k`` is below 2^96.
+4. For each contributing part, with ``σ_k`` the sign of ``N_k`` (+1 for
+   zero), the numerator and denominator terms
+
+   ``α_k = μ(|N_k|)·μ(h_k)``, ``x_k = ε(|N_k|) + ε(h_k)``
+
+   ``β_k = μ(D_k)·μ(h_k)``, ``y_k = ε(D_k) + ε(h_k)``
+
+   are products of two mantissas, below 2^64.
+5. With ``X`` the largest ``x_k`` and ``Y`` the largest ``y_k`` over the
+   contributing parts, the terms are aligned and added:
+
+   ``A = Σ_k σ_k·floor(α_k / 2^(X − x_k))``
+
+   ``B = Σ_k floor(β_k / 2^(Y − y_k))``
+
+   with the sums over the contributing parts. ``B`` is positive.
+6. When ``A = 0``, ``result`` is 0 and ``result_valid`` is 1. Otherwise the
+   quotient and its shift are
+
+   ``q = floor(μ(|A|)·2^32 / μ(B))`` (33 bits)
+
+   ``s = ε(|A|) + X − ε(B) − Y − 10``
+
+   and the magnitude is ``m = q·2^s`` for ``s ≥ 0`` and
+   ``m = floor((q + 2^(−s−1)) / 2^(−s))`` for ``s < 0``.
+7. ``result = clamp(σ·m, −2^39, 2^39 − 1)`` with ``σ`` the sign of ``A``,
+   and ``result_valid`` is 1. A clamp pulses ``sat`` in the cycle of
+   ``done``.
+
+Step 3 scales both parts by the common factor ``U_0·U_1``, so with both
+parts the slope is
+
+``b = [Σ_k (n_k/U_k)·N_k] / [Σ_k (n_k/U_k)·D_k]``
+
+that is, each part's normal equations weighted by ``n_k / V_k`` and divided
+by ``W_k``. With one part it is ``b = N_k / D_k``, the weighted
+least-squares slope of that part. ``b`` is in 2^-16 turn per cycle, and
+``result = b·2^22`` in 2^-40 turn per sample because a cycle holds four
+samples. The rounding in step 6 is to nearest with ties away from zero, and
+the mantissas of steps 4 to 6 are truncated. The truncations leave a
+relative error of at most about 2^-28 in each part's term, far below the
+2^-20 of 0.0004 ppm at 40 ppm. When the two parts' terms cancel, the error
+is at most about 2^-30 of the larger part's own slope, which is a third of
+an integrator LSB for a part slope of 40 ppm at 8 GHz.
+
+Hardware
+~~~~~~~~
+
+Two 17×17 signed multipliers serve both the samples and the solve. Their
+operands are selected in one cycle, multiplied in the next, and the product
+is added in the third. The products of a sample (``w·t``, ``e²``, ``w·p``,
+then ``w·t`` times ``t`` and ``p`` and ``w`` times ``e²``) are formed from
+16-bit blocks of the operands, two blocks a cycle selected in cycles
+``a + 1`` to ``a + 10``, and the last is added in cycle ``a + 12``. The
+sums, and the product register of the solve, are kept in 16-bit blocks with
+a two-bit carry each that moves up one block per cycle, so no add is wider
+than one block. The solve runs a fixed program whose length does not depend
+on the data. Every product is formed block by block, the carries then
+settle for 10 cycles before the value is read, and a normalisation takes
+two cycles. The one divider (``eu_div_iter``) settles a quotient bit every
+two cycles.
+
+Timing
+~~~~~~
+
+All cycles of the solve count from the cycle ``s`` of ``solve_req``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycles
+     - step
+   * - ``s + 1`` to ``s + 20``
+     - wait for the last sample's products to settle
+   * - ``s + 21`` to ``s + 176``
+     - ``N_k``, ``D_k`` and ``U_k`` of part 0, then of part 1
+   * - ``s + 177`` to ``s + 208``
+     - ``h_0`` and ``h_1``
+   * - ``s + 209`` to ``s + 265``
+     - ``α_k`` and ``β_k``, alignment
+   * - ``s + 266`` to ``s + 311``
+     - ``A`` and ``B``
+   * - ``s + 312`` to ``s + 379``
+     - division
+   * - ``s + 380`` and ``s + 381``
+     - rounding and clamp
+   * - ``s + 382``
+     - ``done``, ``result`` and ``result_valid``
+
+``busy`` is high from ``s + 1`` to ``s + 381``, and ``done`` comes in cycle
+``s + 382`` for every stimulus, within the limit of 700 cycles. From
+``s + 1`` ``result`` and ``result_valid`` are 0, and in the cycle of
+``done`` they take the new values, which hold until the next clear or solve.
+A ``solve_req`` while busy is ignored.
+
+A ``clear`` in cycle ``c`` sets every count, sum, ``result`` and
+``result_valid`` to zero from ``c + 1``, drops a sample offered in cycle
+``c`` or still being added, and aborts a solve, which then gives no
+``done``. A clear has priority over a solve in the same cycle.
+
+Verification
+~~~~~~~~~~~~
+
+``make test-loop-fit`` runs the unit alone with its bound checker on seeds 1
+and 2. Every solve is compared bit for bit with the frame fit model
+``dv/model/eu_model_loop_fit``, which is written from this section, and
+``sat`` is counted against the model's drops and clamps. The testbench also
+carries its own reading of the integer steps, which checks the model, and a
+least-squares fit in long double on times and phases centred per part. The
+cases are:
+
+- ``single_part``: 40 frames of one part, preamble or STS, noisy phases,
+  slopes up to 40 ppm at 8 GHz
+- ``two_parts_step``: 30 frames with both parts and a step of 0.37 turn
+  between them, ten of them without noise, where the slope must stay within
+  the phase quantisation of the truth
+- ``weights_100x``: 20 frames whose STS weights are about 100 times smaller
+  than the preamble's
+- ``long_frame_limits``: 4,160 preamble samples and 8,192 STS blocks at
+  weight 4,095, times up to 2^21 − 1 and phases near ±2^31, at ±40 ppm
+- ``count_limit``: 16,388 samples in one part, five of them dropped
+- ``result_clamp``: slopes beyond 40 bits, both signs
+- ``clear_during_solve``: 20 clears at random cycles of a solve, then a
+  new fit
+- ``no_contribution``: two samples, one common time, no sample, and
+  weights of zero
+- ``flat_phase``, ``cancelling_parts`` (opposite slopes in the two parts),
+  ``solve_timing`` (a solve 0 to 14 cycles after the last sample) and
+  ``random`` (up to 300 random sets)
+
+Every solve matched the model, and ``done`` came 382 cycles after the solve
+in each. Against the long double fit the largest difference over both seeds
+was 0.554 LSB of ``result``, which includes the rounding of half an LSB, so
+the truncations of the solve stay far below the 2^-20 of 0.0004 ppm at
+40 ppm. A coverage build of this test alone reached every line and 179 of
+185 branches of the fit.
 
 Registers
 ---------
@@ -514,7 +948,7 @@ range gets PSLVERR.
    * - 0x0300
      - LOOP_CFG
      - RW
-     - 0x00009A00
+     - 0x00009A08
    * - 0x0304
      - LOOP_GAIN0
      - RW
@@ -589,6 +1023,13 @@ range gets PSLVERR.
      - STS_ENABLE
      - 0
      - STS blocks are phase samples
+   * -
+     - 3
+     - GAIN_AUTO
+     - 1
+     - the hardware adds the offsets of the frame configuration to the KI
+       of every gain set (see Loop filter), otherwise the registers alone
+       set the shifts
    * -
      - 15:8
      - STS_COHERENCE
@@ -672,8 +1113,18 @@ range gets PSLVERR.
      - STS_RESULT
      - 0
      - an STS phase sample updated the loop since the last restart or
-       coarse load, so the frame's clock offset is taken at the end of the
-       STS
+       coarse load
+   * -
+     - 8
+     - FIT
+     - 0
+     - the frame's clock offset is the slope of the frame fit, loaded since
+       the last restart or coarse load
+   * -
+     - 9
+     - SOLVING
+     - 0
+     - the frame fit is solving, and the frame's result is not yet copied
    * -
      - 31:16
      - UPDATES
@@ -684,8 +1135,8 @@ Saturation
 ----------
 
 Every clamp sets the STICKY bit LOOP_SAT through ``csr.loop_sat``, which
-pulses once per saturating integrator update and once at the start of a
-clock-offset clamp. The clamp of a level load is not reported, because the
+pulses once per saturating integrator update, once at the start of a
+clock-offset clamp and once for every ``sat`` pulse of the frame fit. The clamp of a level load is not reported, because the
 level can only pass the range when the integrator is within one trend step
 of its own clamp. The interpolator phase and the NCO phase wrap by design
 and are not accumulators of the loop. The drift word is bounded as given
@@ -699,9 +1150,14 @@ the held channel phase, the STS block count, the phase-sample pipeline, the
 clock-offset and drift pipelines, the smoothing, STS_RESULT, the frame result
 and the registers to their reset values. A restart or a coarse load also
 restarts the smoothing and clears STS_RESULT, and a detection or restart
-clears the STS block count. The CORDIC datapath and the
-phase error registers are not reset, and their valid flags keep them from
-being used.
+clears the STS block count. ``rst_n`` also clears the own phase, the cycle
+count of the fit samples, the solve and copy state and FIT, and a restart
+or a coarse load clears the first two and the fit. The CORDIC datapath,
+the phase error registers, the phase history and the context of a fit
+sample are not reset, and their valid flags keep them from being used. A
+history entry is read only for a sample whose lag lies after the last
+clear, and every entry of the last 256 cycles has been written since the
+reset.
 
 Limits
 ------
@@ -709,10 +1165,10 @@ Limits
 - A resumed search within one RX window loads acquisition's own coarse word
   (its base plus the new residual), so the refinement that the loop made
   during the dropped frame is lost.
-- The rake soft value is measured against a channel estimate that averages
-  over 16 symbols, so part of a phase step comes back in the next soft
-  values while the estimate follows. The reset gains are set for that
-  reference, and with an ideal phase reference and a coarse word 0.8 ppm
+- Until the freeze, the rake soft value is measured against a channel
+  estimate that averages over 16 symbols, so part of a phase step comes
+  back in the next soft values while the estimate follows. The reset gains
+  are set for that reference, and with an ideal phase reference and a coarse word 0.8 ppm
   off they converge too slowly for a 64-symbol preamble (see the known
   issues).
 - At short symbols the clock offset is limited by the phase noise of the

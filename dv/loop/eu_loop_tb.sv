@@ -11,6 +11,8 @@ module eu_loop_tb
     input nco_freq_t       coarse_freq,
     input soft_t           soft_re,
     input soft_t           soft_im,
+    input soft_t           amplitude,
+    input logic            frozen,
     input logic            detect,
     input logic      [2:0] state,
     input logic            dec_valid,
@@ -34,6 +36,8 @@ module eu_loop_tb
     output logic                        bus_err,
     output apb_data_t                   bus_rdata,
     input  drift_t                      drift_reg,
+    input  sym_len_t                    sym_samples,
+    input  logic                        spacing8,
 
     // OUTPUTS
     output nco_freq_t            fine_freq,
@@ -43,7 +47,8 @@ module eu_loop_tb
     output logic          [39:0] integrator,
     output clock_offset_t        clock_offset,
     output apb_data_t            status,
-    output logic                 dropped
+    output logic                 dropped,
+    output logic                 fit_done
 );
 
   eu_acq_if acq ();
@@ -60,7 +65,8 @@ module eu_loop_tb
   assign acq.soft_sym           = '0;
   assign acq.soft_re            = soft_re;
   assign acq.soft_im            = soft_im;
-  assign acq.amplitude          = '0;
+  assign acq.amplitude          = amplitude;
+  assign acq.frozen             = frozen;
   assign acq.early_valid        = 1'b0;
   assign acq.early_chips        = '0;
 
@@ -95,7 +101,8 @@ module eu_loop_tb
   assign bus.secure             = 1'b1;
   assign bus.locked             = bus_locked;
 
-  assign csr.frame_cfg          = '0;
+  assign csr.frame_cfg          = '{sym_samples: sym_samples, default: '0};
+  assign csr.sts_cfg            = '{spacing8: spacing8, default: '0};
   assign csr.front_cfg          = '{drift: drift_reg, default: '0};
   assign csr.abort              = 1'b0;
 
@@ -122,5 +129,6 @@ module eu_loop_tb
   assign clock_offset = u_loop.clock_offset;
   assign status       = u_loop.status;
   assign dropped      = (u_loop.take_pre || u_loop.take_sts) && u_loop.cordic_busy && !u_loop.kill;
+  assign fit_done     = u_loop.u_frame.fit_done;
 
 endmodule

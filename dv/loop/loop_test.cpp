@@ -254,7 +254,6 @@ class Bench {
     dut_->frozen = in.frozen;
     dut_->sym_samples = uint32_t(model_.config().sym_samples);
     dut_->spacing8 = model_.config().spacing8;
-    dut_->settle_syms = uint32_t(model_.config().settle_syms);
   }
 
   void compare() {
