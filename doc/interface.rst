@@ -1157,7 +1157,8 @@ specification's carrier and timing loop section.
      - 9
      - SOLVING
      - 0
-     - the frame fit is solving, and the frame's result is not yet copied
+     - the frame fit is solving, from the cycle after the solve request to
+       the cycle of its done
    * -
      - 31:16
      - UPDATES

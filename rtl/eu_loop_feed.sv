@@ -126,6 +126,7 @@ module eu_loop_feed
   fit_time_t time_taken;
   soft_t     raw_re;
   soft_t     raw_im;
+  mag_t      scale_ref;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -139,10 +140,12 @@ module eu_loop_feed
 
   always_ff @(posedge clk) begin
     if (take) begin
-      part       <= take_part;
+      part <= take_part;
       time_taken <= now - fit_time_t'(lag);
-      raw_re     <= take_part ? block_re : soft_re;
-      raw_im     <= take_part ? block_im : soft_im;
+      raw_re <= take_part ? block_re : soft_re;
+      raw_im <= take_part ? block_im : soft_im;
+      scale_ref  <= take_part ? mag_t'(ref_mag >> REF_MEAN_SHIFT) :
+          amplitude[SOFT_W-1] ? '0 : mag_t'(amplitude);
     end
   end
 
@@ -171,9 +174,6 @@ module eu_loop_feed
   log_t                      shift;
   logic        [LEVEL_W-1:0] level;
   fit_weight_t               weight;
-  mag_t                      scale_ref;
-
-  assign scale_ref = part ? mag_t'(ref_mag >> REF_MEAN_SHIFT) : absolute(amplitude);
 
   always_ff @(posedge clk) begin
     abs_re <= absolute(raw_re);

@@ -61,8 +61,7 @@ module eu_loop_frame
   logic                      fit_done;
   logic                      fit_valid;
 
-  assign clear   = restart || coarse_load;
-  assign solving = fit_busy;
+  assign clear = restart || coarse_load;
 
   eu_loop_feed u_feed (
       .clk        (clk),
@@ -179,6 +178,7 @@ module eu_loop_frame
     end
   end
 
-  assign busy = drain != '0 || waiting || copy_wait != '0;
+  assign solving = waiting;
+  assign busy    = drain != '0 || waiting || fit_busy || copy_wait != '0;
 
 endmodule

@@ -280,8 +280,9 @@ can weigh zero, which the fit ignores. The fit measures the noise of each
 part from ``w·e²`` and scales the parts against each other from it.
 
 The fit sample is offered in cycle ``a + 15``, two cycles after the phase
-error is formed. A detection or restart in any cycle from ``a + 1`` to
-``a + 13``, or a coarse load from ``a + 1`` to ``a + 14``, drops it. The
+error is formed. A detection in any cycle from ``a + 1`` to ``a + 13``, or
+a restart or a coarse load from ``a + 1`` to ``a + 15``, drops it (in
+``a + 15`` through the fit's own clear). The
 fit's clear is the restart or the coarse load, so the fit holds the samples
 since the last of them.
 
@@ -547,8 +548,9 @@ in cycles ``e`` to ``e + 25`` cancels the solve. The fit includes every fit
 sample offered in cycle ``e + 26`` or before, which is every phase sample
 taken up to cycle ``e + 11``.
 
-In the cycle ``d`` of the fit's ``done``, without a restart or a coarse load
-in that cycle, one of these happens:
+In the cycle ``d`` of the fit's ``done`` one of these happens, unless a
+restart or a coarse load comes in that cycle, which prevents the load and
+the copy:
 
 .. list-table::
    :header-rows: 1
@@ -580,7 +582,7 @@ LOOP_FREQ, and from ``d + 7`` LOOP_STATUS VALID is set and
 controller records. ``C`` in cycle ``d + 6`` follows the integrator of cycle
 ``d + 1``, that is after the load. The values hold until the next frame's
 result. LOOP_STATUS FIT is set from ``d + 1`` after a fit load and cleared
-by a restart or a coarse load, and SOLVING shows the fit's ``busy``.
+by a restart or a coarse load. SOLVING is set from ``e + 27`` to ``d``.
 
 A restart in any cycle from ``e`` to ``d + 6`` cancels the copy, and a
 restart or a coarse load while the fit solves aborts the solve (the fit's
@@ -1124,7 +1126,8 @@ range gets PSLVERR.
      - 9
      - SOLVING
      - 0
-     - the frame fit is solving, and the frame's result is not yet copied
+     - the frame fit is solving, from the cycle after the solve request to
+       the cycle of its done
    * -
      - 31:16
      - UPDATES
@@ -1214,9 +1217,10 @@ stimulus.
 The second program sends frames from one ``eu_top`` through the channel
 model into another with a common offset of carrier and sample clock, the
 loop driving the derotator and the interpolator (ENABLE and DRIFT_TRACK set,
-DRIFT zero, LOOP_RECIP for 8 GHz). Each frame must be received with RX_TS
-within 4 units of the truth and CLOCK_OFFSET within 0.2 ppm. It runs on
-two seeds:
+DRIFT zero, LOOP_RECIP for 8 GHz, GAIN_AUTO set and the gain registers at
+reset). Each frame must be received with RX_TS within 4 units of the truth
+and CLOCK_OFFSET within 0.2 ppm. It runs on two seeds. With the frame fit
+loaded at the end of each frame, seed 1 gave:
 
 .. list-table::
    :header-rows: 1
@@ -1227,23 +1231,27 @@ two seeds:
      - largest RX_TS error
    * - 64-symbol preamble, (127, 4) at ±40, 17 and −3 ppm, (31, 16) at
        40 and −25 ppm, single path
-     - 12
-     - 0.034 ppm
-     - 1.41 units
+     - 6
+     - 0.0113 ppm
+     - 1.08 units
    * - 64-symbol preamble, (127, 4) at ±40, ±20 and ±5 ppm, 30 dB nominal
        CIR peak-to-noise
-     - 12
-     - 0.137 ppm
-     - 3.71 units
+     - 6
+     - 0.0567 ppm
+     - 3.62 units
    * - 4,096-symbol preamble, (127, 4) at 40 ppm
-     - 2
-     - 0.012 ppm
-     - 0.74 units
+     - 1
+     - 0.0000 ppm
+     - 0.37 units
 
 The long preamble drifts by about 83 samples over the frame, and the CIR
-stays sharp with the loop's drift word. These frames carry no STS. Seed 2
-gave the same lines on the design before the STS gain steps and the
-reference-tap choice.
+stays sharp with the loop's drift word. These frames carry no STS, so the
+fit rests on the preamble and SFD symbols after the freeze of the rake
+estimate. Before the fit the same program gave 0.034, 0.137 and 0.012 ppm
+on both seeds. Seed 2 was not run with the fit.
+
+The sweeps below were run on the design before the frame fit and the
+freeze of the rake estimate, and have not been run again since.
 
 ``make sweep-offset`` receives 100 frames of the target-1 channel with
 64-symbol preambles, carriers from 3.5 to 8 GHz and offsets up to ±40 ppm,
