@@ -53,8 +53,9 @@ Ports
      - direction
      - use
    * - ``acq`` (``eu_acq_if.snk``)
-     - in
-     - ``soft_re``, ``soft_im``, ``amplitude``, ``frozen``
+     - ``estimate_freeze`` out, rest in
+     - ``soft_re``, ``soft_im``, ``amplitude``, ``frozen``, and LOOP_CFG
+       ENABLE as ``estimate_freeze``
    * - ``frame`` (``eu_frame_if.snk``)
      - in
      - ``detect``, ``state``, ``dec_valid``, ``dec_sym``, ``dec``
@@ -114,6 +115,14 @@ come in one cycle.
 
 STS blocks offered while ``sts_ref.active`` is low (the gaps) are ignored,
 so the loop holds there.
+
+A preamble or SFD sample taken with ``acq.frozen`` high and every STS phase
+sample also go to the frame fit (see Fit samples). While the loop tracks,
+acquisition freezes its rake channel estimate when the preamble CIR starts
+to accumulate (acquisition section, Channel estimate and soft value), so
+from then on the angle of every soft value is measured against one
+reference that does not follow the carrier phase. LOOP_CFG ENABLE is what
+lets it freeze (``acq.estimate_freeze``).
 
 STS reference sum
 -----------------
@@ -272,10 +281,11 @@ sample (see Phase detector):
 Here ``m = max(|x|, |y|) + floor(min(|x|, |y|) / 2)`` of the values the
 sample was taken from (``soft_re`` and ``soft_im`` or the STS block),
 ``s = max(λ(r) − 4, 0)`` and ``λ(x) = floor(log2(x))`` for x ≥ 1 and
-``λ(0) = 0``. The scale ``r`` is ``amplitude`` of the soft value for part 0,
+``λ(0) = 0``. The scale ``r`` is ``amplitude`` of the soft value for part 0
+(0 when negative),
 which is fixed once the estimate is frozen, and ``floor(A / 8)`` for part 1,
 the mean magnitude of the eight blocks of the reference sum. A sample at
-full strength therefore weighs 256 to 1,024 in both parts, and a weak one
+full strength therefore weighs 256 to 961 in both parts, and a weak one
 can weigh zero, which the fit ignores. The fit measures the noise of each
 part from ``w·e²`` and scales the parts against each other from it.
 
