@@ -288,7 +288,8 @@ module eu_loop_fit
     end
 
     eu_loop_fit_acc #(
-        .BLOCKS(int'(W_BLOCKS))
+        .BLOCKS (int'(W_BLOCKS)),
+        .COLUMNS(1)
     ) u_sum_w (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -303,7 +304,8 @@ module eu_loop_fit
     );
 
     eu_loop_fit_acc #(
-        .BLOCKS(int'(T_BLOCKS))
+        .BLOCKS (int'(T_BLOCKS)),
+        .COLUMNS(2)
     ) u_sum_t (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -318,7 +320,8 @@ module eu_loop_fit
     );
 
     eu_loop_fit_acc #(
-        .BLOCKS(int'(Q_BLOCKS))
+        .BLOCKS (int'(Q_BLOCKS)),
+        .COLUMNS(4)
     ) u_sum_q (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -333,7 +336,8 @@ module eu_loop_fit
     );
 
     eu_loop_fit_acc #(
-        .BLOCKS(int'(P_BLOCKS))
+        .BLOCKS (int'(P_BLOCKS)),
+        .COLUMNS(2)
     ) u_sum_p (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -348,7 +352,8 @@ module eu_loop_fit
     );
 
     eu_loop_fit_acc #(
-        .BLOCKS(int'(R_BLOCKS))
+        .BLOCKS (int'(R_BLOCKS)),
+        .COLUMNS(4)
     ) u_sum_r (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -363,7 +368,8 @@ module eu_loop_fit
     );
 
     eu_loop_fit_acc #(
-        .BLOCKS(int'(V_BLOCKS))
+        .BLOCKS (int'(V_BLOCKS)),
+        .COLUMNS(2)
     ) u_sum_v (
         .clk       (clk),
         .rst_n     (rst_n),

@@ -1,6 +1,7 @@
 // Carry-deferred accumulator of 16-bit blocks that adds two shifted partial products a cycle.
 module eu_loop_fit_acc #(
-    parameter int unsigned BLOCKS = 7
+    parameter int unsigned BLOCKS  = 7,
+    parameter int unsigned COLUMNS = 6   // columns an addend can start at
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -28,12 +29,17 @@ module eu_loop_fit_acc #(
   // SHIFTED INPUTS
   logic [VALUE_W-1:0] addend[2];
 
+  // Only the columns that the schedule uses get a shifter input, to save cells
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       logic [WIDE_W-1:0] wide;
       wide = WIDE_W'(add_value[lane]);
-      wide = wide << (BLOCK_W * add_column[lane]);
-      addend[lane] = add_valid[lane] ? wide[VALUE_W-1:0] : '0;
+      addend[lane] = '0;
+      for (int column = 0; column < COLUMNS; column++) begin
+        if (add_valid[lane] && add_column[lane] == 3'(column)) begin
+          addend[lane] = VALUE_W'(wide << (BLOCK_W * column));
+        end
+      end
     end
   end
 

@@ -395,7 +395,8 @@ module eu_loop_fit_solve (
   end
 
   eu_loop_fit_acc #(
-      .BLOCKS(ACC_BLOCKS)
+      .BLOCKS (ACC_BLOCKS),
+      .COLUMNS(ACC_BLOCKS - 1)
   ) u_acc (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -16,7 +16,10 @@ module eu_loop_fit_checker (
     input logic       acc_read,
     input logic       acc_settled,
     input logic       sums_read,
-    input logic       sums_settled
+    input logic       sums_settled,
+    input logic       prod_valid  [2],
+    input logic [2:0] prod_target [2],
+    input logic [2:0] prod_column [2]
 );
 
   localparam int unsigned SOLVE_CYCLES_MAX = 700;
@@ -30,6 +33,27 @@ module eu_loop_fit_checker (
 
   a_lanes_not_shared :
   assert property (@(posedge clk) disable iff (!rst_n) solve_mul |-> sample_step == '0);
+
+  // Columns that each sum's shifter takes, by target (none, W, T, Q, P, R, V, product)
+  function automatic logic [2:0] columns(input logic [2:0] target);
+    case (target)
+      3'd1: return 3'd1;
+      3'd2, 3'd4, 3'd6: return 3'd2;
+      3'd3, 3'd5: return 3'd4;
+      3'd7: return 3'd6;
+      default: return 3'd7;
+    endcase
+  endfunction
+
+  a_lane0_column :
+  assert property (@(posedge clk) disable iff (!rst_n) prod_valid[0] |-> prod_column[0] < columns(
+      prod_target[0]
+  ));
+
+  a_lane1_column :
+  assert property (@(posedge clk) disable iff (!rst_n) prod_valid[1] |-> prod_column[1] < columns(
+      prod_target[1]
+  ));
 
   // SETTLED OPERANDS
   a_sums_settled :
@@ -107,5 +131,8 @@ bind eu_loop_fit eu_loop_fit_checker u_checker (
     .acc_read    (u_solve.acc_read),
     .acc_settled (u_solve.acc_settled),
     .sums_read   (u_solve.sums_read),
-    .sums_settled(sums_settled)
+    .sums_settled(sums_settled),
+    .prod_valid  (prod_valid),
+    .prod_target (prod_target),
+    .prod_column (prod_column)
 );

@@ -21,12 +21,15 @@ test-loop-fit: build-loop-fit
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loop-fit \
 	  $(foreach seed,$(LOOP_FIT_SEEDS),--run "timeout 1800 $(LOOP_FIT_BIN) --seed $(seed)")
 
-# Built but not yet instantiated by eu_loop, so it has a lint run of its own
+# Built but not yet instantiated by eu_loop, so it has a lint run of its own,
+# with the latch and loop checks of make elab
 LINTS += lint-loop-fit
 
 lint-loop-fit:
 	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt $(LOOP_FIT_RTL) --top-module eu_loop_fit
 	slang $(LOOP_FIT_RTL) --top eu_loop_fit -Wextra --error-limit=50 -q
+	mkdir -p $(BUILD)/elab_loop_fit
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab_loop_fit/yosys.log -s dv/loop_fit/elab.ys
 
 # Cell count of the fit on its own, outside the per-landing check
 .PHONY: synth-loop-fit
