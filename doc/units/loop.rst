@@ -708,8 +708,8 @@ then ``w·t`` times ``t`` and ``p`` and ``w`` times ``e²``) are formed from
 16-bit blocks of the operands, two blocks a cycle selected in cycles
 ``a + 1`` to ``a + 10``, and the last is added in cycle ``a + 12``. The
 sums, and the product register of the solve, are kept in 16-bit blocks with
-a two-bit carry each that moves up one block per cycle, so no add is wider
-than one block. The solve runs a fixed program whose length does not depend
+a two-bit carry each that moves up one block per cycle, so no add into a sum
+is wider than one block. The solve runs a fixed program whose length does not depend
 on the data. Every product is formed block by block, the carries then
 settle for 10 cycles before the value is read, and a normalisation takes
 two cycles. The one divider (``eu_div_iter``) settles a quotient bit every
@@ -779,7 +779,8 @@ cases are:
   new fit
 - ``no_contribution``: two samples, one common time, no sample, and
   weights of zero
-- ``flat_phase``, ``cancelling_parts`` (opposite slopes in the two parts),
+- ``flat_phase``, ``one_flat_part`` (``N_k = 0`` beside a sloped part),
+  ``cancelling_parts`` (opposite slopes in the two parts),
   ``solve_timing`` (a solve 0 to 14 cycles after the last sample) and
   ``random`` (up to 300 random sets)
 
@@ -787,8 +788,8 @@ Every solve matched the model, and ``done`` came 382 cycles after the solve
 in each. Against the long double fit the largest difference over both seeds
 was 0.554 LSB of ``result``, which includes the rounding of half an LSB, so
 the truncations of the solve stay far below the 2^-20 of 0.0004 ppm at
-40 ppm. A coverage build of this test alone reached every line and 179 of
-185 branches of the fit.
+40 ppm. This test alone, built with the coverage options of ``make
+coverage``, reached every line and 185 of 191 branches of the fit.
 
 Registers
 ---------

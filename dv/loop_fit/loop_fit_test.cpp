@@ -594,6 +594,20 @@ std::vector<Case> build_cases() {
     check_set(b, make_part(rng, 0, pre, 0.0), kSpacing, 1, Check{}, out, "flat");
   }});
 
+  // A flat part gives N_k = 0 and the lowest exponent beside a sloped part
+  cases.push_back({"one_flat_part", [](Bench& b, std::mt19937_64& rng, Outcome& out) {
+    for (int trial = 0; trial < 4; ++trial) {
+      PartPlan pre = preamble_plan(40, 60, 0.0);
+      PartPlan sts = sts_plan(60, 40 + 40 * 60 + 300, trial < 2 ? 0.0 : 200.0);
+      const double slope = slope_of(trial % 2 ? 9.0 : -9.0, 6.0);
+      const bool flat_first = trial < 2;
+      const auto samples = merge(make_part(rng, 0, pre, flat_first ? 0.0 : slope),
+                                 make_part(rng, 1, sts, flat_first ? slope : 0.0));
+      b.clear();
+      check_set(b, samples, kSpacing, 2, Check{}, out, "trial " + std::to_string(trial));
+    }
+  }});
+
   // Parts with opposite slopes whose terms cancel in the numerator
   cases.push_back({"cancelling_parts", [](Bench& b, std::mt19937_64& rng, Outcome& out) {
     for (int trial = 0; trial < 20; ++trial) {
