@@ -715,6 +715,13 @@ settle for 10 cycles before the value is read, and a normalisation takes
 two cycles. The one divider (``eu_div_iter``) settles a quotient bit every
 two cycles.
 
+``make synth-loop-fit`` maps the fit alone to 34,799 ASAP7 cells, 2,715 of
+them flops. Most of them sit in the 46 blocks of the twelve sums, each with
+its own four-input add and column select. Added to the 20,617 cells of
+``eu_loop`` in ``make synth`` this gives about 55,400 cells, under the limit
+of 60,000 per unit, but the loop has not been synthesized with the fit in
+it.
+
 Timing
 ~~~~~~
 
