@@ -269,126 +269,129 @@ module eu_loop_fit
   logic [16*R_BLOCKS-1:0] sum_r[2];
   logic [16*V_BLOCKS-1:0] sum_v[2];
   logic sums_settled;
-  logic part_settled[2][6];
 
-  for (genvar k = 0; k < 2; k++) begin : g_part
-    logic add_valid[6][2];
-    logic [2:0] add_column[2];
-    product_t add_value[2];
+  logic sum_add_valid[6][2];
+  logic sum_settled[6];
 
-    always_comb begin
-      for (int lane = 0; lane < 2; lane++) begin
-        add_column[lane] = prod_column[lane];
-        add_value[lane]  = product[lane];
-        for (int s = 0; s < 6; s++) begin
-          add_valid[s][lane] = prod_valid[lane] && prod_part == 1'(k) &&
-              prod_target[lane] == target_e'(s + 1);
-        end
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int s = 0; s < 6; s++) begin
+        sum_add_valid[s][lane] = prod_valid[lane] && prod_target[lane] == target_e'(s + 1);
       end
     end
-
-    eu_loop_fit_acc #(
-        .BLOCKS (int'(W_BLOCKS)),
-        .COLUMNS(1)
-    ) u_sum_w (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .clear     (clear),
-        .invert    (1'b0),
-        .increment (1'b0),
-        .add_valid (add_valid[0]),
-        .add_column(add_column),
-        .add_value (add_value),
-        .value     (sum_w[k]),
-        .settled   (part_settled[k][0])
-    );
-
-    eu_loop_fit_acc #(
-        .BLOCKS (int'(T_BLOCKS)),
-        .COLUMNS(2)
-    ) u_sum_t (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .clear     (clear),
-        .invert    (1'b0),
-        .increment (1'b0),
-        .add_valid (add_valid[1]),
-        .add_column(add_column),
-        .add_value (add_value),
-        .value     (sum_t[k]),
-        .settled   (part_settled[k][1])
-    );
-
-    eu_loop_fit_acc #(
-        .BLOCKS (int'(Q_BLOCKS)),
-        .COLUMNS(4)
-    ) u_sum_q (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .clear     (clear),
-        .invert    (1'b0),
-        .increment (1'b0),
-        .add_valid (add_valid[2]),
-        .add_column(add_column),
-        .add_value (add_value),
-        .value     (sum_q[k]),
-        .settled   (part_settled[k][2])
-    );
-
-    eu_loop_fit_acc #(
-        .BLOCKS (int'(P_BLOCKS)),
-        .COLUMNS(2)
-    ) u_sum_p (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .clear     (clear),
-        .invert    (1'b0),
-        .increment (1'b0),
-        .add_valid (add_valid[3]),
-        .add_column(add_column),
-        .add_value (add_value),
-        .value     (sum_p[k]),
-        .settled   (part_settled[k][3])
-    );
-
-    eu_loop_fit_acc #(
-        .BLOCKS (int'(R_BLOCKS)),
-        .COLUMNS(4)
-    ) u_sum_r (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .clear     (clear),
-        .invert    (1'b0),
-        .increment (1'b0),
-        .add_valid (add_valid[4]),
-        .add_column(add_column),
-        .add_value (add_value),
-        .value     (sum_r[k]),
-        .settled   (part_settled[k][4])
-    );
-
-    eu_loop_fit_acc #(
-        .BLOCKS (int'(V_BLOCKS)),
-        .COLUMNS(2)
-    ) u_sum_v (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .clear     (clear),
-        .invert    (1'b0),
-        .increment (1'b0),
-        .add_valid (add_valid[5]),
-        .add_column(add_column),
-        .add_value (add_value),
-        .value     (sum_v[k]),
-        .settled   (part_settled[k][5])
-    );
   end
+
+  eu_loop_fit_acc #(
+      .BLOCKS (int'(W_BLOCKS)),
+      .COLUMNS(1),
+      .BANKS  (2)
+  ) u_sum_w (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .invert    (1'b0),
+      .increment (1'b0),
+      .add_bank  (prod_part),
+      .add_valid (sum_add_valid[0]),
+      .add_column(prod_column),
+      .add_value (product),
+      .value     (sum_w),
+      .settled   (sum_settled[0])
+  );
+
+  eu_loop_fit_acc #(
+      .BLOCKS (int'(T_BLOCKS)),
+      .COLUMNS(2),
+      .BANKS  (2)
+  ) u_sum_t (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .invert    (1'b0),
+      .increment (1'b0),
+      .add_bank  (prod_part),
+      .add_valid (sum_add_valid[1]),
+      .add_column(prod_column),
+      .add_value (product),
+      .value     (sum_t),
+      .settled   (sum_settled[1])
+  );
+
+  eu_loop_fit_acc #(
+      .BLOCKS (int'(Q_BLOCKS)),
+      .COLUMNS(4),
+      .BANKS  (2)
+  ) u_sum_q (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .invert    (1'b0),
+      .increment (1'b0),
+      .add_bank  (prod_part),
+      .add_valid (sum_add_valid[2]),
+      .add_column(prod_column),
+      .add_value (product),
+      .value     (sum_q),
+      .settled   (sum_settled[2])
+  );
+
+  eu_loop_fit_acc #(
+      .BLOCKS (int'(P_BLOCKS)),
+      .COLUMNS(2),
+      .BANKS  (2)
+  ) u_sum_p (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .invert    (1'b0),
+      .increment (1'b0),
+      .add_bank  (prod_part),
+      .add_valid (sum_add_valid[3]),
+      .add_column(prod_column),
+      .add_value (product),
+      .value     (sum_p),
+      .settled   (sum_settled[3])
+  );
+
+  eu_loop_fit_acc #(
+      .BLOCKS (int'(R_BLOCKS)),
+      .COLUMNS(4),
+      .BANKS  (2)
+  ) u_sum_r (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .invert    (1'b0),
+      .increment (1'b0),
+      .add_bank  (prod_part),
+      .add_valid (sum_add_valid[4]),
+      .add_column(prod_column),
+      .add_value (product),
+      .value     (sum_r),
+      .settled   (sum_settled[4])
+  );
+
+  eu_loop_fit_acc #(
+      .BLOCKS (int'(V_BLOCKS)),
+      .COLUMNS(2),
+      .BANKS  (2)
+  ) u_sum_v (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .invert    (1'b0),
+      .increment (1'b0),
+      .add_bank  (prod_part),
+      .add_valid (sum_add_valid[5]),
+      .add_column(prod_column),
+      .add_value (product),
+      .value     (sum_v),
+      .settled   (sum_settled[5])
+  );
 
   always_comb begin
     sums_settled = 1'b1;
-    for (int k = 0; k < 2; k++) begin
-      for (int s = 0; s < 6; s++) sums_settled &= part_settled[k][s];
-    end
+    for (int s = 0; s < 6; s++) sums_settled &= sum_settled[s];
   end
 
   // SOLVE

@@ -305,8 +305,8 @@ module eu_loop_fit_solve (
   logic [MANT_W-1:0] mant_d[2];
   logic [MANT_W-1:0] mant_h[2];
   logic [MANT_W-1:0] mant_h_used[2];
-  logic [TERM_W-1:0] alpha_shift[2];
-  logic [TERM_W-1:0] beta_shift[2];
+  logic [TERM_W-1:0] alpha[2];  // numerator terms, shifted in place to align
+  logic [TERM_W-1:0] beta[2];
   logic neg_n[2];
   logic contrib[2];
   logic both;
@@ -344,8 +344,8 @@ module eu_loop_fit_solve (
       SRC_MANT_N: block = mant_n[part][index[0]*BLOCK_W+:BLOCK_W];
       SRC_MANT_D: block = mant_d[part][index[0]*BLOCK_W+:BLOCK_W];
       SRC_MANT_H: block = mant_h_used[part][index[0]*BLOCK_W+:BLOCK_W];
-      SRC_ALPHA: block = alpha_shift[part][index[1:0]*BLOCK_W+:BLOCK_W];
-      SRC_BETA: block = beta_shift[part][index[1:0]*BLOCK_W+:BLOCK_W];
+      SRC_ALPHA: block = alpha[part][index[1:0]*BLOCK_W+:BLOCK_W];
+      SRC_BETA: block = beta[part][index[1:0]*BLOCK_W+:BLOCK_W];
       SRC_SIGN: begin
         block = contrib[part] ? (neg_n[part] ? '1 : BLOCK_W'(1)) : '0;
         top_signed = 1'b1;
@@ -379,12 +379,14 @@ module eu_loop_fit_solve (
 
   // PRODUCT ACCUMULATOR
   logic [ACC_BITS-1:0] acc;
+  logic [ACC_BITS-1:0] acc_banks     [1];
   logic                acc_settled;
   logic                acc_zero;
   logic                acc_invert;
   logic                acc_increment;
   logic                acc_negative;
 
+  assign acc = acc_banks[0];
   assign acc_zero = busy && op.kind == OP_ZERO;
   assign acc_negative = acc[ACC_BITS-1];
   assign acc_invert = busy && op.kind == OP_ABS && timer == '0 && acc_negative;
@@ -396,17 +398,19 @@ module eu_loop_fit_solve (
 
   eu_loop_fit_acc #(
       .BLOCKS (ACC_BLOCKS),
-      .COLUMNS(ACC_BLOCKS - 1)
+      .COLUMNS(ACC_BLOCKS - 1),
+      .BANKS  (1)
   ) u_acc (
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear || acc_zero),
       .invert    (acc_invert),
       .increment (acc_increment),
+      .add_bank  (1'b0),
       .add_valid (add_valid),
       .add_column(add_column),
       .add_value (add_value),
-      .value     (acc),
+      .value     (acc_banks),
       .settled   (acc_settled)
   );
 
@@ -461,8 +465,6 @@ module eu_loop_fit_solve (
   exponent_t              exp_alpha  [2];
   exponent_t              exp_beta   [2];
   logic                   d_zero     [2];
-  logic      [TERM_W-1:0] alpha      [2];
-  logic      [TERM_W-1:0] beta       [2];
   exponent_t              align_x;
   exponent_t              align_y;
   logic      [MANT_W-1:0] mant_a;
@@ -511,14 +513,8 @@ module eu_loop_fit_solve (
     if (busy && op.kind == OP_STORE) begin
       case (op.dest)
         DST_U: noise_weight[op.part] <= acc[16*U_BLOCKS-1:0];
-        DST_ALPHA: begin
-          alpha[op.part]     <= acc[TERM_W-1:0];
-          exp_alpha[op.part] <= exp_n[op.part] + exp_h_used[op.part];
-        end
-        default: begin
-          beta[op.part]     <= acc[TERM_W-1:0];
-          exp_beta[op.part] <= exp_d[op.part] + exp_h_used[op.part];
-        end
+        DST_ALPHA: exp_alpha[op.part] <= exp_n[op.part] + exp_h_used[op.part];
+        default: exp_beta[op.part] <= exp_d[op.part] + exp_h_used[op.part];
       endcase
     end
   end
@@ -530,7 +526,11 @@ module eu_loop_fit_solve (
     return term >> distance;
   endfunction
 
+  // The terms are shifted in place
   always_ff @(posedge clk) begin
+    if (busy && op.kind == OP_STORE && op.dest == DST_ALPHA) alpha[op.part] <= acc[TERM_W-1:0];
+    if (busy && op.kind == OP_STORE && op.dest == DST_BETA) beta[op.part] <= acc[TERM_W-1:0];
+
     if (busy && op.kind == OP_ALIGN) begin
       exponent_t top_x;
       exponent_t top_y;
@@ -544,8 +544,8 @@ module eu_loop_fit_solve (
       align_x <= top_x;
       align_y <= top_y;
       for (int k = 0; k < 2; k++) begin
-        alpha_shift[k] <= shift_down(alpha[k], top_x - exp_alpha[k]);
-        beta_shift[k]  <= shift_down(beta[k], top_y - exp_beta[k]);
+        alpha[k] <= shift_down(alpha[k], top_x - exp_alpha[k]);
+        beta[k]  <= shift_down(beta[k], top_y - exp_beta[k]);
       end
     end
   end
