@@ -29,7 +29,8 @@ interpolator onto the transmitter's sample grid.
    * - ``eu_loop_fit_solve``
      - program of the fit's solve, normalisation, division and rounding
    * - ``eu_loop_fit_acc``
-     - sum in 16-bit blocks with carries deferred by a cycle
+     - sums in 16-bit blocks with carries deferred by a cycle, in banks that
+       share the adders
    * - ``eu_loop_regs``
      - configuration and result registers
 
@@ -709,18 +710,20 @@ then ``w·t`` times ``t`` and ``p`` and ``w`` times ``e²``) are formed from
 ``a + 1`` to ``a + 10``, and the last is added in cycle ``a + 12``. The
 sums, and the product register of the solve, are kept in 16-bit blocks with
 a two-bit carry each that moves up one block per cycle, so no add into a sum
-is wider than one block. The solve runs a fixed program whose length does not depend
+is wider than one block. The two parts' sums of one kind share their adders.
+Only the part of the sample takes the products, and the other part's blocks
+only move their carries up. The solve runs a fixed program whose length does not depend
 on the data. Every product is formed block by block, the carries then
 settle for 10 cycles before the value is read, and a normalisation takes
 two cycles. The one divider (``eu_div_iter``) settles a quotient bit every
 two cycles.
 
-``make synth-loop-fit`` maps the fit alone to 34,799 ASAP7 cells, 2,715 of
-them flops. Most of them sit in the 46 blocks of the twelve sums, each with
-its own four-input add and column select. Added to the 20,617 cells of
-``eu_loop`` in ``make synth`` this gives about 55,400 cells, under the limit
-of 60,000 per unit, but the loop has not been synthesized with the fit in
-it.
+``make synth-loop-fit`` maps the fit alone to 32,501 ASAP7 cells, 2,459 of
+them flops. Most of them sit in the 46 blocks of the twelve sums, with their
+four-input adds and column selects, and in the operand select and shifters
+of the solve. Added to the 20,617 cells of ``eu_loop`` in ``make synth``
+this gives about 53,100 cells, under the limit of 60,000 per unit, but the
+loop has not been synthesized with the fit in it.
 
 Timing
 ~~~~~~
@@ -796,7 +799,20 @@ in each. Against the long double fit the largest difference over both seeds
 was 0.554 LSB of ``result``, which includes the rounding of half an LSB, so
 the truncations of the solve stay far below the 2^-20 of 0.0004 ppm at
 40 ppm. This test alone, built with the coverage options of ``make
-coverage``, reached every line and 185 of 191 branches of the fit.
+coverage``, reached every line and 193 of 199 branches of the fit.
+
+The bound checker ``eu_loop_fit_checker`` asserts that:
+
+- no sample is offered while the solve runs or while the sample before is
+  being added, so no sample is dropped
+- the solve never takes the multipliers while a sample's products are
+  formed
+- every sum and product value that the solve reads has settled
+- each product enters its sum at a column that the sum's shifter takes
+- ``done`` is a single pulse that ends a solve, comes within 700 cycles of
+  ``solve_req`` and never follows a clear
+- ``result_valid`` changes only with ``done``, a clear or a solve, and
+  ``sat`` pulses only for a dropped sample or a clamped result
 
 Registers
 ---------
