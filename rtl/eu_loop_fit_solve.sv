@@ -250,7 +250,7 @@ module eu_loop_fit_solve (
       OP_WAIT: op_last = timer == TIMER_W'(WAIT_CYCLES - 1);
       OP_SETTLE: op_last = timer == TIMER_W'(SETTLE_CYCLES - 1);
       OP_MUL: op_last = mul_last;
-      OP_ABS, OP_NORM: op_last = timer == TIMER_W'(1);
+      OP_ABS, OP_NORM, OP_ALIGN: op_last = timer == TIMER_W'(1);
       OP_DIV: op_last = div_done;
       default: op_last = 1'b1;
     endcase
@@ -355,25 +355,20 @@ module eu_loop_fit_solve (
     return top_signed ? signed_block(block) : unsigned_block(block);
   endfunction
 
+  // Both lanes multiply by the same block of the second operand
+  operand_t operand_b;
+
+  assign operand_b = solve_operand(op.src_b, op.part_b, mul_j);
+
   always_comb begin
     logic [2:0] index_a;
-    index_a = '0;
     for (int lane = 0; lane < 2; lane++) begin
-      lane_a[lane] = '0;
-      lane_b[lane] = '0;
-      lane_valid[lane] = 1'b0;
-      lane_column[lane] = '0;
-    end
-
-    if (busy && op.kind == OP_MUL) begin
-      for (int lane = 0; lane < 2; lane++) begin
-        index_a = mul_i + 3'(lane);
-        lane_valid[lane] = index_a < op.blocks_a;
-        lane_a[lane] = solve_operand(op.src_a, op.part_a, index_a);
-        if (op.negate) lane_a[lane] = -lane_a[lane];
-        lane_b[lane] = solve_operand(op.src_b, op.part_b, mul_j);
-        lane_column[lane] = index_a + mul_j;
-      end
+      index_a = mul_i + 3'(lane);
+      lane_valid[lane] = multiplying && index_a < op.blocks_a;
+      lane_a[lane] = solve_operand(op.src_a, op.part_a, index_a);
+      if (op.negate) lane_a[lane] = -lane_a[lane];
+      lane_b[lane] = operand_b;
+      lane_column[lane] = index_a + mul_j;
     end
   end
 
@@ -543,10 +538,10 @@ module eu_loop_fit_solve (
       end
       align_x <= top_x;
       align_y <= top_y;
-      for (int k = 0; k < 2; k++) begin
-        alpha[k] <= shift_down(alpha[k], top_x - exp_alpha[k]);
-        beta[k]  <= shift_down(beta[k], top_y - exp_beta[k]);
-      end
+
+      // One part a cycle, to keep to two shifters
+      alpha[timer[0]] <= shift_down(alpha[timer[0]], top_x - exp_alpha[timer[0]]);
+      beta[timer[0]] <= shift_down(beta[timer[0]], top_y - exp_beta[timer[0]]);
     end
   end
 

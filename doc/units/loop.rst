@@ -741,19 +741,19 @@ All cycles of the solve count from the cycle ``s`` of ``solve_req``.
      - ``N_k``, ``D_k`` and ``U_k`` of part 0, then of part 1
    * - ``s + 177`` to ``s + 208``
      - ``h_0`` and ``h_1``
-   * - ``s + 209`` to ``s + 265``
+   * - ``s + 209`` to ``s + 266``
      - ``α_k`` and ``β_k``, alignment
-   * - ``s + 266`` to ``s + 311``
+   * - ``s + 267`` to ``s + 312``
      - ``A`` and ``B``
-   * - ``s + 312`` to ``s + 379``
+   * - ``s + 313`` to ``s + 380``
      - division
-   * - ``s + 380`` and ``s + 381``
+   * - ``s + 381`` and ``s + 382``
      - rounding and clamp
-   * - ``s + 382``
+   * - ``s + 383``
      - ``done``, ``result`` and ``result_valid``
 
-``busy`` is high from ``s + 1`` to ``s + 381``, and ``done`` comes in cycle
-``s + 382`` for every stimulus, within the limit of 700 cycles. From
+``busy`` is high from ``s + 1`` to ``s + 382``, and ``done`` comes in cycle
+``s + 383`` for every stimulus, within the limit of 700 cycles. From
 ``s + 1`` ``result`` and ``result_valid`` are 0, and in the cycle of
 ``done`` they take the new values, which hold until the next clear or solve.
 A ``solve_req`` while busy is ignored.
@@ -794,7 +794,7 @@ cases are:
   ``solve_timing`` (a solve 0 to 14 cycles after the last sample) and
   ``random`` (up to 300 random sets)
 
-Every solve matched the model, and ``done`` came 382 cycles after the solve
+Every solve matched the model, and ``done`` came 383 cycles after the solve
 in each. Against the long double fit the largest difference over both seeds
 was 0.554 LSB of ``result``, which includes the rounding of half an LSB, so
 the truncations of the solve stay far below the 2^-20 of 0.0004 ppm at
