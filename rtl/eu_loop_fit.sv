@@ -33,7 +33,6 @@ module eu_loop_fit
   localparam logic [2:0] R_BLOCKS = 3'd5;  // 79 bits, signed
   localparam logic [2:0] V_BLOCKS = 3'd4;  // 56 bits
 
-
   localparam int unsigned STEP_W = 4;
   localparam int unsigned SAMPLE_STEPS = 10;
 
@@ -124,6 +123,7 @@ module eu_loop_fit
     return operand_t'({block[BLOCK_W-1], block});
   endfunction
 
+  // Operand blocks of the sample
   operand_t smp_w;
   operand_t smp_t [2];
   operand_t smp_u [3];
@@ -149,6 +149,7 @@ module eu_loop_fit
     lane_column[lane] = column;
   endfunction
 
+  // Schedule of the sample products, or the solve's operands while it multiplies
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
       lane_a[lane] = '0;

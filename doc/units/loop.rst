@@ -718,11 +718,11 @@ settle for 10 cycles before the value is read, and a normalisation takes
 two cycles. The one divider (``eu_div_iter``) settles a quotient bit every
 two cycles.
 
-``make synth-loop-fit`` maps the fit alone to 32,501 ASAP7 cells, 2,459 of
+``make synth-loop-fit`` maps the fit alone to 31,785 ASAP7 cells, 2,460 of
 them flops. Most of them sit in the 46 blocks of the twelve sums, with their
 four-input adds and column selects, and in the operand select and shifters
 of the solve. Added to the 20,617 cells of ``eu_loop`` in ``make synth``
-this gives about 53,100 cells, under the limit of 60,000 per unit, but the
+this gives about 52,400 cells, under the limit of 60,000 per unit, but the
 loop has not been synthesized with the fit in it.
 
 Timing
