@@ -799,7 +799,7 @@ in each. Against the long double fit the largest difference over both seeds
 was 0.554 LSB of ``result``, which includes the rounding of half an LSB, so
 the truncations of the solve stay far below the 2^-20 of 0.0004 ppm at
 40 ppm. This test alone, built with the coverage options of ``make
-coverage``, reached every line and 193 of 199 branches of the fit.
+coverage``, reached every line and 191 of 197 branches of the fit.
 
 The bound checker ``eu_loop_fit_checker`` asserts that:
 
