@@ -723,7 +723,11 @@ them flops. Most of them sit in the 46 blocks of the twelve sums, with their
 four-input adds and column selects, and in the operand select and shifters
 of the solve. Added to the 20,617 cells of ``eu_loop`` in ``make synth``
 this gives about 52,400 cells, under the limit of 60,000 per unit, but the
-loop has not been synthesized with the fit in it.
+loop has not been synthesized with the fit in it. On that netlist ``make
+sta-loop-fit`` finds the longest path between two flops of the fit at
+1,433 ps of the 4,006 ps cycle, at the slow corner with an ideal clock and no
+wires, into a block of the solve's product register. The ports were not
+timed.
 
 Timing
 ~~~~~~

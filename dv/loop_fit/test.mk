@@ -38,3 +38,12 @@ synth-loop-fit:
 	cd $(BUILD)/synth_loop_fit && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/dv/loop_fit/synth_config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth_loop_fit synth
 	grep -m1 -E "cells$$" $(BUILD)/synth_loop_fit/reports/asap7/loop_fit/base/synth_stat.txt
+
+# Paths between the fit's own flops on that netlist, ideal clock and no wires
+.PHONY: sta-loop-fit
+sta-loop-fit:
+	test -f $(BUILD)/synth_loop_fit/results/asap7/loop_fit/base/1_2_yosys.v || { echo "no netlist, run make synth-loop-fit"; exit 1; }
+	EU_ROOT=$(CURDIR) EU_NETLIST=$(CURDIR)/$(BUILD)/synth_loop_fit/results/asap7/loop_fit/base/1_2_yosys.v \
+	  sta -no_splash -exit dv/loop_fit/sta.tcl > $(BUILD)/synth_loop_fit/timing.txt
+	grep -E "^(tns|wns)" $(BUILD)/synth_loop_fit/timing.txt
+	grep -m1 -A3 "^Endpoint" $(BUILD)/synth_loop_fit/timing.txt
