@@ -39,7 +39,8 @@ end of the frame.
    * - ``eu_loop_fit_solve``
      - program of the fit's solve, normalisation, division and rounding
    * - ``eu_loop_fit_acc``
-     - sum in 16-bit blocks with carries deferred by a cycle
+     - sums in 16-bit blocks with carries deferred by a cycle, in banks that
+       share the adders
    * - ``eu_loop_regs``
      - configuration and result registers
 
@@ -860,12 +861,25 @@ then ``w·t`` times ``t`` and ``p`` and ``w`` times ``e²``) are formed from
 16-bit blocks of the operands, two blocks a cycle selected in cycles
 ``a + 1`` to ``a + 10``, and the last is added in cycle ``a + 12``. The
 sums, and the product register of the solve, are kept in 16-bit blocks with
-a two-bit carry each that moves up one block per cycle, so no add is wider
-than one block. The solve runs a fixed program whose length does not depend
+a two-bit carry each that moves up one block per cycle, so no add into a sum
+is wider than one block. The two parts' sums of one kind share their adders.
+Only the part of the sample takes the products, and the other part's blocks
+only move their carries up. The solve runs a fixed program whose length does not depend
 on the data. Every product is formed block by block, the carries then
 settle for 10 cycles before the value is read, and a normalisation takes
 two cycles. The one divider (``eu_div_iter``) settles a quotient bit every
 two cycles.
+
+``make synth-loop-fit`` maps the fit alone to 31,785 ASAP7 cells, 2,460 of
+them flops. Most of them sit in the 46 blocks of the twelve sums, with their
+four-input adds and column selects, and in the operand select and shifters
+of the solve. Added to the 20,617 cells of ``eu_loop`` in ``make synth``
+this gives about 52,400 cells, under the limit of 60,000 per unit, but the
+loop has not been synthesized with the fit in it. On that netlist ``make
+sta-loop-fit`` finds the longest path between two flops of the fit at
+1,433 ps of the 4,006 ps cycle, at the slow corner with an ideal clock and no
+wires, into a block of the solve's product register. The ports were not
+timed.
 
 Timing
 ~~~~~~
@@ -883,19 +897,19 @@ All cycles of the solve count from the cycle ``s`` of ``solve_req``.
      - ``N_k``, ``D_k`` and ``U_k`` of part 0, then of part 1
    * - ``s + 177`` to ``s + 208``
      - ``h_0`` and ``h_1``
-   * - ``s + 209`` to ``s + 265``
+   * - ``s + 209`` to ``s + 266``
      - ``α_k`` and ``β_k``, alignment
-   * - ``s + 266`` to ``s + 311``
+   * - ``s + 267`` to ``s + 312``
      - ``A`` and ``B``
-   * - ``s + 312`` to ``s + 379``
+   * - ``s + 313`` to ``s + 380``
      - division
-   * - ``s + 380`` and ``s + 381``
+   * - ``s + 381`` and ``s + 382``
      - rounding and clamp
-   * - ``s + 382``
+   * - ``s + 383``
      - ``done``, ``result`` and ``result_valid``
 
-``busy`` is high from ``s + 1`` to ``s + 381``, and ``done`` comes in cycle
-``s + 382`` for every stimulus, within the limit of 700 cycles. From
+``busy`` is high from ``s + 1`` to ``s + 382``, and ``done`` comes in cycle
+``s + 383`` for every stimulus, within the limit of 700 cycles. From
 ``s + 1`` ``result`` and ``result_valid`` are 0, and in the cycle of
 ``done`` they take the new values, which hold until the next clear or solve.
 A ``solve_req`` while busy is ignored.
@@ -931,16 +945,30 @@ cases are:
   new fit
 - ``no_contribution``: two samples, one common time, no sample, and
   weights of zero
-- ``flat_phase``, ``cancelling_parts`` (opposite slopes in the two parts),
+- ``flat_phase``, ``one_flat_part`` (``N_k = 0`` beside a sloped part),
+  ``cancelling_parts`` (opposite slopes in the two parts),
   ``solve_timing`` (a solve 0 to 14 cycles after the last sample) and
   ``random`` (up to 300 random sets)
 
-Every solve matched the model, and ``done`` came 382 cycles after the solve
+Every solve matched the model, and ``done`` came 383 cycles after the solve
 in each. Against the long double fit the largest difference over both seeds
 was 0.554 LSB of ``result``, which includes the rounding of half an LSB, so
 the truncations of the solve stay far below the 2^-20 of 0.0004 ppm at
-40 ppm. A coverage build of this test alone reached every line and 179 of
-185 branches of the fit.
+40 ppm. This test alone, built with the coverage options of ``make
+coverage``, reached every line and 191 of 197 branches of the fit.
+
+The bound checker ``eu_loop_fit_checker`` asserts that:
+
+- no sample is offered while the solve runs or while the sample before is
+  being added, so no sample is dropped
+- the solve never takes the multipliers while a sample's products are
+  formed
+- every sum and product value that the solve reads has settled
+- each product enters its sum at a column that the sum's shifter takes
+- ``done`` is a single pulse that ends a solve, comes within 700 cycles of
+  ``solve_req`` and never follows a clear
+- ``result_valid`` changes only with ``done``, a clear or a solve, and
+  ``sat`` pulses only for a dropped sample or a clamped result
 
 Registers
 ---------

@@ -21,12 +21,15 @@ test-loop-fit: build-loop-fit
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loop-fit \
 	  $(foreach seed,$(LOOP_FIT_SEEDS),--run "timeout 1800 $(LOOP_FIT_BIN) --seed $(seed)")
 
-# Built but not yet instantiated by eu_loop, so it has a lint run of its own
+# Built but not yet instantiated by eu_loop, so it has a lint run of its own,
+# with the latch and loop checks of make elab
 LINTS += lint-loop-fit
 
 lint-loop-fit:
 	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt $(LOOP_FIT_RTL) --top-module eu_loop_fit
 	slang $(LOOP_FIT_RTL) --top eu_loop_fit -Wextra --error-limit=50 -q
+	mkdir -p $(BUILD)/elab_loop_fit
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab_loop_fit/yosys.log -s dv/loop_fit/elab.ys
 
 # Cell count of the fit on its own, outside the per-landing check
 .PHONY: synth-loop-fit
@@ -35,3 +38,12 @@ synth-loop-fit:
 	cd $(BUILD)/synth_loop_fit && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(CURDIR)/dv/loop_fit/synth_config.mk WORK_HOME=$(CURDIR)/$(BUILD)/synth_loop_fit synth
 	grep -m1 -E "cells$$" $(BUILD)/synth_loop_fit/reports/asap7/loop_fit/base/synth_stat.txt
+
+# Paths between the fit's own flops on that netlist, ideal clock and no wires
+.PHONY: sta-loop-fit
+sta-loop-fit:
+	test -f $(BUILD)/synth_loop_fit/results/asap7/loop_fit/base/1_2_yosys.v || { echo "no netlist, run make synth-loop-fit"; exit 1; }
+	EU_ROOT=$(CURDIR) EU_NETLIST=$(CURDIR)/$(BUILD)/synth_loop_fit/results/asap7/loop_fit/base/1_2_yosys.v \
+	  sta -no_splash -exit dv/loop_fit/sta.tcl > $(BUILD)/synth_loop_fit/timing.txt
+	grep -E "^(tns|wns)" $(BUILD)/synth_loop_fit/timing.txt
+	grep -m1 -A3 "^Endpoint" $(BUILD)/synth_loop_fit/timing.txt
