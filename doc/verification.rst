@@ -111,11 +111,13 @@ Test targets
        the clock offset at ±40 ppm against its definition (D9)), then whole
        frames with the loop driving frequency and drift. In the fit cases
        the model's fit must also lie within 1 LSB and 2^-24 of a double
-       least-squares fit of the model's own samples, and the result within
-       half a deviation and 4 LSB of an oracle fit that weighs every sample
-       by its true phase variance. The cycle of the fit's done is taken
-       from the design, because the Frame fit section bounds it to 700
-       cycles without fixing it, and the model holds that bound
+       least-squares fit of the model's own samples. In the weight case the
+       RMS difference from an oracle fit, which weighs every sample by its
+       true phase variance, must stay within half the oracle's deviation,
+       as it does for any fit of at most 1.25 times the oracle's variance.
+       The cycle of the fit's done is taken from the design, because the
+       Frame fit section bounds it to 700 cycles without fixing it, and the
+       model holds that bound
    * - ``test-loop-fit``
      - ``eu_loop_fit`` alone
      - every solve bit for bit against the frame fit model and within 1 LSB
@@ -310,8 +312,8 @@ and ±40 ppm on each of these four kinds, at carriers of 3.5, 4.5, 6.5 and 8
 GHz. The other frames draw the offset within ±40 ppm and the carrier from 3.5
 to 8 GHz. One oscillator error moves the carrier and the sample clock. The
 loop runs with ENABLE, DRIFT_TRACK and STS_ENABLE set and STS_COHERENCE at
-reset. KI of sets 0 to 2 is lowered for N and KI of the STS sets raised by
-one at spacing 8, as the loop section gives them. The frames run as
+reset and GAIN_AUTO set, so the hardware lowers KI of sets 0 to 2 for N and
+raises KI of the STS sets by one at spacing 8. The frames run as
 ``TARGET2_PARTS`` processes (4 by default), each taking every layout kind,
 and take about 22 CPU-minutes in all.
 

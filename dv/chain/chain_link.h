@@ -161,7 +161,6 @@ inline void apply_oscillator(ChannelConfig& channel, double ppm, double carrier_
 
 // CARRIER AND TIMING LOOP
 
-constexpr int kGainSymSamples = 508;  // symbol length the reset gains suit
 
 struct LoopSetup {
   bool enable = false;
@@ -169,20 +168,15 @@ struct LoopSetup {
   double carrier_hz = 8.0e9;
 };
 
-// The reset gains suit N = 508. For another N each set's KI is lowered by
-// log2(508/N) rounded, and the carrier reciprocal is
-// R = 2^21 998.4e6 1e6 / (256 f_c) in u11.21.
+// The loop runs at its reset gains with GAIN_AUTO, which lowers KI for the
+// symbol length and raises the KI of the STS sets at spacing 8. The carrier
+// reciprocal is R = 2^21 998.4e6 1e6 / (256 f_c) in u11.21.
 inline void program_loop(TsBench& ts, const LoopSetup& loop, int sym_samples) {
-  const int lower = int(std::lround(std::log2(double(kGainSymSamples) / sym_samples)));
-  for (int set = 0; set < 3; ++set) {
-    const uint16_t address = uint16_t(EU_REG_LOOP_GAIN0 + 4 * set);
-    const uint32_t gain = ts.read(address);
-    const int ki = std::max(0, int((gain & EU_LOOP_GAIN_KI_MASK) >> EU_LOOP_GAIN_KI_SHIFT) - lower);
-    ts.write(address, (gain & ~EU_LOOP_GAIN_KI_MASK) | uint32_t(ki) << EU_LOOP_GAIN_KI_SHIFT);
-  }
+  (void)sym_samples;
   const double recip = std::ldexp(SAMPLE_RATE_HZ * 1e6 / (256.0 * loop.carrier_hz), EU_LOOP_RECIP_FRAC_BITS);
   ts.write(EU_REG_LOOP_RECIP, uint32_t(std::llround(recip)));
-  ts.write(EU_REG_LOOP_CFG, (loop.enable ? EU_LOOP_CFG_ENABLE : 0u) | (loop.drift_track ? EU_LOOP_CFG_DRIFT_TRACK : 0u));
+  ts.write(EU_REG_LOOP_CFG, (loop.enable ? EU_LOOP_CFG_ENABLE : 0u) | (loop.drift_track ? EU_LOOP_CFG_DRIFT_TRACK : 0u) |
+                                EU_LOOP_CFG_GAIN_AUTO);
 }
 
 // RECEIVER

@@ -452,20 +452,6 @@ StsSecret draw_secret(Random& random) {
 
 constexpr uint64_t kStsAfterFrameCycles = 20000;  // preamble CIR, STS job and relay checks
 
-// Gain registers of STS sets 3 to 5 (interface, loop registers)
-constexpr uint16_t kStsGainRegs[] = {EU_REG_LOOP_GAIN_STS, 0x031C, 0x0330};
-
-// The STS gains suit spacing 4, and at spacing 8 KI of each STS set is
-// raised by one, as the loop section advises.
-void program_sts_gains(TsBench& ts, const StsFormat& layout) {
-  if (!layout.spacing8) return;
-  for (uint16_t address : kStsGainRegs) {
-    const uint32_t gain = ts.read(address);
-    const uint32_t ki = std::min(((gain & EU_LOOP_GAIN_KI_MASK) >> EU_LOOP_GAIN_KI_SHIFT) + 1, 63u);
-    ts.write(address, (gain & ~EU_LOOP_GAIN_KI_MASK) | ki << EU_LOOP_GAIN_KI_SHIFT);
-  }
-}
-
 StsResult run_sts_frame(uint64_t seed, const StsDraw& draw, const std::string& name) {
   StsResult result;
   const TxFrameConfig config = link_frame(draw.pair.code_len, draw.pair.delta_log2, kPreambleSyms);
@@ -507,8 +493,7 @@ StsResult run_sts_frame(uint64_t seed, const StsDraw& draw, const std::string& n
   ts.write(EU_REG_FP_PRE_TAIL, setup.fp.tail_start << EU_FP_PRE_TAIL_START_SHIFT |
                                    setup.fp.tail_log2 << EU_FP_PRE_TAIL_LOG2_SHIFT);
   program_loop(ts, setup.loop, config.sym_samples());
-  program_sts_gains(ts, draw.layout);
-  ts.write(EU_REG_LOOP_CFG, EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK |
+  ts.write(EU_REG_LOOP_CFG, EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK | EU_LOOP_CFG_GAIN_AUTO |
                                 (draw.sts_phase ? EU_LOOP_CFG_STS_ENABLE : 0u) |
                                 (EU_REG_LOOP_CFG_RESET & EU_LOOP_CFG_STS_COHERENCE_MASK));
   ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_RELAY_DONE | kLinkRxErrors);
@@ -726,8 +711,8 @@ bool case_tap_phase(uint64_t seed, const std::string& name) {
     std::fprintf(stderr, "%s: error %+.4f ppm, outside 0.2 ppm\n", name.c_str(), error);
     good = false;
   }
-  if (!(result.status & EU_LOOP_STATUS_STS_PHASE)) {
-    std::fprintf(stderr, "%s: no STS phase samples\n", name.c_str());
+  if (!(result.status & EU_LOOP_STATUS_STS_PHASE) || !(result.status & EU_LOOP_STATUS_FIT)) {
+    std::fprintf(stderr, "%s: LOOP_STATUS 0x%08x, no STS phase samples or no fit\n", name.c_str(), result.status);
     good = false;
   }
   return good && rx_ts_within(name, result.ts_error);

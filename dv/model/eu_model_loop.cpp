@@ -170,7 +170,7 @@ int32_t LoopModel::drift() const {
 uint32_t LoopModel::status() const {
   return uint32_t(result_valid_) | uint32_t(tracking_) << 1 | uint32_t(phase_held_) << 2 |
          uint32_t(frame_sat_) << 3 | uint32_t(last_set_) << 4 | uint32_t(sts_result_) << 7 |
-         uint32_t(fit_flag_) << 8 | uint32_t(solving_) << 9 | uint32_t(updates_) << 16;
+         uint32_t(fit_flag_) << 8 | uint32_t(solving_ && !done_shown_) << 9 | uint32_t(updates_) << 16;
 }
 
 int LoopModel::fit_lag(int part) const {
@@ -408,6 +408,8 @@ void LoopModel::step(const LoopInputs& in) {
   // Offers of this cycle are in a solve of this cycle, and the fit takes
   // none while it solves.
   fit_sat_ = false;
+  fit_offered_ = offered;
+  fit_offer_ = offer;
   if (offered && !clear && !solving_) {
     if (fit_.add(offer)) fit_samples_.push_back(offer);
     fit_sat_ = fit_.full_drop();

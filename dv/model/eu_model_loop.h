@@ -113,6 +113,11 @@ class LoopModel {
   bool level_loaded() const { return level_loaded_; }
   bool fit_loaded() const { return fit_loaded_; }
   bool solving() const { return solving_; }
+  // The fit's busy falls in the cycle of its done, which only the bench
+  // knows ahead of the edge.
+  void show_fit_done(bool done) { done_shown_ = done; }
+  bool fit_offered() const { return fit_offered_; }  // at the last edge
+  const FitSample& fit_offer() const { return fit_offer_; }
   bool result_copied() const { return copied_; }  // copy at the last edge
   const LoopFitModel& fit() const { return fit_; }
   const std::vector<FitSample>& fit_samples() const { return fit_samples_; }
@@ -196,6 +201,9 @@ class LoopModel {
   bool copied_ = false;
   bool fit_loaded_ = false;
   bool fit_flag_ = false;  // LOOP_STATUS FIT
+  bool done_shown_ = false;
+  bool fit_offered_ = false;
+  FitSample fit_offer_;
   bool fit_sat_ = false;
   int fit_protocol_errors_ = 0;
   int sts_blocks_ = 0;  // STS phase samples since the last detection or restart
