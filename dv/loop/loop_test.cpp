@@ -863,9 +863,13 @@ bool case_target_offset(uint64_t seed) {
         plant.freq = truth;
         plant.phase = std::uniform_real_distribution<double>(-0.4, 0.4)(b.rng());
         plant.noise = kSoftNoise;
+        plant.freeze = true;
+        plant.lag = LoopModel::kFitLagBase + 508 / 8;
         // Soft values start at symbol 13 and run to the end of a 64-symbol
-        // preamble with an 8-symbol SFD, at (127, 4).
+        // preamble with an 8-symbol SFD, at (127, 4), against an estimate
+        // frozen after symbol 8, so the frame fit gives the result.
         run_closed(b, plant, 13, 59, 127, &gauss);
+        b.in.frozen = false;
         b.end_frame();
         const double offset = double(sext(b.read(kClockOffset), 32)) / 65536.0;
         worst = std::max(worst, std::fabs(offset - ppm));
