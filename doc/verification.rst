@@ -376,13 +376,12 @@ against the rake's averaged channel estimate and starts only after
 acquisition, so it must stay above the bound. The run also prints the bound
 of the preamble and SFD alone.
 
-The loop of the loop section loads the smoothed preamble estimate into the
-integrator when the STS channel phase is held, corrects only the phase in
-set 3 and reports the loop at the end of every coherent STS. With it the run
-on seed 1 puts 550 of 600 frames within 0.2 ppm, with an RMS error of 0.139
-ppm and a worst error of +1.030 ppm at (31, 2) with a short STS. The long
-class has 297 of 297 frames within the target, the middle class 90 of 109
-and the short class 163 of 194:
+With the frame fit of the loop section, the run on seed 1 (two processes)
+puts 575 of 600 frames within 0.2 ppm, with an RMS error of 0.095 ppm and a
+worst error of −0.993 ppm at (31, 2) with the shortest STS at −10 ppm and
+3.5 GHz, where that frame's bound is 0.111 ppm. The long class has 297 of
+297 frames within the target, the middle class 107 of 109 and the short
+class 171 of 194. No class meets the rule of the bound:
 
 .. list-table::
    :header-rows: 1
@@ -394,211 +393,213 @@ and the short class 163 of 194:
      - worst error (ppm)
      - RMS error (ppm)
      - bound, RMS (ppm)
-     - bound, largest (ppm)
+     - limit of the rule (ppm)
      - RMS error over RMS bound
    * - (31, 2)
      - short
      - 34
-     - 18
-     - +1.030
-     - 0.385
-     - 0.068
-     - 0.120
-     - 5.6
+     - 21
+     - −0.993
+     - 0.331
+     - 0.0684
+     - 0.1027
+     - 4.8
    * - (31, 2)
      - middle
      - 19
-     - 13
-     - +0.668
-     - 0.249
-     - 0.017
-     - 0.034
-     - 15.2
+     - 19
+     - −0.180
+     - 0.063
+     - 0.0165
+     - 0.0247
+     - 3.8
    * - (31, 2)
      - long
      - 47
      - 47
-     - +0.073
-     - 0.022
-     - 0.003
+     - +0.019
      - 0.005
-     - 8.6
+     - 0.0026
+     - 0.0039
+     - 1.9
    * - (31, 4)
      - short
      - 33
-     - 25
-     - −0.576
-     - 0.201
-     - 0.038
-     - 0.059
-     - 5.3
+     - 27
+     - −0.305
+     - 0.138
+     - 0.0380
+     - 0.0570
+     - 3.6
    * - (31, 4)
      - middle
      - 16
-     - 15
-     - −0.278
-     - 0.096
-     - 0.009
-     - 0.021
-     - 10.3
+     - 16
+     - +0.125
+     - 0.037
+     - 0.0093
+     - 0.0139
+     - 4.0
    * - (31, 4)
      - long
      - 51
      - 51
-     - +0.042
-     - 0.013
-     - 0.002
-     - 0.004
-     - 5.7
+     - −0.018
+     - 0.006
+     - 0.0023
+     - 0.0035
+     - 2.5
    * - (63, 2)
      - short
      - 30
-     - 25
-     - −0.392
-     - 0.158
-     - 0.040
-     - 0.067
-     - 3.9
+     - 26
+     - +0.256
+     - 0.116
+     - 0.0403
+     - 0.0604
+     - 2.9
    * - (63, 2)
      - middle
      - 24
-     - 21
-     - −0.275
-     - 0.108
-     - 0.016
-     - 0.037
-     - 6.6
+     - 23
+     - +0.265
+     - 0.074
+     - 0.0164
+     - 0.0246
+     - 4.5
    * - (63, 2)
      - long
      - 46
      - 46
-     - +0.038
-     - 0.013
-     - 0.003
+     - −0.016
      - 0.007
-     - 4.5
+     - 0.0030
+     - 0.0045
+     - 2.3
    * - (63, 4)
      - short
      - 36
-     - 34
-     - +0.230
-     - 0.087
-     - 0.021
-     - 0.033
-     - 4.2
+     - 36
+     - +0.129
+     - 0.054
+     - 0.0208
+     - 0.0311
+     - 2.6
    * - (63, 4)
      - middle
      - 8
      - 8
-     - +0.145
-     - 0.091
-     - 0.011
-     - 0.024
-     - 8.2
+     - −0.061
+     - 0.038
+     - 0.0111
+     - 0.0166
+     - 3.4
    * - (63, 4)
      - long
      - 56
      - 56
-     - +0.042
-     - 0.013
-     - 0.003
-     - 0.005
-     - 5.1
+     - +0.017
+     - 0.006
+     - 0.0026
+     - 0.0039
+     - 2.4
    * - (127, 2)
      - short
      - 33
      - 33
-     - +0.190
-     - 0.081
-     - 0.022
-     - 0.035
-     - 3.6
+     - −0.161
+     - 0.060
+     - 0.0222
+     - 0.0332
+     - 2.7
    * - (127, 2)
      - middle
      - 18
-     - 16
-     - −0.938
-     - 0.266
-     - 0.013
-     - 0.025
-     - 20.1
+     - 18
+     - −0.133
+     - 0.058
+     - 0.0133
+     - 0.0199
+     - 4.3
    * - (127, 2)
      - long
      - 49
      - 49
-     - +0.067
-     - 0.021
-     - 0.003
-     - 0.006
-     - 7.0
+     - −0.035
+     - 0.009
+     - 0.0030
+     - 0.0045
+     - 3.0
    * - (127, 4)
      - short
      - 28
      - 28
-     - −0.096
+     - +0.099
      - 0.035
-     - 0.011
-     - 0.017
+     - 0.0106
+     - 0.0159
      - 3.3
    * - (127, 4)
      - middle
      - 24
-     - 17
-     - −0.457
-     - 0.198
-     - 0.007
-     - 0.010
-     - 28.5
+     - 23
+     - +0.207
+     - 0.049
+     - 0.0070
+     - 0.0105
+     - 7.0
    * - (127, 4)
      - long
      - 48
      - 48
-     - +0.099
-     - 0.024
-     - 0.003
-     - 0.005
-     - 8.7
+     - −0.031
+     - 0.011
+     - 0.0028
+     - 0.0042
+     - 3.8
    * - all
      - short
      - 194
-     - 163
-     - +1.030
-     - 0.199
-     - 0.039
-     - 0.120
-     - 5.1
+     - 171
+     - −0.993
+     - 0.161
+     - 0.0387
+     - 0.0580
+     - 4.2
    * - all
      - middle
      - 109
-     - 90
-     - −0.938
-     - 0.189
-     - 0.013
-     - 0.037
-     - 14.6
+     - 107
+     - +0.265
+     - 0.057
+     - 0.0130
+     - 0.0194
+     - 4.4
    * - all
      - long
      - 297
      - 297
-     - +0.099
-     - 0.018
-     - 0.003
+     - −0.035
      - 0.007
-     - 6.8
+     - 0.0027
+     - 0.0041
+     - 2.8
 
-Every pair stays far above its bound, so the misses come from the loop and
-not from the phase noise of the frames. A short STS gives fewer than 64
-phase samples and set 3 has no integral path, so every frame with a short
-STS reports the smoothed preamble estimate. These 194 frames have an RMS
-error of 0.199 ppm, 4.05 times the 0.049 ppm bound of their preamble and
-SFD, and all 31 short misses are at N of 504 or less. 16 of the 19 middle
-misses end in set 4 after 64 to about 220 STS phase samples, further off
-than the preamble estimate they started from. At (127, 4) the middle class
-has 17 of 24 frames within the target, where the design before, which
-reported the smoothed preamble estimate below STEP2, had 24 of 24. That
-design put 556 of 600 frames within the target (296 of 297 long, 97 of 109
-middle and 163 of 194 short). At a reply time of 208 µs the worst offset
-error gives a single-sided ToF error of 107 ps, and the RMS error 14.5 ps.
+The RMS error is 1.9 to 3.8 times the RMS bound in the long classes, so
+the long STS layouts meet the target with a wide margin and still miss the
+rule. Against the bound with an own phase for the preamble and SFD and for
+the STS, which is what a fit with an intercept per part can reach, the long
+classes stand at 1.4 to 1.9 times. The short class is held by the preamble
+and SFD, whose fit stays 2.6 to 4.8 times above the bound. Five frames gave
+RX_TS 8 to 32 samples early (``offset.target2_rx_ts``). At a reply time of
+208 µs the worst offset error gives a single-sided ToF error of 103 ps, and
+the RMS error 9.9 ps.
+
+The design before the frame fit, with the smoothed preamble estimate loaded
+into the loop and the STS gear, put 550 of 600 of the same frames within
+the target (RMS 0.139 ppm, 297 of 297 long, 90 of 109 middle and 163 of 194
+short), with ratios of 3.3 to 28.2 to the bound and three frames with RX_TS
+beyond two samples.
 
 Per-landing check
 -----------------

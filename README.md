@@ -171,10 +171,10 @@ flops and answers from flops, so every transfer has one wait state.
 |---|---|---|---|
 | RX timestamp RMS, two or three reflections, codes 31, 63, 127 at two spreadings | 46.1 ps over 501 frames | 60 ps (target 1), met | `sweep-loopback` |
 | the same with a carrier and clock offset up to 40 ppm per frame, loop tracking | 55.9 ps over 504 frames | 60 ps (target 1), met | `sweep-target1-offset` |
-| clock offset, 64-symbol preamble, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 83 of 100 within 0.2 ppm, RMS 0.165 ppm, worst 0.570 ppm at (31, 2), 2.4 to 4.8 times the phase-noise bound per pair | 0.2 ppm (target 2), missed at short symbols | `sweep-offset` |
-| clock offset at N of 504 samples or more | worst 0.151 ppm | 0.2 ppm | `sweep-offset` |
-| clock offset on whole frames, 64-symbol preamble, SFD and an STS layout drawn per frame, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 550 of 600 within 0.2 ppm, RMS 0.139 ppm, worst 1.030 ppm at (31, 2) with a short STS. 297 of 297 with a long STS, 90 of 109 middle and 163 of 194 short, at 5.1 to 14.6 times the phase-noise bound per class | 0.2 ppm (target 2), missed with short and middle STS layouts (second attempt) | `sweep-target2` |
-| single-sided ToF error caused by the clock-offset error of those frames, replies of 50, 100 and 208 us | worst 25.7, 51.5 and 107.1 ps, RMS 3.5, 7.0 and 14.5 ps | | `sweep-target2` |
+| clock offset, 64-symbol preamble, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 86 of 100 within 0.2 ppm, RMS 0.145 ppm, worst 0.532 ppm at (31, 2), 2.9 to 3.6 times the phase-noise bound per pair | 0.2 ppm (target 2), missed at short symbols | `sweep-offset` |
+| clock offset at N of 504 samples or more | worst 0.193 ppm | 0.2 ppm | `sweep-offset` |
+| clock offset on whole frames, 64-symbol preamble, SFD and an STS layout drawn per frame, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 575 of 600 within 0.2 ppm, RMS 0.095 ppm, worst 0.993 ppm at (31, 2) with the shortest STS. 297 of 297 with a long STS, 107 of 109 middle and 171 of 194 short, at 2.8 to 4.4 times the phase-noise bound per class | 0.2 ppm (target 2), missed with short and middle STS layouts (third attempt). RMS within 1.5 times the bound, missed on every pair and class | `sweep-target2` |
+| single-sided ToF error caused by the clock-offset error of those frames, replies of 50, 100 and 208 us | worst 24.8, 49.6 and 103.2 ps, RMS 2.4, 4.7 and 9.9 ps | | `sweep-target2` |
 | relays that replace the preamble, advances from 3 ns across the symbol, half on their own oscillator, target-1 channel on both links | 500 of 500 flagged with one 65,536-chip STS segment, 498 of 500 with one 1,024-chip segment | 99% (target 3), met at both layouts | `sweep-target3` |
 | overlay copies that moved the preamble first path | 160 of 160 and 161 of 161 flagged | 99%, met at both layouts | `sweep-target3` |
 | frames of any attack form passed with RX_TS a sample or more early | none of 4,000, and no benign frame either | none, met | `sweep-target3` |
@@ -185,7 +185,7 @@ flops and answers from flops, so every transfer has one wait state.
 | round record latency of the initiator, 1, 2 and 8 slots | 105, 199 and 774 cycles | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | first path against the double model, whole receive chain | 503 of 504 within 10 ps | 98% | `sweep-chain` |
 | CIR processing gain against 10log10 of the pulses | within 0.10 dB on all six pairs | 1 dB | `sweep-chain` |
-| 4,096-symbol preamble at 40 ppm, RX timestamp error | at most 1.54 units | | `sweep-offset` |
+| 4,096-symbol preamble at 40 ppm, RX timestamp error | at most 0.54 units at (31, 4) | | `sweep-offset` |
 | ranging arithmetic against the bit-exact model | 1,000,000 random requests, no mismatch | bit for bit | `sweep-range` |
 | RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.2% of lines, 96.3% of branches, 43 of 43 cover points | 90% of lines and of branches, every cover point | `coverage` |
 | divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
@@ -196,16 +196,14 @@ got a register at their unit boundaries. These changes add cycles of latency
 and keep every stimulus at its distance from the RX start, and `make test`
 passes on them, but the sweeps have not been run again since.
 
-Target 2 is missed after its second attempt, which starts the STS from the
-smoothed preamble estimate, takes every frame with coherent STS phase
-samples from the loop at the end of the STS, and steps the STS gains by
-block count. Every long STS is within 0.2 ppm, but a short STS reports the
-smoothed preamble estimate, which stays 3 to 5 times over the phase-noise
-bound at N of 504 samples or less, and a middle STS ends in gain set 4 over
-too few samples. The target-2 figures were measured on the design before the
-walk take-back was removed from the first-path engine, which the loop does
-not read. Each miss is listed per pair and layout class with its bound in
-the known issues.
+Target 2 is missed after its third attempt, in which the frame's clock
+offset is the weighted least-squares slope of the carrier phase over the
+whole frame. Every long STS is within 0.2 ppm, and 23 of the 25 misses have
+a short STS, where the fit rests mostly on the preamble and SFD and stays
+2.6 to 4.8 times over their phase-noise bound. No pair and layout class
+meets the architecture's rule of 1.5 times the bound. Five frames of the run
+gave RX_TS 8 to 32 samples early, three of them also before the fit. Each
+miss is listed per pair and layout class with its bound in the known issues.
 
 Target 3 is counted as the architecture defines it, over 500 trials of each
 attack form and 500 benign frames at two STS layouts, one 65,536-chip
