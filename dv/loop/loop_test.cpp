@@ -116,7 +116,6 @@ class Bench {
     dut_->clk = 0;
     dut_->eval();
     in.fit_done = dut_->fit_done;
-    model_.show_fit_done(in.fit_done);
     compare();
     const bool dropped = dut_->dropped;
     dut_->clk = 1;

@@ -170,7 +170,7 @@ int32_t LoopModel::drift() const {
 uint32_t LoopModel::status() const {
   return uint32_t(result_valid_) | uint32_t(tracking_) << 1 | uint32_t(phase_held_) << 2 |
          uint32_t(frame_sat_) << 3 | uint32_t(last_set_) << 4 | uint32_t(sts_result_) << 7 |
-         uint32_t(fit_flag_) << 8 | uint32_t(solving_ && !done_shown_) << 9 | uint32_t(updates_) << 16;
+         uint32_t(fit_flag_) << 8 | uint32_t(solving_) << 9 | uint32_t(updates_) << 16;
 }
 
 int LoopModel::fit_lag(int part) const {
@@ -286,8 +286,8 @@ void LoopModel::step(const LoopInputs& in) {
   busy_ = take ? kCordicCycles - 1 : std::max(busy_ - 1, 0);
 
   // FIT SAMPLES IN FLIGHT
-  // A detection or restart drops a fit sample up to a + 13 and a coarse load
-  // up to a + 14, which differs from the update of the loop.
+  // A detection drops a fit sample up to a + 13, a restart or a coarse load
+  // up to a + 15, where the fit's own clear drops it.
   bool offered = false;
   FitSample offer;
   for (FitPending& f : fit_pending_) {
@@ -301,8 +301,8 @@ void LoopModel::step(const LoopInputs& in) {
   }
   fit_pending_.erase(std::remove_if(fit_pending_.begin(), fit_pending_.end(),
                                     [&](const FitPending& f) {
-                                      return f.age >= kFitOfferAge || (kill && f.age <= kCordicCycles) ||
-                                             (in.coarse_load && f.age < kFitOfferAge);
+                                      return f.age >= kFitOfferAge || (in.detect && f.age <= kCordicCycles) ||
+                                             (clear && f.age < kFitOfferAge);
                                     }),
                      fit_pending_.end());
   for (FitPending& f : fit_pending_) ++f.age;

@@ -113,9 +113,6 @@ class LoopModel {
   bool level_loaded() const { return level_loaded_; }
   bool fit_loaded() const { return fit_loaded_; }
   bool solving() const { return solving_; }
-  // The fit's busy falls in the cycle of its done, which only the bench
-  // knows ahead of the edge.
-  void show_fit_done(bool done) { done_shown_ = done; }
   bool fit_offered() const { return fit_offered_; }  // at the last edge
   const FitSample& fit_offer() const { return fit_offer_; }
   bool result_copied() const { return copied_; }  // copy at the last edge
@@ -201,7 +198,6 @@ class LoopModel {
   bool copied_ = false;
   bool fit_loaded_ = false;
   bool fit_flag_ = false;  // LOOP_STATUS FIT
-  bool done_shown_ = false;
   bool fit_offered_ = false;
   FitSample fit_offer_;
   bool fit_sat_ = false;
