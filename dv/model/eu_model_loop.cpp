@@ -286,8 +286,8 @@ void LoopModel::step(const LoopInputs& in) {
   busy_ = take ? kCordicCycles - 1 : std::max(busy_ - 1, 0);
 
   // FIT SAMPLES IN FLIGHT
-  // A detection or restart drops a fit sample up to a + 13 and a coarse load
-  // up to a + 14, which differs from the update of the loop.
+  // A detection drops a fit sample up to a + 13, a restart or a coarse load
+  // up to a + 15, where the fit's own clear drops it.
   bool offered = false;
   FitSample offer;
   for (FitPending& f : fit_pending_) {
@@ -301,8 +301,8 @@ void LoopModel::step(const LoopInputs& in) {
   }
   fit_pending_.erase(std::remove_if(fit_pending_.begin(), fit_pending_.end(),
                                     [&](const FitPending& f) {
-                                      return f.age >= kFitOfferAge || (kill && f.age <= kCordicCycles) ||
-                                             (in.coarse_load && f.age < kFitOfferAge);
+                                      return f.age >= kFitOfferAge || (in.detect && f.age <= kCordicCycles) ||
+                                             (clear && f.age < kFitOfferAge);
                                     }),
                      fit_pending_.end());
   for (FitPending& f : fit_pending_) ++f.age;
@@ -408,6 +408,8 @@ void LoopModel::step(const LoopInputs& in) {
   // Offers of this cycle are in a solve of this cycle, and the fit takes
   // none while it solves.
   fit_sat_ = false;
+  fit_offered_ = offered;
+  fit_offer_ = offer;
   if (offered && !clear && !solving_) {
     if (fit_.add(offer)) fit_samples_.push_back(offer);
     fit_sat_ = fit_.full_drop();
