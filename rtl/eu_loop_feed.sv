@@ -133,8 +133,6 @@ module eu_loop_feed
       pending <= 1'b0;
     end else if (take) begin
       pending <= take_fit && now >= fit_time_t'(lag);
-    end else if (error_valid) begin
-      pending <= 1'b0;
     end
   end
 
@@ -185,21 +183,56 @@ module eu_loop_feed
     weight <= fit_weight_t'(level * level);
   end
 
+  // HELD CONTEXT
+  // The next sample can be taken in a + 13, a cycle before the phase error of
+  // this one, so the context is held from a + 6, when the weight is ready.
+  localparam int unsigned HOLD_DELAY = 6;
+
+  logic        [HOLD_DELAY-1:0] hold_pipe;
+  logic                         held;
+  logic                         held_part;
+  fit_time_t                    held_time;
+  fit_phase_t                   held_phase;
+  fit_weight_t                  held_weight;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      hold_pipe <= '0;
+      held      <= 1'b0;
+    end else begin
+      hold_pipe <= {hold_pipe[HOLD_DELAY-2:0], take};
+      if (hold_pipe[HOLD_DELAY-1]) begin
+        held <= pending;
+      end else if (error_valid) begin
+        held <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_pipe[HOLD_DELAY-1]) begin
+      held_part   <= part;
+      held_time   <= time_taken;
+      held_phase  <= history_phase;
+      held_weight <= weight;
+    end
+  end
+
   // TO THE FIT
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       fit_valid <= 1'b0;
     end else begin
-      fit_valid <= error_valid && pending;
+      fit_valid <= error_valid && held;
     end
   end
 
   always_ff @(posedge clk) begin
     if (error_valid) begin
-      fit_part   <= part;
-      fit_time   <= time_taken;
-      fit_phase  <= history_phase + fit_phase_t'(phase_error);
-      fit_weight <= weight;
+      fit_part   <= held_part;
+      fit_time   <= held_time;
+      fit_phase  <= held_phase + fit_phase_t'(phase_error);
+      fit_weight <= held_weight;
       fit_error  <= phase_error;
     end
   end

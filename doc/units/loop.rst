@@ -291,9 +291,11 @@ can weigh zero, which the fit ignores. The fit measures the noise of each
 part from ``w·e²`` and scales the parts against each other from it.
 
 The fit sample is offered in cycle ``a + 15``, two cycles after the phase
-error is formed. A detection in any cycle from ``a + 1`` to ``a + 13``, or
-a restart or a coarse load from ``a + 1`` to ``a + 15``, drops it (in
-``a + 15`` through the fit's own clear). The
+error is formed. A detection in any cycle from ``a + 1`` to ``a + 13``, a
+coarse load from ``a`` to ``a + 15`` or a restart from ``a + 1`` to
+``a + 15`` drops it (in ``a + 15`` through the fit's own clear). The loop
+holds the context of the sample from ``a + 6``, so a sample taken in
+``a + 13``, as soon as the CORDIC is free, does not disturb it. The
 fit's clear is the restart or the coarse load, so the fit holds the samples
 since the last of them.
 
