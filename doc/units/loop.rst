@@ -1383,3 +1383,10 @@ The bound checker ``eu_loop_checker`` asserts:
   comes only with a held channel phase or at the end of a frame
 - no more than eight blocks are accepted into the reference sum, also when
   blocks come in consecutive cycles
+- a fit load sets the integrator to the fit's result, and a level load at
+  the end of a frame comes only without a fit load and with STS_RESULT
+  clear
+- a solve ends within 700 cycles unless a clear aborts it, the fit's
+  ``done`` comes only during a solve, and the frame result is copied only
+  after a ``done``
+- fit samples are offered at least 13 cycles apart
