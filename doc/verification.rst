@@ -381,7 +381,9 @@ puts 575 of 600 frames within 0.2 ppm, with an RMS error of 0.095 ppm and a
 worst error of −0.993 ppm at (31, 2) with the shortest STS at −10 ppm and
 3.5 GHz, where that frame's bound is 0.111 ppm. The long class has 297 of
 297 frames within the target, the middle class 107 of 109 and the short
-class 171 of 194. No class meets the rule of the bound:
+class 171 of 194. A second run, after the fit sample took its weight scale
+with the sample and the drop rules of the fit samples were settled, gave the
+same figures to the last digit. No class meets the rule of the bound:
 
 .. list-table::
    :header-rows: 1
