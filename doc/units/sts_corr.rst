@@ -127,6 +127,24 @@ The rings also turn while the taps are only held, so the tap flops toggle
 after the STS until the next one starts. A clock gate on the tap array would
 stop that, and the block has no clock-gate wrapper yet.
 
+Taps at whole pulse spacings
+----------------------------
+
+A path at tap ``c`` also reaches the taps ``c − P·k`` and ``c + P·k``
+through the STS itself. At pulse ``n``, tap ``c − P·k`` takes the sample of
+the path's pulse ``n − k``, so it holds the path amplitude times ``R(k)``,
+the sum of ``pol(n)·pol(n − k)`` over the pulse pairs whose slots lie ``k``
+apart, and tap ``c + P·k`` holds the same sum. The first ``k`` pulses of the
+STS have no partner, and their samples for tap ``c − P·k`` lie in the gap
+before the STS. For random polarities ``R(k)`` has a mean of zero and a
+variance close to ``pulses``, so the power of such a tap is the path power
+over ``pulses`` times a chi-square value with one degree of freedom. The STS
+noise and the other paths within a pulse width of ``c ± P·j`` add to it.
+
+Nothing else enters these taps. Every tap takes every pulse slot, also near
+the window start, and no tap takes a sample from outside the window span,
+which keeps the SFD out.
+
 Realigner and FIFO
 ------------------
 
@@ -408,3 +426,15 @@ taps beside a weaker one, ties two candidates (and breaks the tie by one at
 the later tap), makes a tap strongest only in the two choice blocks, and
 clips the candidates at both window ends. ``make sweep-sts-corr`` adds 40 random layouts and the longest STS
 at spacing 8 and full scale at +40 ppm and at −40 ppm.
+
+Case ``sts_corr.edge_taps`` sends a single clean path with random samples
+outside the window span, in three frames: 8,192 pulses at spacing 8 with the
+path at tap 65 (its early neighbours on taps 1 and 17), 1,024 pulses at
+spacing 4 with the path at tap 64, and three segments with gaps at spacing 8
+with the path at tap 5. The stream has invalid lanes but no skips, because a
+pulse on a passed-over position is lost to every tap. The case compares the
+first and last 32 taps with the model tap by tap. It also compares every tap
+with an independent correlation in double precision, which pairs every pulse
+of the STS with every sent pulse of the path, and requires zero on every tap
+off the pulse grid. ``make test-sts-corr`` prints the mean and largest
+sidelobe power of each frame relative to the path power over ``pulses``.

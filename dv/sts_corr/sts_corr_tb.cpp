@@ -1,4 +1,6 @@
 #include <algorithm>
+#include <cmath>
+#include <complex>
 #include <cstdint>
 #include <cstdlib>
 #include <cstdio>
@@ -46,6 +48,7 @@ struct Frame {
   int64_t abort_after = 0;  // cycles after the STS start
   bool force_sat = false;
   int expect_ref_tap = kAnyTap;  // chosen tap minus w, checked on the model
+  bool edge_check = false;  // one path, every tap against an independent correlation
 };
 
 struct Case {
@@ -100,6 +103,7 @@ class Bench {
   bool run_frame(const Frame &frame);
   void prepare_model();
   void check_frame(const Frame &frame);
+  void check_edges(const Frame &frame);
 
   Case case_;
   Random rng_;
@@ -117,6 +121,7 @@ class Bench {
   std::vector<Cplx> signal_;  // pulse signal by position
   int64_t last_position_ = 0;
   int64_t expected_end_ = -1;
+  int64_t first_position_ = 0;
   int64_t final_position_ = 0;
 
   // FRAME
@@ -236,7 +241,9 @@ void Bench::drive_stream() {
     if (out.valid[l] && boundary_address_ >= 0 && frame_) {
       const int64_t position = kD0Samples + out.address[l] - boundary_address_;
       if (position >= 0) {
-        if (frame_->signal == Signal::kPulses) {
+        // An edge check keeps random samples outside the window span, where no tap may take them.
+        const bool spanned = position >= first_position_ && position <= final_position_;
+        if (frame_->signal == Signal::kPulses && (spanned || !frame_->edge_check)) {
           const bool inside = position < int64_t(signal_.size());
           i = inside ? int(signal_[position].i) : 0;
           q = inside ? int(signal_[position].q) : 0;
@@ -453,6 +460,7 @@ bool Bench::run_frame(const Frame &frame) {
   pols_.assign(chips.size(), 1);
   for (int &pol : pols_) pol = rng_.chance(0.5) ? 1 : -1;
   lead_ = sts_lead(frame.layout, frame.early);
+  first_position_ = sts_first_position(frame.layout, lead_);
   final_position_ = sts_last_position(frame.layout, lead_);
   // An abort must fall inside the STS, which lasts about a quarter cycle per position.
   const int64_t abort_after = std::min<int64_t>(frame.abort_after, final_position_ / 8);
@@ -562,6 +570,7 @@ bool Bench::run_frame(const Frame &frame) {
 
   if (frame.abort == Abort::kNone) {
     check_frame(frame);
+    if (frame.edge_check) check_edges(frame);
   } else {
     if (sts_done_ != 0 || jobs_ != 0) fail("job after an abort");
     if (sts_end_ != 0) fail("frame end after an abort");
@@ -649,6 +658,67 @@ void Bench::check_frame(const Frame &frame) {
     }
     if (active_edges_ != expected) fail("active edges", int64_t(active_edges_.size()));
   }
+}
+
+// The independent correlation pairs every pulse n with every sent pulse m of
+// the path: pulse n reads the sample 2 chip(n) - w + t, which holds pulse m
+// when t = w + offset - 2 (chip(n) - chip(m)).
+void Bench::check_edges(const Frame &frame) {
+  if (frame.paths.size() != 1 || frame.signal != Signal::kPulses) {
+    fail("edge check needs one path of pulses");
+    return;
+  }
+  const Path &path = frame.paths.front();
+  const std::vector<int64_t> chips = sts_pulse_chips(frame.layout);
+  const int64_t at = lead_ + path.offset;
+  const int period = 2 * sts_spacing(frame.layout);
+  const std::complex<double> amplitude(path.i, path.q);
+  std::vector<std::complex<double>> expected(static_cast<size_t>(window_));
+  for (size_t n = 0; n < chips.size(); ++n) {
+    const auto nearest = std::lower_bound(chips.begin(), chips.end(), chips[n] - at / 2 - 1);
+    for (size_t m = std::max(path.from, size_t(nearest - chips.begin())); m < chips.size() && m < path.to; ++m) {
+      const int64_t tap = at - 2 * (chips[n] - chips[m]);
+      if (tap >= window_) break;
+      if (tap >= 0) expected[size_t(tap)] += double(pols_[n] * pols_[m]) * amplitude;
+    }
+  }
+
+  std::vector<Cplx> streamed(static_cast<size_t>(window_));
+  for (size_t n = 0; n < stream_idx_.size() && n < stream_tap_.size(); ++n) {
+    if (stream_idx_[n] >= 0 && stream_idx_[n] < window_) streamed[size_t(stream_idx_[n])] = stream_tap_[n];
+  }
+  auto same = [](const Cplx &tap, std::complex<double> value) {
+    return double(tap.i) == value.real() && double(tap.q) == value.imag();
+  };
+
+  // First and last 32 taps against the model, tap by tap
+  for (int t = 0; t < window_; ++t) {
+    const bool edge = t < 32 || t >= window_ - 32;
+    if (edge && streamed[size_t(t)] != model_.taps[size_t(t)]) fail("edge tap against the model", t);
+  }
+
+  // Every tap against the independent correlation, and nothing off the spacing grid
+  double sidelobes = 0;
+  double largest = 0;
+  int counted = 0;
+  for (int t = 0; t < window_; ++t) {
+    if (!same(streamed[size_t(t)], expected[size_t(t)])) fail("tap against the independent correlation", t);
+    const int64_t distance = t - at;
+    const bool on_grid = ((distance % period) + period) % period == 0;
+    if (!on_grid && streamed[size_t(t)] != Cplx{}) fail("tap off the spacing grid", t);
+    if (on_grid && std::llabs(distance) > period) {
+      sidelobes += std::norm(expected[size_t(t)]);
+      largest = std::max(largest, std::norm(expected[size_t(t)]));
+      ++counted;
+    }
+  }
+  if (!same(streamed[size_t(at)], double(chips.size() - path.from) * amplitude)) fail("path tap", at);
+
+  // The sidelobe at k spacings is the path times the sum of pol(n) pol(n - k).
+  const double mean_level = std::norm(amplitude) * double(chips.size());
+  std::printf("  %s: %d sidelobe taps at %.2f times the mean polarity sidelobe, largest %.2f\n",
+              case_.name.c_str(), counted, counted ? sidelobes / counted / mean_level : 0.0,
+              largest / mean_level);
 }
 
 bool Bench::run() {
@@ -798,6 +868,24 @@ std::vector<Case> short_cases() {
     c.frames = {frame_of(true, 1, 1, 256, 0, 30, 0), frame_of(true, 1, 1, 256, 0, 31, 0)};
     c.read_rate = 0.5;
     c.seed = 15;
+  }
+  // One clean path with random samples outside the window span: the first
+  // and last 32 taps against the model, every tap against an independent
+  // correlation. Lead 65 at spacing 8 puts the early neighbours on taps 1 and
+  // 17, as in the benign runs of target 3. The stream has no skips, because a
+  // pulse on a passed-over position is lost to every tap.
+  {
+    Frame long8 = frame_of(true, 1, 64, 256, 0, 0, 65);
+    Frame short4 = frame_of(false, 1, 4, 256, 0, 0, 65);
+    Frame segments8 = frame_of(true, 3, 2, 264, 64, 1, 1);
+    for (Frame *frame : {&long8, &short4, &segments8}) {
+      frame->signal = Signal::kPulses;
+      frame->edge_check = true;
+    }
+    long8.paths = {Path{0, 0, SIZE_MAX, 100, -60}};
+    short4.paths = {Path{-1, 0, SIZE_MAX, -90, 70}};
+    segments8.paths = {Path{2, 0, SIZE_MAX, 40, 110}};
+    add("sts_corr.edge_taps", {long8, short4, segments8}, 0.0, 0.002, 17);
   }
   return cases;
 }
