@@ -112,10 +112,14 @@ COMPOSE_HOME = $(BUILD)/compose
 compose:
 	test -f $(GLS_TOP_NETLIST) || { echo "no netlist $(GLS_TOP_NETLIST), run make synth"; exit 1; }
 	mkdir -p $(COMPOSE_HOME)
-	EU_ROOT=$(CURDIR) EU_NETLIST=$(CURDIR)/$(GLS_TOP_NETLIST) COMPOSE_DIR=$(CURDIR)/$(COMPOSE_HOME) \
-	  sta -no_splash -exit syn/compose.tcl > $(COMPOSE_HOME)/sta.log 2>&1 \
-	  || { grep -E "^(compose|Error)" $(COMPOSE_HOME)/sta.log; exit 1; }
-	grep "^compose" $(COMPOSE_HOME)/sta.log
+	failed=0; for corner in WC BC; do status=0; \
+	  EU_ROOT=$(CURDIR) EU_NETLIST=$(CURDIR)/$(GLS_TOP_NETLIST) COMPOSE_DIR=$(CURDIR)/$(COMPOSE_HOME) \
+	    EU_CORNER=$$corner sta -no_splash -exit syn/compose.tcl > $(COMPOSE_HOME)/sta_$$corner.log 2>&1 \
+	    || status=$$?; \
+	  grep -E "^(compose|Error)" $(COMPOSE_HOME)/sta_$$corner.log || true; \
+	  if [ $$status != 0 ] || ! grep -q "^compose $$corner: 0 [a-z]* faults" $(COMPOSE_HOME)/sta_$$corner.log; \
+	  then failed=1; fi; \
+	done; test $$failed = 0
 
 # Layout of one unit through the OpenROAD flow to detailed route and the final
 # reports, then the routing, DRC and slack checks, outside the per-landing check

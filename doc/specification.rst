@@ -508,5 +508,23 @@ busy flag of the relay checker is still combinational from the frame end of
 the frame timer, because it must rise in the cycle of that end, and it keeps
 its own shares.
 
-For the minimum delay, a unit output must hold its value for 20 ps after the
-clock edge, and a unit input is timed as changing no earlier than that.
+For the minimum delay, every flop of the assembled block is taken to sit
+behind a clock tree of the same latency, the clock-tree allowance of 80 ps.
+A unit output must hold its value until the allowance and a hold margin of
+20 ps have passed after the clock edge, 100 ps in all, and a unit input is
+timed as changing no earlier than that. From clock-tree synthesis on, the
+unit's own flops are timed behind the unit's own tree, so an input that goes
+straight to a flop keeps the margin while that tree is no longer than the
+allowance. Without the allowance such an input would break hold by about the
+delay of the receiving tree, which the driving unit's tree makes up for in
+the assembled block.
+
+The allowance is the insertion delay to the flops of eu_tx_seq after
+clock-tree synthesis at the slow corner (76 to 83 ps, and 41 to 45 ps at the
+fast corner), from a run of the flow up to its cts step with the unit config
+of ``make pnr``. The same figure holds at both corners, because the unit SDC
+takes one minimum delay per port. At the fast corner a unit's tree is about
+half the allowance, so an output that leaves a flop with little logic behind
+it may need hold buffers there. The allowance goes into the minimum input
+and output delays rather than into a source latency of the unit clock,
+because such a latency also delays the unit's own flops and cancels.

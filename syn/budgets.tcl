@@ -10,6 +10,14 @@ set in_share 60
 # another 600 ps, so it leaves a unit 65% of the cycle.
 set reset_share 65
 
+# HOLD AT A BOUNDARY
+# In picoseconds. Every flop of the assembled block sits behind a clock tree
+# of about the same latency, so the earliest change at a boundary is the hold
+# margin after the driver's tree. The allowance is the insertion delay to the
+# flops of eu_tx_seq at WC (76 to 83 ps after CTS, 41 to 45 ps at BC).
+set hold_margin 20
+set tree_allowance 80
+
 # PORT BUDGETS
 # A port that matches a row of budgets.tsv has the share of that row, an
 # output share for an output and an input share for an input. Ports are

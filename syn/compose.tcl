@@ -1,3 +1,6 @@
+if {![info exists ::env(EU_CORNER)] || $::env(EU_CORNER) ni {WC BC}} {
+  error "EU_CORNER must be WC for setup or BC for hold"
+}
 source [file join [file dirname [info script]] sta_read.tcl]
 link_design eu_top
 read_sdc $::env(EU_ROOT)/syn/eu_top.sdc
@@ -166,6 +169,87 @@ if {[llength $connections] == 0} {
   error "no connections between units in eu_top"
 }
 
+# Unconstrained pins report infinite times, which are left out.
+proc finite {value} {
+  expr {[string is double -strict $value] && abs($value) < 1e30}
+}
+
+# HOLD AT THE FAST CORNER
+# The netlist has ideal clocks, while in the assembled block every flop sits
+# behind a tree of about the clock-tree allowance, and so do the flops outside
+# the block pins. Both sides of a connection are moved by the allowance, as in
+# syn/unit.sdc: the driver must change no earlier than the hold margin after
+# its tree, and the receiver must need no more.
+if {$corner eq "BC"} {
+  set hold_budget [expr {$tree_allowance + $hold_margin}]
+  set pairs [dict create]
+  set unconstrained 0
+  foreach connection $connections {
+    lassign $connection driver_module driver_port driver receiver_module receiver_port loads
+    set earliest ""
+    foreach edge {rise fall} {
+      set arrival [get_property $driver arrival_min_$edge]
+      if {[finite $arrival] && ($earliest eq "" || $arrival < $earliest)} {
+        set earliest $arrival
+      }
+    }
+    if {$earliest eq ""} {
+      incr skipped_constant
+      continue
+    }
+    set need ""
+    foreach load $loads {
+      foreach edge {rise fall} {
+        set arrival [get_property $load arrival_min_$edge]
+        set slack [get_property $load slack_min_$edge]
+        if {[finite $arrival] && [finite $slack] && ($need eq "" || $arrival - $slack > $need)} {
+          set need [expr {$arrival - $slack}]
+        }
+      }
+    }
+    set key [list $driver_module $driver_port $receiver_module $receiver_port]
+    if {![dict exists $pairs $key]} {
+      dict set pairs $key [list 0 1e9 -1e9]
+    }
+    lassign [dict get $pairs $key] bits pair_earliest pair_need
+    incr bits
+    set pair_earliest [expr {min($pair_earliest, $tree_allowance + $earliest)}]
+    if {$need ne ""} {
+      set pair_need [expr {max($pair_need, $tree_allowance + $need)}]
+    } else {
+      incr unconstrained
+    }
+    dict set pairs $key [list $bits $pair_earliest $pair_need]
+  }
+
+  set broken 0
+  set report [open [file join $out_dir hold.txt] w]
+  puts $report "driver\tport\treceiver\tport\tbits\tearliest change\thold need\tbudget\tverdict"
+  dict for {key figures} $pairs {
+    lassign $figures bits earliest need
+    set faults {}
+    if {$earliest < $hold_budget - 0.05} {
+      lappend faults "output changes early"
+    }
+    if {$need > $hold_budget + 0.05} {
+      lappend faults "input needs longer hold"
+    }
+    set verdict [expr {[llength $faults] ? [join $faults ", "] : "ok"}]
+    if {[llength $faults]} {
+      incr broken
+    }
+    set need_text [expr {$need < -1e8 ? "none" : [format %.0f $need]}]
+    puts $report [join [list {*}$key $bits [format %.0f $earliest] $need_text \
+      [format %.0f $hold_budget] $verdict] "\t"]
+  }
+  close $report
+
+  puts "compose BC: [llength $connections] connected bits in [dict size $pairs] port pairs,\
+    $skipped_constant constant bits, $unconstrained bits that reach no hold check"
+  puts "compose BC: $broken hold faults"
+  exit [expr {$broken > 0}]
+}
+
 # ROUTE ALLOWANCE
 # Every connection gets the route allowance as a wire delay from its driver to
 # each receiving cell, so a path through several units pays it at every
@@ -195,11 +279,6 @@ if {$sdf_failed} {
 }
 if {[regexp {(Warning|Error)[^\n]*} $sdf_messages message]} {
   error "route delays not annotated: $message"
-}
-
-# Unconstrained pins report infinite times, which are left out.
-proc finite {value} {
-  expr {[string is double -strict $value] && abs($value) < 1e30}
 }
 
 proc worst_arrival {pin} {
@@ -346,10 +425,10 @@ dict for {key figures} $pairs {
 }
 close $report
 
-puts "compose: [llength $connections] connected bits in $pair_count port pairs,\
+puts "compose WC: [llength $connections] connected bits in $pair_count port pairs,\
   $skipped_constant constant bits, $unconstrained bits that reach no flop"
-puts "compose: [dict size $through_ports] combinational unit outputs"
-puts "compose: $broken faults"
+puts "compose WC: [dict size $through_ports] combinational unit outputs"
+puts "compose WC: $broken setup faults"
 if {$broken > 0} {
   exit 1
 }

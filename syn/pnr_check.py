@@ -26,11 +26,13 @@ def unit_figures(text, path):
             continue
         if fields[0] in ("setup", "hold") and len(fields) == 3 and fields[1] in CORNERS:
             figures[(fields[0], fields[1])] = float(fields[2])
+        elif fields[0] == "tree" and len(fields) == 4 and fields[1] in CORNERS:
+            figures[("tree", fields[1])] = (float(fields[2]), float(fields[3]))
         elif fields[0] in ("nets", "unrouted") and len(fields) == 2:
             figures[fields[0]] = int(fields[1])
         else:
             fail(f"unparsed line in {path}: {line}")
-    wanted = [(check, corner) for check in ("setup", "hold") for corner in CORNERS]
+    wanted = [(check, corner) for check in ("setup", "hold", "tree") for corner in CORNERS]
     missing = [key for key in wanted + ["nets", "unrouted"] if key not in figures]
     if missing:
         fail(f"{path} has no {missing}")
@@ -87,6 +89,9 @@ def main():
 
     for name, value, passed in results:
         print(f"{'PASS' if passed else 'FAIL'} {args.unit} {name}: {value}")
+    for corner in CORNERS:
+        earliest, latest = figures[("tree", corner)]
+        print(f"  clock tree {corner}: {earliest:.1f} to {latest:.1f} ps")
 
     # Failing slack names its worst path from the report of the final stage.
     paths_path = reports / "6_unit_paths.rpt"

@@ -24,6 +24,20 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $out "nets $signal_nets"
 puts $out "unrouted $unrouted_nets"
+
+# CLOCK TREE PER CORNER
+# The rising-edge latency to the earliest and latest flop, which the hold
+# allowance of the unit budgets is compared with.
+foreach corner $::env(CORNERS) {
+  sta::redirect_string_begin
+  report_clock_latency -scenes $corner -digits 1
+  set text [sta::redirect_string_end]
+  if {![regexp -line {^\s*([-0-9.]+)\s+([-0-9.]+) latency$} $text -> earliest latest]} {
+    close $out
+    error "no clock latency at $corner"
+  }
+  puts $out "tree $corner $earliest $latest"
+}
 close $out
 
 # WORST PATHS

@@ -16,23 +16,25 @@ proc port_base {port} {
   return $base
 }
 
-# The earliest change at a boundary is 20 ps after the edge on both sides. A
-# unit output must hold that long, and a unit input is assumed to hold that
-# long, so the two hold budgets meet.
-set hold_margin 20
+# The earliest change at a boundary is the hold margin after the clock tree
+# on both sides. A unit output must hold that long, and a unit input is
+# assumed to hold that long, so the two hold budgets meet. The tree allowance
+# goes into the delays rather than into a clock latency, because a source
+# latency on core_clock reaches the unit's flops too and cancels.
+set hold_delay [expr {$tree_allowance + $hold_margin}]
 
 # INPUTS
 foreach port [all_inputs -no_clocks] {
   set share [port_budget $unit [port_base $port] input]
   set_input_delay -max [external_delay $share] -clock core_clock $port
-  set_input_delay -min $hold_margin -clock core_clock $port
+  set_input_delay -min $hold_delay -clock core_clock $port
 }
 
 # OUTPUTS
 foreach port [all_outputs] {
   set share [port_budget $unit [port_base $port] output]
   set_output_delay -max [external_delay $share] -clock core_clock $port
-  set_output_delay -min [expr {-$hold_margin}] -clock core_clock $port
+  set_output_delay -min [expr {-$hold_delay}] -clock core_clock $port
 }
 
 # Every row of the unit must match a port, so that a renamed port can't lose
