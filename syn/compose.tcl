@@ -181,6 +181,26 @@ proc finite {value} {
 # syn/unit.sdc: the driver must change no earlier than the hold margin after
 # its tree, and the receiver must need no more.
 if {$corner eq "BC"} {
+  # The arrival_min properties crash this OpenSTA, so the earliest arrival
+  # is read from the worst path of each edge instead.
+  proc earliest_arrival {pin edge} {
+    set earliest ""
+    foreach vertex [$pin vertices] {
+      set path [sta::vertex_worst_arrival_path_rf $vertex $edge min]
+      if {$path eq "NULL"} {
+        continue
+      }
+      set arrival [sta::format_time [$path arrival] 3]
+      if {[finite $arrival] && ($earliest eq "" || $arrival < $earliest)} {
+        set earliest $arrival
+      }
+    }
+    return $earliest
+  }
+
+  # The worst path also brings the arrivals up to date for the path reads.
+  report_checks -path_delay min -digits 1
+
   set hold_budget [expr {$tree_allowance + $hold_margin}]
   set pairs [dict create]
   set unconstrained 0
@@ -188,8 +208,8 @@ if {$corner eq "BC"} {
     lassign $connection driver_module driver_port driver receiver_module receiver_port loads
     set earliest ""
     foreach edge {rise fall} {
-      set arrival [get_property $driver arrival_min_$edge]
-      if {[finite $arrival] && ($earliest eq "" || $arrival < $earliest)} {
+      set arrival [earliest_arrival $driver $edge]
+      if {$arrival ne "" && ($earliest eq "" || $arrival < $earliest)} {
         set earliest $arrival
       }
     }
@@ -200,9 +220,9 @@ if {$corner eq "BC"} {
     set need ""
     foreach load $loads {
       foreach edge {rise fall} {
-        set arrival [get_property $load arrival_min_$edge]
+        set arrival [earliest_arrival $load $edge]
         set slack [get_property $load slack_min_$edge]
-        if {[finite $arrival] && [finite $slack] && ($need eq "" || $arrival - $slack > $need)} {
+        if {$arrival ne "" && [finite $slack] && ($need eq "" || $arrival - $slack > $need)} {
           set need [expr {$arrival - $slack}]
         }
       }
@@ -220,6 +240,10 @@ if {$corner eq "BC"} {
       incr unconstrained
     }
     dict set pairs $key [list $bits $pair_earliest $pair_need]
+  }
+
+  if {[dict size $pairs] == 0} {
+    error "no earliest arrival on any connection"
   }
 
   set broken 0

@@ -275,14 +275,18 @@ adds the unit settings to `syn/config.mk`) and the same SDC
 (`syn/unit.sdc`). The SDC puts a 4.0 ns clock on clk and gives every other
 port its own minimum and maximum delay from the timing budgets of the
 specification: 30% of the cycle for a unit output, 60% for a unit input and
-10% for the route between them. Ports that are combinational from the
-unit's inputs take their own shares from `syn/budgets.tsv`, which
+10% for the route between them. For hold, every input is taken to change
+100 ps after the clock edge and every output must hold that long, which is
+a margin of 20 ps after a clock-tree allowance of 80 ps. Ports that are
+combinational from the unit's inputs take their own shares from `syn/budgets.tsv`, which
 `syn/budgets.tcl` reads for the SDC and for `make compose`. rst_n is left
 out of the timing repair before placement, where its net is still
 unbuffered, and is timed from placement on. `syn/pnr_check.py` then fails
 unless every net is routed, the detailed router ends with no violation, and
 setup and hold slack are non-negative at the slow (WC) and fast (BC) corners
-after extraction, and it names the worst path of a failing slack.
+after extraction, and it names the worst path of a failing slack. It also
+prints the clock latency to the earliest and latest flop of the unit at both
+corners, to compare with the allowance.
 
 The units are not assembled into a layout of the block on these machines.
 The budgets stand in for that assembly: `make compose` times the netlist of
@@ -292,8 +296,12 @@ arrives after its share, when a receiver needs more than its share from its
 port to its flops, or when the shares of a connection add up to more than
 one cycle. It also finds every unit output that is combinational from the
 unit's inputs and fails when its share leaves no time for the path through
-the unit. Clock skew between the units is not modelled and must come out of
-the route allowance.
+the unit. A second pass at the fast corner (BC) checks hold on the same
+connections. The netlist has ideal clocks, so the allowance moves both sides
+of a connection alike, and the pass fails when a driver's output changes
+less than 20 ps after the edge or a receiver needs its input held longer
+than that. Clock skew between the units is not modelled for setup and must
+come out of the route allowance.
 
 On the netlist above, `make compose` passes. All 375 port pairs between the
 units and the block pins (7,240 connected bits) meet their shares, and the
