@@ -519,12 +519,14 @@ allowance. Without the allowance such an input would break hold by about the
 delay of the receiving tree, which the driving unit's tree makes up for in
 the assembled block.
 
-The allowance is the insertion delay to the flops of eu_tx_seq after
-clock-tree synthesis at the slow corner (76 to 83 ps, and 41 to 45 ps at the
-fast corner), from a run of the flow up to its cts step with the unit config
-of ``make pnr``. The same figure holds at both corners, because the unit SDC
-takes one minimum delay per port. At the fast corner a unit's tree is about
-half the allowance, so an output that leaves a flop with little logic behind
-it may need hold buffers there. The allowance goes into the minimum input
-and output delays rather than into a source latency of the unit clock,
-because such a latency also delays the unit's own flops and cancels.
+The allowance is the insertion delay to the flops of eu_tx_seq after clock-
+tree synthesis at the slow corner (76 to 83 ps, and 41 to 45 ps at the fast
+corner), from a run of the flow up to its cts step with the unit config of
+``make pnr``. The same figure holds at both corners, because the unit SDC
+takes one minimum delay per port. A unit whose tree is shorter than the
+allowance, as that of eu_tx_seq at the fast corner, may need hold buffers on
+outputs that leave a flop with little logic behind them, and a unit whose
+tree is longer needs them on inputs that go straight to flops. The allowance
+goes into the minimum input and output delays rather than into a source
+latency of the unit clock, because such a latency also delays the unit's own
+flops and cancels.

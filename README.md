@@ -303,7 +303,8 @@ less than 20 ps after the edge or a receiver needs its input held longer
 than that. Clock skew between the units is not modelled for setup and must
 come out of the route allowance.
 
-On the netlist above, `make compose` passes. All 375 port pairs between the
+On the netlist above, the setup pass of `make compose` passes and the hold
+pass fails. All 375 port pairs between the
 units and the block pins (7,240 connected bits) meet their shares, and the
 41 unit outputs that are combinational from their inputs have budgets that
 leave time for the path through the unit. The tightest connections are the
@@ -312,6 +313,20 @@ the delayed TX start from eu_tsr into eu_sfd (185 ps left of the receiver's)
 and the STS ready of eu_tx_seq into eu_sts_gen (196 ps). The register path
 meets its shares because eu_regs takes the APB setup phase into flops and
 answers from flops after one wait state (Interface, section APB transfers).
+
+At BC, 372 of the 375 pairs meet the hold budget. The three that fail end on
+the write data of `fakeregfile_32x46` macros with no logic ahead of them.
+The macro's library hold time of 50 ps is longer than the 20 ps margin, so
+the receiver needs its input held 30 ps longer:
+
+| driver | receiver | bits | earliest change | hold need | budget |
+|---|---|---:|---:|---:|---:|
+| eu_acq_corr corr.y | eu_acq corr.y | 44 | 132 ps | 130 ps | 100 ps |
+| eu_sfd frame.sample | eu_pcir frame.sample | 64 | 128 ps | 130 ps | 100 ps |
+| eu_sfd frame.addr | eu_pcir frame.addr | 40 | 129 ps | 130 ps | 100 ps |
+
+Times are from the clock edge with the allowance included. The first
+connection holds on this netlist, and the two into eu_pcir miss by 1 to 2 ps.
 
 `make gls-reset UNIT=<unit top>` runs the synthesized netlist of the unit in
 Icarus with the ASAP7 cell models of the flow (`GLS_STAGE=route` runs the
