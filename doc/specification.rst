@@ -519,10 +519,10 @@ allowance. Without the allowance such an input would break hold by about the
 delay of the receiving tree, which the driving unit's tree makes up for in
 the assembled block.
 
-The allowance is the insertion delay to the flops of eu_tx_seq after clock-
-tree synthesis at the slow corner (76 to 83 ps, and 41 to 45 ps at the fast
-corner), from a run of the flow up to its cts step with the unit config of
-``make pnr``. The same figure holds at both corners, because the unit SDC
+The allowance is the insertion delay to the flops of eu_tx_seq after
+clock-tree synthesis at the slow corner (76 to 83 ps, and 41 to 45 ps at the
+fast corner), from a run of the flow up to its cts step with the unit config
+of ``make pnr``. The same figure holds at both corners, because the unit SDC
 takes one minimum delay per port. A unit whose tree is shorter than the
 allowance, as that of eu_tx_seq at the fast corner, may need hold buffers on
 outputs that leave a flop with little logic behind them, and a unit whose
