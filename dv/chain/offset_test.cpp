@@ -813,7 +813,7 @@ std::vector<Case> build_cases(Mode mode) {
   }
   if (mode == Mode::Sweep) {
     cases.push_back({"offset_sweep", [](uint64_t seed) { return case_offset_sweep(seed, 64, "offset_sweep"); }});
-    for (const Pair& pair : {Pair{31, 2}, Pair{63, 2}, Pair{127, 2}})
+    for (const Pair& pair : kTargetPairs)
       for (double ppm : {40.0, -40.0}) {
         const std::string name = "drift_" + ppm_name(ppm) + "_" + pair_name(pair);
         cases.push_back({name, [=](uint64_t seed) { return case_drift(seed, pair, ppm, kLongPreambleSyms, name); }});
