@@ -178,7 +178,8 @@ flops and answers from flops, so every transfer has one wait state.
 | round record latency of the initiator, 1, 2 and 8 slots | 105, 199 and 774 cycles | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | first path against the double model, whole receive chain | 503 of 504 within 10 ps | 98% | `sweep-chain` |
 | CIR processing gain against 10log10 of the pulses | within 0.10 dB on all six pairs | 1 dB | `sweep-chain` |
-| 4,096-symbol preamble at 40 ppm, RX timestamp error | at most 1.54 units | | `sweep-offset` |
+| 4,096-symbol preambles at ±40 ppm on the six pairs, single path, RX timestamp error | at most 2.46 units | | `sweep-offset` |
+| the same, CIR peak against the frame without an offset | -2.61 to +0.76 dB, 10 of 12 within 1 dB | | `sweep-offset` |
 | ranging arithmetic against the bit-exact model | 1,000,000 random requests, no mismatch | bit for bit | `sweep-range` |
 | RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.2% of lines, 96.3% of branches, 43 of 43 cover points | 90% of lines and of branches, every cover point | `coverage` |
 | divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
