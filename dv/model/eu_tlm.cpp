@@ -118,7 +118,7 @@ const std::vector<Entry>& register_map() {
         {EU_REG_ACQ_EARLY, Kind::live, 0, 0x1FFu, false},
 
         // carrier and timing loop
-        {EU_REG_LOOP_CFG, Kind::rw, EU_REG_LOOP_CFG_RESET, 0xFF07u, true},
+        {EU_REG_LOOP_CFG, Kind::rw, EU_REG_LOOP_CFG_RESET, 0xFF0Fu, true},
         {EU_REG_LOOP_GAIN0, Kind::rw, EU_REG_LOOP_GAIN0_RESET, 0x3F3Fu, true},
         {EU_REG_LOOP_GAIN1, Kind::rw, EU_REG_LOOP_GAIN1_RESET, 0x3F3Fu, true},
         {EU_REG_LOOP_GAIN2, Kind::rw, EU_REG_LOOP_GAIN2_RESET, 0x3F3Fu, true},
