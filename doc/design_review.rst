@@ -7,7 +7,9 @@ requirements added the cases C1 to C6, and a later change to the
 preamble accumulator added C7. After the first full build missed targets 2
 and 3, the relay checker, the clock-offset rule and the counting of both
 targets were amended, and a reading of the amended plan for failures
-between its parts added D1 to D5. Every finding below holds for the plan
+between its parts added D1 to D5, and a reading of the whole-frame
+clock-offset fit and the layouts that the checker can't judge added D6 to
+D10, of which this table holds D8. Every finding below holds for the plan
 as it was read, and the fix is part of the specification. The last column
 names the test or run that shows the fix, or says plainly that it does not
 exist yet.
@@ -299,3 +301,20 @@ exist yet.
        reported.
      - ``sweep-target3``: the overlay form, counted that way.
        ``test-sts-top``: ``d5_overlay_below_strongest``.
+   * - D8
+     - Target 3 run at the shortest legal STS (one 1,024-chip segment at
+       spacing 8, 128 pulses), where the checker was taken to be unable to
+       pass, fails every benign frame by construction.
+     - serious
+     - Target 3 runs at one 1,024-chip segment at spacing 4. A layout whose
+       pulse count can never lift the STS peak to MIN_PNR over the STS noise
+       ends with STS_SHORT and no gain or relay reason, and the relay
+       section lists those layouts. At the reset MIN_PNR of 16 that is no
+       legal layout: 128 pulses let the peak stand up to 64 over the noise,
+       and a clean single path passes there.
+     - ``test-relay``: ``sts_short_layout_128_d8``,
+       ``sts_short_layout_128_advanced_d8`` (MIN_PNR 65),
+       ``layout_128_judged_at_reset`` and ``edge_min_pnr_layout_d8`` (the
+       verdict changes from judged to STS_SHORT between MIN_PNR 64 and 65).
+       ``test-sts-top``: ``d8_sts_short_128``.
+       ``sweep-sts-top``: ``layout_1x1_s8_g256_8_m64`` passes at reset.

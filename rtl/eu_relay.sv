@@ -413,6 +413,27 @@ module eu_relay
     end
   end
 
+  // LAYOUT GAIN
+  // The STS noise holds at least the peak over 2^(lev(pulses) - 1), so the
+  // peak never stands MIN_PNR over it when 2^lev(pulses) is under twice
+  // MIN_PNR. Such a layout can't be judged and ends with STS_SHORT.
+  logic [STS_PULSES_W-1:0] pulse_gain;  // 2^lev(pulses)
+  logic                    gain_short;
+
+  always_comb begin
+    pulse_gain = '0;
+    for (int unsigned b = 0; b < STS_PULSES_W; b++) begin
+      if (pulses[b]) pulse_gain = STS_PULSES_W'(1) << b;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_PREP) begin
+      gain_short <= sts.found && pulses != '0
+          && (STS_PULSES_W + 1)'(pulse_gain) < (STS_PULSES_W + 1)'({cfg.min_pnr, 1'b0});
+    end
+  end
+
   // VERDICT
   relay_verdict_t verdict;
   relay_verdict_t job_verdict;
@@ -431,8 +452,8 @@ module eu_relay
   logic           spacing_low;
   scaled_t        a_fp_16;
 
-  assign low_gain = sts.found && scaled_less(slot[SLOT_PEAK], slot[SLOT_T_GAIN]);
-  assign sts_ok = sts.found && !low_gain;
+  assign low_gain = sts.found && !gain_short && scaled_less(slot[SLOT_PEAK], slot[SLOT_T_GAIN]);
+  assign sts_ok = sts.found && !low_gain && !gain_short;
   assign scale_ok = acc_syms != '0 && weight != '0 && pulses != '0;
   assign a_fp_16 = scale_shift(slot[SLOT_A_FP], EXP_W'(4));
 
@@ -447,7 +468,7 @@ module eu_relay
   assign below_sidelobes = scaled_less(
       scale_shift(slot[SLOT_D_PULSES], EXP_W'(4)), slot[SLOT_D_PEAK]
   );
-  assign sts_short = sts_ok && pre_found && pre_ahead && (below_floor || below_sidelobes);
+  assign sts_short = gain_short || (sts_ok && pre_found && pre_ahead && (below_floor || below_sidelobes));
   assign floor_high = scaled_less(
       slot[SLOT_R_FLOOR_NOISE], scale_shift(slot[SLOT_F_NOISE], EXP_W'(4))
   ) && scaled_less(

@@ -302,14 +302,75 @@ no gain of either front:
 
 .. code-block:: text
 
-   STS_SHORT = sts_ok and pre_ok and ahead and
-               (D_l·2^4 < D_r  or  D_m·2^4 < D_p)
+   STS_SHORT = GAIN_SHORT or
+               (sts_ok and pre_ok and ahead and
+                (D_l·2^4 < D_r  or  D_m·2^4 < D_p))
 
 The last term reads ``P_pre_fp/P_pre_peak < (DEPTH/16)·max(noise/P_sts_peak,
 1/pulses)``: the preamble first path lies deeper than the STS can vouch
 for. The rule applies only when the preamble first path lies ahead
 (``ahead``, see Checks). A path that the STS found itself, or vouches for at
 the preamble instant, needs no depth, whatever its level.
+
+Layouts that can't be judged
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first-path engine adds ``P(p)/2^(lev(M) − 1)`` to the STS noise, so
+the STS peak never stands more than ``2^(lev(M) − 1)`` over it, with ``M``
+the pulse count (``pulses``) and ``lev(M) = floor(log2 M)``. Where that is
+under MIN_PNR, every frame of the layout would end with LOW_GAIN, whatever
+the channel. The unit judges such a layout by the depth rule's verdict
+instead, from the pulse count and MIN_PNR as programmed:
+
+.. code-block:: text
+
+   GAIN_SHORT = sts.found and pulses ≠ 0 and 2^lev(pulses) < 2·MIN_PNR
+
+GAIN_SHORT sets STS_SHORT, clears LOW_GAIN and leaves every check
+unevaluated, so the verdict does not pass and names no gain or relay
+reason. ALIASED and SFD_LATE are judged as at low gain. The reads run as
+in any job with an STS path.
+
+A legal layout has ``M = SEGS·SEG_KCHIPS·1024/spacing`` pulses, 128 at the
+least (one 1,024-chip segment at spacing 8), so its peak can stand up to
+``2^(lev(M) − 1)`` over the STS noise:
+
+.. list-table::
+   :header-rows: 1
+
+   * - pulses M
+     - layouts
+     - peak over the STS noise at most
+     - GAIN_SHORT for MIN_PNR
+   * - 128 to 255
+     - one 1,024-chip segment at spacing 8
+     - 64
+     - 65 and up
+   * - 256 to 511
+     - one 1,024-chip segment at spacing 4, 2 or 3 kchips in all at
+       spacing 8
+     - 128
+     - 129 and up
+   * - 2^k to 2^(k+1) − 1
+     - every longer layout
+     - 2^(k − 1)
+     - 2^(k − 1) + 1 and up
+
+At the reset MIN_PNR of 16 no legal layout is GAIN_SHORT. The 128-pulse
+layout is judged, and a clean single path at (63, 2) passes there (make
+sweep-sts-top, case ``layout_1x1_s8_g256_8_m64``). Its STS confirms a path
+only about 3 to 9 dB under the STS peak (first-path engine, STS sidelobe
+floor), so the depth rule gives STS_SHORT on most multipath channels.
+
+At the reset settings the checker can never pass on these legal settings:
+
+- an STS margin (``sts_cfg``) of EARLY_GUARD samples or less. The window
+  then places the STS first path at most EARLY_GUARD taps after its start
+  when the early estimate is exact, the early region is empty and check 2
+  is not evaluated. make sweep-sts-top expects this of its layout cases
+  with ``_m0``, which have not been run on the present design.
+
+No pulse count is on that list at reset.
 
 Tap reads and pass
 ~~~~~~~~~~~~~~~~~~
@@ -429,8 +490,8 @@ Evaluation
 .. code-block:: text
 
    NO_STS_FP = not sts.found
-   LOW_GAIN  = sts.found and PK < T_gain
-   sts_ok    = sts.found and not LOW_GAIN
+   LOW_GAIN  = sts.found and not GAIN_SHORT and PK < T_gain
+   sts_ok    = sts.found and not LOW_GAIN and not GAIN_SHORT
    pre_ok    = a preamble result counts for the frame and pre.found
    scale_ok  = acc_syms ≠ 0 and weight ≠ 0 and pulses ≠ 0
 
@@ -568,7 +629,8 @@ of the range, and any address that is not a multiple of four, gets err.
    * - RELAY_GAIN
      - 15:0
      - MIN_PNR
-     - lowest STS peak-to-floor power ratio for the checks
+     - lowest STS peak-to-floor power ratio for the checks. A pulse count
+       that can't reach it ends with STS_SHORT
    * - RELAY_ALIAS
      - 7:0
      - ALIAS_MULT
@@ -652,9 +714,9 @@ separation:
 - MIN_PNR of 16 (12 dB). The STS floor holds a sidelobe level of 2 to 4
   times the STS peak over the pulse count (first-path engine, STS sidelobe
   floor), so the STS peak stands at most ``pulses/2`` over it, 64 at the
-  shortest layout of 128 pulses. A larger limit would leave the short
-  layouts at low gain. The STS first-path job itself keeps paths only from
-  2^FLOOR_MARGIN times the floor up.
+  shortest layout of 128 pulses. A limit over 64 leaves that layout
+  unjudged (GAIN_SHORT). The STS first-path job itself keeps paths only
+  from 2^FLOOR_MARGIN times the floor up.
 - ALIAS_MULT of 255 (15.9, 12 dB) and ALIAS_GUARD of 16. A noise tap
   crosses with a probability of about e^−16 (10^−7), so the at most 211
   taps that a pass reads past the limit at N = 60 give a false ALIASED in
@@ -775,10 +837,12 @@ Checker
   unevaluated check fails
 - with NO_STS_FP or LOW_GAIN no check is evaluated, and STS_SHORT leaves
   checks 0 and 3 unevaluated
+- a job with GAIN_SHORT ends with STS_SHORT, no LOW_GAIN and no evaluated
+  check, and a vouched instant gives STS_SHORT only with GAIN_SHORT
 - SFD_MISSING comes alone, PRE_LATE never comes with a failed first-path
   check, and SFD_LATE needs an SFD found by the search per chip offset
 - a failed first-path check needs a gap over FP_DIFF that the STS did not
-  vouch for, and a vouched instant never gives STS_SHORT
+  vouch for
 - the verdict register takes the verdict with ``relay_done``
 - ``relay_busy`` rises only after ``sts_done`` or a frame end, ``relay_done``
   ends a busy period and is one cycle long, and a busy period ends only with

@@ -19,7 +19,8 @@ module eu_relay_checker
     input logic                               wide_window,
     input logic                               sfd_hit,
     input logic                               gap_over,
-    input logic                               vouched
+    input logic                               vouched,
+    input logic                               gain_short
 );
 
   default clocking cb @(posedge clk);
@@ -62,7 +63,10 @@ module eu_relay_checker
   a_fp_diff_needs_gap :
   assert property (verdict_ready && verdict.failed[CHECK_FP_DIFF] |-> gap_over && !vouched);
   a_vouched_not_short :
-  assert property (verdict_ready && vouched |-> !verdict.sts_short);
+  assert property (verdict_ready && vouched && !gain_short |-> !verdict.sts_short);
+  a_gain_short_alone :
+  assert property (verdict_ready && !end_verdict && gain_short
+      |-> verdict.sts_short && verdict.evaluated == '0 && !verdict.low_gain);
   a_word_with_done :
   assert property (done |-> verdict_word == APB_DATA_W'($past(verdict)));
 
@@ -129,6 +133,8 @@ module eu_relay_checker
   cover property (verdict_ready && verdict.aliased);
   c_sts_short :
   cover property (verdict_ready && verdict.sts_short);
+  c_gain_short :
+  cover property (verdict_ready && !end_verdict && gain_short);
   c_pre_late_pass :
   cover property (verdict_ready && verdict.pre_late && verdict.pass);
   c_sfd_missing :
@@ -156,5 +162,6 @@ bind eu_relay eu_relay_checker u_eu_relay_checker (
     .wide_window  (wide_window),
     .sfd_hit      (sfd_hit),
     .gap_over     (gap_over),
-    .vouched      (vouched)
+    .vouched      (vouched),
+    .gain_short   (gain_short)
 );

@@ -168,16 +168,22 @@ RelayResult relay_model(const RelayFrame &f, const RelayConfig &cfg, RelayTrace 
   Scaled en = scaled_mul(scaled_of(t.energy), one);
 
   // Rules
-  bool low_gain = sts.found && scaled_less(pk, t_gain);
-  bool sts_ok = sts.found && !low_gain;
+  // A pulse count whose sidelobe level keeps the STS peak under MIN_PNR over
+  // the STS noise can't be judged at all.
+  unsigned pulse_gain = 0;
+  for (int b = 0; b < 18; b++)
+    if (f.pulses >> b & 1) pulse_gain = 1u << b;
+  bool gain_short = sts.found && f.pulses != 0 && pulse_gain < 2 * cfg.min_pnr;
+  bool low_gain = sts.found && !gain_short && scaled_less(pk, t_gain);
+  bool sts_ok = sts.found && !low_gain && !gain_short;
   bool scale_ok = f.acc_syms != 0 && t.weight != 0 && f.pulses != 0;
   // The STS vouches for a preamble first path ahead of its own when the tap
   // at the preamble instant stands near the STS first path and over the floor.
   bool vouched = read_ok && t.p_at != 0 && !scaled_less(scaled_shift(at, kVouchOctaves), v_fp) &&
                  !scaled_less(scaled_shift(at, 6), v_n);
   bool ahead = gap > int64_t(cfg.fp_diff) && !vouched;
-  bool sts_short = sts_ok && pre_ok && ahead &&
-                   (scaled_less(scaled_shift(d_l, 4), d_r) || scaled_less(scaled_shift(d_m, 4), d_p));
+  bool sts_short = gain_short || (sts_ok && pre_ok && ahead &&
+                                  (scaled_less(scaled_shift(d_l, 4), d_r) || scaled_less(scaled_shift(d_m, 4), d_p)));
   bool peak_low = scaled_less(scaled_shift(b_pk, 8), r_pk);
   bool floor_high = scaled_less(r_fn, scaled_shift(f_n, 4)) && scaled_less(r_fs, scaled_shift(f_s, 4));
   Scaled a16 = scaled_shift(a_fp, 4);

@@ -1604,6 +1604,20 @@ int main(int argc, char **argv) {
     });
   }
   case_depth_d1("sts_short_direct_18db_d1", RelayConfig{});
+  {
+    // Review case D8: the shortest STS at spacing 8, 128 pulses. A MIN_PNR
+    // over 64 can never be met there, so the layout ends with STS_SHORT and
+    // names no gain or relay reason. At the reset MIN_PNR it is judged.
+    Shape s = benign;
+    s.pulses = 128;
+    RelayConfig unreachable;
+    unreachable.min_pnr = 65;
+    case_verdict("sts_short_layout_128_d8", s, kVerdictStsShort, unreachable);
+    s.pre_shift = -300;
+    case_verdict("sts_short_layout_128_advanced_d8", s, kVerdictStsShort, unreachable);
+    s.pre_shift = 0;
+    case_verdict("layout_128_judged_at_reset", s, kAll | kVerdictPass);
+  }
   case_vouch("vouch_direct_6db_below_reflection", 6, kAll | kVerdictPass);
   case_vouch("vouch_direct_10db_below_reflection_fails", 10, fails(1u << kCheckFpDiff));
   case_vouch("vouch_direct_18db_below_reflection_fails", 18, fails(1u << kCheckFpDiff));
@@ -1683,7 +1697,9 @@ int main(int argc, char **argv) {
               1u << (4 + kCheckGain));
     case_edge("edge_early_mult", plain, cfg, cfg_knob("EARLY_MULT", 65535, &RelayConfig::early_mult),
               1u << (4 + kCheckEarly));
-    case_edge("edge_min_pnr", plain, cfg, cfg_knob("MIN_PNR", 65535, &RelayConfig::min_pnr), kVerdictLowGain);
+    // Past pulses/2 the layout rule takes over from LOW_GAIN.
+    case_edge("edge_min_pnr", plain, cfg, cfg_knob("MIN_PNR", plain.pulses / 2, &RelayConfig::min_pnr),
+              kVerdictLowGain);
     case_edge("edge_sts_peak_power", plain, cfg,
               Knob{"STS peak power", 0, int64_t(plain.sts.peak_power),
                    [](int64_t v, RelayFrame &f, RelayConfig &) { f.sts.peak_power = uint64_t(v); }},
@@ -1797,6 +1813,12 @@ int main(int argc, char **argv) {
     case_edge("edge_sfd_offset", sfd, cfg,
               Knob{"sfd_offset", 0, 31, [](int64_t v, RelayFrame &f, RelayConfig &) { f.sfd_offset = unsigned(v); }},
               kVerdictSfdLate);
+
+    // Review case D8: 128 pulses keep the STS peak at most 64 over its noise.
+    s = benign;
+    s.pulses = 128;
+    case_edge("edge_min_pnr_layout_d8", make_frame(s, rng), cfg, cfg_knob("MIN_PNR", 200, &RelayConfig::min_pnr),
+              kVerdictStsShort | kVerdictLowGain | kVerdictPass);
   }
 
   case_registers();
