@@ -332,13 +332,34 @@ module eu_relay
   logic    [RAW_W-1:0] energy;
   logic    [RAW_W-1:0] at_power;
   logic    [RAW_W-1:0] nb_power;
+  logic                alias_seen;
+  scaled_t             alias_max;
   logic                alias_hit;
+  logic    [      1:0] calc_age;  // cycles in ST_CALC, held at 3
   logic                read_err;
   logic                scan_start;
   logic    [IDX_W-1:0] spacing;
 
-  assign scan_start = state == ST_CALC && !calc_busy && sts.found;
-  assign spacing    = wide_window ? IDX_W'(STS_TAPS_MAX / 16) : IDX_W'(STS_TAPS_MAX / 32);
+  // The reads start once the instant is placed, two cycles into ST_CALC,
+  // and run beside the first group of products.
+  assign scan_start = state == ST_CALC && calc_age == 2'd2 && sts.found;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state != ST_CALC) begin
+      calc_age <= '0;
+    end else if (calc_age != '1) begin
+      calc_age <= calc_age + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alias_hit <= 1'b0;
+    end else if (state == ST_FINISH) begin
+      alias_hit <= alias_seen && !scaled_less(alias_max, slot[SLOT_T_ALIAS]);
+    end
+  end
+  assign spacing = wide_window ? IDX_W'(STS_TAPS_MAX / 16) : IDX_W'(STS_TAPS_MAX / 32);
 
   eu_relay_calc u_calc (
       .clk        (clk),
@@ -366,28 +387,28 @@ module eu_relay
   eu_relay_scan #(
       .POS_W(POS_W)
   ) u_scan (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (scan_start),
-      .at_on       (pre_found),
-      .at_tap      (at_tap),
-      .spacing     (spacing),
-      .space_count (cfg.space_count),
-      .space_early (cfg.space_early),
-      .space_late  (cfg.space_late),
-      .region_lo   (region_lo),
-      .region_hi   (region_hi),
-      .alias_lo    (IDX_W'(alias_limit) + 1'b1),
-      .alias_on    (alias_on),
-      .window_last (window_last),
-      .alias_thresh(slot[SLOT_T_ALIAS]),
-      .rd          (rd),
-      .at_power    (at_power),
-      .nb_power    (nb_power),
-      .energy      (energy),
-      .alias_hit   (alias_hit),
-      .read_err    (read_err),
-      .busy        (scan_busy)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (scan_start),
+      .at_on      (pre_found),
+      .at_tap     (at_tap),
+      .spacing    (spacing),
+      .space_count(cfg.space_count),
+      .space_early(cfg.space_early),
+      .space_late (cfg.space_late),
+      .region_lo  (region_lo),
+      .region_hi  (region_hi),
+      .alias_lo   (IDX_W'(alias_limit) + 1'b1),
+      .alias_on   (alias_on),
+      .window_last(window_last),
+      .rd         (rd),
+      .at_power   (at_power),
+      .nb_power   (nb_power),
+      .energy     (energy),
+      .alias_seen (alias_seen),
+      .alias_max  (alias_max),
+      .read_err   (read_err),
+      .busy       (scan_busy)
   );
 
   // SEQUENCE
@@ -428,7 +449,9 @@ module eu_relay
   end
 
   always_ff @(posedge clk) begin
-    if (state == ST_PREP) begin
+    if (!rst_n) begin
+      gain_short <= 1'b0;
+    end else if (state == ST_PREP) begin
       gain_short <= sts.found && pulses != '0
           && (STS_PULSES_W + 1)'(pulse_gain) < (STS_PULSES_W + 1)'({cfg.min_pnr, 1'b0});
     end

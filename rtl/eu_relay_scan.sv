@@ -19,12 +19,12 @@ module eu_relay_scan
     input logic [STS_TAP_IDX_W:0] alias_lo,
     input logic alias_on,
     input logic [STS_TAP_IDX_W:0] window_last,
-    input scaled_t alias_thresh,
     eu_sts_rd_if.user rd,
     output logic [RAW_W-1:0] at_power,
     output logic [RAW_W-1:0] nb_power,
     output logic [RAW_W-1:0] energy,
-    output logic alias_hit,
+    output logic alias_seen,  // a tap past the aliasing limit was read
+    output scaled_t alias_max,  // largest of their scaled powers times 2^4
     output logic read_err,
     output logic busy
 );
@@ -303,7 +303,9 @@ module eu_relay_scan
   // ENERGY AND ALIASING
   // The carry of the low word is added to the high word one cycle later, and
   // the high word keeps adding it after the last tap, so the sum settles
-  // before busy falls.
+  // before busy falls. The aliasing taps keep only their largest scaled
+  // power, because the threshold is compared once the products are done, so
+  // the reads need not wait for it.
   logic    [ENERGY_LO_W-1:0] energy_lo;
   logic    [ENERGY_HI_W-1:0] energy_hi;
   logic                      carry;
@@ -324,7 +326,8 @@ module eu_relay_scan
       energy_lo    <= '0;
       energy_hi    <= '0;
       carry        <= 1'b0;
-      alias_hit    <= 1'b0;
+      alias_seen   <= 1'b0;
+      alias_max    <= SCALED_ZERO;
       scaled_valid <= 1'b0;
       at_power     <= '0;
       nb_power     <= '0;
@@ -334,8 +337,11 @@ module eu_relay_scan
       energy_hi    <= energy_hi + ENERGY_HI_W'(region_power[TAP_POWER_W-1:ENERGY_LO_W])
           + ENERGY_HI_W'(carry);
       scaled_valid <= power_valid && power_kind == KIND_ALIAS;
-      if (scaled_valid && !scaled_less(scaled_power, alias_thresh)) begin
-        alias_hit <= 1'b1;
+      if (scaled_valid) begin
+        alias_seen <= 1'b1;
+        if (scaled_less(alias_max, scaled_power)) begin
+          alias_max <= scaled_power;
+        end
       end
       if (power_valid && power_kind == KIND_AT) begin
         at_power <= RAW_W'(power);

@@ -97,9 +97,10 @@ window size W (256 taps with ``sts_cfg.spacing8``, else 128), raises
 ``relay_busy`` and counts the code weight, which is the number of elements
 among the first L (``frame_cfg.code_len``) that are ``01`` or ``11``, four
 elements a cycle. When the STS result arrives the unit forms the
-reference-scale times, runs the first group of products, reads the STS taps
-at the preamble instant and makes the tap pass, runs the second group of
-products and writes the verdict and every result register in one cycle.
+reference-scale times, runs the first group of products and, beside it,
+reads the STS taps at the preamble instant and makes the tap pass. It then
+runs the second group of products, compares the aliasing taps and writes the
+verdict and every result register in one cycle.
 ``relay_done`` pulses in that cycle and ``relay_busy`` falls with it.
 An ``sts_done`` while a job runs and an STS result that arrives while no
 job waits are ignored.
@@ -223,7 +224,7 @@ the values are formed exactly as follows, in this order:
 
 .. code-block:: text
 
-   first group, before the reads
+   first group, beside the reads
     0  Q      = S(acc_syms) ⊗ S(weight)
     1  M2     = S(pulses) ⊗ S(pulses)
     2  Q2     = Q ⊗ Q
@@ -251,7 +252,7 @@ the values are formed exactly as follows, in this order:
    24  V_fp   = S(P_sts_fp) ⊗ S(1)
    25  V_n    = S(DEPTH) ⊗ S(noise)
 
-   second group, after the reads and the pass
+   second group, after the reads, the pass and the first group
    26  B_at   = S(P_at) ⊗ Q2
    27  R_lo   = S(POWER_LO) ⊗ B_at
    28  R_hi   = S(POWER_HI) ⊗ B_at
@@ -759,31 +760,39 @@ Timing
 
 Each product takes 4 cycles, 104 for the first group and 28 for the second,
 and the code weight takes up to 32 cycles from ``sts_done``, which the STS
-first-path job always outlasts. A read is presented until its answer, and
-the next read is presented in the cycle after the answer, so a read whose
-answer comes ``a`` cycles after the request costs ``a + 1`` cycles. An
-instant tap outside the window costs one cycle without a read. With the
-STS result in cycle r, ``n_o`` such taps and reads of answer times ``a_k``,
-``relay_done`` pulses no later than
+first-path job always outlasts. With the STS result in cycle r, the first
+read is presented in cycle r + 5, beside the first group. The aliasing taps keep only
+their largest scaled power, which is compared with T_alias after the first
+group, so no read waits for a product. A read is presented until its
+answer, and the next read is presented in the cycle after the answer, so a
+read whose answer comes ``a`` cycles after the request costs ``a + 1``
+cycles. An instant tap outside the window costs one cycle without a read.
+With ``n_o`` such taps and reads of answer times ``a_k``, ``relay_done``
+pulses no later than
 
 .. code-block:: text
 
-   r + 145 + n_o + Σ (a_k + 1)
+   r + max(138, 43 + n_o + Σ (a_k + 1))
 
-and without an STS path, when nothing is read, in cycle r + 138.
+The first term is the two groups of products, which set the job length
+when ``n_o + Σ (a_k + 1)`` is 95 cycles or less, and without an STS path,
+when nothing is read. The second is the reads, the tap power pipeline and the
+second group. ``eu_relay_checker`` asserts this bound on every job, counted
+from the STS result and leaving out any cycle in which the code weight is
+still counted, and ``make test-relay`` meets it to the cycle.
 
 The instant costs at most 1 + 2·SPACE_COUNT reads or outside taps (17 at
 reset, 31 at most). The early region and the aliasing pass never read the
 STS first-path tap and never read a tap twice, so together they read at most
-W − 1 taps, and the early region at most EARLY_LEN. With N of 512 or more
-the aliasing pass is empty. The STS correlator answers a read 1 cycle after
-the request when the tap lies in its group register and up to P/4 cycles
-after it otherwise (see the STS correlator, Reads), provided that no APB tap
-read is in flight. The instant taps lie a whole period apart and miss the
-group every time, and the passes run in increasing index and miss once
-every four taps, so a pass of ``n`` taps misses at most ``n/4 + 1`` times.
-With P = 16 (W = 256) a miss costs at most 5 cycles and a hit 2, and the
-job is bounded as follows:
+W − 1 taps, and the early region at most EARLY_LEN. The checker asserts both
+counts on every job. With N of 512 or more the aliasing pass is empty. The
+STS correlator answers a read 1 cycle after the request when the tap lies in
+its group register and up to P/4 cycles after it otherwise (see the STS
+correlator, Reads), provided that no APB tap read is in flight. The instant
+taps lie a whole period apart and miss the group every time, and the passes
+run in increasing index and miss once every four taps, so a pass of ``n``
+taps misses at most ``n/4 + 1`` times. With P = 16 (W = 256) a miss costs
+at most 5 cycles and a hit 2, and the job is bounded as follows:
 
 .. list-table::
    :header-rows: 1
@@ -793,26 +802,26 @@ job is bounded as follows:
      - bound from the STS result
    * - N ≥ 512, reset settings
      - 17 instant, 16 early
-     - 145 + 17·5 + (5·5 + 11·2) = 277 cycles
+     - 43 + 17·5 + (5·5 + 11·2) = 175 cycles
    * - N = 60, reset settings
      - 17 instant, 211 in the passes
-     - 145 + 17·5 + (54·5 + 157·2) = 814 cycles
+     - 43 + 17·5 + (54·5 + 157·2) = 712 cycles
    * - N = 60, every register at its most
      - 31 instant, 255 in the passes
-     - 145 + 31·5 + (66·5 + 189·2) = 1,008 cycles
+     - 43 + 31·5 + (66·5 + 189·2) = 906 cycles
 
 An APB read of the STS taps during the job can take the correlator ahead of
 the next relay read and add up to P/4 + 1 cycles to it, so firmware that
 reads the tap window while ``relay_busy`` is high lengthens the job. The
 bench of the unit answers 1 to 9 cycles after the request at random, and
-``make sweep-relay`` measured up to 1,735 cycles with those answers.
+``make sweep-relay`` measured up to 1,648 cycles with those answers.
 
 The budget of 1,500 cycles after the frame holds both first paths (about
 400 cycles after the preamble stream with a 256-tap STS, see the first-path
-engine), the relay job and ranging (193 cycles). That leaves about 900
-cycles to the relay job. The job stays within it for N of 512 or more and at
-N = 60 with the reset settings, but not at N = 60 with every register at
-its most (1,008 cycles) or with APB tap reads during the job.
+engine), the relay job and ranging (193 cycles). That leaves about 907
+cycles to the relay job, which the worst legal settings (906 cycles) just
+meet. Before the reads ran beside the first group, that case took 1,008
+cycles. APB tap reads during the job are outside the budget.
 
 Reset and abort
 ---------------

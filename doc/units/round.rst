@@ -202,9 +202,9 @@ after the end of the frame, and the STS first path and the relay verdict
 follow it. ``make test-round`` measured the responder's record 4,202 cycles
 after the end of the Final's STS in that case, and the initiator's 11 cycles
 after the end of its Final, against 6,000 (requirement target 4). The relay
-checker's own bound (relay unit, section Timing) is at most 277 cycles at N
+checker's own bound (relay unit, section Timing) is at most 175 cycles at N
 of 512 or more, so at (128, 4) the relay pass is already inside that figure.
-Its longest job, 1,008 cycles at N = 60 with every relay register at its
+Its longest job, 906 cycles at N = 60 with every relay register at its
 most, comes with a preamble correlation far shorter than 4,383 cycles.
 
 Area

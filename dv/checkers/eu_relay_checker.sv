@@ -20,7 +20,14 @@ module eu_relay_checker
     input logic                               sfd_hit,
     input logic                               gap_over,
     input logic                               vouched,
-    input logic                               gain_short
+    input logic                               gain_short,
+    input logic                               sts_result,     // the STS result of a waiting job
+    input logic                               counting,       // the code weight is counted
+    input logic                               scan_reading,   // a read presented or an outside tap
+    input logic                               instant_step,   // an instant tap read or passed over
+    input logic                               pass_read,      // a tap of the passes answered
+    input logic           [              3:0] space_count,
+    input logic           [  STS_TAP_IDX_W:0] window_last
 );
 
   default clocking cb @(posedge clk);
@@ -106,6 +113,54 @@ module eu_relay_checker
   assert property (verdict_ready && end_verdict |-> verdict.evaluated == '0 && !verdict.pass
       && (verdict.sfd_missing != verdict.no_sts_fp));
 
+  // JOB LENGTH
+  // From the STS result, relay_done comes within 138 cycles or within 43
+  // cycles plus one per outside instant tap and per cycle a read is
+  // presented, whichever is later. Cycles in which the code weight is still
+  // counted don't count, because the STS first-path job outlasts it.
+  localparam int unsigned JOB_W = 16;
+  localparam int unsigned JOB_FIXED = 138;
+  localparam int unsigned JOB_AFTER_READS = 43;
+
+  logic             job_open;
+  logic [JOB_W-1:0] job_cycles;
+  logic [JOB_W-1:0] read_cycles;
+  logic [JOB_W-1:0] instant_steps;
+  logic [JOB_W-1:0] pass_reads;
+  logic [JOB_W-1:0] job_bound;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_open      <= 1'b0;
+      job_cycles    <= '0;
+      read_cycles   <= '0;
+      instant_steps <= '0;
+      pass_reads    <= '0;
+    end else if (sts_result) begin
+      job_open      <= 1'b1;
+      job_cycles    <= '0;
+      read_cycles   <= '0;
+      instant_steps <= '0;
+      pass_reads    <= '0;
+    end else if (job_open) begin
+      job_cycles    <= job_cycles + JOB_W'(!counting);
+      read_cycles   <= read_cycles + JOB_W'(scan_reading);
+      instant_steps <= instant_steps + JOB_W'(instant_step);
+      pass_reads    <= pass_reads + JOB_W'(pass_read);
+      if (done) job_open <= 1'b0;
+    end
+  end
+
+  assign job_bound = (read_cycles + JOB_W'(JOB_AFTER_READS) > JOB_W'(JOB_FIXED))
+      ? read_cycles + JOB_W'(JOB_AFTER_READS) : JOB_W'(JOB_FIXED);
+
+  a_job_bound :
+  assert property (done && job_open |-> job_cycles < job_bound);
+  a_job_instant_reads :
+  assert property (done && job_open |-> instant_steps <= JOB_W'(1) + (JOB_W'(space_count) << 1));
+  a_job_pass_reads :
+  assert property (done && job_open |-> pass_reads <= JOB_W'(window_last));
+
   // TAP READS
   a_read_held :
   assert property (rd_req && !rd_ack && !rd_err |=> rd_req && $stable(rd_addr));
@@ -163,5 +218,12 @@ bind eu_relay eu_relay_checker u_eu_relay_checker (
     .sfd_hit      (sfd_hit),
     .gap_over     (gap_over),
     .vouched      (vouched),
-    .gain_short   (gain_short)
+    .gain_short   (gain_short),
+    .sts_result   (state == ST_WAIT && fp.valid && fp.result.src == CIR_STS),
+    .counting     (counting),
+    .scan_reading (rd.req || u_scan.instant),
+    .instant_step (u_scan.instant && u_scan.step),
+    .pass_read    (!u_scan.instant && rd.req && rd.ack),
+    .space_count  (cfg.space_count),
+    .window_last  (window_last)
 );

@@ -579,7 +579,7 @@ void run_frame(Bench &b, const RelayFrame &f, const RelayConfig &cfg, const RunO
   b.max_latency = std::max(b.max_latency, latency);
 
   // Job bound from the STS result, once the code weight is counted
-  const uint64_t bound = f.sts.found ? 145 + uint64_t(trace.outside) + b.job_cost() : 138;
+  const uint64_t bound = f.sts.found ? std::max<uint64_t>(138, 43 + uint64_t(trace.outside) + b.job_cost()) : 138;
   if (o.wait >= 32 && latency > bound)
     b.out.fail(label + ": relay_done " + std::to_string(latency) + " cycles after the STS result, bound " +
                std::to_string(bound));
