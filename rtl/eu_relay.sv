@@ -331,6 +331,7 @@ module eu_relay
   logic                scan_busy;
   logic    [RAW_W-1:0] energy;
   logic    [RAW_W-1:0] at_power;
+  scaled_t             at_scaled;
   logic    [RAW_W-1:0] nb_power;
   logic                alias_seen;
   scaled_t             alias_max;
@@ -403,6 +404,7 @@ module eu_relay
       .window_last(window_last),
       .rd         (rd),
       .at_power   (at_power),
+      .at_scaled  (at_scaled),
       .nb_power   (nb_power),
       .energy     (energy),
       .alias_seen (alias_seen),
@@ -471,7 +473,6 @@ module eu_relay
   logic           below_sidelobes;
   logic           floor_high;
   logic           band_out;
-  logic           neighbour_counts;
   logic           spacing_low;
   scaled_t        a_fp_16;
 
@@ -482,9 +483,9 @@ module eu_relay
 
   assign gap_over = fp_gap > $signed((REL_W + 1)'(cfg.fp_diff));
   assign vouched = !read_err && at_power != '0 && !scaled_less(
-      scale_shift(slot[SLOT_AT], EXP_W'(VOUCH_OCTAVES)), slot[SLOT_V_FP]
+      scale_shift(at_scaled, EXP_W'(VOUCH_OCTAVES)), slot[SLOT_V_FP]
   ) && !scaled_less(
-      scale_shift(slot[SLOT_AT], EXP_W'(6)), slot[SLOT_V_NOISE]
+      scale_shift(at_scaled, EXP_W'(6)), slot[SLOT_V_NOISE]
   );
   assign pre_ahead = gap_over && !vouched;
   assign below_floor = scaled_less(scale_shift(slot[SLOT_D_LEVEL], EXP_W'(4)), slot[SLOT_D_LIMIT]);
@@ -498,12 +499,7 @@ module eu_relay
       slot[SLOT_R_FLOOR_SIDE], scale_shift(slot[SLOT_F_SIDE], EXP_W'(4))
   );
   assign band_out = scaled_less(a_fp_16, slot[SLOT_R_LO]) || scaled_less(slot[SLOT_R_HI], a_fp_16);
-  assign neighbour_counts = !scaled_less(
-      scale_shift(slot[SLOT_NB_GATE], EXP_W'(4)), slot[SLOT_G_SPACE]
-  );
-  assign spacing_low = neighbour_counts && scaled_less(
-      scale_shift(slot[SLOT_AT], EXP_W'(cfg.space_margin)), slot[SLOT_NB_GAIN]
-  );
+  assign spacing_low = scaled_less(slot[SLOT_NB_BAR], slot[SLOT_NB_MQ]);
 
   always_comb begin
     job_verdict = '0;

@@ -205,6 +205,16 @@ module eu_relay_calc
         a_raw = RAW_W'(cfg.depth);
         b_raw = RAW_W'(noise);
       end
+      SLOT_MQ: begin
+        a_raw       = RAW_W'(pulses);
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_Q);
+      end
+      SLOT_G_PULSES: begin
+        a_from_slot = 1'b1;
+        a_slot      = STEP_W'(SLOT_G_SPACE);
+        b_raw       = RAW_W'(pulses);
+      end
       SLOT_B_AT: begin
         a_raw       = at_power;
         b_from_slot = 1'b1;
@@ -220,15 +230,21 @@ module eu_relay_calc
         b_from_slot = 1'b1;
         b_slot      = STEP_W'(SLOT_B_AT);
       end
-      SLOT_AT:   a_raw = at_power;
-      SLOT_NB_GATE: begin
-        a_raw       = nb_power;
+      SLOT_AT_Q: begin
+        a_raw       = at_power;
         b_from_slot = 1'b1;
         b_slot      = STEP_W'(SLOT_Q);
       end
-      SLOT_NB_GAIN: begin
-        a_raw = nb_power;
-        b_raw = RAW_W'(pulses);
+      SLOT_NB_MQ: begin
+        a_raw       = nb_power;
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_MQ);
+      end
+      SLOT_NB_BAR: begin
+        a_from_slot = 1'b1;
+        a_slot      = STEP_W'(SLOT_AT_Q);
+        b_from_slot = 1'b1;
+        b_slot      = STEP_W'(SLOT_G_PULSES);
       end
       default:   a_raw = energy;
     endcase
@@ -247,20 +263,53 @@ module eu_relay_calc
     end
   end
 
-  // MULTIPLY AND ROUND
+  // MULTIPLY OR ADD, AND ROUND
+  // The neighbour bar is the one sum: the sidelobe bar AT_Q * 2^SPACE_MARGIN
+  // plus the noise bar G_PULSES / 16. The smaller operand is shifted to the
+  // larger exponent and truncated, and the 17-bit sum is placed where
+  // scale_product normalizes a product.
   scaled_t                    a_q;
   scaled_t                    b_q;
   logic        [2*MANT_W-1:0] product;
   logic signed [   EXP_W-1:0] exp_sum;
+  logic                       adding;
+  scaled_t                    greater;
+  logic        [  MANT_W-1:0] lesser;
+  logic signed [     EXP_W:0] exp_diff;
+  logic        [  MANT_W-1:0] aligned;
+
+  assign adding = int'(step) == SLOT_NB_BAR;
+
+  always_comb begin
+    exp_diff = (EXP_W + 1)'(a_q.e) - (EXP_W + 1)'(b_q.e);
+    if (b_q.m == '0 || (a_q.m != '0 && exp_diff >= 0)) begin
+      greater = a_q;
+      lesser  = b_q.m;
+    end else begin
+      greater  = b_q;
+      lesser   = a_q.m;
+      exp_diff = -exp_diff;
+    end
+    aligned = (lesser == '0 || exp_diff >= (EXP_W + 1)'(MANT_W)) ? '0 : lesser >> exp_diff;
+  end
 
   always_ff @(posedge clk) begin
     if (running && phase == PHASE_OPERANDS) begin
       a_q <= a_from_slot_q ? a_slot_q : scale_raw(a_raw_q);
       b_q <= b_from_slot_q ? b_slot_q : scale_raw(b_raw_q);
+      if (adding) begin
+        a_q <= scale_shift(a_slot_q, EXP_W'(cfg.space_margin));
+        b_q <= scale_shift(b_slot_q, -EXP_W'(4));
+      end
     end
     if (running && phase == PHASE_PRODUCT) begin
-      product <= a_q.m * b_q.m;
-      exp_sum <= a_q.e + b_q.e;
+      if (adding) begin
+        product <= {(MANT_W + 1)'(greater.m) + (MANT_W + 1)'(aligned), (MANT_W - 1)'(0)};
+        exp_sum <= greater.e - EXP_W'(MANT_W - 1);
+      end else begin
+        product <= a_q.m * b_q.m;
+        exp_sum <= a_q.e + b_q.e;
+      end
     end
   end
 
@@ -276,6 +325,6 @@ module eu_relay_calc
   logic unused_cfg;
 
   assign unused_cfg = ^{cfg.fp_diff, cfg.early_len, cfg.early_guard, cfg.alias_guard,
-      cfg.space_margin, cfg.space_count, cfg.space_early, cfg.space_late};
+      cfg.space_count, cfg.space_early, cfg.space_late};
 
 endmodule

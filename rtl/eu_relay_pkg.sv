@@ -60,7 +60,7 @@ package eu_relay_pkg;
   // STEPS
   // Each step multiplies two operands and keeps the result in its own slot.
   // The first group runs before the tap reads, the second after them.
-  localparam int unsigned STEPS = 33;
+  localparam int unsigned STEPS = 35;
   localparam int unsigned STEP_W = 6;
   localparam int unsigned SLOT_Q = 0;  // acc_syms * weight
   localparam int unsigned SLOT_M2 = 1;  // pulses^2
@@ -88,14 +88,16 @@ package eu_relay_pkg;
   localparam int unsigned SLOT_G_SPACE = 23;
   localparam int unsigned SLOT_V_FP = 24;  // STS first path
   localparam int unsigned SLOT_V_NOISE = 25;  // DEPTH * STS floor
-  localparam int unsigned SLOT_FIRST_LAST = SLOT_V_NOISE;
-  localparam int unsigned SLOT_B_AT = 26;  // STS power at the preamble instant * Q^2
-  localparam int unsigned SLOT_R_LO = 27;
-  localparam int unsigned SLOT_R_HI = 28;
-  localparam int unsigned SLOT_AT = 29;
-  localparam int unsigned SLOT_NB_GATE = 30;  // strongest neighbour * Q
-  localparam int unsigned SLOT_NB_GAIN = 31;  // strongest neighbour * pulses
-  localparam int unsigned SLOT_ENERGY = 32;
+  localparam int unsigned SLOT_MQ = 26;  // pulses * Q
+  localparam int unsigned SLOT_G_PULSES = 27;  // noise bar of the neighbours * pulses
+  localparam int unsigned SLOT_FIRST_LAST = SLOT_G_PULSES;
+  localparam int unsigned SLOT_B_AT = 28;  // STS power at the preamble instant * Q^2
+  localparam int unsigned SLOT_R_LO = 29;
+  localparam int unsigned SLOT_R_HI = 30;
+  localparam int unsigned SLOT_AT_Q = 31;  // STS power at the preamble instant * Q
+  localparam int unsigned SLOT_NB_MQ = 32;  // strongest neighbour * pulses * Q
+  localparam int unsigned SLOT_NB_BAR = 33;  // sidelobe bar plus noise bar, a sum
+  localparam int unsigned SLOT_ENERGY = 34;
 
   // The STS vouches for a preamble first path whose instant tap stands at
   // most this many octaves under the STS first path. The rounded instant of

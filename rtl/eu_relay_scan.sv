@@ -21,6 +21,7 @@ module eu_relay_scan
     input logic [STS_TAP_IDX_W:0] window_last,
     eu_sts_rd_if.user rd,
     output logic [RAW_W-1:0] at_power,
+    output scaled_t at_scaled,  // the same power in scaled form
     output logic [RAW_W-1:0] nb_power,
     output logic [RAW_W-1:0] energy,
     output logic alias_seen,  // a tap past the aliasing limit was read
@@ -317,8 +318,12 @@ module eu_relay_scan
   assign region_power = (power_valid && power_kind == KIND_REGION) ? power : '0;
   assign lo_sum = {1'b0, energy_lo} + (ENERGY_LO_W + 1)'(region_power[ENERGY_LO_W-1:0]);
 
+  scaled_t power_scaled;
+
+  assign power_scaled = scale_raw(RAW_W'(power));
+
   always_ff @(posedge clk) begin
-    scaled_power <= scale_shift(scale_raw(RAW_W'(power)), EXP_W'(4));
+    scaled_power <= scale_shift(power_scaled, EXP_W'(4));
   end
 
   always_ff @(posedge clk) begin
@@ -330,6 +335,7 @@ module eu_relay_scan
       alias_max    <= SCALED_ZERO;
       scaled_valid <= 1'b0;
       at_power     <= '0;
+      at_scaled    <= SCALED_ZERO;
       nb_power     <= '0;
     end else begin
       energy_lo <= lo_sum[ENERGY_LO_W-1:0];
@@ -344,7 +350,8 @@ module eu_relay_scan
         end
       end
       if (power_valid && power_kind == KIND_AT) begin
-        at_power <= RAW_W'(power);
+        at_power  <= RAW_W'(power);
+        at_scaled <= power_scaled;
       end
       if (power_valid && power_kind == KIND_NEIGHBOUR && RAW_W'(power) > nb_power) begin
         nb_power <= RAW_W'(power);

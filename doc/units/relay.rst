@@ -214,12 +214,16 @@ mantissa:
    a ⊗ b    = zero if either is zero, else p = a.m·b.m and
               (p >> 16, a.e + b.e + 16) if p ≥ 2^31,
               (p >> 15, a.e + b.e + 15) otherwise
+   a ⊕ b    = b if a is zero, a if b is zero, else with g the operand of
+              the larger exponent (a on equal exponents), l the other,
+              d = g.e − l.e and s = g.m + floor(l.m / 2^d) (0 for d ≥ 16):
+              (s >> 1, g.e + 1) if s ≥ 2^16, (s, g.e) otherwise
    a·2^k    = (a.m, a.e + k), zero stays zero
    a < b    = b not zero and (a zero, or a.e < b.e,
               or a.e = b.e and a.m < b.m)
 
-Each ⊗ truncates, so a scaled product lies at most about 2^−14 below the
-exact one per factor. Because of the truncation the grouping matters, and
+Each ⊗ and ⊕ truncates, so a scaled product lies at most about 2^−14 below
+the exact one per factor. Because of the truncation the grouping matters, and
 the values are formed exactly as follows, in this order:
 
 .. code-block:: text
@@ -251,17 +255,23 @@ the values are formed exactly as follows, in this order:
    23  G_sp   = S(SPACE_MULT) ⊗ N_pre
    24  V_fp   = S(P_sts_fp) ⊗ S(1)
    25  V_n    = S(DEPTH) ⊗ S(noise)
+   26  MQ     = S(pulses) ⊗ Q
+   27  G_m    = G_sp ⊗ S(pulses)
 
    second group, after the reads, the pass and the first group
-   26  B_at   = S(P_at) ⊗ Q2
-   27  R_lo   = S(POWER_LO) ⊗ B_at
-   28  R_hi   = S(POWER_HI) ⊗ B_at
-   29  AT     = S(P_at) ⊗ S(1)
-   30  NB_g   = S(P_nb) ⊗ Q
-   31  NB_m   = S(P_nb) ⊗ S(pulses)
-   32  EN     = S(E) ⊗ S(1)
+   28  B_at   = S(P_at) ⊗ Q2
+   29  R_lo   = S(POWER_LO) ⊗ B_at
+   30  R_hi   = S(POWER_HI) ⊗ B_at
+   31  AT_q   = S(P_at) ⊗ Q
+   32  NB_mq  = S(P_nb) ⊗ MQ
+   33  NB_bar = AT_q·2^SPACE_MARGIN ⊕ G_m·2^−4
+   34  EN     = S(E) ⊗ S(1)
 
-``S(1)`` is (32768, −15), so ``S(x) ⊗ S(1)`` equals ``S(x)``. ``noise``
+   from the reads
+       AT     = S(P_at)
+
+``S(1)`` is (32768, −15), so ``S(x) ⊗ S(1)`` equals ``S(x)``, and AT is
+formed by the tap pass without the multiplier. Step 33 is the one sum. ``noise``
 is the STS result's noise floor, ``N_pre_noise`` the preamble result's
 noise floor, ``P`` are the peak and first-path powers of the two results
 (``P_sts_fp`` is the STS first-path power, and every preamble value is taken
@@ -396,7 +406,8 @@ this order:
 
 No other tap is read, and with N of 512 or more the third part is always
 empty. The energy ``E`` is the exact sum of the tap powers over the region.
-A tap after ``alias_limit`` crosses when ``not (S(P)·2^4 < T_alias)``. A
+A tap after ``alias_limit`` crosses when ``not (S(P)·2^4 < T_alias)``,
+which the unit judges once on the largest such power. A
 read answered with ``err`` ends every read of the job, and ``read_ok`` is
 then clear. Nothing is read when the STS job found no path.
 
@@ -436,8 +447,7 @@ with
    peak_low     = B_pk·2^8 < R_pk
    floor_high   = R_fn < F_n·2^4  and  R_fs < F_s·2^4
    band_out     = A_fp·2^4 < R_lo  or  R_hi < A_fp·2^4
-   nb_counts    = not (NB_g·2^4 < G_sp)
-   spacing_low  = nb_counts and AT·2^SPACE_MARGIN < NB_m
+   spacing_low  = NB_bar < NB_mq
 
 Two paths 1 to 1.4 chips apart are not resolved alike by the first-path
 rules of the two CIRs, so a benign preamble first path on the direct path
@@ -460,6 +470,19 @@ level of 2^−5 was tried first and vouched for a benign preamble first path
 with RX_TS 135 units early. A benign direct path more than 9 dB under the
 reflection that the STS took is therefore not vouched for.
 
+Vouching by the same-instant comparison was tried on the relay model and
+not built. It vouched when the STS tap at the instant matched the
+preamble first-path power, scaled by the pulse counts, inside the power band
+and passed the spacing rule. We ran 20,000 synthetic overlay copies 1 to 6
+samples ahead of a single genuine path, from 20 dB under it to 10 dB over
+it, at an STS peak-to-noise of 28 to 38 dB (8,192 pulses, raised-cosine
+pulse, polarity sidelobes at whole spacings). That rule let 364 copies 3 ns
+or more early pass, up to 3.9 samples early, because the rounded instant
+lands on the rising edge of the genuine path and the band accepts a copy at
+about the level of that edge. The present rule let none of them pass, and
+the largest advance it passed was 2.0 samples, which the first-path
+difference leaves to the power ratio.
+
 The floor of a long STS follows the polarity sidelobes of its strongest
 path, 2 to 4 times its power over the pulse count. At 8,192 pulses a direct
 path 19 dB under the strongest path therefore stands only 14 to 17 dB over
@@ -477,13 +500,37 @@ second part catches.
 The power-ratio check compares the preamble first-path power with the STS
 power at the same instant, against the band POWER_LO/16 to POWER_HI/16 per
 pulse. It also fails when the strongest tap at whole pulse spacings from
-the instant stands less than ``pulses/2^SPACE_MARGIN`` below the tap at the
-instant, provided that tap stands above SPACE_MULT/16 times the STS noise
-that the preamble predicts. A neighbour at the noise level says nothing
-about coherence, and at a low signal-to-noise ratio per pulse a genuine
-path stands far less than ``pulses`` above the noise, so only a neighbour
-clearly above the noise counts. An instant outside the window has
-``P_at = 0`` and fails the band.
+the instant stands above the sum of two bars:
+
+.. code-block:: text
+
+   P_nb > P_at·2^SPACE_MARGIN/pulses + (SPACE_MULT/16)·N_pre_noise·pulses/Q
+
+The first bar is the polarity sidelobe of a genuine path at the instant,
+``2^SPACE_MARGIN`` times its mean. The second is SPACE_MULT/16 times the STS
+noise that the preamble predicts. A genuine neighbour holds both at once, a
+sidelobe of the instant's path on top of the noise, so it is held to their
+sum. At a low signal-to-noise ratio per pulse a genuine path stands far
+less than ``pulses`` above the noise, and the second bar then sets the
+limit. NB_mq and NB_bar are both scaled by ``pulses·Q``, so the rule needs
+no divide. An incoherent pulse train at the instant fills each neighbour
+about as much as the instant itself, far above both bars. An instant
+outside the window has ``P_at = 0`` and fails the band.
+
+The bars were first compared one at a time: a neighbour failed the instant
+when it stood over the sidelobe bar and over the noise bar. A neighbour
+that holds noise and a sidelobe of comparable size then passes the larger
+bar much more often than either source alone would. In make sweep-target3
+(target3_benign_sts64k, seed 1, trial 425, (127, 4)) the preamble first
+path lies on a reflection 19.5 dB over the direct path, 12.2 samples after
+it, and the STS first path on the direct path (PRE_LATE). The early
+neighbour one period ahead of the instant held 1.67·10^8, about 9 times the
+STS noise of the frame (1.8·10^7 per tap, read from the STS taps) plus a
+polarity sidelobe of the reflection near its mean. That stood over the
+sidelobe bar (6.2·10^7) and at the noise bar (10 times the predicted noise
+of 1.67·10^7), so the benign frame failed the check. A run of the same
+channel at 5% of the noise put that tap at 5.7·10^6. Against the sum of
+the bars (2.3·10^8) the frame passes with PRE_LATE.
 
 Evaluation
 ~~~~~~~~~~
@@ -730,7 +777,11 @@ separation:
   power of ``P_at/pulses`` times a chi-square value with one degree of
   freedom, which exceeds 16 with a probability of 6·10^−5, so eight taps
   give about 5·10^−4. A noise tap passes 10 times the predicted noise
-  with a probability of about 5·10^−5. An incoherent pulse train that matches
+  with a probability of about 5·10^−5. A tap that holds both passes the
+  sum of the bars with a probability of at most 6.3·10^−5 per tap, for any
+  ratio of mean sidelobe to noise (computed for a complex Gaussian noise
+  and a real Gaussian sidelobe). The larger of the two bars alone is passed
+  with up to 2.3·10^−3 per tap, where the mean sidelobe is half the noise. An incoherent pulse train that matches
   the preamble's prediction at the instant fills each neighbour as much as
   the instant itself, and the ratio of two such taps exceeds
   ``pulses/16`` only rarely, so with eight neighbours the train fails the
@@ -758,7 +809,7 @@ separation:
 Timing
 ------
 
-Each product takes 4 cycles, 104 for the first group and 28 for the second,
+Each step takes 4 cycles, 112 for the first group and 28 for the second,
 and the code weight takes up to 32 cycles from ``sts_done``, which the STS
 first-path job always outlasts. With the STS result in cycle r, the first
 read is presented in cycle r + 5, beside the first group. The aliasing taps keep only
@@ -772,10 +823,10 @@ pulses no later than
 
 .. code-block:: text
 
-   r + max(138, 43 + n_o + Σ (a_k + 1))
+   r + max(146, 43 + n_o + Σ (a_k + 1))
 
 The first term is the two groups of products, which set the job length
-when ``n_o + Σ (a_k + 1)`` is 95 cycles or less, and without an STS path,
+when ``n_o + Σ (a_k + 1)`` is 103 cycles or less, and without an STS path,
 when nothing is read. The second is the reads, the tap power pipeline and the
 second group. ``eu_relay_checker`` asserts this bound on every job, counted
 from the STS result and leaving out any cycle in which the code weight is

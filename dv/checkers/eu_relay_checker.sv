@@ -114,12 +114,12 @@ module eu_relay_checker
       && (verdict.sfd_missing != verdict.no_sts_fp));
 
   // JOB LENGTH
-  // From the STS result, relay_done comes within 138 cycles or within 43
+  // From the STS result, relay_done comes within 146 cycles or within 43
   // cycles plus one per outside instant tap and per cycle a read is
   // presented, whichever is later. Cycles in which the code weight is still
   // counted don't count, because the STS first-path job outlasts it.
   localparam int unsigned JOB_W = 16;
-  localparam int unsigned JOB_FIXED = 138;
+  localparam int unsigned JOB_FIXED = 146;
   localparam int unsigned JOB_AFTER_READS = 43;
 
   logic             job_open;

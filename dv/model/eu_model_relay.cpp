@@ -34,6 +34,19 @@ Scaled scaled_shift(const Scaled &a, int k) {
   return r;
 }
 
+Scaled scaled_add(const Scaled &a, const Scaled &b) {
+  if (a.m == 0) return b;
+  if (b.m == 0) return a;
+  const Scaled &greater = a.e >= b.e ? a : b;
+  const Scaled &lesser = a.e >= b.e ? b : a;
+  int diff = greater.e - lesser.e;
+  uint32_t sum = greater.m + (diff >= 16 ? 0u : lesser.m >> diff);
+  Scaled r;
+  r.m = sum >> 16 ? sum >> 1 : sum;
+  r.e = greater.e + (sum >> 16 ? 1 : 0);
+  return r;
+}
+
 bool scaled_less(const Scaled &a, const Scaled &b) {
   if (b.m == 0) return false;
   if (a.m == 0) return true;
@@ -157,15 +170,18 @@ RelayResult relay_model(const RelayFrame &f, const RelayConfig &cfg, RelayTrace 
   Scaled g_sp = scaled_mul(sc(cfg.space_mult), n_pre);
   Scaled v_fp = scaled_mul(sc(sts.fp_power), one);
   Scaled v_n = scaled_mul(sc(cfg.depth), noise);
+  Scaled mq = scaled_mul(sc(f.pulses), q);
+  Scaled g_m = scaled_mul(g_sp, sc(f.pulses));
 
   // Second group
   Scaled b_at = scaled_mul(sc(t.p_at), q2);
   Scaled r_lo = scaled_mul(sc(cfg.power_lo), b_at);
   Scaled r_hi = scaled_mul(sc(cfg.power_hi), b_at);
-  Scaled at = scaled_mul(sc(t.p_at), one);
-  Scaled nb_g = scaled_mul(sc(t.p_nb), q);
-  Scaled nb_m = scaled_mul(sc(t.p_nb), sc(f.pulses));
+  Scaled at_q = scaled_mul(sc(t.p_at), q);
+  Scaled nb_mq = scaled_mul(sc(t.p_nb), mq);
+  Scaled nb_bar = scaled_add(scaled_shift(at_q, int(cfg.space_margin)), scaled_shift(g_m, -4));
   Scaled en = scaled_mul(scaled_of(t.energy), one);
+  Scaled at = sc(t.p_at);
 
   // Rules
   // A pulse count whose sidelobe level keeps the STS peak under MIN_PNR over
@@ -188,8 +204,9 @@ RelayResult relay_model(const RelayFrame &f, const RelayConfig &cfg, RelayTrace 
   bool floor_high = scaled_less(r_fn, scaled_shift(f_n, 4)) && scaled_less(r_fs, scaled_shift(f_s, 4));
   Scaled a16 = scaled_shift(a_fp, 4);
   bool band_out = scaled_less(a16, r_lo) || scaled_less(r_hi, a16);
-  bool nb_counts = !scaled_less(scaled_shift(nb_g, 4), g_sp);
-  bool spacing_low = nb_counts && scaled_less(scaled_shift(at, int(cfg.space_margin)), nb_m);
+  // A neighbour fails the instant when it stands over the sum of the
+  // polarity sidelobe bar and the noise bar.
+  bool spacing_low = scaled_less(nb_bar, nb_mq);
 
   // Verdict
   unsigned evaluated = 0, failed = 0;

@@ -78,6 +78,7 @@ struct Scaled {
 Scaled scaled_of(unsigned __int128 x);
 Scaled scaled_mul(const Scaled &a, const Scaled &b);
 Scaled scaled_shift(const Scaled &a, int k);
+Scaled scaled_add(const Scaled &a, const Scaled &b);
 bool scaled_less(const Scaled &a, const Scaled &b);
 
 struct RelayTrace {

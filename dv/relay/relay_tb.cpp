@@ -579,7 +579,7 @@ void run_frame(Bench &b, const RelayFrame &f, const RelayConfig &cfg, const RunO
   b.max_latency = std::max(b.max_latency, latency);
 
   // Job bound from the STS result, once the code weight is counted
-  const uint64_t bound = f.sts.found ? std::max<uint64_t>(138, 43 + uint64_t(trace.outside) + b.job_cost()) : 138;
+  const uint64_t bound = f.sts.found ? std::max<uint64_t>(146, 43 + uint64_t(trace.outside) + b.job_cost()) : 146;
   if (o.wait >= 32 && latency > bound)
     b.out.fail(label + ": relay_done " + std::to_string(latency) + " cycles after the STS result, bound " +
                std::to_string(bound));
@@ -1637,6 +1637,24 @@ int main(int argc, char **argv) {
   case_spacing("spacing_incoherent_d2_reset_spacing4", false, true);
   case_spacing("spacing_incoherent_d2_reset_spacing8", true, true);
   case_spacing_window_start("spacing_copy_near_window_start_d2");
+  {
+    // A neighbour that holds noise and a polarity sidelobe together. At
+    // 35 dB the sidelobe bar (16 P_at / pulses) lies near 6 times the STS
+    // noise and the noise bar at 10 times, so a neighbour of 13 times the
+    // noise stands over either bar alone but under their sum.
+    auto neighbour = [](double times_noise) {
+      return [times_noise](RelayFrame &f) {
+        RelayTrace trace;
+        relay_model(f, RelayConfig{}, &trace);
+        Cplx &tap = f.taps[trace.instant - 16];
+        tap.i = std::llround(std::sqrt(times_noise * double(f.sts.noise)));
+        tap.q = 0;
+      };
+    };
+    case_verdict("spacing_noise_and_sidelobe_under_sum", benign, kAll | kVerdictPass, RelayConfig{}, neighbour(13));
+    case_verdict("spacing_noise_and_sidelobe_over_sum", benign, fails(1u << kCheckPower), RelayConfig{},
+                 neighbour(20));
+  }
   case_spacing_off("spacing_off_incoherent_passes_spacing4", false);
   case_spacing_off("spacing_off_incoherent_passes_spacing8", true);
   {
