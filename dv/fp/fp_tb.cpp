@@ -625,6 +625,7 @@ void case_directed(const std::string &name, std::vector<Job> jobs, const Setting
   report(name, bench.out, info);
 }
 
+
 // Explicit taps at the edges of the guard rule, with every window tap crossing.
 void case_guard_edges(const Settings &set) {
   Rng rng(71);
@@ -849,6 +850,84 @@ void floor_bench(const std::string &name, std::vector<Job> jobs, const Settings 
     extra(j, bench.out);
   }
   report(name, bench.out, info);
+}
+
+// PREAMBLE CIRS FROM THE TOP LEVEL
+// Two benign target-3 frames at (31, 2) whose preamble first path lies ahead
+// of the direct path, read back over APB. The double model is run again with
+// the coherent tail mean of each residue of 2 delta taken off every tap,
+// which removes the copies of an m-sequence.
+Job saved_pre_job(const std::string &path, const std::string &label) {
+  Job j;
+  j.label = label;
+  std::FILE *file = std::fopen(path.c_str(), "r");
+  if (!file) return j;
+  int size = 0, tail_start = 0, tail_log2 = 0, delta_log2 = 0;
+  if (std::fscanf(file, " size %d tail_start %d tail_log2 %d delta_log2 %d code", &size, &tail_start, &tail_log2,
+                  &delta_log2) != 4) {
+    std::fclose(file);
+    return j;
+  }
+  std::vector<int> code;
+  int element = 0;
+  for (int e = 0; e < 31 && std::fscanf(file, "%d", &element) == 1; e++) code.push_back(element);
+  long long i = 0, q = 0;
+  while (std::fscanf(file, "%lld %lld", &i, &q) == 2) j.exact.push_back(cdouble(double(i), double(q)));
+  std::fclose(file);
+  j.job.src = CirSource::pre;
+  j.job.size = size;
+  j.job.floor_margin = 2;
+  j.job.context.code = code;
+  j.job.context.delta_log2 = delta_log2;
+  j.job.cfg = FpConfig{255, 32, unsigned(tail_start), unsigned(tail_log2), 4};
+  return j;
+}
+
+double without_copies(const Job &j) {
+  const int size = j.job.size, lag = 2 << j.job.context.delta_log2;
+  std::vector<cdouble> mean(size_t(lag), 0.0);
+  for (int k = 0; k < (1 << j.job.cfg.tail_log2); k++) {
+    int t = (int(j.job.cfg.tail_start) + k) % size;
+    mean[size_t(t % lag)] += j.exact[size_t(t)] / double((1 << j.job.cfg.tail_log2) / lag);
+  }
+  std::vector<cdouble> clean(j.exact);
+  for (int t = 0; t < size; t++) clean[size_t(t)] -= mean[size_t(t % lag)];
+  return fp_double_model(j.job, clean).first_path / 64.0;
+}
+
+void case_saved_pre_cirs(const Settings &set) {
+  Rng rng(171);
+  struct Saved {
+    std::string file;
+    double direct;  // direct path top, taps
+    bool cleared;   // copies removed, the double model reaches the direct path
+  };
+  const std::vector<Saved> saved = {{"dv/tests/cases/pre_cir_target3_benign_12.txt", 49.4, false},
+                                    {"dv/tests/cases/pre_cir_target3_benign_282.txt", 59.6, true}};
+  std::vector<Job> jobs;
+  std::vector<std::string> missing;
+  for (const Saved &entry : saved) {
+    Job j = saved_pre_job(entry.file, entry.file.substr(entry.file.rfind('/') + 1));
+    if (j.exact.size() != size_t(j.job.size) || j.job.size == 0) {
+      missing.push_back(entry.file);
+      continue;
+    }
+    j.truth = 64.0 * entry.direct;
+    finish_job(j, rng);
+    jobs.push_back(j);
+  }
+  floor_bench("pre_cir_ahead_of_direct_31_2", jobs, set, 171, [&](const Job &j, Outcome &out) {
+    for (const std::string &file : missing) out.fail("can't read " + file);
+    const double direct = j.truth / 64.0;
+    const double plain = j.reference.first_path / 64.0;
+    const double clean = without_copies(j);
+    const bool cleared = std::fabs(clean - direct) < 0.5;
+    const bool expected = j.label.find("282") != std::string::npos;
+    std::printf("    %s: direct path %.1f, first path %.2f, double %.2f, double without copies %.2f\n", j.label.c_str(),
+                direct, j.expected.first_path / 64.0, plain, clean);
+    if (plain > direct - 1.5) out.fail(j.label + ": first path no longer ahead of the direct path");
+    if (cleared != expected) out.fail(j.label + ": removing the copies " + (cleared ? "clears" : "does not clear") + " it");
+  });
 }
 
 // Copies of a path that a code with a non-ideal periodic autocorrelation
@@ -1600,6 +1679,7 @@ int main(int argc, char **argv) {
   case_sts_weak_direct(stress);
   case_sts_floor_edges(easy);
   case_sts_target1("sts_target1", 60, easy, 151);
+  case_saved_pre_cirs(easy);
 
   // SAME-CYCLE OFFERS
   {
