@@ -271,8 +271,8 @@ the values are formed exactly as follows, in this order:
        AT     = S(P_at)
 
 ``S(1)`` is (32768, −15), so ``S(x) ⊗ S(1)`` equals ``S(x)``, and AT is
-formed by the tap pass without the multiplier. Step 33 is the one sum. ``noise``
-is the STS result's noise floor, ``N_pre_noise`` the preamble result's
+formed by the tap pass without the multiplier. Step 33 is the one sum.
+``noise`` is the STS result's noise floor, ``N_pre_noise`` the preamble result's
 noise floor, ``P`` are the peak and first-path powers of the two results
 (``P_sts_fp`` is the STS first-path power, and every preamble value is taken
 as 0 without a preamble result), ``n`` is the
@@ -330,7 +330,7 @@ The first-path engine adds ``P(p)/2^(lev(M) − 1)`` to the STS noise, so
 the STS peak never stands more than ``2^(lev(M) − 1)`` over it, with ``M``
 the pulse count (``pulses``) and ``lev(M) = floor(log2 M)``. Where that is
 under MIN_PNR, every frame of the layout would end with LOW_GAIN, whatever
-the channel. The unit judges such a layout by the depth rule's verdict
+the channel. The unit ends the jobs of such a layout with STS_SHORT
 instead, from the pulse count and MIN_PNR as programmed:
 
 .. code-block:: text
@@ -910,3 +910,6 @@ Checker
 - every ``frame_end`` is followed by a ``relay_done`` of its own
 - a read request and its address are held until ``ack`` or ``err``, reads
   come only while busy and stay inside the window
+- every job's ``relay_done`` comes within the bound of section Timing,
+  counted from its STS result, with at most 1 + 2·SPACE_COUNT instant taps
+  and at most W − 1 taps in the passes
