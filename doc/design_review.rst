@@ -316,5 +316,6 @@ exist yet.
        ``sts_short_layout_128_advanced_d8`` (MIN_PNR 65),
        ``layout_128_judged_at_reset`` and ``edge_min_pnr_layout_d8`` (the
        verdict changes from judged to STS_SHORT between MIN_PNR 64 and 65).
-       ``test-sts-top``: ``d8_sts_short_128``.
+       ``test-sts-top``: ``d8_sts_short_128``, which must program a
+       MIN_PNR over 64 to see STS_SHORT.
        ``sweep-sts-top``: ``layout_1x1_s8_g256_8_m64`` passes at reset.
