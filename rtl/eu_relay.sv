@@ -360,6 +360,7 @@ module eu_relay
       alias_hit <= alias_seen && !scaled_less(alias_max, slot[SLOT_T_ALIAS]);
     end
   end
+
   assign spacing = wide_window ? IDX_W'(STS_TAPS_MAX / 16) : IDX_W'(STS_TAPS_MAX / 32);
 
   eu_relay_calc u_calc (

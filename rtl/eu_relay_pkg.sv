@@ -58,8 +58,9 @@ package eu_relay_pkg;
   endfunction
 
   // STEPS
-  // Each step multiplies two operands and keeps the result in its own slot.
-  // The first group runs before the tap reads, the second after them.
+  // Each step multiplies two operands and keeps the result in its own slot,
+  // but NB_BAR adds two slots. The first group runs beside the tap reads,
+  // the second after them.
   localparam int unsigned STEPS = 35;
   localparam int unsigned STEP_W = 6;
   localparam int unsigned SLOT_Q = 0;  // acc_syms * weight
