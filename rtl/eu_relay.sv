@@ -331,14 +331,37 @@ module eu_relay
   logic                scan_busy;
   logic    [RAW_W-1:0] energy;
   logic    [RAW_W-1:0] at_power;
+  scaled_t             at_scaled;
   logic    [RAW_W-1:0] nb_power;
+  logic                alias_seen;
+  scaled_t             alias_max;
   logic                alias_hit;
+  logic    [      1:0] calc_age;  // cycles in ST_CALC, held at 3
   logic                read_err;
   logic                scan_start;
   logic    [IDX_W-1:0] spacing;
 
-  assign scan_start = state == ST_CALC && !calc_busy && sts.found;
-  assign spacing    = wide_window ? IDX_W'(STS_TAPS_MAX / 16) : IDX_W'(STS_TAPS_MAX / 32);
+  // The reads start once the instant is placed, two cycles into ST_CALC,
+  // and run beside the first group of products.
+  assign scan_start = state == ST_CALC && calc_age == 2'd2 && sts.found;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state != ST_CALC) begin
+      calc_age <= '0;
+    end else if (calc_age != '1) begin
+      calc_age <= calc_age + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alias_hit <= 1'b0;
+    end else if (state == ST_FINISH) begin
+      alias_hit <= alias_seen && !scaled_less(alias_max, slot[SLOT_T_ALIAS]);
+    end
+  end
+
+  assign spacing = wide_window ? IDX_W'(STS_TAPS_MAX / 16) : IDX_W'(STS_TAPS_MAX / 32);
 
   eu_relay_calc u_calc (
       .clk        (clk),
@@ -366,28 +389,29 @@ module eu_relay
   eu_relay_scan #(
       .POS_W(POS_W)
   ) u_scan (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (scan_start),
-      .at_on       (pre_found),
-      .at_tap      (at_tap),
-      .spacing     (spacing),
-      .space_count (cfg.space_count),
-      .space_early (cfg.space_early),
-      .space_late  (cfg.space_late),
-      .region_lo   (region_lo),
-      .region_hi   (region_hi),
-      .alias_lo    (IDX_W'(alias_limit) + 1'b1),
-      .alias_on    (alias_on),
-      .window_last (window_last),
-      .alias_thresh(slot[SLOT_T_ALIAS]),
-      .rd          (rd),
-      .at_power    (at_power),
-      .nb_power    (nb_power),
-      .energy      (energy),
-      .alias_hit   (alias_hit),
-      .read_err    (read_err),
-      .busy        (scan_busy)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (scan_start),
+      .at_on      (pre_found),
+      .at_tap     (at_tap),
+      .spacing    (spacing),
+      .space_count(cfg.space_count),
+      .space_early(cfg.space_early),
+      .space_late (cfg.space_late),
+      .region_lo  (region_lo),
+      .region_hi  (region_hi),
+      .alias_lo   (IDX_W'(alias_limit) + 1'b1),
+      .alias_on   (alias_on),
+      .window_last(window_last),
+      .rd         (rd),
+      .at_power   (at_power),
+      .at_scaled  (at_scaled),
+      .nb_power   (nb_power),
+      .energy     (energy),
+      .alias_seen (alias_seen),
+      .alias_max  (alias_max),
+      .read_err   (read_err),
+      .busy       (scan_busy)
   );
 
   // SEQUENCE
@@ -413,6 +437,29 @@ module eu_relay
     end
   end
 
+  // LAYOUT GAIN
+  // The STS noise holds at least the peak over 2^(lev(pulses) - 1), so the
+  // peak never stands MIN_PNR over it when 2^lev(pulses) is under twice
+  // MIN_PNR. Such a layout can't be judged and ends with STS_SHORT.
+  logic [STS_PULSES_W-1:0] pulse_gain;  // 2^lev(pulses)
+  logic                    gain_short;
+
+  always_comb begin
+    pulse_gain = '0;
+    for (int unsigned b = 0; b < STS_PULSES_W; b++) begin
+      if (pulses[b]) pulse_gain = STS_PULSES_W'(1) << b;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gain_short <= 1'b0;
+    end else if (state == ST_PREP) begin
+      gain_short <= sts.found && pulses != '0
+          && (STS_PULSES_W + 1)'(pulse_gain) < (STS_PULSES_W + 1)'({cfg.min_pnr, 1'b0});
+    end
+  end
+
   // VERDICT
   relay_verdict_t verdict;
   relay_verdict_t job_verdict;
@@ -427,39 +474,33 @@ module eu_relay
   logic           below_sidelobes;
   logic           floor_high;
   logic           band_out;
-  logic           neighbour_counts;
   logic           spacing_low;
   scaled_t        a_fp_16;
 
-  assign low_gain = sts.found && scaled_less(slot[SLOT_PEAK], slot[SLOT_T_GAIN]);
-  assign sts_ok = sts.found && !low_gain;
+  assign low_gain = sts.found && !gain_short && scaled_less(slot[SLOT_PEAK], slot[SLOT_T_GAIN]);
+  assign sts_ok = sts.found && !low_gain && !gain_short;
   assign scale_ok = acc_syms != '0 && weight != '0 && pulses != '0;
   assign a_fp_16 = scale_shift(slot[SLOT_A_FP], EXP_W'(4));
 
   assign gap_over = fp_gap > $signed((REL_W + 1)'(cfg.fp_diff));
   assign vouched = !read_err && at_power != '0 && !scaled_less(
-      scale_shift(slot[SLOT_AT], EXP_W'(VOUCH_OCTAVES)), slot[SLOT_V_FP]
+      scale_shift(at_scaled, EXP_W'(VOUCH_OCTAVES)), slot[SLOT_V_FP]
   ) && !scaled_less(
-      scale_shift(slot[SLOT_AT], EXP_W'(6)), slot[SLOT_V_NOISE]
+      scale_shift(at_scaled, EXP_W'(6)), slot[SLOT_V_NOISE]
   );
   assign pre_ahead = gap_over && !vouched;
   assign below_floor = scaled_less(scale_shift(slot[SLOT_D_LEVEL], EXP_W'(4)), slot[SLOT_D_LIMIT]);
   assign below_sidelobes = scaled_less(
       scale_shift(slot[SLOT_D_PULSES], EXP_W'(4)), slot[SLOT_D_PEAK]
   );
-  assign sts_short = sts_ok && pre_found && pre_ahead && (below_floor || below_sidelobes);
+  assign sts_short = gain_short || (sts_ok && pre_found && pre_ahead && (below_floor || below_sidelobes));
   assign floor_high = scaled_less(
       slot[SLOT_R_FLOOR_NOISE], scale_shift(slot[SLOT_F_NOISE], EXP_W'(4))
   ) && scaled_less(
       slot[SLOT_R_FLOOR_SIDE], scale_shift(slot[SLOT_F_SIDE], EXP_W'(4))
   );
   assign band_out = scaled_less(a_fp_16, slot[SLOT_R_LO]) || scaled_less(slot[SLOT_R_HI], a_fp_16);
-  assign neighbour_counts = !scaled_less(
-      scale_shift(slot[SLOT_NB_GATE], EXP_W'(4)), slot[SLOT_G_SPACE]
-  );
-  assign spacing_low = neighbour_counts && scaled_less(
-      scale_shift(slot[SLOT_AT], EXP_W'(cfg.space_margin)), slot[SLOT_NB_GAIN]
-  );
+  assign spacing_low = scaled_less(slot[SLOT_NB_BAR], slot[SLOT_NB_MQ]);
 
   always_comb begin
     job_verdict = '0;
