@@ -301,6 +301,53 @@ exist yet.
        reported.
      - ``sweep-target3``: the overlay form, counted that way.
        ``test-sts-top``: ``d5_overlay_below_strongest``.
+   * - D6
+     - At (31, 2) with an 8-symbol SFD and one 1,024-chip STS at spacing 8,
+       weighting each phase sample of the clock-offset fit by its energy
+       misweights the STS against the preamble by a factor that moves with
+       the code length, the requantization shift, the block length and the
+       signal power. A 10 times misweight gives 1.47 times the bound.
+     - serious
+     - Each sample's weight is its energy over its own noise variance. The
+       frame fit measures the noise of each part from its own samples
+       (``w·e²``) and scales the part by ``n/V``.
+     - ``test-loop``: ``fit_weights`` (listed, within 0.84 and 0.58
+       deviations of an oracle fit against the 0.5 asked).
+       ``test-loop-fit``: the weight cases. ``sweep-target2``: the ratio to
+       the bound per class at both spacings.
+   * - D7
+     - The preamble phase is measured against the rake's channel estimate
+       and the STS phase against one reference tap, so the fit sees a phase
+       step at the first STS block. A step of 0.5 rad biases the slope by
+       about 0.44 ppm at 6.5 GHz.
+     - serious
+     - The rake estimate freezes when the preamble CIR starts to
+       accumulate, so every later preamble and SFD sample shares one
+       reference that does not follow the phase. The STS part gets its own
+       intercept in the fit.
+     - ``test-loop``: ``fit_phase_step``. ``test-offset``:
+       ``tap_phase_63_4`` (reference tap 1.42 rad from the combined phase).
+   * - D9
+     - With 4 × 131,072 chips the bound falls under the rounding of an
+       integrator in NCO units, and the second-order difference between
+       ε and ε/(1 + ε) at 40 ppm alone is about four times the bound.
+     - serious
+     - The rule is 1.5 times the root of the bound's mean square plus
+       q²/12. The integrator keeps 16 bits below the NCO word, and the fit
+       loads it at that resolution. The clock offset is defined exactly as
+       ε = f_remote/f_local − 1.
+     - ``test-loop``: ``offset_definition`` at ±40 ppm.
+       ``sweep-target2``: the long class.
+   * - D10
+     - The plan said that the SFD and STS bring the short codes within
+       target, but the shortest STS adds only about four symbols' worth of
+       pulses at L = 31, and about 18% of such frames at low carriers stay
+       over 0.2 ppm at the bound.
+     - minor
+     - The plan says which layouts reach the target, and the rest are
+       listed with their own bound.
+     - ``sweep-target2``: the bound of every miss in its report and in the
+       known issues.
    * - D8
      - Target 3 run at the shortest legal STS (one 1,024-chip segment at
        spacing 8, 128 pulses), where the checker was taken to be unable to
