@@ -9,7 +9,7 @@ and 3, the relay checker, the clock-offset rule and the counting of both
 targets were amended, and a reading of the amended plan for failures
 between its parts added D1 to D5, and a reading of the whole-frame
 clock-offset fit and the layouts that the checker can't judge added D6 to
-D10, of which this table holds D8. Every finding below holds for the plan
+D10. Every finding below holds for the plan
 as it was read, and the fix is part of the specification. The last column
 names the test or run that shows the fix, or says plainly that it does not
 exist yet.
