@@ -115,9 +115,9 @@ Test targets
        RMS difference from an oracle fit, which weighs every sample by its
        true phase variance, must stay within half the oracle's deviation,
        as it does for any fit of at most 1.25 times the oracle's variance.
-       The cycle of the fit's done is taken from the design, because the
-       Frame fit section bounds it to 700 cycles without fixing it, and the
-       model holds that bound
+       The model gives the fit's done 383 cycles after its solve, as the
+       Frame fit section fixes it, and the bench fails a done of the design
+       in any other cycle
    * - ``test-loop-fit``
      - ``eu_loop_fit`` alone
      - every solve bit for bit against the frame fit model and within 1 LSB

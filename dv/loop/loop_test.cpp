@@ -212,7 +212,7 @@ class Bench {
     run(4);
     if (model_.fit_protocol_errors() > fit_errors_) {
       fit_errors_ = model_.fit_protocol_errors();
-      fail("the fit's done came without a solve or later than 700 cycles after it");
+      fail("the fit's done came in another cycle than 383 cycles after its solve");
     }
   }
 

@@ -227,8 +227,8 @@ void LoopModel::step(const LoopInputs& in) {
   // A restart or coarse load wins over the level load, which wins over an
   // update in the same cycle.
   // The fit load at the fit's done wins over both.
-  if (in.fit_done && !solving_) ++fit_protocol_errors_;
-  const bool fit_done = in.fit_done && solving_ && !clear;
+  const bool fit_done = solving_ && solve_cycles_ + 1 == LoopFitModel::kSolveDoneCycles && !clear;
+  if (!clear && in.fit_done != fit_done) ++fit_protocol_errors_;
   const bool fit_load = fit_done && fit_.result_valid();
   const bool capture_load = capture && ref_coherent_;
   const bool end_load = fit_done && !fit_.result_valid() && !sts_result_;

@@ -50,8 +50,8 @@ struct LoopInputs {
   bool sts_valid = false;
   int32_t sts_re = 0;
   int32_t sts_im = 0;
-  // The specification bounds the solve of the frame fit to 700 cycles
-  // without fixing it, so the bench hands over the cycle of its done.
+  // The fit's own done, held against the cycle that the frame fit section
+  // gives for it
   bool fit_done = false;
 };
 

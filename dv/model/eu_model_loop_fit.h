@@ -52,6 +52,7 @@ class LoopFitModel {
   static constexpr int kLandCycles = 12;
   static constexpr int kSampleSpacing = 13;
   static constexpr int kSolveCyclesMax = 700;
+  static constexpr int kSolveDoneCycles = 383;  // done in cycle s + 383
   static constexpr int kMinCount = 3;
 
   LoopFitModel() { clear(); }
