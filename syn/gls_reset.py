@@ -14,6 +14,12 @@ CHECK_CYCLES = 32
 # range qualifies). Datapath registers are not reset, so these may hold X.
 QUALIFIED_WORDS = {"ts", "lane", "wdata", "strb", "secure"}
 
+# Ports with words too common to list above are named in full: the range
+# request of eu_round, which rng.req_valid qualifies, and its FIFO record,
+# which fifo.push qualifies.
+QUALIFIED_PORTS = {"rng.ra", "rng.rb", "rng.da", "rng.db", "rng.r", "rng.d", "rng.clock_offset",
+                   "fifo.record"}
+
 # Inputs stay at zero except a locked PLL (the unit port csr.pll_locked and the
 # block port pll_lock), because an unlocked PLL aborts and clears some of the
 # state that the reset must clear by itself.
@@ -39,7 +45,8 @@ def ports_of(path, top):
 
 
 def is_control(name):
-    return name.lstrip("\\").split(".")[-1].split("_")[-1] not in QUALIFIED_WORDS
+    name = name.lstrip("\\")
+    return name not in QUALIFIED_PORTS and name.split(".")[-1].split("_")[-1] not in QUALIFIED_WORDS
 
 
 def connection(name):

@@ -336,11 +336,15 @@ held for four cycles with the inputs at zero and the PLL locked, and the
 check fails if an output is X in any of the 32 cycles after reset. Only data
 that a valid or start output qualifies may hold X, because datapath
 registers are not reset. These are named in `syn/gls_reset.py` by the last
-word of the port (timestamps and tx.start_lane).
+word of the port (timestamps and tx.start_lane) or in full (the range
+request and FIFO record of eu_round, which rng.req_valid and fifo.push
+qualify).
 
 The layouts below were run under the composing budgets, one unit at a time
-on four cores of the machine (`PNR_CORES=4`). The cells column counts the
-unit's own synthesis.
+on four cores of the machine (`PNR_CORES=4`, eu_round on three). The cells
+column counts the unit's own synthesis. Only eu_round was laid out under the
+hold allowance of 80 ps. The earlier rows met the hold budget of 20 ps and
+have not been laid out again under the allowance.
 
 | unit | cells after synthesis | routed nets | router DRC violations | setup slack WC / BC | hold slack WC / BC | make target |
 |---|---:|---:|---:|---:|---:|---|
@@ -351,7 +355,7 @@ unit's own synthesis.
 | eu_tsr_range | 17,464 | 19,947 of 19,947 | 0 | +820.6 / +1,015.6 ps | +52.3 / +27.6 ps | `pnr UNIT=eu_tsr_range` |
 | eu_sts_gen | 17,929 | 17,590 of 17,590 | 0 | +148.8 / +286.2 ps | +36.5 / +19.7 ps | `pnr UNIT=eu_sts_gen` |
 | eu_loop | 20,617 | stopped in global route | | -241 ps at WC after placement | | `pnr UNIT=eu_loop` |
-| eu_round | 16,684 | stopped in clock-tree synthesis | | | -98 ps after 3,536 hold buffers | `pnr UNIT=eu_round` |
+| eu_round | 16,667 | 17,933 of 17,933 | 0 | +84.9 / +259.2 ps | +33.2 / +24.0 ps | `pnr UNIT=eu_round` |
 | eu_result_fifo | not laid out | | | | | |
 | eu_relay | not laid out under these budgets | | | | | |
 | eu_sfd | not laid out | | | | | |
@@ -376,6 +380,7 @@ unit's own synthesis.
 | eu_top | synthesized | 8 | none | pass | `gls-reset UNIT=eu_top` |
 | eu_tx_seq | routed | 7 | none | pass | `gls-reset UNIT=eu_tx_seq GLS_STAGE=route` |
 | eu_sts_regs | routed | 6 | none | pass | `gls-reset UNIT=eu_sts_regs GLS_STAGE=route` |
+| eu_round | routed | 23 | 8 of 8 | pass | `gls-reset UNIT=eu_round GLS_STAGE=route` |
 
 eu_tsr_range passed on its second attempt, after the first stopped in
 detailed route for lack of time. eu_regs carries the registered APB path.
@@ -387,13 +392,16 @@ eu_loop ran under the earlier budgets, which gave its register bus inputs
 40% of the cycle, and failed setup before routing on the read answer from
 the access offset to `bus.rdata` (-241 ps after placement), so it was
 stopped in global route. The register bus now leaves flops in eu_regs, and
-that path has 1.2 ns through the unit. The first attempt at eu_round stopped
-in clock-tree synthesis, because the hold repair reached its cap of 3,536
-buffers with -98 ps left on the inputs that go straight to flops. We read
-the cause as the hold budget: unit inputs are timed from the ideal clock
-edge with 20 ps of hold, while the unit's 3,116 flops sit behind its clock
-tree. The hold budget must
-allow for the clock tree inside the receiving unit (known issues). The other
+that path has 1.2 ns through the unit. eu_round passed on its second
+attempt. The first stopped in clock-tree synthesis, because the hold repair
+reached its cap of 3,536 buffers with -98 ps left on the inputs that go
+straight to flops, which were timed from the ideal clock edge with 20 ps of
+hold while the unit's 3,116 flops sit behind its clock tree. The second ran
+under the hold allowance of the specification (section Timing budgets), and
+the hold repair in clock-tree synthesis fixed 1,928 endpoints with 977
+buffers. Its routed tree reaches the flops after 163 to 191 ps at WC and 93
+to 111 ps at BC, more than twice the allowance, so the allowance does not
+spare a unit of this size its input hold buffers (known issues). The other
 units were not reached in the time of the run, and the largest need up to
 18 GB of memory each. The synthesized-netlist rows of eu_loop
 and eu_relay are of earlier versions of those units. The units are not
