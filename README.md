@@ -356,7 +356,7 @@ have not been laid out again under the allowance.
 | eu_sts_gen | 17,929 | 17,590 of 17,590 | 0 | +148.8 / +286.2 ps | +36.5 / +19.7 ps | `pnr UNIT=eu_sts_gen` |
 | eu_loop | 20,617 | stopped in global route | | -241 ps at WC after placement | | `pnr UNIT=eu_loop` |
 | eu_round | 16,667 | 17,933 of 17,933 | 0 | +84.9 / +259.2 ps | +33.2 / +24.0 ps | `pnr UNIT=eu_round` |
-| eu_result_fifo | not laid out | | | | | |
+| eu_result_fifo | first attempt not finished | | | | | |
 | eu_relay | not laid out under these budgets | | | | | |
 | eu_sfd | not laid out | | | | | |
 | eu_rx_front | not laid out | | | | | |
