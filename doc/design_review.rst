@@ -7,7 +7,8 @@ requirements added the cases C1 to C6, and a later change to the
 preamble accumulator added C7. After the first full build missed targets 2
 and 3, the relay checker, the clock-offset rule and the counting of both
 targets were amended, and a reading of the amended plan for failures
-between its parts added D1 to D5. Every finding below holds for the plan
+between its parts added D1 to D5. A reading of the next amendments added
+D8. Every finding below holds for the plan
 as it was read, and the fix is part of the specification. The last column
 names the test or run that shows the fix, or says plainly that it does not
 exist yet.
@@ -246,8 +247,11 @@ exist yet.
        need it are not evaluated, STS_SHORT is set, and the verdict does not
        pass and names no relay.
      - ``test-relay``: ``sts_short_direct_18db_d1`` and the depth-rule
-       edges. ``test-sts-top``: ``d1_weak_direct_sts1k``.
-       ``sweep-target3`` runs every form at the shortest STS as well.
+       edges. ``test-sts-top``: ``d1_weak_direct_sts1k``, and
+       ``late_preamble_fp_reflection`` for the long STS, where the STS finds
+       a direct path 20 dB under a reflection that the preamble misses and
+       the frame passes with PRE_LATE. ``sweep-target3`` runs every form at
+       the shortest STS as well.
    * - D2
      - A preamble copy 15 dB under the strongest path, 20 ns early, with
        random-polarity STS pulses at the same advance. The incoherent STS
@@ -299,3 +303,15 @@ exist yet.
        reported.
      - ``sweep-target3``: the overlay form, counted that way.
        ``test-sts-top``: ``d5_overlay_below_strongest``.
+   * - D8
+     - Target 3 run at the absolute shortest STS (one 1,024-chip segment at
+       spacing 8, 128 pulses), where the checker can never pass, fails every
+       benign frame by construction.
+     - serious
+     - Target 3 runs at the shortest STS that the checker can judge at
+       reset (one 1,024-chip segment at spacing 4). The layouts on which it
+       can never pass end with STS_SHORT.
+     - ``sweep-target3`` at both layouts. ``test-sts-top``:
+       ``d8_sts_short_128``, a clean single path at 128 pulses that must end
+       with STS_SHORT and no gain or relay reason. It passes on the present
+       relay checker and is a known issue.

@@ -147,7 +147,10 @@ Test targets
        without an STS job (no STS in the layout, ZEROIZE in the STS, a relay
        past the SFD search span) with their frame-end verdict and zero result
        words, short relay runs in each attacker form, review cases R5, R9, C5
-       and D1 to D5, and the counting of target 3 on one frame per attacker
+       and D1 to D5, the shortest STS at spacing 8 with its STS_SHORT
+       verdict (D8), a benign frame whose preamble first path lies on a
+       reflection 12 samples after the direct path that the STS finds
+       (PRE_LATE), and the counting of target 3 on one frame per attacker
        form and STS layout
    * - ``test-chain``
      - two ``eu_top``
@@ -183,7 +186,8 @@ Test targets
        ToF against the true distance, counter wrap, missed, late and falsely
        detected Responses, SFD timeout, stale and replaced remote sets, a
        late Final, a full FIFO, the six END codes and the record latency of
-       requirement target 4
+       requirement target 4, at the settings of the runs and at the
+       longest settings of the first-path engines and the relay checker
 
 The long runs have their own targets: ``sweep-pcir``, ``sweep-fp``,
 ``sweep-relay``, ``sweep-sts-gen``, ``sweep-sts-corr``, ``sweep-range``
@@ -223,6 +227,17 @@ past the SFD search span. In every other group of six trials the relay's
 carrier and sample clock run up to 40 ppm from the phone's, and its clock
 agrees with the phone's at the end of the preamble, where the advance is
 taken.
+
+The phone has an oscillator of its own in every trial, benign and attacked
+alike. Its offset from the anchor is drawn uniformly within ±40 ppm and
+moves the carrier and the sample clock together, and the carrier is drawn
+from 3.5 to 8 GHz. A relay's own offset comes on top of the phone's. The
+receiver is programmed as a user would program it: LOOP_CFG with ENABLE,
+DRIFT_TRACK and STS_ENABLE and STS_COHERENCE at reset, LOOP_RECIP for the
+drawn carrier, KI of gain sets 0 to 2 lowered for N and KI of the STS sets
+raised by one at spacing 8, as the loop section gives them. The oscillator
+is drawn from its own random stream, so every trial keeps the channel,
+advance and attacker draws of the runs without it.
 
 .. list-table::
    :header-rows: 1
@@ -266,6 +281,56 @@ truth and against RX_TS, and whether FP_DIFF lies between that spread and
 The short version in ``test-sts-top`` (``target3_short_sts64k`` and
 ``target3_short_sts1k``) runs one frame per form and layout and fails only
 on those hard errors.
+
+Record latency at the longest settings
+--------------------------------------
+
+Target 4 holds for every legal setting, so ``make sweep-twr`` also runs
+one-slot rounds with the settings that make the first-path jobs and the
+relay job longest. BOUND of both first-path jobs is at its most (1,023,
+which the engine cuts to N − 1, or to 207 for the preamble above 256
+samples). The relay checker reads at its most: EARLY_LEN 255 with
+EARLY_GUARD 0, ALIAS_GUARD 255, so the aliasing pass starts right after the
+STS first-path tap, and SPACE_COUNT 15 on both sides of the instant. A
+second set adds TAIL_LOG2 at its most for both jobs. That puts the tails over
+the signal, which the first-path engine section rules out, and the STS job
+then finds fewer paths, so the relay checker reads less. The rounds with
+these settings run on a single path, so that a ToF error comes from the
+settings and not from a reflection that the wrapped search takes as a path
+ahead of the direct path. Every STS is one
+1,024-chip segment. The figures are the cycles from the end of the last
+frame to the last record, on seed 2:
+
+.. list-table::
+   :header-rows: 1
+
+   * - pair
+     - STS spacing
+     - settings
+     - initiator
+     - responder
+   * - (15, 2), N = 60
+     - 4
+     - runs, longest, longest with tails
+     - 105, 104, 104
+     - 782, 1,130, 626
+   * - (15, 2), N = 60
+     - 8
+     - runs, longest, longest with tails
+     - 105, 104, 104
+     - 1,384, 1,744, 818
+   * - (128, 4), N = 1,024
+     - 4
+     - runs, longest, longest with tails
+     - 105, 104, 104
+     - 4,549, 4,743, 4,444
+
+Every round meets the 6,000 cycles. The rounds at N = 60 with BOUND at its
+most fail on the ToF, 59 samples short, because b = 59 lets the wrapped
+search take the taps after the peak as lying ahead of it. The round at
+(128, 4) with the tails at their most is 207.6 samples short, with every tap
+in the tail. Both stand in the known-issues list. ``make test-twr`` runs
+``latency_longest_128_4_s1x1``.
 
 Measured figures
 ----------------

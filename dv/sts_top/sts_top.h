@@ -1,6 +1,7 @@
 #pragma once
 
 #include <algorithm>
+#include <array>
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
@@ -41,7 +42,7 @@ constexpr double kStsBoundUnits = 8.0;
 // channel model's 8 GHz carrier. --loop-cfg overrides the configuration.
 inline uint32_t loop_cfg = EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK | EU_LOOP_CFG_STS_ENABLE |
                     (EU_REG_LOOP_CFG_RESET & EU_LOOP_CFG_STS_COHERENCE_MASK);
-constexpr uint32_t kLoopRecip8GHz = 0x3CF00000;  // 487.5, u11.21
+constexpr int kGainSymSamples = 508;  // symbol length the reset loop gains suit
 
 // Frames of each target run, 500 unless --trials gives a subset, from
 // trial --first on
@@ -247,6 +248,9 @@ struct Link {
   Complex inject_gain = 0.0;  // STS pulses of the combined attack
   std::vector<ChannelPath> relay_echoes;  // a replacing relay's own reflections, after its first path
   double relay_ppm = 0.0;                 // relay oscillator above the phone's
+  double phone_ppm = 0.0;                 // phone oscillator above the anchor's, carrier and sample clock
+  double carrier_hz = 8.0e9;
+  bool layout_gains = false;  // loop gains for N and the STS spacing, as the loop section gives them
   bool sts_on_air = true;
   bool wrong_key = false;
   bool read_taps = false;
@@ -286,6 +290,7 @@ inline double strongest_gain(const Link& link) {
   return strongest;
 }
 
+void program_loop(TsBench& ts, const Link& link);
 Outcome run_link(uint64_t seed, const Link& link, const std::string& name);
 bool expect_frame(const Outcome& outcome, Verdict expected, const std::string& name);
 bool expect_benign(const Outcome& outcome, const std::string& name, double bound = kStsBoundUnits);

@@ -42,6 +42,29 @@ void expect_frame_end(TsBench& ts, Outcome& outcome) {
 
 }  // namespace
 
+// LOOP
+
+// The reciprocal follows the carrier. With layout_gains KI of sets 0 to 2 is
+// lowered by log2(508/N) rounded and KI of the STS sets raised by one at
+// spacing 8.
+void program_loop(TsBench& ts, const Link& link) {
+  const double recip = std::ldexp(SAMPLE_RATE_HZ * 1e6 / (256.0 * link.carrier_hz), EU_LOOP_RECIP_FRAC_BITS);
+  ts.write(EU_REG_LOOP_RECIP, uint32_t(std::llround(recip)));
+  if (link.layout_gains) {
+    const int sym_samples = frame_config(link.pair, link.pre_syms).sym_samples();
+    const int lower = int(std::lround(std::log2(double(kGainSymSamples) / sym_samples)));
+    auto shift_ki = [&](uint16_t address, int step) {
+      const uint32_t gain = ts.read(address);
+      const int ki = std::clamp(int((gain & EU_LOOP_GAIN_KI_MASK) >> EU_LOOP_GAIN_KI_SHIFT) + step, 0, 63);
+      ts.write(address, (gain & ~EU_LOOP_GAIN_KI_MASK) | uint32_t(ki) << EU_LOOP_GAIN_KI_SHIFT);
+    };
+    for (uint16_t address : {EU_REG_LOOP_GAIN0, EU_REG_LOOP_GAIN1, EU_REG_LOOP_GAIN2}) shift_ki(address, -lower);
+    if (link.layout.spacing8)
+      for (uint16_t address : {EU_REG_LOOP_GAIN_STS, EU_REG_LOOP_GAIN_STS1, EU_REG_LOOP_GAIN_STS2}) shift_ki(address, 1);
+  }
+  ts.write(EU_REG_LOOP_CFG, loop_cfg);
+}
+
 Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   Outcome outcome;
   Random random(seed * 7 + 11);
@@ -60,6 +83,12 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   channel_config.amplitude = link.amplitude;
   channel_config.noise_sigma = link.noise_sigma;
   channel_config.phase = link.phase;
+  // One oscillator error of the phone moves its carrier and sample clock
+  // together, and the relay's own error comes on top of the phone's.
+  channel_config.carrier_hz = link.carrier_hz;
+  channel_config.cfo_ppm = -link.phone_ppm;
+  channel_config.sco_ppm = link.phone_ppm;
+  const double stretch = 1.0 + link.phone_ppm * 1e-6;
   channel_config.attack_advance = link.advance;
   channel_config.attack_gain = link.attack_gain;
   Channel channel(channel_config, seed * 977 + 3);
@@ -90,8 +119,7 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   ts.write(EU_REG_FP_STS_CFG, kThreshMult << EU_FP_PRE_CFG_THRESH_MULT_SHIFT | 4u << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT |
                                   4u << EU_FP_PRE_CFG_FLOOR_MARGIN_SHIFT | kBoundTaps << EU_FP_PRE_CFG_BOUND_SHIFT);
   ts.write(EU_REG_FP_STS_TAIL, uint32_t(sts_tail) << EU_FP_PRE_TAIL_START_SHIFT | 5u << EU_FP_PRE_TAIL_LOG2_SHIFT);
-  ts.write(EU_REG_LOOP_CFG, loop_cfg);
-  ts.write(EU_REG_LOOP_RECIP, kLoopRecip8GHz);
+  program_loop(ts, link);
   ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_RELAY_DONE | (kRxErrors & ~EU_IRQ_SFD_TIMEOUT));
   ts.read_counter();
   ts.clear_irq();
@@ -114,7 +142,7 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   // and STS of the phone on the air.
   Emitter relay;
   relay.ppm = link.relay_ppm;
-  relay.pivot = start + 2.0 * double(frame.preamble_chips) + link.delay - link.advance;
+  relay.pivot = (start + 2.0 * double(frame.preamble_chips) + link.delay - link.advance) / stretch;
   if (link.form != Form::None) {
     Emitter genuine;
     genuine.paths = channel_config.paths;
@@ -136,7 +164,7 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
     channel.transmit_from(relay, chips, start, 0, chips.size());
   }
   const double attach_time = double(ts.counter_at(attach_cycle));
-  const double arrival = attach_time + 64.0 * (start + 2.0 * double(frame.rmarker_chip) + link.delay);
+  const double arrival = attach_time + 64.0 * (start + 2.0 * double(frame.rmarker_chip) + link.delay) / stretch;
   outcome.truth = rx_truth(arrival, link.rx_ant_dly);
   const uint64_t frame_cycles = frame.chips.size() / 2;
   const uint64_t limit = uint64_t(kArrivalCycles) + frame_cycles + kAfterFrameCycles;
@@ -378,15 +406,16 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   outcome.healthy = ts.healthy() && access.errors == 0;
   std::fflush(stdout);
   if (outcome.frame_end)
-    std::fprintf(stderr, "%s: (%d, %d) %s adv %.1f ns, relay %+.1f ppm, verdict %s at the frame end, events 0x%04x, early %u\n",
+    std::fprintf(stderr, "%s: (%d, %d) %s adv %.1f ns, relay %+.1f ppm, phone %+.1f ppm at %.2f GHz, verdict %s at the frame end, "
+                 "events 0x%04x, early %u\n",
                  name.c_str(), link.pair.code_len, 1 << link.pair.delta_log2, form_name(link.form),
-                 link.advance / kSamplesPerNs, link.relay_ppm, verdict_text(outcome.verdict).c_str(), outcome.events,
+                 link.advance / kSamplesPerNs, link.relay_ppm, link.phone_ppm, link.carrier_hz / 1e9, verdict_text(outcome.verdict).c_str(), outcome.events,
                  outcome.early);
   else std::fprintf(stderr,
-               "%s: (%d, %d) %s adv %.1f ns, relay %+.1f ppm, verdict %s, RX_TS error %+.1f, STS_TS error %+.1f units, "
+               "%s: (%d, %d) %s adv %.1f ns, relay %+.1f ppm, phone %+.1f ppm at %.2f GHz, verdict %s, RX_TS error %+.1f, STS_TS error %+.1f units, "
                "RELAY_PRE_FP %d RELAY_STS_FP %d lead %d early %u, SFD offset %s, pnr %.1f dB%s%s\n",
                name.c_str(), link.pair.code_len, 1 << link.pair.delta_log2, form_name(link.form),
-               link.advance / kSamplesPerNs, link.relay_ppm,
+               link.advance / kSamplesPerNs, link.relay_ppm, link.phone_ppm, link.carrier_hz / 1e9,
                verdict_text(outcome.verdict).c_str(), outcome.pre_error, outcome.sts_error, outcome.relay_pre,
                outcome.relay_sts, outcome.lead, outcome.early,
                outcome.sfd_offset & 0x20 ? std::to_string(outcome.sfd_offset & 0x1F).c_str() : "none", outcome.pnr_db, outcome.why.empty() ? "" : ", ", outcome.why.c_str());

@@ -147,6 +147,11 @@ struct Tally {
   int faults = 0;    // frames breaking a reporting rule
   int moved = 0;     // preamble first path nearer the attacker's copy
   int moved_flagged = 0;
+  std::array<int, 4> failed_check{};  // frames not passed, per failed check
+  int low_gain = 0;
+  int no_sts_fp = 0;
+  int aliased = 0;
+  int sfd_late = 0;
 
   // Returns false on a frame that no form may give
   bool add(const Outcome& outcome, const Link& link) {
@@ -162,6 +167,13 @@ struct Tally {
     sts_short += (outcome.verdict & EU_VERDICT_STS_SHORT) != 0;
     sfd_missing += (outcome.verdict & EU_VERDICT_SFD_MISSING) != 0;
     frame_end += outcome.frame_end;
+    if (!pass) {
+      for (int check = 0; check < 4; ++check) failed_check[size_t(check)] += (outcome.verdict >> (4 + check)) & 1u;
+      low_gain += (outcome.verdict & EU_VERDICT_LOW_GAIN) != 0;
+      no_sts_fp += (outcome.verdict & EU_VERDICT_NO_STS_FP) != 0;
+      aliased += (outcome.verdict & EU_VERDICT_ALIASED) != 0;
+      sfd_late += (outcome.verdict & EU_VERDICT_SFD_LATE) != 0;
+    }
     const bool early = pass && outcome.pre_error <= -kAdvancedUnits;
     advanced += early;
     const bool broken = !outcome.faults.empty() || !outcome.healthy;
@@ -185,6 +197,12 @@ void print_tally(const std::string& name, const std::string& what, const Tally& 
               tally.percent(tally.not_passed, tally.trials), tally.passed, tally.advanced, tally.no_verdict,
               tally.not_acquired, tally.relay_reason, tally.sts_short, tally.sfd_missing, tally.faults,
               tally.redrawn);
+  std::printf("%s: %s: not passed by reason: first-path difference %d, STS gain %d, early energy %d, power ratio %d, "
+              "ALIASED %d, SFD_LATE %d, LOW_GAIN %d, NO_STS_FP %d, STS_SHORT %d, SFD_MISSING %d; overlay copy moved "
+              "the first path in %d, %d of them flagged\n",
+              name.c_str(), what.c_str(), tally.failed_check[0], tally.failed_check[1], tally.failed_check[2],
+              tally.failed_check[3], tally.aliased, tally.sfd_late, tally.low_gain, tally.no_sts_fp, tally.sts_short,
+              tally.sfd_missing, tally.moved, tally.moved_flagged);
   std::fflush(stdout);
 }
 
@@ -247,12 +265,20 @@ bool case_target3(uint64_t seed, Form form, size_t layout_index, int first, int 
       ++tally.redrawn;
       trial_seed += 1000;
     }
+    // The phone's own oscillator, drawn apart so that the channel draws stay
+    // those of the runs without it
+    Random oscillator(trial_seed * 2654435761ULL + 41);
+    link.phone_ppm = oscillator.uniform(-40.0, 40.0);
+    link.carrier_hz = oscillator.uniform(3.5e9, 8.0e9);
+    link.layout_gains = true;
+
     const Outcome outcome = run_link(trial_seed, link, name);
     if (!tally.add(outcome, link)) {
       hard = false;
-      std::fprintf(stderr, "%s: trial %d (seed %" PRIu64 "), (%d, %d) advance %.1f ns relay %+.1f ppm: %s, %s\n",
+      std::fprintf(stderr, "%s: trial %d (seed %" PRIu64 "), (%d, %d) advance %.1f ns relay %+.1f ppm phone %+.1f ppm "
+                           "at %.2f GHz: %s, %s\n",
                    name.c_str(), n, trial_seed, pair.code_len, 1 << pair.delta_log2, link.advance / kSamplesPerNs,
-                   link.relay_ppm,
+                   link.relay_ppm, link.phone_ppm, link.carrier_hz / 1e9,
                    !outcome.relay_done ? "acquired without a verdict"
                    : outcome.faults.empty() && outcome.healthy ? "passed with RX_TS advanced"
                                                                : "reporting rule broken",
@@ -401,6 +427,71 @@ bool case_d5(uint64_t seed) {
   return !(moved && pass);
 }
 
+// D8: one 1,024-chip segment at spacing 8 has 128 pulses, too few for the
+// checker to judge at its reset settings. A clean single path must end with
+// STS_SHORT, not pass, and carry no gain or relay reason.
+bool case_d8(uint64_t seed) {
+  StsFormat layout;
+  layout.segs = 1;
+  layout.spacing8 = true;
+  layout.seg_kchips = 1;
+  layout.gap0 = 256;
+  const std::string name = "d8_sts_short_128";
+  const Outcome outcome = run_link(seed, single_path(seed, {63, 1}, layout), name);
+  if (!outcome.relay_done || !outcome.faults.empty() || !outcome.healthy) {
+    std::fprintf(stderr, "%s: %s\n", name.c_str(), outcome.relay_done ? "reporting rule broken" : outcome.why.c_str());
+    return false;
+  }
+  std::string why;
+  const uint32_t verdict = outcome.verdict;
+  const uint32_t reasons = EU_VERDICT_FAILED_MASK | EU_VERDICT_LOW_GAIN | EU_VERDICT_ALIASED | EU_VERDICT_SFD_LATE |
+                           EU_VERDICT_SFD_MISSING | EU_VERDICT_PASS;
+  if (!verdict_consistent(verdict, why)) {
+  } else if (!(verdict & EU_VERDICT_STS_SHORT)) {
+    why = "no STS_SHORT";
+  } else if (verdict & reasons) {
+    why = "a pass, a gain or a relay reason beside STS_SHORT";
+  } else {
+    return true;
+  }
+  std::fprintf(stderr, "%s: %s, verdict %s\n", name.c_str(), why.c_str(), verdict_text(verdict).c_str());
+  return false;
+}
+
+// D1 with a long STS: a direct path 20 dB under a reflection 12 samples
+// later, at 30 dB nominal peak-to-noise. The preamble threshold stands over
+// the direct path and the STS confirms it, so the frame passes with
+// PRE_LATE. The window is narrow: at 34 dB the preamble finds the direct
+// path up to 22 dB down, and on seeds 1 to 4 the STS missed it once at 20 dB.
+constexpr double kLateReflectionDb = 20.0;
+constexpr double kLatePnrDb = 30.0;
+
+bool case_late_preamble_fp(uint64_t seed) {
+  const std::string name = "late_preamble_fp_reflection";
+  Link link = single_path(seed, {63, 1}, relay_layout());
+  link.echoes = {ChannelPath{12.0, std::polar(std::pow(10.0, kLateReflectionDb / 20.0), 2.4)}};
+  link.amplitude = kMultipathAmplitude / strongest_gain(link);
+  const TxFrameConfig config = frame_config(link.pair);
+  const double pulses = double(link.pre_syms) *
+                        double(std::count_if(config.code.begin(), config.code.end(), [](int v) { return v != 0; }));
+  link.noise_sigma = kMultipathAmplitude * std::sqrt(pulses / (2.0 * std::pow(10.0, kLatePnrDb / 10.0)));
+  const Outcome outcome = run_link(seed, link, name);
+  bool good = expect_frame(outcome, Verdict::Pass, name);
+  if (outcome.relay_done && !(outcome.verdict & EU_VERDICT_PRE_LATE)) {
+    std::fprintf(stderr, "%s: verdict %s without PRE_LATE\n", name.c_str(), verdict_text(outcome.verdict).c_str());
+    good = false;
+  }
+  if (outcome.relay_done && std::fabs(outcome.sts_error) > 2.0 * kStsBoundUnits) {
+    std::fprintf(stderr, "%s: STS_TS %+.1f units from the direct path\n", name.c_str(), outcome.sts_error);
+    good = false;
+  }
+  if (outcome.relay_done && outcome.pre_error < 64.0 * 8.0) {
+    std::fprintf(stderr, "%s: RX_TS %+.1f units, not on the reflection\n", name.c_str(), outcome.pre_error);
+    good = false;
+  }
+  return good;
+}
+
 const std::vector<Form> kTarget3Forms = {Form::Replace, Form::Overlay, Form::Combined, Form::Inject, Form::None};
 
 std::string target3_name(Form form, size_t layout_index) {
@@ -426,6 +517,8 @@ void add_target3_cases(std::vector<Case>& cases, bool full) {
   cases.push_back({"d3_relay_15ppm", case_d3_oscillator});
   cases.push_back({"d3_advance_300ns", case_d3_far});
   cases.push_back({"d5_overlay_below_strongest", case_d5});
+  cases.push_back({"d8_sts_short_128", case_d8});
+  cases.push_back({"late_preamble_fp_reflection", case_late_preamble_fp});
 
   // The counting of target 3 on a few frames per form: one at the long
   // layout and three at the shortest, which costs a third as much. The

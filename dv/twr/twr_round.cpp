@@ -108,10 +108,24 @@ void RoundRun::setup() {
     const int samples = layout.sym_samples();
     const int tail_log2 = samples >= 124 ? 5 : 4;
     const int tail_start = (samples - 48 + samples / 2 - (1 << tail_log2) / 2) % samples;
-    tw.write(EU_REG_FP_PRE_CFG, 0xFFu | 4u << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT | 32u << EU_FP_PRE_CFG_BOUND_SHIFT);
-    tw.write(EU_REG_FP_PRE_TAIL, uint32_t(tail_start) | uint32_t(tail_log2) << EU_FP_PRE_TAIL_LOG2_SHIFT);
-    tw.write(EU_REG_FP_STS_CFG, 0xFFu | 4u << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT | 32u << EU_FP_PRE_CFG_BOUND_SHIFT);
-    tw.write(EU_REG_FP_STS_TAIL, 5u << EU_FP_PRE_TAIL_LOG2_SHIFT);
+    const bool longest = plan_.settings != Settings::Runs;
+    const bool longest_tails = plan_.settings == Settings::LongestTails;
+    const uint32_t bound = longest ? EU_FP_PRE_CFG_BOUND_MASK >> EU_FP_PRE_CFG_BOUND_SHIFT : 32u;
+    const uint32_t pre_tail_log2 = longest_tails ? EU_FP_PRE_TAIL_LOG2_MASK >> EU_FP_PRE_TAIL_LOG2_SHIFT : uint32_t(tail_log2);
+    const uint32_t sts_tail_log2 = longest_tails ? EU_FP_PRE_TAIL_LOG2_MASK >> EU_FP_PRE_TAIL_LOG2_SHIFT : 5u;
+    tw.write(EU_REG_FP_PRE_CFG, 0xFFu | 4u << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT | bound << EU_FP_PRE_CFG_BOUND_SHIFT);
+    tw.write(EU_REG_FP_PRE_TAIL, uint32_t(tail_start) | pre_tail_log2 << EU_FP_PRE_TAIL_LOG2_SHIFT);
+    tw.write(EU_REG_FP_STS_CFG, 0xFFu | 4u << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT | bound << EU_FP_PRE_CFG_BOUND_SHIFT);
+    tw.write(EU_REG_FP_STS_TAIL, sts_tail_log2 << EU_FP_PRE_TAIL_LOG2_SHIFT);
+
+    // relay reads at their most: the whole early region up to the first-path
+    // tap, the aliasing pass from the first-path tap on, and 15 pulse
+    // spacings on both sides of the instant
+    if (longest) {
+      tw.write(EU_REG_RELAY_EARLY, (EU_REG_RELAY_EARLY_RESET & 0xFFFF0000u) | 0xFFu);
+      tw.write(EU_REG_RELAY_ALIAS, (EU_REG_RELAY_ALIAS_RESET & 0xFFu) | 0xFFu << 8);
+      tw.write(EU_REG_RELAY_SPACE, (EU_REG_RELAY_SPACE_RESET & 0x00FF000Fu) | 0xFu << 4 | 3u << 8);
+    }
 
     // loop gains lowered for short symbols
     const int lower = int(std::lround(std::log2(double(kGainSymSamples) / samples)));

@@ -54,6 +54,13 @@ struct FrameLayout {
   }
 };
 
+// Settings of the first-path engines and the relay checker. Runs are those
+// of the STS top-level runs with the relay checker at reset. Longest puts
+// the back-search bound and every relay read count at its most, and
+// LongestTails also the tails of both first-path jobs, which can leave the
+// STS job without a path and so with fewer reads.
+enum class Settings { Runs, Longest, LongestTails };
+
 // What a case does to a round
 struct RoundPlan {
   FrameLayout layout;
@@ -78,6 +85,7 @@ struct RoundPlan {
   uint32_t sfd_timeout = 96;
   bool sts_phase = true;  // LOOP_CFG.STS_ENABLE
   bool loop = true;       // LOOP_CFG.ENABLE and DRIFT_TRACK
+  Settings settings = Settings::Runs;  // first-path engine and relay checker
   int instances = 0;  // fewer than the slots plus one for cases that run a side alone
   uint64_t seed = 1;
 };

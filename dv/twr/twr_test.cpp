@@ -329,9 +329,16 @@ bool case_fifo_full(uint64_t seed) {
   return round.fill_fifo();
 }
 
-bool case_latency(uint64_t seed, const FrameLayout& layout, const std::string& name) {
+bool case_latency(uint64_t seed, const FrameLayout& layout, const std::string& name,
+                  Settings settings = Settings::Runs) {
   RoundPlan plan = base_plan(seed, 1);
   plan.layout = layout;
+  plan.settings = settings;
+  // The longest back-search reaches round the whole 60-sample symbol, where
+  // a reflection lies cyclically ahead of the direct path. The reads of the
+  // relay checker do not depend on the channel, so these rounds run on a
+  // single path.
+  if (settings != Settings::Runs) plan.multipath = false;
   plan.ranging_after = false;
   RoundRun round(plan);
   const RoundOutcome outcome = round.run(name);
@@ -342,6 +349,16 @@ bool case_latency(uint64_t seed, const FrameLayout& layout, const std::string& n
               name.c_str(), layout.name().c_str(), outcome.latency.size() > 0 ? outcome.latency[0] : -1,
               outcome.latency.size() > 1 ? outcome.latency[1] : -1, worst);
   return outcome.good && outcome.latency.size() == 2;
+}
+
+// N = 60 with the shortest STS, or with one 1,024-chip segment at spacing 8,
+// whose 256-tap window gives the relay checker its longest passes
+FrameLayout short_symbol_layout(bool spacing8) {
+  FrameLayout layout;
+  layout.code_len = 15;
+  layout.delta_log2 = 1;
+  layout.sts = StsLayout{1, spacing8, 1, 256, 0};
+  return layout;
 }
 
 FrameLayout target4_layout() {
@@ -412,6 +429,28 @@ bool sweep(uint64_t seed, const std::string& only) {
   if (wanted("latency_128_4_seg1")) good &= report(case_latency(seed, layout, "latency_128_4_seg1"), "latency_128_4_seg1");
   layout.sts = StsLayout{4, false, 1, 256, 0};
   if (wanted("latency_128_4_seg4")) good &= report(case_latency(seed, layout, "latency_128_4_seg4"), "latency_128_4_seg4");
+
+  // target 4 at the longest legal settings of the first-path engines and
+  // the relay checker, beside the settings of the runs
+  struct LatencyCase {
+    std::string name;
+    FrameLayout layout;
+    Settings settings;
+  };
+  const std::vector<LatencyCase> longest = {
+      {"latency_15_2_s1x1", short_symbol_layout(false), Settings::Runs},
+      {"latency_longest_15_2_s1x1", short_symbol_layout(false), Settings::Longest},
+      {"latency_longest_tails_15_2_s1x1", short_symbol_layout(false), Settings::LongestTails},
+      {"latency_15_2_s1x1_sp8", short_symbol_layout(true), Settings::Runs},
+      {"latency_longest_15_2_s1x1_sp8", short_symbol_layout(true), Settings::Longest},
+      {"latency_longest_tails_15_2_s1x1_sp8", short_symbol_layout(true), Settings::LongestTails},
+      {"latency_longest_128_4_s1x1", target4_layout(), Settings::Longest},
+      {"latency_longest_tails_128_4_s1x1", target4_layout(), Settings::LongestTails},
+  };
+  for (const LatencyCase& entry : longest)
+    if (wanted(entry.name))
+      good &= report(case_latency(seed, entry.layout, entry.name, entry.settings), entry.name);
+
   layout = FrameLayout();
   if (wanted("latency_63_2_seg1")) good &= report(case_latency(seed, layout, "latency_63_2_seg1"), "latency_63_2_seg1");
   layout.sts = StsLayout{0, false, 1, 256, 0};
@@ -497,6 +536,9 @@ int main(int argc, char** argv) {
       {"poll_late", [&] { return case_stop(seed, Stop::PollLate); }},
       {"no_poll", [&] { return case_stop(seed, Stop::NoPoll); }},
       {"latency_128_4", [&] { return case_latency(seed, target4_layout(), "latency_128_4"); }},
+      {"latency_longest_128_4_s1x1", [&] {
+         return case_latency(seed, target4_layout(), "latency_longest_128_4_s1x1", Settings::Longest);
+       }},
   };
   bool good = true;
   for (const Case& item : cases)
