@@ -147,8 +147,8 @@ Test targets
        without an STS job (no STS in the layout, ZEROIZE in the STS, a relay
        past the SFD search span) with their frame-end verdict and zero result
        words, short relay runs in each attacker form, review cases R5, R9, C5
-       and D1 to D5, the shortest STS at spacing 8 with its STS_SHORT
-       verdict (D8), a benign frame whose preamble first path lies on a
+       and D1 to D5, a clean single path at the shortest STS at spacing 8,
+       with STS_SHORT at MIN_PNR 65 and a pass at reset (D8), a benign frame whose preamble first path lies on a
        reflection 12 samples after the direct path that the STS finds
        (PRE_LATE), and the counting of target 3 on one frame per attacker
        form and STS layout

@@ -251,6 +251,7 @@ struct Link {
   double phone_ppm = 0.0;                 // phone oscillator above the anchor's, carrier and sample clock
   double carrier_hz = 8.0e9;
   bool layout_gains = false;  // loop gains for N and the STS spacing, as the loop section gives them
+  std::vector<std::pair<uint16_t, uint32_t>> relay_writes;  // after the suggested relay settings
   bool sts_on_air = true;
   bool wrong_key = false;
   bool read_taps = false;

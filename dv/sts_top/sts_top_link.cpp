@@ -111,6 +111,7 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   StsSecret receiver_secret = secret;
   if (link.wrong_key) receiver_secret.key[0] ^= 1;
   write_sts(access, link.layout, receiver_secret);
+  for (const auto& [address, value] : link.relay_writes) access.write(address, value);
 
   // The STS tail holds noise only: ahead of the reference path when the
   // margin leaves room, otherwise at the end of the window.

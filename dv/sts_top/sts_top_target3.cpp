@@ -427,9 +427,11 @@ bool case_d5(uint64_t seed) {
   return !(moved && pass);
 }
 
-// D8: one 1,024-chip segment at spacing 8 has 128 pulses, too few for the
-// checker to judge at its reset settings. A clean single path must end with
-// STS_SHORT, not pass, and carry no gain or relay reason.
+// D8: one 1,024-chip segment at spacing 8 has 128 pulses, so the STS peak
+// stands at most 64 over the STS noise. With MIN_PNR at 65 no frame of the
+// layout can be judged, and a clean single path must end with STS_SHORT and
+// no gain or relay reason. At the reset MIN_PNR of 16 the layout is judged
+// and the same path passes.
 bool case_d8(uint64_t seed) {
   StsFormat layout;
   layout.segs = 1;
@@ -437,25 +439,31 @@ bool case_d8(uint64_t seed) {
   layout.seg_kchips = 1;
   layout.gap0 = 256;
   const std::string name = "d8_sts_short_128";
-  const Outcome outcome = run_link(seed, single_path(seed, {63, 1}, layout), name);
-  if (!outcome.relay_done || !outcome.faults.empty() || !outcome.healthy) {
-    std::fprintf(stderr, "%s: %s\n", name.c_str(), outcome.relay_done ? "reporting rule broken" : outcome.why.c_str());
-    return false;
-  }
+  Link link = single_path(seed, {63, 1}, layout);
+  link.relay_writes = {{kRelayGain, 65}};
+  const Outcome outcome = run_link(seed, link, name);
+  bool good = outcome.relay_done && outcome.faults.empty() && outcome.healthy;
+  if (!good) std::fprintf(stderr, "%s: %s\n", name.c_str(), outcome.relay_done ? "reporting rule broken" : outcome.why.c_str());
   std::string why;
   const uint32_t verdict = outcome.verdict;
-  const uint32_t reasons = EU_VERDICT_FAILED_MASK | EU_VERDICT_LOW_GAIN | EU_VERDICT_ALIASED | EU_VERDICT_SFD_LATE |
-                           EU_VERDICT_SFD_MISSING | EU_VERDICT_PASS;
-  if (!verdict_consistent(verdict, why)) {
+  const uint32_t reasons = EU_VERDICT_FAILED_MASK | EU_VERDICT_EVALUATED_MASK | EU_VERDICT_LOW_GAIN |
+                           EU_VERDICT_NO_STS_FP | EU_VERDICT_ALIASED | EU_VERDICT_SFD_LATE | EU_VERDICT_SFD_MISSING |
+                           EU_VERDICT_PASS;
+  if (!outcome.relay_done) {
+  } else if (!verdict_consistent(verdict, why)) {
   } else if (!(verdict & EU_VERDICT_STS_SHORT)) {
-    why = "no STS_SHORT";
+    why = "no STS_SHORT at MIN_PNR 65";
   } else if (verdict & reasons) {
-    why = "a pass, a gain or a relay reason beside STS_SHORT";
-  } else {
-    return true;
+    why = "a pass, an evaluated check, a gain or a relay reason beside STS_SHORT at MIN_PNR 65";
   }
-  std::fprintf(stderr, "%s: %s, verdict %s\n", name.c_str(), why.c_str(), verdict_text(verdict).c_str());
-  return false;
+  if (!why.empty()) {
+    std::fprintf(stderr, "%s: %s, verdict %s\n", name.c_str(), why.c_str(), verdict_text(verdict).c_str());
+    good = false;
+  }
+
+  link.relay_writes.clear();
+  good &= expect_benign(run_link(seed, link, name), name);
+  return good;
 }
 
 // D1 with a long STS: a direct path 20 dB under a reflection 12 samples
