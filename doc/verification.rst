@@ -300,7 +300,8 @@ settings and not from a reflection that the wrapped search takes as a path
 ahead of the direct path. Every STS is one
 1,024-chip segment. The figures are the cycles from the end of the last
 frame to the last record, on seed 2, with the relay checker that runs its
-tap reads beside the first group of products:
+tap reads beside the first group of products and holds a neighbour of the
+preamble instant to the sum of the sidelobe and noise bars:
 
 .. list-table::
    :header-rows: 1
@@ -314,17 +315,17 @@ tap reads beside the first group of products:
      - 4
      - runs, longest, longest with tails
      - 105, 104, 104
-     - 680, 1,028, 626
+     - 680, 1,028, 634
    * - (15, 2), N = 60
      - 8
      - runs, longest, longest with tails
      - 105, 104, 104
-     - 1,284, 1,640, 818
+     - 1,284, 1,640, 826
    * - (128, 4), N = 1,024
      - 4
      - runs, longest, longest with tails
      - 105, 104, 104
-     - 4,453, 4,641, 4,444
+     - 4,461, 4,641, 4,452
 
 Every round meets the 6,000 cycles. The rounds at N = 60 with BOUND at its
 most fail on the ToF, 59 samples short, because b = 59 lets the wrapped
