@@ -168,12 +168,12 @@ flops and answers from flops, so every transfer has one wait state.
 | clock offset at N of 504 samples or more | worst 0.151 ppm | 0.2 ppm | `sweep-offset` |
 | clock offset on whole frames, 64-symbol preamble, SFD and an STS layout drawn per frame, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 550 of 600 within 0.2 ppm, RMS 0.139 ppm, worst 1.030 ppm at (31, 2) with a short STS. 297 of 297 with a long STS, 90 of 109 middle and 163 of 194 short, at 5.1 to 14.6 times the phase-noise bound per class | 0.2 ppm (target 2), missed with short and middle STS layouts (second attempt) | `sweep-target2` |
 | single-sided ToF error caused by the clock-offset error of those frames, replies of 50, 100 and 208 us | worst 25.7, 51.5 and 107.1 ps, RMS 3.5, 7.0 and 14.5 ps | | `sweep-target2` |
-| relays that replace the preamble, advances from 3 ns across the symbol, half on their own oscillator, target-1 channel on both links | 500 of 500 flagged with one 65,536-chip STS segment, 498 of 500 with one 1,024-chip segment | 99% (target 3), met at both layouts | `sweep-target3` |
-| overlay copies that moved the preamble first path | 160 of 160 and 161 of 161 flagged | 99%, met at both layouts | `sweep-target3` |
-| frames of any attack form passed with RX_TS a sample or more early | none of 4,000, and no benign frame either | none, met | `sweep-target3` |
-| benign target-1 frames not passed | 8 of 500 (1.6%) with the long STS, 239 of 500 (47.8%) with the shortest, 231 of them STS_SHORT | 1% (target 3), missed at both layouts | `sweep-target3` |
-| STS timestamp against the direct path, benign target-1 frames, long STS | 439 ps RMS over 500 frames (28.1 units), 99th percentile 176.1 units, worst +201.8 units | | `sweep-target3` |
-| STS timestamp against RX_TS, the same frames | RMS 80.2 units, 99th percentile 240.0 units, worst -916.0 units | under FP_DIFF (128 units), missed | `sweep-target3` |
+| relays that replace the preamble, advances from 3 ns across the symbol, half on their own oscillator, the phone within ±40 ppm of the anchor, target-1 channel on both links | 500 of 500 flagged with one 65,536-chip STS segment, 498 of 500 with one 1,024-chip segment | 99% (target 3), met at both layouts | `sweep-target3` |
+| overlay copies that moved the preamble first path | 168 of 168 and 164 of 164 flagged | 99%, met at both layouts | `sweep-target3` |
+| frames of any attack form passed with RX_TS a sample or more early | none of 3,500 (the combined and inject forms 250 each at the long layout), and no benign frame either | none, met | `sweep-target3` |
+| benign target-1 frames not passed, the phone within ±40 ppm of the anchor | 4 of 500 (0.8%) with the long STS, 230 of 500 (46.0%) with the shortest, 226 of them STS_SHORT and 1 not acquired | 1% (target 3), met with the long STS, missed with the shortest | `sweep-target3` |
+| STS timestamp against the direct path, benign target-1 frames, long STS | 791 ps RMS over 500 frames (50.5 units), 99th percentile 188.6 units, worst +857.1 units | | `sweep-target3` |
+| STS timestamp against RX_TS, the same frames | RMS 107.5 units, 99th percentile 237.0 units, worst -1,770.0 units | under FP_DIFF (128 units), missed | `sweep-target3` |
 | round record latency after the Final, (128, 4) with one 1,024-chip STS segment and multipath | 4,394 cycles (responder), worst 4,402 over six rounds | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | round record latency of the initiator, 1, 2 and 8 slots | 105, 199 and 774 cycles | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | round record latency at the longest first-path and relay settings, one 1,024-chip STS segment | 1,640 cycles at N = 60 (spacing 8), 4,641 at (128, 4), against 1,284 and 4,461 at the settings of the runs | 6,000 cycles (target 4), met | `sweep-twr` |
@@ -188,7 +188,17 @@ The sweeps of the table were run before the register block took the APB
 setup phase into flops, and before the STS tap read and the acquisition code
 got a register at their unit boundaries. These changes add cycles of latency
 and keep every stimulus at its distance from the RX start, and `make test`
-passes on them, but the sweeps have not been run again since.
+passes on them, but the sweeps have not been run again since, except for
+target 3 and the record latencies at the longest settings.
+
+The target-3 rows come from `make sweep-target3` with the phone on its own
+oscillator. The benign row and the STS timestamp rows were measured on the
+present design, 500 frames per layout. The attack rows were measured on the
+design before the relay checker ended layouts it can't judge with STS_SHORT
+and held a neighbour of the preamble instant to the sum of the sidelobe and
+noise bars, with 250 trials each for the combined and inject forms at the
+long layout and 500 for the other cases. A partial run of the attack forms
+on the present design is given in the known-issues list.
 
 Target 2 is missed after its second attempt, which starts the STS from the
 smoothed preamble estimate, takes every frame with coherent STS phase
