@@ -449,12 +449,9 @@ bool case_d8(uint64_t seed) {
   const uint32_t reasons = EU_VERDICT_FAILED_MASK | EU_VERDICT_EVALUATED_MASK | EU_VERDICT_LOW_GAIN |
                            EU_VERDICT_NO_STS_FP | EU_VERDICT_ALIASED | EU_VERDICT_SFD_LATE | EU_VERDICT_SFD_MISSING |
                            EU_VERDICT_PASS;
-  if (!outcome.relay_done) {
-  } else if (!verdict_consistent(verdict, why)) {
-  } else if (!(verdict & EU_VERDICT_STS_SHORT)) {
-    why = "no STS_SHORT at MIN_PNR 65";
-  } else if (verdict & reasons) {
-    why = "a pass, an evaluated check, a gain or a relay reason beside STS_SHORT at MIN_PNR 65";
+  if (outcome.relay_done && verdict_consistent(verdict, why)) {
+    if (!(verdict & EU_VERDICT_STS_SHORT)) why = "no STS_SHORT at MIN_PNR 65";
+    else if (verdict & reasons) why = "a pass, an evaluated check, a gain or a relay reason beside STS_SHORT at MIN_PNR 65";
   }
   if (!why.empty()) {
     std::fprintf(stderr, "%s: %s, verdict %s\n", name.c_str(), why.c_str(), verdict_text(verdict).c_str());
