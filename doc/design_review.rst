@@ -248,8 +248,11 @@ exist yet.
        need it are not evaluated, STS_SHORT is set, and the verdict does not
        pass and names no relay.
      - ``test-relay``: ``sts_short_direct_18db_d1`` and the depth-rule
-       edges. ``test-sts-top``: ``d1_weak_direct_sts1k``.
-       ``sweep-target3`` runs every form at the shortest STS as well.
+       edges. ``test-sts-top``: ``d1_weak_direct_sts1k``, and
+       ``late_preamble_fp_reflection`` for the long STS, where the STS finds
+       a direct path 20 dB under a reflection that the preamble misses and
+       the frame passes with PRE_LATE. ``sweep-target3`` runs every form at
+       the shortest STS as well.
    * - D2
      - A preamble copy 15 dB under the strongest path, 20 ns early, with
        random-polarity STS pulses at the same advance. The incoherent STS
@@ -363,6 +366,6 @@ exist yet.
        ``sts_short_layout_128_advanced_d8`` (MIN_PNR 65),
        ``layout_128_judged_at_reset`` and ``edge_min_pnr_layout_d8`` (the
        verdict changes from judged to STS_SHORT between MIN_PNR 64 and 65).
-       ``test-sts-top``: ``d8_sts_short_128``, which must program a
-       MIN_PNR over 64 to see STS_SHORT.
+       ``test-sts-top``: ``d8_sts_short_128``, a clean single path at
+       MIN_PNR 65 and at reset.
        ``sweep-sts-top``: ``layout_1x1_s8_g256_8_m64`` passes at reset.
