@@ -133,7 +133,10 @@ The relay checker looks at both CIRs at the same instant. It reads the STS
 CIR at the preamble first path and at whole pulse spacings from it, holds the
 STS peak and floor to what the preamble and the pulse count predict, and
 decides from the STS floor whether the STS can vouch for the preamble first
-path at all (STS_SHORT). A first-path difference over FP_DIFF is not held
+path at all (STS_SHORT). A neighbour of the preamble instant at whole pulse
+spacings is held to the sum of the polarity-sidelobe bar and the noise bar,
+and a layout whose pulse count can never lift the STS peak to MIN_PNR over
+its noise ends with STS_SHORT (none at the reset MIN_PNR). A first-path difference over FP_DIFF is not held
 against the frame when the STS tap at the preamble instant stands within a
 factor of 8 of the STS first path's power, because close reflections can
 put the two first paths on different pulses of one genuine cluster. The STS
@@ -150,9 +153,11 @@ SFD symbols measured against the frozen rake channel estimate and over the
 STS blocks, each part with its own intercept. The frame fit (`eu_loop_fit`)
 solves for it at the end of the frame, and the loop loads it into the
 integrator before the result is copied. The loop's gains follow the symbol
-length and the STS pulse spacing in hardware. The fit in the loop has not
-been through the offset sweeps yet, so the figures below are of the design
-before it.
+length and the STS pulse spacing in hardware (LOOP_CFG GAIN_AUTO, set at
+reset). The rake channel estimate of acquisition freezes when the preamble
+CIR starts to accumulate, so the symbols that the CIR adds share one phase
+reference, which also keeps the CIR peak of a 4,096-symbol preamble at
+±40 ppm within about 1 dB.
 
 The round controller (`eu_round`) runs initiator and responder rounds of up
 to eight slots through the same frame units, asks the ranging arithmetic
@@ -186,21 +191,26 @@ flops and answers from flops, so every transfer has one wait state.
 | round record latency at the longest first-path and relay settings, one 1,024-chip STS segment | 1,640 cycles at N = 60 (spacing 8), 4,641 at (128, 4), against 1,284 and 4,461 at the settings of the runs | 6,000 cycles (target 4), met | `sweep-twr` |
 | first path against the double model, whole receive chain | 503 of 504 within 10 ps | 98% | `sweep-chain` |
 | CIR processing gain against 10log10 of the pulses | within 0.10 dB on all six pairs | 1 dB | `sweep-chain` |
-| 4,096-symbol preamble at 40 ppm, RX timestamp error | at most 0.54 units at (31, 4) | | `sweep-offset` |
+| 4,096-symbol preambles at ±40 ppm on the six pairs, single path, RX timestamp error | at most 1.30 units | | `sweep-offset` |
+| the same, CIR peak against the frame without an offset | -1.10 to +0.41 dB, 11 of 12 within 1 dB | 1 dB | `sweep-offset` |
 | ranging arithmetic against the bit-exact model | 1,000,000 random requests, no mismatch | bit for bit | `sweep-range` |
 | RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.2% of lines, 96.3% of branches, 43 of 43 cover points | 90% of lines and of branches, every cover point | `coverage` |
 | divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
 
-The sweeps of the table were run before the register block took the APB
-setup phase into flops, and before the STS tap read and the acquisition code
-got a register at their unit boundaries. These changes add cycles of latency
-and keep every stimulus at its distance from the RX start, and `make test`
-passes on them, but the sweeps have not been run again since, except for
-target 3 and the record latencies at the longest settings.
+The clock-offset rows (`sweep-offset`, `sweep-target2`) were measured on the
+present loop, with the frame fit and the frozen rake estimate, before the
+relay changes, which the loop does not read. The target-1 rows
+(`sweep-loopback`, `sweep-target1-offset`), the receive-chain rows
+(`sweep-chain`), the ranging row and the initiator latencies were measured
+before the register block took the APB setup phase into flops, before the
+STS tap read and the acquisition code got a register at their unit
+boundaries, and before the rake estimate was frozen. `make test` passes on
+the present design, but those sweeps have not been run on it.
 
 The target-3 rows come from `make sweep-target3` with the phone on its own
 oscillator. The benign row and the STS timestamp rows were measured on the
-present design, 500 frames per layout. The attack rows were measured on the
+present relay checker but before the rake estimate was frozen and the frame
+fit was added, 500 frames per layout. The attack rows were measured on the
 design before the relay checker ended layouts it can't judge with STS_SHORT
 and held a neighbour of the preamble instant to the sum of the sidelobe and
 noise bars, with 250 trials each for the combined and inject forms at the
@@ -372,7 +382,7 @@ have not been laid out again under the allowance.
 | eu_sts_gen | 17,929 | 17,590 of 17,590 | 0 | +148.8 / +286.2 ps | +36.5 / +19.7 ps | `pnr UNIT=eu_sts_gen` |
 | eu_loop | 20,617 | stopped in global route | | -241 ps at WC after placement | | `pnr UNIT=eu_loop` |
 | eu_round | 16,667 | 17,933 of 17,933 | 0 | +84.9 / +259.2 ps | +33.2 / +24.0 ps | `pnr UNIT=eu_round` |
-| eu_result_fifo | first attempt not finished | | | | | |
+| eu_result_fifo | first attempt stopped during placement, not counted | | | | | |
 | eu_relay | not laid out under these budgets | | | | | |
 | eu_sfd | not laid out | | | | | |
 | eu_rx_front | not laid out | | | | | |
