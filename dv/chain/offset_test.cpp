@@ -16,6 +16,9 @@ using namespace eu;
 
 namespace {
 
+// The loop copies the frame's clock offset at most 733 cycles after the end
+// of the frame (loop section, Frame result), which can be after RELAY_DONE.
+constexpr int kLoopCopyCycles = 740;
 constexpr double kOffsetBoundPpm = 0.2;
 constexpr double kOffsetUnit = double(1u << EU_CLOCK_OFFSET_FRAC_BITS);  // CLOCK_OFFSET LSB per ppm
 constexpr double kTargetPs = 60.0;
@@ -156,6 +159,7 @@ OffsetResult run_frame(uint64_t seed, const Draw& draw, const std::string& name)
   rx.peak_and_noise(outcome.pre_fp, result.peak_power, noise);
   result.pnr_db = 10.0 * std::log10(std::max(result.peak_power, 1.0) / noise);
 
+  rx.ts().run(kLoopCopyCycles);
   const ApbResult status = rx.ts().apb().read(EU_REG_LOOP_STATUS);
   const ApbResult offset = rx.ts().apb().read(EU_REG_CLOCK_OFFSET);
   result.read = !offset.slverr && !offset.timeout && !status.slverr && (status.data & EU_LOOP_STATUS_VALID);
@@ -516,7 +520,7 @@ StsResult run_sts_frame(uint64_t seed, const StsDraw& draw, const std::string& n
   const uint64_t limit = uint64_t(setup.arrival_cycles) + frame.chips.size() / 2 + kStsAfterFrameCycles;
 
   const bool ended = ts.run_until([&] { return ts.top().irq != 0; }, limit);
-  ts.run(4);
+  ts.run(kLoopCopyCycles);
   result.cycles = ts.cycle() - arm_cycle;
   const uint32_t events = ts.irq_status();
   const ApbResult status = ts.apb().read(EU_REG_LOOP_STATUS);
