@@ -258,35 +258,36 @@ design. Each cause is listed in the known issues.
 
 `make synth` maps the design to ASAP7 with the register-file and single-port
 macros, keeping every unit of `eu_top` as a module of its own, and times the
-netlist at the slow corner with ideal clocks and no wires. It gives 454,057
-cells and 72,133 um2, a worst setup slack of +1.32 ns at 249.6 MHz and a worst
-hold slack of +2.6 ps (an ADC input into the first register of the receive
-front). The worst setup path is the early-sum scan mask of acquisition, one
-inverter driving 51 flops, which placement buffers. The run then counts the
-cells of every unit against the budget of 60,000 cells and fails when a unit
-is over it. Every unit is under it:
+netlist at the slow corner with ideal clocks and no wires. On the present
+design it gives 488,406 cells and 76,983 um2, a worst setup slack of +1.36 ns
+at 249.6 MHz and a worst hold slack of +2.6 ps (an ADC input into the first
+register of the receive front). The worst setup path is the early-sum scan
+mask of acquisition, one inverter driving many flops, which placement
+buffers. The run then counts the cells of every unit against the budget of
+60,000 cells and fails when a unit is over it. Every unit is under it, and
+eu_loop, which now holds the frame fit, is the largest at 53,185:
 
 | unit | cells | flops | area (um2) |
 |---|---:|---:|---:|
-| eu_acq | 27,658 | 2,271 | 5,797 |
+| eu_acq | 27,626 | 2,280 | 5,810 |
 | eu_acq_corr | 29,413 | 5,596 | 4,813 |
 | eu_fp | 26,957 | 3,445 | 3,551 |
-| eu_fp_stream | 35,231 | 4,438 | 4,873 |
-| eu_loop | 20,617 | 1,609 | 2,636 |
-| eu_pcir | 50,432 | 8,512 | 12,658 |
-| eu_regs | 7,636 | 1,259 | 1,031 |
-| eu_relay | 25,945 | 3,088 | 3,425 |
+| eu_fp_stream | 35,376 | 4,438 | 4,874 |
+| eu_loop | 53,185 | 4,500 | 7,304 |
+| eu_pcir | 50,548 | 8,512 | 12,683 |
+| eu_regs | 7,674 | 1,259 | 1,035 |
+| eu_relay | 27,441 | 3,194 | 3,582 |
 | eu_result_fifo | 21,630 | 4,116 | 3,026 |
-| eu_round | 16,684 | 3,116 | 2,423 |
-| eu_rx_front | 50,558 | 3,346 | 6,530 |
-| eu_sfd | 34,343 | 4,617 | 5,303 |
-| eu_sts_corr | 11,466 | 1,167 | 1,993 |
-| eu_sts_corr_acc | 52,198 | 13,003 | 8,627 |
-| eu_sts_gen | 18,055 | 947 | 2,082 |
+| eu_round | 16,810 | 3,116 | 2,428 |
+| eu_rx_front | 50,219 | 3,346 | 6,499 |
+| eu_sfd | 34,878 | 4,617 | 5,349 |
+| eu_sts_corr | 11,395 | 1,167 | 1,979 |
+| eu_sts_corr_acc | 52,198 | 13,003 | 8,626 |
+| eu_sts_gen | 17,730 | 947 | 2,044 |
 | eu_sts_regs | 2,330 | 289 | 301 |
 | eu_tsr | 3,461 | 328 | 450 |
-| eu_tsr_range | 17,625 | 1,947 | 2,421 |
-| eu_tx_seq | 1,814 | 85 | 193 |
+| eu_tsr_range | 17,700 | 1,947 | 2,434 |
+| eu_tx_seq | 1,831 | 85 | 195 |
 | eu_top, own cells | 4 | 2 | 1 |
 
 The same source moves by a few hundred cells between runs of the flow. These
@@ -330,18 +331,20 @@ than that. Clock skew between the units is not modelled for setup and must
 come out of the route allowance.
 
 On the netlist above, the setup pass of `make compose` passes and the hold
-pass fails. All 375 port pairs between the
-units and the block pins (7,240 connected bits) meet their shares, and the
+pass fails. All 382 port pairs between the
+units and the block pins (7,286 connected bits) meet their shares, and the
 41 unit outputs that are combinational from their inputs have budgets that
-leave time for the path through the unit. The tightest connections are the
+leave time for the path through the unit. On the netlist before the frame
+fit the tightest connections were the
 preamble taps from eu_pcir into eu_fp (137 ps left of the driver's share),
 the delayed TX start from eu_tsr into eu_sfd (185 ps left of the receiver's)
 and the STS ready of eu_tx_seq into eu_sts_gen (196 ps). The register path
 meets its shares because eu_regs takes the APB setup phase into flops and
 answers from flops after one wait state (Interface, section APB transfers).
 
-At BC, 372 of the 375 pairs meet the hold budget. The three that fail end on
-the write data of `fakeregfile_32x46` macros with no logic ahead of them.
+At BC, 378 of the 382 pairs meet the hold budget. Three of the four that
+fail end on the write data of `fakeregfile_32x46` macros with no logic ahead
+of them.
 The macro's library hold time of 50 ps is longer than the 20 ps margin, so
 the receiver needs its input held 30 ps longer:
 
@@ -349,10 +352,12 @@ the receiver needs its input held 30 ps longer:
 |---|---|---:|---:|---:|---:|
 | eu_acq_corr corr.y | eu_acq corr.y | 44 | 132 ps | 130 ps | 100 ps |
 | eu_sfd frame.sample | eu_pcir frame.sample | 64 | 128 ps | 130 ps | 100 ps |
-| eu_sfd frame.addr | eu_pcir frame.addr | 40 | 129 ps | 130 ps | 100 ps |
+| eu_sfd frame.addr | eu_pcir frame.addr | 40 | 130 ps | 130 ps | 100 ps |
+| eu_sfd frame.sym_count | eu_pcir frame.sym_count | 14 | 125 ps | 102 ps | 100 ps |
 
-Times are from the clock edge with the allowance included. The first
-connection holds on this netlist, and the two into eu_pcir miss by 1 to 2 ps.
+Times are from the clock edge with the allowance included. Every receiver
+needs more than its budget. The connections themselves hold on this netlist
+except frame.sample into eu_pcir, which misses by 2 ps.
 
 `make gls-reset UNIT=<unit top>` runs the synthesized netlist of the unit in
 Icarus with the ASAP7 cell models of the flow (`GLS_STAGE=route` runs the
@@ -438,7 +443,9 @@ The synthesized netlist of the whole block passes `make gls-top`: the check
 of the cell functions and four cases of the STS top-level test (register
 access, a frame sent, a benign and a relayed frame received) on Verilator,
 with the same verdicts as on the RTL. The `gls-reset UNIT=eu_top` row above
-and this run are of the netlist of the present `make synth`. How the
+and this run are of the netlist of the design before the frame fit, the
+frozen rake estimate and the relay changes, and were not repeated on the
+present `make synth`. How the
 netlist is prepared for Verilator is described in Verification, section
 Netlist simulation.
 
