@@ -94,10 +94,16 @@ recompiles only the Verilated files that its fault changes, unless the fault
 adds or removes a member or a coverage point of a unit's generated class,
 whose header every file includes through the symbol table. Each mutant row
 and each test prints the CPU time it took, and a row's figure includes the
-program that was stopped at its first failing case. A whole `bash .ci/run`
-of a fresh clone on two cores, with an empty cache and HOME, took 49 minutes
-and 98 CPU-minutes, against the limit of 60 minutes (Verification, section
-Per-landing check).
+program that was stopped at its first failing case. On the present tree,
+`make ci` passed on six cores with a warm compiler cache: lint, elab, 11
+proofs, every test, coverage and 93 of 93 mutant rows killed or proved. A
+whole `bash .ci/run` of a fresh clone on two cores, with an empty cache and
+HOME, had passed everything but the mutants after 46 minutes, with 41 of
+the 93 mutant rows done, and was stopped there. The CPU times of the
+six-core run (4,182 s for the mutant rows and 1,664 s for the tests, beside
+the builds) put a whole two-core run at about 70 minutes, over the aim of 60
+minutes (Verification, section Per-landing check). The last whole two-core
+run, of the design before the frame fit, took 49 minutes.
 
 Outside the per-landing check, `make sweep` runs the long sweeps (every legal
 (L, δ) in loopback, the 500-frame runs of target 1, the relay runs of target
