@@ -170,10 +170,10 @@ module eu_tsr
     end else begin
       rx_sum_valid    <= 1'b0;
       csr.rx_ts_valid <= rx_sum_valid;
+      // An abort after the boundary no longer touches the frame, so only
+      // the preamble first path clears the boundary.
       if (rx_time.boundary) begin
         boundary_seen <= 1'b1;
-      end else if (rx_time.rx_abort) begin
-        boundary_seen <= 1'b0;
       end else if (boundary_seen && fp.valid && fp.result.src == CIR_PRE) begin
         boundary_seen <= 1'b0;
         rx_sum_valid  <= 1'b1;
@@ -196,6 +196,6 @@ module eu_tsr
   // UNUSED
   logic unused_inputs;
 
-  assign unused_inputs = ^{csr.timer_value[CYCLE_LSB-1:0], tx.busy};
+  assign unused_inputs = ^{csr.timer_value[CYCLE_LSB-1:0], tx.busy, rx_time.rx_abort};
 
 endmodule
