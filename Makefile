@@ -102,6 +102,8 @@ synth:
 	EU_ROOT=$(CURDIR) EU_NETLIST=$(CURDIR)/$(BUILD)/synth/results/asap7/eucryptite/base/1_2_yosys.v \
 	  sta -no_splash -exit syn/sta.tcl > $(BUILD)/synth/timing.txt
 	grep -E "^(tns|wns)" $(BUILD)/synth/timing.txt
+	awk '/^wns/ { seen++; if ($$NF + 0 < 0) bad++ } END { exit !(seen == 2 && !bad) }' $(BUILD)/synth/timing.txt \
+	  || { echo "FAIL synth: negative setup or hold slack, or a slack line missing"; exit 1; }
 	python3 syn/unit_report.py $(BUILD)/synth/reports/asap7/eucryptite/base/synth_stat.txt \
 	  | tee $(BUILD)/synth/units.txt
 

@@ -482,7 +482,10 @@ driver's share and the route) and an output delay of 70% on every output
 (the route and the receiver's share). At the block pins a fifth of the cycle
 stays outside, so a block input arrives at 20% of the cycle and a block
 output must be valid at 80%. The route allowance applies between a pin and
-its unit too.
+its unit too. For hold, a block input changes no earlier than the hold margin
+of 20 ps after the clock edge, and a block output must hold its value that
+long. Both are taken on ideal clocks, with the flops outside the pins assumed
+to sit behind a tree as deep as the block's own.
 
 A port that is combinational from the unit's inputs can't meet the output
 share, because its inputs arrive at 40% of the cycle. Such a port has an

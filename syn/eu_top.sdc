@@ -12,7 +12,11 @@ set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_p
 set_input_delay -max $io_max -clock core_clock $data_inputs
 set_input_delay -min $io_min -clock core_clock $data_inputs
 set_output_delay -max $io_max -clock core_clock [all_outputs]
-set_output_delay -min $io_min -clock core_clock [all_outputs]
+# Clocks are ideal wherever this file is read, and the flops outside the pins
+# are taken to sit behind a tree as deep as the block's own, so an output
+# must hold for the hold margin after the edge. The minimum output delay is
+# negative to make that a hold requirement.
+set_output_delay -min [expr {-$io_min}] -clock core_clock [all_outputs]
 
 # pll_lock is asynchronous and enters through the two-flop synchronizer.
 set_false_path -from [get_ports pll_lock]

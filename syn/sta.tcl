@@ -6,3 +6,5 @@ report_checks -path_delay max -digits 1 -fields {fanout}
 report_checks -path_delay min -digits 1
 report_tns
 report_wns
+report_tns -min
+report_wns -min
