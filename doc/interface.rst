@@ -47,8 +47,9 @@ and time of the Eucryptite-UWB specification.
    * - ``agc_code``
      - out
      - 6
-     - steps while searching and holds from detection to the end of the
-       frame
+     - steps at the end of every AGC window while AGC_ENABLE is set, with
+       or without an RX armed, holds from detection to the end of the frame
+       and restarts from AGC_INIT when an RX is armed
    * - ``rx_en``
      - out
      - 1
@@ -365,7 +366,8 @@ table read as zero and ignore writes.
      - RAM contents
 
 A live register shows its unit's signal in the cycle of the read. With every
-unit idle and the PLL unlocked after reset, each of them reads zero.
+unit idle and the PLL unlocked after reset, each of them reads zero, except
+FRONT_STATUS, which reads AGC_INIT until the AGC steps the code.
 
 Register fields
 ---------------
@@ -481,7 +483,7 @@ bit lets its status bit drive ``irq``.
      - preamble CIR and first path finished
    * - 9
      - SATURATION
-     - accumulator or tap saturation
+     - accumulator, STS tap or loop saturation
    * - 10
      - DETECT
      - preamble detected
@@ -883,8 +885,8 @@ Interrupts
 ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. An event that
 arrives in the same cycle as a W1C write clearing its bit leaves the bit
 set, so no event is lost. STICKY behaves the same way and has no enable.
-The SATURATION interrupt is set whenever either STICKY bit is set by an
-event.
+SATURATION is set whenever ACC_SAT, TAP_SAT, STS_SAT or LOOP_SAT is set by an
+event. FIFO_OVF does not set it.
 
 Unit ranges
 -----------
@@ -1044,7 +1046,10 @@ specification's carrier and timing loop section.
      - ENABLE
      - 0
      - phase samples update the loop, otherwise the integrator keeps the
-       coarse word
+       coarse word. The targets and error bounds assume ENABLE set.
+       With the loop off the coarse word alone corrects the carrier, to the
+       accuracy given in the specification's acquisition section, Coarse
+       carrier offset.
    * -
      - 1
      - DRIFT_TRACK
@@ -1282,8 +1287,9 @@ write. Both bits do nothing in a byte lane whose strobe is clear.
 
 A write to REMOTE_COMMIT copies REMOTE_R and REMOTE_D into the remote set of
 SLOT and tags it with ROUND. R_VALID and D_VALID say which of the two values
-the set holds. A commit with both clear invalidates the set. The staged
-registers keep their values and read back as written.
+the set holds. A commit with both clear invalidates the set and starts no
+ranging record. The staged registers keep their values and read back as
+written.
 
 Relay thresholds
 ~~~~~~~~~~~~~~~~
@@ -1656,10 +1662,16 @@ Where requests meet
    * - ROUND_CMD ABORT and START in one write
      - ABORT wins. An active round ends with END 2, an idle one stays idle,
        and no arm error is set
-   * - REMOTE_COMMIT of a slot in the cycle its record is pushed
-     - the push takes the set that was valid before the write and
-       invalidates it, then the commit writes the new set, which stays
-       valid and starts no ranging record
+   * - REMOTE_COMMIT of a slot while its round record is formed, after the
+       record copied the set, or in the cycle the round record is pushed
+     - the round record takes the set that was valid before the write. The
+       new set stays valid through the push and, coming after the round
+       record, gives a ranging record of its own after that push when it
+       matches the finished round (specification, Remote values).
+   * - REMOTE_COMMIT of a slot while its ranging record is formed or in the
+       cycle it is pushed
+     - the new set stays valid through the push and, when it matches, gives
+       a ranging record of its own after that push
    * - an event and its W1C clear in one cycle
      - the bit stays set
    * - RX_START and ABORT in one write

@@ -101,7 +101,11 @@ multiple of 4.
 The code and SFD pattern come from the register tables. Element 0 of the
 code is sent first, and SFD pattern value 0 multiplies the first SFD symbol.
 A frame with an STS continues after RMARKER as given in Scrambled timestamp
-sequence, and a frame with none ends at RMARKER.
+sequence, and a frame with none ends at RMARKER. For a frame with an STS,
+the code's periodic autocorrelation sidelobes must stay under a quarter of
+its peak magnitude (``|R(k)| < R(0)/4`` for k = 1 to L − 1, with R as in
+the first-path engine section), or the early first-path estimate can fall
+on a sidelobe and misplace the STS window.
 
 Receive stream
 --------------
@@ -246,8 +250,9 @@ also ends the active frame as ABORT does. RX_START and TX_START with SEGS
 not zero are refused with ARM_ERROR while the key is not valid, and STATUS
 bit KEY_VALID shows the key state.
 
-An STS layout with SEGS above 4, SEG_KCHIPS of 0 or above 128, or GAP0 below
-256 is illegal, and a start with it is refused with ARM_ERROR.
+With SEGS above 0, a layout with SEGS above 4, SEG_KCHIPS of 0 or above 128,
+or GAP0 below 256 is illegal, and a start with it is refused with ARM_ERROR.
+With SEGS = 0 the other fields are not checked.
 
 STS window and first path
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -438,7 +443,9 @@ Remote values
 
 A committed remote set is used only for the record of its own round number
 and slot, and it is invalidated when that record is pushed. A later commit
-for the same slot replaces the set. Round numbers compare for equality only.
+for the same slot replaces the set. A record takes its copy of the set when
+it starts to be formed, and a set committed after that copy is not
+invalidated by the record's push. Round numbers compare for equality only.
 A responder can therefore commit values for the next round before it starts,
 and values of an earlier round are never combined with a later round's own
 timestamps.
@@ -446,10 +453,13 @@ timestamps.
 Remote values often arrive after the round, because Rb needs the Final. We
 hold the local intervals and frame figures of every slot until the next
 START. A commit whose round and slot match the last round that ended with
-END 1, for a slot whose local intervals are held and whose round record has
-been pushed, starts a ranging computation. It pushes a record with RANGING
-set and every ToF that the values now allow, no later than 2,000 cycles after
-the commit.
+END 1, for a slot whose local intervals are held, starts a ranging
+computation when it comes after the slot's round record copied its set. It
+pushes a record with RANGING set and every ToF that the values now allow,
+no later than 2,000 cycles after the commit. A commit made before the round
+record's push waits for that push, and one made while a ranging record of
+the slot is formed, or in the cycle of its push, gives a ranging record of
+its own after that push. A commit with both valid flags clear starts none.
 
 Timing budgets
 --------------

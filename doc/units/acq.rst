@@ -538,6 +538,61 @@ The windows from C + 1 to C + 4 are left out of the channel estimate. That
 holds as long as the front applies a loaded word to the stream within
 FRONT_LATENCY + 2 cycles.
 
+Accuracy. The error of the coarse word comes mostly from the noise on the
+paired outputs. With ρ the SNR of ``c_w`` (the power of the three summed
+outputs of the path over their noise power), the error of the angle θ has a
+standard deviation of about
+
+``σ_θ = sqrt(1/(C²·ρ) + 1/(2C·ρ²))`` rad
+
+The signal-by-noise terms of neighbouring pairs cancel except for the noise
+of ``c_0`` and ``c_C``, which gives the first part, and the noise-by-noise
+terms give the second. The frequency error is ``σ_θ·f_s/(2πN)`` with
+f_s = 998.4 MHz, so it falls as 1/N, while the phase it leaves per symbol
+is σ_θ at every N. ρ is about 2 dB below the per-symbol SNR, which we take
+as the power of the reference path's correlator output over the noise power
+of one output. The arithmetic adds little. The CORDIC angle is within 8
+units of 2^−16 turn, and R(L) and the rounding of f keep the word within
+2 LSB (59.5 Hz each) of ``θ·2^8/N``, together at most 2.2 kHz at N = 60
+and 0.24 kHz at N = 1,016.
+
+We measured the error with the unit bench of ``make test-acq``, its cases
+replaced by 200 single-path frames per pair at a per-symbol SNR of about
+20 dB (17 to 23 dB per frame), with the carrier offset drawn from ±40 ppm
+at 8 GHz, the noise near the AGC target, and CHIP_SHIFT and CFO_PAIRS at
+reset. The RTL agreed with the model on every frame. These runs are not
+part of the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - (L, δ), N
+     - RMS error
+     - worst of 200
+     - worst at 8 GHz
+   * - (15, 2), 60
+     - 35 kHz
+     - 97 kHz
+     - 12.2 ppm
+   * - (31, 2), 124
+     - 19 kHz
+     - 67 kHz
+     - 8.4 ppm
+   * - (63, 4), 504
+     - 4.6 kHz
+     - 13 kHz
+     - 1.7 ppm
+   * - (127, 4), 1,016
+     - 2.2 kHz
+     - 8.1 kHz
+     - 1.0 ppm
+
+The RMS phase left per symbol is 0.013 to 0.015 rad at every pair, so the
+coarse word alone lets the carrier turn by about a radian over a 64-symbol
+preamble. In runs of 50 frames per point from 13 to 32 dB per-symbol SNR,
+where every frame was detected, the formula gave the measured RMS error
+within 30%.
+
 Early first path
 ----------------
 

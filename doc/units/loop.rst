@@ -1054,7 +1054,9 @@ range gets PSLVERR.
      - ENABLE
      - 0
      - phase samples update the loop, otherwise the integrator keeps the
-       coarse word
+       coarse word. The targets and error bounds assume ENABLE set.
+       With the loop off the coarse word alone corrects the carrier, to the
+       accuracy given in the acquisition section, Coarse carrier offset.
    * -
      - 1
      - DRIFT_TRACK

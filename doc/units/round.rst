@@ -163,7 +163,8 @@ order (the initiator's M slots, the responder's OWN_SLOT):
    use the same mapping. The single-sided request takes the local round as
    ``r``, the remote reply as ``d`` and the slot's clock offset.
 #. ``R_PUSH`` pushes the record and invalidates the remote set when its round
-   number matched.
+   number matched, unless a commit for the slot replaced the set from
+   ``R_PREP`` on.
 
 .. list-table::
    :header-rows: 1
@@ -179,12 +180,15 @@ order (the initiator's M slots, the responder's OWN_SLOT):
      - TX(Final) − RX(Response j)
      - TX(Response) − RX(Poll)
 
-A commit that arrives after a slot's round record was pushed, for the round
-that just ended and a slot with a local interval, sets a pending bit. Pending
-slots are served after the round records, in slot order, and give records with
-RANGING set. The pushed flags, the pending bits and the slot figures are
-cleared at the next START, and the configuration of the finished round is
-kept in ``run_cfg`` so that firmware can rewrite ROUND_CFG in between.
+A commit for the round that just ended and a slot with a local interval,
+with R_VALID or D_VALID set, sets a pending bit when it arrives from
+``R_PREP`` of the slot's round record on. A commit from ``R_PREP`` of a
+ranging record of the slot on sets the bit again, and that record's push
+leaves it set. Pending slots are served after the round records, in slot
+order, and give records with RANGING set. The pushed flags, the pending
+bits and the slot figures are cleared at the next START, and the
+configuration of the finished round is kept in ``run_cfg`` so that firmware
+can rewrite ROUND_CFG in between.
 
 Record timing
 -------------
