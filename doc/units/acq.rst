@@ -556,42 +556,11 @@ units of 2^−16 turn, and R(L) and the rounding of f keep the word within
 2 LSB (59.5 Hz each) of ``θ·2^8/N``, together at most 2.2 kHz at N = 60
 and 0.24 kHz at N = 1,016.
 
-We measured the error with the unit bench of ``make test-acq``, its cases
-replaced by 200 single-path frames per pair at a per-symbol SNR of about
-20 dB (17 to 23 dB per frame), with the carrier offset drawn from ±40 ppm
-at 8 GHz, the noise near the AGC target, and CHIP_SHIFT and CFO_PAIRS at
-reset. The RTL agreed with the model on every frame. These runs are not
-part of the test.
-
-.. list-table::
-   :header-rows: 1
-
-   * - (L, δ), N
-     - RMS error
-     - worst of 200
-     - worst at 8 GHz
-   * - (15, 2), 60
-     - 35 kHz
-     - 97 kHz
-     - 12.2 ppm
-   * - (31, 2), 124
-     - 19 kHz
-     - 67 kHz
-     - 8.4 ppm
-   * - (63, 4), 504
-     - 4.6 kHz
-     - 13 kHz
-     - 1.7 ppm
-   * - (127, 4), 1,016
-     - 2.2 kHz
-     - 8.1 kHz
-     - 1.0 ppm
-
-The RMS phase left per symbol is 0.013 to 0.015 rad at every pair, so the
-coarse word alone lets the carrier turn by about a radian over a 64-symbol
-preamble. In runs of 50 frames per point from 13 to 32 dB per-symbol SNR,
-where every frame was detected, the formula gave the measured RMS error
-within 30%.
+At a per-symbol SNR of 20 dB and CFO_PAIRS at reset (C = 8) the formula
+gives σ_θ of about 0.016 rad, which is 43 kHz RMS at N = 60 and 2.5 kHz at
+N = 1,016 (5.4 and 0.32 ppm at 8 GHz). The phase left per symbol is σ_θ at
+every N, so the coarse word alone lets the carrier turn by about a radian
+over a 64-symbol preamble.
 
 Early first path
 ----------------
