@@ -192,6 +192,7 @@ module eu_loop_feed
   logic                         held;
   logic                         held_part;
   fit_time_t                    held_time;
+  fit_phase_t                   taken_phase;
   fit_phase_t                   held_phase;
   fit_weight_t                  held_weight;
 
@@ -209,11 +210,19 @@ module eu_loop_feed
     end
   end
 
+  // The history read data is valid only in a + 1, the cycle after its read,
+  // so the phase is taken there and not at the hold.
+  always_ff @(posedge clk) begin
+    if (hold_pipe[0]) begin
+      taken_phase <= history_phase;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (hold_pipe[HOLD_DELAY-1]) begin
       held_part   <= part;
       held_time   <= time_taken;
-      held_phase  <= history_phase;
+      held_phase  <= taken_phase;
       held_weight <= weight;
     end
   end

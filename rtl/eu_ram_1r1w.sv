@@ -72,11 +72,31 @@ module eu_ram_1r1w #(
     end
   end
 
+  logic [WIDTH-1:0] read_word;
+
   always_ff @(posedge clk) begin
     if (read_enable) begin
-      read_data <= mem[read_addr];
+      read_word <= mem[read_addr];
     end
   end
+
+`ifdef SYNTHESIS
+  assign read_data = read_word;
+`else
+  // SCRAMBLED READ DATA
+  // The macro's read data is unknown after every cycle with the read enable
+  // low. Simulation gives a new random word there instead of the held one, so
+  // a user that samples the data late fails in every test.
+  logic             read_last;
+  logic [WIDTH-1:0] noise;
+
+  always_ff @(posedge clk) begin
+    read_last <= read_enable;
+    noise     <= WIDTH'({$urandom(), $urandom(), $urandom()});
+  end
+
+  assign read_data = read_last ? read_word : noise;
+`endif
 `endif
 
 endmodule

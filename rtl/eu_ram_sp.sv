@@ -34,18 +34,36 @@ module eu_ram_sp #(
   assign read_data = macro_read_data[WIDTH-1:0];
 `else
   // BEHAVIOURAL MODEL
-  // A write cycle leaves the read data unchanged.
   logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] read_word;
 
   always_ff @(posedge clk) begin
     if (enable) begin
       if (write_enable) begin
         mem[addr] <= write_data;
       end else begin
-        read_data <= mem[addr];
+        read_word <= mem[addr];
       end
     end
   end
+
+`ifdef SYNTHESIS
+  assign read_data = read_word;
+`else
+  // SCRAMBLED READ DATA
+  // The macro makes its read data unknown after a cycle with the enable low
+  // and returns the old word of the written address after a write. Neither
+  // is a read, so simulation gives a new random word after both.
+  logic             read_last;
+  logic [WIDTH-1:0] noise;
+
+  always_ff @(posedge clk) begin
+    read_last <= enable && !write_enable;
+    noise     <= WIDTH'({$urandom(), $urandom(), $urandom()});
+  end
+
+  assign read_data = read_last ? read_word : noise;
+`endif
 `endif
 
 endmodule

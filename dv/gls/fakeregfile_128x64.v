@@ -1,4 +1,4 @@
-// Simulation model of the 128x64 register file macro, with the behaviour of eu_ram_1r1w.
+// Simulation model of the 128x64 register file macro, from the behaviour of the PDK's own model.
 module fakeregfile_128x64 (
     input             rclk,
     input             ren_in,
@@ -13,13 +13,32 @@ module fakeregfile_128x64 (
 
   reg [63:0] mem[0:127];
 
+  integer word;
+
+  // WRITE
+  // An unknown enable or address leaves every word unknown.
   always @(posedge wclk) begin
-    if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    if ((^wen_in === 1'bx) || (^waddr_in === 1'bx)) begin
+      for (word = 0; word < 128; word = word + 1) mem[word] <= {64{1'bx}};
+    end else if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
   end
 
-  // A read of the word written in the same cycle returns the old word.
+  // READ
+  // A read of the word written in the same cycle returns the old word. With
+  // the enable low the data is unknown, which Verilator, having no unknown
+  // value, gives as a new random word.
   always @(posedge rclk) begin
-    if (ren_in) rdata_out <= mem[raddr_in];
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end else begin
+`ifdef VERILATOR
+      rdata_out <= 64'({$urandom, $urandom});
+`else
+      rdata_out <= {64{1'bx}};
+`endif
+    end
   end
 
 endmodule
