@@ -74,8 +74,6 @@ module eu_round_record
   logic                           collecting;
   slot_t                          target;
 
-  logic                           verdict_tail;  // a stopped slot waits for its verdict
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       collecting <= 1'b0;
@@ -85,18 +83,6 @@ module eu_round_record
       target     <= collect_slot;
     end else if (collect_stop || table_clear) begin
       collecting <= 1'b0;
-    end
-  end
-
-  // A frame that ends without an STS job stops the slot in the cycle of its
-  // end, two cycles before the relay checker writes its verdict.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      verdict_tail <= 1'b0;
-    end else if (collect_start || table_clear || csr.relay_done) begin
-      verdict_tail <= 1'b0;
-    end else if (collect_stop && collecting && csr.relay_busy) begin
-      verdict_tail <= 1'b1;
     end
   end
 
@@ -136,9 +122,6 @@ module eu_round_record
         slot_figures[target].verdict_ok <= 1'b1;
         slot_figures[target].verdict    <= relay_verdict_t'(csr.relay_verdict);
       end
-    end else if (verdict_tail && csr.relay_done) begin
-      slot_figures[target].verdict_ok <= 1'b1;
-      slot_figures[target].verdict    <= relay_verdict_t'(csr.relay_verdict);
     end
   end
 
@@ -218,6 +201,30 @@ module eu_round_record
     end
   end
 
+  // LATE COMMITS
+  // A commit for the slot in hand from R_PREP on comes after the copy, so its
+  // set must outlive the push and, once the round record is formed, ask for a
+  // ranging record of its own.
+  logic renew;
+  logic renewed;  // the set in hand was replaced after the copy
+  logic rearmed;  // and that commit asks for a ranging record
+  logic commit_ranging;
+
+  assign renew = commit && record_state != R_IDLE && commit_slot == current;
+  assign commit_ranging = commit && has_local[commit_slot] && commit_round == round_id &&
+      (commit_r_valid || commit_d_valid) &&
+      (pushed[commit_slot] || (renew && !ranging && !dropping));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || record_state == R_IDLE) begin
+      renewed <= 1'b0;
+      rearmed <= 1'b0;
+    end else if (renew) begin
+      renewed <= 1'b1;
+      rearmed <= rearmed || commit_ranging;
+    end
+  end
+
   // SEQUENCE
   logic ask_ds;
   logic ask_ss;
@@ -256,7 +263,7 @@ module eu_round_record
         R_PUSH: begin
           record_state <= R_IDLE;
           if (ranging) begin
-            pending[current] <= 1'b0;
+            if (!rearmed) pending[current] <= 1'b0;
           end else begin
             todo[current]   <= 1'b0;
             pushed[current] <= !dropping;
@@ -270,12 +277,9 @@ module eu_round_record
             ROUND_SLOTS_MAX'((9'd1 << (cfg.slots + 4'd1)) - 9'd1);
       end
 
-      // A late commit for a pushed slot of the finished round asks for a
-      // ranging record.
-      if (commit && pushed[commit_slot] && has_local[commit_slot] &&
-          commit_round == round_id && (commit_r_valid || commit_d_valid)) begin
-        pending[commit_slot] <= 1'b1;
-      end
+      // A late commit for a slot of the finished round asks for a ranging
+      // record.
+      if (commit_ranging) pending[commit_slot] <= 1'b1;
 
       if (records_abort) begin
         todo     <= '0;
@@ -390,8 +394,8 @@ module eu_round_record
   assign record_dropped = push_q && fifo_overflow;
 
   // REMOTE SETS
-  // A push invalidates the set it matched, and a commit in the same cycle
-  // writes its new set after that.
+  // A push invalidates the set it matched unless a commit replaced it after
+  // the copy, and a commit in the push cycle writes its new set after that.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned s = 0; s < ROUND_SLOTS_MAX; s++) begin
@@ -400,7 +404,7 @@ module eu_round_record
         remote[s].round <= '0;
       end
     end else begin
-      if (fifo_push && used_remote) begin
+      if (fifo_push && used_remote && !renewed) begin
         remote[current].r_ok <= 1'b0;
         remote[current].d_ok <= 1'b0;
       end

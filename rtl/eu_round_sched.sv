@@ -322,7 +322,9 @@ module eu_round_sched
   assign table_clear = start_now;
   assign collect_start = rx_start && record_frame;
   assign collect_slot = index_slot;
-  assign collect_stop = slot_missed || records_go || abort_now;
+  // A later slot marked missed leaves the collector on the slot of the last
+  // RX, because that frame's CIR, first-path and relay results still come.
+  assign collect_stop = records_go || abort_now;
   assign records_go = state == S_DRAIN && !work_busy && grace == GRACE_W'(GRACE) && !abort_now;
   assign records_abort = abort_now && state == S_RECORDS;
 

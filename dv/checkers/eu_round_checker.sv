@@ -43,6 +43,14 @@ module eu_round_checker
     input logic          resp_valid,
     input logic          resp_ready,
 
+    // REMOTE VALUES
+    input logic                        commit,
+    input slot_t                       commit_slot,
+    input logic                        commit_valid,
+    input logic                        record_open,   // a record is in hand, its set copied
+    input slot_t                       record_slot,
+    input logic  [ROUND_SLOTS_MAX-1:0] remote_valid,
+
     // RESULT FIFO
     input logic      push,
     input apb_data_t header,
@@ -185,6 +193,27 @@ module eu_round_checker
   a_no_push_after_abort :
   assert property (records_stopped |-> !push);
 
+  // COMMITS AFTER THE COPY
+  // A set committed for the slot in hand after its copy is not the one the
+  // record used, so the push must leave it valid.
+  logic renew;
+  logic renewed;
+
+  assign renew = commit && record_open && commit_slot == record_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !record_open) begin
+      renewed <= 1'b0;
+    end else if (renew) begin
+      renewed <= commit_valid;
+    end
+  end
+
+  a_commit_after_copy_kept :
+  assert property (push && (renew ? commit_valid : renewed) |=> remote_valid[$past(record_slot)]);
+
+  cover property (push && (renew ? commit_valid : renewed));
+
   cover property (push && header[HDR_DS_VALID]);
   cover property (push && header[HDR_RANGING]);
   cover property (push && header[HDR_MISSED]);
@@ -244,6 +273,13 @@ bind eu_round eu_round_checker u_eu_round_checker (
     .clock_offset(rng.clock_offset),
     .resp_valid  (rng.resp_valid),
     .resp_ready  (rng.resp_ready),
+    .commit      (commit),
+    .commit_slot (write_bits[COMMIT_SLOT_LSB+:ROUND_SLOT_W]),
+    .commit_valid(write_bits[COMMIT_R_VALID] || write_bits[COMMIT_D_VALID]),
+    // R_IDLE is zero
+    .record_open (u_record.record_state != '0),
+    .record_slot (u_record.current),
+    .remote_valid(remote_valid),
     .push        (fifo.push),
     .header      (fifo.record[0]),
     .pop         (fifo.pop),

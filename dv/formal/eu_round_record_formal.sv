@@ -16,9 +16,10 @@ module eu_round_record_formal
     input logic       resp_valid
 );
 
-  logic    fifo_push;
-  record_t fifo_record;
-  logic    busy;
+  logic                          fifo_push;
+  record_t                       fifo_record;
+  logic                          busy;
+  logic    [ROUND_SLOTS_MAX-1:0] remote_valid;
 
   // Figures, remote values, times and the ranging results are free in every
   // cycle.
@@ -58,7 +59,7 @@ module eu_round_record_formal
       .commit_d_valid(1'b1),
       .staged_r      ('0),
       .staged_d      ('0),
-      .remote_valid  (),
+      .remote_valid  (remote_valid),
       .record_pushed (),
       .record_dropped()
   );
@@ -134,6 +135,34 @@ module eu_round_record_formal
     end
   end
 
+  // COMMITS AFTER THE COPY
+  // Every commit here is valid, so a set committed for the slot in hand from
+  // R_PREP on must still be valid after the push.
+  logic  fresh;
+  logic  fresh_pushed;
+  slot_t fresh_slot;
+  logic  renew;
+
+  assign renew = commit && u_record.record_state != 3'd0 && commit_slot == u_record.current;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || u_record.record_state == 3'd0) begin
+      fresh <= 1'b0;
+    end else if (renew) begin
+      fresh <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fresh_pushed <= 1'b0;
+      fresh_slot   <= '0;
+    end else begin
+      fresh_pushed <= fifo_push && (fresh || renew);
+      fresh_slot   <= u_record.current;
+    end
+  end
+
   // INDUCTION LEMMAS
   // The record sequence is tied to the slot model so that k-induction closes.
   // After an abort the path holds nothing to push and any record in hand is
@@ -141,6 +170,8 @@ module eu_round_record_formal
   always_ff @(posedge clk) begin
     if (initialized && rst_n) begin
       assert (u_record.record_state <= 3'd4);
+      assert (fresh == u_record.renewed);
+      if (fresh) assert (remote_valid[u_record.current]);
       assert ((seen & ~expected) == '0);
       if (stopped) begin
         assert (!open && u_record.todo == '0 && u_record.pending == '0 && u_record.pushed == '0);
@@ -174,6 +205,9 @@ module eu_round_record_formal
 
       // Nothing is pushed after an abort
       if (ABORTS && stopped) assert (!fifo_push);
+
+      // A set committed after the copy outlives the push
+      if (fresh_pushed) assert (remote_valid[fresh_slot]);
     end
   end
 

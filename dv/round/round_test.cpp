@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "eu_frame.h"
+#include "eu_model_round.h"
 #include "eu_sts_frame.h"
 #include "eu_regs.h"
 #include "eu_top_bench.h"
@@ -163,6 +164,10 @@ struct Plan {
   int64_t final_offset = FINAL_OFFSET;
   int64_t rx_lead = RX_LEAD;
   uint32_t rx_window = RX_WINDOW;  // detection takes about a thousand cycles at N = 1,024
+  int64_t slot_spacing = SLOT_SPACING;
+  bool commit_early = false;  // the initiator commits a remote set before START
+  bool record_race = false;   // and another while its round record is formed
+  bool commit_race = false;   // two commits per ranging record after the round
 };
 
 Plan short_plan(int slots, int own_slot) {
@@ -198,7 +203,7 @@ void configure(TopBench& bench, const Trits& code, const Trits& sfd, bool respon
                  EU_FIELD_SET(EU_ROUND_CFG_OWN_SLOT, own_slot),
              good);
   write_word(bench, EU_REG_RESP_OFFSET, uint32_t(256 * plan.resp_offset), good);
-  write_word(bench, EU_REG_SLOT_SPACING, uint32_t(256 * SLOT_SPACING), good);
+  write_word(bench, EU_REG_SLOT_SPACING, uint32_t(256 * plan.slot_spacing), good);
   write_word(bench, EU_REG_FINAL_OFFSET, uint32_t(256 * plan.final_offset), good);
   write_word(bench, EU_REG_RX_LEAD, uint32_t(256 * plan.rx_lead), good);
   write_word(bench, EU_REG_IRQ_ENABLE, responder ? EU_IRQ_CIR_DONE : EU_IRQ_RECORD, good);
@@ -210,26 +215,140 @@ int64_t counter_origin(TopBench& bench, bool& good) {
   return int64_t(bench.cycle()) - 1 - kRegisterWaits - int64_t(counter / 256);
 }
 
-struct Record {
+struct FifoRecord {
   uint32_t words[EU_RECORD_WORDS] = {};
 };
 
-std::vector<Record> pop_records(TopBench& bench, bool& good) {
-  std::vector<Record> records;
+std::vector<FifoRecord> pop_records(TopBench& bench, bool& good) {
+  std::vector<FifoRecord> records;
   const uint32_t level = read_word(bench, EU_REG_FIFO_LEVEL, good) & EU_FIFO_LEVEL_MASK;
   if (level % EU_RECORD_WORDS) good = false;
   for (uint32_t n = 0; n < level / EU_RECORD_WORDS; ++n) {
-    Record record;
+    FifoRecord record;
     for (uint32_t w = 0; w < EU_RECORD_WORDS; ++w) record.words[w] = read_word(bench, EU_REG_FIFO_DATA, good);
     records.push_back(record);
   }
   return records;
 }
 
-std::string record_text(const Record& record) {
+std::string record_text(const FifoRecord& record) {
   std::string text;
   for (uint32_t w = 0; w < EU_RECORD_WORDS; ++w) text += format_text("%s%08x", w ? " " : "", record.words[w]);
   return text;
+}
+
+bool same_record(const FifoRecord& record, const eu::Record& expected) {
+  for (uint32_t w = 0; w < EU_RECORD_WORDS; ++w)
+    if (record.words[w] != expected[w]) return false;
+  return true;
+}
+
+std::string model_text(const eu::Record& record) {
+  FifoRecord copy;
+  for (uint32_t w = 0; w < EU_RECORD_WORDS; ++w) copy.words[w] = record[w];
+  return record_text(copy);
+}
+
+uint64_t read_time(TopBench& bench, uint16_t address, bool& good) {
+  return read_word(bench, address, good) | uint64_t(read_word(bench, uint16_t(address + 4), good) & 0xFF) << 32;
+}
+
+// Figures of the last RX frame as firmware reads them
+FrameReport read_report(TopBench& bench, bool& good) {
+  FrameReport frame;
+  frame.received = true;
+  frame.rx_ts = read_time(bench, EU_REG_RX_TS_LO, good);
+  frame.pre_fp = read_word(bench, EU_REG_PRE_FP, good);
+  frame.pre_fp_power = read_word(bench, EU_REG_PRE_FP_POWER, good);
+  frame.pre_noise = read_word(bench, EU_REG_PRE_NOISE, good);
+  frame.offset_valid = read_word(bench, EU_REG_LOOP_STATUS, good) & EU_LOOP_STATUS_VALID;
+  frame.clock_offset = int32_t(read_word(bench, EU_REG_CLOCK_OFFSET, good));
+  frame.relay_done = true;
+  frame.sts_fp = read_word(bench, EU_REG_STS_FP, good);
+  frame.verdict = read_word(bench, EU_REG_RELAY_VERDICT, good);
+  return frame;
+}
+
+void stage_remote(TopBench& bench, const RemoteSet& set, bool& good) {
+  write_word(bench, EU_REG_REMOTE_R_LO, uint32_t(set.r), good);
+  write_word(bench, EU_REG_REMOTE_R_HI, uint32_t(set.r >> 32), good);
+  write_word(bench, EU_REG_REMOTE_D_LO, uint32_t(set.d), good);
+  write_word(bench, EU_REG_REMOTE_D_HI, uint32_t(set.d >> 32), good);
+}
+
+constexpr uint32_t COMMIT_BOTH = EU_REMOTE_COMMIT_R_VALID | EU_REMOTE_COMMIT_D_VALID;
+
+// COMMIT RACE
+// After the round, a commit asks for a ranging record and a second commit
+// for the same slot lands while that record is formed, at the cycles just
+// before the push and in it. The RECORD interrupt of a single commit gives
+// the push cycle plus the interrupt's own lag, so the offsets are spread
+// densely below it. Each second set must stay valid and give a ranging
+// record of its own.
+bool commit_race(TopBench& a, const RoundSchedule& schedule, const RoundTrace& trace, int slot, const RemoteSet& base,
+                 const char* name) {
+  bool good = true;
+  std::string note;
+  auto fail = [&](const std::string& text) {
+    if (note.empty()) note = text;
+    good = false;
+  };
+  const uint32_t commit = COMMIT_BOTH | EU_FIELD_SET(EU_REMOTE_COMMIT_SLOT, slot);
+
+  // one commit alone
+  write_word(a, EU_REG_IRQ_STATUS, EU_IRQ_ALL, good);
+  stage_remote(a, base, good);
+  const uint64_t before = a.cycle();
+  write_word(a, EU_REG_REMOTE_COMMIT, commit, good);
+  const uint64_t first = a.cycle();
+  const int64_t write_cycles = int64_t(first - before);
+  while (!a.top().irq && a.cycle() < first + 3000) a.tick();
+  const int64_t irq_after = int64_t(a.cycle() - first);
+  std::fprintf(stderr, "%s: RECORD interrupt %lld cycles after a lone commit\n", name, (long long)irq_after);
+  a.run(50);
+  std::vector<FifoRecord> records = pop_records(a, good);
+  if (records.size() != 1 || !same_record(records.front(), round_record(schedule, trace, slot, base, true)))
+    fail(format_text("%zu records after a lone commit", records.size()));
+
+  const int64_t offsets[] = {irq_after - 180, irq_after - 105, irq_after - 16, irq_after - 8, irq_after - 7,
+                             irq_after - 6,   irq_after - 5,   irq_after - 4,  irq_after - 3, irq_after - 2,
+                             irq_after - 1,   irq_after,       irq_after + 1};
+  int step = 0;
+  for (const int64_t offset : offsets) {
+    ++step;
+    const RemoteSet first_set{true, true, base.r, base.d + uint64_t(64 * step)};
+    const RemoteSet second_set{true, true, base.r + uint64_t(192 * step), base.d};
+    stage_remote(a, first_set, good);
+    write_word(a, EU_REG_REMOTE_COMMIT, commit, good);
+    const uint64_t start = a.cycle();
+    stage_remote(a, second_set, good);
+    const uint64_t launch = start + uint64_t(offset - write_cycles);
+    if (a.cycle() > launch) {
+      fail(format_text("second commit %lld cycles after the first cannot be placed", (long long)offset));
+      continue;
+    }
+    while (a.cycle() < launch) a.tick();
+    write_word(a, EU_REG_REMOTE_COMMIT, commit, good);
+    a.run(700);
+    records = pop_records(a, good);
+    const eu::Record expected[2] = {round_record(schedule, trace, slot, first_set, true),
+                                    round_record(schedule, trace, slot, second_set, true)};
+    const bool whole = records.size() == 2 && same_record(records[0], expected[0]) &&
+                       same_record(records[1], expected[1]);
+    if (!whole) {
+      std::string seen;
+      for (const FifoRecord& record : records) seen += " [" + record_text(record) + "]";
+      const std::string text =
+          format_text("second commit %lld cycles after the first: %zu records%s, expected [%s] [%s]", (long long)offset,
+                      records.size(), seen.c_str(), model_text(expected[0]).c_str(), model_text(expected[1]).c_str());
+      std::fprintf(stderr, "%s: %s\n", name, text.c_str());
+      fail(text);
+    }
+    if (read_word(a, EU_REG_REMOTE_STATUS, good) != 0)
+      fail(format_text("second commit %lld cycles after the first: REMOTE_STATUS still set", (long long)offset));
+  }
+  if (!note.empty()) std::fprintf(stderr, "%s: %s\n", name, note.c_str());
+  return good;
 }
 
 // TWO INSTANCES
@@ -309,6 +428,12 @@ bool run_pair(const CodeBook& book, uint64_t seed, const Plan& plan, const char*
   const uint64_t final_rmarker = (round_time + uint64_t(256 * plan.final_offset)) & TS_MASK & ~uint64_t(0x7F);
   write_word(a, EU_REG_ROUND_TIME_LO, uint32_t(round_time), good);
   write_word(a, EU_REG_ROUND_TIME_HI, uint32_t(round_time >> 32), good);
+  const RemoteSet early_set{true, true, uint64_t(256 * (plan.final_offset - plan.resp_offset)),
+                            uint64_t(256 * plan.resp_offset)};
+  if (plan.commit_early) {
+    stage_remote(a, early_set, good);
+    write_word(a, EU_REG_REMOTE_COMMIT, COMMIT_BOTH | EU_FIELD_SET(EU_REMOTE_COMMIT_SLOT, own_slot), good);
+  }
   pair.align();
   pair.to_responder().transmit(poll_frame.chips, double(int64_t(poll_rmarker) - span + a_to_b) / 64.0,
                                poll_frame.preamble_chips);
@@ -335,8 +460,25 @@ bool run_pair(const CodeBook& book, uint64_t seed, const Plan& plan, const char*
   uint64_t poll_ts = 0;
   int64_t record_cycle_a = -1;
   int64_t record_cycle_b = -1;
+  // The commit of the record race lands about 100 cycles after the Final
+  // leaves, inside the ranging request of the round record.
+  const RemoteSet race_set{true, true, early_set.r + 0x1234, early_set.d - 0x567};
+  int tx_ends = 0;
+  bool tx_was = false;
+  int64_t final_end = -1;
+  int64_t race_cycle = -1;
   while (a.cycle() < limit && pair.healthy() && (record_cycle_a < 0 || record_cycle_b < 0)) {
     pair.tick();
+    if (tx_was && !a.top().tx_en && ++tx_ends == 2) final_end = int64_t(a.cycle());
+    tx_was = a.top().tx_en;
+    if (plan.record_race && race_cycle < 0 && final_end >= 0 && int64_t(a.cycle()) >= final_end + 90) {
+      pair.write(a, EU_REG_REMOTE_R_LO, uint32_t(race_set.r), good);
+      pair.write(a, EU_REG_REMOTE_R_HI, uint32_t(race_set.r >> 32), good);
+      pair.write(a, EU_REG_REMOTE_D_LO, uint32_t(race_set.d), good);
+      pair.write(a, EU_REG_REMOTE_D_HI, uint32_t(race_set.d >> 32), good);
+      pair.write(a, EU_REG_REMOTE_COMMIT, COMMIT_BOTH | EU_FIELD_SET(EU_REMOTE_COMMIT_SLOT, own_slot), good);
+      race_cycle = int64_t(a.cycle());
+    }
     if (!response_sent && b.tx().size() >= 16) {
       const int64_t first_cycle = int64_t(b.tx().front().cycle);
       int64_t first_chip = -1;
@@ -404,9 +546,46 @@ bool run_pair(const CodeBook& book, uint64_t seed, const Plan& plan, const char*
                      read_word(a, EU_REG_IRQ_STATUS, good), read_word(b, EU_REG_IRQ_STATUS, good)));
   if (read_word(a, EU_REG_ROUND_NUM, good) != 1 || read_word(b, EU_REG_ROUND_NUM, good) != 1)
     fail("ROUND_NUM did not step");
-  const std::vector<Record> round_a = pop_records(a, good);
-  const std::vector<Record> round_b = pop_records(b, good);
+  const FrameReport response_report = read_report(a, good);
+  std::vector<FifoRecord> round_a = pop_records(a, good);
+  const std::vector<FifoRecord> round_b = pop_records(b, good);
   pair.align();
+
+  // With remote values committed, the initiator's records are checked
+  // whole against the round model.
+  RoundSchedule schedule;
+  schedule.slots = slots;
+  schedule.round_time = round_time;
+  schedule.resp_offset = uint32_t(256 * plan.resp_offset);
+  schedule.slot_spacing = uint32_t(256 * plan.slot_spacing);
+  schedule.final_offset = uint32_t(256 * plan.final_offset);
+  schedule.rx_lead = uint32_t(256 * plan.rx_lead);
+  RoundTrace trace;
+  trace.responses[size_t(own_slot)] = response_report;
+  if (plan.record_race) {
+    if (race_cycle < 0 || record_cycle_a < race_cycle)
+      fail(format_text("race commit at %lld, round record at %lld", (long long)race_cycle, (long long)record_cycle_a));
+    std::fprintf(stderr, "%s: commit %lld cycles after the Final, round record %lld cycles after the commit\n", name,
+                 (long long)(race_cycle - final_end), (long long)(record_cycle_a - race_cycle));
+    if (round_a.size() != size_t(slots) + 1) {
+      fail(format_text("%zu initiator records, expected the round records and one ranging record", round_a.size()));
+    } else {
+      const eu::Record expected = round_record(schedule, trace, own_slot, race_set, true);
+      std::fprintf(stderr, "%s: ranging record %s\n", name, record_text(round_a.back()).c_str());
+      if (!same_record(round_a.back(), expected))
+        fail("ranging record of the commit during the round record, expected " + model_text(expected));
+      round_a.pop_back();
+    }
+  }
+  if (plan.commit_early && round_a.size() == size_t(slots)) {
+    for (int slot = 0; slot < slots; ++slot) {
+      const eu::Record expected = round_record(schedule, trace, slot, early_set, false);
+      if (!same_record(round_a[size_t(slot)], expected))
+        fail(format_text("initiator slot %d record %s, expected %s", slot, record_text(round_a[size_t(slot)]).c_str(),
+                         model_text(expected).c_str()));
+    }
+  }
+  if (plan.commit_early && read_word(a, EU_REG_REMOTE_STATUS, good) != 0) fail("remote set valid after the round");
   // A frame without an STS ends with the NO_STS_FP verdict.
   const uint32_t must = EU_RECORD_OFFSET_VALID | EU_RECORD_PRE_FP_VALID | (8u << EU_RECORD_LENGTH_SHIFT) |
                         EU_RECORD_VERDICT_VALID | (plan.sts ? EU_RECORD_STS_FP_VALID : 0);
@@ -419,7 +598,9 @@ bool run_pair(const CodeBook& book, uint64_t seed, const Plan& plan, const char*
       const uint32_t header = round_a[size_t(slot)].words[0];
       const uint32_t expected = slot == own_slot ? must | uint32_t(slot)
                                                  : EU_RECORD_MISSED | (8u << EU_RECORD_LENGTH_SHIFT) | uint32_t(slot);
-      if ((header & checked) != expected) fail(format_text("initiator slot %d header 0x%08x", slot, header));
+      const uint32_t tof = plan.commit_early && slot == own_slot ? EU_RECORD_DS_VALID : 0;
+      if ((header & checked) != (expected | tof))
+        fail(format_text("initiator slot %d header 0x%08x", slot, header));
       if (slot == own_slot && !plan.sts && round_a[size_t(slot)].words[7] != EU_VERDICT_NO_STS_FP)
         fail(format_text("initiator slot %d verdict 0x%08x", slot, round_a[size_t(slot)].words[7]));
       std::fprintf(stderr, "%s: round record %s\n", name, record_text(round_a[size_t(slot)]).c_str());
@@ -443,6 +624,8 @@ bool run_pair(const CodeBook& book, uint64_t seed, const Plan& plan, const char*
   const uint64_t da = (final_tx - resp_rx) & TS_MASK;
   const uint64_t rb = (final_rx - resp_tx) & TS_MASK;
   const uint64_t db = (resp_tx - poll_ts) & TS_MASK;
+  if (plan.commit_race) good &= commit_race(a, schedule, trace, own_slot, RemoteSet{true, true, rb, db}, name);
+  pair.align();
 
   write_word(a, EU_REG_REMOTE_R_LO, uint32_t(rb), good);
   write_word(a, EU_REG_REMOTE_R_HI, uint32_t(rb >> 32), good);
@@ -462,13 +645,13 @@ bool run_pair(const CodeBook& book, uint64_t seed, const Plan& plan, const char*
   // Ranging records
   const double truth = delay * 64.0;
   for (TopBench* bench : {&a, &b}) {
-    const std::vector<Record> records = pop_records(*bench, good);
+    const std::vector<FifoRecord> records = pop_records(*bench, good);
     pair.align();
     if (records.size() != 1) {
       fail(format_text("%zu ranging records", records.size()));
       continue;
     }
-    const Record& record = records.front();
+    const FifoRecord& record = records.front();
     std::fprintf(stderr, "%s: ranging record %s\n", name, record_text(record).c_str());
     const uint32_t header = record.words[0];
     if (!(header & EU_RECORD_RANGING_MASK) || !(header & EU_RECORD_DS_VALID) || !(header & EU_RECORD_SS_VALID) ||
@@ -491,6 +674,31 @@ bool run_pair(const CodeBook& book, uint64_t seed, const Plan& plan, const char*
 
 bool case_one_slot(const CodeBook& book, uint64_t seed) {
   return run_pair(book, seed, short_plan(1, 0), "one_slot");
+}
+
+// Three slots with a responder in slot 0 only. The spacing is half of
+// RX_LEAD, so the open times of slots 1 and 2 have passed when Response 0
+// ends, and both are marked missed while that frame's CIR, first-path and
+// relay work still runs. Record 0 must keep every figure of Response 0 and
+// give both ToF from the set committed before START.
+bool case_missed_after_response(const CodeBook& book, uint64_t seed) {
+  Plan plan = short_plan(3, 0);
+  plan.slot_spacing = RX_LEAD / 2;
+  const Frame frame = build_frame(book.code(plan.code_len), 1 << plan.delta_log2, PRE_SYMS, book.sfd(SFD_SYMS));
+  plan.final_offset = plan.resp_offset + 2 * plan.slot_spacing + int64_t(frame.chips.size() / 2) + 8000;
+  plan.commit_early = true;
+  return run_pair(book, seed, plan, "missed_after_response");
+}
+
+// A one-slot round with remote values before START. A second set is
+// committed while the round record is formed, and after the round two
+// commits meet each ranging record.
+bool case_commit_in_record(const CodeBook& book, uint64_t seed) {
+  Plan plan = short_plan(1, 0);
+  plan.commit_early = true;
+  plan.record_race = true;
+  plan.commit_race = true;
+  return run_pair(book, seed, plan, "commit_in_record");
 }
 
 bool case_third_of_three(const CodeBook& book, uint64_t seed) {
@@ -553,11 +761,11 @@ bool case_missed_slot(const CodeBook& book, uint64_t seed) {
   if (EU_FIELD_GET(status, EU_ROUND_STATUS_END) != EU_ROUND_END_DONE ||
       EU_FIELD_GET(status, EU_ROUND_STATUS_MISSED) != 1 || (status & EU_ROUND_STATUS_ACTIVE))
     fail(format_text("ROUND_STATUS 0x%08x", status));
-  const std::vector<Record> records = pop_records(a, good);
+  const std::vector<FifoRecord> records = pop_records(a, good);
   if (records.size() != 1) {
     fail(format_text("%zu records", records.size()));
   } else {
-    const Record& record = records.front();
+    const FifoRecord& record = records.front();
     std::fprintf(stderr, "missed_slot: record %s\n", record_text(record).c_str());
     const uint32_t expected = EU_RECORD_MISSED | (8u << EU_RECORD_LENGTH_SHIFT);
     if (record.words[0] != expected) fail(format_text("header 0x%08x", record.words[0]));
@@ -802,7 +1010,9 @@ int main(int argc, char** argv) {
                         {"missed_slot", case_missed_slot},
                         {"abort_counter", case_abort_counter},
                         {"end_codes", case_end_codes},
-                        {"sts_counter", case_sts_counter}};
+                        {"sts_counter", case_sts_counter},
+                        {"missed_after_response", case_missed_after_response},
+                        {"commit_in_record", case_commit_in_record}};
   int failures = 0;
   int ran = 0;
   for (const Case& entry : cases) {
