@@ -35,42 +35,57 @@ module eu_fp_code_sidelobe
   endfunction
 
   // ELEMENT MASK AND WRAP POINT
-  // Elements from L on are zeroed, so the table may hold anything there. The
-  // table itself is read while the sweep runs and must stay unchanged. Both
-  // masks come from a split decode of L - 1, which keeps them to one gate per
-  // element.
+  // Elements from L on are zeroed when the rotated copy is loaded, so every
+  // product beyond L is zero and the table may hold anything there. The table
+  // is read while the sweep runs and must stay unchanged. The wrap point and
+  // the sweep end take L as held from the start, to keep a length written
+  // after an abort out of a sweep that is still running. Each mask comes from
+  // a split decode of L - 1, which keeps it to one gate per element.
   localparam int unsigned LOW_W = 3;
   localparam int unsigned LOWS = 2 ** LOW_W;
   localparam int unsigned HIGHS = CODE_LEN_MAX / LOWS;
 
-  logic [  CODE_IDX_W-1:0] last_idx;
-  logic [        LOWS-1:0] low_is;
-  logic [        LOWS-1:0] low_from;
-  logic [       HIGHS-1:0] high_is;
-  logic [       HIGHS-1:0] high_above;
-  logic [CODE_LEN_MAX-1:0] used;
-  logic [CODE_LEN_MAX-1:0] wraps;
+  code_len_t                    length;  // L of the sweep under way
+  logic      [  CODE_IDX_W-1:0] load_last;
+  logic      [  CODE_IDX_W-1:0] sweep_last;
+  logic      [        LOWS-1:0] load_low_from;
+  logic      [       HIGHS-1:0] load_high_is;
+  logic      [       HIGHS-1:0] load_high_above;
+  logic      [        LOWS-1:0] sweep_low_is;
+  logic      [       HIGHS-1:0] sweep_high_is;
+  logic      [CODE_LEN_MAX-1:0] used;
+  logic      [CODE_LEN_MAX-1:0] wraps;
 
-  assign last_idx = CODE_IDX_W'(code_len - 1'b1);
+  always_ff @(posedge clk) begin
+    if (!rst_n) length <= '0;
+    else if (start) length <= code_len;
+  end
+
+  assign load_last  = CODE_IDX_W'(code_len - 1'b1);
+  assign sweep_last = CODE_IDX_W'(length - 1'b1);
 
   always_comb begin
     for (int j = 0; j < LOWS; j++) begin
-      low_is[j]   = last_idx[LOW_W-1:0] == LOW_W'(j);
-      low_from[j] = last_idx[LOW_W-1:0] >= LOW_W'(j);
+      load_low_from[j] = load_last[LOW_W-1:0] >= LOW_W'(j);
+      sweep_low_is[j]  = sweep_last[LOW_W-1:0] == LOW_W'(j);
     end
     for (int h = 0; h < HIGHS; h++) begin
-      high_is[h]    = last_idx[CODE_IDX_W-1:LOW_W] == (CODE_IDX_W - LOW_W)'(h);
-      high_above[h] = last_idx[CODE_IDX_W-1:LOW_W] > (CODE_IDX_W - LOW_W)'(h);
+      load_high_is[h]    = load_last[CODE_IDX_W-1:LOW_W] == (CODE_IDX_W - LOW_W)'(h);
+      load_high_above[h] = load_last[CODE_IDX_W-1:LOW_W] > (CODE_IDX_W - LOW_W)'(h);
+      sweep_high_is[h]   = sweep_last[CODE_IDX_W-1:LOW_W] == (CODE_IDX_W - LOW_W)'(h);
     end
     for (int i = 0; i < CODE_LEN_MAX; i++) begin
-      wraps[i] = high_is[i/LOWS] && low_is[i%LOWS];
-      used[i]  = high_above[i/LOWS] || (high_is[i/LOWS] && low_from[i%LOWS]);
+      used[i]  = load_high_above[i/LOWS] || (load_high_is[i/LOWS] && load_low_from[i%LOWS]);
+      wraps[i] = sweep_high_is[i/LOWS] && sweep_low_is[i%LOWS];
     end
   end
 
   // SHIFT SEQUENCE
   // Shift k takes SLICES cycles, one slice a cycle, and then the rotated copy
-  // steps one element.
+  // steps one element. A start can come while an earlier sweep still runs,
+  // for example after an abort, so it clears the valid flag of every stage
+  // behind the stepping as well. Otherwise a correlation of the earlier sweep
+  // reaches the worst sidelobe after its clear.
   code_table_t                   rotated;
   logic                          stepping;
   code_len_t                     shift;
@@ -79,7 +94,7 @@ module eu_fp_code_sidelobe
   logic                          last_shift;
 
   assign last_slice = slice == SLICE_SEL_W'(SLICES - 1);
-  assign last_shift = {1'b0, shift} + 1'b1 >= {1'b0, code_len};
+  assign last_shift = {1'b0, shift} + 1'b1 >= {1'b0, length};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -111,39 +126,33 @@ module eu_fp_code_sidelobe
   end
 
   // SLICE PRODUCTS
-  slice_t                    base_slice;
-  slice_t                    rotated_slice;
-  logic                      part_valid;
-  logic                      part_first;
-  logic                      part_last;
-  logic                      part_zero;
-  logic signed [ PART_W-1:0] part;
+  slice_t                   base_slice;
+  slice_t                   rotated_slice;
+  logic                     part_valid;
+  logic                     part_first;
+  logic                     part_last;
+  logic                     part_zero;
+  logic signed [PART_W-1:0] part;
 
   // Slices are picked from arrays, so each element sees a four-way mux
   // rather than a shifter over the whole table.
-  slice_t                    code_slices   [SLICES];
-  slice_t                    rotated_slices[SLICES];
-  logic        [SLICE_W-1:0] used_slices   [SLICES];
+  slice_t                   code_slices   [SLICES];
+  slice_t                   rotated_slices[SLICES];
 
   always_comb begin
     for (int n = 0; n < SLICES; n++) begin
       for (int j = 0; j < SLICE_W; j++) begin
         code_slices[n][j]    = code[n*SLICE_W+j];
         rotated_slices[n][j] = rotated[n*SLICE_W+j];
-        used_slices[n][j]    = used[n*SLICE_W+j];
       end
     end
   end
 
-  always_comb begin
-    rotated_slice = rotated_slices[slice];
-    for (int j = 0; j < SLICE_W; j++) begin
-      base_slice[j] = used_slices[slice][j] ? code_slices[slice][j] : TRIT_ZERO;
-    end
-  end
+  assign base_slice    = code_slices[slice];
+  assign rotated_slice = rotated_slices[slice];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) part_valid <= 1'b0;
+    if (!rst_n || start) part_valid <= 1'b0;
     else part_valid <= stepping;
   end
 
@@ -192,7 +201,7 @@ module eu_fp_code_sidelobe
   assign total = (part_first ? AUTOCORR_W'(0) : corr) + AUTOCORR_W'(part);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) corr_valid <= 1'b0;
+    if (!rst_n || start) corr_valid <= 1'b0;
     else corr_valid <= part_valid && part_last;
   end
 
@@ -222,7 +231,7 @@ module eu_fp_code_sidelobe
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) sweep_end <= 1'b0;
+    if (!rst_n || start) sweep_end <= 1'b0;
     else sweep_end <= corr_valid && !stepping && !part_valid;
   end
 
@@ -237,7 +246,7 @@ module eu_fp_code_sidelobe
   logic [2*SQUARE_W-1:0] shifted;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || start) begin
       square_valid <= 1'b0;
       gap_valid    <= 1'b0;
     end else begin

@@ -21,7 +21,14 @@ module eu_fp_checker
     input fp_result_t       res_result,
     input logic             pre_fp_valid,
     input fp_result_t       pre_fp,
-    input logic             code_busy
+    input logic             code_busy,
+    input logic             code_start,
+    input logic             code_part_valid,
+    input logic             code_corr_valid,
+    input logic             code_sweep_end,
+    input logic             code_square_valid,
+    input logic             code_gap_valid,
+    input logic             code_valid
 );
 
   localparam int unsigned AGE_W = 16;
@@ -232,6 +239,12 @@ module eu_fp_checker
   a_code_wait :
   assert property (@(posedge clk) disable iff (!rst_n) job_accept[0] |-> !code_busy);
 
+  // A start drops every stage an earlier sidelobe sweep left behind the stepping.
+  a_code_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_start |=> !(code_part_valid || code_corr_valid || code_sweep_end || code_square_valid ||
+      code_gap_valid || code_valid));
+
   a_single_grant :
   assert property (@(posedge clk) disable iff (!rst_n) !(&job_accept));
 
@@ -272,24 +285,31 @@ module eu_fp_checker
 endmodule
 
 bind eu_fp eu_fp_checker u_eu_fp_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .job_valid    ({sts.job_valid, pre.job_valid}),
-    .job_ready    ({sts.job_ready, pre.job_ready}),
-    .job          ({sts.job, pre.job}),
-    .job_done     ({sts.job_done, pre.job_done}),
-    .tap_valid    ({sts.tap_valid, pre.tap_valid}),
-    .tap_ready    ({sts.tap_ready, pre.tap_ready}),
-    .tap_idx      ({sts.tap_idx, pre.tap_idx}),
-    .tap          ({sts.tap, pre.tap}),
-    .tap_last     ({sts.tap_last, pre.tap_last}),
-    .rd_valid     ({sts.rd_valid, pre.rd_valid}),
-    .rd_ready     ({sts.rd_ready, pre.rd_ready}),
-    .rd_addr      ({sts.rd_addr, pre.rd_addr}),
-    .rd_data_valid({sts.rd_data_valid, pre.rd_data_valid}),
-    .res_valid    (res.valid),
-    .res_result   (res.result),
-    .pre_fp_valid (csr.pre_fp_valid),
-    .pre_fp       (csr.pre_fp),
-    .code_busy    (code_busy)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .job_valid        ({sts.job_valid, pre.job_valid}),
+    .job_ready        ({sts.job_ready, pre.job_ready}),
+    .job              ({sts.job, pre.job}),
+    .job_done         ({sts.job_done, pre.job_done}),
+    .tap_valid        ({sts.tap_valid, pre.tap_valid}),
+    .tap_ready        ({sts.tap_ready, pre.tap_ready}),
+    .tap_idx          ({sts.tap_idx, pre.tap_idx}),
+    .tap              ({sts.tap, pre.tap}),
+    .tap_last         ({sts.tap_last, pre.tap_last}),
+    .rd_valid         ({sts.rd_valid, pre.rd_valid}),
+    .rd_ready         ({sts.rd_ready, pre.rd_ready}),
+    .rd_addr          ({sts.rd_addr, pre.rd_addr}),
+    .rd_data_valid    ({sts.rd_data_valid, pre.rd_data_valid}),
+    .res_valid        (res.valid),
+    .res_result       (res.result),
+    .pre_fp_valid     (csr.pre_fp_valid),
+    .pre_fp           (csr.pre_fp),
+    .code_busy        (code_busy),
+    .code_start       (csr.rx_start),
+    .code_part_valid  (u_code_sidelobe.part_valid),
+    .code_corr_valid  (u_code_sidelobe.corr_valid),
+    .code_sweep_end   (u_code_sidelobe.sweep_end),
+    .code_square_valid(u_code_sidelobe.square_valid),
+    .code_gap_valid   (u_code_sidelobe.gap_valid),
+    .code_valid       (code_valid)
 );

@@ -64,6 +64,15 @@ module eu_fp_tb
     input logic                               sts_spacing8,
     input logic        [STS_SEG_KCHIPS_W-1:0] sts_seg_kchips,
 
+    // CODE SIDELOBE ALONE
+    input  logic                           sidelobe_start,
+    input  logic      [2*CODE_LEN_MAX-1:0] sidelobe_code,
+    input  code_len_t                      sidelobe_code_len,
+    output logic                           sidelobe_busy,
+    output logic                           sidelobe_valid,
+    output logic                           sidelobe_ideal,
+    output logic      [               4:0] sidelobe_spread,
+
     // RESULTS
     output logic     res_valid,
     output logic     res_src,
@@ -184,6 +193,22 @@ module eu_fp_tb
       .res  (res.fp),
       .csr  (csr.fp),
       .scan (scan.fp)
+  );
+
+  // A second sidelobe unit on its own ports, so a restart can land at any
+  // distance from the end of an earlier sweep.
+  eu_fp_code_sidelobe #(
+      .SPREAD_W(5)
+  ) u_code_sidelobe (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (sidelobe_start),
+      .code    (sidelobe_code),
+      .code_len(sidelobe_code_len),
+      .busy    (sidelobe_busy),
+      .valid   (sidelobe_valid),
+      .ideal   (sidelobe_ideal),
+      .spread  (sidelobe_spread)
   );
 
   eu_fp_stream u_fp_stream (

@@ -1384,6 +1384,106 @@ void case_sts_target1(const std::string &name, int frames, const Settings &set, 
   report(name + "_fixed_vs_double", out);
 }
 
+// CODE SIDELOBE RESTART
+// The unit is started with one code and started again d cycles later with
+// another, with d stepping over the first sweep and past the last stage of
+// its pipeline. With a gap the table and length change that many cycles
+// before the restart, as after an abort and the writes of a new frame. The
+// second sweep alone must give the model's spread, ready 4L + 6 cycles after
+// its start. Every distance near the start and the end of the first sweep is
+// taken, and every third in between (every ninth for 127 elements), which
+// still meets each slice phase.
+void case_code_sidelobe_restart() {
+  struct Pair {
+    std::vector<int> first, second;
+  };
+  const std::vector<Pair> pairs = {{m_sequence(5), m_sequence(7)}, {m_sequence(6), m_sequence(7)},
+                                   {table_code(34), m_sequence(7)}, {m_sequence(7), m_sequence(5)},
+                                   {m_sequence(7), table_code(34)}};
+  const int gaps[] = {0, 40};
+
+  auto context = std::make_unique<VerilatedContext>();
+  auto dut = std::make_unique<Veu_fp_tb>(context.get());
+  uint64_t cycle = 0;
+  auto load = [&](const std::vector<int> &code) {
+    for (int w = 0; w < 8; w++) dut->sidelobe_code[w] = 0;
+    for (size_t e = 0; e < code.size(); e++) {
+      const uint32_t trit = code[e] > 0 ? 1u : code[e] < 0 ? 3u : 0u;
+      dut->sidelobe_code[e / 16] |= trit << (2 * (e % 16));
+    }
+    dut->sidelobe_code_len = unsigned(code.size());
+  };
+  auto step = [&]() {
+    dut->clk = 0;
+    dut->eval();
+    dut->clk = 1;
+    dut->eval();
+    cycle++;
+  };
+
+  dut->rst_n = 0;
+  for (int n = 0; n < 4; n++) step();
+  dut->rst_n = 1;
+
+  Outcome out;
+  int runs = 0;
+  for (const Pair &pair : pairs) {
+    const int first_len = int(pair.first.size());
+    const int second_len = int(pair.second.size());
+    const std::string label = "L=" + std::to_string(first_len) + " then L=" + std::to_string(second_len);
+    if (pair.first.empty() || pair.second.empty()) {
+      out.fail("no code of length 34 in dv/tests/cases/codes.txt");
+      continue;
+    }
+    const CodeSidelobe expected = code_sidelobe(pair.second);
+    for (int gap : gaps) {
+      const int sweep = 4 * first_len;
+      for (int d = 1; d <= sweep + 12; d++) {
+        if (gap >= d || (d > gap + 16 && d < sweep - 12 && d % (first_len > 64 ? 9 : 3) != 0)) continue;
+        runs++;
+        while (dut->sidelobe_busy) step();
+        load(pair.first);
+        dut->sidelobe_start = 1;
+        step();
+        dut->sidelobe_start = 0;
+        for (int t = 1; t < d; t++) {
+          if (t == d - gap) load(pair.second);
+          step();
+        }
+        load(pair.second);
+        dut->sidelobe_start = 1;
+        const uint64_t start = cycle;
+        step();
+        dut->sidelobe_start = 0;
+
+        // outputs of each cycle, read before its rising edge
+        const std::string where = label + ", d " + std::to_string(d) + ", gap " + std::to_string(gap);
+        const uint64_t ready = start + 4 * uint64_t(second_len) + 6;
+        uint64_t valid_at = 0;
+        while (cycle <= ready + 4) {
+          dut->clk = 0;
+          dut->eval();
+          if (dut->sidelobe_valid && !valid_at) valid_at = cycle;
+          if (cycle == ready && dut->sidelobe_busy) out.fail(where + ": busy when ready");
+          step();
+        }
+        if (valid_at != ready) {
+          out.fail(where + ": valid " + (valid_at ? std::to_string(int64_t(valid_at - start)) + " cycles" : "never") +
+                   " after the restart, expected " + std::to_string(ready - start));
+          continue;
+        }
+        const bool ideal = expected.worst == 0;
+        if (bool(dut->sidelobe_ideal) != ideal || (!ideal && int(dut->sidelobe_spread) != expected.spread))
+          out.fail(where + ": spread " + std::to_string(int(dut->sidelobe_spread)) + " ideal " +
+                   std::to_string(int(dut->sidelobe_ideal)) + ", expected " + std::to_string(expected.spread) +
+                   " ideal " + std::to_string(int(ideal)));
+      }
+    }
+  }
+  dut->final();
+  report("code_sidelobe_restart", out, {std::to_string(runs) + " restarts, " + std::to_string(cycle) + " cycles"});
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1680,6 +1780,9 @@ int main(int argc, char **argv) {
   case_sts_floor_edges(easy);
   case_sts_target1("sts_target1", 60, easy, 151);
   case_saved_pre_cirs(easy);
+
+  // CODE SIDELOBE
+  case_code_sidelobe_restart();
 
   // SAME-CYCLE OFFERS
   {

@@ -1683,6 +1683,105 @@ bool case_rx_start_busy_frame(const CodeBook& book, const LinkSetup& setup, uint
   return finish(findings, probe, rx.bench());
 }
 
+// RE-ARM WITH A NEW CODE AFTER AN ABORT
+// The receiver is armed with a short code and aborted, a (127, 2) frame is
+// set up 40 cycles after the abort, and the new arm comes d cycles after the
+// first. Its frame has the direct path 27 dB under a reflection 12 samples
+// later. The floor of the 127 code keeps the direct path, while a floor
+// formed partly from the aborted code's sweep drops it and puts RX_TS on the
+// reflection, 768 units late.
+constexpr double REARM_REFLECTION_DB = 27.0;
+constexpr double REARM_REFLECTION_LAG = 12.0;  // samples
+constexpr double REARM_NOISE_SIGMA = 0.55;     // 22 dB under the loopback noise, near 50 dB peak-to-noise
+
+bool rearm_after_abort(const CodeBook& book, const LinkSetup& first, int64_t distance, uint64_t seed,
+                       Findings& findings) {
+  const std::string what = format_text("d %lld", (long long)distance);
+  const int code_len = 127;
+  const int delta_log2 = 1;
+  const Trits code = book.code(code_len);
+  const Trits sfd = book.sfd(LOOPBACK_SFD_SYMS);
+  const Frame frame = build_frame(code, 1 << delta_log2, LOOPBACK_PRE_SYMS, sfd);
+  const int n_samples = 2 * code_len << delta_log2;
+  bool good = true;
+
+  TopBench bench(seed + 1, false, 2000000);
+  bench.reset(RESET_CYCLES);
+  configure_frame(bench, first.code_len, first.delta_log2, book.code(first.code_len), sfd, good);
+  configure_first_path(bench, 2 * first.code_len << first.delta_log2, good);
+  good &= !bench.apb().write(EU_REG_SFD_TIMEOUT, uint32_t(first.sfd_timeout)).slverr;
+  good &= !bench.apb().write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE | EU_IRQ_RX_TIMEOUT | EU_IRQ_SFD_TIMEOUT).slverr;
+  const int64_t origin = counter_origin(bench, good);
+
+  Random random(seed * 577 + uint64_t(distance));
+  const double delay = random.uniform(20.0, 60.0);
+  ChannelConfig config;
+  config.paths = {{delay, std::polar(std::pow(10.0, -REARM_REFLECTION_DB / 20), random.uniform(0.0, 6.28))},
+                  {delay + REARM_REFLECTION_LAG, std::polar(1.0, random.uniform(0.0, 6.28))}};
+  config.amplitude = 6.0;
+  config.noise_sigma = REARM_NOISE_SIGMA;
+  Channel channel(config, seed * 31 + 7);
+  bench.attach(&channel, origin);
+  Probe probe(bench);
+
+  // The first start pulse is cycle c0, the second c0 + d.
+  const uint64_t first_access = bench.cycle() + 64;
+  const int64_t second_pulse = int64_t(first_access) + 1 + distance;
+  const double burst_start = 4.0 * double(second_pulse + ARM_LEAD - origin);
+  channel.transmit(frame.chips, burst_start, frame.preamble_chips);
+
+  probe.write_at(first_access, EU_REG_CTRL, EU_CTRL_RX_START);
+  probe.write(EU_REG_CTRL, EU_CTRL_ABORT);
+  probe.write_at(probe.access() + 40, EU_REG_FRAME_CFG,
+                 EU_FIELD_SET(EU_FRAME_CFG_CODE_LEN, code_len) | EU_FIELD_SET(EU_FRAME_CFG_DELTA_LOG2, delta_log2) |
+                     EU_FIELD_SET(EU_FRAME_CFG_SFD_LEN, sfd.size()));
+  for (int word = 0; word < int(EU_CODE_WORDS); ++word) {
+    uint32_t value = 0;
+    for (int k = 0; k < 16; ++k)
+      if (size_t(16 * word + k) < code.size()) value |= trit_bits(code[size_t(16 * word + k)]) << (2 * k);
+    probe.write(uint16_t(EU_REG_CODE(word)), value);
+  }
+  probe.write(EU_REG_FP_PRE_TAIL, EU_FIELD_SET(EU_FP_PRE_TAIL_START, (n_samples - 48 + 24) % n_samples) |
+                                      EU_FIELD_SET(EU_FP_PRE_TAIL_LOG2, 5));
+  probe.write(EU_REG_SFD_TIMEOUT, EU_REG_SFD_TIMEOUT_RESET);
+  if (int64_t(probe.cycle()) + 1 >= second_pulse - 1) {
+    findings.fail(what + ": the writes after the abort do not fit before the second start");
+    return false;
+  }
+  probe.write_at(uint64_t(second_pulse - 1), EU_REG_CTRL, EU_CTRL_RX_START);
+
+  const int64_t symbol = n_samples / 4;
+  if (probe.wait_irq(uint64_t(ARM_LEAD + 80 * symbol) + CIR_LIMIT) < 0) findings.fail(what + ": no CIR_DONE");
+  probe.run(8);
+  const uint32_t status = probe.read(EU_REG_IRQ_STATUS);
+  findings.expect((status & (EU_IRQ_RX_DONE | EU_IRQ_CIR_DONE)) == (EU_IRQ_RX_DONE | EU_IRQ_CIR_DONE),
+                  format_text("%s: IRQ_STATUS 0x%04x after the frame", what.c_str(), status));
+
+  // RX_TS against the direct path
+  const uint64_t low = probe.read(EU_REG_RX_TS_LO);
+  const uint64_t stamp = ((uint64_t(probe.read(EU_REG_RX_TS_HI)) & 0xFF) << 32) | low;
+  const uint32_t pre_fp = probe.read(EU_REG_PRE_FP);
+  const uint32_t peak_power = probe.read(EU_REG_PRE_PEAK_POWER);
+  const uint32_t noise = probe.read(EU_REG_PRE_NOISE);
+  const int64_t truth = std::llround(64.0 * (burst_start + delay + 2.0 * double(frame.rmarker_chip)));
+  const int64_t error = signed40(stamp - uint64_t(truth));
+  findings.note(format_text("%s: RX_TS error %lld units, first path %.2f, peak %u, PRE_PEAK_POWER %u, PRE_NOISE %u",
+                            what.c_str(), (long long)error, EU_FIELD_GET(pre_fp, EU_PRE_FP_INDEX) / 64.0,
+                            EU_FIELD_GET(pre_fp, EU_PRE_FP_PEAK), peak_power, noise));
+  findings.expect(std::llabs(error) <= RX_TS_TOLERANCE,
+                  format_text("%s: RX_TS %lld units from the direct path", what.c_str(), (long long)error));
+  findings.expect(good, what + ": APB error during set-up");
+  return finish(findings, probe, bench);
+}
+
+bool case_rearm_after_abort(const CodeBook& book, const LinkSetup& first, const std::vector<int64_t>& distances,
+                            uint64_t seed, const std::string& name) {
+  Findings findings(name);
+  bool good = true;
+  for (int64_t distance : distances) good &= rearm_after_abort(book, first, distance, seed, findings);
+  return good && findings.pass();
+}
+
 struct Case {
   const char* name;
   std::function<bool(uint64_t)> run;
@@ -1798,6 +1897,21 @@ int main(int argc, char** argv) {
                          return run(book, setup, case_seed, name);
                        }});
     }
+
+  // RE-ARM WITH A NEW CODE AFTER AN ABORT
+  struct Rearm {
+    const char* name;
+    LinkSetup first;
+    std::vector<int64_t> distances;  // cycles between the two start pulses
+  };
+  static const std::vector<Rearm> rearms = {
+      {"rearm_after_abort_L31_d2", {31, 1, reset_timeout}, {110, 125, 205, 305, 405, 605}},
+      {"rearm_after_abort_L63_d2", {63, 1, reset_timeout}, {125, 309, 405}},
+  };
+  for (const Rearm& rearm : rearms)
+    cases.push_back({rearm.name, [&book, &rearm](uint64_t case_seed) {
+                       return case_rearm_after_abort(book, rearm.first, rearm.distances, case_seed, rearm.name);
+                     }});
 
   int failures = 0;
   int ran = 0;
