@@ -61,6 +61,15 @@ module eu_loop_checker
 
   assign in_flight = busy || pending || error_valid || step_valid;
 
+  // RESET EDGE
+  logic was_reset;  // the last edge was in reset, so a past value is the state before it
+  logic recent_reset;  // one of the last two edges was in reset
+
+  always_ff @(posedge clk) begin
+    was_reset    <= !rst_n;
+    recent_reset <= !rst_n || was_reset;
+  end
+
   // LOAD AND CLEAR
   a_load_at_detection :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -187,7 +196,9 @@ module eu_loop_checker
   ));
 
   a_step_with_update :
-  assert property (@(posedge clk) disable iff (!rst_n) phase_step != '0 |-> $past(update));
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) phase_step != '0 |-> $past(
+      update
+  ));
 
   // SATURATION
   a_integrator_sat_flag :
@@ -198,10 +209,10 @@ module eu_loop_checker
       update && int_sat && !restart && !coarse_load |=> integrator == INT_MAX || integrator == INT_MIN);
 
   a_offset_sat_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(offset_sat) |=> loop_sat);
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) $rose(offset_sat) |=> loop_sat);
 
   a_flag_has_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) loop_sat |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || recent_reset) loop_sat |-> $past(
       update && int_sat
   ) || $past(
       $rose(offset_sat)
@@ -220,7 +231,11 @@ module eu_loop_checker
   assert property (@(posedge clk) disable iff (!rst_n) restart || coarse_load |=> !trend_valid);
 
   a_trend_after_level :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(trend_valid) |-> $past(level_step));
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) $rose(
+      trend_valid
+  ) |-> $past(
+      level_step
+  ));
 
   // STS GAIN STEPS
   logic [2:0] block_set;
@@ -261,12 +276,12 @@ module eu_loop_checker
   assert property (@(posedge clk) disable iff (!rst_n) take && take_pre |=> pending_set <= 3'd2);
 
   a_smoothing_set :
-  assert property (@(posedge clk) disable iff (!rst_n) smooth_in |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) smooth_in |-> $past(
       update && step_set == 3'd2
   ));
 
   a_sts_result_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) $rose(
       sts_result
   ) |-> $past(
       update && step_set >= 3'd3

@@ -24,6 +24,11 @@ module eu_loop_fit_checker (
 
   localparam int unsigned SOLVE_CYCLES_MAX = 700;
 
+  // RESET EDGE
+  logic was_reset;  // the last edge was in reset, so a past value is the state before it
+
+  always_ff @(posedge clk) was_reset <= !rst_n;
+
   // SAMPLE INTAKE
   a_no_sample_while_solving :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && !clear |-> !busy);
@@ -74,13 +79,17 @@ module eu_loop_fit_checker (
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> solve_cycles < 10'(SOLVE_CYCLES_MAX));
 
   a_done_after_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> $past(busy) && !busy);
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) done |-> $past(busy) && !busy);
 
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
 
   a_busy_ends_with_done :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(busy) |-> done || $past(clear));
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) $fell(
+      busy
+  ) |-> done || $past(
+      clear
+  ));
 
   a_no_done_after_clear :
   assert property (@(posedge clk) disable iff (!rst_n) clear |=> !done);
@@ -91,7 +100,7 @@ module eu_loop_fit_checker (
 
   // RESULT
   a_valid_changes_with_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) !$stable(
       result_valid
   ) |-> done || $past(
       clear
@@ -100,7 +109,9 @@ module eu_loop_fit_checker (
   ));
 
   a_sat_has_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) sat |-> $past(full_drop || clamped));
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) sat |-> $past(
+      full_drop || clamped
+  ));
 
   // COVER POINTS
   c_clamped_result :

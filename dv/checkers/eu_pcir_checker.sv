@@ -65,6 +65,11 @@ module eu_pcir_checker
     input logic tap_err
 );
 
+  // RESET EDGE
+  logic was_reset;  // the last edge was in reset, so a past value is the state before it
+
+  always_ff @(posedge clk) was_reset <= !rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
@@ -227,17 +232,17 @@ module eu_pcir_checker
   a_read_answered :
   assert property (rd_valid && rd_ready |=> rd_data_valid);
   a_read_asked :
-  assert property (rd_data_valid |-> $past(rd_valid && rd_ready));
+  assert property (disable iff (!rst_n || was_reset) rd_data_valid |-> $past(rd_valid && rd_ready));
   a_read_only_held :
   assert property (rd_ready |-> holding);
 
   // APB READS
   a_ack_asked :
-  assert property (tap_ack |-> $past(tap_req));
+  assert property (disable iff (!rst_n || was_reset) tap_ack |-> $past(tap_req));
   a_ack_pulse :
   assert property (tap_ack |=> !tap_ack);
   a_busy_refused :
-  assert property (tap_ack |-> tap_err == $past(cir_busy));
+  assert property (disable iff (!rst_n || was_reset) tap_ack |-> tap_err == $past(cir_busy));
 
 endmodule
 
@@ -255,22 +260,13 @@ bind eu_pcir eu_pcir_checker u_checker (
     .pending_valid((u_acc.pending_q[0].valid ? PCIR_BANKS'(1) << u_acc.pending_bank_q[0] : '0) |
                    (u_acc.pending_q[1].valid ? PCIR_BANKS'(1) << u_acc.pending_bank_q[1] : '0)),
     .lane_valid({
-      u_acc.delayed[3].valid,
-      u_acc.delayed[2].valid,
-      u_acc.delayed[1].valid,
-      u_acc.delayed[0].valid
+      u_acc.delayed[3].valid, u_acc.delayed[2].valid, u_acc.delayed[1].valid, u_acc.delayed[0].valid
     }),
     .lane_mark({
-      u_acc.delayed[3].mark,
-      u_acc.delayed[2].mark,
-      u_acc.delayed[1].mark,
-      u_acc.delayed[0].mark
+      u_acc.delayed[3].mark, u_acc.delayed[2].mark, u_acc.delayed[1].mark, u_acc.delayed[0].mark
     }),
     .lane_addr({
-      u_acc.delayed[3].addr,
-      u_acc.delayed[2].addr,
-      u_acc.delayed[1].addr,
-      u_acc.delayed[0].addr
+      u_acc.delayed[3].addr, u_acc.delayed[2].addr, u_acc.delayed[1].addr, u_acc.delayed[0].addr
     }),
     .last_seen(u_acc.last_seen),
     .last_sym(u_acc.last_sym_q),

@@ -94,6 +94,7 @@ module eu_regs_checker
   localparam int unsigned AGE_W = 8;
 
   logic             was_reset;
+  logic             recent_reset;  // one of the last two edges was in reset
   logic [AGE_W-1:0] age;  // access cycles before this one
   logic             late_q;
   logic             late;
@@ -103,6 +104,7 @@ module eu_regs_checker
 
   always_ff @(posedge clk) begin
     was_reset <= !rst_n;
+    recent_reset <= !rst_n || was_reset;
     if (!rst_n || !access || pready) begin
       age <= '0;
     end else if (age != '1) begin
@@ -243,7 +245,7 @@ module eu_regs_checker
   // An errored write changes no register and gives no command. Its first
   // access cycle is the one before the completing cycle.
   a_error_write_no_effect :
-  assert property (access && pready && pslverr && pwrite |-> $stable(
+  assert property (disable iff (!rst_n || was_reset) access && pready && pslverr && pwrite |-> $stable(
       cfg
   ) && $stable(
       irq_enable
@@ -255,7 +257,7 @@ module eu_regs_checker
       sticky
   ) & ~sticky) == '0);
   a_error_write_no_command :
-  assert property (access && pready && pslverr && pwrite |-> rx_start == $past(
+  assert property (disable iff (!rst_n || was_reset) access && pready && pslverr && pwrite |-> rx_start == $past(
       round_rx_start
   ) && tx_start == $past(
       round_tx_start
@@ -285,13 +287,13 @@ module eu_regs_checker
   a_tap_req_drops :
   assert property (tap_req && (tap_ack || tap_err) |=> !tap_req);
   a_tap_req_only_for_tap_read :
-  assert property ($rose(tap_req) |-> $past(access && tap_read));
+  assert property (disable iff (!rst_n || was_reset) $rose(tap_req) |-> $past(access && tap_read));
 
   // LOCK
   a_locked_write_error :
   assert property (access && pready && pwrite && setup_frame_active && frame_cfg_addr |-> pslverr);
   a_locked_write_no_effect :
-  assert property (access && pready && pwrite && setup_frame_active && frame_cfg_addr |-> $stable(
+  assert property (disable iff (!rst_n || was_reset) access && pready && pwrite && setup_frame_active && frame_cfg_addr |-> $stable(
       cfg
   ));
   a_config_only_by_write :
@@ -315,19 +317,37 @@ module eu_regs_checker
   // A command pulses two cycles after the setup cycle whose busy state it
   // was checked against.
   a_rx_start_idle :
-  assert property (rx_start && !$past(round_rx_start) |-> $past(!frame_active, 2));
+  assert property (disable iff (!rst_n || recent_reset) rx_start && !$past(
+      round_rx_start
+  ) |-> $past(
+      !frame_active, 2
+  ));
   a_round_rx_start_idle :
-  assert property (rx_start && $past(round_rx_start) |-> $past(!frame_active));
+  assert property (disable iff (!rst_n || was_reset) rx_start && $past(
+      round_rx_start
+  ) |-> $past(
+      !frame_active
+  ));
   a_tx_start_legal :
   assert property (tx_start |-> pair_legal(
       code_len, delta_log2
   ) && 32'(sym_samples) == 32'(expected_samples) && !abort);
   a_tx_start_free :
-  assert property (tx_start && !$past(round_tx_start) |-> $past(!tx_busy, 2));
+  assert property (disable iff (!rst_n || recent_reset) tx_start && !$past(
+      round_tx_start
+  ) |-> $past(
+      !tx_busy, 2
+  ));
   a_round_tx_start_free :
-  assert property (tx_start && $past(round_tx_start) |-> $past(!tx_busy));
+  assert property (disable iff (!rst_n || was_reset) tx_start && $past(
+      round_tx_start
+  ) |-> $past(
+      !tx_busy
+  ));
   a_timer_load_idle :
-  assert property (timer_load |-> $past(!frame_active, 2) && timer_value_low == '0);
+  assert property (disable iff (!rst_n || recent_reset) timer_load |-> $past(
+      !frame_active, 2
+  ) && timer_value_low == '0);
   a_zeroize_aborts :
   assert property (zeroize |-> abort);
 
@@ -375,7 +395,7 @@ module eu_regs_checker
   c_pll_loss_tx :
   cover property (@(posedge clk) disable iff (!rst_n) irq_set[IRQ_PLL_LOSS] && irq_set[IRQ_TX_DONE]);
   c_pll_loss_rx :
-  cover property (@(posedge clk) disable iff (!rst_n) irq_set[IRQ_PLL_LOSS] && $past(
+  cover property (@(posedge clk) disable iff (!rst_n || was_reset) irq_set[IRQ_PLL_LOSS] && $past(
       rx_state != RX_IDLE
   ));
   c_saturation :

@@ -30,6 +30,11 @@ module eu_relay_checker
     input logic           [  STS_TAP_IDX_W:0] window_last
 );
 
+  // RESET EDGE
+  logic was_reset;  // the last edge was in reset, so a past value is the state before it
+
+  always_ff @(posedge clk) was_reset <= !rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
@@ -75,7 +80,9 @@ module eu_relay_checker
   assert property (verdict_ready && !end_verdict && gain_short
       |-> verdict.sts_short && verdict.evaluated == '0 && !verdict.low_gain);
   a_word_with_done :
-  assert property (done |-> verdict_word == APB_DATA_W'($past(verdict)));
+  assert property (disable iff (!rst_n || was_reset) done |-> verdict_word == APB_DATA_W'($past(
+      verdict
+  )));
 
   // BUSY AND DONE
   // Frame ends are counted up at frame_end and down at every relay_done
@@ -94,21 +101,27 @@ module eu_relay_checker
   end
 
   a_busy_starts_with_work :
-  assert property ($rose(busy) |-> $past(sts_done) || frame_end || ends_open != '0);
+  assert property (disable iff (!rst_n || was_reset) $rose(
+      busy
+  ) |-> $past(
+      sts_done
+  ) || frame_end || ends_open != '0);
   a_sts_done_starts_busy :
   assert property (sts_done && !busy && !frame_end && ends_open == '0 |=> busy);
   a_frame_end_busy :
   assert property (frame_end |-> busy);
   a_done_ends_busy :
-  assert property (done |-> $past(busy) && (!busy || frame_end));
+  assert property (disable iff (!rst_n || was_reset) done |-> $past(busy) && (!busy || frame_end));
   a_done_single :
   assert property (done |=> !done);
   a_busy_ends_with_done :
-  assert property ($fell(busy) && $past(rst_n) |-> done);
+  assert property (disable iff (!rst_n || was_reset) $fell(busy) |-> done);
   a_one_end_held :
   assert property (ends_open != 2'd3);
   a_end_gets_verdict :
-  assert property (!busy && !done && !$past(frame_end) |-> ends_open == '0);
+  assert property (disable iff (!rst_n || was_reset) !busy && !done && !$past(
+      frame_end
+  ) |-> ends_open == '0);
   a_end_verdict_word :
   assert property (verdict_ready && end_verdict |-> verdict.evaluated == '0 && !verdict.pass
       && (verdict.sfd_missing != verdict.no_sts_fp));

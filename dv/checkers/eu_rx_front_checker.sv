@@ -125,11 +125,13 @@ module eu_rx_front_checker
     end
   end
 
+  // After reset the code must be the reset value of agc_init, which the
+  // register block already gives, and not the value sampled at the reset edge.
   a_agc_init :
   assert property (@(posedge clk) rst_n && (previous_restart || !previous_rst_n) |->
-      agc_code == $past(
+      agc_code == (previous_rst_n ? $past(
       agc_init
-  ));
+  ) : agc_init));
 
   a_agc_single_step :
   assert property (@(posedge clk) code_step |->

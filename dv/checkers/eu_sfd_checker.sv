@@ -62,6 +62,11 @@ module eu_sfd_checker
   localparam int signed PORT_UNITS = int'(UNITS_PER_CYCLE * RX_PORT_LATENCY);
   localparam int unsigned SOFT_SPACING = 8;
 
+  // RESET EDGE
+  logic was_reset;  // the last edge was in reset, so a past value is the state before it
+
+  always_ff @(posedge clk) was_reset <= !rst_n;
+
   // STREAM DELAYED TO THE OUTPUT
   logic                  d1_valid;
   logic                  d2_valid;
@@ -234,7 +239,7 @@ module eu_sfd_checker
   else $error("illegal receive state");
 
   a_from_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) $past(
       rx_state
   ) == RX_IDLE && rx_state != RX_IDLE |-> rx_state == RX_SEARCH && $past(
       rx_start
@@ -244,7 +249,7 @@ module eu_sfd_checker
   else $error("IDLE left without rx_start");
 
   a_to_preamble :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_state == RX_PREAMBLE && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) rx_state == RX_PREAMBLE && $past(
       rx_state
   ) != RX_PREAMBLE |-> $past(
       rx_state
@@ -256,7 +261,7 @@ module eu_sfd_checker
   else $error("PREAMBLE entered without an accepted detection");
 
   a_to_sfd :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_state == RX_SFD && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) rx_state == RX_SFD && $past(
       rx_state
   ) != RX_SFD |-> $past(
       rx_state
@@ -264,32 +269,28 @@ module eu_sfd_checker
   else $error("SFD state entered without a hit");
 
   a_resume :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_state == RX_SEARCH && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) rx_state == RX_SEARCH && $past(
       rx_state
   ) == RX_PREAMBLE |-> rx_evt.sfd_timeout && !acq_search)
   else $error("search resumed without an SFD timeout or without a search gap");
 
-  // A reset of one cycle leaves the state of before the reset in $past, and
-  // the reset is then the cause.
   a_to_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_state == RX_IDLE && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) rx_state == RX_IDLE && $past(
       rx_state
   ) != RX_IDLE |-> rx_evt.rx_done || rx_evt.rx_timeout || rx_evt.sfd_timeout || rx_evt.sample_gap ||
       rx_evt.pll_loss || $past(
       abort
-  ) || !$past(
-      rst_n
   ))
   else $error("receiver went idle without a cause");
 
   a_sfd_exit :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) $past(
       rx_state
   ) == RX_SFD |-> rx_state inside {RX_SFD, RX_IDLE, RX_STS})
   else $error("SFD state left to a state other than IDLE or STS");
 
   a_to_sts :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_state == RX_STS && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) rx_state == RX_STS && $past(
       rx_state
   ) != RX_STS |-> $past(
       rx_state
@@ -297,13 +298,13 @@ module eu_sfd_checker
   else $error("STS state entered other than at the boundary of a frame with an STS");
 
   a_sts_exit :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) $past(
       rx_state
   ) == RX_STS |-> rx_state inside {RX_STS, RX_IDLE})
   else $error("STS state left to a state other than IDLE");
 
   a_sts_done :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) $past(
       rx_state
   ) == RX_STS && rx_evt.rx_done |-> $past(
       sts_last
@@ -311,14 +312,14 @@ module eu_sfd_checker
   else $error("STS frame done before its last window position");
 
   a_sts_positions :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset)
       (|{sts_lane_valid, sts_skip, sts_last, sts_start}) |-> $past(
       rx_state
   ) == RX_STS)
   else $error("STS window positions outside the STS state");
 
   a_sts_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) sts_stop |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) sts_stop |-> $past(
       rx_state
   ) == RX_STS && rx_state == RX_IDLE && !rx_evt.rx_done)
   else $error("STS stop without an early frame end");
@@ -336,7 +337,7 @@ module eu_sfd_checker
   else $error("state outputs inconsistent");
 
   a_restart :
-  assert property (@(posedge clk) disable iff (!rst_n) restart |-> rx_state == RX_SEARCH && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) restart |-> rx_state == RX_SEARCH && $past(
       rx_state
   ) == RX_IDLE)
   else $error("restart outside arm");
@@ -348,7 +349,7 @@ module eu_sfd_checker
   else $error("two frame-ending events in one cycle");
 
   a_abort_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_abort |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) rx_abort |-> $past(
       rx_state
   ) inside {RX_PREAMBLE, RX_SFD, RX_STS} && !rx_frame)
   else $error("rx_abort without a detected frame");
@@ -396,7 +397,7 @@ module eu_sfd_checker
   end
 
   a_boundary_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset)
       boundary |-> !boundary_seen_q && (rx_evt.rx_done != (rx_state == RX_STS)) && $past(
       rx_state
   ) == RX_SFD)

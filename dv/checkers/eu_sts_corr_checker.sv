@@ -66,6 +66,11 @@ module eu_sts_corr_checker
   assign frame_pulses = (STS_PULSES_W + 2)'(cfg.segs) * (STS_PULSES_W + 2)'(cfg.seg_kchips) *
       (cfg.spacing8 ? (STS_PULSES_W + 2)'(128) : (STS_PULSES_W + 2)'(256));
 
+  // RESET EDGE
+  logic was_reset;  // the last edge was in reset, so a past value is the state before it
+
+  always_ff @(posedge clk) was_reset <= !rst_n;
+
   a_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_room);
 
@@ -134,10 +139,12 @@ module eu_sts_corr_checker
       owned |-> (STS_PULSES_W + 2)'(pulses) <= frame_pulses);
 
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) gen_start |-> $past(!sts_busy));
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) gen_start |-> $past(!sts_busy));
 
   a_stop_once :
-  assert property (@(posedge clk) disable iff (!rst_n) gen_stop |-> $past(owned) && !owned);
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) gen_stop |-> $past(
+      owned
+  ) && !owned);
 
   a_stream_not_in_run :
   assert property (@(posedge clk) disable iff (!rst_n) !(owned && (last || stop)) || !acc_done);
@@ -245,7 +252,7 @@ module eu_sts_corr_checker
         (read_ack[r] || read_err[r]) |=> !read_ack[r] && !read_err[r]);
 
     a_err_while_owned :
-    assert property (@(posedge clk) disable iff (!rst_n) read_err[r] |-> $past(owned));
+    assert property (@(posedge clk) disable iff (!rst_n || was_reset) read_err[r] |-> $past(owned));
 
     logic taken_q;
 
@@ -271,7 +278,7 @@ module eu_sts_corr_checker
   assert property (@(posedge clk) disable iff (!rst_n) owned |-> sts_busy);
 
   a_busy_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) $fell(
       sts_busy
   ) |-> $past(
       job_done
@@ -280,7 +287,7 @@ module eu_sts_corr_checker
   ));
 
   a_sat_while_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) sts_sat |-> $past(owned));
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) sts_sat |-> $past(owned));
 
   a_job_after_done :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> !owned);

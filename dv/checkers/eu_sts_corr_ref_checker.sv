@@ -15,12 +15,21 @@ module eu_sts_corr_ref_checker
 
   localparam logic [2:0] CENTRE = 3'd2;
 
+  // RESET EDGE
+  logic was_reset;  // the last edge was in reset, so a past value is the state before it
+
+  always_ff @(posedge clk) was_reset <= !rst_n;
+
   // CHOICE
   a_choice_valid :
   assert property (@(posedge clk) disable iff (!rst_n) picked |-> chosen <= 3'd4 && cand_ok[chosen]);
 
   a_choice_after_sums :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(picked) |-> $past(pick_ready));
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) $rose(
+      picked
+  ) |-> $past(
+      pick_ready
+  ));
 
   a_choice_holds :
   assert property (@(posedge clk) disable iff (!rst_n) picked && !clear |=> $stable(chosen));
@@ -31,10 +40,12 @@ module eu_sts_corr_ref_checker
   assign chosen_last = chosen <= 3'd4 && cand_last[chosen];
 
   a_sum_after_choice :
-  assert property (@(posedge clk) disable iff (!rst_n) ref_valid |-> $past(picked));
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) ref_valid |-> $past(picked));
 
   a_sum_with_block_end :
-  assert property (@(posedge clk) disable iff (!rst_n) ref_valid |-> $past(chosen_last));
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) ref_valid |-> $past(
+      chosen_last
+  ));
 
   // COVER POINTS
   c_tap_moved :

@@ -24,6 +24,11 @@ module eu_tsr_checker
     input frame_cfg_t frame_cfg
 );
 
+  // RESET EDGE
+  logic was_reset;  // the last edge was in reset, so a past value is the state before it
+
+  always_ff @(posedge clk) was_reset <= !rst_n;
+
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
@@ -123,7 +128,7 @@ module eu_tsr_checker
   c_tx_late :
   cover property (tx_late);
   c_tx_late_in_rx :
-  cover property (tx_late && $past(rx_frame));
+  cover property (disable iff (!rst_n || was_reset) tx_late && $past(rx_frame));
 
 endmodule
 

@@ -256,6 +256,7 @@ struct Link {
   bool wrong_key = false;
   bool read_taps = false;
   int64_t zeroize_in_sts = -1;  // cycles after the STS state is seen
+  std::function<void(TsBench&, Access&)> prelude;  // after the first reset, ahead of the frame setup
 };
 
 struct Outcome {
@@ -303,6 +304,9 @@ struct Case {
   std::string name;
   std::function<bool(uint64_t)> run;
 };
+
+// One-cycle and longer resets at points of a frame, each followed by a whole frame
+void add_reset_cases(std::vector<Case>& cases);
 
 // Review cases D1, D2, D3 and D5 and the short target-3 runs, or the full
 // target-3 cases

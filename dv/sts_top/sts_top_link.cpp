@@ -99,6 +99,7 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   TsBench ts(seed, kWatchdogCycles, name);
   ts.reset();
   Access access{ts};
+  if (link.prelude) link.prelude(ts, access);
   ts.write_frame(config);
   ts.write(EU_REG_FRONT_CFG, kFrontCfgFixedGain);
   ts.write(EU_REG_RX_ANT_DLY, link.rx_ant_dly);

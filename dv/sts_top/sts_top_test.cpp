@@ -726,6 +726,7 @@ std::vector<Case> build_cases(bool sweep, bool target3) {
   cases.push_back({"r9_long_echo_15_2", case_r9});
   cases.push_back({"c5_relay_late_echo", case_c5});
   add_target3_cases(cases, false);
+  add_reset_cases(cases);
   return cases;
 }
 

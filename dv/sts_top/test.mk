@@ -2,7 +2,7 @@ include dv/harness/top_model.mk
 
 STS_TOP_BIN := $(TOP_MODEL_DIR)/sts_top_test
 STS_TOP_CPP := dv/sts_top/sts_top_test.cpp dv/sts_top/sts_top_link.cpp dv/sts_top/sts_top_target3.cpp \
-  $(TOP_MODEL_COMMON_CPP) dv/model/eu_model_sts_frame.cpp
+  dv/sts_top/sts_top_reset.cpp $(TOP_MODEL_COMMON_CPP) dv/model/eu_model_sts_frame.cpp
 
 $(STS_TOP_BIN): $(TOP_MODEL_LIB) $(STS_TOP_CPP) dv/sts_top/sts_top.h dv/txts/txts_bench.h dv/model/eu_model_sts_frame.h \
   $(wildcard dv/harness/*.h)
