@@ -134,7 +134,8 @@ module eu_sfd_detect
 
   // CAPTURE
   logic                   take;
-  logic     [COUNT_W-1:0] count_q;  // soft values since detection, saturating
+  logic                   estimated;  // the value has a nonzero dead zone
+  logic     [COUNT_W-1:0] count_q;  // values with a nonzero dead zone in a row, saturating
   logic                   in_valid;
   logic                   in_full;
   soft_t                  in_soft;
@@ -143,12 +144,17 @@ module eu_sfd_detect
 
   assign take = soft_valid && enable && !clear;
 
+  // Acquisition sends zero soft values and a zero amplitude until its first
+  // channel estimate. A score is compared only over values that came with a
+  // nonzero dead zone, so those zeros never lift a window over the threshold.
+  assign estimated = !amplitude[SOFT_W-1] && (amplitude[SOFT_W-2:2] != '0);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q  <= '0;
       in_valid <= 1'b0;
     end else begin
-      if (clear) begin
+      if (clear || (take && !estimated)) begin
         count_q <= '0;
       end else if (take && count_q != '1) begin
         count_q <= count_q + COUNT_W'(1);
@@ -159,7 +165,7 @@ module eu_sfd_detect
 
   always_ff @(posedge clk) begin
     if (take) begin
-      in_full <= count_q >= len_q - COUNT_W'(1);
+      in_full <= estimated && (count_q >= len_q - COUNT_W'(1));
       in_soft <= soft_re;
       in_amp  <= amplitude;
       in_sym  <= soft_sym;
@@ -262,8 +268,7 @@ module eu_sfd_detect
   sym_cnt_t       offset_dec_sym;
   logic     [1:0] zero_run_q;  // the last two rake decisions were zero
 
-  // A zero threshold never detects. Acquisition sends zero soft values and
-  // amplitudes until its first channel estimate, and they must not match.
+  // A zero threshold, from a zero fraction or an all-zero pattern, never detects.
   assign rake_hit = sc_valid && sc_full && enable && (thresh_q != '0) &&
       (sc_score >= score_t'({1'b0, thresh_q}));
   assign offset_take = offset_hit && enable && !rake_hit && (&zero_run_q);
@@ -299,11 +304,13 @@ module eu_sfd_detect
   // An offset hit counts only once the rake has lost the reference path. In a
   // benign frame the rake finds the SFD itself, and at short codes the search
   // otherwise found it a symbol early at an offset just after a strong path.
+  // A zero decision with a zero dead zone comes before the first channel
+  // estimate and is not counted, because the rake has lost nothing there.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       zero_run_q <= '0;
     end else if (sc_valid && enable) begin
-      zero_run_q <= {zero_run_q[0], sign_dec == TRIT_ZERO};
+      zero_run_q <= {zero_run_q[0], (sign_dec == TRIT_ZERO) && (sc_zone != '0)};
     end
   end
 

@@ -17,24 +17,28 @@ module eu_sfd_checker
     input logic      acq_detect,
     input sym_addr_t acq_origin_addr,
     input logic      acq_soft_valid,
+    input soft_t     acq_amplitude,
 
     // TIMEBASE
-    input logic                  frame_valid,
-    input csample_t  [LANES-1:0] frame_sample,
-    input logic      [LANES-1:0] frame_lane_valid,
-    input sym_addr_t [LANES-1:0] frame_addr,
-    input logic      [LANES-1:0] frame_sym_start,
-    input sym_cnt_t              frame_sym_count,
-    input logic                  frame_detect,
-    input rx_state_e             frame_state,
-    input logic                  frame_dec_valid,
-    input sym_cnt_t              frame_dec_sym,
-    input logic                  frame_dec_last,
-    input sym_len_t              sym_len,
-    input logic                  hit,
-    input sym_cnt_t              hit_sym,
-    input logic                  drop,
-    input logic                  arm,
+    input logic                      frame_valid,
+    input csample_t  [    LANES-1:0] frame_sample,
+    input logic      [    LANES-1:0] frame_lane_valid,
+    input sym_addr_t [    LANES-1:0] frame_addr,
+    input logic      [    LANES-1:0] frame_sym_start,
+    input sym_cnt_t                  frame_sym_count,
+    input logic                      frame_detect,
+    input rx_state_e                 frame_state,
+    input logic                      frame_dec_valid,
+    input sym_cnt_t                  frame_dec_sym,
+    input logic                      frame_dec_last,
+    input sym_len_t                  sym_len,
+    input logic                      hit,
+    input sym_cnt_t                  hit_sym,
+    input logic                      hit_offset,
+    input logic      [SFD_LEN_W-1:0] sfd_len,
+    input logic                      clear,
+    input logic                      drop,
+    input logic                      arm,
 
     // TIME AND CONTROL
     input ts_t       counter,
@@ -452,6 +456,30 @@ module eu_sfd_checker
     end
   end
 
+  // SFD AFTER THE FIRST CHANNEL ESTIMATE
+  // Values before the first estimate come with a zero amplitude. A rake hit
+  // needs S values after it and an offset hit two zero decisions after it.
+  logic [SFD_LEN_W-1:0] estimated_q;  // values with a nonzero dead zone since the detection
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      estimated_q <= '0;
+    end else if (acq_soft_valid && rx_state == RX_PREAMBLE && !acq_amplitude[SOFT_W-1] &&
+                 (acq_amplitude >> 2) != '0 && estimated_q != '1) begin
+      estimated_q <= estimated_q + SFD_LEN_W'(1);
+    end
+  end
+
+  a_rake_hit_estimated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hit && !hit_offset && rx_state == RX_PREAMBLE |-> estimated_q >= sfd_len)
+  else $error("rake hit over soft values from before the first channel estimate");
+
+  a_offset_hit_estimated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hit && hit_offset && rx_state == RX_PREAMBLE |-> estimated_q >= SFD_LEN_W'(2))
+  else $error("offset hit taken before two rake decisions after the first channel estimate");
+
   a_soft_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
       acq_soft_valid && rx_state == RX_PREAMBLE |-> since_soft_q >= SOFT_SPACING)
@@ -471,6 +499,7 @@ bind eu_sfd eu_sfd_checker u_sfd_checker (
     .acq_detect       (acq.detect),
     .acq_origin_addr  (acq.origin_addr),
     .acq_soft_valid   (acq.soft_valid),
+    .acq_amplitude    (acq.amplitude),
     .frame_valid      (frame.valid),
     .frame_sample     (frame.sample),
     .frame_lane_valid (frame.lane_valid),
@@ -485,6 +514,9 @@ bind eu_sfd eu_sfd_checker u_sfd_checker (
     .sym_len          (u_timebase.len_q),
     .hit              (hit),
     .hit_sym          (hit_sym),
+    .hit_offset       (offset_won),
+    .sfd_len          (u_detect.len_q),
+    .clear            (clear),
     .drop             (drop),
     .arm              (u_ctrl.arm),
     .counter          (rx_time.counter),

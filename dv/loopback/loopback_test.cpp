@@ -4,9 +4,12 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <fstream>
 #include <functional>
 #include <map>
 #include <memory>
+#include <sstream>
+#include <stdexcept>
 #include <string>
 #include <tuple>
 #include <vector>
@@ -39,6 +42,9 @@ constexpr double kDirectedBoundUnits = 4.0;
 // update at window CFO_PAIRS + 5. The 8-value pattern at reset values runs as
 // its own case.
 constexpr int kLinkSfdLen = 16;
+
+// carrier of the channel model, for the loop's reciprocal
+constexpr double kLoopCarrierHz = 8.0e9;
 
 // Symbols that reach the accumulator in a 64-symbol preamble, used only to
 // pick the noise for a nominal peak-to-noise. The measured figure is reported.
@@ -144,8 +150,8 @@ bool capture_frame(uint64_t seed, TxFrameConfig config, Burst& burst, std::strin
 // The chips depend only on the frame and the start lane, so a burst is sent
 // once per process and reused.
 const Burst* frame_burst(uint64_t seed, const TxFrameConfig& config, std::string& why) {
-  static std::map<std::tuple<int, int, int, int, int>, Burst> cache;
-  const auto key = std::make_tuple(config.code_len(), config.delta_log2, config.pre_syms, config.sfd_len(),
+  static std::map<std::tuple<int, int, int, std::vector<int>, int>, Burst> cache;
+  const auto key = std::make_tuple(config.code_len(), config.delta_log2, config.pre_syms, config.sfd,
                                    transmitter_draw(seed).lane);
   auto found = cache.find(key);
   if (found != cache.end()) return &found->second;
@@ -172,6 +178,8 @@ struct LinkOptions {
   double sco_ppm = 0.0;
   int32_t drift = 0;  // DRIFT, 2^-24 sample per sample
   bool reference_on_any_path = false;  // acquisition may track any of the paths
+  uint32_t loop_cfg = 0;  // LOOP_CFG, left at reset when 0
+  bool offset_search = true;  // SFD_CFG OFFSET_EN
   double reference_shift = 0.0;  // samples the tracked path lies before the grid at B
 
   // Delay of the strongest path after the direct one, where acquisition puts
@@ -231,6 +239,12 @@ class Receiver {
     ts_.write(EU_REG_RX_ANT_DLY, options_.rx_ant_dly);
     ts_.write(EU_REG_SFD_TIMEOUT, options_.sfd_timeout);
     if (options_.drift != 0) ts_.write(EU_REG_DRIFT, uint32_t(options_.drift) & EU_DRIFT_MASK);
+    if (options_.loop_cfg != 0) {
+      const double recip = std::ldexp(SAMPLE_RATE_HZ * 1e6 / (256.0 * kLoopCarrierHz), EU_LOOP_RECIP_FRAC_BITS);
+      ts_.write(EU_REG_LOOP_RECIP, uint32_t(std::llround(recip)));
+      ts_.write(EU_REG_LOOP_CFG, options_.loop_cfg);
+    }
+    if (!options_.offset_search) ts_.write(EU_REG_SFD_CFG, EU_REG_SFD_CFG_RESET & ~EU_SFD_CFG_OFFSET_EN_MASK);
     write_first_path();
     ts_.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE | kRxErrors);
     if (options_.load_counter) ts_.load_counter(options_.counter_value);
@@ -937,6 +951,132 @@ bool case_carrier(uint64_t seed, const Pair& pair, double cfo_ppm, double sco_pp
   return result.good && detected;
 }
 
+// SFD AFTER THE FIRST CHANNEL ESTIMATE
+
+// Acquisition sends zero soft values and amplitudes until its first channel
+// estimate. The patterns below let a window of those zeros and preamble
+// values reach the SFD threshold, or have differential places that the
+// preamble matches, so a hit before the estimate lands in the preamble.
+Trits first_estimate_pattern(const std::string& name) {
+  const std::string path = std::string(EU_CASES_DIR) + "/sfd_first_estimate.txt";
+  std::ifstream file(path);
+  if (!file) throw std::runtime_error("cannot open " + path);
+  std::string line;
+  while (std::getline(file, line)) {
+    std::istringstream fields(line);
+    std::string key;
+    std::string elements;
+    if (fields >> key >> elements && key == name) return parse_trits(elements);
+  }
+  throw std::runtime_error("no pattern " + name + " in " + path);
+}
+
+// The event pulse follows the hit by a cycle, and IRQ_STATUS takes it a cycle
+// later, which raises irq.
+constexpr int64_t kHitToIrq = 2;
+
+// The reference path lies within a sample of a single clean path.
+constexpr double kReferenceSlack = 1.0;  // samples
+
+struct SfdFrame {
+  double delay = 0;
+  double phase = 0;
+  double oscillator_ppm = 0;  // remote oscillator against ours
+};
+
+// One frame whose SFD the rake must find at the SFD itself. The last pulse of
+// the SFD reaches the port 2 delta samples before RMARKER, so no hit can come
+// earlier, and the hit comes no later than the frame boundary B at the
+// timebase output, D0 samples after RMARKER. Both are taken from the
+// channel's own RMARKER.
+bool sfd_at_rmarker(uint64_t seed, const Pair& pair, const Trits& pattern, const LinkOptions& base,
+                    const SfdFrame& draw, const std::string& name) {
+  TxFrameConfig frame = link_frame(pair.code_len, pair.delta_log2, 64, kLinkSfdLen);
+  frame.sfd.assign(pattern.begin(), pattern.end());
+  std::string why;
+  const Burst* burst = frame_burst(seed, frame, why);
+  if (!burst) {
+    std::fprintf(stderr, "%s: %s\n", name.c_str(), why.c_str());
+    return false;
+  }
+  LinkOptions options = base;
+  options.delay = draw.delay;
+  options.phase = draw.phase;
+  options.cfo_ppm = -draw.oscillator_ppm;
+  options.sco_ppm = draw.oscillator_ppm;
+  options.rx_ant_dly = uint32_t(Random(seed * 13 + 5).bits(10));
+  Receiver rx(seed, options, name);
+  rx.setup(frame);
+  TsBench& ts = rx.ts();
+  rx.arm();
+  ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE | kRxErrors | EU_IRQ_DETECT | EU_IRQ_SFD_DETECT);
+  const double expected = rx.send(*burst, options.arrival_cycles);
+
+  // events as they come
+  const uint64_t limit = ts.cycle() + uint64_t(options.arrival_cycles) + rx.frame_cycles(*burst) + kCirCycles;
+  int64_t detect = -1;
+  int64_t sfd = -1;
+  uint32_t events = 0;
+  while (ts.cycle() < limit) {
+    if (!ts.run_until([&] { return ts.top().irq != 0; }, limit - ts.cycle())) break;
+    const int64_t seen = int64_t(ts.cycle());
+    const uint32_t status = ts.irq_status();
+    if ((status & EU_IRQ_DETECT) && detect < 0) detect = seen;
+    if ((status & EU_IRQ_SFD_DETECT) && sfd < 0) sfd = seen;
+    events |= status;
+    ts.write(EU_REG_IRQ_STATUS, status & (EU_IRQ_DETECT | EU_IRQ_SFD_DETECT));
+    if (status & (EU_IRQ_CIR_DONE | kRxErrors)) break;
+  }
+  ts.run(4);
+  events |= ts.irq_status();
+  const uint32_t status = ts.read(EU_REG_STATUS);
+  const uint64_t rx_ts = ts.read_ts(EU_REG_RX_TS_LO);
+  bool good = true;
+
+  const double arrival = expected + options.rx_ant_dly;
+  const int64_t symbol = frame.sym_samples() / 4;
+  const int64_t rmarker = ts.cycle_of(ts_wrap(uint64_t(std::llround(arrival))));
+  const double last_pulse = arrival - 64.0 * double(2 << pair.delta_log2);
+  const int64_t low = ts.cycle_of(ts_wrap(uint64_t(std::llround(last_pulse)))) + kHitToIrq;
+  const int64_t high = ts.cycle_of(ts_wrap(uint64_t(std::llround(arrival + 64.0 * (kD0 + kReferenceSlack))))) +
+                       kRxPortLatency + kHitToIrq;
+  if (!(events & EU_IRQ_CIR_DONE) || !(events & EU_IRQ_RX_DONE) || (events & kRxErrors))
+    good = ts.fail("events 0x%03x", events);
+  if (detect < 0) good = ts.fail("no DETECT");
+  if (sfd < 0) {
+    good = ts.fail("no SFD_DETECT");
+  } else if (sfd < low || sfd > high) {
+    good = ts.fail("SFD_DETECT %+lld cycles from RMARKER (%+.1f symbols), expected %+lld to %+lld", (long long)(sfd - rmarker),
+                   double(sfd - rmarker) / double(symbol), (long long)(low - rmarker), (long long)(high - rmarker));
+  }
+  if (status & EU_STATUS_SFD_BY_OFFSET) good = ts.fail("STATUS 0x%08x with SFD_BY_OFFSET", status);
+  const double error = ts_error(rx_ts, expected);
+  if (std::fabs(error) > kDirectedBoundUnits)
+    good = ts.fail("RX_TS error %+.2f units (%+.1f symbols)", error, error / (64.0 * frame.sym_samples()));
+  std::fprintf(stderr,
+               "%s: %+.0f ppm delay %.2f, DETECT %+.1f and SFD_DETECT %+.1f symbols from RMARKER, STATUS 0x%08x, "
+               "RX_TS error %+.2f units\n",
+               name.c_str(), draw.oscillator_ppm, draw.delay, double(detect - rmarker) / double(symbol),
+               double(sfd - rmarker) / double(symbol), status, error);
+  return ts.healthy() && good;
+}
+
+// Frames of one case, each drawn from the seed and its number
+bool case_sfd_first_estimate(uint64_t seed, const Pair& pair, const std::string& pattern, const LinkOptions& options,
+                             const std::vector<double>& offsets, const std::string& name) {
+  const Trits trits = first_estimate_pattern(pattern);
+  bool good = true;
+  for (size_t n = 0; n < offsets.size(); ++n) {
+    Random random(seed * 53 + uint64_t(n) * 11 + uint64_t(pair.code_len));
+    SfdFrame draw;
+    draw.delay = random.uniform(20.0, 200.0);
+    draw.phase = random.uniform(0.0, 6.28);
+    draw.oscillator_ppm = offsets[n];
+    good &= sfd_at_rmarker(seed * 100 + n, pair, trits, options, draw, name + " frame " + std::to_string(n));
+  }
+  return good;
+}
+
 // RMS ERROR
 
 // Noise per rail: a fixed sigma, or zero to set it from a nominal peak-to-noise.
@@ -1203,6 +1343,26 @@ std::vector<Case> build_cases(bool sweep) {
       const std::string name = "cfo_" + ppm_name(ppm) + "_" + pair_name(pair);
       cases.push_back({name, [=](uint64_t seed) { return case_carrier(seed, pair, ppm, 0.0, name); }});
     }
+
+  // SFD after the first channel estimate: the offset search at reset values,
+  // the offset search with the loop under oscillator offsets, and the rake
+  // score alone
+  cases.push_back({"sfd_first_estimate_31_4", [](uint64_t seed) {
+                     return case_sfd_first_estimate(seed, Pair{31, 2}, "offset_31_4", LinkOptions{}, {0.0, 0.0},
+                                                    "sfd_first_estimate_31_4");
+                   }});
+  cases.push_back({"sfd_first_estimate_loop_127_4", [](uint64_t seed) {
+                     LinkOptions options;
+                     options.loop_cfg = EU_REG_LOOP_CFG_RESET | EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK;
+                     return case_sfd_first_estimate(seed, Pair{127, 2}, "loop_127_4", options,
+                                                    {20.0, -27.0, 34.0, -40.0}, "sfd_first_estimate_loop_127_4");
+                   }});
+  cases.push_back({"sfd_first_estimate_rake_31_4", [](uint64_t seed) {
+                     LinkOptions options;
+                     options.offset_search = false;
+                     return case_sfd_first_estimate(seed, Pair{31, 2}, "rake_31_4", options, {0.0, 0.0},
+                                                    "sfd_first_estimate_rake_31_4");
+                   }});
 
   // A receiver crystal 40 ppm fast raises the carrier and shortens the sample
   // period together.
