@@ -103,7 +103,11 @@ module eu_front_agc
   assign step_allowed    = window_done && agc_enable && !agc_freeze && !restart_pending;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || restart) begin
+    // The reset value is a constant, because FRONT_CFG still holds the old
+    // AGC_INIT in the cycle that the reset acts.
+    if (!rst_n) begin
+      agc_code <= AGC_INIT_RESET;
+    end else if (restart) begin
       agc_code <= agc_init;
     end else if (step_allowed) begin
       if (mean < acc_t'(agc_target)) begin

@@ -160,6 +160,7 @@ package eu_pkg;
   // FRONT
   localparam int unsigned NCO_W = 24;
   localparam int unsigned AGC_W = 6;
+  localparam logic [AGC_W-1:0] AGC_INIT_RESET = 6'd32;  // FRONT_CFG AGC_INIT at reset
   localparam int unsigned DRIFT_W = 24;  // drift in 2^-24 sample per sample
   localparam int unsigned SOFT_W = 24;  // rake soft values and amplitudes
 

@@ -120,7 +120,7 @@ module eu_regs_cfg
     words[CFG_SFD_TIMEOUT] = field(96, SFD_TIMEOUT_LSB, PRE_SYMS_W);
     words[CFG_FRONT] = field(8, FRONT_DC_SHIFT_LSB, 4) | field(1, FRONT_AGC_ENABLE_LSB, 1) |
         field(6, FRONT_AGC_WINDOW_LSB, 4) | field(16, FRONT_AGC_TARGET_LSB, 8) |
-        field(32, FRONT_AGC_INIT_LSB, AGC_W);
+        field(int'(AGC_INIT_RESET), FRONT_AGC_INIT_LSB, AGC_W);
     words[CFG_ACQ0] = field(4, ACQ_CHIP_SHIFT_LSB, 3) | field(64, ACQ_THRESH_MULT_LSB, 8) |
         field(3, ACQ_CONFIRM_SYMS_LSB, 4) | field(8, ACQ_CFO_PAIRS_LSB, 4);
     words[CFG_ACQ1] = field(2, ACQ_RAKE_BEFORE_LSB, 5) | field(4, ACQ_RAKE_AFTER_LSB, 5) |
