@@ -809,8 +809,9 @@ the first-path engine's wrapped search, guard and tail differences (M90 to
 M97) and the wrapped first path in the timestamp and relay units (M101,
 M102). Rows left the table only where their line is gone: M32, M46, M50 and
 M51 with the old early sums and correlator of acquisition, M58 and M59 with
-the per-word flags of the preamble CIR, and M01 with the register split,
-whose fault moved to its new line as M100. The table holds 89 rows.
+the per-word flags of the preamble CIR, M01 with the register split, whose
+fault moved to its new line as M100, and M42 with the wrap mask of the code
+sidelobe, which the rotated code made unnecessary. The table holds 94 rows.
 
 .. list-table::
    :header-rows: 1
