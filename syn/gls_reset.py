@@ -15,10 +15,11 @@ CHECK_CYCLES = 32
 QUALIFIED_WORDS = {"ts", "lane", "wdata", "strb", "secure"}
 
 # Ports with words too common to list above are named in full: the range
-# request of eu_round, which rng.req_valid qualifies, and its FIFO record,
-# which fifo.push qualifies.
+# request of eu_round, which rng.req_valid qualifies, its FIFO record, which
+# fifo.push qualifies, and the head word of eu_result_fifo, which empty
+# qualifies.
 QUALIFIED_PORTS = {"rng.ra", "rng.rb", "rng.da", "rng.db", "rng.r", "rng.d", "rng.clock_offset",
-                   "fifo.record"}
+                   "fifo.record", "pop_data"}
 
 # Inputs stay at zero except a locked PLL (the unit port csr.pll_locked and the
 # block port pll_lock), because an unlocked PLL aborts and clears some of the
