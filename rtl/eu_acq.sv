@@ -15,6 +15,8 @@ module eu_acq
   localparam int unsigned CORR_STAGES = 5;  // stream cycle to correlator output
   localparam int unsigned TAG_STAGES = CORR_STAGES + 2;  // stream cycle to magnitude output
   localparam int unsigned SETUP_W = CHIP_ADDR_W + 2;
+  localparam int unsigned DRAIN_CYCLES = 48;  // last tracked chip to its last estimate write
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
 
   // SETUP
   acq_setup_t                setup;
@@ -27,6 +29,7 @@ module eu_acq
   logic        [SETUP_W-1:0] guard;
   logic signed [  SETUP_W:0] early_room;
   logic        [EARLY_W-1:0] early_span;
+  logic                      setup_load;
 
   always_comb begin
     delta       = SETUP_W'(1) << csr.frame_cfg.delta_log2;
@@ -60,7 +63,7 @@ module eu_acq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       setup <= '0;
-    end else begin
+    end else if (setup_load) begin
       setup.code_len <= csr.frame_cfg.code_len;
       setup.delta_log2 <= csr.frame_cfg.delta_log2;
       setup.sym_samples <= csr.frame_cfg.sym_samples;
@@ -80,13 +83,27 @@ module eu_acq
   end
 
   // STATE
-  acq_state_e state;
-  logic       search_q;
-  logic       rise;
-  logic       hit;
-  sym_addr_t  origin;
+  acq_state_e               state;
+  logic                     search_on;  // search as the unit takes it
+  logic                     search_q;
+  logic                     rise;
+  logic                     hit;
+  sym_addr_t                origin;
+  logic                     track_on;
+  logic       [DRAIN_W-1:0] drain_left;
+  logic                     settled;  // no tracked chip left in the unit
 
-  assign rise = acq.search && !search_q;
+  // The register block can release the lock as soon as the frame ends, while
+  // windows closed by the last tracked chips are still in the rake and the
+  // early scan. The setup is held through tracking and a drain after it, and
+  // a search that rises in the drain is taken once the drain is over, so that
+  // a configuration written in between never reaches the tracked work.
+  assign search_on = acq.search && (state != ACQ_IDLE || settled);
+  assign rise = search_on && !search_q;
+
+  // The chips of the cycle that shows the frame ended are not tracked, the
+  // same as those of a rise cycle.
+  assign track_on = state == ACQ_TRACK && !rise && frame.state != RX_IDLE;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -95,21 +112,40 @@ module eu_acq
       acq.detect      <= 1'b0;
       acq.origin_addr <= '0;
     end else begin
-      search_q   <= acq.search;
+      search_q   <= search_on;
       acq.detect <= 1'b0;
       if (rise) begin
         state <= ACQ_SEARCH;
       end else if (state == ACQ_SEARCH) begin
-        if (!acq.search) begin
+        if (!search_on) begin
           state <= ACQ_IDLE;
         end else if (hit) begin
           state           <= ACQ_TRACK;
           acq.detect      <= 1'b1;
           acq.origin_addr <= origin;
         end
+      end else if (state == ACQ_TRACK && frame.state == RX_IDLE) begin
+        state <= ACQ_IDLE;
       end
     end
   end
+
+  // DRAIN
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_left <= '0;
+      settled    <= 1'b1;
+    end else begin
+      settled <= state != ACQ_TRACK && drain_left == '0;
+      if (state == ACQ_TRACK) begin
+        drain_left <= DRAIN_W'(DRAIN_CYCLES);
+      end else if (drain_left != '0) begin
+        drain_left <= drain_left - 1'b1;
+      end
+    end
+  end
+
+  assign setup_load = search_on || (state == ACQ_IDLE && drain_left == '0);
 
   // PAIR COUNT AND DELAY LINE FILL
   logic [PAIR_W-1:0] pair;
@@ -140,8 +176,8 @@ module eu_acq
 
   always_comb begin
     tag_in.primed = primed;
-    tag_in.search = acq.search && (state == ACQ_SEARCH || rise);
-    tag_in.track  = state == ACQ_TRACK && !rise;
+    tag_in.search = search_on && (state == ACQ_SEARCH || rise);
+    tag_in.track  = track_on;
     tag_in.pair   = pair_now;
   end
 
@@ -169,9 +205,11 @@ module eu_acq
 
   // CORRELATOR
   // The code is registered here, so that its path from the register block
-  // ends in this unit. It is static while it is used.
+  // ends in this unit, and it is held with the setup.
   always_ff @(posedge clk) begin
-    corr.code <= csr.code;
+    if (setup_load) begin
+      corr.code <= csr.code;
+    end
   end
 
   assign corr.code_len   = setup.code_len;
@@ -197,7 +235,7 @@ module eu_acq
       .clk         (clk),
       .rst_n       (rst_n),
       .restart     (rise),
-      .active      (state == ACQ_SEARCH && acq.search),
+      .active      (state == ACQ_SEARCH && search_on),
       .delta_log2  (setup.delta_log2),
       .sym_samples (setup.sym_samples),
       .sym_chips   (setup.sym_chips),
@@ -216,7 +254,6 @@ module eu_acq
   );
 
   // RAKE
-  logic                                  tracking;
   logic                                  cfo_close;
   logic [  WINDOW_W-1:0]                 cfo_window;
   logic [CHIP_LANES-1:0]                 early_hit;
@@ -224,8 +261,6 @@ module eu_acq
   logic [CHIP_LANES-1:0]                 ref_hit;
   logic [CHIP_LANES-1:0]                 near_hit;
   logic [CHIP_LANES-1:0][           1:0] near_index;
-
-  assign tracking = state == ACQ_TRACK;
 
   eu_acq_rake u_rake (
       .clk          (clk),
@@ -263,7 +298,7 @@ module eu_acq
       .clk           (clk),
       .rst_n         (rst_n),
       .start         (acq.detect),
-      .active        (tracking && !rise),
+      .active        (track_on),
       .code_len      (setup.code_len),
       .delta_log2    (setup.delta_log2),
       .cfo_pairs     (setup.cfo_pairs),

@@ -46,6 +46,10 @@ struct Setup {
   bool restart_on_detect = false;  // noise runs: resume the search after every detection
   int reset_after = -1;            // soft values after the first detection before a reset
   double gap_probability = 0.0;    // stream.valid low while searching
+  int config_after = -1;           // cycles after the frame end at which FRAME_CFG changes
+  int config_delta_log2 = 2;       // and its new spacing
+  int search_after = -1;           // cycles after the frame end at which a new search rises
+  int end_delay = 0;               // cycles by which the frame end comes later
   uint64_t seed = 1;
 
   // checks beyond the model
@@ -291,7 +295,9 @@ Outcome AcqBench::run() {
     return delay;
   }();
   const double frame_end_sample = setup_.frame_start + 2.0 * double(frame.chips.size());
-  const uint64_t cycles = setup_.cycles ? setup_.cycles : uint64_t(frame_end_sample / 4.0) + uint64_t(n / 2) + 64;
+  const uint64_t config_tail = setup_.config_after >= 0 ? uint64_t(setup_.config_after) + 128 : 0;
+  const uint64_t cycles =
+      setup_.cycles ? setup_.cycles : uint64_t(frame_end_sample / 4.0) + uint64_t(n / 2) + 64 + config_tail;
   Watchdog watchdog(cycles + 16);
   watchdog.arm(cycles + 16, "acquisition " + setup_.name);
 
@@ -319,6 +325,8 @@ Outcome AcqBench::run() {
   uint64_t preamble_cycle = 0;
   uint64_t reset_cycle = UINT64_MAX;
   bool reset_done = false;
+  uint64_t config_cycle = UINT64_MAX;
+  uint64_t rearm_cycle = UINT64_MAX;
   Random gaps(setup_.seed * 31 + 5);
 
   // bookkeeping for the deadline, origin and coverage checks
@@ -358,6 +366,10 @@ Outcome AcqBench::run() {
       state = RX_SEARCH;
       timebase.arm(n);
     }
+    if (t == rearm_cycle) {
+      state = RX_SEARCH;
+      timebase.arm(2 * (config.code_len << setup_.config_delta_log2));
+    }
     if (t == restart_cycle) {
       state = RX_SEARCH;
       search_low_cycle = t;
@@ -367,6 +379,13 @@ Outcome AcqBench::run() {
     const bool stream_valid = !(setup_.gap_probability > 0.0 && state == RX_SEARCH &&
                                 !model_.detection_due(t) && gaps.chance(setup_.gap_probability));
     const StreamCycle stream = source.next(int64_t(t), stream_valid);
+
+    // The register block takes a FRAME_CFG write one cycle after the frame
+    // timer shows the end of the frame at the earliest.
+    if (t == config_cycle) {
+      dut.delta_log2 = setup_.config_delta_log2;
+      dut.sym_samples = 2 * (config.code_len << setup_.config_delta_log2);
+    }
 
     // INPUTS
     dut.search = search;
@@ -531,7 +550,11 @@ Outcome AcqBench::run() {
 
     if (state == RX_SEARCH && accepted) state = RX_PREAMBLE;
     if (setup_.restart_on_detect && state == RX_PREAMBLE && t == preamble_cycle + 40) restart_cycle = t + 1;
-    if (setup_.frame && state == RX_PREAMBLE && double(4 * t) > frame_end_sample + n) state = RX_IDLE;
+    if (setup_.frame && state == RX_PREAMBLE && double(4 * t) > frame_end_sample + n + 4.0 * setup_.end_delay) {
+      state = RX_IDLE;
+      if (setup_.config_after >= 0) config_cycle = t + 1 + uint64_t(setup_.config_after);
+      if (setup_.search_after >= 0) rearm_cycle = t + 1 + uint64_t(setup_.search_after);
+    }
     frame_state = state;
     tick();
   }
@@ -960,6 +983,52 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
     setup.channel.noise_sigma = 0.3;
     setup.channel.paths = {{random.uniform(0.0, 30.0), 1.0}, {40.0, 0.5}};
     setup.pre_syms = 32;
+    setup.check_origin = false;
+    setup.expect_detections = 1;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+
+  // FRAME_CFG WRITTEN AFTER THE FRAME
+  // The lock ends with the frame. A write in the first cycle it allows falls
+  // on windows still in the rake and the early scan, and a later one on an
+  // idle unit.
+  for (int after : {1, 200}) {
+    Setup setup;
+    setup.code_len = 15;
+    setup.delta_log2 = 1;
+    setup.name = format("config_after_frame_%d_L15_d2", after);
+    setup.acq = acq_config(book, 15, 1);
+    setup.channel.amplitude = 24.0;
+    setup.channel.noise_sigma = 0.3;
+    setup.channel.paths = {{random.uniform(0.0, 20.0), 1.0}, {random.uniform(24.0, 30.0), 0.4}};
+    setup.pre_syms = 48;
+    setup.config_after = after;
+    setup.config_delta_log2 = 2;
+    setup.check_origin = false;
+    setup.expect_detections = 1;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+
+  // A search that rises soon after the early write must wait for the windows
+  // still in the unit. The spacing goes from 4 to 2, which shortens the early
+  // scan, and the frame end is moved against the last window.
+  const int search_shifts[] = {2, 9, 16};
+  for (int shift : search_shifts) {
+    Setup setup;
+    setup.code_len = 15;
+    setup.delta_log2 = 2;
+    setup.name = format("config_then_search_%d_L15_d4", shift);
+    setup.acq = acq_config(book, 15, 2);
+    setup.channel.amplitude = 24.0;
+    setup.channel.noise_sigma = 0.3;
+    setup.channel.paths = {{10.0, 1.0}};
+    setup.end_delay = shift;
+    setup.pre_syms = 48;
+    setup.config_after = 1;
+    setup.config_delta_log2 = 1;
+    setup.search_after = 3;
     setup.check_origin = false;
     setup.expect_detections = 1;
     setup.seed = seed * 1000 + cases.size();

@@ -7,6 +7,8 @@ module eu_acq_checker
     input logic                         rst_n,
     input acq_state_e                   state,
     input acq_setup_t                   setup,
+    input logic                         search,          // as the unit takes it
+    input rx_state_e                    frame_state,
     input logic                         detect,
     input sym_addr_t                    origin_addr,
     input logic                         soft_valid,
@@ -58,6 +60,16 @@ module eu_acq_checker
     end
   end
 
+  logic tracked;  // since reset
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tracked <= 1'b0;
+    end else if (state == ACQ_TRACK) begin
+      tracked <= 1'b1;
+    end
+  end
+
   // Cycles since the last soft value, saturating
   logic     [3:0] soft_gap;
   logic           soft_seen;
@@ -96,6 +108,21 @@ module eu_acq_checker
 
   a_origin_even :
   assert property (@(posedge clk) disable iff (!rst_n) detect |-> !origin_addr[0]);
+
+  // TRACKING AND SETUP
+  // The lock ends with the frame, so tracking must end there too, and the
+  // setup must stand until the last soft value and early estimate are out.
+  a_track_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ACQ_TRACK && frame_state == RX_IDLE |=> state != ACQ_TRACK);
+
+  logic setup_due;  // work on a tracked chip may still be in the unit
+
+  assign setup_due = state == ACQ_TRACK ||
+      (tracked && 32'(track_age) < EARLY_AFTER_TRACK + EARLY_SLOTS / 4);
+
+  a_setup_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !search && setup_due |=> $stable(setup));
 
   // SOFT VALUES
   a_soft_tracking :
@@ -258,6 +285,8 @@ bind eu_acq eu_acq_checker u_acq_checker (
     .rst_n         (rst_n),
     .state         (state),
     .setup         (setup),
+    .search        (search_on),
+    .frame_state   (frame.state),
     .detect        (acq.detect),
     .origin_addr   (acq.origin_addr),
     .soft_valid    (acq.soft_valid),

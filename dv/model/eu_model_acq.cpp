@@ -44,6 +44,8 @@ AcqModel::AcqModel(const AcqConfig& config) : config_(config) {
 void AcqModel::reset() {
   state_ = State::Idle;
   search_prev_ = false;
+  drain_left_ = 0;
+  settled_ = true;
   cycles_since_reset_ = 0;
   history_.clear();
   pending_detect_ = false;
@@ -119,15 +121,33 @@ bool AcqModel::begin(uint64_t cycle, bool search, bool frame_idle, int* origin_a
   cycle_ = cycle;
 
   // SEARCH EDGES
-  const bool rise = search && !search_prev_;
-  search_prev_ = search;
+  // A search that rises while tracked work drains is taken once the drain is
+  // over.
+  const bool was_track = state_ == State::Track;
+  const bool search_on = search && (state_ != State::Idle || settled_);
+  const bool rise = search_on && !search_prev_;
+  search_prev_ = search_on;
   if (rise) {
     start_search();
     coarse_pending_ = false;
-  } else if (!search && state_ == State::Search) {
+  } else if (!search_on && state_ == State::Search) {
     state_ = State::Idle;
     pending_detect_ = false;
   }
+
+  // FRAME END
+  // Tracking stops in the first cycle in which the frame timer shows
+  // RX_IDLE, and so does every coarse load not yet in the output register.
+  if (state_ == State::Track && frame_idle) {
+    state_ = State::Idle;
+    if (coarse_pending_ && coarse_cycle_ != cycle) coarse_pending_ = false;
+  }
+
+  // DRAIN
+  // The unit's state is track in the cycle of a detection as well.
+  const bool track_state = was_track || (pending_detect_ && cycle == detect_cycle_);
+  settled_ = !track_state && drain_left_ == 0;
+  drain_left_ = track_state ? DRAIN_CYCLES : std::max(drain_left_ - 1, 0);
 
   // COARSE LOAD
   if (coarse_pending_ && cycle == coarse_cycle_) {

@@ -63,13 +63,15 @@ class AcqModel {
   static constexpr int COARSE_LATENCY = 32;
   static constexpr int EARLY_LATENCY = 12;  // plus one cycle per further group of four offsets
   static constexpr int EARLY_SUM_DELAY = 2;  // the first group takes G_e this many cycles after the close
+  static constexpr int DRAIN_CYCLES = 48;     // the setup holds this long after the last track cycle
 
   explicit AcqModel(const AcqConfig& config);
 
   void reset();
 
-  // First half of a cycle: search edges, the F_base clear and a detection due
-  // now. Returns true with the origin when acq.detect is expected this cycle.
+  // First half of a cycle: search edges, the frame end, the F_base clear and
+  // a detection due now. Returns true with the origin when acq.detect is
+  // expected this cycle.
   bool begin(uint64_t cycle, bool search, bool frame_idle, int* origin_addr);
 
   // Second half: the stream cycle seen now and the timebase that goes with it.
@@ -118,6 +120,8 @@ class AcqModel {
 
   State state_ = State::Idle;
   bool search_prev_ = false;
+  int drain_left_ = 0;
+  bool settled_ = true;
   uint64_t cycle_ = 0;
   uint64_t cycles_since_reset_ = 0;
   std::vector<Chip> history_;  // every chip since reset

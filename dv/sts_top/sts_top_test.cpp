@@ -1,3 +1,5 @@
+#include <tuple>
+
 #include "sts_top.h"
 
 using namespace sts_top;
@@ -595,6 +597,137 @@ bool case_r12(uint64_t seed) {
   return expect_frame(run_link(seed, link, "r12_full_scale"), Verdict::Pass, "r12_full_scale");
 }
 
+// FRAME END AFTER THE BOUNDARY
+// An ABORT, a ZEROIZE, a PLL loss or a sample gap in the STS of a (31, 2)
+// frame comes after its boundary and before the preamble first path, so the
+// CIR work must finish and RX_TS must be the frame's own. An ABORT in the
+// preamble comes before the boundary and leaves RX_TS unwritten. A negative
+// offset places the end eight symbols after DETECT instead of after
+// SFD_DETECT.
+enum class FrameEnd { Abort, Zeroize, PllLoss, SampleGap };
+
+constexpr double kRxTsBoundUnits = 16.0;
+constexpr uint64_t kTransferCycles = 2 + kRegisterWaits;
+
+bool case_frame_end(uint64_t seed, FrameEnd end, int64_t after_sfd, const std::string& name) {
+  StsFormat layout;
+  layout.segs = 1;
+  layout.seg_kchips = 4;
+  layout.gap0 = 512;
+  const Link link = single_path(seed, {31, 1}, layout);
+  const bool after_boundary = after_sfd >= 0;
+  Random random(seed * 7 + 11);
+  const StsSecret secret = draw_secret(random);
+  const TxFrameConfig config = frame_config(link.pair, link.pre_syms);
+  const int sym_samples = config.sym_samples();
+  const Frame frame = build_sts_frame(code_book().code(link.pair.code_len), config.delta(), link.pre_syms,
+                                      code_book().sfd(kSfdLen), layout, secret);
+
+  ChannelConfig channel_config;
+  channel_config.paths = {ChannelPath{link.delay, 1.0}};
+  channel_config.amplitude = link.amplitude;
+  channel_config.noise_sigma = link.noise_sigma;
+  channel_config.phase = link.phase;
+  channel_config.carrier_hz = link.carrier_hz;
+  Channel channel(channel_config, seed * 977 + 3);
+
+  // RECEIVER
+  TsBench ts(seed, kWatchdogCycles, name);
+  ts.reset();
+  Access access{ts};
+  ts.write_frame(config);
+  ts.write(EU_REG_FRONT_CFG, kFrontCfgFixedGain);
+  ts.write(EU_REG_RX_ANT_DLY, link.rx_ant_dly);
+  const int tail_log2 = sym_samples >= 124 ? 5 : 4;
+  const int tail_start = (sym_samples - kStsD0 + sym_samples / 2 - (1 << tail_log2) / 2) % sym_samples;
+  ts.write(EU_REG_FP_PRE_CFG, kThreshMult << EU_FP_PRE_CFG_THRESH_MULT_SHIFT | 4u << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT |
+                                  2u << EU_FP_PRE_CFG_FLOOR_MARGIN_SHIFT | kBoundTaps << EU_FP_PRE_CFG_BOUND_SHIFT);
+  ts.write(EU_REG_FP_PRE_TAIL, uint32_t(tail_start) << EU_FP_PRE_TAIL_START_SHIFT |
+                                   uint32_t(tail_log2) << EU_FP_PRE_TAIL_LOG2_SHIFT);
+  write_sts(access, layout, secret);
+  program_loop(ts, link);
+  ts.write(EU_REG_IRQ_ENABLE, after_boundary ? EU_IRQ_SFD_DETECT : EU_IRQ_DETECT);
+  ts.read_counter();
+  ts.clear_irq();
+
+  const uint64_t attach_cycle = ts.cycle();
+  ts.bench().attach(&channel, int64_t(attach_cycle));
+  ts.run(uint64_t(kChannelLead - 1 - kRegisterWaits));
+  const uint64_t arm_cycle = ts.command(EU_CTRL_RX_START);
+  const double start = 4.0 * double(int64_t(arm_cycle) + kArrivalCycles - int64_t(attach_cycle)) + 0.5;
+  channel.transmit(frame.chips, start, frame.preamble_chips);
+  const double arrival =
+      double(ts.counter_at(attach_cycle)) + 64.0 * (start + 2.0 * double(frame.rmarker_chip) + link.delay);
+  const double truth = rx_truth(arrival, link.rx_ant_dly);
+  const uint64_t limit = uint64_t(kArrivalCycles) + frame.chips.size() / 2 + kAfterFrameCycles;
+
+  // SFD_DETECT OR DETECT
+  const char* event = after_boundary ? "SFD_DETECT" : "DETECT";
+  if (!ts.run_until([&] { return ts.top().irq != 0; }, limit)) {
+    ts.fail("no %s", event);
+    return false;
+  }
+  const uint64_t seen = ts.cycle();
+
+  // END OF THE FRAME
+  // STATUS and PRE_FP are read just before the end, to place it against the
+  // boundary and ahead of the preamble first path.
+  const uint64_t at = seen + uint64_t(after_boundary ? after_sfd : 2 * sym_samples);
+  ts.run(at - 3 * kTransferCycles + 1 - ts.cycle());
+  const uint32_t state = (status(ts) & EU_STATUS_RX_STATE_MASK) >> EU_STATUS_RX_STATE_SHIFT;
+  const uint32_t pre_fp_before = ts.read(EU_REG_PRE_FP);
+  uint64_t ended = ts.cycle();
+  switch (end) {
+    case FrameEnd::Abort: ended = ts.command(EU_CTRL_ABORT); break;
+    case FrameEnd::Zeroize: ended = ts.command(EU_CTRL_ZEROIZE); break;
+    case FrameEnd::PllLoss:
+      ts.top().pll_lock = 0;
+      ts.run(8);
+      ts.top().pll_lock = 1;
+      break;
+    case FrameEnd::SampleGap:
+      ts.bench().detach();
+      ts.top().adc_valid = 0;
+      ts.run(8);
+      ts.bench().attach(&channel, int64_t(attach_cycle));
+      break;
+  }
+  std::fprintf(stderr, "%s: frame ended %" PRId64 " cycles after %s was seen\n", name.c_str(),
+               int64_t(ended) - int64_t(seen), event);
+  bool good = true;
+  const uint32_t expected_state = after_boundary ? EU_RX_STS : EU_RX_PREAMBLE;
+  if (state != expected_state) good = ts.fail("receive state %u before the end, expected %u", state, expected_state);
+  if (pre_fp_before != 0) good = ts.fail("PRE_FP written before the end");
+
+  // RESULTS
+  if (after_boundary) {
+    ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE);
+    if (!ts.run_until([&] { return ts.top().irq != 0; }, kAfterFrameCycles)) good = ts.fail("no CIR_DONE");
+  }
+  ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_RELAY_DONE);
+  if (!ts.run_until([&] { return ts.top().irq != 0; }, kAfterFrameCycles)) good = ts.fail("no RELAY_DONE");
+  ts.write(EU_REG_IRQ_ENABLE, 0);
+  ts.run(after_boundary ? 64 : kAfterFrameCycles);
+  const uint32_t events = ts.irq_status();
+  const uint64_t rx_ts = ts.read_ts(EU_REG_RX_TS_LO);
+  const uint32_t pre_fp = ts.read(EU_REG_PRE_FP);
+  const uint32_t busy = status(ts) & (EU_STATUS_RX_BUSY | EU_STATUS_CIR_BUSY | EU_STATUS_LOCKED);
+  if (busy) good = ts.fail("STATUS busy bits 0x%04x after the frame", busy);
+  if (after_boundary) {
+    const double error = ts_error(rx_ts, truth);
+    std::fprintf(stderr, "%s: events 0x%04x, RX_TS error %+.1f units\n", name.c_str(), events, error);
+    if (!(events & EU_IRQ_CIR_DONE)) good = ts.fail("CIR_DONE not in IRQ_STATUS");
+    if (!(pre_fp & EU_PRE_FP_FOUND_MASK)) good = ts.fail("PRE_FP 0x%08x has no first path", pre_fp);
+    if (rx_ts == 0 || std::fabs(error) > kRxTsBoundUnits)
+      good = ts.fail("RX_TS 0x%010" PRIx64 " is %+.1f units from the frame's arrival", rx_ts, error);
+  } else {
+    std::fprintf(stderr, "%s: events 0x%04x, RX_TS 0x%010" PRIx64 "\n", name.c_str(), events, rx_ts);
+    if (events & EU_IRQ_CIR_DONE) good = ts.fail("CIR_DONE for a frame dropped in its preamble");
+    if (rx_ts != 0 || pre_fp != 0) good = ts.fail("RX_TS or PRE_FP written for a frame dropped in its preamble");
+  }
+  return ts.healthy() && good;
+}
+
 // Layouts and margins over their register ranges, one benign frame each
 struct LayoutCase {
   std::string name;
@@ -725,6 +858,14 @@ std::vector<Case> build_cases(bool sweep, bool target3) {
   cases.push_back({"r5_benign_short", [](uint64_t seed) { return case_r5(seed, 1, "r5_benign_short"); }});
   cases.push_back({"r9_long_echo_15_2", case_r9});
   cases.push_back({"c5_relay_late_echo", case_c5});
+  const std::vector<std::tuple<const char*, FrameEnd, int64_t>> frame_ends = {
+      {"abort_after_boundary_60", FrameEnd::Abort, 60},       {"abort_after_boundary_150", FrameEnd::Abort, 150},
+      {"zeroize_after_boundary_100", FrameEnd::Zeroize, 100}, {"pll_loss_after_boundary_100", FrameEnd::PllLoss, 100},
+      {"gap_after_boundary_100", FrameEnd::SampleGap, 100},   {"abort_in_preamble", FrameEnd::Abort, -1}};
+  for (const auto& [name, end, after_sfd] : frame_ends)
+    cases.push_back({name, [name = std::string(name), end = end, after_sfd = after_sfd](uint64_t seed) {
+                       return case_frame_end(seed, end, after_sfd, name);
+                     }});
   add_target3_cases(cases, false);
   return cases;
 }

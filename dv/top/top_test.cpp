@@ -1683,6 +1683,118 @@ bool case_rx_start_busy_frame(const CodeBook& book, const LinkSetup& setup, uint
   return finish(findings, probe, rx.bench());
 }
 
+// FRAME_CFG AFTER A FRAME
+// The frame registers are free once STATUS shows the frame and its CIR work
+// ended. After a whole (15, 2) frame FRAME_CFG takes the spacing 8, either
+// while the receiver idles or just before an RX_START that searches at it
+// until its window closes. It goes back just before the RX_START that takes
+// the next frame, which must arrive whole. The timebase keeps the frame's
+// symbol grid after RX_DONE, and the first write is placed four cycles into
+// a symbol of it, where a window still tracked under the new spacing would
+// close out of turn.
+uint32_t frame_cfg_word(int code_len, int delta_log2) {
+  return EU_FIELD_SET(EU_FRAME_CFG_CODE_LEN, code_len) | EU_FIELD_SET(EU_FRAME_CFG_DELTA_LOG2, delta_log2) |
+         EU_FIELD_SET(EU_FRAME_CFG_SFD_LEN, LOOPBACK_SFD_SYMS);
+}
+
+bool case_config_after_frame(const CodeBook& book, const LinkSetup& setup, uint64_t seed, const std::string& name,
+                             bool before_start) {
+  Findings findings(name);
+  const Link link = make_link(book, setup, seed, findings);
+  Receiver rx(link, seed);
+  Probe& probe = rx.probe();
+  const int64_t symbol = rx.symbol();
+  const int64_t arm_cycle = int64_t(probe.cycle()) + 64;
+  const Burst first = rx.send(arm_cycle + ARM_LEAD, false);
+  probe.run_to_arm(arm_cycle);
+  probe.write(EU_REG_IRQ_ENABLE, 0);
+  uint64_t from = probe.cycle();
+  uint64_t arm = rx.arm(0);
+  const int64_t done = receive_frame(rx, findings, first, from, int64_t(arm) + 2, "first burst");
+  if (done < 0) return finish(findings, probe, rx.bench());
+
+  // spacing 8
+  const uint32_t free_bits = EU_STATUS_RX_BUSY | EU_STATUS_CIR_BUSY | EU_STATUS_LOCKED;
+  findings.expect_bits(probe.read(EU_REG_STATUS) & free_bits, 0, "STATUS before FRAME_CFG");
+  const int64_t symbols_on = (int64_t(probe.cycle()) + 8 - done) / symbol + 1;
+  probe.write_at(uint64_t(done + symbols_on * symbol + 4), EU_REG_FRAME_CFG, frame_cfg_word(link.code_len, 3));
+  if (before_start)
+    expect_window_timeout(findings, probe, 300, Watch::Irq, "search at spacing 8");
+  else
+    probe.run(uint64_t(40 * symbol));
+  probe.write(EU_REG_IRQ_ENABLE, 0);
+
+  // The spacing goes back with the first of the three arming writes.
+  const int64_t second_arm = int64_t(probe.cycle()) + 64;
+  const Burst second = rx.send(second_arm + ARM_LEAD, false);
+  probe.run_to_arm(second_arm);
+  probe.write(EU_REG_FRAME_CFG, frame_cfg_word(link.code_len, link.delta_log2));
+  from = probe.cycle();
+  arm = rx.arm(0);
+  receive_frame(rx, findings, second, from, int64_t(arm) + 2, "second burst");
+  findings.expect(rx.setup_good(), "APB error during set-up");
+  return finish(findings, probe, rx.bench());
+}
+
+// A (31, 2) frame aborted in its preamble releases the lock within a few
+// cycles. FRAME_CFG then takes (15, 2) as soon as STATUS shows the lock
+// clear, and an RX_START follows at once, while windows of the aborted frame
+// are still in acquisition. That search is aborted in turn and (31, 2) goes
+// back. The abort steps through a symbol in eight frames, because the
+// window grid against DETECT depends on the channel, and the next frame must
+// then arrive whole.
+bool case_config_after_abort(const CodeBook& book, const LinkSetup& setup, uint64_t seed, const std::string& name) {
+  Findings findings(name);
+  const Link link = make_link(book, setup, seed, findings);
+  Receiver rx(link, seed);
+  Probe& probe = rx.probe();
+  const int64_t symbol = rx.symbol();
+  const int64_t frame_cycles = int64_t(link.frame.chips.size() / 2);
+  const uint32_t own_cfg = frame_cfg_word(link.code_len, link.delta_log2);
+  int64_t air_free = 0;  // the last burst has left the air
+
+  for (int64_t shift = 0; shift < symbol && rx.bench().healthy(); shift += 4) {
+    const std::string what = format_text("abort %lld cycles into symbol 8", (long long)shift);
+    probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_DETECT);
+    const int64_t arm_cycle = std::max(int64_t(probe.cycle()), air_free) + 64;
+    const Burst burst = rx.send(arm_cycle + ARM_LEAD, false);
+    air_free = rx.arrival_cycle(burst) + frame_cycles;
+    probe.run_to_arm(arm_cycle);
+    probe.write(EU_REG_FRAME_CFG, own_cfg);
+    rx.arm(0);
+    const int64_t detect = probe.wait_irq(uint64_t(ARM_LEAD + 40 * symbol));
+    if (detect < 0) {
+      findings.fail(what + ": no detection");
+      break;
+    }
+    probe.write_at(uint64_t(detect + 8 * symbol + shift), EU_REG_CTRL, EU_CTRL_ABORT);
+    int polls = 0;
+    while ((probe.read(EU_REG_STATUS) & EU_STATUS_LOCKED) && ++polls < 16) {
+    }
+    probe.write(EU_REG_FRAME_CFG, frame_cfg_word(15, 1));
+
+    // search at (15, 2) with no window, ended by an abort
+    probe.write(EU_REG_CTRL, EU_CTRL_RX_START);
+    probe.run(400);
+    findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, rx_status(EU_RX_SEARCH), what + ": STATUS");
+    probe.write(EU_REG_CTRL, EU_CTRL_ABORT);
+    probe.run(32);
+    findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, what + ": STATUS after the search");
+    probe.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
+  }
+  probe.write(EU_REG_IRQ_ENABLE, 0);
+
+  const int64_t second_arm = std::max(int64_t(probe.cycle()), air_free) + 64;
+  const Burst second = rx.send(second_arm + ARM_LEAD, false);
+  probe.run_to_arm(second_arm);
+  probe.write(EU_REG_FRAME_CFG, own_cfg);
+  const uint64_t from = probe.cycle();
+  const uint64_t arm = rx.arm(0);
+  receive_frame(rx, findings, second, from, int64_t(arm) + 2, "last burst");
+  findings.expect(rx.setup_good(), "APB error during set-up");
+  return finish(findings, probe, rx.bench());
+}
+
 struct Case {
   const char* name;
   std::function<bool(uint64_t)> run;
@@ -1798,6 +1910,20 @@ int main(int argc, char** argv) {
                          return run(book, setup, case_seed, name);
                        }});
     }
+
+  // FRAME_CFG after a frame, idle and just before RX_START, and after an abort
+  const LinkSetup config_setup{15, 1, reset_timeout};
+  cases.push_back({"config_after_abort_L31_d2", [&book, reset_timeout](uint64_t case_seed) {
+                     return case_config_after_abort(book, LinkSetup{31, 1, reset_timeout}, case_seed,
+                                                    "config_after_abort_L31_d2");
+                   }});
+  for (const bool before_start : {false, true}) {
+    const std::string& name =
+        names.emplace_back(before_start ? "config_before_start_L15_d2" : "config_after_frame_L15_d2");
+    cases.push_back({name.c_str(), [&book, &name, config_setup, before_start](uint64_t case_seed) {
+                       return case_config_after_frame(book, config_setup, case_seed, name, before_start);
+                     }});
+  }
 
   int failures = 0;
   int ran = 0;
