@@ -275,7 +275,7 @@ table read as zero and ignore writes.
    * - 0x0130
      - FP_PRE_CFG
      - RW
-     - 0x00202440
+     - 0x002024FF
    * - 0x0134
      - FP_PRE_TAIL
      - RW
@@ -665,8 +665,8 @@ pattern, is locked while a frame is active.
    * - FP_PRE_CFG
      - 7:0
      - THRESH_MULT
-     - 0x40
-     - u4.4, 4.0
+     - 0xFF
+     - u4.4, 15.9375
    * -
      - 11:8
      - SIDELOBE_SHIFT
@@ -944,7 +944,7 @@ active.
        as zero)
    * - 0x0348
      - FP_STS_CFG
-     - 0x00204440
+     - 0x002044FF
      - layout of FP_PRE_CFG, for the STS first-path job (FLOOR_MARGIN resets
        to 4)
    * - 0x034C

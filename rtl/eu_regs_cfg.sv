@@ -128,7 +128,7 @@ module eu_regs_cfg
     words[CFG_PCIR] = field(8, 0, 8);
     words[CFG_SFD] = field(128, 0, 8) | field(128, SFD_OFFSET_FRAC_LSB, 8) |
         field(1, SFD_OFFSET_EN_BIT, 1);
-    words[CFG_FP_PRE] = field(64, FP_THRESH_MULT_LSB, 8) | field(4, FP_SIDELOBE_SHIFT_LSB, 4) |
+    words[CFG_FP_PRE] = field(255, FP_THRESH_MULT_LSB, 8) | field(4, FP_SIDELOBE_SHIFT_LSB, 4) |
         field(2, FP_FLOOR_MARGIN_LSB, 4) | field(32, FP_BOUND_LSB, CIR_IDX_W);
     words[CFG_FP_PRE_TAIL] = field(64, FP_TAIL_START_LSB, CIR_IDX_W) |
         field(5, FP_TAIL_LOG2_LSB, 4);

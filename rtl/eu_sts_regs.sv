@@ -51,7 +51,7 @@ module eu_sts_regs
 
     reset_value[WORD_CFG] = 32'h0040_0100;
     reset_value[WORD_GAP] = 32'h0000_0100;
-    reset_value[WORD_FP_CFG] = 32'h0020_4440;
+    reset_value[WORD_FP_CFG] = 32'h0020_44FF;
     reset_value[WORD_FP_TAIL] = 32'h0005_0000;
     for (int unsigned w = WORD_CTR0; w <= WORD_CTR3; w++) reset_value[w] = '0;
   end

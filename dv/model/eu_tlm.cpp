@@ -135,7 +135,7 @@ const std::vector<Entry>& register_map() {
         // STS
         {EU_REG_STS_CFG, Kind::rw, 0x00400100u, 0x00FFFF17u, true},
         {EU_REG_STS_GAP, Kind::rw, 0x00000100u, 0xFFF8FFF8u, true},
-        {EU_REG_FP_STS_CFG, Kind::rw, 0x00204440u, 0x03FFFFFFu, true},
+        {EU_REG_FP_STS_CFG, Kind::rw, 0x002044FFu, 0x03FFFFFFu, true},
         {EU_REG_FP_STS_TAIL, Kind::rw, 0x00050000u, 0x000F03FFu, true},
 
         // relay

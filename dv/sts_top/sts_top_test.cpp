@@ -113,7 +113,7 @@ bool case_sts_registers(uint64_t seed) {
   // reset values
   access.expect(EU_REG_STS_CFG, 0x00400100);
   access.expect(EU_REG_STS_GAP, 0x00000100);
-  access.expect(EU_REG_FP_STS_CFG, 0x00204440);
+  access.expect(EU_REG_FP_STS_CFG, 0x002044FF);
   access.expect(EU_REG_FP_STS_TAIL, 0x00050000);
   for (unsigned word = 0; word < EU_STS_CTR_WORDS; ++word) access.expect(uint16_t(EU_REG_STS_CTR(word)), 0);
   for (uint16_t address = EU_REG_RELAY_VERDICT; address <= EU_REG_STS_TS_HI; address += 4) access.expect(address, 0);
@@ -177,7 +177,7 @@ bool case_sts_lock(uint64_t seed) {
   const std::vector<std::pair<uint16_t, uint32_t>> registers = {
       {EU_REG_STS_CFG, 0},
       {EU_REG_STS_GAP, 0x00000100},
-      {EU_REG_FP_STS_CFG, 0x00204440},
+      {EU_REG_FP_STS_CFG, 0x002044FF},
       {EU_REG_FP_STS_TAIL, 0x00050000},
       {EU_REG_STS_CTR(0), 0},
       {EU_REG_STS_CTR(2), 0},

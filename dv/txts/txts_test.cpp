@@ -640,7 +640,7 @@ bool case_sts_registers(uint64_t seed) {
   };
   const Reg regs[] = {
       {EU_REG_STS_CFG, 0x00400100u, 0x00FFFF17u}, {EU_REG_STS_GAP, 0x00000100u, 0xFFF8FFF8u},
-      {EU_REG_FP_STS_CFG, 0x00204440u, 0x03FFFFFFu}, {EU_REG_FP_STS_TAIL, 0x00050000u, 0x000F03FFu},
+      {EU_REG_FP_STS_CFG, 0x002044FFu, 0x03FFFFFFu}, {EU_REG_FP_STS_TAIL, 0x00050000u, 0x000F03FFu},
       {EU_REG_STS_CTR(0), 0, ~0u}, {EU_REG_STS_CTR(1), 0, ~0u}, {EU_REG_STS_CTR(2), 0, ~0u},
       {EU_REG_STS_CTR(3), 0, ~0u},
   };
