@@ -324,7 +324,10 @@ Reset
 only clock domain. Every control register, state machine, flag and counter
 takes its reset value. RAM contents and datapath registers are not reset;
 the reached range of the accumulator and the valid flags of every pipeline
-make sure no stale value is ever used. While ``rst_n`` is low, ``pready`` is
+make sure no stale value is ever used. The read data of a RAM wrapper
+(``eu_ram_1r1w``, ``eu_ram_sp``) is valid only in the cycle after a read, as
+the macros behind them give it, so every user registers it there. While
+``rst_n`` is low, ``pready`` is
 low, so no APB transfer completes, ``tx_en`` is low and the ADC stream is
 ignored. The first cycle after reset accepts a transfer like any other.
 

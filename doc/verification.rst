@@ -1093,8 +1093,11 @@ instances were both stopped in that pass, after 19 and 10 minutes.
   flops are UDPs whose inputs pass through nets that only the specify block
   drives, and Verilator ignores specify blocks.
 - The RAM macros stay instances of the simulation models in ``dv/gls/``,
-  which give the behaviour of the behavioural models in ``eu_ram_1r1w`` and
-  ``eu_ram_sp``.
+  which follow the platform's own models of the macros: the read data is
+  unknown after a cycle without a read (a write cycle of the single-port RAM
+  included), and a read of the word written in the same cycle returns the
+  old word. The behavioural wrappers give a random word in the same cycles
+  in every simulation of the RTL.
 
 ``make gls-reset UNIT=eu_top`` runs the same netlist from X in Icarus with the
 library's own cell models, including the UDP flops, and the macro models.

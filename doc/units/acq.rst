@@ -81,8 +81,11 @@ the code is static while it is used. ``y`` leaves flops of the correlator.
 Configuration
 -------------
 
-The configuration is read directly and must not change while ``search`` is
-high or a frame is tracked. The register block locks it during RX.
+The setup and the correlator code are taken at every rise of ``search`` and
+held from detection until 48 cycles after tracking ends, which covers the
+last channel-estimate write. The register block locks the frame registers
+during RX, and they are free again once the frame has ended, so a write after
+the frame never reaches a tracked frame.
 
 .. list-table::
    :header-rows: 1
@@ -146,10 +149,16 @@ The unit has three states, reset to idle.
    * - track
      - rise of ``search``
      - search
+   * - track
+     - ``frame.state`` is ``RX_IDLE``
+     - idle
 
 A rise is ``search`` high in a cycle after a cycle with ``search`` low (or
 after reset). Every rise starts the search from scratch, whatever the state.
-Tracking goes on until the next rise.
+Tracking ends at the next rise or in the first cycle in which ``frame.state``
+is ``RX_IDLE``, whose chips are not tracked. A rise within the 48 cycles
+after tracking ends is taken when those cycles are over. A frame end, like a
+rise, cancels a coarse load that is still pending.
 
 The chips of the rise cycle and later are searched, and the chips of earlier
 cycles are tracked. A window closed by a chip from before the rise therefore

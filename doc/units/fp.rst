@@ -349,8 +349,9 @@ priority encoder searches the slots cyclically from the slot of ``lo``.
 The code sidelobe is formed by ``eu_fp_code_sidelobe`` from the code table
 and CODE_LEN at every RX_START. It multiplies 32 elements a cycle, so one
 shift ``k`` takes four cycles, and it is ready ``4L + 6`` cycles after the
-arm (at most 518 cycles). The code table and CODE_LEN must not change while
-the block is armed. A preamble job that is offered earlier waits until the
+arm (at most 518 cycles). An RX_START discards every stage of an earlier
+sweep and takes CODE_LEN for the new one. The code table must not change
+while the block is armed. A preamble job that is offered earlier waits until the
 sidelobe is known.
 
 We keep the sidelobe guard. The floor is relative to the peak only, while

@@ -285,8 +285,9 @@ the score is
 ``score = Σ_{j=0}^{S−1} p_j · s_{n−S+1+j}``
 
 with p_j read as +1, −1 or 0 (``10`` reads as 0). The sum is 32-bit signed
-and can't overflow (at most 64·2^23). A score is compared only when
-``n ≥ S``.
+and can't overflow (at most 64·2^23). A score is compared only when each
+of the last S soft values came with a nonzero dead zone (``amplitude >> 2``),
+that is when all of them were formed on a channel estimate.
 
 The threshold uses the amplitude that came with the previous soft value,
 ``A = max(amplitude_{n−1}, 0)``, and the number ``M`` of nonzero values among
@@ -438,7 +439,9 @@ records themselves are not cleared.
 
 Taking an offset hit. The decision stage takes an offset hit in the cycle it
 arrives when the state is ``RX_PREAMBLE`` and the last two rake decisions were
-both 0, that is when the rake has lost the reference path. A rake hit in the
+both 0, each with a nonzero dead zone, that is when the rake has lost the
+reference path. The zero values that acquisition sends before its first
+channel estimate don't count. A rake hit in the
 same cycle wins. In a benign frame the rake finds the SFD itself. Without the
 rule, loopback frames at codes of length 15 and 31 had the search find the
 SFD one symbol early at an offset two chips after the path
