@@ -1,6 +1,19 @@
 #include "Veu_top___024root.h"
 #include "sts_top.h"
 
+// The coverage and mutant builds keep each unit of eu_top a class of its own,
+// and the plain build inlines them, so the state of a unit has a name of each
+// form.
+#if __has_include("Veu_top_eu_pcir.h")
+#include "Veu_top_eu_fp.h"
+#include "Veu_top_eu_pcir.h"
+#include "Veu_top_eu_relay.h"
+#include "Veu_top_eu_sts_corr.h"
+#define EU_UNIT_STATE(root, unit, var) ((root).__PVT__eu_top__DOT__##unit->__PVT__##var)
+#else
+#define EU_UNIT_STATE(root, unit, var) ((root).eu_top__DOT__##unit##__DOT__##var)
+#endif
+
 namespace sts_top {
 
 namespace {
@@ -38,13 +51,13 @@ StsFormat reset_layout() {
 bool at_point(Veu_top& top, ResetPoint point) {
   const Veu_top___024root& root = *top.rootp;
   switch (point) {
-    case ResetPoint::Preamble: return root.eu_top__DOT__u_pcir__DOT__state_q == 1;  // UNIT_ACCUM
+    case ResetPoint::Preamble: return EU_UNIT_STATE(root, u_pcir, state_q) == 1;  // UNIT_ACCUM
     case ResetPoint::Sts:
-    case ResetPoint::Apb: return root.eu_top__DOT__u_sts_corr__DOT__state_q == 1;  // CORR_RUN
-    case ResetPoint::Correlation: return root.eu_top__DOT__u_pcir__DOT__state_q == 2;  // UNIT_CORR
+    case ResetPoint::Apb: return EU_UNIT_STATE(root, u_sts_corr, state_q) == 1;  // CORR_RUN
+    case ResetPoint::Correlation: return EU_UNIT_STATE(root, u_pcir, state_q) == 2;  // UNIT_CORR
     case ResetPoint::FirstPath:
-      return root.eu_top__DOT__u_fp__DOT__state != 0 && root.eu_top__DOT__u_fp__DOT__src == 1;  // STS job
-    case ResetPoint::Relay: return root.eu_top__DOT__u_relay__DOT__state >= 2;  // ST_PREP and later
+      return EU_UNIT_STATE(root, u_fp, state) != 0 && EU_UNIT_STATE(root, u_fp, src) == 1;  // STS job
+    case ResetPoint::Relay: return EU_UNIT_STATE(root, u_relay, state) >= 2;  // ST_PREP and later
     case ResetPoint::Transmit: return top.tx_en;
     case ResetPoint::Agc: return true;
   }
