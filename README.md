@@ -180,8 +180,8 @@ flops and answers from flops, so every transfer has one wait state.
 
 | figure | result | target | make target |
 |---|---|---|---|
-| RX timestamp RMS, two or three reflections, codes 31, 63, 127 at two spreadings | 46.1 ps over 501 frames | 60 ps (target 1), met | `sweep-loopback` |
-| the same with a carrier and clock offset up to 40 ppm per frame, loop tracking | 55.9 ps over 504 frames | 60 ps (target 1), met | `sweep-target1-offset` |
+| RX timestamp RMS, two or three reflections, codes 31, 63, 127 at two spreadings, THRESH_MULT 15.9, AGC off at code 32, noise for a nominal 34 dB | 46.1 ps over 501 frames | 60 ps (target 1), met at this configuration only (known issues) | `sweep-loopback` |
+| the same with a carrier and clock offset up to 40 ppm per frame, loop tracking | 55.9 ps over 504 frames | 60 ps (target 1), met at this configuration only (known issues) | `sweep-target1-offset` |
 | clock offset, 64-symbol preamble, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 86 of 100 within 0.2 ppm, RMS 0.145 ppm, worst 0.532 ppm at (31, 2), 2.9 to 3.6 times the phase-noise bound per pair | 0.2 ppm (target 2), missed at short symbols | `sweep-offset` |
 | clock offset at N of 504 samples or more | worst 0.193 ppm | 0.2 ppm | `sweep-offset` |
 | clock offset on whole frames, 64-symbol preamble, SFD and an STS layout drawn per frame, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 575 of 600 within 0.2 ppm, RMS 0.095 ppm, worst 0.993 ppm at (31, 2) with the shortest STS. 297 of 297 with a long STS, 107 of 109 middle and 171 of 194 short, at 2.8 to 4.4 times the phase-noise bound per class | 0.2 ppm (target 2), missed with short and middle STS layouts (third attempt). RMS within 1.5 times the bound, missed on every pair and class | `sweep-target2` |
@@ -202,6 +202,12 @@ flops and answers from flops, so every transfer has one wait state.
 | ranging arithmetic against the bit-exact model | 1,000,000 random requests, no mismatch | bit for bit | `sweep-range` |
 | RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.2% of lines, 96.3% of branches, 43 of 43 cover points | 90% of lines and of branches, every cover point | `coverage` |
 | divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
+
+The target rows were measured with FP_PRE_CFG and FP_STS_CFG at THRESH_MULT
+15.9, which is now their reset value, and with the AGC off at code 32, while
+the AGC resets on. At the reset configuration, the loop on with DRIFT_TRACK
+and a CIR peak-to-noise drawn from 25 to 35 dB, target 1 is missed by
+acquisition (known issues).
 
 The clock-offset rows (`sweep-offset`, `sweep-target2`) were measured on the
 present loop, with the frame fit and the frozen rake estimate, before the
@@ -379,21 +385,22 @@ qualify).
 
 The layouts below were run under the composing budgets, one unit at a time
 on four cores of the machine (`PNR_CORES=4`, eu_round on three). The cells
-column counts the unit's own synthesis. Only eu_round was laid out under the
-hold allowance of 80 ps. The earlier rows met the hold budget of 20 ps and
-have not been laid out again under the allowance.
+column counts the unit's own synthesis. eu_tsr, eu_round and eu_result_fifo
+were laid out on the present RTL under the hold allowance of 80 ps. The
+other rows met the hold budget of 20 ps on earlier RTL and have not been
+laid out again; eu_regs and eu_sts_regs have changed reset values since.
 
 | unit | cells after synthesis | routed nets | router DRC violations | setup slack WC / BC | hold slack WC / BC | make target |
 |---|---:|---:|---:|---:|---:|---|
 | eu_tx_seq | 1,848 | 2,648 of 2,648 | 0 | +232.5 / +325.5 ps | +7.6 / +9.0 ps | `pnr UNIT=eu_tx_seq` |
 | eu_sts_regs | 2,351 | 2,583 of 2,583 | 0 | +25.6 / +225.9 ps | +0.7 / +4.5 ps | `pnr UNIT=eu_sts_regs` |
-| eu_tsr | 3,520 | 4,309 of 4,309 | 0 | +30.5 / +234.8 ps | +10.8 / +9.5 ps | `pnr UNIT=eu_tsr` |
+| eu_tsr | 3,425 | 3,825 of 3,825 | 0 | +42.2 / +239.3 ps | +22.5 / +16.5 ps | `pnr UNIT=eu_tsr` |
 | eu_regs | 7,716 | 10,765 of 10,765 | 0 | +94.6 / +231.3 ps | +33.8 / +17.6 ps | `pnr UNIT=eu_regs` |
 | eu_tsr_range | 17,464 | 19,947 of 19,947 | 0 | +820.6 / +1,015.6 ps | +52.3 / +27.6 ps | `pnr UNIT=eu_tsr_range` |
 | eu_sts_gen | 17,929 | 17,590 of 17,590 | 0 | +148.8 / +286.2 ps | +36.5 / +19.7 ps | `pnr UNIT=eu_sts_gen` |
 | eu_loop | 20,617 | stopped in global route | | -241 ps at WC after placement | | `pnr UNIT=eu_loop` |
-| eu_round | 16,667 | 17,933 of 17,933 | 0 | +84.9 / +259.2 ps | +33.2 / +24.0 ps | `pnr UNIT=eu_round` |
-| eu_result_fifo | first attempt stopped during placement, not counted | | | | | |
+| eu_round | 16,721 | 18,009 of 18,009 | 0 | +65.7 / +250.6 ps | +34.2 / +25.8 ps | `pnr UNIT=eu_round` |
+| eu_result_fifo | 5,536 | 5,562 of 5,562 | 0 | +204.9 / +568.5 ps | +28.5 / +23.8 ps | `pnr UNIT=eu_result_fifo` |
 | eu_relay | not laid out under these budgets | | | | | |
 | eu_sfd | not laid out | | | | | |
 | eu_rx_front | not laid out | | | | | |
@@ -418,6 +425,7 @@ have not been laid out again under the allowance.
 | eu_tx_seq | routed | 7 | none | pass | `gls-reset UNIT=eu_tx_seq GLS_STAGE=route` |
 | eu_sts_regs | routed | 6 | none | pass | `gls-reset UNIT=eu_sts_regs GLS_STAGE=route` |
 | eu_round | routed | 23 | 8 of 8 | pass | `gls-reset UNIT=eu_round GLS_STAGE=route` |
+| eu_result_fifo | routed | 3 | 1 of 1 | pass | `gls-reset UNIT=eu_result_fifo GLS_STAGE=route` |
 
 eu_tsr_range passed on its second attempt, after the first stopped in
 detailed route for lack of time. eu_regs carries the registered APB path.
