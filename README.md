@@ -203,7 +203,7 @@ flops and answers from flops, so every transfer has one wait state.
 | RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.2% of lines, 96.3% of branches, 43 of 43 cover points | 90% of lines and of branches, every cover point | `coverage` |
 | divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
 
-The target rows were measured with FP_PRE_CFG and FP_STS_CFG at THRESH_MULT
+The rows of targets 1, 2 and 3 were measured with FP_PRE_CFG and FP_STS_CFG at THRESH_MULT
 15.9, which is now their reset value, and with the AGC off at code 32, while
 the AGC resets on. At the reset configuration, the loop on with DRIFT_TRACK
 and a CIR peak-to-noise drawn from 25 to 35 dB, target 1 is missed by
@@ -384,7 +384,7 @@ request and FIFO record of eu_round, which rng.req_valid and fifo.push
 qualify).
 
 The layouts below were run under the composing budgets, one unit at a time
-on four cores of the machine (`PNR_CORES=4`, eu_round on three). The cells
+on four cores of the machine (`PNR_CORES=4`). The cells
 column counts the unit's own synthesis. eu_tsr, eu_round and eu_result_fifo
 were laid out on the present RTL under the hold allowance of 80 ps. The
 other rows met the hold budget of 20 ps on earlier RTL and have not been
