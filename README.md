@@ -444,8 +444,8 @@ straight to flops, which were timed from the ideal clock edge with 20 ps of
 hold while the unit's 3,116 flops sit behind its clock tree. The second ran
 under the hold allowance of the specification (section Timing budgets), and
 the hold repair in clock-tree synthesis fixed 1,928 endpoints with 977
-buffers. Its routed tree reaches the flops after 163 to 191 ps at WC and 93
-to 111 ps at BC, more than twice the allowance, so the allowance does not
+buffers. Its routed tree reaches the flops after 162 to 192 ps at WC and 92
+to 110 ps at BC, more than twice the allowance, so the allowance does not
 spare a unit of this size its input hold buffers (known issues). The other
 units were not reached in the time of the run, and the largest need up to
 18 GB of memory each. The synthesized-netlist rows of eu_loop
