@@ -1,0 +1,66 @@
+#pragma once
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <vector>
+
+#include "eu_channel.h"
+#include "eu_regs.h"
+
+namespace eu {
+
+// TARGET RUNS
+// The runs of requirement targets 1, 2 and 3 program the receiver as firmware
+// is told to: every register at reset except the frame itself, the loop
+// (ENABLE, DRIFT_TRACK, STS_ENABLE for a frame with an STS, LOOP_RECIP for the
+// carrier), the first-path tails placed as the first-path section gives
+// them, the antenna delays, the SFD timeout and the interrupt enables. The
+// AGC, the acquisition threshold and both first-path thresholds stay at reset.
+
+// CIR peak-to-noise of the target-1 channel, drawn uniformly per frame
+constexpr double kTargetPnrLowDb = 25.0;
+constexpr double kTargetPnrHighDb = 35.0;
+
+inline uint32_t target_loop_cfg(bool sts) {
+  return EU_REG_LOOP_CFG_RESET | EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK | (sts ? EU_LOOP_CFG_STS_ENABLE : 0u);
+}
+
+inline uint32_t target_loop_recip(double carrier_hz) {
+  return uint32_t(std::llround(std::ldexp(SAMPLE_RATE_HZ * 1e6 / (256.0 * carrier_hz), EU_LOOP_RECIP_FRAC_BITS)));
+}
+
+// Strongest sample of the paths' summed pulse, for a unit-gain path of
+// amplitude 1. Close paths can cancel, which the path gains alone miss.
+inline double paths_peak(const std::vector<ChannelPath>& paths) {
+  static const Channel shape(ChannelConfig{}, 1);
+  double earliest = 1e300;
+  double latest = -1e300;
+  for (const ChannelPath& path : paths) {
+    earliest = std::min(earliest, path.delay);
+    latest = std::max(latest, path.delay);
+  }
+  double peak = 0;
+  for (double t = earliest - 4.0; t <= latest + 4.0; t += 0.125) {
+    Complex sum = 0;
+    for (const ChannelPath& path : paths) sum += path.gain * shape.pulse((t - path.delay) / 2.0);
+    peak = std::max(peak, std::abs(sum));
+  }
+  return peak;
+}
+
+// Preamble CIR peak-to-noise from the channel's truth: the peak of the
+// summed pulse against the noise of the pulses of the whole preamble
+inline double truth_pnr_db(const std::vector<ChannelPath>& paths, double amplitude, double noise_sigma,
+                           double pulses) {
+  const double peak = amplitude * paths_peak(paths);
+  return 10.0 * std::log10(peak * peak * pulses / (2.0 * noise_sigma * noise_sigma));
+}
+
+// Noise per rail that puts the channel at a truth peak-to-noise
+inline double noise_for_truth_pnr(const std::vector<ChannelPath>& paths, double amplitude, double pulses,
+                                  double pnr_db) {
+  return amplitude * paths_peak(paths) * std::sqrt(pulses / (2.0 * std::pow(10.0, pnr_db / 10.0)));
+}
+
+}  // namespace eu
