@@ -16,6 +16,31 @@ hold the handshakes, the RAM port rules, the frame timebase invariants, the
 counter and the scheduling rules as concurrent assertions, and a failing
 assertion fails the test.
 
+A property that compares with a ``$past`` value is disabled in the first
+cycle after reset, and one that looks two cycles back in the first two
+cycles, because after a one-cycle reset ``$past`` still holds the state from
+before the reset. The reset cases of ``test-sts-top`` run resets of one and
+of five cycles in mid-traffic with every checker bound. The checkers also
+hold these rules:
+
+- ``a_track_in_frame`` and ``a_setup_held`` of ``eu_acq_checker``:
+  tracking ends in the cycle after the frame timer shows RX_IDLE, and while
+  the search is low the setup holds as long as tracked work can still be in
+  the unit (26 cycles after tracking ends).
+- ``a_rake_hit_estimated`` and ``a_offset_hit_estimated`` of
+  ``eu_sfd_checker``: an SFD hit in the preamble state needs, since the last
+  clear, one soft value per SFD symbol whose amplitude gives a nonzero dead
+  zone, and a hit of the search per chip offset needs two.
+- ``a_code_restart`` of ``eu_fp_checker``: in the cycle after RX_START no
+  stage of the code sidelobe pipeline and no result is valid.
+- ``a_commit_after_copy_kept`` of ``eu_round_checker``: a remote set
+  committed for the slot in hand after the record copied its set is still
+  valid after the push.
+- ``a_agc_init`` of ``eu_rx_front_checker``: in the first cycle after reset
+  the AGC code equals AGC_INIT as the register block gives it in that cycle,
+  which is its reset value, and after a restart it equals the AGC_INIT of
+  the cycle before.
+
 Test targets
 ------------
 
@@ -44,7 +69,10 @@ Test targets
        and with a slip right after detection, soft values and their
        deadline, early first-path span, noise alone, search restart, slips,
        stream gaps, reset while tracking, preamble advance laid over or
-       replacing the preamble, bit and cycle exact against the model
+       replacing the preamble, FRAME_CFG written in the first cycle that the
+       frame end allows and 200 cycles later, and a search that rises two
+       cycles after such a write with the frame end moved against the last
+       window, bit and cycle exact against the model
    * - ``test-sfd-offset``
      - ``eu_sfd_offset`` alone
      - SFD search per chip offset with the genuine path 10, 12, 25 and 31
@@ -66,9 +94,12 @@ Test targets
        aliasing at N = 60, job limits, both sources in arrival order,
        latency, STS noise alone and STS paths at both ends of the window,
        the peak-relative floor against code copies, STS polarity sidelobes
-       and weak early paths, the limit of a code, and direct paths 20 dB
-       below a reflection at (63, 4), (31, 2) and (15, 2) for the fourth
-       guard tap, the differenced tail and the wrapped back-search
+       and weak early paths, the limit of a code, direct paths 20 dB below a
+       reflection at (63, 4), (31, 2) and (15, 2) for the fourth guard tap,
+       the differenced tail and the wrapped back-search, and restarts of the
+       code sidelobe unit with a new code at every distance near the start
+       and end of a sweep and past its pipeline, where the spread must match
+       the model 4L + 6 cycles after the restart (``code_sidelobe_restart``)
    * - ``test-relay``
      - ``eu_relay`` alone
      - every result word, the verdict on the CSR port and every tap read
@@ -142,7 +173,15 @@ Test targets
        no limit, the SFD timeout with the window closed, open and ending on
        the timeout, a detection in the last window cycle, ABORT in search,
        preamble and SFD, and RX_START refused while RX, TX or the CIR is
-       busy
+       busy. The re-arm cases (``rearm_after_abort_*``) abort an RX_START
+       with the 31 or 63 code, write the 127 code and start again 110 to 605
+       cycles after the first start, and RX_TS must lie on a direct path
+       27 dB under a reflection 12 samples later. The configuration cases
+       write FRAME_CFG after a whole (15, 2) frame, idle and just before an
+       RX_START (``config_after_frame_L15_d2``,
+       ``config_before_start_L15_d2``), and as soon as the lock clears after
+       an ABORT in the preamble, at 4-cycle steps through a symbol
+       (``config_after_abort_L31_d2``), and the next frame must arrive whole
    * - ``test-txts``
      - ``eu_top``
      - transmitted chips against the frame model on even and odd chips,
@@ -154,8 +193,14 @@ Test targets
        timestamp, the corner cases (weak first path, echo longer than the
        symbol, counter wrap, SFD missed, sample gap, PLL loss, TX inside an
        RX frame), sample-clock offsets with DRIFT programmed and phase wraps
-       just before the frame boundary, carrier offsets at 8 GHz, and short
-       single-path and multipath RMS runs
+       just before the frame boundary, carrier offsets at 8 GHz, short
+       single-path and multipath RMS runs, and SFD patterns that would match
+       over the soft values sent before the first channel estimate
+       (``sfd_first_estimate_*``: the search per chip offset at reset, the
+       same with the loop on at oscillator offsets of 20 to 40 ppm either
+       way, and the rake alone). There SFD_DETECT must come between the last
+       SFD pulse and the frame boundary, without SFD_BY_OFFSET, and RX_TS
+       within 4 units
    * - ``test-sts-top``
      - two ``eu_top``
      - key access and zeroize, STS and relay registers and lock, TX STS
@@ -169,7 +214,21 @@ Test targets
        with STS_SHORT at MIN_PNR 65 and a pass at reset (D8), a benign frame whose preamble first path lies on a
        reflection 12 samples after the direct path that the STS finds
        (PRE_LATE), and the counting of target 3 on one frame per attacker
-       form and STS layout
+       form and STS layout. The frame-end cases end a (31, 2) frame by
+       ABORT, ZEROIZE, PLL loss or a sample gap in its STS, after the
+       boundary and before the preamble first path
+       (``*_after_boundary_*``), and CIR_DONE and RX_TS within 16 units of
+       the truth must follow. ``abort_in_preamble`` aborts eight symbols
+       after DETECT and must leave RX_TS and PRE_FP at zero. The reset cases
+       (``reset_pulse_*`` with one cycle of reset, ``reset_hold_*`` with
+       five) reset the block in the preamble accumulation, the STS
+       correlation, the CIR correlation, the STS first-path job, the relay
+       job, a transmission and an STS tap read in its first access cycle,
+       and after a restart that loaded a changed AGC_INIT, where the AGC code
+       must return to the reset AGC_INIT. ``pready`` and ``tx_en`` must stay
+       low in reset, the reads whose setup phase is the first cycle after
+       reset must give reset values, and a whole benign frame must then pass
+       with RX_TS within 16 units
    * - ``test-chain``
      - two ``eu_top``
      - CIR processing gain and the first path against the double model
@@ -199,7 +258,15 @@ Test targets
    * - ``test-round``
      - two ``eu_top``
      - one-slot rounds in both roles, (128, 4) with an STS in every frame, a
-       missed Response, commits after the round and the round-ending cases
+       missed Response, commits after the round and the round-ending cases.
+       In ``missed_after_response`` slots 1 and 2 of a three-slot round are
+       marked missed while the work of Response 0 still runs, and record 0
+       must keep every figure of that Response. ``commit_in_record`` commits
+       a remote set before START, another while the round record is formed,
+       and after the round a second set at 13 offsets around the push of
+       each ranging record. The initiator's records are held whole against
+       the round model, and every set committed after a copy must give a
+       record of its own
    * - ``test-twr``
      - two to nine ``eu_top`` on one air, each with its own oscillator
      - whole DS-TWR rounds with 1 and 2 slots at up to 40 ppm apart with
@@ -981,14 +1048,16 @@ but they name internal signals and must follow the RTL when it changes.
      - ``eu_round_record``, rounds without an abort
      - one round record per slot of the round (the initiator's M slots, the
        responder's OWN_SLOT) in slot order, each with LENGTH 8, none missing
-       when the record path goes idle, and ranging records only after the
-       last round record
+       when the record path goes idle, ranging records only after the
+       last round record, and a remote set committed for the slot in hand
+       after the record copied its set still valid after the push
      - k-induction
      - 6
      - 7 s
    * - ``round_abort``
      - ``eu_round_record`` with aborts
-     - nothing is pushed after an abort
+     - nothing is pushed after an abort, and the commit property of
+       ``round_record``
      - k-induction
      - 6
      - 7 s
@@ -1000,8 +1069,9 @@ but they name internal signals and must follow the RTL when it changes.
      - 37 s
 
 The runtimes are those of one ``make formal`` on the shared machine under
-load, 2 minutes 50 seconds in all. ``make formal-range`` keeps the three
-divider tasks of the timestamp unit section as a sweep.
+load, 2 minutes 50 seconds in all, before the round tasks took the commit
+property. ``make formal-range`` keeps the three divider tasks of the
+timestamp unit section as a sweep.
 
 The neighbours' rules that the harnesses assume are:
 
@@ -1043,19 +1113,27 @@ bound checkers:
   ``a_start_kept``, ``a_late_or_leaves``).
 - ``eu_round_checker``: the slots of the round (``a_round_record_order``,
   ``a_round_records_complete``, ``a_ranging_after_round``,
-  ``a_no_push_after_abort``).
+  ``a_no_push_after_abort``, ``a_commit_after_copy_kept``).
 
 The first half of ``tx_seq_port`` runs in simulation as
 ``a_first_chip_latency`` of ``eu_tx_seq_checker``. The rule that ``tx_en``
 rises nowhere else and the empty lane 0 are proved but have no concurrent
 form yet. The proofs do not bound the time the record path takes, which
 depends on the ranging engine's 193 cycles.
+
 Netlist simulation
 ------------------
 
 The synthesized netlist of the block comes from ``make synth``, which keeps
 the unit hierarchy. Two runs use it, both outside the per-landing check
 because they need the flow and a finished synthesis.
+
+``make synth`` also times the netlist with OpenSTA under the block SDC and
+fails on a negative setup or hold slack, or when either slack line is
+missing from the report. The SDC takes the clocks as ideal and the flops
+outside the pins as sitting behind a clock tree as deep as the block's own.
+It therefore gives every output a minimum output delay of −20 ps, so an
+output must hold for 20 ps after the clock edge.
 
 ``make gls-top`` builds the netlist into a Verilator library with the same
 ports as the RTL model and links the STS top-level test program against it,
@@ -1123,6 +1201,11 @@ reset. Every output of ``eu_top`` counts as a control output here, because
      - synthesized, 485,135 cells
      - 8 outputs over 32 cycles after reset
      - pass
+
+Both results are of an earlier netlist, simulated with the earlier macro
+models, which gave the behaviour of the RTL wrappers. Neither run has been
+repeated on the present netlist or with the present macro models, as the
+known-issues list records.
 
 Coverage
 --------
@@ -1257,7 +1340,11 @@ Cover points
 
 Each point below is a labelled ``cover property`` in the bound checker of its
 unit. ``make coverage`` fails when one of them is missing from the data or
-never hit.
+never hit. ``c_tap_read_waits``, ``c_locked_write``, ``c_set_meets_clear``,
+``c_range_waits``, ``c_sts_read``, ``c_tap_error``, ``c_fit_load``,
+``c_sts_last_set``, ``c_tap_moved`` and ``c_gain_short`` were not in the
+table of the run above, so no coverage run has held them yet. The unlabelled
+cover properties of the round controller are not points of the table.
 
 .. list-table::
    :header-rows: 1
@@ -1288,13 +1375,36 @@ never hit.
      - PLL lock lost while the receiver is not idle
    * - ``c_saturation``
      - register block
-     - accumulator or tap saturation (SATURATION)
+     - an event that sets SATURATION in IRQ_STATUS, as every ACC_SAT,
+       STS_SAT or LOOP_SAT event does (TAP_SAT is never set, and FIFO_OVF
+       does not set SATURATION). The point does not tell the sources apart
+       and does not look at STICKY
    * - ``c_arm_error``
      - register block
      - a refused command (ARM_ERROR)
    * - ``c_apb_error``
      - register block
      - an APB transfer that ends with PSLVERR
+   * - ``c_tap_read_waits``
+     - register block
+     - a tap window read, or an access to a unit range, with two or more
+       wait states
+   * - ``c_locked_write``
+     - register block
+     - a write to the frame configuration, the code table or the SFD
+       pattern while a frame is active
+   * - ``c_set_meets_clear``
+     - register block
+     - an interrupt event in the cycle of a W1C write that clears its bit
+   * - ``c_range_waits``
+     - register block
+     - an access to a unit range that completes one cycle after its select
+   * - ``c_sts_read``
+     - register block
+     - an STS tap read through the tap window that ends without an error
+   * - ``c_tap_error``
+     - register block
+     - a preamble tap read refused by the preamble CIR
    * - ``c_tx_late``
      - timestamp unit
      - a delayed TX refused as late
@@ -1313,6 +1423,12 @@ never hit.
    * - ``c_loop_saturation``
      - carrier loop
      - the loop saturates (LOOP_SAT)
+   * - ``c_fit_load``
+     - carrier loop
+     - the slope of the frame fit loaded into the integrator
+   * - ``c_sts_last_set``
+     - carrier loop
+     - an STS block taken with gain set 5
    * - ``c_clamped_result``
      - frame fit
      - a fitted slope clamped to 40 bits
@@ -1331,6 +1447,9 @@ never hit.
    * - ``c_sts_abort``
      - STS correlator
      - an abort while the correlator owns the STS
+   * - ``c_tap_moved``
+     - STS correlator
+     - the STS reference tap chosen at a candidate other than ``w``
    * - ``c_verdict_pass``
      - relay checker
      - a verdict with PASS
@@ -1358,6 +1477,10 @@ never hit.
    * - ``c_sts_short``
      - relay checker
      - a verdict with STS_SHORT
+   * - ``c_gain_short``
+     - relay checker
+     - a job's verdict with GAIN_SHORT, a layout whose pulses can't lift
+       the STS peak to MIN_PNR
    * - ``c_pre_late_pass``
      - relay checker
      - a passing verdict with PRE_LATE
@@ -1393,7 +1516,8 @@ never hit.
      - a record pushed by a commit after the round (RANGING)
    * - ``c_fifo_full``
      - result FIFO
-     - the FIFO holds four records
+     - the FIFO is full (four records at the size of ``test-result-fifo``,
+       16 in ``eu_top``)
    * - ``c_fifo_overflow``
      - result FIFO
      - a record dropped by a full FIFO
