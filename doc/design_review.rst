@@ -182,10 +182,11 @@ exist yet.
        the relay checker, whose SFD_LATE reason fails a verdict when that
        path lies later than the preamble first path by more than the
        first-path threshold (``test-relay``: ``sfd_late_c2`` and its
-       neighbours). ``test-sts-top``: ``relay_replace_3ns``,
-       ``relay_replace_20ns`` and ``c2_sfd_late_20ns`` are flagged.
-       ``c2_sfd_late_5ns`` is flagged by the first-path difference and not by
-       SFD_LATE, and stays listed as a known issue.
+       neighbours). ``test-sts-top``: ``relay_replace_3ns`` and
+       ``relay_replace_20ns`` are flagged, and ``c2_sfd_late_5ns`` and
+       ``c2_sfd_late_20ns`` must be flagged with SFD_LATE. The search still
+       places the SFD path about one chip early, a weakness in the
+       known-issues list.
    * - C3
      - A slip between RMARKER and the frame boundary shifts the RX
        timestamp by one sample when the phase at RMARKER is combined with
