@@ -172,8 +172,10 @@ module eu_rx_front_checker
   a_agc_no_step :
   assert property (@(posedge clk) step_due && !code_up && !code_down |=> $stable(agc_code));
 
+  // The age saturates, so the window is compared one below rather than the
+  // age one above, which would wrap at the saturated value.
   a_agc_window_spacing :
-  assert property (@(posedge clk) code_step |-> code_age + AGE_W'(1) >= window_cycles);
+  assert property (@(posedge clk) code_step |-> code_age >= window_cycles - AGE_W'(1));
 
   // COVER POINTS
   c_slip_skip :
