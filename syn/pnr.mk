@@ -15,3 +15,9 @@ export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 export PRE_FLOORPLAN_TCL = $(EU_ROOT)/syn/pnr_reset_untimed.tcl
 export POST_FLOORPLAN_TCL = $(EU_ROOT)/syn/pnr_reset_timed.tcl
 export POST_FINAL_REPORT_TCL = $(EU_ROOT)/syn/pnr_report.tcl
+
+# Hold is repaired to 20 ps above zero before detailed route, because the
+# extraction after it can take hold slack from paths into the register-file
+# macros. With no margin eu_loop was clean after global route and 7.4 ps short
+# at BC after detailed route.
+export HOLD_SLACK_MARGIN = 20
