@@ -56,7 +56,7 @@ GLS_TOP_CXX := $(subst -I$(TOP_MODEL_OBJ) ,-I$(GLS_TOP_OBJ) ,$(TOP_MODEL_CXX))
 
 $(GLS_TOP_BIN): $(GLS_TOP_LIB) $(GLS_TOP_CPP) dv/sts_top/sts_top.h dv/txts/txts_bench.h dv/model/eu_model_sts_frame.h \
   $(wildcard dv/harness/*.h)
-	$(GLS_TOP_CXX) -DEU_CASES_DIR=\"$(abspath dv/tests/cases)\" -o $@ $(GLS_TOP_CPP) \
+	$(GLS_TOP_CXX) -DEU_NETLIST_MODEL -DEU_CASES_DIR=\"$(abspath dv/tests/cases)\" -o $@ $(GLS_TOP_CPP) \
 	  $(GLS_TOP_LIB) $(GLS_TOP_OBJ)/libverilated.a -pthread -latomic -lcrypto \
 	  || { echo "FAIL gls-top: build"; exit 1; }
 

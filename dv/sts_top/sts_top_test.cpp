@@ -867,7 +867,10 @@ std::vector<Case> build_cases(bool sweep, bool target3) {
                        return case_frame_end(seed, end, after_sfd, name);
                      }});
   add_target3_cases(cases, false);
+  // The netlist model has no unit states for the reset cases to watch.
+#ifndef EU_NETLIST_MODEL
   add_reset_cases(cases);
+#endif
   return cases;
 }
 
