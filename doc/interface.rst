@@ -259,7 +259,7 @@ table read as zero and ignore writes.
    * - 0x0120
      - ACQ_CFG0
      - RW
-     - 0x08034004
+     - 0x08032C03
    * - 0x0124
      - ACQ_CFG1
      - RW
@@ -608,13 +608,13 @@ pattern, is locked while a frame is active.
    * - ACQ_CFG0
      - 2:0
      - CHIP_SHIFT
-     - 4
+     - 3
      -
    * -
      - 15:8
      - THRESH_MULT
-     - 0x40
-     - u4.4, 4.0
+     - 0x2C
+     - u4.4, 2.75
    * -
      - 19:16
      - CONFIRM_SYMS

@@ -121,7 +121,7 @@ module eu_regs_cfg
     words[CFG_FRONT] = field(8, FRONT_DC_SHIFT_LSB, 4) | field(1, FRONT_AGC_ENABLE_LSB, 1) |
         field(6, FRONT_AGC_WINDOW_LSB, 4) | field(16, FRONT_AGC_TARGET_LSB, 8) |
         field(int'(AGC_INIT_RESET), FRONT_AGC_INIT_LSB, AGC_W);
-    words[CFG_ACQ0] = field(4, ACQ_CHIP_SHIFT_LSB, 3) | field(64, ACQ_THRESH_MULT_LSB, 8) |
+    words[CFG_ACQ0] = field(3, ACQ_CHIP_SHIFT_LSB, 3) | field(44, ACQ_THRESH_MULT_LSB, 8) |
         field(3, ACQ_CONFIRM_SYMS_LSB, 4) | field(8, ACQ_CFO_PAIRS_LSB, 4);
     words[CFG_ACQ1] = field(2, ACQ_RAKE_BEFORE_LSB, 5) | field(4, ACQ_RAKE_AFTER_LSB, 5) |
         field(16, ACQ_FP_GUARD_LSB, 6);

@@ -305,6 +305,33 @@ in frame ``k``. A_ref is at least 9 for every legal pair. The noise estimate
 ``n`` of the detecting window's test is kept as ``μ`` for the early first
 path.
 
+Reset setting
+-------------
+
+The reset values of ACQ_CFG0 are chosen for the stream that the front gives
+with FRONT_CFG at reset, whose AGC holds a mean ``|I|+|Q|`` of 16 LSB, about
+10 LSB of noise per rail. A chip rail then carries about 14 LSB of noise. With
+CHIP_SHIFT 3 that noise spans about two steps of the 4-bit chip and is clamped
+only beyond four standard deviations. A shift of 4 leaves it under one step,
+and the loss that costs in each window grows over a confirmed run of three.
+
+A preamble of 64 symbols at a CIR peak-to-noise of 25 dB gives the path only
+about 7 dB per symbol, so a single window passes with a modest probability.
+We therefore keep CONFIRM_SYMS at 3 and set THRESH_MULT to 2.75. Noise must
+then pass in three windows in a row within one chip of the same position.
+
+``make test-acq`` checks both sides with every register at reset and the
+front's AGC rule applied to the stream:
+
+- noise alone (cases ``noise_reset_N*``), from a start level up to 12 dB
+  either side of the AGC target, for 5,000 windows at each of N = 60, 124,
+  252, 508, 1,016 and 1,024 and each of two seeds, gave no detection, that is
+  none in 10,000 windows per N
+- one frame per seed at each of the six pairs of the target channel, a direct
+  path and two or three reflections at a truth peak-to-noise of 25 dB (cases
+  ``pnr25_*``), was detected on a path within the preamble in 11 of 12 frames,
+  and the frame at (31, 4) of seed 1 was missed
+
 Chip offsets
 ------------
 
@@ -756,6 +783,14 @@ Limits
 
 - Before detection the chip grid follows the stream lanes. A slip between the
   detecting window and the detection moves the origin by one sample.
+- The rounded update of ``n`` moves only when the chip magnitudes differ from
+  ``n/16`` by at least 2^(g−1)/16, which is 8 LSB once g = 8. The mean noise
+  magnitude at the AGC target is of the same order, so ``n`` settles above it,
+  and after a fall of the input level, as when the AGC lowers the gain at the
+  start of a receive, it stays above it by up to that step. The window test
+  then asks more of the path than THRESH_MULT says.
+- Near a CIR peak-to-noise of 25 dB the one-symbol window test misses some
+  frames (see Reset setting). A lower threshold lets noise pass confirmation.
 - When detection happens on an SFD symbol, the first estimate update can be
   taken with the wrong sign. The SFD is then not found and the frame timer's
   SFD timeout resumes the search.

@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <deque>
 #include <map>
 #include <memory>
 #include <string>
@@ -17,6 +18,7 @@
 #include "eu_frame.h"
 #include "eu_model_acq.h"
 #include "eu_random.h"
+#include "eu_target_setting.h"
 #include "eu_watchdog.h"
 
 using namespace eu;
@@ -51,6 +53,7 @@ struct Setup {
   int search_after = -1;           // cycles after the frame end at which a new search rises
   int end_delay = 0;               // cycles by which the frame end comes later
   uint64_t seed = 1;
+  bool agc = false;  // the front's AGC at reset sets the stream level
 
   // checks beyond the model
   bool check_origin = true;
@@ -59,6 +62,7 @@ struct Setup {
   int early_limit = -1;            // largest early estimate a frame may show
   int early_expect = -1;           // estimate the last windows should settle on, +-1
   int expect_detections = -1;
+  double path_span = -1.0;  // samples after the direct path that the reference path may lie in
 };
 
 struct Outcome {
@@ -118,7 +122,7 @@ class StreamSource {
       if (!out.lane_valid[lane]) continue;
       out.phase[lane] = frac;
       const double time = double(4 * cycle + lane) + frac / 64.0;
-      Complex value = channel_.sample_at(time);
+      Complex value = channel_.sample_at(time) * gain_;
       if (rotation_ != 0) {
         const double turns = double(rotation_) * (time - rotation_start_) / 16777216.0;
         value *= std::polar(1.0, -2.0 * M_PI * turns);
@@ -127,8 +131,14 @@ class StreamSource {
       out.q[lane] = std::clamp(Channel::quantize(value.imag(), 8), -127, 127);
     }
     phase_ = uint32_t(last_phi & 0xFFFFFF);
+    if (agc_) step_agc(cycle, out);
     return out;
   }
+
+  // The receive front's AGC at its reset setting, measured on the stream in
+  // output LSB. The channel level is given at code 32.
+  void enable_agc() { agc_ = true; }
+  void freeze_agc(bool freeze) { agc_freeze_ = freeze; }
 
   // The front applies a loaded word from stream cycle start on.
   void derotate(int32_t word, int64_t start_cycle) {
@@ -142,6 +152,35 @@ class StreamSource {
   uint32_t phase_ = 0;
   int32_t rotation_ = 0;
   double rotation_start_ = 0.0;
+
+  // AGC
+  static constexpr int AGC_WINDOW = 64;   // FRONT_CFG AGC_WINDOW_LOG2 = 6
+  static constexpr int AGC_TARGET = 16;   // FRONT_CFG AGC_TARGET
+  static constexpr int AGC_INIT = 32;     // FRONT_CFG AGC_INIT
+  static constexpr int64_t AGC_DELAY = 17;  // decision to the stream, FRONT_LATENCY and the loop delay
+  bool agc_ = false;
+  bool agc_freeze_ = false;
+  int agc_code_ = AGC_INIT;
+  int agc_count_ = 0;
+  int64_t agc_sum_ = 0;
+  double gain_ = 1.0;
+  std::deque<std::pair<int64_t, int>> agc_pending_;
+
+  void step_agc(int64_t cycle, const StreamCycle& out) {
+    for (int lane = 0; lane < 4; ++lane) agc_sum_ += std::abs(out.i[lane]) + std::abs(out.q[lane]);
+    if (++agc_count_ == AGC_WINDOW) {
+      const int64_t mean = agc_sum_ / (4 * AGC_WINDOW);
+      if (!agc_freeze_ && mean < AGC_TARGET && agc_code_ < 63) ++agc_code_;
+      else if (!agc_freeze_ && mean > AGC_TARGET && agc_code_ > 0) --agc_code_;
+      agc_sum_ = 0;
+      agc_count_ = 0;
+      agc_pending_.emplace_back(cycle + AGC_DELAY, agc_code_);
+    }
+    while (!agc_pending_.empty() && agc_pending_.front().first <= cycle) {
+      gain_ = std::pow(10.0, double(agc_pending_.front().second - AGC_INIT) / 20.0);
+      agc_pending_.pop_front();
+    }
+  }
 };
 
 struct Outputs {
@@ -284,6 +323,7 @@ Outcome AcqBench::run() {
   const Frame frame = build_frame(code, 1 << config.delta_log2, setup_.pre_syms, book.sfd(setup_.sfd_syms));
   if (setup_.frame) channel.transmit(frame.chips, setup_.frame_start, frame.preamble_chips);
   StreamSource source(channel, setup_.drift);
+  if (setup_.agc) source.enable_agc();
   const double reference_delay = [&] {
     double delay = 0.0;
     double strongest = -1.0;
@@ -335,6 +375,8 @@ Outcome AcqBench::run() {
   uint64_t last_soft = 0;
   bool detected = false;
   int origin_error_checked = 0;
+  bool path_checked = false;
+  bool path_origin_checked = false;
   int last_frame_count = -1;
   std::vector<int> early_history;
 
@@ -376,6 +418,7 @@ Outcome AcqBench::run() {
       restart_cycle = UINT64_MAX;
     }
     const bool search = state == RX_SEARCH && t != search_low_cycle;
+    source.freeze_agc(state == RX_PREAMBLE);
     const bool stream_valid = !(setup_.gap_probability > 0.0 && state == RX_SEARCH &&
                                 !model_.detection_due(t) && gaps.chance(setup_.gap_probability));
     const StreamCycle stream = source.next(int64_t(t), stream_valid);
@@ -525,6 +568,27 @@ Outcome AcqBench::run() {
           frame_start_cycle.emplace(count, t);
           last_frame_count = count;
         }
+      }
+    }
+
+    // Multipath frames: the reference path must lie on the direct path or a
+    // reflection, and the detection must come within the preamble.
+    if (setup_.path_span >= 0.0 && accepted && !path_checked) {
+      path_checked = true;
+      if (4.0 * double(t) > setup_.frame_start + double(setup_.pre_syms * n))
+        outcome.fail(format("detection in cycle %llu, after the preamble", (unsigned long long)t));
+    }
+    if (setup_.path_span >= 0.0 && setup_.frame && detected && state == RX_PREAMBLE && !path_origin_checked) {
+      for (int lane = 0; lane < 4; ++lane) {
+        if (!now.lane_valid[lane] || now.addr[lane] != 0) continue;
+        const double code_start = double(4 * t + lane) - AcqModel::D0;
+        const double relative = code_start - (setup_.frame_start + setup_.channel.paths.front().delay);
+        const double error = relative - std::round(relative / n) * n;
+        path_origin_checked = true;
+        if (error < -2.0 || error > setup_.path_span + 2.0)
+          outcome.fail(format("origin: reference path %.2f samples from the direct path, paths span %.2f", error,
+                              setup_.path_span));
+        break;
       }
     }
 
@@ -690,6 +754,21 @@ AcqConfig acq_config(const CodeBook& book, int code_len, int delta_log2) {
   config.chip_shift = 3;
   return config;
 }
+
+// The register reset values, with the code of the pair
+AcqConfig reset_config(const CodeBook& book, int code_len, int delta_log2) {
+  AcqConfig config;
+  config.code_len = code_len;
+  config.delta_log2 = delta_log2;
+  const Trits code = book.code(code_len);
+  config.code.assign(code.begin(), code.end());
+  return config;
+}
+
+// Noise per rail at which the AGC holds its target mean of |I|+|Q|
+double agc_sigma() { return 16.0 / (2.0 * std::sqrt(2.0 / M_PI)); }
+
+constexpr int kNoiseWindows = 5000;
 
 // noise per rail that puts the correlator peak about 8 times above its mean
 // noise magnitude
@@ -885,6 +964,67 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
     const int symbols = 400;
     setup.cycles = setup.arm_cycle + uint64_t(symbols) * uint64_t(pair[0] << pair[1]) / 2;
     setup.expect_detections = 0;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+
+  // NOISE AT THE RESET SETTING
+  // Every register at reset and the AGC on, from a start level up to 12 dB
+  // either side of its target. No window may pass confirmation.
+  const int reset_pairs[6][2] = {{15, 1}, {31, 1}, {63, 1}, {127, 1}, {127, 2}, {16, 5}};
+  for (const auto& pair : reset_pairs) {
+    Setup setup;
+    setup.code_len = pair[0];
+    setup.delta_log2 = pair[1];
+    const int n = 2 * (pair[0] << pair[1]);
+    setup.name = format("noise_reset_N%d", n);
+    setup.acq = reset_config(book, pair[0], pair[1]);
+    setup.agc = true;
+    setup.channel.noise_sigma = agc_sigma() * std::pow(10.0, random.uniform(-12.0, 12.0) / 20.0);
+    setup.frame = false;
+    setup.check_origin = false;
+    setup.restart_on_detect = true;
+    setup.cycles = setup.arm_cycle + uint64_t(kNoiseWindows) * uint64_t(n / 4);
+    setup.expect_detections = 0;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+
+  // LOW PEAK-TO-NOISE AT THE RESET SETTING
+  // The target channel at its lowest truth peak-to-noise, 25 dB: a direct
+  // path and two or three reflections 2 to 30 samples later and 1 to 20 dB
+  // below it. The frame comes 400 cycles after the search starts.
+  const int target_pairs[6][2] = {{31, 1}, {31, 2}, {63, 1}, {63, 2}, {127, 1}, {127, 2}};
+  for (const auto& pair : target_pairs) {
+    Setup setup;
+    setup.code_len = pair[0];
+    setup.delta_log2 = pair[1];
+    const int n = 2 * (pair[0] << pair[1]);
+    setup.name = format("pnr25_L%d_d%d", pair[0], 1 << pair[1]);
+    setup.acq = reset_config(book, pair[0], pair[1]);
+    setup.agc = true;
+    setup.pre_syms = 64;
+    const double direct = random.uniform(0.0, 40.0);
+    setup.channel.paths = {{direct, 1.0}};
+    setup.path_span = 0.0;
+    const int reflections = 2 + int(random.bits(1));
+    for (int k = 0; k < reflections; ++k) {
+      const double delay = random.uniform(2.0, 30.0);
+      const double loss_db = random.uniform(1.0, 20.0);
+      setup.channel.paths.push_back(
+          {direct + delay, std::polar(std::pow(10.0, -loss_db / 20.0), random.uniform(0.0, 2.0 * M_PI))});
+      setup.path_span = std::max(setup.path_span, delay);
+    }
+    const Trits code = book.code(pair[0]);
+    const double pulses = double(setup.pre_syms) *
+                          double(std::count_if(code.begin(), code.end(), [](int trit) { return trit != 0; }));
+    setup.channel.noise_sigma = agc_sigma() * std::pow(10.0, random.uniform(-12.0, 12.0) / 20.0);
+    setup.channel.amplitude =
+        setup.channel.noise_sigma / noise_for_truth_pnr(setup.channel.paths, 1.0, pulses, kTargetPnrLowDb);
+    setup.channel.phase = random.uniform(0.0, 6.28);
+    setup.frame_start = 4.0 * double(setup.arm_cycle + 400) + double(random.range(0, n - 1));
+    setup.check_origin = false;
+    setup.expect_detections = 1;
     setup.seed = seed * 1000 + cases.size();
     cases.push_back(setup);
   }

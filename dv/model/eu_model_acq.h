@@ -12,8 +12,8 @@ struct AcqConfig {
   int code_len = 31;
   int delta_log2 = 1;
   std::vector<int> code;  // c_0 to c_{L-1}, each -1, 0 or +1
-  int chip_shift = 4;
-  int thresh_mult = 0x40;  // u4.4
+  int chip_shift = 3;
+  int thresh_mult = 0x2C;  // u4.4
   int confirm_syms = 3;
   int cfo_pairs = 8;
   int rake_before = 2;
