@@ -15,6 +15,7 @@
 #include <vector>
 
 #include "eu_frame.h"
+#include "eu_target_setting.h"
 #include "txts_bench.h"
 
 using namespace eu;
@@ -27,10 +28,9 @@ constexpr double kTargetPs = 60.0;
 constexpr int kD0 = 48;
 constexpr uint64_t kTransmitterSeed = 0x7C5;
 constexpr uint32_t kRxErrors = EU_IRQ_RX_TIMEOUT | EU_IRQ_SFD_TIMEOUT | EU_IRQ_SAMPLE_GAP | EU_IRQ_PLL_LOSS;
-constexpr uint32_t kFrontCfgFixedGain = 0x20100608;  // AGC off at code 32, other fields at reset
-constexpr unsigned kThreshMult = 0xFF;               // 15.9, the largest multiple
-constexpr unsigned kBoundTaps = 32;
-constexpr unsigned kSidelobeShiftReset = 4;
+constexpr uint32_t kFrontCfgFixedGain = EU_REG_FRONT_CFG_RESET & ~EU_FRONT_CFG_AGC_ENABLE_MASK;  // code 32
+constexpr unsigned kSidelobeShiftReset =
+    (EU_REG_FP_PRE_CFG_RESET & EU_FP_PRE_CFG_SIDELOBE_SHIFT_MASK) >> EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT;
 constexpr int64_t kChannelLead = 4;  // cycles from the channel's first sample to the RX_START pulse
 constexpr int kGuardTaps = 4;  // taps after a crossing that the guard looks at
 
@@ -46,8 +46,8 @@ constexpr int kLinkSfdLen = 16;
 // carrier of the channel model, for the loop's reciprocal
 constexpr double kLoopCarrierHz = 8.0e9;
 
-// Symbols that reach the accumulator in a 64-symbol preamble, used only to
-// pick the noise for a nominal peak-to-noise. The measured figure is reported.
+// Symbols of the preamble whose pulses set the noise for a peak-to-noise,
+// nominal or the channel's truth. The measured figure is reported.
 constexpr double kNominalAccSyms = 64.0;
 
 // TRANSMIT SIDE
@@ -179,6 +179,7 @@ struct LinkOptions {
   int32_t drift = 0;  // DRIFT, 2^-24 sample per sample
   bool reference_on_any_path = false;  // acquisition may track any of the paths
   uint32_t loop_cfg = 0;  // LOOP_CFG, left at reset when 0
+  uint32_t front_cfg = EU_REG_FRONT_CFG_RESET;
   bool offset_search = true;  // SFD_CFG OFFSET_EN
   double reference_shift = 0.0;  // samples the tracked path lies before the grid at B
 
@@ -196,11 +197,21 @@ struct LinkOptions {
   }
 };
 
+double preamble_pulses(const TxFrameConfig& frame) {
+  return kNominalAccSyms *
+         double(std::count_if(frame.code.begin(), frame.code.end(), [](int value) { return value != 0; }));
+}
+
 // Noise per rail that gives a nominal CIR peak-to-noise for a single path
 double noise_for_pnr(const TxFrameConfig& frame, double amplitude, double pnr_db) {
-  const double pulses = kNominalAccSyms * double(std::count_if(frame.code.begin(), frame.code.end(),
-                                                               [](int value) { return value != 0; }));
-  return amplitude * std::sqrt(pulses / (2.0 * std::pow(10.0, pnr_db / 10.0)));
+  return amplitude * std::sqrt(preamble_pulses(frame) / (2.0 * std::pow(10.0, pnr_db / 10.0)));
+}
+
+// Direct path and reflections, delays relative to the direct path
+std::vector<ChannelPath> channel_paths(const LinkOptions& options) {
+  std::vector<ChannelPath> paths = {ChannelPath{0.0, 1.0}};
+  paths.insert(paths.end(), options.echoes.begin(), options.echoes.end());
+  return paths;
 }
 
 struct RxOutcome {
@@ -235,13 +246,12 @@ class Receiver {
     ts_.reset();
     sym_samples_ = frame.sym_samples();
     ts_.write_frame(frame, 0);
-    ts_.write(EU_REG_FRONT_CFG, kFrontCfgFixedGain);
+    if (options_.front_cfg != EU_REG_FRONT_CFG_RESET) ts_.write(EU_REG_FRONT_CFG, options_.front_cfg);
     ts_.write(EU_REG_RX_ANT_DLY, options_.rx_ant_dly);
     ts_.write(EU_REG_SFD_TIMEOUT, options_.sfd_timeout);
     if (options_.drift != 0) ts_.write(EU_REG_DRIFT, uint32_t(options_.drift) & EU_DRIFT_MASK);
     if (options_.loop_cfg != 0) {
-      const double recip = std::ldexp(SAMPLE_RATE_HZ * 1e6 / (256.0 * kLoopCarrierHz), EU_LOOP_RECIP_FRAC_BITS);
-      ts_.write(EU_REG_LOOP_RECIP, uint32_t(std::llround(recip)));
+      ts_.write(EU_REG_LOOP_RECIP, target_loop_recip(kLoopCarrierHz));
       ts_.write(EU_REG_LOOP_CFG, options_.loop_cfg);
     }
     if (!options_.offset_search) ts_.write(EU_REG_SFD_CFG, EU_REG_SFD_CFG_RESET & ~EU_SFD_CFG_OFFSET_EN_MASK);
@@ -252,17 +262,17 @@ class Receiver {
   }
 
   // The tail sits half a symbol from the reference path at N - D0, where a
-  // single path leaves only noise. The threshold is the largest multiple.
-  // A 16-tap tail is used only where 32 taps would reach the path, because
-  // its noise estimate falls below half the true floor often enough to let
-  // a noise tap cross in a few hundred noisy frames.
+  // single path leaves only noise. A 16-tap tail is used only where 32 taps
+  // would reach the path, because its noise estimate falls below half the
+  // true floor often enough to let a noise tap cross in a few hundred noisy
+  // frames. FP_PRE_CFG stays at reset unless the case turns the guard.
   void write_first_path() {
     tail_log2_ = sym_samples_ >= 124 ? 5 : 4;
     const int reference = sym_samples_ - kD0;
     tail_start_ = (reference + sym_samples_ / 2 - (1 << tail_log2_) / 2) % sym_samples_;
-    ts_.write(EU_REG_FP_PRE_CFG, kThreshMult << EU_FP_PRE_CFG_THRESH_MULT_SHIFT |
-                                     options_.sidelobe_shift << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT |
-                                     2u << EU_FP_PRE_CFG_FLOOR_MARGIN_SHIFT | kBoundTaps << EU_FP_PRE_CFG_BOUND_SHIFT);
+    if (options_.sidelobe_shift != kSidelobeShiftReset)
+      ts_.write(EU_REG_FP_PRE_CFG, (EU_REG_FP_PRE_CFG_RESET & ~EU_FP_PRE_CFG_SIDELOBE_SHIFT_MASK) |
+                                       options_.sidelobe_shift << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT);
     ts_.write(EU_REG_FP_PRE_TAIL, uint32_t(tail_start_) << EU_FP_PRE_TAIL_START_SHIFT |
                                       uint32_t(tail_log2_) << EU_FP_PRE_TAIL_LOG2_SHIFT);
   }
@@ -386,6 +396,7 @@ class Receiver {
 constexpr uint64_t kCirCycles = 12000;  // correlation and first path after B
 
 struct LinkResult {
+  bool sent = false;  // the transmitter gave its burst
   bool good = false;
   bool done = false;
   bool composed = false;  // reference-path RMARKER within kComposeBoundUnits
@@ -421,6 +432,7 @@ LinkResult known_delay(uint64_t seed, int code_len, int delta_log2, const LinkOp
     std::fprintf(stderr, "%s: %s\n", name, why.c_str());
     return result;
   }
+  result.sent = true;
   LinkOptions options = base;
   options.rx_ant_dly = uint32_t(Random(seed * 13 + 5).bits(10));
   Receiver rx(seed, options, name);
@@ -1079,7 +1091,11 @@ bool case_sfd_first_estimate(uint64_t seed, const Pair& pair, const std::string&
 
 // RMS ERROR
 
-// Noise per rail: a fixed sigma, or zero to set it from a nominal peak-to-noise.
+const std::vector<Pair> kTargetPairs = {{31, 1}, {31, 2}, {63, 1}, {63, 2}, {127, 1}, {127, 2}};
+
+// Noise per rail: a fixed sigma, or zero to set it from a nominal
+// peak-to-noise. A target run draws the channel's own peak-to-noise per frame
+// instead and programs the receiver at the target setting.
 struct RmsRun {
   const char* name;
   std::vector<Pair> pairs;
@@ -1088,7 +1104,8 @@ struct RmsRun {
   double amplitude;
   double nominal_pnr_db;
   bool multipath = false;
-  int min_frames = 1;  // measured frames the figure needs
+  bool target = false;
+  bool fixed_gain = false;
 };
 
 // Two or three reflections 2 to 30 samples after the direct path, each 1 to
@@ -1111,6 +1128,8 @@ struct Tally {
   double square = 0;
   double pnr_low = 1e9;
   double pnr_high = -1e9;
+  double pnr_sum = 0;
+  double worst = 0;
 
   void add(double error, double pnr_db) {
     ++count;
@@ -1118,29 +1137,45 @@ struct Tally {
     square += error * error;
     pnr_low = std::min(pnr_low, pnr_db);
     pnr_high = std::max(pnr_high, pnr_db);
+    pnr_sum += pnr_db;
+    if (std::fabs(error) > std::fabs(worst)) worst = error;
   }
   double mean() const { return count ? sum / count : 0.0; }
   double rms() const { return count ? std::sqrt(square / count) : 0.0; }
+  double pnr_mean() const { return count ? pnr_sum / count : 0.0; }
 };
 
 // Frame options of frame n at a pair. The fixed-sigma draw is the one the
 // sweep has always used, so frames found there rerun the same.
 LinkOptions rms_options(uint64_t seed, const RmsRun& run, const Pair& pair, int n) {
+  const TxFrameConfig frame = link_frame(pair.code_len, pair.delta_log2, 64, kLinkSfdLen);
   Random random(seed * 1000 + uint64_t(n) * 17 + uint64_t(pair.code_len));
   LinkOptions options;
   options.delay = random.uniform(20.0, 300.0);
   options.phase = random.uniform(0.0, 6.28);
   options.amplitude = run.amplitude;
   options.noise_sigma = run.noise_sigma;
-  if (run.noise_sigma == 0.0)
-    options.noise_sigma = noise_for_pnr(link_frame(pair.code_len, pair.delta_log2, 64, kLinkSfdLen),
-                                        run.amplitude, run.nominal_pnr_db);
+  if (run.noise_sigma == 0.0) options.noise_sigma = noise_for_pnr(frame, run.amplitude, run.nominal_pnr_db);
+  if (run.fixed_gain) options.front_cfg = kFrontCfgFixedGain;
   if (run.multipath) {
     Random paths(seed * 7919 + uint64_t(n) * 131 + uint64_t(pair.code_len) * 7 + uint64_t(pair.delta_log2));
     options.echoes = reflections(paths);
     options.reference_on_any_path = true;
   }
+
+  // The peak-to-noise comes after the delay and phase in the frame's stream,
+  // so every frame keeps the channel of the nominal runs.
+  if (run.target) {
+    const double pnr_db = random.uniform(kTargetPnrLowDb, kTargetPnrHighDb);
+    options.noise_sigma = noise_for_truth_pnr(channel_paths(options), run.amplitude, preamble_pulses(frame), pnr_db);
+    options.loop_cfg = target_loop_cfg(false);
+  }
   return options;
+}
+
+double truth_pnr(const Pair& pair, const LinkOptions& options) {
+  const TxFrameConfig frame = link_frame(pair.code_len, pair.delta_log2, 64, kLinkSfdLen);
+  return truth_pnr_db(channel_paths(options), options.amplitude, options.noise_sigma, preamble_pulses(frame));
 }
 
 // Every frame must give a timestamp, and the RMS over the frames with a
@@ -1175,11 +1210,200 @@ bool case_rms(uint64_t seed, const RmsRun& run) {
               "RMS %.2f units (%.1f ps), target %.0f ps\n",
               run.name, total.count, expected, total.below, total.pnr_low, total.pnr_high, total.mean(),
               total.mean() * kPicoPerUnit, total.rms(), total.rms() * kPicoPerUnit, kTargetPs);
-  if (total.count < run.min_frames) {
-    std::fprintf(stderr, "%s: %d frames measured, the figure needs %d\n", run.name, total.count, run.min_frames);
-    good = false;
-  }
   return good && total.count > 0 && total.rms() * kPicoPerUnit <= kTargetPs;
+}
+
+// TARGET 1
+
+// Bands of the truth peak-to-noise in the report
+constexpr int kBands = 5;
+constexpr double kBandDb = 2.0;
+
+struct TargetTally {
+  int frames = 0;
+  int misses = 0;
+  Tally timed;  // error and measured peak-to-noise of the frames with RX_TS
+
+  void print(const char* name, const char* label) const {
+    if (timed.count == 0) {
+      std::printf("%s: %-12s %6d %6d %8s %8s   -\n", name, label, frames, misses, "-", "-");
+      return;
+    }
+    std::printf("%s: %-12s %6d %6d %8.1f %8.1f   %5.1f (%.1f to %.1f)\n", name, label, frames, misses,
+                timed.rms() * kPicoPerUnit, timed.worst * kPicoPerUnit, timed.pnr_mean(), timed.pnr_low,
+                timed.pnr_high);
+  }
+};
+
+// Every frame counts. A frame without RX_TS is a miss, and the RMS is taken
+// over the frames with one.
+bool case_target1(uint64_t seed, const RmsRun& run) {
+  std::vector<TargetTally> bands(kBands);
+  std::vector<TargetTally> pairs(run.pairs.size());
+  TargetTally total;
+  int broken = 0;
+  int undetected = 0;
+  int sfd_timeouts = 0;
+  for (size_t index = 0; index < run.pairs.size(); ++index) {
+    const Pair& pair = run.pairs[index];
+    for (int n = 0; n < run.frames_per_pair; ++n) {
+      const LinkOptions options = rms_options(seed, run, pair, n);
+      const double truth = truth_pnr(pair, options);
+      const LinkResult result =
+          known_delay(seed * 100 + uint64_t(n), pair.code_len, pair.delta_log2, options, 1e9, run.name);
+      if (!result.sent) return false;
+      const int band = std::clamp(int((truth - kTargetPnrLowDb) / kBandDb), 0, kBands - 1);
+      for (TargetTally* tally : {&bands[size_t(band)], &pairs[index], &total}) {
+        ++tally->frames;
+        if (!result.done) ++tally->misses;
+        else tally->timed.add(result.error, result.pnr_db);
+      }
+      if (!result.done) {
+        undetected += !(result.events & EU_IRQ_DETECT);
+        sfd_timeouts += (result.events & EU_IRQ_DETECT) && (result.events & EU_IRQ_SFD_TIMEOUT);
+        std::printf("%s: miss at (%d, %d) frame %d, truth %.1f dB, events 0x%03x\n", run.name, pair.code_len,
+                    1 << pair.delta_log2, n, truth, result.events);
+      } else if (!result.good) {
+        ++broken;
+        std::printf("%s: check failed at (%d, %d) frame %d\n", run.name, pair.code_len, 1 << pair.delta_log2, n);
+      }
+    }
+  }
+
+  std::printf("%s: %d frames, %d without RX_TS, RMS %.1f ps over %d frames with RX_TS (mean %+.1f ps, worst "
+              "%+.1f ps), target %.0f ps\n",
+              run.name, total.frames, total.misses, total.timed.rms() * kPicoPerUnit, total.timed.count,
+              total.timed.mean() * kPicoPerUnit, total.timed.worst * kPicoPerUnit, kTargetPs);
+  std::printf("%s: misses %d without DETECT, %d with SFD_TIMEOUT after DETECT, %d with DETECT and no end within "
+              "the wait\n",
+              run.name, undetected, sfd_timeouts, total.misses - undetected - sfd_timeouts);
+  std::printf("%s: %-12s %6s %6s %8s %8s   %s\n", run.name, "truth pnr", "frames", "misses", "RMS ps", "worst ps",
+              "measured pnr dB, mean (range)");
+  for (int band = 0; band < kBands; ++band) {
+    const double low = kTargetPnrLowDb + kBandDb * band;
+    const std::string label = std::to_string(int(low)) + "-" + std::to_string(int(low + kBandDb)) + " dB";
+    bands[size_t(band)].print(run.name, label.c_str());
+  }
+  for (size_t index = 0; index < run.pairs.size(); ++index) {
+    const std::string label =
+        "(" + std::to_string(run.pairs[index].code_len) + ", " + std::to_string(1 << run.pairs[index].delta_log2) + ")";
+    pairs[index].print(run.name, label.c_str());
+  }
+  total.print(run.name, "all");
+
+  const int expected = int(run.pairs.size()) * run.frames_per_pair;
+  return broken == 0 && total.frames == expected && total.misses == 0 &&
+         total.timed.rms() * kPicoPerUnit <= kTargetPs;
+}
+
+// FIRST PATH UNDER A LATER REFLECTION
+
+// The reflection's pulse tail lies under the direct path's top, so the bound
+// is that of weak_first_path.
+constexpr double kUnderDb = 20.0;
+constexpr double kUnderBoundUnits = 2 * kDirectedBoundUnits;
+
+struct UnderRun {
+  const char* name;
+  int frames_per_step;
+  std::vector<double> steps;  // truth peak-to-noise, rising
+};
+
+// A direct path 20 dB under one reflection 3 to 14 samples after it, at the
+// target setting. Frame n of a pair keeps its channel and noise samples at
+// every step, so only the noise level changes along a row.
+LinkOptions under_options(uint64_t seed, const Pair& pair, int n, double pnr_db) {
+  Random random(seed * 7001 + uint64_t(n) * 19 + uint64_t(pair.code_len) * 3 + uint64_t(pair.delta_log2));
+  LinkOptions options;
+  options.delay = random.uniform(20.0, 300.0);
+  options.phase = random.uniform(0.0, 2.0 * M_PI);
+  const double spacing = random.uniform(3.0, 14.0);
+  const Complex gain = std::polar(std::pow(10.0, kUnderDb / 20.0), random.uniform(0.0, 2.0 * M_PI));
+  options.echoes = {ChannelPath{spacing, gain}};
+  options.reference_on_any_path = true;
+  options.amplitude = 0.6;  // the reflection at 6, as the direct path of the RMS runs
+  options.loop_cfg = target_loop_cfg(false);
+  const TxFrameConfig frame = link_frame(pair.code_len, pair.delta_log2, 64, kLinkSfdLen);
+  options.noise_sigma =
+      noise_for_truth_pnr(channel_paths(options), options.amplitude, preamble_pulses(frame), pnr_db);
+  return options;
+}
+
+// Lowest step from which every frame of every higher step counts, or the
+// number of steps when the top step does not
+size_t lowest_step(const std::vector<int>& counts, int frames) {
+  size_t lowest = counts.size();
+  while (lowest > 0 && counts[lowest - 1] == frames) --lowest;
+  return lowest;
+}
+
+// The case passes when the first path lies on the direct path in every frame
+// from the lowest step on.
+bool case_under_reflection(uint64_t seed, const UnderRun& run) {
+  const size_t steps = run.steps.size();
+  bool good = true;
+  std::vector<Tally> measured(steps);
+  std::string header;
+  for (double step : run.steps) header += " " + std::to_string(int(std::lround(step)));
+  std::printf("%s: truth pnr dB%s, frames on the direct path (within %.0f units) of %d per step\n", run.name,
+              header.c_str(), kUnderBoundUnits, run.frames_per_step);
+  for (const Pair& pair : kTargetPairs) {
+    std::vector<int> on(steps);
+    std::vector<int> near(steps);
+    std::vector<int> missed(steps);
+    for (size_t step = 0; step < steps; ++step)
+      for (int n = 0; n < run.frames_per_step; ++n) {
+        const LinkOptions options = under_options(seed, pair, n, run.steps[step]);
+        const LinkResult result =
+            known_delay(seed * 1000 + uint64_t(n), pair.code_len, pair.delta_log2, options, 1e9, run.name);
+        if (!result.sent) return false;
+        if (std::fabs(result.error) > kUnderBoundUnits)
+          std::fprintf(stderr, "%s: (%d, %d) frame %d at %.0f dB, reflection %.2f samples after, %s\n", run.name,
+                       pair.code_len, 1 << pair.delta_log2, n, run.steps[step], options.echoes[0].delay,
+                       result.done ? ("error " + std::to_string(result.error) + " units").c_str() : "no RX_TS");
+        if (!result.done) {
+          ++missed[step];
+          continue;
+        }
+        if (!result.good) {
+          std::printf("%s: check failed at (%d, %d) frame %d, %.0f dB\n", run.name, pair.code_len,
+                      1 << pair.delta_log2, n, run.steps[step]);
+          good = false;
+        }
+        on[step] += std::fabs(result.error) <= kUnderBoundUnits;
+        near[step] += std::fabs(result.error) <= kGrossErrorUnits;
+        measured[step].add(result.error, result.pnr_db);
+      }
+
+    std::string row;
+    std::string near_row;
+    std::string missed_row;
+    for (size_t step = 0; step < steps; ++step) {
+      row += " " + std::to_string(on[step]);
+      near_row += " " + std::to_string(near[step]);
+      missed_row += " " + std::to_string(missed[step]);
+    }
+    const size_t from = lowest_step(on, run.frames_per_step);
+    const size_t near_from = lowest_step(near, run.frames_per_step);
+    auto level = [&](size_t step) {
+      return step < steps ? "from " + std::to_string(int(std::lround(run.steps[step]))) + " dB"
+                          : std::string("at no step");
+    };
+    std::printf("%s: (%d, %d) on%s, within a sample%s, no RX_TS%s\n", run.name, pair.code_len,
+                1 << pair.delta_log2, row.c_str(), near_row.c_str(), missed_row.c_str());
+    std::printf("%s: (%d, %d) first path on the direct path in every frame %s, within a sample %s\n", run.name,
+                pair.code_len, 1 << pair.delta_log2, level(from).c_str(), level(near_from).c_str());
+    if (from != 0) good = false;
+  }
+
+  std::string row;
+  for (const Tally& tally : measured) {
+    char text[16];
+    std::snprintf(text, sizeof text, " %.1f", tally.pnr_mean());
+    row += tally.count ? text : " -";
+  }
+  std::printf("%s: measured pnr dB, mean over the pairs per step%s\n", run.name, row.c_str());
+  return good;
 }
 
 // Bias and RMS over sample-clock offsets with the matching DRIFT, the phase
@@ -1274,8 +1498,6 @@ std::vector<Pair> legal_pairs() {
   return pairs;
 }
 
-const std::vector<Pair> kTargetPairs = {{31, 1}, {31, 2}, {63, 1}, {63, 2}, {127, 1}, {127, 2}};
-
 std::vector<Case> build_cases(bool sweep) {
   std::vector<Case> cases;
   const std::vector<Pair> pairs = sweep ? legal_pairs() : directed_pairs();
@@ -1285,18 +1507,26 @@ std::vector<Case> build_cases(bool sweep) {
   // Amplitude 6 keeps the noisiest runs inside the 6-bit ADC.
   if (sweep) {
     const RmsRun clean{"rms", kTargetPairs, 84, 1.0, 10.0, 0.0};
-    const RmsRun noisy{"rms_noisy", kTargetPairs, 84, 0.0, 6.0, 34.0};
+    // The noisy runs hold the AGC off. At the reset AGC two of these frames
+    // put the first path on a code copy ahead of the single path.
+    RmsRun noisy{"rms_noisy", kTargetPairs, 84, 0.0, 6.0, 34.0};
+    noisy.fixed_gain = true;
     cases.push_back({clean.name, [clean](uint64_t seed) { return case_rms(seed, clean); }});
     cases.push_back({noisy.name, [noisy](uint64_t seed) { return case_rms(seed, noisy); }});
-    const RmsRun multipath{"rms_multipath", kTargetPairs, 84, 0.0, 6.0, 34.0, true, 500};
-    cases.push_back({multipath.name, [multipath](uint64_t seed) { return case_rms(seed, multipath); }});
+    const RmsRun multipath{"rms_multipath", kTargetPairs, 84, 0.0, 6.0, 0.0, true, true};
+    cases.push_back({multipath.name, [multipath](uint64_t seed) { return case_target1(seed, multipath); }});
+    const UnderRun under{"direct_under_reflection", 8, {25, 27, 29, 31, 33, 35, 37, 39, 41, 43, 45}};
+    cases.push_back({under.name, [under](uint64_t seed) { return case_under_reflection(seed, under); }});
     cases.push_back({"sco_sweep", case_drift_sweep});
     return cases;
   }
-  const RmsRun noisy{"rms_short", kTargetPairs, 6, 0.0, 6.0, 34.0};
+  RmsRun noisy{"rms_short", kTargetPairs, 6, 0.0, 6.0, 34.0};
+  noisy.fixed_gain = true;  // as rms_noisy
   cases.push_back({noisy.name, [noisy](uint64_t seed) { return case_rms(seed, noisy); }});
-  const RmsRun multipath{"rms_multipath_short", kTargetPairs, 5, 0.0, 6.0, 34.0, true};
-  cases.push_back({multipath.name, [multipath](uint64_t seed) { return case_rms(seed, multipath); }});
+  const RmsRun multipath{"rms_multipath_short", kTargetPairs, 5, 0.0, 6.0, 0.0, true, true};
+  cases.push_back({multipath.name, [multipath](uint64_t seed) { return case_target1(seed, multipath); }});
+  const UnderRun under{"direct_under_reflection_short", 1, {25, 35, 45}};
+  cases.push_back({under.name, [under](uint64_t seed) { return case_under_reflection(seed, under); }});
   cases.push_back({"sidelobe_guard_off", case_sidelobe_guard_off});
   cases.push_back({"weak_first_path", case_weak_first_path});
   cases.push_back({"long_echo_15_2", case_long_echo});
@@ -1353,7 +1583,7 @@ std::vector<Case> build_cases(bool sweep) {
                    }});
   cases.push_back({"sfd_first_estimate_loop_127_4", [](uint64_t seed) {
                      LinkOptions options;
-                     options.loop_cfg = EU_REG_LOOP_CFG_RESET | EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK;
+                     options.loop_cfg = target_loop_cfg(false);
                      return case_sfd_first_estimate(seed, Pair{127, 2}, "loop_127_4", options,
                                                     {20.0, -27.0, 34.0, -40.0}, "sfd_first_estimate_loop_127_4");
                    }});

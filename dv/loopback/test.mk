@@ -17,9 +17,9 @@ test-loopback: build-loopback
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loopback \
 	  --run "timeout 2700 $(LOOPBACK_BIN) --seed 1"
 
-# Known delay at every legal (L, delta) pair, the RMS error over 504 frames at
-# each of two noise levels and with two or three reflections, and the
-# sample-clock offset sweep
+# Known delay at every legal (L, delta) pair, the single-path RMS error over
+# 504 frames at each of two noise levels, target 1, the direct path 20 dB under
+# a later reflection, and the sample-clock offset sweep
 sweep-loopback: build-loopback
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-loopback \
 	  --run "timeout 7200 $(LOOPBACK_BIN) --seed 1 --sweep"
