@@ -154,8 +154,9 @@ Test targets
        timestamp, the corner cases (weak first path, echo longer than the
        symbol, counter wrap, SFD missed, sample gap, PLL loss, TX inside an
        RX frame), sample-clock offsets with DRIFT programmed and phase wraps
-       just before the frame boundary, carrier offsets at 8 GHz, and short
-       single-path and multipath RMS runs
+       just before the frame boundary, carrier offsets at 8 GHz, a short
+       single-path RMS run, and short runs of target 1 and of a direct path
+       20 dB under a later reflection at the target setting
    * - ``test-sts-top``
      - two ``eu_top``
      - key access and zeroize, STS and relay registers and lock, TX STS
@@ -213,8 +214,9 @@ Test targets
 The long runs have their own targets: ``sweep-pcir``, ``sweep-fp``,
 ``sweep-relay``, ``sweep-sts-gen``, ``sweep-sts-corr``, ``sweep-range``
 (a million requests), ``sweep-top`` (loopback at every legal (L, δ)),
-``sweep-loopback`` (every legal pair, then 504 frames at each of two noise
-levels), ``sweep-chain``, ``sweep-offset``, ``sweep-target1-offset``,
+``sweep-loopback`` (every legal pair, 504 single-path frames at each of two
+noise levels, target 1 and the direct path under a reflection),
+``sweep-chain``, ``sweep-offset``, ``sweep-target1-offset``,
 ``sweep-target2`` (requirement target 2 on whole frames with an STS),
 ``sweep-sts-top`` (the earlier relay runs and the STS layouts),
 ``sweep-target3`` (requirement target 3, below) and
@@ -226,6 +228,58 @@ Every test program prints one ``PASS`` or ``FAIL`` line per case.
 ``dv/check_cases.py`` holds these lines against the known-issues list,
 ``doc/known_issues.tsv``: a failing case that is not listed fails the target,
 and so does a listed case that passes or no longer runs.
+
+RX timestamp runs of target 1
+-----------------------------
+
+``make sweep-loopback`` measures requirement target 1 in case
+``rms_multipath``, 84 frames at each of the six pairs (codes 31, 63 and 127
+at spreadings 2 and 4), 504 frames in all. Each channel holds a direct path
+and two or three reflections 2 to 30 samples after it, each 1 to 20 dB below
+it with a random phase. The receiver runs at the target setting. Every
+register stays at reset except the frame, LOOP_CFG (ENABLE and DRIFT_TRACK),
+LOOP_RECIP for the 8 GHz carrier of the channel, FP_PRE_TAIL, the antenna
+delay and the interrupt enables, so the AGC, the acquisition threshold and
+FP_PRE_CFG are those of reset. The tail is placed half a symbol from the
+reference path, 32 taps long from N = 124 up and 16 taps below.
+
+Each frame draws its CIR peak-to-noise uniformly from 25 to 35 dB. This is
+the channel's truth, the peak of the summed pulse of its paths against the
+noise of the pulses of the whole 64-symbol preamble, and the noise of the
+frame is set to give it. The draw comes after the delay and phase in the
+frame's random stream, so the channels are those of the earlier runs. The
+two spreadings of a code share the delay, phase and peak-to-noise of each
+frame number.
+
+Every frame counts. A frame without an RX timestamp is a miss, and the RMS
+error is taken over the frames with one. The case passes when no frame
+misses and the RMS is 60 ps or less. The report lists the misses with their
+events and gives, per 2 dB band of the truth figure and per pair, the
+frames, the misses, the RMS and worst error and the peak-to-noise measured
+on the taps read back (the peak tap over the mean of the tail taps).
+``make test-loopback`` runs the same draw on 5 frames per pair
+(``rms_multipath_short``).
+
+Case ``direct_under_reflection`` runs the corner case of the requirements, a
+first path 20 dB below a later reflection, at the same setting. A single
+reflection lies 3 to 14 samples after the direct path with a random phase.
+Each pair runs 8 frames at each truth peak-to-noise from 25 to 45 dB in 2 dB
+steps, and a frame keeps its channel and its noise samples at every step, so
+only the noise level changes along a row. The first path counts as on the
+direct path when RX_TS lies within 8 units of its truth, the bound of
+``weak_first_path``, because the reflection's pulse tail lies under the
+direct path's top. The report gives per pair the lowest step from which
+every frame at that step and above is on the direct path, the same within
+one sample, and the frames without a timestamp. The case passes when that
+step is 25 dB at every pair. ``make test-loopback`` runs one frame per pair
+at 25, 35 and 45 dB (``direct_under_reflection_short``).
+
+The other cases of the program are not target-1 figures. They leave FRONT_CFG
+and FP_PRE_CFG at reset too, with two exceptions. ``sidelobe_guard_off``
+clears SIDELOBE_SHIFT, and the single-path runs at a nominal 34 dB
+(``rms_noisy``, ``rms_short``) hold the AGC off at code 32, because at the
+reset AGC two frames of ``rms_noisy`` put the first path on a code copy ahead
+of the path (see the known-issues list).
 
 Relay runs of target 3
 ----------------------
@@ -360,8 +414,9 @@ Measured figures
 
 The figures against the requirements are tabulated in the README with the
 make target that measured each. Beyond those, ``make sweep-loopback`` gives
-6.1 ps RMS over 504 single-path frames at 32 to 49 dB and 21.3 ps over 502
-frames at 26 to 36 dB, and ``make sweep-fp`` puts the engine within 10 ps of
+6.1 ps RMS over 504 single-path frames at 32 to 49 dB with the AGC at reset
+and 23.0 ps over 495 frames at 25 to 36 dB with the AGC off, and
+``make sweep-fp`` puts the engine within 10 ps of
 the double model on 3,999 of 4,000 frames on the same integer taps.
 
 Clock offset on whole frames
