@@ -14,6 +14,7 @@
 #include "eu_channel.h"
 #include "eu_frame.h"
 #include "chain_fp.h"
+#include "eu_target_setting.h"
 #include "txts_bench.h"
 
 namespace eu {
@@ -190,6 +191,7 @@ struct LinkSetup {
   int64_t arrival_cycles = 400;  // first chip this long after the arm
   bool record = true;            // keep the ADC samples for the double model
   LoopSetup loop;  // programmed only when enabled
+  bool target_setting = false;  // FRONT_CFG, PCIR_CFG and FP_PRE_CFG at reset, loop from target_loop_cfg()
 };
 
 struct LinkOutcome {
@@ -232,16 +234,23 @@ class LinkReceiver {
     frame_ = frame;
     ts_.reset();
     ts_.write_frame(frame, 0);
-    ts_.write(EU_REG_FRONT_CFG, kFixedGainFrontCfg);
+    const bool bench = !setup_.target_setting;
+    if (bench) ts_.write(EU_REG_FRONT_CFG, kFixedGainFrontCfg);
     ts_.write(EU_REG_RX_ANT_DLY, setup_.rx_ant_dly);
     ts_.write(EU_REG_SFD_TIMEOUT, setup_.sfd_timeout);
-    ts_.write(EU_REG_PCIR_CFG, setup_.settle_syms << EU_PCIR_CFG_SETTLE_SYMS_SHIFT);
-    ts_.write(EU_REG_FP_PRE_CFG, setup_.fp.thresh_mult << EU_FP_PRE_CFG_THRESH_MULT_SHIFT |
-                                     setup_.fp.sidelobe_shift << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT |
-                                     setup_.fp.bound << EU_FP_PRE_CFG_BOUND_SHIFT);
+    if (bench) {
+      ts_.write(EU_REG_PCIR_CFG, setup_.settle_syms << EU_PCIR_CFG_SETTLE_SYMS_SHIFT);
+      ts_.write(EU_REG_FP_PRE_CFG, setup_.fp.thresh_mult << EU_FP_PRE_CFG_THRESH_MULT_SHIFT |
+                                       setup_.fp.sidelobe_shift << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT |
+                                       setup_.fp.bound << EU_FP_PRE_CFG_BOUND_SHIFT);
+    }
     ts_.write(EU_REG_FP_PRE_TAIL, setup_.fp.tail_start << EU_FP_PRE_TAIL_START_SHIFT |
                                       setup_.fp.tail_log2 << EU_FP_PRE_TAIL_LOG2_SHIFT);
-    if (setup_.loop.enable) program_loop(ts_, setup_.loop, frame.sym_samples());
+    if (setup_.loop.enable && bench) program_loop(ts_, setup_.loop, frame.sym_samples());
+    if (setup_.loop.enable && !bench) {
+      ts_.write(EU_REG_LOOP_RECIP, target_loop_recip(setup_.loop.carrier_hz));
+      ts_.write(EU_REG_LOOP_CFG, target_loop_cfg(false));
+    }
     ts_.write(EU_REG_IRQ_ENABLE, EU_IRQ_DETECT | kLinkRxErrors);
     ts_.read_counter();
     ts_.clear_irq();

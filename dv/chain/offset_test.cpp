@@ -11,6 +11,7 @@
 
 #include "chain_link.h"
 #include "eu_sts_frame.h"
+#include "eu_target_setting.h"
 
 using namespace eu;
 
@@ -22,7 +23,6 @@ constexpr int kLoopCopyCycles = 740;
 constexpr double kOffsetBoundPpm = 0.2;
 constexpr double kOffsetUnit = double(1u << EU_CLOCK_OFFSET_FRAC_BITS);  // CLOCK_OFFSET LSB per ppm
 constexpr double kTargetPs = 60.0;
-constexpr double kTargetPnrDb = 25.0;
 constexpr double kAmplitude = 6.0;
 constexpr double kNominalPnrDb = 34.0;
 constexpr int kPreambleSyms = 64;
@@ -76,7 +76,10 @@ struct Draw {
   double carrier_hz = 8.0e9;
   int pre_syms = kPreambleSyms;
   bool multipath = true;
+  bool target = false;  // target setting, noise from a drawn truth peak-to-noise
 };
+
+double preamble_pulses(const TxFrameConfig& frame) { return double(kPreambleSyms) * code_weight(frame); }
 
 LinkSetup link_setup(uint64_t seed, const Draw& draw, const TxFrameConfig& frame) {
   Random random(seed * 6007 + uint64_t(draw.pair.code_len) * 11 + uint64_t(draw.pair.delta_log2));
@@ -94,6 +97,13 @@ LinkSetup link_setup(uint64_t seed, const Draw& draw, const TxFrameConfig& frame
   apply_oscillator(setup.channel, draw.ppm, draw.carrier_hz);
   setup.fp = link_fp_config(frame.sym_samples());
   setup.rx_ant_dly = uint32_t(random.bits(10));
+
+  // Drawn last, so that every earlier draw is that of the bench setting
+  if (draw.target) {
+    const double pnr_db = random.uniform(kTargetPnrLowDb, kTargetPnrHighDb);
+    setup.channel.noise_sigma = noise_for_truth_pnr(setup.channel.paths, kAmplitude, preamble_pulses(frame), pnr_db);
+    setup.target_setting = true;
+  }
   setup.sfd_timeout = uint32_t(draw.pre_syms + 32);
   setup.record = false;
   setup.loop = LoopSetup{true, true, draw.carrier_hz};
@@ -129,7 +139,8 @@ struct OffsetResult {
   double truth_ppm = 0;
   double bound_ppm = 0;  // phase-noise bound of the preamble and SFD
   double ts_error = 0;  // units
-  double pnr_db = 0;
+  double pnr_db = 0;        // peak tap over the tail mean, as read back
+  double truth_pnr_db = 0;  // from the channel's paths and noise
   double peak_power = 0;
   std::string why;
 };
@@ -146,6 +157,8 @@ OffsetResult run_frame(uint64_t seed, const Draw& draw, const std::string& name)
   }
   result.bound_ppm = offset_bound_ppm(setup.channel, burst->chips, 0, burst->chips.size());
   result.truth_ppm = offset_truth_ppm(setup.channel);
+  result.truth_pnr_db =
+      truth_pnr_db(setup.channel.paths, setup.channel.amplitude, setup.channel.noise_sigma, preamble_pulses(frame));
   LinkReceiver rx(seed, setup, name);
   rx.start(frame);
   const LinkOutcome outcome = rx.run(*burst);
@@ -276,51 +289,89 @@ bool case_drift(uint64_t seed, const Pair& pair, double ppm, int pre_syms, const
   return good;
 }
 
+// PEAK-TO-NOISE BANDS
+
+constexpr int kBands = 5;  // 2 dB each from kTargetPnrLowDb
+
+int pnr_band(double pnr_db) {
+  return std::clamp(int(std::floor((pnr_db - kTargetPnrLowDb) / 2.0)), 0, kBands - 1);
+}
+
+std::string band_name(int band) {
+  const int low = int(kTargetPnrLowDb) + 2 * band;
+  return std::to_string(low) + "-" + std::to_string(low + 2) + " dB";
+}
+
 // TARGET 1 WITH OFFSETS
 
-// The target-1 channel with an oscillator error up to 40 ppm either way and
-// a carrier from 3.5 to 8 GHz drawn for every frame. Every frame must give a
-// timestamp, and the RMS over the frames at 25 dB or more must meet 60 ps.
+struct Target1Band {
+  int frames = 0;
+  int misses = 0;
+  Tally error;  // units
+  Tally measured;  // peak-to-noise of the taps read back, dB
+  double lowest = 1e9;
+  double highest = -1e9;
+};
+
+// The target-1 channel at the target setting, with an oscillator error up to
+// 40 ppm either way and a carrier from 3.5 to 8 GHz drawn for every frame.
+// Every frame counts, and one without an RX timestamp is a miss.
 bool case_target1(uint64_t seed, int frames_per_pair, int min_frames, const std::string& name) {
   Tally total;
-  int below = 0;
-  bool good = true;
+  std::vector<Target1Band> bands(kBands);
+  std::vector<std::string> misses;
+  bool timed = true;
   for (const Pair& pair : kTargetPairs) {
     Tally tally;
+    int pair_misses = 0;
     for (int n = 0; n < frames_per_pair; ++n) {
       Random random(seed * 3001 + uint64_t(n) * 19 + uint64_t(pair.code_len) * 3 + uint64_t(pair.delta_log2));
       Draw draw{pair};
       draw.ppm = random.uniform(-40.0, 40.0);
       draw.carrier_hz = random.uniform(3.5e9, 8.0e9);
+      draw.target = true;
       const OffsetResult result = run_frame(seed * 100000 + uint64_t(n) * 7 + uint64_t(pair.code_len), draw, name);
+      Target1Band& band = bands[size_t(pnr_band(result.truth_pnr_db))];
+      ++band.frames;
+      char label[256];
+      std::snprintf(label, sizeof label, "%s: (%s) frame %d, %+.3f ppm at %.2f GHz, truth %.1f dB", name.c_str(),
+                    pair_name(pair).c_str(), n, draw.ppm, draw.carrier_hz / 1e9, result.truth_pnr_db);
       if (!result.done) {
-        std::fprintf(stderr, "%s: (%s) %+.2f ppm at %.2f GHz: %s\n", name.c_str(), pair_name(pair).c_str(), draw.ppm,
-                     draw.carrier_hz / 1e9, result.why.c_str());
-        good = false;
+        ++band.misses;
+        ++pair_misses;
+        misses.push_back(std::string(label) + ": " + result.why);
         continue;
       }
-      char label[96];
-      std::snprintf(label, sizeof label, "%s: (%s) frame %d", name.c_str(), pair_name(pair).c_str(), n);
-      good &= rx_ts_within(label, result.ts_error);
-      if (result.pnr_db < kTargetPnrDb) {
-        ++below;
-        continue;
-      }
+      timed &= rx_ts_within(label, result.ts_error);
       if (std::fabs(result.ts_error) > double(kUnitsPerSample))
-        std::fprintf(stderr, "%s: (%s) frame %d, %+.3f ppm at %.2f GHz, RX_TS error %+.2f units, pnr %.1f dB\n",
-                     name.c_str(), pair_name(pair).c_str(), n, draw.ppm, draw.carrier_hz / 1e9, result.ts_error,
-                     result.pnr_db);
+        std::fprintf(stderr, "%s, RX_TS error %+.2f units, measured %.1f dB\n", label, result.ts_error, result.pnr_db);
       tally.add(result.ts_error);
       total.add(result.ts_error);
+      band.error.add(result.ts_error);
+      band.measured.add(result.pnr_db);
+      band.lowest = std::min(band.lowest, result.pnr_db);
+      band.highest = std::max(band.highest, result.pnr_db);
     }
-    std::fprintf(stderr, "%s: (%s) %d frames, mean %+.2f units, RMS %.2f units (%.1f ps)\n", name.c_str(),
-                 pair_name(pair).c_str(), tally.count, tally.mean(), tally.rms(), tally.rms() * kPicoPerUnit);
+    std::printf("%s: (%s) %d frames, %d without an RX timestamp, mean %+.1f ps, RMS %.1f ps\n", name.c_str(),
+                pair_name(pair).c_str(), frames_per_pair, pair_misses, tally.mean() * kPicoPerUnit,
+                tally.rms() * kPicoPerUnit);
   }
-  std::printf("%s: %d of %d frames (%d under 25 dB left out), mean %+.1f ps, RMS %.1f ps, worst %+.1f ps, "
-              "target %.0f ps\n",
-              name.c_str(), total.count, frames_per_pair * int(kTargetPairs.size()), below,
-              total.mean() * kPicoPerUnit, total.rms() * kPicoPerUnit, total.worst * kPicoPerUnit, kTargetPs);
-  return good && total.count >= min_frames && total.rms() * kPicoPerUnit <= kTargetPs;
+
+  for (const std::string& text : misses) std::printf("miss, no RX timestamp: %s\n", text.c_str());
+  for (int n = 0; n < kBands; ++n) {
+    const Target1Band& band = bands[size_t(n)];
+    std::printf("%s: truth %s, %d frames, %d misses", name.c_str(), band_name(n).c_str(), band.frames, band.misses);
+    if (band.measured.count)
+      std::printf(", RMS %.1f ps, measured peak-to-noise mean %.1f dB, %.1f to %.1f dB", band.error.rms() * kPicoPerUnit,
+                  band.measured.mean(), band.lowest, band.highest);
+    std::printf("\n");
+  }
+  const int drawn = frames_per_pair * int(kTargetPairs.size());
+  std::printf("%s: %d frames, %zu misses without an RX timestamp, RMS %.1f ps over %d timestamped frames, "
+              "mean %+.1f ps, worst %+.1f ps, target %.0f ps\n",
+              name.c_str(), drawn, misses.size(), total.rms() * kPicoPerUnit, total.count,
+              total.mean() * kPicoPerUnit, total.worst * kPicoPerUnit, kTargetPs);
+  return timed && misses.empty() && drawn >= min_frames && total.rms() * kPicoPerUnit <= kTargetPs;
 }
 
 // WHOLE FRAMES WITH AN STS
@@ -334,6 +385,7 @@ struct StsDraw {
   StsFormat layout;
   bool wrong_key = false;  // the receiver's key differs, so the STS is incoherent
   bool sts_phase = true;   // LOOP_CFG STS_ENABLE
+  bool target = false;     // target setting, noise from a drawn truth peak-to-noise
   std::vector<ChannelPath> paths;  // replaces the drawn paths, delays after the drawn first path
 };
 
@@ -442,6 +494,7 @@ struct StsResult {
   double bound_ppm = 0;           // whole frame
   double split_bound_ppm = 0;     // whole frame, preamble and STS each with its own phase
   double preamble_bound_ppm = 0;  // preamble and SFD alone
+  double truth_pnr_db = 0;
   uint32_t status = 0;            // LOOP_STATUS
   uint64_t cycles = 0;
   std::string why;
@@ -464,6 +517,7 @@ StsResult run_sts_frame(uint64_t seed, const StsDraw& draw, const std::string& n
   const Frame frame = build_sts_frame(link_code_book().code(draw.pair.code_len), config.delta(), kPreambleSyms,
                                       link_code_book().sfd(kLinkSfdLen), draw.layout, secret);
   Draw channel_draw{draw.pair, draw.ppm, draw.carrier_hz};
+  channel_draw.target = draw.target;
   LinkSetup setup = link_setup(seed, channel_draw, config);
   setup.fp = link_fp_config(config.sym_samples());
   if (!draw.paths.empty()) {
@@ -475,6 +529,8 @@ StsResult run_sts_frame(uint64_t seed, const StsDraw& draw, const std::string& n
   result.bound_ppm = offset_bound_ppm(setup.channel, frame.chips, 0, frame.chips.size());
   result.split_bound_ppm = split_bound_ppm(setup.channel, frame.chips, frame.rmarker_chip);
   result.preamble_bound_ppm = offset_bound_ppm(setup.channel, frame.chips, 0, frame.rmarker_chip);
+  result.truth_pnr_db =
+      truth_pnr_db(setup.channel.paths, setup.channel.amplitude, setup.channel.noise_sigma, preamble_pulses(config));
 
   Channel channel(setup.channel, seed * 977 + 3);
   TsBench ts(seed, 2 * kLinkWatchdogCycles, name);
@@ -487,19 +543,29 @@ StsResult run_sts_frame(uint64_t seed, const StsDraw& draw, const std::string& n
   for (unsigned word = 0; word < EU_STS_CTR_WORDS; ++word)
     ts.write(uint16_t(EU_REG_STS_CTR(word)), receiver_secret.counter[word]);
   for (unsigned word = 0; word < EU_KEY_WORDS; ++word) ts.write(uint16_t(EU_REG_KEY(word)), receiver_secret.key[word]);
-  ts.write(EU_REG_FRONT_CFG, kFixedGainFrontCfg);
+  if (!draw.target) ts.write(EU_REG_FRONT_CFG, kFixedGainFrontCfg);
   ts.write(EU_REG_RX_ANT_DLY, setup.rx_ant_dly);
   ts.write(EU_REG_SFD_TIMEOUT, setup.sfd_timeout);
-  ts.write(EU_REG_PCIR_CFG, setup.settle_syms << EU_PCIR_CFG_SETTLE_SYMS_SHIFT);
-  ts.write(EU_REG_FP_PRE_CFG, setup.fp.thresh_mult << EU_FP_PRE_CFG_THRESH_MULT_SHIFT |
-                                  setup.fp.sidelobe_shift << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT |
-                                  setup.fp.bound << EU_FP_PRE_CFG_BOUND_SHIFT);
+  if (!draw.target) {
+    ts.write(EU_REG_PCIR_CFG, setup.settle_syms << EU_PCIR_CFG_SETTLE_SYMS_SHIFT);
+    ts.write(EU_REG_FP_PRE_CFG, setup.fp.thresh_mult << EU_FP_PRE_CFG_THRESH_MULT_SHIFT |
+                                    setup.fp.sidelobe_shift << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT |
+                                    setup.fp.bound << EU_FP_PRE_CFG_BOUND_SHIFT);
+  }
   ts.write(EU_REG_FP_PRE_TAIL, setup.fp.tail_start << EU_FP_PRE_TAIL_START_SHIFT |
                                    setup.fp.tail_log2 << EU_FP_PRE_TAIL_LOG2_SHIFT);
-  program_loop(ts, setup.loop, config.sym_samples());
-  ts.write(EU_REG_LOOP_CFG, EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK | EU_LOOP_CFG_GAIN_AUTO |
-                                (draw.sts_phase ? EU_LOOP_CFG_STS_ENABLE : 0u) |
-                                (EU_REG_LOOP_CFG_RESET & EU_LOOP_CFG_STS_COHERENCE_MASK));
+
+  // FP_STS_TAIL stays at reset, which puts the STS tail on the first 32 taps,
+  // ahead of the reference path at the margin of 64 samples.
+  if (draw.target) {
+    ts.write(EU_REG_LOOP_RECIP, target_loop_recip(draw.carrier_hz));
+    ts.write(EU_REG_LOOP_CFG, target_loop_cfg(draw.sts_phase));
+  } else {
+    program_loop(ts, setup.loop, config.sym_samples());
+    ts.write(EU_REG_LOOP_CFG, EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK | EU_LOOP_CFG_GAIN_AUTO |
+                                  (draw.sts_phase ? EU_LOOP_CFG_STS_ENABLE : 0u) |
+                                  (EU_REG_LOOP_CFG_RESET & EU_LOOP_CFG_STS_COHERENCE_MASK));
+  }
   ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_RELAY_DONE | kLinkRxErrors);
   ts.read_counter();
   ts.clear_irq();
@@ -555,6 +621,7 @@ std::vector<StsDraw> target2_draws(uint64_t seed, int frames_per_pair) {
     for (int n = 0; n < frames_per_pair; ++n) {
       StsDraw draw;
       draw.pair = pair;
+      draw.target = true;
       const int kind = n % 4;
       draw.layout = kind == 0 ? shortest_layout() : kind == 1 ? relay_layout() : draw_layout(random);
       if (n < 36) {
@@ -572,10 +639,10 @@ std::vector<StsDraw> target2_draws(uint64_t seed, int frames_per_pair) {
 
 // One line per frame, read back by the report
 void print_frame(const std::string& name, size_t index, const StsDraw& draw, const StsResult& result) {
-  std::printf("frame %s %zu pair=%s class=%s layout=%s ppm=%+.4f carrier=%.4f %s error=%+.5f bound=%.5f "
+  std::printf("frame %s %zu pair=%s class=%s layout=%s ppm=%+.4f carrier=%.4f pnr=%.2f %s error=%+.5f bound=%.5f "
               "preamble_bound=%.5f split_bound=%.5f status=0x%08x rx_ts=%+.2f cycles=%" PRIu64 "%s%s\n",
               name.c_str(), index, pair_name(draw.pair).c_str(), layout_class(draw.layout),
-              layout_name(draw.layout).c_str(), result.truth_ppm, draw.carrier_hz / 1e9,
+              layout_name(draw.layout).c_str(), result.truth_ppm, draw.carrier_hz / 1e9, result.truth_pnr_db,
               result.done ? "done" : "lost", result.offset_ppm - result.truth_ppm, result.bound_ppm,
               result.preamble_bound_ppm, result.split_bound_ppm, result.status, result.ts_error, result.cycles,
               result.why.empty() ? "" : " why=", result.why.c_str());
@@ -626,6 +693,7 @@ bool case_target2_short(uint64_t seed, const std::string& name) {
   draws[3].layout.spacing8 = true;
   int hard = 0;
   for (size_t n = 0; n < draws.size(); ++n) {
+    draws[n].target = true;
     const StsResult result = run_sts_frame(seed * 1000 + 900 + n, draws[n], name);
     print_frame(name, n, draws[n], result);
     const double error = result.offset_ppm - result.truth_ppm;
@@ -731,6 +799,7 @@ constexpr double kBoundFactor = 1.5;
 struct FrameLine {
   std::string pair, layout_class;
   double error = 0, bound = 0, preamble_bound = 0, split_bound = 0, rx_ts = 0;
+  double pnr = 0;  // truth peak-to-noise, dB
   uint32_t status = 0;  // LOOP_STATUS
   bool done = false;
   std::string text;
@@ -813,10 +882,10 @@ bool read_frames(const std::string& path, int expected_parts, std::vector<FrameL
     if (std::strncmp(text, "frame ", 6)) continue;
     char pair[16], group[16], state[8];
     FrameLine line;
-    if (std::sscanf(text, "frame %*s %*zu pair=%15s class=%15s layout=%*s ppm=%*f carrier=%*f %7s error=%lf bound=%lf "
-                    "preamble_bound=%lf split_bound=%lf status=%x rx_ts=%lf",
-                    pair, group, state, &line.error, &line.bound, &line.preamble_bound, &line.split_bound,
-                    &line.status, &line.rx_ts) != 9) {
+    if (std::sscanf(text, "frame %*s %*zu pair=%15s class=%15s layout=%*s ppm=%*f carrier=%*f pnr=%lf %7s error=%lf "
+                    "bound=%lf preamble_bound=%lf split_bound=%lf status=%x rx_ts=%lf",
+                    pair, group, &line.pnr, state, &line.error, &line.bound, &line.preamble_bound,
+                    &line.split_bound, &line.status, &line.rx_ts) != 10) {
       std::fprintf(stderr, "target2 report: unparsed line in %s: %s", path.c_str(), text);
       good = false;
       continue;
@@ -849,8 +918,10 @@ int target2_report(const std::vector<std::string>& paths, int parts) {
   Group total;
   std::map<std::string, Group> by_class;
   std::map<std::string, Group> by_pair;
+  std::vector<Group> by_band(kBands);
   int late = 0;
   for (const FrameLine& line : lines) {
+    by_band[size_t(pnr_band(line.pnr))].add(line);
     groups[line.pair][line.layout_class].add(line);
     by_class[line.layout_class].add(line);
     by_pair[line.pair].add(line);
@@ -876,6 +947,11 @@ int target2_report(const std::vector<std::string>& paths, int parts) {
               "phase-noise bound RMS %.4f ppm, %d frames without STS phase samples, %d with RX_TS beyond %.0f units\n",
               total.frames, total.within, total.lost, total.error.worst, total.error.rms(), total.rule_bound.rms(),
               total.without_sts, late, kRxTsLimitUnits);
+  for (int n = 0; n < kBands; ++n)
+    std::printf("truth peak-to-noise %s: %d frames, %d misses without a clock offset, %d within 0.2 ppm, "
+                "RMS %.4f ppm\n",
+                band_name(n).c_str(), by_band[size_t(n)].frames, by_band[size_t(n)].lost, by_band[size_t(n)].within,
+                by_band[size_t(n)].error.rms());
   for (const auto& [label, reply] : kReplyTimes)
     std::printf("SS-TWR ToF error from the clock offset at a %s reply: worst %.1f ps, RMS %.1f ps\n", label,
                 std::fabs(total.error.worst) * 1e-6 * reply / 2.0 * 1e12, total.error.rms() * 1e-6 * reply / 2.0 * 1e12);
