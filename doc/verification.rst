@@ -364,6 +364,63 @@ make target that measured each. Beyond those, ``make sweep-loopback`` gives
 frames at 26 to 36 dB, and ``make sweep-fp`` puts the engine within 10 ps of
 the double model on 3,999 of 4,000 frames on the same integer taps.
 
+Target 1 with clock offsets
+---------------------------
+
+``make sweep-target1-offset`` runs requirement target 1 on 504 frames of
+the target-1 channel, 84 for each pair, with an oscillator error drawn
+within ±40 ppm and a carrier drawn from 3.5 to 8 GHz for every frame. The
+frames carry a 64-symbol preamble and its SFD. The receiver setting and the
+peak-to-noise draw are those of ``make sweep-target2`` below, with
+STS_ENABLE clear because the frames carry no STS. Every frame counts. A frame that gives no RX timestamp is a miss of
+the target and is printed on its own line, and the RMS error is taken over
+the frames with a timestamp. A frame whose RX_TS lies more than 128 units
+from the truth fails the case as well. Per pair and per 2-dB band of the
+truth peak-to-noise the report gives the frames, the misses and the RMS
+error, and per band also the peak-to-noise measured on the taps read back
+(the peak tap over the mean of the preamble tail). ``make test-offset``
+runs two frames per pair of it (``target1_offset_short``).
+
+On seed 1 the target is missed. 217 of the 504 frames give no RX timestamp:
+208 are not detected, 7 are detected but miss the SFD and 2 give no
+CIR_DONE. The 287 other frames have an RMS error of 2,583 ps, which four
+frames with RX_TS 5 to 32 samples early dominate. The run took 4.3
+CPU-minutes (5 min 15 s).
+
+.. list-table::
+   :header-rows: 1
+
+   * - truth peak-to-noise (dB)
+     - frames
+     - misses
+     - RMS error (ps)
+     - measured peak-to-noise, mean (dB)
+   * - 25 to 27
+     - 117
+     - 116
+     - 147.4
+     - 24.2
+   * - 27 to 29
+     - 81
+     - 55
+     - 62.2
+     - 26.2
+   * - 29 to 31
+     - 95
+     - 36
+     - 34.8
+     - 28.8
+   * - 31 to 33
+     - 105
+     - 9
+     - 3,040.9
+     - 31.0
+   * - 33 to 35
+     - 106
+     - 1
+     - 3,128.1
+     - 32.4
+
 Clock offset on whole frames
 ----------------------------
 
@@ -377,12 +434,30 @@ at spacing 4 or 8, with GAP0 from 256 to 2,296 chips and GAP from 0 to 8,184
 chips. The first 36 frames of a pair put each of the offsets 0, ±1, ±10, ±20
 and ±40 ppm on each of these four kinds, at carriers of 3.5, 4.5, 6.5 and 8
 GHz. The other frames draw the offset within ±40 ppm and the carrier from 3.5
-to 8 GHz. One oscillator error moves the carrier and the sample clock. The
-loop runs with ENABLE, DRIFT_TRACK and STS_ENABLE set and STS_COHERENCE at
-reset and GAIN_AUTO set, so the hardware lowers KI of sets 0 to 2 for N and
-raises KI of the STS sets by one at spacing 8. The frames run as
-``TARGET2_PARTS`` processes (4 by default), each taking every layout kind,
-and take about 22 CPU-minutes in all.
+to 8 GHz. One oscillator error moves the carrier and the sample clock.
+
+The receiver runs at the setting of the target runs, as firmware is told to
+program it. Every register stays at reset except the frame, the STS layout,
+counter and key, LOOP_CFG (its reset value with ENABLE, DRIFT_TRACK and
+STS_ENABLE added), LOOP_RECIP for the drawn carrier, the preamble
+first-path tail half a symbol from the reference path, the antenna delay,
+the SFD timeout and the interrupt enables. The AGC, the acquisition
+threshold, the settle count of the preamble CIR and both first-path
+settings are therefore at reset. GAIN_AUTO is set at reset, so the hardware
+lowers KI of sets 0 to 2 for N and raises KI of the STS sets by one at
+spacing 8. FP_STS_TAIL stays at reset too, which puts the STS tail on the
+first 32 taps of the window, ahead of the reference path at the margin of
+64 samples.
+
+The noise of each frame is set for a CIR peak-to-noise drawn uniformly from
+25 to 35 dB. That figure comes from the channel's truth: the peak of the
+summed pulse of the paths against the noise of the pulses of the whole
+64-symbol preamble. It is drawn last from the frame's random stream, so the
+paths, offset, carrier and layout are those of the earlier runs at the
+bench setting (AGC off at code 32, noise for 34 dB on a single path). The
+frames run as ``TARGET2_PARTS`` processes (4 by default), each taking every
+layout kind, and took 21.5 CPU-minutes in all (11 min 53 s on two
+processes).
 
 We group the frames by the STS chips of all segments: short up to 4,096,
 middle up to 32,768, long above that. For each pair and class, for each
@@ -399,6 +474,11 @@ pair, for each class and for the whole run the report prints:
   the STS, which a fit with an intercept per part can reach at best, and
   the ratio of the RMS error to it
 - the frames without STS phase samples (LOOP_STATUS STS_PHASE clear).
+
+A frame that gives no clock offset (not detected, SFD missed, LOOP_STATUS
+VALID clear or a failing assertion) is a miss of 0.2 ppm. The report also
+gives, per 2-dB band of the truth peak-to-noise, the frames, the misses,
+those within 0.2 ppm and the RMS error.
 
 A frame is held to the bound of the whole frame when it has STS phase
 samples, and to the bound of its preamble and SFD otherwise. Each pair and
@@ -443,14 +523,51 @@ against the rake's averaged channel estimate and starts only after
 acquisition, so it must stay above the bound. The run also prints the bound
 of the preamble and SFD alone.
 
-With the frame fit of the loop section, the run on seed 1 (two processes)
-puts 575 of 600 frames within 0.2 ppm, with an RMS error of 0.095 ppm and a
-worst error of −0.993 ppm at (31, 2) with the shortest STS at −10 ppm and
-3.5 GHz, where that frame's bound is 0.111 ppm. The long class has 297 of
-297 frames within the target, the middle class 107 of 109 and the short
-class 171 of 194. A second run, after the fit sample took its weight scale
-with the sample and the drop rules of the fit samples were settled, gave the
-same figures to the last digit. No class meets the rule of the bound:
+At the target setting the run on seed 1 (two processes) puts 303 of 600
+frames within 0.2 ppm. 278 frames give no clock offset: 238 are not
+detected, 23 are detected but miss the SFD, and 17 long frames are stopped
+by the AGC assertion of the front checker, whose age count wraps after
+131,071 cycles (see the known issues). Over the 322 frames with a result the
+RMS error is 0.158 ppm, and the worst is −2.229 ppm at (63, 2) with two
+1,024-chip segments at spacing 8, −20 ppm and 3.5 GHz. One frame gives
+RX_TS 1,312 units early (``offset.target2_rx_ts``). The misses fall with
+the peak-to-noise:
+
+.. list-table::
+   :header-rows: 1
+
+   * - truth peak-to-noise (dB)
+     - frames
+     - without a result
+     - within 0.2 ppm
+     - RMS error (ppm)
+   * - 25 to 27
+     - 127
+     - 122
+     - 4
+     - 0.110
+   * - 27 to 29
+     - 115
+     - 80
+     - 31
+     - 0.116
+   * - 29 to 31
+     - 131
+     - 51
+     - 74
+     - 0.271
+   * - 31 to 33
+     - 109
+     - 22
+     - 84
+     - 0.084
+   * - 33 to 35
+     - 118
+     - 3
+     - 110
+     - 0.092
+
+No pair and class meets the target or the rule of the bound:
 
 .. list-table::
    :header-rows: 1
@@ -459,6 +576,7 @@ same figures to the last digit. No class meets the rule of the bound:
      - STS
      - frames
      - within 0.2 ppm
+     - without a result
      - worst error (ppm)
      - RMS error (ppm)
      - bound, RMS (ppm)
@@ -467,208 +585,216 @@ same figures to the last digit. No class meets the rule of the bound:
    * - (31, 2)
      - short
      - 34
-     - 21
-     - −0.993
-     - 0.331
-     - 0.0684
-     - 0.1027
-     - 4.8
+     - 12
+     - 17
+     - −0.555
+     - 0.223
+     - 0.0601
+     - 0.0902
+     - 3.7
    * - (31, 2)
      - middle
      - 19
-     - 19
-     - −0.180
-     - 0.063
-     - 0.0165
-     - 0.0247
-     - 3.8
+     - 5
+     - 14
+     - −0.090
+     - 0.057
+     - 0.0180
+     - 0.0271
+     - 3.2
    * - (31, 2)
      - long
      - 47
-     - 47
-     - +0.019
-     - 0.005
-     - 0.0026
-     - 0.0039
-     - 1.9
+     - 15
+     - 32
+     - +0.014
+     - 0.006
+     - 0.0031
+     - 0.0046
+     - 2.0
    * - (31, 4)
      - short
      - 33
-     - 27
-     - −0.305
-     - 0.138
-     - 0.0380
-     - 0.0570
-     - 3.6
+     - 13
+     - 19
+     - −0.294
+     - 0.120
+     - 0.0411
+     - 0.0616
+     - 2.9
    * - (31, 4)
      - middle
      - 16
-     - 16
-     - +0.125
-     - 0.037
-     - 0.0093
-     - 0.0139
-     - 4.0
+     - 6
+     - 10
+     - +0.050
+     - 0.024
+     - 0.0088
+     - 0.0131
+     - 2.7
    * - (31, 4)
      - long
      - 51
-     - 51
-     - −0.018
+     - 19
+     - 32
+     - −0.013
      - 0.006
-     - 0.0023
-     - 0.0035
-     - 2.5
+     - 0.0025
+     - 0.0037
+     - 2.3
    * - (63, 2)
      - short
      - 30
-     - 26
-     - +0.256
-     - 0.116
-     - 0.0403
-     - 0.0604
-     - 2.9
+     - 12
+     - 13
+     - −2.229
+     - 0.568
+     - 0.0560
+     - 0.0840
+     - 10.1
    * - (63, 2)
      - middle
      - 24
-     - 23
-     - +0.265
-     - 0.074
-     - 0.0164
-     - 0.0246
-     - 4.5
+     - 13
+     - 9
+     - −0.585
+     - 0.192
+     - 0.0261
+     - 0.0391
+     - 7.3
    * - (63, 2)
      - long
      - 46
-     - 46
-     - −0.016
-     - 0.007
-     - 0.0030
-     - 0.0045
-     - 2.3
+     - 19
+     - 27
+     - −0.047
+     - 0.015
+     - 0.0044
+     - 0.0066
+     - 3.5
    * - (63, 4)
      - short
      - 36
-     - 36
-     - +0.129
-     - 0.054
-     - 0.0208
-     - 0.0311
-     - 2.6
+     - 22
+     - 13
+     - +0.232
+     - 0.084
+     - 0.0288
+     - 0.0432
+     - 2.9
    * - (63, 4)
      - middle
      - 8
-     - 8
-     - −0.061
-     - 0.038
-     - 0.0111
-     - 0.0166
-     - 3.4
+     - 5
+     - 3
+     - −0.059
+     - 0.035
+     - 0.0094
+     - 0.0141
+     - 3.8
    * - (63, 4)
      - long
      - 56
-     - 56
-     - +0.017
-     - 0.006
-     - 0.0026
-     - 0.0039
+     - 28
+     - 28
+     - +0.023
+     - 0.010
+     - 0.0043
+     - 0.0065
      - 2.4
    * - (127, 2)
      - short
      - 33
-     - 33
-     - −0.161
-     - 0.060
-     - 0.0222
-     - 0.0332
-     - 2.7
+     - 19
+     - 10
+     - −0.314
+     - 0.125
+     - 0.0324
+     - 0.0485
+     - 3.9
    * - (127, 2)
      - middle
      - 18
-     - 18
-     - −0.133
-     - 0.058
-     - 0.0133
-     - 0.0199
-     - 4.3
+     - 15
+     - 3
+     - +0.186
+     - 0.088
+     - 0.0197
+     - 0.0296
+     - 4.5
    * - (127, 2)
      - long
      - 49
-     - 49
-     - −0.035
-     - 0.009
-     - 0.0030
-     - 0.0045
-     - 3.0
+     - 35
+     - 14
+     - −0.192
+     - 0.037
+     - 0.0061
+     - 0.0092
+     - 6.1
    * - (127, 4)
      - short
      - 28
-     - 28
-     - +0.099
-     - 0.035
-     - 0.0106
-     - 0.0159
-     - 3.3
+     - 20
+     - 7
+     - −0.288
+     - 0.085
+     - 0.0153
+     - 0.0230
+     - 5.6
    * - (127, 4)
      - middle
      - 24
-     - 23
-     - +0.207
-     - 0.049
-     - 0.0070
-     - 0.0105
-     - 7.0
+     - 16
+     - 8
+     - +0.086
+     - 0.039
+     - 0.0112
+     - 0.0168
+     - 3.5
    * - (127, 4)
      - long
      - 48
-     - 48
-     - −0.031
-     - 0.011
-     - 0.0028
-     - 0.0042
-     - 3.8
+     - 29
+     - 19
+     - −0.100
+     - 0.024
+     - 0.0079
+     - 0.0118
+     - 3.1
    * - all
      - short
      - 194
-     - 171
-     - −0.993
-     - 0.161
-     - 0.0387
-     - 0.0580
-     - 4.2
+     - 98
+     - 79
+     - −2.229
+     - 0.250
+     - 0.0403
+     - 0.0604
+     - 6.2
    * - all
      - middle
      - 109
-     - 107
-     - +0.265
-     - 0.057
-     - 0.0130
-     - 0.0194
-     - 4.4
+     - 60
+     - 47
+     - −0.585
+     - 0.108
+     - 0.0182
+     - 0.0273
+     - 5.9
    * - all
      - long
      - 297
-     - 297
-     - −0.035
-     - 0.007
-     - 0.0027
-     - 0.0041
-     - 2.8
+     - 145
+     - 152
+     - −0.192
+     - 0.022
+     - 0.0054
+     - 0.0081
+     - 4.2
 
-The RMS error is 1.9 to 3.8 times the RMS bound in the long classes, so
-the long STS layouts meet the target with a wide margin and still miss the
-rule. Against the bound with an own phase for the preamble and SFD and for
-the STS, which is what a fit with an intercept per part can reach, the long
-classes stand at 1.4 to 1.9 times. The short class is held by the preamble
-and SFD, whose fit stays 2.6 to 4.8 times above the bound. Five frames gave
-RX_TS 8 to 32 samples early (``offset.target2_rx_ts``). At a reply time of
-208 µs the worst offset error gives a single-sided ToF error of 103 ps, and
-the RMS error 9.9 ps.
-
-The design before the frame fit, with the smoothed preamble estimate loaded
-into the loop and the STS gear, put 550 of 600 of the same frames within
-the target (RMS 0.139 ppm, 297 of 297 long, 90 of 109 middle and 163 of 194
-short), with ratios of 3.3 to 28.2 to the bound and three frames with RX_TS
-beyond two samples.
+At the bench setting the same frames gave 575 of 600 within 0.2 ppm, RMS
+0.095 ppm, and RMS errors of 1.9 to 7.0 times the bound.
 
 Per-landing check
 -----------------
