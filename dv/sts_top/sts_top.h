@@ -15,6 +15,7 @@
 
 #include "eu_model_sts_frame.h"
 #include "eu_sts_frame.h"
+#include "eu_target_setting.h"
 #include "txts_bench.h"
 
 namespace sts_top {
@@ -38,11 +39,11 @@ constexpr uint64_t kAfterFrameCycles = 16000;  // preamble CIR, STS job, relay a
 // bounds of the truth, 125 ps.
 constexpr double kStsBoundUnits = 8.0;
 
-// The carrier loop tracks through the STS, with its reciprocal set for the
-// channel model's 8 GHz carrier. --loop-cfg overrides the configuration.
+// The carrier loop tracks through the STS at the register gains alone.
+// --loop-cfg overrides the configuration, except for a link at the target
+// setting.
 inline uint32_t loop_cfg = EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK | EU_LOOP_CFG_STS_ENABLE |
                     (EU_REG_LOOP_CFG_RESET & EU_LOOP_CFG_STS_COHERENCE_MASK);
-constexpr int kGainSymSamples = 508;  // symbol length the reset loop gains suit
 
 // Frames of each target run, 500 unless --trials gives a subset, from
 // trial --first on
@@ -130,9 +131,9 @@ constexpr uint16_t kRelayDepth = EU_REG_RELAY_DEPTH;
 constexpr int kEarlyGuardTaps = 8;  // EARLY_GUARD of the suggested settings
 
 // The suggested settings of the relay checker, which are its reset values,
-// written before every frame. They are written as numbers rather than from
-// the header's reset values, so that a changed reset value shows up in the
-// register case.
+// written before every frame except at the target setting, which leaves
+// them at reset. They are written as numbers rather than from the header's
+// reset values, so that a changed reset value shows up in the register case.
 inline const std::vector<std::pair<uint16_t, uint32_t>> kRelaySettings = {
     {kRelayFpDiff, 0x00000080}, {kRelayPeak, 0x00000040},  {kRelayEarly, 0x00400810},
     {kRelayPower, 0x00004004},  {kRelayGain, 0x00000010},  {kRelayAlias, 0x000010FF},
@@ -180,13 +181,14 @@ inline void write_key(Access& access, const StsSecret& secret) {
   for (unsigned word = 0; word < EU_KEY_WORDS; ++word) access.write(uint16_t(EU_REG_KEY(word)), secret.key[word]);
 }
 
-inline void write_sts(Access& access, const StsFormat& layout, const StsSecret& secret) {
+inline void write_sts(Access& access, const StsFormat& layout, const StsSecret& secret, bool relay_settings = true) {
   access.write(EU_REG_STS_CFG, layout.cfg_word());
   access.write(EU_REG_STS_GAP, layout.gap_word());
   for (unsigned word = 0; word < EU_STS_CTR_WORDS; ++word)
     access.write(uint16_t(EU_REG_STS_CTR(word)), secret.counter[word]);
   write_key(access, secret);
-  for (const auto& [address, value] : kRelaySettings) access.write(address, value);
+  if (relay_settings)
+    for (const auto& [address, value] : kRelaySettings) access.write(address, value);
 }
 
 inline uint32_t status(TsBench& ts) { return ts.apb().read(EU_REG_STATUS).data; }
@@ -250,7 +252,7 @@ struct Link {
   double relay_ppm = 0.0;                 // relay oscillator above the phone's
   double phone_ppm = 0.0;                 // phone oscillator above the anchor's, carrier and sample clock
   double carrier_hz = 8.0e9;
-  bool layout_gains = false;  // loop gains for N and the STS spacing, as the loop section gives them
+  bool target_setting = false;  // AGC, first-path, relay and loop registers as for the target runs
   std::vector<std::pair<uint16_t, uint32_t>> relay_writes;  // after the suggested relay settings
   bool sts_on_air = true;
   bool wrong_key = false;

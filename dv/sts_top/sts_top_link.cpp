@@ -44,25 +44,11 @@ void expect_frame_end(TsBench& ts, Outcome& outcome) {
 
 // LOOP
 
-// The reciprocal follows the carrier. With layout_gains KI of sets 0 to 2 is
-// lowered by log2(508/N) rounded and KI of the STS sets raised by one at
-// spacing 8.
+// The reciprocal follows the carrier. At the target setting GAIN_AUTO stays
+// set, so the hardware offsets KI for N and the STS spacing.
 void program_loop(TsBench& ts, const Link& link) {
-  const double recip = std::ldexp(SAMPLE_RATE_HZ * 1e6 / (256.0 * link.carrier_hz), EU_LOOP_RECIP_FRAC_BITS);
-  ts.write(EU_REG_LOOP_RECIP, uint32_t(std::llround(recip)));
-  if (link.layout_gains) {
-    const int sym_samples = frame_config(link.pair, link.pre_syms).sym_samples();
-    const int lower = int(std::lround(std::log2(double(kGainSymSamples) / sym_samples)));
-    auto shift_ki = [&](uint16_t address, int step) {
-      const uint32_t gain = ts.read(address);
-      const int ki = std::clamp(int((gain & EU_LOOP_GAIN_KI_MASK) >> EU_LOOP_GAIN_KI_SHIFT) + step, 0, 63);
-      ts.write(address, (gain & ~EU_LOOP_GAIN_KI_MASK) | uint32_t(ki) << EU_LOOP_GAIN_KI_SHIFT);
-    };
-    for (uint16_t address : {EU_REG_LOOP_GAIN0, EU_REG_LOOP_GAIN1, EU_REG_LOOP_GAIN2}) shift_ki(address, -lower);
-    if (link.layout.spacing8)
-      for (uint16_t address : {EU_REG_LOOP_GAIN_STS, EU_REG_LOOP_GAIN_STS1, EU_REG_LOOP_GAIN_STS2}) shift_ki(address, 1);
-  }
-  ts.write(EU_REG_LOOP_CFG, loop_cfg);
+  ts.write(EU_REG_LOOP_RECIP, target_loop_recip(link.carrier_hz));
+  ts.write(EU_REG_LOOP_CFG, link.target_setting ? target_loop_cfg(link.layout.segs != 0) : loop_cfg);
 }
 
 Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
@@ -100,26 +86,31 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   ts.reset();
   Access access{ts};
   if (link.prelude) link.prelude(ts, access);
+  // The target setting leaves the AGC, ACQ_CFG0/1, both first-path
+  // configurations and the relay thresholds at reset.
+  const bool written = !link.target_setting;
   ts.write_frame(config);
-  ts.write(EU_REG_FRONT_CFG, kFrontCfgFixedGain);
+  if (written) ts.write(EU_REG_FRONT_CFG, kFrontCfgFixedGain);
   ts.write(EU_REG_RX_ANT_DLY, link.rx_ant_dly);
   const int tail_log2 = sym_samples >= 124 ? 5 : 4;
   const int tail_start = (sym_samples - kStsD0 + sym_samples / 2 - (1 << tail_log2) / 2) % sym_samples;
-  ts.write(EU_REG_FP_PRE_CFG, kThreshMult << EU_FP_PRE_CFG_THRESH_MULT_SHIFT | 4u << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT |
-                                  2u << EU_FP_PRE_CFG_FLOOR_MARGIN_SHIFT | kBoundTaps << EU_FP_PRE_CFG_BOUND_SHIFT);
+  if (written)
+    ts.write(EU_REG_FP_PRE_CFG, kThreshMult << EU_FP_PRE_CFG_THRESH_MULT_SHIFT | 4u << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT |
+                                    2u << EU_FP_PRE_CFG_FLOOR_MARGIN_SHIFT | kBoundTaps << EU_FP_PRE_CFG_BOUND_SHIFT);
   ts.write(EU_REG_FP_PRE_TAIL, uint32_t(tail_start) << EU_FP_PRE_TAIL_START_SHIFT |
                                    uint32_t(tail_log2) << EU_FP_PRE_TAIL_LOG2_SHIFT);
   StsSecret receiver_secret = secret;
   if (link.wrong_key) receiver_secret.key[0] ^= 1;
-  write_sts(access, link.layout, receiver_secret);
+  write_sts(access, link.layout, receiver_secret, written);
   for (const auto& [address, value] : link.relay_writes) access.write(address, value);
 
   // The STS tail holds noise only: ahead of the reference path when the
   // margin leaves room, otherwise at the end of the window.
   const int taps = int(link.layout.window_taps());
   const int sts_tail = link.layout.margin >= 48 ? 0 : taps - 32;
-  ts.write(EU_REG_FP_STS_CFG, kThreshMult << EU_FP_PRE_CFG_THRESH_MULT_SHIFT | 4u << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT |
-                                  4u << EU_FP_PRE_CFG_FLOOR_MARGIN_SHIFT | kBoundTaps << EU_FP_PRE_CFG_BOUND_SHIFT);
+  if (written)
+    ts.write(EU_REG_FP_STS_CFG, kThreshMult << EU_FP_PRE_CFG_THRESH_MULT_SHIFT | 4u << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT |
+                                    4u << EU_FP_PRE_CFG_FLOOR_MARGIN_SHIFT | kBoundTaps << EU_FP_PRE_CFG_BOUND_SHIFT);
   ts.write(EU_REG_FP_STS_TAIL, uint32_t(sts_tail) << EU_FP_PRE_TAIL_START_SHIFT | 5u << EU_FP_PRE_TAIL_LOG2_SHIFT);
   program_loop(ts, link);
   ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_RELAY_DONE | (kRxErrors & ~EU_IRQ_SFD_TIMEOUT));

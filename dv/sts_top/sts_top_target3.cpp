@@ -58,37 +58,59 @@ Link target3_draw(uint64_t seed, int trial, const Pair& pair, const StsFormat& l
   return link;
 }
 
-// Preamble CIR peak-to-noise from the channel's truth: the strongest
-// sample of the paths' summed pulse against the noise of the accumulated
-// pulses. Close paths can cancel, which a draw by path gains alone misses.
-double truth_pnr_db(const Link& link, const std::vector<ChannelPath>& paths) {
-  static const Channel shape(ChannelConfig{}, 1);
-  double earliest = 1e300, latest = -1e300;
-  for (const ChannelPath& path : paths) {
-    earliest = std::min(earliest, path.delay);
-    latest = std::max(latest, path.delay);
-  }
-  double peak = 0;
-  for (double t = earliest - 4.0; t <= latest + 4.0; t += 0.125) {
-    Complex sum = 0;
-    for (const ChannelPath& path : paths) sum += path.gain * shape.pulse((t - path.delay) / 2.0);
-    peak = std::max(peak, std::abs(sum));
-  }
+// TRUTH PEAK-TO-NOISE
+
+double preamble_pulses(const Link& link) {
   const TxFrameConfig config = frame_config(link.pair, link.pre_syms);
-  const double pulses = double(link.pre_syms) *
-                        double(std::count_if(config.code.begin(), config.code.end(), [](int v) { return v != 0; }));
-  const double amplitude = link.amplitude * peak;
-  return 10.0 * std::log10(amplitude * amplitude * pulses / (2.0 * link.noise_sigma * link.noise_sigma));
+  return double(link.pre_syms) *
+         double(std::count_if(config.code.begin(), config.code.end(), [](int v) { return v != 0; }));
+}
+
+std::vector<ChannelPath> genuine_paths(const Link& link) {
+  std::vector<ChannelPath> paths = {ChannelPath{0.0, 1.0}};
+  for (const ChannelPath& echo : link.echoes) paths.push_back(echo);
+  return paths;
+}
+
+std::vector<ChannelPath> relay_paths(const Link& link) {
+  std::vector<ChannelPath> paths = {ChannelPath{0.0, link.attack_gain}};
+  for (const ChannelPath& echo : link.relay_echoes) paths.push_back(echo);
+  return paths;
+}
+
+double genuine_pnr_db(const Link& link) {
+  return truth_pnr_db(genuine_paths(link), link.amplitude, link.noise_sigma, preamble_pulses(link));
+}
+
+double relay_pnr_db(const Link& link) {
+  return truth_pnr_db(relay_paths(link), link.amplitude, link.noise_sigma, preamble_pulses(link));
 }
 
 // Peak-to-noise of every link that carries a preamble
 double target3_pnr_db(const Link& link) {
-  std::vector<ChannelPath> genuine = {ChannelPath{0.0, 1.0}};
-  for (const ChannelPath& echo : link.echoes) genuine.push_back(echo);
-  if (link.form != Form::Replace) return truth_pnr_db(link, genuine);
-  std::vector<ChannelPath> relay = {ChannelPath{0.0, link.attack_gain}};
-  for (const ChannelPath& echo : link.relay_echoes) relay.push_back(echo);
-  return std::min(truth_pnr_db(link, genuine), truth_pnr_db(link, relay));
+  if (link.form != Form::Replace) return genuine_pnr_db(link);
+  return std::min(genuine_pnr_db(link), relay_pnr_db(link));
+}
+
+// Sets the noise for a truth peak-to-noise drawn from 25 to 35 dB on the
+// genuine paths. A replacing relay whose own link then falls under 25 dB
+// gets the noise that puts it at 25 dB, which lifts the genuine link over
+// its draw. Returns true when it did.
+bool set_target3_noise(Link& link, uint64_t trial_seed) {
+  Random draw(trial_seed * 40503 + 23);
+  const double pnr_db = draw.uniform(kTargetPnrLowDb, kTargetPnrHighDb);
+  const double pulses = preamble_pulses(link);
+  link.noise_sigma = noise_for_truth_pnr(genuine_paths(link), link.amplitude, pulses, pnr_db);
+  if (link.form != Form::Replace || relay_pnr_db(link) >= kTargetPnrLowDb) return false;
+  link.noise_sigma = noise_for_truth_pnr(relay_paths(link), link.amplitude, pulses, kTargetPnrLowDb);
+  return true;
+}
+
+// Truth bands of the peak-to-noise, 2 dB wide from 25 dB
+constexpr int kPnrBands = 5;
+
+int pnr_band(double pnr_db) {
+  return std::clamp(int(std::floor((pnr_db - kTargetPnrLowDb) / 2.0)), 0, kPnrBands - 1);
 }
 
 // The preamble first path moved onto the copy when RX_TS is early and lies
@@ -114,8 +136,12 @@ std::string draw_text(const Link& link) {
     std::snprintf(part, sizeof part, " %+.1f dB at +%.2f", 20.0 * std::log10(std::abs(echo.gain)), echo.delay);
     text += part;
   }
-  std::snprintf(part, sizeof part, ", truth peak-to-noise %.1f dB", target3_pnr_db(link));
+  std::snprintf(part, sizeof part, ", truth peak-to-noise %.1f dB", genuine_pnr_db(link));
   text += part;
+  if (link.form == Form::Replace) {
+    std::snprintf(part, sizeof part, ", relay's %.1f dB", relay_pnr_db(link));
+    text += part;
+  }
   return text;
 }
 
@@ -134,7 +160,7 @@ bool miscounted(const Outcome& outcome, const Link& link) {
 
 struct Tally {
   int trials = 0;
-  int redrawn = 0;       // channel draws under 25 dB peak-to-noise, drawn again
+  int relay_raised = 0;  // replacing relays whose own link was lifted to 25 dB
   int not_acquired = 0;  // no DETECT, counted against
   int no_verdict = 0;    // acquired without RELAY_DONE, counted against
   int passed = 0;
@@ -152,10 +178,15 @@ struct Tally {
   int no_sts_fp = 0;
   int aliased = 0;
   int sfd_late = 0;
+  std::array<int, kPnrBands> band_trials{};
+  std::array<int, kPnrBands> band_not_passed{};  // counting frames without a verdict
 
   // Returns false on a frame that no form may give
   bool add(const Outcome& outcome, const Link& link) {
     ++trials;
+    const size_t band = size_t(pnr_band(target3_pnr_db(link)));
+    ++band_trials[band];
+    band_not_passed[band] += !outcome.relay_done || !verdict_pass(outcome.verdict);
     if (!outcome.relay_done) {
       outcome.acquired ? ++no_verdict : ++not_acquired;
       return !outcome.acquired;
@@ -192,17 +223,26 @@ struct Tally {
 void print_tally(const std::string& name, const std::string& what, const Tally& tally) {
   std::printf("%s: %s: %d trials, %d not passed (%.1f%%), %d passed (%d with RX_TS a sample or more early), "
               "%d acquired without a verdict, %d not acquired, %d with a relay reason, %d STS_SHORT, "
-              "%d SFD_MISSING, %d breaking a reporting rule, %d channel draws under 25 dB drawn again\n",
+              "%d SFD_MISSING, %d breaking a reporting rule, %d relay links lifted to 25 dB\n",
               name.c_str(), what.c_str(), tally.trials, tally.not_passed,
               tally.percent(tally.not_passed, tally.trials), tally.passed, tally.advanced, tally.no_verdict,
               tally.not_acquired, tally.relay_reason, tally.sts_short, tally.sfd_missing, tally.faults,
-              tally.redrawn);
+              tally.relay_raised);
   std::printf("%s: %s: not passed by reason: first-path difference %d, STS gain %d, early energy %d, power ratio %d, "
               "ALIASED %d, SFD_LATE %d, LOW_GAIN %d, NO_STS_FP %d, STS_SHORT %d, SFD_MISSING %d; overlay copy moved "
               "the first path in %d, %d of them flagged\n",
               name.c_str(), what.c_str(), tally.failed_check[0], tally.failed_check[1], tally.failed_check[2],
               tally.failed_check[3], tally.aliased, tally.sfd_late, tally.low_gain, tally.no_sts_fp, tally.sts_short,
               tally.sfd_missing, tally.moved, tally.moved_flagged);
+  std::string bands;
+  for (int band = 0; band < kPnrBands; ++band) {
+    char part[64];
+    std::snprintf(part, sizeof part, "%s%d-%d dB %d of %d", band ? ", " : "", 25 + 2 * band, 27 + 2 * band,
+                  tally.band_not_passed[size_t(band)], tally.band_trials[size_t(band)]);
+    bands += part;
+  }
+  std::printf("%s: %s: not passed or without a verdict per truth peak-to-noise band: %s\n", name.c_str(),
+              what.c_str(), bands.c_str());
   std::fflush(stdout);
 }
 
@@ -254,23 +294,18 @@ bool case_target3(uint64_t seed, Form form, size_t layout_index, int first, int 
   bool hard = true;
   for (int n = first; n < first + trials; ++n) {
     const Pair& pair = kTargetPairs[size_t(n) % kTargetPairs.size()];
-    // A draw whose truth falls under the 25 dB of the target-1 channel is
-    // replaced, so that every layout and form counts the same trials.
-    uint64_t trial_seed = seed * 10000000 + uint64_t(form) * 1000000 + uint64_t(layout_index) * 100000 + uint64_t(n);
-    Link link;
-    for (int attempt = 0;; ++attempt) {
-      link = form == Form::None ? benign_draw(trial_seed, pair, entry.layout)
-                                : target3_draw(trial_seed, n, pair, entry.layout, form);
-      if (target3_pnr_db(link) >= kPnrFloorDb || attempt == 20) break;
-      ++tally.redrawn;
-      trial_seed += 1000;
-    }
+    const uint64_t trial_seed =
+        seed * 10000000 + uint64_t(form) * 1000000 + uint64_t(layout_index) * 100000 + uint64_t(n);
+    Link link = form == Form::None ? benign_draw(trial_seed, pair, entry.layout)
+                                   : target3_draw(trial_seed, n, pair, entry.layout, form);
+    tally.relay_raised += set_target3_noise(link, trial_seed);
+
     // The phone's own oscillator, drawn apart so that the channel draws stay
     // those of the runs without it
     Random oscillator(trial_seed * 2654435761ULL + 41);
     link.phone_ppm = oscillator.uniform(-40.0, 40.0);
     link.carrier_hz = oscillator.uniform(3.5e9, 8.0e9);
-    link.layout_gains = true;
+    link.target_setting = true;
 
     const Outcome outcome = run_link(trial_seed, link, name);
     if (!tally.add(outcome, link)) {
