@@ -160,7 +160,11 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   const double arrival = attach_time + 64.0 * (start + 2.0 * double(frame.rmarker_chip) + link.delay) / stretch;
   outcome.truth = rx_truth(arrival, link.rx_ant_dly);
   const uint64_t frame_cycles = frame.chips.size() / 2;
-  const uint64_t limit = uint64_t(kArrivalCycles) + frame_cycles + kAfterFrameCycles;
+  // A frame acquired late in its preamble whose SFD is missed ends at the
+  // SFD timeout, which can lie past the frame (a 1,024-chip STS at (127, 4)).
+  // No case writes SFD_TIMEOUT.
+  const uint64_t sfd_timeout_cycles = uint64_t(EU_REG_SFD_TIMEOUT_RESET) * uint64_t(sym_samples) / 4;
+  const uint64_t limit = uint64_t(kArrivalCycles) + frame_cycles + sfd_timeout_cycles + kAfterFrameCycles;
 
   // ZEROIZE once the frame timer is in its STS state
   if (link.zeroize_in_sts >= 0) {
