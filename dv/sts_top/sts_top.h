@@ -9,6 +9,7 @@
 #include <cstring>
 #include <functional>
 #include <memory>
+#include <optional>
 #include <string>
 #include <utility>
 #include <vector>
@@ -54,6 +55,13 @@ inline int target_first = 0;
 // preamble instant and at whole pulse spacings from it, and the powers
 // behind the relay checks
 inline bool print_instant = false;
+
+// Diagnosis of the receive setting: --front-cfg and --acq-cfg0 write FRONT_CFG
+// and ACQ_CFG0 over the setting of every case, and --arrival-delay moves the
+// frame that many cycles later after RX_START.
+inline std::optional<uint32_t> front_cfg_override;
+inline std::optional<uint32_t> acq_cfg0_override;
+inline int64_t arrival_delay = 0;
 
 constexpr double kMultipathAmplitude = 6.0;
 constexpr double kNominalPnrDb = 34.0;

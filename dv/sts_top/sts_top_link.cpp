@@ -103,6 +103,8 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   if (link.wrong_key) receiver_secret.key[0] ^= 1;
   write_sts(access, link.layout, receiver_secret, written);
   for (const auto& [address, value] : link.relay_writes) access.write(address, value);
+  if (front_cfg_override) ts.write(EU_REG_FRONT_CFG, *front_cfg_override);
+  if (acq_cfg0_override) ts.write(EU_REG_ACQ_CFG0, *acq_cfg0_override);
 
   // The STS tail holds noise only: ahead of the reference path when the
   // margin leaves room, otherwise at the end of the window.
@@ -128,7 +130,8 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
     ts.fail("RX_START pulse %" PRIu64 " cycles after the channel start", arm_cycle - attach_cycle);
 
   // SEND
-  const double start = 4.0 * double(int64_t(arm_cycle) + kArrivalCycles - int64_t(attach_cycle)) + 0.5;
+  const int64_t arrival_cycles = kArrivalCycles + arrival_delay;
+  const double start = 4.0 * double(int64_t(arm_cycle) + arrival_cycles - int64_t(attach_cycle)) + 0.5;
   // The relay sends its preamble through its own channel and oscillator.
   // Its clock agrees with the phone's at the end of the preamble, where the
   // advance is taken. A relay that replaces the preamble leaves only the SFD
@@ -164,7 +167,7 @@ Outcome run_link(uint64_t seed, const Link& link, const std::string& name) {
   // SFD timeout, which can lie past the frame (a 1,024-chip STS at (127, 4)).
   // No case writes SFD_TIMEOUT.
   const uint64_t sfd_timeout_cycles = uint64_t(EU_REG_SFD_TIMEOUT_RESET) * uint64_t(sym_samples) / 4;
-  const uint64_t limit = uint64_t(kArrivalCycles) + frame_cycles + sfd_timeout_cycles + kAfterFrameCycles;
+  const uint64_t limit = uint64_t(arrival_cycles) + frame_cycles + sfd_timeout_cycles + kAfterFrameCycles;
 
   // ZEROIZE once the frame timer is in its STS state
   if (link.zeroize_in_sts >= 0) {

@@ -889,6 +889,9 @@ int main(int argc, char** argv) {
     else if (!std::strcmp(argv[n], "--first") && n + 1 < argc) target_first = std::atoi(argv[++n]);
     else if (!std::strcmp(argv[n], "--instant")) print_instant = true;
     else if (!std::strcmp(argv[n], "--loop-cfg") && n + 1 < argc) loop_cfg = uint32_t(std::strtoul(argv[++n], nullptr, 0));
+    else if (!std::strcmp(argv[n], "--front-cfg") && n + 1 < argc) front_cfg_override = uint32_t(std::strtoul(argv[++n], nullptr, 0));
+    else if (!std::strcmp(argv[n], "--acq-cfg0") && n + 1 < argc) acq_cfg0_override = uint32_t(std::strtoul(argv[++n], nullptr, 0));
+    else if (!std::strcmp(argv[n], "--arrival-delay") && n + 1 < argc) arrival_delay = std::atoll(argv[++n]);
     else if (argv[n][0] != '+') {
       std::fprintf(stderr, "unknown argument %s\n", argv[n]);
       return 2;
