@@ -239,26 +239,45 @@ layouts are one 65,536-chip segment at spacing 8 and the shortest STS, one
 The trials cycle through codes 31, 63 and 127 at spreadings 2 and 4. Every
 channel is a target-1 draw: a direct path and two or three reflections 2 to
 30 samples later, each from 20 dB below to 20 dB above the direct path, with
-the strongest path at a fixed amplitude and the noise set for 34 dB. A draw
-whose preamble CIR peak-to-noise, computed from the summed pulses of its
-paths, falls under 25 dB is replaced, so near-equal reflections that cancel
-can't make up trials. The advance is exactly 3 ns in every fifth trial, 3 to
-50 ns in the next, and otherwise anywhere in the symbol, where it can lie far
-past the SFD search span. In every other group of six trials the relay's
-carrier and sample clock run up to 40 ppm from the phone's, and its clock
-agrees with the phone's at the end of the preamble, where the advance is
-taken.
+the strongest path at a fixed amplitude. The advance is exactly 3 ns in every
+fifth trial, 3 to 50 ns in the next, and otherwise anywhere in the symbol,
+where it can lie far past the SFD search span. In every other group of six
+trials the relay's carrier and sample clock run up to 40 ppm from the
+phone's, and its clock agrees with the phone's at the end of the preamble,
+where the advance is taken.
+
+The noise of each trial is set for a truth peak-to-noise of the genuine
+paths (the peak of their summed pulse against the noise of the pulses of the
+64-symbol preamble) drawn uniformly from 25 to 35 dB. The draw comes from a
+random stream of the trial's own, so the channel, advance, attacker and
+oscillator draws don't depend on it, and no trial is drawn again.
+A relay that replaces the preamble has its own paths, and its link can fall
+under 25 dB at the noise of the genuine draw. We then lower the noise until
+the relay's link stands at 25 dB, which puts the genuine link above its draw,
+and the case prints how many trials that took. Each case prints its frames
+not passed per 2 dB band of the truth peak-to-noise.
 
 The phone has an oscillator of its own in every trial, benign and attacked
 alike. Its offset from the anchor is drawn uniformly within ±40 ppm and
 moves the carrier and the sample clock together, and the carrier is drawn
 from 3.5 to 8 GHz. A relay's own offset comes on top of the phone's. The
-receiver is programmed as a user would program it: LOOP_CFG with ENABLE,
-DRIFT_TRACK and STS_ENABLE and STS_COHERENCE at reset, LOOP_RECIP for the
-drawn carrier, KI of gain sets 0 to 2 lowered for N and KI of the STS sets
-raised by one at spacing 8, as the loop section gives them. The oscillator
-is drawn from its own random stream, so every trial keeps the channel,
-advance and attacker draws of the runs without it.
+oscillator is drawn from its own random stream as well.
+
+The receiver is programmed at the setting of the target runs. Besides the
+frame (FRAME_CFG, PRE_LEN, code table, SFD pattern, STS layout, counter and
+key) only LOOP_CFG (the reset value with ENABLE, DRIFT_TRACK and
+STS_ENABLE), LOOP_RECIP for the drawn carrier, the two first-path tails,
+RX_ANT_DLY and the interrupt enables are written. The AGC runs from its
+reset setting, and ACQ_CFG0, ACQ_CFG1, FP_PRE_CFG, FP_STS_CFG and every
+relay threshold stay at reset. GAIN_AUTO is set at reset, so the hardware
+offsets KI for N and the STS spacing and no gain register is written. The
+other cases of ``test-sts-top`` keep their own setting: a fixed gain code of
+32 (FRONT_CFG 0x20100608), LOOP_CFG without GAIN_AUTO and the reset values
+of the first-path and relay registers written before every frame. For
+diagnosis the program's ``--front-cfg`` and ``--acq-cfg0`` options write
+FRONT_CFG or ACQ_CFG0 over the setting of every case, and
+``--arrival-delay`` moves the frame later after RX_START. make
+sweep-target3 uses none of them.
 
 .. list-table::
    :header-rows: 1
