@@ -503,11 +503,11 @@ error, and per band also the peak-to-noise measured on the taps read back
 (the peak tap over the mean of the preamble tail). ``make test-offset``
 runs two frames per pair of it (``target1_offset_short``).
 
-On seed 1 the target is missed. 217 of the 504 frames give no RX timestamp:
-208 are not detected, 7 are detected but miss the SFD and 2 give no
-CIR_DONE. The 287 other frames have an RMS error of 2,583 ps, which four
-frames with RX_TS 5 to 32 samples early dominate. The run took 4.3
-CPU-minutes (5 min 15 s).
+On seed 1 the target is missed. 13 of the 504 frames give no RX timestamp,
+all at a truth peak-to-noise under 29 dB: 3 are not detected and 10 are
+detected but miss the SFD. The 491 other frames have an RMS error of
+1,517 ps, which three frames with RX_TS 5 to 32 samples early dominate. The
+run took 4.0 CPU-minutes (6 min 6 s).
 
 .. list-table::
    :header-rows: 1
@@ -519,28 +519,28 @@ CPU-minutes (5 min 15 s).
      - measured peak-to-noise, mean (dB)
    * - 25 to 27
      - 117
-     - 116
-     - 147.4
-     - 24.2
+     - 10
+     - 59.6
+     - 24.8
    * - 27 to 29
      - 81
-     - 55
-     - 62.2
-     - 26.2
+     - 3
+     - 56.3
+     - 27.3
    * - 29 to 31
      - 95
-     - 36
-     - 34.8
-     - 28.8
+     - 0
+     - 33.4
+     - 29.4
    * - 31 to 33
      - 105
-     - 9
-     - 3,040.9
-     - 31.0
+     - 0
+     - 984.8
+     - 31.1
    * - 33 to 35
      - 106
-     - 1
-     - 3,128.1
+     - 0
+     - 3,113.3
      - 32.4
 
 Clock offset on whole frames
@@ -578,7 +578,7 @@ summed pulse of the paths against the noise of the pulses of the whole
 paths, offset, carrier and layout are those of the earlier runs at the
 bench setting (AGC off at code 32, noise for 34 dB on a single path). The
 frames run as ``TARGET2_PARTS`` processes (4 by default), each taking every
-layout kind, and took 21.5 CPU-minutes in all (11 min 53 s on two
+layout kind, and took 17.3 CPU-minutes in all (10 min 52 s on two
 processes).
 
 We group the frames by the STS chips of all segments: short up to 4,096,
@@ -645,15 +645,14 @@ against the rake's averaged channel estimate and starts only after
 acquisition, so it must stay above the bound. The run also prints the bound
 of the preamble and SFD alone.
 
-At the target setting the run on seed 1 (two processes) puts 303 of 600
-frames within 0.2 ppm. 278 frames give no clock offset: 238 are not
-detected, 23 are detected but miss the SFD, and 17 long frames are stopped
-by the AGC assertion of the front checker, whose age count wraps after
-131,071 cycles (see the known issues). Over the 322 frames with a result the
-RMS error is 0.158 ppm, and the worst is −2.229 ppm at (63, 2) with two
-1,024-chip segments at spacing 8, −20 ppm and 3.5 GHz. One frame gives
-RX_TS 1,312 units early (``offset.target2_rx_ts``). The misses fall with
-the peak-to-noise:
+At the target setting the run on seed 1 (two processes) puts 545 of 600
+frames within 0.2 ppm. 14 frames give no clock offset, all at a truth
+peak-to-noise under 27 dB: 3 are not detected and 11 are detected but miss
+the SFD. Over the 586 frames with a result the RMS error is 0.271 ppm, and
+the worst is −4.005 ppm at (31, 2) with the shortest STS, +20.54 ppm and
+4.93 GHz. Of the 41 frames with a result outside 0.2 ppm, 28 have the
+shortest STS. Two frames give RX_TS 1,312 and 1,984 units early
+(``offset.target2_rx_ts``). The misses fall with the peak-to-noise:
 
 .. list-table::
    :header-rows: 1
@@ -665,31 +664,33 @@ the peak-to-noise:
      - RMS error (ppm)
    * - 25 to 27
      - 127
-     - 122
-     - 4
-     - 0.110
+     - 14
+     - 96
+     - 0.570
    * - 27 to 29
      - 115
-     - 80
-     - 31
-     - 0.116
+     - 0
+     - 111
+     - 0.085
    * - 29 to 31
      - 131
-     - 51
-     - 74
-     - 0.271
+     - 0
+     - 121
+     - 0.169
    * - 31 to 33
      - 109
-     - 22
-     - 84
-     - 0.084
+     - 0
+     - 104
+     - 0.081
    * - 33 to 35
      - 118
-     - 3
-     - 110
-     - 0.092
+     - 0
+     - 113
+     - 0.091
 
-No pair and class meets the target or the rule of the bound:
+The target holds at (31, 4) and (127, 2) with a middle STS, at (63, 4) with
+a middle and a long STS and at (127, 2) with a long STS. The rule of the
+bound holds only at (127, 2) with a long STS:
 
 .. list-table::
    :header-rows: 1
@@ -707,216 +708,217 @@ No pair and class meets the target or the rule of the bound:
    * - (31, 2)
      - short
      - 34
-     - 12
      - 17
-     - −0.555
-     - 0.223
-     - 0.0601
-     - 0.0902
-     - 3.7
+     - 2
+     - −4.005
+     - 1.066
+     - 0.1200
+     - 0.1800
+     - 8.9
    * - (31, 2)
      - middle
      - 19
-     - 5
-     - 14
-     - −0.090
-     - 0.057
-     - 0.0180
-     - 0.0271
+     - 17
+     - 1
+     - +0.251
+     - 0.085
+     - 0.0268
+     - 0.0403
      - 3.2
    * - (31, 2)
      - long
      - 47
-     - 15
-     - 32
-     - +0.014
-     - 0.006
-     - 0.0031
-     - 0.0046
+     - 43
+     - 4
+     - +0.032
+     - 0.009
+     - 0.0042
+     - 0.0064
      - 2.0
    * - (31, 4)
      - short
      - 33
-     - 13
-     - 19
-     - −0.294
-     - 0.120
-     - 0.0411
-     - 0.0616
-     - 2.9
+     - 24
+     - 0
+     - −0.457
+     - 0.210
+     - 0.0661
+     - 0.0991
+     - 3.2
    * - (31, 4)
      - middle
      - 16
-     - 6
-     - 10
-     - +0.050
-     - 0.024
-     - 0.0088
-     - 0.0131
-     - 2.7
+     - 16
+     - 0
+     - +0.148
+     - 0.044
+     - 0.0188
+     - 0.0282
+     - 2.3
    * - (31, 4)
      - long
      - 51
-     - 19
-     - 32
-     - −0.013
-     - 0.006
-     - 0.0025
-     - 0.0037
+     - 50
+     - 1
+     - −0.031
+     - 0.009
+     - 0.0042
+     - 0.0062
      - 2.3
    * - (63, 2)
      - short
      - 30
-     - 12
-     - 13
-     - −2.229
-     - 0.568
-     - 0.0560
-     - 0.0840
-     - 10.1
+     - 25
+     - 0
+     - +1.541
+     - 0.309
+     - 0.0709
+     - 0.1063
+     - 4.4
    * - (63, 2)
      - middle
      - 24
-     - 13
-     - 9
-     - −0.585
-     - 0.192
-     - 0.0261
-     - 0.0391
-     - 7.3
+     - 21
+     - 0
+     - −0.323
+     - 0.126
+     - 0.0339
+     - 0.0509
+     - 3.7
    * - (63, 2)
      - long
      - 46
-     - 19
-     - 27
-     - −0.047
-     - 0.015
-     - 0.0044
-     - 0.0066
-     - 3.5
+     - 43
+     - 1
+     - +0.577
+     - 0.101
+     - 0.0186
+     - 0.0280
+     - 5.4
    * - (63, 4)
      - short
      - 36
-     - 22
-     - 13
-     - +0.232
-     - 0.084
-     - 0.0288
-     - 0.0432
-     - 2.9
+     - 32
+     - 1
+     - +0.488
+     - 0.142
+     - 0.0352
+     - 0.0528
+     - 4.0
    * - (63, 4)
      - middle
      - 8
-     - 5
-     - 3
-     - −0.059
-     - 0.035
-     - 0.0094
-     - 0.0141
-     - 3.8
+     - 8
+     - 0
+     - −0.066
+     - 0.048
+     - 0.0189
+     - 0.0284
+     - 2.6
    * - (63, 4)
      - long
      - 56
-     - 28
-     - 28
-     - +0.023
-     - 0.010
-     - 0.0043
-     - 0.0065
-     - 2.4
+     - 56
+     - 0
+     - +0.039
+     - 0.014
+     - 0.0049
+     - 0.0073
+     - 2.9
    * - (127, 2)
      - short
      - 33
-     - 19
-     - 10
-     - −0.314
-     - 0.125
-     - 0.0324
-     - 0.0485
-     - 3.9
+     - 31
+     - 1
+     - −0.234
+     - 0.082
+     - 0.0382
+     - 0.0574
+     - 2.1
    * - (127, 2)
      - middle
      - 18
-     - 15
-     - 3
-     - +0.186
-     - 0.088
-     - 0.0197
-     - 0.0296
+     - 18
+     - 0
+     - −0.198
+     - 0.086
+     - 0.0192
+     - 0.0287
      - 4.5
    * - (127, 2)
      - long
      - 49
-     - 35
-     - 14
-     - −0.192
-     - 0.037
-     - 0.0061
-     - 0.0092
-     - 6.1
+     - 49
+     - 0
+     - −0.044
+     - 0.015
+     - 0.0099
+     - 0.0148
+     - 1.5
    * - (127, 4)
      - short
      - 28
-     - 20
-     - 7
-     - −0.288
-     - 0.085
-     - 0.0153
-     - 0.0230
-     - 5.6
+     - 27
+     - 0
+     - +0.204
+     - 0.058
+     - 0.0200
+     - 0.0300
+     - 2.9
    * - (127, 4)
      - middle
      - 24
-     - 16
-     - 8
-     - +0.086
-     - 0.039
-     - 0.0112
-     - 0.0168
-     - 3.5
+     - 23
+     - 0
+     - −0.323
+     - 0.083
+     - 0.0135
+     - 0.0202
+     - 6.1
    * - (127, 4)
      - long
      - 48
-     - 29
-     - 19
-     - −0.100
-     - 0.024
-     - 0.0079
-     - 0.0118
-     - 3.1
+     - 45
+     - 3
+     - +0.122
+     - 0.025
+     - 0.0102
+     - 0.0153
+     - 2.4
    * - all
      - short
      - 194
-     - 98
-     - 79
-     - −2.229
-     - 0.250
-     - 0.0403
-     - 0.0604
-     - 6.2
+     - 156
+     - 4
+     - −4.005
+     - 0.468
+     - 0.0672
+     - 0.1007
+     - 7.0
    * - all
      - middle
      - 109
-     - 60
-     - 47
-     - −0.585
-     - 0.108
-     - 0.0182
-     - 0.0273
-     - 5.9
+     - 103
+     - 1
+     - −0.323
+     - 0.089
+     - 0.0236
+     - 0.0354
+     - 3.8
    * - all
      - long
      - 297
-     - 145
-     - 152
-     - −0.192
-     - 0.022
-     - 0.0054
-     - 0.0081
-     - 4.2
+     - 286
+     - 9
+     - +0.577
+     - 0.042
+     - 0.0099
+     - 0.0148
+     - 4.3
 
-At the bench setting the same frames gave 575 of 600 within 0.2 ppm, RMS
-0.095 ppm, and RMS errors of 1.9 to 7.0 times the bound.
+With ACQ_CFG0 at its earlier reset 0x08034004, the bench setting gave the
+same frames 575 of 600 within 0.2 ppm, RMS 0.095 ppm, and RMS errors of 1.9
+to 7.0 times the bound.
 
 Per-landing check
 -----------------
