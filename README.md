@@ -180,12 +180,12 @@ flops and answers from flops, so every transfer has one wait state.
 
 | figure | result | target | make target |
 |---|---|---|---|
-| RX timestamp RMS, two or three reflections, codes 31, 63, 127 at two spreadings, THRESH_MULT 15.9, AGC off at code 32, noise for a nominal 34 dB | 46.1 ps over 501 frames | 60 ps (target 1), met at this configuration only (known issues) | `sweep-loopback` |
-| the same with a carrier and clock offset up to 40 ppm per frame, loop tracking | 55.9 ps over 504 frames | 60 ps (target 1), met at this configuration only (known issues) | `sweep-target1-offset` |
-| clock offset, 64-symbol preamble, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 86 of 100 within 0.2 ppm, RMS 0.145 ppm, worst 0.532 ppm at (31, 2), 2.9 to 3.6 times the phase-noise bound per pair | 0.2 ppm (target 2), missed at short symbols | `sweep-offset` |
+| RX timestamp RMS at the target setting, two or three reflections, codes 31, 63, 127 at two spreadings, truth CIR peak-to-noise drawn from 25 to 35 dB | 54.8 ps over 493 of 504 frames. 11 frames, all at 25 to 27.6 dB, give no timestamp (3 not detected, 6 SFD missed, 2 not ended) | 60 ps on every frame (target 1), missed | `sweep-loopback` (case rms_multipath) |
+| the same with an oscillator error within ±40 ppm and a carrier from 3.5 to 8 GHz per frame | 1,517 ps over 491 of 504 frames, three frames 5 to 32 samples early at 31 to 34 dB. 13 frames, all at 25 to 27.3 dB, give no timestamp | 60 ps (target 1), missed | `sweep-target1-offset` |
+| clock offset at the bench setting (AGC off at code 32, SETTLE_SYMS 24), 64-symbol preamble without an STS, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 86 of 100 within 0.2 ppm, RMS 0.145 ppm, worst 0.532 ppm at (31, 2), 2.9 to 3.6 times the phase-noise bound per pair | 0.2 ppm (target 2), missed at short symbols | `sweep-offset` |
 | clock offset at N of 504 samples or more | worst 0.193 ppm | 0.2 ppm | `sweep-offset` |
-| clock offset on whole frames, 64-symbol preamble, SFD and an STS layout drawn per frame, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 575 of 600 within 0.2 ppm, RMS 0.095 ppm, worst 0.993 ppm at (31, 2) with the shortest STS. 297 of 297 with a long STS, 107 of 109 middle and 171 of 194 short, at 2.8 to 4.4 times the phase-noise bound per class | 0.2 ppm (target 2), missed with short and middle STS layouts (third attempt). RMS within 1.5 times the bound, missed on every pair and class | `sweep-target2` |
-| single-sided ToF error caused by the clock-offset error of those frames, replies of 50, 100 and 208 us | worst 24.8, 49.6 and 103.2 ps, RMS 2.4, 4.7 and 9.9 ps | | `sweep-target2` |
+| clock offset at the target setting on whole frames, 64-symbol preamble, SFD and an STS layout drawn per frame, 0 to 40 ppm, 3.5 to 8 GHz, multipath, truth CIR peak-to-noise drawn from 25 to 35 dB | 545 of 600 within 0.2 ppm, RMS 0.271 ppm, worst -4.005 ppm at (31, 2) with the shortest STS. 14 frames, all at 25 to 27 dB, give no offset. 286 of 297 with a long STS, 103 of 109 middle and 156 of 194 short, at 3.8 to 7.0 times the phase-noise bound per class | 0.2 ppm (target 2), missed. RMS within 1.5 times the bound, met only at (127, 2) with a long STS | `sweep-target2` |
+| single-sided ToF error caused by the clock-offset error of those frames, replies of 50, 100 and 208 us | worst 100.1, 200.3 and 416.5 ps, RMS 6.8, 13.6 and 28.2 ps | | `sweep-target2` |
 | relays that replace the preamble, advances from 3 ns across the symbol, half on their own oscillator, the phone within ±40 ppm of the anchor, target-1 channel on both links | 500 of 500 flagged with one 65,536-chip STS segment, 498 of 500 with one 1,024-chip segment | 99% (target 3), met at both layouts | `sweep-target3` |
 | overlay copies that moved the preamble first path | 168 of 168 and 164 of 164 flagged | 99%, met at both layouts | `sweep-target3` |
 | frames of any attack form passed with RX_TS a sample or more early | none of 3,500 (the combined and inject forms 250 each at the long layout), and no benign frame either | none, met | `sweep-target3` |
@@ -200,24 +200,39 @@ flops and answers from flops, so every transfer has one wait state.
 | 4,096-symbol preambles at ±40 ppm on the six pairs, single path, RX timestamp error | at most 1.30 units | | `sweep-offset` |
 | the same, CIR peak against the frame without an offset | -1.10 to +0.41 dB, 11 of 12 within 1 dB | 1 dB | `sweep-offset` |
 | ranging arithmetic against the bit-exact model | 1,000,000 random requests, no mismatch | bit for bit | `sweep-range` |
-| RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.2% of lines, 96.3% of branches, 43 of 43 cover points | 90% of lines and of branches, every cover point | `coverage` |
+| RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.3% of lines, 96.3% of branches, 56 of 56 cover points | 90% of lines and of branches, every cover point | `coverage` |
 | divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
 
-The rows of targets 1, 2 and 3 were measured with FP_PRE_CFG and FP_STS_CFG at THRESH_MULT
-15.9, which is now their reset value, and with the AGC off at code 32, while
-the AGC resets on. At the reset configuration, the loop on with DRIFT_TRACK
-and a CIR peak-to-noise drawn from 25 to 35 dB, target 1 is missed by
-acquisition (known issues).
+The rows of targets 1, 2 and 3 are measured at the target setting, which
+programs the receiver as firmware is told to: every register at reset except
+the frame, the loop (LOOP_CFG with ENABLE and DRIFT_TRACK added, STS_ENABLE
+too for a frame with an STS, and LOOP_RECIP for the carrier), the first-path
+tails, the antenna delays, the SFD timeout and the interrupt enables. So the
+AGC is on, ACQ_CFG0 is 0x08032C03 (THRESH_MULT 2.75, CHIP_SHIFT 3) and both
+first-path THRESH_MULT fields are 15.9. The channel's CIR peak-to-noise is
+its truth, the peak of the summed pulse of its paths over the noise of the
+pulses of the 64-symbol preamble, drawn uniformly from 25 to 35 dB for every
+frame. Every frame counts, and a frame without a result is a miss. The
+peak-to-noise measured on the taps read back lies 1.3 to 2.1 dB under the
+truth. The other rows run at the settings that their programs write, which
+the verification notes give.
 
-The clock-offset rows (`sweep-offset`, `sweep-target2`) were measured on the
-present loop, with the frame fit and the frozen rake estimate, before the
-relay changes, which the loop does not read. The target-1 rows
-(`sweep-loopback`, `sweep-target1-offset`), the receive-chain rows
-(`sweep-chain`), the ranging row and the initiator latencies were measured
-before the register block took the APB setup phase into flops, before the
-STS tap read and the acquisition code got a register at their unit
-boundaries, and before the rake estimate was frozen. `make test` passes on
-the present design, but those sweeps have not been run on it.
+Target 1 is missed at the target setting. 11 of 504 frames at 25 to 27.6 dB
+give no timestamp, 8 of them after a detection, and with an oscillator
+error on every frame three frames at 31 to 34 dB give RX_TS 5 to 32 samples
+early. The corner case of a first path 20 dB under a later reflection is not
+met at this setting either: no pair puts RX_TS within 8 units of such a
+direct path on every frame at any peak-to-noise from 25 to 45 dB (known
+issues).
+
+The bench-setting rows of `sweep-offset` were measured on the loop with the
+frame fit and the frozen rake estimate, with ACQ_CFG0 at its earlier reset
+(THRESH_MULT 4.0, CHIP_SHIFT 4). The receive-chain rows (`sweep-chain`), the
+ranging row and the initiator latencies were measured before the register
+block took the APB setup phase into flops, before the STS tap read and the
+acquisition code got a register at their unit boundaries, and before the
+rake estimate was frozen. `make test` passes on the present design, but
+those sweeps have not been run on it.
 
 The target-3 rows come from `make sweep-target3` with the phone on its own
 oscillator. The benign row and the STS timestamp rows were measured on the
@@ -229,13 +244,13 @@ noise bars, with 250 trials each for the combined and inject forms at the
 long layout and 500 for the other cases. A partial run of the attack forms
 on the present design is given in the known-issues list.
 
-Target 2 is missed after its third attempt, in which the frame's clock
-offset is the weighted least-squares slope of the carrier phase over the
-whole frame. Every long STS is within 0.2 ppm, and 23 of the 25 misses have
-a short STS, where the fit rests mostly on the preamble and SFD and stays
-2.6 to 4.8 times over their phase-noise bound. No pair and layout class
-meets the architecture's rule of 1.5 times the bound. Five frames of the run
-gave RX_TS 8 to 32 samples early, three of them also before the fit. Each
+Target 2 is missed at the target setting. The frame's clock offset is the
+weighted least-squares slope of the carrier phase over the whole frame (the
+third attempt). 14 frames at 25 to 27 dB give no offset because the
+detection or the SFD is missed, 28 of the 41 frames with an offset outside
+0.2 ppm have the shortest STS, where the fit rests mostly on the preamble
+and SFD, and only (127, 2) with a long STS meets the architecture's rule of
+1.5 times the bound. Two frames give RX_TS 20 and 31 samples early. Each
 miss is listed per pair and layout class with its bound in the known issues.
 
 Target 3 is counted as the architecture defines it, over 500 trials of each
@@ -271,35 +286,35 @@ design. Each cause is listed in the known issues.
 `make synth` maps the design to ASAP7 with the register-file and single-port
 macros, keeping every unit of `eu_top` as a module of its own, and times the
 netlist at the slow corner with ideal clocks and no wires. On the present
-design it gives 488,406 cells and 76,983 um2, a worst setup slack of +1.36 ns
+design it gives 487,633 cells and 76,910 um2, a worst setup slack of +1.32 ns
 at 249.6 MHz and a worst hold slack of +2.6 ps (an ADC input into the first
 register of the receive front). The worst setup path is the early-sum scan
 mask of acquisition, one inverter driving many flops, which placement
 buffers. The run then counts the cells of every unit against the budget of
 60,000 cells and fails when a unit is over it. Every unit is under it, and
-eu_loop, which now holds the frame fit, is the largest at 53,185:
+eu_loop, which holds the frame fit, is the largest at 53,096:
 
 | unit | cells | flops | area (um2) |
 |---|---:|---:|---:|
-| eu_acq | 27,626 | 2,280 | 5,810 |
-| eu_acq_corr | 29,413 | 5,596 | 4,813 |
-| eu_fp | 26,957 | 3,445 | 3,551 |
+| eu_acq | 28,489 | 2,287 | 5,884 |
+| eu_acq_corr | 29,406 | 5,596 | 4,806 |
+| eu_fp | 26,327 | 3,453 | 3,506 |
 | eu_fp_stream | 35,376 | 4,438 | 4,874 |
-| eu_loop | 53,185 | 4,500 | 7,304 |
+| eu_loop | 53,096 | 4,532 | 7,293 |
 | eu_pcir | 50,548 | 8,512 | 12,683 |
-| eu_regs | 7,674 | 1,259 | 1,035 |
+| eu_regs | 7,652 | 1,259 | 1,033 |
 | eu_relay | 27,441 | 3,194 | 3,582 |
 | eu_result_fifo | 21,630 | 4,116 | 3,026 |
-| eu_round | 16,810 | 3,116 | 2,428 |
-| eu_rx_front | 50,219 | 3,346 | 6,499 |
-| eu_sfd | 34,878 | 4,617 | 5,349 |
-| eu_sts_corr | 11,395 | 1,167 | 1,979 |
+| eu_round | 16,887 | 3,117 | 2,436 |
+| eu_rx_front | 49,943 | 3,346 | 6,473 |
+| eu_sfd | 34,303 | 4,617 | 5,297 |
+| eu_sts_corr | 11,484 | 1,167 | 1,991 |
 | eu_sts_corr_acc | 52,198 | 13,003 | 8,626 |
-| eu_sts_gen | 17,730 | 947 | 2,044 |
-| eu_sts_regs | 2,330 | 289 | 301 |
-| eu_tsr | 3,461 | 328 | 450 |
+| eu_sts_gen | 17,858 | 947 | 2,053 |
+| eu_sts_regs | 2,331 | 289 | 302 |
+| eu_tsr | 3,146 | 328 | 417 |
 | eu_tsr_range | 17,700 | 1,947 | 2,434 |
-| eu_tx_seq | 1,831 | 85 | 195 |
+| eu_tx_seq | 1,814 | 85 | 193 |
 | eu_top, own cells | 4 | 2 | 1 |
 
 The same source moves by a few hundred cells between runs of the flow. These
@@ -343,8 +358,8 @@ than that. Clock skew between the units is not modelled for setup and must
 come out of the route allowance.
 
 On the netlist above, the setup pass of `make compose` passes and the hold
-pass fails. All 382 port pairs between the
-units and the block pins (7,286 connected bits) meet their shares, and the
+pass fails. All 381 port pairs between the
+units and the block pins (7,285 connected bits) meet their shares, and the
 41 unit outputs that are combinational from their inputs have budgets that
 leave time for the path through the unit. On the netlist before the frame
 fit the tightest connections were the
@@ -354,22 +369,22 @@ and the STS ready of eu_tx_seq into eu_sts_gen (196 ps). The register path
 meets its shares because eu_regs takes the APB setup phase into flops and
 answers from flops after one wait state (Interface, section APB transfers).
 
-At BC, 378 of the 382 pairs meet the hold budget. Three of the four that
-fail end on the write data of `fakeregfile_32x46` macros with no logic ahead
-of them.
-The macro's library hold time of 50 ps is longer than the 20 ps margin, so
-the receiver needs its input held 30 ps longer:
+At BC, 377 of the 381 pairs meet the hold budget. Three of the four that
+fail end on the write data or address of register-file macros with no logic
+ahead of them. The macro's library hold time of 50 ps is longer than the
+20 ps margin, so the receiver needs its input held 30 ps longer:
 
 | driver | receiver | bits | earliest change | hold need | budget |
 |---|---|---:|---:|---:|---:|
 | eu_acq_corr corr.y | eu_acq corr.y | 44 | 132 ps | 130 ps | 100 ps |
 | eu_sfd frame.sample | eu_pcir frame.sample | 64 | 128 ps | 130 ps | 100 ps |
-| eu_sfd frame.addr | eu_pcir frame.addr | 40 | 130 ps | 130 ps | 100 ps |
+| eu_sfd frame.addr | eu_pcir frame.addr | 40 | 129 ps | 130 ps | 100 ps |
 | eu_sfd frame.sym_count | eu_pcir frame.sym_count | 14 | 125 ps | 102 ps | 100 ps |
 
 Times are from the clock edge with the allowance included. Every receiver
 needs more than its budget. The connections themselves hold on this netlist
-except frame.sample into eu_pcir, which misses by 2 ps.
+except frame.sample and frame.addr into eu_pcir, which miss by 2 ps and
+1 ps.
 
 `make gls-reset UNIT=<unit top>` runs the synthesized netlist of the unit in
 Icarus with the ASAP7 cell models of the flow (`GLS_STAGE=route` runs the
