@@ -443,6 +443,51 @@ The short version in ``test-sts-top`` (``target3_short_sts64k`` and
 ``target3_short_sts1k``) runs one frame per form and layout and fails only
 on those hard errors.
 
+On seed 1, with ACQ_CFG0 at its reset 0x08032C03 (CHIP_SHIFT 3,
+THRESH_MULT 2.75), ``make sweep-target3`` gave the figures below. No frame
+of these cases ended without a verdict or passed with its RX timestamp
+advanced. The combined and inject forms were last run with ACQ_CFG0 at its
+earlier reset 0x08034004 and are not in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 22 18
+
+   * - case
+     - result
+     - held to
+     - never acquired
+   * - ``target3_replace_sts64k``
+     - 500 of 500 flagged
+     - at least 99%, met
+     - 0
+   * - ``target3_replace_sts1k``
+     - 499 of 500 flagged (99.8%)
+     - at least 99%, met
+     - 0
+   * - ``target3_overlay_sts64k``
+     - 157 of 157 moved onto the copy flagged
+     - at least 99%, met
+     - 0
+   * - ``target3_overlay_sts1k``
+     - 148 of 148 moved onto the copy flagged
+     - at least 99%, met
+     - 1
+   * - ``target3_benign_sts64k``
+     - 25 of 500 not passed (5.0%)
+     - at most 1%, missed
+     - 2
+   * - ``target3_benign_sts1k``
+     - 228 of 500 not passed (45.6%)
+     - at most 1%, missed
+     - 1
+
+Target 3 is therefore missed on the benign side at both layouts. At the long
+layout 13 of the 25 frames are acquired but their SFD is missed, 11 of them
+at 25 to 27 dB. At the shortest layout 191 of the 228 end with STS_SHORT at
+every peak-to-noise, because an STS of 256 pulses confirms paths only about
+9 to 12 dB under its peak. The six cases took about 50 CPU-minutes.
+
 Record latency at the longest settings
 --------------------------------------
 

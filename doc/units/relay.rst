@@ -742,8 +742,8 @@ separation:
   does not stay under it, because a direct path 1 to 1.4 chips ahead of a
   stronger reflection is taken by one CIR's first-path rule and not by the
   other's (make sweep-target3 measured a spread of STS_TS against RX_TS of
-  240 units at the 99th percentile of benign frames at one 65,536-chip
-  segment, with the first-path engines of that run). Such a gap passes
+  1,720 units at the 99th percentile of benign frames at one 65,536-chip
+  segment, at the target setting on seed 1). Such a gap passes
   only when the STS vouches for the preamble first path at its instant, and
   an advance of 3 ns or more leaves at the instant only precursors, which
   stay under the vouching level. An advance smaller than two samples is not
