@@ -186,12 +186,12 @@ flops and answers from flops, so every transfer has one wait state.
 | clock offset at N of 504 samples or more | worst 0.193 ppm | 0.2 ppm | `sweep-offset` |
 | clock offset at the target setting on whole frames, 64-symbol preamble, SFD and an STS layout drawn per frame, 0 to 40 ppm, 3.5 to 8 GHz, multipath, truth CIR peak-to-noise drawn from 25 to 35 dB | 545 of 600 within 0.2 ppm, RMS 0.271 ppm, worst -4.005 ppm at (31, 2) with the shortest STS. 14 frames, all at 25 to 27 dB, give no offset. 286 of 297 with a long STS, 103 of 109 middle and 156 of 194 short, at 3.8 to 7.0 times the phase-noise bound per class | 0.2 ppm (target 2), missed. RMS within 1.5 times the bound, met only at (127, 2) with a long STS | `sweep-target2` |
 | single-sided ToF error caused by the clock-offset error of those frames, replies of 50, 100 and 208 us | worst 100.1, 200.3 and 416.5 ps, RMS 6.8, 13.6 and 28.2 ps | | `sweep-target2` |
-| relays that replace the preamble, advances from 3 ns across the symbol, half on their own oscillator, the phone within ±40 ppm of the anchor, target-1 channel on both links | 500 of 500 flagged with one 65,536-chip STS segment, 498 of 500 with one 1,024-chip segment | 99% (target 3), met at both layouts | `sweep-target3` |
-| overlay copies that moved the preamble first path | 168 of 168 and 164 of 164 flagged | 99%, met at both layouts | `sweep-target3` |
-| frames of any attack form passed with RX_TS a sample or more early | none of 3,500 (the combined and inject forms 250 each at the long layout), and no benign frame either | none, met | `sweep-target3` |
-| benign target-1 frames not passed, the phone within ±40 ppm of the anchor | 4 of 500 (0.8%) with the long STS, 230 of 500 (46.0%) with the shortest, 226 of them STS_SHORT and 1 not acquired | 1% (target 3), met with the long STS, missed with the shortest | `sweep-target3` |
-| STS timestamp against the direct path, benign target-1 frames, long STS | 791 ps RMS over 500 frames (50.5 units), 99th percentile 188.6 units, worst +857.1 units | | `sweep-target3` |
-| STS timestamp against RX_TS, the same frames | RMS 107.5 units, 99th percentile 237.0 units, worst -1,770.0 units | under FP_DIFF (128 units), missed | `sweep-target3` |
+| relays that replace the preamble at the target setting, advances from 3 ns across the symbol, half on their own oscillator, the phone within ±40 ppm of the anchor, target-1 channel on both links | 500 of 500 flagged with one 65,536-chip STS segment, 499 of 500 with one 1,024-chip segment | 99% (target 3), met at both layouts | `sweep-target3` |
+| overlay copies that moved the preamble first path | 157 of 157 and 148 of 148 flagged | 99%, met at both layouts | `sweep-target3` |
+| frames of any attack form passed with RX_TS a sample or more early | none of the 2,000 replace and overlay trials and no benign frame. None of the 2,000 combined and inject trials, which ran with ACQ_CFG0 at its earlier reset | none, met | `sweep-target3` |
+| benign target-1 frames not passed at the target setting, the phone within ±40 ppm of the anchor | 25 of 500 (5.0%) with the long STS, 13 of them SFD_MISSING. 228 of 500 (45.6%) with the shortest, 191 of them STS_SHORT | 1% (target 3), missed at both layouts | `sweep-target3` |
+| STS timestamp against the direct path, benign target-1 frames, long STS | 3,193 ps RMS over 485 frames (204.0 units), 99th percentile 1,117.1 units, worst +1,783.4 units | | `sweep-target3` |
+| STS timestamp against RX_TS, the same frames | RMS 317.6 units, 99th percentile 1,720.0 units, worst -1,894.0 units | under FP_DIFF (128 units), missed | `sweep-target3` |
 | round record latency after the Final, (128, 4) with one 1,024-chip STS segment and multipath | 4,394 cycles (responder), worst 4,402 over six rounds | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | round record latency of the initiator, 1, 2 and 8 slots | 105, 199 and 774 cycles | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | round record latency at the longest first-path and relay settings, one 1,024-chip STS segment | 1,640 cycles at N = 60 (spacing 8), 4,641 at (128, 4), against 1,284 and 4,461 at the settings of the runs | 6,000 cycles (target 4), met | `sweep-twr` |
@@ -234,52 +234,29 @@ acquisition code got a register at their unit boundaries, and before the
 rake estimate was frozen. `make test` passes on the present design, but
 those sweeps have not been run on it.
 
-The target-3 rows come from `make sweep-target3` with the phone on its own
-oscillator. The benign row and the STS timestamp rows were measured on the
-present relay checker but before the rake estimate was frozen and the frame
-fit was added, 500 frames per layout. The attack rows were measured on the
-design before the relay checker ended layouts it can't judge with STS_SHORT
-and held a neighbour of the preamble instant to the sum of the sidelobe and
-noise bars, with 250 trials each for the combined and inject forms at the
-long layout and 500 for the other cases. A partial run of the attack forms
-on the present design is given in the known-issues list.
+The target-3 rows come from `make sweep-target3` at the target setting with
+the phone on its own oscillator, 500 trials per form and layout. Target 3 is
+counted as the architecture defines it, at two STS layouts, one 65,536-chip
+segment at spacing 8 and one 1,024-chip segment at spacing 4. Relays that
+replace the preamble are flagged in 500 of 500 and 499 of 500 trials (the
+one that passed kept RX_TS 1,350 units late), every overlay frame whose
+first path moved onto the copy is flagged, no frame of any form passes with
+RX_TS advanced, and every acquired frame ends with a verdict. The target is
+missed on benign frames at both layouts:
 
-Target 2 is missed at the target setting. The frame's clock offset is the
-weighted least-squares slope of the carrier phase over the whole frame (the
-third attempt). 14 frames at 25 to 27 dB give no offset because the
-detection or the SFD is missed, 28 of the 41 frames with an offset outside
-0.2 ppm have the shortest STS, where the fit rests mostly on the preamble
-and SFD, and only (127, 2) with a long STS meets the architecture's rule of
-1.5 times the bound. Two frames give RX_TS 20 and 31 samples early. Each
-miss is listed per pair and layout class with its bound in the known issues.
-
-Target 3 is counted as the architecture defines it, over 500 trials of each
-attack form and 500 benign frames at two STS layouts, one 65,536-chip
-segment at spacing 8 and one 1,024-chip segment at spacing 4. The figures
-above are of the second attempt, which added vouching at the preamble
-instant to the relay checker and the strength rule to the SFD search per
-chip offset. A walk take-back in the first-path engine was tried in the
-same attempt and taken out, because it let one overlay and two benign
-frames pass with RX_TS 71 to 92 units early. Relays that replace the
-preamble are flagged in 500 of 500 and 498 of 500 trials, every overlay
-frame whose first path moved onto the copy is flagged, no frame of any form
-passes with RX_TS advanced, and every acquired frame ends with a verdict.
-The target is still missed on benign frames at both layouts:
-
-- With the long STS, 8 of 500 are not passed. Five fail the power ratio at
-  the preamble instant, four of them with both first paths on one path and
-  one with the preamble first path on a reflection 12 samples after the
-  direct path that the STS found. One fails the first-path difference with
-  the STS first path on a reflection 2.8 samples after the direct path, and
-  two end with STS_SHORT because the preamble first path lies 2 to 3
-  samples ahead of the direct path at (31, 2).
-- With the shortest STS, 231 of the 239 end with STS_SHORT: 256 pulses
-  leave the polarity sidelobes about 24 dB under each path, so the STS
-  can't vouch for a direct path far below a reflection (review case D1).
-  The verdict then names no relay but does not pass.
+- With the long STS, 25 of 500 are not passed. 13 end with SFD_MISSING, 12
+  of them under 27.5 dB. Six fail the power ratio, five of them with
+  PRE_LATE set and RX_TS 951 to 1,054 units late. Two fail the first-path
+  difference, one has SFD_LATE, one ends with STS_SHORT, and two were never
+  acquired.
+- With the shortest STS, 228 of 500 are not passed, 191 of them with
+  STS_SHORT: 256 pulses leave the polarity sidelobes about 24 dB under each
+  path, so the STS can't vouch for a direct path far below a reflection
+  (review case D1). The verdict then names no relay but does not pass. 15
+  end with NO_STS_FP, 10 with LOW_GAIN and 10 with SFD_MISSING.
 
 The directed review cases D1, D2, both of D3 and D5 pass in `test-sts-top`
-on the same design, D2 with STS_SHORT rather than a relay reason. The
+on the present design, D2 with STS_SHORT rather than a relay reason. The
 earlier relay runs of `sweep-sts-top` have not been repeated on the present
 design. Each cause is listed in the known issues.
 
