@@ -220,7 +220,8 @@ the verification notes give.
 Target 1 is missed at the target setting. 11 of 504 frames at 25 to 27.6 dB
 give no timestamp, 8 of them after a detection, and with an oscillator
 error on every frame three frames at 31 to 34 dB give RX_TS 5 to 32 samples
-early. The corner case of a first path 20 dB under a later reflection is not
+early, where a code copy and noise together cross the larger of the two
+threshold bars of the first-path engine. The corner case of a first path 20 dB under a later reflection is not
 met at this setting either: no pair puts RX_TS within 8 units of such a
 direct path on every frame at any peak-to-noise from 25 to 45 dB (known
 issues).
@@ -233,6 +234,16 @@ block took the APB setup phase into flops, before the STS tap read and the
 acquisition code got a register at their unit boundaries, and before the
 rake estimate was frozen. `make test` passes on the present design, but
 those sweeps have not been run on it.
+
+Target 2 is missed at the target setting. The frame's clock offset is the
+weighted least-squares slope of the carrier phase over the whole frame (the
+third attempt). 14 frames at 25 to 27 dB give no offset because the
+detection or the SFD is missed, 28 of the 41 frames with an offset outside
+0.2 ppm have the shortest STS, where the fit rests mostly on the preamble
+and SFD, and only (127, 2) with a long STS meets the architecture's rule of
+1.5 times the bound. Two frames give RX_TS 20 and 31 samples early, for the
+same reason as the early frames of target 1. Each miss is listed per pair
+and layout class with its bound in the known issues.
 
 The target-3 rows come from `make sweep-target3` at the target setting with
 the phone on its own oscillator, 500 trials per form and layout. Target 3 is
