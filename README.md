@@ -221,10 +221,10 @@ Target 1 is missed at the target setting. 11 of 504 frames at 25 to 27.6 dB
 give no timestamp, 8 of them after a detection, and with an oscillator
 error on every frame three frames at 31 to 34 dB give RX_TS 5 to 32 samples
 early, where a code copy and noise together cross the larger of the two
-threshold bars of the first-path engine. The corner case of a first path 20 dB under a later reflection is not
-met at this setting either: no pair puts RX_TS within 8 units of such a
-direct path on every frame at any peak-to-noise from 25 to 45 dB (known
-issues).
+threshold bars of the first-path engine. The corner case of a first path
+20 dB under a later reflection is not met at this setting either: no pair
+puts RX_TS within 8 units of such a direct path on every frame at any
+peak-to-noise from 25 to 45 dB (known issues).
 
 The bench-setting rows of `sweep-offset` were measured on the loop with the
 frame fit and the frozen rake estimate, with ACQ_CFG0 at its earlier reset
@@ -241,8 +241,9 @@ third attempt). 14 frames at 25 to 27 dB give no offset because the
 detection or the SFD is missed, 28 of the 41 frames with an offset outside
 0.2 ppm have the shortest STS, where the fit rests mostly on the preamble
 and SFD, and only (127, 2) with a long STS meets the architecture's rule of
-1.5 times the bound. Two frames give RX_TS 20 and 31 samples early, for the
-same reason as the early frames of target 1. Each miss is listed per pair
+1.5 times the bound. Two frames give RX_TS 20 and 31 samples early, the
+first for the same reason as the early frames of target 1 and the second not
+examined. Each miss is listed per pair
 and layout class with its bound in the known issues.
 
 The target-3 rows come from `make sweep-target3` at the target setting with
