@@ -17,7 +17,7 @@ COVERAGE_TESTS = $(filter-out $(COVERAGE_SKIP),$(TESTS)) coverage-loopback
 # The one loopback case that starts a delayed TX inside an RX frame
 .PHONY: coverage-loopback
 coverage-loopback: build-loopback
-	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loopback \
+	python3 dv/check_cases.py --list doc/known_issues.tsv --test test-loopback --part \
 	  --run "timeout 2700 $(LOOPBACK_BIN) --seed 1 --case tx_inside_rx"
 
 # The models of the covered tests, which the mutants reuse
