@@ -95,11 +95,13 @@ adds or removes a member or a coverage point of a unit's generated class,
 whose header every file includes through the symbol table. Each mutant row
 and each test prints the CPU time it took, and a row's figure includes the
 program that was stopped at its first failing case. On the present tree,
-`make ci` passed on six cores with a warm compiler cache: lint, elab, 11
-proofs, every test, coverage and 93 of 93 mutant rows killed or proved. A
+`make ci` passed on eight cores of a clean clone with an empty HOME: lint,
+elab, 11 proofs, every test, coverage and 92 of 92 mutant rows killed or
+proved equivalent, 2 of them waived. A
 whole `bash .ci/run` of a fresh clone on two cores, with an empty cache and
-HOME, had passed everything but the mutants after 46 minutes, with 41 of
-the 93 mutant rows done, and was stopped there. The CPU times of the
+HOME, of the tree with the frame fit had passed everything but the
+mutants after 46 minutes, with 41 of the 93 mutant rows done, and was
+stopped there. The CPU times of the
 six-core run (4,182 s for the mutant rows and 1,664 s for the tests, beside
 the builds) put a whole two-core run at about 70 minutes, over the aim of 60
 minutes (Verification, section Per-landing check). The last whole two-core
@@ -200,7 +202,7 @@ flops and answers from flops, so every transfer has one wait state.
 | 4,096-symbol preambles at ±40 ppm on the six pairs, single path, RX timestamp error | at most 1.30 units | | `sweep-offset` |
 | the same, CIR peak against the frame without an offset | -1.10 to +0.41 dB, 11 of 12 within 1 dB | 1 dB | `sweep-offset` |
 | ranging arithmetic against the bit-exact model | 1,000,000 random requests, no mismatch | bit for bit | `sweep-range` |
-| RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.3% of lines, 96.3% of branches, 56 of 56 cover points | 90% of lines and of branches, every cover point | `coverage` |
+| RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.5% of lines, 96.6% of branches, 56 of 56 cover points | 90% of lines and of branches, every cover point | `coverage` |
 | divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
 
 The rows of targets 1, 2 and 3 are measured at the target setting, which
