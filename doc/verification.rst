@@ -1439,20 +1439,20 @@ reset. Every output of ``eu_top`` counts as a control output here, because
      - cases
      - result
    * - ``gls-top``
-     - synthesized, 485,135 cells
+     - synthesized, 487,633 cells
      - the 167 written cell functions, then ``sts_registers``,
        ``tx_sts_chips``, ``known_delay_medium`` and ``relay_overlay_20ns``
      - pass, with the same timestamp errors, first paths and verdicts as
        the RTL model prints for seed 1
    * - ``gls-reset UNIT=eu_top``
-     - synthesized, 485,135 cells
+     - synthesized, 487,633 cells
      - 8 outputs over 32 cycles after reset
      - pass
 
-Both results are of an earlier netlist, simulated with the earlier macro
-models, which gave the behaviour of the RTL wrappers. Neither run has been
-repeated on the present netlist or with the present macro models, as the
-known-issues list records.
+Both results are of the netlist of the present ``make synth``, simulated
+with the present macro models, whose read data is unknown after a cycle
+without a read. The two STS frames print the same lines (timestamp errors,
+first paths, verdict) on the netlist as on the RTL model in ``make ci``.
 
 Coverage
 --------

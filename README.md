@@ -326,7 +326,9 @@ a margin of 20 ps after a clock-tree allowance of 80 ps. Ports that are
 combinational from the unit's inputs take their own shares from `syn/budgets.tsv`, which
 `syn/budgets.tcl` reads for the SDC and for `make compose`. rst_n is left
 out of the timing repair before placement, where its net is still
-unbuffered, and is timed from placement on. `syn/pnr_check.py` then fails
+unbuffered, and is timed from placement on. Hold is repaired to a margin of
+20 ps before detailed route, because the extraction after it can take hold
+slack from paths into the register-file macros. `syn/pnr_check.py` then fails
 unless every net is routed, the detailed router ends with no violation, and
 setup and hold slack are non-negative at the slow (WC) and fast (BC) corners
 after extraction, and it names the worst path of a failing slack. It also
