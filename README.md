@@ -392,21 +392,23 @@ request and FIFO record of eu_round, which rng.req_valid and fifo.push
 qualify).
 
 The layouts below were run under the composing budgets, one unit at a time
-on four cores of the machine (`PNR_CORES=4`). The cells
-column counts the unit's own synthesis. eu_tsr, eu_round and eu_result_fifo
-were laid out on the present RTL under the hold allowance of 80 ps. The
-other rows met the hold budget of 20 ps on earlier RTL and have not been
-laid out again; eu_regs and eu_sts_regs have changed reset values since.
+on four cores of the machine (`PNR_CORES=4`). The cells column counts the
+unit's own synthesis. eu_sts_regs, eu_regs and eu_loop were laid out on the
+present RTL with the hold margin of 20 ps, and eu_tsr, eu_round and
+eu_result_fifo on the present RTL before that margin, all under the hold
+allowance of 80 ps. eu_tx_seq, eu_tsr_range and eu_sts_gen met the earlier
+hold budget of 20 ps, with no clock-tree allowance, on earlier RTL and have
+not been laid out again.
 
 | unit | cells after synthesis | routed nets | router DRC violations | setup slack WC / BC | hold slack WC / BC | make target |
 |---|---:|---:|---:|---:|---:|---|
 | eu_tx_seq | 1,848 | 2,648 of 2,648 | 0 | +232.5 / +325.5 ps | +7.6 / +9.0 ps | `pnr UNIT=eu_tx_seq` |
-| eu_sts_regs | 2,351 | 2,583 of 2,583 | 0 | +25.6 / +225.9 ps | +0.7 / +4.5 ps | `pnr UNIT=eu_sts_regs` |
+| eu_sts_regs | 2,351 | 2,500 of 2,500 | 0 | +287.6 / +781.5 ps | +29.4 / +20.4 ps | `pnr UNIT=eu_sts_regs` |
 | eu_tsr | 3,425 | 3,825 of 3,825 | 0 | +42.2 / +239.3 ps | +22.5 / +16.5 ps | `pnr UNIT=eu_tsr` |
-| eu_regs | 7,716 | 10,765 of 10,765 | 0 | +94.6 / +231.3 ps | +33.8 / +17.6 ps | `pnr UNIT=eu_regs` |
+| eu_regs | 7,707 | 9,310 of 9,310 | 0 | +159.2 / +261.9 ps | +37.6 / +28.8 ps | `pnr UNIT=eu_regs` |
 | eu_tsr_range | 17,464 | 19,947 of 19,947 | 0 | +820.6 / +1,015.6 ps | +52.3 / +27.6 ps | `pnr UNIT=eu_tsr_range` |
 | eu_sts_gen | 17,929 | 17,590 of 17,590 | 0 | +148.8 / +286.2 ps | +36.5 / +19.7 ps | `pnr UNIT=eu_sts_gen` |
-| eu_loop | 20,617 | stopped in global route | | -241 ps at WC after placement | | `pnr UNIT=eu_loop` |
+| eu_loop | 53,183 | 53,845 of 53,845 | 0 | +283.4 / +357.5 ps | +23.4 / -2.4 ps, missed | `pnr UNIT=eu_loop` |
 | eu_round | 16,721 | 18,009 of 18,009 | 0 | +65.7 / +250.6 ps | +34.2 / +25.8 ps | `pnr UNIT=eu_round` |
 | eu_result_fifo | 5,536 | 5,562 of 5,562 | 0 | +204.9 / +568.5 ps | +28.5 / +23.8 ps | `pnr UNIT=eu_result_fifo` |
 | eu_relay | not laid out under these budgets | | | | | |
@@ -435,41 +437,34 @@ laid out again; eu_regs and eu_sts_regs have changed reset values since.
 | eu_round | routed | 23 | 8 of 8 | pass | `gls-reset UNIT=eu_round GLS_STAGE=route` |
 | eu_result_fifo | routed | 3 | 1 of 1 | pass | `gls-reset UNIT=eu_result_fifo GLS_STAGE=route` |
 
-eu_tsr_range passed on its second attempt, after the first stopped in
-detailed route for lack of time. eu_regs carries the registered APB path.
-Its routed netlist leaves the access fields of each unit range (wdata, strb
-and secure, which the range select qualifies) at X after reset, as datapath
-registers may. eu_tsr was laid out again after its delayed
-TX start into eu_sfd got an output share of 50%. The first attempt at
-eu_loop ran under the earlier budgets, which gave its register bus inputs
-40% of the cycle, and failed setup before routing on the read answer from
-the access offset to `bus.rdata` (-241 ps after placement), so it was
-stopped in global route. The register bus now leaves flops in eu_regs, and
-that path has 1.2 ns through the unit. eu_round passed on its second
-attempt. The first stopped in clock-tree synthesis, because the hold repair
-reached its cap of 3,536 buffers with -98 ps left on the inputs that go
-straight to flops, which were timed from the ideal clock edge with 20 ps of
-hold while the unit's 3,116 flops sit behind its clock tree. The second ran
-under the hold allowance of the specification (section Timing budgets), and
-the hold repair in clock-tree synthesis fixed 1,928 endpoints with 977
-buffers. Its routed tree reaches the flops after 162 to 192 ps at WC and 92
-to 110 ps at BC, more than twice the allowance, so the allowance does not
-spare a unit of this size its input hold buffers (known issues). The other
-units were not reached in the time of the run, and the largest need up to
-18 GB of memory each. The synthesized-netlist rows of eu_loop
-and eu_relay are of earlier versions of those units. The units are not
-assembled into a layout of the block, and `make compose` stands in for that
-assembly.
+eu_regs carries the registered APB path. Its routed netlist leaves the
+access fields of each unit range (wdata, strb and secure, which the range
+select qualifies) at X after reset, as datapath registers may. eu_loop is
+missed after three attempts. The first ran under the earlier budgets, which
+gave its register bus inputs 40% of the cycle, and failed setup before
+routing (-241 ps after placement). The second and third meet every check
+but hold at BC, -7.4 ps without the hold margin and -2.4 ps with it, on the
+write data of the loop feed's phase-history register files, which its
+own_phase flops drive with no logic between (known issues). Its routed tree
+reaches the flops after 250 to 308 ps at WC and 150 to 176 ps at BC. eu_round
+passed on its second attempt, under the hold allowance of the specification
+(section Timing budgets), after the first stopped in clock-tree synthesis
+with the hold repair at its cap. Its routed tree reaches the flops after 162
+to 192 ps at WC and 92 to 110 ps at BC, more than twice the allowance, so the
+allowance does not spare a unit of this size its input hold buffers (known
+issues). The other units were not reached in the time of the runs, and the
+largest need up to 18 GB of memory each. The synthesized-netlist rows of
+eu_loop and eu_relay are of earlier versions of those units. The units are
+not assembled into a layout of the block, and `make compose` stands in for
+that assembly.
 
 The synthesized netlist of the whole block passes `make gls-top`: the check
 of the cell functions and four cases of the STS top-level test (register
 access, a frame sent, a benign and a relayed frame received) on Verilator,
-with the same verdicts as on the RTL. The `gls-reset UNIT=eu_top` row above
-and this run are of the netlist of the design before the frame fit, the
-frozen rake estimate and the relay changes, and were not repeated on the
-present `make synth`. How the
-netlist is prepared for Verilator is described in Verification, section
-Netlist simulation.
+with the same verdicts as on the RTL. It also leaves reset with every
+output known in `make gls-reset UNIT=eu_top`. Both ran on the netlist of the
+present `make synth`. How the netlist is prepared for Verilator is
+described in Verification, section Netlist simulation.
 
 Known issues, missing features and missed or unmeasured targets are listed,
 one line and a reason each, in `doc/known_issues.tsv`. The verification plan
