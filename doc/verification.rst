@@ -1779,5 +1779,6 @@ Not run yet
 -----------
 
 ``make pnr`` and ``make gls-reset`` run one unit at a time outside the
-per-landing check, and only the units named in the README have been run. Targets 2 and 3 are
-missed and stand in the known-issues list with their figures.
+per-landing check, and only the units named in the README have been run.
+Targets 1, 2 and 3 are missed at the target setting and stand in the
+known-issues list with their figures.
