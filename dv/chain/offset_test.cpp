@@ -79,8 +79,6 @@ struct Draw {
   bool target = false;  // target setting, noise from a drawn truth peak-to-noise
 };
 
-double preamble_pulses(const TxFrameConfig& frame) { return double(kPreambleSyms) * code_weight(frame); }
-
 LinkSetup link_setup(uint64_t seed, const Draw& draw, const TxFrameConfig& frame) {
   Random random(seed * 6007 + uint64_t(draw.pair.code_len) * 11 + uint64_t(draw.pair.delta_log2));
   LinkSetup setup;
@@ -101,7 +99,8 @@ LinkSetup link_setup(uint64_t seed, const Draw& draw, const TxFrameConfig& frame
   // Drawn last, so that every earlier draw is that of the bench setting
   if (draw.target) {
     const double pnr_db = random.uniform(kTargetPnrLowDb, kTargetPnrHighDb);
-    setup.channel.noise_sigma = noise_for_truth_pnr(setup.channel.paths, kAmplitude, preamble_pulses(frame), pnr_db);
+    setup.channel.noise_sigma =
+        noise_for_truth_pnr(setup.channel.paths, kAmplitude, preamble_pulses(frame.code, kPreambleSyms), pnr_db);
     setup.target_setting = true;
   }
   setup.sfd_timeout = uint32_t(draw.pre_syms + 32);
@@ -158,7 +157,8 @@ OffsetResult run_frame(uint64_t seed, const Draw& draw, const std::string& name)
   result.bound_ppm = offset_bound_ppm(setup.channel, burst->chips, 0, burst->chips.size());
   result.truth_ppm = offset_truth_ppm(setup.channel);
   result.truth_pnr_db =
-      truth_pnr_db(setup.channel.paths, setup.channel.amplitude, setup.channel.noise_sigma, preamble_pulses(frame));
+      truth_pnr_db(setup.channel.paths, setup.channel.amplitude, setup.channel.noise_sigma,
+                   preamble_pulses(frame.code, kPreambleSyms));
   LinkReceiver rx(seed, setup, name);
   rx.start(frame);
   const LinkOutcome outcome = rx.run(*burst);
@@ -291,16 +291,6 @@ bool case_drift(uint64_t seed, const Pair& pair, double ppm, int pre_syms, const
 
 // PEAK-TO-NOISE BANDS
 
-constexpr int kBands = 5;  // 2 dB each from kTargetPnrLowDb
-
-int pnr_band(double pnr_db) {
-  return std::clamp(int(std::floor((pnr_db - kTargetPnrLowDb) / 2.0)), 0, kBands - 1);
-}
-
-std::string band_name(int band) {
-  const int low = int(kTargetPnrLowDb) + 2 * band;
-  return std::to_string(low) + "-" + std::to_string(low + 2) + " dB";
-}
 
 // TARGET 1 WITH OFFSETS
 
@@ -318,7 +308,7 @@ struct Target1Band {
 // Every frame counts, and one without an RX timestamp is a miss.
 bool case_target1(uint64_t seed, int frames_per_pair, int min_frames, const std::string& name) {
   Tally total;
-  std::vector<Target1Band> bands(kBands);
+  std::vector<Target1Band> bands(kTargetPnrBands);
   std::vector<std::string> misses;
   bool timed = true;
   for (const Pair& pair : kTargetPairs) {
@@ -331,7 +321,7 @@ bool case_target1(uint64_t seed, int frames_per_pair, int min_frames, const std:
       draw.carrier_hz = random.uniform(3.5e9, 8.0e9);
       draw.target = true;
       const OffsetResult result = run_frame(seed * 100000 + uint64_t(n) * 7 + uint64_t(pair.code_len), draw, name);
-      Target1Band& band = bands[size_t(pnr_band(result.truth_pnr_db))];
+      Target1Band& band = bands[size_t(target_pnr_band(result.truth_pnr_db))];
       ++band.frames;
       char label[256];
       std::snprintf(label, sizeof label, "%s: (%s) frame %d, %+.3f ppm at %.2f GHz, truth %.1f dB", name.c_str(),
@@ -358,9 +348,10 @@ bool case_target1(uint64_t seed, int frames_per_pair, int min_frames, const std:
   }
 
   for (const std::string& text : misses) std::printf("miss, no RX timestamp: %s\n", text.c_str());
-  for (int n = 0; n < kBands; ++n) {
+  for (int n = 0; n < kTargetPnrBands; ++n) {
     const Target1Band& band = bands[size_t(n)];
-    std::printf("%s: truth %s, %d frames, %d misses", name.c_str(), band_name(n).c_str(), band.frames, band.misses);
+    std::printf("%s: truth %s, %d frames, %d misses", name.c_str(), target_pnr_band_name(n).c_str(), band.frames,
+                band.misses);
     if (band.measured.count)
       std::printf(", RMS %.1f ps, measured peak-to-noise mean %.1f dB, %.1f to %.1f dB", band.error.rms() * kPicoPerUnit,
                   band.measured.mean(), band.lowest, band.highest);
@@ -530,7 +521,8 @@ StsResult run_sts_frame(uint64_t seed, const StsDraw& draw, const std::string& n
   result.split_bound_ppm = split_bound_ppm(setup.channel, frame.chips, frame.rmarker_chip);
   result.preamble_bound_ppm = offset_bound_ppm(setup.channel, frame.chips, 0, frame.rmarker_chip);
   result.truth_pnr_db =
-      truth_pnr_db(setup.channel.paths, setup.channel.amplitude, setup.channel.noise_sigma, preamble_pulses(config));
+      truth_pnr_db(setup.channel.paths, setup.channel.amplitude, setup.channel.noise_sigma,
+                   preamble_pulses(config.code, kPreambleSyms));
 
   Channel channel(setup.channel, seed * 977 + 3);
   TsBench ts(seed, 2 * kLinkWatchdogCycles, name);
@@ -918,10 +910,10 @@ int target2_report(const std::vector<std::string>& paths, int parts) {
   Group total;
   std::map<std::string, Group> by_class;
   std::map<std::string, Group> by_pair;
-  std::vector<Group> by_band(kBands);
+  std::vector<Group> by_band(kTargetPnrBands);
   int late = 0;
   for (const FrameLine& line : lines) {
-    by_band[size_t(pnr_band(line.pnr))].add(line);
+    by_band[size_t(target_pnr_band(line.pnr))].add(line);
     groups[line.pair][line.layout_class].add(line);
     by_class[line.layout_class].add(line);
     by_pair[line.pair].add(line);
@@ -947,11 +939,11 @@ int target2_report(const std::vector<std::string>& paths, int parts) {
               "phase-noise bound RMS %.4f ppm, %d frames without STS phase samples, %d with RX_TS beyond %.0f units\n",
               total.frames, total.within, total.lost, total.error.worst, total.error.rms(), total.rule_bound.rms(),
               total.without_sts, late, kRxTsLimitUnits);
-  for (int n = 0; n < kBands; ++n)
+  for (int n = 0; n < kTargetPnrBands; ++n)
     std::printf("truth peak-to-noise %s: %d frames, %d misses without a clock offset, %d within 0.2 ppm, "
                 "RMS %.4f ppm\n",
-                band_name(n).c_str(), by_band[size_t(n)].frames, by_band[size_t(n)].lost, by_band[size_t(n)].within,
-                by_band[size_t(n)].error.rms());
+                target_pnr_band_name(n).c_str(), by_band[size_t(n)].frames, by_band[size_t(n)].lost,
+                by_band[size_t(n)].within, by_band[size_t(n)].error.rms());
   for (const auto& [label, reply] : kReplyTimes)
     std::printf("SS-TWR ToF error from the clock offset at a %s reply: worst %.1f ps, RMS %.1f ps\n", label,
                 std::fabs(total.error.worst) * 1e-6 * reply / 2.0 * 1e12, total.error.rms() * 1e-6 * reply / 2.0 * 1e12);

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdint>
+#include <string>
 #include <vector>
 
 #include "eu_channel.h"
@@ -21,6 +22,19 @@ namespace eu {
 // CIR peak-to-noise of the target-1 channel, drawn uniformly per frame
 constexpr double kTargetPnrLowDb = 25.0;
 constexpr double kTargetPnrHighDb = 35.0;
+
+// Report bands of the truth peak-to-noise, 2 dB wide from the lowest
+constexpr int kTargetPnrBands = 5;
+constexpr double kTargetPnrBandDb = 2.0;
+
+inline int target_pnr_band(double pnr_db) {
+  return std::clamp(int(std::floor((pnr_db - kTargetPnrLowDb) / kTargetPnrBandDb)), 0, kTargetPnrBands - 1);
+}
+
+inline std::string target_pnr_band_name(int band) {
+  const int low = int(kTargetPnrLowDb + kTargetPnrBandDb * band);
+  return std::to_string(low) + "-" + std::to_string(low + int(kTargetPnrBandDb)) + " dB";
+}
 
 inline uint32_t target_loop_cfg(bool sts) {
   return EU_REG_LOOP_CFG_RESET | EU_LOOP_CFG_ENABLE | EU_LOOP_CFG_DRIFT_TRACK | (sts ? EU_LOOP_CFG_STS_ENABLE : 0u);
@@ -47,6 +61,11 @@ inline double paths_peak(const std::vector<ChannelPath>& paths) {
     peak = std::max(peak, std::abs(sum));
   }
   return peak;
+}
+
+// Pulses of a preamble, the nonzero code elements of every symbol
+inline double preamble_pulses(const std::vector<int>& code, double symbols) {
+  return symbols * double(std::count_if(code.begin(), code.end(), [](int value) { return value != 0; }));
 }
 
 // Preamble CIR peak-to-noise from the channel's truth: the peak of the

@@ -197,14 +197,9 @@ struct LinkOptions {
   }
 };
 
-double preamble_pulses(const TxFrameConfig& frame) {
-  return kNominalAccSyms *
-         double(std::count_if(frame.code.begin(), frame.code.end(), [](int value) { return value != 0; }));
-}
-
 // Noise per rail that gives a nominal CIR peak-to-noise for a single path
 double noise_for_pnr(const TxFrameConfig& frame, double amplitude, double pnr_db) {
-  return amplitude * std::sqrt(preamble_pulses(frame) / (2.0 * std::pow(10.0, pnr_db / 10.0)));
+  return amplitude * std::sqrt(preamble_pulses(frame.code, kNominalAccSyms) / (2.0 * std::pow(10.0, pnr_db / 10.0)));
 }
 
 // Direct path and reflections, delays relative to the direct path
@@ -1167,7 +1162,8 @@ LinkOptions rms_options(uint64_t seed, const RmsRun& run, const Pair& pair, int 
   // so every frame keeps the channel of the nominal runs.
   if (run.target) {
     const double pnr_db = random.uniform(kTargetPnrLowDb, kTargetPnrHighDb);
-    options.noise_sigma = noise_for_truth_pnr(channel_paths(options), run.amplitude, preamble_pulses(frame), pnr_db);
+    options.noise_sigma = noise_for_truth_pnr(channel_paths(options), run.amplitude,
+                                              preamble_pulses(frame.code, kNominalAccSyms), pnr_db);
     options.loop_cfg = target_loop_cfg(false);
   }
   return options;
@@ -1175,7 +1171,8 @@ LinkOptions rms_options(uint64_t seed, const RmsRun& run, const Pair& pair, int 
 
 double truth_pnr(const Pair& pair, const LinkOptions& options) {
   const TxFrameConfig frame = link_frame(pair.code_len, pair.delta_log2, 64, kLinkSfdLen);
-  return truth_pnr_db(channel_paths(options), options.amplitude, options.noise_sigma, preamble_pulses(frame));
+  return truth_pnr_db(channel_paths(options), options.amplitude, options.noise_sigma,
+                      preamble_pulses(frame.code, kNominalAccSyms));
 }
 
 // Every frame must give a timestamp, and the RMS over the frames with a
@@ -1215,10 +1212,6 @@ bool case_rms(uint64_t seed, const RmsRun& run) {
 
 // TARGET 1
 
-// Bands of the truth peak-to-noise in the report
-constexpr int kBands = 5;
-constexpr double kBandDb = 2.0;
-
 struct TargetTally {
   int frames = 0;
   int misses = 0;
@@ -1238,7 +1231,7 @@ struct TargetTally {
 // Every frame counts. A frame without RX_TS is a miss, and the RMS is taken
 // over the frames with one.
 bool case_target1(uint64_t seed, const RmsRun& run) {
-  std::vector<TargetTally> bands(kBands);
+  std::vector<TargetTally> bands(kTargetPnrBands);
   std::vector<TargetTally> pairs(run.pairs.size());
   TargetTally total;
   int broken = 0;
@@ -1252,7 +1245,7 @@ bool case_target1(uint64_t seed, const RmsRun& run) {
       const LinkResult result =
           known_delay(seed * 100 + uint64_t(n), pair.code_len, pair.delta_log2, options, 1e9, run.name);
       if (!result.sent) return false;
-      const int band = std::clamp(int((truth - kTargetPnrLowDb) / kBandDb), 0, kBands - 1);
+      const int band = target_pnr_band(truth);
       for (TargetTally* tally : {&bands[size_t(band)], &pairs[index], &total}) {
         ++tally->frames;
         if (!result.done) ++tally->misses;
@@ -1279,11 +1272,8 @@ bool case_target1(uint64_t seed, const RmsRun& run) {
               run.name, undetected, sfd_timeouts, total.misses - undetected - sfd_timeouts);
   std::printf("%s: %-12s %6s %6s %8s %8s   %s\n", run.name, "truth pnr", "frames", "misses", "RMS ps", "worst ps",
               "measured pnr dB, mean (range)");
-  for (int band = 0; band < kBands; ++band) {
-    const double low = kTargetPnrLowDb + kBandDb * band;
-    const std::string label = std::to_string(int(low)) + "-" + std::to_string(int(low + kBandDb)) + " dB";
-    bands[size_t(band)].print(run.name, label.c_str());
-  }
+  for (int band = 0; band < kTargetPnrBands; ++band)
+    bands[size_t(band)].print(run.name, target_pnr_band_name(band).c_str());
   for (size_t index = 0; index < run.pairs.size(); ++index) {
     const std::string label =
         "(" + std::to_string(run.pairs[index].code_len) + ", " + std::to_string(1 << run.pairs[index].delta_log2) + ")";
@@ -1324,8 +1314,8 @@ LinkOptions under_options(uint64_t seed, const Pair& pair, int n, double pnr_db)
   options.amplitude = 0.6;  // the reflection at 6, as the direct path of the RMS runs
   options.loop_cfg = target_loop_cfg(false);
   const TxFrameConfig frame = link_frame(pair.code_len, pair.delta_log2, 64, kLinkSfdLen);
-  options.noise_sigma =
-      noise_for_truth_pnr(channel_paths(options), options.amplitude, preamble_pulses(frame), pnr_db);
+  options.noise_sigma = noise_for_truth_pnr(channel_paths(options), options.amplitude,
+                                            preamble_pulses(frame.code, kNominalAccSyms), pnr_db);
   return options;
 }
 

@@ -60,10 +60,8 @@ Link target3_draw(uint64_t seed, int trial, const Pair& pair, const StsFormat& l
 
 // TRUTH PEAK-TO-NOISE
 
-double preamble_pulses(const Link& link) {
-  const TxFrameConfig config = frame_config(link.pair, link.pre_syms);
-  return double(link.pre_syms) *
-         double(std::count_if(config.code.begin(), config.code.end(), [](int v) { return v != 0; }));
+double link_pulses(const Link& link) {
+  return preamble_pulses(frame_config(link.pair, link.pre_syms).code, link.pre_syms);
 }
 
 std::vector<ChannelPath> genuine_paths(const Link& link) {
@@ -79,11 +77,11 @@ std::vector<ChannelPath> relay_paths(const Link& link) {
 }
 
 double genuine_pnr_db(const Link& link) {
-  return truth_pnr_db(genuine_paths(link), link.amplitude, link.noise_sigma, preamble_pulses(link));
+  return truth_pnr_db(genuine_paths(link), link.amplitude, link.noise_sigma, link_pulses(link));
 }
 
 double relay_pnr_db(const Link& link) {
-  return truth_pnr_db(relay_paths(link), link.amplitude, link.noise_sigma, preamble_pulses(link));
+  return truth_pnr_db(relay_paths(link), link.amplitude, link.noise_sigma, link_pulses(link));
 }
 
 // Peak-to-noise of every link that carries a preamble
@@ -99,18 +97,11 @@ double target3_pnr_db(const Link& link) {
 bool set_target3_noise(Link& link, uint64_t trial_seed) {
   Random draw(trial_seed * 40503 + 23);
   const double pnr_db = draw.uniform(kTargetPnrLowDb, kTargetPnrHighDb);
-  const double pulses = preamble_pulses(link);
+  const double pulses = link_pulses(link);
   link.noise_sigma = noise_for_truth_pnr(genuine_paths(link), link.amplitude, pulses, pnr_db);
   if (link.form != Form::Replace || relay_pnr_db(link) >= kTargetPnrLowDb) return false;
   link.noise_sigma = noise_for_truth_pnr(relay_paths(link), link.amplitude, pulses, kTargetPnrLowDb);
   return true;
-}
-
-// Truth bands of the peak-to-noise, 2 dB wide from 25 dB
-constexpr int kPnrBands = 5;
-
-int pnr_band(double pnr_db) {
-  return std::clamp(int(std::floor((pnr_db - kTargetPnrLowDb) / 2.0)), 0, kPnrBands - 1);
 }
 
 // The preamble first path moved onto the copy when RX_TS is early and lies
@@ -178,13 +169,13 @@ struct Tally {
   int no_sts_fp = 0;
   int aliased = 0;
   int sfd_late = 0;
-  std::array<int, kPnrBands> band_trials{};
-  std::array<int, kPnrBands> band_not_passed{};  // counting frames without a verdict
+  std::array<int, kTargetPnrBands> band_trials{};
+  std::array<int, kTargetPnrBands> band_not_passed{};  // counting frames without a verdict
 
   // Returns false on a frame that no form may give
   bool add(const Outcome& outcome, const Link& link) {
     ++trials;
-    const size_t band = size_t(pnr_band(target3_pnr_db(link)));
+    const size_t band = size_t(target_pnr_band(target3_pnr_db(link)));
     ++band_trials[band];
     band_not_passed[band] += !outcome.relay_done || !verdict_pass(outcome.verdict);
     if (!outcome.relay_done) {
@@ -235,9 +226,9 @@ void print_tally(const std::string& name, const std::string& what, const Tally& 
               tally.failed_check[3], tally.aliased, tally.sfd_late, tally.low_gain, tally.no_sts_fp, tally.sts_short,
               tally.sfd_missing, tally.moved, tally.moved_flagged);
   std::string bands;
-  for (int band = 0; band < kPnrBands; ++band) {
+  for (int band = 0; band < kTargetPnrBands; ++band) {
     char part[64];
-    std::snprintf(part, sizeof part, "%s%d-%d dB %d of %d", band ? ", " : "", 25 + 2 * band, 27 + 2 * band,
+    std::snprintf(part, sizeof part, "%s%s %d of %d", band ? ", " : "", target_pnr_band_name(band).c_str(),
                   tally.band_not_passed[size_t(band)], tally.band_trials[size_t(band)]);
     bands += part;
   }
