@@ -1579,7 +1579,8 @@ PSLVERR.
 
 Words 3 to 7 hold the figures of the slot's RX frame, which is Response j on
 the initiator and the Final on the responder. A field without a value is
-zero and its VALID bit is clear.
+zero and its VALID bit is clear. Words 5 and 6 hold the preamble job's
+powers whenever that job ran, also with PRE_FP_VALID clear.
 
 .. list-table:: Header word
    :header-rows: 1
