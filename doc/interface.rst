@@ -609,7 +609,7 @@ pattern, is locked while a frame is active.
      - 2:0
      - CHIP_SHIFT
      - 3
-     -
+     - search shift, tracking adds up to 3 for a strong frame
    * -
      - 15:8
      - THRESH_MULT
@@ -624,7 +624,7 @@ pattern, is locked while a frame is active.
      - 27:24
      - CFO_PAIRS
      - 8
-     -
+     - at most PRE_SYMS − 14 are used
    * - ACQ_CFG1
      - 4:0
      - RAKE_BEFORE

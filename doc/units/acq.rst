@@ -99,13 +99,13 @@ the frame never reaches a tracked frame.
    * - ``code``
      - elements c_0 to c_{L−1}, ``10`` reads as 0
    * - ``acq_cfg.chip_shift`` (s)
-     - requantization shift, 0 to 7
+     - requantization shift of the search, 0 to 7
    * - ``acq_cfg.thresh_mult``
      - u4.4 detection threshold on the noise estimate
    * - ``acq_cfg.confirm_syms``
      - symbols needed, 0 is taken as 1
-   * - ``acq_cfg.cfo_pairs``
-     - symbol pairs for the coarse offset, 0 is taken as 1
+   * - ``acq_cfg.cfo_pairs``, ``frame_cfg.pre_syms`` (P)
+     - symbol pairs for the coarse offset, clamped as below
    * - ``acq_cfg.rake_before``, ``acq_cfg.rake_after``
      - rake span in chips, clamped as below
    * - ``acq_cfg.fp_guard``
@@ -119,12 +119,17 @@ The clamped values are
 - ``ra = min(rake_after, δ + 5)``
 - ``rb = min(rake_before, Lδ − ra − 14)``
 - ``E = max(0, min(64, Lδ − max(fp_guard, 1)))``
+- ``C = min(max(cfo_pairs, 1), max(1, P − 14))``
 
 The ``ra`` limit comes from the soft-value deadline (see Soft value timing).
 The 14-chip gap between the end of one rake span and the start of the next
 leaves time for the channel estimate update. E never reaches Lδ, so the early
 span stops short of the previous symbol's reference path even at (15, 2) and
-(31, 2).
+(31, 2). The first soft value measured against a channel estimate comes in
+window C + 8 after detection (see Channel estimate and soft value), and the
+frame timer needs one for every SFD symbol. The C limit puts that window
+inside the preamble when the detection comes within six windows of the
+preamble's start, so a preamble of 16 symbols works at the reset CFO_PAIRS.
 
 Operation
 ---------
@@ -186,6 +191,13 @@ for s = 0
 
 where ``>>`` is an arithmetic shift (floor). The range is symmetric so that a
 negated chip still fits.
+
+The search requantizes with s. From the detection on, tracking uses the
+shift ``s_t`` chosen from the detecting window (see Tracking shift). With D
+the cycle in which ``acq.detect`` is asserted and U the next rise cycle (see
+Operation), the chips of stream cycles D + 2 to U + 1 use s_t, and those of
+stream cycle U + 2 and later use s again. The delay line is not cleared at
+either change, so an output can sum chips of both shifts for one symbol.
 
 Correlator
 ----------
@@ -302,8 +314,46 @@ which is always even. The timebase then gives the reference path's peak chip
 ``A_ref = N − 48 − 2δ``
 
 in frame ``k``. A_ref is at least 9 for every legal pair. The noise estimate
-``n`` of the detecting window's test is kept as ``μ`` for the early first
-path.
+``n`` of the detecting window's test is kept as ``μ``.
+
+Tracking shift
+--------------
+
+The AGC holds its code from the detection on. A frame that arrives well
+above the noise that set the gain therefore reaches the correlator at a level
+that clamps most chip rails at the search shift, which is chosen for noise
+(see Reset setting). Clamping each rail on its own bends the phase of every
+output, so the coarse carrier offset, the soft values and the carrier loop
+would all work on distorted outputs. Tracking therefore requantizes at a
+larger shift when the detecting window shows clamped rails.
+
+For a rail sum ``a`` and i = 0, 1, 2, with ``s_i = min(7, s + i)`` and
+``r_i = 2^(s_i − 1)`` for s_i > 0 and 0 for s_i = 0, the rail is over at
+level i when ``(a + r_i) >> s_i`` is above +7 or below −7. Every window of the
+search counts ``R_i``, the number of rails over at level i, over both rails of
+both chips of every stream cycle of the window (the cycles whose chips have
+positions 0 to Lδ − 1 of that window). A lane that counts as a zero sample
+adds nothing to ``a``, as for the chip itself.
+
+At detection, with the counts of the detecting window and ``Q = floor(N/32)``
+(one rail in 32):
+
+- ``κ = 0`` when ``R_0 ≤ Q``
+- otherwise ``κ = 1`` when ``R_1 ≤ Q``
+- otherwise ``κ = 2`` when ``R_2 ≤ Q``
+- otherwise ``κ = 3``
+
+and ``s_t = min(7, s + κ)``. Every tracked output of a frame with κ > 0 is
+about 2^κ smaller than at the search shift. The noise estimate of tracking is
+therefore
+
+``μ_t = (μ + r) >> κ``, with ``r = 2^(κ−1)`` for κ > 0 and 0 for κ = 0
+
+which the early first path uses and ``acq.noise`` carries. At the reset
+setting noise clamps a rail only beyond four standard deviations, so a frame
+near the noise keeps κ = 0 and tracks exactly as the search saw it. A rail sum
+of the stream's full range (±254) fits the chip at s_t from s = 3 and κ = 2
+up, with a rounding clamp of one step at κ = 2.
 
 Reset setting
 -------------
@@ -397,9 +447,10 @@ The last captured output at each offset is kept as ``y_j``. These are cleared
 at detection, so an offset passed over by a slip keeps the value of the
 previous window.
 
-Update. Windows w ≥ C + 5 update the estimate after their soft value, where
-C = ``max(cfo_pairs, 1)``. The earlier windows fall before the coarse
-correction reaches the correlator. With ``v`` the number of updates made so
+Update. Windows w ≥ C + 7 update the estimate after their soft value, with
+C as clamped above. The earlier windows can hold chips of the search shift
+(windows 0 and 1) or fall before the coarse correction reaches the
+correlator. With ``v`` the number of updates made so
 far, the decision is
 
 - ``w_s = +1`` when v = 0
@@ -522,10 +573,10 @@ kept. Let
 ``c_w = r_{−1} + r_0 + r_{+1}``
 
 as they stand after the stream cycle of window ``w``'s closing chip, both
-chips of that cycle included (13 bits signed per rail). For windows 1 to C
-the unit sums
+chips of that cycle included (13 bits signed per rail). For windows 3 to
+C + 2 the unit sums
 
-``X + jY = Σ_{w=1}^{C} c_w · conj(c_{w−1})``
+``X + jY = Σ_{w=3}^{C+2} c_w · conj(c_{w−1})``
 
 exactly (29 bits signed per rail). A pair comes once per symbol, so one
 multiplier forms its four products in four cycles and one adder accumulates
@@ -538,7 +589,12 @@ offset −1 or +1 for the rest of the frame or until the next slip. Pairing
 offset 0 alone then pairs noise, and the coarse word can be far enough off
 to turn the soft values and lose the SFD.
 
-After window C the unit runs a vectoring CORDIC on 30-bit signed ``(x, y)``
+The pairing starts from ``c_2`` because the outputs of windows 0 and 1 can
+still sum chips taken at the search shift before the tracking shift applied.
+From window 2 on every output that the pairing keeps sums tracked chips
+only, for every legal pair and rake span.
+
+After window C + 2 the unit runs a vectoring CORDIC on 30-bit signed ``(x, y)``
 and a 16-bit angle ``z`` in units of 2^−16 turn:
 
 - pre-rotation: when X < 0 and Y ≥ 0, ``(x, y) = (Y, −X)`` and
@@ -563,14 +619,14 @@ within one RX window therefore adds its residual to the word that the front
 already uses, while a new RX starts from zero.
 
 ``front_ctrl.coarse_load`` is asserted for one cycle, 32 cycles after the
-stream cycle of window C's closing chip, with ``front_ctrl.coarse_freq`` = F.
+stream cycle of window C + 2's closing chip, with ``front_ctrl.coarse_freq`` = F.
 A rise of ``search`` before that cycle cancels the load.
 ``coarse_freq`` holds F until the next load, and ``csr.coarse_freq`` is the
 same register. A positive word means that the received phase advances, and
 the front derotates by the negative of its phase accumulator. At 40 ppm and
 8 GHz |θ| stays below 2.1 rad, inside ±π.
 
-The windows from C + 1 to C + 4 are left out of the channel estimate. That
+The windows from C + 3 to C + 6 are left out of the channel estimate. That
 holds as long as the front applies a loaded word to the stream within
 FRONT_LATENCY + 2 cycles.
 
@@ -608,8 +664,8 @@ detection and saturating at 2^24 − 1:
 - ``G_e`` for e = 1 to E, the sum over chips with early offset e
 
 These sums start with the first chip after detection (armed or not). Each
-window close also adds μ to a floor ``B`` (u24.4, saturating), so B is the
-number of closed windows times μ. With B already including the current
+window close also adds μ_t to a floor ``B`` (u24.4, saturating), so B is the
+number of closed windows times μ_t. With B already including the current
 window, the threshold is
 
 ``T = B + ((16·G_0 − B) >> 2)`` (signed)
@@ -715,7 +771,7 @@ Reset
 -----
 
 ``rst_n`` sets the state to idle, clears every output pulse, the run and
-rake window state, the noise estimate, the coarse word and its base, the
+rake window state, the tracking shift (κ = 0), the noise estimate, the coarse word and its base, the
 early estimate, the delay line fill count and the flags of the estimate and
 kept-output macros. The delay line, the correlator pipeline, the products and
 the macro contents are not reset. Their values are not used before 256
@@ -824,7 +880,7 @@ for the SFD at each chip offset from 0 to 31 after the reference path,
 differentially from symbol to symbol and without a channel estimate (see the
 frame timer section, SFD search per chip offset). Both outputs of stream
 cycle ``t`` appear on ``acq.corr_y`` in cycle ``t + 6``, registered once after
-the correlator, and ``acq.noise`` carries μ from the detection on. The frame
+the correlator, and ``acq.noise`` carries μ_t from the detection on. The frame
 boundary still follows the reference path, so the preamble CIR and the STS
 window stay where they are, and the relay checker sees the genuine first
 path in the STS CIR against the advanced one in the preamble CIR.

@@ -344,7 +344,8 @@ chips after the reference path is not searched.
 
 Inputs. Acquisition gives the two correlator outputs of stream cycle ``t`` in
 cycle ``t + 6`` (``acq.corr_y``, which is the frame timebase cycle plus four)
-and its noise estimate μ (``acq.noise``, u11.4, held from detection).
+and its noise estimate μ_t (``acq.noise``, u11.4, held from detection, in
+units of the tracked outputs, see the acquisition section, Tracking shift).
 
 Offsets. Each chip of a timebase cycle takes its address and its offset
 ``u = ((address − A_ref) mod N) >> 1`` exactly as in acquisition, with
@@ -378,7 +379,7 @@ symbol ``k``, with ``g = (k − stamp) mod 32``:
   last clear, or when g is 0 or 16 or more
 - the new entry at place 0 is valid when ``j`` was captured since the last
   clear, ``g = 1`` and ``|d| > λ``, and negative when ``d < 0``, with
-  ``λ = 2·(μ >> 4)²``
+  ``λ = 2·(μ_t >> 4)²``
 - the strength is ``s = |y_i| + |y_q| + |z_i| + |z_q|``, with ``z`` taken
   as 0 when ``j`` was not captured since the last clear
 - the record then holds ``y``, the new history and ``k`` modulo 32
