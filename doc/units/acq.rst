@@ -126,10 +126,11 @@ The 14-chip gap between the end of one rake span and the start of the next
 leaves time for the channel estimate update. E never reaches Lδ, so the early
 span stops short of the previous symbol's reference path even at (15, 2) and
 (31, 2). The first soft value measured against a channel estimate comes in
-window C + 8 after detection (see Channel estimate and soft value), and the
-frame timer needs one for every SFD symbol. The C limit puts that window
-inside the preamble when the detection comes within six windows of the
-preamble's start, so a preamble of 16 symbols works at the reset CFO_PAIRS.
+window F + C + 6 after detection, where F is 0 or 2 (see Coarse carrier
+offset), and the frame timer needs one for every SFD symbol. The C limit
+puts that window inside the preamble when the detection comes within six
+windows of the preamble's start, so a preamble of 16 symbols works at the
+reset CFO_PAIRS.
 
 Operation
 ---------
@@ -335,8 +336,8 @@ both chips of every stream cycle of the window (the cycles whose chips have
 positions 0 to Lδ − 1 of that window). A lane that counts as a zero sample
 adds nothing to ``a``, as for the chip itself.
 
-At detection, with the counts of the detecting window and ``Q = floor(N/32)``
-(one rail in 32):
+At detection, with the counts of the detecting window and
+``Q = floor(N/256) + 1``:
 
 - ``κ = 0`` when ``R_0 ≤ Q``
 - otherwise ``κ = 1`` when ``R_1 ≤ Q``
@@ -350,8 +351,11 @@ therefore
 ``μ_t = (μ + r) >> κ``, with ``r = 2^(κ−1)`` for κ > 0 and 0 for κ = 0
 
 which the early first path uses and ``acq.noise`` carries. At the reset
-setting noise clamps a rail only beyond four standard deviations, so a frame
-near the noise keeps κ = 0 and tracks exactly as the search saw it. A rail sum
+setting noise clamps a rail only beyond four standard deviations, about one
+rail in 50,000, so a frame near the noise keeps κ = 0 and tracks exactly as
+the search saw it. Q is kept that small because at δ of 16 and 32 only a few
+percent of the rails of a window carry pulses, and a strong frame clamps
+little more than those. A rail sum
 of the stream's full range (±254) fits the chip at s_t from s = 3 and κ = 2
 up, with a rounding clamp of one step at κ = 2.
 
@@ -447,10 +451,10 @@ The last captured output at each offset is kept as ``y_j``. These are cleared
 at detection, so an offset passed over by a slip keeps the value of the
 previous window.
 
-Update. Windows w ≥ C + 7 update the estimate after their soft value, with
-C as clamped above. The earlier windows can hold chips of the search shift
-(windows 0 and 1) or fall before the coarse correction reaches the
-correlator. With ``v`` the number of updates made so
+Update. Windows w ≥ F + C + 5 update the estimate after their soft value,
+with C as clamped above and F as in Coarse carrier offset. The earlier
+windows can hold chips of the search shift or fall before the coarse
+correction reaches the correlator. With ``v`` the number of updates made so
 far, the decision is
 
 - ``w_s = +1`` when v = 0
@@ -573,10 +577,10 @@ kept. Let
 ``c_w = r_{−1} + r_0 + r_{+1}``
 
 as they stand after the stream cycle of window ``w``'s closing chip, both
-chips of that cycle included (13 bits signed per rail). For windows 3 to
-C + 2 the unit sums
+chips of that cycle included (13 bits signed per rail). With ``F = 0`` for
+κ = 0 and ``F = 2`` for κ > 0, for windows F + 1 to F + C the unit sums
 
-``X + jY = Σ_{w=3}^{C+2} c_w · conj(c_{w−1})``
+``X + jY = Σ_{w=F+1}^{F+C} c_w · conj(c_{w−1})``
 
 exactly (29 bits signed per rail). A pair comes once per symbol, so one
 multiplier forms its four products in four cycles and one adder accumulates
@@ -589,12 +593,13 @@ offset −1 or +1 for the rest of the frame or until the next slip. Pairing
 offset 0 alone then pairs noise, and the coarse word can be far enough off
 to turn the soft values and lose the SFD.
 
-The pairing starts from ``c_2`` because the outputs of windows 0 and 1 can
-still sum chips taken at the search shift before the tracking shift applied.
-From window 2 on every output that the pairing keeps sums tracked chips
-only, for every legal pair and rake span.
+When κ > 0 the pairing starts from ``c_2``, because the outputs of windows
+0 and 1 can still sum chips taken at the search shift before the tracking
+shift applied. From window 2 on every output that the pairing keeps sums
+tracked chips only, for every legal pair and rake span. With κ = 0 the shift
+does not change and the pairing starts from ``c_0``.
 
-After window C + 2 the unit runs a vectoring CORDIC on 30-bit signed ``(x, y)``
+After window F + C the unit runs a vectoring CORDIC on 30-bit signed ``(x, y)``
 and a 16-bit angle ``z`` in units of 2^−16 turn:
 
 - pre-rotation: when X < 0 and Y ≥ 0, ``(x, y) = (Y, −X)`` and
@@ -619,14 +624,15 @@ within one RX window therefore adds its residual to the word that the front
 already uses, while a new RX starts from zero.
 
 ``front_ctrl.coarse_load`` is asserted for one cycle, 32 cycles after the
-stream cycle of window C + 2's closing chip, with ``front_ctrl.coarse_freq`` = F.
+stream cycle of window F + C's closing chip, with ``front_ctrl.coarse_freq`` = F.
 A rise of ``search`` before that cycle cancels the load.
 ``coarse_freq`` holds F until the next load, and ``csr.coarse_freq`` is the
 same register. A positive word means that the received phase advances, and
 the front derotates by the negative of its phase accumulator. At 40 ppm and
 8 GHz |θ| stays below 2.1 rad, inside ±π.
 
-The windows from C + 3 to C + 6 are left out of the channel estimate. That
+The windows from F + C + 1 to F + C + 4 are left out of the channel
+estimate. That
 holds as long as the front applies a loaded word to the stream within
 FRONT_LATENCY + 2 cycles.
 
