@@ -609,7 +609,8 @@ pattern, is locked while a frame is active.
      - 2:0
      - CHIP_SHIFT
      - 3
-     - search shift, tracking adds up to 3 for a strong frame
+     - search shift, tracking adds up to 3 for a strong frame. Below 3 a
+       frame at the top of the stream's range still clamps in tracking
    * -
      - 15:8
      - THRESH_MULT
@@ -644,8 +645,8 @@ pattern, is locked while a frame is active.
      - 7:0
      - SETTLE_SYMS
      - 8
-     - symbols before the preamble CIR accumulates, and the last symbol that
-       updates the rake channel estimate
+     - symbols before the preamble CIR accumulates. With the loop enabled the
+       rake channel estimate takes no update after them once it has four
    * - SFD_CFG
      - 7:0
      - DETECT_FRAC

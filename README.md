@@ -162,8 +162,8 @@ STS blocks, each part with its own intercept. The frame fit (`eu_loop_fit`)
 solves for it at the end of the frame, and the loop loads it into the
 integrator before the result is copied. The loop's gains follow the symbol
 length and the STS pulse spacing in hardware (LOOP_CFG GAIN_AUTO, set at
-reset). The rake channel estimate of acquisition freezes when the preamble
-CIR starts to accumulate, so the symbols that the CIR adds share one phase
+reset). The rake channel estimate of acquisition freezes once the preamble
+CIR accumulates and the estimate has four updates, so the symbols that the CIR adds share one phase
 reference, which also keeps the CIR peak of a 4,096-symbol preamble at
 ±40 ppm within about 1 dB.
 
