@@ -79,6 +79,12 @@ struct Draw {
   bool target = false;  // target setting, noise from a drawn truth peak-to-noise
 };
 
+// Diagnosis of the target-1 run: frames per pair, a floor under which drawn
+// frames are passed over, and cycles from RX_START to the first chip
+int target1_frames = 84;
+double target1_floor_db = 0.0;
+int64_t target1_lead_cycles = 0;
+
 LinkSetup link_setup(uint64_t seed, const Draw& draw, const TxFrameConfig& frame) {
   Random random(seed * 6007 + uint64_t(draw.pair.code_len) * 11 + uint64_t(draw.pair.delta_log2));
   LinkSetup setup;
@@ -98,13 +104,15 @@ LinkSetup link_setup(uint64_t seed, const Draw& draw, const TxFrameConfig& frame
 
   // Drawn last, so that every earlier draw is that of the bench setting
   if (draw.target) {
-    const double pnr_db = random.uniform(kTargetPnrLowDb, kTargetPnrHighDb);
-    setup.channel.noise_sigma =
-        noise_for_truth_pnr(setup.channel.paths, kAmplitude, preamble_pulses(frame.code, kPreambleSyms), pnr_db);
+    const double pulses = preamble_pulses(frame.code, kPreambleSyms);
+    const double high_db = target1_pnr_high_db(setup.channel.paths, frame.code, frame.delta(), pulses);
+    const double pnr_db = random.uniform(kTargetPnrLowDb, high_db);
+    setup.channel.noise_sigma = noise_for_truth_pnr(setup.channel.paths, kAmplitude, pulses, pnr_db);
     setup.target_setting = true;
+    if (target1_lead_cycles > 0) setup.arrival_cycles = target1_lead_cycles;
   }
   setup.sfd_timeout = uint32_t(draw.pre_syms + 32);
-  setup.record = false;
+  setup.record = draw.target;
   setup.loop = LoopSetup{true, true, draw.carrier_hz};
   return setup;
 }
@@ -131,6 +139,69 @@ bool rx_ts_within(const std::string& name, double error_units) {
   return false;
 }
 
+// ADC VIEW
+
+// The front-end gain in force at each cycle, taken from a copy of the channel
+// that draws the same noise and sees no gain, and the strongest rail of the
+// frame at the ADC.
+struct AdcView {
+  double peak = 0;    // LSB before rounding, gain included
+  int clipped = 0;    // samples of either rail outside the 6-bit codes
+  int arm_code = 0;   // first cycle after RX_START
+  int first_code = 0;  // cycle of the first chip on the direct path
+  int detect_code = 0;
+  int lowest_code = 63;  // from the first chip to detection
+  int highest_code = 0;
+  bool matched = true;  // every cycle gave a whole gain code
+};
+
+AdcView adc_view(uint64_t seed, const LinkSetup& setup, const Burst& burst, LinkReceiver& rx,
+                 const LinkOutcome& outcome) {
+  AdcView view;
+  const std::vector<Complex>& seen = rx.recorded();
+  const int64_t cycles = int64_t(seen.size() / 4);
+  const int64_t attach = int64_t(rx.ts().cycle()) - cycles;
+  Channel bare(setup.channel, seed * 977 + 3);
+  const double start = 4.0 * double(kChannelLead + setup.arrival_cycles) + 0.5;
+  bare.transmit(burst.chips, start, burst.preamble_chips);
+
+  std::vector<int> code(size_t(cycles), -1);
+  for (int64_t cycle = 0; cycle < cycles; ++cycle) {
+    double gain_db = 0;
+    double weight = 0;
+    for (int lane = 0; lane < 4; ++lane) {
+      const Complex plain = bare.sample(4 * cycle + lane);
+      const Complex& value = seen[size_t(4 * cycle + lane)];
+      if (std::abs(plain) < 1e-6) continue;
+      gain_db += std::abs(plain) * 20.0 * std::log10(std::abs(value) / std::abs(plain));
+      weight += std::abs(plain);
+    }
+    if (weight == 0) continue;
+    const double steps = gain_db / weight / setup.channel.gain_db_per_step;
+    view.matched &= std::fabs(steps - std::round(steps)) < 1e-3;
+    code[size_t(cycle)] = setup.channel.gain_ref_code + int(std::lround(steps));
+  }
+
+  const int64_t first = int64_t(std::floor((start + bare.first_path_delay()) / 4.0));
+  const int64_t detect = outcome.detected ? int64_t(outcome.detect_cycle) - attach : cycles - 1;
+  const double end = start + bare.first_path_delay() + 2.0 * double(burst.chips.size()) + 48.0;
+  const int64_t last = std::min(int64_t(std::ceil(end / 4.0)), cycles);
+  view.arm_code = code[size_t(std::min<int64_t>(kChannelLead + 1, cycles - 1))];
+  view.first_code = code[size_t(std::clamp<int64_t>(first, 0, cycles - 1))];
+  view.detect_code = code[size_t(std::clamp<int64_t>(detect, 0, cycles - 1))];
+  for (int64_t cycle = std::max<int64_t>(first, 0); cycle <= std::min(detect, cycles - 1); ++cycle) {
+    view.lowest_code = std::min(view.lowest_code, code[size_t(cycle)]);
+    view.highest_code = std::max(view.highest_code, code[size_t(cycle)]);
+  }
+  for (int64_t k = 4 * std::max<int64_t>(first - 8, 0); k < 4 * last; ++k)
+    for (double rail : {seen[size_t(k)].real(), seen[size_t(k)].imag()}) {
+      view.peak = std::max(view.peak, std::fabs(rail));
+      const double rounded = std::floor(rail + 0.5);
+      view.clipped += rounded > 31.0 || rounded < -32.0;
+    }
+  return view;
+}
+
 struct OffsetResult {
   bool done = false;
   bool read = false;  // CLOCK_OFFSET read with LOOP_STATUS VALID set
@@ -141,6 +212,7 @@ struct OffsetResult {
   double pnr_db = 0;        // peak tap over the tail mean, as read back
   double truth_pnr_db = 0;  // from the channel's paths and noise
   double peak_power = 0;
+  AdcView adc;  // target setting only
   std::string why;
 };
 
@@ -162,6 +234,7 @@ OffsetResult run_frame(uint64_t seed, const Draw& draw, const std::string& name)
   LinkReceiver rx(seed, setup, name);
   rx.start(frame);
   const LinkOutcome outcome = rx.run(*burst);
+  if (setup.record) result.adc = adc_view(seed, setup, *burst, rx, outcome);
   result.done = outcome.done;
   result.ts_error = outcome.error;
   if (!outcome.done) {
@@ -301,6 +374,21 @@ struct Target1Band {
   Tally measured;  // peak-to-noise of the taps read back, dB
   double lowest = 1e9;
   double highest = -1e9;
+  double adc_peak = 0;
+  int clipped = 0;  // frames with a clipped ADC sample
+  int first_low = 63;  // AGC code at the first chip
+  int first_high = 0;
+  int detect_low = 63;  // AGC code at detection
+  int detect_high = 0;
+
+  void add_adc(const AdcView& view) {
+    adc_peak = std::max(adc_peak, view.peak);
+    clipped += view.clipped > 0;
+    first_low = std::min(first_low, view.first_code);
+    first_high = std::max(first_high, view.first_code);
+    detect_low = std::min(detect_low, view.detect_code);
+    detect_high = std::max(detect_high, view.detect_code);
+  }
 };
 
 // The target-1 channel at the target setting, with an oscillator error up to
@@ -308,11 +396,14 @@ struct Target1Band {
 // Every frame counts, and one without an RX timestamp is a miss.
 bool case_target1(uint64_t seed, int frames_per_pair, int min_frames, const std::string& name) {
   Tally total;
-  std::vector<Target1Band> bands(kTargetPnrBands);
+  std::vector<Target1Band> bands(kTarget1PnrBands);
   std::vector<std::string> misses;
+  int passed_over = 0;
   bool timed = true;
+  bool viewed = true;
   for (const Pair& pair : kTargetPairs) {
     Tally tally;
+    int pair_frames = 0;
     int pair_misses = 0;
     for (int n = 0; n < frames_per_pair; ++n) {
       Random random(seed * 3001 + uint64_t(n) * 19 + uint64_t(pair.code_len) * 3 + uint64_t(pair.delta_log2));
@@ -320,12 +411,29 @@ bool case_target1(uint64_t seed, int frames_per_pair, int min_frames, const std:
       draw.ppm = random.uniform(-40.0, 40.0);
       draw.carrier_hz = random.uniform(3.5e9, 8.0e9);
       draw.target = true;
-      const OffsetResult result = run_frame(seed * 100000 + uint64_t(n) * 7 + uint64_t(pair.code_len), draw, name);
-      Target1Band& band = bands[size_t(target_pnr_band(result.truth_pnr_db))];
+      const uint64_t frame_seed = seed * 100000 + uint64_t(n) * 7 + uint64_t(pair.code_len);
+      if (target1_floor_db > 0.0) {
+        const TxFrameConfig frame = link_frame(pair.code_len, pair.delta_log2, draw.pre_syms);
+        const ChannelConfig channel = link_setup(frame_seed, draw, frame).channel;
+        if (truth_pnr_db(channel.paths, channel.amplitude, channel.noise_sigma,
+                         preamble_pulses(frame.code, kPreambleSyms)) < target1_floor_db) {
+          ++passed_over;
+          continue;
+        }
+      }
+      const OffsetResult result = run_frame(frame_seed, draw, name);
+      ++pair_frames;
+      Target1Band& band = bands[size_t(target1_pnr_band(result.truth_pnr_db))];
       ++band.frames;
+      band.add_adc(result.adc);
+      viewed &= result.adc.matched;
       char label[256];
       std::snprintf(label, sizeof label, "%s: (%s) frame %d, %+.3f ppm at %.2f GHz, truth %.1f dB", name.c_str(),
                     pair_name(pair).c_str(), n, draw.ppm, draw.carrier_hz / 1e9, result.truth_pnr_db);
+      std::fprintf(stderr, "%s, ADC peak %.1f LSB, %d clipped samples, AGC code %d at the arm, %d at the first chip, "
+                   "%d at detection, %d to %d between\n",
+                   label, result.adc.peak, result.adc.clipped, result.adc.arm_code, result.adc.first_code,
+                   result.adc.detect_code, result.adc.lowest_code, result.adc.highest_code);
       if (!result.done) {
         ++band.misses;
         ++pair_misses;
@@ -343,26 +451,33 @@ bool case_target1(uint64_t seed, int frames_per_pair, int min_frames, const std:
       band.highest = std::max(band.highest, result.pnr_db);
     }
     std::printf("%s: (%s) %d frames, %d without an RX timestamp, mean %+.1f ps, RMS %.1f ps\n", name.c_str(),
-                pair_name(pair).c_str(), frames_per_pair, pair_misses, tally.mean() * kPicoPerUnit,
+                pair_name(pair).c_str(), pair_frames, pair_misses, tally.mean() * kPicoPerUnit,
                 tally.rms() * kPicoPerUnit);
   }
 
   for (const std::string& text : misses) std::printf("miss, no RX timestamp: %s\n", text.c_str());
-  for (int n = 0; n < kTargetPnrBands; ++n) {
+  for (int n = 0; n < kTarget1PnrBands; ++n) {
     const Target1Band& band = bands[size_t(n)];
-    std::printf("%s: truth %s, %d frames, %d misses", name.c_str(), target_pnr_band_name(n).c_str(), band.frames,
+    std::printf("%s: truth %s, %d frames, %d misses", name.c_str(), target1_pnr_band_name(n).c_str(), band.frames,
                 band.misses);
     if (band.measured.count)
       std::printf(", RMS %.1f ps, measured peak-to-noise mean %.1f dB, %.1f to %.1f dB", band.error.rms() * kPicoPerUnit,
                   band.measured.mean(), band.lowest, band.highest);
+    if (band.frames)
+      std::printf(", ADC peak up to %.1f LSB, %d clipped, AGC code %d to %d at the first chip and %d to %d at "
+                  "detection",
+                  band.adc_peak, band.clipped, band.first_low, band.first_high, band.detect_low, band.detect_high);
     std::printf("\n");
   }
-  const int drawn = frames_per_pair * int(kTargetPairs.size());
+  if (passed_over)
+    std::printf("%s: %d frames under %.1f dB passed over\n", name.c_str(), passed_over, target1_floor_db);
+  const int drawn = frames_per_pair * int(kTargetPairs.size()) - passed_over;
   std::printf("%s: %d frames, %zu misses without an RX timestamp, RMS %.1f ps over %d timestamped frames, "
               "mean %+.1f ps, worst %+.1f ps, target %.0f ps\n",
               name.c_str(), drawn, misses.size(), total.rms() * kPicoPerUnit, total.count,
               total.mean() * kPicoPerUnit, total.worst * kPicoPerUnit, kTargetPs);
-  return timed && misses.empty() && drawn >= min_frames && total.rms() * kPicoPerUnit <= kTargetPs;
+  if (!viewed) std::printf("%s: the channel copy did not give the gain code of every cycle\n", name.c_str());
+  return timed && viewed && misses.empty() && drawn >= min_frames && total.rms() * kPicoPerUnit <= kTargetPs;
 }
 
 // WHOLE FRAMES WITH AN STS
@@ -986,7 +1101,9 @@ std::vector<Case> build_cases(Mode mode) {
     return cases;
   }
   if (mode == Mode::Target1) {
-    cases.push_back({"target1_offset", [](uint64_t seed) { return case_target1(seed, 84, 500, "target1_offset"); }});
+    cases.push_back({"target1_offset", [](uint64_t seed) {
+                       return case_target1(seed, target1_frames, target1_floor_db > 0.0 ? 1 : 500, "target1_offset");
+                     }});
     return cases;
   }
   if (mode == Mode::Sweep) {
@@ -1044,6 +1161,9 @@ int main(int argc, char** argv) {
     else if (!std::strcmp(argv[n], "--case") && n + 1 < argc) only = argv[++n];
     else if (!std::strcmp(argv[n], "--sweep")) mode = Mode::Sweep;
     else if (!std::strcmp(argv[n], "--target1")) mode = Mode::Target1;
+    else if (!std::strcmp(argv[n], "--target1-frames") && n + 1 < argc) target1_frames = std::atoi(argv[++n]);
+    else if (!std::strcmp(argv[n], "--target1-floor") && n + 1 < argc) target1_floor_db = std::atof(argv[++n]);
+    else if (!std::strcmp(argv[n], "--target1-lead") && n + 1 < argc) target1_lead_cycles = std::atoll(argv[++n]);
     else if (argv[n][0] != '+') {
       std::fprintf(stderr, "unknown argument %s\n", argv[n]);
       return 2;

@@ -19,7 +19,8 @@ namespace eu {
 // them, the antenna delays, the SFD timeout and the interrupt enables. The
 // AGC, the acquisition threshold and both first-path thresholds stay at reset.
 
-// CIR peak-to-noise of the target-1 channel, drawn uniformly per frame
+// CIR peak-to-noise of the target-2 and target-3 channels, drawn uniformly
+// per frame
 constexpr double kTargetPnrLowDb = 25.0;
 constexpr double kTargetPnrHighDb = 35.0;
 
@@ -34,6 +35,23 @@ inline int target_pnr_band(double pnr_db) {
 inline std::string target_pnr_band_name(int band) {
   const int low = int(kTargetPnrLowDb + kTargetPnrBandDb * band);
   return std::to_string(low) + "-" + std::to_string(low + int(kTargetPnrBandDb)) + " dB";
+}
+
+// Report bands of target 1, those of targets 2 and 3 up to 35 dB and 5 dB
+// wide above
+constexpr int kTarget1PnrBands = kTargetPnrBands + 5;
+constexpr double kTarget1WideBandDb = 5.0;
+
+inline int target1_pnr_band(double pnr_db) {
+  if (pnr_db < kTargetPnrHighDb) return target_pnr_band(pnr_db);
+  const int wide = int(std::floor((pnr_db - kTargetPnrHighDb) / kTarget1WideBandDb));
+  return std::min(kTargetPnrBands + wide, kTarget1PnrBands - 1);
+}
+
+inline std::string target1_pnr_band_name(int band) {
+  if (band < kTargetPnrBands) return target_pnr_band_name(band);
+  const int low = int(kTargetPnrHighDb + kTarget1WideBandDb * (band - kTargetPnrBands));
+  return std::to_string(low) + "-" + std::to_string(low + int(kTarget1WideBandDb)) + " dB";
 }
 
 inline uint32_t target_loop_cfg(bool sts) {
@@ -80,6 +98,51 @@ inline double truth_pnr_db(const std::vector<ChannelPath>& paths, double amplitu
 inline double noise_for_truth_pnr(const std::vector<ChannelPath>& paths, double amplitude, double pulses,
                                   double pnr_db) {
   return amplitude * paths_peak(paths) * std::sqrt(pulses / (2.0 * std::pow(10.0, pnr_db / 10.0)));
+}
+
+// TARGET 1 RANGE
+// A target-1 frame draws its truth peak-to-noise uniformly from 25 dB to the
+// strongest frame the AGC can meet on its channel: the frame whose preamble
+// peaks at the top ADC code (31) at the gain where the AGC, at its reset
+// target of 16 (a mean |I|+|Q| of 4 ADC LSB), holds the noise alone. The
+// quantized noise meets that mean at 2.53 LSB per rail. For a single path
+// the top is 10 log10(31^2 pulses / (2 2.53^2)), which is 51.7 dB at code
+// 31, 54.8 dB at 63 and 57.9 dB at 127. Reflections of neighbouring pulses
+// add in the preamble, so a channel's top lies lower by the ratio of its
+// preamble peak to its summed pulse peak, up to about 9 dB at spreading 2.
+// The AGC dithers one code above that gain in some windows, and noise rides
+// on the peak, so the top dB of a range can still clip. A frame that comes
+// before the AGC has settled meets less gain than this.
+constexpr double kAdcTopCode = 31.0;
+constexpr double kAgcNoiseSigma = 2.53;  // LSB per rail at the reset AGC target
+
+inline double target1_pnr_high_db(double pulses) {
+  return 10.0 * std::log10(kAdcTopCode * kAdcTopCode * pulses / (2.0 * kAgcNoiseSigma * kAgcNoiseSigma));
+}
+
+// Strongest sample of the repeated preamble symbol through the paths, for a
+// unit-gain path of amplitude 1
+inline double preamble_peak(const std::vector<ChannelPath>& paths, const std::vector<int>& code, int delta) {
+  static const Channel shape(ChannelConfig{}, 1);
+  const double symbol_chips = double(code.size()) * delta;
+  double peak = 0;
+  for (double t = 0; t < 2.0 * symbol_chips; t += 0.25) {
+    Complex sum = 0;
+    for (const ChannelPath& path : paths)
+      for (size_t element = 0; element < code.size(); ++element) {
+        if (code[element] == 0) continue;
+        double chips = (t - path.delay) / 2.0 - double(element) * delta;
+        chips -= symbol_chips * std::round(chips / symbol_chips);
+        sum += path.gain * double(code[element]) * shape.pulse(chips);
+      }
+    peak = std::max(peak, std::abs(sum));
+  }
+  return peak;
+}
+
+inline double target1_pnr_high_db(const std::vector<ChannelPath>& paths, const std::vector<int>& code, int delta,
+                                  double pulses) {
+  return target1_pnr_high_db(pulses) - 20.0 * std::log10(preamble_peak(paths, code, delta) / paths_peak(paths));
 }
 
 }  // namespace eu

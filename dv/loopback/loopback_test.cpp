@@ -1161,9 +1161,10 @@ LinkOptions rms_options(uint64_t seed, const RmsRun& run, const Pair& pair, int 
   // The peak-to-noise comes after the delay and phase in the frame's stream,
   // so every frame keeps the channel of the nominal runs.
   if (run.target) {
-    const double pnr_db = random.uniform(kTargetPnrLowDb, kTargetPnrHighDb);
-    options.noise_sigma = noise_for_truth_pnr(channel_paths(options), run.amplitude,
-                                              preamble_pulses(frame.code, kNominalAccSyms), pnr_db);
+    const double pulses = preamble_pulses(frame.code, kNominalAccSyms);
+    const double high_db = target1_pnr_high_db(channel_paths(options), frame.code, frame.delta(), pulses);
+    const double pnr_db = random.uniform(kTargetPnrLowDb, high_db);
+    options.noise_sigma = noise_for_truth_pnr(channel_paths(options), run.amplitude, pulses, pnr_db);
     options.loop_cfg = target_loop_cfg(false);
   }
   return options;
@@ -1231,7 +1232,7 @@ struct TargetTally {
 // Every frame counts. A frame without RX_TS is a miss, and the RMS is taken
 // over the frames with one.
 bool case_target1(uint64_t seed, const RmsRun& run) {
-  std::vector<TargetTally> bands(kTargetPnrBands);
+  std::vector<TargetTally> bands(kTarget1PnrBands);
   std::vector<TargetTally> pairs(run.pairs.size());
   TargetTally total;
   int broken = 0;
@@ -1245,7 +1246,7 @@ bool case_target1(uint64_t seed, const RmsRun& run) {
       const LinkResult result =
           known_delay(seed * 100 + uint64_t(n), pair.code_len, pair.delta_log2, options, 1e9, run.name);
       if (!result.sent) return false;
-      const int band = target_pnr_band(truth);
+      const int band = target1_pnr_band(truth);
       for (TargetTally* tally : {&bands[size_t(band)], &pairs[index], &total}) {
         ++tally->frames;
         if (!result.done) ++tally->misses;
@@ -1272,8 +1273,8 @@ bool case_target1(uint64_t seed, const RmsRun& run) {
               run.name, undetected, sfd_timeouts, total.misses - undetected - sfd_timeouts);
   std::printf("%s: %-12s %6s %6s %8s %8s   %s\n", run.name, "truth pnr", "frames", "misses", "RMS ps", "worst ps",
               "measured pnr dB, mean (range)");
-  for (int band = 0; band < kTargetPnrBands; ++band)
-    bands[size_t(band)].print(run.name, target_pnr_band_name(band).c_str());
+  for (int band = 0; band < kTarget1PnrBands; ++band)
+    bands[size_t(band)].print(run.name, target1_pnr_band_name(band).c_str());
   for (size_t index = 0; index < run.pairs.size(); ++index) {
     const std::string label =
         "(" + std::to_string(run.pairs[index].code_len) + ", " + std::to_string(1 << run.pairs[index].delta_log2) + ")";
