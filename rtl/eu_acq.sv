@@ -19,17 +19,19 @@ module eu_acq
   localparam int unsigned DRAIN_W = $clog2(DRAIN_CYCLES + 1);
 
   // SETUP
-  acq_setup_t                setup;
-  logic        [SETUP_W-1:0] delta;
-  logic        [SETUP_W-1:0] sym_chips;
-  logic        [SETUP_W-1:0] after_limit;
-  logic        [SETUP_W-1:0] rake_after;
-  logic signed [  SETUP_W:0] before_limit;
-  logic        [SETUP_W-1:0] rake_before;
-  logic        [SETUP_W-1:0] guard;
-  logic signed [  SETUP_W:0] early_room;
-  logic        [EARLY_W-1:0] early_span;
-  logic                      setup_load;
+  acq_setup_t                    setup;
+  logic        [    SETUP_W-1:0] delta;
+  logic        [    SETUP_W-1:0] sym_chips;
+  logic        [    SETUP_W-1:0] after_limit;
+  logic        [    SETUP_W-1:0] rake_after;
+  logic signed [      SETUP_W:0] before_limit;
+  logic        [    SETUP_W-1:0] rake_before;
+  logic        [    SETUP_W-1:0] guard;
+  logic signed [      SETUP_W:0] early_room;
+  logic        [    EARLY_W-1:0] early_span;
+  logic        [CFO_PAIRS_W-1:0] cfo_pairs;
+  logic        [ PRE_SYMS_W-1:0] cfo_limit;
+  logic                          setup_load;
 
   always_comb begin
     delta       = SETUP_W'(1) << csr.frame_cfg.delta_log2;
@@ -58,6 +60,14 @@ module eu_acq
     end else begin
       early_span = EARLY_W'(early_room);
     end
+
+    // The first estimated soft value must come within the preamble.
+    cfo_limit = (csr.frame_cfg.pre_syms > PRE_SYMS_W'(CFO_PRE_SLACK)) ?
+        csr.frame_cfg.pre_syms - PRE_SYMS_W'(CFO_PRE_SLACK) : PRE_SYMS_W'(1);
+    cfo_pairs = (csr.acq_cfg.cfo_pairs == '0) ? CFO_PAIRS_W'(1) : csr.acq_cfg.cfo_pairs;
+    if (PRE_SYMS_W'(cfo_pairs) > cfo_limit) begin
+      cfo_pairs = CFO_PAIRS_W'(cfo_limit);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -74,7 +84,7 @@ module eu_acq
       setup.chip_shift <= csr.acq_cfg.chip_shift;
       setup.thresh_mult <= csr.acq_cfg.thresh_mult;
       setup.confirm_syms <= (csr.acq_cfg.confirm_syms == '0) ? RUN_W'(1) : csr.acq_cfg.confirm_syms;
-      setup.cfo_pairs <= (csr.acq_cfg.cfo_pairs == '0) ? CFO_PAIRS_W'(1) : csr.acq_cfg.cfo_pairs;
+      setup.cfo_pairs <= cfo_pairs;
       setup.rake_before <= RAKE_W'(rake_before);
       setup.rake_after <= RAKE_W'(rake_after);
       setup.early_span <= early_span;
@@ -212,10 +222,50 @@ module eu_acq
     end
   end
 
-  assign corr.code_len   = setup.code_len;
-  assign corr.delta_log2 = setup.delta_log2;
-  assign corr.chip_shift = setup.chip_shift;
-  assign corr.out_enable = tag_pipe[CORR_STAGES-1].primed;
+  assign corr.code_len     = setup.code_len;
+  assign corr.delta_log2   = setup.delta_log2;
+  assign corr.search_shift = setup.chip_shift;
+  assign corr.out_enable   = tag_pipe[CORR_STAGES-1].primed;
+
+  // TRACKING SHIFT
+  // The shift reaches the requantizer from a flop of its own. It takes the
+  // tracking shift two cycles after the detection and gives it up two
+  // cycles after the next rise, and follows the setup otherwise.
+  logic [KAPPA_W-1:0] kappa;
+  logic [        2:0] chip_shift;
+  logic [        2:0] search_shift_next;
+  logic [        3:0] track_shift;
+  logic               detect_q;
+  logic               rise_q;
+  logic               shift_tracked;  // chips of this stream cycle use the tracking shift
+
+  always_comb begin
+    search_shift_next = setup_load ? csr.acq_cfg.chip_shift : setup.chip_shift;
+    track_shift = 4'(setup.chip_shift) + 4'(kappa);
+    if (track_shift > 4'(SHIFT_MAX)) begin
+      track_shift = 4'(SHIFT_MAX);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      detect_q      <= 1'b0;
+      rise_q        <= 1'b0;
+      shift_tracked <= 1'b0;
+      chip_shift    <= '0;
+    end else begin
+      detect_q      <= acq.detect;
+      rise_q        <= rise;
+      shift_tracked <= (detect_q || shift_tracked) && !rise_q;
+      if (rise_q || !(detect_q || shift_tracked)) begin
+        chip_shift <= search_shift_next;
+      end else if (detect_q) begin
+        chip_shift <= 3'(track_shift);
+      end
+    end
+  end
+
+  assign corr.chip_shift = chip_shift;
 
   // MAGNITUDES
   logic [CHIP_LANES-1:0][MAG_W-1:0] mag;
@@ -246,9 +296,12 @@ module eu_acq
       .pair        (tag_pipe[TAG_STAGES].pair),
       .mag         (mag),
       .pair_next   (pair_next),
+      .over        (corr.over),
+      .over_pair   (tag_pipe[1].pair),
       .hit         (hit),
       .origin      (origin),
       .mu          (mu),
+      .kappa       (kappa),
       .test_noise  (test_noise),
       .test_product(test_product)
   );

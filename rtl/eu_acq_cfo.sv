@@ -77,7 +77,12 @@ module eu_acq_cfo
   logic signed [        NEAR_W-1:0] factor_prev;
   logic signed [FREQ_PRODUCT_W-1:0] product;
 
-  assign take = close && active && window <= WINDOW_W'(cfo_pairs);
+  // Windows 0 and 1 can still hold chips of the search shift, so the
+  // pairing starts from window 2.
+  logic        [      WINDOW_W-1:0] last_window;
+
+  assign last_window = WINDOW_W'(cfo_pairs) + WINDOW_W'(CFO_FIRST_WINDOW);
+  assign take = close && active && window >= WINDOW_W'(CFO_FIRST_WINDOW) && window <= last_window;
 
   always_ff @(posedge clk) begin
     if (take) begin
@@ -97,10 +102,10 @@ module eu_acq_cfo
       sum_step  <= '0;
       pair_last <= 1'b0;
     end else begin
-      pair_step <= {pair_step[PAIR_STEPS-2:0], take && window != '0};
+      pair_step <= {pair_step[PAIR_STEPS-2:0], take && window != WINDOW_W'(CFO_FIRST_WINDOW)};
       sum_step  <= pair_step;
       if (take) begin
-        pair_last <= window == WINDOW_W'(cfo_pairs);
+        pair_last <= window == last_window;
       end
     end
   end

@@ -23,7 +23,22 @@ module eu_acq_corr
   localparam int unsigned CODE_BITS = 2 * CORR_TAPS;
 
   // CHIP SUMS
-  chip_t [CHIP_LANES-1:0] chip;
+  chip_t       [     CHIP_LANES-1:0] chip;
+  logic signed [CHIP_RAIL_SUM_W-1:0] rail_sums[CHIP_LANES][RAILS];
+
+  function automatic logic clamped(logic signed [CHIP_RAIL_SUM_W-1:0] rail_sum, logic [3:0] shift);
+    logic signed [CHIP_RAIL_SUM_W-1:0] rounded;
+    logic                              above;
+    logic                              below;
+    rounded = rail_sum;
+    if (shift != '0) begin
+      rounded = rounded + (CHIP_RAIL_SUM_W'(1) <<< (shift - 1'b1));
+    end
+    rounded = rounded >>> shift;
+    above   = rounded > $signed(CHIP_RAIL_SUM_W'(CHIP_MAX));
+    below   = rounded < -$signed(CHIP_RAIL_SUM_W'(CHIP_MAX));
+    return above || below;
+  endfunction
 
   function automatic logic signed [CHIP_SUM_W-1:0] requantize(
       logic signed [CHIP_RAIL_SUM_W-1:0] rail_sum, logic [2:0] shift);
@@ -55,8 +70,32 @@ module eu_acq_corr
       end
       chip[c].i = requantize(sum_i, corr.chip_shift);
       chip[c].q = requantize(sum_q, corr.chip_shift);
+      rail_sums[c][0] = sum_i;
+      rail_sums[c][1] = sum_q;
     end
   end
+
+  // CLAMP LEVELS
+  // The level compares work on the rail sums beside the requantizer and are
+  // registered, so they add nothing to the path into the delay line.
+  logic [CHIP_LANES-1:0][RAILS-1:0][LEVELS-1:0] over;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      for (int rail = 0; rail < RAILS; rail++) begin
+        for (int level = 0; level < LEVELS; level++) begin
+          logic [3:0] shift;
+          shift = 4'(corr.search_shift) + 4'(level);
+          if (shift > 4'(SHIFT_MAX)) begin
+            shift = 4'(SHIFT_MAX);
+          end
+          over[c][rail][level] <= clamped(rail_sums[c][rail], shift);
+        end
+      end
+    end
+  end
+
+  assign corr.over = over;
 
   // CODE
   // Tap r weighs the chip r delta older with trit L - 1 - r of the code.

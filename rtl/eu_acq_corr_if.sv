@@ -3,15 +3,23 @@ interface eu_acq_corr_if;
   import eu_pkg::*;
 
   // SETUP
-  code_table_t                  code;
-  code_len_t                    code_len;
-  delta_log2_t                  delta_log2;
-  logic        [           2:0] chip_shift;
-  logic                         out_enable;  // zero the outputs leaving next
+  code_table_t                            code;
+  code_len_t                              code_len;
+  delta_log2_t                            delta_log2;
+  logic        [           2:0]           chip_shift;  // chips of this stream cycle
+  logic        [           2:0]           search_shift;  // base of the clamp levels
+  logic                                   out_enable;  // zero the outputs leaving next
 
   // OUTPUTS
-  corr_t       [CHIP_LANES-1:0] y;  // stream cycle t in cycle t + 5
+  corr_t       [CHIP_LANES-1:0]           y;  // stream cycle t in cycle t + 5
+  logic        [CHIP_LANES-1:0][1:0][2:0] over;  // rails clamped at s to s + 2, cycle t + 1
 
-  modport acq(output code, code_len, delta_log2, chip_shift, out_enable, input y);
-  modport corr(input code, code_len, delta_log2, chip_shift, out_enable, output y);
+  modport acq(
+      output code, code_len, delta_log2, chip_shift, search_shift, out_enable,
+      input y, over
+  );
+  modport corr(
+      input code, code_len, delta_log2, chip_shift, search_shift, out_enable,
+      output y, over
+  );
 endinterface

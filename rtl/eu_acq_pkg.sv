@@ -11,6 +11,8 @@ package eu_acq_pkg;
   localparam int unsigned MAG_W = 11;  // max + min/2 <= 1,344
   localparam int unsigned FILL_CYCLES = DELAY_CHIPS / CHIP_LANES;
   localparam int unsigned FILL_W = 9;
+  localparam int unsigned LEVELS = 3;  // clamp counts at shifts s, s + 1 and s + 2
+  localparam int unsigned SHIFT_MAX = 7;
 
   // SEARCH
   localparam int unsigned PAIR_W = 8;  // chip pairs per symbol, N/4 up to 256
@@ -20,6 +22,9 @@ package eu_acq_pkg;
   localparam int unsigned NOISE_COUNT_W = NOISE_GEAR_MAX;  // gear reaches 8 at 255 updates
   localparam int unsigned THRESH_W = 8;
   localparam int unsigned RUN_W = 4;
+  localparam int unsigned KAPPA_W = 2;  // tracking shift above the search shift
+  localparam int unsigned OVER_W = SYM_LEN_W;  // clamped rails in a window, up to N
+  localparam int unsigned OVER_FRACTION_LOG2 = 5;  // one rail in 32
 
   // RAKE
   localparam int unsigned SPAN_SLOTS = 64;  // offsets -31 to +31 at slot j + 32
@@ -40,10 +45,12 @@ package eu_acq_pkg;
   localparam int unsigned TERM_W = 24;  // one offset's share of a soft sum
   localparam int unsigned SOFT_SUM_W = 32;
   localparam int unsigned WINDOW_W = 5;
-  localparam int unsigned HOLD_WINDOWS = 5;  // windows after the coarse load left out
+  localparam int unsigned HOLD_WINDOWS = 5;  // from the last pairing window to the first update
 
   // CARRIER OFFSET
   localparam int unsigned CFO_PAIRS_W = 4;
+  localparam int unsigned CFO_FIRST_WINDOW = 2;  // first kept output of tracked chips only
+  localparam int unsigned CFO_PRE_SLACK = 14;  // preamble symbols not given to the pairing
   localparam int unsigned CFO_SUM_W = 29;
   localparam int unsigned CORDIC_W = 30;
   localparam int unsigned CORDIC_STEPS = 16;

@@ -513,7 +513,8 @@ module eu_acq_rake
 
   assign freeze = freeze_enable && soft_sym > SYM_CNT_W'(settle_syms) &&
       updates >= UPDATE_COUNT_W'(FREEZE_UPDATES);
-  assign update_on = soft_window >= WINDOW_W'(cfo_pairs) + WINDOW_W'(HOLD_WINDOWS) && !freeze;
+  assign update_on = soft_window >= WINDOW_W'(cfo_pairs) + WINDOW_W'(CFO_FIRST_WINDOW + HOLD_WINDOWS)
+      && !freeze;
   assign sweep_start = soft_valid && update_on;
   assign dead_zone = amplitude >>> 2;
 

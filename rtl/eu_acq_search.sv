@@ -17,9 +17,12 @@ module eu_acq_search
     input logic [PAIR_W-1:0] pair,
     input logic [CHIP_LANES-1:0][MAG_W-1:0] mag,
     input logic [PAIR_W-1:0] pair_next,  // pair count of the next stream cycle
+    input logic [CHIP_LANES-1:0][1:0][LEVELS-1:0] over,  // clamped rails of one stream cycle
+    input logic [PAIR_W-1:0] over_pair,  // its pair count
     output logic hit,
     output sym_addr_t origin,
-    output logic [NOISE_W-1:0] mu,
+    output logic [NOISE_W-1:0] mu,  // in units of the tracked outputs
+    output logic [KAPPA_W-1:0] kappa,
 
     // SHARED MULTIPLIER, one cycle from operand to product
     output logic [NOISE_W-1:0] test_noise,
@@ -114,6 +117,66 @@ module eu_acq_search
     end
   end
 
+  // CLAMP COUNTS
+  localparam int unsigned CYCLE_OVER_W = 3;  // up to four rails a cycle
+
+  logic [ LEVELS-1:0][CYCLE_OVER_W-1:0] cycle_over_next;
+  logic [ LEVELS-1:0][CYCLE_OVER_W-1:0] cycle_over;
+  logic                                 count_first;
+  logic                                 count_last;
+  logic [ LEVELS-1:0][      OVER_W-1:0] over_count;
+  logic [ LEVELS-1:0][      OVER_W-1:0] over_next;
+  logic [ LEVELS-1:0][      OVER_W-1:0] window_over;
+  logic                                 window_counted;
+  logic [ OVER_W-1:0]                   over_limit;
+  logic [KAPPA_W-1:0]                   kappa_window;  // of the last whole window
+
+  always_comb begin
+    for (int level = 0; level < LEVELS; level++) begin
+      cycle_over_next[level] = '0;
+      for (int c = 0; c < CHIP_LANES; c++) begin
+        for (int rail = 0; rail < 2; rail++) begin
+          cycle_over_next[level] = cycle_over_next[level] + CYCLE_OVER_W'(over[c][rail][level]);
+        end
+      end
+      over_next[level] = (count_first ? '0 : over_count[level]) + OVER_W'(cycle_over[level]);
+    end
+  end
+
+  assign over_limit = OVER_W'(sym_samples >> OVER_FRACTION_LOG2);
+
+  always_ff @(posedge clk) begin
+    cycle_over <= cycle_over_next;
+    over_count <= over_next;
+    if (count_last) begin
+      window_over <= over_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_first    <= 1'b0;
+      count_last     <= 1'b0;
+      window_counted <= 1'b0;
+      kappa_window   <= '0;
+    end else begin
+      count_first    <= over_pair == '0;
+      count_last     <= over_pair == last_pair;
+      window_counted <= count_last;
+      if (window_counted) begin
+        if (window_over[0] <= over_limit) begin
+          kappa_window <= KAPPA_W'(0);
+        end else if (window_over[1] <= over_limit) begin
+          kappa_window <= KAPPA_W'(1);
+        end else if (window_over[2] <= over_limit) begin
+          kappa_window <= KAPPA_W'(2);
+        end else begin
+          kappa_window <= KAPPA_W'(3);
+        end
+      end
+    end
+  end
+
   // THRESHOLD TEST
   logic                   eval;
   logic                   pass;
@@ -182,6 +245,13 @@ module eu_acq_search
   assign hit    = eval && active && run_next >= confirm_syms;
   assign origin = SYM_ADDR_W'(origin_raw);
 
+  // The tracked outputs are about 2^kappa smaller, so the kept noise
+  // estimate is scaled down with them.
+  logic [NOISE_W:0] mu_round;
+
+  assign mu_round = (NOISE_W + 1)'(eval_noise) +
+      ((kappa_window == '0) ? '0 : (NOISE_W + 1)'(1) << (kappa_window - 1'b1));
+
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
       run      <= '0;
@@ -193,8 +263,16 @@ module eu_acq_search
         last_pos <= eval_pos;
       end
       if (hit) begin
-        mu <= eval_noise;
+        mu <= NOISE_W'(mu_round >> kappa_window);
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kappa <= '0;
+    end else if (hit) begin
+      kappa <= kappa_window;
     end
   end
 

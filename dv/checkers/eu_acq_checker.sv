@@ -8,6 +8,7 @@ module eu_acq_checker
     input acq_state_e                   state,
     input acq_setup_t                   setup,
     input logic                         search,          // as the unit takes it
+    input logic                         rise,
     input rx_state_e                    frame_state,
     input logic                         detect,
     input sym_addr_t                    origin_addr,
@@ -24,6 +25,11 @@ module eu_acq_checker
     input weight_t    [ CHIP_LANES-1:0] rake_weight,
     input logic                         estimate_write,
     input logic       [ SPAN_IDX_W-2:0] estimate_row,
+
+    // TRACKING SHIFT
+    input logic [KAPPA_W-1:0] kappa,
+    input logic [        2:0] chip_shift,
+    input logic               shift_tracked,
 
     // EARLY SUM LANES
     input logic                                           early_start,
@@ -123,6 +129,37 @@ module eu_acq_checker
 
   a_setup_held :
   assert property (@(posedge clk) disable iff (!rst_n) !search && setup_due |=> $stable(setup));
+
+  // TRACKING SHIFT
+  logic [3:0] shift_expected;
+  logic       rise_d;
+
+  always_ff @(posedge clk) begin
+    rise_d <= rise;
+  end
+
+  assign shift_expected = (4'(setup.chip_shift) + 4'(kappa) > 4'(SHIFT_MAX)) ? 4'(SHIFT_MAX) :
+      4'(setup.chip_shift) + 4'(kappa);
+
+  a_kappa_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) state == ACQ_TRACK |=> $stable(kappa));
+
+  a_shift_from_detect :
+  assert property (@(posedge clk) disable iff (!rst_n) detect && !rise |-> ##2 shift_tracked);
+
+  a_shift_to_search :
+  assert property (@(posedge clk) disable iff (!rst_n) rise |-> ##2 !shift_tracked);
+
+  a_shift_held :
+  assert property (@(posedge clk) disable iff (!rst_n) shift_tracked && !rise_d |=> shift_tracked);
+
+  a_shift_search :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !shift_tracked |-> chip_shift == setup.chip_shift);
+
+  a_shift_tracking :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift_tracked && state == ACQ_TRACK |-> 4'(chip_shift) == shift_expected);
 
   // SOFT VALUES
   a_soft_tracking :
@@ -286,6 +323,7 @@ bind eu_acq eu_acq_checker u_acq_checker (
     .state         (state),
     .setup         (setup),
     .search        (search_on),
+    .rise          (rise),
     .frame_state   (frame.state),
     .detect        (acq.detect),
     .origin_addr   (acq.origin_addr),
@@ -302,6 +340,9 @@ bind eu_acq eu_acq_checker u_acq_checker (
     .rake_weight   (u_rake.weight_sel),
     .estimate_write(u_rake.estimate_write),
     .estimate_row  (u_rake.estimate_write_row),
+    .kappa         (kappa),
+    .chip_shift    (chip_shift),
+    .shift_tracked (shift_tracked),
     .early_start   (u_early.start),
     .early_ok      (u_early.chip_ok),
     .early_lane    (u_early.early_b),
