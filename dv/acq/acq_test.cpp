@@ -199,11 +199,17 @@ struct Outputs {
   int32_t csr_coarse_freq = 0;
 };
 
+AcqConfig model_config(const Setup& setup) {
+  AcqConfig config = setup.acq;
+  config.pre_syms = setup.pre_syms;
+  return config;
+}
+
 // TESTBENCH
 class AcqBench {
  public:
   AcqBench(const Setup& setup, bool model_only)
-      : setup_(setup), model_only_(model_only), context_(new VerilatedContext), model_(setup.acq) {
+      : setup_(setup), model_only_(model_only), context_(new VerilatedContext), model_(model_config(setup)) {
     context_->fatalOnError(false);
     context_->randReset(2);
     context_->randSeed(int(setup.seed & 0x7FFFFFFF));

@@ -38,6 +38,7 @@ AcqModel::AcqModel(const AcqConfig& config) : config_(config) {
   ra_ = std::min(config_.rake_after, delta() + 5);
   rb_ = std::min(config_.rake_before, chips - ra_ - 14);
   early_span_ = std::max(0, std::min(64, chips - std::max(config_.fp_guard, 1)));
+  pairs_ = std::min(std::max(config_.cfo_pairs, 1), std::max(1, config_.pre_syms - 14));
   reset();
 }
 
@@ -54,6 +55,10 @@ void AcqModel::reset() {
   f_base_ = 0;
   noise_ = 0;
   run_ = 0;
+  kappa_ = 0;
+  mu_ = 0;
+  shift_ = config_.chip_shift;
+  shift_changes_.clear();
   events_.clear();
 }
 
@@ -99,10 +104,16 @@ int AcqModel::cordic_angle(int64_t big_x, int64_t big_y) {
   return int(z);
 }
 
-int AcqModel::requantize(int sum) const {
-  const int s = config_.chip_shift;
-  const int rounding = s > 0 ? 1 << (s - 1) : 0;
-  return std::clamp((sum + rounding) >> s, -7, 7);
+int AcqModel::requantize(int sum, int shift) const {
+  const int rounding = shift > 0 ? 1 << (shift - 1) : 0;
+  return std::clamp((sum + rounding) >> shift, -7, 7);
+}
+
+int AcqModel::choose_kappa(const std::array<int, 3>& counts) const {
+  const int limit = n_samples() / 32;
+  for (int level = 0; level < 3; ++level)
+    if (counts[size_t(level)] <= limit) return level;
+  return 3;
 }
 
 void AcqModel::start_search() {
@@ -114,6 +125,7 @@ void AcqModel::start_search() {
   window_pos_ = 0;
   run_ = 0;
   run_pos_ = 0;
+  over_.fill(0);
   pending_detect_ = false;
 }
 
@@ -130,6 +142,7 @@ bool AcqModel::begin(uint64_t cycle, bool search, bool frame_idle, int* origin_a
   if (rise) {
     start_search();
     coarse_pending_ = false;
+    shift_changes_.emplace_back(cycle + 2, config_.chip_shift);
   } else if (!search_on && state_ == State::Search) {
     state_ = State::Idle;
     pending_detect_ = false;
@@ -171,7 +184,10 @@ bool AcqModel::begin(uint64_t cycle, bool search, bool frame_idle, int* origin_a
   int origin = (4 * pc_ - 2 * detect_pos_ - 2 * delta() - D0) % n;
   if (origin < 0) origin += n;
   *origin_addr = origin;
-  mu_ = detect_noise_;
+  detect_counts_ = detect_over_;
+  kappa_ = choose_kappa(detect_over_);
+  mu_ = kappa_ > 0 ? (detect_noise_ + (1 << (kappa_ - 1))) >> kappa_ : detect_noise_;
+  shift_changes_.emplace_back(cycle + 2, std::min(7, config_.chip_shift + kappa_));
 
   rake_ = Rake::Disarmed;
   window_ = 0;
@@ -211,7 +227,12 @@ void AcqModel::end(const AcqStream& stream, const AcqTimebase& timebase) {
   std::array<int, 2> yi{};
   std::array<int, 2> yq{};
   std::array<int, 2> mags{};
+  std::array<int, 4> rails{};  // chip 0 I and Q, chip 1 I and Q
   ++cycles_since_reset_;
+  while (!shift_changes_.empty() && shift_changes_.front().first <= cycle_) {
+    shift_ = shift_changes_.front().second;
+    shift_changes_.pop_front();
+  }
   for (int c = 0; c < 2; ++c) {
     int sum_i = 0;
     int sum_q = 0;
@@ -220,7 +241,9 @@ void AcqModel::end(const AcqStream& stream, const AcqTimebase& timebase) {
         sum_i += stream.i[lane];
         sum_q += stream.q[lane];
       }
-    history_.push_back(Chip{requantize(sum_i), requantize(sum_q)});
+    rails[size_t(2 * c)] = sum_i;
+    rails[size_t(2 * c + 1)] = sum_q;
+    history_.push_back(Chip{requantize(sum_i, shift_), requantize(sum_q, shift_)});
   }
 
   // CORRELATOR
@@ -239,7 +262,7 @@ void AcqModel::end(const AcqStream& stream, const AcqTimebase& timebase) {
     mags[c] = magnitude(yi[c], yq[c]);
   }
 
-  if (state_ == State::Search) search_cycle(mags);
+  if (state_ == State::Search) search_cycle(mags, rails);
 
   if (state_ == State::Track) {
     const int n = n_samples();
@@ -291,8 +314,20 @@ void AcqModel::end(const AcqStream& stream, const AcqTimebase& timebase) {
   }
 }
 
-void AcqModel::search_cycle(const std::array<int, 2>& mags) {
+void AcqModel::search_cycle(const std::array<int, 2>& mags, const std::array<int, 4>& rails) {
   const int chips = symbol_chips();
+  if (pc_ == 0) over_.fill(0);
+
+  // RAILS OVER AT EACH LEVEL
+  for (int level = 0; level < 3; ++level) {
+    const int shift = std::min(7, config_.chip_shift + level);
+    const int rounding = shift > 0 ? 1 << (shift - 1) : 0;
+    for (int sum : rails) {
+      const int step = (sum + rounding) >> shift;
+      if (step > 7 || step < -7) ++over_[size_t(level)];
+    }
+  }
+
   for (int c = 0; c < 2; ++c)
     if (mags[c] > window_peak_) {
       window_peak_ = mags[c];
@@ -327,6 +362,7 @@ void AcqModel::search_cycle(const std::array<int, 2>& mags) {
     detect_cycle_ = cycle_ + DETECT_LATENCY;
     detect_pos_ = window_pos_;
     detect_noise_ = noise_;
+    detect_over_ = over_;
   }
   window_peak_ = -1;
 }
@@ -409,11 +445,10 @@ void AcqModel::close_window(int sym_count) {
   events_.push_back(soft);
 
   cfo_window_ = w;
-  const int pairs = std::max(config_.cfo_pairs, 1);
 
   // CHANNEL ESTIMATE UPDATE
   const bool frozen = config_.estimate_freeze && sym_count > config_.settle_syms && updates_ >= 4;
-  if (w >= pairs + 5 && !frozen) {
+  if (w >= pairs_ + 7 && !frozen) {
     int decision = 1;
     if (updates_ > 0) {
       const int32_t z = amplitude >> 2;
@@ -434,16 +469,15 @@ void AcqModel::close_window(int sym_count) {
 }
 
 void AcqModel::pair_window(int w) {
-  const int pairs = std::max(config_.cfo_pairs, 1);
   const int c_i = near_i_[0] + near_i_[1] + near_i_[2];
   const int c_q = near_q_[0] + near_q_[1] + near_q_[2];
-  if (w >= 1 && w <= pairs) {
+  if (w >= 3 && w <= pairs_ + 2) {
     cfo_x_ += int64_t(c_i) * c_prev_i_ + int64_t(c_q) * c_prev_q_;
     cfo_y_ += int64_t(c_q) * c_prev_i_ - int64_t(c_i) * c_prev_q_;
   }
   c_prev_i_ = c_i;
   c_prev_q_ = c_q;
-  if (w == pairs) {
+  if (w == pairs_ + 2) {
     const int theta = cordic_angle(cfo_x_, cfo_y_);
     const int shift = 12 + config_.delta_log2;
     const int64_t f = (int64_t(theta) * recip(config_.code_len) + (int64_t(1) << (shift - 1))) >> shift;

@@ -4,6 +4,7 @@
 #include <array>
 #include <cstdint>
 #include <deque>
+#include <utility>
 #include <vector>
 
 namespace eu {
@@ -16,6 +17,7 @@ struct AcqConfig {
   int thresh_mult = 0x2C;  // u4.4
   int confirm_syms = 3;
   int cfo_pairs = 8;
+  int pre_syms = 64;  // FRAME_CFG PRE_SYMS, limits the pairs
   int rake_before = 2;
   int rake_after = 4;
   int fp_guard = 16;
@@ -88,10 +90,16 @@ class AcqModel {
   int rb() const { return rb_; }
   int early_span() const { return early_span_; }
   int early_latency() const { return EARLY_LATENCY + (std::max(early_span_, 1) - 1) / 4; }
+  int pairs() const { return pairs_; }
   int a_ref() const { return n_samples() - D0 - 2 * delta(); }
   bool tracking() const { return state_ == State::Track; }
   bool detection_due(uint64_t cycle) const { return pending_detect_ && detect_cycle_ == cycle; }
   int recip(int code_len) const;
+
+  // tracking shift of the last detection and the noise that acq.noise carries
+  int kappa() const { return kappa_; }
+  int tracking_noise() const { return mu_; }
+  const std::array<int, 3>& detect_counts() const { return detect_counts_; }
 
   // CORDIC angle of (x, y) in 2^-16 turn, as the unit forms it
   static int cordic_angle(int64_t x, int64_t y);
@@ -107,16 +115,18 @@ class AcqModel {
   };
 
   void start_search();
-  void search_cycle(const std::array<int, 2>& mags);
+  void search_cycle(const std::array<int, 2>& mags, const std::array<int, 4>& rails);
   void track_chip(int index, int address, int yi, int yq, int mag, int sym_count);
   void close_window(int sym_count);
   void pair_window(int w);
-  int requantize(int sum) const;
+  int requantize(int sum, int shift) const;
+  int choose_kappa(const std::array<int, 3>& counts) const;
 
   AcqConfig config_;
   int ra_ = 0;
   int rb_ = 0;
   int early_span_ = 0;
+  int pairs_ = 1;
 
   State state_ = State::Idle;
   bool search_prev_ = false;
@@ -125,6 +135,10 @@ class AcqModel {
   uint64_t cycle_ = 0;
   uint64_t cycles_since_reset_ = 0;
   std::vector<Chip> history_;  // every chip since reset
+
+  // chip shift, and the changes due at a detection and at a rise
+  int shift_ = 0;
+  std::deque<std::pair<uint64_t, int>> shift_changes_;
 
   // search
   int pc_ = 0;
@@ -138,9 +152,13 @@ class AcqModel {
   uint64_t detect_cycle_ = 0;
   int detect_pos_ = 0;
   int detect_noise_ = 0;
+  std::array<int, 3> over_{};  // R_0 to R_2 of the window
+  std::array<int, 3> detect_over_{};
+  std::array<int, 3> detect_counts_{};
+  int kappa_ = 0;
 
   // track
-  int mu_ = 0;
+  int mu_ = 0;  // u11.4, at the tracking shift
   Rake rake_ = Rake::Disarmed;
   int window_ = 0;
   int64_t sum_re_ = 0;
