@@ -55,6 +55,14 @@ struct Setup {
   uint64_t seed = 1;
   bool agc = false;  // the front's AGC at reset sets the stream level
 
+  // rails set to spike_value in every search window, one in 7 cycles
+  int spike_count = 0;
+  int spike_value = 0;
+
+  // a second frame on the first path, after the search that search_after raises
+  double second_start = -1.0;  // samples
+  Complex second_gain = 1.0;
+
   // checks beyond the model
   bool check_origin = true;
   bool check_cfo = false;
@@ -63,6 +71,8 @@ struct Setup {
   int early_expect = -1;           // estimate the last windows should settle on, +-1
   int expect_detections = -1;
   double path_span = -1.0;  // samples after the direct path that the reference path may lie in
+  std::vector<int> expect_kappas;  // tracking shift that the model chooses at each detection
+  bool check_windows = false;      // coarse load and first estimated soft value by window count
 };
 
 struct Outcome {
@@ -74,6 +84,7 @@ struct Outcome {
   int32_t coarse = 0;
   bool coarse_seen = false;
   int last_early = 0;
+  std::vector<int> kappas;
 
   void fail(const std::string& text) {
     if (int(notes.size()) < MAX_REPORTED) notes.push_back(text);
@@ -328,6 +339,7 @@ Outcome AcqBench::run() {
   Trits code(config.code.begin(), config.code.end());
   const Frame frame = build_frame(code, 1 << config.delta_log2, setup_.pre_syms, book.sfd(setup_.sfd_syms));
   if (setup_.frame) channel.transmit(frame.chips, setup_.frame_start, frame.preamble_chips);
+  if (setup_.second_start >= 0.0) channel.inject(frame.chips, setup_.second_start, setup_.second_gain);
   StreamSource source(channel, setup_.drift);
   if (setup_.agc) source.enable_agc();
   const double reference_delay = [&] {
@@ -340,10 +352,15 @@ Outcome AcqBench::run() {
       }
     return delay;
   }();
-  const double frame_end_sample = setup_.frame_start + 2.0 * double(frame.chips.size());
+  double frame_end_sample = setup_.frame_start + 2.0 * double(frame.chips.size());
+  const double last_end_sample =
+      setup_.second_start >= 0.0 ? setup_.second_start + 2.0 * double(frame.chips.size()) : frame_end_sample;
   const uint64_t config_tail = setup_.config_after >= 0 ? uint64_t(setup_.config_after) + 128 : 0;
   const uint64_t cycles =
-      setup_.cycles ? setup_.cycles : uint64_t(frame_end_sample / 4.0) + uint64_t(n / 2) + 64 + config_tail;
+      setup_.cycles ? setup_.cycles : uint64_t(last_end_sample / 4.0) + uint64_t(n / 2) + 64 + config_tail;
+  const int pairs = std::min(std::max(config.cfo_pairs, 1), std::max(1, setup_.pre_syms - 14));
+  std::vector<uint64_t> window_cycles;  // soft values since the accepted detection
+  bool estimate_seen = false;
   Watchdog watchdog(cycles + 16);
   watchdog.arm(cycles + 16, "acquisition " + setup_.name);
 
@@ -417,6 +434,7 @@ Outcome AcqBench::run() {
     if (t == rearm_cycle) {
       state = RX_SEARCH;
       timebase.arm(2 * (config.code_len << setup_.config_delta_log2));
+      if (setup_.second_start >= 0.0) frame_end_sample = last_end_sample;
     }
     if (t == restart_cycle) {
       state = RX_SEARCH;
@@ -427,7 +445,18 @@ Outcome AcqBench::run() {
     source.freeze_agc(state == RX_PREAMBLE);
     const bool stream_valid = !(setup_.gap_probability > 0.0 && state == RX_SEARCH &&
                                 !model_.detection_due(t) && gaps.chance(setup_.gap_probability));
-    const StreamCycle stream = source.next(int64_t(t), stream_valid);
+    StreamCycle stream = source.next(int64_t(t), stream_valid);
+    if (setup_.spike_count > 0 && state == RX_SEARCH && t >= setup_.arm_cycle && stream.valid) {
+      const int place = int((t - setup_.arm_cycle) % uint64_t(chips_per_symbol / 2)) - 2;
+      const int rail = place / 7;
+      if (place >= 0 && place % 7 == 0 && rail < setup_.spike_count) {
+        const int lane = 2 * ((rail >> 1) & 1);
+        auto& samples = rail & 1 ? stream.q : stream.i;
+        samples[size_t(lane)] = setup_.spike_value / 2;
+        samples[size_t(lane + 1)] = setup_.spike_value - setup_.spike_value / 2;
+        stream.lane_valid[size_t(lane)] = stream.lane_valid[size_t(lane + 1)] = true;
+      }
+    }
 
     // The register block takes a FRAME_CFG write one cycle after the frame
     // timer shows the end of the frame at the earliest.
@@ -483,7 +512,8 @@ Outcome AcqBench::run() {
 
     // MODEL, FIRST HALF
     int model_origin = 0;
-    if (!in_reset) model_.begin(t, search, frame_state == RX_IDLE, &model_origin);
+    if (!in_reset && model_.begin(t, search, frame_state == RX_IDLE, &model_origin))
+      outcome.kappas.push_back(model_.kappa());
     Outputs held;
     held.coarse_freq = held_coarse;
     held.early_chips = held_early;
@@ -505,6 +535,18 @@ Outcome AcqBench::run() {
                             (unsigned long long)(t - last_soft)));
       soft_cycle[sym] = t;
       last_soft = t;
+      if (detected) window_cycles.push_back(t);
+      const int window = int(window_cycles.size()) - 1;
+      if (setup_.check_windows && detected && !estimate_seen &&
+          (out.amplitude != 0 || out.soft_re != 0 || out.soft_im != 0)) {
+        estimate_seen = true;
+        if (window != pairs + 8)
+          outcome.fail(format("cycle %llu: first estimated soft value in window %d, expected window %d",
+                              (unsigned long long)t, window, pairs + 8));
+        else if (out.soft_re <= (out.amplitude >> 2))
+          outcome.fail(format("cycle %llu: first estimated soft value re %d amp %d is not a preamble symbol",
+                              (unsigned long long)t, out.soft_re, out.amplitude));
+      }
       const int32_t dead = std::max(out.amplitude, 0) >> 2;
       const int32_t re = out.soft_re;
       const int dec = re > dead ? 1 : re < -dead ? 3 : 0;
@@ -518,6 +560,14 @@ Outcome AcqBench::run() {
         restart_cycle = t + 12;
         --restarts_left;
       }
+    }
+    if (out.coarse_load && setup_.check_windows) {
+      const size_t closing = size_t(pairs + 2);
+      if (window_cycles.size() <= closing || t != window_cycles[closing] + AcqModel::COARSE_LATENCY -
+                                                       AcqModel::SOFT_LATENCY)
+        outcome.fail(format("cycle %llu: coarse load after %zu soft values, expected 24 cycles after that of "
+                            "window %zu",
+                            (unsigned long long)t, window_cycles.size(), closing));
     }
     if (out.coarse_load) {
       held_coarse = out.coarse_freq;
@@ -550,6 +600,8 @@ Outcome AcqBench::run() {
       soft_cycle.clear();
       last_soft = 0;
       last_frame_count = -1;
+      window_cycles.clear();
+      estimate_seen = false;
     }
     const TimebaseCycle now = timebase.step(stream, accepted, dut_origin, state);
     timebase_pipe.push_back(now);
@@ -664,6 +716,14 @@ Outcome AcqBench::run() {
     if (!outcome.coarse_seen) outcome.fail("no coarse load");
     else if (std::fabs(residual) > setup_.cfo_tolerance_rad)
       outcome.fail(format("coarse word %d, true %.1f, residual %.3f rad per symbol", outcome.coarse, truth, residual));
+  }
+  if (setup_.check_windows && !estimate_seen && outcome.detections > 0)
+    outcome.fail(format("no estimated soft value, expected one in window %d", pairs + 8));
+  if (!setup_.expect_kappas.empty() && outcome.kappas != setup_.expect_kappas) {
+    std::string seen, wanted;
+    for (int kappa : outcome.kappas) seen += format(" %d", kappa);
+    for (int kappa : setup_.expect_kappas) wanted += format(" %d", kappa);
+    outcome.fail("model tracking shifts" + seen + ", the case is built for" + wanted);
   }
   if (setup_.early_limit >= 0)
     for (int estimate : early_history)
@@ -1035,6 +1095,144 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
     cases.push_back(setup);
   }
 
+  // TRACKING SHIFT OF STRONG FRAMES
+  // A single path at 40 ppm whose rail sums peak near 85, 170 and 250 at
+  // CHIP_SHIFT 3. The coarse word must hold 4 sigma of the angle error that
+  // Acquisition, Coarse carrier offset, gives for C = 8 at the per-symbol SNR
+  // of these frames at their tracking shift (34 dB with the 4-bit rounding
+  // counted as noise, sigma 0.0031 rad), plus 0.0009 rad for the CORDIC and
+  // the word.
+  const double strong[3] = {50.0, 100.0, 160.0};
+  for (int kappa = 1; kappa <= 3; ++kappa) {
+    Setup setup;
+    setup.code_len = 31;
+    setup.delta_log2 = 1;
+    setup.name = format("strong_kappa%d_L31_d2", kappa);
+    setup.acq = acq_config(book, 31, 1);
+    setup.channel.amplitude = strong[kappa - 1];
+    setup.channel.noise_sigma = 2.0;
+    setup.channel.cfo_ppm = 40.0;
+    setup.channel.carrier_hz = 8.0e9;
+    setup.channel.paths = {{4.5, 1.0}};
+    setup.channel.phase = 0.3;
+    setup.pre_syms = 64;
+    setup.check_cfo = true;
+    setup.cfo_tolerance_rad = 0.0135;
+    setup.check_windows = true;
+    setup.expect_kappas = {kappa};
+    setup.expect_detections = 1;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+
+  // A frame near the noise at the reset setting, with the AGC, at a truth
+  // peak-to-noise of 30 dB
+  {
+    Setup setup;
+    setup.code_len = 63;
+    setup.delta_log2 = 1;
+    setup.name = "near_noise_kappa0_L63_d2";
+    setup.acq = reset_config(book, 63, 1);
+    setup.agc = true;
+    setup.pre_syms = 64;
+    setup.channel.paths = {{random.uniform(0.0, 40.0), 1.0}};
+    const Trits code = book.code(63);
+    const double pulses = double(setup.pre_syms) *
+                          double(std::count_if(code.begin(), code.end(), [](int trit) { return trit != 0; }));
+    setup.channel.noise_sigma = agc_sigma();
+    setup.channel.amplitude = setup.channel.noise_sigma / noise_for_truth_pnr(setup.channel.paths, 1.0, pulses, 30.0);
+    setup.channel.cfo_ppm = -25.0;
+    setup.channel.carrier_hz = 8.0e9;
+    setup.channel.phase = random.uniform(0.0, 6.28);
+    setup.frame_start = 4.0 * double(setup.arm_cycle + 400) + double(random.range(0, 251));
+    setup.check_origin = false;
+    setup.check_windows = true;
+    setup.expect_kappas = {0};
+    setup.expect_detections = 1;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+
+  // COUNT AT THE LIMIT
+  // A weak clean frame whose own rails stay far below every level, and in
+  // every search window a few rails set to one sum. Q is 3 at N = 124, and
+  // the sums sit on either side of the edge of each level at CHIP_SHIFT 3.
+  struct Limit {
+    int count;
+    int value;
+    int kappa;
+  };
+  const Limit limits[] = {{3, 60, 0},   {4, 60, 1},   {4, 59, 0},   {4, -61, 1},  {4, -60, 0},
+                          {4, 120, 2},  {4, 119, 1},  {4, -121, 2}, {4, 240, 3},  {4, 239, 2},
+                          {4, -241, 3}, {3, -241, 0}, {5, 254, 3}};
+  for (const Limit& limit : limits) {
+    Setup setup;
+    setup.code_len = 31;
+    setup.delta_log2 = 1;
+    setup.name = format("limit_%d_at_%+d_L31_d2", limit.count, limit.value);
+    setup.acq = acq_config(book, 31, 1);
+    setup.channel.amplitude = 12.0;
+    setup.channel.noise_sigma = 0.5;
+    setup.channel.cfo_ppm = 15.0;
+    setup.channel.carrier_hz = 8.0e9;
+    setup.channel.paths = {{random.uniform(0.0, 20.0), 1.0}};
+    setup.pre_syms = 40;
+    setup.spike_count = limit.count;
+    setup.spike_value = limit.value;
+    setup.check_origin = false;
+    setup.expect_kappas = {limit.kappa};
+    setup.expect_detections = 1;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+
+  // SHORT PREAMBLES
+  // CFO_PAIRS at 8 is cut to PRE_SYMS - 14, so C is 2, 3, 6 and 8.
+  for (int pre_syms : {16, 17, 20, 64}) {
+    Setup setup;
+    setup.code_len = 31;
+    setup.delta_log2 = 1;
+    setup.name = format("short_preamble_%d_L31_d2", pre_syms);
+    setup.acq = acq_config(book, 31, 1);
+    setup.channel.amplitude = 24.0;
+    setup.channel.noise_sigma = 2.0;
+    setup.channel.cfo_ppm = -30.0;
+    setup.channel.carrier_hz = 8.0e9;
+    setup.channel.paths = {{random.uniform(0.0, 20.0), 1.0}};
+    setup.channel.phase = random.uniform(0.0, 6.28);
+    setup.pre_syms = pre_syms;
+    setup.check_windows = true;
+    setup.expect_detections = 1;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+
+  // A search resumed after a strong frame must requantize with CHIP_SHIFT
+  // again, or the weak frame that follows reaches the correlator as zeros.
+  {
+    Setup setup;
+    setup.code_len = 31;
+    setup.delta_log2 = 1;
+    setup.name = "resume_after_strong_L31_d2";
+    setup.acq = acq_config(book, 31, 1);
+    setup.channel.amplitude = 160.0;
+    setup.channel.noise_sigma = 2.0;
+    setup.channel.cfo_ppm = 20.0;
+    setup.channel.carrier_hz = 8.0e9;
+    setup.channel.paths = {{4.5, 1.0}};
+    setup.pre_syms = 24;
+    setup.sfd_syms = 8;
+    setup.search_after = 20;
+    setup.config_delta_log2 = 1;
+    setup.second_start = setup.frame_start + 124.0 * 48.0 + 400.0;
+    setup.second_gain = 0.1;
+    setup.check_origin = false;
+    setup.expect_kappas = {3, 0};
+    setup.expect_detections = 2;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+
   // RESUMED SEARCH
   for (int restarts = 1; restarts <= 2; ++restarts) {
     Setup setup;
@@ -1209,9 +1407,12 @@ int main(int argc, char** argv) {
       ++ran;
       AcqBench bench(setup, model_only);
       const Outcome outcome = bench.run();
-      std::printf("%s acq%s.%s seed=%llu detections=%d soft=%d early=%d coarse=%d\n", outcome.pass ? "PASS" : "FAIL",
-                  model_only ? ".model" : "", setup.name.c_str(), (unsigned long long)seed, outcome.detections, outcome.soft_values,
-                  outcome.last_early, outcome.coarse);
+      std::string kappas;
+      for (int kappa : outcome.kappas) kappas += format("%s%d", kappas.empty() ? "" : ",", kappa);
+      std::printf("%s acq%s.%s seed=%llu detections=%d soft=%d early=%d coarse=%d kappa=%s\n",
+                  outcome.pass ? "PASS" : "FAIL", model_only ? ".model" : "", setup.name.c_str(),
+                  (unsigned long long)seed, outcome.detections, outcome.soft_values, outcome.last_early,
+                  outcome.coarse, kappas.c_str());
       for (const auto& note : outcome.notes) std::printf("    %s\n", note.c_str());
       std::fflush(stdout);
       failures += !outcome.pass;
