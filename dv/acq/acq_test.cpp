@@ -1155,22 +1155,25 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
 
   // COUNT AT THE LIMIT
   // A weak clean frame whose own rails stay far below every level, and in
-  // every search window a few rails set to one sum. Q is 3 at N = 124, and
-  // the sums sit on either side of the edge of each level at CHIP_SHIFT 3.
+  // every search window a few rails set to one sum. Q is 3 at N = 124 and 1
+  // at N = 60, and the sums sit on either side of the edge of each level at
+  // CHIP_SHIFT 3.
   struct Limit {
+    int code_len;
     int count;
     int value;
     int kappa;
   };
-  const Limit limits[] = {{3, 60, 0},   {4, 60, 1},   {4, 59, 0},   {4, -61, 1},  {4, -60, 0},
-                          {4, 120, 2},  {4, 119, 1},  {4, -121, 2}, {4, 240, 3},  {4, 239, 2},
-                          {4, -241, 3}, {3, -241, 0}, {5, 254, 3}};
+  const Limit limits[] = {{31, 3, 60, 0},   {31, 4, 60, 1},   {31, 4, 59, 0},   {31, 4, -61, 1},
+                          {31, 4, -60, 0},  {31, 4, 120, 2},  {31, 4, 119, 1},  {31, 4, -121, 2},
+                          {31, 4, 240, 3},  {31, 4, 239, 2},  {31, 4, -241, 3}, {31, 3, -241, 0},
+                          {31, 5, 254, 3},  {15, 1, 60, 0},   {15, 2, 60, 1}};
   for (const Limit& limit : limits) {
     Setup setup;
-    setup.code_len = 31;
+    setup.code_len = limit.code_len;
     setup.delta_log2 = 1;
-    setup.name = format("limit_%d_at_%+d_L31_d2", limit.count, limit.value);
-    setup.acq = acq_config(book, 31, 1);
+    setup.name = format("limit_%d_at_%+d_L%d_d2", limit.count, limit.value, limit.code_len);
+    setup.acq = acq_config(book, limit.code_len, 1);
     setup.channel.amplitude = 12.0;
     setup.channel.noise_sigma = 0.5;
     setup.channel.cfo_ppm = 15.0;
@@ -1209,11 +1212,12 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
 
   // A search resumed after a strong frame must requantize with CHIP_SHIFT
   // again, or the weak frame that follows reaches the correlator as zeros.
-  {
+  // The earlier rise comes while the last windows drain and is taken late.
+  for (int after : {20, 200}) {
     Setup setup;
     setup.code_len = 31;
     setup.delta_log2 = 1;
-    setup.name = "resume_after_strong_L31_d2";
+    setup.name = format("resume_after_strong_%d_L31_d2", after);
     setup.acq = acq_config(book, 31, 1);
     setup.channel.amplitude = 160.0;
     setup.channel.noise_sigma = 2.0;
@@ -1222,7 +1226,7 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
     setup.channel.paths = {{4.5, 1.0}};
     setup.pre_syms = 24;
     setup.sfd_syms = 8;
-    setup.search_after = 20;
+    setup.search_after = after;
     setup.config_delta_log2 = 1;
     setup.second_start = setup.frame_start + 124.0 * 48.0 + 400.0;
     setup.second_gain = 0.1;
