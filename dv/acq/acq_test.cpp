@@ -1172,7 +1172,7 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
     Setup setup;
     setup.code_len = limit.code_len;
     setup.delta_log2 = 1;
-    setup.name = format("limit_%d_at_%+d_L%d_d2", limit.count, limit.value, limit.code_len);
+    setup.name = format("limit_%d_at_%d_L%d_d2", limit.count, limit.value, limit.code_len);
     setup.acq = acq_config(book, limit.code_len, 1);
     setup.channel.amplitude = 12.0;
     setup.channel.noise_sigma = 0.5;
