@@ -1255,6 +1255,27 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
     setup.seed = seed * 1000 + cases.size();
     cases.push_back(setup);
   }
+  // A search resumed within a strong frame, twice, so that the chips before
+  // the rise at the tracking shift reach the new search windows.
+  {
+    Setup setup;
+    setup.code_len = 63;
+    setup.delta_log2 = 1;
+    setup.name = "search_restart_strong_L63_d2";
+    setup.acq = acq_config(book, 63, 1);
+    setup.channel.amplitude = 160.0;
+    setup.channel.noise_sigma = 2.0;
+    setup.channel.cfo_ppm = 12.0;
+    setup.channel.paths = {{3.6, 1.0}};
+    setup.pre_syms = 96;
+    setup.restart_after = 20;
+    setup.restarts = 2;
+    setup.expect_kappas = {2, 2, 2};
+    setup.expect_detections = 3;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+
   // PREAMBLE-ONLY ADVANCE
   // The attacker copy sits 3 ns ahead of the genuine path, over it or in its
   // place, and the SFD comes on the genuine path only.
