@@ -1156,25 +1156,30 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
   // COUNT AT THE LIMIT
   // A weak clean frame whose own rails stay far below every level, and in
   // every search window a few rails set to one sum. Q is 3 at N = 124 and 1
-  // at N = 60, and the sums sit on either side of the edge of each level at
-  // CHIP_SHIFT 3.
+  // at N = 60, and the sums sit on either side of the edge of each level,
+  // mostly at CHIP_SHIFT 3.
   struct Limit {
     int code_len;
     int count;
     int value;
     int kappa;
+    int chip_shift;
   };
-  const Limit limits[] = {{31, 3, 60, 0},   {31, 4, 60, 1},   {31, 4, 59, 0},   {31, 4, -61, 1},
-                          {31, 4, -60, 0},  {31, 4, 120, 2},  {31, 4, 119, 1},  {31, 4, -121, 2},
-                          {31, 4, 240, 3},  {31, 4, 239, 2},  {31, 4, -241, 3}, {31, 3, -241, 0},
-                          {31, 5, 254, 3},  {15, 1, 60, 0},   {15, 2, 60, 1}};
+  const Limit limits[] = {{31, 3, 60, 0, 3},   {31, 4, 60, 1, 3},   {31, 4, 59, 0, 3},   {31, 4, -61, 1, 3},
+                          {31, 4, -60, 0, 3},  {31, 4, 120, 2, 3},  {31, 4, 119, 1, 3},  {31, 4, -121, 2, 3},
+                          {31, 4, 240, 3, 3},  {31, 4, 239, 2, 3},  {31, 4, -241, 3, 3}, {31, 3, -241, 0, 3},
+                          {31, 5, 254, 3, 3},  {15, 1, 60, 0, 3},   {15, 2, 60, 1, 3},   {31, 4, 240, 2, 4},
+                          {31, 4, 254, 1, 5},  {31, 4, -16, 2, 0},  {31, 4, -15, 1, 0}};
   for (const Limit& limit : limits) {
     Setup setup;
     setup.code_len = limit.code_len;
     setup.delta_log2 = 1;
     setup.name = format("limit_%d_at_%d_L%d_d2", limit.count, limit.value, limit.code_len);
+    if (limit.chip_shift != 3) setup.name += format("_s%d", limit.chip_shift);
     setup.acq = acq_config(book, limit.code_len, 1);
-    setup.channel.amplitude = 12.0;
+    setup.acq.chip_shift = limit.chip_shift;
+    const double levels[8] = {2.5, 6.0, 8.0, 12.0, 40.0, 80.0, 80.0, 80.0};
+    setup.channel.amplitude = levels[limit.chip_shift];
     setup.channel.noise_sigma = 0.5;
     setup.channel.cfo_ppm = 15.0;
     setup.channel.carrier_hz = 8.0e9;
