@@ -267,6 +267,13 @@ module eu_acq
 
   assign corr.chip_shift = chip_shift;
 
+  // With a changed shift the outputs of windows 0 and 1 can still sum chips
+  // of the search shift, so the pairing and the estimate start two windows
+  // later.
+  logic [WINDOW_W-1:0] pair_first;
+
+  assign pair_first = (kappa == '0) ? '0 : WINDOW_W'(CFO_FIRST_WINDOW);
+
   // MAGNITUDES
   logic [CHIP_LANES-1:0][MAG_W-1:0] mag;
 
@@ -326,6 +333,7 @@ module eu_acq
       .rake_after   (setup.rake_after),
       .early_span   (setup.early_span),
       .cfo_pairs    (setup.cfo_pairs),
+      .first_window (pair_first),
       .settle_syms  (setup.settle_syms),
       .freeze_enable(acq.estimate_freeze),
       .frame        (frame),
@@ -355,6 +363,7 @@ module eu_acq
       .code_len      (setup.code_len),
       .delta_log2    (setup.delta_log2),
       .cfo_pairs     (setup.cfo_pairs),
+      .first_window  (pair_first),
       .base_clear    (frame.state == RX_IDLE),
       .chip_ok       (tag_pipe[CORR_STAGES].track),
       .near_hit      (near_hit),

@@ -10,6 +10,7 @@ module eu_acq_cfo
     input code_len_t code_len,
     input delta_log2_t delta_log2,
     input logic [CFO_PAIRS_W-1:0] cfo_pairs,
+    input logic [WINDOW_W-1:0] first_window,  // window of the first paired output
     input logic base_clear,  // frame timer idle
     input logic chip_ok,  // tracked stream cycle at the correlator output
     input logic [CHIP_LANES-1:0] near_hit,  // offset -1, 0 or +1
@@ -77,12 +78,10 @@ module eu_acq_cfo
   logic signed [        NEAR_W-1:0] factor_prev;
   logic signed [FREQ_PRODUCT_W-1:0] product;
 
-  // Windows 0 and 1 can still hold chips of the search shift, so the
-  // pairing starts from window 2.
   logic        [      WINDOW_W-1:0] last_window;
 
-  assign last_window = WINDOW_W'(cfo_pairs) + WINDOW_W'(CFO_FIRST_WINDOW);
-  assign take = close && active && window >= WINDOW_W'(CFO_FIRST_WINDOW) && window <= last_window;
+  assign last_window = WINDOW_W'(cfo_pairs) + first_window;
+  assign take = close && active && window >= first_window && window <= last_window;
 
   always_ff @(posedge clk) begin
     if (take) begin
@@ -102,7 +101,7 @@ module eu_acq_cfo
       sum_step  <= '0;
       pair_last <= 1'b0;
     end else begin
-      pair_step <= {pair_step[PAIR_STEPS-2:0], take && window != WINDOW_W'(CFO_FIRST_WINDOW)};
+      pair_step <= {pair_step[PAIR_STEPS-2:0], take && window != first_window};
       sum_step  <= pair_step;
       if (take) begin
         pair_last <= window == last_window;

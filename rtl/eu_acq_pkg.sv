@@ -24,7 +24,7 @@ package eu_acq_pkg;
   localparam int unsigned RUN_W = 4;
   localparam int unsigned KAPPA_W = 2;  // tracking shift above the search shift
   localparam int unsigned OVER_W = SYM_LEN_W;  // clamped rails in a window, up to N
-  localparam int unsigned OVER_FRACTION_LOG2 = 5;  // one rail in 32
+  localparam int unsigned OVER_FRACTION_LOG2 = 8;  // one rail in 256, plus one
 
   // RAKE
   localparam int unsigned SPAN_SLOTS = 64;  // offsets -31 to +31 at slot j + 32
@@ -49,7 +49,7 @@ package eu_acq_pkg;
 
   // CARRIER OFFSET
   localparam int unsigned CFO_PAIRS_W = 4;
-  localparam int unsigned CFO_FIRST_WINDOW = 2;  // first kept output of tracked chips only
+  localparam int unsigned CFO_FIRST_WINDOW = 2;  // first output of tracked chips only, at kappa > 0
   localparam int unsigned CFO_PRE_SLACK = 14;  // preamble symbols not given to the pairing
   localparam int unsigned CFO_SUM_W = 29;
   localparam int unsigned CORDIC_W = 30;

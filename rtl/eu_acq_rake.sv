@@ -13,6 +13,7 @@ module eu_acq_rake
     input logic [RAKE_W-1:0] rake_after,
     input logic [EARLY_W-1:0] early_span,
     input logic [CFO_PAIRS_W-1:0] cfo_pairs,
+    input logic [WINDOW_W-1:0] first_window,  // window of the first paired output
     input logic [7:0] settle_syms,  // the estimate freezes after this symbol
     input logic freeze_enable,  // the carrier loop tracks
     eu_frame_if.snk frame,
@@ -513,8 +514,7 @@ module eu_acq_rake
 
   assign freeze = freeze_enable && soft_sym > SYM_CNT_W'(settle_syms) &&
       updates >= UPDATE_COUNT_W'(FREEZE_UPDATES);
-  assign update_on = soft_window >= WINDOW_W'(cfo_pairs) + WINDOW_W'(CFO_FIRST_WINDOW + HOLD_WINDOWS)
-      && !freeze;
+  assign update_on = soft_window >= WINDOW_W'(cfo_pairs) + first_window + WINDOW_W'(HOLD_WINDOWS) && !freeze;
   assign sweep_start = soft_valid && update_on;
   assign dead_zone = amplitude >>> 2;
 

@@ -143,7 +143,7 @@ module eu_acq_search
     end
   end
 
-  assign over_limit = OVER_W'(sym_samples >> OVER_FRACTION_LOG2);
+  assign over_limit = OVER_W'(sym_samples >> OVER_FRACTION_LOG2) + OVER_W'(1);
 
   always_ff @(posedge clk) begin
     cycle_over <= cycle_over_next;

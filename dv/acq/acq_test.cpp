@@ -540,9 +540,9 @@ Outcome AcqBench::run() {
       if (setup_.check_windows && detected && !estimate_seen &&
           (out.amplitude != 0 || out.soft_re != 0 || out.soft_im != 0)) {
         estimate_seen = true;
-        if (window != pairs + 8)
+        if (window != model_.pair_first() + pairs + 6)
           outcome.fail(format("cycle %llu: first estimated soft value in window %d, expected window %d",
-                              (unsigned long long)t, window, pairs + 8));
+                              (unsigned long long)t, window, model_.pair_first() + pairs + 6));
         else if (out.soft_re <= (out.amplitude >> 2))
           outcome.fail(format("cycle %llu: first estimated soft value re %d amp %d is not a preamble symbol",
                               (unsigned long long)t, out.soft_re, out.amplitude));
@@ -562,7 +562,7 @@ Outcome AcqBench::run() {
       }
     }
     if (out.coarse_load && setup_.check_windows) {
-      const size_t closing = size_t(pairs + 2);
+      const size_t closing = size_t(model_.pair_first() + pairs);
       if (window_cycles.size() <= closing || t != window_cycles[closing] + AcqModel::COARSE_LATENCY -
                                                        AcqModel::SOFT_LATENCY)
         outcome.fail(format("cycle %llu: coarse load after %zu soft values, expected 24 cycles after that of "
@@ -718,7 +718,7 @@ Outcome AcqBench::run() {
       outcome.fail(format("coarse word %d, true %.1f, residual %.3f rad per symbol", outcome.coarse, truth, residual));
   }
   if (setup_.check_windows && !estimate_seen && outcome.detections > 0)
-    outcome.fail(format("no estimated soft value, expected one in window %d", pairs + 8));
+    outcome.fail(format("no estimated soft value, expected one in window %d", model_.pair_first() + pairs + 6));
   if (!setup_.expect_kappas.empty() && outcome.kappas != setup_.expect_kappas) {
     std::string seen, wanted;
     for (int kappa : outcome.kappas) seen += format(" %d", kappa);
@@ -1155,8 +1155,8 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
 
   // COUNT AT THE LIMIT
   // A weak clean frame whose own rails stay far below every level, and in
-  // every search window a few rails set to one sum. Q is 3 at N = 124 and 1
-  // at N = 60, and the sums sit on either side of the edge of each level,
+  // every search window a few rails set to one sum. Q is 1 at N = 60 and 124
+  // and 2 at N = 508, and the sums sit on either side of the edge of each level,
   // mostly at CHIP_SHIFT 3.
   struct Limit {
     int code_len;
@@ -1165,11 +1165,12 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
     int kappa;
     int chip_shift;
   };
-  const Limit limits[] = {{31, 3, 60, 0, 3},   {31, 4, 60, 1, 3},   {31, 4, 59, 0, 3},   {31, 4, -61, 1, 3},
-                          {31, 4, -60, 0, 3},  {31, 4, 120, 2, 3},  {31, 4, 119, 1, 3},  {31, 4, -121, 2, 3},
-                          {31, 4, 240, 3, 3},  {31, 4, 239, 2, 3},  {31, 4, -241, 3, 3}, {31, 3, -241, 0, 3},
-                          {31, 5, 254, 3, 3},  {15, 1, 60, 0, 3},   {15, 2, 60, 1, 3},   {31, 4, 240, 2, 4},
-                          {31, 4, 254, 1, 5},  {31, 4, -16, 2, 0},  {31, 4, -15, 1, 0}};
+  const Limit limits[] = {{31, 1, 60, 0, 3},   {31, 2, 60, 1, 3},   {31, 2, 59, 0, 3},   {31, 2, -61, 1, 3},
+                          {31, 2, -60, 0, 3},  {31, 2, 120, 2, 3},  {31, 2, 119, 1, 3},  {31, 2, -121, 2, 3},
+                          {31, 2, 240, 3, 3},  {31, 2, 239, 2, 3},  {31, 2, -241, 3, 3}, {31, 1, -241, 0, 3},
+                          {31, 3, 254, 3, 3},  {15, 1, 60, 0, 3},   {15, 2, 60, 1, 3},   {31, 2, 240, 2, 4},
+                          {31, 2, 254, 1, 5},  {31, 2, -16, 2, 0},  {31, 2, -15, 1, 0},  {127, 2, 60, 0, 3},
+                          {127, 3, 60, 1, 3}};
   for (const Limit& limit : limits) {
     Setup setup;
     setup.code_len = limit.code_len;

@@ -83,7 +83,7 @@ struct Draw {
 // frames are passed over, and cycles from RX_START to the first chip
 int target1_frames = 84;
 double target1_floor_db = 0.0;
-int64_t target1_lead_cycles = 0;
+int64_t target1_lead_cycles = kTarget1LeadCycles;
 
 LinkSetup link_setup(uint64_t seed, const Draw& draw, const TxFrameConfig& frame) {
   Random random(seed * 6007 + uint64_t(draw.pair.code_len) * 11 + uint64_t(draw.pair.delta_log2));

@@ -111,9 +111,11 @@ inline double noise_for_truth_pnr(const std::vector<ChannelPath>& paths, double 
 // add in the preamble, so a channel's top lies lower by the ratio of its
 // preamble peak to its summed pulse peak, up to about 9 dB at spreading 2.
 // The AGC dithers one code above that gain in some windows, and noise rides
-// on the peak, so the top dB of a range can still clip. A frame that comes
-// before the AGC has settled meets less gain than this.
+// on the peak, so the top dB of a range can still clip. The first chip comes
+// kTarget1LeadCycles after RX_START, so that the AGC has settled on the noise
+// from its initial code and the frame meets that gain.
 constexpr double kAdcTopCode = 31.0;
+constexpr int64_t kTarget1LeadCycles = 2048;
 constexpr double kAgcNoiseSigma = 2.53;  // LSB per rail at the reset AGC target
 
 inline double target1_pnr_high_db(double pulses) {

@@ -1166,6 +1166,7 @@ LinkOptions rms_options(uint64_t seed, const RmsRun& run, const Pair& pair, int 
     const double pnr_db = random.uniform(kTargetPnrLowDb, high_db);
     options.noise_sigma = noise_for_truth_pnr(channel_paths(options), run.amplitude, pulses, pnr_db);
     options.loop_cfg = target_loop_cfg(false);
+    options.arrival_cycles = kTarget1LeadCycles;
   }
   return options;
 }

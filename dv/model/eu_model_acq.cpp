@@ -110,7 +110,7 @@ int AcqModel::requantize(int sum, int shift) const {
 }
 
 int AcqModel::choose_kappa(const std::array<int, 3>& counts) const {
-  const int limit = n_samples() / 32;
+  const int limit = n_samples() / 256 + 1;
   for (int level = 0; level < 3; ++level)
     if (counts[size_t(level)] <= limit) return level;
   return 3;
@@ -448,7 +448,7 @@ void AcqModel::close_window(int sym_count) {
 
   // CHANNEL ESTIMATE UPDATE
   const bool frozen = config_.estimate_freeze && sym_count > config_.settle_syms && updates_ >= 4;
-  if (w >= pairs_ + 7 && !frozen) {
+  if (w >= pair_first() + pairs_ + 5 && !frozen) {
     int decision = 1;
     if (updates_ > 0) {
       const int32_t z = amplitude >> 2;
@@ -471,13 +471,13 @@ void AcqModel::close_window(int sym_count) {
 void AcqModel::pair_window(int w) {
   const int c_i = near_i_[0] + near_i_[1] + near_i_[2];
   const int c_q = near_q_[0] + near_q_[1] + near_q_[2];
-  if (w >= 3 && w <= pairs_ + 2) {
+  if (w >= pair_first() + 1 && w <= pair_first() + pairs_) {
     cfo_x_ += int64_t(c_i) * c_prev_i_ + int64_t(c_q) * c_prev_q_;
     cfo_y_ += int64_t(c_q) * c_prev_i_ - int64_t(c_i) * c_prev_q_;
   }
   c_prev_i_ = c_i;
   c_prev_q_ = c_q;
-  if (w == pairs_ + 2) {
+  if (w == pair_first() + pairs_) {
     const int theta = cordic_angle(cfo_x_, cfo_y_);
     const int shift = 12 + config_.delta_log2;
     const int64_t f = (int64_t(theta) * recip(config_.code_len) + (int64_t(1) << (shift - 1))) >> shift;

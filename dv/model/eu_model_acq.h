@@ -98,6 +98,7 @@ class AcqModel {
 
   // tracking shift of the last detection and the noise that acq.noise carries
   int kappa() const { return kappa_; }
+  int pair_first() const { return kappa_ > 0 ? 2 : 0; }  // window of the first paired output
   int tracking_noise() const { return mu_; }
   const std::array<int, 3>& detect_counts() const { return detect_counts_; }
 
