@@ -1894,6 +1894,183 @@ bool case_config_after_abort(const CodeBook& book, const LinkSetup& setup, uint6
   return finish(findings, probe, rx.bench());
 }
 
+// SHORT PREAMBLES
+// One clean single-path frame per run, with every register at reset except
+// the frame, SFD_TIMEOUT and the loop enable. The arrival is given in symbols
+// from the RX_START write, negative for a frame already on air.
+
+constexpr int64_t SHORT_TS_BOUND = 32;      // time units, half a sample
+constexpr double SHORT_NOISE_SIGMA = 2.0;   // LSB per rail at the reference gain
+constexpr int64_t SHORT_ARM_DELAY = 3000;   // cycles of noise ahead of the arm write
+constexpr double SHORT_DETECT_LIMIT = 6.0;  // symbols after the first chip, latest detection to survive
+
+struct ShortSetup {
+  int code_len;
+  int delta_log2;
+  int pre_syms;
+  int sfd_syms;
+  bool loop;
+  double ppm = 0.0;  // receiver clock above the transmitter's, carrier and sampling, sign alternating
+};
+
+struct ShortRun {
+  bool received = false;  // every check passed
+  uint32_t status = 0;    // IRQ_STATUS bits seen
+  int detections = 0;
+  double detect_lag = -1.0;  // symbols from the first chip to the detection, both in stream cycles
+  bool stamped = false;      // RX_TS read after RX_DONE
+  int64_t error = 0;         // RX_TS minus the true arrival, time units
+  std::string note;
+};
+
+std::string short_name(const ShortSetup& setup) {
+  std::string name = format_text("short_P%d_L%d_d%d", setup.pre_syms, setup.code_len, 1 << setup.delta_log2);
+  if (setup.sfd_syms != DEFAULT_SFD_SYMS) name += format_text("_S%d", setup.sfd_syms);
+  if (setup.ppm != 0.0) name += format_text("_ppm%.0f", setup.ppm);
+  return name + (setup.loop ? "_loop" : "");
+}
+
+ShortRun run_short_frame(const CodeBook& book, const ShortSetup& setup, double lead, double ppm, uint64_t seed) {
+  ShortRun run;
+  auto fail = [&](const std::string& text) {
+    if (run.note.empty()) run.note = text;
+  };
+  Random random(seed * 7919 + 17);
+  const int delta = 1 << setup.delta_log2;
+  const Trits code = book.code(setup.code_len);
+  const Trits sfd = book.sfd(setup.sfd_syms);
+  const Frame frame = build_frame(code, delta, setup.pre_syms, sfd);
+  const int64_t symbol_cycles = int64_t(frame.symbol_chips) / 2;
+  const int sfd_timeout = setup.pre_syms + setup.sfd_syms + 8;
+  bool good = true;
+
+  TopBench bench(seed + 1, false, 4000000);
+  bench.reset(RESET_CYCLES);
+  auto& apb = bench.apb();
+  good &= !apb.write(EU_REG_FRAME_CFG, EU_FIELD_SET(EU_FRAME_CFG_CODE_LEN, setup.code_len) |
+                                           EU_FIELD_SET(EU_FRAME_CFG_DELTA_LOG2, setup.delta_log2) |
+                                           EU_FIELD_SET(EU_FRAME_CFG_SFD_LEN, setup.sfd_syms))
+               .slverr;
+  good &= !apb.write(EU_REG_PRE_LEN, uint32_t(setup.pre_syms)).slverr;
+  write_table(bench, EU_REG_CODE_BASE, EU_CODE_WORDS, code, good);
+  write_table(bench, EU_REG_SFD_PATTERN_BASE, EU_SFD_PATTERN_WORDS, sfd, good);
+  good &= !apb.write(EU_REG_SFD_TIMEOUT, uint32_t(sfd_timeout)).slverr;
+  if (setup.loop) good &= !apb.write(EU_REG_LOOP_CFG, EU_REG_LOOP_CFG_RESET | EU_LOOP_CFG_ENABLE).slverr;
+  const uint32_t end_bits =
+      EU_IRQ_RX_TIMEOUT | EU_IRQ_SFD_TIMEOUT | EU_IRQ_SAMPLE_GAP | EU_IRQ_PLL_LOSS | EU_IRQ_ARM_ERROR;
+  good &= !apb.write(EU_REG_IRQ_ENABLE, end_bits | EU_IRQ_DETECT | EU_IRQ_SFD_DETECT | EU_IRQ_RX_DONE |
+                                            EU_IRQ_CIR_DONE)
+               .slverr;
+  const int64_t origin = counter_origin(bench, good);
+
+  // channel
+  ChannelConfig config;
+  const double delay = random.uniform(20.0, 60.0);  // samples
+  config.paths = {{delay, std::polar(1.0, random.uniform(0.0, 6.28))}};
+  config.amplitude = random.uniform(14.0, 20.0);
+  config.noise_sigma = SHORT_NOISE_SIGMA;
+  config.cfo_ppm = ppm;
+  config.sco_ppm = ppm;
+  Channel channel(config, seed * 31 + 3);
+  const int64_t arm_cycle = int64_t(bench.cycle()) + SHORT_ARM_DELAY;
+  const double start = 4.0 * (double(arm_cycle - origin) + lead * double(symbol_cycles)) +
+                       random.uniform(0.0, 4.0) - delay;  // samples, chip 0 at the transmitter
+  channel.transmit(frame.chips, start, frame.preamble_chips);
+  const double arrival = channel.arrival(start);
+  bench.attach(&channel, origin);
+  const int64_t arrival_cycle = origin + int64_t(std::floor(arrival / 4.0));
+
+  // arm and follow the events
+  bench.run(uint64_t(arm_cycle - int64_t(bench.cycle())));
+  good &= !apb.write(EU_REG_CTRL, EU_CTRL_RX_START).slverr;
+  const uint64_t limit =
+      bench.cycle() + uint64_t((setup.pre_syms + setup.sfd_syms + sfd_timeout + 16) * symbol_cycles) + CIR_LIMIT;
+  while (bench.cycle() < limit && bench.healthy()) {
+    if (!run_until_irq(bench, limit - bench.cycle())) break;
+    const int64_t irq_cycle = int64_t(bench.cycle());
+    const uint32_t status = read_word(bench, EU_REG_IRQ_STATUS, good);
+    if ((status & EU_IRQ_DETECT) && run.detections++ == 0)
+      run.detect_lag = double(irq_cycle - 2 - FRONT_LATENCY - arrival_cycle) / double(symbol_cycles);
+    run.status |= status;
+    good &= !apb.write(EU_REG_IRQ_STATUS, status).slverr;
+    if (status & (end_bits | EU_IRQ_CIR_DONE)) break;
+  }
+  bench.run(16);
+  run.status |= read_word(bench, EU_REG_IRQ_STATUS, good);
+
+  // verdict against the channel
+  const uint32_t wanted = EU_IRQ_DETECT | EU_IRQ_SFD_DETECT | EU_IRQ_RX_DONE | EU_IRQ_CIR_DONE;
+  if ((run.status & wanted) != wanted || (run.status & end_bits))
+    fail(format_text("IRQ_STATUS bits 0x%04x, expected 0x%04x and no 0x%04x", run.status, wanted, end_bits));
+  if (run.detections != 1) fail(format_text("%d detections", run.detections));
+  if (run.status & EU_IRQ_RX_DONE) {
+    const uint64_t stamp = read_time(bench, EU_REG_RX_TS_LO, EU_REG_RX_TS_HI, good);
+    const int64_t truth = std::llround(64.0 * channel.arrival(start + 2.0 * double(frame.rmarker_chip)));
+    run.error = signed40(stamp - uint64_t(truth));
+    run.stamped = true;
+    if (std::llabs(run.error) > SHORT_TS_BOUND)
+      fail(format_text("RX_TS error %lld units", (long long)run.error));
+  }
+  if (!bench.healthy()) fail("hang, assertion or APB error");
+  if (!good) fail("APB error");
+  run.received = run.note.empty();
+  return run;
+}
+
+std::string short_line(const ShortRun& run, double lead) {
+  const std::string stamp =
+      run.stamped ? format_text("RX_TS error %lld units", (long long)run.error) : std::string("no RX_TS");
+  return format_text("arrival %+.2f symbols from RX_START, detection %.2f symbols after the first chip, "
+                     "IRQ_STATUS 0x%04x, %s%s%s",
+                     lead, run.detect_lag, run.status, stamp.c_str(), run.received ? "" : ", ", run.note.c_str());
+}
+
+// A few noise seeds, each with a frame on air up to 2.75 symbols before the
+// arm, which puts the detection within SHORT_DETECT_LIMIT symbols of the first
+// chip, and one starting two to four symbols after it.
+bool case_short_preamble(const CodeBook& book, const ShortSetup& setup, uint64_t seed, const std::string& name) {
+  Findings findings(name);
+  Random random(seed * 104729 + uint64_t(setup.code_len) * 64 + uint64_t(setup.pre_syms));
+  for (int trial = 0; trial < 3; ++trial)
+    for (const bool before : {true, false}) {
+      const double lead = before ? -random.uniform(0.2, 2.75) : random.uniform(2.0, 4.0);
+      const double ppm = setup.ppm == 0.0 || (trial + before) % 2 == 0 ? setup.ppm : -setup.ppm;
+      const ShortRun run = run_short_frame(book, setup, lead, ppm, seed * 1000 + uint64_t(2 * trial + before));
+      const std::string text = format_text("trial %d at %+.0f ppm: %s", trial, ppm, short_line(run, lead).c_str());
+      if (run.received) findings.note(text);
+      else findings.fail(text);
+    }
+  return findings.pass();
+}
+
+// Scan of the arrival against RX_START for a 16-symbol preamble. The later
+// the frame is found, the fewer preamble windows are left for the coarse
+// offset and the channel estimate ahead of the SFD. A frame detected within
+// SHORT_DETECT_LIMIT symbols of its first chip must be received.
+bool case_short_detect_scan(const CodeBook& book, const ShortSetup& setup, uint64_t seed, const std::string& name) {
+  Findings findings(name);
+  double last_received = -1.0;
+  double first_lost = 1e9;
+  for (int step = 0; step <= 48; ++step) {
+    const double lead = -10.0 + 0.25 * step;
+    const ShortRun run = run_short_frame(book, setup, lead, setup.ppm, seed * 1000 + uint64_t(step));
+    findings.note(short_line(run, lead));
+    if (run.detect_lag < 0.0) {
+      if (lead >= -1.0) findings.fail(format_text("frame at %+.2f symbols never detected", lead));
+      continue;
+    }
+    if (run.received) last_received = std::max(last_received, run.detect_lag);
+    else first_lost = std::min(first_lost, run.detect_lag);
+    if (!run.received && run.detect_lag <= SHORT_DETECT_LIMIT)
+      findings.fail(format_text("frame detected %.2f symbols after its first chip lost", run.detect_lag));
+  }
+  const std::string received = last_received < 0.0 ? "none" : format_text("%.2f", last_received);
+  const std::string lost = first_lost > 1e8 ? "none" : format_text("%.2f", first_lost);
+  findings.note(format_text("latest detection received %s symbols after the first chip, earliest lost %s",
+                            received.c_str(), lost.c_str()));
+  return findings.pass();
+}
+
 struct Case {
   const char* name;
   std::function<bool(uint64_t)> run;
@@ -2037,6 +2214,28 @@ int main(int argc, char** argv) {
                        return case_config_after_frame(book, config_setup, case_seed, name, before_start);
                      }});
   }
+
+  // SHORT PREAMBLES
+  static const std::vector<ShortSetup> short_setups = {
+      {31, 2, 16, 8, false}, {31, 2, 16, 8, true},  {31, 3, 16, 8, false}, {31, 3, 16, 8, true},
+      {15, 1, 16, 8, false}, {127, 1, 16, 8, false}, {31, 2, 17, 8, false}, {31, 2, 20, 23, false},
+      {31, 2, 24, 8, false}, {31, 2, 16, 8, false, 40.0}, {31, 2, 16, 8, true, 40.0},
+  };
+  for (const ShortSetup& setup : short_setups) {
+    const std::string& name = names.emplace_back(short_name(setup));
+    cases.push_back({name.c_str(), [&book, &name, &setup](uint64_t case_seed) {
+                       return case_short_preamble(book, setup, case_seed, name);
+                     }});
+  }
+  static const std::vector<ShortSetup> scan_setups = {
+      {31, 2, 16, 8, false}, {31, 3, 16, 8, false}, {127, 1, 16, 8, false}, {31, 2, 20, 23, false}};
+  if (sweep)
+    for (const ShortSetup& setup : scan_setups) {
+      const std::string& name = names.emplace_back("short_detect_scan" + short_name(setup).substr(5));
+      cases.push_back({name.c_str(), [&book, &name, &setup](uint64_t case_seed) {
+                         return case_short_detect_scan(book, setup, case_seed, name);
+                       }});
+    }
 
   int failures = 0;
   int ran = 0;
