@@ -1920,6 +1920,7 @@ struct ShortRun {
   double detect_lag = -1.0;  // symbols from the first chip to the detection, both in stream cycles
   bool stamped = false;      // RX_TS read after RX_DONE
   int64_t error = 0;         // RX_TS minus the true arrival, time units
+  uint32_t pre_fp = 0;
   std::string note;
 };
 
@@ -2008,8 +2009,11 @@ ShortRun run_short_frame(const CodeBook& book, const ShortSetup& setup, double l
     const int64_t truth = std::llround(64.0 * channel.arrival(start + 2.0 * double(frame.rmarker_chip)));
     run.error = signed40(stamp - uint64_t(truth));
     run.stamped = true;
+    run.pre_fp = read_word(bench, EU_REG_PRE_FP, good);
     if (std::llabs(run.error) > SHORT_TS_BOUND)
-      fail(format_text("RX_TS error %lld units", (long long)run.error));
+      fail(format_text("RX_TS beyond %lld units of the path, powers fp %u peak %u noise %u", (long long)SHORT_TS_BOUND,
+                       read_word(bench, EU_REG_PRE_FP_POWER, good), read_word(bench, EU_REG_PRE_PEAK_POWER, good),
+                       read_word(bench, EU_REG_PRE_NOISE, good)));
   }
   if (!bench.healthy()) fail("hang, assertion or APB error");
   if (!good) fail("APB error");
@@ -2018,8 +2022,11 @@ ShortRun run_short_frame(const CodeBook& book, const ShortSetup& setup, double l
 }
 
 std::string short_line(const ShortRun& run, double lead) {
-  const std::string stamp =
-      run.stamped ? format_text("RX_TS error %lld units", (long long)run.error) : std::string("no RX_TS");
+  const double first_path = EU_FIELD_GET(run.pre_fp, EU_PRE_FP_INDEX) / 64.0;
+  const std::string stamp = run.stamped ? format_text("RX_TS error %lld units, first path %.2f peak %u",
+                                                      (long long)run.error, first_path,
+                                                      EU_FIELD_GET(run.pre_fp, EU_PRE_FP_PEAK))
+                                        : std::string("no RX_TS");
   return format_text("arrival %+.2f symbols from RX_START, detection %.2f symbols after the first chip, "
                      "IRQ_STATUS 0x%04x, %s%s%s",
                      lead, run.detect_lag, run.status, stamp.c_str(), run.received ? "" : ", ", run.note.c_str());
@@ -2051,6 +2058,7 @@ bool case_short_detect_scan(const CodeBook& book, const ShortSetup& setup, uint6
   Findings findings(name);
   double last_received = -1.0;
   double first_lost = 1e9;
+  std::string off_path;
   for (int step = 0; step <= 48; ++step) {
     const double lead = -10.0 + 0.25 * step;
     const ShortRun run = run_short_frame(book, setup, lead, setup.ppm, seed * 1000 + uint64_t(step));
@@ -2059,15 +2067,18 @@ bool case_short_detect_scan(const CodeBook& book, const ShortSetup& setup, uint6
       if (lead >= -1.0) findings.fail(format_text("frame at %+.2f symbols never detected", lead));
       continue;
     }
-    if (run.received) last_received = std::max(last_received, run.detect_lag);
+    if (run.stamped) last_received = std::max(last_received, run.detect_lag);
     else first_lost = std::min(first_lost, run.detect_lag);
+    if (run.stamped && !run.received) off_path += format_text(" %.2f", run.detect_lag);
     if (!run.received && run.detect_lag <= SHORT_DETECT_LIMIT)
-      findings.fail(format_text("frame detected %.2f symbols after its first chip lost", run.detect_lag));
+      findings.fail(format_text("frame detected %.2f symbols after its first chip not received on its path",
+                                run.detect_lag));
   }
   const std::string received = last_received < 0.0 ? "none" : format_text("%.2f", last_received);
   const std::string lost = first_lost > 1e8 ? "none" : format_text("%.2f", first_lost);
-  findings.note(format_text("latest detection received %s symbols after the first chip, earliest lost %s",
-                            received.c_str(), lost.c_str()));
+  findings.note(format_text("latest detection with RX_DONE %s symbols after the first chip, earliest without %s, "
+                            "RX_TS off the path at detections%s",
+                            received.c_str(), lost.c_str(), off_path.empty() ? " none" : off_path.c_str()));
   return findings.pass();
 }
 
@@ -2219,7 +2230,8 @@ int main(int argc, char** argv) {
   static const std::vector<ShortSetup> short_setups = {
       {31, 2, 16, 8, false}, {31, 2, 16, 8, true},  {31, 3, 16, 8, false}, {31, 3, 16, 8, true},
       {15, 1, 16, 8, false}, {127, 1, 16, 8, false}, {31, 2, 17, 8, false}, {31, 2, 20, 23, false},
-      {31, 2, 24, 8, false}, {31, 2, 16, 8, false, 40.0}, {31, 2, 16, 8, true, 40.0},
+      {31, 2, 24, 8, false}, {15, 1, 24, 8, false}, {31, 1, 16, 8, false}, {31, 2, 16, 8, false, 40.0},
+      {31, 2, 16, 8, true, 40.0},
   };
   for (const ShortSetup& setup : short_setups) {
     const std::string& name = names.emplace_back(short_name(setup));
@@ -2228,7 +2240,8 @@ int main(int argc, char** argv) {
                      }});
   }
   static const std::vector<ShortSetup> scan_setups = {
-      {31, 2, 16, 8, false}, {31, 3, 16, 8, false}, {127, 1, 16, 8, false}, {31, 2, 20, 23, false}};
+      {31, 2, 16, 8, false}, {31, 3, 16, 8, false}, {127, 1, 16, 8, false}, {31, 2, 20, 23, false},
+      {31, 2, 24, 8, false}};
   if (sweep)
     for (const ShortSetup& setup : scan_setups) {
       const std::string& name = names.emplace_back("short_detect_scan" + short_name(setup).substr(5));
