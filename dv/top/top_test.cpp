@@ -2082,6 +2082,26 @@ bool case_short_detect_scan(const CodeBook& book, const ShortSetup& setup, uint6
   return findings.pass();
 }
 
+// Frames of the scan at (31, 4) whose preamble first path fell 16 to 25
+// samples ahead of the path, kept by their own seeds
+struct ShortFrameSeed {
+  ShortSetup setup;
+  double lead;
+  uint64_t seed;
+};
+
+bool case_short_frames(const CodeBook& book, const std::vector<ShortFrameSeed>& frames, const std::string& name) {
+  Findings findings(name);
+  for (const ShortFrameSeed& entry : frames) {
+    const ShortRun run = run_short_frame(book, entry.setup, entry.lead, entry.setup.ppm, entry.seed);
+    const std::string text = format_text("%s frame seed %llu: %s", short_name(entry.setup).c_str(),
+                                         (unsigned long long)entry.seed, short_line(run, entry.lead).c_str());
+    if (run.received) findings.note(text);
+    else findings.fail(text);
+  }
+  return findings.pass();
+}
+
 struct Case {
   const char* name;
   std::function<bool(uint64_t)> run;
@@ -2239,6 +2259,15 @@ int main(int argc, char** argv) {
                        return case_short_preamble(book, setup, case_seed, name);
                      }});
   }
+  static const std::vector<ShortFrameSeed> early_frames = {
+      {{31, 2, 16, 8, false}, 1.25, 2045},  {{31, 2, 16, 8, false}, 1.50, 7046},
+      {{31, 2, 16, 8, false}, 0.75, 9043},  {{31, 2, 16, 8, false}, -0.75, 12037},
+      {{31, 2, 16, 8, false}, 1.00, 12044}, {{31, 2, 24, 8, false}, -1.75, 4033},
+      {{31, 2, 24, 8, false}, 1.25, 6045},
+  };
+  cases.push_back({"short_first_path_early_L31_d4", [&book](uint64_t) {
+                     return case_short_frames(book, early_frames, "short_first_path_early_L31_d4");
+                   }});
   static const std::vector<ShortSetup> scan_setups = {
       {31, 2, 16, 8, false}, {31, 3, 16, 8, false}, {127, 1, 16, 8, false}, {31, 2, 20, 23, false},
       {31, 2, 24, 8, false}};
