@@ -182,6 +182,8 @@ struct LinkOptions {
   uint32_t front_cfg = EU_REG_FRONT_CFG_RESET;
   bool offset_search = true;  // SFD_CFG OFFSET_EN
   double reference_shift = 0.0;  // samples the tracked path lies before the grid at B
+  double gain_db_per_step = 1.0;  // front-end gain against agc_code, 0 holds it fixed
+  double carrier_hz = 8.0e9;
 
   // Delay of the strongest path after the direct one, where acquisition puts
   // the reference path
@@ -232,6 +234,8 @@ class Receiver {
     channel.phase = options.phase;
     channel.cfo_ppm = options.cfo_ppm;
     channel.sco_ppm = options.sco_ppm;
+    channel.gain_db_per_step = options.gain_db_per_step;
+    channel.carrier_hz = options.carrier_hz;
     channel_ = std::make_unique<Channel>(channel, seed * 977 + 3);
   }
 
@@ -1467,6 +1471,320 @@ bool case_drift_sweep(uint64_t seed) {
   return good;
 }
 
+// STRONG FRAMES
+
+// Frames far above the noise that set the gain, at the receiver's reset
+// setting. Each frame must give SFD_DETECT and RX_TS on the direct path, and
+// its coarse word must lie within the accuracy that the acquisition section
+// (Coarse carrier offset, Accuracy) gives for the frame's own SNR.
+
+// Maximal-length sequence of x^n + x + 1 from the all-ones state, a one sent as +1
+std::vector<int> m_sequence(int degree) {
+  std::vector<int> bits(size_t(degree), 1);
+  const size_t length = (size_t(1) << degree) - 1;
+  while (bits.size() < length) {
+    const size_t n = bits.size() - size_t(degree);
+    bits.push_back(bits[n] ^ bits[n + 1]);
+  }
+  std::vector<int> code;
+  for (int bit : bits) code.push_back(bit ? 1 : -1);
+  return code;
+}
+
+std::vector<int> book_code(int code_len) {
+  const Trits code = code_book().code(code_len);
+  return std::vector<int>(code.begin(), code.end());
+}
+
+std::vector<int> book_sfd(int sfd_len) {
+  const Trits sfd = code_book().sfd(sfd_len);
+  return std::vector<int>(sfd.begin(), sfd.end());
+}
+
+const std::vector<int> kStrongSfd = {-1, -1, 1, -1, 1, 1, -1, -1};
+constexpr double kStrongPeak = 9.7;   // ADC LSB, direct path
+constexpr double kStrongNoise = 2.0;  // ADC LSB per rail
+// With the gain following agc_code, the noise alone sits at AGC_TARGET at
+// AGC_INIT and the preamble at four times it
+constexpr double kFollowedPeak = 15.5;
+constexpr double kFollowedNoise = 2.5;
+constexpr double kMultipathBoundUnits = 2 * kDirectedBoundUnits;  // as weak_first_path
+
+// Coarse word bound: this many standard deviations of the Accuracy formula,
+// plus the 2 LSB of the CORDIC and the word arithmetic
+constexpr double kCoarseSigmas = 4.0;
+constexpr double kCoarseArithmetic = 2.0;
+
+constexpr double kRemoteCarrierHz = 7987.2e6;
+
+struct StrongFrame {
+  TxFrameConfig frame;
+  LinkOptions options;
+  double coarse_truth = 0;  // NCO word that cancels the carrier offset
+  double bound = kDirectedBoundUnits;  // RX_TS against the direct path
+};
+
+// Power of the reference path's correlator output over the noise power of one
+// output, from the channel's truth. A chip sums two samples, and the chip grid
+// is taken at its least favourable phase to the paths.
+double symbol_snr(const StrongFrame& strong) {
+  static const Channel shape(ChannelConfig{}, 1);
+  const std::vector<ChannelPath> paths = channel_paths(strong.options);
+  double latest = 0;
+  for (const ChannelPath& path : paths) latest = std::max(latest, path.delay);
+  double worst = 1e300;
+  for (double phase = 0.0; phase < 2.0; phase += 1.0 / 32) {
+    double best = 0;
+    for (int chip = -6; chip <= int(latest / 2) + 6; ++chip) {
+      Complex sum = 0;
+      for (const ChannelPath& path : paths)
+        for (int lane = 0; lane < 2; ++lane) sum += path.gain * shape.pulse((2.0 * chip + lane + phase - path.delay) / 2.0);
+      best = std::max(best, std::norm(sum));
+    }
+    worst = std::min(worst, best);
+  }
+  const double pulses = preamble_pulses(strong.frame.code, 1.0);
+  const double amplitude = strong.options.amplitude;
+  const double sigma = strong.options.noise_sigma;
+  return pulses * amplitude * amplitude * worst / (4.0 * sigma * sigma);
+}
+
+// Standard deviation of the coarse word in LSB. The paired sum c_w is taken
+// 2 dB below the per-symbol SNR.
+double coarse_sigma(const StrongFrame& strong) {
+  const int cfo_pairs = int((EU_REG_ACQ_CFG0_RESET & EU_ACQ_CFG0_CFO_PAIRS_MASK) >> EU_ACQ_CFG0_CFO_PAIRS_SHIFT);
+  const double pairs = std::min(std::max(cfo_pairs, 1), std::max(1, strong.frame.pre_syms - 14));
+  const double rho = symbol_snr(strong) * std::pow(10.0, -0.2);
+  const double angle = std::sqrt(1.0 / (pairs * pairs * rho) + 1.0 / (2.0 * pairs * rho * rho));
+  return angle * kPhaseTurn / (2.0 * M_PI * strong.frame.sym_samples());
+}
+
+const Burst* strong_burst(uint64_t seed, const TxFrameConfig& frame, std::string& why) {
+  static std::map<std::tuple<std::vector<int>, int, int, std::vector<int>, int>, Burst> cache;
+  const auto key =
+      std::make_tuple(frame.code, frame.delta_log2, frame.pre_syms, frame.sfd, transmitter_draw(seed).lane);
+  auto found = cache.find(key);
+  if (found != cache.end()) return &found->second;
+  Burst burst;
+  if (!capture_frame(seed, frame, burst, why)) return nullptr;
+  return &cache.emplace(key, burst).first->second;
+}
+
+struct StrongOutcome {
+  bool sent = false;
+  bool received = false;  // DETECT, SFD_DETECT, RX_DONE and CIR_DONE, no error event
+  bool on_path = false;
+  bool coarse_good = false;
+  bool good = false;
+  uint32_t events = 0;
+  double error = 0;
+  double coarse_error = 0;
+  double coarse_sigma = 0;
+};
+
+StrongOutcome strong_frame(uint64_t seed, const StrongFrame& strong, const std::string& label) {
+  StrongOutcome result;
+  std::string why;
+  const Burst* burst = strong_burst(seed, strong.frame, why);
+  if (!burst) {
+    std::fprintf(stderr, "%s: %s\n", label.c_str(), why.c_str());
+    return result;
+  }
+  result.sent = true;
+  LinkOptions options = strong.options;
+  options.rx_ant_dly = uint32_t(Random(seed * 13 + 5).bits(10));
+  Receiver rx(seed, options, label);
+  rx.setup(strong.frame);
+  rx.arm();
+  const double expected = rx.send(*burst, options.arrival_cycles);
+  const RxOutcome outcome =
+      rx.wait(expected, uint64_t(options.arrival_cycles) + rx.frame_cycles(*burst) + kCirCycles);
+  TsBench& ts = rx.ts();
+  const uint32_t events = outcome.irq_status;
+  const int32_t coarse = int32_t(ts.read(EU_REG_ACQ_STATUS));
+  result.events = events;
+  result.error = outcome.error;
+  result.coarse_error = double(coarse) - strong.coarse_truth;
+  result.coarse_sigma = coarse_sigma(strong);
+  const double coarse_bound = kCoarseSigmas * result.coarse_sigma + kCoarseArithmetic;
+
+  result.received = outcome.done && (events & EU_IRQ_DETECT) && (events & EU_IRQ_SFD_DETECT) && !(events & kRxErrors);
+  result.on_path = result.received && std::fabs(outcome.error) <= strong.bound;
+  result.coarse_good = (events & EU_IRQ_DETECT) && std::fabs(result.coarse_error) <= coarse_bound;
+  bool good = true;
+  if (!result.received)
+    good = ts.fail("events 0x%03x%s", events, outcome.done ? " with RX_DONE and CIR_DONE" : "");
+  else if (!result.on_path)
+    good = ts.fail("RX_TS error %+.2f units, bound %.0f (PRE_FP 0x%08x)", outcome.error, strong.bound, outcome.pre_fp);
+  if (!result.coarse_good)
+    good = ts.fail("coarse word %d, truth %.1f, error %+.1f LSB, bound %.1f (%.1f sigma)", coarse,
+                   strong.coarse_truth, result.coarse_error, coarse_bound, result.coarse_error / result.coarse_sigma);
+  std::fprintf(stderr,
+               "%s: delay %.2f arrival %" PRId64 ", events 0x%03x, RX_TS error %+.2f units, coarse word %d truth %.1f "
+               "(%+.1f sigma)\n",
+               label.c_str(), options.delay, options.arrival_cycles, events, outcome.error, coarse,
+               strong.coarse_truth, result.coarse_error / result.coarse_sigma);
+  result.good = ts.healthy() && good;
+  return result;
+}
+
+using StrongDraw = std::function<StrongFrame(uint64_t seed, int n)>;
+
+// Every frame counts. The summary gives the misses, the frames off the direct
+// path and the coarse words outside their bound.
+bool case_strong(uint64_t seed, const std::string& name, int frames, const StrongDraw& draw) {
+  int missed = 0;
+  int off_path = 0;
+  int coarse_off = 0;
+  int failed = 0;
+  std::vector<double> coarse_errors;
+  double worst_sigmas = 0;
+  std::string missed_frames;
+  for (int n = 0; n < frames; ++n) {
+    const StrongFrame strong = draw(seed, n);
+    if (n == 0)
+      std::printf("%s: (%d, %d) P %d, frame 0 at truth pnr %.1f dB, coarse sigma %.1f LSB, bound %.1f LSB\n", name.c_str(),
+                  strong.frame.code_len(), strong.frame.delta(), strong.frame.pre_syms,
+                  truth_pnr_db(channel_paths(strong.options), strong.options.amplitude, strong.options.noise_sigma,
+                               preamble_pulses(strong.frame.code, strong.frame.pre_syms)),
+                  coarse_sigma(strong), kCoarseSigmas * coarse_sigma(strong) + kCoarseArithmetic);
+    const StrongOutcome outcome = strong_frame(seed * 1000 + uint64_t(n), strong, name + " frame " + std::to_string(n));
+    if (!outcome.sent) return false;
+    missed += !outcome.received;
+    off_path += outcome.received && !outcome.on_path;
+    coarse_off += !outcome.coarse_good;
+    failed += !outcome.good;
+    if (!outcome.received) missed_frames += " " + std::to_string(n);
+    if (outcome.events & EU_IRQ_DETECT) {
+      coarse_errors.push_back(std::fabs(outcome.coarse_error));
+      worst_sigmas = std::max(worst_sigmas, std::fabs(outcome.coarse_error) / outcome.coarse_sigma);
+    }
+  }
+  std::sort(coarse_errors.begin(), coarse_errors.end());
+  const double median = coarse_errors.empty() ? 0.0 : coarse_errors[coarse_errors.size() / 2];
+  const double worst = coarse_errors.empty() ? 0.0 : coarse_errors.back();
+  std::printf("%s: %d frames, %d failed: %d without RX_TS%s, %d off the direct path, %d with the coarse word out of "
+              "bound (median %.0f LSB, worst %.0f LSB, %.1f sigma)\n",
+              name.c_str(), frames, failed, missed, missed_frames.empty() ? "" : (" (frames" + missed_frames + ")").c_str(),
+              off_path, coarse_off, median, worst, worst_sigmas);
+  return failed == 0;
+}
+
+// (63, 2) with its m-sequence, a direct path and reflections 2.65 and 10.82
+// samples after it at 0.25 and 0.81, loop on. The same frames run through a
+// fixed front-end gain and through one that follows agc_code.
+StrongFrame reflected_63_2(uint64_t seed, int n, bool gain_follows) {
+  Random random(seed * 6007 + uint64_t(n) * 13);
+  StrongFrame strong;
+  strong.frame.code = m_sequence(6);
+  strong.frame.delta_log2 = 1;
+  strong.frame.pre_syms = 64;
+  strong.frame.sfd = kStrongSfd;
+  LinkOptions& options = strong.options;
+  options.delay = random.uniform(20.0, 300.0);
+  options.arrival_cycles = 300 + int64_t(random.bits(11));  // with the AGC settled or still stepping
+  options.phase = -1.40;
+  options.echoes = {ChannelPath{2.65, std::polar(0.25, 1.40 + 1.40)}, ChannelPath{10.82, std::polar(0.81, 2.40 + 1.40)}};
+  options.reference_on_any_path = true;
+  options.amplitude = kStrongPeak;
+  options.noise_sigma = kStrongNoise;
+  options.loop_cfg = target_loop_cfg(false);
+  options.sfd_timeout = uint32_t(strong.frame.pre_syms + strong.frame.sfd_len() + 16);
+  options.gain_db_per_step = 0.0;
+  if (gain_follows) {
+    options.gain_db_per_step = 1.0;
+    options.amplitude = kFollowedPeak;
+    options.noise_sigma = kFollowedNoise;
+  }
+  strong.bound = kMultipathBoundUnits;
+  return strong;
+}
+
+// (31, 4) with reflections at 0.79 and 0.86, 2.5 and 12.0 samples after the
+// direct path, their phases drawn per frame. The first reflection lies inside
+// the direct path's main lobe and pulls its leading edge, so RX_TS is held
+// only to half a sample, which still tells the direct path from the reflection.
+StrongFrame reflected_31_4(uint64_t seed, int n) {
+  StrongFrame strong = reflected_63_2(seed, n, false);
+  Random random(seed * 6011 + uint64_t(n) * 17);
+  strong.frame.code = book_code(31);
+  strong.frame.delta_log2 = 2;
+  LinkOptions& options = strong.options;
+  options.phase = random.uniform(0.0, 2.0 * M_PI);
+  options.echoes = {ChannelPath{2.5, std::polar(0.79, random.uniform(0.0, 2.0 * M_PI))},
+                    ChannelPath{12.0, std::polar(0.86, random.uniform(0.0, 2.0 * M_PI))}};
+  strong.bound = kGrossErrorUnits / 2;
+  return strong;
+}
+
+// (128, 4) single path from a remote crystal 20 to 40 ppm off, which moves
+// the carrier and the sample clock together as the loop expects
+StrongFrame carrier_128_4(uint64_t seed, int n) {
+  StrongFrame strong = reflected_63_2(seed, n, false);
+  Random random(seed * 6029 + uint64_t(n) * 19);
+  strong.frame.code = book_code(128);
+  strong.frame.delta_log2 = 2;
+  LinkOptions& options = strong.options;
+  options.phase = random.uniform(0.0, 2.0 * M_PI);
+  options.echoes.clear();
+  options.reference_on_any_path = false;
+  options.cfo_ppm = random.uniform(20.0, 40.0) * (random.bits(1) ? 1.0 : -1.0);
+  options.sco_ppm = -options.cfo_ppm;
+  strong.coarse_truth = coarse_truth(options.cfo_ppm);
+  strong.bound = kDirectedBoundUnits;
+  return strong;
+}
+
+// A single path from a remote crystal 30 to 40 ppm off on a 7,987.2 MHz
+// carrier, which moves the carrier and the sample clock together. PRE_LEN 40,
+// peak 14 to 20 ADC LSB at a fixed gain, loop off and DRIFT at zero, so RX_TS
+// is held to a sample.
+StrongFrame crystal_delta2(uint64_t seed, int n, int degree) {
+  Random random(seed * 6047 + uint64_t(n) * 23 + uint64_t(degree));
+  StrongFrame strong;
+  strong.frame.code = m_sequence(degree);
+  strong.frame.delta_log2 = 1;
+  strong.frame.pre_syms = 40;
+  strong.frame.sfd = book_sfd(8);
+  LinkOptions& options = strong.options;
+  options.delay = random.uniform(20.0, 300.0);
+  options.arrival_cycles = 300 + int64_t(random.bits(9));
+  options.phase = random.uniform(0.0, 2.0 * M_PI);
+  options.amplitude = random.uniform(14.0, 20.0);
+  options.noise_sigma = kStrongNoise;
+  options.sfd_timeout = EU_REG_SFD_TIMEOUT_RESET;
+  options.gain_db_per_step = 0.0;
+  options.carrier_hz = kRemoteCarrierHz;
+  const double ppm = random.uniform(30.0, 40.0) * (random.bits(1) ? 1.0 : -1.0);
+  options.cfo_ppm = ppm;
+  options.sco_ppm = -ppm;
+  strong.coarse_truth = -ppm * 1e-6 * kRemoteCarrierHz / SAMPLE_RATE_HZ * kPhaseTurn;
+  strong.bound = kGrossErrorUnits;
+  return strong;
+}
+
+struct StrongCase {
+  std::string name;
+  std::function<bool(uint64_t)> run;
+};
+
+std::vector<StrongCase> strong_cases(bool sweep) {
+  const int scale = sweep ? 4 : 1;
+  std::vector<StrongCase> cases;
+  auto add = [&](const std::string& name, int frames, StrongDraw draw) {
+    const std::string full = sweep ? name + "_sweep" : name;
+    cases.push_back({full, [=](uint64_t seed) { return case_strong(seed, full, frames * scale, draw); }});
+  };
+  add("strong_reflected_63_2", 160, [](uint64_t seed, int n) { return reflected_63_2(seed, n, false); });
+  add("strong_reflected_agc_63_2", 96, [](uint64_t seed, int n) { return reflected_63_2(seed, n, true); });
+  if (sweep) return cases;
+  add("strong_reflected_31_4", 64, reflected_31_4);
+  add("strong_carrier_128_4", 32, carrier_128_4);
+  add("strong_crystal_15_2", 64, [](uint64_t seed, int n) { return crystal_delta2(seed, n, 4); });
+  add("strong_crystal_127_2", 48, [](uint64_t seed, int n) { return crystal_delta2(seed, n, 7); });
+  return cases;
+}
+
 // CASE TABLE
 
 struct Case {
@@ -1508,6 +1826,7 @@ std::vector<Case> build_cases(bool sweep) {
     const UnderRun under{"direct_under_reflection", 8, {25, 27, 29, 31, 33, 35, 37, 39, 41, 43, 45}};
     cases.push_back({under.name, [under](uint64_t seed) { return case_under_reflection(seed, under); }});
     cases.push_back({"sco_sweep", case_drift_sweep});
+    for (const StrongCase& entry : strong_cases(true)) cases.push_back({entry.name, entry.run});
     return cases;
   }
   RmsRun noisy{"rms_short", kTargetPairs, 6, 0.0, 6.0, 34.0};
@@ -1589,6 +1908,7 @@ std::vector<Case> build_cases(bool sweep) {
   cases.push_back({"clock_p40_127_4", [](uint64_t seed) {
                      return case_carrier(seed, Pair{127, 2}, 40.0, -40.0, "clock_p40_127_4");
                    }});
+  for (const StrongCase& entry : strong_cases(false)) cases.push_back({entry.name, entry.run});
   return cases;
 }
 
