@@ -856,6 +856,12 @@ Limits
 - When detection happens on an SFD symbol, the first estimate update can be
   taken with the wrong sign. The SFD is then not found and the frame timer's
   SFD timeout resumes the search.
+- A preamble of 16 symbols leaves C at 2, so its coarse word carries about
+  four times the angle error of C = 8, and a detection later than about the
+  sixth window leaves an SFD symbol without an estimated soft value, which
+  ends the frame with the SFD timeout.
+- A frame at the top of the stream's range can already be clamped per rail
+  by the derotator of the front, which the tracking shift does not undo.
 - There is one rake soft value per symbol. The SFD search per chip offset
   sits in the frame timer (see Preamble-only advance).
 
