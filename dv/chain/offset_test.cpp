@@ -77,6 +77,7 @@ struct Draw {
   int pre_syms = kPreambleSyms;
   bool multipath = true;
   bool target = false;  // target setting, noise from a drawn truth peak-to-noise
+  bool target1 = false;  // the range and lead of the target-1 runs
 };
 
 // Diagnosis of the target-1 run: frames per pair, a floor under which drawn
@@ -105,14 +106,15 @@ LinkSetup link_setup(uint64_t seed, const Draw& draw, const TxFrameConfig& frame
   // Drawn last, so that every earlier draw is that of the bench setting
   if (draw.target) {
     const double pulses = preamble_pulses(frame.code, kPreambleSyms);
-    const double high_db = target1_pnr_high_db(setup.channel.paths, frame.code, frame.delta(), pulses);
+    const double high_db =
+        draw.target1 ? target1_pnr_high_db(setup.channel.paths, frame.code, frame.delta(), pulses) : kTargetPnrHighDb;
     const double pnr_db = random.uniform(kTargetPnrLowDb, high_db);
     setup.channel.noise_sigma = noise_for_truth_pnr(setup.channel.paths, kAmplitude, pulses, pnr_db);
     setup.target_setting = true;
-    if (target1_lead_cycles > 0) setup.arrival_cycles = target1_lead_cycles;
+    if (draw.target1 && target1_lead_cycles > 0) setup.arrival_cycles = target1_lead_cycles;
   }
   setup.sfd_timeout = uint32_t(draw.pre_syms + 32);
-  setup.record = draw.target;
+  setup.record = draw.target1;
   setup.loop = LoopSetup{true, true, draw.carrier_hz};
   return setup;
 }
@@ -411,6 +413,7 @@ bool case_target1(uint64_t seed, int frames_per_pair, int min_frames, const std:
       draw.ppm = random.uniform(-40.0, 40.0);
       draw.carrier_hz = random.uniform(3.5e9, 8.0e9);
       draw.target = true;
+      draw.target1 = true;
       const uint64_t frame_seed = seed * 100000 + uint64_t(n) * 7 + uint64_t(pair.code_len);
       if (target1_floor_db > 0.0) {
         const TxFrameConfig frame = link_frame(pair.code_len, pair.delta_log2, draw.pre_syms);
