@@ -137,6 +137,15 @@ and the register block. A frame with an STS goes from the transmit sequencer
 of one instance through the channel model into a second instance and comes
 out as an RX timestamp, a clock offset, an STS timestamp and a relay verdict.
 
+Acquisition searches on 4-bit chips at CHIP_SHIFT. The AGC holds its code
+from the detection on, so a frame far above the noise that set the gain would
+clamp those chips for the whole frame. When the detecting window shows clamped
+rails, acquisition therefore tracks the frame at a shift of up to three more,
+and it starts the coarse carrier pairing two windows later so that every
+paired output holds chips of that shift alone. The pairs are limited to
+PRE_SYMS − 14, so a 16-symbol preamble has its channel estimate before its
+SFD (`test-acq`, `test-loopback` strong_* cases, `test-top` short_* cases).
+
 The relay checker looks at both CIRs at the same instant. It reads the STS
 CIR at the preamble first path and at whole pulse spacings from it, holds the
 STS peak and floor to what the preamble and the pulse count predict, and
@@ -163,8 +172,8 @@ solves for it at the end of the frame, and the loop loads it into the
 integrator before the result is copied. The loop's gains follow the symbol
 length and the STS pulse spacing in hardware (LOOP_CFG GAIN_AUTO, set at
 reset). The rake channel estimate of acquisition freezes once the preamble
-CIR accumulates and the estimate has four updates, so the symbols that the CIR adds share one phase
-reference, which also keeps the CIR peak of a 4,096-symbol preamble at
+CIR accumulates and the estimate has four updates, so the symbols that the
+CIR adds share one phase reference, which also keeps the CIR peak of a 4,096-symbol preamble at
 ±40 ppm within about 1 dB.
 
 The round controller (`eu_round`) runs initiator and responder rounds of up
@@ -277,35 +286,35 @@ design. Each cause is listed in the known issues.
 `make synth` maps the design to ASAP7 with the register-file and single-port
 macros, keeping every unit of `eu_top` as a module of its own, and times the
 netlist at the slow corner with ideal clocks and no wires. On the present
-design it gives 487,633 cells and 76,910 um2, a worst setup slack of +1.32 ns
+design it gives 490,134 cells and 77,151 um2, a worst setup slack of +1.32 ns
 at 249.6 MHz and a worst hold slack of +2.6 ps (an ADC input into the first
 register of the receive front). The worst setup path is the early-sum scan
 mask of acquisition, one inverter driving many flops, which placement
 buffers. The run then counts the cells of every unit against the budget of
 60,000 cells and fails when a unit is over it. Every unit is under it, and
-eu_loop, which holds the frame fit, is the largest at 53,096:
+eu_loop, which holds the frame fit, is the largest at 53,660:
 
 | unit | cells | flops | area (um2) |
 |---|---:|---:|---:|
-| eu_acq | 28,489 | 2,287 | 5,884 |
-| eu_acq_corr | 29,406 | 5,596 | 4,806 |
-| eu_fp | 26,327 | 3,453 | 3,506 |
-| eu_fp_stream | 35,376 | 4,438 | 4,874 |
-| eu_loop | 53,096 | 4,532 | 7,293 |
-| eu_pcir | 50,548 | 8,512 | 12,683 |
-| eu_regs | 7,652 | 1,259 | 1,033 |
-| eu_relay | 27,441 | 3,194 | 3,582 |
+| eu_acq | 28,961 | 2,375 | 5,949 |
+| eu_acq_corr | 29,936 | 5,608 | 4,840 |
+| eu_fp | 26,238 | 3,453 | 3,506 |
+| eu_fp_stream | 35,481 | 4,438 | 4,885 |
+| eu_loop | 53,660 | 4,532 | 7,341 |
+| eu_pcir | 50,951 | 8,512 | 12,701 |
+| eu_regs | 7,709 | 1,259 | 1,038 |
+| eu_relay | 27,315 | 3,194 | 3,584 |
 | eu_result_fifo | 21,630 | 4,116 | 3,026 |
-| eu_round | 16,887 | 3,117 | 2,436 |
-| eu_rx_front | 49,943 | 3,346 | 6,473 |
-| eu_sfd | 34,303 | 4,617 | 5,297 |
-| eu_sts_corr | 11,484 | 1,167 | 1,991 |
-| eu_sts_corr_acc | 52,198 | 13,003 | 8,626 |
-| eu_sts_gen | 17,858 | 947 | 2,053 |
+| eu_round | 16,655 | 3,117 | 2,419 |
+| eu_rx_front | 50,274 | 3,346 | 6,508 |
+| eu_sfd | 34,230 | 4,617 | 5,297 |
+| eu_sts_corr | 11,466 | 1,167 | 1,993 |
+| eu_sts_corr_acc | 52,827 | 13,003 | 8,666 |
+| eu_sts_gen | 17,730 | 947 | 2,044 |
 | eu_sts_regs | 2,331 | 289 | 302 |
 | eu_tsr | 3,146 | 328 | 417 |
-| eu_tsr_range | 17,700 | 1,947 | 2,434 |
-| eu_tx_seq | 1,814 | 85 | 193 |
+| eu_tsr_range | 17,664 | 1,947 | 2,429 |
+| eu_tx_seq | 1,926 | 85 | 206 |
 | eu_top, own cells | 4 | 2 | 1 |
 
 The same source moves by a few hundred cells between runs of the flow. These
@@ -351,8 +360,8 @@ than that. Clock skew between the units is not modelled for setup and must
 come out of the route allowance.
 
 On the netlist above, the setup pass of `make compose` passes and the hold
-pass fails. All 381 port pairs between the
-units and the block pins (7,285 connected bits) meet their shares, and the
+pass fails. All 383 port pairs between the
+units and the block pins (7,313 connected bits) meet their shares, and the
 41 unit outputs that are combinational from their inputs have budgets that
 leave time for the path through the unit. On the netlist before the frame
 fit the tightest connections were the
@@ -362,17 +371,19 @@ and the STS ready of eu_tx_seq into eu_sts_gen (196 ps). The register path
 meets its shares because eu_regs takes the APB setup phase into flops and
 answers from flops after one wait state (Interface, section APB transfers).
 
-At BC, 377 of the 381 pairs meet the hold budget. Three of the four that
+At BC, 379 of the 383 pairs meet the hold budget. Three of the four that
 fail end on the write data or address of register-file macros with no logic
 ahead of them. The macro's library hold time of 50 ps is longer than the
-20 ps margin, so the receiver needs its input held 30 ps longer:
+20 ps margin, so the receiver needs its input held 30 ps longer. The
+fourth, the tap ready of eu_fp into eu_pcir, needs 6 ps more than its
+budget:
 
 | driver | receiver | bits | earliest change | hold need | budget |
 |---|---|---:|---:|---:|---:|
 | eu_acq_corr corr.y | eu_acq corr.y | 44 | 132 ps | 130 ps | 100 ps |
 | eu_sfd frame.sample | eu_pcir frame.sample | 64 | 128 ps | 130 ps | 100 ps |
 | eu_sfd frame.addr | eu_pcir frame.addr | 40 | 129 ps | 130 ps | 100 ps |
-| eu_sfd frame.sym_count | eu_pcir frame.sym_count | 14 | 125 ps | 102 ps | 100 ps |
+| eu_fp pre.tap_ready | eu_pcir cir.tap_ready | 1 | 143 ps | 106 ps | 100 ps |
 
 Times are from the clock edge with the allowance included. Every receiver
 needs more than its budget. The connections themselves hold on this netlist
