@@ -310,10 +310,18 @@ delay and the interrupt enables, so the AGC, the acquisition threshold and
 FP_PRE_CFG are those of reset. The tail is placed half a symbol from the
 reference path, 32 taps long from N = 124 up and 16 taps below.
 
-Each frame draws its CIR peak-to-noise uniformly from 25 to 35 dB. This is
-the channel's truth, the peak of the summed pulse of its paths against the
-noise of the pulses of the whole 64-symbol preamble, and the noise of the
-frame is set to give it. The draw comes after the delay and phase in the
+Each frame draws its CIR peak-to-noise uniformly from 25 dB up to the
+strongest frame the AGC can meet on its channel. This is the channel's
+truth, the peak of the summed pulse of its paths against the noise of the
+pulses of the whole 64-symbol preamble, and the noise of the frame is set to
+give it. The top of the range is the frame whose preamble peaks at ADC code
+31 at the gain where the reset AGC holds the noise alone (2.53 ADC LSB per
+rail), 51.7, 54.8 and 57.9 dB for a single path at codes 31, 63 and 127 and
+lower by the ratio of the preamble peak to the summed pulse peak where
+reflections add. The first chip comes 2,048 cycles after RX_START, so the
+AGC has settled on the noise by then. Both target-1 programs share this draw
+(the target setting header of the harness), and the offset program prints
+per frame the ADC peak, the clipped samples and the AGC code. The draw comes after the delay and phase in the
 frame's random stream, so the channels are those of the earlier runs. The
 two spreadings of a code share the delay, phase and peak-to-noise of each
 frame number.

@@ -191,25 +191,25 @@ flops and answers from flops, so every transfer has one wait state.
 
 | figure | result | target | make target |
 |---|---|---|---|
-| RX timestamp RMS at the target setting, two or three reflections, codes 31, 63, 127 at two spreadings, truth CIR peak-to-noise drawn from 25 to 35 dB | 54.8 ps over 493 of 504 frames. 11 frames, all at 25 to 27.6 dB, give no timestamp (3 not detected, 6 SFD missed, 2 not ended) | 60 ps on every frame (target 1), missed | `sweep-loopback` (case rms_multipath) |
-| the same with an oscillator error within ±40 ppm and a carrier from 3.5 to 8 GHz per frame | 1,517 ps over 491 of 504 frames, three frames 5 to 32 samples early at 31 to 34 dB. 13 frames, all at 25 to 27.3 dB, give no timestamp | 60 ps (target 1), missed | `sweep-target1-offset` |
-| clock offset at the bench setting (AGC off at code 32, SETTLE_SYMS 24), 64-symbol preamble without an STS, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 86 of 100 within 0.2 ppm, RMS 0.145 ppm, worst 0.532 ppm at (31, 2), 2.9 to 3.6 times the phase-noise bound per pair | 0.2 ppm (target 2), missed at short symbols | `sweep-offset` |
-| clock offset at N of 504 samples or more | worst 0.193 ppm | 0.2 ppm | `sweep-offset` |
-| clock offset at the target setting on whole frames, 64-symbol preamble, SFD and an STS layout drawn per frame, 0 to 40 ppm, 3.5 to 8 GHz, multipath, truth CIR peak-to-noise drawn from 25 to 35 dB | 545 of 600 within 0.2 ppm, RMS 0.271 ppm, worst -4.005 ppm at (31, 2) with the shortest STS. 14 frames, all at 25 to 27 dB, give no offset. 286 of 297 with a long STS, 103 of 109 middle and 156 of 194 short, at 3.8 to 7.0 times the phase-noise bound per class | 0.2 ppm (target 2), missed. RMS within 1.5 times the bound, met only at (127, 2) with a long STS | `sweep-target2` |
+| RX timestamp RMS at the target setting, two or three reflections, codes 31, 63, 127 at two spreadings, truth CIR peak-to-noise drawn from 25 dB up to the strongest frame the AGC can meet | 596.9 ps over 502 of 504 frames, two frames 5 and 12 samples early at 37 and 41 dB, 15.9 to 80.6 ps per truth band without them. 2 frames give no timestamp (SFD missed at 25.8 and 46.2 dB) | 60 ps on every frame (target 1), missed | `sweep-loopback` (case rms_multipath) |
+| the same with an oscillator error within ±40 ppm and a carrier from 3.5 to 8 GHz per frame | 541,848 ps over 500 of 504 frames, because one frame detected on noise before it reports RX_TS 12.1 us early, 30.6 to 87.2 ps on the other five pairs. 4 frames give no timestamp, three at 25.4 to 28.1 dB and one detected on noise | 60 ps (target 1), missed | `sweep-target1-offset` |
+| clock offset at the bench setting (AGC off at code 32, SETTLE_SYMS 24), 64-symbol preamble without an STS, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 86 of 100 within 0.2 ppm, RMS 0.138 ppm, worst 0.466 ppm at (31, 2), 2.9 to 3.4 times the phase-noise bound per pair | 0.2 ppm (target 2), missed at short symbols | `sweep-offset` |
+| clock offset at N of 504 samples or more | worst 0.187 ppm | 0.2 ppm | `sweep-offset` |
+| clock offset at the target setting on whole frames, 64-symbol preamble, SFD and an STS layout drawn per frame, 0 to 40 ppm, 3.5 to 8 GHz, multipath, truth CIR peak-to-noise drawn from 25 to 35 dB | 544 of 600 within 0.2 ppm, RMS 0.271 ppm, worst -4.005 ppm at (31, 2) with the shortest STS. 14 frames, all at 25 to 27 dB, give no offset. 286 of 297 with a long STS, 103 of 109 middle and 155 of 194 short, at 1.5 to 8.9 times the phase-noise bound per pair and class | 0.2 ppm (target 2), missed. RMS within 1.5 times the bound, met only at (127, 2) with a long STS | `sweep-target2` |
 | single-sided ToF error caused by the clock-offset error of those frames, replies of 50, 100 and 208 us | worst 100.1, 200.3 and 416.5 ps, RMS 6.8, 13.6 and 28.2 ps | | `sweep-target2` |
 | relays that replace the preamble at the target setting, advances from 3 ns across the symbol, half on their own oscillator, the phone within ±40 ppm of the anchor, target-1 channel on both links | 500 of 500 flagged with one 65,536-chip STS segment, 499 of 500 with one 1,024-chip segment | 99% (target 3), met at both layouts | `sweep-target3` |
-| overlay copies that moved the preamble first path | 157 of 157 and 148 of 148 flagged | 99%, met at both layouts | `sweep-target3` |
-| frames of any attack form passed with RX_TS a sample or more early | none of the 2,000 replace and overlay trials and no benign frame. None of the 2,000 combined and inject trials, which ran with ACQ_CFG0 at its earlier reset | none, met | `sweep-target3` |
+| overlay copies that moved the preamble first path | 157 of 157 and 149 of 149 flagged | 99%, met at both layouts | `sweep-target3` |
+| frames of any attack form passed with RX_TS a sample or more early | none of the 4,000 trials of the four attack forms and no benign frame | none, met | `sweep-target3` |
 | benign target-1 frames not passed at the target setting, the phone within ±40 ppm of the anchor | 25 of 500 (5.0%) with the long STS, 13 of them SFD_MISSING. 228 of 500 (45.6%) with the shortest, 191 of them STS_SHORT | 1% (target 3), missed at both layouts | `sweep-target3` |
-| STS timestamp against the direct path, benign target-1 frames, long STS | 3,193 ps RMS over 485 frames (204.0 units), 99th percentile 1,117.1 units, worst +1,783.4 units | | `sweep-target3` |
-| STS timestamp against RX_TS, the same frames | RMS 317.6 units, 99th percentile 1,720.0 units, worst -1,894.0 units | under FP_DIFF (128 units), missed | `sweep-target3` |
+| STS timestamp against the direct path, benign target-1 frames, long STS | 3,148 ps RMS over 485 frames (201.2 units), 99th percentile 1,117.1 units, worst +1,783.4 units | | `sweep-target3` |
+| STS timestamp against RX_TS, the same frames | RMS 319.5 units, 99th percentile 1,720.0 units, worst -1,894.0 units | under FP_DIFF (128 units), missed | `sweep-target3` |
 | round record latency after the Final, (128, 4) with one 1,024-chip STS segment and multipath | 4,394 cycles (responder), worst 4,402 over six rounds | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | round record latency of the initiator, 1, 2 and 8 slots | 105, 199 and 774 cycles | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | round record latency at the longest first-path and relay settings, one 1,024-chip STS segment | 1,640 cycles at N = 60 (spacing 8), 4,641 at (128, 4), against 1,284 and 4,461 at the settings of the runs | 6,000 cycles (target 4), met | `sweep-twr` |
 | first path against the double model, whole receive chain | 503 of 504 within 10 ps | 98% | `sweep-chain` |
 | CIR processing gain against 10log10 of the pulses | within 0.10 dB on all six pairs | 1 dB | `sweep-chain` |
-| 4,096-symbol preambles at ±40 ppm on the six pairs, single path, RX timestamp error | at most 1.30 units | | `sweep-offset` |
-| the same, CIR peak against the frame without an offset | -1.10 to +0.41 dB, 11 of 12 within 1 dB | 1 dB | `sweep-offset` |
+| 4,096-symbol preambles at ±40 ppm on the six pairs, single path, RX timestamp error | at most 0.67 units | | `sweep-offset` |
+| the same, CIR peak against the frame without an offset | -1.08 to +0.41 dB, 10 of 12 within 1 dB | 1 dB | `sweep-offset` |
 | ranging arithmetic against the bit-exact model | 1,000,000 random requests, no mismatch | bit for bit | `sweep-range` |
 | RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.5% of lines, 96.6% of branches, 56 of 56 cover points | 90% of lines and of branches, every cover point | `coverage` |
 | divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
@@ -222,24 +222,34 @@ tails, the antenna delays, the SFD timeout and the interrupt enables. So the
 AGC is on, ACQ_CFG0 is 0x08032C03 (THRESH_MULT 2.75, CHIP_SHIFT 3) and both
 first-path THRESH_MULT fields are 15.9. The channel's CIR peak-to-noise is
 its truth, the peak of the summed pulse of its paths over the noise of the
-pulses of the 64-symbol preamble, drawn uniformly from 25 to 35 dB for every
-frame. Every frame counts, and a frame without a result is a miss. The
+pulses of the 64-symbol preamble. The rows of targets 2 and 3 draw it
+uniformly from 25 to 35 dB for every frame. The target-1 rows draw it from
+25 dB up to the strongest frame the AGC can meet on the frame's channel, the
+frame whose preamble peaks at the top ADC code at the gain that the AGC
+holds on the noise alone (51.7, 54.8 and 57.9 dB for a single path at codes
+31, 63 and 127, less where reflections add in the preamble), and their first
+chip comes 2,048 cycles after RX_START so that the AGC has settled on the
+noise. Every frame counts, and a frame without a result is a miss. The
 peak-to-noise measured on the taps read back lies 1.3 to 2.1 dB under the
 truth. The other rows run at the settings that their programs write, which
 the verification notes give.
 
-Target 1 is missed at the target setting. 11 of 504 frames at 25 to 27.6 dB
-give no timestamp, 8 of them after a detection, and with an oscillator
-error on every frame three frames at 31 to 34 dB give RX_TS 5 to 32 samples
-early, where a code copy and noise together cross the larger of the two
-threshold bars of the first-path engine. The corner case of a first path
+Target 1 is missed at the target setting. In the loopback run 2 of 504
+frames give no timestamp, and two frames give RX_TS 5 and 12 samples early,
+where a code copy and noise together cross the larger of the two threshold
+bars of the first-path engine. With an oscillator error on every frame, 4
+frames give no timestamp, and one frame that was detected on noise while the
+AGC still raised its gain before the frame found an SFD in the preamble and
+reported RX_TS 12.1 us early with no error, a data corruption that a release
+must not keep (known issues). Strong frames are received: no frame above
+35 dB of either run misses for the clamped chips that lost strong frames
+before the tracking shift. The corner case of a first path
 20 dB under a later reflection is not met at this setting either: no pair
 puts RX_TS within 8 units of such a direct path on every frame at any
 peak-to-noise from 25 to 45 dB (known issues).
 
-The bench-setting rows of `sweep-offset` were measured on the loop with the
-frame fit and the frozen rake estimate, with ACQ_CFG0 at its earlier reset
-(THRESH_MULT 4.0, CHIP_SHIFT 4). The receive-chain rows (`sweep-chain`), the
+The bench-setting rows of `sweep-offset` were measured on the present
+design. The receive-chain rows (`sweep-chain`), the
 ranging row and the initiator latencies were measured before the register
 block took the APB setup phase into flops, before the STS tap read and the
 acquisition code got a register at their unit boundaries, and before the
@@ -249,8 +259,8 @@ those sweeps have not been run on it.
 Target 2 is missed at the target setting. The frame's clock offset is the
 weighted least-squares slope of the carrier phase over the whole frame (the
 third attempt). 14 frames at 25 to 27 dB give no offset because the
-detection or the SFD is missed, 28 of the 41 frames with an offset outside
-0.2 ppm have the shortest STS, where the fit rests mostly on the preamble
+detection or the SFD is missed, 35 of the 42 frames with an offset outside
+0.2 ppm have a short STS, where the fit rests mostly on the preamble
 and SFD, and only (127, 2) with a long STS meets the architecture's rule of
 1.5 times the bound. Two frames give RX_TS 20 and 31 samples early, the
 first for the same reason as the early frames of target 1 and the second not
