@@ -824,8 +824,10 @@ about 600 cells with no change to its own source (the carrier-offset modules
 gave 6,795 and 7,149).
 
 These counts and the timing below were taken before ``eu_acq`` registered the
-code for the correlator, which adds 256 flops to it. ``make synth-acq`` has
-not been run since that change.
+code for the correlator and before the tracking shift. On the present design
+``make synth``, which keeps every unit, gives 28,961 cells (2,375 flops) in
+``eu_acq`` and 29,936 cells (5,608 flops) in ``eu_acq_corr``, and its worst
+setup path is the same early-sum path with 1,315 ps of slack.
 
 Timing
 ------
