@@ -203,10 +203,10 @@ flops and answers from flops, so every transfer has one wait state.
 | benign target-1 frames not passed at the target setting, the phone within ±40 ppm of the anchor | 25 of 500 (5.0%) with the long STS, 13 of them SFD_MISSING. 228 of 500 (45.6%) with the shortest, 191 of them STS_SHORT | 1% (target 3), missed at both layouts | `sweep-target3` |
 | STS timestamp against the direct path, benign target-1 frames, long STS | 3,148 ps RMS over 485 frames (201.2 units), 99th percentile 1,117.1 units, worst +1,783.4 units | | `sweep-target3` |
 | STS timestamp against RX_TS, the same frames | RMS 319.5 units, 99th percentile 1,720.0 units, worst -1,894.0 units | under FP_DIFF (128 units), missed | `sweep-target3` |
-| round record latency after the Final, (128, 4) with one 1,024-chip STS segment and multipath | 4,394 cycles (responder), worst 4,402 over six rounds | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
-| round record latency of the initiator, 1, 2 and 8 slots | 105, 199 and 774 cycles | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
+| round record latency after the Final, (128, 4) with one 1,024-chip STS segment and multipath | 4,461 cycles (responder), 4,455 at most over five drawn rounds | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
+| round record latency of the initiator, 1, 2 and 8 slots | 104 to 105, 200 to 201 and 776 cycles | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | round record latency at the longest first-path and relay settings, one 1,024-chip STS segment | 1,640 cycles at N = 60 (spacing 8), 4,641 at (128, 4), against 1,284 and 4,461 at the settings of the runs | 6,000 cycles (target 4), met | `sweep-twr` |
-| first path against the double model, whole receive chain | 503 of 504 within 10 ps | 98% | `sweep-chain` |
+| first path against the double model, whole receive chain | 501 of 504 within 10 ps, one frame without RX_TS | 98% | `sweep-chain` |
 | CIR processing gain against 10log10 of the pulses | within 0.10 dB on all six pairs | 1 dB | `sweep-chain` |
 | 4,096-symbol preambles at ±40 ppm on the six pairs, single path, RX timestamp error | at most 0.67 units | | `sweep-offset` |
 | the same, CIR peak against the frame without an offset | -1.08 to +0.41 dB, 10 of 12 within 1 dB | 1 dB | `sweep-offset` |
@@ -249,12 +249,11 @@ puts RX_TS within 8 units of such a direct path on every frame at any
 peak-to-noise from 25 to 45 dB (known issues).
 
 The bench-setting rows of `sweep-offset` were measured on the present
-design. The receive-chain rows (`sweep-chain`), the
-ranging row and the initiator latencies were measured before the register
-block took the APB setup phase into flops, before the STS tap read and the
-acquisition code got a register at their unit boundaries, and before the
-rake estimate was frozen. `make test` passes on the present design, but
-those sweeps have not been run on it.
+design. The receive-chain rows
+(`sweep-chain`) and the latency rows (`sweep-twr`) were measured on the
+present design too. The ranging row was measured before the register block
+took the APB setup phase into flops, and `sweep-range` has not been run
+since.
 
 Target 2 is missed at the target setting. The frame's clock offset is the
 weighted least-squares slope of the carrier phase over the whole frame (the
