@@ -241,9 +241,10 @@ bars of the first-path engine. With an oscillator error on every frame, 4
 frames give no timestamp, and one frame that was detected on noise while the
 AGC still raised its gain before the frame found an SFD in the preamble and
 reported RX_TS 12.1 us early with no error, a data corruption that a release
-must not keep (known issues). Strong frames are received: no frame above
-35 dB of either run misses for the clamped chips that lost strong frames
-before the tracking shift. The corner case of a first path
+must not keep (known issues). Above 35 dB, 2 of the 629 frames of the two
+runs give no timestamp: the one detected on noise and one at 46.2 dB whose
+SFD was missed, which was not examined. The directed strong-frame cases of
+`test-loopback` receive every frame. The corner case of a first path
 20 dB under a later reflection is not met at this setting either: no pair
 puts RX_TS within 8 units of such a direct path on every frame at any
 peak-to-noise from 25 to 45 dB (known issues).
