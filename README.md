@@ -94,8 +94,10 @@ recompiles only the Verilated files that its fault changes, unless the fault
 adds or removes a member or a coverage point of a unit's generated class,
 whose header every file includes through the symbol table. Each mutant row
 and each test prints the CPU time it took, and a row's figure includes the
-program that was stopped at its first failing case. On the present tree,
-`make ci` passed on eight cores in a clone with an empty HOME: lint,
+program that was stopped at its first failing case. On the present design,
+`bash .ci/run` passed on eight cores in a clone with an empty HOME, of the
+tree before its last commits, which change only documents and the
+known-issue lines of sweeps that the check does not run: lint,
 elab, 11 proofs, every test, coverage and 92 of 92 mutant rows killed or
 proved equivalent, 2 of them waived. A
 whole `bash .ci/run` of a fresh clone on two cores, with an empty cache and
@@ -211,7 +213,7 @@ flops and answers from flops, so every transfer has one wait state.
 | 4,096-symbol preambles at ±40 ppm on the six pairs, single path, RX timestamp error | at most 0.67 units | | `sweep-offset` |
 | the same, CIR peak against the frame without an offset | -1.08 to +0.41 dB, 10 of 12 within 1 dB | 1 dB | `sweep-offset` |
 | ranging arithmetic against the bit-exact model | 1,000,000 random requests, no mismatch | bit for bit | `sweep-range` |
-| RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.5% of lines, 96.6% of branches, 56 of 56 cover points | 90% of lines and of branches, every cover point | `coverage` |
+| RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.7% of lines, 97.0% of branches, 56 of 56 cover points | 90% of lines and of branches, every cover point | `coverage` |
 | divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
 
 The rows of targets 1, 2 and 3 are measured at the target setting, which
