@@ -228,6 +228,7 @@ class LinkReceiver {
   TsBench& ts() { return ts_; }
   Channel& channel() { return *channel_; }
   const std::vector<Complex>& recorded() const { return recorded_; }
+  const std::vector<int>& recorded_codes() const { return recorded_codes_; }
   double attach_time() const { return double(ts_.counter_at(attach_cycle_)); }
 
   void start(const TxFrameConfig& frame) {
@@ -259,7 +260,9 @@ class LinkReceiver {
     // so the noise that meets the frame does not depend on the APB timing.
     attach_cycle_ = ts_.cycle();
     recorded_.clear();
+    recorded_codes_.clear();
     channel_->record(setup_.record ? &recorded_ : nullptr);
+    channel_->record_codes(setup_.record ? &recorded_codes_ : nullptr);
     ts_.bench().attach(channel_.get(), int64_t(attach_cycle_));
     ts_.run(uint64_t(kChannelLead - 1 - kRegisterWaits));
     arm_cycle_ = ts_.command(EU_CTRL_RX_START);
@@ -355,6 +358,7 @@ class LinkReceiver {
   TxFrameConfig frame_;
   std::unique_ptr<Channel> channel_;
   std::vector<Complex> recorded_;
+  std::vector<int> recorded_codes_;
   uint64_t attach_cycle_ = 0;
   uint64_t arm_cycle_ = 0;
 };

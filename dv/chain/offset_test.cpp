@@ -143,9 +143,8 @@ bool rx_ts_within(const std::string& name, double error_units) {
 
 // ADC VIEW
 
-// The front-end gain in force at each cycle, taken from a copy of the channel
-// that draws the same noise and sees no gain, and the strongest rail of the
-// frame at the ADC.
+// The AGC code that the channel applied at each cycle, and the strongest rail
+// of the frame at the ADC.
 struct AdcView {
   double peak = 0;    // LSB before rounding, gain included
   int clipped = 0;    // samples of either rail outside the 6-bit codes
@@ -154,39 +153,23 @@ struct AdcView {
   int detect_code = 0;
   int lowest_code = 63;  // from the first chip to detection
   int highest_code = 0;
-  bool matched = true;  // every cycle gave a whole gain code
+  bool complete = true;  // a code was recorded with every cycle of samples
 };
 
-AdcView adc_view(uint64_t seed, const LinkSetup& setup, const Burst& burst, LinkReceiver& rx,
-                 const LinkOutcome& outcome) {
+AdcView adc_view(const LinkSetup& setup, const Burst& burst, LinkReceiver& rx, const LinkOutcome& outcome) {
   AdcView view;
   const std::vector<Complex>& seen = rx.recorded();
+  const std::vector<int>& code = rx.recorded_codes();
   const int64_t cycles = int64_t(seen.size() / 4);
   const int64_t attach = int64_t(rx.ts().cycle()) - cycles;
-  Channel bare(setup.channel, seed * 977 + 3);
+  view.complete = int64_t(code.size()) == cycles && cycles > 0;
+  if (!view.complete) return view;
   const double start = 4.0 * double(kChannelLead + setup.arrival_cycles) + 0.5;
-  bare.transmit(burst.chips, start, burst.preamble_chips);
+  const double first_path = rx.channel().first_path_delay();
 
-  std::vector<int> code(size_t(cycles), -1);
-  for (int64_t cycle = 0; cycle < cycles; ++cycle) {
-    double gain_db = 0;
-    double weight = 0;
-    for (int lane = 0; lane < 4; ++lane) {
-      const Complex plain = bare.sample(4 * cycle + lane);
-      const Complex& value = seen[size_t(4 * cycle + lane)];
-      if (std::abs(plain) < 1e-6) continue;
-      gain_db += std::abs(plain) * 20.0 * std::log10(std::abs(value) / std::abs(plain));
-      weight += std::abs(plain);
-    }
-    if (weight == 0) continue;
-    const double steps = gain_db / weight / setup.channel.gain_db_per_step;
-    view.matched &= std::fabs(steps - std::round(steps)) < 1e-3;
-    code[size_t(cycle)] = setup.channel.gain_ref_code + int(std::lround(steps));
-  }
-
-  const int64_t first = int64_t(std::floor((start + bare.first_path_delay()) / 4.0));
+  const int64_t first = int64_t(std::floor((start + first_path) / 4.0));
   const int64_t detect = outcome.detected ? int64_t(outcome.detect_cycle) - attach : cycles - 1;
-  const double end = start + bare.first_path_delay() + 2.0 * double(burst.chips.size()) + 48.0;
+  const double end = start + first_path + 2.0 * double(burst.chips.size()) + 48.0;
   const int64_t last = std::min(int64_t(std::ceil(end / 4.0)), cycles);
   view.arm_code = code[size_t(std::min<int64_t>(kChannelLead + 1, cycles - 1))];
   view.first_code = code[size_t(std::clamp<int64_t>(first, 0, cycles - 1))];
@@ -236,7 +219,7 @@ OffsetResult run_frame(uint64_t seed, const Draw& draw, const std::string& name)
   LinkReceiver rx(seed, setup, name);
   rx.start(frame);
   const LinkOutcome outcome = rx.run(*burst);
-  if (setup.record) result.adc = adc_view(seed, setup, *burst, rx, outcome);
+  if (setup.record) result.adc = adc_view(setup, *burst, rx, outcome);
   result.done = outcome.done;
   result.ts_error = outcome.error;
   if (!outcome.done) {
@@ -429,7 +412,7 @@ bool case_target1(uint64_t seed, int frames_per_pair, int min_frames, const std:
       Target1Band& band = bands[size_t(target1_pnr_band(result.truth_pnr_db))];
       ++band.frames;
       band.add_adc(result.adc);
-      viewed &= result.adc.matched;
+      viewed &= result.adc.complete;
       char label[256];
       std::snprintf(label, sizeof label, "%s: (%s) frame %d, %+.3f ppm at %.2f GHz, truth %.1f dB", name.c_str(),
                     pair_name(pair).c_str(), n, draw.ppm, draw.carrier_hz / 1e9, result.truth_pnr_db);
@@ -479,7 +462,7 @@ bool case_target1(uint64_t seed, int frames_per_pair, int min_frames, const std:
               "mean %+.1f ps, worst %+.1f ps, target %.0f ps\n",
               name.c_str(), drawn, misses.size(), total.rms() * kPicoPerUnit, total.count,
               total.mean() * kPicoPerUnit, total.worst * kPicoPerUnit, kTargetPs);
-  if (!viewed) std::printf("%s: the channel copy did not give the gain code of every cycle\n", name.c_str());
+  if (!viewed) std::printf("%s: the channel did not record the gain code of every cycle\n", name.c_str());
   return timed && viewed && misses.empty() && drawn >= min_frames && total.rms() * kPicoPerUnit <= kTargetPs;
 }
 

@@ -142,6 +142,7 @@ int Channel::quantize(double value, int bits) {
 
 void Channel::adc_cycle(int64_t cycle, int agc_code, uint32_t& adc_i, uint32_t& adc_q) {
   const double g = gain(agc_code);
+  if (code_recording_) code_recording_->push_back(agc_code);
   adc_i = 0;
   adc_q = 0;
   for (int lane = 0; lane < 4; ++lane) {

@@ -77,6 +77,7 @@ class Channel {
 
   // keep every ADC sample before quantization, gain included
   void record(std::vector<Complex>* sink) { recording_ = sink; }
+  void record_codes(std::vector<int>* sink) { code_recording_ = sink; }  // agc_code of every ADC cycle
 
   double gain(int agc_code) const;
   static int quantize(double value, int bits);
@@ -109,6 +110,7 @@ class Channel {
   std::vector<Emitter> emitters_;
   std::vector<double> pulse_table_;
   std::vector<Complex>* recording_ = nullptr;
+  std::vector<int>* code_recording_ = nullptr;
   double table_step_;
 };
 
