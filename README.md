@@ -95,9 +95,7 @@ adds or removes a member or a coverage point of a unit's generated class,
 whose header every file includes through the symbol table. Each mutant row
 and each test prints the CPU time it took, and a row's figure includes the
 program that was stopped at its first failing case. On the present design,
-`bash .ci/run` passed on eight cores in a clone with an empty HOME, of the
-tree before its last commits, which change only documents and the
-known-issue lines of sweeps that the check does not run: lint,
+`bash .ci/run` passed on eight cores in a clone with an empty HOME: lint,
 elab, 11 proofs, every test, coverage and 92 of 92 mutant rows killed or
 proved equivalent, 2 of them waived. A
 whole `bash .ci/run` of a fresh clone on two cores, with an empty cache and
