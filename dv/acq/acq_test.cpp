@@ -73,6 +73,7 @@ struct Setup {
   double path_span = -1.0;  // samples after the direct path that the reference path may lie in
   std::vector<int> expect_kappas;  // tracking shift that the model chooses at each detection
   bool check_windows = false;      // coarse load and first estimated soft value by window count
+  bool check_regrid = false;       // preamble soft values regain 7/8 of the amplitude after a late slip
 };
 
 struct Outcome {
@@ -406,6 +407,11 @@ Outcome AcqBench::run() {
   int32_t held_coarse = 0;
   int held_early = 0;
 
+  // slips of the preamble after the detection, for check_regrid
+  uint64_t last_slip = 0;
+  int slip_windows = -1;  // soft values since the detection at the first slip
+  int regrid_checked = 0;
+
   for (uint64_t t = 0; t < cycles; ++t) {
     if (!watchdog.tick()) {
       outcome.fail("watchdog expired");
@@ -446,6 +452,12 @@ Outcome AcqBench::run() {
     const bool stream_valid = !(setup_.gap_probability > 0.0 && state == RX_SEARCH &&
                                 !model_.detection_due(t) && gaps.chance(setup_.gap_probability));
     StreamCycle stream = source.next(int64_t(t), stream_valid);
+    if (setup_.check_regrid && detected && state == RX_PREAMBLE && stream.valid)
+      for (int lane = 0; lane < 4; ++lane)
+        if (!stream.lane_valid[lane] || stream.skip[lane]) {
+          last_slip = t;
+          if (slip_windows < 0) slip_windows = soft_since_detect;
+        }
     if (setup_.spike_count > 0 && state == RX_SEARCH && t >= setup_.arm_cycle && stream.valid) {
       const int place = int((t - setup_.arm_cycle) % uint64_t(chips_per_symbol / 2)) - 2;
       const int rail = place / 7;
@@ -550,6 +562,14 @@ Outcome AcqBench::run() {
       const int32_t dead = std::max(out.amplitude, 0) >> 2;
       const int32_t re = out.soft_re;
       const int dec = re > dead ? 1 : re < -dead ? 3 : 0;
+      const bool preamble_chips = 4.0 * double(t) < setup_.frame_start + double(setup_.pre_syms * n);
+      if (setup_.check_regrid && slip_windows >= 0 && state == RX_PREAMBLE && preamble_chips &&
+          t > last_slip + uint64_t(3 * n / 4 + 16)) {
+        ++regrid_checked;
+        if (8 * int64_t(std::abs(re)) < 7 * int64_t(out.amplitude))
+          outcome.fail(format("cycle %llu: soft value re %d against amplitude %d, %llu cycles after a slip",
+                              (unsigned long long)t, re, out.amplitude, (unsigned long long)(t - last_slip)));
+      }
       if (state == RX_PREAMBLE) decisions.emplace_back(t + 3, (sym & 0x3FFF) | (dec << 16));
       if (setup_.reset_after >= 0 && !reset_done && state == RX_PREAMBLE && soft_since_detect == setup_.reset_after) {
         reset_cycle = t + 12;
@@ -717,6 +737,9 @@ Outcome AcqBench::run() {
     else if (std::fabs(residual) > setup_.cfo_tolerance_rad)
       outcome.fail(format("coarse word %d, true %.1f, residual %.3f rad per symbol", outcome.coarse, truth, residual));
   }
+  if (setup_.check_regrid && (slip_windows < 20 || regrid_checked < 10))
+    outcome.fail(format("first slip %d soft values after the detection, %d soft values checked after the last",
+                        slip_windows, regrid_checked));
   if (setup_.check_windows && !estimate_seen && outcome.detections > 0)
     outcome.fail(format("no estimated soft value, expected one in window %d", model_.pair_first() + pairs + 6));
   if (!setup_.expect_kappas.empty() && outcome.kappas != setup_.expect_kappas) {
@@ -1409,6 +1432,31 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
     setup.seed = seed * 1000 + cases.size();
     cases.push_back(setup);
   }
+  // SLIP AFTER THE FREEZE
+  // The strong reflected channel of the target runs at (63, 2). The grid
+  // moves by about 112 ppm with the channel's sample clock, so the chips stay
+  // on the paths until the first carry, 30 symbols after the frame start and
+  // after the estimate froze. The next carry comes after the preamble.
+  {
+    Setup setup;
+    setup.code_len = 63;
+    setup.delta_log2 = 1;
+    setup.name = "slip_after_freeze_L63_d2";
+    setup.acq = acq_config(book, 63, 1);
+    setup.channel.amplitude = 12.0;
+    setup.channel.noise_sigma = 1.0;
+    setup.channel.paths = {{7.3, std::polar(1.0, -1.40)},
+                           {9.95, std::polar(0.25, 1.40)},
+                           {18.12, std::polar(0.81, 2.40)}};
+    setup.drift = 1881;
+    setup.channel.sco_ppm = -1e6 * double(setup.drift) / (16777216.0 + double(setup.drift));
+    setup.check_origin = false;
+    setup.check_regrid = true;
+    setup.seed = seed * 1000 + cases.size();
+    setup.expect_detections = 1;
+    cases.push_back(setup);
+  }
+
   return cases;
 }
 
