@@ -1,4 +1,4 @@
-// Preamble acquisition with frame origin, coarse carrier offset, rake soft values and early first path.
+// Preamble acquisition with frame origin, coarse carrier offset, rake soft values, early first path and lock check.
 module eu_acq
   import eu_pkg::*;
   import eu_acq_pkg::*;
@@ -391,11 +391,15 @@ module eu_acq
       .early_hit  (early_hit),
       .early_slot (early_slot),
       .ref_hit    (ref_hit),
+      .near_hit   (near_hit),
+      .near_index (near_index),
       .chip_ok    (tag_pipe[TAG_STAGES].track),
       .mag        (mag),
       .close      (acq.soft_valid),
+      .tracking   (track_on),
       .early_valid(acq.early_valid),
-      .early_chips(acq.early_chips)
+      .early_chips(acq.early_chips),
+      .lost       (acq.lost)
   );
 
   assign csr.early_chips = acq.early_chips;

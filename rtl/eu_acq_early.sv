@@ -1,4 +1,4 @@
-// Non-coherent sums ahead of the reference path and the early first-path estimate.
+// Non-coherent sums ahead of the reference path, the early first-path estimate and the lock check.
 module eu_acq_early
   import eu_pkg::*;
   import eu_acq_pkg::*;
@@ -13,14 +13,18 @@ module eu_acq_early
     input logic [CHIP_LANES-1:0]                          early_hit,
     input logic [CHIP_LANES-1:0][$clog2(EARLY_SLOTS)-1:0] early_slot,  // e - 1
     input logic [CHIP_LANES-1:0]                          ref_hit,
+    input logic [CHIP_LANES-1:0]                          near_hit,
+    input logic [CHIP_LANES-1:0][                    1:0] near_index,  // offset + 1
 
     // MAGNITUDES, two cycles later
     input logic                             chip_ok,
     input logic [CHIP_LANES-1:0][MAG_W-1:0] mag,
 
     input  logic                   close,        // soft value out this cycle
+    input  logic                   tracking,
     output logic                   early_valid,
-    output logic [CHIP_ADDR_W-1:0] early_chips
+    output logic [CHIP_ADDR_W-1:0] early_chips,
+    output logic                   lost
 );
 
   localparam int unsigned SLOT_W = $clog2(EARLY_SLOTS);
@@ -61,13 +65,21 @@ module eu_acq_early
   logic [CHIP_LANES-1:0]             early_b;
   logic [CHIP_LANES-1:0][SLOT_W-1:0] slot;  // e - 1
   logic [CHIP_LANES-1:0]             ref_b;
+  logic [CHIP_LANES-1:0]             near_a;
+  logic [CHIP_LANES-1:0][       1:0] index_a;
+  logic [CHIP_LANES-1:0]             near_b;
+  logic [CHIP_LANES-1:0][       1:0] index_b;
 
   always_ff @(posedge clk) begin
     early_a    <= early_hit;
     slot_ahead <= early_slot;
     ref_a      <= ref_hit;
+    near_a     <= near_hit;
+    index_a    <= near_index;
     early_b    <= early_a;
     ref_b      <= ref_a;
+    near_b     <= near_a;
+    index_b    <= index_a;
     slot       <= slot_ahead;
   end
 
@@ -89,6 +101,97 @@ module eu_acq_early
       ref_sum <= '0;
     end else begin
       ref_sum <= saturate_sum(ref_next);
+    end
+  end
+
+  // LOCK SUMS
+  // Offsets -1 and +1 beside the reference sum, and the total over the early
+  // span. A detection on noise leaves all three near sums at the level of the
+  // early span, while a tracked path keeps one of them well above it.
+  localparam int unsigned LOCK_WINDOWS = 9;  // checked at the close of window 8
+  localparam int unsigned NEAR_WEIGHT = 8;
+  localparam int unsigned EARLY_WEIGHT = 13;
+  localparam int unsigned COUNT_W = $clog2(LOCK_WINDOWS + 1);
+  localparam int unsigned SPAN_PRODUCT_W = EARLY_SUM_W + EARLY_W;
+  localparam int unsigned SCALED_W = SPAN_PRODUCT_W + 3;
+
+  logic [EARLY_SUM_W-1:0] minus_sum;
+  logic [EARLY_SUM_W-1:0] plus_sum;
+  logic [EARLY_SUM_W-1:0] total_sum;
+  logic [   RAISED_W-1:0] minus_next;
+  logic [   RAISED_W-1:0] plus_next;
+  logic [   RAISED_W-1:0] total_next;
+
+  always_comb begin
+    minus_next = RAISED_W'(minus_sum);
+    plus_next  = RAISED_W'(plus_sum);
+    total_next = RAISED_W'(total_sum);
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      if (chip_ok && near_b[c] && index_b[c] == 2'd0) begin
+        minus_next = minus_next + RAISED_W'(mag[c]);
+      end
+      if (chip_ok && near_b[c] && index_b[c] == 2'd2) begin
+        plus_next = plus_next + RAISED_W'(mag[c]);
+      end
+      if (chip_ok && early_b[c]) begin
+        total_next = total_next + RAISED_W'(mag[c]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      minus_sum <= '0;
+      plus_sum  <= '0;
+      total_sum <= '0;
+    end else begin
+      minus_sum <= saturate_sum(minus_next);
+      plus_sum  <= saturate_sum(plus_next);
+      total_sum <= saturate_sum(total_next);
+    end
+  end
+
+  // LOCK CHECK
+  // Three stages from the close of window 11: the largest near sum, the two
+  // weighted sides, the compare.
+  logic [     COUNT_W-1:0] closes;
+  logic                    check_go;
+  logic                    scale_go;
+  logic [ EARLY_SUM_W-1:0] near_max;
+  logic [ EARLY_SUM_W-1:0] check_total;
+  logic [    SCALED_W-1:0] near_scaled;
+  logic [    SCALED_W-1:0] total_scaled;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      closes   <= '0;
+      check_go <= 1'b0;
+      scale_go <= 1'b0;
+      lost     <= 1'b0;
+    end else begin
+      if (close && closes != COUNT_W'(LOCK_WINDOWS)) begin
+        closes <= closes + 1'b1;
+      end
+      check_go <= close && closes == COUNT_W'(LOCK_WINDOWS - 1) && early_span != '0;
+      scale_go <= check_go;
+      lost     <= scale_go && tracking && near_scaled <= total_scaled;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (close) begin
+      if (ref_sum >= minus_sum && ref_sum >= plus_sum) begin
+        near_max <= ref_sum;
+      end else if (minus_sum >= plus_sum) begin
+        near_max <= minus_sum;
+      end else begin
+        near_max <= plus_sum;
+      end
+      check_total <= total_sum;
+    end
+    if (check_go) begin
+      near_scaled  <= SCALED_W'(SPAN_PRODUCT_W'(near_max) * SPAN_PRODUCT_W'(early_span)) * SCALED_W'(NEAR_WEIGHT);
+      total_scaled <= SCALED_W'(check_total) * SCALED_W'(EARLY_WEIGHT);
     end
   end
 

@@ -11,6 +11,7 @@ interface eu_acq_if;
   // DETECTION
   logic detect;
   sym_addr_t origin_addr;  // frame address of lane 0 of the stream cycle seen with detect
+  logic lost;  // the tracked path no longer stands above the noise ahead of it
 
   // SOFT VALUES
   logic soft_valid;  // once per code symbol of the reference path
@@ -31,12 +32,12 @@ interface eu_acq_if;
 
   modport acq(
       input search, estimate_freeze,
-      output detect, origin_addr, soft_valid, soft_sym, soft_re, soft_im,
+      output detect, origin_addr, lost, soft_valid, soft_sym, soft_re, soft_im,
               amplitude, frozen, early_valid, early_chips, corr_y, noise
   );
   modport timer(
       output search,
-      input detect, origin_addr, soft_valid, soft_sym, soft_re, soft_im,
+      input detect, origin_addr, lost, soft_valid, soft_sym, soft_re, soft_im,
                 amplitude, early_valid, early_chips, corr_y, noise
   );
   modport snk(

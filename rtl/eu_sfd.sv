@@ -154,6 +154,7 @@ module eu_sfd
       .rx_window   (csr.sfd_cfg.rx_window),
       .tx_start    (rx_time.tx_start),
       .acq_detect  (acq.detect),
+      .acq_lost    (acq.lost),
       .stream_valid(stream.valid),
       .hit         (hit),
       .finishing   (finishing),

@@ -1,4 +1,4 @@
-// Receive state machine with the RX window, SFD timeout and error handling.
+// Receive state machine with the RX window, SFD timeout, lost detections and error handling.
 module eu_sfd_ctrl
   import eu_pkg::*;
 (
@@ -15,6 +15,7 @@ module eu_sfd_ctrl
 
     // RECEIVE PATH
     input logic     acq_detect,
+    input logic     acq_lost,
     input logic     stream_valid,
     input logic     hit,
     input logic     finishing,
@@ -82,8 +83,8 @@ module eu_sfd_ctrl
   assign sts_begin = finish_now && sts_enable;
   assign sts_done_now = (state == RX_STS) && sts_end && !error_now;
   assign hit_now = (state == RX_PREAMBLE) && hit && !error_now;
-  assign sfd_timeout_now    = (state == RX_PREAMBLE) && !error_now && !hit && start_valid &&
-      (start_count == timeout_frame_q);
+  assign sfd_timeout_now    = (state == RX_PREAMBLE) && !error_now && !hit &&
+      ((start_valid && start_count == timeout_frame_q) || acq_lost);
   assign set = (state == RX_SEARCH) && search && acq_detect && !error_now && !tx_close;
   assign window_timeout_now = (state == RX_SEARCH) && !error_now && !set &&
       (tx_close || (window_limited_q && (window_left_q == '0)));

@@ -12,6 +12,7 @@ module eu_acq_checker
     input rx_state_e                    frame_state,
     input logic                         detect,
     input sym_addr_t                    origin_addr,
+    input logic                         lost,
     input logic                         soft_valid,
     input sym_cnt_t                     soft_sym,
     input logic                         early_valid,
@@ -81,13 +82,17 @@ module eu_acq_checker
   logic           soft_seen;
   sym_cnt_t       soft_last;
   logic           load_seen;
+  logic     [3:0] soft_count;  // since the detection, saturating
+  logic           lost_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n || detect) begin
-      soft_gap  <= '1;
-      soft_seen <= 1'b0;
-      soft_last <= '0;
-      load_seen <= 1'b0;
+      soft_gap   <= '1;
+      soft_seen  <= 1'b0;
+      soft_last  <= '0;
+      load_seen  <= 1'b0;
+      soft_count <= '0;
+      lost_seen  <= 1'b0;
     end else begin
       if (soft_valid) begin
         soft_gap  <= '0;
@@ -96,8 +101,14 @@ module eu_acq_checker
       end else if (soft_gap != '1) begin
         soft_gap <= soft_gap + 1'b1;
       end
+      if (soft_valid && soft_count != '1) begin
+        soft_count <= soft_count + 1'b1;
+      end
       if (coarse_load) begin
         load_seen <= 1'b1;
+      end
+      if (lost) begin
+        lost_seen <= 1'b1;
       end
     end
   end
@@ -114,6 +125,21 @@ module eu_acq_checker
 
   a_origin_even :
   assert property (@(posedge clk) disable iff (!rst_n) detect |-> !origin_addr[0]);
+
+  // LOCK CHECK
+  // One pulse at most per detection, in track, three cycles after the soft
+  // value of window 8.
+  a_lost_in_track :
+  assert property (@(posedge clk) disable iff (!rst_n) lost |-> state == ACQ_TRACK && !detect);
+
+  a_lost_once :
+  assert property (@(posedge clk) disable iff (!rst_n) lost |-> !lost_seen);
+
+  a_lost_after_window :
+  assert property (@(posedge clk) disable iff (!rst_n) lost |-> $past(soft_valid, 3) && soft_count == 4'd9);
+
+  a_lost_needs_span :
+  assert property (@(posedge clk) disable iff (!rst_n) lost |-> setup.early_span != '0);
 
   // TRACKING AND SETUP
   // The lock ends with the frame, so tracking must end there too, and the
@@ -327,6 +353,7 @@ bind eu_acq eu_acq_checker u_acq_checker (
     .frame_state   (frame.state),
     .detect        (acq.detect),
     .origin_addr   (acq.origin_addr),
+    .lost          (acq.lost),
     .soft_valid    (acq.soft_valid),
     .soft_sym      (acq.soft_sym),
     .early_valid   (acq.early_valid),

@@ -15,6 +15,7 @@ module eu_sfd_checker
     // ACQUISITION
     input logic      acq_search,
     input logic      acq_detect,
+    input logic      acq_lost,
     input sym_addr_t acq_origin_addr,
     input logic      acq_soft_valid,
     input soft_t     acq_amplitude,
@@ -278,6 +279,18 @@ module eu_sfd_checker
   ) == RX_PREAMBLE |-> rx_evt.sfd_timeout && !acq_search)
   else $error("search resumed without an SFD timeout or without a search gap");
 
+  // A lost detection ends the preamble state in the next cycle, as the SFD
+  // timeout does, unless a hit or an error takes that cycle.
+  a_lost_ends_preamble :
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) rx_state == RX_PREAMBLE && acq_lost |=>
+      rx_state != RX_PREAMBLE)
+  else $error("lost detection left the preamble state standing");
+
+  a_lost_as_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) rx_state == RX_PREAMBLE && acq_lost && !hit |=>
+      rx_evt.sfd_timeout || rx_evt.sample_gap || rx_evt.pll_loss || $past(abort))
+  else $error("lost detection without the SFD timeout event");
+
   a_to_idle :
   assert property (@(posedge clk) disable iff (!rst_n || was_reset) rx_state == RX_IDLE && $past(
       rx_state
@@ -498,6 +511,7 @@ bind eu_sfd eu_sfd_checker u_sfd_checker (
     .stream_phase     (stream.phase),
     .acq_search       (acq.search),
     .acq_detect       (acq.detect),
+    .acq_lost         (acq.lost),
     .acq_origin_addr  (acq.origin_addr),
     .acq_soft_valid   (acq.soft_valid),
     .acq_amplitude    (acq.amplitude),
