@@ -73,6 +73,14 @@ struct Setup {
   double path_span = -1.0;  // samples after the direct path that the reference path may lie in
   std::vector<int> expect_kappas;  // tracking shift that the model chooses at each detection
   bool check_windows = false;      // coarse load and first estimated soft value by window count
+
+  // lock check
+  int expect_lost = -1;            // lost pulses that the timer takes while the frame is on air
+  int lost_at_detection = 0;       // detection whose track the first lost pulse must end, from 1
+  int min_lost_percent = -1;  // of the detections whose window 8 closes in the run
+  bool origin_after_lost = false;  // the origin check applies only after a lost detection
+  double burst_start = -1.0;       // samples, a few preamble symbols on the first path
+  int burst_syms = 0;
 };
 
 struct Outcome {
@@ -85,6 +93,7 @@ struct Outcome {
   bool coarse_seen = false;
   int last_early = 0;
   std::vector<int> kappas;
+  int lost = 0;
 
   void fail(const std::string& text) {
     if (int(notes.size()) < MAX_REPORTED) notes.push_back(text);
@@ -208,6 +217,7 @@ struct Outputs {
   bool coarse_load = false;
   int32_t coarse_freq = 0;
   int32_t csr_coarse_freq = 0;
+  bool lost = false;
 };
 
 AcqConfig model_config(const Setup& setup) {
@@ -283,6 +293,7 @@ Outputs AcqBench::read_outputs() const {
   out.coarse_load = dut.coarse_load;
   out.coarse_freq = sign_extend(dut.coarse_freq, 24);
   out.csr_coarse_freq = sign_extend(dut.csr_coarse_freq, 24);
+  out.lost = dut.lost;
   return out;
 }
 
@@ -314,6 +325,9 @@ Outputs AcqBench::model_outputs(uint64_t cycle, const Outputs& held) const {
         out.early_valid = true;
         out.early_chips = out.csr_early_chips = event.chips;
         break;
+      case AcqEventKind::Lost:
+        out.lost = true;
+        break;
     }
   }
   return out;
@@ -340,6 +354,8 @@ Outcome AcqBench::run() {
   const Frame frame = build_frame(code, 1 << config.delta_log2, setup_.pre_syms, book.sfd(setup_.sfd_syms));
   if (setup_.frame) channel.transmit(frame.chips, setup_.frame_start, frame.preamble_chips);
   if (setup_.second_start >= 0.0) channel.inject(frame.chips, setup_.second_start, setup_.second_gain);
+  if (setup_.burst_start >= 0.0)
+    channel.inject(build_frame(code, 1 << config.delta_log2, setup_.burst_syms, Trits{}).chips, setup_.burst_start, 1.0);
   StreamSource source(channel, setup_.drift);
   if (setup_.agc) source.enable_agc();
   const double reference_delay = [&] {
@@ -405,6 +421,8 @@ Outcome AcqBench::run() {
 
   int32_t held_coarse = 0;
   int held_early = 0;
+  int lost_taken = 0;
+  uint64_t last_accepted = 0;
 
   for (uint64_t t = 0; t < cycles; ++t) {
     if (!watchdog.tick()) {
@@ -561,6 +579,16 @@ Outcome AcqBench::run() {
         --restarts_left;
       }
     }
+    // A lost detection ends the frame like the SFD timeout: search low in
+    // the next cycle and a new search from the one after.
+    if (out.lost && state == RX_PREAMBLE) {
+      if (!setup_.frame || 4.0 * double(t) <= frame_end_sample) ++outcome.lost;
+      ++lost_taken;
+      if (outcome.lost == 1 && setup_.lost_at_detection > 0 && outcome.detections != setup_.lost_at_detection)
+        outcome.fail(format("cycle %llu: lost after detection %d, expected after detection %d",
+                            (unsigned long long)t, outcome.detections, setup_.lost_at_detection));
+      restart_cycle = t + 1;
+    }
     if (out.coarse_load && setup_.check_windows) {
       const size_t closing = size_t(model_.pair_first() + pairs);
       if (window_cycles.size() <= closing || t != window_cycles[closing] + AcqModel::COARSE_LATENCY -
@@ -593,6 +621,7 @@ Outcome AcqBench::run() {
     // timer: accept a detection, advance the timebase
     const bool accepted = dut_detect && search && state == RX_SEARCH;
     if (accepted) {
+      last_accepted = t;
       detected = true;
       soft_since_detect = 0;
       preamble_cycle = t;
@@ -653,7 +682,7 @@ Outcome AcqBench::run() {
     // Frame origin against the channel: the sample D0 after the reference
     // path's code start must sit at address 0, within the chip grid.
     if (setup_.check_origin && setup_.frame && detected && state == RX_PREAMBLE && setup_.drift == 0 &&
-        origin_error_checked < 4) {
+        origin_error_checked < 4 && (!setup_.origin_after_lost || lost_taken > 0)) {
       for (int lane = 0; lane < 4; ++lane) {
         if (!now.lane_valid[lane] || now.addr[lane] != 0) continue;
         const double sample = double(4 * t + lane);
@@ -709,6 +738,19 @@ Outcome AcqBench::run() {
   // CHECKS AGAINST THE CHANNEL
   if (setup_.expect_detections >= 0 && outcome.detections != setup_.expect_detections)
     outcome.fail(format("%d detections, expected %d", outcome.detections, setup_.expect_detections));
+  if (setup_.expect_lost >= 0 && outcome.lost != setup_.expect_lost)
+    outcome.fail(format("%d lost detections, expected %d", outcome.lost, setup_.expect_lost));
+  if (setup_.origin_after_lost && origin_error_checked == 0)
+    outcome.fail("no origin checked after the lost detection");
+
+  // A detection whose window 8 closes after the run can't be lost yet.
+  if (setup_.min_lost_percent >= 0) {
+    const bool last_open = outcome.detections > 0 && cycles - last_accepted < uint64_t(11 * chips_per_symbol / 2);
+    const int checked = outcome.detections - int(last_open);
+    if (checked < 20 || 100 * lost_taken < setup_.min_lost_percent * checked)
+      outcome.fail(format("%d of %d detections lost, expected at least %d%% of at least 20", lost_taken, checked,
+                          setup_.min_lost_percent));
+  }
   if (setup_.check_cfo) {
     const double offset_hz = setup_.channel.cfo_ppm * 1e-6 * setup_.channel.carrier_hz;
     const double truth = -offset_hz / SAMPLE_RATE_HZ * 16777216.0;
@@ -739,7 +781,7 @@ Outcome AcqBench::run() {
 
 void AcqBench::compare(uint64_t cycle, const Outputs& dut, Outcome& outcome) {
   auto& events = model_.events();
-  bool want_detect = false, want_soft = false, want_coarse = false, want_early = false;
+  bool want_detect = false, want_soft = false, want_coarse = false, want_early = false, want_lost = false;
   for (auto it = events.begin(); it != events.end();) {
     if (it->cycle > cycle) {
       ++it;
@@ -795,6 +837,10 @@ void AcqBench::compare(uint64_t cycle, const Outputs& dut, Outcome& outcome) {
             outcome.fail(format("cycle %llu: window %d early_chips %d, expected %d", at, event.window,
                                 dut.early_chips, event.chips));
           break;
+        case AcqEventKind::Lost:
+          want_lost = true;
+          if (!dut.lost) outcome.fail(format("cycle %llu: lost expected after window %d, none seen", at, event.window));
+          break;
       }
     }
     it = events.erase(it);
@@ -808,6 +854,7 @@ void AcqBench::compare(uint64_t cycle, const Outputs& dut, Outcome& outcome) {
     outcome.fail(format("cycle %llu: coarse load %d not expected", at, dut.coarse_freq));
   if (dut.early_valid && !want_early)
     outcome.fail(format("cycle %llu: early estimate %d not expected", at, dut.early_chips));
+  if (dut.lost && !want_lost) outcome.fail(format("cycle %llu: lost not expected", at));
 }
 
 // CASES
@@ -1179,6 +1226,10 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
     if (limit.chip_shift != 3) setup.name += format("_s%d", limit.chip_shift);
     setup.acq = acq_config(book, limit.code_len, 1);
     setup.acq.chip_shift = limit.chip_shift;
+    // The guard leaves no early span at codes of 31 and shorter, and so no
+    // lock check. At the largest shifts the frame's chips are all zero, which
+    // the check takes for a lost detection.
+    setup.acq.fp_guard = 63;
     const double levels[8] = {2.5, 6.0, 8.0, 12.0, 40.0, 80.0, 80.0, 80.0};
     setup.channel.amplitude = levels[limit.chip_shift];
     setup.channel.noise_sigma = 0.5;
@@ -1409,6 +1460,117 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
     setup.seed = seed * 1000 + cases.size();
     cases.push_back(setup);
   }
+
+  // LOCK CHECK
+  // The sparse-chip input: a 26-element ternary code, a fixed gain and 2 LSB
+  // of noise, so that most 4-bit chips are zero at CHIP_SHIFT 3. A burst of
+  // three preamble symbols is detected and then leaves the unit tracking noise
+  // alone. That detection must be lost at window 8, and the frame that starts
+  // about ten symbols after it must then be detected on its path.
+  const int ternary[26] = {1, -1, 1, -1, -1, -1, 1, 1, 0, -1, -1, -1, 0, 1, 1, -1, -1, -1, 1, 1, 1, 1, -1, -1, -1, -1};
+  {
+    Setup setup;
+    setup.code_len = 26;
+    setup.delta_log2 = 1;
+    setup.name = "lock_lost_burst_L26_d2";
+    setup.acq = reset_config(book, 31, 1);
+    setup.acq.code_len = 26;
+    setup.acq.code.assign(ternary, ternary + 26);
+    setup.channel.noise_sigma = 2.0;
+    setup.channel.amplitude = 17.0;
+    setup.channel.paths = {{6.0, 1.0}};
+    setup.pre_syms = 32;
+    setup.burst_start = 4.0 * double(setup.arm_cycle + 60) + 40.0;
+    setup.burst_syms = 3;
+    setup.frame_start = 4.0 * double(setup.arm_cycle + 408);
+    setup.origin_after_lost = true;
+    setup.expect_lost = 1;
+    setup.lost_at_detection = 1;
+    setup.expect_detections = 2;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+
+  // Noise detections forced by a low threshold and a run of one window, over
+  // the AGC at reset and over the sparse input. A detection that the check
+  // keeps is ended after window 11 so that the next one can follow. The model
+  // gives the cycle of every lost pulse. The check keeps about one noise
+  // detection in a hundred, so at least nine in ten must be lost.
+  Random lock_random(seed * 7717 + 41);
+  const int lock_pairs[3][2] = {{31, 1}, {63, 1}, {127, 1}};
+  for (const auto& pair : lock_pairs) {
+    Setup setup;
+    setup.code_len = pair[0];
+    setup.delta_log2 = pair[1];
+    setup.name = format("lock_lost_noise_L%d_d%d", pair[0], 1 << pair[1]);
+    setup.acq = reset_config(book, pair[0], pair[1]);
+    setup.acq.thresh_mult = 0x10;
+    setup.acq.confirm_syms = 1;
+    setup.agc = true;
+    setup.channel.noise_sigma = agc_sigma() * std::pow(10.0, lock_random.uniform(-12.0, 12.0) / 20.0);
+    setup.frame = false;
+    setup.check_origin = false;
+    setup.restart_after = 12;
+    setup.restarts = 1 << 20;
+    setup.min_lost_percent = 90;
+    setup.cycles = setup.arm_cycle + 600 * uint64_t(pair[0] << pair[1]) / 2;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+  {
+    Setup setup;
+    setup.code_len = 26;
+    setup.delta_log2 = 1;
+    setup.name = "lock_lost_noise_sparse_L26_d2";
+    setup.acq = reset_config(book, 31, 1);
+    setup.acq.code_len = 26;
+    setup.acq.code.assign(ternary, ternary + 26);
+    setup.acq.thresh_mult = 0x10;
+    setup.acq.confirm_syms = 1;
+    setup.channel.noise_sigma = 2.0;
+    setup.frame = false;
+    setup.check_origin = false;
+    setup.restart_after = 12;
+    setup.restarts = 1 << 20;
+    setup.min_lost_percent = 90;
+    setup.cycles = setup.arm_cycle + 1200 * 26;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+
+  // Frames at a truth peak-to-noise of 25 dB, as the low peak-to-noise cases
+  // above, must keep their detection.
+  for (const auto& pair : target_pairs) {
+    Setup setup;
+    setup.code_len = pair[0];
+    setup.delta_log2 = pair[1];
+    const int n = 2 * (pair[0] << pair[1]);
+    setup.name = format("lock_kept_pnr25_L%d_d%d", pair[0], 1 << pair[1]);
+    setup.acq = reset_config(book, pair[0], pair[1]);
+    setup.agc = true;
+    setup.pre_syms = 64;
+    const double direct = lock_random.uniform(0.0, 40.0);
+    setup.channel.paths = {{direct, 1.0}};
+    const int reflections = 2 + int(lock_random.bits(1));
+    for (int k = 0; k < reflections; ++k) {
+      const double delay = lock_random.uniform(2.0, 30.0);
+      const double loss_db = lock_random.uniform(1.0, 20.0);
+      setup.channel.paths.push_back(
+          {direct + delay, std::polar(std::pow(10.0, -loss_db / 20.0), lock_random.uniform(0.0, 2.0 * M_PI))});
+    }
+    const Trits code = book.code(pair[0]);
+    const double pulses = double(setup.pre_syms) *
+                          double(std::count_if(code.begin(), code.end(), [](int trit) { return trit != 0; }));
+    setup.channel.noise_sigma = agc_sigma() * std::pow(10.0, lock_random.uniform(-12.0, 12.0) / 20.0);
+    setup.channel.amplitude =
+        setup.channel.noise_sigma / noise_for_truth_pnr(setup.channel.paths, 1.0, pulses, kTargetPnrLowDb);
+    setup.channel.phase = lock_random.uniform(0.0, 6.28);
+    setup.frame_start = 4.0 * double(setup.arm_cycle + 400) + double(lock_random.range(0, n - 1));
+    setup.check_origin = false;
+    setup.expect_lost = 0;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
   return cases;
 }
 
@@ -1440,10 +1602,10 @@ int main(int argc, char** argv) {
       const Outcome outcome = bench.run();
       std::string kappas;
       for (int kappa : outcome.kappas) kappas += format("%s%d", kappas.empty() ? "" : ",", kappa);
-      std::printf("%s acq%s.%s seed=%llu detections=%d soft=%d early=%d coarse=%d kappa=%s\n",
+      std::printf("%s acq%s.%s seed=%llu detections=%d soft=%d early=%d coarse=%d kappa=%s lost=%d\n",
                   outcome.pass ? "PASS" : "FAIL", model_only ? ".model" : "", setup.name.c_str(),
                   (unsigned long long)seed, outcome.detections, outcome.soft_values, outcome.last_early,
-                  outcome.coarse, kappas.c_str());
+                  outcome.coarse, kappas.c_str(), outcome.lost);
       for (const auto& note : outcome.notes) std::printf("    %s\n", note.c_str());
       std::fflush(stdout);
       failures += !outcome.pass;

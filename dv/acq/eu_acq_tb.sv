@@ -59,7 +59,8 @@ module eu_acq_tb
     output logic                   coarse_load,
     output logic [      NCO_W-1:0] coarse_freq,
     output logic [      NCO_W-1:0] csr_coarse_freq,
-    output logic [CHIP_ADDR_W-1:0] csr_early_chips
+    output logic [CHIP_ADDR_W-1:0] csr_early_chips,
+    output logic                   lost
 );
 
   eu_stream_if stream ();
@@ -172,5 +173,6 @@ module eu_acq_tb
   assign coarse_freq = front_ctrl.coarse_freq;
   assign csr_coarse_freq = csr.coarse_freq;
   assign csr_early_chips = csr.early_chips;
+  assign lost = acq.lost;
 
 endmodule

@@ -52,6 +52,7 @@ void AcqModel::reset() {
   pending_detect_ = false;
   coarse_pending_ = false;
   early_pending_ = false;
+  lost_pending_ = false;
   f_base_ = 0;
   noise_ = 0;
   run_ = 0;
@@ -131,6 +132,7 @@ void AcqModel::start_search() {
 
 bool AcqModel::begin(uint64_t cycle, bool search, bool frame_idle, int* origin_addr) {
   cycle_ = cycle;
+  emit_lost(cycle);
 
   // SEARCH EDGES
   // A search that rises while tracked work drains is taken once the drain is
@@ -142,6 +144,7 @@ bool AcqModel::begin(uint64_t cycle, bool search, bool frame_idle, int* origin_a
   if (rise) {
     start_search();
     coarse_pending_ = false;
+    lost_pending_ = false;
     shift_changes_.emplace_back(cycle + 2, config_.chip_shift);
   } else if (!search_on && state_ == State::Search) {
     state_ = State::Idle;
@@ -209,6 +212,8 @@ bool AcqModel::begin(uint64_t cycle, bool search, bool frame_idle, int* origin_a
   early_ge_.assign(size_t(early_span_ + 1), 0);
   floor_b_ = 0;
   early_pending_ = false;
+  g_minus_ = g_plus_ = g_sum_ = 0;
+  lost_pending_ = false;
 
   AcqEvent event{AcqEventKind::Detect};
   event.cycle = cycle;
@@ -307,6 +312,7 @@ void AcqModel::end(const AcqStream& stream, const AcqTimebase& timebase) {
     events_.push_back(event);
   }
   if (closed) {
+    check_lock();
     early_pending_ = true;
     early_close_cycle_ = cycle_;
     early_g0_ = g0_;
@@ -383,9 +389,12 @@ void AcqModel::track_chip(int, int address, int yi, int yq, int mag, int sym_cou
 
   // early sums
   if (u == 0) g0_ = saturate(g0_ + mag, 0, EARLY_SUM_MAX);
+  if (u == 1) g_plus_ = saturate(g_plus_ + mag, 0, EARLY_SUM_MAX);
+  if (u == chips - 1) g_minus_ = saturate(g_minus_ + mag, 0, EARLY_SUM_MAX);
   if (early_span_ > 0 && u >= chips - early_span_) {
     const int e = chips - u;
     ge_[size_t(e)] = saturate(ge_[size_t(e)] + mag, 0, EARLY_SUM_MAX);
+    g_sum_ = saturate(g_sum_ + mag, 0, EARLY_SUM_MAX);
   }
 
   // RAKE
@@ -466,6 +475,27 @@ void AcqModel::close_window(int sym_count) {
 
   floor_b_ = saturate(floor_b_ + mu_, 0, FLOOR_MAX);
   ++window_;
+}
+
+// LOCK CHECK
+// The sums stand after the closing chip's stream cycle, both chips included.
+void AcqModel::check_lock() {
+  if (early_span_ == 0 || window_ != LOCK_WINDOWS) return;
+  if (LOCK_NEAR_WEIGHT * early_span_ * near_sum() > LOCK_EARLY_WEIGHT * g_sum_) return;
+  lost_pending_ = true;
+  lost_cycle_ = cycle_ + LOST_LATENCY;
+}
+
+// The pulse needs the unit in track in its own cycle, that is with no rise
+// and no frame end in the cycle before.
+void AcqModel::emit_lost(uint64_t cycle) {
+  if (!lost_pending_ || cycle != lost_cycle_) return;
+  lost_pending_ = false;
+  if (state_ != State::Track) return;
+  AcqEvent event{AcqEventKind::Lost};
+  event.cycle = cycle;
+  event.window = LOCK_WINDOWS - 1;
+  events_.push_back(event);
 }
 
 void AcqModel::pair_window(int w) {

@@ -39,7 +39,7 @@ struct AcqTimebase {
   int sym_count = 0;
 };
 
-enum class AcqEventKind { Detect, Soft, Coarse, Early };
+enum class AcqEventKind { Detect, Soft, Coarse, Early, Lost };
 
 struct AcqEvent {
   AcqEventKind kind;
@@ -66,6 +66,12 @@ class AcqModel {
   static constexpr int EARLY_LATENCY = 12;  // plus one cycle per further group of four offsets
   static constexpr int EARLY_SUM_DELAY = 2;  // the first group takes G_e this many cycles after the close
   static constexpr int DRAIN_CYCLES = 48;     // the setup holds this long after the last track cycle
+
+  // lock check: lost when 8 E G_near <= 13 G_sum at the close of window 8
+  static constexpr int LOCK_WINDOWS = 9;
+  static constexpr int LOCK_NEAR_WEIGHT = 8;
+  static constexpr int LOCK_EARLY_WEIGHT = 13;
+  static constexpr int LOST_LATENCY = 11;
 
   explicit AcqModel(const AcqConfig& config);
 
@@ -102,6 +108,9 @@ class AcqModel {
   int tracking_noise() const { return mu_; }
   const std::array<int, 3>& detect_counts() const { return detect_counts_; }
 
+  // largest of the lock sums at offsets -1, 0 and +1
+  int64_t near_sum() const { return std::max({g_minus_, g0_, g_plus_}); }
+
   // CORDIC angle of (x, y) in 2^-16 turn, as the unit forms it
   static int cordic_angle(int64_t x, int64_t y);
   static int magnitude(int yi, int yq);
@@ -120,6 +129,8 @@ class AcqModel {
   void track_chip(int index, int address, int yi, int yq, int mag, int sym_count);
   void close_window(int sym_count);
   void pair_window(int w);
+  void check_lock();
+  void emit_lost(uint64_t cycle);
   int requantize(int sum, int shift) const;
   int choose_kappa(const std::array<int, 3>& counts) const;
 
@@ -190,6 +201,13 @@ class AcqModel {
   uint64_t early_close_cycle_ = 0;
   int64_t early_g0_ = 0;
   int64_t early_b_ = 0;
+
+  // lock check
+  int64_t g_minus_ = 0;  // offset -1
+  int64_t g_plus_ = 0;   // offset +1
+  int64_t g_sum_ = 0;
+  bool lost_pending_ = false;
+  uint64_t lost_cycle_ = 0;
 
   std::deque<AcqEvent> events_;
 };
