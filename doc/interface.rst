@@ -462,7 +462,7 @@ bit lets its status bit drive ``irq``.
      - no preamble within the RX window
    * - 2
      - SFD_TIMEOUT
-     - SFD missed after detection
+     - SFD missed after detection, or a detection that acquisition has lost
    * - 3
      - SAMPLE_GAP
      - ``adc_valid`` low after detection

@@ -69,7 +69,8 @@ Test targets
        and with a slip right after detection, soft values and their
        deadline, early first-path span, noise alone, search restart, slips,
        stream gaps, reset while tracking, preamble advance laid over or
-       replacing the preamble, FRAME_CFG written in the first cycle that the
+       replacing the preamble, lost detections on noise and on sparse chips
+       and kept ones at 25 dB, FRAME_CFG written in the first cycle that the
        frame end allows and 200 cycles later, and a search that rises two
        cycles after such a write with the frame end moved against the last
        window, bit and cycle exact against the model

@@ -40,7 +40,8 @@ measured from the stream cycle that carries the chip concerned.
    * - ``eu_acq_recip``
      - generated table of 2^19/L
    * - ``eu_acq_early``
-     - non-coherent early sums and the early first-path estimate
+     - non-coherent early sums, the early first-path estimate and the lock
+       check
 
 Ports
 -----
@@ -56,8 +57,8 @@ Ports
      - ``addr``, ``lane_valid``, ``sym_count``, ``state``
    * - ``acq`` (``eu_acq_if.acq``)
      - ``search``, ``estimate_freeze`` in, rest out
-     - detection, origin, soft values and ``frozen``, early first path,
-       correlator outputs and noise estimate for the SFD search per chip
+     - detection, origin and ``lost``, soft values and ``frozen``, early first
+       path, correlator outputs and noise estimate for the SFD search per chip
        offset
    * - ``front_ctrl`` (``eu_front_ctrl_if.acq``)
      - out
@@ -705,12 +706,84 @@ at most ``Lδ/4 + 2`` cycles, well inside the symbol of Lδ/2 cycles between
 two closes. The checker asserts that no comparison is still running when the
 next one starts.
 
+Lock check
+----------
+
+A detection on noise leaves the unit tracking an offset that holds no path.
+The frame timer would stay in ``RX_PREAMBLE`` until its SFD timeout, and a
+preamble that arrives meanwhile would be tracked with the channel estimate
+and the coarse word of the noise. Its soft values then turn from symbol to
+symbol at full amplitude, and the SFD score can pass inside the preamble.
+Acquisition therefore checks once per detection that the reference path
+still stands above the noise ahead of it, and reports a lost detection to
+the frame timer, which ends it like an SFD timeout.
+
+Beside ``G_0`` and ``G_e`` the unit keeps three more sums of ``mag(Y)``,
+cleared at detection, started with the first chip after detection and
+saturating at 2^24 − 1:
+
+- ``G_−1`` over chips with ``u = Lδ − 1`` (offset −1)
+- ``G_+1`` over chips with ``u = 1`` (offset +1)
+- ``G_sum`` over every chip with an early offset, 1 to E
+
+Both chips of a cycle add to the sums, also when a slip puts them on the same
+offset. With ``G_near = max(G_−1, G_0, G_+1)`` and the sums as they stand
+after the stream cycle ``S`` of the closing chip of window 8 (windows
+numbered as in Rake windows), the detection is lost when E > 0 and
+
+``8·E·G_near ≤ 13·G_sum``
+
+E = 0 makes no check. ``G_near`` holds about one chip per window and
+``G_sum`` about E, so the rule asks the best near offset for a mean magnitude
+above 13/8 of the mean over the early span. The first chips after detection
+can add a chip to the near sums or miss some early offsets, which moves both
+means by less than one window's share. The tracking shift scales every sum
+alike and so leaves the rule unchanged.
+
+We take the best of three offsets because the confirmation accepts a run
+whose peak moves by one chip from window to window, so the reference path
+can sit one chip beside the strongest chip of the path. With ``G_0`` alone
+about one detection in a hundred of the frames at 25 dB below showed no more
+energy at offset 0 than over the early span. We compare with the early span
+and not with μ_t, because μ_t is the noise of the detecting window, and that
+is what is wrong after a detection on noise while the AGC raises its gain.
+
+``acq.lost`` is asserted for one cycle in cycle ``S + 11`` when the detection
+is lost and the state is still track in that cycle, that is with no rise and
+no frame end in cycle ``S + 10``. It comes at most once per detection, and
+never when E = 0.
+
+At the reset CFO_PAIRS (C = 8) and κ = 0, window 8 is window F + C, whose
+coarse load comes in cycle ``S + 32``. The frame timer ends the preamble state
+in ``S + 12``, and the rise of the resumed search cancels the load, so the
+coarse word of a detection on noise never reaches the front. With κ > 0 the
+load comes two windows later and is cancelled as well.
+
+The figures were chosen from runs of the model (``make test-acq`` bench in
+its model mode, 600 seeds):
+
+- frames of the target channel at a truth peak-to-noise of 25 dB, as in the
+  cases ``pnr25_*`` at the six pairs, counting the 3,315 detections whose
+  window 8 closes before the end of the SFD: the 3 that came before the
+  preamble or within its first two symbols were lost, and 2 of the other
+  3,312 were lost (0.06%)
+- 3,185 detections forced by a low THRESH_MULT on the sparse-chip input (the
+  26-element ternary code of the cases ``lock_*``, 2 LSB of noise, a fixed
+  gain, CHIP_SHIFT 3): 35 kept (1.1%)
+- 355 detections forced the same way on noise through the AGC at reset, at
+  (31, 2), (63, 2), (127, 4) and (31, 4): 2 kept (0.6%)
+
+A later window keeps fewer noise detections (window 11 kept 4 of the sparse
+ones), but its pulse comes after the coarse load, and a preamble that starts
+ten symbols after a detection on noise would already lie in the checked
+windows.
+
 Storage
 -------
 
 The delay line is held in flops. The channel estimate, the kept outputs and
 the shares of the early sums sit in register-file macros behind
-``eu_ram_1r1w``. No whole early sum is stored.
+``eu_ram_1r1w``. No whole early sum is stored. The lock sums sit in flops.
 
 .. list-table::
    :header-rows: 1
@@ -778,7 +851,7 @@ Reset
 
 ``rst_n`` sets the state to idle, clears every output pulse, the run and
 rake window state, the tracking shift (κ = 0), the noise estimate, the coarse word and its base, the
-early estimate, the delay line fill count and the flags of the estimate and
+early estimate, the lock sums and their window count, the delay line fill count and the flags of the estimate and
 kept-output macros. The delay line, the correlator pipeline, the products and
 the macro contents are not reset. Their values are not used before 256
 cycles and a detection have passed.
@@ -866,6 +939,13 @@ Limits
   by the derotator of the front, which the tracking shift does not undo.
 - There is one rake soft value per symbol. The SFD search per chip offset
   sits in the frame timer (see Preamble-only advance).
+- The lock check is made once, at window 8. About one detection on noise in
+  a hundred passes it and then ends with the SFD timeout as before. A
+  preamble that arrives before window 8 closes can lift the near sums of a
+  detection on noise and keep it.
+- With C below 8, as for a preamble of 16 symbols, the coarse load of a
+  detection on noise comes before the check, and the resumed search works
+  with that word in the front.
 
 Preamble-only advance
 ---------------------

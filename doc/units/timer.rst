@@ -46,8 +46,8 @@ Ports
      - samples, lane valid flags, skip flags and interpolator phases
    * - ``acq`` (``eu_acq_if.timer``)
      - in, ``search`` out
-     - detection with ``origin_addr``, soft values and amplitude, correlator
-       outputs ``corr_y`` and the noise estimate ``noise``
+     - detection with ``origin_addr``, ``lost``, soft values and amplitude,
+       correlator outputs ``corr_y`` and the noise estimate ``noise``
    * - ``frame`` (``eu_frame_if.timer``)
      - out
      - timebase, state and decisions
@@ -156,6 +156,10 @@ taking effect in cycle ``x+1``:
      - ``sfd_detect`` event, decision with ``dec_last``
    * - ``RX_PREAMBLE``
      - frame T+1 starts at the timebase output and no hit in cycle x
+     - ``RX_SEARCH`` or ``RX_IDLE``
+     - ``sfd_timeout`` event, ``rx_abort``
+   * - ``RX_PREAMBLE``
+     - ``acq.lost`` and no hit in cycle x
      - ``RX_SEARCH`` or ``RX_IDLE``
      - ``sfd_timeout`` event, ``rx_abort``
    * - ``RX_SFD``
@@ -306,7 +310,9 @@ The threshold scales with the amplitude, so it gives no protection after a
 detection on noise. The soft values are then noise at the amplitude's own
 level, and the score can pass the threshold anywhere in a later preamble. An
 SFD found inside a preamble therefore points at a false detection in
-acquisition rather than at the detection fraction.
+acquisition rather than at the detection fraction. Acquisition's lock check
+ends most detections on noise at window 8, before a preamble that follows is
+reached (see the acquisition section, Lock check).
 
 The window holds the last 64 soft values. The full sum is not formed after
 the last value arrives, which would miss the decision deadline. Instead, as
@@ -503,6 +509,16 @@ A hit of the offset search for symbol T can arrive after frame T+1 has
 started, and the timeout then wins. T must be at least the last SFD symbol
 plus one for the offset search to find the SFD.
 
+Acquisition ends a detection that it has lost (``acq.lost``, see the
+acquisition section, Lock check). A lost pulse seen in cycle ``f`` while the
+state is ``RX_PREAMBLE`` acts exactly as the timeout in that cycle: the same
+``sfd_timeout`` event and ``rx_abort`` in cycle ``f + 1``, the same drop, the
+same resumed search and the same SFD_MISSING verdict. A hit in cycle ``f``
+wins over the pulse as it does over the timeout, and a pulse in the cycle of
+the timeout gives one timeout. In any other state the pulse is ignored, so a
+detection late in a short preamble whose SFD has been found before window 8
+closes is not lost.
+
 If at least one window cycle is left after cycle ``f`` (W = 0, or cycle
 ``f`` is before window cycle W), the state returns to ``RX_SEARCH``.
 ``acq.search`` stays low in cycle ``f + 1`` and is high again from ``f + 2``,
@@ -540,7 +556,7 @@ in cycle x+1, and the correlator drops the STS. ZEROIZE reaches the timer as
 
 When several conditions meet in one cycle the first in this list wins:
 abort, PLL loss, sample gap, end of frame at B or after the STS, SFD hit,
-SFD timeout, TX start, detection, RX window timeout. ``abort`` in the same cycle as ``rx_start``
+SFD timeout or lost detection, TX start, detection, RX window timeout. ``abort`` in the same cycle as ``rx_start``
 leaves the receiver idle.
 
 STS timing
