@@ -152,15 +152,15 @@ module eu_acq_early
   end
 
   // LOCK CHECK
-  // Three stages from the close of window 11: the largest near sum, the two
+  // Three stages from the close of window 8: the largest near sum, the two
   // weighted sides, the compare.
-  logic [     COUNT_W-1:0] closes;
-  logic                    check_go;
-  logic                    scale_go;
-  logic [ EARLY_SUM_W-1:0] near_max;
-  logic [ EARLY_SUM_W-1:0] check_total;
-  logic [    SCALED_W-1:0] near_scaled;
-  logic [    SCALED_W-1:0] total_scaled;
+  logic [    COUNT_W-1:0] closes;
+  logic                   check_go;
+  logic                   scale_go;
+  logic [EARLY_SUM_W-1:0] near_max;
+  logic [EARLY_SUM_W-1:0] check_total;
+  logic [   SCALED_W-1:0] near_scaled;
+  logic [   SCALED_W-1:0] total_scaled;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin

@@ -136,7 +136,9 @@ module eu_acq_checker
   assert property (@(posedge clk) disable iff (!rst_n) lost |-> !lost_seen);
 
   a_lost_after_window :
-  assert property (@(posedge clk) disable iff (!rst_n) lost |-> $past(soft_valid, 3) && soft_count == 4'd9);
+  assert property (@(posedge clk) disable iff (!rst_n) lost |-> $past(
+      soft_valid, 3
+  ) && soft_count == 4'd9);
 
   a_lost_needs_span :
   assert property (@(posedge clk) disable iff (!rst_n) lost |-> setup.early_span != '0);

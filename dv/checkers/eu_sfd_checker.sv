@@ -288,7 +288,9 @@ module eu_sfd_checker
 
   a_lost_as_timeout :
   assert property (@(posedge clk) disable iff (!rst_n || was_reset) rx_state == RX_PREAMBLE && acq_lost && !hit |=>
-      rx_evt.sfd_timeout || rx_evt.sample_gap || rx_evt.pll_loss || $past(abort))
+      rx_evt.sfd_timeout || rx_evt.sample_gap || rx_evt.pll_loss || $past(
+      abort
+  ))
   else $error("lost detection without the SFD timeout event");
 
   a_to_idle :
