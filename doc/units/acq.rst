@@ -742,9 +742,9 @@ alike and so leaves the rule unchanged.
 
 We take the best of three offsets because the confirmation accepts a run
 whose peak moves by one chip from window to window, so the reference path
-can sit one chip beside the strongest chip of the path. With ``G_0`` alone
-about one detection in a hundred of the frames at 25 dB below showed no more
-energy at offset 0 than over the early span. We compare with the early span
+can sit one chip beside the strongest chip of the path. With ``G_0`` alone,
+one in a hundred of the detections of frames at 25 dB below gave a ratio
+under 1.4. We compare with the early span
 and not with μ_t, because μ_t is the noise of the detecting window, and that
 is what is wrong after a detection on noise while the AGC raises its gain.
 
@@ -759,19 +759,19 @@ in ``S + 12``, and the rise of the resumed search cancels the load, so the
 coarse word of a detection on noise never reaches the front. With κ > 0 the
 load comes two windows later and is cancelled as well.
 
-The figures were chosen from runs of the model (``make test-acq`` bench in
-its model mode, 600 seeds):
+The figures were chosen from runs of the model alone on the channels of the
+unit testbench, with seeds 1 to 600:
 
 - frames of the target channel at a truth peak-to-noise of 25 dB, as in the
-  cases ``pnr25_*`` at the six pairs, counting the 3,315 detections whose
+  cases ``pnr25_*`` at their six pairs, counting the 3,315 detections whose
   window 8 closes before the end of the SFD: the 3 that came before the
   preamble or within its first two symbols were lost, and 2 of the other
   3,312 were lost (0.06%)
-- 3,185 detections forced by a low THRESH_MULT on the sparse-chip input (the
-  26-element ternary code of the cases ``lock_*``, 2 LSB of noise, a fixed
-  gain, CHIP_SHIFT 3): 35 kept (1.1%)
-- 355 detections forced the same way on noise through the AGC at reset, at
-  (31, 2), (63, 2), (127, 4) and (31, 4): 2 kept (0.6%)
+- 3,185 detections on the sparse-chip input (the 26-element ternary code of
+  the cases ``lock_*``, 2 LSB of noise, a fixed gain, CHIP_SHIFT 3) at
+  THRESH_MULT 2.75, 2 and 1.5: 35 kept (1.1%)
+- 355 detections on noise through the AGC at reset, forced by a THRESH_MULT
+  of 1.25, at (31, 2), (63, 2), (127, 4) and (31, 4): 2 kept (0.6%)
 
 A later window keeps fewer noise detections (window 11 kept 4 of the sparse
 ones), but its pulse comes after the coarse load, and a preamble that starts
