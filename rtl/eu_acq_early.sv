@@ -111,6 +111,7 @@ module eu_acq_early
   localparam int unsigned LOCK_WINDOWS = 9;  // checked at the close of window 8
   localparam int unsigned NEAR_WEIGHT = 8;
   localparam int unsigned EARLY_WEIGHT = 13;
+  localparam int unsigned LOCK_SPAN_MIN = 8;  // offset -1 is a small share of the span
   localparam int unsigned COUNT_W = $clog2(LOCK_WINDOWS + 1);
   localparam int unsigned SPAN_PRODUCT_W = EARLY_SUM_W + EARLY_W;
   localparam int unsigned SCALED_W = SPAN_PRODUCT_W + 3;
@@ -161,6 +162,9 @@ module eu_acq_early
   logic [EARLY_SUM_W-1:0] check_total;
   logic [   SCALED_W-1:0] near_scaled;
   logic [   SCALED_W-1:0] total_scaled;
+  logic                   span_checked;
+
+  assign span_checked = early_span >= EARLY_W'(LOCK_SPAN_MIN);
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
@@ -172,7 +176,7 @@ module eu_acq_early
       if (close && closes != COUNT_W'(LOCK_WINDOWS)) begin
         closes <= closes + 1'b1;
       end
-      check_go <= close && closes == COUNT_W'(LOCK_WINDOWS - 1) && early_span != '0;
+      check_go <= close && closes == COUNT_W'(LOCK_WINDOWS - 1) && span_checked;
       scale_go <= check_go;
       lost     <= scale_go && tracking && near_scaled <= total_scaled;
     end

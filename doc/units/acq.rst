@@ -729,11 +729,12 @@ saturating at 2^24 − 1:
 Both chips of a cycle add to the sums, also when a slip puts them on the same
 offset. With ``G_near = max(G_−1, G_0, G_+1)`` and the sums as they stand
 after the stream cycle ``S`` of the closing chip of window 8 (windows
-numbered as in Rake windows), the detection is lost when E > 0 and
+numbered as in Rake windows), the detection is lost when E ≥ 8 and
 
 ``8·E·G_near ≤ 13·G_sum``
 
-E = 0 makes no check. ``G_near`` holds about one chip per window and
+A shorter early span makes no check, because offset −1 belongs to it and a
+path there would lift the mean of a short span too far. ``G_near`` holds about one chip per window and
 ``G_sum`` about E, so the rule asks the best near offset for a mean magnitude
 above 13/8 of the mean over the early span. The first chips after detection
 can add a chip to the near sums or miss some early offsets, which moves both
@@ -751,7 +752,7 @@ is what is wrong after a detection on noise while the AGC raises its gain.
 ``acq.lost`` is asserted for one cycle in cycle ``S + 11`` when the detection
 is lost and the state is still track in that cycle, that is with no rise and
 no frame end in cycle ``S + 10``. It comes at most once per detection, and
-never when E = 0.
+never when E is below 8.
 
 At the reset CFO_PAIRS (C = 8) and κ = 0, window 8 is window F + C, whose
 coarse load comes in cycle ``S + 32``. The frame timer ends the preamble state

@@ -1538,6 +1538,27 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
     cases.push_back(setup);
   }
 
+  // An early span of 7 offsets makes no check, so noise detections stay.
+  {
+    Setup setup;
+    setup.code_len = 31;
+    setup.delta_log2 = 1;
+    setup.name = "lock_short_span_L31_d2";
+    setup.acq = reset_config(book, 31, 1);
+    setup.acq.thresh_mult = 0x10;
+    setup.acq.confirm_syms = 1;
+    setup.acq.fp_guard = 55;
+    setup.channel.noise_sigma = agc_sigma();
+    setup.frame = false;
+    setup.check_origin = false;
+    setup.restart_after = 12;
+    setup.restarts = 1 << 20;
+    setup.expect_lost = 0;
+    setup.cycles = setup.arm_cycle + 200 * 31;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+
   // Frames at a truth peak-to-noise of 25 dB, as the low peak-to-noise cases
   // above, must keep their detection.
   for (const auto& pair : target_pairs) {

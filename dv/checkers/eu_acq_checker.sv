@@ -141,7 +141,7 @@ module eu_acq_checker
   ) && soft_count == 4'd9);
 
   a_lost_needs_span :
-  assert property (@(posedge clk) disable iff (!rst_n) lost |-> setup.early_span != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) lost |-> setup.early_span >= EARLY_W'(8));
 
   // TRACKING AND SETUP
   // The lock ends with the frame, so tracking must end there too, and the

@@ -480,7 +480,7 @@ void AcqModel::close_window(int sym_count) {
 // LOCK CHECK
 // The sums stand after the closing chip's stream cycle, both chips included.
 void AcqModel::check_lock() {
-  if (early_span_ == 0 || window_ != LOCK_WINDOWS) return;
+  if (early_span_ < LOCK_SPAN_MIN || window_ != LOCK_WINDOWS) return;
   if (LOCK_NEAR_WEIGHT * early_span_ * near_sum() > LOCK_EARLY_WEIGHT * g_sum_) return;
   lost_pending_ = true;
   lost_cycle_ = cycle_ + LOST_LATENCY;

@@ -72,6 +72,7 @@ class AcqModel {
   static constexpr int LOCK_NEAR_WEIGHT = 8;
   static constexpr int LOCK_EARLY_WEIGHT = 13;
   static constexpr int LOST_LATENCY = 11;
+  static constexpr int LOCK_SPAN_MIN = 8;  // smallest E that is checked
 
   explicit AcqModel(const AcqConfig& config);
 
