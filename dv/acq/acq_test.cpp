@@ -77,7 +77,7 @@ struct Setup {
   // lock check
   int expect_lost = -1;            // lost pulses that the timer takes while the frame is on air
   int lost_at_detection = 0;       // detection whose track the first lost pulse must end, from 1
-  int min_lost_percent = -1;  // of the detections whose window 8 closes in the run
+  int min_lost_percent = -1;       // of the detections whose window 8 closes in the run
   bool origin_after_lost = false;  // the origin check applies only after a lost detection
   double burst_start = -1.0;       // samples, a few preamble symbols on the first path
   int burst_syms = 0;
@@ -354,8 +354,10 @@ Outcome AcqBench::run() {
   const Frame frame = build_frame(code, 1 << config.delta_log2, setup_.pre_syms, book.sfd(setup_.sfd_syms));
   if (setup_.frame) channel.transmit(frame.chips, setup_.frame_start, frame.preamble_chips);
   if (setup_.second_start >= 0.0) channel.inject(frame.chips, setup_.second_start, setup_.second_gain);
-  if (setup_.burst_start >= 0.0)
-    channel.inject(build_frame(code, 1 << config.delta_log2, setup_.burst_syms, Trits{}).chips, setup_.burst_start, 1.0);
+  if (setup_.burst_start >= 0.0) {
+    const Frame burst = build_frame(code, 1 << config.delta_log2, setup_.burst_syms, Trits{});
+    channel.inject(burst.chips, setup_.burst_start, 1.0);
+  }
   StreamSource source(channel, setup_.drift);
   if (setup_.agc) source.enable_agc();
   const double reference_delay = [&] {
