@@ -734,9 +734,9 @@ numbered as in Rake windows), the detection is lost when E ≥ 8 and
 ``8·E·G_near ≤ 13·G_sum``
 
 A shorter early span makes no check, because offset −1 belongs to it and a
-path there would lift the mean of a short span too far. ``G_near`` holds about one chip per window and
-``G_sum`` about E, so the rule asks the best near offset for a mean magnitude
-above 13/8 of the mean over the early span. The first chips after detection
+path there would lift the mean of a short span too far. ``G_near`` holds
+about one chip per window and ``G_sum`` about E, so the rule asks the best
+near offset for a mean magnitude above 13/8 of the mean over the early span. The first chips after detection
 can add a chip to the near sums or miss some early offsets, which moves both
 means by less than one window's share. The tracking shift scales every sum
 alike and so leaves the rule unchanged.
@@ -745,9 +745,9 @@ We take the best of three offsets because the confirmation accepts a run
 whose peak moves by one chip from window to window, so the reference path
 can sit one chip beside the strongest chip of the path. With ``G_0`` alone,
 one in a hundred of the detections of frames at 25 dB below gave a ratio
-under 1.4. We compare with the early span
-and not with μ_t, because μ_t is the noise of the detecting window, and that
-is what is wrong after a detection on noise while the AGC raises its gain.
+under 1.4. We compare with the early span and not with μ_t, because μ_t is
+the noise of the detecting window, and that is what is wrong after a
+detection on noise while the AGC raises its gain.
 
 ``acq.lost`` is asserted for one cycle in cycle ``S + 11`` when the detection
 is lost and the state is still track in that cycle, that is with no rise and
@@ -773,6 +773,11 @@ unit testbench, with seeds 1 to 600:
   THRESH_MULT 2.75, 2 and 1.5: 35 kept (1.1%)
 - 355 detections on noise through the AGC at reset, forced by a THRESH_MULT
   of 1.25, at (31, 2), (63, 2), (127, 4) and (31, 4): 2 kept (0.6%)
+
+In the unit testbench with the rule in place (model mode, seeds 101 to 500,
+4,450 detected frames of the ``pnr25_*`` and ``lock_kept_*`` channels) one
+detection on the path of a frame was lost before its SFD, and the resumed
+search detected that frame again.
 
 A later window keeps fewer noise detections (window 11 kept 4 of the sparse
 ones), but its pulse comes after the coarse load, and a preamble that starts
