@@ -775,9 +775,11 @@ unit testbench, with seeds 1 to 600:
   of 1.25, at (31, 2), (63, 2), (127, 4) and (31, 4): 2 kept (0.6%)
 
 In the unit testbench with the rule in place (model mode, seeds 101 to 500,
-4,450 detected frames of the ``pnr25_*`` and ``lock_kept_*`` channels) one
-detection on the path of a frame was lost before its SFD, and the resumed
-search detected that frame again.
+4,450 detected frames of the ``pnr25_*`` and ``lock_kept_*`` channels) five
+detections were lost while their frame was on air. Three came before the
+preamble or within its first two symbols, one came nine symbols before the
+end of the SFD, too late for a channel estimate and so for the SFD, and one
+was on the path, after which the resumed search detected that frame again.
 
 A later window keeps fewer noise detections (window 11 kept 4 of the sparse
 ones), but its pulse comes after the coarse load, and a preamble that starts
