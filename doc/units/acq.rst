@@ -777,7 +777,7 @@ unit testbench, with seeds 1 to 600:
 In the unit testbench with the rule in place (model mode, seeds 101 to 500,
 4,450 detected frames of the ``pnr25_*`` and ``lock_kept_*`` channels) five
 detections were lost while their frame was on air. Three came before the
-preamble or within its first two symbols, one came nine symbols before the
+preamble or within its first two symbols, one came within ten symbols of the
 end of the SFD, too late for a channel estimate and so for the SFD, and one
 was on the path, after which the resumed search detected that frame again.
 
