@@ -13,6 +13,7 @@
 #include "eu_double_model.h"
 #include "eu_frame.h"
 #include "eu_regs.h"
+#include "eu_target_setting.h"
 #include "eu_top_bench.h"
 
 using namespace eu;
@@ -2102,6 +2103,396 @@ bool case_short_frames(const CodeBook& book, const std::vector<ShortFrameSeed>& 
   return findings.pass();
 }
 
+// PREAMBLES WITHOUT AN SFD AND DETECTIONS ON NOISE
+// One frame per bench, its first chip a set number of cycles after the
+// RX_START pulse. Every register stays at reset except the frame, both
+// tables, SFD_TIMEOUT, FP_PRE_TAIL, the interrupt enables and, at the target
+// setting, LOOP_CFG and LOOP_RECIP. Every event is read as it comes.
+
+constexpr uint32_t AIR_ERRORS = EU_IRQ_RX_TIMEOUT | EU_IRQ_SAMPLE_GAP | EU_IRQ_PLL_LOSS | EU_IRQ_ARM_ERROR;
+constexpr uint32_t AIR_EVENTS = AIR_ERRORS | EU_IRQ_SFD_TIMEOUT | FRAME_EVENTS;
+constexpr int64_t AIR_ARM_DELAY = 8;     // cycles from the set-up to the arm write
+constexpr int64_t AIR_CHANNEL_LEAD = 4;  // cycles of ADC samples ahead of the RX_START pulse
+constexpr int64_t AIR_WATCH_SYMS = 4;    // symbols watched after an SFD timeout
+constexpr int64_t AIR_TS_BOUND = SHORT_TS_BOUND;
+
+// Binary m-sequence of x^degree + x^tap + 1 from an all-ones state, +1 for an
+// LFSR output of 1
+Trits m_sequence(int degree, int tap) {
+  std::vector<int> bits(size_t(degree), 1);
+  const size_t length = (size_t(1) << degree) - 1;
+  while (bits.size() < length) {
+    const size_t n = bits.size() - size_t(degree);
+    bits.push_back(bits[n] ^ bits[n + size_t(tap)]);
+  }
+  Trits code;
+  for (int bit : bits) code.push_back(int8_t(bit ? 1 : -1));
+  return code;
+}
+
+struct AirSetup {
+  Trits code;
+  std::vector<uint32_t> code_words;  // written in place of the code's own encoding when given
+  int delta_log2 = 1;
+  int pre_syms = 64;  // PRE_LEN and the preamble sent
+  Trits sfd;          // SFD_LEN and the pattern
+  bool send_sfd = true;
+  int sfd_timeout = 0;
+  double noise_sigma = 2.0;   // per rail, LSB at code 32
+  bool gain_follows = false;  // front-end gain follows agc_code at 1 dB a step
+  bool target = false;        // LOOP_CFG ENABLE and DRIFT_TRACK with LOOP_RECIP
+};
+
+struct AirDraw {
+  uint64_t seed = 0;
+  Trits code;        // in place of the setup's code when given
+  int64_t lead = 0;  // cycles from the RX_START pulse to the first chip on the direct path
+  int64_t arm_delay = AIR_ARM_DELAY;
+  double amplitude = 0.0;
+  std::vector<ChannelPath> paths;  // delays from the direct path, which comes first
+};
+
+struct AirEvent {
+  int64_t cycle = 0;  // irq high
+  uint32_t bits = 0;
+  uint32_t verdict = 0;     // RELAY_VERDICT with RELAY_DONE
+  uint32_t acq_status = 0;  // with DETECT
+  uint32_t agc_code = 0;
+};
+
+struct AirRun {
+  std::vector<AirEvent> events;
+  uint32_t seen = 0;
+  int64_t arrival_cycle = 0;
+  int64_t symbol_cycles = 0;
+  int64_t truth = 0;  // RX_TS of the direct path, with the SFD right after the preamble when none is sent
+  bool stamped = false;
+  int64_t error = 0;  // RX_TS minus truth, time units
+  uint32_t status = 0;
+  uint32_t pre_fp = 0;
+  uint32_t relay_words = 0;  // OR of the relay result words after the last verdict
+  std::string problem;       // bench or APB trouble
+};
+
+AirRun run_air_frame(const AirSetup& setup, const AirDraw& draw, bool stop_at_timeout) {
+  AirRun run;
+  const Trits& code = draw.code.empty() ? setup.code : draw.code;
+  const int delta = 1 << setup.delta_log2;
+  const Frame frame = build_frame(code, delta, setup.pre_syms, setup.sfd);
+  run.symbol_cycles = int64_t(frame.symbol_chips) / 2;
+  const int n_samples = 2 * int(frame.symbol_chips);
+  bool good = true;
+
+  // REGISTERS
+  TopBench bench(draw.seed + 1, false, 4000000);
+  bench.reset(RESET_CYCLES);
+  auto& apb = bench.apb();
+  good &= !apb.write(EU_REG_FRAME_CFG, EU_FIELD_SET(EU_FRAME_CFG_CODE_LEN, code.size()) |
+                                           EU_FIELD_SET(EU_FRAME_CFG_DELTA_LOG2, setup.delta_log2) |
+                                           EU_FIELD_SET(EU_FRAME_CFG_SFD_LEN, setup.sfd.size()))
+               .slverr;
+  good &= !apb.write(EU_REG_PRE_LEN, uint32_t(setup.pre_syms)).slverr;
+  if (setup.code_words.empty()) write_table(bench, EU_REG_CODE_BASE, EU_CODE_WORDS, code, good);
+  else
+    for (size_t word = 0; word < setup.code_words.size(); ++word)
+      good &= !apb.write(uint16_t(EU_REG_CODE(word)), setup.code_words[word]).slverr;
+  write_table(bench, EU_REG_SFD_PATTERN_BASE, EU_SFD_PATTERN_WORDS, setup.sfd, good);
+  good &= !apb.write(EU_REG_SFD_TIMEOUT, uint32_t(setup.sfd_timeout)).slverr;
+
+  // tail half a symbol after the reference path at N - D0
+  const int tail_log2 = n_samples >= 124 ? 5 : 4;
+  const int tail_start = (n_samples - int(ORIGIN_OFFSET) + n_samples / 2 - (1 << tail_log2) / 2) % n_samples;
+  good &= !apb.write(EU_REG_FP_PRE_TAIL, EU_FIELD_SET(EU_FP_PRE_TAIL_START, tail_start) |
+                                             EU_FIELD_SET(EU_FP_PRE_TAIL_LOG2, tail_log2))
+               .slverr;
+  if (setup.target) {
+    good &= !apb.write(EU_REG_LOOP_RECIP, target_loop_recip(8.0e9)).slverr;
+    good &= !apb.write(EU_REG_LOOP_CFG, target_loop_cfg(false)).slverr;
+  }
+  good &= !apb.write(EU_REG_IRQ_ENABLE, AIR_EVENTS).slverr;
+  const int64_t origin = counter_origin(bench, good);
+
+  // CHANNEL
+  Random random(draw.seed * 7919 + 29);
+  const double delay = random.uniform(20.0, 60.0);  // samples, direct path
+  ChannelConfig config;
+  config.paths.clear();
+  for (const ChannelPath& path : draw.paths) config.paths.push_back({delay + path.delay, path.gain});
+  config.amplitude = draw.amplitude;
+  config.noise_sigma = setup.noise_sigma;
+  config.gain_db_per_step = setup.gain_follows ? 1.0 : 0.0;
+  Channel channel(config, draw.seed * 31 + 3);
+  const int64_t arm_cycle = int64_t(bench.cycle()) + draw.arm_delay;
+  const int64_t pulse = arm_cycle + 2;  // the cycle after the write's first access cycle
+  const double start = 4.0 * double(pulse + draw.lead - origin) + random.uniform(0.0, 4.0) - delay;
+  const size_t sent = setup.send_sfd ? frame.chips.size() : frame.preamble_chips;
+  channel.transmit(Trits(frame.chips.begin(), frame.chips.begin() + long(sent)), start, frame.preamble_chips);
+  run.arrival_cycle = origin + int64_t(std::floor(channel.arrival(start) / 4.0));
+  run.truth = std::llround(64.0 * channel.arrival(start + 2.0 * double(frame.rmarker_chip)));
+
+  // EVENTS
+  // The ADC starts delivering AIR_CHANNEL_LEAD cycles ahead of the RX_START pulse.
+  bench.run(uint64_t(pulse - AIR_CHANNEL_LEAD - int64_t(bench.cycle())));
+  bench.attach(&channel, origin);
+  bench.run(uint64_t(arm_cycle - int64_t(bench.cycle())));
+  good &= !apb.write(EU_REG_CTRL, EU_CTRL_RX_START).slverr;
+  const int64_t frame_cycles = int64_t(sent / 2);
+  uint64_t limit = uint64_t(run.arrival_cycle + frame_cycles + (setup.sfd_timeout + 4) * run.symbol_cycles);
+  while (bench.cycle() < limit && bench.healthy()) {
+    if (!run_until_irq(bench, limit - bench.cycle())) break;
+    AirEvent event;
+    event.cycle = int64_t(bench.cycle());
+    event.bits = read_word(bench, EU_REG_IRQ_STATUS, good);
+    if (event.bits & EU_IRQ_RELAY_DONE) event.verdict = read_word(bench, EU_REG_RELAY_VERDICT, good);
+    if (event.bits & EU_IRQ_DETECT) {
+      event.acq_status = read_word(bench, EU_REG_ACQ_STATUS, good);
+      event.agc_code = read_word(bench, EU_REG_FRONT_STATUS, good);
+    }
+    good &= !apb.write(EU_REG_IRQ_STATUS, event.bits).slverr;
+    run.events.push_back(event);
+    run.seen |= event.bits;
+    if (event.bits & EU_IRQ_RX_DONE) limit = std::max(limit, bench.cycle() + CIR_LIMIT);
+    if ((event.bits & EU_IRQ_SFD_TIMEOUT) && stop_at_timeout)
+      limit = std::min(limit, bench.cycle() + uint64_t(AIR_WATCH_SYMS * run.symbol_cycles));
+    if ((event.bits & EU_IRQ_CIR_DONE) && (run.seen & EU_IRQ_RX_DONE))
+      limit = std::min(limit, bench.cycle() + 64);
+  }
+
+  // RESULTS
+  run.status = read_word(bench, EU_REG_STATUS, good);
+  const uint32_t relay_results[] = {EU_REG_RELAY_PRE_FP,   EU_REG_RELAY_STS_FP, EU_REG_STS_FP,
+                                    EU_REG_STS_FP_POWER,   EU_REG_STS_PEAK_POWER, EU_REG_STS_NOISE,
+                                    EU_REG_STS_TS_LO,      EU_REG_STS_TS_HI};
+  for (uint32_t address : relay_results) run.relay_words |= read_word(bench, uint16_t(address), good);
+  if (run.seen & EU_IRQ_RX_DONE) {
+    run.stamped = true;
+    run.error = signed40(read_time(bench, EU_REG_RX_TS_LO, EU_REG_RX_TS_HI, good) - uint64_t(run.truth));
+    run.pre_fp = read_word(bench, EU_REG_PRE_FP, good);
+  }
+  good &= !apb.write(EU_REG_CTRL, EU_CTRL_ABORT).slverr;
+  bench.run(16);
+  if (!bench.healthy()) run.problem = "hang, assertion or APB error";
+  else if (!good) run.problem = "APB error";
+  return run;
+}
+
+// symbols from the first chip to an event, both in stream cycles
+double event_lag(const AirRun& run, const AirEvent& event) {
+  return double(event.cycle - 2 - FRONT_LATENCY - run.arrival_cycle) / double(run.symbol_cycles);
+}
+
+std::string air_events_text(const AirRun& run) {
+  static const std::vector<std::pair<uint32_t, const char*>> names = {
+      {EU_IRQ_DETECT, "DETECT"},         {EU_IRQ_SFD_DETECT, "SFD_DETECT"}, {EU_IRQ_RX_DONE, "RX_DONE"},
+      {EU_IRQ_CIR_DONE, "CIR_DONE"},     {EU_IRQ_SFD_TIMEOUT, "SFD_TIMEOUT"}, {EU_IRQ_RELAY_DONE, "RELAY_DONE"},
+      {EU_IRQ_RX_TIMEOUT, "RX_TIMEOUT"}, {EU_IRQ_SAMPLE_GAP, "SAMPLE_GAP"}, {EU_IRQ_PLL_LOSS, "PLL_LOSS"},
+      {EU_IRQ_ARM_ERROR, "ARM_ERROR"}};
+  std::string text;
+  for (const AirEvent& event : run.events) {
+    std::string bits;
+    for (const auto& [bit, name] : names)
+      if (event.bits & bit) bits += (bits.empty() ? "" : "+") + std::string(name);
+    if (event.bits & EU_IRQ_DETECT)
+      bits += format_text(" (ACQ_STATUS %d, AGC code %u)", int32_t(event.acq_status), event.agc_code);
+    if (event.bits & EU_IRQ_RELAY_DONE) bits += format_text(" (verdict 0x%04x)", event.verdict);
+    text += format_text("%s%s at %+.2f symbols", text.empty() ? "" : ", ", bits.c_str(), event_lag(run, event));
+  }
+  return text.empty() ? "no events" : text;
+}
+
+std::string air_stamp_text(const AirRun& run) {
+  if (!run.stamped) return "no RX_TS";
+  const double symbol_units = 128.0 * double(2 * run.symbol_cycles);
+  return format_text("RX_TS error %lld units (%.2f symbols), first path %.2f, STATUS 0x%08x", (long long)run.error,
+                     double(run.error) / symbol_units, EU_FIELD_GET(run.pre_fp, EU_PRE_FP_INDEX) / 64.0, run.status);
+}
+
+// A preamble with no SFD must end with the SFD timeout of its detection and
+// the SFD_MISSING verdict, and nothing may report an SFD.
+std::string check_no_sfd(const AirSetup& setup, const AirRun& run) {
+  if (!run.problem.empty()) return run.problem;
+  if (run.seen & (EU_IRQ_SFD_DETECT | EU_IRQ_RX_DONE | EU_IRQ_CIR_DONE | AIR_ERRORS))
+    return format_text("IRQ_STATUS bits 0x%04x, expected no SFD_DETECT, RX_DONE, CIR_DONE or error", run.seen);
+  if (run.events.empty() || !(run.events[0].bits & EU_IRQ_DETECT)) return "no detection first";
+  const AirEvent& detect = run.events[0];
+  const double lag = event_lag(run, detect);
+  if (lag < 0.0 || lag > double(setup.pre_syms))
+    return format_text("detection %.2f symbols after the first chip, outside the preamble", lag);
+  const AirEvent* timeout = nullptr;
+  int verdicts = 0;
+  for (const AirEvent& event : run.events) {
+    if (&event != &detect && (event.bits & EU_IRQ_DETECT) && !timeout && !(event.bits & EU_IRQ_SFD_TIMEOUT))
+      return "a second detection before the timeout";
+    if ((event.bits & EU_IRQ_SFD_TIMEOUT) && !timeout) timeout = &event;
+    if (event.bits & EU_IRQ_RELAY_DONE) {
+      ++verdicts;
+      if (event.verdict != EU_VERDICT_SFD_MISSING)
+        return format_text("RELAY_VERDICT 0x%04x, expected SFD_MISSING", event.verdict);
+    }
+  }
+  if (!timeout) return "no SFD_TIMEOUT";
+  const int64_t base = detect.cycle + setup.sfd_timeout * run.symbol_cycles + 2;
+  if (timeout->cycle < base - 2 || timeout->cycle > base + run.symbol_cycles + 2)
+    return format_text("SFD_TIMEOUT %lld cycles after DETECT, expected %lld to %lld",
+                       (long long)(timeout->cycle - detect.cycle), (long long)(base - detect.cycle),
+                       (long long)(base + run.symbol_cycles - detect.cycle));
+  if (verdicts != 1) return format_text("%d verdicts, expected one", verdicts);
+  if (run.relay_words) return "relay result words not zero after SFD_MISSING";
+  return "";
+}
+
+struct NoSfdSetup {
+  AirSetup air;
+  bool ternary = false;  // a random code of air.code.size() elements per draw
+};
+
+bool case_no_sfd(const NoSfdSetup& setup, uint64_t seed, int draws, const std::string& name) {
+  Findings findings(name);
+  int failed = 0;
+  for (int n = 0; n < draws; ++n) {
+    Random random(seed * 104723 + uint64_t(n) * 31 + setup.air.code.size());
+    AirDraw draw;
+    draw.seed = seed * 1000 + uint64_t(n);
+    draw.lead = random.range(50, 600);
+    draw.amplitude = random.uniform(14.0, 20.0);
+    draw.paths = {{0.0, std::polar(1.0, random.uniform(0.0, 2.0 * M_PI))}};
+    if (setup.ternary)
+      for (size_t element = 0; element < setup.air.code.size(); ++element)
+        draw.code.push_back(int8_t(random.chance(0.125) ? 0 : random.chance(0.5) ? 1 : -1));
+    const AirRun run = run_air_frame(setup.air, draw, true);
+    const std::string problem = check_no_sfd(setup.air, run);
+    const std::string code = setup.ternary ? " code " + format_trits(draw.code) + "," : "";
+    const std::string text =
+        format_text("draw %d,%s first chip %lld cycles after RX_START, amplitude %.1f: %s, SFD_OFFSET 0x%02x, %s", n,
+                    code.c_str(), (long long)draw.lead, draw.amplitude, air_events_text(run).c_str(),
+                    (run.status >> EU_STATUS_SFD_OFFSET_SHIFT) & 0x3F, air_stamp_text(run).c_str());
+    if (problem.empty()) findings.note(text);
+    else {
+      ++failed;
+      findings.fail(text + ": " + problem);
+    }
+  }
+  findings.note(format_text("%d of %d preambles without an SFD not ended by the SFD timeout", failed, draws));
+  return findings.pass();
+}
+
+// After a detection on noise the frame that follows must be received with
+// RX_TS on its path or end without a timestamp. Every detection that does
+// not end with RX_DONE must end with the SFD_MISSING verdict.
+std::string check_after_noise(const AirRun& run, int& noise_detections) {
+  if (!run.problem.empty()) return run.problem;
+  if (run.seen & AIR_ERRORS) return format_text("error bits in IRQ_STATUS 0x%04x", run.seen);
+  bool on_noise = false;
+  bool open = false;  // a detection without its verdict
+  bool sfd = false;   // SFD_DETECT since the last detection
+  auto verdict = [&](uint32_t word) -> std::string {
+    if (!open) return "a verdict without a detection";
+    open = false;
+    if (!sfd && word != EU_VERDICT_SFD_MISSING)
+      return format_text("RELAY_VERDICT 0x%04x without an SFD, expected SFD_MISSING", word);
+    if (sfd && (word & EU_VERDICT_SFD_MISSING)) return "SFD_MISSING after an SFD";
+    return "";
+  };
+  for (const AirEvent& event : run.events) {
+    bool judged = false;
+    if (event.bits & EU_IRQ_DETECT) {
+      // a verdict read with a new detection belongs to the one before
+      if (open && !(event.bits & EU_IRQ_RELAY_DONE)) return "a detection before the verdict of the last one";
+      if (open) {
+        const std::string problem = verdict(event.verdict);
+        if (!problem.empty()) return problem;
+        judged = true;
+      }
+      on_noise = event_lag(run, event) < 0.0;
+      noise_detections += on_noise;
+      open = true;
+      sfd = false;
+    }
+    if (event.bits & EU_IRQ_SFD_DETECT) sfd = true;
+    if ((event.bits & EU_IRQ_RX_DONE) && on_noise) return "RX_DONE after a detection on noise";
+    if ((event.bits & EU_IRQ_RELAY_DONE) && !judged) {
+      const std::string problem = verdict(event.verdict);
+      if (!problem.empty()) return problem;
+    }
+  }
+  const bool busy = EU_FIELD_GET(run.status, EU_STATUS_RX_STATE) == EU_RX_PREAMBLE;
+  if (open && !busy) return "a detection that ended without a verdict";
+  if (run.stamped && std::llabs(run.error) > AIR_TS_BOUND)
+    return format_text("RX_DONE with RX_TS %lld units off the path", (long long)run.error);
+  return "";
+}
+
+bool case_noise_detect(const AirSetup& setup, const std::vector<AirDraw>& draws, const std::string& name) {
+  Findings findings(name);
+  int noise_runs = 0;
+  int failed = 0;
+  int received = 0;
+  for (const AirDraw& draw : draws) {
+    const AirRun run = run_air_frame(setup, draw, false);
+    int noise_detections = 0;
+    const std::string problem = check_after_noise(run, noise_detections);
+    noise_runs += noise_detections > 0;
+    received += run.stamped && problem.empty();
+    std::string paths;
+    for (const ChannelPath& path : draw.paths)
+      paths += format_text(" %.2f:%.1f dB", path.delay, 20.0 * std::log10(std::abs(path.gain)));
+    const std::string text =
+        format_text("seed %llu, arm %lld cycles after the set-up, first chip %lld cycles after RX_START, amplitude "
+                    "%.2f, paths%s: %s, %s",
+                    (unsigned long long)draw.seed, (long long)draw.arm_delay, (long long)draw.lead, draw.amplitude,
+                    paths.c_str(), air_events_text(run).c_str(), air_stamp_text(run).c_str());
+    if (problem.empty()) findings.note(text);
+    else {
+      ++failed;
+      findings.fail(text + ": " + problem);
+    }
+  }
+  findings.note(format_text("%zu frames, %d with a detection on noise, %d received on the path, %d failed",
+                            draws.size(), noise_runs, received, failed));
+  return findings.pass();
+}
+
+// Frame of the ternary (26, 2) setup: a clean single path of 17 LSB, the
+// first chip 408 cycles after RX_START
+AirDraw ternary_noise_draw(uint64_t seed, int64_t arm_delay) {
+  Random random(seed * 6151 + 7);
+  AirDraw draw;
+  draw.seed = seed;
+  draw.arm_delay = arm_delay;
+  draw.lead = 408;
+  draw.amplitude = 17.0;
+  draw.paths = {{0.0, std::polar(1.0, random.uniform(0.0, 2.0 * M_PI))}};
+  return draw;
+}
+
+// Target-setting (63, 2) frame through the gain that follows agc_code: the
+// direct path at 2.5 to 7 LSB at code 32 and two reflections, each 2 to 12
+// samples after the path before it at -1 to -15 dB, the first chip 2,048
+// cycles after RX_START
+AirDraw agc_rise_draw(uint64_t seed) {
+  Random random(seed * 6163 + 11);
+  AirDraw draw;
+  draw.seed = seed;
+  draw.lead = kTarget1LeadCycles;
+  draw.amplitude = random.uniform(2.5, 7.0);
+  draw.paths = {{0.0, std::polar(1.0, random.uniform(0.0, 2.0 * M_PI))}};
+  double delay = 0.0;
+  for (int echo = 0; echo < 2; ++echo) {
+    delay += random.uniform(2.0, 12.0);
+    const double level = std::pow(10.0, -random.uniform(1.0, 15.0) / 20.0);
+    draw.paths.push_back({delay, std::polar(level, random.uniform(0.0, 2.0 * M_PI))});
+  }
+  return draw;
+}
+
+constexpr int NO_SFD_DRAWS = 8;
+// The ADC starts with the receiver, AIR_CHANNEL_LEAD cycles ahead of RX_START.
+// The ternary draws that were detected on noise had RX_START a few hundred
+// cycles after the set-up, so each draw carries its own arm delay.
+const std::vector<std::pair<uint64_t, int64_t>> TERNARY_NOISE_DRAWS = {
+    {71867, 471}, {74310, 514}, {73577, 381}, {1, AIR_ARM_DELAY}, {2, AIR_ARM_DELAY}};
+const std::vector<uint64_t> AGC_RISE_SEEDS = {1325, 1971, 3475, 3839, 4021, 419, 1, 2};
+
 struct Case {
   const char* name;
   std::function<bool(uint64_t)> run;
@@ -2278,6 +2669,66 @@ int main(int argc, char** argv) {
                          return case_short_detect_scan(book, setup, case_seed, name);
                        }});
     }
+
+  // PREAMBLES WITHOUT AN SFD
+  // m-sequences of x^5 + x^2 + 1, x^6 + x + 1 and x^7 + x + 1, and a random
+  // ternary code per draw
+  auto no_sfd_setup = [](const Trits& code, int delta_log2, int pre_syms) {
+    NoSfdSetup setup;
+    setup.air.code = code;
+    setup.air.delta_log2 = delta_log2;
+    setup.air.pre_syms = pre_syms;
+    setup.air.sfd = parse_trits("+++---+-");
+    setup.air.send_sfd = false;
+    setup.air.sfd_timeout = pre_syms + int(setup.air.sfd.size()) + 8;
+    return setup;
+  };
+  static const std::vector<std::pair<std::string, NoSfdSetup>> no_sfd_setups = {
+      {"no_sfd_L31_d2", no_sfd_setup(m_sequence(5, 2), 1, 64)},
+      {"no_sfd_L63_d2", no_sfd_setup(m_sequence(6, 1), 1, 64)},
+      {"no_sfd_L31_d4", no_sfd_setup(m_sequence(5, 2), 2, 64)},
+      {"no_sfd_L127_d2", no_sfd_setup(m_sequence(7, 1), 1, 64)},
+      {"no_sfd_ternary_L26", [&] {
+         NoSfdSetup setup = no_sfd_setup(Trits(26, 1), 1, 79);
+         setup.ternary = true;
+         return setup;
+       }()},
+  };
+  for (const auto& [name, setup] : no_sfd_setups)
+    cases.push_back({name.c_str(), [&name = name, &setup = setup](uint64_t case_seed) {
+                       return case_no_sfd(setup, case_seed, NO_SFD_DRAWS, name);
+                     }});
+
+  // DETECTIONS ON NOISE
+  // The ternary (26, 2) frame at a fixed gain with the loop off, and the
+  // (63, 2) frame at the target setting while the AGC raises its code. The
+  // seeds are frames that the design has detected on noise.
+  static AirSetup ternary_setup;
+  ternary_setup.code = parse_trits("+-+---++0---0++---++++----");
+  ternary_setup.code_words = {0xd4fe5fdd, 0x000ff55f};  // element 8 in the encoding 10, which reads as 0
+  ternary_setup.delta_log2 = 1;
+  ternary_setup.pre_syms = 32;
+  ternary_setup.sfd = parse_trits("-+--+-0-");
+  ternary_setup.sfd_timeout = 32 + 8 + 8;
+  static AirSetup agc_setup;
+  agc_setup.code = m_sequence(6, 1);
+  agc_setup.delta_log2 = 1;
+  agc_setup.pre_syms = 64;
+  agc_setup.sfd = parse_trits("--+-++--");
+  agc_setup.sfd_timeout = 64 + 8 + 16;
+  agc_setup.noise_sigma = 1.25;
+  agc_setup.gain_follows = true;
+  agc_setup.target = true;
+  static std::vector<AirDraw> ternary_draws;
+  for (const auto& [draw_seed, arm_delay] : TERNARY_NOISE_DRAWS)
+    ternary_draws.push_back(ternary_noise_draw(draw_seed, arm_delay));
+  static std::vector<AirDraw> agc_draws;
+  for (uint64_t draw_seed : AGC_RISE_SEEDS) agc_draws.push_back(agc_rise_draw(draw_seed));
+  cases.push_back({"noise_detect_ternary_L26", [](uint64_t) {
+                     return case_noise_detect(ternary_setup, ternary_draws, "noise_detect_ternary_L26");
+                   }});
+  cases.push_back({"noise_detect_agc_rise_L63",
+                   [](uint64_t) { return case_noise_detect(agc_setup, agc_draws, "noise_detect_agc_rise_L63"); }});
 
   int failures = 0;
   int ran = 0;
