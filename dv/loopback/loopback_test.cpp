@@ -306,6 +306,7 @@ class Receiver {
   }
 
   double attach_time() const { return double(ts_.counter_at(attach_cycle_)); }
+  uint64_t arm_cycle() const { return arm_cycle_; }
   int64_t arm_offset() const { return int64_t(arm_cycle_) - int64_t(attach_cycle_); }
 
   // Wait for CIR_DONE or an RX error event.
@@ -1787,6 +1788,269 @@ std::vector<StrongCase> strong_cases(bool sweep) {
   return cases;
 }
 
+// FRAMES OF LISTED DRAWS
+
+// A frame's noise, delay and arrival come from its draw number alone, so a
+// listed draw reruns the same under any --seed. The option --draws
+// FIRST:COUNT runs a range of draws in place of the listed ones, which is how
+// rare noise realizations are found.
+std::vector<int> draws_override;
+
+// Binary maximal-length code of x^degree + x^tap + 1, an LFSR output of 1
+// sent as +1, from the all-ones state
+std::vector<int> lfsr_code(int degree, int tap) {
+  std::vector<int> bits(size_t(degree), 1);
+  const size_t length = (size_t(1) << degree) - 1;
+  while (bits.size() < length) {
+    const size_t n = bits.size() - size_t(degree);
+    bits.push_back(bits[n] ^ bits[n + size_t(tap)]);
+  }
+  std::vector<int> code;
+  for (int bit : bits) code.push_back(bit ? 1 : -1);
+  return code;
+}
+
+struct DrawnFrame {
+  TxFrameConfig frame;
+  LinkOptions options;
+  double bound = kDirectedBoundUnits;  // RX_TS against the direct path
+  int detect_windows = 0;  // DETECT within this many symbols of the first chip, 0 leaves it open
+};
+
+struct DrawnOutcome {
+  bool sent = false;
+  bool good = false;
+  bool done = false;
+  uint32_t events = 0;
+  double error = 0;
+  double detect_symbols = -1;  // first DETECT after the first chip reached the port
+  double pnr_db = 0;
+  uint32_t pre_fp = 0;
+};
+
+// One frame with its events taken as they come. The frame must end with
+// RX_DONE and CIR_DONE and no error event, after DETECT and SFD_DETECT, with
+// RX_TS within the bound of the direct path.
+DrawnOutcome drawn_frame(uint64_t seed, const DrawnFrame& drawn, const std::string& label) {
+  DrawnOutcome result;
+  std::string why;
+  const Burst* burst = strong_burst(seed, drawn.frame, why);
+  if (!burst) {
+    std::fprintf(stderr, "%s: %s\n", label.c_str(), why.c_str());
+    return result;
+  }
+  result.sent = true;
+  LinkOptions options = drawn.options;
+  options.rx_ant_dly = uint32_t(Random(seed * 13 + 5).bits(10));
+  Receiver rx(seed, options, label);
+  rx.setup(drawn.frame);
+  TsBench& ts = rx.ts();
+  rx.arm();
+  const double expected = rx.send(*burst, options.arrival_cycles);
+  ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE | kRxErrors | EU_IRQ_DETECT | EU_IRQ_SFD_DETECT);
+  const int64_t first_chip =
+      int64_t(rx.arm_cycle()) + options.arrival_cycles + std::llround(options.delay / 4.0) + kRxPortLatency;
+
+  // events as they come
+  const uint64_t limit = ts.cycle() + uint64_t(options.arrival_cycles) + rx.frame_cycles(*burst) + kCirCycles;
+  int64_t detect = -1;
+  uint32_t events = 0;
+  while (ts.cycle() < limit) {
+    if (!ts.run_until([&] { return ts.top().irq != 0; }, limit - ts.cycle())) break;
+    const uint32_t status = ts.irq_status();
+    if ((status & EU_IRQ_DETECT) && detect < 0) detect = int64_t(ts.cycle());
+    events |= status;
+    ts.write(EU_REG_IRQ_STATUS, status & (EU_IRQ_DETECT | EU_IRQ_SFD_DETECT));
+    if (status & (EU_IRQ_CIR_DONE | kRxErrors)) break;
+  }
+  ts.run(4);
+  events |= ts.irq_status();
+  result.events = events;
+  const uint64_t rx_ts = ts.read_ts(EU_REG_RX_TS_LO);
+  result.pre_fp = ts.read(EU_REG_PRE_FP);
+  result.error = ts_error(rx_ts, expected);
+  const double symbol_cycles = double(drawn.frame.sym_samples()) / 4.0;
+  if (detect >= 0) result.detect_symbols = double(detect - first_chip) / symbol_cycles;
+
+  bool good = true;
+  result.done = (events & EU_IRQ_RX_DONE) && (events & EU_IRQ_CIR_DONE) && !(events & kRxErrors);
+  if (!(events & EU_IRQ_DETECT)) good = ts.fail("no DETECT, events 0x%03x", events);
+  else if (drawn.detect_windows > 0 && result.detect_symbols > drawn.detect_windows)
+    good = ts.fail("DETECT %.1f symbols after the first chip, expected within %d", result.detect_symbols,
+                   drawn.detect_windows);
+  if (!result.done || !(events & EU_IRQ_SFD_DETECT)) {
+    good = ts.fail("events 0x%03x without RX_DONE, CIR_DONE and SFD_DETECT or with an error", events);
+  } else {
+    double peak = 0;
+    double noise = 0;
+    rx.peak_and_noise(result.pre_fp, peak, noise);
+    result.pnr_db = 10.0 * std::log10(std::max(peak, 1.0) / noise);
+  }
+  if (result.done && std::fabs(result.error) > drawn.bound) {
+    good = ts.fail("RX_TS error %+.2f units (%+.2f samples), bound %.0f (PRE_FP 0x%08x)", result.error,
+                   result.error / 64.0, drawn.bound, result.pre_fp);
+    rx.print_taps(result.pre_fp);
+    rx.print_strongest(result.pre_fp);
+  }
+  std::fprintf(stderr,
+               "%s: delay %.2f arrival %" PRId64 ", events 0x%03x, DETECT %+.1f symbols after the first chip, "
+               "pnr %.1f dB, RX_TS error %+.2f units\n",
+               label.c_str(), options.delay, options.arrival_cycles, events, result.detect_symbols, result.pnr_db,
+               result.error);
+  result.good = ts.healthy() && good;
+  return result;
+}
+
+using DrawnDraw = std::function<DrawnFrame(int draw)>;
+
+// Every listed draw must be received on its path, and the RMS error over the
+// draws must meet requirement target 1.
+bool case_drawn(const std::string& name, uint64_t seed_base, const std::vector<int>& listed, const DrawnDraw& draw) {
+  const std::vector<int>& draws = draws_override.empty() ? listed : draws_override;
+  int failed = 0;
+  int missed = 0;
+  std::string failing;
+  Tally tally;
+  for (size_t index = 0; index < draws.size(); ++index) {
+    const int n = draws[index];
+    const DrawnFrame drawn = draw(n);
+    if (index == 0)
+      std::printf("%s: (%d, %d) P %d, truth pnr %.1f dB, draw %d first\n", name.c_str(), drawn.frame.code_len(),
+                  drawn.frame.delta(), drawn.frame.pre_syms,
+                  truth_pnr_db(channel_paths(drawn.options), drawn.options.amplitude, drawn.options.noise_sigma,
+                               preamble_pulses(drawn.frame.code, kNominalAccSyms)),
+                  n);
+    const DrawnOutcome outcome = drawn_frame(seed_base + uint64_t(n), drawn, name + " draw " + std::to_string(n));
+    if (!outcome.sent) return false;
+    if (!outcome.good) {
+      ++failed;
+      failing += " " + std::to_string(n);
+    }
+    if (outcome.done) tally.add(outcome.error, outcome.pnr_db);
+    else ++missed;
+  }
+  std::printf("%s: %zu draws, %d failed%s, %d without RX_TS, RMS %.1f ps over %d with RX_TS (worst %+.1f ps), "
+              "target %.0f ps\n",
+              name.c_str(), draws.size(), failed, failing.empty() ? "" : (" (draws" + failing + ")").c_str(), missed,
+              tally.rms() * kPicoPerUnit, tally.count, tally.worst * kPicoPerUnit, kTargetPs);
+  return failed == 0 && tally.count > 0 && tally.rms() * kPicoPerUnit <= kTargetPs;
+}
+
+// FIRST PATH ON A CODE COPY
+
+// The target setting with a fixed front-end gain and no offsets, the direct
+// path at 0.15 samples and its first chip 507 cycles after RX_START. A tap a
+// whole number of 2 delta samples ahead of a path holds that path's code
+// copy, and with the noise in phase it must still stay under the first-path
+// threshold.
+DrawnFrame copy_frame(const std::vector<int>& code, int delta_log2, const std::vector<int>& pattern) {
+  DrawnFrame drawn;
+  drawn.frame.code = code;
+  drawn.frame.delta_log2 = delta_log2;
+  drawn.frame.pre_syms = 64;
+  drawn.frame.sfd = pattern;
+  LinkOptions& options = drawn.options;
+  options.delay = 0.15;
+  options.arrival_cycles = 507;
+  options.loop_cfg = target_loop_cfg(false);
+  options.sfd_timeout = uint32_t(drawn.frame.pre_syms + drawn.frame.sfd_len() + 16);
+  options.gain_db_per_step = 0.0;
+  options.reference_on_any_path = true;
+  drawn.bound = kMultipathBoundUnits;
+  return drawn;
+}
+
+const std::vector<int> kCopySfd = {1, -1, 1, 1, 1, -1, -1, -1};
+
+DrawnFrame copy_63_2(int) {
+  DrawnFrame drawn = copy_frame(lfsr_code(6, 1), 1, kCopySfd);
+  LinkOptions& options = drawn.options;
+  options.phase = -0.40;
+  options.echoes = {ChannelPath{9.63, std::polar(0.82, 0.43 + 0.40)},
+                    ChannelPath{23.59, std::polar(0.38, -1.73 + 0.40)}};
+  options.amplitude = 5.41;
+  options.noise_sigma = 5.38;
+  return drawn;
+}
+
+// The phases are not given for this channel, so each draw takes its own.
+DrawnFrame copy_31_4(int n) {
+  DrawnFrame drawn = copy_frame(lfsr_code(5, 2), 2, kCopySfd);
+  Random random(uint64_t(n) * 7727 + 31);
+  LinkOptions& options = drawn.options;
+  options.phase = random.uniform(0.0, 2.0 * M_PI);
+  options.echoes = {ChannelPath{4.08, std::polar(0.32, random.uniform(0.0, 2.0 * M_PI))},
+                    ChannelPath{7.71, std::polar(0.43, random.uniform(0.0, 2.0 * M_PI))},
+                    ChannelPath{13.30, std::polar(0.29, random.uniform(0.0, 2.0 * M_PI))}};
+  options.amplitude = 6.0;
+  options.noise_sigma = 4.11;
+  return drawn;
+}
+
+// STRONG FRAMES AT THE TARGET SETTING
+
+// (63, 2) through a front end that follows agc_code at 1 dB a step, the noise
+// at AGC_TARGET at AGC_INIT and the direct path 12 dB over it, the first chip
+// 50 to 120 cycles after RX_START, while the AGC still steps the gain down.
+DrawnFrame agc_sfd_63_2(int n) {
+  Random random(uint64_t(n) * 7741 + 63);
+  DrawnFrame drawn;
+  drawn.frame.code = lfsr_code(6, 1);
+  drawn.frame.delta_log2 = 1;
+  drawn.frame.pre_syms = 64;
+  drawn.frame.sfd = kStrongSfd;
+  LinkOptions& options = drawn.options;
+  options.delay = random.uniform(20.0, 300.0);
+  options.arrival_cycles = random.range(50, 120);
+  options.phase = -1.40;
+  options.echoes = {ChannelPath{2.65, std::polar(0.25, 1.40 + 1.40)},
+                    ChannelPath{10.82, std::polar(0.81, 2.40 + 1.40)}};
+  options.reference_on_any_path = true;
+  options.amplitude = 12.15;
+  options.noise_sigma = kFollowedNoise;
+  options.gain_db_per_step = 1.0;
+  options.loop_cfg = target_loop_cfg(false);
+  options.sfd_timeout = uint32_t(drawn.frame.pre_syms + drawn.frame.sfd_len() + 16);
+  drawn.bound = kMultipathBoundUnits;
+  return drawn;
+}
+
+// Code of 128 elements whose periodic autocorrelation is 108 at shifts 15 and
+// 113 against 128 at the peak
+std::vector<int> sidelobe_code_128() {
+  std::vector<int> code;
+  for (int i = 0; i < 128; ++i) code.push_back(i % 3 == 0 || (7919 * i) % 5 < 2 ? 1 : -1);
+  return code;
+}
+
+// A single clean path at (128, 4) from a remote crystal off by ppm, which
+// moves the carrier and the sample clock together, at a fixed front-end
+// gain. Detection must come within six windows of the first chip, where the
+// acquisition section puts the first soft value against a channel estimate
+// inside a short preamble.
+DrawnFrame sidelobe_128_4(int n, double ppm, double amplitude) {
+  Random random(uint64_t(n) * 7753 + 128);
+  DrawnFrame drawn;
+  drawn.frame.code = sidelobe_code_128();
+  drawn.frame.delta_log2 = 2;
+  drawn.frame.pre_syms = 40;
+  drawn.frame.sfd = kStrongSfd;
+  LinkOptions& options = drawn.options;
+  options.delay = random.uniform(20.0, 300.0);
+  options.arrival_cycles = 300 + int64_t(random.bits(9));
+  options.phase = random.uniform(0.0, 2.0 * M_PI);
+  options.amplitude = amplitude;
+  options.noise_sigma = kStrongNoise;
+  options.gain_db_per_step = 0.0;
+  options.cfo_ppm = ppm;
+  options.sco_ppm = -ppm;
+  options.loop_cfg = target_loop_cfg(false);
+  options.sfd_timeout = uint32_t(drawn.frame.pre_syms + drawn.frame.sfd_len() + 16);
+  drawn.bound = kDirectedBoundUnits;
+  drawn.detect_windows = 6;
+  return drawn;
+}
+
 // CASE TABLE
 
 struct Case {
@@ -1911,6 +2175,26 @@ std::vector<Case> build_cases(bool sweep) {
                      return case_carrier(seed, Pair{127, 2}, 40.0, -40.0, "clock_p40_127_4");
                    }});
   for (const StrongCase& entry : strong_cases(false)) cases.push_back({entry.name, entry.run});
+
+  // Frames of listed draws. Each list leads with draws picked by a search over
+  // draw numbers for their rare noise and ends with ordinary ones.
+  cases.push_back({"copy_first_path_L63_d2", [](uint64_t) {
+                     return case_drawn("copy_first_path_L63_d2", 630000, {594, 658, 984, 1301, 0, 1}, copy_63_2);
+                   }});
+  cases.push_back({"copy_first_path_L31_d4", [](uint64_t) {
+                     return case_drawn("copy_first_path_L31_d4", 310000, {386, 490, 1307, 0, 1}, copy_31_4);
+                   }});
+  cases.push_back({"strong_agc_sfd_L63_d2", [](uint64_t) {
+                     return case_drawn("strong_agc_sfd_L63_d2", 632000, {632, 765, 944, 0, 1}, agc_sfd_63_2);
+                   }});
+  cases.push_back({"strong_sidelobe_L128_d4", [](uint64_t) {
+                     return case_drawn("strong_sidelobe_L128_d4", 128000, {2, 5, 32, 0, 1},
+                                       [](int n) { return sidelobe_128_4(n, 20.3, 18.5); });
+                   }});
+  cases.push_back({"strong_sidelobe_m15p5_L128_d4", [](uint64_t) {
+                     return case_drawn("strong_sidelobe_m15p5_L128_d4", 128500, {89, 9, 0, 1, 4},
+                                       [](int n) { return sidelobe_128_4(n, -15.5, 15.9); });
+                   }});
   return cases;
 }
 
@@ -1924,6 +2208,15 @@ int main(int argc, char** argv) {
     if (!std::strcmp(argv[n], "--seed") && n + 1 < argc) seed = std::strtoull(argv[++n], nullptr, 0);
     else if (!std::strcmp(argv[n], "--case") && n + 1 < argc) only = argv[++n];
     else if (!std::strcmp(argv[n], "--sweep")) sweep = true;
+    else if (!std::strcmp(argv[n], "--draws") && n + 1 < argc) {
+      int first = 0;
+      int count = 0;
+      if (std::sscanf(argv[++n], "%d:%d", &first, &count) != 2 || count <= 0) {
+        std::fprintf(stderr, "--draws takes FIRST:COUNT\n");
+        return 2;
+      }
+      for (int draw = first; draw < first + count; ++draw) draws_override.push_back(draw);
+    }
     else if (argv[n][0] != '+') {
       std::fprintf(stderr, "unknown argument %s\n", argv[n]);
       return 2;
