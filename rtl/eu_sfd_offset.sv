@@ -48,6 +48,11 @@ module eu_sfd_offset
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned STAMP_W = 5;  // symbol of the last capture, modulo 32
   localparam int unsigned STRENGTH_W = ABS_W + 2;  // |y| + |z|, both rails
+  localparam int unsigned BALANCE_LOG2 = 2;  // rail sums of a valid entry within a factor of 4
+  localparam int unsigned EDGE_LEVEL_LOG2 = 3;  // edge height of at least 8 noise estimates
+  localparam int unsigned EDGE_PLACES = 3;  // newest places at which an edge bars a window
+  localparam int unsigned EDGE_LEVEL_W = NOISE_W - NOISE_FRAC_W + EDGE_LEVEL_LOG2;
+  localparam int unsigned BALANCE_W = STRENGTH_W + BALANCE_LOG2;
 
   typedef logic signed [SCORE_W-1:0] score_t;
 
@@ -61,6 +66,8 @@ module eu_sfd_offset
   typedef logic [STAMP_W-1:0] stamp_t;
 
   typedef logic [STRENGTH_W-1:0] strength_t;
+
+  typedef logic [STRENGTH_W:0] twice_t;
 
   typedef struct packed {
     stamp_t   stamp;
@@ -185,6 +192,7 @@ module eu_sfd_offset
   logic        [       NOISE_LEVEL_W-1:0] level_q;
   logic signed [         NOISE_LEVEL_W:0] level_high_q;
   logic signed [         NOISE_LEVEL_W:0] level_low_q;
+  logic        [        EDGE_LEVEL_W-1:0] edge_level_q;
 
   logic                                   unused_noise_frac;
 
@@ -197,6 +205,7 @@ module eu_sfd_offset
     level_q      <= NOISE_LEVEL_W'(noise_mag) * NOISE_LEVEL_W'(noise_mag) << 1;
     level_high_q <= $signed({1'b0, level_q});
     level_low_q  <= -$signed({1'b0, level_q});
+    edge_level_q <= EDGE_LEVEL_W'(noise_mag) << EDGE_LEVEL_LOG2;
   end
 
   // CHIP OFFSETS
@@ -463,14 +472,29 @@ module eu_sfd_offset
   stamp_t      [CHIP_LANES-1:0] diff_gap;
   history_t    [CHIP_LANES-1:0] diff_history;
   strength_t   [CHIP_LANES-1:0] diff_strength;
+  logic        [CHIP_LANES-1:0] diff_balanced;
+  logic        [CHIP_LANES-1:0] diff_strong;
+  strength_t   [CHIP_LANES-1:0] diff_height;
   logic                         diff_close;
+  strength_t   [CHIP_LANES-1:0] prod_rail_z;
 
   // The record's output counts only when the offset was captured since the
   // last clear, because the record itself is never cleared.
+  always_comb begin
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      prod_rail_z[c] = prod_seen[c] ? prod_before[c] : '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < CHIP_LANES; c++) begin
-      diff_value[c]    <= DIFF_W'(prod_i[c]) + DIFF_W'(prod_q[c]);
-      diff_strength[c] <= prod_now[c] + (prod_seen[c] ? prod_before[c] : '0);
+      diff_value[c] <= DIFF_W'(prod_i[c]) + DIFF_W'(prod_q[c]);
+      diff_strength[c] <= prod_now[c] + prod_rail_z[c];
+      diff_balanced[c] <= (BALANCE_W'(prod_now[c]) << BALANCE_LOG2) >= BALANCE_W'(prod_rail_z[c]) &&
+          (BALANCE_W'(prod_rail_z[c]) << BALANCE_LOG2) >= BALANCE_W'(prod_now[c]);
+      diff_strong[c]   <= EDGE_LEVEL_W'(prod_now[c]) >= edge_level_q ||
+          EDGE_LEVEL_W'(prod_rail_z[c]) >= edge_level_q;
+      diff_height[c] <= prod_now[c] > prod_rail_z[c] ? prod_now[c] : prod_rail_z[c];
     end
     diff_y       <= prod_y;
     diff_seen    <= prod_seen;
@@ -491,11 +515,15 @@ module eu_sfd_offset
   // QUANTIZED HISTORY
   // The history moves by one place per symbol since the last capture, and the
   // places of symbols without a capture stay empty. An offset that was not
-  // seen since the last clear starts from an empty history.
+  // seen since the last clear starts from an empty history. A pair whose rail
+  // sums lie more than a factor of 4 apart holds a path that starts or ends,
+  // so it gives an empty entry, and above the edge level it marks an edge.
   history_t  [CHIP_LANES-1:0] new_history;
+  strength_t [CHIP_LANES-1:0] new_edge;
   history_t  [CHIP_LANES-1:0] score_history;
   lane_tag_t [CHIP_LANES-1:0] score_tag;
   strength_t [CHIP_LANES-1:0] score_strength;
+  strength_t [CHIP_LANES-1:0] score_edge;
   logic                       score_close;
 
   always_comb begin
@@ -507,8 +535,9 @@ module eu_sfd_offset
       outside = (NOISE_LEVEL_W + 1)'(diff_value[c]) > level_high_q ||
           (NOISE_LEVEL_W + 1)'(diff_value[c]) < level_low_q;
       adjacent = diff_seen[c] && diff_gap[c] == stamp_t'(1);
-      entry.valid = adjacent && outside;
+      entry.valid = adjacent && outside && diff_balanced[c];
       entry.negative = diff_value[c] < 0;
+      new_edge[c] = (adjacent && !diff_balanced[c] && diff_strong[c]) ? diff_height[c] : '0;
       moved = '0;
       if (diff_seen[c] && diff_gap[c] != '0 && diff_gap[c] < stamp_t'(HISTORY)) begin
         moved = diff_history[c] << (2 * int'(diff_gap[c]));
@@ -540,6 +569,7 @@ module eu_sfd_offset
   always_ff @(posedge clk) begin
     score_history  <= new_history;
     score_strength <= diff_strength;
+    score_edge     <= new_edge;
   end
 
   always_ff @(posedge clk) begin
@@ -559,6 +589,7 @@ module eu_sfd_offset
   score_t    [CHIP_LANES-1:0] score;
   score_t    [CHIP_LANES-1:0] best_score;
   strength_t [CHIP_LANES-1:0] best_strength;
+  strength_t [CHIP_LANES-1:0] best_edge;
   lane_tag_t [CHIP_LANES-1:0] best_tag;
   logic                       best_close;
 
@@ -580,6 +611,7 @@ module eu_sfd_offset
   always_ff @(posedge clk) begin
     best_score    <= score;
     best_strength <= score_strength;
+    best_edge     <= score_edge;
   end
 
   always_ff @(posedge clk) begin
@@ -637,11 +669,68 @@ module eu_sfd_offset
     top_offset_q   <= top_offset_next;
   end
 
+  // PATH EDGES
+  // A window is barred when an edge at least half as high as the best
+  // offset's strength lies in it or in one of the two windows before, at a
+  // place where the pattern is nonzero. The neighbours of a strong path end
+  // with it, and their own ends often stay balanced in noise.
+  strength_t                   edge_q;
+  strength_t                   edge_next;
+  strength_t [EDGE_PLACES-2:0] edge_before_q;
+  sym_cnt_t  [EDGE_PLACES-2:0] edge_sym_q;
+  strength_t [EDGE_PLACES-1:0] edge_at;
+  logic                        barred;
+
+  always_comb begin
+    edge_next = edge_q;
+    for (int c = 0; c < CHIP_LANES; c++) begin
+      if (best_tag[c].valid && best_edge[c] > edge_next) begin
+        edge_next = best_edge[c];
+      end
+    end
+  end
+
+  always_comb begin
+    edge_at    = '0;
+    edge_at[0] = edge_next;
+    for (int a = 1; a < EDGE_PLACES; a++) begin
+      for (int b = 0; b < EDGE_PLACES - 1; b++) begin
+        if (window_sym_q - edge_sym_q[b] == sym_cnt_t'(a) && edge_before_q[b] > edge_at[a]) begin
+          edge_at[a] = edge_before_q[b];
+        end
+      end
+    end
+    barred = 1'b0;
+    for (int a = 0; a < EDGE_PLACES; a++) begin
+      if (diff_q[a].valid && {edge_at[a], 1'b0} >= twice_t'(top_strength_next)) begin
+        barred = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      edge_q        <= '0;
+      edge_before_q <= '0;
+    end else if (best_close) begin
+      edge_q        <= '0;
+      edge_before_q <= {edge_before_q[EDGE_PLACES-3:0], edge_next};
+    end else begin
+      edge_q <= edge_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (best_close) begin
+      edge_sym_q <= {edge_sym_q[EDGE_PLACES-3:0], window_sym_q};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       hit <= 1'b0;
     end else begin
-      hit <= best_close && found_next && en_q;
+      hit <= best_close && found_next && en_q && !barred;
     end
   end
 

@@ -374,17 +374,32 @@ For a processed chip at offset ``j`` with output ``y`` in the window of
 symbol ``k``, with ``g = (k − stamp) mod 32``:
 
 - ``d = y_i·z_i + y_q·z_q`` (the real part of ``y·conj(z)``, 23 bits signed)
+- the rail sums are ``r_y = |y_i| + |y_q|`` and ``r_z = |z_i| + |z_q|``, with
+  ``z`` taken as 0 when ``j`` was not captured since the last clear, and the
+  pair is balanced when ``4·r_y ≥ r_z`` and ``4·r_z ≥ r_y``
 - the history moves up by ``g`` places, and the places of symbols without a
   capture stay empty. It starts empty when ``j`` was not captured since the
   last clear, or when g is 0 or 16 or more
 - the new entry at place 0 is valid when ``j`` was captured since the last
-  clear, ``g = 1`` and ``|d| > λ``, and negative when ``d < 0``, with
-  ``λ = 2·(μ_t >> 4)²``
-- the strength is ``s = |y_i| + |y_q| + |z_i| + |z_q|``, with ``z`` taken
-  as 0 when ``j`` was not captured since the last clear
+  clear, ``g = 1``, ``|d| > λ`` and the pair is balanced, and negative when
+  ``d < 0``, with ``λ = 2·(μ_t >> 4)²``
+- the chip is a path edge when ``j`` was captured since the last clear,
+  ``g = 1``, the pair is not balanced and ``max(r_y, r_z) ≥ 8·(μ_t >> 4)``,
+  and the edge has the height ``max(r_y, r_z)``
+- the strength is ``s = r_y + r_z``
 - the record then holds ``y``, the new history and ``k`` modulo 32
 
-The level λ keeps noise offsets out of the score.
+The level λ keeps noise offsets out of the score, and the balance keeps out
+the symbol in which a path starts or ends. A product of a path output with
+noise clears λ by far, because one factor carries the path, and its sign is
+random. At the end of a preamble without an SFD the older places still hold
+preamble entries, which agree with most differential patterns in most
+places, so one or two such entries at the newest places would pass θ one to
+three symbols after the preamble (pattern +1 +1 +1 −1 −1 −1 +1 −1 at
+(31, δ 2), for example). The outputs of a path that carries the SFD keep
+their level from symbol to symbol, and at the SNR where the search finds an
+SFD at all, noise moves the two rail sums apart by a factor of 4 only
+rarely.
 
 Pattern. With ``p_{−1} = +1`` for the last preamble symbol, the differential
 pattern is ``P_m = p_m·p_{m−1}`` for m = 0 to S − 1, zero when either value is
@@ -410,10 +425,25 @@ wins, and among equal scores and strengths the earlier offset. The
 precursors of a strong path, one and two chips ahead of it, can stand above
 λ in every SFD symbol and then score as fully as the path. With the earlier
 offset alone taking the tie, the search placed a path up to two chips early
-(``make test-sts-top``, cases c2_sfd_late_5ns and c2_sfd_late_20ns). When θ is
-above 0, ``offset_en`` is set and some offset passed, the search reports a
-hit for symbol ``k`` with the best offset, 12 cycles after the stream cycle of
-the closing chip.
+(``make test-sts-top``, cases c2_sfd_late_5ns and c2_sfd_late_20ns).
+
+Path edges. A weaker path beside a strong one, such as the next chip of the
+pulse or a reflection, ends with it, and the end of a weak path often stays
+balanced in noise. Each window therefore keeps the largest edge height of its
+processed chips, ``E_k`` (0 when it has no edge, and for a symbol without a
+window). The window of symbol ``k`` is barred when, for some ``a`` of 0, 1
+and 2, ``P_{S−1−a}`` is nonzero and ``2·E_{k−a} ≥ s``, with ``s`` the
+strength of the best offset of window ``k``. Without the bar the neighbours
+of a strong path took the preamble's end for the SFD (``make
+test-sfd-offset``, cases preamble_end_*). A pattern value of zero leaves its
+path without signal, so the edges it causes fall on places where ``P`` is
+zero. A path that carries the SFD also shows code sidelobes where the SFD
+changes sign, and their edges stay far below half the path's strength. A
+relay's advanced preamble ends at place S − 1 or later.
+
+When θ is above 0, ``offset_en`` is set, some offset passed and the window is
+not barred, the search reports a hit for symbol ``k`` with the best offset, 12
+cycles after the stream cycle of the closing chip.
 
 .. list-table:: Search figures
    :header-rows: 1
@@ -431,11 +461,12 @@ the closing chip.
        used in each
    * - cells
      - 9,260 including the two macros, 1,773 um2 (``make synth-sfd-offset``,
-       before placement, measured before the strength was added and not
-       run since)
+       before placement, measured before the strength, the balance and the
+       path edges were added and not run since)
 
 A detection, a drop, an abort and ``rx_start`` mark every offset as not
-captured, close the open window and drop the chips in the pipeline. The
+captured, close the open window, drop the chips in the pipeline and set the
+edge heights of earlier windows to 0. The
 records themselves are not cleared.
 
 Taking an offset hit. The decision stage takes an offset hit in the cycle it

@@ -26,6 +26,7 @@ SfdOffsetModel::SfdOffsetModel(const SfdOffsetConfig& config) : config_(config) 
 
   const int64_t magnitude = config_.noise >> 4;
   level_ = 2 * magnitude * magnitude;
+  edge_level_ = EDGE_LEVEL * int(magnitude);
 }
 
 void SfdOffsetModel::step(uint64_t cycle, const SfdOffsetTimebase& timebase,
@@ -64,12 +65,17 @@ void SfdOffsetModel::step(uint64_t cycle, const SfdOffsetTimebase& timebase,
     const size_t j = size_t(u);
     const int gap = (window_sym_ - stamp_[j]) & (STAMPS - 1);
     const int64_t d = int64_t(y[size_t(c)][0]) * last_y_[j][0] + int64_t(y[size_t(c)][1]) * last_y_[j][1];
-    const int strength = std::abs(y[size_t(c)][0]) + std::abs(y[size_t(c)][1]) +
-                         (seen_[j] ? std::abs(last_y_[j][0]) + std::abs(last_y_[j][1]) : 0);
+    const int rail_y = std::abs(y[size_t(c)][0]) + std::abs(y[size_t(c)][1]);
+    const int rail_z = seen_[j] ? std::abs(last_y_[j][0]) + std::abs(last_y_[j][1]) : 0;
+    const int strength = rail_y + rail_z;
+    const bool balanced = BALANCE * rail_y >= rail_z && BALANCE * rail_z >= rail_y;
+    const bool adjacent = seen_[j] && gap == 1;
+    const int height = std::max(rail_y, rail_z);
+    if (adjacent && !balanced && height >= edge_level_) edge_ = std::max(edge_, height);
     std::array<Entry, HISTORY> moved{};
     if (seen_[j] && gap != 0 && gap < HISTORY)
       for (int a = gap; a < HISTORY; ++a) moved[size_t(a)] = history_[j][size_t(a - gap)];
-    moved[0].valid = seen_[j] && gap == 1 && std::llabs(d) > level_;
+    moved[0].valid = adjacent && std::llabs(d) > level_ && balanced;
     moved[0].negative = d < 0;
     history_[j] = moved;
     last_y_[j] = y[size_t(c)];
@@ -93,8 +99,25 @@ void SfdOffsetModel::step(uint64_t cycle, const SfdOffsetTimebase& timebase,
   }
 
   if (close) {
-    if (found_ && config_.enable) hits_.push_back({cycle + HIT_LATENCY, window_sym_, top_offset_, top_});
+    // EDGES OF THE LAST WINDOWS
+    bool barred = false;
+    for (int a = 0; a < EDGE_PLACES; ++a) {
+      int height = 0;
+      if (a == 0) height = edge_;
+      for (size_t b = 0; a > 0 && b < edge_before_.size(); ++b)
+        if (((window_sym_ - edge_sym_[b]) & SYM_MASK) == a) height = std::max(height, edge_before_[b]);
+      barred = barred || (pattern_[size_t(a)].valid && 2 * height >= top_strength_);
+    }
+    if (found_ && barred) ++barred_;
+    if (found_ && !barred && config_.enable) hits_.push_back({cycle + HIT_LATENCY, window_sym_, top_offset_, top_});
     found_ = false;
+    for (size_t b = edge_before_.size() - 1; b > 0; --b) {
+      edge_before_[b] = edge_before_[b - 1];
+      edge_sym_[b] = edge_sym_[b - 1];
+    }
+    edge_before_[0] = edge_;
+    edge_sym_[0] = window_sym_;
+    edge_ = 0;
   }
 }
 

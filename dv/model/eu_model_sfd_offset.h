@@ -39,6 +39,10 @@ class SfdOffsetModel {
   static constexpr int STAMPS = 32;        // symbol of the last capture is kept modulo 32
   static constexpr int D0 = 48;
   static constexpr int HIT_LATENCY = 10;  // timebase cycle of the closing chip to the hit
+  static constexpr int BALANCE = 4;       // largest ratio of the two rail sums of a valid entry
+  static constexpr int EDGE_LEVEL = 8;    // edge height over the noise estimate
+  static constexpr int EDGE_PLACES = 3;   // newest places at which an edge bars a window
+  static constexpr int SYM_MASK = (1 << 14) - 1;
 
   explicit SfdOffsetModel(const SfdOffsetConfig& config);
 
@@ -51,6 +55,7 @@ class SfdOffsetModel {
   int threshold() const { return threshold_; }
   int nonzero() const { return nonzero_; }
   int64_t level() const { return level_; }
+  int barred() const { return barred_; }
 
  private:
   struct Entry {
@@ -64,6 +69,7 @@ class SfdOffsetModel {
   int nonzero_ = 0;
   int threshold_ = 0;
   int64_t level_ = 0;
+  int edge_level_ = 0;
   std::array<Entry, HISTORY> pattern_{};  // position a meets the symbol a before the newest
 
   bool last_known_ = false;
@@ -74,6 +80,10 @@ class SfdOffsetModel {
   int top_ = 0;
   int top_strength_ = 0;
   int top_offset_ = 0;
+  int edge_ = 0;  // largest edge height of the open window
+  std::array<int, EDGE_PLACES - 1> edge_before_{};  // of the last windows
+  std::array<int, EDGE_PLACES - 1> edge_sym_{};
+  int barred_ = 0;
   std::array<std::array<int, 2>, OFFSETS> last_y_{};
   std::array<bool, OFFSETS> seen_{};
   std::array<int, OFFSETS> stamp_{};
