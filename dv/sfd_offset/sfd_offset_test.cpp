@@ -7,6 +7,7 @@
 #include <cstring>
 #include <memory>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "Veu_sfd_offset.h"
@@ -27,6 +28,8 @@ constexpr int kModelOnly = -2;  // the first hit is held only to the model
 
 const std::vector<int> kSfd16 = {1, -1, -1, -1, -1, -1, 1, -1, 1, -1, -1, 1, 1, 0, -1, 1};
 const std::vector<int> kSfd8 = {-1, 0, -1, 1, 0, 1, 1, -1};
+const std::vector<int> kSfd8Steps = {1, 1, 1, -1, -1, -1, 1, -1};
+const std::vector<int> kSfd8Random = {1, -1, -1, 1, 1, 1, 1, -1};
 
 struct Path {
   int offset = 0;        // chips after the reference path
@@ -374,6 +377,69 @@ std::vector<Case> build_cases() {
     c.name = "tie_later_stronger_by_one_L31_d2";
     c.paths[2].amplitude = 201.0;
     c.expect_offset = 12;
+    cases.push_back(c);
+  }
+
+  // PREAMBLE WITHOUT AN SFD
+  // The preamble ends and only noise follows. The older places of every path
+  // offset hold preamble entries, which agree with these patterns in most
+  // places, so the products of the last preamble output with noise must not
+  // pass one to three symbols later. The weaker neighbours of the strong path
+  // end with it.
+  {
+    const std::vector<Path> channel = {{0, 600, true, false}, {1, 240, true, false}, {9, 400, true, false},
+                                       {10, 160, true, false}, {17, 300, true, false}, {18, 100, true, false}};
+    for (const auto& [name, code_len, delta_log2, pattern] :
+         std::vector<std::tuple<std::string, int, int, std::vector<int>>>{
+             {"preamble_end_L31_d2", 31, 1, kSfd8Steps},
+             {"preamble_end_L63_d2", 63, 1, kSfd8Steps},
+             {"preamble_end_L31_d4", 31, 2, kSfd8Steps},
+             {"preamble_end_L127_d2", 127, 1, kSfd8Steps},
+             {"preamble_end_ternary26_d2", 26, 1, kSfd8Steps},
+             {"preamble_end_random8_L63_d2", 63, 1, kSfd8Random},
+             {"preamble_end_sfd16_L31_d2", 31, 1, kSfd16}}) {
+      Case c;
+      c.name = name;
+      c.code_len = code_len;
+      c.delta_log2 = delta_log2;
+      c.pattern = pattern;
+      c.pre_syms = 32;
+      c.paths = channel;
+      c.expect_offset = kNoHit;
+      cases.push_back(c);
+    }
+  }
+  // A weak preamble alone, whose end stays balanced in noise more often.
+  {
+    Case c;
+    c.name = "preamble_end_weak_L31_d2";
+    c.pattern = kSfd8Steps;
+    c.pre_syms = 32;
+    c.paths = {{0, 400, true, false}, {5, 200, true, false}, {21, 240, true, false}};
+    c.expect_offset = kNoHit;
+    cases.push_back(c);
+  }
+
+  // GENUINE SFD NEXT TO EDGES
+  // The SFD of a strong genuine path after a relay's preamble, with code
+  // sidelobes that carry energy only where the SFD changes sign. Their edges
+  // lie far below the path and must not bar its window.
+  {
+    Case c;
+    c.name = "replace_sidelobes_L31_d2";
+    c.pattern = kSfd8Steps;
+    c.paths = {{0, 300, true, false}, {10, 500, false, true}, {8, 150, false, true, true}, {13, 150, false, true, true}};
+    c.expect_offset = 10;
+    cases.push_back(c);
+  }
+  // A genuine SFD at four times the noise after a strong relay preamble.
+  {
+    Case c;
+    c.name = "replace_low_snr_L63_d2";
+    c.code_len = 63;
+    c.pattern = kSfd8Steps;
+    c.paths = {{0, 400, true, false}, {1, 160, true, false}, {10, 80, false, true}};
+    c.expect_offset = 10;
     cases.push_back(c);
   }
   return cases;
