@@ -50,7 +50,7 @@ module eu_sfd_offset
   localparam int unsigned STRENGTH_W = ABS_W + 2;  // |y| + |z|, both rails
   localparam int unsigned BALANCE_LOG2 = 2;  // rail sums of a valid entry within a factor of 4
   localparam int unsigned EDGE_LEVEL_LOG2 = 3;  // edge height of at least 8 noise estimates
-  localparam int unsigned EDGE_PLACES = 3;  // newest places at which an edge bars a window
+  localparam int unsigned EDGE_PLACES = 4;  // newest places at which an edge bars a window
   localparam int unsigned EDGE_LEVEL_W = NOISE_W - NOISE_FRAC_W + EDGE_LEVEL_LOG2;
   localparam int unsigned BALANCE_W = STRENGTH_W + BALANCE_LOG2;
 
@@ -671,7 +671,7 @@ module eu_sfd_offset
 
   // PATH EDGES
   // A window is barred when an edge at least half as high as the best
-  // offset's strength lies in it or in one of the two windows before, at a
+  // offset's strength lies in it or in one of the three windows before, at a
   // place where the pattern is nonzero. The neighbours of a strong path end
   // with it, and their own ends often stay balanced in noise.
   strength_t                   edge_q;

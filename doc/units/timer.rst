@@ -431,8 +431,8 @@ Path edges. A weaker path beside a strong one, such as the next chip of the
 pulse or a reflection, ends with it, and the end of a weak path often stays
 balanced in noise. Each window therefore keeps the largest edge height of its
 processed chips, ``E_k`` (0 when it has no edge, and for a symbol without a
-window). The window of symbol ``k`` is barred when, for some ``a`` of 0, 1
-and 2, ``P_{S−1−a}`` is nonzero and ``2·E_{k−a} ≥ s``, with ``s`` the
+window). The window of symbol ``k`` is barred when, for some ``a`` of 0 to
+3, ``P_{S−1−a}`` is nonzero and ``2·E_{k−a} ≥ s``, with ``s`` the
 strength of the best offset of window ``k``. Without the bar the neighbours
 of a strong path took the preamble's end for the SFD (``make
 test-sfd-offset``, cases preamble_end_*). A pattern value of zero leaves its

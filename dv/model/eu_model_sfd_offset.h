@@ -41,7 +41,7 @@ class SfdOffsetModel {
   static constexpr int HIT_LATENCY = 10;  // timebase cycle of the closing chip to the hit
   static constexpr int BALANCE = 4;       // largest ratio of the two rail sums of a valid entry
   static constexpr int EDGE_LEVEL = 8;    // edge height over the noise estimate
-  static constexpr int EDGE_PLACES = 3;   // newest places at which an edge bars a window
+  static constexpr int EDGE_PLACES = 4;   // newest places at which an edge bars a window
   static constexpr int SYM_MASK = (1 << 14) - 1;
 
   explicit SfdOffsetModel(const SfdOffsetConfig& config);
@@ -83,7 +83,7 @@ class SfdOffsetModel {
   int edge_ = 0;  // largest edge height of the open window
   std::array<int, EDGE_PLACES - 1> edge_before_{};  // of the last windows
   std::array<int, EDGE_PLACES - 1> edge_sym_{};
-  int barred_ = 0;
+  int barred_ = 0;  // windows with a passing offset that an edge barred
   std::array<std::array<int, 2>, OFFSETS> last_y_{};
   std::array<bool, OFFSETS> seen_{};
   std::array<int, OFFSETS> stamp_{};

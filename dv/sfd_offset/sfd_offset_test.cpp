@@ -248,9 +248,9 @@ bool run_case(const Case& spec, uint64_t seed) {
                      std::to_string(spec.expect_offset));
   }
 
-  std::printf("%s sfd_offset.%s seed=%" PRIu64 " span=%d threshold=%d of %d hits=%zu\n",
+  std::printf("%s sfd_offset.%s seed=%" PRIu64 " span=%d threshold=%d of %d hits=%zu barred=%d\n",
               faults.empty() ? "PASS" : "FAIL", spec.name.c_str(), seed, model.span(), model.threshold(),
-              model.nonzero(), seen.size());
+              model.nonzero(), seen.size(), model.barred());
   for (size_t k = 0; k < faults.size() && k < 8; ++k) std::printf("    %s\n", faults[k].c_str());
   return faults.empty();
 }
