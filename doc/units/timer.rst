@@ -434,12 +434,13 @@ processed chips, ``E_k`` (0 when it has no edge, and for a symbol without a
 window). The window of symbol ``k`` is barred when, for some ``a`` of 0 to
 3, ``P_{S−1−a}`` is nonzero and ``2·E_{k−a} ≥ s``, with ``s`` the
 strength of the best offset of window ``k``. Without the bar the neighbours
-of a strong path took the preamble's end for the SFD (``make
-test-sfd-offset``, cases preamble_end_*). A pattern value of zero leaves its
-path without signal, so the edges it causes fall on places where ``P`` is
-zero. A path that carries the SFD also shows code sidelobes where the SFD
-changes sign, and their edges stay far below half the path's strength. A
-relay's advanced preamble ends at place S − 1 or later.
+of a strong path took the preamble's end for the SFD
+(``make test-sfd-offset``, cases preamble_end_*). A pattern value of zero
+leaves its path without signal, so the edges it causes fall on places where
+``P`` is zero. A path that carries the SFD also shows code sidelobes where
+the SFD changes sign, and their edges stay far below half the path's
+strength. A relay's advanced preamble ends at place S − 1 or later, so its
+edges never bar the genuine SFD.
 
 When θ is above 0, ``offset_en`` is set, some offset passed and the window is
 not barred, the search reports a hit for symbol ``k`` with the best offset, 12
