@@ -110,11 +110,6 @@ module eu_fp
 
   assign lag_full = (DELTA_LOG2_W + 1)'(csr.frame_cfg.delta_log2) + 1'b1;
 
-  always_ff @(posedge clk) begin
-    if (src == CIR_PRE && lag_full <= (DELTA_LOG2_W + 1)'(LAG_LOG2_MAX) && lag_full < tail_log2)
-      lag_log2 <= 2'(lag_full);
-    else lag_log2 <= '0;
-  end
 
   // FLOOR DISTANCE AND PULSE LEVEL
   // The preamble floor sits margin octaves under the worst code sidelobe. The
@@ -127,6 +122,7 @@ module eu_fp
 
   logic                         code_valid;
   logic                         code_ideal;
+  logic                         code_equal;
   logic        [  SPREAD_W-1:0] code_spread;
   logic        [  BLOCKS_W-1:0] sts_blocks;
   logic        [FP_LEVEL_W-1:0] pulses_full;
@@ -146,8 +142,29 @@ module eu_fp
       .busy    (code_busy),
       .valid   (code_valid),
       .ideal   (code_ideal),
+      .equal   (code_equal),
       .spread  (code_spread)
   );
+
+  // COPY CANCELLATION
+  // Only a code with one nonzero sidelobe value at every shift leaves the same
+  // copy in every tap of a class. With any other code the tail mean of a class
+  // would move each tap by an unrelated copy.
+  logic copy_cancel;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lag_log2    <= '0;
+      copy_cancel <= 1'b0;
+    end else if (src == CIR_PRE && lag_full <= (DELTA_LOG2_W + 1)'(LAG_LOG2_MAX) &&
+                 lag_full < tail_log2) begin
+      lag_log2    <= 2'(lag_full);
+      copy_cancel <= code_valid && code_equal && !code_ideal;
+    end else begin
+      lag_log2    <= '0;
+      copy_cancel <= 1'b0;
+    end
+  end
 
   assign sts_blocks = BLOCKS_W'(csr.sts_cfg.segs) * BLOCKS_W'(csr.sts_cfg.seg_kchips);
 
@@ -201,6 +218,7 @@ module eu_fp
   assign scan.tail_start     = tail_start;
   assign scan.tail_log2      = tail_log2;
   assign scan.lag_log2       = lag_log2;
+  assign scan.copy_cancel    = copy_cancel;
   assign scan.window_start   = window_start;
   assign scan.thresh_mult    = cfg.thresh_mult;
   assign scan.side_on        = src == CIR_STS;
@@ -316,6 +334,7 @@ module eu_fp
       .rd_data_valid     (rd_data_valid),
       .power_request     (scan.read_valid),
       .power_request_slot(scan.read_slot),
+      .power_request_idx (scan.read_idx),
       .slot_valid        (scan.read_power_valid),
       .slot_power        (scan.read_power),
       .slot              (scan.read_power_slot),

@@ -12,6 +12,7 @@ module eu_fp_code_sidelobe
     output logic                       busy,
     output logic                       valid,
     output logic                       ideal,     // no sidelobe at any shift
+    output logic                       equal,     // the same R(k) at every shift k from 1
     output logic        [SPREAD_W-1:0] spread     // floor(log2(R(0)^2 / max R(k)^2))
 );
 
@@ -220,6 +221,22 @@ module eu_fp_code_sidelobe
 
   assign magnitude = corr < 0 ? MAG_W'(-corr) : MAG_W'(corr);
 
+  // EQUAL SIDELOBES
+  logic signed [AUTOCORR_W-1:0] first_side;
+  logic                         side_seen;
+  logic                         unequal;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      side_seen <= 1'b0;
+      unequal   <= 1'b0;
+    end else if (corr_valid && !corr_zero) begin
+      side_seen <= 1'b1;
+      if (!side_seen) first_side <= corr;
+      else if (corr != first_side) unequal <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (start) begin
       zero_lag <= '0;
@@ -267,12 +284,14 @@ module eu_fp_code_sidelobe
     if (!rst_n) begin
       valid  <= 1'b0;
       ideal  <= 1'b1;
+      equal  <= 1'b0;
       spread <= '0;
     end else if (start) begin
       valid <= 1'b0;
     end else if (gap_valid) begin
       valid <= 1'b1;
       ideal <= worst == '0;
+      equal <= !unequal;
       spread <= shifted > (2 * SQUARE_W)'(zero_square) ? SPREAD_W'(level_gap - 1'b1) :
           SPREAD_W'(level_gap);
     end

@@ -15,6 +15,7 @@ module eu_fp_nbr
     input  logic                     rd_data_valid,
     output logic                     power_request,
     output logic     [FP_SLOT_W-1:0] power_request_slot,
+    output cir_idx_t                 power_request_idx,
     input  logic                     slot_valid,
     input  power_t                   slot_power,
     input  logic     [FP_SLOT_W-1:0] slot,
@@ -75,6 +76,15 @@ module eu_fp_nbr
     end else if (rd_accept) begin
       rd_addr <= CIR_LEN_W'(rd_addr) == size - 1'b1 ? '0 : rd_addr + 1'b1;
     end
+  end
+
+  // ANSWER ADDRESS
+  // Answers come in read order, so the address of each one follows the reads.
+  always_ff @(posedge clk) begin
+    if (start) power_request_idx <= first == '0 ? CIR_IDX_W'(size - 1'b1) : first - 1'b1;
+    else if (power_request)
+      power_request_idx <= CIR_LEN_W'(power_request_idx) == size - 1'b1 ? '0 :
+          power_request_idx + 1'b1;
   end
 
   // POWERS

@@ -5,10 +5,10 @@ module eu_fp_noise
     input  logic                    clk,
     input  logic                    clear,
     input  logic                    add_valid,
-    input  logic                    add_plain,     // lower tail half, plain power
     input  power_t                  add_power,
     input  logic   [           3:0] tail_log2,     // already clamped to the CIR size
-    input  logic   [           1:0] lag_log2,      // tail difference lag, 0 for the plain mean
+    input  logic   [           1:0] lag_log2,      // copy classes 2^lag_log2
+    input  logic                    copy_cancel,
     input  logic   [           7:0] thresh_mult,
     input  logic                    side_on,       // STS: add the sidelobe level of the peak
     input  logic   [FP_LEVEL_W-1:0] pulses_level,
@@ -29,111 +29,87 @@ module eu_fp_noise
   localparam int unsigned PROD_HI_W = PROD_W - PROD_LO_W;
   localparam int unsigned FRAC_BITS = 4;  // thresh_mult is u4.4
 
-  // TAIL SUMS
-  // The carry out of the low half joins the high half one cycle later, so a
+  // TAIL SUM
+  // The carry out of the low half joins the high half one cycle later, so the
   // sum settles one cycle after its last add.
   logic   [SUM_LO_W-1:0] sum_lo;
   logic   [SUM_HI_W-1:0] sum_hi;
   logic                  sum_carry;
   power_t                addend;
-  logic   [SUM_LO_W-1:0] plain_lo;
-  logic   [SUM_HI_W-1:0] plain_hi;
-  logic                  plain_carry;
-  power_t                plain_addend;
 
-  assign addend       = add_valid && !add_plain ? add_power : '0;
-  assign plain_addend = add_valid && add_plain ? add_power : '0;
+  assign addend = add_valid ? add_power : '0;
 
   always_ff @(posedge clk) begin
     if (clear) begin
-      sum_lo      <= '0;
-      sum_hi      <= '0;
-      sum_carry   <= 1'b0;
-      plain_lo    <= '0;
-      plain_hi    <= '0;
-      plain_carry <= 1'b0;
+      sum_lo    <= '0;
+      sum_hi    <= '0;
+      sum_carry <= 1'b0;
     end else begin
       {sum_carry, sum_lo} <= (SUM_LO_W + 1)'(sum_lo) + (SUM_LO_W + 1)'(addend[SUM_LO_W-1:0]);
       sum_hi <= sum_hi + SUM_HI_W'(addend[POWER_W-1:SUM_LO_W]) + SUM_HI_W'(sum_carry);
-      {plain_carry, plain_lo} <= (SUM_LO_W + 1)'(plain_lo) +
-          (SUM_LO_W + 1)'(plain_addend[SUM_LO_W-1:0]);
-      plain_hi <= plain_hi + SUM_HI_W'(plain_addend[POWER_W-1:SUM_LO_W]) + SUM_HI_W'(plain_carry);
     end
   end
 
   // MEANS BY SHIFT
-  // The plain sum covers half the tail, so it is shifted one bit less. For the
-  // STS the same shifter takes twice the peak power over 2^lev(M), the
-  // sidelobe level.
+  // A corrected tap also carries the noise of its class mean, 2^lag_log2 over
+  // 2^tail_log2 of the tap noise, which the second shift takes straight from
+  // the sum. For the STS the same shifter takes twice the peak power over
+  // 2^lev(M), the sidelobe level.
   localparam int unsigned SHIFT_W = 5;
 
   power_t               noise;
-  power_t               plain;
+  power_t               extra;
   logic   [  SUM_W-1:0] shift_in;
   logic   [SHIFT_W-1:0] shift_by;
 
-  assign shift_in = side_on ? SUM_W'(peak_power) : {plain_hi, plain_lo};
-  assign shift_by = side_on ? SHIFT_W'(pulses_level - 1'b1) : SHIFT_W'(tail_log2 - 1'b1);
+  assign shift_in = side_on ? SUM_W'(peak_power) : copy_cancel ? {sum_hi, sum_lo} : '0;
+  assign shift_by = side_on ? SHIFT_W'(pulses_level - 1'b1) :
+      {tail_log2, 1'b0} - SHIFT_W'(lag_log2);
 
   always_ff @(posedge clk) begin
     noise <= POWER_W'({sum_hi, sum_lo} >> tail_log2);
-    plain <= POWER_W'(shift_in >> shift_by);
+    extra <= POWER_W'(shift_in >> shift_by);
   end
 
-  // COPY POWER AND STS NOISE
-  // The plain mean less the difference mean is the mean power of the code
-  // copies, in two halves with the carry between them. For the STS the same
-  // adder forms the tail mean plus the sidelobe level.
-  localparam int unsigned COPY_LO_W = POWER_W / 2;
-  localparam int unsigned COPY_HI_W = POWER_W - COPY_LO_W;
+  // NOISE SUM
+  // The tap noise plus the class noise sets the preamble threshold. For the STS
+  // the same adder forms the tail mean plus the sidelobe level, which only
+  // enters the result.
+  localparam int unsigned TOTAL_LO_W = POWER_W / 2;
+  localparam int unsigned TOTAL_HI_W = POWER_W - TOTAL_LO_W;
 
-  logic [COPY_LO_W-1:0] copy_lo;
-  logic                 copy_carry;
-  logic [COPY_HI_W-1:0] plain_top;
-  logic [  COPY_HI_W:0] noise_top;
-  logic [COPY_LO_W-1:0] copy_lo_late;
-  logic [  COPY_HI_W:0] copy_hi;
-  logic [COPY_LO_W-1:0] noise_low;
-
-  // The noise is inverted for the copy difference, with the carry in set.
-  assign noise_low = side_on ? noise[COPY_LO_W-1:0] : ~noise[COPY_LO_W-1:0];
+  logic   [TOTAL_LO_W-1:0] total_lo;
+  logic                    total_carry;
+  logic   [TOTAL_HI_W-1:0] noise_top;
+  logic   [TOTAL_HI_W-1:0] extra_top;
+  logic   [TOTAL_LO_W-1:0] total_lo_late;
+  logic   [TOTAL_HI_W-1:0] total_hi;
+  power_t                  total;
+  power_t                  bar_base;
 
   always_ff @(posedge clk) begin
-    {copy_carry, copy_lo} <= (COPY_LO_W + 1)'(plain[COPY_LO_W-1:0]) + (COPY_LO_W + 1)'(noise_low) +
-        (COPY_LO_W + 1)'(!side_on);
-    plain_top <= plain[POWER_W-1:COPY_LO_W];
-    noise_top <= side_on ? {1'b0, noise[POWER_W-1:COPY_LO_W]} : ~{1'b0, noise[POWER_W-1:COPY_LO_W]};
-    copy_hi <= (COPY_HI_W + 1)'(plain_top) + noise_top + (COPY_HI_W + 1)'(copy_carry);
-    copy_lo_late <= copy_lo;
+    {total_carry, total_lo} <= (TOTAL_LO_W + 1)'(noise[TOTAL_LO_W-1:0]) +
+        (TOTAL_LO_W + 1)'(extra[TOTAL_LO_W-1:0]);
+    noise_top <= noise[POWER_W-1:TOTAL_LO_W];
+    extra_top <= extra[POWER_W-1:TOTAL_LO_W];
+    total_hi <= noise_top + extra_top + TOTAL_HI_W'(total_carry);
+    total_lo_late <= total_lo;
   end
 
-  assign result_noise = side_on ? {copy_hi[COPY_HI_W-1:0], copy_lo_late} : noise;
-
-  // No copy can stand above 2 delta times the mean copy power, and the bar
-  // sits one octave higher for the error of the two means.
-  localparam int unsigned BAR_SHIFT_MAX = 4;
-  localparam int unsigned BAR_W = POWER_W + BAR_SHIFT_MAX;
-
-  logic [BAR_W-1:0] bar_wide;
-  logic [POWER_W:0] copy_bar;
-
-  assign bar_wide = BAR_W'({copy_hi[COPY_HI_W-1:0], copy_lo_late}) << (3'(lag_log2) + 3'd1);
-
-  always_ff @(posedge clk) begin
-    if (lag_log2 == '0 || copy_hi[COPY_HI_W]) copy_bar <= '0;
-    else if (bar_wide[BAR_W-1:POWER_W] != '0) copy_bar <= {1'b1, POWER_W'(0)};
-    else copy_bar <= (POWER_W + 1)'(bar_wide);
-  end
+  // The total stays under 2^57, so it never wraps.
+  assign total        = {total_hi, total_lo_late};
+  assign result_noise = side_on ? total : noise;
+  assign bar_base     = side_on ? noise : total;
 
   // THRESHOLD PRODUCT
   logic [PP_W-1:0] pp0, pp1, pp2;
   logic [TOP_BLOCK_W+MULT_W-1:0] pp3;
 
   always_ff @(posedge clk) begin
-    pp0 <= PP_W'(noise[BLOCK_W-1:0]) * PP_W'(thresh_mult);
-    pp1 <= PP_W'(noise[2*BLOCK_W-1:BLOCK_W]) * PP_W'(thresh_mult);
-    pp2 <= PP_W'(noise[3*BLOCK_W-1:2*BLOCK_W]) * PP_W'(thresh_mult);
-    pp3 <= (TOP_BLOCK_W + MULT_W)'(noise[POWER_W-1:3*BLOCK_W]) * (TOP_BLOCK_W + MULT_W)'(thresh_mult);
+    pp0 <= PP_W'(bar_base[BLOCK_W-1:0]) * PP_W'(thresh_mult);
+    pp1 <= PP_W'(bar_base[2*BLOCK_W-1:BLOCK_W]) * PP_W'(thresh_mult);
+    pp2 <= PP_W'(bar_base[3*BLOCK_W-1:2*BLOCK_W]) * PP_W'(thresh_mult);
+    pp3 <= (TOP_BLOCK_W + MULT_W)'(bar_base[POWER_W-1:3*BLOCK_W]) * (TOP_BLOCK_W + MULT_W)'(thresh_mult);
   end
 
   // Even and odd blocks do not overlap, so each row is a concatenation.
@@ -160,19 +136,10 @@ module eu_fp_noise
   assign prod_hi = even_hi + odd_hi + PROD_HI_W'(prod_carry);
   assign product = {prod_hi, prod_lo};
 
-  logic [POWER_W:0] noise_bar;
-
+  // A zero multiple gives a zero product, so every window tap crosses.
   always_ff @(posedge clk) begin
-    if (product[PROD_W-1:POWER_W+FRAC_BITS] != '0) noise_bar <= {1'b1, POWER_W'(0)};
-    else noise_bar <= (POWER_W + 1)'(product >> FRAC_BITS);
-  end
-
-  // THRESHOLD
-  // A zero multiple keeps the threshold at zero, so every window tap crosses.
-  always_ff @(posedge clk) begin
-    if (thresh_mult == '0) threshold <= '0;
-    else if (copy_bar > noise_bar) threshold <= copy_bar;
-    else threshold <= noise_bar;
+    if (product[PROD_W-1:POWER_W+FRAC_BITS] != '0) threshold <= {1'b1, POWER_W'(0)};
+    else threshold <= (POWER_W + 1)'(product >> FRAC_BITS);
   end
 
 endmodule

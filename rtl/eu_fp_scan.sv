@@ -10,6 +10,7 @@ module eu_fp_scan
     input cir_idx_t tail_start,
     input logic [3:0] tail_log2,
     input logic [1:0] lag_log2,  // tail difference lag, 0 for the plain mean
+    input logic copy_cancel,  // take the class mean off every tap, at the same lag
     input cir_idx_t window_start,
     input logic [7:0] thresh_mult,
     input logic side_on,  // STS: add the sidelobe level of the peak to the noise
@@ -22,6 +23,7 @@ module eu_fp_scan
     input logic read_valid,  // neighbourhood taps after the stream
     input tap_t read_tap,
     input logic [FP_SLOT_W-1:0] read_slot,
+    input cir_idx_t read_idx,
     output logic read_power_valid,
     output power_t read_power,
     output logic [FP_SLOT_W-1:0] read_power_slot,
@@ -39,7 +41,7 @@ module eu_fp_scan
 
   // Window taps wait this many cycles after the noise adder, so the threshold
   // already holds the last tail tap when the first window tap is compared.
-  localparam int unsigned THRESH_DELAY = 6;
+  localparam int unsigned THRESH_DELAY = 7;
   localparam int unsigned CMP_W = POWER_W + 1;
   localparam int unsigned CMP_LO_W = CMP_W / 2;
   localparam int unsigned OFFSET_W = CIR_LEN_W + 1;
@@ -68,7 +70,7 @@ module eu_fp_scan
   typedef struct packed {
     cir_idx_t idx;
     logic     tail;
-    logic     lower;   // lower tail half, kept plain while the tail is differenced
+    logic     lower;   // lower tail half, the reference of the tail difference
     logic     window;
     logic     last;
   } tag_t;
@@ -154,14 +156,23 @@ module eu_fp_scan
   endfunction
 
   // CLASSIFICATION
+  // Reads only come after the stream, so they share the tail distance.
+  localparam int unsigned CLASS_W = 3;
+
   logic signed [OFFSET_W-1:0] tail_offset;
   logic        [OFFSET_W-1:0] tail_distance;
+  cir_idx_t                   class_idx;
+  logic        [ CLASS_W-1:0] class_mask;
+  logic        [ CLASS_W-1:0] in_class;
   logic                       upper_half;
   tag_t                       in_tag;
 
-  assign tail_offset   = OFFSET_W'(in_idx) - OFFSET_W'(tail_start);
+  assign class_idx     = in_valid ? in_idx : read_idx;
+  assign tail_offset   = OFFSET_W'(class_idx) - OFFSET_W'(tail_start);
   assign tail_distance = tail_offset < 0 ? tail_offset + OFFSET_W'(size) : tail_offset;
   assign upper_half    = tail_distance[tail_log2-1'b1];
+  assign class_mask    = copy_cancel ? CLASS_W'((1 << lag_log2) - 1) : '0;
+  assign in_class      = tail_distance[CLASS_W-1:0] & class_mask;
 
   always_comb begin
     in_tag.idx    = in_idx;
@@ -171,7 +182,76 @@ module eu_fp_scan
     in_tag.last   = in_last;
   end
 
-  // TAIL DIFFERENCE
+  // COPY CLASS MEANS
+  // Taps wait two cycles for the class sums of the last tail tap to settle,
+  // then every tap outside the tail loses the mean of its class. Reads join at
+  // the mean select, after the stream has passed.
+  typedef struct packed {
+    logic read;
+    tag_t tap;
+  } power_tag_t;
+
+  logic                     early_valid;
+  tap_t                     early_tap;
+  tag_t                     early_tag;
+  logic       [CLASS_W-1:0] early_class;
+  logic                     early_correct;
+  logic       [CLASS_W-1:0] select_class;
+  logic                     late_valid;
+  tap_t                     late_tap;
+  power_tag_t               late_tag;
+  logic                     late_correct;
+  tap_t                     class_mean;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      early_valid <= 1'b0;
+      late_valid  <= 1'b0;
+    end else begin
+      early_valid <= in_valid;
+      late_valid  <= early_valid || read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    early_tap     <= in_tap;
+    early_tag     <= in_tag;
+    early_class   <= in_class;
+    early_correct <= copy_cancel && !in_tag.tail;
+  end
+
+  assign select_class = early_valid ? early_class : in_class;
+
+  always_ff @(posedge clk) begin
+    if (early_valid) begin
+      late_tap      <= early_tap;
+      late_tag.read <= 1'b0;
+      late_tag.tap  <= early_tag;
+      late_correct  <= early_correct;
+    end else begin
+      late_tap         <= read_tap;
+      late_tag.read    <= 1'b1;
+      late_tag.tap     <= '0;
+      late_tag.tap.idx <= CIR_IDX_W'(read_slot);
+      late_correct     <= copy_cancel;
+    end
+  end
+
+  eu_fp_copy #(
+      .CLASS_W(CLASS_W)
+  ) u_copy (
+      .clk         (clk),
+      .clear       (clear),
+      .tail_log2   (tail_log2),
+      .lag_log2    (lag_log2),
+      .add_valid   (in_valid && in_tag.tail && copy_cancel),
+      .add_class   (in_class),
+      .add_tap     (in_tap),
+      .select_class(select_class),
+      .mean        (class_mean)
+  );
+
+  // TAIL DIFFERENCE AND COPY REMOVAL
   // The tail arrives first and in index order, so the tap LAG taps back in the
   // stream is the tap LAG indices back. Code copies repeat every 2 delta taps
   // when every code sidelobe is equal, so the difference leaves only noise.
@@ -180,24 +260,28 @@ module eu_fp_scan
 
   typedef logic signed [TAP_W-1:0] part_t;
 
-  // The difference saturates to the 28-bit tap range
+  // A difference saturates to the 28-bit tap range
   function automatic part_t saturate(logic signed [DIFF_W-1:0] value);
     if (value[DIFF_W-1] != value[DIFF_W-2])
       return {value[DIFF_W-1], {(TAP_W - 1) {!value[DIFF_W-1]}}};
     return part_t'(value);
   endfunction
 
-  tap_t history        [LAG_MAX];
-  tap_t reference;
-  tap_t difference;
-  logic use_difference;
-  logic staged_valid;
-  tap_t staged_tap;
-  tag_t staged_tag;
+  tap_t       history        [LAG_MAX];
+  tap_t       reference;
+  tap_t       difference;
+  tap_t       corrected;
+  logic       use_difference;
+  logic       stream_valid;
+  logic       staged_valid;
+  tap_t       staged_tap;
+  power_tag_t staged_tag;
+
+  assign stream_valid = late_valid && !late_tag.read;
 
   always_ff @(posedge clk) begin
-    if (in_valid) begin
-      history[0] <= in_tap;
+    if (stream_valid) begin
+      history[0] <= late_tap;
       for (int n = 1; n < LAG_MAX; n++) history[n] <= history[n-1];
     end
   end
@@ -208,51 +292,44 @@ module eu_fp_scan
       2'd2:    reference = history[3];
       default: reference = history[LAG_MAX-1];
     endcase
-    difference.i = saturate(DIFF_W'(in_tap.i) - DIFF_W'(reference.i));
-    difference.q = saturate(DIFF_W'(in_tap.q) - DIFF_W'(reference.q));
+    difference.i = saturate(DIFF_W'(late_tap.i) - DIFF_W'(reference.i));
+    difference.q = saturate(DIFF_W'(late_tap.q) - DIFF_W'(reference.q));
+    corrected.i  = saturate(DIFF_W'(late_tap.i) - DIFF_W'(class_mean.i));
+    corrected.q  = saturate(DIFF_W'(late_tap.q) - DIFF_W'(class_mean.q));
   end
 
-  assign use_difference = lag_log2 != '0 && in_tag.tail && !in_tag.lower;
+  assign use_difference = !late_tag.read && lag_log2 != '0 && late_tag.tap.tail &&
+      !late_tag.tap.lower;
 
   always_ff @(posedge clk) begin
     if (!rst_n) staged_valid <= 1'b0;
-    else staged_valid <= in_valid;
+    else staged_valid <= late_valid;
   end
 
   always_ff @(posedge clk) begin
-    staged_tap <= use_difference ? difference : in_tap;
-    staged_tag <= in_tag;
+    if (use_difference) staged_tap <= difference;
+    else if (late_correct) staged_tap <= corrected;
+    else staged_tap <= late_tap;
+    staged_tag <= late_tag;
   end
 
   // POWER
   // The neighbourhood reads only start after the stream has left this unit, so
   // they share its squarer.
-  typedef struct packed {
-    logic read;
-    tag_t tap;
-  } power_tag_t;
-
   logic       power_out_valid;
   logic       power_valid;
   power_t     power;
-  power_tag_t power_in_tag;
   power_tag_t power_out_tag;
   tag_t       power_tag;
-
-  always_comb begin
-    power_in_tag.read = !staged_valid;
-    power_in_tag.tap  = staged_tag;
-    if (!staged_valid) power_in_tag.tap.idx = CIR_IDX_W'(read_slot);
-  end
 
   eu_fp_power #(
       .TAG_W($bits(power_tag_t))
   ) u_power (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (staged_valid || read_valid),
-      .in_tap   (staged_valid ? staged_tap : read_tap),
-      .in_tag   (power_in_tag),
+      .in_valid (staged_valid),
+      .in_tap   (staged_tap),
+      .in_tag   (staged_tag),
       .out_valid(power_out_valid),
       .out_power(power),
       .out_tag  (power_out_tag)
@@ -270,11 +347,11 @@ module eu_fp_scan
   eu_fp_noise u_noise (
       .clk         (clk),
       .clear       (clear),
-      .add_valid   (power_valid && power_tag.tail),
-      .add_plain   (power_tag.lower),
+      .add_valid   (power_valid && power_tag.tail && !power_tag.lower),
       .add_power   (power),
       .tail_log2   (tail_log2),
       .lag_log2    (lag_log2),
+      .copy_cancel (copy_cancel),
       .thresh_mult (thresh_mult),
       .side_on     (side_on),
       .pulses_level(pulses_level),

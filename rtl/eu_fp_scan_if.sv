@@ -9,6 +9,7 @@ interface eu_fp_scan_if;
   cir_idx_t                    tail_start;
   logic     [             3:0] tail_log2;
   logic     [             1:0] lag_log2;
+  logic                        copy_cancel;
   cir_idx_t                    window_start;
   logic     [             7:0] thresh_mult;
   logic                        side_on;
@@ -25,6 +26,7 @@ interface eu_fp_scan_if;
   logic                        read_valid;
   tap_t                        read_tap;
   logic     [   FP_SLOT_W-1:0] read_slot;
+  cir_idx_t                    read_idx;
   logic                        read_power_valid;
   power_t                      read_power;
   logic     [   FP_SLOT_W-1:0] read_power_slot;
@@ -42,16 +44,16 @@ interface eu_fp_scan_if;
   logic     [  FP_LEVEL_W-1:0] thresh_level;
 
   modport fp(
-      output clear, size, cyclic, tail_start, tail_log2, lag_log2, window_start, thresh_mult,
+      output clear, size, cyclic, tail_start, tail_log2, lag_log2, copy_cancel, window_start, thresh_mult,
       side_on, pulses_level, sidelobe_shift, in_valid, in_idx, in_tap, in_last, read_valid,
-      read_tap, read_slot,
+      read_tap, read_slot, read_idx,
       input read_power_valid, read_power, read_power_slot, done, noise, peak_valid, peak_power,
       peak_idx, crossings, level_valid, level_slot, level, thresh_level
   );
   modport scan(
-      input clear, size, cyclic, tail_start, tail_log2, lag_log2, window_start, thresh_mult,
+      input clear, size, cyclic, tail_start, tail_log2, lag_log2, copy_cancel, window_start, thresh_mult,
       side_on, pulses_level, sidelobe_shift, in_valid, in_idx, in_tap, in_last, read_valid,
-      read_tap, read_slot,
+      read_tap, read_slot, read_idx,
       output read_power_valid, read_power, read_power_slot, done, noise, peak_valid, peak_power,
       peak_idx, crossings, level_valid, level_slot, level, thresh_level
   );

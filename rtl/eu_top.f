@@ -73,6 +73,7 @@ eu_pcir_taps.sv
 eu_pcir.sv
 eu_div_iter.sv
 eu_fp_power.sv
+eu_fp_copy.sv
 eu_fp_arb.sv
 eu_fp_noise.sv
 eu_fp_scan.sv

@@ -5,9 +5,10 @@ One engine serves the preamble CIR and the STS CIR. It works on the tap
 stream that a CIR source sends, so it never searches a RAM. While the taps
 pass it forms the noise floor from a tail region, compares every tap of the
 back-search window with the threshold and keeps the peak. For the preamble
-the tail is differenced at the code element spacing, which cancels the code
-copies that an m-sequence leaves in every tap, and the threshold is held
-above the copy power that the difference reveals. For the STS the engine
+of an m-sequence the engine takes the tail mean of every residue modulo the
+code element spacing off every other tap, which cancels the code copies that
+the code leaves in every tap, and the tail is differenced at that spacing for
+the noise. For the STS the engine
 adds the level of the polarity sidelobes, taken from the peak and the pulse
 count, to the noise after the stream. A crossing that
 sits just ahead of a much stronger tap is taken as a precursor sidelobe of the
@@ -83,11 +84,14 @@ and then the other taps in increasing index order, which gives at most three
 runs.
 
 The tail rule is needed because the threshold must be known when the first
-window tap reaches the comparator. The tail difference also relies on the
-tail arriving in index order, so that the tap ``g`` handshakes back is tap
-``i − g``. The preamble source gives this, and the STS source does not
-difference its tail. The engine delays window taps by enough
-cycles for the noise sum of the last tail tap to reach the threshold. The
+window tap reaches the comparator, and the class means when it reaches the
+subtraction. The tail difference also relies on the tail arriving in index
+order, so that the tap ``g`` handshakes back is tap ``i − g``. The preamble
+source gives this, and the STS source does not difference its tail. The
+engine delays every tap by two cycles, so that the class sums of the last
+tail tap have settled when the first window tap loses its class mean, and
+delays window taps by enough cycles more for the noise sum of the last tail
+tap to reach the threshold. The
 preamble correlator starts its grid of 32-tap blocks at the tail start and
 streams each block in increasing position, so the other taps of its last tail
 block follow the tail, as they must.
@@ -108,8 +112,8 @@ Neighbourhood reads
 
 After the stream, the engine issues exactly seven reads on ``rd_valid`` and
 ``rd_addr``, one per accepted read (``rd_valid`` and ``rd_ready`` high). The
-read taps are squared by the same power unit as the stream, which is idle by
-then. The
+read taps lose their class mean like the window taps and are squared by the
+same power unit as the stream, which is idle by then. The
 source answers each accepted read with one ``rd_data_valid`` pulse carrying
 ``rd_data``, in order, at any latency from zero cycles up. The engine
 accepts a new job only after the result, so no read of one job can meet a
@@ -145,6 +149,9 @@ From the job (size ``N``, ``bound``, ``tail_start``, ``tail_log2``,
      - preamble with ``N − D0 − b ≤ 0``
    * - ``g`` (tail difference lag)
      - preamble: ``2δ`` when ``2δ ≤ 8`` and ``2δ ≤ 2^(k−1)``, otherwise none
+   * - ``cancel`` (class means taken off)
+     - ``g`` in use, and every sidelobe ``R(k)`` of the loaded code (see
+       Peak-relative floor) has the same value, which is not 0
    * - tail membership of tap ``i``
      - ``d = i − tail_start``, plus ``N`` if negative, and the tap is in
        the tail when ``0 ≤ d < 2^k``
@@ -165,43 +172,71 @@ Power
 ~~~~~
 
 The power of a tap with parts ``I`` and ``Q`` (28-bit two's complement) is
-``P = I² + Q²``, exact in 57 bits (``power_t``). The hardware splits each
+``I² + Q²``, exact in 57 bits (``power_t``). The hardware splits each
 magnitude into two 14-bit halves and forms the square from 14×14 products,
 which gives the same integer.
+
+A code whose periodic autocorrelation has one sidelobe value ``R(k) = ρ`` at
+every shift (an m-sequence, ``ρ = −1``) adds to tap ``i`` the copy term
+``(ρ/R(0)) · Σ_p a_p Σ_k h(i − τ_p − 2δk)``, summed over all paths and all
+``L`` shifts. The inner sum is periodic in ``i`` with period ``2δ`` whatever
+the pulse shape ``h`` and the path delays ``τ_p``, because ``N = 2δL``, so
+the term is the same for every tap of one residue modulo ``2δ``. The tail
+holds no path, so the mean of its taps of one residue is that copy term plus
+the mean of their noise. With ``cancel`` the engine takes it off every tap:
+
+.. code-block:: text
+
+   q(i)  = (i − tail_start) mod N                          (tail position)
+   r(i)  = q(i) mod g                                      (class)
+   S(r)  = sum of tap(t) over the tail taps t with r(t) = r  (I and Q, 37 bits)
+   m(r)  = floor(S(r) / 2^(k − L2))                         (I and Q, 28 bits)
+   c(i)  = sat(tap(i) − m(r(i)))                           (I and Q)
+   P(i)  = |c(i)|²
+
+Here ``L2 = log2 g``, ``sat`` clamps each part to the 28-bit tap range, and
+every class holds exactly ``2^(k−L2)`` tail taps, so ``m(r)`` is an
+arithmetic shift and always lies in the tap range. Without ``cancel``,
+``c(i) = tap(i)``. ``P(i)`` is the power of every tap below, the window taps
+and the neighbourhood reads alike, and the tail noise alone is formed from
+the raw taps.
+
+A code whose sidelobes differ leaves copies that change from tap to tap, and
+the mean of a few tail copies would move every tap of its class by a copy of
+no relation to it. For such a code the copies are left to the peak-relative
+floor.
 
 Noise floor and threshold
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A code whose periodic autocorrelation has equal sidelobes at every shift (an
-m-sequence) adds the same copy term to every tap ``i`` of one residue
-``i mod 2δ``, the tail included. The tail mean then holds the copies of every
-path, which can lift the threshold over a weak first path. We therefore
-difference the preamble tail at the lag ``g = 2δ`` (δ from
+The tail of an m-sequence CIR holds the copy term of its class in every tap,
+so its plain mean would lift the threshold over a weak first path. We
+therefore difference the preamble tail at the lag ``g = 2δ`` (δ from
 ``frame_cfg.delta_log2``), where the copies cancel and the noise remains.
 The lag is used when ``g ≤ 8`` and ``g ≤ 2^(k−1)``, which holds for δ of 2
 and 4 with a tail of at least 16 taps. The STS, a larger δ or a shorter tail
-keep the plain mean.
-
-The tail position of tap ``i`` is ``q(i) = (i − tail_start) mod N``. With
-the lag, the lower half of the tail (``q < 2^(k−1)``) is summed as plain
-power and the upper half as differences:
+keep the plain mean. With the lag, the upper half of the tail
+(``q ≥ 2^(k−1)``) is summed as differences, and the lower half serves as
+their reference:
 
 .. code-block:: text
 
-   d(i)  = sat(tap(i) − tap(i − g))                      (I and Q, mod N)
-   sum   = sum of |d(i)|² over the upper tail half       (up to 67 bits)
-   noise = floor(sum / 2^k)                              (57 bits)
-   plain = floor(sum of P(i) over the lower half / 2^(k−1))
-   copy  = max(0, plain − noise)
-   T     = min(max(floor(noise · thresh_mult / 16), copy · 2^(L2 + 1)), 2^57)
+   d(i)   = sat(tap(i) − tap(i − g))                     (I and Q, mod N)
+   sum    = sum of |d(i)|² over the upper tail half      (up to 67 bits)
+   noise  = floor(sum / 2^k)                             (57 bits)
+   cnoise = cancel ? noise + floor(sum / 2^(2k − L2)) : noise
+   T      = min(floor(cnoise · thresh_mult / 16), 2^57)
 
-Here ``sat`` clamps each part to the 28-bit tap range and ``L2 = log2 g``.
 A difference of two independent noise taps has twice the noise power, so
-``noise`` estimates the noise of one tap, and ``copy`` the mean power of the
-copies. No copy stands above ``g`` times that mean, and the bar of ``2g``
-times it leaves one octave for the error of the two means. For a code whose
-sidelobes differ, the differences hold the copies as well, ``copy`` is close
-to 0 and the threshold is the plain one.
+``noise`` estimates the noise of one tap. A tap with its class mean taken
+off also carries the noise of that mean, ``g/2^k`` of the tap noise, so
+``cnoise`` is exactly ``floor(noise · (2^k + g) / 2^k)``: 1.25 times
+``noise`` for ``g = 4`` and 16 tail taps, 1.5 times for ``g = 8``. The
+threshold rests on it alone. The copies are gone from the taps it is
+compared with, so no copy bar is kept, and a bar over the copy power would
+only stand over a weak direct path under strong reflections. For a code
+without ``cancel`` the differences hold the copies as well, and the
+threshold is ``thresh_mult / 16`` times ``noise``.
 
 Without the lag:
 
@@ -347,7 +382,8 @@ preamble bound is limited to 207 when ``N > 256`` (207 + D0 + 1 = 256). The
 priority encoder searches the slots cyclically from the slot of ``lo``.
 
 The code sidelobe is formed by ``eu_fp_code_sidelobe`` from the code table
-and CODE_LEN at every RX_START. It multiplies 32 elements a cycle, so one
+and CODE_LEN at every RX_START, which also reports whether every ``R(k)``
+from ``k = 1`` is the same. It multiplies 32 elements a cycle, so one
 shift ``k`` takes four cycles, and it is ready ``4L + 6`` cycles after the
 arm (at most 518 cycles). An RX_START discards every stage of an earlier
 sweep and takes CODE_LEN for the new one. The code table must not change
@@ -480,12 +516,12 @@ Double-precision model
 The double model runs the same steps on a CIR with real (complex double)
 taps:
 
-- ``P(i) = |tap(i)|²``, and ``noise`` is the mean of the tail powers, or
-  with the lag the mean of ``|tap(i) − tap(i − g)|² / 2`` over the upper
-  tail half
-- the threshold is ``noise · thresh_mult / 16``, with the lag at least
-  ``2g`` times the lower-half mean less ``noise``, and a tap crosses when
-  ``P(i) ≥`` threshold
+- ``P(i) = |tap(i) − m(r(i))|²``, where with ``cancel`` ``m(r)`` is the
+  exact complex mean of the tail taps of class ``r`` and otherwise 0
+- ``noise`` is the mean of the tail powers, or with the lag the mean of
+  ``|tap(i) − tap(i − g)|² / 2`` over the upper tail half
+- the threshold is ``noise · thresh_mult / 16``, times ``1 + g/2^k`` with
+  ``cancel``, and a tap crosses when ``P(i) ≥`` threshold
 - a crossing is dropped when ``s ≠ 0`` and a tap of ``G(i)`` has
   ``P(j) > 2^(s + e(d)) · P(i)``
 - for the STS, ``side`` is ``P(p) / 2^(lev(M) − 1)`` (not ``2·P(p)/M``),
@@ -502,7 +538,8 @@ taps:
 
 Given the same taps, the fixed-point first path differs from the double one
 by at most 0.55 unit (0.5 from the final rounding, the rest from the
-truncations). Differences beyond that come from the taps themselves, where a
+truncations, the floored class means included, which move a tap by less
+than one LSB per part). Differences beyond that come from the taps themselves, where a
 crossing, a guard decision, the peak or the walk lands on another tap.
 
 Timing
@@ -518,17 +555,17 @@ cycle of read latency or of ``rd_ready`` low adds to it.
 
    * - step
      - cycles
-   * - stream pipeline drain (input, tail difference, power, threshold
-       delay, compare)
-     - 15
+   * - stream pipeline drain (input, class mean, tail difference and
+       class mean subtraction, power, threshold delay, compare)
+     - 18
    * - sidelobe guard compare and drain of pending taps
      - 13
    * - floor level
      - 1
    * - map mask and priority encoder
      - 4
-   * - seven reads and their powers
-     - 14
+   * - seven reads, their class means and powers
+     - 16
    * - walk
      - 3
    * - fit differences
@@ -540,7 +577,7 @@ cycle of read latency or of ``rd_ready`` low adds to it.
    * - result register
      - 1
    * - total, from the cycle of the ``tap_last`` handshake to ``res.valid``
-     - 86
+     - 91
 
 The preamble job of a frame runs during correlation. The STS job, if it
 arrives while the preamble job runs, follows its result. With a 256-tap STS
@@ -637,13 +674,16 @@ Special cases
   stands above it, and a copy that adds in phase to a weak path can lift
   that path over the floor.
 - For an m-sequence the copies of all paths add into every tap, the tail
-  too. The tail difference keeps them out of ``noise``, and the copy bar of
-  ``2g`` times their mean power keeps them under the threshold. A genuine
-  path is then found when it stands above both ``noise · thresh_mult / 16``
-  and that bar. With strong reflections the bar can still stand above a
-  direct path 20 dB down, and with a tail of 16 taps both means rest on 8
-  taps each, so the threshold varies more from frame to frame than with the
-  plain mean of 16.
+  too, and those of several paths can add in phase with the noise of a tap
+  ahead of the direct path. The class means take them off every tap, so a
+  genuine path is found when it stands above ``cnoise · thresh_mult / 16``.
+  The tail must then hold no path, because a path in the tail moves the
+  mean of its class and with it every tap of that class. With a tail of 16
+  taps ``noise`` rests on 8 differences, so the threshold varies more from
+  frame to frame than with the plain mean of 16.
+- With a code of unequal sidelobes, δ of 8 or more, or a tail shorter than
+  ``2g``, no class mean is taken off, and only the peak-relative floor
+  stands against the copies.
 - The STS floor limits how far below the peak a path is confirmed, at
   about ``10·log10(M) − 15`` dB for a clean channel at the reset margin.
   With 2,048 pulses (two segments of 4 kchips at spacing 4) that is about
@@ -667,6 +707,10 @@ Checker
 - no tail tap follows a tap outside the tail within one stream
 - every preamble tail tap but the first of the stream follows the tap before
   it by index
+- copy cancellation is only on for a preamble job whose lag leaves each
+  class at least two tail taps
+- every neighbourhood tap passed to the stream unit carries the address of
+  the read it answers, ``f0 − 1`` to ``f0 + 5`` modulo N
 - with ``sidelobe_shift`` not 0, a stream holds at most three index runs
 - ``rd_data_valid`` never comes without an outstanding read
 - one result per accepted job, at most one job in flight, ``job_done`` only

@@ -22,7 +22,8 @@ struct LinkFirstPath {
   bool found = false;
 };
 
-// Double-precision first-path engine on a preamble CIR
-LinkFirstPath double_first_path(int size, const LinkFpConfig& config, const std::vector<std::complex<double>>& taps);
+// Double-precision first-path engine on a preamble CIR of the loaded code
+LinkFirstPath double_first_path(int size, const LinkFpConfig& config, const std::vector<int>& code, int delta_log2,
+                                const std::vector<std::complex<double>>& taps);
 
 }  // namespace eu

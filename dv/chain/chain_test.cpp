@@ -213,7 +213,7 @@ bool case_chain(uint64_t seed, const ChainRun& run) {
       const Trits code(frame.code.begin(), frame.code.end());
       const std::vector<Complex> taps =
           double_receive_cir(quantized(rx.recorded()), timing.accumulation, code, frame.delta());
-      const LinkFirstPath model = double_first_path(size, setup.fp, taps);
+      const LinkFirstPath model = double_first_path(size, setup.fp, frame.code, frame.delta_log2, taps);
 
       // Peak-to-noise of the model CIR over the programmed tail
       double tail = 0;

@@ -2,33 +2,43 @@
 module eu_fp_checker
   import eu_pkg::*;
 (
-    input logic             clk,
-    input logic             rst_n,
-    input logic       [1:0] job_valid,
-    input logic       [1:0] job_ready,
-    input fp_job_t    [1:0] job,
-    input logic       [1:0] job_done,
-    input logic       [1:0] tap_valid,
-    input logic       [1:0] tap_ready,
-    input cir_idx_t   [1:0] tap_idx,
-    input tap_t       [1:0] tap,
-    input logic       [1:0] tap_last,
-    input logic       [1:0] rd_valid,
-    input logic       [1:0] rd_ready,
-    input cir_idx_t   [1:0] rd_addr,
-    input logic       [1:0] rd_data_valid,
-    input logic             res_valid,
-    input fp_result_t       res_result,
-    input logic             pre_fp_valid,
-    input fp_result_t       pre_fp,
-    input logic             code_busy,
-    input logic             code_start,
-    input logic             code_part_valid,
-    input logic             code_corr_valid,
-    input logic             code_sweep_end,
-    input logic             code_square_valid,
-    input logic             code_gap_valid,
-    input logic             code_valid
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic       [          1:0] job_valid,
+    input logic       [          1:0] job_ready,
+    input fp_job_t    [          1:0] job,
+    input logic       [          1:0] job_done,
+    input logic       [          1:0] tap_valid,
+    input logic       [          1:0] tap_ready,
+    input cir_idx_t   [          1:0] tap_idx,
+    input tap_t       [          1:0] tap,
+    input logic       [          1:0] tap_last,
+    input logic       [          1:0] rd_valid,
+    input logic       [          1:0] rd_ready,
+    input cir_idx_t   [          1:0] rd_addr,
+    input logic       [          1:0] rd_data_valid,
+    input logic                       res_valid,
+    input fp_result_t                 res_result,
+    input logic                       pre_fp_valid,
+    input fp_result_t                 pre_fp,
+    input logic                       code_busy,
+    input logic                       code_start,
+    input logic                       code_part_valid,
+    input logic                       code_corr_valid,
+    input logic                       code_sweep_end,
+    input logic                       code_square_valid,
+    input logic                       code_gap_valid,
+    input logic                       code_valid,
+    input cir_src_e                   job_src,
+    input cir_len_t                   job_size,
+    input logic       [          3:0] tail_log2,          // clamped to the CIR size
+    input logic       [          1:0] lag_log2,
+    input logic                       copy_cancel,
+    input logic                       scan_valid,         // tap to the stream unit
+    input logic                       read_valid,         // neighbourhood tap to the stream unit
+    input logic       [FP_SLOT_W-1:0] read_slot,
+    input cir_idx_t                   read_idx,
+    input cir_idx_t                   read_first          // f0 of the reads
 );
 
   localparam int unsigned AGE_W = 16;
@@ -153,6 +163,17 @@ module eu_fp_checker
     end
   end
 
+  // READ ADDRESSES
+  cir_idx_t read_expected;
+
+  always_comb begin
+    int address;
+    address = int'(read_first) + int'(read_slot) - 1;
+    if (address < 0) address += int'(job_size);
+    if (address >= int'(job_size)) address -= int'(job_size);
+    read_expected = CIR_IDX_W'(address);
+  end
+
   // FIRST-PATH BOUNDS
   // Distance from half a sample after the peak back to the first path, in
   // units, unwrapped over the cyclic preamble CIR.
@@ -259,6 +280,14 @@ module eu_fp_checker
   a_pre_tail_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) !tail_step_violation);
 
+  // Every class of the copy cancellation holds at least two tail taps.
+  a_copy_classes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scan_valid && copy_cancel |-> job_src == CIR_PRE && lag_log2 != '0 && 4'(lag_log2) < tail_log2);
+
+  a_read_index :
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid |-> read_idx == read_expected);
+
   a_result_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       res_valid |-> in_flight && res_result.src == flight_src);
@@ -311,5 +340,15 @@ bind eu_fp eu_fp_checker u_eu_fp_checker (
     .code_sweep_end   (u_code_sidelobe.sweep_end),
     .code_square_valid(u_code_sidelobe.square_valid),
     .code_gap_valid   (u_code_sidelobe.gap_valid),
-    .code_valid       (code_valid)
+    .code_valid       (code_valid),
+    .job_src          (src),
+    .job_size         (size),
+    .tail_log2        (scan.tail_log2),
+    .lag_log2         (scan.lag_log2),
+    .copy_cancel      (scan.copy_cancel),
+    .scan_valid       (scan.in_valid),
+    .read_valid       (scan.read_valid),
+    .read_slot        (scan.read_slot),
+    .read_idx         (scan.read_idx),
+    .read_first       (u_nbr.first_reg)
 );

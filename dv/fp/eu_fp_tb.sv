@@ -208,6 +208,7 @@ module eu_fp_tb
       .busy    (sidelobe_busy),
       .valid   (sidelobe_valid),
       .ideal   (sidelobe_ideal),
+      .equal   (),
       .spread  (sidelobe_spread)
   );
 

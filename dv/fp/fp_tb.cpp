@@ -852,11 +852,60 @@ void floor_bench(const std::string &name, std::vector<Job> jobs, const Settings 
   report(name, bench.out, info);
 }
 
+// THRESHOLD OF THE LARGER BAR
+// The crossing rule that held before the class means were taken off, on the
+// raw taps: the larger of thresh_mult/16 times the differenced tail noise and
+// 4 delta times the copy power of the lower tail half, then the guard and the
+// peak-relative floor. Gives the first tap from lo that passes, or -1.
+int larger_bar_crossing(const Job &j) {
+  const FpJob &job = j.job;
+  const int size = job.size, lag = 2 << job.context.delta_log2, tail = 1 << job.cfg.tail_log2;
+  auto power = [&](int index) {
+    const Cplx &t = j.taps[size_t((index % size + size) % size)];
+    return double(t.i) * double(t.i) + double(t.q) * double(t.q);
+  };
+  double noise = 0, plain = 0;
+  for (int q = 0; q < tail; q++) {
+    const int i = (int(job.cfg.tail_start) + q) % size;
+    if (q < tail / 2) {
+      plain += power(i);
+      continue;
+    }
+    const Cplx &a = j.taps[size_t(i)], &b = j.taps[size_t((i - lag + size) % size)];
+    noise += double(a.i - b.i) * double(a.i - b.i) + double(a.q - b.q) * double(a.q - b.q);
+  }
+  noise /= tail;
+  plain /= tail / 2;
+  const double threshold = std::max(noise * job.cfg.thresh_mult / 16, 2.0 * lag * std::max(0.0, plain - noise));
+
+  const FpWindow w = fp_window(job);
+  int peak = -1;
+  for (int i = 0; i < size; i++)
+    if (w.in_window(i, job) && (peak < 0 || power(i) > power(peak))) peak = i;
+  if (peak < 0) return -1;
+  auto level = [](double x) { return x < 2 ? 0 : int(std::floor(std::log2(x))); };
+  const int distance = floor_distance(job);
+  const int floor_level = distance < 0 ? -1 : std::min(level(power(peak)) - distance, level(threshold) + kFloorRelMax);
+  const int lo = w.low(peak, job);
+  for (int d = 0; d <= w.span(lo, peak, job); d++) {
+    const int i = (lo + d) % size;
+    if (!w.in_window(i, job) || power(i) < threshold) continue;
+    if (floor_level > level(threshold) && level(power(i)) < floor_level) continue;
+    bool side = false;
+    if (job.cfg.sidelobe_shift != 0)
+      for (int k : w.guard_taps(i, job))
+        if (power(k) > std::ldexp(power(i), int(job.cfg.sidelobe_shift) + w.guard_extra(i, k, job))) side = true;
+    if (!side) return i;
+  }
+  return -1;
+}
+
 // PREAMBLE CIRS FROM THE TOP LEVEL
-// Two benign target-3 frames at (31, 2) whose preamble first path lies ahead
-// of the direct path, read back over APB. The double model is run again with
-// the coherent tail mean of each residue of 2 delta taken off every tap,
-// which removes the copies of an m-sequence.
+// Two benign target-3 frames at (31, 2) whose preamble first path lay ahead
+// of the direct path, read back over APB. In trial 282 the crossing was the
+// precursor of the direct path with the code copies of its class, and with
+// the class means taken off the first path is the direct path. In trial 12 it
+// is the precursor alone, lifted by noise, which the guard keeps.
 Job saved_pre_job(const std::string &path, const std::string &label) {
   Job j;
   j.label = label;
@@ -883,24 +932,12 @@ Job saved_pre_job(const std::string &path, const std::string &label) {
   return j;
 }
 
-double without_copies(const Job &j) {
-  const int size = j.job.size, lag = 2 << j.job.context.delta_log2;
-  std::vector<cdouble> mean(size_t(lag), 0.0);
-  for (int k = 0; k < (1 << j.job.cfg.tail_log2); k++) {
-    int t = (int(j.job.cfg.tail_start) + k) % size;
-    mean[size_t(t % lag)] += j.exact[size_t(t)] / double((1 << j.job.cfg.tail_log2) / lag);
-  }
-  std::vector<cdouble> clean(j.exact);
-  for (int t = 0; t < size; t++) clean[size_t(t)] -= mean[size_t(t % lag)];
-  return fp_double_model(j.job, clean).first_path / 64.0;
-}
-
 void case_saved_pre_cirs(const Settings &set) {
   Rng rng(171);
   struct Saved {
     std::string file;
     double direct;  // direct path top, taps
-    bool cleared;   // copies removed, the double model reaches the direct path
+    bool on_path;   // the first path lies on the direct path
   };
   const std::vector<Saved> saved = {{"dv/tests/cases/pre_cir_target3_benign_12.txt", 49.4, false},
                                     {"dv/tests/cases/pre_cir_target3_benign_282.txt", 59.6, true}};
@@ -919,14 +956,14 @@ void case_saved_pre_cirs(const Settings &set) {
   floor_bench("pre_cir_ahead_of_direct_31_2", jobs, set, 171, [&](const Job &j, Outcome &out) {
     for (const std::string &file : missing) out.fail("can't read " + file);
     const double direct = j.truth / 64.0;
-    const double plain = j.reference.first_path / 64.0;
-    const double clean = without_copies(j);
-    const bool cleared = std::fabs(clean - direct) < 0.5;
+    const double first = j.expected.first_path / 64.0;
+    const bool on_path = std::fabs(first - direct) < 0.5;
     const bool expected = j.label.find("282") != std::string::npos;
-    std::printf("    %s: direct path %.1f, first path %.2f, double %.2f, double without copies %.2f\n", j.label.c_str(),
-                direct, j.expected.first_path / 64.0, plain, clean);
-    if (plain > direct - 1.5) out.fail(j.label + ": first path no longer ahead of the direct path");
-    if (cleared != expected) out.fail(j.label + ": removing the copies " + (cleared ? "clears" : "does not clear") + " it");
+    std::printf("    %s: direct path %.1f, first path %.2f, double %.2f, larger bar crossing %d\n", j.label.c_str(),
+                direct, first, j.reference.first_path / 64.0, larger_bar_crossing(j));
+    if (!j.trace.cancel) out.fail(j.label + ": class means not taken off");
+    if (on_path != expected)
+      out.fail(j.label + ": first path " + (on_path ? "now on" : "not on") + " the direct path");
   });
 }
 
@@ -1069,6 +1106,108 @@ void case_floor_weak_early_path(const Settings &set) {
     if (j.trace.floored_below_peak == 0) out.fail(j.label + ": the floor drops no crossing from lo to p");
     if (std::fabs(d) > 32) out.fail(j.label + ": first path " + std::to_string(d / 64) + " samples from the strong path");
   });
+}
+
+// CODE COPIES OF SEVERAL PATHS
+// m-sequence CIRs at 29 to 35 dB peak-to-noise with two reflections a whole
+// number of code elements after the direct path, so the copies of all three
+// paths fall on the same classes and add. Only frames where a class with its
+// noise passes the larger bar more than three samples ahead of the direct path
+// are kept. With the class means taken off, the first path is the direct path.
+void case_copies_of_paths(const Settings &set) {
+  struct Pair {
+    int order, delta;
+  };
+  const Pair pairs[] = {{5, 2}, {6, 2}, {5, 4}};
+  constexpr size_t kFrames = 4;
+  for (const Pair &pair : pairs) {
+    const std::vector<int> code = m_sequence(pair.order);
+    const int length = int(code.size()), lag = 2 * pair.delta, size = length * lag;
+    const std::string name = "copies_of_paths_" + std::to_string(length) + "_" + std::to_string(pair.delta);
+    Rng rng(191 + uint64_t(length) * 8 + uint64_t(pair.delta));
+    std::vector<Job> jobs;
+    int tried = 0;
+    for (; tried < 4000 && jobs.size() < kFrames; tried++) {
+      const double amp = 1 << 20;
+      const double direct = size - kD0Samples + rng.uniform();
+      const double phase = 2 * M_PI * rng.uniform();
+      const double pnr = 29 + 6 * rng.uniform();
+      const int near = lag == 4 ? rng.range(2, 4) : rng.range(1, 2);
+      const int far = lag == 4 ? rng.range(5, 8) : rng.range(3, 5);
+      const std::vector<Path> paths{
+          {direct, std::polar(amp, phase)},
+          {direct + lag * near + 0.4 * (rng.uniform() - 0.5),
+           std::polar(amp * (0.6 + 0.3 * rng.uniform()), phase + 0.6 * (rng.uniform() - 0.5))},
+          {direct + lag * far + 0.4 * (rng.uniform() - 0.5),
+           std::polar(amp * (0.3 + 0.4 * rng.uniform()), phase + 0.6 * (rng.uniform() - 0.5))}};
+      Job j = floor_pre_job(code, pair.delta, paths, sigma_for(amp, pnr), 2, 4, rng);
+      j.truth = 64 * direct;
+      const int crossing = larger_bar_crossing(j);
+      if (crossing < 0) continue;
+      const double ahead = -wrap_diff(64.0 * crossing, j.truth, size, true) / 64;
+      if (ahead <= 3) continue;
+      char text[160];
+      std::snprintf(text, sizeof text, "(%d, %d) at %.1f dB, larger bar crosses %.1f samples ahead", length,
+                    pair.delta, pnr, ahead);
+      j.label = text;
+      jobs.push_back(j);
+    }
+    if (jobs.size() < kFrames) {
+      Outcome out;
+      out.fail("only " + std::to_string(jobs.size()) + " of " + std::to_string(tried) +
+               " frames pass the larger bar ahead of the direct path");
+      report(name, out);
+      continue;
+    }
+    std::printf("    %s: %zu of %d frames pass the larger bar ahead of the direct path\n", name.c_str(), jobs.size(),
+                tried);
+    floor_bench(name, jobs, set, 191, [](const Job &j, Outcome &out) {
+      const double d = wrap_diff(j.expected.first_path, j.truth, j.job.size, true);
+      if (!j.trace.cancel) out.fail(j.label + ": class means not taken off");
+      if (std::fabs(d) > 32 || !j.expected.found)
+        out.fail(j.label + ": first path " + std::to_string(d / 64) + " samples from the direct path");
+    });
+  }
+}
+
+// A ternary code leaves copies that differ from tap to tap, so no class mean
+// is taken off, and the first crossing is the one the larger bar gave.
+void case_ternary_copies(const Settings &set) {
+  const int lengths[] = {34, 122};
+  for (int length : lengths) {
+    const std::vector<int> code = table_code(length);
+    const std::string name = "ternary_copies_" + std::to_string(length);
+    if (code.empty()) {
+      Outcome out;
+      out.fail("no code of length " + std::to_string(length) + " in dv/tests/cases/codes.txt");
+      report(name, out);
+      continue;
+    }
+    Rng rng(201 + uint64_t(length));
+    const int size = length * 4;
+    std::vector<Job> jobs;
+    for (int n = 0; n < 6; n++) {
+      const double amp = 1 << 20;
+      const double direct = size - kD0Samples + rng.uniform();
+      const std::vector<Path> paths{{direct, std::polar(amp, 2 * M_PI * rng.uniform())},
+                                    {direct + 6 + 4 * rng.uniform(), std::polar(amp * (0.5 + 0.3 * rng.uniform()), 2 * M_PI * rng.uniform())},
+                                    {direct + 11 + 6 * rng.uniform(), std::polar(amp * (0.3 + 0.4 * rng.uniform()), 2 * M_PI * rng.uniform())}};
+      Job j = floor_pre_job(code, 2, paths, sigma_for(amp, 29 + 6 * rng.uniform()), 2, 4, rng);
+      j.truth = 64 * direct;
+      j.label = "L=" + std::to_string(length) + " frame " + std::to_string(n);
+      jobs.push_back(j);
+    }
+    floor_bench(name, jobs, set, 201, [](const Job &j, Outcome &out) {
+      const double d = wrap_diff(j.expected.first_path, j.truth, j.job.size, true);
+      const int larger = larger_bar_crossing(j);
+      if (j.trace.cancel) out.fail(j.label + ": class means taken off a ternary code");
+      if (std::fabs(d) > 32 || !j.expected.found)
+        out.fail(j.label + ": first path " + std::to_string(d / 64) + " samples from the direct path");
+      if (larger != j.trace.crossing)
+        out.fail(j.label + ": first crossing " + std::to_string(j.trace.crossing) + ", the larger bar gave " +
+                 std::to_string(larger));
+    });
+  }
 }
 
 // Random frames with the floor at random margins, bit-true against the model.
@@ -1760,10 +1899,10 @@ int main(int argc, char **argv) {
     std::vector<std::string> info;
     for (auto l : bench.latency) {
       info.push_back("tap_last to result " + std::to_string(l) + " cycles");
-      if (l != 86) bench.out.fail("latency " + std::to_string(l) + ", expected 86");
+      if (l != 91) bench.out.fail("latency " + std::to_string(l) + ", expected 91");
     }
     if (bench.latency.size() != jobs.size()) bench.out.fail("missing results");
-    report("latency_86", bench.out, info);
+    report("latency_91", bench.out, info);
   }
 
   // PEAK-RELATIVE FLOOR
@@ -1780,6 +1919,8 @@ int main(int argc, char **argv) {
   case_sts_floor_edges(easy);
   case_sts_target1("sts_target1", 60, easy, 151);
   case_saved_pre_cirs(easy);
+  case_copies_of_paths(easy);
+  case_ternary_copies(easy);
 
   // CODE SIDELOBE
   case_code_sidelobe_restart();

@@ -22,11 +22,15 @@ int power_level(unsigned __int128 x) {
 CodeSidelobe code_sidelobe(const std::vector<int> &code) {
   CodeSidelobe c;
   const int length = int(code.size());
+  int first_side = 0;
+  c.equal = true;
   for (int k = 0; k < length; k++) {
     int sum = 0;
     for (int i = 0; i < length; i++) sum += code[size_t(i)] * code[size_t((i + k) % length)];
     if (k == 0) c.zero_lag = sum;
     else c.worst = std::max(c.worst, std::abs(sum));
+    if (k == 1) first_side = sum;
+    if (k > 1 && sum != first_side) c.equal = false;
   }
   if (c.worst != 0) {
     const int64_t zero_square = int64_t(c.zero_lag) * c.zero_lag;
@@ -59,6 +63,10 @@ FpWindow fp_window(const FpJob &job) {
   w.wrap = job.src == CirSource::pre && size - kD0Samples - w.bound <= 0;
   const int lag = 2 << job.context.delta_log2;
   if (job.src == CirSource::pre && lag <= kLagMax && 2 * lag <= (1 << w.tail_exp)) w.lag = lag;
+  if (w.lag != 0 && !job.context.code.empty()) {
+    const CodeSidelobe c = code_sidelobe(job.context.code);
+    w.cancel = c.equal && c.worst != 0;
+  }
   return w;
 }
 
@@ -69,6 +77,13 @@ bool FpWindow::in_noise(int index, const FpJob &job) const {
   int d = index - tail_start;
   if (d < 0) d += job.size;
   return d >= (1 << (tail_exp - 1));
+}
+
+int FpWindow::residue(int index, const FpJob &job) const {
+  int tail_start = int(job.cfg.tail_start) >= job.size ? 0 : int(job.cfg.tail_start);
+  int d = index - tail_start;
+  if (d < 0) d += job.size;
+  return cancel ? d % lag : 0;
 }
 
 int FpWindow::guard_extra(int index, int guard, const FpJob &job) const {
@@ -133,18 +148,34 @@ FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trac
   using u128 = unsigned __int128;
   int size = job.size;
   FpWindow w = fp_window(job);
+  auto saturate = [](int64_t v) { return std::clamp<int64_t>(v, -(int64_t(1) << 27), (int64_t(1) << 27) - 1); };
+
+  // COPY CANCELLATION
+  // Every tap loses the mean of the tail taps of its class.
+  int lag_log2 = 0;
+  while (w.lag != 0 && (2 << lag_log2) <= w.lag) lag_log2++;
+  std::vector<Cplx> corrected(taps.begin(), taps.end());
+  if (w.cancel) {
+    int64_t class_i[kLagMax] = {}, class_q[kLagMax] = {};
+    for (int i = 0; i < size; i++) {
+      if (!w.in_tail(i, job)) continue;
+      class_i[w.residue(i, job)] += taps[size_t(i)].i;
+      class_q[w.residue(i, job)] += taps[size_t(i)].q;
+    }
+    const int64_t members = int64_t(1) << (w.tail_exp - lag_log2);
+    for (int i = 0; i < size; i++) {
+      const int r = w.residue(i, job);
+      corrected[size_t(i)].i = saturate(taps[size_t(i)].i - floor_div(class_i[r], members));
+      corrected[size_t(i)].q = saturate(taps[size_t(i)].q - floor_div(class_q[r], members));
+    }
+  }
   std::vector<uint64_t> p(size);
-  for (int i = 0; i < size; i++) p[i] = uint64_t(power(taps[i]));
+  for (int i = 0; i < size; i++) p[i] = uint64_t(power(corrected[size_t(i)]));
 
   // NOISE AND THRESHOLD
-  auto saturate = [](int64_t v) { return std::clamp<int64_t>(v, -(int64_t(1) << 27), (int64_t(1) << 27) - 1); };
-  u128 sum = 0, plain_sum = 0;
+  u128 sum = 0;
   for (int i = 0; i < size; i++) {
-    if (!w.in_tail(i, job)) continue;
-    if (!w.in_noise(i, job)) {
-      plain_sum += p[i];
-      continue;
-    }
+    if (!w.in_noise(i, job)) continue;
     if (w.lag == 0) {
       sum += p[i];
       continue;
@@ -154,14 +185,11 @@ FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trac
     sum += uint64_t(power(d));
   }
   const u128 threshold_max = u128(1) << 57;
-  u128 noise = sum >> w.tail_exp;
-  u128 threshold = std::min((noise * job.cfg.thresh_mult) >> 4, threshold_max);
-  u128 copy_bar = 0;
-  if (w.lag != 0) {
-    const u128 plain = plain_sum >> (w.tail_exp - 1);
-    if (plain > noise) copy_bar = std::min((plain - noise) * u128(2 * w.lag), threshold_max);
-  }
-  if (job.cfg.thresh_mult != 0) threshold = std::max(threshold, copy_bar);
+  const u128 noise = sum >> w.tail_exp;
+
+  // A corrected tap holds the noise of its class mean as well.
+  const u128 cnoise = !w.cancel ? noise : noise + (noise >> (w.tail_exp - lag_log2));
+  const u128 threshold = std::min((cnoise * job.cfg.thresh_mult) >> 4, threshold_max);
 
   // PEAK
   int peak = w.start;
@@ -280,6 +308,8 @@ FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trac
     trace->floored = floored;
     trace->floored_below_peak = floored_below_peak;
     trace->floor_level = floor_level;
+    trace->cancel = w.cancel;
+    trace->threshold = uint64_t(threshold);
     trace->reads.clear();
     for (int i = f0 - 1; i <= f0 + 5; i++) trace->reads.push_back(((i % size) + size) % size);
   }

@@ -39,6 +39,7 @@ struct CodeSidelobe {
   int zero_lag = 0;  // R(0)
   int worst = 0;     // max |R(k)| over k from 1 to L - 1
   int spread = 0;    // floor(log2(R(0)^2 / worst^2)), 0 when worst is 0
+  bool equal = false;  // one value of R(k) for every k from 1 to L - 1
 };
 
 CodeSidelobe code_sidelobe(const std::vector<int> &code);
@@ -77,10 +78,14 @@ struct FpWindow {
   int start = 0;
   bool wrap = false;  // preamble window covers the whole CIR, so the search wraps
   int lag = 0;        // tail difference lag in taps, 0 for the plain tail mean
+  bool cancel = false;  // class means of the tail taken off every tap, classes of the lag
   bool in_tail(int index, const FpJob &job) const;
 
   // Tail taps whose power or difference power enters the noise sum
   bool in_noise(int index, const FpJob &job) const;
+
+  // Copy class r(i) of a tap, its tail position modulo the lag, 0 without cancellation
+  int residue(int index, const FpJob &job) const;
   bool in_window(int index, const FpJob &job) const;
 
   // Window taps among the next kGuardTaps indices
@@ -126,6 +131,8 @@ struct FpTrace {
   int floored = 0;             // crossings under the peak-relative floor
   int floored_below_peak = 0;  // of those, from lo to p
   int floor_level = -1;        // level a tap must reach, -1 with the floor open
+  bool cancel = false;         // class means taken off
+  uint64_t threshold = 0;      // T, clamped
   std::vector<int> reads;  // addresses of the seven reads
 };
 

@@ -8,28 +8,31 @@ namespace eu {
 FpDoubleResult fp_double_model(const FpJob &job, const std::vector<std::complex<double>> &taps) {
   int size = job.size;
   FpWindow w = fp_window(job);
+
+  // COPY CANCELLATION
+  std::vector<std::complex<double>> mean(size_t(std::max(w.lag, 1)), 0.0);
+  if (w.cancel) {
+    const double members = double(1 << w.tail_exp) / w.lag;
+    for (int i = 0; i < size; i++)
+      if (w.in_tail(i, job)) mean[size_t(w.residue(i, job))] += taps[size_t(i)] / members;
+  }
   auto power_of = [&](int index) -> double {
     if (job.src == CirSource::sts && (index < 0 || index >= size)) return 0.0;
-    return std::norm(taps[((index % size) + size) % size]);
+    const int i = ((index % size) + size) % size;
+    return std::norm(taps[size_t(i)] - mean[size_t(w.residue(i, job))]);
   };
 
   // NOISE AND THRESHOLD
-  double sum = 0, plain_sum = 0;
-  int count = 0, plain_count = 0;
+  double sum = 0;
+  int count = 0;
   for (int i = 0; i < size; i++) {
-    if (!w.in_tail(i, job)) continue;
-    if (!w.in_noise(i, job)) {
-      plain_sum += power_of(i);
-      plain_count++;
-    } else {
-      sum += w.lag == 0 ? power_of(i) : std::norm(taps[size_t(i)] - taps[size_t((i - w.lag + size) % size)]) / 2;
-      count++;
-    }
+    if (!w.in_noise(i, job)) continue;
+    sum += w.lag == 0 ? power_of(i) : std::norm(taps[size_t(i)] - taps[size_t((i - w.lag + size) % size)]) / 2;
+    count++;
   }
   double noise = count ? sum / count : 0.0;
-  double threshold = noise * job.cfg.thresh_mult / 16.0;
-  if (plain_count && job.cfg.thresh_mult != 0)
-    threshold = std::max(threshold, 2.0 * w.lag * std::max(0.0, plain_sum / plain_count - noise));
+  const double class_noise = !w.cancel ? 0.0 : double(w.lag) / (1 << w.tail_exp);
+  double threshold = noise * (1 + class_noise) * job.cfg.thresh_mult / 16.0;
 
   // PEAK
   int peak = w.start;
