@@ -17,8 +17,9 @@ module eu_fp_copy
 
   localparam int unsigned CLASSES = 1 << CLASS_W;
   localparam int unsigned MEMBERS_LOG2_MAX = 9;  // a 1,024-tap tail over two classes
-  localparam int unsigned SUM_W = TAP_W + MEMBERS_LOG2_MAX;
+  localparam int unsigned SUM_W = TAP_W + MEMBERS_LOG2_MAX + 1;
   localparam int unsigned LO_W = 19;
+  localparam int unsigned MEAN_W = TAP_W + 1;
   localparam int unsigned HI_W = SUM_W - LO_W;
 
   typedef logic signed [TAP_W-1:0] part_t;
@@ -89,8 +90,17 @@ module eu_fp_copy
   end
 
   // CLASS MEAN
-  // Every class holds 2^(tail_log2 - lag_log2) tail taps, so the mean is an
-  // arithmetic shift and always fits the tap range.
+  // A class holds 2^(tail_log2 - lag_log2) tail taps when the CIR size is a
+  // multiple of the lag, as every preamble CIR is. The clamp only serves a tail
+  // that wraps a CIR of another size, where a class can hold one tap more.
+  typedef logic signed [MEAN_W-1:0] wide_t;
+
+  function automatic part_t clamp(wide_t value);
+    if (value[MEAN_W-1] != value[MEAN_W-2])
+      return {value[MEAN_W-1], {(TAP_W - 1) {!value[MEAN_W-1]}}};
+    return part_t'(value);
+  endfunction
+
   logic [3:0] members_log2;
   sum_t       chosen_i;
   sum_t       chosen_q;
@@ -109,8 +119,8 @@ module eu_fp_copy
   end
 
   always_ff @(posedge clk) begin
-    mean.i <= part_t'(chosen_i >>> members_log2);
-    mean.q <= part_t'(chosen_q >>> members_log2);
+    mean.i <= clamp(wide_t'(chosen_i >>> members_log2));
+    mean.q <= clamp(wide_t'(chosen_q >>> members_log2));
   end
 
 endmodule

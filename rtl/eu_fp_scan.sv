@@ -156,23 +156,22 @@ module eu_fp_scan
   endfunction
 
   // CLASSIFICATION
-  // Reads only come after the stream, so they share the tail distance.
   localparam int unsigned CLASS_W = 3;
 
   logic signed [OFFSET_W-1:0] tail_offset;
   logic        [OFFSET_W-1:0] tail_distance;
-  cir_idx_t                   class_idx;
   logic        [ CLASS_W-1:0] class_mask;
   logic        [ CLASS_W-1:0] in_class;
+  logic        [ CLASS_W-1:0] read_class;
   logic                       upper_half;
   tag_t                       in_tag;
 
-  assign class_idx     = in_valid ? in_idx : read_idx;
-  assign tail_offset   = OFFSET_W'(class_idx) - OFFSET_W'(tail_start);
+  assign tail_offset   = OFFSET_W'(in_idx) - OFFSET_W'(tail_start);
   assign tail_distance = tail_offset < 0 ? tail_offset + OFFSET_W'(size) : tail_offset;
   assign upper_half    = tail_distance[tail_log2-1'b1];
   assign class_mask    = copy_cancel ? CLASS_W'((1 << lag_log2) - 1) : '0;
-  assign in_class      = tail_distance[CLASS_W-1:0] & class_mask;
+  assign in_class      = in_idx[CLASS_W-1:0] & class_mask;
+  assign read_class    = read_idx[CLASS_W-1:0] & class_mask;
 
   always_comb begin
     in_tag.idx    = in_idx;
@@ -220,7 +219,7 @@ module eu_fp_scan
     early_correct <= copy_cancel && !in_tag.tail;
   end
 
-  assign select_class = early_valid ? early_class : in_class;
+  assign select_class = early_valid ? early_class : read_class;
 
   always_ff @(posedge clk) begin
     if (early_valid) begin

@@ -187,17 +187,18 @@ the mean of their noise. With ``cancel`` the engine takes it off every tap:
 
 .. code-block:: text
 
-   q(i)  = (i − tail_start) mod N                          (tail position)
-   r(i)  = q(i) mod g                                      (class)
-   S(r)  = sum of tap(t) over the tail taps t with r(t) = r  (I and Q, 37 bits)
-   m(r)  = floor(S(r) / 2^(k − L2))                         (I and Q, 28 bits)
+   r(i)  = i mod g                                         (class)
+   S(r)  = sum of tap(t) over the tail taps t with r(t) = r  (I and Q, 38 bits)
+   m(r)  = sat(floor(S(r) / 2^(k − L2)))                    (I and Q)
    c(i)  = sat(tap(i) − m(r(i)))                           (I and Q)
    P(i)  = |c(i)|²
 
-Here ``L2 = log2 g``, ``sat`` clamps each part to the 28-bit tap range, and
-every class holds exactly ``2^(k−L2)`` tail taps, so ``m(r)`` is an
-arithmetic shift and always lies in the tap range. Without ``cancel``,
-``c(i) = tap(i)``. ``P(i)`` is the power of every tap below, the window taps
+Here ``L2 = log2 g`` and ``sat`` clamps each part to the 28-bit tap range.
+The tail is ``2^k`` consecutive indices modulo N, so in a CIR whose size is
+a multiple of ``g``, as every preamble CIR is, each class holds exactly
+``2^(k−L2)`` tail taps and ``m(r)`` is their mean. In a CIR of another size
+a tail that wraps can leave a class one tap more or less, which the clamp
+covers. Without ``cancel``, ``c(i) = tap(i)``. ``P(i)`` is the power of every tap below, the window taps
 and the neighbourhood reads alike, and the tail noise alone is formed from
 the raw taps.
 

@@ -79,12 +79,7 @@ bool FpWindow::in_noise(int index, const FpJob &job) const {
   return d >= (1 << (tail_exp - 1));
 }
 
-int FpWindow::residue(int index, const FpJob &job) const {
-  int tail_start = int(job.cfg.tail_start) >= job.size ? 0 : int(job.cfg.tail_start);
-  int d = index - tail_start;
-  if (d < 0) d += job.size;
-  return cancel ? d % lag : 0;
-}
+int FpWindow::residue(int index, const FpJob &) const { return cancel ? index % lag : 0; }
 
 int FpWindow::guard_extra(int index, int guard, const FpJob &job) const {
   const int d = guard > index ? guard - index : guard + job.size - index;
@@ -165,8 +160,8 @@ FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trac
     const int64_t members = int64_t(1) << (w.tail_exp - lag_log2);
     for (int i = 0; i < size; i++) {
       const int r = w.residue(i, job);
-      corrected[size_t(i)].i = saturate(taps[size_t(i)].i - floor_div(class_i[r], members));
-      corrected[size_t(i)].q = saturate(taps[size_t(i)].q - floor_div(class_q[r], members));
+      corrected[size_t(i)].i = saturate(taps[size_t(i)].i - saturate(floor_div(class_i[r], members)));
+      corrected[size_t(i)].q = saturate(taps[size_t(i)].q - saturate(floor_div(class_q[r], members)));
     }
   }
   std::vector<uint64_t> p(size);

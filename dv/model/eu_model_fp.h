@@ -84,7 +84,7 @@ struct FpWindow {
   // Tail taps whose power or difference power enters the noise sum
   bool in_noise(int index, const FpJob &job) const;
 
-  // Copy class r(i) of a tap, its tail position modulo the lag, 0 without cancellation
+  // Copy class r(i) of a tap, its index modulo the lag, 0 without cancellation
   int residue(int index, const FpJob &job) const;
   bool in_window(int index, const FpJob &job) const;
 

@@ -12,9 +12,14 @@ FpDoubleResult fp_double_model(const FpJob &job, const std::vector<std::complex<
   // COPY CANCELLATION
   std::vector<std::complex<double>> mean(size_t(std::max(w.lag, 1)), 0.0);
   if (w.cancel) {
-    const double members = double(1 << w.tail_exp) / w.lag;
-    for (int i = 0; i < size; i++)
-      if (w.in_tail(i, job)) mean[size_t(w.residue(i, job))] += taps[size_t(i)] / members;
+    std::vector<int> members(mean.size(), 0);
+    for (int i = 0; i < size; i++) {
+      if (!w.in_tail(i, job)) continue;
+      mean[size_t(w.residue(i, job))] += taps[size_t(i)];
+      members[size_t(w.residue(i, job))]++;
+    }
+    for (size_t r = 0; r < mean.size(); r++)
+      if (members[r] != 0) mean[r] /= members[r];
   }
   auto power_of = [&](int index) -> double {
     if (job.src == CirSource::sts && (index < 0 || index >= size)) return 0.0;
