@@ -173,6 +173,10 @@ module eu_fp_scan
   assign in_class      = in_idx[CLASS_W-1:0] & class_mask;
   assign read_class    = read_idx[CLASS_W-1:0] & class_mask;
 
+  logic [CIR_IDX_W-CLASS_W-1:0] unused_read_idx;  // the whole address serves the checker
+
+  assign unused_read_idx = read_idx[CIR_IDX_W-1:CLASS_W];
+
   always_comb begin
     in_tag.idx    = in_idx;
     in_tag.tail   = (tail_distance >> tail_log2) == '0;
