@@ -33,8 +33,14 @@ module eu_fp_copy
   logic [   LO_W-1:0] lo_q       [CLASSES];
   logic [   HI_W-1:0] hi_i       [CLASSES];
   logic [   HI_W-1:0] hi_q       [CLASSES];
-  logic [   LO_W-1:0] add_lo_i;
-  logic [   LO_W-1:0] add_lo_q;
+  logic [   LO_W-1:0] lo_now_i;
+  logic [   LO_W-1:0] lo_now_q;
+  logic [   HI_W-1:0] hi_now_i;
+  logic [   HI_W-1:0] hi_now_q;
+  logic [     LO_W:0] lo_next_i;
+  logic [     LO_W:0] lo_next_q;
+  logic [   HI_W-1:0] hi_next_i;
+  logic [   HI_W-1:0] hi_next_q;
   logic               carry_i;
   logic               carry_q;
   logic               late_valid;
@@ -43,14 +49,24 @@ module eu_fp_copy
   logic [   HI_W-1:0] late_hi_q;
 
   always_comb begin
-    add_lo_i = '0;
-    add_lo_q = '0;
+    lo_now_i = '0;
+    lo_now_q = '0;
+    hi_now_i = '0;
+    hi_now_q = '0;
     for (int r = 0; r < CLASSES; r++) begin
       if (add_class == CLASS_W'(r)) begin
-        add_lo_i = lo_i[r];
-        add_lo_q = lo_q[r];
+        lo_now_i = lo_i[r];
+        lo_now_q = lo_q[r];
+      end
+      if (late_class == CLASS_W'(r)) begin
+        hi_now_i = hi_i[r];
+        hi_now_q = hi_q[r];
       end
     end
+    lo_next_i = (LO_W + 1)'(lo_now_i) + (LO_W + 1)'(add_tap.i[LO_W-1:0]);
+    lo_next_q = (LO_W + 1)'(lo_now_q) + (LO_W + 1)'(add_tap.q[LO_W-1:0]);
+    hi_next_i = hi_now_i + late_hi_i + HI_W'(carry_i);
+    hi_next_q = hi_now_q + late_hi_q + HI_W'(carry_q);
   end
 
   always_ff @(posedge clk) begin
@@ -63,27 +79,23 @@ module eu_fp_copy
       end
       late_valid <= 1'b0;
     end else begin
-      if (add_valid) begin
-        for (int r = 0; r < CLASSES; r++) begin
-          if (add_class == CLASS_W'(r)) begin
-            {carry_i, lo_i[r]} <= (LO_W + 1)'(add_lo_i) + (LO_W + 1)'(add_tap.i[LO_W-1:0]);
-            {carry_q, lo_q[r]} <= (LO_W + 1)'(add_lo_q) + (LO_W + 1)'(add_tap.q[LO_W-1:0]);
-          end
+      for (int r = 0; r < CLASSES; r++) begin
+        if (add_valid && add_class == CLASS_W'(r)) begin
+          lo_i[r] <= lo_next_i[LO_W-1:0];
+          lo_q[r] <= lo_next_q[LO_W-1:0];
+        end
+        if (late_valid && late_class == CLASS_W'(r)) begin
+          hi_i[r] <= hi_next_i;
+          hi_q[r] <= hi_next_q;
         end
       end
       late_valid <= add_valid;
-      if (late_valid) begin
-        for (int r = 0; r < CLASSES; r++) begin
-          if (late_class == CLASS_W'(r)) begin
-            hi_i[r] <= hi_i[r] + late_hi_i + HI_W'(carry_i);
-            hi_q[r] <= hi_q[r] + late_hi_q + HI_W'(carry_q);
-          end
-        end
-      end
     end
   end
 
   always_ff @(posedge clk) begin
+    carry_i    <= lo_next_i[LO_W];
+    carry_q    <= lo_next_q[LO_W];
     late_class <= add_class;
     late_hi_i  <= HI_W'($signed(add_tap.i[TAP_W-1:LO_W]));
     late_hi_q  <= HI_W'($signed(add_tap.q[TAP_W-1:LO_W]));
