@@ -6,9 +6,9 @@ stream that a CIR source sends, so it never searches a RAM. While the taps
 pass it forms the noise floor from a tail region, compares every tap of the
 back-search window with the threshold and keeps the peak. For the preamble
 of an m-sequence the engine takes the tail mean of every residue modulo the
-code element spacing off every other tap, which cancels the code copies that
-the code leaves in every tap, and the tail is differenced at that spacing for
-the noise. For the STS the engine
+code element spacing off every tap, which cancels the code copies that the
+code leaves in every tap, and the tail is differenced at that spacing for the
+noise. For the STS the engine
 adds the level of the polarity sidelobes, taken from the peak and the pulse
 count, to the noise after the stream. A crossing that
 sits just ahead of a much stronger tap is taken as a precursor sidelobe of the
@@ -198,9 +198,9 @@ The tail is ``2^k`` consecutive indices modulo N, so in a CIR whose size is
 a multiple of ``g``, as every preamble CIR is, each class holds exactly
 ``2^(k−L2)`` tail taps and ``m(r)`` is their mean. In a CIR of another size
 a tail that wraps can leave a class one tap more or less, which the clamp
-covers. Without ``cancel``, ``c(i) = tap(i)``. ``P(i)`` is the power of every tap below, the window taps
-and the neighbourhood reads alike, and the tail noise alone is formed from
-the raw taps.
+covers. Without ``cancel``, ``c(i) = tap(i)``. ``P(i)`` is the power of
+every tap below, the window taps and the neighbourhood reads alike, and the
+tail noise alone is formed from the raw taps.
 
 A code whose sidelobes differ leaves copies that change from tap to tap, and
 the mean of a few tail copies would move every tap of its class by a copy of
@@ -216,9 +216,9 @@ therefore difference the preamble tail at the lag ``g = 2δ`` (δ from
 ``frame_cfg.delta_log2``), where the copies cancel and the noise remains.
 The lag is used when ``g ≤ 8`` and ``g ≤ 2^(k−1)``, which holds for δ of 2
 and 4 with a tail of at least 16 taps. The STS, a larger δ or a shorter tail
-keep the plain mean. With the lag, the upper half of the tail
-(``q ≥ 2^(k−1)``) is summed as differences, and the lower half serves as
-their reference:
+keep the plain mean. With the lag, the taps of the upper half of the tail
+(tail position ``(i − tail_start) mod N`` from ``2^(k−1)`` up) are summed
+as differences, and the lower half serves as their reference:
 
 .. code-block:: text
 
@@ -540,8 +540,9 @@ taps:
 Given the same taps, the fixed-point first path differs from the double one
 by at most 0.55 unit (0.5 from the final rounding, the rest from the
 truncations, the floored class means included, which move a tap by less
-than one LSB per part). Differences beyond that come from the taps themselves, where a
-crossing, a guard decision, the peak or the walk lands on another tap.
+than one LSB per part). Differences beyond that come from the taps
+themselves, where a crossing, a guard decision, the peak or the walk lands
+on another tap.
 
 Timing
 ------
