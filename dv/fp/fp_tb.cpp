@@ -1248,11 +1248,13 @@ void case_floor_random(const std::string &name, int frames, const Settings &set,
     j.label = name + " frame " + std::to_string(f);
     jobs.push_back(j);
   }
-  int floored = 0;
+  int floored = 0, cancelled = 0;
   floor_bench(name, jobs, set, seed, [&](const Job &j, Outcome &) {
     if (j.trace.floored_below_peak > 0) floored++;
+    if (j.trace.cancel) cancelled++;
   });
-  std::printf("    %s: %d of %d frames with a crossing from lo to p under the floor\n", name.c_str(), floored, frames);
+  std::printf("    %s: %d of %d frames with a crossing from lo to p under the floor, %d with the class means taken off\n",
+              name.c_str(), floored, frames, cancelled);
 }
 
 // STS CIR OF RANDOM POLARITIES
@@ -1919,7 +1921,7 @@ int main(int argc, char **argv) {
   case_sts_floor_edges(easy);
   case_sts_target1("sts_target1", 60, easy, 151);
   case_saved_pre_cirs(easy);
-  case_copies_of_paths(easy);
+  case_copies_of_paths(stress);
   case_ternary_copies(easy);
 
   // CODE SIDELOBE
