@@ -680,9 +680,11 @@ Special cases
   ahead of the direct path. The class means take them off every tap, so a
   genuine path is found when it stands above ``cnoise · thresh_mult / 16``.
   The tail must then hold no path, because a path in the tail moves the
-  mean of its class and with it every tap of that class. With a tail of 16
-  taps ``noise`` rests on 8 differences, so the threshold varies more from
-  frame to frame than with the plain mean of 16.
+  mean of its class and with it every tap of that class. With a tail of 32
+  taps ``noise`` rests on 16 differences, and with 16 taps on 8, so the
+  threshold varies more from frame to frame than a plain mean of the whole
+  tail would. In a frame whose differences fall to half the noise or less, a
+  noise tap ahead of the direct path can cross.
 - With a code of unequal sidelobes, δ of 8 or more, or a tail shorter than
   ``2g``, no class mean is taken off, and only the peak-relative floor
   stands against the copies.

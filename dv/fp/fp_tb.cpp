@@ -857,7 +857,7 @@ void floor_bench(const std::string &name, std::vector<Job> jobs, const Settings 
 // raw taps: the larger of thresh_mult/16 times the differenced tail noise and
 // 4 delta times the copy power of the lower tail half, then the guard and the
 // peak-relative floor. Gives the first tap from lo that passes, or -1.
-int larger_bar_crossing(const Job &j) {
+int larger_bar_crossing(const Job &j, double *bar = nullptr) {
   const FpJob &job = j.job;
   const int size = job.size, lag = 2 << job.context.delta_log2, tail = 1 << job.cfg.tail_log2;
   auto power = [&](int index) {
@@ -877,6 +877,7 @@ int larger_bar_crossing(const Job &j) {
   noise /= tail;
   plain /= tail / 2;
   const double threshold = std::max(noise * job.cfg.thresh_mult / 16, 2.0 * lag * std::max(0.0, plain - noise));
+  if (bar) *bar = threshold;
 
   const FpWindow w = fp_window(job);
   int peak = -1;
@@ -1164,6 +1165,79 @@ void case_copies_of_paths(const Settings &set) {
     floor_bench(name, jobs, set, 191, [](const Job &j, Outcome &out) {
       const double d = wrap_diff(j.expected.first_path, j.truth, j.job.size, true);
       if (!j.trace.cancel) out.fail(j.label + ": class means not taken off");
+      if (std::fabs(d) > 32 || !j.expected.found)
+        out.fail(j.label + ": first path " + std::to_string(d / 64) + " samples from the direct path");
+    });
+  }
+}
+
+// The two target-1 channels whose preamble first path fell on a code copy 32
+// samples ahead of the direct path: (63, 2) with reflections 9.63 and 23.59
+// samples after the direct path at 0.82 and 0.38 of its amplitude and phases
+// +0.43 and -1.73 rad against -0.40, at 32 dB, and (31, 4) with reflections
+// 4.08, 7.71 and 13.30 samples after it at 0.32, 0.43 and 0.29, at 32.2 dB.
+// The tail of 32 taps starts 40 samples after the direct path. Draws are kept
+// where the larger bar crosses ahead of the direct path on a tap whose noise
+// alone stays under it, so the copies are needed for the crossing.
+void case_target1_copies(const Settings &set) {
+  struct Channel {
+    int order, delta;
+    double pnr;
+    std::vector<double> delays, gains, phases;  // reflections, phases empty when drawn
+    double direct_phase;
+  };
+  const Channel channels[] = {{6, 2, 32.0, {9.63, 23.59}, {0.82, 0.38}, {0.43, -1.73}, -0.40},
+                              {5, 4, 32.2, {4.08, 7.71, 13.30}, {0.32, 0.43, 0.29}, {}, 0.0}};
+  constexpr size_t kFrames = 3;
+  for (const Channel &channel : channels) {
+    const std::vector<int> code = m_sequence(channel.order);
+    const int length = int(code.size()), size = length * 2 * channel.delta;
+    const std::string name = "target1_copies_" + std::to_string(length) + "_" + std::to_string(channel.delta);
+    Rng rng(211 + uint64_t(length));
+    std::vector<Job> jobs;
+    int tried = 0;
+    for (; tried < 4000 && jobs.size() < kFrames; tried++) {
+      const double amp = 1 << 20;
+      const double direct = size - kD0Samples + rng.uniform();
+      const double turn = 2 * M_PI * rng.uniform();
+      std::vector<Path> paths{{direct, std::polar(amp, channel.direct_phase + turn)}};
+      for (size_t r = 0; r < channel.delays.size(); r++) {
+        const double phase = channel.phases.empty() ? 2 * M_PI * rng.uniform() : channel.phases[r] + turn;
+        paths.push_back({direct + channel.delays[r], std::polar(amp * channel.gains[r], phase)});
+      }
+      Rng draw = rng;
+      Job j = floor_pre_job(code, channel.delta, paths, sigma_for(amp, channel.pnr), 2, 4, rng);
+      j.job.cfg.tail_log2 = 5;
+      j.job.cfg.tail_start = unsigned(size - kD0Samples + 40) % unsigned(size);
+      finish_job(j, rng);
+      j.truth = 64 * direct;
+      double bar = 0;
+      const int crossing = larger_bar_crossing(j, &bar);
+      if (crossing < 0) continue;
+      const double ahead = -wrap_diff(64.0 * crossing, j.truth, size, true) / 64;
+      if (ahead <= 3) continue;
+
+      // The same draw without its noise
+      const Job clean = floor_pre_job(code, channel.delta, paths, 0.0, 2, 4, draw);
+      const cdouble noise = j.exact[size_t(crossing)] - clean.exact[size_t(crossing)];
+      if (std::norm(noise) >= bar) continue;
+      char text[160];
+      std::snprintf(text, sizeof text, "(%d, %d) draw %d, larger bar crosses %.1f samples ahead", length,
+                    channel.delta, tried, ahead);
+      j.label = text;
+      jobs.push_back(j);
+    }
+    if (jobs.size() < kFrames) {
+      Outcome out;
+      out.fail("only " + std::to_string(jobs.size()) + " of " + std::to_string(tried) +
+               " draws pass the larger bar ahead of the direct path on their copies");
+      report(name, out);
+      continue;
+    }
+    std::printf("    %s: %zu of %d draws pass the larger bar ahead of the direct path on their copies\n", name.c_str(),
+                jobs.size(), tried);
+    floor_bench(name, jobs, set, 211, [](const Job &j, Outcome &out) {
+      const double d = wrap_diff(j.expected.first_path, j.truth, j.job.size, true);
       if (std::fabs(d) > 32 || !j.expected.found)
         out.fail(j.label + ": first path " + std::to_string(d / 64) + " samples from the direct path");
     });
@@ -1922,6 +1996,7 @@ int main(int argc, char **argv) {
   case_sts_target1("sts_target1", 60, easy, 151);
   case_saved_pre_cirs(easy);
   case_copies_of_paths(stress);
+  case_target1_copies(easy);
   case_ternary_copies(easy);
 
   // CODE SIDELOBE
