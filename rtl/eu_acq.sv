@@ -182,6 +182,7 @@ module eu_acq
 
   // TAGS
   chip_tag_t tag_in;
+  logic [KAPPA_W-1:0] chip_excess;  // shift of this stream cycle above the search shift
   chip_tag_t tag_pipe[1:TAG_STAGES];
 
   always_comb begin
@@ -189,6 +190,7 @@ module eu_acq
     tag_in.search = search_on && (state == ACQ_SEARCH || rise);
     tag_in.track  = track_on;
     tag_in.pair   = pair_now;
+    tag_in.excess = chip_excess;
   end
 
   always_ff @(posedge clk) begin
@@ -227,13 +229,17 @@ module eu_acq
   assign corr.search_shift = setup.chip_shift;
   assign corr.out_enable   = tag_pipe[CORR_STAGES-1].primed;
 
-  // TRACKING SHIFT
-  // The shift reaches the requantizer from a flop of its own. It takes the
-  // tracking shift two cycles after the detection and gives it up two
-  // cycles after the next rise, and follows the setup otherwise.
+  // CHIP SHIFT
+  // The shift reaches the requantizer from a flop of its own. During the
+  // search it follows the window shift of the search, it takes the tracking
+  // shift two cycles after the detection and gives it up two cycles after
+  // the next rise.
   logic [KAPPA_W-1:0] kappa;
+  logic [KAPPA_W-1:0] kappa_next;
+  logic               pair_late;
   logic [        2:0] chip_shift;
   logic [        2:0] search_shift_next;
+  logic [        3:0] window_shift;
   logic [        3:0] track_shift;
   logic               detect_q;
   logic               rise_q;
@@ -241,6 +247,10 @@ module eu_acq
 
   always_comb begin
     search_shift_next = setup_load ? csr.acq_cfg.chip_shift : setup.chip_shift;
+    window_shift = 4'(search_shift_next) + 4'(kappa_next);
+    if (window_shift > 4'(SHIFT_MAX)) begin
+      window_shift = 4'(SHIFT_MAX);
+    end
     track_shift = 4'(setup.chip_shift) + 4'(kappa);
     if (track_shift > 4'(SHIFT_MAX)) begin
       track_shift = 4'(SHIFT_MAX);
@@ -253,26 +263,29 @@ module eu_acq
       rise_q        <= 1'b0;
       shift_tracked <= 1'b0;
       chip_shift    <= '0;
+      chip_excess   <= '0;
     end else begin
       detect_q      <= acq.detect;
       rise_q        <= rise;
       shift_tracked <= (detect_q || shift_tracked) && !rise_q;
       if (rise_q || !(detect_q || shift_tracked)) begin
-        chip_shift <= search_shift_next;
+        chip_shift  <= 3'(window_shift);
+        chip_excess <= KAPPA_W'(window_shift - 4'(search_shift_next));
       end else if (detect_q) begin
-        chip_shift <= 3'(track_shift);
+        chip_shift  <= 3'(track_shift);
+        chip_excess <= KAPPA_W'(track_shift - 4'(setup.chip_shift));
       end
     end
   end
 
   assign corr.chip_shift = chip_shift;
 
-  // With a changed shift the outputs of windows 0 and 1 can still sum chips
-  // of the search shift, so the pairing and the estimate start two windows
-  // later.
+  // When the detecting window was requantized at another shift, the outputs
+  // of windows 0 and 1 can sum chips of both shifts, so the pairing and the
+  // estimate start two windows later.
   logic [WINDOW_W-1:0] pair_first;
 
-  assign pair_first = (kappa == '0) ? '0 : WINDOW_W'(CFO_FIRST_WINDOW);
+  assign pair_first = pair_late ? WINDOW_W'(CFO_FIRST_WINDOW) : '0;
 
   // MAGNITUDES
   logic [CHIP_LANES-1:0][MAG_W-1:0] mag;
@@ -298,17 +311,22 @@ module eu_acq
       .sym_chips   (setup.sym_chips),
       .last_pair   (setup.last_pair),
       .confirm_syms(setup.confirm_syms),
+      .search_shift(setup.chip_shift),
       .take        (tag_pipe[TAG_STAGES].search),
       .primed      (tag_pipe[TAG_STAGES].primed),
       .pair        (tag_pipe[TAG_STAGES].pair),
+      .excess      (tag_pipe[TAG_STAGES].excess),
       .mag         (mag),
       .pair_next   (pair_next),
       .over        (corr.over),
       .over_pair   (tag_pipe[1].pair),
+      .over_search (tag_pipe[1].search),
       .hit         (hit),
       .origin      (origin),
       .mu          (mu),
       .kappa       (kappa),
+      .kappa_next  (kappa_next),
+      .pair_late   (pair_late),
       .test_noise  (test_noise),
       .test_product(test_product)
   );

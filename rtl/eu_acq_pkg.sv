@@ -23,6 +23,7 @@ package eu_acq_pkg;
   localparam int unsigned THRESH_W = 8;
   localparam int unsigned RUN_W = 4;
   localparam int unsigned KAPPA_W = 2;  // tracking shift above the search shift
+  localparam int unsigned SCALED_W = MAG_W + 3;  // magnitude times 2^kappa
   localparam int unsigned OVER_W = SYM_LEN_W;  // clamped rails in a window, up to N
   localparam int unsigned OVER_FRACTION_LOG2 = 8;  // one rail in 256, plus one
 
@@ -92,6 +93,7 @@ package eu_acq_pkg;
     logic search;
     logic track;
     logic [PAIR_W-1:0] pair;
+    logic [KAPPA_W-1:0] excess;  // chip shift above the search shift
   } chip_tag_t;
 
   // Clamped configuration, registered once per cycle

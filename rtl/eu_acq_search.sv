@@ -12,24 +12,30 @@ module eu_acq_search
     input logic [CHIP_ADDR_W:0] sym_chips,
     input logic [PAIR_W-1:0] last_pair,
     input logic [RUN_W-1:0] confirm_syms,
+    input logic [2:0] search_shift,
     input logic take,  // searched stream cycle at the magnitude output
     input logic primed,  // its correlator outputs are not forced to zero
     input logic [PAIR_W-1:0] pair,
+    input logic [KAPPA_W-1:0] excess,  // its chips were requantized this much above the search shift
     input logic [CHIP_LANES-1:0][MAG_W-1:0] mag,
     input logic [PAIR_W-1:0] pair_next,  // pair count of the next stream cycle
     input logic [CHIP_LANES-1:0][1:0][LEVELS-1:0] over,  // clamped rails of one stream cycle
     input logic [PAIR_W-1:0] over_pair,  // its pair count
+    input logic over_search,  // and whether it is searched
     output logic hit,
     output sym_addr_t origin,
     output logic [NOISE_W-1:0] mu,  // in units of the tracked outputs
     output logic [KAPPA_W-1:0] kappa,
+    output logic [KAPPA_W-1:0] kappa_next,  // for the chips of the next window
+    output logic pair_late,  // the detecting window or the next was requantized at another shift
 
     // SHARED MULTIPLIER, one cycle from operand to product
     output logic [NOISE_W-1:0] test_noise,
     input logic [NOISE_W+THRESH_W-1:0] test_product  // thresh_mult times test_noise
 );
 
-  localparam int unsigned NOISE_DIFF_W = NOISE_W + 2;
+  localparam int unsigned NOISE_DIFF_W = SCALED_W + 6;
+  localparam logic [NOISE_W-1:0] NOISE_MAX = '1;
   localparam int unsigned ORIGIN_W = SYM_LEN_W + 1;
   localparam int unsigned TEST_W = NOISE_W + THRESH_W;
 
@@ -51,13 +57,16 @@ module eu_acq_search
   logic                            window_start;
   logic                            window_end;
   logic        [        MAG_W-1:0] best_mag;
+  logic        [     SCALED_W-1:0] best_scaled;
   logic        [  CHIP_ADDR_W-1:0] best_pos;
+  logic        [   SCALED_W+1-1:0] pair_sum;
   logic signed [ NOISE_DIFF_W-1:0] noise_diff;
+  logic signed [ NOISE_DIFF_W-1:0] noise_new;
   logic        [              3:0] gear;
 
   logic        [      NOISE_W-1:0] noise;
   logic        [NOISE_COUNT_W-1:0] noise_count;
-  logic        [        MAG_W-1:0] peak;
+  logic        [     SCALED_W-1:0] peak;
   logic        [  CHIP_ADDR_W-1:0] peak_pos;
   logic                            window_done;
   logic                            settled;
@@ -75,13 +84,18 @@ module eu_acq_search
       best_mag = mag[1];
       best_pos = {pair, 1'b1};
     end
+
+    // Magnitudes count in units of the search shift.
+    best_scaled = SCALED_W'(best_mag) << excess;
+    pair_sum = (SCALED_W + 1)'((MAG_W + 1)'(mag[0]) + (MAG_W + 1)'(mag[1])) << excess;
+
     // Round the step, because a floored step at gear 8 drags n down to about half the mean.
     gear = noise_gear(noise_count);
-    noise_diff = $signed(NOISE_DIFF_W'({({1'b0, mag[0]} + {1'b0, mag[1]}), 3'b000})) -
-        $signed(NOISE_DIFF_W'(noise));
+    noise_diff = $signed(NOISE_DIFF_W'({pair_sum, 3'b000})) - $signed(NOISE_DIFF_W'(noise));
     if (gear != '0) begin
       noise_diff = noise_diff + $signed(NOISE_DIFF_W'(1) <<< (gear - 1'b1));
     end
+    noise_new   = $signed(NOISE_DIFF_W'(noise)) + (noise_diff >>> gear);
 
     // The estimate has averaged at least one window of N/4 cycles, this one included.
     settled_now = noise_count > last_pair || (noise_count == last_pair && noise_update);
@@ -102,15 +116,18 @@ module eu_acq_search
       // Zero outputs of the unfilled delay line would drag the estimate down,
       // so only primed cycles update it.
       if (noise_update) begin
-        noise <= NOISE_W'($signed({1'b0, noise}) + (noise_diff >>> gear));
+        // A strong frame at a raised shift can take the scaled mean past the
+        // range of n, which then holds at its top. The new value is never
+        // negative, so its upper bits decide.
+        noise <= (|noise_new[NOISE_DIFF_W-1:NOISE_W]) ? NOISE_MAX : NOISE_W'(noise_new);
         if (noise_count != '1) begin
           noise_count <= noise_count + 1'b1;
         end
       end
 
       if (update) begin
-        if (window_start || best_mag > peak) begin
-          peak     <= best_mag;
+        if (window_start || best_scaled > peak) begin
+          peak     <= best_scaled;
           peak_pos <= best_pos;
         end
       end
@@ -129,7 +146,10 @@ module eu_acq_search
   logic [ LEVELS-1:0][      OVER_W-1:0] window_over;
   logic                                 window_counted;
   logic [ OVER_W-1:0]                   over_limit;
-  logic [KAPPA_W-1:0]                   kappa_window;  // of the last whole window
+  logic [KAPPA_W-1:0]                   kappa_rule;  // from the counts of the last window
+  logic [KAPPA_W-1:0]                   kappa_window;  // in force for the last window
+  logic [KAPPA_W-1:0]                   kappa_counted;
+  logic [  RUN_W-1:0]                   run;
 
   always_comb begin
     for (int level = 0; level < LEVELS; level++) begin
@@ -153,25 +173,42 @@ module eu_acq_search
     end
   end
 
+  always_comb begin
+    if (window_over[0] <= over_limit) begin
+      kappa_counted = KAPPA_W'(0);
+    end else if (window_over[1] <= over_limit) begin
+      kappa_counted = KAPPA_W'(1);
+    end else if (window_over[2] <= over_limit) begin
+      kappa_counted = KAPPA_W'(2);
+    end else begin
+      kappa_counted = KAPPA_W'(3);
+    end
+  end
+
+  // The next window takes its shift five cycles after the stream cycle of
+  // the last chip. The shift rises only within a run, so that noise and a
+  // few clamped rails without a candidate never move it, and it does not
+  // fall during one, because the outputs of the window after a change sum
+  // chips of both shifts.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || restart) begin
       count_first    <= 1'b0;
       count_last     <= 1'b0;
       window_counted <= 1'b0;
+      kappa_rule     <= '0;
       kappa_window   <= '0;
+      kappa_next     <= '0;
     end else begin
       count_first    <= over_pair == '0;
-      count_last     <= over_pair == last_pair;
+      count_last     <= over_pair == last_pair && over_search;
       window_counted <= count_last;
       if (window_counted) begin
-        if (window_over[0] <= over_limit) begin
-          kappa_window <= KAPPA_W'(0);
-        end else if (window_over[1] <= over_limit) begin
-          kappa_window <= KAPPA_W'(1);
-        end else if (window_over[2] <= over_limit) begin
-          kappa_window <= KAPPA_W'(2);
-        end else begin
-          kappa_window <= KAPPA_W'(3);
+        kappa_rule   <= kappa_counted;
+        kappa_window <= kappa_next;
+        if (run == '0) begin
+          kappa_next <= '0;
+        end else if (kappa_counted > kappa_next) begin
+          kappa_next <= kappa_counted;
         end
       end
     end
@@ -203,8 +240,8 @@ module eu_acq_search
 
   // The multiplier of the carrier offset forms thresh_mult times the noise
   // estimate, which it does not need during the search.
-  logic [MAG_W-1:0] eval_peak;
-  logic             eval_settled;
+  logic [SCALED_W-1:0] eval_peak;
+  logic                eval_settled;
 
   assign test_noise = noise;
   assign pass       = eval_settled && TEST_W'({eval_peak, 8'h00}) > test_product;
@@ -218,7 +255,6 @@ module eu_acq_search
   end
 
   // CONFIRMATION
-  logic        [      RUN_W-1:0] run;
   logic        [CHIP_ADDR_W-1:0] last_pos;
   logic        [      RUN_W-1:0] run_next;
   logic                          near;
@@ -250,7 +286,7 @@ module eu_acq_search
   logic [NOISE_W:0] mu_round;
 
   assign mu_round = (NOISE_W + 1)'(eval_noise) +
-      ((kappa_window == '0) ? '0 : (NOISE_W + 1)'(1) << (kappa_window - 1'b1));
+      ((kappa_rule == '0) ? '0 : (NOISE_W + 1)'(1) << (kappa_rule - 1'b1));
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
@@ -263,16 +299,35 @@ module eu_acq_search
         last_pos <= eval_pos;
       end
       if (hit) begin
-        mu <= NOISE_W'(mu_round >> kappa_window);
+        mu <= NOISE_W'(mu_round >> kappa_rule);
       end
     end
   end
 
+  // The pairing can start from the first tracked window only when the
+  // detecting window and the one after it were requantized at the tracking
+  // shift.
+  function automatic logic [3:0] shift_at(logic [2:0] base, logic [KAPPA_W-1:0] raise);
+    logic [3:0] sum;
+    sum = 4'(base) + 4'(raise);
+    return (sum > 4'(SHIFT_MAX)) ? 4'(SHIFT_MAX) : sum;
+  endfunction
+
+  logic [3:0] shift_tracking;
+  logic [3:0] shift_window;
+  logic [3:0] shift_after;
+
+  assign shift_tracking = shift_at(search_shift, kappa_rule);
+  assign shift_window   = shift_at(search_shift, kappa_window);
+  assign shift_after    = shift_at(search_shift, kappa_next);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      kappa <= '0;
+      kappa     <= '0;
+      pair_late <= 1'b0;
     end else if (hit) begin
-      kappa <= kappa_window;
+      kappa     <= kappa_rule;
+      pair_late <= shift_tracking != shift_window || shift_tracking != shift_after;
     end
   end
 

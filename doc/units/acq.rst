@@ -99,7 +99,7 @@ the frame never reaches a tracked frame.
    * - ``code``
      - elements c_0 to c_{L−1}, ``10`` reads as 0
    * - ``acq_cfg.chip_shift`` (s)
-     - requantization shift of the search, 0 to 7
+     - base requantization shift, 0 to 7
    * - ``acq_cfg.thresh_mult``
      - u4.4 detection threshold on the noise estimate
    * - ``acq_cfg.confirm_syms``
@@ -185,20 +185,27 @@ count, so chip positions keep time with the stream across gaps in the ADC
 data. ``skip`` is not used, so a slip shifts the chip grid by one sample,
 and the rake follows the timebase addresses instead (see Chip offsets).
 
-Each rail sum ``a`` (9 bits) is requantized to 4 bits with the shift s:
+Each rail sum ``a`` (9 bits) is requantized to 4 bits with a shift σ:
 
-``q = clamp((a + r) >> s, −7, +7)``, with ``r = 2^(s−1)`` for s > 0 and 0
-for s = 0
+``q = clamp((a + r) >> σ, −7, +7)``, with ``r = 2^(σ−1)`` for σ > 0 and 0
+for σ = 0
 
 where ``>>`` is an arithmetic shift (floor). The range is symmetric so that a
 negated chip still fits.
 
-The search requantizes with s. From the detection on, tracking uses the
-shift ``s_t`` chosen from the detecting window (see Tracking shift). With D
-the cycle in which ``acq.detect`` is asserted and U the next rise cycle (see
-Operation), the chips of stream cycles D + 2 to U + 1 use s_t, and those of
-stream cycle U + 2 and later use s again. The delay line is not cleared at
-either change, so an output can sum chips of both shifts for one symbol.
+The shift is never below s (CHIP_SHIFT). The search raises it for a strong
+frame by the window shift κ_w, which it chooses between windows (see
+Search), and from the detection on tracking uses the shift ``s_t`` chosen
+from the detecting window (see Tracking shift). With D the cycle in which
+``acq.detect`` is asserted and U the next rise cycle (see Operation), the
+chips of stream cycles D + 2 to U + 1 use s_t. A rise cancels every change of
+the window shift that is due after stream cycle U + 1, and the chips of stream
+cycle U + 2 and later use s until the search raises it again. The delay line
+is not cleared at any change, so an output can sum chips of two shifts for one
+symbol.
+
+We call ``e`` the shift of a stream cycle's own chips less s (0 to 3). It
+travels with the cycle to the search.
 
 Correlator
 ----------
@@ -254,18 +261,27 @@ stream cycle. Chip 0 of a cycle has chip position ``2·pc`` and chip 1 has
 run of positions from 0 to Lδ − 1. The first window starts with the first
 chip of the search.
 
-Noise estimate. The estimate ``n`` is u11.4 (15 bits, reset to 0 at every
-rise). For every primed stream cycle of the search, with chip magnitudes m_0
-and m_1,
+Scaled magnitudes. The search works on the magnitudes of the correlator
+outputs in units of the shift s. Both outputs of a stream cycle whose chips
+used the shift s + e count as ``m_c = 2^e · mag(Y_c)`` (14 bits) for c = 0, 1,
+in the noise estimate and in the window peak alike. An output sums the chips
+of about one symbol, so after a change of the shift it holds chips of two
+shifts, and it is scaled by the shift of its own stream cycle.
 
-``n ← n + ((8·(m_0 + m_1) − n + r) >> g)``,
+Noise estimate. The estimate ``n`` is u11.4 (15 bits, reset to 0 at every
+rise). For every primed stream cycle of the search, with scaled magnitudes
+m_0 and m_1,
+
+``n ← min(2^15 − 1, n + ((8·(m_0 + m_1) − n + r) >> g))``,
 ``g = min(8, floor(log2(u + 1)))``, ``r = 2^(g−1)`` for g > 0 and 0 for g = 0
 
 where ``u`` is the number of earlier updates since the rise and ``>>`` is an
-arithmetic shift on the signed 17-bit difference. The first update therefore
+arithmetic shift on the signed difference. The first update therefore
 loads the mean magnitude, and the averaging settles to a time constant of 256
 cycles. The step is rounded because a floored step at g = 8 would hold ``n``
-near half the mean magnitude.
+near half the mean magnitude. The limit holds ``n`` at the top of its range
+when the scaled mean of a strong frame passes 2,047, which only a frame at a
+raised shift can reach. Its windows then pass the test more easily.
 
 A primed cycle is one whose correlator outputs are not forced to zero, that
 is, every stream cycle from the 257th after reset on. The zero outputs of the
@@ -273,9 +289,9 @@ unfilled delay line are left out of ``n`` and ``u``. Averaged in, they hold
 ``n`` far below the noise for hundreds of cycles when a search starts soon
 after reset, and noise windows then pass the test and confirm.
 
-Window peak. Each window keeps the largest magnitude ``P`` and its chip
-position ``p``. A later chip replaces the peak only when its magnitude is
-strictly larger, so the earliest position wins a tie.
+Window peak. Each window keeps the largest scaled magnitude ``P`` and its chip
+position ``p``. A later chip replaces the peak only when its scaled magnitude
+is strictly larger, so the earliest position wins a tie.
 
 Test. At the end of each window, with ``n`` as updated by every cycle of the
 window (including its last), the window passes when
@@ -284,8 +300,10 @@ window (including its last), the window passes when
 rise, those of the window itself included.
 
 So ``n`` has averaged at least one window of cycles before any window can
-pass. A window that is not tested counts as one that does not pass. A search
-that starts with the delay line already full has made exactly N/4 updates at
+pass. For a window whose outputs all used the shift s + e this is the test
+``256·2^e·P' > thresh_mult · n`` on its unscaled peak P', and in a window of
+mixed shifts each output counts with the e of its own stream cycle. A window
+that is not tested counts as one that does not pass. A search that starts with the delay line already full has made exactly N/4 updates at
 the end of its first window, so that window is tested, and a preamble that is
 already on air at the rise is detected as early as before.
 
@@ -297,10 +315,37 @@ Confirmation. A run counter ``k`` is cleared at the rise. After each window:
   k = k + 1
 - any other passing window sets k = 1
 
-The position of the window is remembered whenever it passes. Detection occurs
-when ``k`` reaches ``max(confirm_syms, 1)``. ``acq.detect`` is asserted for
-one cycle, ten cycles after the stream cycle that carries the window's last
-chip, and the state becomes track in the same cycle.
+The position of the window is remembered whenever it passes. A change of the
+window shift leaves k and the position as they are, because it does not move
+a path. Detection occurs when ``k`` reaches ``max(confirm_syms, 1)``.
+``acq.detect`` is asserted for one cycle, ten cycles after the stream cycle
+that carries the window's last chip, and the state becomes track in the same
+cycle.
+
+Window shift. Every window of the search counts its clamped rails R_0, R_1
+and R_2 at the shifts s, s + 1 and s + 2 (see Tracking shift). The counts are
+formed from the rail sums, so they do not depend on the shift in force. With
+ρ the raise that the rule of the Tracking shift section gives for the counts
+of window w, the window shift of window w + 1 is
+
+- ``κ_(w+1) = max(κ_w, ρ)`` when ``k > 0`` as the test of window w − 1 left it
+- ``κ_(w+1) = 0`` otherwise
+
+with κ_0 = 0 for the first window after a rise. With E the stream cycle that
+carries the last chip of window w, the chips of stream cycle E + 5 and later
+use ``min(7, s + κ_(w+1))``, so the first four cycles of window w + 1 still
+use the shift of window w. Window w's own test comes later (E + 9), so the
+run that the rule reads is the one before it.
+
+The shift rises only within a run, so noise, and a few clamped rails in
+windows that hold no candidate, never move it. A search that never passes a
+window therefore runs at s throughout, exactly as with a fixed shift. The
+shift does not fall while a run is on. An output of the window after a
+change sums chips of the window before, which then count twice or half as
+much as those of the window itself for a change of one step. A frame whose
+count of clamped rails lies near Q would otherwise raise and lower the shift
+from window to window as the carrier turns its chips, and that weighting can
+lift a sidelobe of the code over the path much as clamping does.
 
 Frame origin. The reference path is the detected peak ``p``. Its code starts
 at chip ``p − (L−1)δ ≡ p + δ`` (mod Lδ), and the frame origin is D0 = 48
@@ -322,11 +367,15 @@ Tracking shift
 
 The AGC holds its code from the detection on. A frame that arrives well
 above the noise that set the gain therefore reaches the correlator at a level
-that clamps most chip rails at the search shift, which is chosen for noise
-(see Reset setting). Clamping each rail on its own bends the phase of every
+that clamps most chip rails at the shift s, which is chosen for noise (see
+Reset setting). Clamping each rail on its own bends the phase of every
 output, so the coarse carrier offset, the soft values and the carrier loop
-would all work on distorted outputs. Tracking therefore requantizes at a
-larger shift when the detecting window shows clamped rails.
+would all work on distorted outputs. As the carrier turns the chips from
+symbol to symbol the bend changes, and for a code with a high periodic
+sidelobe it can lift the sidelobe over the path in some windows of the
+search. The search therefore raises its shift between windows by the rule
+below (see Search, Window shift), and tracking requantizes at a larger shift
+when the detecting window shows clamped rails.
 
 For a rail sum ``a`` and i = 0, 1, 2, with ``s_i = min(7, s + i)`` and
 ``r_i = 2^(s_i − 1)`` for s_i > 0 and 0 for s_i = 0, the rail is over at
@@ -344,9 +393,10 @@ At detection, with the counts of the detecting window and
 - otherwise ``κ = 2`` when ``R_2 ≤ Q``
 - otherwise ``κ = 3``
 
-and ``s_t = min(7, s + κ)``. Every tracked output of a frame with κ > 0 is
-about 2^κ smaller than at the search shift. The noise estimate of tracking is
-therefore
+and ``s_t = min(7, s + κ)``. The same rule on the counts of any window of the
+search gives the raise ρ of its window shift. Every tracked output of a frame
+with κ > 0 is about 2^κ smaller than at the shift s, in whose units the
+search keeps ``n`` and so μ. The noise estimate of tracking is therefore
 
 ``μ_t = (μ + r) >> κ``, with ``r = 2^(κ−1)`` for κ > 0 and 0 for κ = 0
 
@@ -385,6 +435,23 @@ front's AGC rule applied to the stream:
   path and two or three reflections at a truth peak-to-noise of 25 dB (cases
   ``pnr25_*``), was detected on a path within the preamble in 11 of 12 frames,
   and the frame at (31, 4) of seed 1 was missed
+
+A strong frame at a fixed gain clamps many rails at s. Once one of its
+windows has passed, the counts of the next raise the window shift of the
+window after that, which takes the frame out of clamping. The cases
+``search_clamp_*`` use a code of 128 elements whose periodic autocorrelation
+reaches 108 against 128 (c_i = +1 for i mod 3 = 0, otherwise +1 when
+7,919·i mod 5 < 2 and −1 else) at (128, 4), PRE_LEN 40, a single clean path
+of 18.5 ADC LSB over 2 ADC LSB of noise with carrier and sample clock 20.3 ppm
+off on 8 GHz, and of 15.9 ADC LSB at −15.5 ppm. At s alone about a quarter
+of the rails of a window clamp and the window peak moves between the path and
+the sidelobe. Over 300 such frames of each kind (delay, phase and first chip
+drawn), a search at s alone missed 25 and confirmed 57 more later than seven
+symbols after the first chip, 10 of them after the preamble. With the window
+shift every one of the 600 was detected on its path, 3.9 symbols after the
+first chip on average, 596 within seven symbols and the last after 8.1. The
+unit bench keeps two frames of each kind that a search at s alone misses or
+confirms late.
 
 Chip offsets
 ------------
@@ -577,8 +644,8 @@ kept. Let
 ``c_w = r_{−1} + r_0 + r_{+1}``
 
 as they stand after the stream cycle of window ``w``'s closing chip, both
-chips of that cycle included (13 bits signed per rail). With ``F = 0`` for
-κ = 0 and ``F = 2`` for κ > 0, for windows F + 1 to F + C the unit sums
+chips of that cycle included (13 bits signed per rail). With F as
+below, for windows F + 1 to F + C the unit sums
 
 ``X + jY = Σ_{w=F+1}^{F+C} c_w · conj(c_{w−1})``
 
@@ -593,11 +660,21 @@ offset −1 or +1 for the rest of the frame or until the next slip. Pairing
 offset 0 alone then pairs noise, and the coarse word can be far enough off
 to turn the soft values and lose the SFD.
 
-When κ > 0 the pairing starts from ``c_2``, because the outputs of windows
-0 and 1 can still sum chips taken at the search shift before the tracking
-shift applied. From window 2 on every output that the pairing keeps sums
-tracked chips only, for every legal pair and rake span. With κ = 0 the shift
-does not change and the pairing starts from ``c_0``.
+Every paired output must hold chips of one shift. ``F = 0`` when s_t equals
+both the shift ``min(7, s + κ_w)`` of the detecting window w and the window
+shift ``min(7, s + κ_(w+1))`` chosen after it, and ``F = 2`` otherwise. An output of window 0 belongs to a tracked chip, of stream cycle D
+or later, and sums chips back to stream cycle ``D − (L−1)δ/2``, which lies at
+least ten cycles after the start of window w and so after its first four
+cycles. Those chips use the shift of window w up to stream cycle E + 4, the
+window shift chosen after it from E + 5 and s_t from D + 2, so with F = 0
+the pairing starts from ``c_0``. The two window shifts differ from s_t
+mostly when the AGC has lowered the level since the run began, or at
+CONFIRM_SYMS 1, where a run can start in the detecting window itself.
+Otherwise the outputs of windows 0 and 1 can still sum chips of an earlier
+shift, and from window 2
+on every output that the pairing keeps sums chips of stream cycle D + 2 and
+later only, for every legal pair and rake span. A frame near the noise keeps
+κ_w = 0 and s_t = s, so its pairing starts from ``c_0``.
 
 After window F + C the unit runs a vectoring CORDIC on 30-bit signed ``(x, y)``
 and a 16-bit angle ``z`` in units of 2^−16 turn:
@@ -777,9 +854,10 @@ Reset
 -----
 
 ``rst_n`` sets the state to idle, clears every output pulse, the run and
-rake window state, the tracking shift (κ = 0), the noise estimate, the coarse word and its base, the
-early estimate, the delay line fill count and the flags of the estimate and
-kept-output macros. The delay line, the correlator pipeline, the products and
+rake window state, the tracking and window shifts (κ = 0), the noise
+estimate, the coarse word and its base, the early estimate, the delay line
+fill count and the flags of the estimate and kept-output macros. The delay
+line, the correlator pipeline, the products and
 the macro contents are not reset. Their values are not used before 256
 cycles and a detection have passed.
 
@@ -824,10 +902,13 @@ about 600 cells with no change to its own source (the carrier-offset modules
 gave 6,795 and 7,149).
 
 These counts and the timing below were taken before ``eu_acq`` registered the
-code for the correlator and before the tracking shift. On the present design
-``make synth``, which keeps every unit, gives 28,961 cells (2,375 flops) in
-``eu_acq`` and 29,936 cells (5,608 flops) in ``eu_acq_corr``, and its worst
-setup path is the same early-sum path with 1,315 ps of slack.
+code for the correlator and before the tracking shift. With the tracking
+shift and before the window shift of the search, ``make synth``, which keeps
+every unit, gave 28,961 cells (2,375 flops) in ``eu_acq`` and 29,936 cells
+(5,608 flops) in ``eu_acq_corr``, and its worst setup path was the same
+early-sum path with 1,315 ps of slack. The window shift has not been mapped
+yet. It adds a few flops, a 14-bit peak and a wider noise update with a
+limit in ``eu_acq_search``, and nothing to ``eu_acq_corr``.
 
 Timing
 ------
@@ -863,7 +944,19 @@ Limits
   sixth window leaves an SFD symbol without an estimated soft value, which
   ends the frame with the SFD timeout.
 - A frame at the top of the stream's range can already be clamped per rail
-  by the derotator of the front, which the tracking shift does not undo.
+  by the derotator of the front, which neither shift undoes. The phase step
+  of its outputs from symbol to symbol then varies with the carrier phase, and
+  the coarse word depends on which symbols the pairing takes.
+- The window shift rises only within a run. A frame that clamps so much at s
+  that none of its windows passes, as a code with a large sum can, is never
+  detected, as at a fixed shift.
+- Clamped rails from another source within a run, such as impulsive
+  interference, raise the window shift like a strong frame once they pass Q,
+  and a weak frame under them can then fall below one step of the chip.
+- The window after a rise of the window shift sums chips of the window before
+  at a finer shift, which can put its peak on a sidelobe and restart the run.
+  A frame whose counts lie near Q can therefore take one or two windows more
+  to confirm.
 - There is one rake soft value per symbol. The SFD search per chip offset
   sits in the frame timer (see Preamble-only advance).
 

@@ -73,6 +73,7 @@ struct Setup {
   double path_span = -1.0;  // samples after the direct path that the reference path may lie in
   std::vector<int> expect_kappas;  // tracking shift that the model chooses at each detection
   bool check_windows = false;      // coarse load and first estimated soft value by window count
+  int detect_symbols = -1;         // symbols of the preamble within which the detection must come
 };
 
 struct Outcome {
@@ -635,6 +636,12 @@ Outcome AcqBench::run() {
       path_checked = true;
       if (4.0 * double(t) > setup_.frame_start + double(setup_.pre_syms * n))
         outcome.fail(format("detection in cycle %llu, after the preamble", (unsigned long long)t));
+    }
+    if (setup_.detect_symbols >= 0 && accepted && outcome.detections == 1) {
+      const double symbols = (4.0 * double(t) - setup_.frame_start - setup_.channel.paths.front().delay) / n;
+      if (symbols > double(setup_.detect_symbols))
+        outcome.fail(format("detection %.1f symbols into the preamble, expected within %d", symbols,
+                            setup_.detect_symbols));
     }
     if (setup_.path_span >= 0.0 && setup_.frame && detected && state == RX_PREAMBLE && !path_origin_checked) {
       for (int lane = 0; lane < 4; ++lane) {
@@ -1404,6 +1411,73 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
     setup.config_after = 1;
     setup.config_delta_log2 = 1;
     setup.search_after = 3;
+    setup.check_origin = false;
+    setup.expect_detections = 1;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
+
+  // STRONG FRAMES CLAMPED AT THE SEARCH SHIFT
+  // A 128-element code whose periodic autocorrelation has a sidelobe of 108
+  // at shifts 15 and 113, a single clean path at a fixed gain 18.5 and 15.9
+  // ADC LSB over 2 ADC LSB of noise (four stream LSB to one ADC LSB), and a
+  // common oscillator 20.3 and -15.5 ppm off on 8 GHz. At CHIP_SHIFT 3 about a
+  // quarter of the rails of a window clamp, and a search at that shift alone
+  // misses each of these frames or detects it late, on a sidelobe position
+  // that the carrier moves from window to window.
+  {
+    std::vector<int> code;
+    for (int i = 0; i < 128; ++i) code.push_back(i % 3 == 0 || (7919 * i) % 5 < 2 ? 1 : -1);
+    struct Clamped {
+      double ppm;
+      double amplitude;  // ADC LSB
+      int frame;         // draw of delay, phase and start
+    };
+    const Clamped clamped[] = {{20.3, 18.5, 4}, {20.3, 18.5, 26}, {-15.5, 15.9, 4}, {-15.5, 15.9, 47}};
+    for (const Clamped& frame : clamped) {
+      Random draw(uint64_t(frame.frame) * 7127 + 3);
+      Setup setup;
+      setup.code_len = 128;
+      setup.delta_log2 = 2;
+      setup.name = format("search_clamp_%+.1fppm_%d_L128_d4", frame.ppm, frame.frame);
+      setup.acq = reset_config(book, 128, 2);
+      setup.acq.code = code;
+      setup.channel.amplitude = 4.0 * frame.amplitude;
+      setup.channel.noise_sigma = 4.0 * 2.0;
+      setup.channel.cfo_ppm = frame.ppm;
+      setup.channel.sco_ppm = -frame.ppm;
+      setup.channel.carrier_hz = 8.0e9;
+      setup.channel.paths = {{draw.uniform(0.0, 40.0), 1.0}};
+      setup.channel.phase = draw.uniform(0.0, 6.28);
+      setup.pre_syms = 40;
+      setup.frame_start = 4.0 * double(setup.arm_cycle + 300) + double(draw.range(0, 1023));
+      setup.check_origin = false;
+      setup.path_span = 0.0;
+      setup.detect_symbols = 7;
+      setup.expect_detections = 1;
+      setup.seed = uint64_t(frame.frame) * 7127 + (frame.ppm > 0.0 ? 1 : 2);
+      cases.push_back(setup);
+    }
+  }
+
+  // A code of ones but for its first 22 elements, at CHIP_SHIFT 0, with a
+  // frame at the top of the stream and a run of eight, so that the scaled
+  // magnitudes hold the noise estimate at its limit through the windows that
+  // confirm
+  {
+    Setup setup;
+    setup.code_len = 128;
+    setup.delta_log2 = 1;
+    setup.name = "search_noise_limit_L128_d2";
+    setup.acq = reset_config(book, 128, 1);
+    setup.acq.code.assign(128, 1);
+    for (int i = 0; i < 22; ++i) setup.acq.code[size_t(i)] = -1;
+    setup.acq.chip_shift = 0;
+    setup.acq.confirm_syms = 8;
+    setup.channel.amplitude = 160.0;
+    setup.channel.noise_sigma = 2.0;
+    setup.channel.paths = {{10.0, 1.0}};
+    setup.pre_syms = 64;
     setup.check_origin = false;
     setup.expect_detections = 1;
     setup.seed = seed * 1000 + cases.size();

@@ -27,9 +27,15 @@ module eu_acq_checker
     input logic       [ SPAN_IDX_W-2:0] estimate_row,
 
     // TRACKING SHIFT
-    input logic [KAPPA_W-1:0] kappa,
-    input logic [        2:0] chip_shift,
-    input logic               shift_tracked,
+    input logic [ KAPPA_W-1:0] kappa,
+    input logic [ KAPPA_W-1:0] kappa_next,     // window shift of the search
+    input logic [         2:0] chip_shift,
+    input logic [ KAPPA_W-1:0] chip_excess,
+    input logic                shift_tracked,
+    input logic [WINDOW_W-1:0] pair_first,
+    input logic [   RUN_W-1:0] run,
+    input logic                noise_update,
+    input logic                noise_negative,
 
     // EARLY SUM LANES
     input logic                                           early_start,
@@ -153,9 +159,54 @@ module eu_acq_checker
   a_shift_held :
   assert property (@(posedge clk) disable iff (!rst_n) shift_tracked && !rise_d |=> shift_tracked);
 
+  // Out of tracking the chips take the window shift chosen a cycle earlier.
+  logic [KAPPA_W-1:0] kappa_next_d;
+  logic [        3:0] window_expected;
+
+  always_ff @(posedge clk) begin
+    kappa_next_d <= kappa_next;
+  end
+
+  assign window_expected = (4'(setup.chip_shift) + 4'(kappa_next_d) > 4'(SHIFT_MAX)) ?
+      4'(SHIFT_MAX) : 4'(setup.chip_shift) + 4'(kappa_next_d);
+
   a_shift_search :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !shift_tracked |-> chip_shift == setup.chip_shift);
+      !shift_tracked |-> 4'(chip_shift) == window_expected);
+
+  a_excess :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ACQ_TRACK || (state == ACQ_SEARCH && !shift_tracked)
+      |-> 4'(chip_shift) == 4'(setup.chip_shift) + 4'(chip_excess));
+
+  // The window shift rises only within a run and does not fall during one.
+  logic [RUN_W-1:0] run_d;
+
+  always_ff @(posedge clk) begin
+    run_d <= run;
+  end
+
+  a_window_shift_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_d == '0 |-> kappa_next == '0 || kappa_next == kappa_next_d);
+
+  a_window_shift_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run != '0 && !rise |=> kappa_next >= kappa_next_d);
+
+  a_window_shift_track :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ACQ_TRACK && !rise |=> kappa_next == kappa_next_d);
+
+  // The noise limit looks at the upper bits only.
+  a_noise_step :
+  assert property (@(posedge clk) disable iff (!rst_n) noise_update |-> !noise_negative);
+
+  // A pairing from window 0 needs the shift in force at detection to be the
+  // tracking shift already.
+  a_pair_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      detect && pair_first == '0 |-> 4'(chip_shift) == shift_expected);
 
   a_shift_tracking :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -341,8 +392,14 @@ bind eu_acq eu_acq_checker u_acq_checker (
     .estimate_write(u_rake.estimate_write),
     .estimate_row  (u_rake.estimate_write_row),
     .kappa         (kappa),
+    .kappa_next    (kappa_next),
     .chip_shift    (chip_shift),
+    .chip_excess   (chip_excess),
     .shift_tracked (shift_tracked),
+    .pair_first    (pair_first),
+    .run           (u_search.run),
+    .noise_update  (u_search.noise_update),
+    .noise_negative(u_search.noise_new[$bits(u_search.noise_new)-1]),
     .early_start   (u_early.start),
     .early_ok      (u_early.chip_ok),
     .early_lane    (u_early.early_b),

@@ -10,6 +10,7 @@ constexpr int64_t SOFT_MAX = (int64_t(1) << 23) - 1;
 constexpr int64_t SOFT_MIN = -(int64_t(1) << 23);
 constexpr int64_t EARLY_SUM_MAX = (int64_t(1) << 24) - 1;
 constexpr int64_t FLOOR_MAX = (int64_t(1) << 28) - 1;
+constexpr int NOISE_MAX = (1 << 15) - 1;
 constexpr int CORDIC_ANGLES[16] = {8192, 4836, 2555, 1297, 651, 326, 163, 81,
                                    41,   20,   10,   5,    3,    1,   1,   0};
 
@@ -56,6 +57,8 @@ void AcqModel::reset() {
   noise_ = 0;
   run_ = 0;
   kappa_ = 0;
+  window_kappa_ = 0;
+  pair_first_ = 0;
   mu_ = 0;
   shift_ = config_.chip_shift;
   shift_changes_.clear();
@@ -126,6 +129,7 @@ void AcqModel::start_search() {
   run_ = 0;
   run_pos_ = 0;
   over_.fill(0);
+  window_kappa_ = 0;
   pending_detect_ = false;
 }
 
@@ -142,6 +146,8 @@ bool AcqModel::begin(uint64_t cycle, bool search, bool frame_idle, int* origin_a
   if (rise) {
     start_search();
     coarse_pending_ = false;
+    // A rise cancels every window shift due after the next cycle.
+    while (!shift_changes_.empty() && shift_changes_.back().first >= cycle + 2) shift_changes_.pop_back();
     shift_changes_.emplace_back(cycle + 2, config_.chip_shift);
   } else if (!search_on && state_ == State::Search) {
     state_ = State::Idle;
@@ -187,7 +193,10 @@ bool AcqModel::begin(uint64_t cycle, bool search, bool frame_idle, int* origin_a
   detect_counts_ = detect_over_;
   kappa_ = choose_kappa(detect_over_);
   mu_ = kappa_ > 0 ? (detect_noise_ + (1 << (kappa_ - 1))) >> kappa_ : detect_noise_;
-  shift_changes_.emplace_back(cycle + 2, std::min(7, config_.chip_shift + kappa_));
+  const int tracked = search_shift(kappa_);
+  pair_first_ =
+      tracked == search_shift(detect_window_kappa_) && tracked == search_shift(detect_next_kappa_) ? 0 : 2;
+  shift_changes_.emplace_back(cycle + 2, search_shift(kappa_));
 
   rake_ = Rake::Disarmed;
   window_ = 0;
@@ -245,6 +254,7 @@ void AcqModel::end(const AcqStream& stream, const AcqTimebase& timebase) {
     rails[size_t(2 * c + 1)] = sum_q;
     history_.push_back(Chip{requantize(sum_i, shift_), requantize(sum_q, shift_)});
   }
+  const int excess = shift_ - config_.chip_shift;  // of this cycle's own chips
 
   // CORRELATOR
   const int length = config_.code_len;
@@ -262,7 +272,7 @@ void AcqModel::end(const AcqStream& stream, const AcqTimebase& timebase) {
     mags[c] = magnitude(yi[c], yq[c]);
   }
 
-  if (state_ == State::Search) search_cycle(mags, rails);
+  if (state_ == State::Search) search_cycle(mags, rails, excess);
 
   if (state_ == State::Track) {
     const int n = n_samples();
@@ -314,7 +324,9 @@ void AcqModel::end(const AcqStream& stream, const AcqTimebase& timebase) {
   }
 }
 
-void AcqModel::search_cycle(const std::array<int, 2>& mags, const std::array<int, 4>& rails) {
+int AcqModel::search_shift(int kappa) const { return std::min(7, config_.chip_shift + kappa); }
+
+void AcqModel::search_cycle(const std::array<int, 2>& mags, const std::array<int, 4>& rails, int excess) {
   const int chips = symbol_chips();
   if (pc_ == 0) over_.fill(0);
 
@@ -328,9 +340,11 @@ void AcqModel::search_cycle(const std::array<int, 2>& mags, const std::array<int
     }
   }
 
+  // Magnitudes count in units of the search shift.
+  const std::array<int, 2> scaled{mags[0] << excess, mags[1] << excess};
   for (int c = 0; c < 2; ++c)
-    if (mags[c] > window_peak_) {
-      window_peak_ = mags[c];
+    if (scaled[c] > window_peak_) {
+      window_peak_ = scaled[c];
       window_pos_ = 2 * pc_ + c;
     }
 
@@ -340,7 +354,7 @@ void AcqModel::search_cycle(const std::array<int, 2>& mags, const std::array<int
   if (cycles_since_reset_ > FILL_CYCLES) {
     const int g = std::min<int>(8, floor_log2(noise_updates_ + 1));
     const int rounding = g > 0 ? 1 << (g - 1) : 0;
-    noise_ += (8 * (mags[0] + mags[1]) - noise_ + rounding) >> g;
+    noise_ = std::min(NOISE_MAX, noise_ + ((8 * (scaled[0] + scaled[1]) - noise_ + rounding) >> g));
     ++noise_updates_;
   }
 
@@ -349,6 +363,7 @@ void AcqModel::search_cycle(const std::array<int, 2>& mags, const std::array<int
   // WINDOW TEST AND CONFIRMATION
   const bool tested = noise_updates_ >= uint64_t(n_samples() / 4);
   const bool pass = tested && int64_t(256) * window_peak_ > int64_t(config_.thresh_mult) * noise_;
+  const bool running = run_ > 0;  // as the last window left it
   if (!pass) {
     run_ = 0;
   } else {
@@ -357,14 +372,23 @@ void AcqModel::search_cycle(const std::array<int, 2>& mags, const std::array<int
     else run_ = 1;
     run_pos_ = window_pos_;
   }
-  if (pass && run_ >= std::max(config_.confirm_syms, 1) && !pending_detect_) {
+  const bool detecting = pass && run_ >= std::max(config_.confirm_syms, 1) && !pending_detect_;
+  if (detecting) {
     pending_detect_ = true;
     detect_cycle_ = cycle_ + DETECT_LATENCY;
     detect_pos_ = window_pos_;
     detect_noise_ = noise_;
     detect_over_ = over_;
+    detect_window_kappa_ = window_kappa_;
   }
   window_peak_ = -1;
+
+  // SHIFT OF THE NEXT WINDOW
+  // It rises only within a run and does not fall during one.
+  const int chosen = choose_kappa(over_);
+  window_kappa_ = running ? std::max(window_kappa_, chosen) : 0;
+  if (detecting) detect_next_kappa_ = window_kappa_;
+  shift_changes_.emplace_back(cycle_ + WINDOW_SHIFT_DELAY, search_shift(window_kappa_));
 }
 
 void AcqModel::track_chip(int, int address, int yi, int yq, int mag, int sym_count) {

@@ -66,6 +66,7 @@ class AcqModel {
   static constexpr int EARLY_LATENCY = 12;  // plus one cycle per further group of four offsets
   static constexpr int EARLY_SUM_DELAY = 2;  // the first group takes G_e this many cycles after the close
   static constexpr int DRAIN_CYCLES = 48;     // the setup holds this long after the last track cycle
+  static constexpr int WINDOW_SHIFT_DELAY = 5;  // last chip of a search window to the next shift
 
   explicit AcqModel(const AcqConfig& config);
 
@@ -98,7 +99,7 @@ class AcqModel {
 
   // tracking shift of the last detection and the noise that acq.noise carries
   int kappa() const { return kappa_; }
-  int pair_first() const { return kappa_ > 0 ? 2 : 0; }  // window of the first paired output
+  int pair_first() const { return pair_first_; }  // window of the first paired output
   int tracking_noise() const { return mu_; }
   const std::array<int, 3>& detect_counts() const { return detect_counts_; }
 
@@ -116,7 +117,8 @@ class AcqModel {
   };
 
   void start_search();
-  void search_cycle(const std::array<int, 2>& mags, const std::array<int, 4>& rails);
+  void search_cycle(const std::array<int, 2>& mags, const std::array<int, 4>& rails, int excess);
+  int search_shift(int kappa) const;
   void track_chip(int index, int address, int yi, int yq, int mag, int sym_count);
   void close_window(int sym_count);
   void pair_window(int w);
@@ -157,6 +159,10 @@ class AcqModel {
   std::array<int, 3> detect_over_{};
   std::array<int, 3> detect_counts_{};
   int kappa_ = 0;
+  int window_kappa_ = 0;         // chosen from the last window, in force for the next
+  int detect_window_kappa_ = 0;  // in force for the detecting window
+  int detect_next_kappa_ = 0;    // chosen after it
+  int pair_first_ = 0;
 
   // track
   int mu_ = 0;  // u11.4, at the tracking shift
