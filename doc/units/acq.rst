@@ -394,7 +394,8 @@ At detection, with the counts of the detecting window and
 - otherwise ``κ = 3``
 
 and ``s_t = min(7, s + κ)``. The same rule on the counts of any window of the
-search gives the raise ρ of its window shift. Every tracked output of a frame
+search gives the raise ρ from which the search chooses the shift of the
+window after it. Every tracked output of a frame
 with κ > 0 is about 2^κ smaller than at the shift s, in whose units the
 search keeps ``n`` and so μ. The noise estimate of tracking is therefore
 
@@ -662,19 +663,22 @@ to turn the soft values and lose the SFD.
 
 Every paired output must hold chips of one shift. ``F = 0`` when s_t equals
 both the shift ``min(7, s + κ_w)`` of the detecting window w and the window
-shift ``min(7, s + κ_(w+1))`` chosen after it, and ``F = 2`` otherwise. An output of window 0 belongs to a tracked chip, of stream cycle D
-or later, and sums chips back to stream cycle ``D − (L−1)δ/2``, which lies at
-least ten cycles after the start of window w and so after its first four
-cycles. Those chips use the shift of window w up to stream cycle E + 4, the
-window shift chosen after it from E + 5 and s_t from D + 2, so with F = 0
-the pairing starts from ``c_0``. The two window shifts differ from s_t
-mostly when the AGC has lowered the level since the run began, or at
-CONFIRM_SYMS 1, where a run can start in the detecting window itself.
-Otherwise the outputs of windows 0 and 1 can still sum chips of an earlier
-shift, and from window 2
-on every output that the pairing keeps sums chips of stream cycle D + 2 and
-later only, for every legal pair and rake span. A frame near the noise keeps
-κ_w = 0 and s_t = s, so its pairing starts from ``c_0``.
+shift ``min(7, s + κ_(w+1))`` chosen after it, and ``F = 2`` otherwise. An
+output of window 0 belongs to a tracked chip, of stream cycle D or later, and
+sums chips back to stream cycle ``D − (L−1)δ/2``. That cycle lies at least ten
+cycles after the start of window w, past its first four cycles, so the output
+holds chips of the shift of window w (up to stream cycle E + 4), of the
+window shift chosen after it (from E + 5) and of s_t (from D + 2). With
+F = 0 all three are the same. With F = 2 the outputs of windows 0 and 1 can
+still sum chips of an earlier shift, and from window 2 on every output that
+the pairing keeps sums chips of stream cycle D + 2 and later only, for every
+legal pair and rake span.
+
+The shifts differ mostly when the level has fallen since the run began, as
+when the AGC lowers the gain during the first windows of a frame, because the
+window shift does not fall during a run. They can also differ at
+CONFIRM_SYMS 1, where a run can start in the detecting window. A frame near
+the noise keeps κ_w = 0 and s_t = s, so its pairing starts from ``c_0``.
 
 After window F + C the unit runs a vectoring CORDIC on 30-bit signed ``(x, y)``
 and a 16-bit angle ``z`` in units of 2^−16 turn:
