@@ -305,8 +305,8 @@ module eu_acq_search
   end
 
   // The pairing can start from the first tracked window only when the
-  // detecting window and the one after it were requantized at the tracking
-  // shift.
+  // detecting window, the one after it and tracking all use the search shift
+  // itself.
   function automatic logic [3:0] shift_at(logic [2:0] base, logic [KAPPA_W-1:0] raise);
     logic [3:0] sum;
     sum = 4'(base) + 4'(raise);
@@ -326,8 +326,9 @@ module eu_acq_search
       kappa     <= '0;
       pair_late <= 1'b0;
     end else if (hit) begin
-      kappa     <= kappa_rule;
-      pair_late <= shift_tracking != shift_window || shift_tracking != shift_after;
+      kappa <= kappa_rule;
+      pair_late <= kappa_rule != '0 || shift_tracking != shift_window ||
+          shift_tracking != shift_after;
     end
   end
 

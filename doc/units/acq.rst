@@ -694,9 +694,10 @@ offset −1 or +1 for the rest of the frame or until the next slip. Pairing
 offset 0 alone then pairs noise, and the coarse word can be far enough off
 to turn the soft values and lose the SFD.
 
-Every paired output must hold chips of one shift. ``F = 0`` when s_t equals
+Every paired output must hold chips of one shift. ``F = 0`` when κ = 0 and
 both the shift ``min(7, s + κ_w)`` of the detecting window w and the window
-shift ``min(7, s + κ_(w+1))`` chosen after it, and ``F = 2`` otherwise. An
+shift ``min(7, s + κ_(w+1))`` chosen after it equal s_t, and ``F = 2``
+otherwise, so a frame tracked at a raised shift always pairs from ``c_2``. An
 output of window 0 belongs to a tracked chip, of stream cycle D or later, and
 sums chips back to stream cycle ``D − (L−1)δ/2``. That cycle lies at least ten
 cycles after the start of window w, past its first four cycles, so the output

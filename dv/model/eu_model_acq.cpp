@@ -198,7 +198,9 @@ bool AcqModel::begin(uint64_t cycle, bool search, bool frame_idle, int* origin_a
   mu_ = kappa_ > 0 ? (detect_noise_ + (1 << (kappa_ - 1))) >> kappa_ : detect_noise_;
   const int tracked = search_shift(kappa_);
   pair_first_ =
-      tracked == search_shift(detect_window_kappa_) && tracked == search_shift(detect_next_kappa_) ? 0 : 2;
+      kappa_ == 0 && tracked == search_shift(detect_window_kappa_) && tracked == search_shift(detect_next_kappa_)
+          ? 0
+          : 2;
   shift_changes_.emplace_back(cycle + 2, search_shift(kappa_));
 
   rake_ = Rake::Disarmed;
