@@ -169,7 +169,11 @@ module eu_acq_checker
   logic       rise_d;
 
   always_ff @(posedge clk) begin
-    rise_d <= rise;
+    if (!rst_n) begin
+      rise_d <= '0;
+    end else begin
+      rise_d <= rise;
+    end
   end
 
   assign shift_expected = (4'(setup.chip_shift) + 4'(kappa) > 4'(SHIFT_MAX)) ? 4'(SHIFT_MAX) :
@@ -192,7 +196,11 @@ module eu_acq_checker
   logic [        3:0] window_expected;
 
   always_ff @(posedge clk) begin
-    kappa_next_d <= kappa_next;
+    if (!rst_n) begin
+      kappa_next_d <= '0;
+    end else begin
+      kappa_next_d <= kappa_next;
+    end
   end
 
   assign window_expected = (4'(setup.chip_shift) + 4'(kappa_next_d) > 4'(SHIFT_MAX)) ?
@@ -211,7 +219,11 @@ module eu_acq_checker
   logic [RUN_W-1:0] run_d;
 
   always_ff @(posedge clk) begin
-    run_d <= run;
+    if (!rst_n) begin
+      run_d <= '0;
+    end else begin
+      run_d <= run;
+    end
   end
 
   a_window_shift_rise :
