@@ -50,7 +50,7 @@ module eu_sfd_offset
   localparam int unsigned STRENGTH_W = ABS_W + 2;  // |y| + |z|, both rails
   localparam int unsigned BALANCE_LOG2 = 2;  // rail sums of a valid entry within a factor of 4
   localparam int unsigned EDGE_LEVEL_LOG2 = 3;  // edge height of at least 8 noise estimates
-  localparam int unsigned EDGE_PLACES = 4;  // newest places at which an edge bars a window
+  localparam int unsigned EDGE_GROUPS = 4;  // first stage of the reduction of earlier edges
   localparam int unsigned EDGE_LEVEL_W = NOISE_W - NOISE_FRAC_W + EDGE_LEVEL_LOG2;
   localparam int unsigned BALANCE_W = STRENGTH_W + BALANCE_LOG2;
 
@@ -671,14 +671,20 @@ module eu_sfd_offset
 
   // PATH EDGES
   // A window is barred when an edge at least half as high as the best
-  // offset's strength lies in it or in one of the three windows before, at a
-  // place where the pattern is nonzero. The neighbours of a strong path end
-  // with it, and their own ends often stay balanced in noise.
+  // offset's strength lies in it or in an earlier window that still meets a
+  // nonzero pattern place below S - 1. The neighbours and code sidelobes of a
+  // strong path end with it, and their ends often stay balanced in noise.
+  // Each slot holds the edge height of the last window whose symbol falls on
+  // it modulo 16, with that symbol modulo 32. The earlier windows are reduced
+  // to one height while the window runs, so the close adds only two compares.
   strength_t                   edge_q;
   strength_t                   edge_next;
-  strength_t [EDGE_PLACES-2:0] edge_before_q;
-  sym_cnt_t  [EDGE_PLACES-2:0] edge_sym_q;
-  strength_t [EDGE_PLACES-1:0] edge_at;
+  logic      [    HISTORY-1:0] bar_place_q;
+  strength_t [    HISTORY-1:0] edge_slot_q;
+  stamp_t    [    HISTORY-1:0] edge_stamp_q;
+  strength_t [    HISTORY-1:0] edge_older_q;
+  strength_t [EDGE_GROUPS-1:0] edge_group_q;
+  strength_t                   edge_earlier_q;
   logic                        barred;
 
   always_comb begin
@@ -690,41 +696,81 @@ module eu_sfd_offset
     end
   end
 
-  always_comb begin
-    edge_at    = '0;
-    edge_at[0] = edge_next;
-    for (int a = 1; a < EDGE_PLACES; a++) begin
-      for (int b = 0; b < EDGE_PLACES - 1; b++) begin
-        if (window_sym_q - edge_sym_q[b] == sym_cnt_t'(a) && edge_before_q[b] > edge_at[a]) begin
-          edge_at[a] = edge_before_q[b];
-        end
-      end
-    end
-    barred = 1'b0;
-    for (int a = 0; a < EDGE_PLACES; a++) begin
-      if (diff_q[a].valid && {edge_at[a], 1'b0} >= twice_t'(top_strength_next)) begin
-        barred = 1'b1;
-      end
+  // Places below min(S - 1, 16) with a nonzero pattern value
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < HISTORY; a++) begin
+      bar_place_q[a] <= diff_q[a].valid && SFD_LEN_W'(a + 1) < len_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      edge_q        <= '0;
-      edge_before_q <= '0;
+      edge_q <= '0;
     end else if (best_close) begin
-      edge_q        <= '0;
-      edge_before_q <= {edge_before_q[EDGE_PLACES-3:0], edge_next};
+      edge_q <= '0;
     end else begin
       edge_q <= edge_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (best_close) begin
-      edge_sym_q <= {edge_sym_q[EDGE_PLACES-3:0], window_sym_q};
+    if (!rst_n || clear) begin
+      edge_slot_q <= '0;
+    end else if (best_close) begin
+      edge_slot_q[window_sym_q[HIST_IDX_W-1:0]] <= edge_next;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      edge_stamp_q <= '0;
+    end else if (best_close) begin
+      edge_stamp_q[window_sym_q[HIST_IDX_W-1:0]] <= STAMP_W'(window_sym_q);
+    end
+  end
+
+  // EARLIER WINDOWS
+  // The height is ready four cycles after the opening chip of a window, and
+  // the window closes at the earliest five cycles after that chip.
+  function automatic strength_t edge_group_max(strength_t [EDGE_GROUPS-1:0] heights);
+    strength_t top;
+    top = '0;
+    for (int g = 0; g < EDGE_GROUPS; g++) begin
+      if (heights[g] > top) begin
+        top = heights[g];
+      end
+    end
+    return top;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      edge_older_q   <= '0;
+      edge_group_q   <= '0;
+      edge_earlier_q <= '0;
+    end else begin
+      for (int i = 0; i < HISTORY; i++) begin
+        stamp_t back;
+        back = STAMP_W'(window_sym_q) - edge_stamp_q[i];
+        edge_older_q[i] <= (back != '0 && back < stamp_t'(HISTORY) &&
+                            bar_place_q[back[HIST_IDX_W-1:0]]) ? edge_slot_q[i] : '0;
+      end
+      for (int g = 0; g < EDGE_GROUPS; g++) begin
+        strength_t group;
+        group = '0;
+        for (int i = 0; i < HISTORY / EDGE_GROUPS; i++) begin
+          if (edge_older_q[g*(HISTORY/EDGE_GROUPS)+i] > group) begin
+            group = edge_older_q[g*(HISTORY/EDGE_GROUPS)+i];
+          end
+        end
+        edge_group_q[g] <= group;
+      end
+      edge_earlier_q <= edge_group_max(edge_group_q);
+    end
+  end
+
+  assign barred = (bar_place_q[0] && {edge_next, 1'b0} >= twice_t'(top_strength_next)) ||
+      (|bar_place_q[HISTORY-1:1] && {edge_earlier_q, 1'b0} >= twice_t'(top_strength_next));
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin

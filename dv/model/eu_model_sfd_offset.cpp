@@ -22,6 +22,7 @@ SfdOffsetModel::SfdOffsetModel(const SfdOffsetConfig& config) : config_(config) 
     pattern_[size_t(a)].negative = now * before < 0;
     nonzero_ += pattern_[size_t(a)].valid;
   }
+  bar_places_ = std::min(length - 1, HISTORY);
   threshold_ = nonzero_ < MIN_POSITIONS ? 0 : (config_.fraction * nonzero_ + 255) / 256;
 
   const int64_t magnitude = config_.noise >> 4;
@@ -101,7 +102,7 @@ void SfdOffsetModel::step(uint64_t cycle, const SfdOffsetTimebase& timebase,
   if (close) {
     // EDGES OF THE LAST WINDOWS
     bool barred = false;
-    for (int a = 0; a < EDGE_PLACES; ++a) {
+    for (int a = 0; a < bar_places_; ++a) {
       int height = 0;
       if (a == 0) height = edge_;
       for (size_t b = 0; a > 0 && b < edge_before_.size(); ++b)

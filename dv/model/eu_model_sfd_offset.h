@@ -41,7 +41,7 @@ class SfdOffsetModel {
   static constexpr int HIT_LATENCY = 10;  // timebase cycle of the closing chip to the hit
   static constexpr int BALANCE = 4;       // largest ratio of the two rail sums of a valid entry
   static constexpr int EDGE_LEVEL = 8;    // edge height over the noise estimate
-  static constexpr int EDGE_PLACES = 4;   // newest places at which an edge bars a window
+  static constexpr int EDGE_PLACES = HISTORY;  // places at which an edge can bar a window
   static constexpr int SYM_MASK = (1 << 14) - 1;
 
   explicit SfdOffsetModel(const SfdOffsetConfig& config);
@@ -70,6 +70,7 @@ class SfdOffsetModel {
   int threshold_ = 0;
   int64_t level_ = 0;
   int edge_level_ = 0;
+  int bar_places_ = 0;  // min(S - 1, 16)
   std::array<Entry, HISTORY> pattern_{};  // position a meets the symbol a before the newest
 
   bool last_known_ = false;

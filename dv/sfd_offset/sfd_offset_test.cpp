@@ -38,6 +38,7 @@ struct Path {
   bool sfd = true;
   bool edge = false;  // a code sidelobe: (s_k - s_{k+1}) / 2 instead of s_k
   double phase = -1.0;  // radians, 0.3 per chip offset when negative
+  double tail = 0.0;    // output in the symbol after the preamble, for a path without the SFD
 };
 
 struct Case {
@@ -49,6 +50,7 @@ struct Case {
   std::vector<Path> paths;
   double sigma = 20.0;     // correlator noise per rail
   double turn = 0.01;      // carrier residual per symbol, turns
+  double dc = 0.0;         // common output at every offset after the preamble, decaying over ten symbols
   int borrow_every = 0;    // cycles between lanes dropped by the interpolator, 0 for none
   int skip_every = 0;      // cycles between lanes that pass over an address, 0 for none
   bool enable = true;
@@ -177,14 +179,20 @@ bool run_case(const Case& spec, uint64_t seed) {
         int count = frame.sym_count;
         if (first > 0 && frame.lane_valid[0] && frame.addr[0] > address) ++count;
         const int k = count - (address < a_ref ? 1 : 0);
+        if (u < model.span() && k >= spec.pre_syms) {
+          const double level = spec.dc * std::exp(-double(k - spec.pre_syms) / 10.0);
+          re += level * std::cos(2.0 * M_PI * spec.turn * k);
+          im += level * std::sin(2.0 * M_PI * spec.turn * k);
+        }
         for (const Path& path : spec.paths) {
           if (u != path.offset) continue;
-          auto sent = [&](int index) {
-            if (index < spec.pre_syms) return path.preamble ? 1 : 0;
-            if (index < spec.pre_syms + sfd_len) return path.sfd ? spec.pattern[size_t(index - spec.pre_syms)] : 0;
-            return 0;
+          auto sent = [&](int index) -> double {
+            if (index < spec.pre_syms) return path.preamble ? 1.0 : 0.0;
+            if (!path.sfd && index == spec.pre_syms) return path.tail;
+            if (index < spec.pre_syms + sfd_len) return path.sfd ? spec.pattern[size_t(index - spec.pre_syms)] : 0.0;
+            return 0.0;
           };
-          const double symbol = path.edge ? 0.5 * (sent(k) - sent(k + 1)) : double(sent(k));
+          const double symbol = path.edge ? 0.5 * (sent(k) - sent(k + 1)) : sent(k);
           const double angle = 2.0 * M_PI * spec.turn * k + (path.phase < 0.0 ? 0.3 * path.offset : path.phase);
           re += path.amplitude * symbol * std::cos(angle);
           im += path.amplitude * symbol * std::sin(angle);
@@ -408,6 +416,23 @@ std::vector<Case> build_cases() {
       c.expect_offset = kNoHit;
       cases.push_back(c);
     }
+  }
+  // Ternary code: a code sidelobe whose output turns over in the symbol where
+  // the preamble ends, and the common output that the DC removal leaves at
+  // every offset when the code's sum is not zero. The sidelobe's end entry
+  // meets a negative place of the pattern four symbols later, while the
+  // decaying common output fills the newer places with positive entries.
+  {
+    Case c;
+    c.name = "preamble_end_sidelobes_ternary26_d2";
+    c.code_len = 26;
+    c.pattern = kSfd8Steps;
+    c.pre_syms = 32;
+    c.paths = {{0, 600, true, false}, {1, 150, true, false}, {4, 100, true, false, false, -1.0, -1.0},
+               {9, 80, true, false, false, -1.0, 0.5}, {17, 90, true, false, false, -1.0, -0.8}};
+    c.dc = 100.0;
+    c.expect_offset = kNoHit;
+    cases.push_back(c);
   }
   // A weak preamble alone, whose end stays balanced in noise more often.
   {
