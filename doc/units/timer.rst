@@ -438,28 +438,27 @@ pulse, a reflection or a code sidelobe, ends with it, and the end of a weak
 path often stays balanced in noise. Each window therefore keeps the largest
 edge height of its processed chips, ``E_k`` (0 when it has no edge, and for a
 symbol without a window). The window of symbol ``k`` is barred when, for some
-place ``a < min(S − 1, 16)``, ``P_a`` is nonzero and ``2·E_{k−a} ≥ s``, with
-``s`` the strength of the best offset of window ``k``. So a strong path's end
-bars every window whose scored places still hold it, except at place S − 1.
-A relay's advanced preamble ends at place S − 1 or later, so its edges never
-bar the genuine SFD.
+place ``a < min(S − 1, 16)``, ``P_{S−1−a}`` is nonzero and ``2·E_{k−a} ≥ s``,
+with ``s`` the strength of the best offset of window ``k``. So a strong path's
+end bars every window whose scored places still hold it, except at place
+S − 1. A relay's advanced preamble ends at place S − 1 or later, so its edges
+never bar the genuine SFD.
 
-The bar must reach that far back. With a ternary code every offset of the
-span carries code sidelobes of the path. In the window where the preamble
-ends they give entries of random sign at their full level, and when the
-code's sum is not zero the DC removal leaves a common output at every offset
-that decays over about ten symbols after the preamble (see the receive front
-section, DC removal). Its products are positive and clear λ, so they agree
-with the positive places of the pattern. A sidelobe offset then passed θ as
-soon as its end entry met a negative place of the pattern, four or more
-symbols after the preamble (``make test-top``, case no_sfd_ternary_L26, and
-``make test-sfd-offset``, case preamble_end_sidelobes_ternary26_d2). A
-pattern value of zero leaves its path without signal, so the edges it causes
-fall on places where ``P`` is zero. A path that carries the SFD also shows
-code sidelobes where the SFD changes sign, and their edges stay far below
-half the path's strength. Without the bar the neighbours of a strong path
-took the preamble's end for the SFD (``make test-sfd-offset``, cases
-preamble_end_*).
+The bar must reach that far back. With a ternary code every offset of the span
+carries code sidelobes of the path. In the window where the preamble ends they
+give entries of random sign at their full level, and when the code's sum is
+not zero the DC removal leaves a common output at every offset that decays
+with the DC time constant after the preamble (see the receive front section,
+DC removal). Its products are positive and clear λ, so they agree with the
+positive places of the pattern. A sidelobe offset then passed θ as soon as its
+end entry met a negative place of the pattern, four or more symbols after the
+preamble (``make test-top``, case no_sfd_ternary_L26, and
+``make test-sfd-offset``, case preamble_end_sidelobes_ternary26_d2). A pattern
+value of zero leaves its path without signal, so the edges it causes fall on
+places where ``P`` is zero. A path that carries the SFD also shows code
+sidelobes where the SFD changes sign, and their edges stay far below half the
+path's strength. Without the bar the neighbours of a strong path took the
+preamble's end for the SFD (``make test-sfd-offset``, cases preamble_end_*).
 
 When θ is above 0, ``offset_en`` is set, some offset passed and the window is
 not barred, the search reports a hit for symbol ``k`` with the best offset, 12
