@@ -13,8 +13,10 @@ module eu_fp_noise
     input  logic                    side_on,       // STS: add the sidelobe level of the peak
     input  logic   [FP_LEVEL_W-1:0] pulses_level,
     input  power_t                  peak_power,    // zero for an empty window
+    input  logic                    copy_valid,    // raw power of a lower tail half tap
     output power_t                  result_noise,
-    output logic   [     POWER_W:0] threshold
+    output logic   [     POWER_W:0] threshold,
+    output power_t                  copy_bar       // zero without cancellation
 );
 
   localparam int unsigned SUM_W = POWER_W + CIR_IDX_W;
@@ -28,6 +30,7 @@ module eu_fp_noise
   localparam int unsigned PROD_LO_W = 32;
   localparam int unsigned PROD_HI_W = PROD_W - PROD_LO_W;
   localparam int unsigned FRAC_BITS = 4;  // thresh_mult is u4.4
+  localparam int unsigned SHIFT_W = 5;
 
   // TAIL SUM
   // The carry out of the low half joins the high half one cycle later, so the
@@ -50,13 +53,42 @@ module eu_fp_noise
     end
   end
 
+  // COPY RESIDUAL BAR
+  // The raw power of the lower tail half holds the copies. The bar stands
+  // COPY_BAR_SHIFT octaves under its mean and settles long before the upper
+  // half ends.
+  localparam int unsigned COPY_BAR_SHIFT = 2;
+
+  logic   [SUM_LO_W-1:0] copy_lo;
+  logic   [SUM_HI_W-1:0] copy_hi;
+  logic                  copy_carry;
+  power_t                copy_addend;
+  logic   [ SHIFT_W-1:0] copy_shift;
+
+  assign copy_addend = copy_valid ? add_power : '0;
+  assign copy_shift  = SHIFT_W'(tail_log2) + SHIFT_W'(COPY_BAR_SHIFT - 1);
+
+  always_ff @(posedge clk) begin
+    if (clear) begin
+      copy_lo    <= '0;
+      copy_hi    <= '0;
+      copy_carry <= 1'b0;
+    end else begin
+      {copy_carry, copy_lo} <= (SUM_LO_W + 1)'(copy_lo) + (SUM_LO_W + 1)'(copy_addend[SUM_LO_W-1:0]);
+      copy_hi <= copy_hi + SUM_HI_W'(copy_addend[POWER_W-1:SUM_LO_W]) + SUM_HI_W'(copy_carry);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (copy_cancel) copy_bar <= POWER_W'({copy_hi, copy_lo} >> copy_shift);
+    else copy_bar <= '0;
+  end
+
   // MEANS BY SHIFT
   // A corrected tap also carries the noise of its class mean, 2^lag_log2 over
   // 2^tail_log2 of the tap noise, which the second shift takes straight from
   // the sum. For the STS the same shifter takes twice the peak power over
   // 2^lev(M), the sidelobe level.
-  localparam int unsigned SHIFT_W = 5;
-
   power_t               noise;
   power_t               extra;
   logic   [  SUM_W-1:0] shift_in;

@@ -345,7 +345,8 @@ module eu_fp_scan
   assign read_power_slot  = FP_SLOT_W'(power_out_tag.tap.idx);
 
   // NOISE AND THRESHOLD
-  logic [POWER_W:0] threshold;
+  logic   [POWER_W:0] threshold;
+  power_t             copy_bar;
 
   eu_fp_noise u_noise (
       .clk         (clk),
@@ -359,8 +360,10 @@ module eu_fp_scan
       .side_on     (side_on),
       .pulses_level(pulses_level),
       .peak_power  (peak_valid ? peak_power : '0),
+      .copy_valid  (power_valid && power_tag.lower && copy_cancel),
       .result_noise(noise),
-      .threshold   (threshold)
+      .threshold   (threshold),
+      .copy_bar    (copy_bar)
   );
 
   // THRESHOLD DELAY
@@ -399,9 +402,14 @@ module eu_fp_scan
   logic                  cmp_hi_gt;
   logic                  cmp_hi_eq;
   logic                  cmp_lo_ge;
+  logic                  cmp_bar_hi_gt;
+  logic                  cmp_bar_hi_eq;
+  logic                  cmp_bar_lo_ge;
   logic                  cmp_cross;
+  logic     [ CMP_W-1:0] bar_wide;
 
   assign compared = CMP_W'(delayed.power);
+  assign bar_wide = CMP_W'(copy_bar);
   assign widened  = WIDE_W'(delayed.power) << sidelobe_shift;
 
   always_ff @(posedge clk) begin
@@ -419,9 +427,13 @@ module eu_fp_scan
     cmp_hi_gt        <= compared[CMP_W-1:CMP_LO_W] > threshold[CMP_W-1:CMP_LO_W];
     cmp_hi_eq        <= compared[CMP_W-1:CMP_LO_W] == threshold[CMP_W-1:CMP_LO_W];
     cmp_lo_ge        <= compared[CMP_LO_W-1:0] >= threshold[CMP_LO_W-1:0];
+    cmp_bar_hi_gt    <= compared[CMP_W-1:CMP_LO_W] > bar_wide[CMP_W-1:CMP_LO_W];
+    cmp_bar_hi_eq    <= compared[CMP_W-1:CMP_LO_W] == bar_wide[CMP_W-1:CMP_LO_W];
+    cmp_bar_lo_ge    <= compared[CMP_LO_W-1:0] >= bar_wide[CMP_LO_W-1:0];
   end
 
-  assign cmp_cross = cmp_window && (cmp_hi_gt || (cmp_hi_eq && cmp_lo_ge));
+  assign cmp_cross = cmp_window && (cmp_hi_gt || (cmp_hi_eq && cmp_lo_ge)) &&
+      (cmp_bar_hi_gt || (cmp_bar_hi_eq && cmp_bar_lo_ge));
 
   // TAP LEVELS
   // The threshold level is taken at the same edge as the compare, so it holds

@@ -232,12 +232,32 @@ A difference of two independent noise taps has twice the noise power, so
 ``noise`` estimates the noise of one tap. A tap with its class mean taken
 off also carries the noise of that mean, ``g/2^k`` of the tap noise, so
 ``cnoise`` is exactly ``floor(noise · (2^k + g) / 2^k)``: 1.25 times
-``noise`` for ``g = 4`` and 16 tail taps, 1.5 times for ``g = 8``. The
-threshold rests on it alone. The copies are gone from the taps it is
-compared with, so no copy bar is kept, and a bar over the copy power would
-only stand over a weak direct path under strong reflections. For a code
-without ``cancel`` the differences hold the copies as well, and the
+``noise`` for ``g = 4`` and 16 tail taps, 1.5 times for ``g = 8``. For a
+code without ``cancel`` the differences hold the copies as well, and the
 threshold is ``thresh_mult / 16`` times ``noise``.
+
+The copy term is the same for every tap of a class only while the channel
+and the clocks hold still over the accumulation. A long preamble from a
+remote clock with an offset leaves copies that change slowly across the CIR.
+The lag-``g`` differences of the tail do not see that change, but a window
+tap far from the tail keeps the part of its copy that its class mean does
+not match. With 4,096 symbols at (127, 4) and a remote clock 40 ppm fast,
+the copies stand 48 dB under the path and the window taps half a symbol from
+the tail keep up to 20 times ``noise``. With ``cancel`` a tap must
+therefore also reach a copy residual bar ``B`` set from the raw power of the
+lower tail half, which is the copy power of a tail class plus the noise:
+
+.. code-block:: text
+
+   copy = sum of |tap(i)|² over the lower tail half       (raw taps, up to 67 bits)
+   B    = cancel ? floor(copy / 2^(k + 1)) : 0
+
+``B`` is a quarter of the mean raw power of the lower tail half, 6 dB under
+the copies. In the frame above the residual stays 4.7 dB under it. The copy
+term of one path lies at least 42 dB under that path for an m-sequence of
+127 elements and 36 dB for 63, so a direct path 20 dB under a reflection
+still clears ``B`` by a wide margin. The bar replaces none of the threshold,
+and with noise that exceeds the copies ``T`` is the larger of the two.
 
 Without the lag:
 
@@ -302,7 +322,7 @@ The guard of a window tap ``i`` looks at the window taps among the next
              STS:      i + d ≥ N is no tap
    e(d)    = 0 for d from 1 to 3, and 4 for d = 4
    side(i) = (s ≠ 0) and P(j) > P(i) · 2^(s + e(d)) for some j in G(i)
-   cross(i) = i is a window tap and P(i) ≥ T and not side(i)
+   cross(i) = i is a window tap and P(i) ≥ T and P(i) ≥ B and not side(i)
 
 The compare is exact and strict, so a tap exactly ``2^(s + e(d))`` times
 stronger does not drop ``i``. The precursor sidelobe of the chip pulse
@@ -523,6 +543,8 @@ taps:
   ``|tap(i) − tap(i − g)|² / 2`` over the upper tail half
 - the threshold is ``noise · thresh_mult / 16``, times ``1 + g/2^k`` with
   ``cancel``, and a tap crosses when ``P(i) ≥`` threshold
+- with ``cancel`` the bar ``B`` is a quarter of the mean of ``|tap(i)|²``
+  over the lower tail half, and a crossing also needs ``P(i) ≥ B``
 - a crossing is dropped when ``s ≠ 0`` and a tap of ``G(i)`` has
   ``P(j) > 2^(s + e(d)) · P(i)``
 - for the STS, ``side`` is ``P(p) / 2^(lev(M) − 1)`` (not ``2·P(p)/M``),
@@ -680,7 +702,9 @@ Special cases
   ahead of the direct path. The class means take them off every tap, so a
   genuine path is found when it stands above ``cnoise · thresh_mult / 16``.
   The tail must then hold no path, because a path in the tail moves the
-  mean of its class and with it every tap of that class. With a tail of 32
+  mean of its class and with it every tap of that class. Copies that change
+  across the CIR by more than the copy residual bar allows, about 6 dB under
+  the copies, can still cross ahead of the path. With a tail of 32
   taps ``noise`` rests on 16 differences, and with 16 taps on 8, so the
   threshold varies more from frame to frame than a plain mean of the whole
   tail would. In a frame whose differences fall to half the noise or less, a

@@ -920,7 +920,8 @@ Job saved_pre_job(const std::string &path, const std::string &label) {
   }
   std::vector<int> code;
   int element = 0;
-  for (int e = 0; e < 31 && std::fscanf(file, "%d", &element) == 1; e++) code.push_back(element);
+  const int length = size / (2 << delta_log2);
+  for (int e = 0; e < length && std::fscanf(file, "%d", &element) == 1; e++) code.push_back(element);
   long long i = 0, q = 0;
   while (std::fscanf(file, "%lld %lld", &i, &q) == 2) j.exact.push_back(cdouble(double(i), double(q)));
   std::fclose(file);
@@ -965,6 +966,42 @@ void case_saved_pre_cirs(const Settings &set) {
     if (!j.trace.cancel) out.fail(j.label + ": class means not taken off");
     if (on_path != expected)
       out.fail(j.label + ": first path " + (on_path ? "now on" : "not on") + " the direct path");
+  });
+}
+
+// A 4,096-symbol preamble at (127, 4) from a remote clock 40 ppm fast, one
+// path, read back over APB after the carrier loop had tracked it. The copies
+// stand 48 dB under the path and change slowly across the CIR, so the class
+// means of a tail half a symbol away leave up to 20 times the tap noise in the
+// window taps ahead of the path. The copy residual bar holds them back. The
+// path top lies midway between taps 968 and 969, which are within 0.1 dB.
+void case_saved_long_preamble(const Settings &set) {
+  Rng rng(181);
+  const std::string file = "dv/tests/cases/pre_cir_long_preamble_p40_127_4.txt";
+  Job j = saved_pre_job(file, "long_preamble_p40_127_4");
+  const bool read = j.exact.size() == size_t(j.job.size) && j.job.size != 0;
+  std::vector<Job> jobs;
+  if (read) {
+    j.job.floor_margin = 0;
+    j.truth = 64.0 * 968.5;
+    finish_job(j, rng);
+    jobs.push_back(j);
+  } else {
+    Job empty = floor_pre_job(m_sequence(7), 4, {{900.0, cdouble(1 << 20, 0)}}, 1.0, 0, 5, rng);
+    jobs.push_back(empty);
+  }
+  floor_bench("pre_cir_long_preamble_p40_127_4", jobs, set, 181, [&](const Job &j, Outcome &out) {
+    if (!read) {
+      out.fail("can't read " + file);
+      return;
+    }
+    const double first = j.expected.first_path / 64.0;
+    std::printf("    %s: threshold %llu, bar %llu, first path %.2f, double %.2f\n", j.label.c_str(),
+                (unsigned long long)j.trace.threshold, (unsigned long long)j.trace.bar, first,
+                j.reference.first_path / 64.0);
+    if (!j.trace.cancel) out.fail(j.label + ": class means not taken off");
+    if (std::fabs(first - j.truth / 64.0) > 0.5)
+      out.fail(j.label + ": first path " + std::to_string(first - j.truth / 64.0) + " samples from the path");
   });
 }
 
@@ -1995,6 +2032,7 @@ int main(int argc, char **argv) {
   case_sts_floor_edges(easy);
   case_sts_target1("sts_target1", 60, easy, 151);
   case_saved_pre_cirs(easy);
+  case_saved_long_preamble(easy);
   case_copies_of_paths(stress);
   case_target1_copies(easy);
   case_ternary_copies(easy);

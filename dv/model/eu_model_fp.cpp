@@ -182,6 +182,15 @@ FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trac
   const u128 threshold_max = u128(1) << 57;
   const u128 noise = sum >> w.tail_exp;
 
+  // COPY RESIDUAL BAR
+  // The copies of a long frame under a clock offset change slowly across the
+  // CIR, so a corrected tap far from the tail keeps part of them.
+  u128 copy = 0;
+  if (w.cancel)
+    for (int i = 0; i < size; i++)
+      if (w.in_tail(i, job) && !w.in_noise(i, job)) copy += uint64_t(power(taps[size_t(i)]));
+  const u128 bar = copy >> (w.tail_exp - 1 + kCopyBarShift);
+
   // A corrected tap holds the noise of its class mean as well.
   const u128 cnoise = !w.cancel ? noise : noise + (noise >> (w.tail_exp - lag_log2));
   const u128 threshold = std::min((cnoise * job.cfg.thresh_mult) >> 4, threshold_max);
@@ -214,7 +223,7 @@ FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trac
   int crossings = 0, dropped = 0, dropped_below_peak = 0;
   std::vector<bool> map(size, false);
   for (int i = 0; i < size; i++) {
-    if (!w.in_window(i, job) || p[i] < threshold) continue;
+    if (!w.in_window(i, job) || p[i] < threshold || p[i] < bar) continue;
     crossings++;
     bool side = false;
     if (shift != 0)
@@ -305,6 +314,7 @@ FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trac
     trace->floor_level = floor_level;
     trace->cancel = w.cancel;
     trace->threshold = uint64_t(threshold);
+    trace->bar = uint64_t(bar);
     trace->reads.clear();
     for (int i = f0 - 1; i <= f0 + 5; i++) trace->reads.push_back(((i % size) + size) % size);
   }

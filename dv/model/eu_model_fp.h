@@ -133,10 +133,12 @@ struct FpTrace {
   int floor_level = -1;        // level a tap must reach, -1 with the floor open
   bool cancel = false;         // class means taken off
   uint64_t threshold = 0;      // T, clamped
+  uint64_t bar = 0;            // B, copy residual bar
   std::vector<int> reads;  // addresses of the seven reads
 };
 
 constexpr int kLagMax = 8;  // longest tail difference lag
+constexpr int kCopyBarShift = 2;  // copy residual bar, octaves under the mean lower-tail power
 
 FpResult fp_model(const FpJob &job, const std::vector<Cplx> &taps, FpTrace *trace = nullptr);
 

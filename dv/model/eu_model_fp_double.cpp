@@ -39,6 +39,17 @@ FpDoubleResult fp_double_model(const FpJob &job, const std::vector<std::complex<
   const double class_noise = !w.cancel ? 0.0 : double(w.lag) / (1 << w.tail_exp);
   double threshold = noise * (1 + class_noise) * job.cfg.thresh_mult / 16.0;
 
+  // COPY RESIDUAL BAR
+  double copy = 0;
+  int copy_taps = 0;
+  if (w.cancel)
+    for (int i = 0; i < size; i++)
+      if (w.in_tail(i, job) && !w.in_noise(i, job)) {
+        copy += std::norm(taps[size_t(i)]);
+        copy_taps++;
+      }
+  const double bar = copy_taps ? std::ldexp(copy / copy_taps, -kCopyBarShift) : 0.0;
+
   // PEAK
   int peak = w.start;
   double peak_power = 0;
@@ -64,7 +75,7 @@ FpDoubleResult fp_double_model(const FpJob &job, const std::vector<std::complex<
   int floored = 0;
   std::vector<bool> map(size, false);
   for (int i = 0; i < size; i++) {
-    if (!w.in_window(i, job) || power_of(i) < threshold) continue;
+    if (!w.in_window(i, job) || power_of(i) < threshold || power_of(i) < bar) continue;
     bool side = false;
     if (job.cfg.sidelobe_shift != 0)
       for (int j : w.guard_taps(i, job))
