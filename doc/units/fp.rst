@@ -254,9 +254,9 @@ lower tail half, which is the copy power of a tail class plus the noise:
 
 ``B`` is a quarter of the mean raw power of the lower tail half, 6 dB under
 the copies. In the frame above the residual stays 4.7 dB under it. The copy
-term of one path lies at least 42 dB under that path for an m-sequence of
-127 elements and 36 dB for 63, so a direct path 20 dB under a reflection
-still clears ``B`` by a wide margin. The bar replaces none of the threshold,
+term of one path is about ``1/L`` of its amplitude, some 42 dB under the path
+for an m-sequence of 127 elements and 36 dB for 63, so a direct path 20 dB
+under a reflection still clears ``B`` by a wide margin. The bar replaces none of the threshold,
 and with noise that exceeds the copies ``T`` is the larger of the two.
 
 Without the lag:
