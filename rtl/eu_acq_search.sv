@@ -150,6 +150,7 @@ module eu_acq_search
   logic [KAPPA_W-1:0]                   kappa_window;  // in force for the last window
   logic [KAPPA_W-1:0]                   kappa_counted;
   logic [  RUN_W-1:0]                   run;
+  logic                                 run_earlier;  // a run after the test of the window before
 
   always_comb begin
     for (int level = 0; level < LEVELS; level++) begin
@@ -186,10 +187,11 @@ module eu_acq_search
   end
 
   // The next window takes its shift five cycles after the stream cycle of
-  // the last chip. The shift rises only within a run, so that noise and a
-  // few clamped rails without a candidate never move it, and it does not
-  // fall during one, because the outputs of the window after a change sum
-  // chips of both shifts.
+  // the last chip, before the test of the last window. The shift rises only
+  // within a run, so that noise and a few clamped rails without a candidate
+  // never move it. It falls only when neither of the two windows tested
+  // before had passed, because the window after a change sums chips of both
+  // shifts and can fail where the run goes on.
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
       count_first    <= 1'b0;
@@ -198,6 +200,7 @@ module eu_acq_search
       kappa_rule     <= '0;
       kappa_window   <= '0;
       kappa_next     <= '0;
+      run_earlier    <= 1'b0;
     end else begin
       count_first    <= over_pair == '0;
       count_last     <= over_pair == last_pair && over_search;
@@ -205,10 +208,13 @@ module eu_acq_search
       if (window_counted) begin
         kappa_rule   <= kappa_counted;
         kappa_window <= kappa_next;
-        if (run == '0) begin
+        run_earlier  <= run != '0;
+        if (run != '0) begin
+          if (kappa_counted > kappa_next) begin
+            kappa_next <= kappa_counted;
+          end
+        end else if (!run_earlier) begin
           kappa_next <= '0;
-        end else if (kappa_counted > kappa_next) begin
-          kappa_next <= kappa_counted;
         end
       end
     end

@@ -330,13 +330,16 @@ formed from the rail sums, so they do not depend on the shift in force. With
 of window w, the window shift of window w + 1 is
 
 - ``κ_(w+1) = max(κ_w, ρ)`` when ``k > 0`` as the test of window w − 1 left it
-- ``κ_(w+1) = 0`` otherwise
+- ``κ_(w+1) = κ_w`` when that test left ``k = 0`` and the test of window
+  w − 2 left ``k > 0``
+- ``κ_(w+1) = 0`` when neither test left ``k > 0``
 
-with κ_0 = 0 for the first window after a rise. With E the stream cycle that
-carries the last chip of window w, the chips of stream cycle E + 5 and later
-use ``min(7, s + κ_(w+1))``, so the first four cycles of window w + 1 still
-use the shift of window w. Window w's own test comes later (E + 9), so the
-run that the rule reads is the one before it.
+with κ_0 = 0 for the first window after a rise and a window before it taken
+as one that does not pass. With E the stream cycle that carries the last chip
+of window w, the chips of stream cycle E + 5 and later use
+``min(7, s + κ_(w+1))``, so the first four cycles of window w + 1 still use
+the shift of window w. Window w's own test comes later (E + 9), so the runs
+that the rule reads are those of the two windows before it.
 
 The shift rises only within a run, so noise, and a few clamped rails in
 windows that hold no candidate, never move it. A search that never passes a
@@ -347,6 +350,18 @@ much as those of the window itself for a change of one step. A frame whose
 count of clamped rails lies near Q would otherwise raise and lower the shift
 from window to window as the carrier turns its chips, and that weighting can
 lift a sidelobe of the code over the path much as clamping does.
+
+The shift falls only after two windows in a row without a pass, because the
+rule cannot read the test of window w itself. A raised window that passes
+after one that did not therefore keeps the raise for the window after it. A
+fall there would put a window at s after every raised one. At a gain where
+noise alone clamps many rails at s, such a window sums chips of the raised
+shift at ``e = 0``, so the path counts two or four times too little, while
+``n`` holds the scaled noise of the raised windows. The window fails, the
+next raised one starts the run again from 1, and the frame is never
+confirmed. The unit testbench case ``search_clamp_noise_L63_d2`` holds such
+a frame: a reflection of 6 ADC LSB 12 samples after a direct path 20 dB
+weaker, at a truth peak-to-noise of 30 dB and the fixed gain of code 32.
 
 Frame origin. The reference path is the detected peak ``p``. Its code starts
 at chip ``p − (L−1)δ ≡ p + δ`` (mod Lδ), and the frame origin is D0 = 48
@@ -450,8 +465,9 @@ of the rails of a window clamp and the window peak moves between the path and
 the sidelobe. Over 300 such frames of each kind (delay, phase and first chip
 drawn), a search at s alone missed 25 and confirmed 57 more later than seven
 symbols after the first chip, 10 of them after the preamble. With the window
-shift every one of the 600 was detected on its path, 3.9 symbols after the
-first chip on average, 596 within seven symbols and the last after 8.1. The
+shift (model alone, rule as above) every one of the 600 was detected on its
+path, 3.9 symbols after the first chip on average, 598 within seven symbols
+and the last after 8.1. The
 unit bench keeps two frames of each kind that a search at s alone misses or
 confirms late.
 

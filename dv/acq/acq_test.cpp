@@ -1693,6 +1693,35 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
     }
   }
 
+  // A frame at the fixed gain of code 32 whose noise alone clamps about a
+  // quarter of the rails at CHIP_SHIFT 3: a direct path and a reflection 12
+  // samples later and 20 dB stronger, at 6 ADC LSB, for a truth peak-to-noise
+  // of 30 dB. A window at the search shift can pass, and the windows of the
+  // raised shift that follow it must keep the run going.
+  {
+    Setup setup;
+    setup.code_len = 63;
+    setup.delta_log2 = 1;
+    setup.name = "search_clamp_noise_L63_d2";
+    setup.acq = reset_config(book, 63, 1);
+    setup.pre_syms = 64;
+    const double direct = 30.0;
+    setup.channel.paths = {{direct, 0.1}, {direct + 12.0, std::polar(1.0, 2.4)}};
+    setup.channel.amplitude = 4.0 * 6.0;
+    const Trits code = book.code(63);
+    const double pulses = double(setup.pre_syms) *
+                          double(std::count_if(code.begin(), code.end(), [](int trit) { return trit != 0; }));
+    setup.channel.noise_sigma = 4.0 * 6.0 * std::sqrt(pulses / (2.0 * std::pow(10.0, 30.0 / 10.0)));
+    setup.channel.phase = 1.1;
+    setup.frame_start = 4.0 * double(setup.arm_cycle + 400) + 153.0;
+    setup.check_origin = false;
+    setup.path_span = 12.0;
+    setup.detect_symbols = 16;
+    setup.expect_detections = 1;
+    setup.seed = 63001;
+    cases.push_back(setup);
+  }
+
   // A code of ones but for its first 22 elements, at CHIP_SHIFT 0, with a
   // frame at the top of the stream and a run of eight, so that the scaled
   // magnitudes hold the noise estimate at its limit through the windows that

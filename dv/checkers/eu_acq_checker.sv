@@ -215,7 +215,7 @@ module eu_acq_checker
       state == ACQ_TRACK || (state == ACQ_SEARCH && !shift_tracked)
       |-> 4'(chip_shift) == 4'(setup.chip_shift) + 4'(chip_excess));
 
-  // The window shift rises only within a run and does not fall during one.
+  // The window shift rises only within a run and falls only back to zero.
   logic [RUN_W-1:0] run_d;
 
   always_ff @(posedge clk) begin
@@ -233,6 +233,10 @@ module eu_acq_checker
   a_window_shift_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       run != '0 && !rise |=> kappa_next >= kappa_next_d);
+
+  a_window_shift_fall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      kappa_next < kappa_next_d && !rise_d |-> kappa_next == '0 && run_d == '0);
 
   a_window_shift_track :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -59,6 +59,7 @@ void AcqModel::reset() {
   run_ = 0;
   kappa_ = 0;
   window_kappa_ = 0;
+  ran_ = false;
   pair_first_ = 0;
   mu_ = 0;
   shift_ = config_.chip_shift;
@@ -131,6 +132,7 @@ void AcqModel::start_search() {
   run_pos_ = 0;
   over_.fill(0);
   window_kappa_ = 0;
+  ran_ = false;
   pending_detect_ = false;
 }
 
@@ -375,6 +377,8 @@ void AcqModel::search_cycle(const std::array<int, 2>& mags, const std::array<int
   const bool tested = noise_updates_ >= uint64_t(n_samples() / 4);
   const bool pass = tested && int64_t(256) * window_peak_ > int64_t(config_.thresh_mult) * noise_;
   const bool running = run_ > 0;  // as the last window left it
+  const bool ran = ran_;          // as the window before left it
+  ran_ = running;
   if (!pass) {
     run_ = 0;
   } else {
@@ -395,9 +399,11 @@ void AcqModel::search_cycle(const std::array<int, 2>& mags, const std::array<int
   window_peak_ = -1;
 
   // SHIFT OF THE NEXT WINDOW
-  // It rises only within a run and does not fall during one.
+  // It rises only within a run and falls only when neither of the two
+  // windows tested before passed.
   const int chosen = choose_kappa(over_);
-  window_kappa_ = running ? std::max(window_kappa_, chosen) : 0;
+  if (running) window_kappa_ = std::max(window_kappa_, chosen);
+  else if (!ran) window_kappa_ = 0;
   if (detecting) detect_next_kappa_ = window_kappa_;
   shift_changes_.emplace_back(cycle_ + WINDOW_SHIFT_DELAY, search_shift(window_kappa_));
 }

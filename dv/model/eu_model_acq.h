@@ -172,6 +172,7 @@ class AcqModel {
   std::array<int, 3> detect_counts_{};
   int kappa_ = 0;
   int window_kappa_ = 0;         // chosen from the last window, in force for the next
+  bool ran_ = false;             // a run after the test of the window before the last
   int detect_window_kappa_ = 0;  // in force for the detecting window
   int detect_next_kappa_ = 0;    // chosen after it
   int pair_first_ = 0;
