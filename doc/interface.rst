@@ -609,8 +609,9 @@ pattern, is locked while a frame is active.
      - 2:0
      - CHIP_SHIFT
      - 3
-     - search shift, tracking adds up to 3 for a strong frame. Below 3 a
-       frame at the top of the stream's range still clamps in tracking
+     - base requantization shift, raised by up to 3 per window for a strong
+       frame in the search and in tracking. Below 3 a frame at the top of
+       the stream's range still clamps
    * -
      - 15:8
      - THRESH_MULT

@@ -139,12 +139,19 @@ out as an RX timestamp, a clock offset, an STS timestamp and a relay verdict.
 
 Acquisition searches on 4-bit chips at CHIP_SHIFT. The AGC holds its code
 from the detection on, so a frame far above the noise that set the gain would
-clamp those chips for the whole frame. When the detecting window shows clamped
-rails, acquisition therefore tracks the frame at a shift of up to three more,
-and it starts the coarse carrier pairing two windows later so that every
-paired output holds chips of that shift alone. The pairs are limited to
-PRE_SYMS − 14, so a 16-symbol preamble has its channel estimate before its
-SFD (`test-acq`, `test-loopback` strong_* cases, `test-top` short_* cases).
+clamp those chips. A search window with clamped rails raises the shift of the
+next window by up to three while a run of passing windows lasts, and the
+detecting window sets the tracking shift, so a strong frame is detected and
+tracked on chips that do not clamp. A frame tracked at a raised shift starts
+its coarse carrier pairing two windows later, so every paired output holds
+chips of one shift. The pairs are limited to PRE_SYMS − 14, so a 16-symbol
+preamble has its channel estimate before its SFD. After a detection the
+reference path must stand above the magnitudes of the early span by 13/8 at
+window 8, or the detection is lost and the frame timer ends it as at the SFD
+timeout, so a detection on noise no longer holds the receiver through a
+preamble that follows. A sample slip after the rake's channel estimate has
+frozen restarts the estimate on the new chip grid (`test-acq`,
+`test-loopback` strong_* cases, `test-top` short_*, noise_detect_* cases).
 
 The relay checker looks at both CIRs at the same instant. It reads the STS
 CIR at the preamble first path and at whole pulse spacings from it, holds the
@@ -159,7 +166,16 @@ factor of 8 of the STS first path's power, because close reflections can
 put the two first paths on different pulses of one genuine cluster. The STS
 noise of the first-path engine holds the level of the polarity sidelobes, so
 they no longer cross the STS threshold. The SFD search per chip offset breaks a tie of scores by signal strength, so
-the precursors of a strong path no longer place the SFD path early. Every
+the precursors of a strong path no longer place the SFD path early. It takes
+a differential entry only when both outputs of the product carry a path of
+like strength, and it gives no hit while a path edge (a path that starts or
+ends) lies on a nonzero place of the pattern, so the end of a preamble sent
+without an SFD is not taken for one (`test-sfd-offset`, `test-top` no_sfd_*
+cases). For an m-sequence the first-path engine takes the tail mean of each
+class of taps 2δ apart off every tap before the threshold compare, which
+removes the code copies of every path, and a tap must also reach a quarter
+of the mean copy power of the tail (`test-fp`, `test-loopback`
+copy_first_path_* cases). Every
 frame that acquired a preamble ends with a verdict word, with
 SFD_MISSING or NO_STS_FP when it ends without an STS job. The carrier loop
 starts the STS from the smoothed preamble estimate and keeps narrowing
