@@ -28,15 +28,17 @@ module eu_acq_checker
     input logic       [ SPAN_IDX_W-2:0] estimate_row,
 
     // TRACKING SHIFT
-    input logic [ KAPPA_W-1:0] kappa,
-    input logic [ KAPPA_W-1:0] kappa_next,     // window shift of the search
-    input logic [         2:0] chip_shift,
-    input logic [ KAPPA_W-1:0] chip_excess,
-    input logic                shift_tracked,
-    input logic [WINDOW_W-1:0] pair_first,
-    input logic [   RUN_W-1:0] run,
-    input logic                noise_update,
-    input logic                noise_negative,
+    input logic [  KAPPA_W-1:0] kappa,
+    input logic [  KAPPA_W-1:0] kappa_next,      // window shift of the search
+    input logic [          2:0] chip_shift,
+    input logic [  KAPPA_W-1:0] chip_excess,
+    input logic                 shift_tracked,
+    input logic [ WINDOW_W-1:0] pair_first,
+    input logic [    RUN_W-1:0] run,
+    input logic                 noise_update,
+    input logic                 noise_negative,
+    input logic                 search_eval,
+    input logic [SYM_LEN_W-1:0] origin_offset,
 
     // EARLY SUM LANES
     input logic                                           early_start,
@@ -242,6 +244,11 @@ module eu_acq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       state == ACQ_TRACK && !rise |=> kappa_next == kappa_next_d);
 
+  // The origin offset of every tested window is reduced modulo N.
+  a_origin_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_eval |-> origin_offset < SYM_LEN_W'(setup.sym_samples));
+
   // The noise limit looks at the upper bits only.
   a_noise_step :
   assert property (@(posedge clk) disable iff (!rst_n) noise_update |-> !noise_negative);
@@ -445,6 +452,8 @@ bind eu_acq eu_acq_checker u_acq_checker (
     .run           (u_search.run),
     .noise_update  (u_search.noise_update),
     .noise_negative(u_search.noise_new[$bits(u_search.noise_new)-1]),
+    .search_eval   (u_search.eval),
+    .origin_offset (u_search.origin_offset),
     .early_start   (u_early.start),
     .early_ok      (u_early.chip_ok),
     .early_lane    (u_early.early_b),
