@@ -65,12 +65,10 @@ module eu_acq_rake
     logic ref_chip;
     logic near_ref;  // offset -1, 0 or +1, for the carrier offset
     logic [1:0] near_index;
-    logic odd;  // chip grid parity, bit 0 of d
   } chip_class_t;
 
   // CHIP ADDRESS AND OFFSET
   logic        [ CHIP_LANES-1:0][CHIP_ADDR_W-1:0] half_offset;
-  logic        [ CHIP_LANES-1:0]                  offset_odd;
   logic        [ CHIP_LANES-1:0]                  has_addr;
   sym_cnt_t                                       sym_a;
   sym_addr_t                                      chip_addr   [CHIP_LANES];
@@ -98,7 +96,6 @@ module eu_acq_rake
     for (int c = 0; c < CHIP_LANES; c++) begin
       has_addr[c]    <= addr_known[c];
       half_offset[c] <= CHIP_ADDR_W'(addr_diff[c] >>> 1);
-      offset_odd[c]  <= addr_diff[c][0];
     end
     sym_a <= frame.sym_count;
   end
@@ -140,7 +137,6 @@ module eu_acq_rake
       class_a[c].ref_chip = has_addr[c] && u == '0;
       class_a[c].near_ref = has_addr[c] && (u <= (CHIP_ADDR_W + 1)'(1) || u == last_chip);
       class_a[c].near_index = (u == '0) ? 2'd1 : (u == (CHIP_ADDR_W + 1)'(1)) ? 2'd2 : 2'd0;
-      class_a[c].odd = offset_odd[c];
     end
   end
 
@@ -227,69 +223,28 @@ module eu_acq_rake
   logic                  armed_next;
   logic                  open_next;
 
-  // Grid parity of the window: first and last captured chip, and a chip of
-  // the other parity
-  logic                  first_odd;
-  logic                  last_odd;
-  logic                  mixed;
-  logic                  first_odd_next;
-  logic                  last_odd_next;
-  logic                  mixed_next;
-  logic                  close_odd;
-  logic                  close_mixed;
-
   always_comb begin
-    armed_next     = armed;
-    open_next      = open;
-    capture        = '0;
-    close          = 1'b0;
-    first_odd_next = first_odd;
-    last_odd_next  = last_odd;
-    mixed_next     = mixed;
-    close_odd      = last_odd;
-    close_mixed    = mixed;
+    armed_next = armed;
+    open_next  = open;
+    capture    = '0;
+    close      = 1'b0;
     if (chip_ok) begin
       for (int c = 0; c < CHIP_LANES; c++) begin
         if (class_c[c].has) begin
           if (!armed_next) begin
             armed_next = !class_c[c].in_span;
           end else if (class_c[c].in_span) begin
-            if (!open_next) begin
-              first_odd_next = class_c[c].odd;
-              mixed_next     = 1'b0;
-            end else if (class_c[c].odd != first_odd_next) begin
-              mixed_next = 1'b1;
-            end
-            last_odd_next = class_c[c].odd;
             // Disarm on ra, so that a slip repeating ra cannot open a one-chip window.
-            capture[c]    = 1'b1;
-            open_next     = !class_c[c].at_end;
-            armed_next    = !class_c[c].at_end;
-            close         = close || class_c[c].at_end;
-            if (class_c[c].at_end) begin
-              close_odd   = last_odd_next;
-              close_mixed = mixed_next;
-            end
+            capture[c] = 1'b1;
+            open_next  = !class_c[c].at_end;
+            armed_next = !class_c[c].at_end;
+            close      = close || class_c[c].at_end;
           end else if (open_next) begin
-            open_next   = 1'b0;
-            close       = 1'b1;
-            close_odd   = last_odd_next;
-            close_mixed = mixed_next;
+            open_next = 1'b0;
+            close     = 1'b1;
           end
         end
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
-      first_odd <= 1'b0;
-      last_odd  <= 1'b0;
-      mixed     <= 1'b0;
-    end else begin
-      first_odd <= first_odd_next;
-      last_odd  <= last_odd_next;
-      mixed     <= mixed_next;
     end
   end
 
@@ -414,8 +369,6 @@ module eu_acq_rake
   logic                              close_d;
   logic        [       WINDOW_W-1:0] window_d;
   sym_cnt_t                          sym_d;
-  logic                              odd_d;
-  logic                              mixed_d;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CHIP_LANES; c++) begin
@@ -427,8 +380,6 @@ module eu_acq_rake
     end
     window_d <= window;
     sym_d    <= sym_c;
-    odd_d    <= close_odd;
-    mixed_d  <= close_mixed;
   end
 
   always_ff @(posedge clk) begin
@@ -454,8 +405,6 @@ module eu_acq_rake
   logic                        close_e;
   logic        [ WINDOW_W-1:0] window_e;
   sym_cnt_t                    sym_e;
-  logic                        odd_e;
-  logic                        mixed_e;
 
   always_comb begin
     re_sum  = '0;
@@ -476,8 +425,6 @@ module eu_acq_rake
     lane_amp <= amp_sum;
     window_e <= window_d;
     sym_e    <= sym_d;
-    odd_e    <= odd_d;
-    mixed_e  <= mixed_d;
   end
 
   always_ff @(posedge clk) begin
@@ -508,8 +455,6 @@ module eu_acq_rake
   logic signed [SOFT_SUM_W-1:0] total_im;
   logic signed [SOFT_SUM_W-1:0] total_amp;
   logic        [  WINDOW_W-1:0] soft_window;
-  logic                         soft_odd;
-  logic                         soft_mixed;
 
   assign total_re  = sum_re + SOFT_SUM_W'(lane_re);
   assign total_im  = sum_im + SOFT_SUM_W'(lane_im);
@@ -546,8 +491,6 @@ module eu_acq_rake
   always_ff @(posedge clk) begin
     if (close_e) begin
       soft_window <= window_e;
-      soft_odd    <= odd_e;
-      soft_mixed  <= mixed_e;
     end
   end
 
@@ -559,10 +502,6 @@ module eu_acq_rake
   logic                       update_on;
   logic                       sweep_start;
   soft_t                      dead_zone;
-  logic                       estimated;  // updated since detection
-  logic                       estimate_odd;  // grid parity of the estimate
-  logic                       window_on;
-  logic                       regrid;
 
   // The estimate freezes when the preamble CIR starts to accumulate, so that
   // later soft values share one reference that does not follow the carrier
@@ -573,21 +512,14 @@ module eu_acq_rake
 
   logic freeze;
 
-  // A slip moves the chip grid by one sample, and an estimate of the other
-  // grid matches the outputs only about half. A window on another grid, or
-  // one that a slip splits, restarts the estimate from the next window.
   assign freeze = freeze_enable && soft_sym > SYM_CNT_W'(settle_syms) &&
       updates >= UPDATE_COUNT_W'(FREEZE_UPDATES);
-  assign window_on = soft_window >= WINDOW_W'(cfo_pairs) + first_window + WINDOW_W'(HOLD_WINDOWS);
-  assign regrid = window_on && estimated && (soft_mixed || soft_odd != estimate_odd);
-  assign update_on = window_on && !freeze && !regrid;
+  assign update_on = soft_window >= WINDOW_W'(cfo_pairs) + first_window + WINDOW_W'(HOLD_WINDOWS) && !freeze;
   assign sweep_start = soft_valid && update_on;
   assign dead_zone = amplitude >>> 2;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      frozen <= 1'b0;
-    end else if (soft_valid && regrid) begin
       frozen <= 1'b0;
     end else if (soft_valid && freeze) begin
       frozen <= 1'b1;
@@ -597,30 +529,23 @@ module eu_acq_rake
   // The decision holds for the whole sweep and changes only at the next soft value.
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      updates      <= '0;
-      update_go    <= 1'b0;
-      update_neg   <= 1'b0;
-      update_gear  <= '0;
-      estimated    <= 1'b0;
-      estimate_odd <= 1'b0;
-    end else if (soft_valid && regrid) begin
-      updates      <= '0;
-      estimate_odd <= soft_odd;
+      updates     <= '0;
+      update_go   <= 1'b0;
+      update_neg  <= 1'b0;
+      update_gear <= '0;
     end else if (sweep_start) begin
       update_go <= 1'b0;
       update_gear <= (updates >= UPDATE_COUNT_W'(WEIGHT_GEAR_MAX)) ? 3'(WEIGHT_GEAR_MAX)
                                                                   : 3'(updates);
-      if (!estimated || soft_re > dead_zone) begin
+      if (updates == '0 || soft_re > dead_zone) begin
         update_go  <= 1'b1;
         update_neg <= 1'b0;
       end else if (soft_re < -dead_zone) begin
         update_go  <= 1'b1;
         update_neg <= 1'b1;
       end
-      if (!estimated || soft_re > dead_zone || soft_re < -dead_zone) begin
-        if (updates != '1) updates <= updates + 1'b1;
-        estimated    <= 1'b1;
-        estimate_odd <= soft_odd;
+      if ((updates == '0 || soft_re > dead_zone || soft_re < -dead_zone) && updates != '1) begin
+        updates <= updates + 1'b1;
       end
     end
   end

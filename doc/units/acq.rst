@@ -542,7 +542,7 @@ windows can hold chips of the search shift or fall before the coarse
 correction reaches the correlator. With ``v`` the number of updates made so
 far, the decision is
 
-- ``w_s = +1`` for the first update after detection
+- ``w_s = +1`` when v = 0
 - otherwise, with ``z = amplitude >> 2``: +1 when ``soft_re > z``, −1 when
   ``soft_re < −z``, and 0 (no update, v unchanged) in between
 
@@ -571,43 +571,11 @@ case abort_preamble_L31_d2, which runs with the loop disabled: a freeze
 there left the second frame without RX_DONE, and the case passes with the
 freeze tied to ENABLE.
 
-Chip grid. Every slip moves the chip grid by one sample against the frame
-addresses (see Chips), so after it each chip sums the second sample of one
-chip and the first of the next. An estimate formed on the other grid then
-matches the outputs only about half, and the soft values fall to about half
-the amplitude. The rake therefore keeps the grid parity of every captured
-chip, bit 0 of ``d`` (see Chip offsets), which changes with every slip. A
-window's parity is that of its last captured chip, and the window is mixed
-when its captured chips do not all share one parity. The estimate takes the
-parity of the window of its first update. Once the estimate has been
-updated, a window w ≥ F + C + 5 that is mixed or has the other parity
-restarts it:
-
-- it makes no update, frozen or not, because some of its kept outputs can
-  come from the old grid
-- ``v`` returns to 0, so the next update loads the outputs of the new grid
-  whole, and the estimate takes that window's parity
-- the estimate counts as unfrozen until the freeze rule holds again, four
-  updates later
-
-The decision of the restarted estimate follows the rule above, because the
-symbols after a restart can be SFD symbols. A slip after the freeze thus
-costs the soft values of two windows, that of the slip and the next, which
-are still measured against the estimate of the old grid. The drift word
-of the carrier loop can slip the grid with no clock offset at all, because
-the interpolator phase starts on a slip boundary and the sign of the drift
-word follows the noise of the loop's offset estimate. In ``make test-acq``
-case slip_after_freeze_L63_d2 (the strong reflected channel of the target
-runs at (63, 2), one slip 30 symbols into the preamble) the preamble soft
-values from the third window after the slip stood at 0.67 to 0.80 of the
-amplitude without the restart and at 0.93 or more with it, on both seeds.
-
 ``acq.frozen`` rises one cycle after ``soft_valid`` of the first window that
 makes no update because of the freeze, so it is high when the frame timer
-decides that window's symbol. It falls one cycle after ``soft_valid`` of a
-window that restarts the estimate, rises again with the next freeze, and
-falls at the next detection. Every soft value decided with ``acq.frozen``
-high is measured against the frozen estimate of the current grid.
+decides that window's symbol, and it holds until the next detection. The
+soft value of that window and of every later one is measured against the
+frozen estimate.
 
 Soft value timing
 -----------------

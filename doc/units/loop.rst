@@ -123,9 +123,7 @@ acquisition freezes its rake channel estimate when the preamble CIR starts
 to accumulate (acquisition section, Channel estimate and soft value), so
 from then on the angle of every soft value is measured against one
 reference that does not follow the carrier phase. LOOP_CFG ENABLE is what
-lets it freeze (``acq.estimate_freeze``). A slip of the chip grid restarts
-the estimate, and ``acq.frozen`` is low until it freezes again, so the
-symbols in between are not fit samples.
+lets it freeze (``acq.estimate_freeze``).
 
 STS reference sum
 -----------------

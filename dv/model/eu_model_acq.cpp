@@ -214,9 +214,6 @@ bool AcqModel::begin(uint64_t cycle, bool search, bool frame_idle, int* origin_a
   h_i_.assign(offsets, 0);
   h_q_.assign(offsets, 0);
   updates_ = 0;
-  estimated_ = false;
-  estimate_odd_ = 0;
-  window_mixed_ = false;
   cfo_x_ = cfo_y_ = 0;
   c_prev_i_ = c_prev_q_ = 0;
   near_i_.fill(0);
@@ -434,15 +431,7 @@ void AcqModel::track_chip(int, int address, int yi, int yq, int mag, int sym_cou
 
   // RAKE
   const bool in_span = j >= -rb_ && j <= ra_;
-  const int odd = d & 1;
   auto capture = [&]() {
-    if (rake_ != Rake::Open) {
-      window_first_odd_ = odd;
-      window_mixed_ = false;
-    } else if (odd != window_first_odd_) {
-      window_mixed_ = true;
-    }
-    window_odd_ = odd;
     const size_t k = size_t(j + rb_);
     const int64_t hi = h_i_[k] >> 4;  // integer part of the weight
     const int64_t hq = h_q_[k] >> 4;
@@ -458,8 +447,8 @@ void AcqModel::track_chip(int, int address, int yi, int yq, int mag, int sym_cou
       break;
     case Rake::Armed:
       if (!in_span) break;
-      capture();
       rake_ = Rake::Open;
+      capture();
       if (j == ra_) {
         close_window(sym_count);
         rake_ = Rake::Disarmed;
@@ -499,16 +488,10 @@ void AcqModel::close_window(int sym_count) {
   cfo_window_ = w;
 
   // CHANNEL ESTIMATE UPDATE
-  // A window on another chip grid than the estimate restarts it.
-  const bool window_on = w >= pair_first() + pairs_ + 5;
-  const bool regrid = window_on && estimated_ && (window_mixed_ || window_odd_ != estimate_odd_);
   const bool frozen = config_.estimate_freeze && sym_count > config_.settle_syms && updates_ >= 4;
-  if (regrid) {
-    updates_ = 0;
-    estimate_odd_ = window_odd_;
-  } else if (window_on && !frozen) {
+  if (w >= pair_first() + pairs_ + 5 && !frozen) {
     int decision = 1;
-    if (estimated_) {
+    if (updates_ > 0) {
       const int32_t z = amplitude >> 2;
       decision = re > z ? 1 : re < -z ? -1 : 0;
     }
@@ -519,8 +502,6 @@ void AcqModel::close_window(int sym_count) {
         h_q_[k] = int(wrap_signed(h_q_[k] + ((16 * decision * y_q_[k] - h_q_[k]) >> shift), 16));
       }
       updates_ = std::min(updates_ + 1, 15);
-      estimated_ = true;
-      estimate_odd_ = window_odd_;
     }
   }
 

@@ -187,11 +187,6 @@ class AcqModel {
   std::vector<int> y_i_, y_q_;  // last captured output per offset, index j + rb
   std::vector<int> h_i_, h_q_;  // channel estimate per offset
   int updates_ = 0;
-  bool estimated_ = false;  // updated since detection
-  int estimate_odd_ = 0;    // grid parity of the estimate
-  int window_first_odd_ = 0;
-  int window_odd_ = 0;  // parity of the last captured chip
-  bool window_mixed_ = false;
   std::array<int, 3> near_i_{};  // last output at offsets -1, 0 and +1
   std::array<int, 3> near_q_{};
   int cfo_window_ = -1;  // window whose pair waits for the end of the cycle
