@@ -149,9 +149,8 @@ preamble has its channel estimate before its SFD. After a detection the
 reference path must stand above the magnitudes of the early span by 13/8 at
 window 8, or the detection is lost and the frame timer ends it as at the SFD
 timeout, so a detection on noise no longer holds the receiver through a
-preamble that follows. A sample slip after the rake's channel estimate has
-frozen restarts the estimate on the new chip grid (`test-acq`,
-`test-loopback` strong_* cases, `test-top` short_*, noise_detect_* cases).
+preamble that follows (`test-acq`, `test-loopback` strong_* cases,
+`test-top` short_*, noise_detect_* cases).
 
 The relay checker looks at both CIRs at the same instant. It reads the STS
 CIR at the preamble first path and at whole pulse spacings from it, holds the
