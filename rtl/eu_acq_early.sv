@@ -114,7 +114,7 @@ module eu_acq_early
   localparam int unsigned LOCK_SPAN_MIN = 8;  // offset -1 is a small share of the span
   localparam int unsigned COUNT_W = $clog2(LOCK_WINDOWS + 1);
   localparam int unsigned SPAN_PRODUCT_W = EARLY_SUM_W + EARLY_W;
-  localparam int unsigned SCALED_W = SPAN_PRODUCT_W + 3;
+  localparam int unsigned LOCK_SCALED_W = SPAN_PRODUCT_W + 3;
 
   logic [EARLY_SUM_W-1:0] minus_sum;
   logic [EARLY_SUM_W-1:0] plus_sum;
@@ -155,14 +155,14 @@ module eu_acq_early
   // LOCK CHECK
   // Three stages from the close of window 8: the largest near sum, the two
   // weighted sides, the compare.
-  logic [    COUNT_W-1:0] closes;
-  logic                   check_go;
-  logic                   scale_go;
-  logic [EARLY_SUM_W-1:0] near_max;
-  logic [EARLY_SUM_W-1:0] check_total;
-  logic [   SCALED_W-1:0] near_scaled;
-  logic [   SCALED_W-1:0] total_scaled;
-  logic                   span_checked;
+  logic [      COUNT_W-1:0] closes;
+  logic                     check_go;
+  logic                     scale_go;
+  logic [  EARLY_SUM_W-1:0] near_max;
+  logic [  EARLY_SUM_W-1:0] check_total;
+  logic [LOCK_SCALED_W-1:0] near_scaled;
+  logic [LOCK_SCALED_W-1:0] total_scaled;
+  logic                     span_checked;
 
   assign span_checked = early_span >= EARLY_W'(LOCK_SPAN_MIN);
 
@@ -194,8 +194,8 @@ module eu_acq_early
       check_total <= total_sum;
     end
     if (check_go) begin
-      near_scaled  <= SCALED_W'(SPAN_PRODUCT_W'(near_max) * SPAN_PRODUCT_W'(early_span)) * SCALED_W'(NEAR_WEIGHT);
-      total_scaled <= SCALED_W'(check_total) * SCALED_W'(EARLY_WEIGHT);
+      near_scaled  <= LOCK_SCALED_W'(SPAN_PRODUCT_W'(near_max) * SPAN_PRODUCT_W'(early_span)) * LOCK_SCALED_W'(NEAR_WEIGHT);
+      total_scaled <= LOCK_SCALED_W'(check_total) * LOCK_SCALED_W'(EARLY_WEIGHT);
     end
   end
 
