@@ -207,24 +207,24 @@ flops and answers from flops, so every transfer has one wait state.
 | figure | result | target | make target |
 |---|---|---|---|
 | RX timestamp RMS at the target setting, two or three reflections, codes 31, 63, 127 at two spreadings, truth CIR peak-to-noise drawn from 25 dB up to the strongest frame the AGC can meet | 596.9 ps over 502 of 504 frames, two frames 5 and 12 samples early at 37 and 41 dB, 15.9 to 80.6 ps per truth band without them. 2 frames give no timestamp (SFD missed at 25.8 and 46.2 dB) | 60 ps on every frame (target 1), missed | `sweep-loopback` (case rms_multipath) |
-| the same with an oscillator error within ±40 ppm and a carrier from 3.5 to 8 GHz per frame | 541,848 ps over 500 of 504 frames, because one frame detected on noise before it reports RX_TS 12.1 us early, 30.6 to 87.2 ps on the other five pairs. 4 frames give no timestamp, three at 25.4 to 28.1 dB and one detected on noise | 60 ps (target 1), missed | `sweep-target1-offset` |
+| the same with an oscillator error within ±40 ppm and a carrier from 3.5 to 8 GHz per frame | 235.8 ps over 499 of 504 frames, because one frame at (127, 2) gives RX_TS 5.1 samples early, 30.3 to 65.9 ps on the other five pairs. 5 frames give no timestamp, three at 25.4 to 28.1 dB and two detected on noise before their first chip | 60 ps (target 1), missed | `sweep-target1-offset` |
 | clock offset at the bench setting (AGC off at code 32, SETTLE_SYMS 24), 64-symbol preamble without an STS, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 86 of 100 within 0.2 ppm, RMS 0.138 ppm, worst 0.466 ppm at (31, 2), 2.9 to 3.4 times the phase-noise bound per pair | 0.2 ppm (target 2), missed at short symbols | `sweep-offset` |
 | clock offset at N of 504 samples or more | worst 0.187 ppm | 0.2 ppm | `sweep-offset` |
-| clock offset at the target setting on whole frames, 64-symbol preamble, SFD and an STS layout drawn per frame, 0 to 40 ppm, 3.5 to 8 GHz, multipath, truth CIR peak-to-noise drawn from 25 to 35 dB | 544 of 600 within 0.2 ppm, RMS 0.271 ppm, worst -4.005 ppm at (31, 2) with the shortest STS. 14 frames, all at 25 to 27 dB, give no offset. 286 of 297 with a long STS, 103 of 109 middle and 155 of 194 short, at 1.5 to 8.9 times the phase-noise bound per pair and class | 0.2 ppm (target 2), missed. RMS within 1.5 times the bound, met only at (127, 2) with a long STS | `sweep-target2` |
-| single-sided ToF error caused by the clock-offset error of those frames, replies of 50, 100 and 208 us | worst 100.1, 200.3 and 416.5 ps, RMS 6.8, 13.6 and 28.2 ps | | `sweep-target2` |
+| clock offset at the target setting on whole frames, 64-symbol preamble, SFD and an STS layout drawn per frame, 0 to 40 ppm, 3.5 to 8 GHz, multipath, truth CIR peak-to-noise drawn from 25 to 35 dB | 543 of 600 within 0.2 ppm, RMS 0.265 ppm, worst -4.005 ppm at (31, 2) with the shortest STS. 15 frames, all at 25 to 27 dB, give no offset. 287 of 297 with a long STS, 101 of 109 middle and 155 of 194 short, at 1.9 to 8.6 times the phase-noise bound per pair and class | 0.2 ppm (target 2), missed. RMS within 1.5 times the bound, missed on every pair and class | `sweep-target2` |
+| single-sided ToF error caused by the clock-offset error of those frames, replies of 50, 100 and 208 us | worst 100.1, 200.3 and 416.5 ps, RMS 6.6, 13.3 and 27.6 ps | | `sweep-target2` |
 | relays that replace the preamble at the target setting, advances from 3 ns across the symbol, half on their own oscillator, the phone within ±40 ppm of the anchor, target-1 channel on both links | 500 of 500 flagged with one 65,536-chip STS segment, 499 of 500 with one 1,024-chip segment | 99% (target 3), met at both layouts | `sweep-target3` |
 | overlay copies that moved the preamble first path | 157 of 157 and 149 of 149 flagged | 99%, met at both layouts | `sweep-target3` |
 | frames of any attack form passed with RX_TS a sample or more early | none of the 4,000 trials of the four attack forms and no benign frame | none, met | `sweep-target3` |
 | benign target-1 frames not passed at the target setting, the phone within ±40 ppm of the anchor | 25 of 500 (5.0%) with the long STS, 13 of them SFD_MISSING. 228 of 500 (45.6%) with the shortest, 191 of them STS_SHORT | 1% (target 3), missed at both layouts | `sweep-target3` |
 | STS timestamp against the direct path, benign target-1 frames, long STS | 3,148 ps RMS over 485 frames (201.2 units), 99th percentile 1,117.1 units, worst +1,783.4 units | | `sweep-target3` |
 | STS timestamp against RX_TS, the same frames | RMS 319.5 units, 99th percentile 1,720.0 units, worst -1,894.0 units | under FP_DIFF (128 units), missed | `sweep-target3` |
-| round record latency after the Final, (128, 4) with one 1,024-chip STS segment and multipath | 4,461 cycles (responder), 4,455 at most over five drawn rounds | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
+| round record latency after the Final, (128, 4) with one 1,024-chip STS segment and multipath | 4,469 cycles (responder), 4,467 at most over five drawn rounds | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | round record latency of the initiator, 1, 2 and 8 slots | 104 to 105, 200 to 201 and 776 cycles | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
-| round record latency at the longest first-path and relay settings, one 1,024-chip STS segment | 1,640 cycles at N = 60 (spacing 8), 4,641 at (128, 4), against 1,284 and 4,461 at the settings of the runs | 6,000 cycles (target 4), met | `sweep-twr` |
-| first path against the double model, whole receive chain | 501 of 504 within 10 ps, one frame without RX_TS | 98% | `sweep-chain` |
+| round record latency at the longest first-path and relay settings, one 1,024-chip STS segment | 1,648 cycles at N = 60 (spacing 8), 4,651 at (128, 4), against 1,288 and 4,469 at the settings of the runs | 6,000 cycles (target 4), met | `sweep-twr` |
+| first path against the double model, whole receive chain | 501 of 504 within 10 ps, two frames without RX_TS | 98% | `sweep-chain` |
 | CIR processing gain against 10log10 of the pulses | within 0.10 dB on all six pairs | 1 dB | `sweep-chain` |
-| 4,096-symbol preambles at ±40 ppm on the six pairs, single path, RX timestamp error | at most 0.67 units | | `sweep-offset` |
-| the same, CIR peak against the frame without an offset | -1.08 to +0.41 dB, 10 of 12 within 1 dB | 1 dB | `sweep-offset` |
+| 4,096-symbol preambles at ±40 ppm on the six pairs, single path, RX timestamp error | at most 1.30 units | | `sweep-offset` |
+| the same, CIR peak against the frame without an offset | -1.08 to +0.37 dB, 10 of 12 within 1 dB | 1 dB | `sweep-offset` |
 | ranging arithmetic against the bit-exact model | 1,000,000 random requests, no mismatch | bit for bit | `sweep-range` |
 | RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.7% of lines, 97.0% of branches, 56 of 56 cover points | 90% of lines and of branches, every cover point | `coverage` |
 | divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
@@ -273,14 +273,13 @@ since.
 
 Target 2 is missed at the target setting. The frame's clock offset is the
 weighted least-squares slope of the carrier phase over the whole frame (the
-third attempt). 14 frames at 25 to 27 dB give no offset because the
-detection or the SFD is missed, 35 of the 42 frames with an offset outside
-0.2 ppm have a short STS, where the fit rests mostly on the preamble
-and SFD, and only (127, 2) with a long STS meets the architecture's rule of
-1.5 times the bound. Two frames give RX_TS 20 and 31 samples early, the
-first for the same reason as the early frames of target 1 and the second not
-examined. Each miss is listed per pair
-and layout class with its bound in the known issues.
+third attempt). 15 frames at 25 to 27 dB give no offset because the
+detection or the SFD is missed. Of the 57 frames not within 0.2 ppm, 39 have
+a short STS, where the fit rests mostly on the preamble and SFD. No pair and
+class meets the architecture's rule of 1.5 times the bound, and (127, 2) with
+a long STS comes closest at 1.94 times. No frame gives RX_TS beyond 128
+units of the truth. Each miss is listed per pair and layout class with its
+bound in the known issues.
 
 The target-3 rows come from `make sweep-target3` at the target setting with
 the phone on its own oscillator, 500 trials per form and layout. Target 3 is
