@@ -206,18 +206,18 @@ flops and answers from flops, so every transfer has one wait state.
 
 | figure | result | target | make target |
 |---|---|---|---|
-| RX timestamp RMS at the target setting, two or three reflections, codes 31, 63, 127 at two spreadings, truth CIR peak-to-noise drawn from 25 dB up to the strongest frame the AGC can meet | 596.9 ps over 502 of 504 frames, two frames 5 and 12 samples early at 37 and 41 dB, 15.9 to 80.6 ps per truth band without them. 2 frames give no timestamp (SFD missed at 25.8 and 46.2 dB) | 60 ps on every frame (target 1), missed | `sweep-loopback` (case rms_multipath) |
+| RX timestamp RMS at the target setting, two or three reflections, codes 31, 63, 127 at two spreadings, truth CIR peak-to-noise drawn from 25 dB up to the strongest frame the AGC can meet | 45.0 ps over 502 of 504 frames, 26.4 to 64.6 ps per pair (over 60 ps at (31, 4) and (127, 2)), 15.2 to 77.1 ps per truth band. 2 frames give no timestamp (SFD missed at 25.8 and 46.2 dB) | 60 ps on every frame and pair (target 1), missed | `sweep-loopback` (case rms_multipath) |
 | the same with an oscillator error within ±40 ppm and a carrier from 3.5 to 8 GHz per frame | 235.8 ps over 499 of 504 frames, because one frame at (127, 2) gives RX_TS 5.1 samples early, 30.3 to 65.9 ps on the other five pairs. 5 frames give no timestamp, three at 25.4 to 28.1 dB and two detected on noise before their first chip | 60 ps (target 1), missed | `sweep-target1-offset` |
 | clock offset at the bench setting (AGC off at code 32, SETTLE_SYMS 24), 64-symbol preamble without an STS, 0 to 40 ppm, 3.5 to 8 GHz, multipath | 86 of 100 within 0.2 ppm, RMS 0.138 ppm, worst 0.466 ppm at (31, 2), 2.9 to 3.4 times the phase-noise bound per pair | 0.2 ppm (target 2), missed at short symbols | `sweep-offset` |
 | clock offset at N of 504 samples or more | worst 0.187 ppm | 0.2 ppm | `sweep-offset` |
 | clock offset at the target setting on whole frames, 64-symbol preamble, SFD and an STS layout drawn per frame, 0 to 40 ppm, 3.5 to 8 GHz, multipath, truth CIR peak-to-noise drawn from 25 to 35 dB | 543 of 600 within 0.2 ppm, RMS 0.265 ppm, worst -4.005 ppm at (31, 2) with the shortest STS. 15 frames, all at 25 to 27 dB, give no offset. 287 of 297 with a long STS, 101 of 109 middle and 155 of 194 short, at 1.9 to 8.6 times the phase-noise bound per pair and class | 0.2 ppm (target 2), missed. RMS within 1.5 times the bound, missed on every pair and class | `sweep-target2` |
 | single-sided ToF error caused by the clock-offset error of those frames, replies of 50, 100 and 208 us | worst 100.1, 200.3 and 416.5 ps, RMS 6.6, 13.3 and 27.6 ps | | `sweep-target2` |
 | relays that replace the preamble at the target setting, advances from 3 ns across the symbol, half on their own oscillator, the phone within ±40 ppm of the anchor, target-1 channel on both links | 500 of 500 flagged with one 65,536-chip STS segment, 499 of 500 with one 1,024-chip segment | 99% (target 3), met at both layouts | `sweep-target3` |
-| overlay copies that moved the preamble first path | 157 of 157 and 149 of 149 flagged | 99%, met at both layouts | `sweep-target3` |
+| overlay copies that moved the preamble first path | 156 of 156 and 150 of 150 flagged | 99%, met at both layouts | `sweep-target3` |
 | frames of any attack form passed with RX_TS a sample or more early | none of the 4,000 trials of the four attack forms and no benign frame | none, met | `sweep-target3` |
-| benign target-1 frames not passed at the target setting, the phone within ±40 ppm of the anchor | 25 of 500 (5.0%) with the long STS, 13 of them SFD_MISSING. 228 of 500 (45.6%) with the shortest, 191 of them STS_SHORT | 1% (target 3), missed at both layouts | `sweep-target3` |
-| STS timestamp against the direct path, benign target-1 frames, long STS | 3,148 ps RMS over 485 frames (201.2 units), 99th percentile 1,117.1 units, worst +1,783.4 units | | `sweep-target3` |
-| STS timestamp against RX_TS, the same frames | RMS 319.5 units, 99th percentile 1,720.0 units, worst -1,894.0 units | under FP_DIFF (128 units), missed | `sweep-target3` |
+| benign target-1 frames not passed at the target setting, the phone within ±40 ppm of the anchor | 25 of 500 (5.0%) with the long STS, 13 of them SFD_MISSING. 221 of 500 (44.2%) with the shortest, 186 of them STS_SHORT | 1% (target 3), missed at both layouts | `sweep-target3` |
+| STS timestamp against the direct path, benign target-1 frames, long STS | 3,143 ps RMS over 485 frames (200.8 units), 99th percentile 1,117.1 units, worst +1,783.4 units | | `sweep-target3` |
+| STS timestamp against RX_TS, the same frames | RMS 340.0 units, 99th percentile 1,732.0 units, worst -1,893.0 units | under FP_DIFF (128 units), missed | `sweep-target3` |
 | round record latency after the Final, (128, 4) with one 1,024-chip STS segment and multipath | 4,469 cycles (responder), 4,467 at most over five drawn rounds | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | round record latency of the initiator, 1, 2 and 8 slots | 104 to 105, 200 to 201 and 776 cycles | 6,000 cycles (target 4), met | `test-twr`, `sweep-twr` |
 | round record latency at the longest first-path and relay settings, one 1,024-chip STS segment | 1,648 cycles at N = 60 (spacing 8), 4,651 at (128, 4), against 1,288 and 4,469 at the settings of the runs | 6,000 cycles (target 4), met | `sweep-twr` |
@@ -250,19 +250,18 @@ truth. The other rows run at the settings that their programs write, which
 the verification notes give.
 
 Target 1 is missed at the target setting. In the loopback run 2 of 504
-frames give no timestamp, and two frames give RX_TS 5 and 12 samples early,
-where a code copy and noise together cross the larger of the two threshold
-bars of the first-path engine. With an oscillator error on every frame, 4
-frames give no timestamp, and one frame that was detected on noise while the
-AGC still raised its gain before the frame found an SFD in the preamble and
-reported RX_TS 12.1 us early with no error, a data corruption that a release
-must not keep (known issues). Above 35 dB, 2 of the 629 frames of the two
-runs give no timestamp: the one detected on noise and one at 46.2 dB whose
-SFD was missed, which was not examined. The directed strong-frame cases of
-`test-loopback` receive every frame. The corner case of a first path
-20 dB under a later reflection is not met at this setting either: no pair
-puts RX_TS within 8 units of such a direct path on every frame at any
-peak-to-noise from 25 to 45 dB (known issues).
+frames give no timestamp, both detected and then timed out on the SFD at
+25.8 and 46.2 dB, and the 502 others give 45.0 ps RMS, which is within
+60 ps over all but not at (31, 4) (60.7 ps) and (127, 2) (64.6 ps). With an
+oscillator error on every frame 5 frames give no timestamp, two of them
+detected on noise while the AGC still raised its gain before the frame,
+which the lock check now ends without a timestamp instead of with a false
+SFD, and one frame at (127, 2) gives RX_TS 5.1 samples early, which takes
+that run to 235.8 ps. Neither frame nor the two strong frames that timed out
+were examined. The corner case of a first path 20 dB under a later
+reflection is not met at this setting either: no pair puts RX_TS within
+8 units of such a direct path on every frame at any peak-to-noise from 25
+to 45 dB (known issues).
 
 The bench-setting rows of `sweep-offset` were measured on the present
 design. The receive-chain rows
@@ -285,22 +284,19 @@ The target-3 rows come from `make sweep-target3` at the target setting with
 the phone on its own oscillator, 500 trials per form and layout. Target 3 is
 counted as the architecture defines it, at two STS layouts, one 65,536-chip
 segment at spacing 8 and one 1,024-chip segment at spacing 4. Relays that
-replace the preamble are flagged in 500 of 500 and 499 of 500 trials (the
-one that passed kept RX_TS 1,350 units late), every overlay frame whose
+replace the preamble are flagged in 500 of 500 and 499 of 500 trials, every overlay frame whose
 first path moved onto the copy is flagged, no frame of any form passes with
 RX_TS advanced, and every acquired frame ends with a verdict. The target is
 missed on benign frames at both layouts:
 
-- With the long STS, 25 of 500 are not passed. 13 end with SFD_MISSING, 12
-  of them under 27.5 dB. Six fail the power ratio, five of them with
-  PRE_LATE set and RX_TS 951 to 1,054 units late. Two fail the first-path
-  difference, one has SFD_LATE, one ends with STS_SHORT, and two were never
-  acquired.
-- With the shortest STS, 228 of 500 are not passed, 191 of them with
+- With the long STS, 25 of 500 are not passed. 13 end with SFD_MISSING,
+  nine fail the power ratio, one the first-path difference and one the
+  early energy, one has SFD_LATE, and two were never acquired.
+- With the shortest STS, 221 of 500 are not passed, 186 of them with
   STS_SHORT: 256 pulses leave the polarity sidelobes about 24 dB under each
   path, so the STS can't vouch for a direct path far below a reflection
   (review case D1). The verdict then names no relay but does not pass. 15
-  end with NO_STS_FP, 10 with LOW_GAIN and 10 with SFD_MISSING.
+  end with NO_STS_FP, 10 with LOW_GAIN and 9 with SFD_MISSING.
 
 The directed review cases D1, D2, both of D3 and D5 pass in `test-sts-top`
 on the present design, D2 with STS_SHORT rather than a relay reason. The
@@ -310,34 +306,34 @@ design. Each cause is listed in the known issues.
 `make synth` maps the design to ASAP7 with the register-file and single-port
 macros, keeping every unit of `eu_top` as a module of its own, and times the
 netlist at the slow corner with ideal clocks and no wires. On the present
-design it gives 490,134 cells and 77,151 um2, a worst setup slack of +1.32 ns
+design it gives 501,661 cells and 78,760 um2, a worst setup slack of +1.32 ns
 at 249.6 MHz and a worst hold slack of +2.6 ps (an ADC input into the first
 register of the receive front). The worst setup path is the early-sum scan
 mask of acquisition, one inverter driving many flops, which placement
 buffers. The run then counts the cells of every unit against the budget of
 60,000 cells and fails when a unit is over it. Every unit is under it, and
-eu_loop, which holds the frame fit, is the largest at 53,660:
+eu_sts_corr_acc is the largest at 52,827:
 
 | unit | cells | flops | area (um2) |
 |---|---:|---:|---:|
-| eu_acq | 28,961 | 2,375 | 5,949 |
+| eu_acq | 32,055 | 2,601 | 6,341 |
 | eu_acq_corr | 29,936 | 5,608 | 4,840 |
-| eu_fp | 26,238 | 3,453 | 3,506 |
-| eu_fp_stream | 35,481 | 4,438 | 4,885 |
-| eu_loop | 53,660 | 4,532 | 7,341 |
+| eu_fp | 26,206 | 3,476 | 3,501 |
+| eu_fp_stream | 40,927 | 5,266 | 5,634 |
+| eu_loop | 52,254 | 4,532 | 7,224 |
 | eu_pcir | 50,951 | 8,512 | 12,701 |
-| eu_regs | 7,709 | 1,259 | 1,038 |
-| eu_relay | 27,315 | 3,194 | 3,584 |
+| eu_regs | 7,660 | 1,259 | 1,035 |
+| eu_relay | 27,610 | 3,194 | 3,603 |
 | eu_result_fifo | 21,630 | 4,116 | 3,026 |
-| eu_round | 16,655 | 3,117 | 2,419 |
-| eu_rx_front | 50,274 | 3,346 | 6,508 |
-| eu_sfd | 34,230 | 4,617 | 5,297 |
+| eu_round | 16,509 | 3,117 | 2,403 |
+| eu_rx_front | 49,633 | 3,346 | 6,448 |
+| eu_sfd | 38,801 | 5,249 | 5,900 |
 | eu_sts_corr | 11,466 | 1,167 | 1,993 |
 | eu_sts_corr_acc | 52,827 | 13,003 | 8,666 |
-| eu_sts_gen | 17,730 | 947 | 2,044 |
+| eu_sts_gen | 17,959 | 947 | 2,069 |
 | eu_sts_regs | 2,331 | 289 | 302 |
 | eu_tsr | 3,146 | 328 | 417 |
-| eu_tsr_range | 17,664 | 1,947 | 2,429 |
+| eu_tsr_range | 17,830 | 1,947 | 2,451 |
 | eu_tx_seq | 1,926 | 85 | 206 |
 | eu_top, own cells | 4 | 2 | 1 |
 
@@ -384,8 +380,8 @@ than that. Clock skew between the units is not modelled for setup and must
 come out of the route allowance.
 
 On the netlist above, the setup pass of `make compose` passes and the hold
-pass fails. All 383 port pairs between the
-units and the block pins (7,313 connected bits) meet their shares, and the
+pass fails. All 386 port pairs between the
+units and the block pins (7,318 connected bits) meet their shares, and the
 41 unit outputs that are combinational from their inputs have budgets that
 leave time for the path through the unit. On the netlist before the frame
 fit the tightest connections were the
@@ -395,7 +391,7 @@ and the STS ready of eu_tx_seq into eu_sts_gen (196 ps). The register path
 meets its shares because eu_regs takes the APB setup phase into flops and
 answers from flops after one wait state (Interface, section APB transfers).
 
-At BC, 379 of the 383 pairs meet the hold budget. Three of the four that
+At BC, 382 of the 386 pairs meet the hold budget. Three of the four that
 fail end on the write data or address of register-file macros with no logic
 ahead of them. The macro's library hold time of 50 ps is longer than the
 20 ps margin, so the receiver needs its input held 30 ps longer. The
