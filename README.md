@@ -95,9 +95,9 @@ adds or removes a member or a coverage point of a unit's generated class,
 whose header every file includes through the symbol table. Each mutant row
 and each test prints the CPU time it took, and a row's figure includes the
 program that was stopped at its first failing case. On the present design,
-`bash .ci/run` passed on eight cores in a clone with an empty HOME: lint,
-elab, 11 proofs, every test, coverage and 92 of 92 mutant rows killed or
-proved equivalent, 2 of them waived. A
+`bash .ci/run` passed on eight cores in a clone with an empty HOME in 10.4
+minutes: lint, elab, 11 proofs, every test, coverage and 94 of 94 mutant rows
+killed or proved equivalent, 2 of them waived. A
 whole `bash .ci/run` of a fresh clone on two cores, with an empty cache and
 HOME, of the tree with the frame fit had passed everything but the
 mutants after 46 minutes, with 41 of the 93 mutant rows done, and was
@@ -226,7 +226,7 @@ flops and answers from flops, so every transfer has one wait state.
 | 4,096-symbol preambles at ±40 ppm on the six pairs, single path, RX timestamp error | at most 1.30 units | | `sweep-offset` |
 | the same, CIR peak against the frame without an offset | -1.08 to +0.37 dB, 10 of 12 within 1 dB | 1 dB | `sweep-offset` |
 | ranging arithmetic against the bit-exact model | 1,000,000 random requests, no mismatch | bit for bit | `sweep-range` |
-| RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.7% of lines, 97.0% of branches, 56 of 56 cover points | 90% of lines and of branches, every cover point | `coverage` |
+| RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.9% of lines, 97.3% of branches, 56 of 56 cover points | 90% of lines and of branches, every cover point | `coverage` |
 | divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
 
 The rows of targets 1, 2 and 3 are measured at the target setting, which
