@@ -183,6 +183,13 @@ Test targets
        ``config_before_start_L15_d2``), and as soon as the lock clears after
        an ABORT in the preamble, at 4-cycle steps through a symbol
        (``config_after_abort_L31_d2``), and the next frame must arrive whole
+
+       The SFD window cases (``sfd_tail_after_*_L31_d2``) use the pattern
+       ``-0-0++++``, whose last three to seven values alone reach the
+       threshold while no full window over the preamble or into the SFD
+       does. A whole frame, an SFD timeout in an open window or an ABORT 16
+       symbols after DETECT comes first, and the next frame must then give
+       RX_TS within 16 units and RX_DONE 4 cycles after its boundary
    * - ``test-txts``
      - ``eu_top``
      - transmitted chips against the frame model on even and odd chips,

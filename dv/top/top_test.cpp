@@ -1074,6 +1074,7 @@ struct LinkSetup {
   int code_len;
   int delta_log2;
   int sfd_timeout;  // T, symbols
+  Trits sfd = {};   // empty takes the code book's pattern
 };
 
 struct Link {
@@ -1096,7 +1097,7 @@ Link make_link(const CodeBook& book, const LinkSetup& setup, uint64_t seed, Find
   link.sfd_timeout = setup.sfd_timeout;
   link.n_samples = 2 * code_len << delta_log2;
   link.code = book.code(code_len);
-  link.sfd = book.sfd(LOOPBACK_SFD_SYMS);
+  link.sfd = setup.sfd.empty() ? book.sfd(LOOPBACK_SFD_SYMS) : setup.sfd;
   link.frame = build_frame(link.code, 1 << delta_log2, LOOPBACK_PRE_SYMS, link.sfd);
   const int64_t span = int64_t(link.frame.rmarker_chip);
   bool good = true;
@@ -1319,8 +1320,8 @@ int64_t receive_frame(Receiver& rx, Findings& findings, const Burst& burst, uint
 }
 
 // The first burst has no SFD and its preamble ends long before frame T+1, so
-// the timeout falls in silence. With the 16-value pattern no window of
-// preamble values followed by noise reaches half the ideal score.
+// the timeout falls in silence. With the 16-value pattern, and with -0-0++++,
+// no window of preamble values followed by noise reaches half the ideal score.
 bool case_sfd_timeout_open(const CodeBook& book, const LinkSetup& setup, uint64_t seed, const std::string& name) {
   Findings findings(name);
   const Link link = make_link(book, setup, seed, findings);
@@ -1505,8 +1506,9 @@ bool case_detect_window_edge(const CodeBook& book, const LinkSetup& setup, uint6
   return good && findings.pass();
 }
 
-// ABORT a few symbols into the preamble
-bool case_abort_preamble(const CodeBook& book, const LinkSetup& setup, uint64_t seed, const std::string& name) {
+// ABORT some symbols into the preamble
+bool abort_preamble(const CodeBook& book, const LinkSetup& setup, uint64_t seed, const std::string& name,
+                    int64_t abort_symbols) {
   Findings findings(name);
   const Link link = make_link(book, setup, seed, findings);
   Receiver rx(link, seed);
@@ -1530,7 +1532,7 @@ bool case_abort_preamble(const CodeBook& book, const LinkSetup& setup, uint64_t 
   const uint64_t enabled = probe.cycle();
   findings.expect_bits(probe.read_at(uint64_t(detect + 2 * symbol), EU_REG_STATUS) & STATUS_MASK,
                        rx_status(EU_RX_PREAMBLE, true), "STATUS in the preamble");
-  probe.write_at(uint64_t(detect + 4 * symbol), EU_REG_CTRL, EU_CTRL_ABORT);
+  probe.write_at(uint64_t(detect + abort_symbols * symbol), EU_REG_CTRL, EU_CTRL_ABORT);
   const uint64_t abort = probe.access();
   probe.run_to(uint64_t(rx.arrival_cycle(first) + 60 * symbol));
   expect_span(findings, probe, Pin::RxEn, from, probe.cycle(), int64_t(arm) + 2, int64_t(abort) + 2, "aborted frame");
@@ -1552,6 +1554,10 @@ bool case_abort_preamble(const CodeBook& book, const LinkSetup& setup, uint64_t 
   receive_frame(rx, findings, second, from, int64_t(arm) + 2, "second burst");
   findings.expect(rx.setup_good(), "APB error during set-up");
   return finish(findings, probe, rx.bench());
+}
+
+bool case_abort_preamble(const CodeBook& book, const LinkSetup& setup, uint64_t seed, const std::string& name) {
+  return abort_preamble(book, setup, seed, name, 4);
 }
 
 // A first run finds the SFD_DETECT and RX_DONE cycles. In the second the
@@ -1893,6 +1899,41 @@ bool case_config_after_abort(const CodeBook& book, const LinkSetup& setup, uint6
   receive_frame(rx, findings, second, from, int64_t(arm) + 2, "last burst");
   findings.expect(rx.setup_good(), "APB error during set-up");
   return finish(findings, probe, rx.bench());
+}
+
+// SFD WINDOW AFTER A NEW DETECTION
+// Over preamble values the pattern -0-0++++ scores at most 2A, and so does
+// every window from the preamble into the SFD, against a threshold of 3A.
+// Its last three to seven values alone reach 3A to 4A, so a window counted on
+// from an earlier detection finds the SFD early in the next preamble.
+bool case_sfd_tail_after_frame(const CodeBook& book, const LinkSetup& setup, uint64_t seed, const std::string& name) {
+  Findings findings(name);
+  const Link link = make_link(book, setup, seed, findings);
+  Receiver rx(link, seed);
+  Probe& probe = rx.probe();
+  const int64_t arm_cycle = int64_t(probe.cycle()) + 64;
+  const Burst first = rx.send(arm_cycle + ARM_LEAD, false);
+  probe.run_to_arm(arm_cycle);
+  probe.write(EU_REG_IRQ_ENABLE, 0);
+  uint64_t from = probe.cycle();
+  uint64_t arm = rx.arm(0);
+  if (receive_frame(rx, findings, first, from, int64_t(arm) + 2, "first burst") < 0)
+    return finish(findings, probe, rx.bench());
+
+  const int64_t second_arm = int64_t(probe.cycle()) + 64;
+  const Burst second = rx.send(second_arm + ARM_LEAD, false);
+  probe.run_to_arm(second_arm);
+  probe.write(EU_REG_IRQ_ENABLE, 0);
+  from = probe.cycle();
+  arm = rx.arm(0);
+  receive_frame(rx, findings, second, from, int64_t(arm) + 2, "second burst");
+  findings.expect(rx.setup_good(), "APB error during set-up");
+  return finish(findings, probe, rx.bench());
+}
+
+// The abort comes once the window has been full for several symbols.
+bool case_sfd_tail_after_abort(const CodeBook& book, const LinkSetup& setup, uint64_t seed, const std::string& name) {
+  return abort_preamble(book, setup, seed, name, 16);
 }
 
 // SHORT PREAMBLES
@@ -2636,6 +2677,18 @@ int main(int argc, char** argv) {
                        return case_config_after_frame(book, config_setup, case_seed, name, before_start);
                      }});
   }
+
+  // SFD window after a new detection, the timeout case on the open window
+  const LinkSetup tail_setup{31, 1, reset_timeout, parse_trits("-0-0++++")};
+  const std::vector<std::pair<const char*, LinkCase>> tail_cases = {
+      {"sfd_tail_after_frame_L31_d2", case_sfd_tail_after_frame},
+      {"sfd_tail_after_timeout_L31_d2", case_sfd_timeout_open},
+      {"sfd_tail_after_abort_L31_d2", case_sfd_tail_after_abort},
+  };
+  for (const auto& [tail_name, run] : tail_cases)
+    cases.push_back({tail_name, [&book, tail_setup, tail_name = tail_name, run = run](uint64_t case_seed) {
+                       return run(book, tail_setup, case_seed, tail_name);
+                     }});
 
   // SHORT PREAMBLES
   static const std::vector<ShortSetup> short_setups = {
