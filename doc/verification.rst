@@ -1137,11 +1137,13 @@ acquisition's shared early comparison, pair multiplier and correlator terms
 M75), the SFD offset reason and the loop's STS coherence rule (M80 to M86),
 the first-path engine's wrapped search, guard and tail differences (M90 to
 M97) and the wrapped first path in the timestamp and relay units (M101,
-M102). Rows left the table only where their line is gone: M32, M46, M50 and
+M102). M125 keeps the SFD detector's count of values formed on a channel
+estimate from one detection to the next, and only the SFD window cases of
+``test-top`` kill it. Rows left the table only where their line is gone: M32, M46, M50 and
 M51 with the old early sums and correlator of acquisition, M58 and M59 with
 the per-word flags of the preamble CIR, M01 with the register split, whose
 fault moved to its new line as M100, and M42 with the wrap mask of the code
-sidelobe, which the rotated code made unnecessary. The table holds 94 rows.
+sidelobe, which the rotated code made unnecessary. The table holds 95 rows.
 
 .. list-table::
    :header-rows: 1
