@@ -1319,6 +1319,17 @@ int64_t receive_frame(Receiver& rx, Findings& findings, const Burst& burst, uint
   return done;
 }
 
+// RX_START in the given cycle with the interrupts off, and the whole frame
+int64_t arm_and_receive(Receiver& rx, Findings& findings, const Burst& burst, int64_t arm_cycle,
+                        const std::string& what) {
+  Probe& probe = rx.probe();
+  probe.run_to_arm(arm_cycle);
+  probe.write(EU_REG_IRQ_ENABLE, 0);
+  const uint64_t from = probe.cycle();
+  const uint64_t arm = rx.arm(0);
+  return receive_frame(rx, findings, burst, from, int64_t(arm) + 2, what);
+}
+
 // The first burst has no SFD and its preamble ends long before frame T+1, so
 // the timeout falls in silence. With the 16-value pattern, and with -0-0++++,
 // no window of preamble values followed by noise reaches half the ideal score.
@@ -1379,11 +1390,7 @@ bool case_sfd_timeout_closed(const CodeBook& book, const LinkSetup& setup, uint6
   findings.expect_bits(probe.read(EU_REG_STATUS) & STATUS_MASK, 0, "STATUS after the SFD timeout");
   probe.write(EU_REG_IRQ_STATUS, EU_IRQ_ALL);
 
-  probe.run_to_arm(rx.arrival_cycle(second) - ARM_LEAD);
-  probe.write(EU_REG_IRQ_ENABLE, 0);
-  const uint64_t from = probe.cycle();
-  const uint64_t arm = rx.arm(0);
-  receive_frame(rx, findings, second, from, int64_t(arm) + 2, "second burst");
+  arm_and_receive(rx, findings, second, rx.arrival_cycle(second) - ARM_LEAD, "second burst");
   findings.expect(rx.setup_good(), "APB error during set-up");
   return finish(findings, probe, rx.bench());
 }
@@ -1520,8 +1527,8 @@ bool abort_preamble(const CodeBook& book, const LinkSetup& setup, uint64_t seed,
   probe.run_to_arm(arm_cycle);
 
   probe.write(EU_REG_IRQ_ENABLE, EU_IRQ_DETECT);
-  uint64_t from = probe.cycle();
-  uint64_t arm = rx.arm(0);
+  const uint64_t from = probe.cycle();
+  const uint64_t arm = rx.arm(0);
   const int64_t detect = probe.wait_irq(uint64_t(ARM_LEAD + 40 * symbol));
   if (detect < 0) {
     findings.fail("no detection");
@@ -1547,11 +1554,7 @@ bool abort_preamble(const CodeBook& book, const LinkSetup& setup, uint64_t seed,
   findings.expect_bits(probe.read(EU_REG_RX_TS_LO) | probe.read(EU_REG_RX_TS_HI) | probe.read(EU_REG_PRE_FP), 0,
                        "RX_TS and PRE_FP after the abort");
 
-  probe.run_to_arm(rx.arrival_cycle(second) - ARM_LEAD);
-  probe.write(EU_REG_IRQ_ENABLE, 0);
-  from = probe.cycle();
-  arm = rx.arm(0);
-  receive_frame(rx, findings, second, from, int64_t(arm) + 2, "second burst");
+  arm_and_receive(rx, findings, second, rx.arrival_cycle(second) - ARM_LEAD, "second burst");
   findings.expect(rx.setup_good(), "APB error during set-up");
   return finish(findings, probe, rx.bench());
 }
@@ -1812,11 +1815,7 @@ bool case_config_after_frame(const CodeBook& book, const LinkSetup& setup, uint6
   const int64_t symbol = rx.symbol();
   const int64_t arm_cycle = int64_t(probe.cycle()) + 64;
   const Burst first = rx.send(arm_cycle + ARM_LEAD, false);
-  probe.run_to_arm(arm_cycle);
-  probe.write(EU_REG_IRQ_ENABLE, 0);
-  uint64_t from = probe.cycle();
-  uint64_t arm = rx.arm(0);
-  const int64_t done = receive_frame(rx, findings, first, from, int64_t(arm) + 2, "first burst");
+  const int64_t done = arm_and_receive(rx, findings, first, arm_cycle, "first burst");
   if (done < 0) return finish(findings, probe, rx.bench());
 
   // spacing 8
@@ -1835,8 +1834,8 @@ bool case_config_after_frame(const CodeBook& book, const LinkSetup& setup, uint6
   const Burst second = rx.send(second_arm + ARM_LEAD, false);
   probe.run_to_arm(second_arm);
   probe.write(EU_REG_FRAME_CFG, frame_cfg_word(link.code_len, link.delta_log2));
-  from = probe.cycle();
-  arm = rx.arm(0);
+  const uint64_t from = probe.cycle();
+  const uint64_t arm = rx.arm(0);
   receive_frame(rx, findings, second, from, int64_t(arm) + 2, "second burst");
   findings.expect(rx.setup_good(), "APB error during set-up");
   return finish(findings, probe, rx.bench());
@@ -1913,20 +1912,11 @@ bool case_sfd_tail_after_frame(const CodeBook& book, const LinkSetup& setup, uin
   Probe& probe = rx.probe();
   const int64_t arm_cycle = int64_t(probe.cycle()) + 64;
   const Burst first = rx.send(arm_cycle + ARM_LEAD, false);
-  probe.run_to_arm(arm_cycle);
-  probe.write(EU_REG_IRQ_ENABLE, 0);
-  uint64_t from = probe.cycle();
-  uint64_t arm = rx.arm(0);
-  if (receive_frame(rx, findings, first, from, int64_t(arm) + 2, "first burst") < 0)
-    return finish(findings, probe, rx.bench());
+  if (arm_and_receive(rx, findings, first, arm_cycle, "first burst") < 0) return finish(findings, probe, rx.bench());
 
   const int64_t second_arm = int64_t(probe.cycle()) + 64;
   const Burst second = rx.send(second_arm + ARM_LEAD, false);
-  probe.run_to_arm(second_arm);
-  probe.write(EU_REG_IRQ_ENABLE, 0);
-  from = probe.cycle();
-  arm = rx.arm(0);
-  receive_frame(rx, findings, second, from, int64_t(arm) + 2, "second burst");
+  arm_and_receive(rx, findings, second, second_arm, "second burst");
   findings.expect(rx.setup_good(), "APB error during set-up");
   return finish(findings, probe, rx.bench());
 }
