@@ -56,18 +56,37 @@ module eu_acq_corr
     return CHIP_SUM_W'(rounded);
   endfunction
 
+  // Lanes as taken, an invalid one as a zero sample, with lane 3 of the
+  // cycle before in front for the pairing at phase 1.
+  csample_t [  LANES:0] taken;
+  csample_t             last_taken;  // lane 3 of the cycle before
+  logic     [LANES-1:0] lane_slip;
+
+  always_comb begin
+    taken[0] = last_taken;
+    for (int l = 0; l < LANES; l++) begin
+      taken[l+1]   = (stream.valid && stream.lane_valid[l]) ? stream.sample[l] : '0;
+      lane_slip[l] = !(stream.valid && stream.lane_valid[l]) || stream.skip[l];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    last_taken <= taken[LANES];
+  end
+
+  assign corr.slip_odd   = ^lane_slip;
+  assign corr.first_skip = stream.valid && stream.lane_valid[0] && stream.skip[0];
+
   always_comb begin
     for (int c = 0; c < CHIP_LANES; c++) begin
+      csample_t                          first;
+      csample_t                          second;
       logic signed [CHIP_RAIL_SUM_W-1:0] sum_i;
       logic signed [CHIP_RAIL_SUM_W-1:0] sum_q;
-      sum_i = '0;
-      sum_q = '0;
-      for (int l = 2 * c; l < 2 * c + 2; l++) begin
-        if (stream.valid && stream.lane_valid[l]) begin
-          sum_i = sum_i + CHIP_RAIL_SUM_W'(stream.sample[l].i);
-          sum_q = sum_q + CHIP_RAIL_SUM_W'(stream.sample[l].q);
-        end
-      end
+      first = corr.pair_phase ? taken[2*c] : taken[2*c+1];
+      second = corr.pair_phase ? taken[2*c+1] : taken[2*c+2];
+      sum_i = CHIP_RAIL_SUM_W'(first.i) + CHIP_RAIL_SUM_W'(second.i);
+      sum_q = CHIP_RAIL_SUM_W'(first.q) + CHIP_RAIL_SUM_W'(second.q);
       chip[c].i = requantize(sum_i, corr.chip_shift);
       chip[c].q = requantize(sum_q, corr.chip_shift);
       rail_sums[c][0] = sum_i;

@@ -28,17 +28,18 @@ interface eu_acq_if;
   // CORRELATOR OUTPUTS FOR THE SFD SEARCH
   localparam int unsigned NOISE_BITS = 15;  // u11.4
   corr_t [CHIP_LANES-1:0] corr_y;  // stream cycle t in cycle t + 6
+  logic                   pair_phase;  // stream cycle t in cycle t + 2, with the frame timebase
   logic  [NOISE_BITS-1:0] noise;  // held from detection
 
   modport acq(
       input search, estimate_freeze,
       output detect, origin_addr, lost, soft_valid, soft_sym, soft_re, soft_im,
-              amplitude, frozen, early_valid, early_chips, corr_y, noise
+              amplitude, frozen, early_valid, early_chips, corr_y, pair_phase, noise
   );
   modport timer(
       output search,
       input detect, origin_addr, lost, soft_valid, soft_sym, soft_re, soft_im,
-                amplitude, early_valid, early_chips, corr_y, noise
+                amplitude, early_valid, early_chips, corr_y, pair_phase, noise
   );
   modport snk(
       output estimate_freeze,

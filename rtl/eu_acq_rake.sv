@@ -17,6 +17,7 @@ module eu_acq_rake
     input logic [7:0] settle_syms,  // the estimate freezes after this symbol
     input logic freeze_enable,  // the carrier loop tracks
     eu_frame_if.snk frame,
+    input logic pair_phase,  // with the timebase, chip 0 takes lane 3 of the cycle before
     input logic chip_ok,  // tracked stream cycle at the correlator output
     input corr_t [CHIP_LANES-1:0] y,
 
@@ -74,18 +75,34 @@ module eu_acq_rake
   sym_addr_t                                      chip_addr   [CHIP_LANES];
   logic signed [ADDR_DIFF_W-1:0]                  addr_diff   [CHIP_LANES];
   logic        [ CHIP_LANES-1:0]                  addr_known;
+  logic                                           lane3_valid;
+  sym_addr_t                                      lane3_addr;
 
+  always_ff @(posedge clk) begin
+    lane3_valid <= frame.lane_valid[LANES-1];
+    lane3_addr  <= frame.addr[LANES-1];
+  end
+
+  // A chip takes the address of its even lane, or of its other lane when the
+  // even one is invalid. At phase 1 the other lane of chip 0 is lane 3 of the
+  // timebase cycle before.
   always_comb begin
     for (int c = 0; c < CHIP_LANES; c++) begin
-      addr_known[c] = frame.lane_valid[2*c] || frame.lane_valid[2*c+1];
-      if (frame.lane_valid[2*c]) begin
-        chip_addr[c] = frame.addr[2*c];
-      end else if (frame.addr[2*c+1] == '0) begin
-        chip_addr[c] = SYM_ADDR_W'(sym_samples - 1'b1);
+      logic      other_valid;
+      sym_addr_t other_addr;
+      if (!pair_phase) begin
+        other_valid = frame.lane_valid[2*c+1];
+        other_addr  = frame.addr[2*c+1];
+      end else if (c == 0) begin
+        other_valid = lane3_valid;
+        other_addr  = lane3_addr;
       end else begin
-        chip_addr[c] = frame.addr[2*c+1] - 1'b1;
+        other_valid = frame.lane_valid[(2*c+LANES-1)%LANES];
+        other_addr  = frame.addr[(2*c+LANES-1)%LANES];
       end
-      addr_diff[c] = $signed(ADDR_DIFF_W'(chip_addr[c])) - $signed(ADDR_DIFF_W'(ref_addr));
+      addr_known[c] = frame.lane_valid[2*c] || other_valid;
+      chip_addr[c]  = frame.lane_valid[2*c] ? frame.addr[2*c] : other_addr;
+      addr_diff[c]  = $signed(ADDR_DIFF_W'(chip_addr[c])) - $signed(ADDR_DIFF_W'(ref_addr));
       if (addr_diff[c] < 0) begin
         addr_diff[c] = addr_diff[c] + $signed(ADDR_DIFF_W'(sym_samples));
       end

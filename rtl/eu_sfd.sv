@@ -83,6 +83,7 @@ module eu_sfd
       .addr       (frame.addr),
       .sym_count  (frame.sym_count),
       .frame_state(frame.state),
+      .pair_phase (acq.pair_phase),
       .y          (acq.corr_y),
       .noise      (acq.noise),
       .hit        (offset_hit),

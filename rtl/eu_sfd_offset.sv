@@ -22,6 +22,7 @@ module eu_sfd_offset
     input sym_addr_t [LANES-1:0] addr,
     input sym_cnt_t              sym_count,
     input rx_state_e             frame_state,
+    input logic                  pair_phase,   // chip 0 takes lane 3 of the cycle before
 
     // ACQUISITION, correlator outputs four cycles after the timebase
     input corr_t [CHIP_LANES-1:0] y,
@@ -214,7 +215,16 @@ module eu_sfd_offset
   logic                          last_known_q;
   logic        [CHIP_ADDR_W-1:0] last_u;
   logic                          last_known;
+  logic                          lane3_valid_q;  // lane 3 of the timebase cycle before
+  sym_addr_t                     lane3_addr_q;
 
+  always_ff @(posedge clk) begin
+    lane3_valid_q <= lane_valid[LANES-1];
+    lane3_addr_q  <= addr[LANES-1];
+  end
+
+  // The address of the chip's even lane, or of its other lane when the even
+  // one is invalid, with the pairing that acquisition used.
   always_comb begin
     last_u     = last_u_q;
     last_known = last_known_q;
@@ -223,14 +233,20 @@ module eu_sfd_offset
       logic signed [ADDR_DIFF_W-1:0] diff;
       logic        [CHIP_ADDR_W-1:0] u;
       logic                          known;
-      known = lane_valid[2*c] || lane_valid[2*c+1];
-      if (lane_valid[2*c]) begin
-        chip_addr = addr[2*c];
-      end else if (addr[2*c+1] == '0) begin
-        chip_addr = SYM_ADDR_W'(modulus_q - 1'b1);
+      logic                          other_valid;
+      sym_addr_t                     other_addr;
+      if (!pair_phase) begin
+        other_valid = lane_valid[2*c+1];
+        other_addr  = addr[2*c+1];
+      end else if (c == 0) begin
+        other_valid = lane3_valid_q;
+        other_addr  = lane3_addr_q;
       end else begin
-        chip_addr = addr[2*c+1] - 1'b1;
+        other_valid = lane_valid[(2*c+LANES-1)%LANES];
+        other_addr  = addr[(2*c+LANES-1)%LANES];
       end
+      known = lane_valid[2*c] || other_valid;
+      chip_addr = lane_valid[2*c] ? addr[2*c] : other_addr;
       diff = $signed(ADDR_DIFF_W'(chip_addr)) - $signed(ADDR_DIFF_W'(ref_addr_q));
       if (diff < 0) begin
         diff = diff + $signed(ADDR_DIFF_W'(modulus_q));

@@ -40,6 +40,12 @@ module eu_acq_checker
     input logic                 search_eval,
     input logic [SYM_LEN_W-1:0] origin_offset,
 
+    // PAIR PHASE, with the frame timebase
+    input logic                  pair_phase,
+    input logic                  pair_tracked,
+    input logic      [LANES-1:0] lane_valid,
+    input sym_addr_t [LANES-1:0] lane_addr,
+
     // EARLY SUM LANES
     input logic                                           early_start,
     input logic                                           early_ok,
@@ -133,6 +139,41 @@ module eu_acq_checker
 
   a_origin_even :
   assert property (@(posedge clk) disable iff (!rst_n) detect |-> !origin_addr[0]);
+
+  // SAMPLE PAIRS
+  // A tracked chip of a timebase cycle that has no slip, after one that had
+  // none, starts on an even frame address. Slips show as an invalid lane or
+  // an address step of two.
+  function automatic sym_addr_t addr_after(sym_addr_t addr);
+    return (SYM_LEN_W'(addr) + 1'b1 == setup.sym_samples) ? '0 : addr + 1'b1;
+  endfunction
+
+  logic      lane3_valid_q;
+  sym_addr_t lane3_addr_q;
+  logic      steady;
+  logic      steady_q;
+
+  always_comb begin
+    steady = lane3_valid_q && (&lane_valid) && lane_addr[0] == addr_after(lane3_addr_q);
+    for (int l = 1; l < LANES; l++) begin
+      steady = steady && lane_addr[l] == addr_after(lane_addr[l-1]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane3_valid_q <= lane_valid[LANES-1];
+    lane3_addr_q  <= lane_addr[LANES-1];
+    steady_q      <= steady;
+  end
+
+  a_pair_phase_untracked :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(pair_tracked) |-> !pair_phase);
+
+  a_chip_on_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pair_tracked && steady && steady_q |->
+      !(pair_phase ? lane3_addr_q[0] : lane_addr[0][0]) &&
+      !(pair_phase ? lane_addr[1][0] : lane_addr[2][0]));
 
   // LOCK CHECK
   // One pulse at most per detection, in track, three cycles after the soft
@@ -454,6 +495,10 @@ bind eu_acq eu_acq_checker u_acq_checker (
     .noise_negative(u_search.noise_new[$bits(u_search.noise_new)-1]),
     .search_eval   (u_search.eval),
     .origin_offset (u_search.origin_offset),
+    .pair_phase    (pair_phase_b),
+    .pair_tracked  (tag_pipe[2].track),
+    .lane_valid    (frame.lane_valid),
+    .lane_addr     (frame.addr),
     .early_start   (u_early.start),
     .early_ok      (u_early.chip_ok),
     .early_lane    (u_early.early_b),
