@@ -362,13 +362,12 @@ module eu_acq_rake
     end
   end
 
-  logic signed [      PRODUCT_W-1:0] prod_re   [CHIP_LANES];
-  logic signed [      PRODUCT_W-1:0] prod_im   [CHIP_LANES];
-  logic        [POWER_PRODUCT_W-1:0] power     [CHIP_LANES];
-  logic        [     CHIP_LANES-1:0] capture_d;
-  logic                              close_d;
-  logic        [       WINDOW_W-1:0] window_d;
-  sym_cnt_t                          sym_d;
+  logic signed [ PRODUCT_W-1:0] prod_re   [CHIP_LANES];
+  logic signed [ PRODUCT_W-1:0] prod_im   [CHIP_LANES];
+  logic        [CHIP_LANES-1:0] capture_d;
+  logic                         close_d;
+  logic        [  WINDOW_W-1:0] window_d;
+  sym_cnt_t                     sym_d;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CHIP_LANES; c++) begin
@@ -376,7 +375,6 @@ module eu_acq_rake
           + PRODUCT_W'(y[c].q) * PRODUCT_W'(rake_weight[c].q);
       prod_im[c] <= PRODUCT_W'(y[c].q) * PRODUCT_W'(rake_weight[c].i)
           - PRODUCT_W'(y[c].i) * PRODUCT_W'(rake_weight[c].q);
-      power[c] <= power_of(rake_weight[c]);
     end
     window_d <= window;
     sym_d    <= sym_c;
@@ -398,23 +396,19 @@ module eu_acq_rake
   // LANE SUMS
   logic signed [LANESUM_W-1:0] re_sum;
   logic signed [LANESUM_W-1:0] im_sum;
-  logic        [LANESUM_W-1:0] amp_sum;
   logic signed [LANESUM_W-1:0] lane_re;
   logic signed [LANESUM_W-1:0] lane_im;
-  logic        [LANESUM_W-1:0] lane_amp;
   logic                        close_e;
   logic        [ WINDOW_W-1:0] window_e;
   sym_cnt_t                    sym_e;
 
   always_comb begin
-    re_sum  = '0;
-    im_sum  = '0;
-    amp_sum = '0;
+    re_sum = '0;
+    im_sum = '0;
     for (int c = 0; c < CHIP_LANES; c++) begin
       if (capture_d[c]) begin
-        re_sum  = re_sum + LANESUM_W'(prod_re[c]);
-        im_sum  = im_sum + LANESUM_W'(prod_im[c]);
-        amp_sum = amp_sum + LANESUM_W'(power[c]);
+        re_sum = re_sum + LANESUM_W'(prod_re[c]);
+        im_sum = im_sum + LANESUM_W'(prod_im[c]);
       end
     end
   end
@@ -422,7 +416,6 @@ module eu_acq_rake
   always_ff @(posedge clk) begin
     lane_re  <= re_sum;
     lane_im  <= im_sum;
-    lane_amp <= amp_sum;
     window_e <= window_d;
     sym_e    <= sym_d;
   end
@@ -448,23 +441,20 @@ module eu_acq_rake
     return soft_t'(value);
   endfunction
 
+  soft_t                        span_amplitude;  // power of the weights in use
   logic signed [SOFT_SUM_W-1:0] sum_re;
   logic signed [SOFT_SUM_W-1:0] sum_im;
-  logic signed [SOFT_SUM_W-1:0] sum_amp;
   logic signed [SOFT_SUM_W-1:0] total_re;
   logic signed [SOFT_SUM_W-1:0] total_im;
-  logic signed [SOFT_SUM_W-1:0] total_amp;
   logic        [  WINDOW_W-1:0] soft_window;
 
-  assign total_re  = sum_re + SOFT_SUM_W'(lane_re);
-  assign total_im  = sum_im + SOFT_SUM_W'(lane_im);
-  assign total_amp = sum_amp + SOFT_SUM_W'({1'b0, lane_amp});
+  assign total_re = sum_re + SOFT_SUM_W'(lane_re);
+  assign total_im = sum_im + SOFT_SUM_W'(lane_im);
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       sum_re     <= '0;
       sum_im     <= '0;
-      sum_amp    <= '0;
       soft_valid <= 1'b0;
       soft_sym   <= '0;
       soft_re    <= '0;
@@ -475,15 +465,13 @@ module eu_acq_rake
       if (close_e) begin
         sum_re    <= '0;
         sum_im    <= '0;
-        sum_amp   <= '0;
         soft_sym  <= sym_e;
         soft_re   <= saturate_soft(total_re);
         soft_im   <= saturate_soft(total_im);
-        amplitude <= saturate_soft(total_amp);
+        amplitude <= span_amplitude;
       end else begin
-        sum_re  <= total_re;
-        sum_im  <= total_im;
-        sum_amp <= total_amp;
+        sum_re <= total_re;
+        sum_im <= total_im;
       end
     end
   end
@@ -632,6 +620,69 @@ module eu_acq_rake
   // Whole rows are written, also where a row holds an offset just outside the
   // span. No chip reads that weight while the span stands, and a mask there
   // would fan out from the span compare to every copy.
+  // SPAN POWER
+  // The amplitude is the power of the weights over the whole span, summed as
+  // the sweep writes them, so a slip that repeats or passes over an offset
+  // changes the soft value of its window but not its amplitude.
+  logic [SPAN_IDX_W:0] span_first;  // slot of -rb
+  logic [SPAN_IDX_W:0] span_last;  // slot of ra
+  rake_weight_t [UPDATE_LANES-1:0] power_weight;
+  logic [UPDATE_LANES-1:0] power_in_span;
+  logic power_go;
+  logic power_last;
+  logic [POWER_PRODUCT_W:0] row_power;
+  logic row_power_go;
+  logic row_power_last;
+  logic signed [SOFT_SUM_W-1:0] power_sum;
+
+  assign span_first = (SPAN_IDX_W + 1)'(SPAN_CENTRE) - (SPAN_IDX_W + 1)'(rake_before);
+  assign span_last  = (SPAN_IDX_W + 1)'(SPAN_CENTRE) + (SPAN_IDX_W + 1)'(rake_after);
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < UPDATE_LANES; b++) begin
+      logic [SPAN_IDX_W:0] slot;
+      slot = (SPAN_IDX_W + 1)'({write_row, LANE_IDX_W'(b)});
+      power_weight[b].i <= lane_next[b].i[WEIGHT_W-2:WEIGHT_FRAC_W];
+      power_weight[b].q <= lane_next[b].q[WEIGHT_W-2:WEIGHT_FRAC_W];
+      power_in_span[b]  <= slot >= span_first && slot <= span_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [POWER_PRODUCT_W:0] sum;
+    sum = '0;
+    for (int b = 0; b < UPDATE_LANES; b++) begin
+      if (power_in_span[b]) begin
+        sum = sum + (POWER_PRODUCT_W + 1)'(power_of(power_weight[b]));
+      end
+    end
+    row_power <= sum;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      power_go       <= 1'b0;
+      power_last     <= 1'b0;
+      row_power_go   <= 1'b0;
+      row_power_last <= 1'b0;
+      power_sum      <= '0;
+      span_amplitude <= '0;
+    end else begin
+      power_go       <= estimate_write;
+      power_last     <= estimate_write && write_row == last_row;
+      row_power_go   <= power_go;
+      row_power_last <= power_last;
+      if (row_power_go) begin
+        if (row_power_last) begin
+          power_sum      <= '0;
+          span_amplitude <= saturate_soft(power_sum + SOFT_SUM_W'(row_power));
+        end else begin
+          power_sum <= power_sum + SOFT_SUM_W'(row_power);
+        end
+      end
+    end
+  end
+
   assign estimate_write      = write_go && update_go;
   assign estimate_write_row  = write_row;
   assign estimate_write_data = lane_next;
