@@ -728,11 +728,11 @@ multiplier forms its four products in four cycles and one adder accumulates
 them. The same multiplier later forms the NCO word, and during the search it
 forms ``thresh_mult · n`` for the window test.
 
-We sum three offsets because a slip after detection moves the chip grid by
-one sample against the frame addresses, and the reference path then moves to
-offset −1 or +1 for the rest of the frame or until the next slip. Pairing
-offset 0 alone then pairs noise, and the coarse word can be far enough off
-to turn the soft values and lose the SFD.
+We sum three offsets because a path that lies between two chips of the pair
+grid spreads over offset 0 and a neighbour, and a slip between the detecting
+window and the detection moves the origin by one sample. Pairing offset 0
+alone can then pair little more than noise, and the coarse word can be far
+enough off to turn the soft values and lose the SFD.
 
 Every paired output must hold chips of one shift. ``F = 0`` when κ = 0 and
 both the shift ``min(7, s + κ_w)`` of the detecting window w and the window
@@ -1014,8 +1014,9 @@ Reset
 ``rst_n`` sets the state to idle, clears every output pulse, the run and
 rake window state, the tracking and window shifts (κ = 0), the noise
 estimate, the coarse word and its base, the early estimate, the lock sums and
-their window count, the delay line fill count and the flags of the estimate
-and kept-output macros. The delay line, the correlator pipeline, the products and
+their window count, the delay line fill count, the pair phase and its copies,
+the span power of the estimate and the flags of the estimate and kept-output
+macros. The delay line, the correlator pipeline, the products and
 the macro contents are not reset. Their values are not used before 256
 cycles and a detection have passed.
 
