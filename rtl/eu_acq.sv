@@ -229,6 +229,19 @@ module eu_acq
   assign corr.search_shift = setup.chip_shift;
   assign corr.out_enable   = tag_pipe[CORR_STAGES-1].primed;
 
+  // COMMON OUTPUT
+  // The correlator has no reset port, so the window restart also clears its
+  // window sums through reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      corr.window_restart <= 1'b1;
+    end else begin
+      corr.window_restart <= rise;
+    end
+  end
+
+  assign corr.common_enable = tag_pipe[CORR_STAGES-1].track;
+
   // CHIP SHIFT
   // The shift reaches the requantizer from a flop of its own. During the
   // search it follows the window shift of the search, it takes the tracking

@@ -235,14 +235,47 @@ module eu_acq_corr
     end
   end
 
+  // COMMON OUTPUT
+  corr_t common;
+
+  eu_acq_common u_common (
+      .clk       (clk),
+      .restart   (corr.window_restart),
+      .code      (coef),
+      .code_len  (corr.code_len),
+      .delta_log2(corr.delta_log2),
+      .chip      ({line[0], line[1]}),
+      .common    (common)
+  );
+
   // OUTPUT
+  // A tracked output is taken less the common output and clamped to the
+  // range of the correlator.
+  localparam int signed CORR_MAX = CORR_TAPS * CHIP_MAX;
+
   corr_t [CHIP_LANES-1:0] y;
+
+  function automatic logic signed [CORR_W-1:0] less_common(logic signed [CORR_W-1:0] sum,
+                                                           logic signed [CORR_W-1:0] part);
+    logic signed [CORR_W:0] less;
+    less = (CORR_W + 1)'(sum) - (CORR_W + 1)'(part);
+    if (less > (CORR_W + 1)'(CORR_MAX)) begin
+      return CORR_W'(CORR_MAX);
+    end else if (less < -(CORR_W + 1)'(CORR_MAX)) begin
+      return -CORR_W'(CORR_MAX);
+    end
+    return CORR_W'(less);
+  endfunction
+
+  corr_t taken;
+
+  assign taken = corr.common_enable ? common : '0;
 
   always_ff @(posedge clk) begin
     for (int o = 0; o < CHIP_LANES; o++) begin
       if (corr.out_enable) begin
-        y[o].i <= CORR_W'(top[o][0][0]) + CORR_W'(top[o][0][1]) + bias;
-        y[o].q <= CORR_W'(top[o][1][0]) + CORR_W'(top[o][1][1]) + bias;
+        y[o].i <= less_common(CORR_W'(top[o][0][0]) + CORR_W'(top[o][0][1]) + bias, taken.i);
+        y[o].q <= less_common(CORR_W'(top[o][1][0]) + CORR_W'(top[o][1][1]) + bias, taken.q);
       end else begin
         y[o] <= '0;
       end

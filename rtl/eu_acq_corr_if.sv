@@ -9,17 +9,21 @@ interface eu_acq_corr_if;
   logic        [           2:0]           chip_shift;  // chips of this stream cycle
   logic        [           2:0]           search_shift;  // base of the clamp levels
   logic                                   out_enable;  // zero the outputs leaving next
+  logic                                   window_restart;  // rise a cycle late, and reset
+  logic                                   common_enable;  // outputs leaving next are tracked
 
   // OUTPUTS
   corr_t       [CHIP_LANES-1:0]           y;  // stream cycle t in cycle t + 5
   logic        [CHIP_LANES-1:0][1:0][2:0] over;  // rails clamped at s to s + 2, cycle t + 1
 
   modport acq(
-      output code, code_len, delta_log2, chip_shift, search_shift, out_enable,
+      output code, code_len, delta_log2, chip_shift, search_shift, out_enable, window_restart,
+          common_enable,
       input y, over
   );
   modport corr(
-      input code, code_len, delta_log2, chip_shift, search_shift, out_enable,
+      input code, code_len, delta_log2, chip_shift, search_shift, out_enable, window_restart,
+          common_enable,
       output y, over
   );
 endinterface

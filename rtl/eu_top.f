@@ -43,6 +43,7 @@ eu_rx_front.sv
 eu_acq_recip.sv
 eu_acq_cordic.sv
 eu_acq_mag.sv
+eu_acq_common.sv
 eu_acq_corr.sv
 eu_acq_search.sv
 eu_acq_cfo.sv

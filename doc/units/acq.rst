@@ -281,7 +281,7 @@ for every stream cycle ``t``, per rail:
   delay line (−14 to 14)
 - the window sum ``W(t)``, the sum of ``b(u)`` over the cycles u from
   ``max(t − K + 1, U)`` to t, where U is the last rise cycle at or before t
-  (see Operation), or the first cycle after reset when no rise has come since
+  (see Operation), or the last cycle of reset when no rise has come since
   (13 bits signed)
 - the coefficient ``k_c = c_sum·R(L)`` (21 bits signed), with ``R(L) =
   round(2^19/L)``, the table of Coarse carrier offset

@@ -17,7 +17,7 @@ build-acq:
 	  --top-module eu_acq_tb --prefix Veu_acq_tb -Mdir $(ACQ_TEST_DIR)/obj -o ../acq_test \
 	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/harness) -I$(abspath dv/model) -I$(abspath dv/acq) -I$(abspath sw) \
 	    -DEU_CASES_DIR=\\\"$(abspath dv/tests/cases)\\\"" -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW=" \
-	  dv/acq/eu_acq_tb.vlt $(ACQ_TEST_RTL) dv/acq/eu_acq_tb.sv $(wildcard dv/checkers/eu_acq_checker.sv) $(ACQ_TEST_CPP) \
+	  dv/acq/eu_acq_tb.vlt $(ACQ_TEST_RTL) dv/acq/eu_acq_tb.sv $(wildcard dv/checkers/eu_acq_checker.sv dv/checkers/eu_acq_common_checker.sv) $(ACQ_TEST_CPP) \
 	  > $(ACQ_TEST_DIR)/build.log 2>&1 || { tail -40 $(ACQ_TEST_DIR)/build.log; echo "FAIL acq: build"; exit 1; }
 
 test-acq: build-acq
