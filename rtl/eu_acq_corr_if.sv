@@ -10,6 +10,8 @@ interface eu_acq_corr_if;
   logic        [           2:0]           search_shift;  // base of the clamp levels
   logic                                   out_enable;  // zero the outputs leaving next
   logic                                   pair_phase;  // chip 0 takes lane 3 of the cycle before
+  logic                                   window_restart;  // rise a cycle late, and reset
+  logic                                   common_enable;  // outputs leaving next are tracked
 
   // OUTPUTS
   corr_t       [CHIP_LANES-1:0]           y;  // stream cycle t in cycle t + 5
@@ -19,10 +21,12 @@ interface eu_acq_corr_if;
 
   modport acq(
       output code, code_len, delta_log2, chip_shift, search_shift, out_enable, pair_phase,
+          window_restart, common_enable,
       input y, over, slip_odd, first_skip
   );
   modport corr(
       input code, code_len, delta_log2, chip_shift, search_shift, out_enable, pair_phase,
+          window_restart, common_enable,
       output y, over, slip_odd, first_skip
   );
 endinterface
