@@ -286,15 +286,15 @@ module eu_acq_corr
     return CORR_W'(less);
   endfunction
 
-  corr_t taken;
+  corr_t common_taken;
 
-  assign taken = corr.common_enable ? common : '0;
+  assign common_taken = corr.common_enable ? common : '0;
 
   always_ff @(posedge clk) begin
     for (int o = 0; o < CHIP_LANES; o++) begin
       if (corr.out_enable) begin
-        y[o].i <= less_common(CORR_W'(top[o][0][0]) + CORR_W'(top[o][0][1]) + bias, taken.i);
-        y[o].q <= less_common(CORR_W'(top[o][1][0]) + CORR_W'(top[o][1][1]) + bias, taken.q);
+        y[o].i <= less_common(CORR_W'(top[o][0][0]) + CORR_W'(top[o][0][1]) + bias, common_taken.i);
+        y[o].q <= less_common(CORR_W'(top[o][1][0]) + CORR_W'(top[o][1][1]) + bias, common_taken.q);
       end else begin
         y[o] <= '0;
       end
