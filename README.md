@@ -191,6 +191,18 @@ CIR accumulates and the estimate has four updates, so the symbols that the
 CIR adds share one phase reference, which also keeps the CIR peak of a 4,096-symbol preamble at
 ±40 ppm within about 1 dB.
 
+While it tracks, acquisition forms its chips on the frame's sample pairs: a
+pair phase that every slip of the interpolator flips chooses which lanes make
+a chip, so a slip after the freeze no longer leaves the frozen estimate on
+the wrong half of the chip grid. The rake's amplitude is the power of the
+estimate over its whole span, so a slip that passes over an offset lowers the
+soft value of one window but not the SFD threshold. Every tracked correlator
+output is taken less the part common to all chip offsets, the code sum times
+the mean chip of the last symbol, so what the DC removal leaves of the mean
+of a preamble whose code does not sum to zero is no longer taken for an SFD
+(`test-acq` slip and common-output cases, `test-loopback` slip cases,
+`test-top` no_sfd_* cases).
+
 The round controller (`eu_round`) runs initiator and responder rounds of up
 to eight slots through the same frame units, asks the ranging arithmetic
 (`eu_tsr_range`, DS-TWR and compensated single-sided ToF) for each slot and
@@ -306,34 +318,34 @@ design. Each cause is listed in the known issues.
 `make synth` maps the design to ASAP7 with the register-file and single-port
 macros, keeping every unit of `eu_top` as a module of its own, and times the
 netlist at the slow corner with ideal clocks and no wires. On the present
-design it gives 501,661 cells and 78,760 um2, a worst setup slack of +1.32 ns
+design it gives 510,794 cells and 80,005 um2, a worst setup slack of +1.32 ns
 at 249.6 MHz and a worst hold slack of +2.6 ps (an ADC input into the first
 register of the receive front). The worst setup path is the early-sum scan
 mask of acquisition, one inverter driving many flops, which placement
 buffers. The run then counts the cells of every unit against the budget of
 60,000 cells and fails when a unit is over it. Every unit is under it, and
-eu_sts_corr_acc is the largest at 52,827:
+eu_sts_corr_acc is the largest at 54,071:
 
 | unit | cells | flops | area (um2) |
 |---|---:|---:|---:|
-| eu_acq | 32,055 | 2,601 | 6,341 |
-| eu_acq_corr | 29,936 | 5,608 | 4,840 |
-| eu_fp | 26,206 | 3,476 | 3,501 |
-| eu_fp_stream | 40,927 | 5,266 | 5,634 |
-| eu_loop | 52,254 | 4,532 | 7,224 |
-| eu_pcir | 50,951 | 8,512 | 12,701 |
-| eu_regs | 7,660 | 1,259 | 1,035 |
-| eu_relay | 27,610 | 3,194 | 3,603 |
+| eu_acq | 31,893 | 2,644 | 6,309 |
+| eu_acq_corr | 38,185 | 5,803 | 6,065 |
+| eu_fp | 26,430 | 3,476 | 3,518 |
+| eu_fp_stream | 40,817 | 5,266 | 5,629 |
+| eu_loop | 52,964 | 4,532 | 7,280 |
+| eu_pcir | 50,294 | 8,512 | 12,644 |
+| eu_regs | 7,698 | 1,259 | 1,036 |
+| eu_relay | 27,516 | 3,194 | 3,589 |
 | eu_result_fifo | 21,630 | 4,116 | 3,026 |
-| eu_round | 16,509 | 3,117 | 2,403 |
-| eu_rx_front | 49,633 | 3,346 | 6,448 |
-| eu_sfd | 38,801 | 5,249 | 5,900 |
-| eu_sts_corr | 11,466 | 1,167 | 1,993 |
-| eu_sts_corr_acc | 52,827 | 13,003 | 8,666 |
-| eu_sts_gen | 17,959 | 947 | 2,069 |
+| eu_round | 16,535 | 3,117 | 2,408 |
+| eu_rx_front | 49,757 | 3,346 | 6,452 |
+| eu_sfd | 38,753 | 5,260 | 5,892 |
+| eu_sts_corr | 11,395 | 1,167 | 1,979 |
+| eu_sts_corr_acc | 54,071 | 13,003 | 8,766 |
+| eu_sts_gen | 17,730 | 947 | 2,044 |
 | eu_sts_regs | 2,331 | 289 | 302 |
 | eu_tsr | 3,146 | 328 | 417 |
-| eu_tsr_range | 17,830 | 1,947 | 2,451 |
+| eu_tsr_range | 17,719 | 1,947 | 2,441 |
 | eu_tx_seq | 1,926 | 85 | 206 |
 | eu_top, own cells | 4 | 2 | 1 |
 
