@@ -241,6 +241,13 @@ flops and answers from flops, so every transfer has one wait state.
 | RTL coverage over the make test cases, `test-chain`, `test-offset`, `test-twr`, `test-tlm` and all but one case of `test-loopback` left out | 98.9% of lines, 97.3% of branches, 56 of 56 cover points | 90% of lines and of branches, every cover point | `coverage` |
 | divider against long division | proved by k-induction at 87/42, 16/8 and 8/4 bits | | `formal-range` |
 
+The rows of the sweeps (every make target named sweep-*) were measured on
+the design before the tracked chips followed the frame's sample pairs, the
+rake amplitude became the power of its span and the tracked outputs lost
+their common part, and those sweeps have not been run on the present design
+yet. The twelve 4,096-symbol rows of `sweep-offset` were run again with the
+pairing alone and gave the same CIR peaks within 0.02 dB.
+
 The rows of targets 1, 2 and 3 are measured at the target setting, which
 programs the receiver as firmware is told to: every register at reset except
 the frame, the loop (LOOP_CFG with ENABLE and DRIFT_TRACK added, STS_ENABLE
