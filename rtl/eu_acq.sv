@@ -294,30 +294,27 @@ module eu_acq
   assign corr.chip_shift = chip_shift;
 
   // PAIR PHASE
-  // While tracking, every slip flips the pairing of the chips from the next
-  // stream cycle on, so that they stay on the frame's sample pairs. The
-  // timebase ignores the skip of lane 0 in the detection cycle.
-  logic pair_phase;
-  logic pair_flip;
-  logic pair_phase_a;  // with the timebase of the same stream cycle
-  logic pair_phase_b;
-
-  assign pair_flip = corr.slip_odd ^ (corr.first_skip && acq.detect);
+  // The correlator holds the phase and gives it back one cycle after its
+  // stream cycle.
+  logic pair_track;
+  logic pair_detect;
+  logic pair_phase_b;  // with the timebase of the same stream cycle
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pair_phase   <= 1'b0;
-      pair_phase_a <= 1'b0;
+      pair_track   <= 1'b0;
+      pair_detect  <= 1'b0;
       pair_phase_b <= 1'b0;
     end else begin
-      pair_phase   <= track_on && (pair_phase ^ pair_flip);
-      pair_phase_a <= pair_phase;
-      pair_phase_b <= pair_phase_a;
+      pair_track   <= track_on;
+      pair_detect  <= acq.detect;
+      pair_phase_b <= corr.pair_phase;
     end
   end
 
-  assign corr.pair_phase = pair_phase;
-  assign acq.pair_phase  = pair_phase_b;
+  assign corr.pair_track  = pair_track;
+  assign corr.pair_detect = pair_detect;
+  assign acq.pair_phase   = pair_phase_b;
 
   // When the detecting window was requantized at another shift, the outputs
   // of windows 0 and 1 can sum chips of both shifts, so the pairing and the

@@ -74,8 +74,27 @@ module eu_acq_corr
     last_taken <= taken[LANES];
   end
 
-  assign corr.slip_odd   = ^lane_slip;
-  assign corr.first_skip = stream.valid && stream.lane_valid[0] && stream.skip[0];
+  // PAIR PHASE
+  // While tracking, every slip flips the pairing from the next stream cycle
+  // on, so that the chips stay on the frame's sample pairs. The timebase
+  // ignores the skip of lane 0 in the detection cycle. The slips are
+  // registered here and the phase is formed from flops, so that no output of
+  // the correlator depends on the stream in its own cycle. A low pair_track,
+  // as in every cycle of reset, clears the phase.
+  logic slip_odd;  // stream cycle before
+  logic first_skip;
+  logic pair_phase_q;  // phase of the cycle before
+  logic pair_phase;
+
+  always_ff @(posedge clk) begin
+    slip_odd     <= ^lane_slip;
+    first_skip   <= stream.valid && stream.lane_valid[0] && stream.skip[0];
+    pair_phase_q <= pair_phase;
+  end
+
+  assign pair_phase = corr.pair_track &&
+      (pair_phase_q ^ slip_odd ^ (first_skip && corr.pair_detect));
+  assign corr.pair_phase = pair_phase_q;
 
   always_comb begin
     for (int c = 0; c < CHIP_LANES; c++) begin
@@ -83,8 +102,8 @@ module eu_acq_corr
       csample_t                          second;
       logic signed [CHIP_RAIL_SUM_W-1:0] sum_i;
       logic signed [CHIP_RAIL_SUM_W-1:0] sum_q;
-      first = corr.pair_phase ? taken[2*c] : taken[2*c+1];
-      second = corr.pair_phase ? taken[2*c+1] : taken[2*c+2];
+      first = pair_phase ? taken[2*c] : taken[2*c+1];
+      second = pair_phase ? taken[2*c+1] : taken[2*c+2];
       sum_i = CHIP_RAIL_SUM_W'(first.i) + CHIP_RAIL_SUM_W'(second.i);
       sum_q = CHIP_RAIL_SUM_W'(first.q) + CHIP_RAIL_SUM_W'(second.q);
       chip[c].i = requantize(sum_i, corr.chip_shift);
