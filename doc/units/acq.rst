@@ -58,8 +58,8 @@ Ports
    * - ``acq`` (``eu_acq_if.acq``)
      - ``search``, ``estimate_freeze`` in, rest out
      - detection, origin and ``lost``, soft values and ``frozen``, early first
-       path, correlator outputs and noise estimate for the SFD search per chip
-       offset
+       path, correlator outputs, pair phase and noise estimate for the SFD
+       search per chip offset
    * - ``front_ctrl`` (``eu_front_ctrl_if.acq``)
      - out
      - ``coarse_load``, ``coarse_freq``
@@ -68,16 +68,20 @@ Ports
      - ``frame_cfg``, ``acq_cfg``, ``pcir_cfg``, ``code``, ``coarse_freq``,
        ``early_chips``
    * - ``corr`` (``eu_acq_corr_if.acq``)
-     - out, ``y`` in
-     - code and its length, spacing, chip shift and output enable to the
-       correlator, its two outputs back
+     - out, ``y``, ``over`` and the slip flags in
+     - code and its length, spacing, chip shift, pair phase and output enable
+       to the correlator, its two outputs, clamp levels and the slips of the
+       stream cycle back
 
 ``eu_acq_corr`` has ``clk``, ``stream`` (``eu_stream_if.snk``, with
-``valid``, ``sample`` and ``lane_valid`` used) and ``corr``
-(``eu_acq_corr_if.corr``). The code, its length, the spacing, the chip shift
-and the output enable leave flops of ``eu_acq``. The code reaches the
-correlator one cycle after the register block, which does not matter because
-the code is static while it is used. ``y`` leaves flops of the correlator.
+``valid``, ``sample``, ``lane_valid`` and ``skip`` used) and ``corr``
+(``eu_acq_corr_if.corr``). The code, its length, the spacing, the chip shift,
+the pair phase and the output enable leave flops of ``eu_acq``. The code
+reaches the correlator one cycle after the register block, which does not
+matter because the code is static while it is used. ``y`` leaves flops of
+the correlator. The slip flags (``slip_odd``, an odd number of slips in the
+stream cycle, and ``first_skip``, lane 0 valid with ``skip``) are formed from
+the stream in the same cycle and end at the pair phase flop of ``eu_acq``.
 
 Configuration
 -------------
@@ -178,13 +182,53 @@ Coarse carrier offset).
 Chips
 -----
 
-Every stream cycle gives two chips. Chip 0 is the sum of lanes 0 and 1,
-chip 1 the sum of lanes 2 and 3, per rail. A lane with ``lane_valid`` low
-counts as a zero sample, and so does every lane of a cycle with
-``stream.valid`` low. Such a cycle still moves the delay line and the pair
-count, so chip positions keep time with the stream across gaps in the ADC
-data. ``skip`` is not used, so a slip shifts the chip grid by one sample,
-and the rake follows the timebase addresses instead (see Chip offsets).
+Every stream cycle gives two chips, each the sum of two lanes per rail. A
+lane with ``lane_valid`` low counts as a zero sample, and so does every lane
+of a cycle with ``stream.valid`` low. Such a cycle still moves the delay line
+and the pair count, so chip positions keep time with the stream across gaps
+in the ADC data.
+
+Which lanes make a chip depends on the pair phase φ of the stream cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - φ
+     - chip 0
+     - chip 1
+   * - 0
+     - lanes 0 and 1
+     - lanes 2 and 3
+   * - 1
+     - lane 3 of the previous stream cycle and lane 0
+     - lanes 1 and 2
+
+While tracking, φ follows the slips of the stream, so that the chips stay on
+the frame's sample pairs (addresses 2m and 2m + 1) and a slip does not move
+the chip grid against the frame addresses. We call
+a lane of a stream cycle a slip when it counts as a zero sample, or when it
+is valid and has ``skip`` set. The skip of lane 0 in the detection cycle D is
+not a slip, because the timebase ignores it (see the frame timer section,
+Frame timebase). Then, for every stream cycle t,
+
+- ``φ(t + 1) = φ(t) XOR (number of slips in cycle t mod 2)`` when the chips
+  of cycle t are tracked
+- ``φ(t + 1) = 0`` otherwise
+
+So φ is 0 in the detection cycle and in every cycle of the search, except
+that the first cycle whose chips are no longer tracked (the rise cycle, or
+the first cycle with ``frame.state`` at ``RX_IDLE``) keeps the φ that
+tracking left. A slip acts on the cycle after its own, and the slip cycle
+keeps its pairing. From the detection on, every chip of a stream cycle that
+neither has a slip nor follows one holds two valid lanes at addresses 2m and
+2m + 1 of the frame. A chip belongs to the stream cycle of its second lane
+in every latency below. Lane 3 of the previous cycle enters chip 0 as it was
+counted in its own cycle, so an invalid one is a zero sample.
+``acq.pair_phase`` carries φ of stream cycle t in cycle t + 2, together with
+the frame timebase of that cycle, for the SFD search per chip offset.
+
+The clamp counts of the search (see Tracking shift) use the rail sums of
+the chips as formed.
 
 Each rail sum ``a`` (9 bits) is requantized to 4 bits with a shift σ:
 
@@ -474,11 +518,14 @@ confirms late.
 Chip offsets
 ------------
 
-While tracking, each chip is placed on the frame timebase. Chip 0 of stream
-cycle ``t`` takes the address of lane 0 from the timebase in cycle ``t + 2``
-when that lane is valid, and otherwise the address of lane 1 minus one
-(mod N). Chip 1 uses lanes 2 and 3 the same way. A chip whose two lanes are
-both invalid has no address and is ignored by the rake and the early sums.
+While tracking, each chip is placed on the frame timebase. The lanes of
+stream cycle ``t`` take their addresses from the timebase in cycle ``t + 2``,
+and lane 3 of the previous stream cycle from the timebase in cycle
+``t + 1``. A chip takes the address of the even stream lane that it holds
+(lane 0 for chip 0, lane 2 for chip 1, at either phase) when that lane is
+valid, and otherwise the address of its other lane. A chip whose two lanes
+are both invalid has no address and is ignored by the rake and the early
+sums.
 
 With ``d = (address − A_ref) mod N`` and ``u = d >> 1`` (0 to Lδ − 1), the chip
 offset from the reference path is
@@ -487,8 +534,13 @@ offset from the reference path is
 - ``j = u − Lδ`` otherwise (ahead of the next reference path)
 
 and the early offset is ``e = Lδ − u`` for ``Lδ − E ≤ u ≤ Lδ − 1``. Normally
-``u`` steps by one per chip. A slip in the stream can repeat an offset or pass
-over one, and the rules below say what then happens.
+``u`` steps by one per chip. A stream cycle with a slip holds three or five
+addresses in four lanes, so the two chips of a cycle cannot follow the pairs
+exactly around a slip. The address rule keeps the damage to one offset at
+most. An invalid lane in a cycle at φ = 0 repeats one offset, and a skip in a
+cycle at φ = 1 passes over one. Every other single slip leaves ``u`` stepping
+by one. Up to two chips around a slip hold samples of two neighbouring
+pairs. The rules below say what a repeated or passed offset does.
 
 Rake windows
 ------------
@@ -586,11 +638,11 @@ carrying the window's closing chip, with ``soft_sym``, ``soft_re``,
 
 The frame timer needs the soft value of code symbol ``k`` no later than the
 stream cycle before the one carrying the first lane of frame ``k + 1``. The
-closing chip ends at most ``2ra + 3`` samples after A_ref in the worst case
-(chip grid shifted by a slip, plus one skip), which leaves
-``D0 + 2δ − 2ra − 3`` samples. The chip's last sample can sit in lane 1,
-so the deadline holds when ``floor((D0 + 2δ − 2ra − 2)/4) ≥ 9``, that is
-``ra ≤ δ + 5``.
+chips keep the frame's sample pairs, so the closing chip normally ends
+``2ra + 1`` samples after A_ref, and one skip within it or after it leaves
+``D0 + 2δ − 2ra − 2`` samples to the frame start. At φ = 1 the chip's last
+lane can be lane 0, so the deadline holds when
+``floor((D0 + 2δ − 2ra − 2)/4) ≥ 9``, that is ``ra ≤ δ + 5``.
 
 .. list-table:: Largest ``rake_after`` by pipeline depth (cycles from correlator output to ``soft_valid``)
    :header-rows: 1
@@ -1030,6 +1082,12 @@ Limits
 
 - Before detection the chip grid follows the stream lanes. A slip between the
   detecting window and the detection moves the origin by one sample.
+- A skip at φ = 1 passes over one chip offset, which then has no chip in that
+  symbol's window. When it is the reference path, the soft value and the
+  amplitude of that window lose the path's share, and the SFD score that
+  takes that amplitude as its threshold asks far less of the next symbol.
+  About one skip in two passes over an offset, and the offset can lie
+  anywhere in the symbol.
 - The rounded update of ``n`` moves only when the chip magnitudes differ from
   ``n/16`` by at least 2^(g−1)/16, which is 8 LSB once g = 8. The mean noise
   magnitude at the AGC target is of the same order, so ``n`` settles above it,

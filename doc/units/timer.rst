@@ -47,7 +47,8 @@ Ports
    * - ``acq`` (``eu_acq_if.timer``)
      - in, ``search`` out
      - detection with ``origin_addr``, ``lost``, soft values and amplitude,
-       correlator outputs ``corr_y`` and the noise estimate ``noise``
+       correlator outputs ``corr_y``, pair phase ``pair_phase`` and the noise
+       estimate ``noise``
    * - ``frame`` (``eu_frame_if.timer``)
      - out
      - timebase, state and decisions
@@ -349,16 +350,20 @@ advanced one, so 32 offsets cover them. A genuine path more than ``J − 1``
 chips after the reference path is not searched.
 
 Inputs. Acquisition gives the two correlator outputs of stream cycle ``t`` in
-cycle ``t + 6`` (``acq.corr_y``, which is the frame timebase cycle plus four)
-and its noise estimate μ_t (``acq.noise``, u11.4, held from detection, in
-units of the tracked outputs, see the acquisition section, Tracking shift).
+cycle ``t + 6`` (``acq.corr_y``, which is the frame timebase cycle plus four),
+the pair phase φ of stream cycle ``t`` in cycle ``t + 2`` (``acq.pair_phase``,
+with the frame timebase of that cycle) and its noise estimate μ_t
+(``acq.noise``, u11.4, held from detection, in units of the tracked outputs,
+see the acquisition section, Tracking shift).
 
-Offsets. Each chip of a timebase cycle takes its address and its offset
-``u = ((address − A_ref) mod N) >> 1`` exactly as in acquisition, with
-``A_ref = N − 48 − 2δ``. A chip whose ``u`` equals that of the last chip with
-an address before it, in the same cycle or an earlier one, repeats an offset
-after a slip and is ignored. Only chips of timebase cycles that show
-``RX_PREAMBLE`` are used.
+Offsets. Each chip of a timebase cycle takes its lanes by the pair phase that
+comes with the cycle, its address and its offset
+``u = ((address − A_ref) mod N) >> 1`` exactly as in acquisition (see the
+acquisition section, Chips and Chip offsets), with ``A_ref = N − 48 − 2δ``.
+At φ = 1 chip 0 takes lane 3 of the timebase cycle before. A chip whose
+``u`` equals that of the last chip with an address before it, in the same
+cycle or an earlier one, repeats an offset after a slip and is ignored.
+Only chips of timebase cycles that show ``RX_PREAMBLE`` are used.
 
 Windows. A chip with ``u < J`` lies in the span. In chip order, a chip in the
 span opens a window when none is open, and every chip in the span is
