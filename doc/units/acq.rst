@@ -26,6 +26,8 @@ measured from the stream cycle that carries the chip concerned.
      - state, configuration clamps, delay line fill
    * - ``eu_acq_corr``
      - chip sums, code alignment, 512-chip delay line and ternary correlator
+   * - ``eu_acq_common``
+     - window sums of one symbol and the common output, inside ``eu_acq_corr``
    * - ``eu_acq_mag``
      - magnitude approximation for both chip lanes
    * - ``eu_acq_search``
@@ -69,19 +71,24 @@ Ports
        ``early_chips``
    * - ``corr`` (``eu_acq_corr_if.acq``)
      - out, ``y``, ``over`` and the slip flags in
-     - code and its length, spacing, chip shift, pair phase and output enable
-       to the correlator, its two outputs, clamp levels and the slips of the
-       stream cycle back
+     - code and its length, spacing, chip shift, pair phase, output enable,
+       window restart and common-output enable to the correlator, its two
+       outputs, clamp levels and the slips of the stream cycle back
 
 ``eu_acq_corr`` has ``clk``, ``stream`` (``eu_stream_if.snk``, with
 ``valid``, ``sample``, ``lane_valid`` and ``skip`` used) and ``corr``
 (``eu_acq_corr_if.corr``). The code, its length, the spacing, the chip shift,
-the pair phase and the output enable leave flops of ``eu_acq``. The code
-reaches the correlator one cycle after the register block, which does not
-matter because the code is static while it is used. ``y`` leaves flops of
-the correlator. The slip flags (``slip_odd``, an odd number of slips in the
-stream cycle, and ``first_skip``, lane 0 valid with ``skip``) are formed from
-the stream in the same cycle and end at the pair phase flop of ``eu_acq``.
+the pair phase, both enables and the window restart leave flops of
+``eu_acq``. The code reaches the correlator one cycle after the register
+block, which does not matter because the code is static while it is used.
+``y`` leaves flops of the correlator. The slip flags (``slip_odd``, an odd
+number of slips in the stream cycle, and ``first_skip``, lane 0 valid with
+``skip``) are formed from the stream in the same cycle and end at the pair
+phase flop of ``eu_acq``. The window restart is the rise one cycle late and
+is also high in every cycle of reset, so it clears the window sums of the
+correlator, a unit without a reset port. The common-output enable is the
+tracked flag of the stream cycle whose outputs leave next, as the output
+enable is its primed flag.
 
 Configuration
 -------------
@@ -295,6 +302,65 @@ The magnitude approximation used everywhere is
 ``mag(Y) = max(|Y_i|, |Y_q|) + (min(|Y_i|, |Y_q|) >> 1)``
 
 (11 bits unsigned).
+
+Common output
+-------------
+
+A code whose elements do not sum to zero lifts the mean of the chips while
+its preamble lasts, and the front's DC removal takes that mean into its
+estimate (see the receive front section, DC removal). After the preamble the
+estimate decays with the DC time constant, about ten symbols at N = 104, and
+what is left of it reaches every output as the residue times the code sum.
+The rake would decide −1 on that output, and the SFD search per chip offset
+would pair it with the last preamble outputs of a path into negative
+entries, so a preamble sent without an SFD could end with SFD_DETECT. Every output of a
+tracked stream cycle is therefore taken less the part that is common to all
+chip offsets, the code sum times the mean chip of the last symbol.
+
+With the code sum ``c_sum = Σ_{m=0}^{L−1} c_m`` (−128 to 128) and
+``K = Lδ/2 = N/4``, the stream cycles of one symbol, the correlator forms
+for every stream cycle ``t``, per rail:
+
+- the pair sum ``b(t)``, chip 0 plus chip 1 of cycle t as they enter the
+  delay line (−14 to 14)
+- the window sum ``W(t)``, the sum of ``b(u)`` over the cycles u from
+  ``max(t − K + 1, U)`` to t, where U is the last rise cycle at or before t
+  (see Operation), or the first cycle after reset when no rise has come since
+  (13 bits signed)
+- the coefficient ``k_c = c_sum·R(L)`` (21 bits signed), with ``R(L) =
+  round(2^19/L)``, the table of Coarse carrier offset
+- the common output ``ĉ(t) = k_c·W(t) / 2^(19+δlog2)`` rounded toward zero
+  (11 bits signed), that is ``(k_c·W(t) + h) >> (19 + δlog2)`` with ``>>``
+  arithmetic, h = 0 for ``k_c·W(t) ≥ 0`` and ``h = 2^(19+δlog2) − 1``
+  otherwise
+
+W(t) thus sums the Lδ chips that end with chip 1 of cycle t, and fewer in the
+K − 1 cycles after a rise. No tracked cycle falls there, because a detection
+needs N/4 updates of the noise estimate after the rise. c_sum, L and δ are
+those of the setup and code in use, which are taken at the rise and held
+while tracking, and W does not depend on them except through K.
+
+Both outputs of a tracked stream cycle t (see Operation) are
+
+``y_c = clamp(Y_c − ĉ(t), −896, +896)`` per rail, for c = 0 and 1
+
+and they are the outputs that the rake, the coarse carrier offset, the early
+sums, the lock check and ``acq.corr_y`` receive. The outputs of every other
+stream cycle, searched or idle, are ``Y_c`` as before, and zero while they are
+forced to zero. ĉ(t) is ready in cycle t + 4, so the outputs of stream cycle
+t still leave in cycle t + 5.
+
+For a signal that repeats every symbol, W is the same at every chip, and y
+is the correlation of the chips with the code less its mean over the Lδ chips
+of a symbol. An offset common to all chips, as the residue of DC removal
+after a preamble, then drops out of every output, except for its change over
+the symbol that W spans. A path of chip amplitude ``a`` adds
+``−a·c_sum²/(Lδ)`` at every offset to its periodic correlation, which is
+what DC removal already leaves once it has settled during a preamble, so a
+settled preamble gives y ≈ Y. For an m-sequence (c_sum = ±1) ĉ is 0 until the mean chip of a symbol
+reaches a whole step, which is why ĉ is rounded toward zero. The clamp keeps
+y within the range of Y, and only chips at full scale that follow the code's
+sign in its elements and the opposite sign elsewhere can reach it.
 
 Search
 ------
@@ -939,9 +1005,9 @@ windows.
 Storage
 -------
 
-The delay line is held in flops. The channel estimate, the kept outputs and
-the shares of the early sums sit in register-file macros behind
-``eu_ram_1r1w``. No whole early sum is stored. The lock sums sit in flops.
+The delay line is held in flops. The pair sums of the window sums, the
+channel estimate, the kept outputs and the shares of the early sums sit in
+register-file macros behind ``eu_ram_1r1w``. No whole early sum is stored. The lock sums sit in flops.
 
 .. list-table::
    :header-rows: 1
@@ -954,6 +1020,11 @@ the shares of the early sums sit in register-file macros behind
      - 512 chips of 8 bits
      - flops
      - shift by two chips
+   * - pair sums of the last symbol
+     - 64 rows of four pair sums (40 bits)
+     - ``fakeregfile_64x64``, 40 of 64 bits used
+     - one row read and one masked write, both at the slot of the pair sum
+       that enters
    * - channel estimate, three copies
      - 32 rows of two weights (64 bits)
      - ``fakeregfile_64x64``, rows 32 to 63 unused
@@ -975,6 +1046,10 @@ the shares of the early sums sit in register-file macros behind
 
 Notes on the macros:
 
+- The pair-sum store holds pair sum ``b(t)`` in slot ``(t − U) mod K``, slot
+  s in row ``s >> 2``. The read in the cycle of the write to that slot
+  returns ``b(t − K)``, which leaves the window sum. A flag that is set K
+  cycles after the restart takes its place as zero before that.
 - A macro is not cleared at detection. A flag per row of the estimate and a
   flag per offset of the kept outputs and of each early-sum share are
   cleared instead, and an entry without its flag reads as zero.
@@ -1011,7 +1086,8 @@ Reset
 rake window state, the tracking and window shifts (κ = 0), the noise
 estimate, the coarse word and its base, the early estimate, the lock sums and
 their window count, the delay line fill count and the flags of the estimate
-and kept-output macros. The delay line, the correlator pipeline, the products and
+and kept-output macros, and through the window restart the window sums, the
+slot count and the fill flag of the pair-sum store. The delay line, the correlator pipeline, the products and
 the macro contents are not reset. Their values are not used before 256
 cycles and a detection have passed.
 
@@ -1062,7 +1138,10 @@ every unit, gave 28,961 cells (2,375 flops) in ``eu_acq`` and 29,936 cells
 (5,608 flops) in ``eu_acq_corr``, and its worst setup path was the same
 early-sum path with 1,315 ps of slack. The window shift has not been mapped
 yet. It adds a few flops, a 14-bit peak and a wider noise update with a
-limit in ``eu_acq_search``, and nothing to ``eu_acq_corr``.
+limit in ``eu_acq_search``, and nothing to ``eu_acq_corr``. The common
+output has not been mapped either. It adds the pair-sum macro, two 13-bit
+window sums, two 21 × 13 products, the code sum, the table R(L) and one
+product at set-up to ``eu_acq_corr``.
 
 Timing
 ------
@@ -1126,6 +1205,13 @@ Limits
 - With C below 8, as for a preamble of 16 symbols, the coarse load of a
   detection on noise comes before the check, and the resumed search works
   with that word in the front.
+- The common output is the mean of the symbol that ends with each output, so
+  it lags a changing offset by half a symbol. The residue of DC removal after
+  a preamble falls by about a tenth each symbol at N = 104, and about a
+  twentieth of it is left in the outputs.
+- The search works on the outputs as they are. An offset that the front has
+  not removed yet, as at the start of a receive, still lifts every magnitude
+  of a code with a large sum there.
 
 Preamble-only advance
 ---------------------
@@ -1154,7 +1240,8 @@ for the SFD at each chip offset from 0 to 31 after the reference path,
 differentially from symbol to symbol and without a channel estimate (see the
 frame timer section, SFD search per chip offset). Both outputs of stream
 cycle ``t`` appear on ``acq.corr_y`` in cycle ``t + 6``, registered once after
-the correlator, and ``acq.noise`` carries μ_t from the detection on. The frame
+the correlator and, for a tracked cycle, less the common output (see Common
+output), and ``acq.noise`` carries μ_t from the detection on. The frame
 boundary still follows the reference path, so the preamble CIR and the STS
 window stay where they are, and the relay checker sees the genuine first
 path in the STS CIR against the advanced one in the preamble CIR.

@@ -351,10 +351,11 @@ chips after the reference path is not searched.
 
 Inputs. Acquisition gives the two correlator outputs of stream cycle ``t`` in
 cycle ``t + 6`` (``acq.corr_y``, which is the frame timebase cycle plus four),
-the pair phase φ of stream cycle ``t`` in cycle ``t + 2`` (``acq.pair_phase``,
-with the frame timebase of that cycle) and its noise estimate μ_t
-(``acq.noise``, u11.4, held from detection, in units of the tracked outputs,
-see the acquisition section, Tracking shift).
+less the output common to every offset (see the acquisition section, Common
+output), the pair phase φ of stream cycle ``t`` in cycle ``t + 2``
+(``acq.pair_phase``, with the frame timebase of that cycle) and its noise
+estimate μ_t (``acq.noise``, u11.4, held from detection, in units of the
+tracked outputs, see the acquisition section, Tracking shift).
 
 Offsets. Each chip of a timebase cycle takes its lanes by the pair phase that
 comes with the cycle, its address and its offset
@@ -451,14 +452,15 @@ never bar the genuine SFD.
 
 The bar must reach that far back. With a ternary code every offset of the span
 carries code sidelobes of the path. In the window where the preamble ends they
-give entries of random sign at their full level, and when the code's sum is
-not zero the DC removal leaves a common output at every offset that decays
-with the DC time constant after the preamble (see the receive front section,
-DC removal). Its products are positive and clear λ, so they agree with the
-positive places of the pattern. A sidelobe offset then passed θ as soon as its
-end entry met a negative place of the pattern, four or more symbols after the
-preamble (``make test-top``, case no_sfd_ternary_L26, and
-``make test-sfd-offset``, case preamble_end_sidelobes_ternary26_d2). A pattern
+give entries of random sign at their full level. A sidelobe offset then passed
+θ as soon as its end entry met a negative place of the pattern, four or more
+symbols after the preamble (``make test-sfd-offset``, case
+preamble_end_sidelobes_ternary26_d2). The outputs of that case also carry a
+common output at every offset that decays over ten symbols after the
+preamble, as DC removal leaves it for a code whose sum is not zero. Its
+products are positive and clear λ, so they agree with the positive places of
+the pattern. Acquisition takes that output off the outputs it gives, but the
+bar does not depend on that. A pattern
 value of zero leaves its path without signal, so the edges it causes fall on
 places where ``P`` is zero. A path that carries the SFD also shows code
 sidelobes where the SFD changes sign, and their edges stay far below half the
