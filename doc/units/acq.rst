@@ -642,11 +642,15 @@ rail. Each captured chip with output ``y = Y`` contributes
 
 - ``y_i·w_i + y_q·w_q`` to the real sum
 - ``y_q·w_i − y_i·w_q`` to the imaginary sum
-- ``w_i² + w_q²`` to the amplitude sum
 
-and the window's outputs are the sums saturated to 24 bits signed
-(``soft_re``, ``soft_im``, ``amplitude``). A repeated offset contributes
-twice. For a preamble symbol that matches the estimate, ``soft_re`` is close
+and the window's ``soft_re`` and ``soft_im`` are the sums saturated to 24
+bits signed. A repeated offset contributes twice. The window's
+``amplitude`` is the power of the weights it uses over the whole span,
+``Σ (w_i² + w_q²)`` for ``−rb ≤ j ≤ ra``, saturated to 24 bits signed,
+whether or not each offset was captured. A slip that repeats or passes over
+an offset therefore changes the soft value of its window but never its
+amplitude, so the SFD threshold and the dead zone that take it keep the
+level of the estimate. For a preamble symbol that matches the estimate, ``soft_re`` is close
 to ``amplitude``, and ``soft_im`` is the quadrature part that the carrier
 loop uses as phase error. The weights are constant during a window.
 
@@ -1162,11 +1166,9 @@ Limits
 - Before detection the chip grid follows the stream lanes. A slip between the
   detecting window and the detection moves the origin by one sample.
 - A skip at φ = 1 passes over one chip offset, which then has no chip in that
-  symbol's window. When it is the reference path, the soft value and the
-  amplitude of that window lose the path's share, and the SFD score that
-  takes that amplitude as its threshold asks far less of the next symbol.
-  About one skip in two passes over an offset, and the offset can lie
-  anywhere in the symbol.
+  symbol's window. When it is the reference path, the soft value of that
+  window loses the path's share and its decision can fall into the dead zone.
+  About one skip in two passes over an offset.
 - The rounded update of ``n`` moves only when the chip magnitudes differ from
   ``n/16`` by at least 2^(g−1)/16, which is 8 LSB once g = 8. The mean noise
   magnitude at the AGC target is of the same order, so ``n`` settles above it,
