@@ -11,6 +11,7 @@ constexpr int64_t SOFT_MIN = -(int64_t(1) << 23);
 constexpr int64_t EARLY_SUM_MAX = (int64_t(1) << 24) - 1;
 constexpr int64_t FLOOR_MAX = (int64_t(1) << 28) - 1;
 constexpr int NOISE_MAX = (1 << 15) - 1;
+constexpr int CORR_MAX = 896;
 constexpr int CORDIC_ANGLES[16] = {8192, 4836, 2555, 1297, 651, 326, 163, 81,
                                    41,   20,   10,   5,    3,    1,   1,   0};
 
@@ -40,6 +41,7 @@ AcqModel::AcqModel(const AcqConfig& config) : config_(config) {
   rb_ = std::min(config_.rake_before, chips - ra_ - 14);
   early_span_ = std::max(0, std::min(64, chips - std::max(config_.fp_guard, 1)));
   pairs_ = std::min(std::max(config_.cfo_pairs, 1), std::max(1, config_.pre_syms - 14));
+  for (int m = 0; m < config_.code_len; ++m) code_sum_ += config_.code[size_t(m)];
   reset();
 }
 
@@ -50,6 +52,15 @@ void AcqModel::reset() {
   settled_ = true;
   cycles_since_reset_ = 0;
   history_.clear();
+  phase_ = 0;
+  last_phase_ = 0;
+  detect_cycle_now_ = false;
+  lane3_i_ = lane3_q_ = 0;
+  lane3_addressed_ = false;
+  pair_sums_.clear();
+  window_sum_.fill(0);
+  common_i_ = common_q_ = 0;
+  frozen_ = false;
   pending_detect_ = false;
   coarse_pending_ = false;
   early_pending_ = false;
@@ -138,6 +149,7 @@ void AcqModel::start_search() {
 
 bool AcqModel::begin(uint64_t cycle, bool search, bool frame_idle, int* origin_addr) {
   cycle_ = cycle;
+  detect_cycle_now_ = false;
   emit_lost(cycle);
 
   // SEARCH EDGES
@@ -149,6 +161,8 @@ bool AcqModel::begin(uint64_t cycle, bool search, bool frame_idle, int* origin_a
   search_prev_ = search_on;
   if (rise) {
     start_search();
+    pair_sums_.clear();
+    window_sum_.fill(0);
     coarse_pending_ = false;
     lost_pending_ = false;
     // A rise cancels every window shift due after the next cycle.
@@ -191,6 +205,7 @@ bool AcqModel::begin(uint64_t cycle, bool search, bool frame_idle, int* origin_a
   if (!pending_detect_ || cycle != detect_cycle_) return false;
   pending_detect_ = false;
   state_ = State::Track;
+  detect_cycle_now_ = true;
   const int n = n_samples();
   int origin = (4 * pc_ - 2 * detect_pos_ - 2 * delta() - D0) % n;
   if (origin < 0) origin += n;
@@ -207,7 +222,8 @@ bool AcqModel::begin(uint64_t cycle, bool search, bool frame_idle, int* origin_a
 
   rake_ = Rake::Disarmed;
   window_ = 0;
-  sum_re_ = sum_im_ = sum_amp_ = 0;
+  sum_re_ = sum_im_ = 0;
+  frozen_ = false;
   const size_t offsets = size_t(ra_ + rb_ + 1);
   y_i_.assign(offsets, 0);
   y_q_.assign(offsets, 0);
@@ -245,25 +261,35 @@ void AcqModel::end(const AcqStream& stream, const AcqTimebase& timebase) {
   std::array<int, 2> yi{};
   std::array<int, 2> yq{};
   std::array<int, 2> mags{};
-  std::array<int, 4> rails{};  // chip 0 I and Q, chip 1 I and Q
   ++cycles_since_reset_;
   while (!shift_changes_.empty() && shift_changes_.front().first <= cycle_) {
     shift_ = shift_changes_.front().second;
     shift_changes_.pop_front();
   }
+  std::array<int, 4> lane_i{};
+  std::array<int, 4> lane_q{};
+  for (int lane = 0; lane < 4; ++lane)
+    if (stream.valid && stream.lane_valid[lane]) {
+      lane_i[size_t(lane)] = stream.i[lane];
+      lane_q[size_t(lane)] = stream.q[lane];
+    }
+
+  // At pair phase 1 chip 0 takes lane 3 of the cycle before as it was
+  // counted there.
+  std::array<int, 4> rails{};  // chip 0 I and Q, chip 1 I and Q
+  if (phase_ == 0)
+    rails = {lane_i[0] + lane_i[1], lane_q[0] + lane_q[1], lane_i[2] + lane_i[3], lane_q[2] + lane_q[3]};
+  else
+    rails = {lane3_i_ + lane_i[0], lane3_q_ + lane_q[0], lane_i[1] + lane_i[2], lane_q[1] + lane_q[2]};
+  std::array<int, 2> pair_sum{};
   for (int c = 0; c < 2; ++c) {
-    int sum_i = 0;
-    int sum_q = 0;
-    for (int lane = 2 * c; lane < 2 * c + 2; ++lane)
-      if (stream.valid && stream.lane_valid[lane]) {
-        sum_i += stream.i[lane];
-        sum_q += stream.q[lane];
-      }
-    rails[size_t(2 * c)] = sum_i;
-    rails[size_t(2 * c + 1)] = sum_q;
-    history_.push_back(Chip{requantize(sum_i, shift_), requantize(sum_q, shift_)});
+    const Chip chip{requantize(rails[size_t(2 * c)], shift_), requantize(rails[size_t(2 * c + 1)], shift_)};
+    history_.push_back(chip);
+    pair_sum[0] += chip.i;
+    pair_sum[1] += chip.q;
   }
   const int excess = shift_ - config_.chip_shift;  // of this cycle's own chips
+  const bool tracked = state_ == State::Track;
 
   // CORRELATOR
   const int length = config_.code_len;
@@ -278,19 +304,32 @@ void AcqModel::end(const AcqStream& stream, const AcqTimebase& timebase) {
         yq[c] += config_.code[m] * history_[size_t(index)].q;
       }
     }
+  }
+
+  // COMMON OUTPUT
+  common_output(pair_sum, tracked);
+  for (int c = 0; c < 2; ++c) {
+    if (tracked) {
+      yi[c] = std::clamp(yi[c] - common_i_, -CORR_MAX, CORR_MAX);
+      yq[c] = std::clamp(yq[c] - common_q_, -CORR_MAX, CORR_MAX);
+    }
     mags[c] = magnitude(yi[c], yq[c]);
   }
 
   if (state_ == State::Search) search_cycle(mags, rails, excess);
 
-  if (state_ == State::Track) {
-    const int n = n_samples();
+  if (tracked) {
     const int before = window_;
+
+    // A chip takes the address of its even stream lane, or else of its other
+    // lane, which is lane 3 of the cycle before for chip 0 at phase 1.
     for (int c = 0; c < 2; ++c) {
-      const int first = 2 * c;
+      const int even = 2 * c;
       int address = -1;
-      if (timebase.lane_valid[first]) address = timebase.addr[first];
-      else if (timebase.lane_valid[first + 1]) address = (timebase.addr[first + 1] + n - 1) % n;
+      if (timebase.lane_valid[size_t(even)]) address = timebase.addr[size_t(even)];
+      else if (phase_ == 0 && timebase.lane_valid[size_t(even + 1)]) address = timebase.addr[size_t(even + 1)];
+      else if (phase_ == 1 && c == 1 && timebase.lane_valid[1]) address = timebase.addr[1];
+      else if (phase_ == 1 && c == 0 && lane3_addressed_) address = lane3_addr_;
       if (address >= 0) track_chip(c, address, yi[c], yq[c], mags[c], timebase.sym_count);
     }
     closed = window_ != before;
@@ -301,6 +340,22 @@ void AcqModel::end(const AcqStream& stream, const AcqTimebase& timebase) {
   }
 
   pc_ = (pc_ + 1) % (n_samples() / 4);
+
+  // PAIR PHASE
+  // The skip of lane 0 in the detection cycle is no slip, because the
+  // timebase ignores it.
+  int slips = 0;
+  for (int lane = 0; lane < 4; ++lane) {
+    const bool counted = stream.valid && stream.lane_valid[lane];
+    if (!counted || (stream.skip[lane] && !(lane == 0 && detect_cycle_now_))) ++slips;
+  }
+  last_phase_ = phase_;
+  phase_ = tracked ? phase_ ^ (slips & 1) : 0;
+  lane3_i_ = lane_i[3];
+  lane3_q_ = lane_q[3];
+  lane3_addressed_ = timebase.lane_valid[3];
+  lane3_addr_ = timebase.addr[3];
+  detect_cycle_now_ = false;
 
   // EARLY FIRST PATH
   // Group g of four offsets takes its sums after stream cycle S + 2 + g.
@@ -332,6 +387,29 @@ void AcqModel::end(const AcqStream& stream, const AcqTimebase& timebase) {
     early_g0_ = g0_;
     early_b_ = floor_b_;
   }
+}
+
+// The window sum restarts at every rise and after reset, and only the
+// outputs of tracked cycles take the common output off.
+void AcqModel::common_output(const std::array<int, 2>& pair_sum, bool tracked) {
+  const size_t cycles = size_t(symbol_chips() / 2);
+  pair_sums_.push_back(pair_sum);
+  window_sum_[0] += pair_sum[0];
+  window_sum_[1] += pair_sum[1];
+  if (pair_sums_.size() > cycles) {
+    window_sum_[0] -= pair_sums_.front()[0];
+    window_sum_[1] -= pair_sums_.front()[1];
+    pair_sums_.pop_front();
+  }
+  common_i_ = common_q_ = 0;
+  if (!tracked) return;
+  const int64_t coefficient = int64_t(code_sum_) * recip(config_.code_len);
+  const int shift = 19 + config_.delta_log2;
+  auto toward_zero = [&](int64_t product) {
+    return int(product >= 0 ? product >> shift : (product + (int64_t(1) << shift) - 1) >> shift);
+  };
+  common_i_ = toward_zero(coefficient * window_sum_[0]);
+  common_q_ = toward_zero(coefficient * window_sum_[1]);
 }
 
 int AcqModel::search_shift(int kappa) const { return std::min(7, config_.chip_shift + kappa); }
@@ -437,7 +515,6 @@ void AcqModel::track_chip(int, int address, int yi, int yq, int mag, int sym_cou
     const int64_t hq = h_q_[k] >> 4;
     sum_re_ += int64_t(yi) * hi + int64_t(yq) * hq;
     sum_im_ += int64_t(yq) * hi - int64_t(yi) * hq;
-    sum_amp_ += hi * hi + hq * hq;
     y_i_[k] = yi;
     y_q_[k] = yq;
   };
@@ -473,8 +550,16 @@ void AcqModel::close_window(int sym_count) {
   const int w = window_;
   const int32_t re = int32_t(saturate(sum_re_, SOFT_MIN, SOFT_MAX));
   const int32_t im = int32_t(saturate(sum_im_, SOFT_MIN, SOFT_MAX));
-  const int32_t amplitude = int32_t(saturate(sum_amp_, SOFT_MIN, SOFT_MAX));
-  sum_re_ = sum_im_ = sum_amp_ = 0;
+  sum_re_ = sum_im_ = 0;
+
+  // The amplitude takes every weight of the span, captured or not.
+  int64_t power = 0;
+  for (size_t k = 0; k < h_i_.size(); ++k) {
+    const int64_t weight_i = h_i_[k] >> 4;
+    const int64_t weight_q = h_q_[k] >> 4;
+    power += weight_i * weight_i + weight_q * weight_q;
+  }
+  const int32_t amplitude = int32_t(saturate(power, SOFT_MIN, SOFT_MAX));
 
   AcqEvent soft{AcqEventKind::Soft};
   soft.cycle = cycle_ + SOFT_LATENCY;
@@ -489,6 +574,7 @@ void AcqModel::close_window(int sym_count) {
 
   // CHANNEL ESTIMATE UPDATE
   const bool frozen = config_.estimate_freeze && sym_count > config_.settle_syms && updates_ >= 4;
+  if (w >= pair_first() + pairs_ + 5 && frozen) frozen_ = true;
   if (w >= pair_first() + pairs_ + 5 && !frozen) {
     int decision = 1;
     if (updates_ > 0) {

@@ -28,6 +28,7 @@ struct AcqConfig {
 struct AcqStream {
   bool valid = false;
   std::array<bool, 4> lane_valid{};
+  std::array<bool, 4> skip{};
   std::array<int, 4> i{};
   std::array<int, 4> q{};
 };
@@ -113,6 +114,12 @@ class AcqModel {
   // largest of the lock sums at offsets -1, 0 and +1
   int64_t near_sum() const { return std::max({g_minus_, g0_, g_plus_}); }
 
+  // pair phase of the stream cycle that end() took last
+  int last_pair_phase() const { return last_phase_; }
+
+  // a window has made no update because of the freeze since the detection
+  bool frozen() const { return frozen_; }
+
   // CORDIC angle of (x, y) in 2^-16 turn, as the unit forms it
   static int cordic_angle(int64_t x, int64_t y);
   static int magnitude(int yi, int yq);
@@ -130,6 +137,7 @@ class AcqModel {
   void search_cycle(const std::array<int, 2>& mags, const std::array<int, 4>& rails, int excess);
   int search_shift(int kappa) const;
   void track_chip(int index, int address, int yi, int yq, int mag, int sym_count);
+  void common_output(const std::array<int, 2>& pair_sum, bool tracked);
   void close_window(int sym_count);
   void pair_window(int w);
   void check_lock();
@@ -142,6 +150,7 @@ class AcqModel {
   int rb_ = 0;
   int early_span_ = 0;
   int pairs_ = 1;
+  int code_sum_ = 0;
 
   State state_ = State::Idle;
   bool search_prev_ = false;
@@ -150,6 +159,21 @@ class AcqModel {
   uint64_t cycle_ = 0;
   uint64_t cycles_since_reset_ = 0;
   std::vector<Chip> history_;  // every chip since reset
+
+  // pair phase and the lane 3 that chip 0 takes at phase 1
+  int phase_ = 0;
+  int last_phase_ = 0;
+  bool detect_cycle_now_ = false;
+  int lane3_i_ = 0;
+  int lane3_q_ = 0;
+  bool lane3_addressed_ = false;
+  int lane3_addr_ = 0;
+
+  // window sums of the common output since the last rise
+  std::deque<std::array<int, 2>> pair_sums_;
+  std::array<int, 2> window_sum_{};
+  int common_i_ = 0;
+  int common_q_ = 0;
 
   // chip shift, and the changes due at a detection and at a rise
   int shift_ = 0;
@@ -183,10 +207,10 @@ class AcqModel {
   int window_ = 0;
   int64_t sum_re_ = 0;
   int64_t sum_im_ = 0;
-  int64_t sum_amp_ = 0;
   std::vector<int> y_i_, y_q_;  // last captured output per offset, index j + rb
   std::vector<int> h_i_, h_q_;  // channel estimate per offset
   int updates_ = 0;
+  bool frozen_ = false;
   std::array<int, 3> near_i_{};  // last output at offsets -1, 0 and +1
   std::array<int, 3> near_q_{};
   int cfo_window_ = -1;  // window whose pair waits for the end of the cycle
