@@ -36,10 +36,21 @@ void SfdOffsetModel::step(uint64_t cycle, const SfdOffsetTimebase& timebase,
   bool close = false;
   int captured_parity = -1;
   for (int c = 0; c < 2; ++c) {
-    const int first = 2 * c;
-    if (!timebase.lane_valid[size_t(first)] && !timebase.lane_valid[size_t(first + 1)]) continue;
-    const int address = timebase.lane_valid[size_t(first)] ? timebase.addr[size_t(first)]
-                                                           : (timebase.addr[size_t(first + 1)] + n - 1) % n;
+    // A chip takes the address of its even lane, or else of its other lane,
+    // which at pair phase 1 is lane 1 for chip 1 and lane 3 of the cycle
+    // before for chip 0.
+    const size_t even = size_t(2 * c);
+    bool other_valid = timebase.lane_valid[even + 1];
+    int other_addr = timebase.addr[even + 1];
+    if (timebase.pair_phase && c == 0) {
+      other_valid = lane3_valid_;
+      other_addr = lane3_addr_;
+    } else if (timebase.pair_phase) {
+      other_valid = timebase.lane_valid[1];
+      other_addr = timebase.addr[1];
+    }
+    if (!timebase.lane_valid[even] && !other_valid) continue;
+    const int address = timebase.lane_valid[even] ? timebase.addr[even] : other_addr;
     const int u = ((address - ref_addr_) % n + n) % n >> 1;
     const bool repeat = last_known_ && u == last_u_;
     last_known_ = true;
@@ -98,6 +109,8 @@ void SfdOffsetModel::step(uint64_t cycle, const SfdOffsetTimebase& timebase,
       top_offset_ = u;
     }
   }
+  lane3_valid_ = timebase.lane_valid[3];
+  lane3_addr_ = timebase.addr[3];
 
   if (close) {
     // EDGES OF THE LAST WINDOWS

@@ -22,6 +22,7 @@ struct SfdOffsetTimebase {
   std::array<int, 4> addr{};
   int sym_count = 0;
   bool preamble = false;  // frame state is RX_PREAMBLE
+  int pair_phase = 0;     // acquisition's pair phase of the cycle
 };
 
 struct SfdOffsetHit {
@@ -75,6 +76,8 @@ class SfdOffsetModel {
 
   bool last_known_ = false;
   int last_u_ = 0;
+  bool lane3_valid_ = false;  // lane 3 of the timebase cycle before
+  int lane3_addr_ = 0;
   bool open_ = false;
   int window_sym_ = 0;
   bool found_ = false;

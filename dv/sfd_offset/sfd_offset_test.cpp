@@ -8,6 +8,8 @@
 #include <memory>
 #include <string>
 #include <tuple>
+#include <type_traits>
+#include <utility>
 #include <vector>
 
 #include "Veu_sfd_offset.h"
@@ -41,6 +43,12 @@ struct Path {
   double tail = 0.0;    // output in the symbol after the preamble, for a path without the SFD
 };
 
+struct Slip {
+  int cycle = 0;  // after the detection
+  int lane = 0;
+  bool skip = false;  // or an invalid lane
+};
+
 struct Case {
   std::string name;
   int code_len = 31;
@@ -53,6 +61,7 @@ struct Case {
   double dc = 0.0;         // common output at every offset after the preamble, decaying over ten symbols
   int borrow_every = 0;    // cycles between lanes dropped by the interpolator, 0 for none
   int skip_every = 0;      // cycles between lanes that pass over an address, 0 for none
+  std::vector<Slip> slips;
   bool enable = true;
   int fraction = 0x80;
   int expect_offset = -1;  // or kNoHit, or kModelOnly
@@ -60,23 +69,32 @@ struct Case {
 };
 
 // Timebase of the frame after detection, with a lane dropped or an address
-// passed over now and then.
+// passed over now and then, and the pair phase that acquisition gives with
+// it. The slips come after the detection only, so that lane 0 of the
+// detection cycle holds an even address.
 class Timebase {
  public:
-  Timebase(int n, int borrow_every, int skip_every) : n_(n), borrow_every_(borrow_every), skip_every_(skip_every) {}
+  Timebase(int n, int borrow_every, int skip_every, const std::vector<Slip>& slips)
+      : n_(n), borrow_every_(borrow_every), skip_every_(skip_every), slips_(slips) {}
 
   SfdOffsetTimebase next(uint64_t cycle) {
     SfdOffsetTimebase out;
     out.preamble = cycle >= DETECT_CYCLE;
+    out.pair_phase = phase_;
+    const int64_t since = int64_t(cycle) - int64_t(DETECT_CYCLE);
     int count = count_;
+    int slips = 0;
     for (int lane = 0; lane < 4; ++lane) {
-      const bool drop = borrow_every_ > 0 && cycle % uint64_t(borrow_every_) == 0 && lane == 1;
+      bool drop = borrow_every_ > 0 && since > 0 && since % borrow_every_ == 0 && lane == 1;
+      bool skip = skip_every_ > 0 && since > 0 && since % skip_every_ == 0 && lane == 2;
+      for (const Slip& slip : slips_)
+        if (slip.cycle == since && slip.lane == lane) (slip.skip ? skip : drop) = true;
+      slips += drop || skip;
       out.lane_valid[size_t(lane)] = !drop;
       if (drop) {
         out.addr[size_t(lane)] = 0;
         continue;
       }
-      const bool skip = skip_every_ > 0 && cycle % uint64_t(skip_every_) == 0 && lane == 2;
       const int step = skip ? 2 : 1;
       if (addr_ + step >= n_) ++count;
       addr_ = (addr_ + step) % n_;
@@ -85,6 +103,7 @@ class Timebase {
     }
     if (!out.lane_valid[0]) out.sym_count = count_;
     count_ = count;
+    phase_ = out.preamble ? phase_ ^ (slips & 1) : 0;
     return out;
   }
 
@@ -92,9 +111,38 @@ class Timebase {
   int n_;
   int borrow_every_;
   int skip_every_;
+  std::vector<Slip> slips_;
   int addr_ = -1;
   int count_ = 0;
+  int phase_ = 0;
 };
+
+// Address of a chip as acquisition places it: its even lane, or else lane 1
+// or 3 at pair phase 0, and lane 1 or lane 3 of the cycle before at pair
+// phase 1. -1 when neither lane is valid.
+int chip_address(const SfdOffsetTimebase& frame, const SfdOffsetTimebase& before, int chip) {
+  const size_t even = size_t(2 * chip);
+  if (frame.lane_valid[even]) return frame.addr[even];
+  if (frame.pair_phase == 0) return frame.lane_valid[even + 1] ? frame.addr[even + 1] : -1;
+  if (chip == 1) return frame.lane_valid[1] ? frame.addr[1] : -1;
+  return before.lane_valid[3] ? before.addr[3] : -1;
+}
+
+// The pair phase input is driven once the unit has it.
+template <typename Dut, typename = void>
+struct HasPairPhase : std::false_type {};
+template <typename Dut>
+struct HasPairPhase<Dut, std::void_t<decltype(std::declval<Dut&>().pair_phase)>> : std::true_type {};
+
+template <typename Dut>
+bool drive_pair_phase(Dut& dut, int phase) {
+  if constexpr (HasPairPhase<Dut>::value) {
+    dut.pair_phase = phase;
+    return true;
+  } else {
+    return phase == 0;
+  }
+}
 
 struct Bench {
   std::unique_ptr<VerilatedContext> context{new VerilatedContext};
@@ -119,7 +167,7 @@ uint64_t pack_corr(int i, int q) {
   return (uint64_t(q) & mask) << 11 | (uint64_t(i) & mask);
 }
 
-bool run_case(const Case& spec, uint64_t seed) {
+bool run_case(const Case& spec, uint64_t seed, bool model_only) {
   const int n = 2 * (spec.code_len << spec.delta_log2);
   const int a_ref = n - SfdOffsetModel::D0 - (2 << spec.delta_log2);
   const int sfd_len = int(spec.pattern.size());
@@ -155,7 +203,9 @@ bool run_case(const Case& spec, uint64_t seed) {
   // The frame ends two symbols after its SFD.
   const uint64_t symbol_cycles = uint64_t(n / 4);
   const uint64_t end = DETECT_CYCLE + uint64_t(spec.pre_syms + sfd_len + 2) * symbol_cycles;
-  Timebase timebase(n, spec.borrow_every, spec.skip_every);
+  Timebase timebase(n, spec.borrow_every, spec.skip_every, spec.slips);
+  SfdOffsetTimebase before;
+  bool phase_missing = false;
   std::vector<std::array<std::array<int, 2>, 2>> outputs;  // per cycle, driven four cycles later
   std::vector<SfdOffsetHit> seen;
   std::vector<std::string> faults;
@@ -168,16 +218,13 @@ bool run_case(const Case& spec, uint64_t seed) {
     // CORRELATOR OUTPUTS OF THIS CYCLE'S CHIPS
     std::array<std::array<int, 2>, 2> y{};
     for (int c = 0; c < 2; ++c) {
-      const int first = 2 * c;
-      const bool known = frame.lane_valid[size_t(first)] || frame.lane_valid[size_t(first + 1)];
-      const int address = frame.lane_valid[size_t(first)] ? frame.addr[size_t(first)]
-                                                          : (frame.addr[size_t(first + 1)] + n - 1) % n;
+      const int address = chip_address(frame, before, c);
       double re = spec.sigma * random.gauss();
       double im = spec.sigma * random.gauss();
-      if (known && frame.preamble) {
+      if (address >= 0 && frame.preamble) {
         const int u = ((address - a_ref) % n + n) % n >> 1;
         int count = frame.sym_count;
-        if (first > 0 && frame.lane_valid[0] && frame.addr[0] > address) ++count;
+        if (c > 0 && frame.lane_valid[0] && frame.addr[0] > address) ++count;
         const int k = count - (address < a_ref ? 1 : 0);
         if (u < model.span() && k >= spec.pre_syms) {
           const double level = spec.dc * std::exp(-double(k - spec.pre_syms) / 10.0);
@@ -203,6 +250,7 @@ bool run_case(const Case& spec, uint64_t seed) {
     }
     outputs.push_back(y);
     model.step(cycle, frame, y);
+    before = frame;
 
     // DRIVE
     uint8_t lane_valid = 0;
@@ -215,6 +263,11 @@ bool run_case(const Case& spec, uint64_t seed) {
     dut.addr = addr;
     dut.sym_count = uint16_t(frame.sym_count);
     dut.frame_state = frame.preamble ? RX_PREAMBLE : RX_SEARCH;
+    if (!drive_pair_phase(dut, frame.pair_phase) && !model_only && !phase_missing) {
+      phase_missing = true;
+      faults.push_back("cycle " + std::to_string(cycle) +
+                       ": the unit has no pair_phase input, and the pair phase is 1");
+    }
     uint64_t corr = 0;
     if (cycle >= 4) {
       const auto& late = outputs[size_t(cycle - 4)];
@@ -226,6 +279,12 @@ bool run_case(const Case& spec, uint64_t seed) {
     // COMPARE
     auto& hits = model.hits();
     const bool want = !hits.empty() && hits.front().cycle == cycle;
+    if (model_only) {
+      if (want) seen.push_back(hits.front());
+      if (want) hits.pop_front();
+      bench.tick();
+      continue;
+    }
     if (dut.hit) seen.push_back({cycle, int(dut.hit_sym), int(dut.hit_offset), 0});
     if (dut.hit && !want) {
       faults.push_back("cycle " + std::to_string(cycle) + ": hit for symbol " + std::to_string(dut.hit_sym) +
@@ -256,9 +315,9 @@ bool run_case(const Case& spec, uint64_t seed) {
                      std::to_string(spec.expect_offset));
   }
 
-  std::printf("%s sfd_offset.%s seed=%" PRIu64 " span=%d threshold=%d of %d hits=%zu barred=%d\n",
-              faults.empty() ? "PASS" : "FAIL", spec.name.c_str(), seed, model.span(), model.threshold(),
-              model.nonzero(), seen.size(), model.barred());
+  std::printf("%s sfd_offset%s.%s seed=%" PRIu64 " span=%d threshold=%d of %d hits=%zu barred=%d\n",
+              faults.empty() ? "PASS" : "FAIL", model_only ? ".model" : "", spec.name.c_str(), seed, model.span(),
+              model.threshold(), model.nonzero(), seen.size(), model.barred());
   for (size_t k = 0; k < faults.size() && k < 8; ++k) std::printf("    %s\n", faults[k].c_str());
   return faults.empty();
 }
@@ -335,6 +394,31 @@ std::vector<Case> build_cases() {
     c.paths = {{0, 300, true, false}, {9, 250, false, true}};
     c.skip_every = 47;
     c.expect_offset = kModelOnly;
+    cases.push_back(c);
+  }
+
+  // CHIPS AT PAIR PHASE 1
+  // One invalid lane soon after the detection leaves the pair phase at 1 for
+  // the rest of the frame. Further slips of both kinds at both phases fall on
+  // the SFD, with invalid even lanes, whose chips take the address of their
+  // other lane, and skips at phase 1, which pass over an offset.
+  {
+    Case c;
+    c.name = "phase1_replace_10_L31_d2";
+    c.paths = {{0, 300, true, false}, {10, 200, false, true}};
+    c.slips = {{100, 1, false}};
+    c.expect_offset = 10;
+    cases.push_back(c);
+    c.name = "phase1_slips_L31_d2";
+    c.slips = {{100, 1, false}, {400, 0, false}, {500, 0, false}, {650, 1, true},  {700, 2, false},
+               {800, 2, false}, {850, 2, true},  {950, 3, true},  {1000, 3, false}};
+    cases.push_back(c);
+    c.name = "phase1_slips_L63_d2";
+    c.code_len = 63;
+    c.paths = {{0, 400, true, false}, {25, 150, true, true}, {29, 60, true, true}};
+    c.slips = {{100, 3, false}, {1500, 0, false}, {1560, 0, false}, {1700, 0, true}, {1800, 2, false},
+               {1900, 1, true}, {2000, 2, true},  {2100, 3, true},  {2200, 2, false}};
+    c.expect_offset = 25;
     cases.push_back(c);
   }
   {
@@ -475,9 +559,11 @@ std::vector<Case> build_cases() {
 int main(int argc, char** argv) {
   uint64_t seed = 1;
   std::string only;
+  bool model_only = false;
   for (int k = 1; k < argc; ++k) {
     if (!std::strcmp(argv[k], "--seed") && k + 1 < argc) seed = std::strtoull(argv[++k], nullptr, 0);
     else if (!std::strcmp(argv[k], "--case") && k + 1 < argc) only = argv[++k];
+    else if (!std::strcmp(argv[k], "--model-only")) model_only = true;
     else if (argv[k][0] != '+') {
       std::fprintf(stderr, "unknown argument %s\n", argv[k]);
       return 2;
@@ -489,7 +575,7 @@ int main(int argc, char** argv) {
   for (const Case& spec : build_cases()) {
     if (!only.empty() && spec.name != only) continue;
     ++ran;
-    failures += !run_case(spec, seed);
+    failures += !run_case(spec, seed, model_only);
     std::fflush(stdout);
   }
   if (ran == 0) {
