@@ -10,6 +10,8 @@
 #include <map>
 #include <memory>
 #include <string>
+#include <type_traits>
+#include <utility>
 #include <vector>
 
 #include "Veu_acq_tb.h"
@@ -41,6 +43,8 @@ struct Setup {
   bool frame = true;
   double frame_start = 1360.0;  // samples, shortly after the search starts
   int32_t drift = 0;            // 2^-24 sample per sample
+  uint32_t start_phase = 0;     // interpolator phase at the first stream cycle, 2^-24 sample
+  bool dc_removal = false;      // the front's DC removal ahead of the stream
   uint64_t arm_cycle = 300;
   uint64_t cycles = 0;          // zero runs to two symbols past the frame
   int restart_after = -1;       // soft values after a detection before a resumed search
@@ -74,6 +78,17 @@ struct Setup {
   std::vector<int> expect_kappas;  // tracking shift that the model chooses at each detection
   bool check_windows = false;      // coarse load and first estimated soft value by window count
   bool check_regrid = false;       // preamble soft values regain 7/8 of the amplitude after a late slip
+
+  // slips after the freeze: soft values at slip_bound eighths of the amplitude
+  // from one symbol after each slip on, an amplitude that never drops at a
+  // slip, and the slips that the stimulus must hold
+  bool check_slips = false;
+  int slip_bound = 7;
+  std::vector<std::pair<bool, int>> expect_slips;  // skip or invalid lane, and the pair phase of its cycle
+  bool pass_over_reference = false;                // a skip at phase 1 passes over offset 0
+
+  // the preamble ends without an SFD: every later soft value inside the dead zone
+  bool check_dead_zone = false;
 
   // lock check
   int expect_lost = -1;            // lost pulses that the timer takes while the frame is on air
@@ -124,7 +139,8 @@ int32_t sign_extend(uint32_t value, int bits) {
 // invalid lanes and skips appear where the front would put them.
 class StreamSource {
  public:
-  StreamSource(Channel& channel, int32_t drift) : channel_(channel), drift_(drift) {}
+  StreamSource(Channel& channel, int32_t drift, uint32_t start_phase)
+      : channel_(channel), drift_(drift), phase_(start_phase & 0xFFFFFF) {}
 
   StreamCycle next(int64_t cycle, bool valid) {
     StreamCycle out;
@@ -132,6 +148,7 @@ class StreamSource {
     if (!valid) return out;
     int64_t previous = 0;
     int64_t last_phi = 0;
+    Complex mean = 0.0;
     for (int lane = 0; lane < 4; ++lane) {
       const int64_t phi = int64_t(phase_) + int64_t(lane + 1) * drift_;
       const int64_t whole = phi >> 24;
@@ -145,6 +162,10 @@ class StreamSource {
       out.phase[lane] = frac;
       const double time = double(4 * cycle + lane) + frac / 64.0;
       Complex value = channel_.sample_at(time) * gain_;
+      if (dc_removal_) {
+        mean += value / 4.0;
+        value -= dc_estimate_;
+      }
       if (rotation_ != 0) {
         const double turns = double(rotation_) * (time - rotation_start_) / 16777216.0;
         value *= std::polar(1.0, -2.0 * M_PI * turns);
@@ -153,9 +174,14 @@ class StreamSource {
       out.q[lane] = std::clamp(Channel::quantize(value.imag(), 8), -127, 127);
     }
     phase_ = uint32_t(last_phi & 0xFFFFFF);
+    if (dc_removal_) dc_estimate_ += (mean - dc_estimate_) / double(1 << DC_SHIFT);
     if (agc_) step_agc(cycle, out);
     return out;
   }
+
+  // The front's DC removal at its reset time constant, ahead of the
+  // interpolator and the derotator
+  void enable_dc_removal() { dc_removal_ = true; }
 
   // The receive front's AGC at its reset setting, measured on the stream in
   // output LSB. The channel level is given at code 32.
@@ -174,6 +200,9 @@ class StreamSource {
   uint32_t phase_ = 0;
   int32_t rotation_ = 0;
   double rotation_start_ = 0.0;
+  static constexpr int DC_SHIFT = 8;  // FRONT_CFG DC_SHIFT
+  bool dc_removal_ = false;
+  Complex dc_estimate_ = 0.0;
 
   // AGC
   static constexpr int AGC_WINDOW = 64;   // FRONT_CFG AGC_WINDOW_LOG2 = 6
@@ -220,6 +249,30 @@ struct Outputs {
   int32_t coarse_freq = 0;
   int32_t csr_coarse_freq = 0;
   bool lost = false;
+  int pair_phase = -1;  // -1 when the unit gives none
+};
+
+// The unit's pair phase output is read once the acquisition interface
+// carries it.
+template <typename Dut, typename = void>
+struct HasPairPhase : std::false_type {};
+template <typename Dut>
+struct HasPairPhase<Dut, std::void_t<decltype(std::declval<Dut&>().pair_phase)>> : std::true_type {};
+
+template <typename Dut>
+int read_pair_phase(const Dut& dut) {
+  if constexpr (HasPairPhase<Dut>::value) return dut.pair_phase & 1;
+  else return -1;
+}
+
+struct Slip {
+  uint64_t cycle = 0;
+  bool skip = false;
+  int phase = 0;
+  bool frozen = false;
+  int passed = -1;          // offset u that a skip at phase 1 passes over
+  int32_t amplitude = 0;    // of the last soft value before the slip
+  bool clean_seen = false;  // a soft value of a window after the slip was checked
 };
 
 AcqConfig model_config(const Setup& setup) {
@@ -296,6 +349,7 @@ Outputs AcqBench::read_outputs() const {
   out.coarse_freq = sign_extend(dut.coarse_freq, 24);
   out.csr_coarse_freq = sign_extend(dut.csr_coarse_freq, 24);
   out.lost = dut.lost;
+  out.pair_phase = read_pair_phase(dut);
   return out;
 }
 
@@ -353,15 +407,17 @@ Outcome AcqBench::run() {
   Channel channel(setup_.channel, setup_.seed * 7919 + 17);
   CodeBook book(EU_CASES_DIR);
   Trits code(config.code.begin(), config.code.end());
-  const Frame frame = build_frame(code, 1 << config.delta_log2, setup_.pre_syms, book.sfd(setup_.sfd_syms));
+  const Trits sfd = setup_.sfd_syms > 0 ? book.sfd(setup_.sfd_syms) : Trits{};
+  const Frame frame = build_frame(code, 1 << config.delta_log2, setup_.pre_syms, sfd);
   if (setup_.frame) channel.transmit(frame.chips, setup_.frame_start, frame.preamble_chips);
   if (setup_.second_start >= 0.0) channel.inject(frame.chips, setup_.second_start, setup_.second_gain);
   if (setup_.burst_start >= 0.0) {
     const Frame burst = build_frame(code, 1 << config.delta_log2, setup_.burst_syms, Trits{});
     channel.inject(burst.chips, setup_.burst_start, 1.0);
   }
-  StreamSource source(channel, setup_.drift);
+  StreamSource source(channel, setup_.drift, setup_.start_phase);
   if (setup_.agc) source.enable_agc();
+  if (setup_.dc_removal) source.enable_dc_removal();
   const double reference_delay = [&] {
     double delay = 0.0;
     double strongest = -1.0;
@@ -377,7 +433,8 @@ Outcome AcqBench::run() {
       setup_.second_start >= 0.0 ? setup_.second_start + 2.0 * double(frame.chips.size()) : frame_end_sample;
   const uint64_t config_tail = setup_.config_after >= 0 ? uint64_t(setup_.config_after) + 128 : 0;
   const uint64_t cycles =
-      setup_.cycles ? setup_.cycles : uint64_t(last_end_sample / 4.0) + uint64_t(n / 2) + 64 + config_tail;
+      setup_.cycles ? setup_.cycles
+                    : uint64_t(last_end_sample / 4.0) + uint64_t(n / 2) + 64 + config_tail + uint64_t(setup_.end_delay);
   const int pairs = std::min(std::max(config.cfo_pairs, 1), std::max(1, setup_.pre_syms - 14));
   std::vector<uint64_t> window_cycles;  // soft values since the accepted detection
   bool estimate_seen = false;
@@ -432,6 +489,16 @@ Outcome AcqBench::run() {
   uint64_t last_slip = 0;
   int slip_windows = -1;  // soft values since the detection at the first slip
   int regrid_checked = 0;
+
+  // pair phase of every stream cycle, and the slips and soft values of check_slips
+  std::vector<int8_t> pair_phases(size_t(cycles), 0);
+  uint64_t first_phase_one = UINT64_MAX;
+  std::vector<Slip> slips;
+  int32_t last_amplitude = 0;
+  int slip_checked = 0;
+  int dead_zone_checked = 0;
+  const int slip_reach = 3 + (model_.ra() + model_.rb() + (config.code_len - 1) * (1 << config.delta_log2)) / 2;
+  const double preamble_end_sample = setup_.frame_start + double(setup_.pre_syms * n);
 
   for (uint64_t t = 0; t < cycles; ++t) {
     if (!watchdog.tick()) {
@@ -550,8 +617,17 @@ Outcome AcqBench::run() {
     Outputs held;
     held.coarse_freq = held_coarse;
     held.early_chips = held_early;
-    const Outputs out = model_only_ ? model_outputs(t, held) : read_outputs();
+    Outputs out = model_only_ ? model_outputs(t, held) : read_outputs();
     compare(t, out, outcome);
+
+    // PAIR PHASE
+    // It carries the phase of stream cycle t - 2, and the cycles of a reset
+    // and the two after it are left out.
+    const int want_phase = t >= 2 ? pair_phases[size_t(t - 2)] : 0;
+    const bool near_reset = reset_cycle != UINT64_MAX && t >= reset_cycle && t < reset_cycle + 6;
+    if (model_only_) out.pair_phase = want_phase;
+    if (out.pair_phase >= 0 && !near_reset && out.pair_phase != want_phase)
+      outcome.fail(format("cycle %llu: pair_phase %d, expected %d", (unsigned long long)t, out.pair_phase, want_phase));
 
     // UNIT RESULTS
     const bool dut_detect = out.detect;
@@ -591,6 +667,34 @@ Outcome AcqBench::run() {
           outcome.fail(format("cycle %llu: soft value re %d against amplitude %d, %llu cycles after a slip",
                               (unsigned long long)t, re, out.amplitude, (unsigned long long)(t - last_slip)));
       }
+      const uint64_t closing = t - AcqModel::SOFT_LATENCY;
+      if (setup_.check_slips && detected && state == RX_PREAMBLE && preamble_chips) {
+        bool dirty = false;
+        for (Slip& slip : slips) {
+          if (slip.cycle > closing) continue;
+          const bool near = closing < slip.cycle + uint64_t(slip_reach);
+          dirty = dirty || near;
+          if (slip.frozen && !slip.clean_seen && out.amplitude < slip.amplitude)
+            outcome.fail(format("cycle %llu: amplitude %d after the slip of cycle %llu, %d before it",
+                                (unsigned long long)t, out.amplitude, (unsigned long long)slip.cycle,
+                                slip.amplitude));
+          if (!near) slip.clean_seen = true;
+        }
+        if (!dirty && model_.frozen()) {
+          ++slip_checked;
+          if (8 * int64_t(re) < int64_t(setup_.slip_bound) * out.amplitude)
+            outcome.fail(format("cycle %llu: soft value re %d against amplitude %d, bound %d/8", (unsigned long long)t,
+                                re, out.amplitude, setup_.slip_bound));
+        }
+      }
+      if (setup_.check_dead_zone && detected && state == RX_PREAMBLE &&
+          4.0 * double(closing) >= preamble_end_sample + reference_delay + 0.5 * n) {
+        ++dead_zone_checked;
+        if (out.amplitude <= 0 || dec != 0)
+          outcome.fail(format("cycle %llu: soft value re %d outside the dead zone of amplitude %d after the preamble",
+                              (unsigned long long)t, re, out.amplitude));
+      }
+      last_amplitude = out.amplitude;
       if (state == RX_PREAMBLE) decisions.emplace_back(t + 3, (sym & 0x3FFF) | (dec << 16));
       if (setup_.reset_after >= 0 && !reset_done && state == RX_PREAMBLE && soft_since_detect == setup_.reset_after) {
         reset_cycle = t + 12;
@@ -666,9 +770,27 @@ Outcome AcqBench::run() {
     AcqStream model_stream;
     model_stream.valid = stream.valid;
     model_stream.lane_valid = stream.lane_valid;
+    model_stream.skip = stream.skip;
     model_stream.i = stream.i;
     model_stream.q = stream.q;
     if (!in_reset) model_.end(model_stream, model_timebase);
+    pair_phases[size_t(t)] = int8_t(in_reset ? 0 : model_.last_pair_phase());
+    if (pair_phases[size_t(t)] && first_phase_one == UINT64_MAX) first_phase_one = t;
+
+    // Slips while the preamble is tracked, with the offset that a skip at
+    // phase 1 passes over
+    if (setup_.check_slips && detected && !accepted && state == RX_PREAMBLE && stream.valid)
+      for (int lane = 0; lane < 4; ++lane) {
+        if (stream.lane_valid[lane] && !stream.skip[lane]) continue;
+        Slip slip;
+        slip.cycle = t;
+        slip.skip = stream.skip[lane];
+        slip.phase = model_.last_pair_phase();
+        slip.frozen = model_.frozen();
+        slip.amplitude = last_amplitude;
+        if (slip.skip && slip.phase == 1) slip.passed = ((now.addr[lane] - 1 - model_.a_ref()) % n + n) % n >> 1;
+        slips.push_back(slip);
+      }
 
     if (detected && state != RX_IDLE) {
       for (int lane = 0; lane < 4; ++lane) {
@@ -791,6 +913,28 @@ Outcome AcqBench::run() {
   if (setup_.check_regrid && (slip_windows < 20 || regrid_checked < 10))
     outcome.fail(format("first slip %d soft values after the detection, %d soft values checked after the last",
                         slip_windows, regrid_checked));
+  if (!model_only_ && read_pair_phase(dut) < 0 && first_phase_one != UINT64_MAX)
+    outcome.fail(format("the unit gives no acq.pair_phase, and the pair phase is 1 from stream cycle %llu",
+                        (unsigned long long)first_phase_one));
+  if (setup_.check_slips) {
+    for (const auto& [skip, phase] : setup_.expect_slips) {
+      const bool seen = std::any_of(slips.begin(), slips.end(), [&](const Slip& slip) {
+        return slip.frozen && slip.skip == skip && slip.phase == phase;
+      });
+      if (!seen) outcome.fail(format("no %s at pair phase %d after the freeze", skip ? "skip" : "invalid lane", phase));
+    }
+    if (setup_.pass_over_reference &&
+        std::none_of(slips.begin(), slips.end(), [](const Slip& slip) { return slip.frozen && slip.passed == 0; }))
+      outcome.fail("no skip after the freeze passes over the reference offset");
+    for (const Slip& slip : slips) {
+      const double checked_until = 4.0 * double(slip.cycle + uint64_t(slip_reach + 8 + n / 4));
+      if (slip.frozen && !slip.clean_seen && checked_until < preamble_end_sample)
+        outcome.fail(format("no soft value checked after the slip of cycle %llu", (unsigned long long)slip.cycle));
+    }
+    if (slip_checked < 10) outcome.fail(format("%d soft values checked after the freeze", slip_checked));
+  }
+  if (setup_.check_dead_zone && dead_zone_checked < 8)
+    outcome.fail(format("%d soft values checked after the preamble", dead_zone_checked));
   if (setup_.check_windows && !estimate_seen && outcome.detections > 0)
     outcome.fail(format("no estimated soft value, expected one in window %d", model_.pair_first() + pairs + 6));
   if (!setup_.expect_kappas.empty() && outcome.kappas != setup_.expect_kappas) {
@@ -1517,6 +1661,76 @@ std::vector<Setup> build_cases(const CodeBook& book, uint64_t seed) {
     cases.push_back(setup);
   }
 
+  // SLIPS AFTER THE FREEZE, BY KIND AND PAIR PHASE
+  // The same channel with the chips kept on the frame's sample pairs. The
+  // drift and the interpolator phase at the start place the slips: a single
+  // one after the freeze at phase 0, or a first one before the freeze and a
+  // second one after it at phase 1. A drift of 2,097 slips every 8,000
+  // samples.
+  struct SlipCase {
+    const char* name;
+    int32_t drift;
+    uint32_t start_phase;
+    bool skip;
+    int phase;
+    bool reference;
+  };
+  const SlipCase slip_cases[] = {
+      {"slip_invalid_phase0_L63_d2", 1881, 0, false, 0, false},
+      {"slip_invalid_phase1_L63_d2", 2097, 8389216, false, 1, false},
+      {"slip_skip_phase0_L63_d2", -1881, 0, true, 0, false},
+      {"slip_skip_phase1_L63_d2", -2097, 8388000, true, 1, false},
+      {"slip_skip_reference_L63_d2", -2097, 8274762, true, 1, true},
+  };
+  for (const SlipCase& slip : slip_cases) {
+    Setup setup;
+    setup.code_len = 63;
+    setup.delta_log2 = 1;
+    setup.name = slip.name;
+    setup.acq = acq_config(book, 63, 1);
+    setup.channel.amplitude = 12.0;
+    setup.channel.noise_sigma = 1.0;
+    setup.channel.paths = {{7.3, std::polar(1.0, -1.40)},
+                           {9.95, std::polar(0.25, 1.40)},
+                           {18.12, std::polar(0.81, 2.40)}};
+    setup.drift = slip.drift;
+    setup.start_phase = slip.start_phase;
+    setup.channel.sco_ppm = -1e6 * double(setup.drift) / (16777216.0 + double(setup.drift));
+    setup.check_origin = false;
+    setup.check_slips = true;
+    setup.expect_slips = {{slip.skip, slip.phase}};
+    setup.pass_over_reference = slip.reference;
+    setup.seed = seed * 1000 + cases.size();
+    setup.expect_detections = 1;
+    cases.push_back(setup);
+  }
+
+  // PREAMBLE WITHOUT AN SFD, CODE WITH A LARGE SUM
+  // The front's DC removal takes the mean of the preamble chips into its
+  // estimate, and after the preamble the residue reaches every output as the
+  // residue times the code sum (24 here). With the common output taken off,
+  // the soft values that follow stay inside the dead zone.
+  {
+    Setup setup;
+    setup.code_len = 31;
+    setup.delta_log2 = 1;
+    setup.name = "no_sfd_ternary_sum24_L31_d2";
+    setup.acq = acq_config(book, 31, 1);
+    for (int i = 0; i < 31; ++i) setup.acq.code[size_t(i)] = i == 4 ? 0 : i == 7 || i == 17 || i == 18 ? -1 : 1;
+    setup.channel.amplitude = 24.0;
+    setup.channel.noise_sigma = 2.0;
+    setup.channel.paths = {{5.6, 1.0}, {11.0, std::polar(0.4, 1.9)}};
+    setup.channel.phase = 0.7;
+    setup.dc_removal = true;
+    setup.pre_syms = 64;
+    setup.sfd_syms = 0;
+    setup.end_delay = 16 * 31;  // sixteen symbols of the tail
+    setup.check_origin = false;
+    setup.check_dead_zone = true;
+    setup.expect_detections = 1;
+    setup.seed = seed * 1000 + cases.size();
+    cases.push_back(setup);
+  }
 
   // LOCK CHECK
   // The sparse-chip input: a 26-element ternary code, a fixed gain and 2 LSB
