@@ -73,14 +73,31 @@ Test targets
        and kept ones at 25 dB, FRAME_CFG written in the first cycle that the
        frame end allows and 200 cycles later, and a search that rises two
        cycles after such a write with the frame end moved against the last
-       window, bit and cycle exact against the model
+       window, bit and cycle exact against the model. ``acq.pair_phase`` is
+       compared with the model in every cycle, and a unit without that
+       output fails every case in which the pair phase reaches 1
+
+       The cases ``slip_invalid_phase*_L63_d2`` and
+       ``slip_skip_phase*_L63_d2`` put an invalid lane or a skip after the
+       freeze of the strong reflected (63, 2) channel, at pair phase 0 and
+       at pair phase 1 after a first slip before the freeze. Every soft value
+       after the freeze must reach 7/8 of the amplitude, except in the
+       windows whose outputs still sum chips of a slip's cycle, which end
+       about one symbol after the slip, and no amplitude may fall below the
+       last one before a slip. ``slip_skip_reference_L63_d2`` does the same
+       with a skip at pair phase 1 that passes over the reference offset. ``no_sfd_ternary_sum24_L31_d2`` sends a 64-symbol preamble of
+       a 31-element ternary code whose elements sum to 24 through the
+       front's DC removal, with no SFD, and every soft value from the first
+       symbol after the preamble on must stay inside the dead zone
    * - ``test-sfd-offset``
      - ``eu_sfd_offset`` alone
      - SFD search per chip offset with the genuine path 10, 12, 25 and 31
        chips after an advanced preamble, a benign frame with a reflection,
-       the short span at (15, 2), borrows and skips, noise alone, the search
-       switched off, a zero fraction and a pattern with too few differential
-       places, hit cycle, symbol and offset exact against the model
+       the short span at (15, 2), borrows and skips, chips at pair phase 1
+       through the SFD with invalid lanes and skips at both phases
+       (``phase1_*``), noise alone, the search switched off, a zero fraction
+       and a pattern with too few differential places, hit cycle, symbol and
+       offset exact against the model
    * - ``test-pcir``
      - ``eu_pcir`` alone
      - every tap against the model at every origin phase with slips across
