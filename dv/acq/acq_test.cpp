@@ -624,7 +624,7 @@ Outcome AcqBench::run() {
     // It carries the phase of stream cycle t - 2, and the cycles of a reset
     // and the two after it are left out.
     const int want_phase = t >= 2 ? pair_phases[size_t(t - 2)] : 0;
-    const bool near_reset = reset_cycle != UINT64_MAX && t >= reset_cycle && t < reset_cycle + 6;
+    const bool near_reset = t < 2 || (reset_cycle != UINT64_MAX && t >= reset_cycle && t < reset_cycle + 6);
     if (model_only_) out.pair_phase = want_phase;
     if (out.pair_phase >= 0 && !near_reset && out.pair_phase != want_phase)
       outcome.fail(format("cycle %llu: pair_phase %d, expected %d", (unsigned long long)t, out.pair_phase, want_phase));
