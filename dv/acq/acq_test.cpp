@@ -249,21 +249,8 @@ struct Outputs {
   int32_t coarse_freq = 0;
   int32_t csr_coarse_freq = 0;
   bool lost = false;
-  int pair_phase = -1;  // -1 when the unit gives none
+  int pair_phase = 0;
 };
-
-// The unit's pair phase output is read once the acquisition interface
-// carries it.
-template <typename Dut, typename = void>
-struct HasPairPhase : std::false_type {};
-template <typename Dut>
-struct HasPairPhase<Dut, std::void_t<decltype(std::declval<Dut&>().pair_phase)>> : std::true_type {};
-
-template <typename Dut>
-int read_pair_phase(const Dut& dut) {
-  if constexpr (HasPairPhase<Dut>::value) return dut.pair_phase & 1;
-  else return -1;
-}
 
 struct Slip {
   uint64_t cycle = 0;
@@ -349,7 +336,7 @@ Outputs AcqBench::read_outputs() const {
   out.coarse_freq = sign_extend(dut.coarse_freq, 24);
   out.csr_coarse_freq = sign_extend(dut.csr_coarse_freq, 24);
   out.lost = dut.lost;
-  out.pair_phase = read_pair_phase(dut);
+  out.pair_phase = dut.pair_phase & 1;
   return out;
 }
 
@@ -492,7 +479,6 @@ Outcome AcqBench::run() {
 
   // pair phase of every stream cycle, and the slips and soft values of check_slips
   std::vector<int8_t> pair_phases(size_t(cycles), 0);
-  uint64_t first_phase_one = UINT64_MAX;
   std::vector<Slip> slips;
   int32_t last_amplitude = 0;
   int slip_checked = 0;
@@ -626,7 +612,7 @@ Outcome AcqBench::run() {
     const int want_phase = t >= 2 ? pair_phases[size_t(t - 2)] : 0;
     const bool near_reset = t < 2 || (reset_cycle != UINT64_MAX && t >= reset_cycle && t < reset_cycle + 6);
     if (model_only_) out.pair_phase = want_phase;
-    if (out.pair_phase >= 0 && !near_reset && out.pair_phase != want_phase)
+    if (!near_reset && out.pair_phase != want_phase)
       outcome.fail(format("cycle %llu: pair_phase %d, expected %d", (unsigned long long)t, out.pair_phase, want_phase));
 
     // UNIT RESULTS
@@ -775,7 +761,6 @@ Outcome AcqBench::run() {
     model_stream.q = stream.q;
     if (!in_reset) model_.end(model_stream, model_timebase);
     pair_phases[size_t(t)] = int8_t(in_reset ? 0 : model_.last_pair_phase());
-    if (pair_phases[size_t(t)] && first_phase_one == UINT64_MAX) first_phase_one = t;
 
     // Slips while the preamble is tracked, with the offset that a skip at
     // phase 1 passes over
@@ -913,9 +898,6 @@ Outcome AcqBench::run() {
   if (setup_.check_regrid && (slip_windows < 20 || regrid_checked < 10))
     outcome.fail(format("first slip %d soft values after the detection, %d soft values checked after the last",
                         slip_windows, regrid_checked));
-  if (!model_only_ && read_pair_phase(dut) < 0 && first_phase_one != UINT64_MAX)
-    outcome.fail(format("the unit gives no acq.pair_phase, and the pair phase is 1 from stream cycle %llu",
-                        (unsigned long long)first_phase_one));
   if (setup_.check_slips) {
     for (const auto& [skip, phase] : setup_.expect_slips) {
       const bool seen = std::any_of(slips.begin(), slips.end(), [&](const Slip& slip) {

@@ -60,9 +60,7 @@ module eu_acq_tb
     output logic [      NCO_W-1:0] coarse_freq,
     output logic [      NCO_W-1:0] csr_coarse_freq,
     output logic [CHIP_ADDR_W-1:0] csr_early_chips,
-`ifdef EU_ACQ_PAIR_PHASE
     output logic                   pair_phase,
-`endif
     output logic                   lost
 );
 
@@ -177,8 +175,6 @@ module eu_acq_tb
   assign csr_coarse_freq = csr.coarse_freq;
   assign csr_early_chips = csr.early_chips;
   assign lost = acq.lost;
-`ifdef EU_ACQ_PAIR_PHASE
   assign pair_phase = acq.pair_phase;
-`endif
 
 endmodule

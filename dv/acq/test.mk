@@ -2,8 +2,6 @@ ACQ_TEST_DIR := $(BUILD)/acq
 ACQ_TEST_SEEDS := 1 2
 ACQ_TEST_RTL = rtl/eu_pkg.sv $(wildcard rtl/eu_acq_pkg.sv) rtl/eu_regs_pkg.sv $(wildcard rtl/eu_*_if.sv) rtl/eu_ram_1r1w.sv \
   $(filter-out %_if.sv %_pkg.sv,$(wildcard rtl/eu_acq*.sv))
-# The bench reads acq.pair_phase once the acquisition interface carries it.
-ACQ_TEST_DEFINES = $(if $(shell grep -l pair_phase rtl/eu_acq_if.sv 2>/dev/null),+define+EU_ACQ_PAIR_PHASE)
 ACQ_TEST_CPP := $(abspath dv/acq/acq_test.cpp dv/model/eu_model_acq.cpp dv/harness/eu_channel.cpp \
   dv/harness/eu_frame.cpp)
 
@@ -16,7 +14,7 @@ TESTS += test-acq
 build-acq:
 	mkdir -p $(ACQ_TEST_DIR)
 	$(VERILATOR) $(VFLAGS_COMMON) --cc --exe --build -j 2 --assert $(COVERAGE_EXE) --x-assign unique --x-initial unique \
-	  $(ACQ_TEST_DEFINES) --top-module eu_acq_tb --prefix Veu_acq_tb -Mdir $(ACQ_TEST_DIR)/obj -o ../acq_test \
+	  --top-module eu_acq_tb --prefix Veu_acq_tb -Mdir $(ACQ_TEST_DIR)/obj -o ../acq_test \
 	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/harness) -I$(abspath dv/model) -I$(abspath dv/acq) -I$(abspath sw) \
 	    -DEU_CASES_DIR=\\\"$(abspath dv/tests/cases)\\\"" -MAKEFLAGS "VK_PCH_I_FAST= VK_PCH_I_SLOW=" \
 	  dv/acq/eu_acq_tb.vlt $(ACQ_TEST_RTL) dv/acq/eu_acq_tb.sv $(wildcard dv/checkers/eu_acq_checker.sv dv/checkers/eu_acq_common_checker.sv) $(ACQ_TEST_CPP) \

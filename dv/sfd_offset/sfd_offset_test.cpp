@@ -128,21 +128,6 @@ int chip_address(const SfdOffsetTimebase& frame, const SfdOffsetTimebase& before
   return before.lane_valid[3] ? before.addr[3] : -1;
 }
 
-// The pair phase input is driven once the unit has it.
-template <typename Dut, typename = void>
-struct HasPairPhase : std::false_type {};
-template <typename Dut>
-struct HasPairPhase<Dut, std::void_t<decltype(std::declval<Dut&>().pair_phase)>> : std::true_type {};
-
-template <typename Dut>
-bool drive_pair_phase(Dut& dut, int phase) {
-  if constexpr (HasPairPhase<Dut>::value) {
-    dut.pair_phase = phase;
-    return true;
-  } else {
-    return phase == 0;
-  }
-}
 
 struct Bench {
   std::unique_ptr<VerilatedContext> context{new VerilatedContext};
@@ -205,7 +190,6 @@ bool run_case(const Case& spec, uint64_t seed, bool model_only) {
   const uint64_t end = DETECT_CYCLE + uint64_t(spec.pre_syms + sfd_len + 2) * symbol_cycles;
   Timebase timebase(n, spec.borrow_every, spec.skip_every, spec.slips);
   SfdOffsetTimebase before;
-  bool phase_missing = false;
   std::vector<std::array<std::array<int, 2>, 2>> outputs;  // per cycle, driven four cycles later
   std::vector<SfdOffsetHit> seen;
   std::vector<std::string> faults;
@@ -263,11 +247,7 @@ bool run_case(const Case& spec, uint64_t seed, bool model_only) {
     dut.addr = addr;
     dut.sym_count = uint16_t(frame.sym_count);
     dut.frame_state = frame.preamble ? RX_PREAMBLE : RX_SEARCH;
-    if (!drive_pair_phase(dut, frame.pair_phase) && !model_only && !phase_missing) {
-      phase_missing = true;
-      faults.push_back("cycle " + std::to_string(cycle) +
-                       ": the unit has no pair_phase input, and the pair phase is 1");
-    }
+    dut.pair_phase = frame.pair_phase;
     uint64_t corr = 0;
     if (cycle >= 4) {
       const auto& late = outputs[size_t(cycle - 4)];
