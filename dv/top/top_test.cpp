@@ -2172,6 +2172,7 @@ struct AirSetup {
   double noise_sigma = 2.0;   // per rail, LSB at code 32
   bool gain_follows = false;  // front-end gain follows agc_code at 1 dB a step
   bool target = false;        // LOOP_CFG ENABLE and DRIFT_TRACK with LOOP_RECIP
+  uint32_t fp_pre_cfg = 0;    // FP_PRE_CFG, left at reset when zero
 };
 
 struct AirDraw {
@@ -2179,6 +2180,7 @@ struct AirDraw {
   Trits code;        // in place of the setup's code when given
   int64_t lead = 0;  // cycles from the RX_START pulse to the first chip on the direct path
   int64_t arm_delay = AIR_ARM_DELAY;
+  double fraction = -1.0;  // samples from the lead's cycle to the first chip, drawn when negative
   double amplitude = 0.0;
   std::vector<ChannelPath> paths;  // delays from the direct path, which comes first
 };
@@ -2240,6 +2242,7 @@ AirRun run_air_frame(const AirSetup& setup, const AirDraw& draw, bool stop_at_ti
     good &= !apb.write(EU_REG_LOOP_RECIP, target_loop_recip(8.0e9)).slverr;
     good &= !apb.write(EU_REG_LOOP_CFG, target_loop_cfg(false)).slverr;
   }
+  if (setup.fp_pre_cfg) good &= !apb.write(EU_REG_FP_PRE_CFG, setup.fp_pre_cfg).slverr;
   good &= !apb.write(EU_REG_IRQ_ENABLE, AIR_EVENTS).slverr;
   const int64_t origin = counter_origin(bench, good);
 
@@ -2255,7 +2258,9 @@ AirRun run_air_frame(const AirSetup& setup, const AirDraw& draw, bool stop_at_ti
   Channel channel(config, draw.seed * 31 + 3);
   const int64_t arm_cycle = int64_t(bench.cycle()) + draw.arm_delay;
   const int64_t pulse = arm_cycle + 2;  // the cycle after the write's first access cycle
-  const double start = 4.0 * double(pulse + draw.lead - origin) + random.uniform(0.0, 4.0) - delay;
+  const double drawn_fraction = random.uniform(0.0, 4.0);
+  const double fraction = draw.fraction < 0.0 ? drawn_fraction : draw.fraction;
+  const double start = 4.0 * double(pulse + draw.lead - origin) + fraction - delay;
   const size_t sent = setup.send_sfd ? frame.chips.size() : frame.preamble_chips;
   channel.transmit(Trits(frame.chips.begin(), frame.chips.begin() + long(sent)), start, frame.preamble_chips);
   run.arrival_cycle = origin + int64_t(std::floor(channel.arrival(start) / 4.0));
@@ -2377,33 +2382,133 @@ struct NoSfdSetup {
   bool ternary = false;  // a random code of air.code.size() elements per draw
 };
 
-bool case_no_sfd(const NoSfdSetup& setup, uint64_t seed, int draws, const std::string& name) {
+// one preamble without an SFD, with its own setup
+struct NoSfdRun {
+  AirSetup setup;
+  AirDraw draw;
+  std::string label;
+};
+
+// A draw of a seed and index: first chip, amplitude, carrier phase and, for a
+// ternary setup, the code
+NoSfdRun no_sfd_draw(const NoSfdSetup& setup, uint64_t seed, int n) {
+  Random random(seed * 104723 + uint64_t(n) * 31 + setup.air.code.size());
+  NoSfdRun item;
+  item.setup = setup.air;
+  item.label = format_text("seed %llu draw %d", (unsigned long long)seed, n);
+  AirDraw& draw = item.draw;
+  draw.seed = seed * 1000 + uint64_t(n);
+  draw.lead = random.range(50, 600);
+  draw.amplitude = random.uniform(14.0, 20.0);
+  draw.paths = {{0.0, std::polar(1.0, random.uniform(0.0, 2.0 * M_PI))}};
+  if (setup.ternary)
+    for (size_t element = 0; element < setup.air.code.size(); ++element)
+      draw.code.push_back(int8_t(random.chance(0.125) ? 0 : random.chance(0.5) ? 1 : -1));
+  return item;
+}
+
+// No window of an all-positive preamble followed by silence scores half of M,
+// and the differential pattern agrees with an all-positive history in fewer
+// than six places.
+bool pattern_unmatched(const Trits& pattern) {
+  int nonzero = 0;
+  int agree = 0;
+  int previous = 1;
+  for (int8_t value : pattern) {
+    nonzero += value != 0;
+    agree += value * previous > 0;
+    previous = value;
+  }
+  int sum = 0;
+  for (int8_t value : pattern) {
+    sum += value;
+    if (2 * sum >= nonzero) return false;
+  }
+  return agree < 6;
+}
+
+// A random 26-element code with at least 16 nonzero elements and a sum of
+// magnitude 10 or more, PRE_LEN 32 to 80, and +++---+-, ----+++- or a random
+// unmatched 8-value pattern
+NoSfdRun no_sfd_mixed_draw(uint64_t seed, int n) {
+  Random random(seed * 104729 + uint64_t(n) * 37 + 11);
+  NoSfdRun item;
+  AirSetup& setup = item.setup;
+  setup.delta_log2 = 1;
+  setup.send_sfd = false;
+  int sum = 0;
+  do {
+    setup.code.clear();
+    for (int element = 0; element < 26; ++element)
+      setup.code.push_back(int8_t(random.chance(0.125) ? 0 : random.chance(0.5) ? 1 : -1));
+    sum = 0;
+    for (int8_t element : setup.code) sum += element;
+  } while (std::count(setup.code.begin(), setup.code.end(), 0) > 10 || std::abs(sum) < 10);
+  setup.pre_syms = int(random.range(32, 80));
+  const int64_t kind = random.range(0, 2);
+  if (kind == 0) setup.sfd = parse_trits("+++---+-");
+  else if (kind == 1) setup.sfd = parse_trits("----+++-");
+  else
+    do {
+      setup.sfd.clear();
+      for (int value = 0; value < 8; ++value) setup.sfd.push_back(int8_t(random.chance(0.5) ? 1 : -1));
+    } while (!pattern_unmatched(setup.sfd));
+  setup.sfd_timeout = setup.pre_syms + 16;
+  item.label = format_text("seed %llu draw %d, code %s (sum %d), PRE_LEN %d, pattern %s", (unsigned long long)seed,
+                           n, format_trits(setup.code).c_str(), sum, setup.pre_syms, format_trits(setup.sfd).c_str());
+  AirDraw& draw = item.draw;
+  draw.seed = seed * 1000 + uint64_t(n);
+  draw.lead = random.range(50, 600);
+  draw.amplitude = random.uniform(14.0, 20.0);
+  draw.paths = {{0.0, std::polar(1.0, random.uniform(0.0, 2.0 * M_PI))}};
+  return item;
+}
+
+// The 41-symbol preamble of a (26, 2) code of sum 14 with FP_PRE_CFG
+// 0x00202440: the first chip 529 cycles and 1.02 samples after RX_START at
+// 18.3 LSB, the carrier phase drawn
+NoSfdRun sum14_draw(uint64_t seed) {
+  NoSfdRun item;
+  AirSetup& setup = item.setup;
+  setup.code = parse_trits("++++++++-00--+0+++++++-+0+");
+  setup.delta_log2 = 1;
+  setup.pre_syms = 41;
+  setup.sfd = parse_trits("+++---+-");
+  setup.send_sfd = false;
+  setup.sfd_timeout = 41 + 8 + 8;
+  setup.fp_pre_cfg = 0x00202440;
+  Random random(seed * 6173 + 13);
+  const double phase = random.uniform(0.0, 2.0 * M_PI);
+  item.label = format_text("seed %llu, phase %.2f rad", (unsigned long long)seed, phase);
+  AirDraw& draw = item.draw;
+  draw.seed = seed;
+  draw.lead = 529;
+  draw.fraction = 1.02;
+  draw.amplitude = 18.3;
+  draw.paths = {{0.0, std::polar(1.0, phase)}};
+  return item;
+}
+
+bool judge_no_sfd(Findings& findings, const NoSfdRun& item) {
+  const AirRun run = run_air_frame(item.setup, item.draw, true);
+  const std::string problem = check_no_sfd(item.setup, run);
+  const AirDraw& draw = item.draw;
+  const std::string code = draw.code.empty() ? "" : " code " + format_trits(draw.code) + ",";
+  const std::string text =
+      format_text("%s,%s first chip %lld cycles after RX_START, amplitude %.1f: %s, SFD_OFFSET 0x%02x, %s",
+                  item.label.c_str(), code.c_str(), (long long)draw.lead, draw.amplitude, air_events_text(run).c_str(),
+                  (run.status >> EU_STATUS_SFD_OFFSET_SHIFT) & 0x3F, air_stamp_text(run).c_str());
+  if (problem.empty()) findings.note(text);
+  else findings.fail(text + ": " + problem);
+  return problem.empty();
+}
+
+bool case_no_sfd(const std::vector<NoSfdRun>& items, const std::string& name) {
   Findings findings(name);
   int failed = 0;
-  for (int n = 0; n < draws; ++n) {
-    Random random(seed * 104723 + uint64_t(n) * 31 + setup.air.code.size());
-    AirDraw draw;
-    draw.seed = seed * 1000 + uint64_t(n);
-    draw.lead = random.range(50, 600);
-    draw.amplitude = random.uniform(14.0, 20.0);
-    draw.paths = {{0.0, std::polar(1.0, random.uniform(0.0, 2.0 * M_PI))}};
-    if (setup.ternary)
-      for (size_t element = 0; element < setup.air.code.size(); ++element)
-        draw.code.push_back(int8_t(random.chance(0.125) ? 0 : random.chance(0.5) ? 1 : -1));
-    const AirRun run = run_air_frame(setup.air, draw, true);
-    const std::string problem = check_no_sfd(setup.air, run);
-    const std::string code = setup.ternary ? " code " + format_trits(draw.code) + "," : "";
-    const std::string text =
-        format_text("draw %d,%s first chip %lld cycles after RX_START, amplitude %.1f: %s, SFD_OFFSET 0x%02x, %s", n,
-                    code.c_str(), (long long)draw.lead, draw.amplitude, air_events_text(run).c_str(),
-                    (run.status >> EU_STATUS_SFD_OFFSET_SHIFT) & 0x3F, air_stamp_text(run).c_str());
-    if (problem.empty()) findings.note(text);
-    else {
-      ++failed;
-      findings.fail(text + ": " + problem);
-    }
-  }
-  findings.note(format_text("%d of %d preambles without an SFD not ended by the SFD timeout", failed, draws));
+  for (const NoSfdRun& item : items) failed += !judge_no_sfd(findings, item);
+  findings.note(
+      format_text("%d of %zu preambles without an SFD not ended by the SFD timeout", failed, items.size()));
   return findings.pass();
 }
 
@@ -2517,6 +2622,37 @@ AirDraw agc_rise_draw(uint64_t seed) {
 }
 
 constexpr int NO_SFD_DRAWS = 8;
+constexpr int NO_SFD_SCAN_DRAWS = 400;
+const std::vector<uint64_t> SUM14_SEEDS = {1, 2, 3, 4, 5, 6, 7, 8};
+
+// Draws of no_sfd_ternary_L26 and no_sfd_mixed_L26 by seed and index, grouped
+// by the false SFD they have shown. RX_TS is counted from the RMARKER that an
+// SFD right after the preamble would give.
+using NoSfdPicks = std::vector<std::pair<uint64_t, int>>;
+struct NoSfdForm {
+  const char* name;
+  NoSfdPicks ternary;
+  NoSfdPicks mixed;
+};
+const std::vector<NoSfdForm> NO_SFD_FORMS = {
+    // rake hits, RX_TS 2 to 4 symbols early
+    {"no_sfd_rake_end_L26",
+     {{105, 6}, {129, 6}, {135, 3}, {146, 7}, {173, 4}, {203, 2}, {216, 6}, {225, 3}, {248, 4}, {250, 0}, {276, 4},
+      {310, 2}, {321, 7}, {325, 6}, {332, 0}},
+     {{3, 72}, {6, 33}, {6, 78}, {7, 199}, {8, 274}}},
+    // offset hits with RX_DONE 3 symbols after the preamble's end
+    {"no_sfd_offset_end_L26",
+     {{18, 3}, {96, 7}, {168, 3}, {171, 4}, {172, 5}, {181, 0}, {242, 7}, {312, 4}, {313, 3}, {321, 2}, {341, 0},
+      {362, 7}, {395, 1}, {396, 5}},
+     {}},
+    // offset hits with RX_DONE 4 to 5 symbols after the end
+    {"no_sfd_offset_mid_L26", {}, {{1, 312}, {2, 129}, {4, 49}, {4, 245}, {5, 21}, {5, 114}, {7, 4}, {8, 92}}},
+    // offset hits with RX_DONE 8 to 9 symbols after the end
+    {"no_sfd_offset_late_L26",
+     {},
+     {{1, 175}, {1, 351}, {2, 133}, {3, 3}, {4, 139}, {5, 348}, {6, 2}, {7, 152}, {8, 321}, {8, 395}}},
+};
+
 // The ADC starts with the receiver, AIR_CHANNEL_LEAD cycles ahead of RX_START.
 // The ternary draws that were detected on noise had RX_START a few hundred
 // cycles after the set-up, so each draw carries its own arm delay.
@@ -2739,7 +2875,33 @@ int main(int argc, char** argv) {
   };
   for (const auto& [name, setup] : no_sfd_setups)
     cases.push_back({name.c_str(), [&name = name, &setup = setup](uint64_t case_seed) {
-                       return case_no_sfd(setup, case_seed, NO_SFD_DRAWS, name);
+                       std::vector<NoSfdRun> items;
+                       for (int n = 0; n < NO_SFD_DRAWS; ++n) items.push_back(no_sfd_draw(setup, case_seed, n));
+                       return case_no_sfd(items, name);
+                     }});
+
+  // Preambles of codes with a large sum: the sum-14 code of 41 symbols, the
+  // draws that the present design ends with SFD_DETECT by form, and random
+  // codes, lengths and patterns with --sweep
+  cases.push_back({"no_sfd_sum14_P41_L26", [](uint64_t) {
+                     std::vector<NoSfdRun> items;
+                     for (uint64_t draw_seed : SUM14_SEEDS) items.push_back(sum14_draw(draw_seed));
+                     return case_no_sfd(items, "no_sfd_sum14_P41_L26");
+                   }});
+  const NoSfdSetup& ternary_no_sfd = no_sfd_setups.back().second;
+  for (const NoSfdForm& form : NO_SFD_FORMS)
+    cases.push_back({form.name, [&form, &ternary_no_sfd](uint64_t) {
+                       std::vector<NoSfdRun> items;
+                       for (const auto& [draw_seed, n] : form.ternary)
+                         items.push_back(no_sfd_draw(ternary_no_sfd, draw_seed, n));
+                       for (const auto& [draw_seed, n] : form.mixed) items.push_back(no_sfd_mixed_draw(draw_seed, n));
+                       return case_no_sfd(items, form.name);
+                     }});
+  if (sweep)
+    cases.push_back({"no_sfd_mixed_L26", [](uint64_t case_seed) {
+                       std::vector<NoSfdRun> items;
+                       for (int n = 0; n < NO_SFD_SCAN_DRAWS; ++n) items.push_back(no_sfd_mixed_draw(case_seed, n));
+                       return case_no_sfd(items, "no_sfd_mixed_L26");
                      }});
 
   // DETECTIONS ON NOISE
