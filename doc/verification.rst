@@ -190,6 +190,26 @@ Test targets
        does. A whole frame, an SFD timeout in an open window or an ABORT 16
        symbols after DETECT comes first, and the next frame must then give
        RX_TS within 16 units and RX_DONE 4 cycles after its boundary
+
+       A preamble sent without an SFD must end with the SFD timeout and
+       SFD_MISSING, with no SFD_DETECT and no RX_DONE (``no_sfd_*``). Every
+       case sends a single path at a fixed gain. The m-sequence cases of 31,
+       63 and 127 chips and ``no_sfd_ternary_L26`` (a random 26-element
+       ternary code per draw, PRE_LEN 79, pattern ``+++---+-``) run eight
+       draws each. Ternary codes whose elements sum far from zero
+       fail on the present design, and five cases hold such preambles.
+       ``no_sfd_sum14_P41_L26`` sends 41 symbols of a code of sum 14 with
+       FP_PRE_CFG 0x00202440, the first chip 529 cycles and 1.02 samples
+       after RX_START, at eight draws of noise and carrier phase.
+       ``no_sfd_rake_end_L26`` replays 20 draws that the rake ends with an SFD
+       hit. ``no_sfd_offset_end_L26``, ``no_sfd_offset_mid_L26`` and
+       ``no_sfd_offset_late_L26`` replay 14, 8 and 10 draws that the search
+       per chip offset ends with a hit, RX_DONE coming about 3, 4 to 5 and 8
+       to 9 symbols after the preamble. The draws are taken by seed and index
+       from ``no_sfd_ternary_L26`` and from ``no_sfd_mixed_L26``, which
+       ``sweep-top`` runs with 400 codes whose sum has a magnitude of 10 or
+       more, PRE_LEN 32 to 80 and the patterns ``+++---+-``, ``----+++-`` or
+       a random one that an all-positive preamble does not match
    * - ``test-txts``
      - ``eu_top``
      - transmitted chips against the frame model on even and odd chips,
@@ -288,7 +308,8 @@ Test targets
 
 The long runs have their own targets: ``sweep-pcir``, ``sweep-fp``,
 ``sweep-relay``, ``sweep-sts-gen``, ``sweep-sts-corr``, ``sweep-range``
-(a million requests), ``sweep-top`` (loopback at every legal (L, δ)),
+(a million requests), ``sweep-top`` (loopback at every legal (L, δ) and 400 preambles
+without an SFD of codes with a large sum),
 ``sweep-loopback`` (every legal pair, 504 single-path frames at each of two
 noise levels, target 1 and the direct path under a reflection),
 ``sweep-chain``, ``sweep-offset``, ``sweep-target1-offset``,
