@@ -209,7 +209,9 @@ Test targets
        offset at reset, the same with the loop on at oscillator offsets of
        20 to 40 ppm either way, and the rake alone). There SFD_DETECT must
        come between the last SFD pulse and the frame boundary, without
-       SFD_BY_OFFSET, and RX_TS within 4 units
+       SFD_BY_OFFSET, and RX_TS within 4 units. Two strong channels at
+       (127, 4) check the SFD after a slip once the estimate has frozen
+       (``slip_sfd_*``, see Slips after the estimate freezes)
    * - ``test-sts-top``
      - two ``eu_top``
      - key access and zeroize, STS and relay registers and lock, TX STS
@@ -290,7 +292,8 @@ The long runs have their own targets: ``sweep-pcir``, ``sweep-fp``,
 ``sweep-relay``, ``sweep-sts-gen``, ``sweep-sts-corr``, ``sweep-range``
 (a million requests), ``sweep-top`` (loopback at every legal (L, δ)),
 ``sweep-loopback`` (every legal pair, 504 single-path frames at each of two
-noise levels, target 1 and the direct path under a reflection),
+noise levels, target 1, the direct path under a reflection and the longer
+runs of the slip cases),
 ``sweep-chain``, ``sweep-offset``, ``sweep-target1-offset``,
 ``sweep-target2`` (requirement target 2 on whole frames with an STS),
 ``sweep-sts-top`` (the earlier relay runs and the STS layouts),
@@ -358,11 +361,49 @@ step is 25 dB at every pair. ``make test-loopback`` runs one frame per pair
 at 25, 35 and 45 dB (``direct_under_reflection_short``).
 
 The other cases of the program are not target-1 figures. They leave FRONT_CFG
-and FP_PRE_CFG at reset too, with two exceptions. ``sidelobe_guard_off``
-clears SIDELOBE_SHIFT, and the single-path runs at a nominal 34 dB
+and FP_PRE_CFG at reset too, with three exceptions. ``sidelobe_guard_off``
+clears SIDELOBE_SHIFT, the single-path runs at a nominal 34 dB
 (``rms_noisy``, ``rms_short``) hold the AGC off at code 32, because at the
 reset AGC two frames of ``rms_noisy`` put the first path on a code copy ahead
-of the path (see the known-issues list).
+of the path (see the known-issues list), and ``slip_sfd_early_*`` writes
+FP_PRE_CFG 0x00202440 (THRESH_MULT 4.0).
+
+Slips after the estimate freezes
+--------------------------------
+
+Two channels of the loopback program receive strong frames on which the
+interpolator may slip after the rake's channel estimate has frozen. Both run
+at (127, 4) with the m-sequence of x^7 + x + 1 (table words 0xd7ff7ffd to
+0x1557777d), PRE_LEN 64, LOOP_CFG 0x00009A0B (ENABLE and DRIFT_TRACK),
+SFD_TIMEOUT P + S + 16 and a 7,987.2 MHz carrier, so LOOP_RECIP stays at
+reset. FP_PRE_TAIL is placed after the last path, and every other register
+but the antenna delay and the interrupt enables stays at reset. A path delay
+is counted from the first sample of the cycle in which the first chip
+arrives.
+
+- ``slip_sfd_early_L127_d4`` sends the 8-symbol SFD 0 + 0 − + 0 0 − over a
+  direct path at −0.335 samples (−2.34 rad) and a reflection 11.33 samples
+  after it at 0.68 (+1.97 rad), 11.19 ADC LSB with 2.5 LSB of noise through a
+  gain that follows ``agc_code`` at 1 dB a step, from a remote oscillator
+  39.7 ppm fast, with FP_PRE_CFG 0x00202440, FP_PRE_TAIL 0x000503F1 and the
+  first chip 157 cycles after RX_START.
+- ``slip_sfd_lost_L127_d4`` sends a 23-symbol SFD over a direct path at
+  −0.506 samples (+0.92 rad) and reflections 4.88 and 13.13 samples after it
+  at 0.76 and 0.28 (−0.30 and +2.61 rad), 9.81 LSB with 2.0 LSB of noise at a
+  fixed gain and no offset, with FP_PRE_TAIL 0x000503F0 and the first chip
+  486 cycles after RX_START.
+
+A draw changes only the noise, the antenna delay and the transmitter's start
+lane, and the delay takes the lane back, so the first chip keeps its place.
+Each case runs a list of draws. Every frame must give SFD_DETECT no earlier
+than the last SFD pulse at the port and no later than half a symbol after
+RMARKER, RX_DONE and CIR_DONE without an error event, and RX_TS within
+8 units of the direct path. The lists lead with rare draws that a search
+over draw numbers picked and end with two ordinary ones. ``make sweep-loopback`` runs consecutive draws that hold some of the
+listed ones, 400 from draw 2,600 of the first channel
+(``slip_sfd_early_L127_d4_sweep``) and 200 from draw 0 of the second
+(``slip_sfd_lost_L127_d4_sweep``), and counts the frames received on their
+SFD, those with SFD_DETECT before the last SFD pulse and those without it.
 
 Relay runs of target 3
 ----------------------

@@ -8,6 +8,7 @@
 #include <functional>
 #include <map>
 #include <memory>
+#include <optional>
 #include <sstream>
 #include <stdexcept>
 #include <string>
@@ -32,6 +33,7 @@ constexpr uint32_t kFrontCfgFixedGain = EU_REG_FRONT_CFG_RESET & ~EU_FRONT_CFG_A
 constexpr unsigned kSidelobeShiftReset =
     (EU_REG_FP_PRE_CFG_RESET & EU_FP_PRE_CFG_SIDELOBE_SHIFT_MASK) >> EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT;
 constexpr int64_t kChannelLead = 4;  // cycles from the channel's first sample to the RX_START pulse
+constexpr double kSendOffset = 0.5;  // samples from a cycle's first sample to burst chip 0 at zero delay
 constexpr int kGuardTaps = 4;  // taps after a crossing that the guard looks at
 
 // A single path with little noise must meet the 60 ps RMS target on its own,
@@ -42,9 +44,6 @@ constexpr double kDirectedBoundUnits = 4.0;
 // update at window CFO_PAIRS + 5. The 8-value pattern at reset values runs as
 // its own case.
 constexpr int kLinkSfdLen = 16;
-
-// carrier of the channel model, for the loop's reciprocal
-constexpr double kLoopCarrierHz = 8.0e9;
 
 // Symbols of the preamble whose pulses set the noise for a peak-to-noise,
 // nominal or the channel's truth. The measured figure is reported.
@@ -184,6 +183,8 @@ struct LinkOptions {
   double reference_shift = 0.0;  // samples the tracked path lies before the grid at B
   double gain_db_per_step = 1.0;  // front-end gain against agc_code, 0 holds it fixed
   double carrier_hz = 8.0e9;
+  std::optional<uint32_t> fp_pre_cfg;   // FP_PRE_CFG as written, over sidelobe_shift
+  std::optional<uint32_t> fp_pre_tail;  // FP_PRE_TAIL as written, in place of the placed tail
 
   // Delay of the strongest path after the direct one, where acquisition puts
   // the reference path
@@ -250,7 +251,9 @@ class Receiver {
     ts_.write(EU_REG_SFD_TIMEOUT, options_.sfd_timeout);
     if (options_.drift != 0) ts_.write(EU_REG_DRIFT, uint32_t(options_.drift) & EU_DRIFT_MASK);
     if (options_.loop_cfg != 0) {
-      ts_.write(EU_REG_LOOP_RECIP, target_loop_recip(kLoopCarrierHz));
+      // A 7,987.2 MHz carrier gives the reset reciprocal, which stays unwritten.
+      const uint32_t recip = target_loop_recip(options_.carrier_hz);
+      if (recip != EU_REG_LOOP_RECIP_RESET) ts_.write(EU_REG_LOOP_RECIP, recip);
       ts_.write(EU_REG_LOOP_CFG, options_.loop_cfg);
     }
     if (!options_.offset_search) ts_.write(EU_REG_SFD_CFG, EU_REG_SFD_CFG_RESET & ~EU_SFD_CFG_OFFSET_EN_MASK);
@@ -264,16 +267,25 @@ class Receiver {
   // single path leaves only noise. A 16-tap tail is used only where 32 taps
   // would reach the path, because its noise estimate falls below half the
   // true floor often enough to let a noise tap cross in a few hundred noisy
-  // frames. FP_PRE_CFG stays at reset unless the case turns the guard.
+  // frames. A case can give its own tail. FP_PRE_CFG stays at reset unless
+  // the case gives it or turns the guard.
   void write_first_path() {
     tail_log2_ = sym_samples_ >= 124 ? 5 : 4;
     const int reference = sym_samples_ - kD0;
     tail_start_ = (reference + sym_samples_ / 2 - (1 << tail_log2_) / 2) % sym_samples_;
-    if (options_.sidelobe_shift != kSidelobeShiftReset)
+    uint32_t tail =
+        uint32_t(tail_start_) << EU_FP_PRE_TAIL_START_SHIFT | uint32_t(tail_log2_) << EU_FP_PRE_TAIL_LOG2_SHIFT;
+    if (options_.fp_pre_tail) {
+      tail = *options_.fp_pre_tail;
+      tail_start_ = int((tail & EU_FP_PRE_TAIL_START_MASK) >> EU_FP_PRE_TAIL_START_SHIFT);
+      tail_log2_ = int((tail & EU_FP_PRE_TAIL_LOG2_MASK) >> EU_FP_PRE_TAIL_LOG2_SHIFT);
+    }
+    if (options_.fp_pre_cfg)
+      ts_.write(EU_REG_FP_PRE_CFG, *options_.fp_pre_cfg);
+    else if (options_.sidelobe_shift != kSidelobeShiftReset)
       ts_.write(EU_REG_FP_PRE_CFG, (EU_REG_FP_PRE_CFG_RESET & ~EU_FP_PRE_CFG_SIDELOBE_SHIFT_MASK) |
                                        options_.sidelobe_shift << EU_FP_PRE_CFG_SIDELOBE_SHIFT_SHIFT);
-    ts_.write(EU_REG_FP_PRE_TAIL, uint32_t(tail_start_) << EU_FP_PRE_TAIL_START_SHIFT |
-                                      uint32_t(tail_log2_) << EU_FP_PRE_TAIL_LOG2_SHIFT);
+    ts_.write(EU_REG_FP_PRE_TAIL, tail);
   }
 
   // The first arm starts the channel a fixed number of cycles ahead of the
@@ -297,7 +309,7 @@ class Receiver {
   // antenna the given number of cycles after the last arm. Returns the true
   // RMARKER time of the direct path at the receiver.
   double send(const Burst& burst, int64_t after_arm_cycles) {
-    const double start = 4.0 * double(int64_t(arm_cycle_) + after_arm_cycles - int64_t(attach_cycle_)) + 0.5;
+    const double start = 4.0 * double(int64_t(arm_cycle_) + after_arm_cycles - int64_t(attach_cycle_)) + kSendOffset;
     channel_->transmit(burst.chips, start, burst.preamble_chips);
     const double rmarker_offset = double(ts_wrap(burst.rmarker - burst.t0));
     const double transmitted = 64.0 * (start + options_.delay) + rmarker_offset;
@@ -786,7 +798,7 @@ WrapGrid wrap_grid(const LinkOptions& options, int64_t arm_offset) {
 void place_wrap(const Burst& burst, LinkOptions& options, int64_t arm_offset, double after_rmarker,
                 int later_wraps = 0) {
   const double scale = 1.0 + options.sco_ppm * 1e-6;
-  const double rmarker = double(ts_wrap(burst.rmarker - burst.t0)) / 64.0 + options.delay + 0.5;
+  const double rmarker = double(ts_wrap(burst.rmarker - burst.t0)) / 64.0 + options.delay + kSendOffset;
   const double target = (4.0 * double(arm_offset + kBaseArrival) + rmarker) / scale + after_rmarker;
   const WrapGrid grid = wrap_grid(options, arm_offset);
   const double wrap = grid.restart + grid.period * (std::ceil((target - grid.restart) / grid.period) + later_wraps);
@@ -2051,6 +2063,215 @@ DrawnFrame sidelobe_128_4(int n, double ppm, double amplitude) {
   return drawn;
 }
 
+// SLIPS AFTER THE ESTIMATE FREEZES
+
+// Both channels run at (127, 4) with the m-sequence of x^7 + x + 1 in these
+// table words, on a 7,987.2 MHz carrier, which leaves LOOP_RECIP at reset.
+// Their path delays count from the first sample of the cycle of the first
+// chip, half a sample ahead of the channel's zero delay.
+constexpr uint32_t kSlipCodeWords[] = {0xd7ff7ffd, 0x7d57f77f, 0x7757d77f, 0x57fdd55f,
+                                       0x75d7df7f, 0x5fd755d7, 0x7d5d5df7, 0x1557777d};
+
+std::vector<int> table_code(const uint32_t* words, int length) {
+  std::vector<int> code;
+  for (int n = 0; n < length; ++n) code.push_back(chip_value(words[n / 16] >> (2 * (n % 16))));
+  return code;
+}
+
+DrawnFrame slip_frame(const std::vector<int>& pattern) {
+  DrawnFrame drawn;
+  drawn.frame.code = table_code(kSlipCodeWords, 127);
+  drawn.frame.delta_log2 = 2;
+  drawn.frame.pre_syms = 64;
+  drawn.frame.sfd = pattern;
+  LinkOptions& options = drawn.options;
+  options.carrier_hz = kRemoteCarrierHz;
+  options.loop_cfg = target_loop_cfg(false);
+  options.sfd_timeout = uint32_t(drawn.frame.pre_syms + drawn.frame.sfd_len() + 16);
+  drawn.bound = kMultipathBoundUnits;
+  return drawn;
+}
+
+// A direct path and a reflection 11.33 samples later at 0.68, through a front
+// end that follows agc_code, with the noise at AGC_TARGET at AGC_INIT, and a
+// remote oscillator 39.7 ppm fast
+DrawnFrame slip_early_127_4(int) {
+  DrawnFrame drawn = slip_frame({0, 1, 0, -1, 1, 0, 0, -1});
+  LinkOptions& options = drawn.options;
+  options.delay = -0.335 - kSendOffset;
+  options.arrival_cycles = 157;
+  options.phase = -2.34;
+  options.echoes = {ChannelPath{11.33, std::polar(0.68, 1.97 + 2.34)}};
+  options.amplitude = 11.19;
+  options.noise_sigma = kFollowedNoise;
+  options.gain_db_per_step = 1.0;
+  options.cfo_ppm = -39.7;
+  options.sco_ppm = 39.7;
+  options.fp_pre_cfg = 0x00202440;
+  options.fp_pre_tail = 0x000503F1;
+  return drawn;
+}
+
+// A direct path and reflections 4.88 and 13.13 samples later at 0.76 and
+// 0.28, a fixed front-end gain and no offset
+DrawnFrame slip_lost_127_4(int) {
+  DrawnFrame drawn = slip_frame({-1, 1, 1, -1, -1, 1, 0, 1, 1, 1, 0, -1, -1, 1, -1, -1, 0, -1, -1, -1, -1, 1, 1});
+  LinkOptions& options = drawn.options;
+  options.delay = -0.506 - kSendOffset;
+  options.arrival_cycles = 486;
+  options.phase = 0.92;
+  options.echoes = {ChannelPath{4.88, std::polar(0.76, -0.30 - 0.92)},
+                    ChannelPath{13.13, std::polar(0.28, 2.61 - 0.92)}};
+  options.amplitude = 9.81;
+  options.noise_sigma = kStrongNoise;
+  options.gain_db_per_step = 0.0;
+  options.fp_pre_tail = 0x000503F0;
+  return drawn;
+}
+
+enum class SfdPlace { OnSfd, Early, Late, None };
+
+struct SlipOutcome {
+  bool sent = false;
+  bool good = false;
+  SfdPlace place = SfdPlace::None;
+  bool on_path = false;
+};
+
+// One frame whose SFD_DETECT must come on its SFD: no earlier than the last
+// SFD pulse at the port and no later than half a symbol after RMARKER. It
+// must end with RX_DONE and CIR_DONE and no error event, and RX_TS must lie
+// within the bound of the direct path.
+SlipOutcome slip_check(uint64_t seed, const DrawnFrame& drawn, const std::string& label) {
+  SlipOutcome result;
+  std::string why;
+  const Burst* burst = strong_burst(seed, drawn.frame, why);
+  if (!burst) {
+    std::fprintf(stderr, "%s: %s\n", label.c_str(), why.c_str());
+    return result;
+  }
+  result.sent = true;
+  LinkOptions options = drawn.options;
+  options.rx_ant_dly = uint32_t(Random(seed * 13 + 5).bits(10));
+
+  // A burst sent from lane 1 begins with an empty chip, which the delay
+  // takes back, so the first chip keeps its place after RX_START.
+  options.delay -= 2.0 * transmitter_draw(seed).lane;
+  Receiver rx(seed, options, label);
+  rx.setup(drawn.frame);
+  TsBench& ts = rx.ts();
+  rx.arm();
+  const double expected = rx.send(*burst, options.arrival_cycles);
+  ts.write(EU_REG_IRQ_ENABLE, EU_IRQ_CIR_DONE | kRxErrors | EU_IRQ_DETECT | EU_IRQ_SFD_DETECT);
+  const int64_t first_chip = int64_t(rx.arm_cycle()) + options.arrival_cycles + kRxPortLatency;
+
+  // events as they come
+  const uint64_t limit = ts.cycle() + uint64_t(options.arrival_cycles) + rx.frame_cycles(*burst) + kCirCycles;
+  int64_t detect = -1;
+  int64_t sfd = -1;
+  uint32_t events = 0;
+  while (ts.cycle() < limit) {
+    if (!ts.run_until([&] { return ts.top().irq != 0; }, limit - ts.cycle())) break;
+    const int64_t seen = int64_t(ts.cycle());
+    const uint32_t status = ts.irq_status();
+    if ((status & EU_IRQ_DETECT) && detect < 0) detect = seen;
+    if ((status & EU_IRQ_SFD_DETECT) && sfd < 0) sfd = seen;
+    events |= status;
+    ts.write(EU_REG_IRQ_STATUS, status & (EU_IRQ_DETECT | EU_IRQ_SFD_DETECT));
+    if (status & (EU_IRQ_CIR_DONE | kRxErrors)) break;
+  }
+  ts.run(4);
+  events |= ts.irq_status();
+  const uint32_t status = ts.read(EU_REG_STATUS);
+  const uint64_t rx_ts = ts.read_ts(EU_REG_RX_TS_LO);
+  const double error = ts_error(rx_ts, expected);
+
+  const double arrival = expected + options.rx_ant_dly;
+  const double symbol = double(drawn.frame.sym_samples()) / 4.0;
+  const int64_t rmarker = ts.cycle_of(ts_wrap(uint64_t(std::llround(arrival))));
+  const double last_pulse = arrival - 64.0 * double(2 << drawn.frame.delta_log2);
+  const int64_t low = ts.cycle_of(ts_wrap(uint64_t(std::llround(last_pulse)))) + kHitToIrq;
+  const int64_t high = rmarker + int64_t(symbol / 2.0);
+  if (sfd >= 0) result.place = sfd < low ? SfdPlace::Early : sfd > high ? SfdPlace::Late : SfdPlace::OnSfd;
+
+  bool good = true;
+  const bool done = (events & EU_IRQ_RX_DONE) && (events & EU_IRQ_CIR_DONE) && !(events & kRxErrors);
+  if (!(events & EU_IRQ_DETECT)) good = ts.fail("no DETECT");
+  if (!done) good = ts.fail("events 0x%03x without RX_DONE and CIR_DONE or with an error", events);
+  if (sfd < 0) {
+    good = ts.fail("no SFD_DETECT");
+  } else if (result.place != SfdPlace::OnSfd) {
+    good = ts.fail("SFD_DETECT %+.1f symbols from RMARKER, expected %+.1f to %+.1f", double(sfd - rmarker) / symbol,
+                   double(low - rmarker) / symbol, double(high - rmarker) / symbol);
+  }
+  result.on_path = done && std::fabs(error) <= drawn.bound;
+  if (done && !result.on_path)
+    good = ts.fail("RX_TS error %+.2f units (%+.2f symbols), bound %.0f", error,
+                   error / (64.0 * drawn.frame.sym_samples()), drawn.bound);
+  char hit[32] = "none";
+  if (sfd >= 0) std::snprintf(hit, sizeof hit, "%+.2f symbols from RMARKER", double(sfd - rmarker) / symbol);
+  char stamp[64] = "no RX_TS";
+  if (done) {
+    double peak = 0;
+    double noise = 0;
+    rx.peak_and_noise(ts.read(EU_REG_PRE_FP), peak, noise);
+    const double pnr_db = 10.0 * std::log10(std::max(peak, 1.0) / noise);
+    std::snprintf(stamp, sizeof stamp, "pnr %.1f dB, RX_TS error %+.2f units", pnr_db, error);
+  }
+  std::fprintf(stderr,
+               "%s: events 0x%03x, DETECT %+.1f symbols after the first chip, SFD_DETECT %s, STATUS 0x%08x, %s\n",
+               label.c_str(), events, detect < 0 ? -1.0 : double(detect - first_chip) / symbol, hit, status, stamp);
+  result.good = ts.healthy() && good;
+  return result;
+}
+
+// The listed draws of each channel lead with draws picked by a search over
+// draw numbers for their rare noise and end with ordinary ones. The sweep
+// counts a run of consecutive draws that holds some of the listed ones.
+constexpr uint64_t kSlipEarlySeeds = 1274000;
+constexpr uint64_t kSlipLostSeeds = 1275000;
+
+std::vector<int> draw_run(int first, int count) {
+  std::vector<int> draws;
+  for (int n = first; n < first + count; ++n) draws.push_back(n);
+  return draws;
+}
+
+// Every frame counts. The summary splits the failed frames by where their
+// SFD_DETECT came.
+bool case_slip(const std::string& name, uint64_t seed_base, const std::vector<int>& listed, const DrawnDraw& draw) {
+  const std::vector<int>& draws = draws_override.empty() ? listed : draws_override;
+  int received = 0;
+  int early = 0;
+  int late = 0;
+  int lost = 0;
+  int off_path = 0;
+  std::string failing;
+  for (size_t index = 0; index < draws.size(); ++index) {
+    const int n = draws[index];
+    const DrawnFrame drawn = draw(n);
+    if (index == 0)
+      std::printf("%s: (%d, %d) P %d S %d, truth pnr %.1f dB, draw %d first\n", name.c_str(), drawn.frame.code_len(),
+                  drawn.frame.delta(), drawn.frame.pre_syms, drawn.frame.sfd_len(),
+                  truth_pnr_db(channel_paths(drawn.options), drawn.options.amplitude, drawn.options.noise_sigma,
+                               preamble_pulses(drawn.frame.code, drawn.frame.pre_syms)),
+                  n);
+    const SlipOutcome outcome = slip_check(seed_base + uint64_t(n), drawn, name + " draw " + std::to_string(n));
+    if (!outcome.sent) return false;
+    received += outcome.good;
+    early += outcome.place == SfdPlace::Early;
+    late += outcome.place == SfdPlace::Late;
+    lost += outcome.place == SfdPlace::None;
+    off_path += outcome.place == SfdPlace::OnSfd && !outcome.on_path;
+    if (!outcome.good) failing += " " + std::to_string(n);
+  }
+  std::printf("%s: %zu draws, %d received on their SFD and direct path, %d with SFD_DETECT before the last SFD "
+              "pulse, %d with it late, %d without it, %d on the SFD with RX_TS off the direct path%s\n",
+              name.c_str(), draws.size(), received, early, late, lost, off_path,
+              failing.empty() ? "" : (", failed draws" + failing).c_str());
+  return received == int(draws.size());
+}
+
 // CASE TABLE
 
 struct Case {
@@ -2093,6 +2314,14 @@ std::vector<Case> build_cases(bool sweep) {
     cases.push_back({under.name, [under](uint64_t seed) { return case_under_reflection(seed, under); }});
     cases.push_back({"sco_sweep", case_drift_sweep});
     for (const StrongCase& entry : strong_cases(true)) cases.push_back({entry.name, entry.run});
+    cases.push_back({"slip_sfd_early_L127_d4_sweep", [](uint64_t) {
+                       return case_slip("slip_sfd_early_L127_d4_sweep", kSlipEarlySeeds, draw_run(2600, 400),
+                                        slip_early_127_4);
+                     }});
+    cases.push_back({"slip_sfd_lost_L127_d4_sweep", [](uint64_t) {
+                       return case_slip("slip_sfd_lost_L127_d4_sweep", kSlipLostSeeds, draw_run(0, 200),
+                                        slip_lost_127_4);
+                     }});
     return cases;
   }
   RmsRun noisy{"rms_short", kTargetPairs, 6, 0.0, 6.0, 34.0};
@@ -2194,6 +2423,13 @@ std::vector<Case> build_cases(bool sweep) {
   cases.push_back({"strong_sidelobe_m15p5_L128_d4", [](uint64_t) {
                      return case_drawn("strong_sidelobe_m15p5_L128_d4", 128500, {89, 9, 0, 1, 4},
                                        [](int n) { return sidelobe_128_4(n, -15.5, 15.9); });
+                   }});
+  cases.push_back({"slip_sfd_early_L127_d4", [](uint64_t) {
+                     return case_slip("slip_sfd_early_L127_d4", kSlipEarlySeeds, {1801, 2611, 2842, 0, 1},
+                                      slip_early_127_4);
+                   }});
+  cases.push_back({"slip_sfd_lost_L127_d4", [](uint64_t) {
+                     return case_slip("slip_sfd_lost_L127_d4", kSlipLostSeeds, {44, 51, 52, 0, 1}, slip_lost_127_4);
                    }});
   return cases;
 }

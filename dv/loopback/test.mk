@@ -19,7 +19,8 @@ test-loopback: build-loopback
 
 # Known delay at every legal (L, delta) pair, the single-path RMS error over
 # 504 frames at each of two noise levels, target 1, the direct path 20 dB under
-# a later reflection, and the sample-clock offset sweep
+# a later reflection, the sample-clock offset sweep and the longer runs of
+# the slip cases
 sweep-loopback: build-loopback
 	python3 dv/check_cases.py --list doc/known_issues.tsv --test sweep-loopback \
 	  --run "timeout 7200 $(LOOPBACK_BIN) --seed 1 --sweep"
