@@ -325,35 +325,35 @@ design. Each cause is listed in the known issues.
 `make synth` maps the design to ASAP7 with the register-file and single-port
 macros, keeping every unit of `eu_top` as a module of its own, and times the
 netlist at the slow corner with ideal clocks and no wires. On the present
-design it gives 510,794 cells and 80,005 um2, a worst setup slack of +1.32 ns
+design it gives 512,175 cells and 80,107 um2, a worst setup slack of +1.32 ns
 at 249.6 MHz and a worst hold slack of +2.6 ps (an ADC input into the first
 register of the receive front). The worst setup path is the early-sum scan
 mask of acquisition, one inverter driving many flops, which placement
 buffers. The run then counts the cells of every unit against the budget of
 60,000 cells and fails when a unit is over it. Every unit is under it, and
-eu_sts_corr_acc is the largest at 54,071:
+eu_loop is the largest at 54,425:
 
 | unit | cells | flops | area (um2) |
 |---|---:|---:|---:|
-| eu_acq | 31,893 | 2,644 | 6,309 |
-| eu_acq_corr | 38,185 | 5,803 | 6,065 |
-| eu_fp | 26,430 | 3,476 | 3,518 |
-| eu_fp_stream | 40,817 | 5,266 | 5,629 |
-| eu_loop | 52,964 | 4,532 | 7,280 |
-| eu_pcir | 50,294 | 8,512 | 12,644 |
-| eu_regs | 7,698 | 1,259 | 1,036 |
-| eu_relay | 27,516 | 3,194 | 3,589 |
+| eu_acq | 32,522 | 2,642 | 6,382 |
+| eu_acq_corr | 37,691 | 5,804 | 5,997 |
+| eu_fp | 26,374 | 3,476 | 3,524 |
+| eu_fp_stream | 40,740 | 5,266 | 5,612 |
+| eu_loop | 54,425 | 4,532 | 7,406 |
+| eu_pcir | 50,707 | 8,512 | 12,686 |
+| eu_regs | 7,669 | 1,259 | 1,035 |
+| eu_relay | 27,320 | 3,194 | 3,580 |
 | eu_result_fifo | 21,630 | 4,116 | 3,026 |
-| eu_round | 16,535 | 3,117 | 2,408 |
-| eu_rx_front | 49,757 | 3,346 | 6,452 |
-| eu_sfd | 38,753 | 5,260 | 5,892 |
+| eu_round | 16,544 | 3,117 | 2,405 |
+| eu_rx_front | 50,035 | 3,346 | 6,475 |
+| eu_sfd | 38,308 | 5,260 | 5,836 |
 | eu_sts_corr | 11,395 | 1,167 | 1,979 |
 | eu_sts_corr_acc | 54,071 | 13,003 | 8,766 |
 | eu_sts_gen | 17,730 | 947 | 2,044 |
 | eu_sts_regs | 2,331 | 289 | 302 |
 | eu_tsr | 3,146 | 328 | 417 |
 | eu_tsr_range | 17,719 | 1,947 | 2,441 |
-| eu_tx_seq | 1,926 | 85 | 206 |
+| eu_tx_seq | 1,814 | 85 | 193 |
 | eu_top, own cells | 4 | 2 | 1 |
 
 The same source moves by a few hundred cells between runs of the flow. These
@@ -399,8 +399,8 @@ than that. Clock skew between the units is not modelled for setup and must
 come out of the route allowance.
 
 On the netlist above, the setup pass of `make compose` passes and the hold
-pass fails. All 386 port pairs between the
-units and the block pins (7,318 connected bits) meet their shares, and the
+pass fails. All 393 port pairs between the
+units and the block pins (7,328 connected bits) meet their shares, and the
 41 unit outputs that are combinational from their inputs have budgets that
 leave time for the path through the unit. On the netlist before the frame
 fit the tightest connections were the
@@ -410,19 +410,16 @@ and the STS ready of eu_tx_seq into eu_sts_gen (196 ps). The register path
 meets its shares because eu_regs takes the APB setup phase into flops and
 answers from flops after one wait state (Interface, section APB transfers).
 
-At BC, 382 of the 386 pairs meet the hold budget. Three of the four that
-fail end on the write data or address of register-file macros with no logic
-ahead of them. The macro's library hold time of 50 ps is longer than the
-20 ps margin, so the receiver needs its input held 30 ps longer. The
-fourth, the tap ready of eu_fp into eu_pcir, needs 6 ps more than its
-budget:
+At BC, 390 of the 393 pairs meet the hold budget. The three that fail end on
+the write data or address of register-file macros with no logic ahead of
+them. The macro's library hold time of 50 ps is longer than the 20 ps
+margin, so the receiver needs its input held 30 ps longer:
 
 | driver | receiver | bits | earliest change | hold need | budget |
 |---|---|---:|---:|---:|---:|
 | eu_acq_corr corr.y | eu_acq corr.y | 44 | 132 ps | 130 ps | 100 ps |
 | eu_sfd frame.sample | eu_pcir frame.sample | 64 | 128 ps | 130 ps | 100 ps |
 | eu_sfd frame.addr | eu_pcir frame.addr | 40 | 129 ps | 130 ps | 100 ps |
-| eu_fp pre.tap_ready | eu_pcir cir.tap_ready | 1 | 143 ps | 106 ps | 100 ps |
 
 Times are from the clock edge with the allowance included. Every receiver
 needs more than its budget. The connections themselves hold on this netlist
