@@ -74,8 +74,7 @@ Test targets
        frame end allows and 200 cycles later, and a search that rises two
        cycles after such a write with the frame end moved against the last
        window, bit and cycle exact against the model. ``acq.pair_phase`` is
-       compared with the model in every cycle, and a unit without that
-       output fails every case in which the pair phase reaches 1
+       compared with the model in every cycle.
 
        The cases ``slip_invalid_phase*_L63_d2`` and
        ``slip_skip_phase*_L63_d2`` put an invalid lane or a skip after the
@@ -213,8 +212,9 @@ Test targets
        case sends a single path at a fixed gain. The m-sequence cases of 31,
        63 and 127 chips and ``no_sfd_ternary_L26`` (a random 26-element
        ternary code per draw, PRE_LEN 79, pattern ``+++---+-``) run eight
-       draws each. Ternary codes whose elements sum far from zero
-       fail on the present design, and five cases hold such preambles.
+       draws each. Five cases hold preambles of ternary codes whose
+       elements sum far from zero, which the common output of acquisition
+       keeps from matching the pattern.
        ``no_sfd_sum14_P41_L26`` sends 41 symbols of a code of sum 14 with
        FP_PRE_CFG 0x00202440, the first chip 529 cycles and 1.02 samples
        after RX_START, at eight draws of noise and carrier phase.
