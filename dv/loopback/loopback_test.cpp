@@ -1002,6 +1002,31 @@ constexpr int64_t kHitToIrq = 2;
 // The reference path lies within a sample of a single clean path.
 constexpr double kReferenceSlack = 1.0;  // samples
 
+// Interrupt events of one frame, taken as they come until CIR_DONE or an
+// RX error, with the first DETECT and SFD_DETECT cycles
+struct FrameEvents {
+  int64_t detect = -1;
+  int64_t sfd = -1;
+  uint32_t events = 0;
+};
+
+FrameEvents watch_frame(TsBench& ts, uint64_t limit) {
+  FrameEvents out;
+  while (ts.cycle() < limit) {
+    if (!ts.run_until([&] { return ts.top().irq != 0; }, limit - ts.cycle())) break;
+    const int64_t seen = int64_t(ts.cycle());
+    const uint32_t status = ts.irq_status();
+    if ((status & EU_IRQ_DETECT) && out.detect < 0) out.detect = seen;
+    if ((status & EU_IRQ_SFD_DETECT) && out.sfd < 0) out.sfd = seen;
+    out.events |= status;
+    ts.write(EU_REG_IRQ_STATUS, status & (EU_IRQ_DETECT | EU_IRQ_SFD_DETECT));
+    if (status & (EU_IRQ_CIR_DONE | kRxErrors)) break;
+  }
+  ts.run(4);
+  out.events |= ts.irq_status();
+  return out;
+}
+
 struct SfdFrame {
   double delay = 0;
   double phase = 0;
@@ -1037,22 +1062,11 @@ bool sfd_at_rmarker(uint64_t seed, const Pair& pair, const Trits& pattern, const
   const double expected = rx.send(*burst, options.arrival_cycles);
 
   // events as they come
-  const uint64_t limit = ts.cycle() + uint64_t(options.arrival_cycles) + rx.frame_cycles(*burst) + kCirCycles;
-  int64_t detect = -1;
-  int64_t sfd = -1;
-  uint32_t events = 0;
-  while (ts.cycle() < limit) {
-    if (!ts.run_until([&] { return ts.top().irq != 0; }, limit - ts.cycle())) break;
-    const int64_t seen = int64_t(ts.cycle());
-    const uint32_t status = ts.irq_status();
-    if ((status & EU_IRQ_DETECT) && detect < 0) detect = seen;
-    if ((status & EU_IRQ_SFD_DETECT) && sfd < 0) sfd = seen;
-    events |= status;
-    ts.write(EU_REG_IRQ_STATUS, status & (EU_IRQ_DETECT | EU_IRQ_SFD_DETECT));
-    if (status & (EU_IRQ_CIR_DONE | kRxErrors)) break;
-  }
-  ts.run(4);
-  events |= ts.irq_status();
+  const FrameEvents seen = watch_frame(
+      ts, ts.cycle() + uint64_t(options.arrival_cycles) + rx.frame_cycles(*burst) + kCirCycles);
+  const int64_t detect = seen.detect;
+  const int64_t sfd = seen.sfd;
+  const uint32_t events = seen.events;
   const uint32_t status = ts.read(EU_REG_STATUS);
   const uint64_t rx_ts = ts.read_ts(EU_REG_RX_TS_LO);
   bool good = true;
@@ -2166,22 +2180,11 @@ SlipOutcome slip_check(uint64_t seed, const DrawnFrame& drawn, const std::string
   const int64_t first_chip = int64_t(rx.arm_cycle()) + options.arrival_cycles + kRxPortLatency;
 
   // events as they come
-  const uint64_t limit = ts.cycle() + uint64_t(options.arrival_cycles) + rx.frame_cycles(*burst) + kCirCycles;
-  int64_t detect = -1;
-  int64_t sfd = -1;
-  uint32_t events = 0;
-  while (ts.cycle() < limit) {
-    if (!ts.run_until([&] { return ts.top().irq != 0; }, limit - ts.cycle())) break;
-    const int64_t seen = int64_t(ts.cycle());
-    const uint32_t status = ts.irq_status();
-    if ((status & EU_IRQ_DETECT) && detect < 0) detect = seen;
-    if ((status & EU_IRQ_SFD_DETECT) && sfd < 0) sfd = seen;
-    events |= status;
-    ts.write(EU_REG_IRQ_STATUS, status & (EU_IRQ_DETECT | EU_IRQ_SFD_DETECT));
-    if (status & (EU_IRQ_CIR_DONE | kRxErrors)) break;
-  }
-  ts.run(4);
-  events |= ts.irq_status();
+  const FrameEvents seen = watch_frame(
+      ts, ts.cycle() + uint64_t(options.arrival_cycles) + rx.frame_cycles(*burst) + kCirCycles);
+  const int64_t detect = seen.detect;
+  const int64_t sfd = seen.sfd;
+  const uint32_t events = seen.events;
   const uint32_t status = ts.read(EU_REG_STATUS);
   const uint64_t rx_ts = ts.read_ts(EU_REG_RX_TS_LO);
   const double error = ts_error(rx_ts, expected);
