@@ -95,7 +95,7 @@ adds or removes a member or a coverage point of a unit's generated class,
 whose header every file includes through the symbol table. Each mutant row
 and each test prints the CPU time it took, and a row's figure includes the
 program that was stopped at its first failing case. On the present design,
-`bash .ci/run` passed on eight cores in a clone with an empty HOME in 12.4
+`bash .ci/run` passed on eight cores in a clone with an empty HOME in 17.1
 minutes: lint, elab, 11 proofs, every test, coverage and 95 of 95 mutant rows
 killed or proved equivalent, 2 of them waived. A
 whole `bash .ci/run` of a fresh clone on two cores, with an empty cache and
