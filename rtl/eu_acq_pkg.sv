@@ -114,4 +114,29 @@ package eu_acq_pkg;
     logic [7:0] settle_syms;  // last code symbol that updates the channel estimate
   } acq_setup_t;
 
+  // Frame address of chip c of a timebase cycle: its even lane's when that
+  // lane is valid, otherwise its other lane's. At pair phase 1 the other lane
+  // of chip 0 is lane 3 of the cycle before. The top bit says whether the
+  // chip has an address at all.
+  function automatic logic [SYM_ADDR_W:0] chip_address(
+      int c, logic pair_phase, logic [LANES-1:0] lane_valid, sym_addr_t [LANES-1:0] addr,
+      logic lane3_valid, sym_addr_t lane3_addr);
+    logic      other_valid;
+    sym_addr_t other_addr;
+    if (!pair_phase) begin
+      other_valid = lane_valid[2*c+1];
+      other_addr  = addr[2*c+1];
+    end else if (c == 0) begin
+      other_valid = lane3_valid;
+      other_addr  = lane3_addr;
+    end else begin
+      other_valid = lane_valid[2*c-1];
+      other_addr  = addr[2*c-1];
+    end
+    if (lane_valid[2*c]) begin
+      return {1'b1, addr[2*c]};
+    end
+    return {other_valid, other_addr};
+  endfunction
+
 endpackage

@@ -83,26 +83,11 @@ module eu_acq_rake
     lane3_addr  <= frame.addr[LANES-1];
   end
 
-  // A chip takes the address of its even lane, or of its other lane when the
-  // even one is invalid. At phase 1 the other lane of chip 0 is lane 3 of the
-  // timebase cycle before.
   always_comb begin
     for (int c = 0; c < CHIP_LANES; c++) begin
-      logic      other_valid;
-      sym_addr_t other_addr;
-      if (!pair_phase) begin
-        other_valid = frame.lane_valid[2*c+1];
-        other_addr  = frame.addr[2*c+1];
-      end else if (c == 0) begin
-        other_valid = lane3_valid;
-        other_addr  = lane3_addr;
-      end else begin
-        other_valid = frame.lane_valid[(2*c+LANES-1)%LANES];
-        other_addr  = frame.addr[(2*c+LANES-1)%LANES];
-      end
-      addr_known[c] = frame.lane_valid[2*c] || other_valid;
-      chip_addr[c]  = frame.lane_valid[2*c] ? frame.addr[2*c] : other_addr;
-      addr_diff[c]  = $signed(ADDR_DIFF_W'(chip_addr[c])) - $signed(ADDR_DIFF_W'(ref_addr));
+      {addr_known[c], chip_addr[c]} =
+          chip_address(c, pair_phase, frame.lane_valid, frame.addr, lane3_valid, lane3_addr);
+      addr_diff[c] = $signed(ADDR_DIFF_W'(chip_addr[c])) - $signed(ADDR_DIFF_W'(ref_addr));
       if (addr_diff[c] < 0) begin
         addr_diff[c] = addr_diff[c] + $signed(ADDR_DIFF_W'(sym_samples));
       end
@@ -634,9 +619,6 @@ module eu_acq_rake
     end
   end
 
-  // Whole rows are written, also where a row holds an offset just outside the
-  // span. No chip reads that weight while the span stands, and a mask there
-  // would fan out from the span compare to every copy.
   // SPAN POWER
   // The amplitude is the power of the weights over the whole span, summed as
   // the sweep writes them, so a slip that repeats or passes over an offset
@@ -700,6 +682,9 @@ module eu_acq_rake
     end
   end
 
+  // Whole rows are written, also where a row holds an offset just outside the
+  // span. No chip reads that weight while the span stands, and a mask there
+  // would fan out from the span compare to every copy.
   assign estimate_write      = write_go && update_go;
   assign estimate_write_row  = write_row;
   assign estimate_write_data = lane_next;

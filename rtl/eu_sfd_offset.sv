@@ -223,8 +223,7 @@ module eu_sfd_offset
     lane3_addr_q  <= addr[LANES-1];
   end
 
-  // The address of the chip's even lane, or of its other lane when the even
-  // one is invalid, with the pairing that acquisition used.
+  // Chips take their addresses by the pairing that acquisition used.
   always_comb begin
     last_u     = last_u_q;
     last_known = last_known_q;
@@ -233,20 +232,8 @@ module eu_sfd_offset
       logic signed [ADDR_DIFF_W-1:0] diff;
       logic        [CHIP_ADDR_W-1:0] u;
       logic                          known;
-      logic                          other_valid;
-      sym_addr_t                     other_addr;
-      if (!pair_phase) begin
-        other_valid = lane_valid[2*c+1];
-        other_addr  = addr[2*c+1];
-      end else if (c == 0) begin
-        other_valid = lane3_valid_q;
-        other_addr  = lane3_addr_q;
-      end else begin
-        other_valid = lane_valid[(2*c+LANES-1)%LANES];
-        other_addr  = addr[(2*c+LANES-1)%LANES];
-      end
-      known = lane_valid[2*c] || other_valid;
-      chip_addr = lane_valid[2*c] ? addr[2*c] : other_addr;
+      {known, chip_addr} =
+          chip_address(c, pair_phase, lane_valid, addr, lane3_valid_q, lane3_addr_q);
       diff = $signed(ADDR_DIFF_W'(chip_addr)) - $signed(ADDR_DIFF_W'(ref_addr_q));
       if (diff < 0) begin
         diff = diff + $signed(ADDR_DIFF_W'(modulus_q));
